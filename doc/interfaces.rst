@@ -1,0 +1,686 @@
+Interfaces
+==========
+
+This chapter fixes every link between the units of Axial-L2C and the port list of every unit
+module. Types, widths and encodings are those of ``rtl/pkg/axl_pkg.sv``; this chapter names them
+and gives their handshakes and timing. A unit's own chapter under ``doc/units`` describes its
+inside; it may add internal signals but never changes a port listed here without this chapter
+being changed first.
+
+Conventions
+-----------
+
+* Clock ``clk_i`` (core, 500 MHz) and reset ``rst_ni`` (active low, asserted asynchronously,
+  released synchronously by ``axl_reset_sync``) on every core-domain unit.
+* ``_i`` and ``_o`` ports; ``_q`` register outputs, ``_d`` their next state.
+* Arrays over ports, banks or manager ports are packed, index 0 first: ``[NumPorts-1:0]``.
+  ``NumPorts = Cfg.num_ports``, ``NumBanks = Cfg.num_banks``, ``NumMports = Cfg.num_mports``,
+  ``BanksPerMport = NumBanks / NumMports``, ``PortDataW = Cfg.port_data_w``,
+  ``MemDataW = Cfg.mem_data_w``.
+* Index fields in link structs have the maximum width over all configurations (for example
+  ``AXL_MSHR_IDX_W`` = 4 also on Controller, which has four MSHRs); upper bits a configuration
+  does not use are zero and receivers may ignore them.
+* Byte order: byte ``i`` of a line is ``data[8*i +: 8]``; word ``w`` is ``data[64*w +: 64]``;
+  half ``h`` is ``data[256*h +: 256]``; a port beat of ``PortDataW`` bits at byte offset ``o``
+  within the line is ``data[8*o +: PortDataW]``.
+
+Link kinds
+~~~~~~~~~~
+
+``credited``
+  The sender keeps a credit counter per receiving queue, initialised to the queue depth. It
+  sends (``valid`` for one cycle with payload) only with a credit and takes one; the receiver
+  registers the entry and returns one credit (a one-cycle ``credit`` pulse from a register) when
+  it pops it. There is no ready. The sender's ``valid`` may be combinational from its own
+  registers; it never depends on a signal of the receiver in the same cycle.
+
+``valid/ready``
+  ``valid`` and payload come from a register of the sender (a queue head or an output register)
+  and stay stable until ``ready``. ``ready`` may be a combinational function of the receiver's
+  registers and of the ``valid`` inputs of the receiver's arbiter (a grant), never of a signal
+  that itself depends on ``ready``. Transfer on ``valid && ready``. This is used only where the
+  receiver is an arbiter among several registered sources.
+
+``always accepted``
+  ``valid`` with payload for one cycle; the receiver has reserved space beforehand and has no
+  ready. Used for fill beats and write-back responses (a fill buffer and an eviction entry exist
+  before a memory request issues) and for read data and completions reaching a port front end
+  (its reorder buffer slot and write tracker exist before a line request issues).
+
+Every FIFO, credit counter and one-hot grant carries concurrent assertions (no push when full,
+no pop when empty, credit count within 0..depth, grant one-hot and only to a requester).
+
+Top level: ``axl_l2c``
+----------------------
+
+.. code-block:: systemverilog
+
+   module axl_l2c #(
+     parameter string    Preset = "gateway",            // "gateway", "controller", "midpoint"
+     parameter axl_cfg_t Cfg    = axl_preset(Preset)
+   ) (
+     input  logic clk_i,          // core clock
+     input  logic rst_ni,         // core reset, active low, asynchronous assert
+     input  logic test_en_i,      // test mode: clock gates open, reset synchronizers bypassed
+     // AXI4 subordinate ports, one element per requester port
+     input  logic [NP-1:0]                 s_axi_awvalid_i,
+     output logic [NP-1:0]                 s_axi_awready_o,
+     input  logic [NP-1:0][AXL_ID_W-1:0]   s_axi_awid_i,
+     input  logic [NP-1:0][AXL_PA_W-1:0]   s_axi_awaddr_i,
+     input  logic [NP-1:0][7:0]            s_axi_awlen_i,
+     input  logic [NP-1:0][2:0]            s_axi_awsize_i,
+     input  logic [NP-1:0][1:0]            s_axi_awburst_i,
+     input  logic [NP-1:0]                 s_axi_awlock_i,
+     input  logic [NP-1:0][3:0]            s_axi_awcache_i,
+     input  logic [NP-1:0][2:0]            s_axi_awprot_i,
+     input  logic [NP-1:0][3:0]            s_axi_awqos_i,
+     input  logic [NP-1:0][AXL_USER_W-1:0] s_axi_awuser_i,   // {hint[1:0], partition[2:0]}
+     input  logic [NP-1:0][5:0]            s_axi_awatop_i,
+     input  logic [NP-1:0]                 s_axi_wvalid_i,
+     output logic [NP-1:0]                 s_axi_wready_o,
+     input  logic [NP-1:0][DW-1:0]         s_axi_wdata_i,
+     input  logic [NP-1:0][DW/8-1:0]       s_axi_wstrb_i,
+     input  logic [NP-1:0]                 s_axi_wlast_i,
+     output logic [NP-1:0]                 s_axi_bvalid_o,
+     input  logic [NP-1:0]                 s_axi_bready_i,
+     output logic [NP-1:0][AXL_ID_W-1:0]   s_axi_bid_o,
+     output logic [NP-1:0][1:0]            s_axi_bresp_o,
+     input  logic [NP-1:0]                 s_axi_arvalid_i,
+     output logic [NP-1:0]                 s_axi_arready_o,
+     input  logic [NP-1:0][AXL_ID_W-1:0]   s_axi_arid_i,
+     input  logic [NP-1:0][AXL_PA_W-1:0]   s_axi_araddr_i,
+     input  logic [NP-1:0][7:0]            s_axi_arlen_i,
+     input  logic [NP-1:0][2:0]            s_axi_arsize_i,
+     input  logic [NP-1:0][1:0]            s_axi_arburst_i,
+     input  logic [NP-1:0]                 s_axi_arlock_i,
+     input  logic [NP-1:0][3:0]            s_axi_arcache_i,
+     input  logic [NP-1:0][2:0]            s_axi_arprot_i,
+     input  logic [NP-1:0][3:0]            s_axi_arqos_i,
+     input  logic [NP-1:0][AXL_USER_W-1:0] s_axi_aruser_i,
+     output logic [NP-1:0]                 s_axi_rvalid_o,
+     input  logic [NP-1:0]                 s_axi_rready_i,
+     output logic [NP-1:0][AXL_ID_W-1:0]   s_axi_rid_o,
+     output logic [NP-1:0][DW-1:0]         s_axi_rdata_o,
+     output logic [NP-1:0][1:0]            s_axi_rresp_o,
+     output logic [NP-1:0]                 s_axi_rlast_o,
+     // AXI4 manager ports, one element per manager port
+     output logic [NM-1:0]                     m_axi_awvalid_o,
+     input  logic [NM-1:0]                     m_axi_awready_i,
+     output logic [NM-1:0][AXL_MEM_ID_W-1:0]   m_axi_awid_o,
+     output logic [NM-1:0][AXL_PA_W-1:0]       m_axi_awaddr_o,
+     output logic [NM-1:0][7:0]                m_axi_awlen_o,
+     output logic [NM-1:0][2:0]                m_axi_awsize_o,
+     output logic [NM-1:0][1:0]                m_axi_awburst_o,
+     output logic [NM-1:0]                     m_axi_awlock_o,
+     output logic [NM-1:0][3:0]                m_axi_awcache_o,
+     output logic [NM-1:0][2:0]                m_axi_awprot_o,
+     output logic [NM-1:0][3:0]                m_axi_awqos_o,
+     output logic [NM-1:0][AXL_MEM_USER_W-1:0] m_axi_awuser_o,   // partition
+     output logic [NM-1:0]                     m_axi_wvalid_o,
+     input  logic [NM-1:0]                     m_axi_wready_i,
+     output logic [NM-1:0][MW-1:0]             m_axi_wdata_o,
+     output logic [NM-1:0][MW/8-1:0]           m_axi_wstrb_o,
+     output logic [NM-1:0]                     m_axi_wlast_o,
+     output logic [NM-1:0]                     m_axi_wuser_o,    // poison of this beat
+     input  logic [NM-1:0]                     m_axi_bvalid_i,
+     output logic [NM-1:0]                     m_axi_bready_o,
+     input  logic [NM-1:0][AXL_MEM_ID_W-1:0]   m_axi_bid_i,
+     input  logic [NM-1:0][1:0]                m_axi_bresp_i,
+     output logic [NM-1:0]                     m_axi_arvalid_o,
+     input  logic [NM-1:0]                     m_axi_arready_i,
+     output logic [NM-1:0][AXL_MEM_ID_W-1:0]   m_axi_arid_o,
+     output logic [NM-1:0][AXL_PA_W-1:0]       m_axi_araddr_o,
+     output logic [NM-1:0][7:0]                m_axi_arlen_o,
+     output logic [NM-1:0][2:0]                m_axi_arsize_o,
+     output logic [NM-1:0][1:0]                m_axi_arburst_o,
+     output logic [NM-1:0]                     m_axi_arlock_o,
+     output logic [NM-1:0][3:0]                m_axi_arcache_o,
+     output logic [NM-1:0][2:0]                m_axi_arprot_o,
+     output logic [NM-1:0][3:0]                m_axi_arqos_o,
+     output logic [NM-1:0][AXL_MEM_USER_W-1:0] m_axi_aruser_o,
+     input  logic [NM-1:0]                     m_axi_rvalid_i,
+     output logic [NM-1:0]                     m_axi_rready_o,
+     input  logic [NM-1:0][AXL_MEM_ID_W-1:0]   m_axi_rid_i,
+     input  logic [NM-1:0][MW-1:0]             m_axi_rdata_i,
+     input  logic [NM-1:0][1:0]                m_axi_rresp_i,
+     input  logic [NM-1:0]                     m_axi_rlast_i,
+     // APB4 register port, own clock domain
+     input  logic                      pclk_i,
+     input  logic                      presetn_i,
+     input  logic                      psel_i,
+     input  logic                      penable_i,
+     input  logic                      pwrite_i,
+     input  logic [AXL_APB_ADDR_W-1:0] paddr_i,
+     input  logic [31:0]               pwdata_i,
+     input  logic [3:0]                pstrb_i,
+     input  logic [2:0]                pprot_i,
+     output logic [31:0]               prdata_o,
+     output logic                      pready_o,
+     output logic                      pslverr_o,
+     // interrupts, active-high levels in the core clock domain
+     output logic                      irq_err_o,
+     output logic                      irq_maint_o
+   );
+
+with ``NP = Cfg.num_ports``, ``DW = Cfg.port_data_w``, ``NM = Cfg.num_mports`` and
+``MW = Cfg.mem_data_w``. The top level instantiates two ``axl_reset_sync`` (core and APB),
+one ``axl_port_fe`` per port, ``axl_req_xbar``, ``axl_resp_xbar``, one ``axl_bank`` per bank,
+one ``axl_mem_mgr`` per manager port, ``axl_regs`` and ``axl_err_log``, and checks
+``axl_cfg_legal(Cfg)`` and ``axl_preset_known(Preset)`` at elaboration. Manager port ``m``
+serves banks ``m*BanksPerMport`` to ``(m+1)*BanksPerMport-1``.
+
+Manager port fixed fields: ``AxBURST`` WRAP for refills (INCR for a refill that starts at beat
+0), INCR for write-backs, ``AxLEN`` = beats a line minus one, ``AxSIZE`` = log2(MW/8),
+``AxCACHE`` = 4'b0011, ``AxPROT`` = 3'b000, ``AxLOCK`` = 0, ``AxQOS`` = 0,
+``AxID`` = {bank within the port [1:0], MSHR or eviction index [3:0]}.
+
+Bank hash and address split: ``axl_bank_hash``, ``axl_line_addr`` (rtl/xbar)
+----------------------------------------------------------------------------
+
+With ``b = axl_bank_bits(Cfg)`` and ``s = axl_set_bits(Cfg)``: ``h[i] = ^(hash_mask[i] &
+LA[b+31:b])`` over the bits of LA that exist (bits above 33 are zero), ``bank = LA[b-1:0] ^ h``,
+``set = LA[b+s-1:b]``, ``tag = LA[33:b+s]``. The mask register covers the 32 line-address bits
+above the bank bits; on a 2-bank point this leaves LA[33] out of the hash. Because ``h`` uses
+only bits above the bank bits, ``axl_line_addr`` rebuilds LA from (tag, set, bank).
+
+.. code-block:: systemverilog
+
+   module axl_bank_hash #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (
+     input  logic [AXL_LA_W-1:0]                           la_i,
+     input  logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0] hash_mask_i,
+     output logic [AXL_BANK_IDX_W-1:0]                     bank_o,  // zero on one bank
+     output logic [AXL_SET_IDX_W-1:0]                      set_o,   // zero-extended
+     output logic [AXL_MAX_TAG_W-1:0]                      tag_o    // zero-extended
+   );
+   module axl_line_addr #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (
+     input  logic [AXL_MAX_TAG_W-1:0]                      tag_i,
+     input  logic [AXL_SET_IDX_W-1:0]                      set_i,
+     input  logic [AXL_BANK_IDX_W-1:0]                     bank_i,
+     input  logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0] hash_mask_i,
+     output logic [AXL_LA_W-1:0]                           la_o
+   );
+
+Both are combinational. Scratchpad window accesses do not use the hash (architecture, Address
+map): the front end computes their bank, set and way directly and sets ``scratch``.
+
+Port front end to request crossbar (credited)
+---------------------------------------------
+
+One line request per cycle per port. Command and write data share one queue entry per
+(port, bank) in the request crossbar; ``AXL_VOQ_DEPTH`` entries per queue, so the front end
+holds ``AXL_VOQ_DEPTH`` credits per bank. A write (or atomic) request issues only when all of
+its line's data has been gathered; reads carry ``wline`` with a zero mask.
+
+================== ======================== ==============================================
+signal             type                     meaning
+================== ======================== ==============================================
+``req_valid``      logic                    one request this cycle (takes a credit of bank)
+``req_bank``       [AXL_BANK_IDX_W-1:0]     destination bank
+``req``            ``axl_req_t``            command
+``req_wline``      ``axl_wline_t``          write data and byte mask of the line
+``req_credit``     [NumBanks-1:0]           crossbar to port: one credit of that bank back
+================== ======================== ==============================================
+
+Request crossbar to bank (credited)
+-----------------------------------
+
+Per bank one request per cycle, chosen by the bank's arbiter (highest ``qos`` first, weighted
+round-robin among equal QoS with ``cfg.qos_weight``, a head older than ``cfg.aging_limit``
+cycles wins regardless). The bank registers it in its demand input queue of
+``AXL_BANK_IQ_DEPTH`` entries and returns ``bank_credit`` when it pops one; the crossbar holds
+``AXL_BANK_IQ_DEPTH`` credits per bank. The crossbar's ``bank_req_valid_o`` is combinational
+from its queue heads and credit counters (the arbitration cycle); the bank's input queue is the
+register of that cycle.
+
+Timing of the unloaded read hit (edge 0 is the AR handshake, which loads the front end's AR
+register): edge 1 line request written into the (port, bank) queue; edge 2 arbiter winner
+written into the bank input queue; edge 3 S0 winner into S1 (tag array address captured);
+edge 4 tag entries registered (S1); edge 5 S2 result registered; edge 6 data array output
+(S3); edge 7 S4 result written into the bank response queue; edge 8 response crossbar output
+register (written into the reorder buffer, and bypassed to R); edge 9 first R beat handshake
+with RREADY high. No stage may be added on this path.
+
+Bank to response crossbar to port front end
+-------------------------------------------
+
+Read data (``axl_rdata_t``, valid/ready from bank to crossbar, always accepted by the port):
+a bank presents one half line of the head of its response queue; the crossbar's per-port
+round-robin arbiter grants one bank per port per cycle and registers the half into the port's
+output register (``rdata_valid``/``rdata`` to the front end, one half per cycle). A bank sends
+the critical half of a line first. A response may carry one half only (critical-word-first
+forwarding of a fill).
+
+Write completion (``axl_wack_t``, valid/ready from bank to crossbar, always accepted by the
+port): one per write or atomic line request, per-port round-robin, registered output.
+
+The bank reserves a response queue entry at S0 before issuing any operation that answers, so
+its queue always has room; the port reserves the reorder buffer slot and write tracker before
+issuing, so the crossbar never waits on a port.
+
+Bank to memory-side manager
+---------------------------
+
+================== ============================== =========================================
+signal             type                           handshake, meaning
+================== ============================== =========================================
+``mem_rd``         ``axl_mem_rd_t``               valid/ready: refill of a line for an MSHR
+``fill``           ``axl_fill_hdr_t`` + data      always accepted: one manager beat a cycle,
+                   ``[MemDataW-1:0]``             in WRAP order from ``crit_beat``
+``mem_wr``         ``axl_mem_wr_t``               valid/ready: write-back of an eviction entry
+``wb_rd``          idx, beat -> data, strb,       combinational read port of the eviction
+                   poison                         buffer, used by the manager for W beats
+``wb_resp``        ``axl_wb_resp_t``              always accepted: B of a write-back
+================== ============================== =========================================
+
+The manager's downstream IDs are unique per outstanding transaction, so R and B are steered
+by ID alone. An error on a refill is carried in ``fill_hdr.resp`` of every beat that had it.
+An error on a write-back is carried in ``wb_resp.resp``; the bank reports it to the error log.
+
+Prefetcher, maintenance, scrubber links of a bank
+-------------------------------------------------
+
+``pf_req`` (``axl_pf_req_t``, valid/ready into the bank's prefetch queue), ``pf_evt``
+(``axl_pf_evt_t``, valid, may be dropped), ``pf_pause`` (level: free MSHRs at or below
+``cfg.pf_mshr_reserve``); ``mnt_op`` (``axl_mnt_op_t``, valid/ready) with ``mnt_done`` (pulse
+when an accepted operation has finished in the bank, its write-backs issued); ``scrub``
+(``axl_scrub_req_t``, valid/ready). The S0 arbiter has their slots and priorities (architecture,
+Bank); the units that drive them are built with the prefetcher, maintenance and ECC features,
+until then the top level ties their valids low (listed in the README's known issues).
+
+Error events
+------------
+
+Each bank reports at most one ``axl_err_evt_t`` a cycle (``err_valid``), uncorrectable before
+correctable. ``axl_err_log`` takes one input per bank.
+
+Register block to units
+-----------------------
+
+``axl_regs`` drives ``cfg_o`` (``axl_reg_cfg_t``) from core-domain registers: every unit reads
+its configuration fields from this struct with no synchronizer. Fields change only by register
+writes; a unit that must not see a change mid-operation (the hash masks) is protected by the
+write being refused while lines are valid. Status comes back as ``axl_unit_status_t``.
+
+Unit port lists
+---------------
+
+.. code-block:: systemverilog
+
+   module axl_port_fe #(
+     parameter axl_cfg_t    Cfg     = AXL_CFG_GATEWAY,
+     parameter int unsigned PortIdx = 0
+   ) (
+     input  logic clk_i,
+     input  logic rst_ni,
+     // AXI4 subordinate port (AR and AW payloads as axl_ax_t; atop is zero on AR)
+     input  logic                              s_awvalid_i,
+     output logic                              s_awready_o,
+     input  axl_ax_t                           s_aw_i,
+     input  logic                              s_wvalid_i,
+     output logic                              s_wready_o,
+     input  logic [Cfg.port_data_w-1:0]        s_wdata_i,
+     input  logic [Cfg.port_data_w/8-1:0]      s_wstrb_i,
+     input  logic                              s_wlast_i,
+     output logic                              s_bvalid_o,
+     input  logic                              s_bready_i,
+     output logic [AXL_ID_W-1:0]               s_bid_o,
+     output axl_resp_e                         s_bresp_o,
+     input  logic                              s_arvalid_i,
+     output logic                              s_arready_o,
+     input  axl_ax_t                           s_ar_i,
+     output logic                              s_rvalid_o,
+     input  logic                              s_rready_i,
+     output logic [AXL_ID_W-1:0]               s_rid_o,
+     output logic [Cfg.port_data_w-1:0]        s_rdata_o,
+     output axl_resp_e                         s_rresp_o,
+     output logic                              s_rlast_o,
+     // configuration and status
+     input  axl_reg_cfg_t                      cfg_i,
+     input  logic                              init_done_i,  // all banks ready; hold AR/AW
+     // line requests to the request crossbar (credited per bank)
+     output logic                              req_valid_o,
+     output logic [AXL_BANK_IDX_W-1:0]         req_bank_o,
+     output axl_req_t                          req_o,
+     output axl_wline_t                        req_wline_o,
+     input  logic [Cfg.num_banks-1:0]          req_credit_i,
+     // read data and completions from the response crossbar (always accepted)
+     input  logic                              rdata_valid_i,
+     input  axl_rdata_t                        rdata_i,
+     input  logic                              wack_valid_i,
+     input  axl_wack_t                         wack_i
+   );
+
+   module axl_req_xbar #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (
+     input  logic clk_i,
+     input  logic rst_ni,
+     input  axl_reg_cfg_t                                      cfg_i,
+     // from the port front ends
+     input  logic       [Cfg.num_ports-1:0]                     port_req_valid_i,
+     input  logic       [Cfg.num_ports-1:0][AXL_BANK_IDX_W-1:0] port_req_bank_i,
+     input  axl_req_t   [Cfg.num_ports-1:0]                     port_req_i,
+     input  axl_wline_t [Cfg.num_ports-1:0]                     port_req_wline_i,
+     output logic       [Cfg.num_ports-1:0][Cfg.num_banks-1:0]  port_req_credit_o,
+     // to the banks
+     output logic       [Cfg.num_banks-1:0]                     bank_req_valid_o,
+     output axl_req_t   [Cfg.num_banks-1:0]                     bank_req_o,
+     output axl_wline_t [Cfg.num_banks-1:0]                     bank_req_wline_o,
+     input  logic       [Cfg.num_banks-1:0]                     bank_req_credit_i
+   );
+
+   module axl_resp_xbar #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (
+     input  logic clk_i,
+     input  logic rst_ni,
+     // from the banks (valid/ready; the port of a transfer is in its payload)
+     input  logic       [Cfg.num_banks-1:0] bank_rdata_valid_i,
+     input  axl_rdata_t [Cfg.num_banks-1:0] bank_rdata_i,
+     output logic       [Cfg.num_banks-1:0] bank_rdata_ready_o,
+     input  logic       [Cfg.num_banks-1:0] bank_wack_valid_i,
+     input  axl_wack_t  [Cfg.num_banks-1:0] bank_wack_i,
+     output logic       [Cfg.num_banks-1:0] bank_wack_ready_o,
+     // to the port front ends (registered, always accepted)
+     output logic       [Cfg.num_ports-1:0] port_rdata_valid_o,
+     output axl_rdata_t [Cfg.num_ports-1:0] port_rdata_o,
+     output logic       [Cfg.num_ports-1:0] port_wack_valid_o,
+     output axl_wack_t  [Cfg.num_ports-1:0] port_wack_o
+   );
+
+   module axl_bank #(
+     parameter axl_cfg_t    Cfg     = AXL_CFG_GATEWAY,
+     parameter int unsigned BankIdx = 0
+   ) (
+     input  logic clk_i,
+     input  logic rst_ni,
+     input  axl_reg_cfg_t                      cfg_i,
+     output logic                              init_done_o,   // tag walk finished
+     output logic                              valid_any_o,   // some line valid
+     // demand requests from the request crossbar (credited)
+     input  logic                              req_valid_i,
+     input  axl_req_t                          req_i,
+     input  axl_wline_t                        req_wline_i,
+     output logic                              req_credit_o,
+     // responses to the response crossbar (valid/ready)
+     output logic                              rdata_valid_o,
+     output axl_rdata_t                        rdata_o,
+     input  logic                              rdata_ready_i,
+     output logic                              wack_valid_o,
+     output axl_wack_t                         wack_o,
+     input  logic                              wack_ready_i,
+     // memory-side manager
+     output logic                              mem_rd_valid_o,
+     output axl_mem_rd_t                       mem_rd_o,
+     input  logic                              mem_rd_ready_i,
+     input  logic                              fill_valid_i,
+     input  axl_fill_hdr_t                     fill_hdr_i,
+     input  logic [Cfg.mem_data_w-1:0]         fill_data_i,
+     output logic                              mem_wr_valid_o,
+     output axl_mem_wr_t                       mem_wr_o,
+     input  logic                              mem_wr_ready_i,
+     input  logic [AXL_WB_IDX_W-1:0]           wb_rd_idx_i,
+     input  logic [AXL_BEAT_IDX_W-1:0]         wb_rd_beat_i,
+     output logic [Cfg.mem_data_w-1:0]         wb_rd_data_o,
+     output logic [Cfg.mem_data_w/8-1:0]       wb_rd_strb_o,
+     output logic                              wb_rd_poison_o,
+     input  logic                              wb_resp_valid_i,
+     input  axl_wb_resp_t                      wb_resp_i,
+     // prefetcher
+     input  logic                              pf_req_valid_i,
+     input  axl_pf_req_t                       pf_req_i,
+     output logic                              pf_req_ready_o,
+     output logic                              pf_evt_valid_o,
+     output axl_pf_evt_t                       pf_evt_o,
+     output logic                              pf_pause_o,
+     // maintenance engine and partition control
+     input  logic                              mnt_valid_i,
+     input  axl_mnt_op_t                       mnt_op_i,
+     output logic                              mnt_ready_o,
+     output logic                              mnt_done_o,
+     // scrubber
+     input  logic                              scrub_valid_i,
+     input  axl_scrub_req_t                    scrub_i,
+     output logic                              scrub_ready_o,
+     // errors and event counters
+     output logic                              err_valid_o,
+     output axl_err_evt_t                      err_o,
+     output logic                              evt_hit_o,
+     output logic                              evt_miss_o,
+     output logic                              evt_evict_o
+   );
+
+   module axl_mem_mgr #(
+     parameter axl_cfg_t    Cfg      = AXL_CFG_GATEWAY,
+     parameter int unsigned MportIdx = 0
+   ) (
+     input  logic clk_i,
+     input  logic rst_ni,
+     // banks served by this manager port (BanksPerMport = Cfg.num_banks / Cfg.num_mports)
+     input  logic          [BPM-1:0]                     rd_valid_i,
+     input  axl_mem_rd_t   [BPM-1:0]                     rd_i,
+     output logic          [BPM-1:0]                     rd_ready_o,
+     output logic          [BPM-1:0]                     fill_valid_o,
+     output axl_fill_hdr_t [BPM-1:0]                     fill_hdr_o,
+     output logic          [BPM-1:0][Cfg.mem_data_w-1:0] fill_data_o,
+     input  logic          [BPM-1:0]                     wr_valid_i,
+     input  axl_mem_wr_t   [BPM-1:0]                     wr_i,
+     output logic          [BPM-1:0]                     wr_ready_o,
+     output logic          [BPM-1:0][AXL_WB_IDX_W-1:0]   wb_rd_idx_o,
+     output logic          [BPM-1:0][AXL_BEAT_IDX_W-1:0] wb_rd_beat_o,
+     input  logic          [BPM-1:0][Cfg.mem_data_w-1:0] wb_rd_data_i,
+     input  logic        [BPM-1:0][Cfg.mem_data_w/8-1:0] wb_rd_strb_i,
+     input  logic          [BPM-1:0]                     wb_rd_poison_i,
+     output logic          [BPM-1:0]                     wb_resp_valid_o,
+     output axl_wb_resp_t  [BPM-1:0]                     wb_resp_o,
+     // AXI4 manager port: the m_axi_* signals of one element of the top level, without the
+     // m_axi_ prefix (m_awvalid_o, m_awready_i, ..., m_rlast_i)
+     ...
+   );
+
+   module axl_regs #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (
+     input  logic clk_i,        // core domain (register storage)
+     input  logic rst_ni,
+     input  logic pclk_i,       // APB domain (protocol only)
+     input  logic presetn_i,    // synchronized APB reset
+     input  logic                      psel_i,
+     input  logic                      penable_i,
+     input  logic                      pwrite_i,
+     input  logic [AXL_APB_ADDR_W-1:0] paddr_i,
+     input  logic [31:0]               pwdata_i,
+     input  logic [3:0]                pstrb_i,
+     input  logic [2:0]                pprot_i,
+     output logic [31:0]               prdata_o,
+     output logic                      pready_o,
+     output logic                      pslverr_o,
+     output axl_reg_cfg_t              cfg_o,
+     input  axl_unit_status_t          status_i,
+     input  axl_err_log_t              err_log_i,     // error log contents
+     output logic                      err_log_clear_o,
+     output logic                      irq_err_o,
+     output logic                      irq_maint_o
+   );
+
+   module axl_err_log #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (
+     input  logic clk_i,
+     input  logic rst_ni,
+     input  logic         [Cfg.num_banks-1:0] err_valid_i,
+     input  axl_err_evt_t [Cfg.num_banks-1:0] err_i,
+     input  logic                             clear_i,
+     output axl_err_log_t                     log_o
+   );
+
+Bank-internal links
+-------------------
+
+The bank pipeline (``axl_bank``) instantiates ``axl_mshr_file`` and ``axl_evict_buf``; these
+two are written and tested against the port lists below.
+
+MSHR file
+~~~~~~~~~
+
+.. code-block:: systemverilog
+
+   module axl_mshr_file #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (
+     input  logic clk_i,
+     input  logic rst_ni,
+     output logic [AXL_MSHR_IDX_W:0]     free_cnt_o,     // registered count of free entries
+     // allocation, from S3 (one per cycle)
+     input  logic                        alloc_valid_i,
+     input  axl_mshr_alloc_t             alloc_i,
+     input  axl_wline_t                  alloc_wline_i,  // bytes of a write primary
+     output logic [AXL_MSHR_IDX_W-1:0]   alloc_idx_o,    // entry this allocation takes
+     // eviction buffer state, to hold a refill behind a write-back of the same line
+     input  logic [AXL_MAX_WB-1:0]       wb_valid_i,
+     input  logic [AXL_MAX_WB-1:0][AXL_LA_W-1:0] wb_la_i,
+     // refill requests to the memory-side manager (valid/ready)
+     output logic                        mem_rd_valid_o,
+     output axl_mem_rd_t                 mem_rd_o,
+     input  logic                        mem_rd_ready_i,
+     // fill beats (always accepted)
+     input  logic                        fill_valid_i,
+     input  axl_fill_hdr_t               fill_hdr_i,
+     input  logic [Cfg.mem_data_w-1:0]   fill_data_i,
+     // operation requests to S0 (valid/ready)
+     output logic                        op_valid_o,
+     output axl_mshr_op_t                op_o,
+     input  logic                        op_ready_i,
+     // entry read port for S3 of a FWD or FILL operation (combinational)
+     input  logic [AXL_MSHR_IDX_W-1:0]   rd_idx_i,
+     output axl_mshr_alloc_t             rd_entry_o,     // what was allocated
+     output logic [AXL_LINE_W-1:0]       rd_data_o,      // line buffer: fill and merged bytes
+     output logic [AXL_LINE_BYTES-1:0]   rd_merged_o,    // bytes written by write targets
+     output axl_resp_e                   rd_resp_o,      // worst fill response so far
+     // free, from S3 of the FILL operation
+     input  logic                        free_valid_i,
+     input  logic [AXL_MSHR_IDX_W-1:0]   free_idx_i
+   );
+
+``axl_mshr_alloc_t`` (package): ``la``, ``way`` (victim way), ``allocate`` (0: no way, the
+line is not kept), ``part``, ``prefetch`` (no target), ``full_line`` (no refill: the primary
+write covers the line), ``crit_beat`` (manager beat of ``offset``), and the primary target
+``axl_mshr_tgt_t``: ``kind`` (none, read, write), ``port``, ``rob_slot``, ``wtrk``, ``half``
+(critical half). ``axl_mshr_op_t``: ``kind`` (FWD: send one half of the line buffer to the read
+target; FILL: write the line into the arrays, answer the write target, free), ``mshr``,
+``half``.
+
+Sequencing of an entry: allocate; if no eviction entry with the same line is valid (``wb_valid``
+and ``wb_la`` compared at allocation, the match mask cleared as entries free), request the
+refill, WRAP from ``crit_beat``; count fill beats into the line buffer, never over merged bytes,
+keep the worst ``resp``; for a read target request FWD of a half as soon as all its beats are
+in (the critical half first); after the last beat and every FWD granted, request FILL; free
+when S3 of the FILL says so. A ``full_line`` entry requests FILL at once. A prefetch entry
+requests only FILL.
+
+Eviction buffer
+~~~~~~~~~~~~~~~
+
+.. code-block:: systemverilog
+
+   module axl_evict_buf #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (
+     input  logic clk_i,
+     input  logic rst_ni,
+     output logic [AXL_WB_IDX_W:0]       free_cnt_o,     // registered count of free entries
+     output logic [AXL_MAX_WB-1:0]       valid_o,        // entries in use
+     output logic [AXL_MAX_WB-1:0][AXL_LA_W-1:0] la_o,  // their line addresses
+     output logic [AXL_MAX_WB-1:0]       issued_o,       // AW sent, B not yet received
+     // write from S4: allocate a new entry, or merge into an entry not yet issued
+     input  logic                        wr_valid_i,
+     input  logic                        wr_merge_i,
+     input  logic [AXL_WB_IDX_W-1:0]     wr_merge_idx_i,
+     input  logic [AXL_LA_W-1:0]         wr_la_i,
+     input  logic [AXL_PART_W-1:0]       wr_part_i,
+     input  logic [AXL_LINE_W-1:0]       wr_data_i,
+     input  logic [AXL_LINE_BYTES-1:0]   wr_mask_i,
+     input  logic [AXL_WORDS-1:0]        wr_poison_i,    // words with uncorrectable data
+     // write-back requests to the manager, oldest first (valid/ready)
+     output logic                        mem_wr_valid_o,
+     output axl_mem_wr_t                 mem_wr_o,
+     input  logic                        mem_wr_ready_i,
+     input  logic [AXL_WB_IDX_W-1:0]     wb_rd_idx_i,
+     input  logic [AXL_BEAT_IDX_W-1:0]   wb_rd_beat_i,
+     output logic [Cfg.mem_data_w-1:0]   wb_rd_data_o,
+     output logic [Cfg.mem_data_w/8-1:0] wb_rd_strb_o,
+     output logic                        wb_rd_poison_o,
+     input  logic                        wb_resp_valid_i,
+     input  axl_wb_resp_t                wb_resp_i,
+     // downstream error on a write-back (pulse, with the line)
+     output logic                        wb_err_valid_o,
+     output logic [AXL_LA_W-1:0]         wb_err_la_o
+   );
+
+An entry frees on its B. A merge is legal only into a valid entry with ``issued_o`` low; the
+bank checks that at S2 and replays a write-back to a line whose entry is issued (ordering rule
+5). Reserving an entry is the bank's job: it checks ``free_cnt_o`` against the entries its
+operations in S3 and S4 will take.
+
+Common cells (rtl/common)
+-------------------------
+
+.. code-block:: systemverilog
+
+   module axl_fifo #(parameter type T = logic, parameter int unsigned Depth = 2) (
+     input  logic clk_i, input logic rst_ni,
+     input  logic push_i, input T data_i, output logic full_o,
+     input  logic pop_i,  output T data_o, output logic empty_o,
+     output logic [$clog2(Depth+1)-1:0] count_o
+   );  // flop based; data_o is the head; a push into an empty FIFO is visible next cycle
+   module axl_fifo_ram #(parameter int unsigned Width = 8, parameter int unsigned Depth = 16)
+     (...same ports with logic [Width-1:0] data...);  // 1R1W RAM wrapper, prefetched head
+   module axl_skid #(parameter type T = logic) (
+     input  logic clk_i, input logic rst_ni,
+     input  logic in_valid_i, output logic in_ready_o, input T in_data_i,
+     output logic out_valid_o, input logic out_ready_i, output T out_data_o
+   );  // registered valid and ready, full throughput
+   module axl_rr_arb #(parameter int unsigned N = 4) (
+     input  logic clk_i, input logic rst_ni,
+     input  logic [N-1:0] req_i, input logic advance_i,   // advance: the grant was taken
+     output logic [N-1:0] gnt_o, output logic [axl_w(N)-1:0] gnt_idx_o, output logic valid_o
+   );
+   module axl_wrr_arb #(parameter int unsigned N = 4) (
+     input  logic clk_i, input logic rst_ni,
+     input  logic [N-1:0] req_i, input logic [N-1:0][AXL_QOS_W-1:0] qos_i,
+     input  logic [N-1:0][3:0] weight_i, input logic [7:0] aging_limit_i,
+     input  logic advance_i,
+     output logic [N-1:0] gnt_o, output logic [axl_w(N)-1:0] gnt_idx_o, output logic valid_o
+   );  // aged head first, then highest QoS, then weighted round-robin (weight 0 acts as 1)
+   module axl_credit_cnt #(parameter int unsigned Max = 2) (
+     input  logic clk_i, input logic rst_ni, input logic take_i, input logic give_i,
+     output logic avail_o, output logic [$clog2(Max+1)-1:0] count_o
+   );
+   module axl_onehot_enc #(parameter int unsigned N = 4)
+     (input logic [N-1:0] onehot_i, output logic [axl_w(N)-1:0] idx_o);
+   module axl_prio_enc #(parameter int unsigned N = 4)   // lowest set index
+     (input logic [N-1:0] req_i, output logic [axl_w(N)-1:0] idx_o, output logic valid_o);
+   module axl_popcount #(parameter int unsigned N = 4)
+     (input logic [N-1:0] vec_i, output logic [$clog2(N+1)-1:0] count_o);
+   module axl_secded_enc #(parameter int unsigned DataW = 64)
+     (input logic [DataW-1:0] data_i,
+      output logic [DataW+axl_secded_check_w(DataW)-1:0] code_o);  // {check, data}
+   module axl_secded_dec #(parameter int unsigned DataW = 64) (
+     input  logic [DataW+axl_secded_check_w(DataW)-1:0] code_i,
+     output logic [DataW-1:0] data_o,                           // corrected
+     output logic [axl_secded_check_w(DataW)-1:0] syndrome_o,
+     output logic ce_o, output logic ue_o
+   );
+   module axl_ram_sp #(parameter int unsigned Width = 72, parameter int unsigned Depth = 4096,
+                       parameter int unsigned ColW = Width) (
+     input  logic clk_i, input logic en_i, input logic we_i,
+     input  logic [Width/ColW-1:0] be_i, input logic [$clog2(Depth)-1:0] addr_i,
+     input  logic [Width-1:0] wdata_i, output logic [Width-1:0] rdata_o
+   );  // read data one cycle after en_i && !we_i, held until the next read
+   module axl_ram_1r1w #(parameter int unsigned Width = 64, parameter int unsigned Depth = 256,
+                         parameter int unsigned ColW = Width) (
+     input  logic clk_i,
+     input  logic re_i, input logic [$clog2(Depth)-1:0] raddr_i, output logic [Width-1:0] rdata_o,
+     input  logic we_i, input logic [Width/ColW-1:0] wbe_i, input logic [$clog2(Depth)-1:0] waddr_i,
+     input  logic [Width-1:0] wdata_i
+   );  // a read of the address written in the same cycle returns the old data
+   module axl_clk_gate (input logic clk_i, input logic en_i, input logic test_en_i,
+                        output logic clk_o);
+   module axl_sync #(parameter int unsigned Stages = 2, parameter logic ResetVal = 1'b0)
+     (input logic clk_i, input logic rst_ni, input logic d_i, output logic q_o);
+   module axl_reset_sync (input logic clk_i, input logic rst_ni, input logic test_en_i,
+                          output logic rst_no);
+   module axl_cdc_hs #(parameter int unsigned Width = 32) (
+     input  logic src_clk_i, input logic src_rst_ni,
+     input  logic src_valid_i, output logic src_ready_o, input logic [Width-1:0] src_data_i,
+     input  logic dst_clk_i, input logic dst_rst_ni,
+     output logic dst_valid_o, input logic dst_ready_i, output logic [Width-1:0] dst_data_o
+   );  // four-phase request/acknowledge; data held stable in the source while in flight

@@ -1,0 +1,497 @@
+// -----------------------------------------------------------------------------------------------
+// axl_pkg -- shared definitions of Axial-L2C.
+// Function : fixed widths, the configuration record and its shipped presets, derived widths, the
+//            encodings and the packed structs of every link between units.
+// Latency  : none (definitions only).
+// Handshake: none. Each link struct is documented with its handshake in the specification
+//            (Interfaces chapter); field widths here are the maxima over all configurations,
+//            fields a configuration does not need are driven to zero.
+// -----------------------------------------------------------------------------------------------
+package axl_pkg;
+
+  // ---------------------------------------------------------------------------------------------
+  // Fixed widths (every configuration)
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned AXL_PA_W        = 40;  // physical address
+  localparam int unsigned AXL_LINE_BYTES  = 64;  // cache line
+  localparam int unsigned AXL_OFFSET_W    = 6;   // byte offset within a line
+  localparam int unsigned AXL_LA_W        = AXL_PA_W - AXL_OFFSET_W;  // line address, 34 bits
+  localparam int unsigned AXL_LINE_W      = AXL_LINE_BYTES * 8;       // 512
+  localparam int unsigned AXL_HALF_W      = AXL_LINE_W / 2;           // 256
+  localparam int unsigned AXL_HALF_BYTES  = AXL_LINE_BYTES / 2;       // 32
+  localparam int unsigned AXL_WORD_W      = 64;  // ECC word
+  localparam int unsigned AXL_WORDS       = AXL_LINE_W / AXL_WORD_W;  // 8 words a line
+  localparam int unsigned AXL_WORD_IDX_W  = 3;
+  localparam int unsigned AXL_ECC_W       = 8;   // check bits of a (72,64) word
+  localparam int unsigned AXL_CW_W        = AXL_WORD_W + AXL_ECC_W;   // 72-bit stored word
+
+  localparam int unsigned AXL_ID_W        = 6;   // subordinate port AXI ID
+  localparam int unsigned AXL_LEN_W       = 8;
+  localparam int unsigned AXL_SIZE_W      = 3;
+  localparam int unsigned AXL_BURST_W     = 2;
+  localparam int unsigned AXL_CACHE_W     = 4;
+  localparam int unsigned AXL_PROT_W      = 3;
+  localparam int unsigned AXL_QOS_W       = 4;
+  localparam int unsigned AXL_ATOP_W      = 6;
+  localparam int unsigned AXL_RESP_W      = 2;
+  localparam int unsigned AXL_PART_W      = 3;   // partition ID
+  localparam int unsigned AXL_HINT_W      = 2;   // prefetch hint
+  localparam int unsigned AXL_USER_W      = AXL_HINT_W + AXL_PART_W;  // AxUSER = {hint, part}
+  localparam int unsigned AXL_MEM_ID_W    = 6;   // manager port AXI ID
+  localparam int unsigned AXL_MEM_USER_W  = AXL_PART_W;  // manager AxUSER = partition
+  localparam int unsigned AXL_APB_ADDR_W  = 12;
+  localparam int unsigned AXL_APB_DATA_W  = 32;
+
+  localparam int unsigned AXL_MAX_PORTS   = 4;
+  localparam int unsigned AXL_PORT_IDX_W  = 2;
+  localparam int unsigned AXL_MAX_BANKS   = 4;
+  localparam int unsigned AXL_BANK_IDX_W  = 2;
+  localparam int unsigned AXL_MAX_MPORTS  = 2;
+  localparam int unsigned AXL_MAX_WAYS    = 16;
+  localparam int unsigned AXL_WAY_IDX_W   = 4;
+  localparam int unsigned AXL_WAY_CNT_W   = 5;   // 0 to 16 ways
+  localparam int unsigned AXL_MAX_SETS    = 256; // sets per bank over the shipped points
+  localparam int unsigned AXL_SET_IDX_W   = 8;
+  localparam int unsigned AXL_MAX_PARTS   = 8;
+  localparam int unsigned AXL_MAX_TAG_W   = 28;  // Controller: 34 - 0 - 6
+
+  localparam int unsigned AXL_ROB_SLOTS   = 32;  // read reorder buffer lines per port
+  localparam int unsigned AXL_ROB_IDX_W   = 5;
+  localparam int unsigned AXL_RD_TRK      = 32;  // read trackers per port
+  localparam int unsigned AXL_WR_TRK      = 16;  // write trackers per port
+  localparam int unsigned AXL_WTRK_IDX_W  = 4;
+  localparam int unsigned AXL_EXCL_SLOTS  = 8;   // exclusive reservations per port
+  localparam int unsigned AXL_EXCL_IDX_W  = 3;
+  localparam int unsigned AXL_MAX_MSHR    = 16;
+  localparam int unsigned AXL_MSHR_IDX_W  = 4;
+  localparam int unsigned AXL_MAX_WB      = 8;
+  localparam int unsigned AXL_WB_IDX_W    = 3;
+  localparam int unsigned AXL_MAX_BEATS   = 8;   // manager beats a line (64-bit manager port)
+  localparam int unsigned AXL_BEAT_IDX_W  = 3;
+  localparam int unsigned AXL_HASH_MASK_W = 32;  // one mask per bank-index bit, over LA[b+31:b]
+  localparam int unsigned AXL_SYND_W      = 8;   // error log syndrome field
+
+  // Request crossbar and response queue depths (designer's choice, fixed for all points)
+  localparam int unsigned AXL_VOQ_DEPTH   = 2;   // per (port, bank) queue, credits per port
+  localparam int unsigned AXL_BANK_IQ_DEPTH = 2; // bank demand input queue, credits to xbar
+
+  // Reset values
+  localparam logic [AXL_HASH_MASK_W-1:0] AXL_HASH_MASK0_RST = 32'h8421_0842;
+  localparam logic [AXL_HASH_MASK_W-1:0] AXL_HASH_MASK1_RST = 32'h1084_2108;
+  localparam logic [AXL_PA_W-1:0]        AXL_SP_BASE_RST    = 40'hFF_0000_0000;
+  localparam logic [7:0]                 AXL_AGING_RST      = 8'd64;
+  localparam logic [3:0]                 AXL_QOS_WEIGHT_RST = 4'd1;
+
+  // ---------------------------------------------------------------------------------------------
+  // Configuration record and presets
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    int unsigned num_banks;      // 1, 2 or 4
+    int unsigned num_ways;       // power of two, 2 to 16
+    int unsigned sets_per_bank;  // power of two
+    int unsigned num_ports;      // requester ports, 1 to 4
+    int unsigned port_data_w;    // 64 or 128
+    int unsigned num_mports;     // manager ports, 1 or 2
+    int unsigned mem_data_w;     // 64 or 128
+    int unsigned num_mshr;       // per bank, 2 to 16
+    int unsigned num_wb;         // write-back entries per bank, 1 to 8
+    int unsigned num_streams;    // prefetch streams, 1 to 16
+    int unsigned pf_budget;      // prefetch line budget
+    int unsigned num_parts;      // partitions, 1 to 8
+  } axl_cfg_t;
+
+  localparam axl_cfg_t AXL_CFG_GATEWAY = '{
+    num_banks: 4, num_ways: 16, sets_per_bank: 256, num_ports: 4, port_data_w: 128,
+    num_mports: 2, mem_data_w: 128, num_mshr: 16, num_wb: 8, num_streams: 16, pf_budget: 64,
+    num_parts: 8
+  };
+  localparam axl_cfg_t AXL_CFG_CONTROLLER = '{
+    num_banks: 1, num_ways: 4, sets_per_bank: 64, num_ports: 2, port_data_w: 64,
+    num_mports: 1, mem_data_w: 64, num_mshr: 4, num_wb: 2, num_streams: 2, pf_budget: 8,
+    num_parts: 2
+  };
+  localparam axl_cfg_t AXL_CFG_MIDPOINT = '{
+    num_banks: 2, num_ways: 8, sets_per_bank: 128, num_ports: 3, port_data_w: 128,
+    num_mports: 1, mem_data_w: 128, num_mshr: 8, num_wb: 4, num_streams: 4, pf_budget: 16,
+    num_parts: 4
+  };
+
+  // Preset by name: "gateway", "controller", "midpoint"; an unknown name gives Gateway and is
+  // rejected by the elaboration check of the top level.
+  function automatic axl_cfg_t axl_preset(string name);
+    if (name == "controller") return AXL_CFG_CONTROLLER;
+    if (name == "midpoint") return AXL_CFG_MIDPOINT;
+    return AXL_CFG_GATEWAY;
+  endfunction
+
+  function automatic bit axl_preset_known(string name);
+    return (name == "gateway") || (name == "controller") || (name == "midpoint");
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Derived widths. Index widths of a one-entry resource are 0; signals use axl_w() for width 1.
+  // ---------------------------------------------------------------------------------------------
+  function automatic int unsigned axl_log2(int unsigned n);
+    return (n <= 1) ? 0 : $clog2(n);
+  endfunction
+
+  function automatic int unsigned axl_w(int unsigned n);  // width of an index over n entries
+    return (n <= 1) ? 1 : $clog2(n);
+  endfunction
+
+  // SECDED check bits for k data bits: Hamming bits r with 2^r >= k + r + 1, plus overall parity.
+  function automatic int unsigned axl_secded_check_w(int unsigned k);
+    int unsigned r;
+    r = 1;
+    while ((1 << r) < (k + r + 1)) r++;
+    return r + 1;
+  endfunction
+
+  function automatic int unsigned axl_bank_bits(axl_cfg_t c);
+    return axl_log2(c.num_banks);
+  endfunction
+
+  function automatic int unsigned axl_set_bits(axl_cfg_t c);
+    return axl_log2(c.sets_per_bank);
+  endfunction
+
+  function automatic int unsigned axl_tag_bits(axl_cfg_t c);
+    return AXL_LA_W - axl_bank_bits(c) - axl_set_bits(c);
+  endfunction
+
+  function automatic longint unsigned axl_capacity(axl_cfg_t c);
+    return longint'(c.num_banks) * c.sets_per_bank * c.num_ways * AXL_LINE_BYTES;
+  endfunction
+
+  function automatic int unsigned axl_port_beats(axl_cfg_t c);  // R/W beats in a line
+    return AXL_LINE_W / c.port_data_w;
+  endfunction
+
+  function automatic int unsigned axl_mem_beats(axl_cfg_t c);   // manager beats in a line
+    return AXL_LINE_W / c.mem_data_w;
+  endfunction
+
+  function automatic int unsigned axl_banks_per_mport(axl_cfg_t c);
+    return c.num_banks / c.num_mports;
+  endfunction
+
+  // Legal-parameter check used by the top level's elaboration assertion (architecture,
+  // Parameters and configurations).
+  function automatic bit axl_cfg_legal(axl_cfg_t c);
+    bit ok;
+    ok = 1'b1;
+    ok &= (c.num_banks == 1) || (c.num_banks == 2) || (c.num_banks == 4);
+    ok &= (c.num_ways >= 2) && (c.num_ways <= 16) && ((c.num_ways & (c.num_ways - 1)) == 0);
+    ok &= (c.sets_per_bank >= 2) && (c.sets_per_bank <= AXL_MAX_SETS);
+    ok &= ((c.sets_per_bank & (c.sets_per_bank - 1)) == 0);
+    ok &= (axl_capacity(c) >= 64'd16384) && (axl_capacity(c) <= 64'd1048576);
+    ok &= (c.num_ports >= 1) && (c.num_ports <= AXL_MAX_PORTS);
+    ok &= (c.port_data_w == 64) || (c.port_data_w == 128);
+    ok &= (c.mem_data_w == 64) || (c.mem_data_w == 128);
+    ok &= (c.num_mports >= 1) && (c.num_mports <= AXL_MAX_MPORTS);
+    ok &= (c.num_mports <= c.num_banks) && ((c.num_banks % c.num_mports) == 0);
+    ok &= (c.num_mshr >= 2) && (c.num_mshr <= AXL_MAX_MSHR);
+    ok &= (c.num_wb >= 1) && (c.num_wb <= AXL_MAX_WB);
+    ok &= (c.num_streams >= 1) && (c.num_streams <= 16);
+    ok &= (c.pf_budget >= c.num_streams) && (c.pf_budget <= 64);
+    ok &= (c.num_parts >= 1) && (c.num_parts <= AXL_MAX_PARTS);
+    return ok;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI encodings
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [AXL_RESP_W-1:0] {
+    AXL_RESP_OKAY   = 2'b00,
+    AXL_RESP_EXOKAY = 2'b01,
+    AXL_RESP_SLVERR = 2'b10,
+    AXL_RESP_DECERR = 2'b11
+  } axl_resp_e;
+
+  typedef enum logic [AXL_BURST_W-1:0] {
+    AXL_BURST_FIXED = 2'b00,
+    AXL_BURST_INCR  = 2'b01,
+    AXL_BURST_WRAP  = 2'b10,
+    AXL_BURST_RSVD  = 2'b11
+  } axl_burst_e;
+
+  // AWATOP[5:4]: 00 none, 01 AtomicStore, 10 AtomicLoad, 11 Swap (000) or Compare (001)
+  localparam logic [1:0] AXL_ATOP_NONE  = 2'b00;
+  localparam logic [1:0] AXL_ATOP_STORE = 2'b01;
+  localparam logic [1:0] AXL_ATOP_LOAD  = 2'b10;
+  localparam logic [5:0] AXL_ATOP_SWAP  = 6'b110000;
+  localparam logic [5:0] AXL_ATOP_CMP   = 6'b110001;
+
+  // AxUSER hint field
+  typedef enum logic [AXL_HINT_W-1:0] {
+    AXL_HINT_DEFAULT = 2'd0,
+    AXL_HINT_NOPF    = 2'd1,
+    AXL_HINT_STREAM  = 2'd2,
+    AXL_HINT_RSVD    = 2'd3
+  } axl_hint_e;
+
+  // Address channel payload of a subordinate port (AR or AW; atop is zero on AR)
+  typedef struct packed {
+    logic [AXL_ID_W-1:0]    id;
+    logic [AXL_PA_W-1:0]    addr;
+    logic [AXL_LEN_W-1:0]   len;
+    logic [AXL_SIZE_W-1:0]  size;
+    axl_burst_e             burst;
+    logic                   lock;
+    logic [AXL_CACHE_W-1:0] cache;
+    logic [AXL_PROT_W-1:0]  prot;
+    logic [AXL_QOS_W-1:0]   qos;
+    logic [AXL_USER_W-1:0]  user;
+    logic [AXL_ATOP_W-1:0]  atop;
+  } axl_ax_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Line requests: port front end -> request crossbar -> bank (credited, see Interfaces)
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    AXL_OP_READ   = 2'd0,  // read a line, respond on the read data link
+    AXL_OP_WRITE  = 2'd1,  // write bytes of a line under a byte mask, respond on the ack link
+    AXL_OP_ATOMIC = 2'd2,  // atomic on one operand of the line, respond on ack (and read) links
+    AXL_OP_RSVD   = 2'd3
+  } axl_req_op_e;
+
+  typedef struct packed {
+    axl_req_op_e                 op;
+    logic [AXL_LA_W-1:0]         la;         // line address
+    logic [AXL_PORT_IDX_W-1:0]   port;       // requester port
+    logic [AXL_ROB_IDX_W-1:0]    rob_slot;   // reorder buffer slot (read, atomic with return)
+    logic [AXL_WTRK_IDX_W-1:0]   wtrk;       // write tracker (write, atomic)
+    logic [AXL_OFFSET_W-1:0]     offset;     // first byte: critical word, atomic operand
+    logic [AXL_SIZE_W-1:0]       size;       // atomic operand size (log2 bytes)
+    logic [AXL_ATOP_W-1:0]       atop;       // atomic operation (op == AXL_OP_ATOMIC)
+    logic [AXL_QOS_W-1:0]        qos;
+    logic [AXL_PART_W-1:0]       part;       // partition, already folded to a legal ID
+    axl_hint_e                   hint;
+    logic                        alloc;      // allocate on miss (AxCACHE[3:2] != 0)
+    logic                        excl;       // exclusive access
+    logic [AXL_EXCL_IDX_W-1:0]   excl_slot;  // reservation slot of the port
+    logic                        scratch;    // scratchpad window access (set, way are direct)
+    logic [AXL_WAY_IDX_W-1:0]    sp_way;     // scratchpad way (scratch == 1)
+  } axl_req_t;
+
+  // Write data of a line request: carried in the same queue entry as its command.
+  typedef struct packed {
+    logic [AXL_LINE_W-1:0]     data;
+    logic [AXL_LINE_BYTES-1:0] mask;  // byte enables; all ones is a full-line write
+  } axl_wline_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Responses: bank -> response crossbar -> port front end
+  // ---------------------------------------------------------------------------------------------
+  // Read data, a half line per transfer. A bank presents halves of its response queue head;
+  // the response crossbar grants one half per port per cycle.
+  typedef struct packed {
+    logic [AXL_PORT_IDX_W-1:0] port;
+    logic [AXL_ROB_IDX_W-1:0]  rob_slot;
+    logic                      half;   // 0: bytes 0-31, 1: bytes 32-63
+    axl_resp_e                 resp;
+    logic [AXL_HALF_W-1:0]     data;
+  } axl_rdata_t;
+
+  // Write (and atomic) completion
+  typedef struct packed {
+    logic [AXL_PORT_IDX_W-1:0] port;
+    logic [AXL_WTRK_IDX_W-1:0] wtrk;
+    axl_resp_e                 resp;   // OKAY, EXOKAY, SLVERR, DECERR
+  } axl_wack_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Bank <-> memory-side manager (valid/ready with registered valid, see Interfaces)
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [AXL_MSHR_IDX_W-1:0] mshr;       // MSHR index within the bank
+    logic [AXL_LA_W-1:0]       la;
+    logic [AXL_BEAT_IDX_W-1:0] crit_beat;  // first manager beat of the WRAP burst
+    logic [AXL_PART_W-1:0]     part;
+  } axl_mem_rd_t;
+
+  typedef struct packed {
+    logic [AXL_WB_IDX_W-1:0]   wb;         // eviction buffer index within the bank
+    logic [AXL_LA_W-1:0]       la;
+    logic [AXL_PART_W-1:0]     part;
+  } axl_mem_wr_t;
+
+  typedef struct packed {
+    logic [AXL_MSHR_IDX_W-1:0] mshr;
+    axl_resp_e                 resp;
+    logic                      last;
+  } axl_fill_hdr_t;  // with fill data of mem_data_w bits, one beat a cycle, always accepted
+
+  typedef struct packed {
+    logic [AXL_WB_IDX_W-1:0]   wb;
+    axl_resp_e                 resp;
+  } axl_wb_resp_t;   // write-back B, always accepted
+
+  // ---------------------------------------------------------------------------------------------
+  // Line state in a tag entry (under the tag's check bits)
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic                  valid;
+    logic                  dirty;
+    logic                  fill_pending;  // victim way reserved by an MSHR; tag is the new line
+    logic                  poisoned;      // uncorrectable data in a dirty line: reads SLVERR
+    logic                  prefetched;    // filled by a prefetch, not yet hit by demand
+    logic [AXL_PART_W-1:0] part;
+  } axl_line_state_t;
+  localparam int unsigned AXL_STATE_W = $bits(axl_line_state_t);  // 8
+
+  // ---------------------------------------------------------------------------------------------
+  // Prefetcher, maintenance and scrubber links of a bank (S0 inputs and event outputs)
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    AXL_PF_EVT_MISS      = 2'd0,  // demand miss
+    AXL_PF_EVT_HIT_PF    = 2'd1,  // first demand hit on a prefetched line
+    AXL_PF_EVT_HIT_INFL  = 2'd2,  // demand hit on an in-flight prefetch
+    AXL_PF_EVT_RSVD      = 2'd3
+  } axl_pf_evt_e;
+
+  typedef struct packed {
+    axl_pf_evt_e           kind;
+    logic [AXL_LA_W-1:0]   la;
+    logic [AXL_PART_W-1:0] part;
+    axl_hint_e             hint;
+  } axl_pf_evt_t;
+
+  typedef struct packed {
+    logic [AXL_LA_W-1:0]   la;
+    logic [AXL_PART_W-1:0] part;
+  } axl_pf_req_t;
+
+  typedef enum logic [1:0] {
+    AXL_MNT_CLEAN     = 2'd0,
+    AXL_MNT_INVAL     = 2'd1,
+    AXL_MNT_CLEAN_INV = 2'd2,
+    AXL_MNT_RSVD      = 2'd3
+  } axl_mnt_kind_e;
+
+  typedef enum logic [1:0] {
+    AXL_MNT_BY_LINE = 2'd0,  // one line address: tag compare over the set
+    AXL_MNT_BY_WAY  = 2'd1,  // one set and way
+    AXL_MNT_BY_PART = 2'd2,  // every way of a set whose line belongs to a partition
+    AXL_MNT_BY_SET  = 2'd3   // every way of a set
+  } axl_mnt_sel_e;
+
+  typedef struct packed {
+    axl_mnt_kind_e              kind;
+    axl_mnt_sel_e               sel;
+    logic [AXL_LA_W-1:0]        la;
+    logic [AXL_SET_IDX_W-1:0]   set;
+    logic [AXL_WAY_IDX_W-1:0]   way;
+    logic [AXL_PART_W-1:0]      part;
+    logic                       zero;   // write zero data with valid check bits (scratchpad)
+  } axl_mnt_op_t;
+
+  typedef struct packed {
+    logic [AXL_SET_IDX_W-1:0] set;
+    logic [AXL_WAY_IDX_W-1:0] way;
+  } axl_scrub_req_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // ECC error events (bank, scrubber, manager) -> error log
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    AXL_ERR_DATA_CE = 3'd0,  // correctable data error, corrected in place
+    AXL_ERR_DATA_UE = 3'd1,  // uncorrectable data error
+    AXL_ERR_TAG_CE  = 3'd2,  // correctable tag error
+    AXL_ERR_TAG_UE  = 3'd3,  // uncorrectable tag error, way invalidated
+    AXL_ERR_WB      = 3'd4,  // write-back answered with an error downstream
+    AXL_ERR_FILL    = 3'd5,  // fill answered with an error downstream
+    AXL_ERR_RSVD6   = 3'd6,
+    AXL_ERR_RSVD7   = 3'd7
+  } axl_err_kind_e;
+
+  typedef struct packed {
+    axl_err_kind_e             kind;
+    logic [AXL_BANK_IDX_W-1:0] bank;
+    logic [AXL_SET_IDX_W-1:0]  set;
+    logic [AXL_WAY_IDX_W-1:0]  way;
+    logic [AXL_WORD_IDX_W-1:0] word;
+    logic [AXL_LA_W-1:0]       la;
+    logic [AXL_SYND_W-1:0]     syndrome;
+  } axl_err_evt_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Bank-internal links: MSHR file
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    AXL_TGT_NONE  = 2'd0,  // prefetch: no requester waits
+    AXL_TGT_READ  = 2'd1,  // read: the line is forwarded to a reorder buffer slot
+    AXL_TGT_WRITE = 2'd2,  // write: bytes merged into the line buffer, acknowledged at FILL
+    AXL_TGT_RSVD  = 2'd3
+  } axl_tgt_kind_e;
+
+  typedef struct packed {
+    axl_tgt_kind_e             kind;
+    logic [AXL_PORT_IDX_W-1:0] port;
+    logic [AXL_ROB_IDX_W-1:0]  rob_slot;
+    logic [AXL_WTRK_IDX_W-1:0] wtrk;
+    logic                      half;      // critical half of a read target
+  } axl_mshr_tgt_t;
+
+  typedef struct packed {
+    logic [AXL_LA_W-1:0]       la;
+    logic [AXL_WAY_IDX_W-1:0]  way;       // victim way, tag already rewritten fill-pending
+    logic                      allocate;  // 0: no way was allowed, the line is not kept
+    logic [AXL_PART_W-1:0]     part;
+    logic                      prefetch;  // allocated by a prefetch (target kind none)
+    logic                      full_line; // a whole-line write: no refill
+    logic [AXL_BEAT_IDX_W-1:0] crit_beat; // first manager beat of the refill
+    axl_mshr_tgt_t             tgt;       // primary target
+  } axl_mshr_alloc_t;
+
+  typedef enum logic {
+    AXL_MOP_FWD  = 1'b0,  // forward one half of the line buffer to the read target
+    AXL_MOP_FILL = 1'b1   // write the line and its state, answer the write target, free
+  } axl_mshr_op_kind_e;
+
+  typedef struct packed {
+    axl_mshr_op_kind_e         kind;
+    logic [AXL_MSHR_IDX_W-1:0] mshr;
+    logic                      half;
+  } axl_mshr_op_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Error log contents (error log -> register block)
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic                      valid;     // first error captured since the last clear
+    axl_err_evt_t              first;     // the first error: kind, location, address, syndrome
+    logic [15:0]               ce_count;  // correctable errors, saturating
+    logic [15:0]               ue_count;  // uncorrectable and downstream errors, saturating
+    logic                      overflow;  // an error arrived while the log held one
+  } axl_err_log_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Register block -> units: configuration (core domain, registered, quasi-static)
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0]   hash_mask;     // per bank-index bit
+    logic [AXL_MAX_PORTS-1:0][3:0]                     qos_weight;    // WRR weight per port
+    logic [7:0]                                        aging_limit;   // cycles before promotion
+    logic [AXL_MAX_PARTS-1:0][AXL_MAX_WAYS-1:0]        part_way_mask; // allocation ways
+    logic [AXL_PA_W-1:0]                               sp_base;       // scratchpad aperture
+    logic [AXL_WAY_CNT_W-1:0]                          sp_ways;       // open scratchpad ways
+    logic [AXL_MSHR_IDX_W:0]                           pf_mshr_reserve;
+    logic                                              pf_enable;
+    logic [15:0]                                       scrub_interval; // 0: scrubber off
+    logic [1:0]                                        inj_tag_bits;  // 1 or 2: inject once
+    logic [1:0]                                        inj_data_bits;
+  } axl_reg_cfg_t;
+
+  // Units -> register block: status and event pulses (core domain)
+  typedef struct packed {
+    logic [AXL_MAX_BANKS-1:0] bank_init_done;  // tag initialization walk finished
+    logic [AXL_MAX_BANKS-1:0] bank_valid_any;  // bank holds at least one valid line
+    logic [AXL_MAX_BANKS-1:0] evt_hit;         // demand hit (pulse)
+    logic [AXL_MAX_BANKS-1:0] evt_miss;        // demand miss (pulse)
+    logic [AXL_MAX_BANKS-1:0] evt_evict;       // dirty victim written back (pulse)
+    logic [AXL_MAX_BANKS-1:0] evt_inj_tag_done;   // a tag error injection was applied
+    logic [AXL_MAX_BANKS-1:0] evt_inj_data_done;  // a data error injection was applied
+  } axl_unit_status_t;
+
+endpackage
