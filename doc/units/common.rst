@@ -1,0 +1,274 @@
+Common cells (``rtl/common``)
+=============================
+
+The common cells are the only place where the design stores data in RAM, crosses a clock or
+reset domain, or gates a clock; every unit builds its queues, arbiters, credit counters and ECC
+from them. Port lists are those of the Interfaces chapter (Common cells). Every cell takes the
+assertion macros of ``axl_assert.svh``; parameters are checked at elaboration.
+
+Queues and flow control
+-----------------------
+
+``axl_fifo`` (``T``, ``Depth``)
+  Flop-based ring of ``Depth`` entries of any type, with read and write pointers and a fill
+  counter (``count_o``, 0 to ``Depth``). ``data_o`` is the head and is valid while ``empty_o``
+  is low. A push is visible at ``data_o`` the cycle after it, also into an empty FIFO (there is
+  no bypass from ``data_i``); a pop shows the next entry the next cycle. ``push_i`` is legal
+  only while ``full_o`` is low and ``pop_i`` only while ``empty_o`` is low, also when the other
+  operation happens in the same cycle: a full FIFO cannot take a push together with a pop.
+  Illegal operations are dropped and fire the assertions ``a_no_push_full`` and
+  ``a_no_pop_empty``. ``Depth`` 1 is supported. Only control state (pointers, count) is reset.
+
+``axl_fifo_ram`` (``Width``, ``Depth``)
+  The same interface and rules as ``axl_fifo`` for logic vectors, with the words kept in an
+  ``axl_ram_1r1w`` of ``Depth`` words and a two-register output stage. A push goes straight to
+  the output stage while the RAM holds nothing and the stage has room; otherwise it is written
+  to the RAM. The RAM is read ahead whenever the stage, counting a read in flight, has room.
+  While the RAM holds words the stage holds two (one of which may be in flight), so the head is
+  always in a register and a pop every cycle never meets a bubble. Latency: a push into an
+  empty FIFO is visible the next cycle. ``Depth`` is at least 4; the RAM has ``Depth`` words,
+  two more than it can ever hold, so that a power-of-two depth maps onto macros without waste.
+
+``axl_skid`` (``T``)
+  Two-entry skid buffer on a valid/ready link: an output register and a skid register.
+  ``in_ready_o`` is registered (the skid register is empty), so there is no combinational path
+  from ``out_ready_i`` to ``in_ready_o``. One cycle of latency, one transfer per cycle while
+  the output is not stalled. ``out_valid_o`` and ``out_data_o`` stay stable until taken
+  (assertion ``a_out_stable``).
+
+``axl_credit_cnt`` (``Max``)
+  Sender-side credit counter, reset to ``Max`` (the receiving queue is empty). ``take_i`` (a
+  send) decrements, ``give_i`` (a returned credit) increments, both together keep the count.
+  ``avail_o`` = count above zero, registered. Assertions: no take at zero, no give at ``Max``
+  (a give at ``Max`` is illegal even with a take in the same cycle, as the receiver cannot have
+  popped an entry of a queue that was empty), count within 0 to ``Max``.
+
+Arbiters and encoders
+---------------------
+
+``axl_rr_arb`` (``N``)
+  Round-robin arbiter. The grant is combinational from ``req_i`` and a registered mask of the
+  requesters after the last taken grant: the first requester above the last one wins, else the
+  lowest requester. The mask moves only with ``advance_i`` (the grant was taken this cycle), so
+  a grant that is not taken stays with the same requester. ``gnt_o`` one-hot (zero without
+  requests), ``gnt_idx_o`` its index, ``valid_o`` any request. Assertions: grant one-hot, only
+  to a requester, present whenever there is a request.
+
+``axl_wrr_arb`` (``N``)
+  The crossbar arbiter: aging first, then QoS, then weighted round-robin.
+
+  * Aging: a counter per requester counts the cycles its request has waited without a taken
+    grant (cleared when the request drops or its grant is taken; nine bits, saturating). A
+    request is aged when its counter exceeds ``aging_limit_i``, that is after waiting
+    ``aging_limit_i + 1`` cycles; the lowest-index aged requester wins. A limit of 255 still
+    promotes, after 256 cycles.
+  * QoS: otherwise only the requesters of the highest ``qos_i`` among the requests compete.
+  * Weighted round-robin among those: the last requester granted by this stage keeps the grant
+    for up to ``weight_i`` grants in a row (weight 0 counts as 1); after that, or when it no
+    longer competes, the pointer moves to the next competing requester above it (wrapping).
+    Over many cycles with all requesting at one QoS level, requester ``i`` receives
+    ``weight_i / sum(weight)`` of the grants, in runs of ``weight_i``.
+
+  The grant is combinational from the inputs and registered state (age counters, last winner,
+  its run length); the state advances only with ``advance_i``. A grant won by aging does not
+  change the round-robin state. Assertions as for ``axl_rr_arb``.
+
+``axl_onehot_enc``, ``axl_prio_enc``, ``axl_popcount`` (``N``)
+  Combinational. ``axl_onehot_enc``: index of the set bit, an OR tree per index bit (the input
+  must be one-hot or zero; the driver of the vector carries the one-hot assertion, as the cell
+  has no clock). ``axl_prio_enc``: lowest set index (``req & -req``, then the one-hot encoder)
+  and ``valid_o``. ``axl_popcount``: number of set bits, a balanced adder tree of ``log2 N``
+  levels.
+
+SECDED (``axl_secded_enc``, ``axl_secded_dec``)
+-----------------------------------------------
+
+Extended Hamming code over ``DataW`` data bits with ``axl_secded_check_w(DataW)`` check bits:
+``R`` Hamming bits plus one overall parity bit (8 check bits for 64 data bits, 7 for the 32- to
+57-bit tag entries). Data bit ``i`` takes Hamming position ``pos(i)``, the ``(i+1)``-th
+position that is not a power of two; Hamming bit ``j`` (position ``2^j``) is the XOR of the data
+bits whose position has bit ``j`` set; the parity bit makes the whole codeword's XOR zero.
+``code = {parity, hamming[R-1:0], data}``, so the data field of a stored word is the data
+itself.
+
+The decoder recomputes the Hamming bits and the overall parity.
+``syndrome_o = {parity error, recomputed Hamming bits XOR stored ones}``:
+
+==========================================  =====  =====  ===============================
+syndrome                                    ce_o   ue_o   data_o
+==========================================  =====  =====  ===============================
+zero                                        0      0      as stored
+parity error, Hamming part names a position 1      0      data bit at that position flipped
+                                                          (none if it names a check bit)
+parity error, Hamming part above the last   0      1      as stored (three or more errors)
+position in use
+no parity error, Hamming part nonzero       0      1      as stored (two errors)
+==========================================  =====  =====  ===============================
+
+Both cells are combinational: each check bit is a balanced XOR tree over about ``DataW / 2``
+inputs and the parity one over ``DataW + R`` (seven levels of two-input XOR for 64 bits); the
+correction is a compare of the Hamming syndrome with each bit's constant position. The decoder
+fits in a 2 ns stage; a stage that also reads the array before it should register the RAM output
+first, as the bank pipeline does (S3 reads, S4 corrects).
+
+RAM wrappers (``axl_ram_sp``, ``axl_ram_1r1w``)
+-----------------------------------------------
+
+Synchronous RAMs of ``Depth`` words of ``Width`` bits with one write enable per column of
+``ColW`` bits (``Width`` a multiple of ``ColW`` and ``Depth`` at least 2, checked at
+elaboration; ``Depth`` need not be a power of two, an assertion checks the addresses). Contents
+are not reset and nothing initializes them; simulation starts them from random values
+(``--x-initial unique``), so a unit that needs defined contents writes them itself.
+
+``axl_ram_sp``
+  One port. ``en_i && we_i`` writes the columns selected by ``be_i``; ``en_i && !we_i`` reads.
+  Read data appears at ``rdata_o`` the cycle after the read and is held until the next read.
+
+``axl_ram_1r1w``
+  One read port and one write port in the same clock. ``re_i`` reads ``raddr_i`` (data the next
+  cycle, held until the next read); ``we_i`` writes the columns selected by ``wbe_i``. A read of
+  the address written in the same cycle returns the old word (read before write); a unit that
+  needs the new word forwards it itself.
+
+Technology mapping
+~~~~~~~~~~~~~~~~~~
+
+Without ``AXL_ASAP7`` both wrappers are behavioral arrays, one per column, which Yosys keeps as
+memories. With ``AXL_ASAP7`` defined (layout flow and netlist test):
+
+* Arrays of 4,096 bits or fewer stay behavioral and are synthesized into flops (the flow's
+  memory limit).
+* Larger single-port arrays are tiled onto the ASAP7 ``fakeram7`` macros. The macros have no
+  write mask, so each column is tiled on its own: ``ceil(ColW / macro width)`` slices side by
+  side and ``ceil(Depth / macro depth)`` banks selected by the upper address bits. For each
+  array the wrapper picks, at elaboration, the macro of least total area (LEF size) among
+  ``fakeram7_256x256``, ``fakeram7_2048x39``, ``fakeram7_256x32``, ``fakeram7_128x64`` and
+  ``fakeram7_64x256``. A macro is enabled (``ce_in``) on a read of its bank, or on a write of
+  its bank whose column enable is set.
+* Larger one-read one-write arrays are tiled onto the ``fakeregfile`` macros
+  (``fakeregfile_128x64``, ``fakeregfile_64x64``, ``fakeregfile_32x46``, least area again). These
+  have a bit write mask (``wmask_in``), which the wrapper drives from the column enables, so the
+  whole word is cut into slices of the macro width regardless of columns. Both macro clocks are
+  ``clk_i``.
+* Unused macro bits (the last slice's padding) are written with zero and not read.
+* The macro outputs are only defined the cycle after a read (the platform's models drive them
+  undefined otherwise), so the wrappers keep a hold register behind the macros and select the
+  macro output only in the cycle after a read: read data stays valid until the next read, as in
+  the behavioral model. The select register and the bank-select register of the read are the
+  only logic after the macro output (one 2:1 multiplexer level, plus the bank multiplexer).
+
+The resulting mapping for the arrays of the architecture (data array column: one line per
+word, 72 bits; tag array: all ways of a set with their check bits; reorder buffer: a line per
+slot, written a half at a time):
+
+=========================  ===============  ================================  ========
+array                      shape            macros                            count
+=========================  ===============  ================================  ========
+data column, Gateway       4096 x 72        fakeram7_2048x39, 2 x 2           4
+data column, midpoint      1024 x 72        fakeram7_256x32, 3 x 4            12
+data column, Controller    256 x 72         fakeram7_256x32, 3 x 1            3
+tag array, Gateway         256 x 624 (39)   fakeregfile_128x64, 10 x 2        20
+tag array, midpoint        128 x 328 (41)   fakeregfile_128x64, 6 x 1         6
+tag array, Controller      64 x 172 (43)    fakeregfile_64x64, 3 x 1          3
+reorder buffer             32 x 512 (256)   fakeregfile_32x46, 12 x 1         12
+=========================  ===============  ================================  ========
+
+(shape: depth x width, column width in brackets; macros: slices x banks per column.) The
+data-array rows are per column; the bank has eight.
+
+Behavioral models of these eight macros, named as the macros and with the pins of the
+platform's Liberty files, are in ``rtl/common/asap7`` for simulation of the mapped wrappers and
+of the netlist. They write with ``we_in``/``wen_in`` (the register files under ``wmask_in``),
+read into a registered output that is undefined in cycles without a read, and start with random
+contents (from an ``initial`` block outside Verilator; Verilator randomizes them itself).
+
+Clocks, resets and crossings
+----------------------------
+
+``axl_clk_gate``
+  Clock gate: a latch, transparent while ``clk_i`` is low, holds ``en_i || test_en_i``, and
+  ``clk_o = clk_i && latch``. An enable changed in cycle ``n`` takes effect at the rising edge
+  that ends cycle ``n``; ``test_en_i`` opens the gate. With ``AXL_ASAP7`` the cell is the ASAP7
+  integrated clock gate ``ICGx1_ASAP7_75t_R`` (``CLK``, ``ENA`` = ``en_i``, ``SE`` =
+  ``test_en_i``, ``GCLK``); its simulation model is the platform's standard-cell model. The
+  behavioral latch is the design's only intended latch.
+
+``axl_sync`` (``Stages`` at least 2, ``ResetVal``)
+  ``Stages`` flops in series, asynchronously reset to ``ResetVal``. Output follows the input
+  after ``Stages`` to ``Stages + 1`` edges. The input must come from a register of its own
+  domain; a multi-bit value never crosses through parallel synchronizers (use
+  ``axl_cdc_hs``).
+
+``axl_reset_sync``
+  Asynchronous assertion, synchronous release: an ``axl_sync`` of two stages with input one and
+  reset value zero, reset by ``rst_ni``; ``rst_no`` falls with ``rst_ni`` without a clock and
+  rises on the second ``clk_i`` edge after ``rst_ni`` rises. With ``test_en_i`` high ``rst_no``
+  is ``rst_ni``.
+
+``axl_cdc_hs`` (``Width``)
+  Word transfer between two asynchronous domains by a four-phase request/acknowledge
+  handshake. Source: ``src_ready_o`` is high when idle (request low and acknowledge seen low);
+  on ``src_valid_i && src_ready_o`` the word is captured in a source register and the request
+  rises. The request crosses through an ``axl_sync``; the destination presents the held word on
+  ``dst_valid_o``/``dst_data_o`` until ``dst_ready_i``, then raises the acknowledge, which
+  crosses back through an ``axl_sync``; the source drops the request, the destination drops the
+  acknowledge when it sees the request low, and the source is idle again when it sees the
+  acknowledge low. The data register does not change from capture until the acknowledge
+  returns, and the destination samples it only after the request has passed two of its flops,
+  so the data path needs no synchronizer; the timing constraint for the path from the source
+  data register is a maximum delay of one destination clock period (a set_max_delay, not a false
+  path). The word reaches the destination two to three destination edges after its capture; the
+  next word can be accepted after the four phases, about three edges of each clock for each
+  direction twice (about 70 ns between a 100 MHz and a 500 MHz clock). Both resets
+  must be applied together, before traffic (they are, through the two reset synchronizers of the
+  top level). Assertions: source register stable while the request is high, destination valid
+  and data held until taken.
+
+Verification
+------------
+
+Unit testbenches in ``dv/unit/common`` (one top module each; files in ``files.f``, the macro
+models in ``files_asap7.f``; each is also run with ``AXL_ASAP7`` defined, which maps the larger
+arrays of ``tb_axl_fifo`` and ``tb_axl_ram`` onto the macro models):
+
+``tb_axl_fifo``
+  ``axl_fifo`` at depths 1, 2, 3, 8 and 16 with a struct payload and ``axl_fifo_ram`` at depths
+  4 and 64 (72 bits, onto ``fakeregfile_32x46`` with ``AXL_ASAP7``): 20,000 cycles of random
+  legal pushes and pops, in phases biased towards full and towards empty and (for
+  ``axl_fifo_ram``) a phase of push and pop every cycle; every cycle compares empty, full, count
+  and head with a queue model; each instance must have been full and empty at least ten times.
+
+``tb_axl_wrr_arb``
+  ``N`` = 4. Random requests, QoS, weights, aging limits and advances for 20,000 cycles, checked
+  every cycle against the test's own wait counters: grant one-hot, only to a requester, index
+  consistent, the lowest aged requester when one has waited past the limit, else a requester of
+  the highest QoS. Then three weight sets (including weight 0) with all requesting: shares over
+  10,000 grants within one percentage point of ``weight / sum``, every run exactly the weight,
+  the pointer moving to the next requester. Then QoS starvation without aging (the low-QoS
+  requesters never win in 200 cycles) and aging promotion with a limit of 10 (each low-QoS grant
+  after exactly 11 cycles of waiting).
+
+``tb_axl_secded``
+  ``DataW`` 64, 32 and 36. For all-zero, all-one and 104 random words: the code's data field is
+  the word; the clean code decodes with zero syndrome, no ``ce``, no ``ue``; every single-bit
+  flip of the codeword, data and check bits, is corrected with ``ce``. For the all-zero, all-one
+  and four random words every double flip gives ``ue`` and not ``ce``. Random triple flips,
+  with positions computed by the test from the code definition, give ``ue`` when the syndrome
+  names no position.
+
+``tb_axl_cdc_hs``
+  Two instances at once: 2.0 ns source to 10.3 ns destination and the reverse, 400 words each
+  with random source gaps and random destination ready. Every word arrives once, in order,
+  unchanged (queue model), valid and data hold while not ready, nothing arrives afterwards.
+
+``tb_axl_ram``
+  ``axl_ram_sp`` at 4096 x 72, 256 x 72, 64 x 128 (columns of 32), 512 x 256 (columns of 64)
+  and 16 x 8, ``axl_ram_1r1w`` at 256 x 624 (39), 32 x 512 (256), 64 x 172 (43) and 16 x 64
+  (16): every word written, then 6,000 random reads and column-masked writes against an array
+  model; read data checked the cycle after each read and in every later cycle until the next
+  read; for the 1R1W RAM one access in eight reads the word written in the same cycle and must
+  see the old word.
+
+``axl_rr_arb``, ``axl_credit_cnt``, ``axl_skid``, the encoders, ``axl_sync`` and
+``axl_reset_sync`` have no testbench of their own; they are covered by their assertions in the
+unit and top-level tests, and are candidates for the formal proofs of the small control blocks.

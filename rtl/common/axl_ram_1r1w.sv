@@ -1,0 +1,240 @@
+// -----------------------------------------------------------------------------------------------
+// axl_ram_1r1w -- one-read one-write synchronous RAM wrapper, Depth words of Width bits, write
+//                 enable per column of ColW bits.
+// Function : we_i writes the columns selected by wbe_i at waddr_i; re_i reads raddr_i. A read
+//            of the address written in the same cycle returns the old data (read before
+//            write). Contents are not reset. Behavioral array by default; with AXL_ASAP7 an
+//            array of more than 4,096 bits is tiled onto the ASAP7 fakeregfile macros (the
+//            cheapest by area): the word is cut into slices of the macro width and the column
+//            enables drive the macros' bit write mask, so columns may share a macro; depth
+//            beyond one macro is split into banks by the upper address bits. Smaller arrays
+//            stay as flops.
+// Latency  : read data at rdata_o one cycle after re_i, held until the next read.
+// Handshake: none; one read and one write per cycle.
+// -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
+module axl_ram_1r1w
+  import axl_pkg::*;
+#(
+  parameter int unsigned Width = 64,
+  parameter int unsigned Depth = 256,
+  parameter int unsigned ColW  = Width
+) (
+  input  logic                     clk_i,
+  // read port
+  input  logic                     re_i,
+  input  logic [$clog2(Depth)-1:0] raddr_i,
+  output logic [Width-1:0]         rdata_o,
+  // write port
+  input  logic                     we_i,
+  input  logic [Width/ColW-1:0]    wbe_i,
+  input  logic [$clog2(Depth)-1:0] waddr_i,
+  input  logic [Width-1:0]         wdata_i
+);
+
+  localparam int unsigned Cols = Width / ColW;
+
+  `AXL_ELAB_CHECK(g_chk_col, (ColW >= 1) && ((Width % ColW) == 0),
+                  "axl_ram_1r1w: Width must be a multiple of ColW")
+  `AXL_ELAB_CHECK(g_chk_depth, Depth >= 2, "axl_ram_1r1w: Depth must be at least 2")
+
+`ifdef AXL_ASAP7
+  localparam int unsigned AddrW = $clog2(Depth);
+  localparam int unsigned MaxFlopBits = 4096;  // larger arrays are refused as flops
+  localparam bit UseMacro = (Width * Depth) > MaxFlopBits;
+
+  // The macro choice below is only used when the array is tiled onto macros.
+  // verilator lint_off UNUSEDPARAM
+  // Macro kinds, widths, depths and areas (square nanometres / 1000, from the platform LEFs).
+  localparam int unsigned Kinds = 3;
+  localparam int unsigned K128x64 = 0;
+  localparam int unsigned K64x64 = 1;
+  localparam int unsigned K32x46 = 2;
+
+  function automatic int unsigned mac_w_f(int unsigned k);
+    case (k)
+      K128x64: return 64;
+      K64x64:  return 64;
+      default: return 46;
+    endcase
+  endfunction
+
+  function automatic int unsigned mac_d_f(int unsigned k);
+    case (k)
+      K128x64: return 128;
+      K64x64:  return 64;
+      default: return 32;
+    endcase
+  endfunction
+
+  function automatic longint unsigned mac_area_f(int unsigned k);
+    case (k)
+      K128x64: return 64'd280896;  // 8.36 x 33.6 um
+      K64x64:  return 64'd234080;  // 8.36 x 28.0 um
+      default: return 64'd102144;  // 6.08 x 16.8 um
+    endcase
+  endfunction
+
+  function automatic int unsigned ceil_div_f(int unsigned a, int unsigned b);
+    return (a + b - 1) / b;
+  endfunction
+
+  function automatic int unsigned pick_f(int unsigned width, int unsigned depth);
+    longint unsigned best_area;
+    longint unsigned area;
+    int unsigned     best;
+    best      = 0;
+    best_area = '1;
+    for (int unsigned k = 0; k < Kinds; k++) begin
+      area = longint'(ceil_div_f(width, mac_w_f(k))) * ceil_div_f(depth, mac_d_f(k)) *
+        mac_area_f(k);
+      if (area < best_area) begin
+        best_area = area;
+        best      = k;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int unsigned Kind = pick_f(Width, Depth);
+  localparam int unsigned MacW = mac_w_f(Kind);
+  localparam int unsigned MacD = mac_d_f(Kind);
+  localparam int unsigned MacAW = $clog2(MacD);
+  localparam int unsigned Slices = ceil_div_f(Width, MacW);
+  localparam int unsigned Banks = ceil_div_f(Depth, MacD);
+  localparam int unsigned BankW = axl_w(Banks);
+  localparam int unsigned PadW = Slices * MacW;
+  // verilator lint_on UNUSEDPARAM
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (!UseMacro) begin : g_flops
+    for (genvar c = 0; c < Cols; c++) begin : g_col
+      logic [ColW-1:0] mem_q [Depth];
+      logic [ColW-1:0] rdata_q;
+
+      always_ff @(posedge clk_i) begin : write_port
+        if (we_i && wbe_i[c]) begin
+          mem_q[waddr_i] <= wdata_i[c*ColW+:ColW];
+        end
+      end
+
+      // Non-blocking assignments: a read in the cycle of a write to its address sees old data.
+      always_ff @(posedge clk_i) begin : read_port
+        if (re_i) begin
+          rdata_q <= mem_q[raddr_i];
+        end
+      end
+
+      assign rdata_o[c*ColW+:ColW] = rdata_q;
+    end
+  end
+
+`ifdef AXL_ASAP7
+  if (UseMacro) begin : g_macro
+    logic [BankW-1:0]            rbank;
+    logic [BankW-1:0]            wbank;
+    logic [MacAW-1:0]            mac_raddr;
+    logic [MacAW-1:0]            mac_waddr;
+    logic [BankW-1:0]            rd_bank_q;
+    logic                        rd_fresh_q;  // macro outputs carry the previous cycle's read
+    logic [Width-1:0]            wmask;
+    logic [PadW-1:0]             wd_pad;
+    logic [PadW-1:0]             wm_pad;
+    logic [Banks-1:0][PadW-1:0]  rd_bank;
+    logic [Width-1:0]            rd_word;
+    logic [Width-1:0]            hold_q;
+
+    if (Banks > 1) begin : g_banked
+      assign rbank     = raddr_i[AddrW-1:MacAW];
+      assign wbank     = waddr_i[AddrW-1:MacAW];
+      assign mac_raddr = raddr_i[MacAW-1:0];
+      assign mac_waddr = waddr_i[MacAW-1:0];
+    end else begin : g_single
+      assign rbank     = '0;
+      assign wbank     = '0;
+      assign mac_raddr = MacAW'(raddr_i);
+      assign mac_waddr = MacAW'(waddr_i);
+    end
+
+    for (genvar c = 0; c < Cols; c++) begin : g_mask
+      assign wmask[c*ColW+:ColW] = {ColW{wbe_i[c]}};
+    end
+
+    assign wd_pad = PadW'(wdata_i);
+    assign wm_pad = PadW'(wmask);
+
+    always_ff @(posedge clk_i) begin : read_track
+      rd_fresh_q <= re_i;
+      if (re_i) begin
+        rd_bank_q <= rbank;
+      end
+    end
+
+    for (genvar b = 0; b < Banks; b++) begin : g_bank
+      logic ren;
+      logic wen;
+      assign ren = re_i && (rbank == BankW'(b));
+      assign wen = we_i && (wbank == BankW'(b));
+      for (genvar s = 0; s < Slices; s++) begin : g_slice
+        if (Kind == K128x64) begin : g_m
+          fakeregfile_128x64 u_mac (
+            .rclk     (clk_i),
+            .wclk     (clk_i),
+            .ren_in   (ren),
+            .raddr_in (mac_raddr),
+            .rdata_out(rd_bank[b][s*MacW+:MacW]),
+            .wen_in   (wen),
+            .waddr_in (mac_waddr),
+            .wdata_in (wd_pad[s*MacW+:MacW]),
+            .wmask_in (wm_pad[s*MacW+:MacW])
+          );
+        end else if (Kind == K64x64) begin : g_m
+          fakeregfile_64x64 u_mac (
+            .rclk     (clk_i),
+            .wclk     (clk_i),
+            .ren_in   (ren),
+            .raddr_in (mac_raddr),
+            .rdata_out(rd_bank[b][s*MacW+:MacW]),
+            .wen_in   (wen),
+            .waddr_in (mac_waddr),
+            .wdata_in (wd_pad[s*MacW+:MacW]),
+            .wmask_in (wm_pad[s*MacW+:MacW])
+          );
+        end else begin : g_m
+          fakeregfile_32x46 u_mac (
+            .rclk     (clk_i),
+            .wclk     (clk_i),
+            .ren_in   (ren),
+            .raddr_in (mac_raddr),
+            .rdata_out(rd_bank[b][s*MacW+:MacW]),
+            .wen_in   (wen),
+            .waddr_in (mac_waddr),
+            .wdata_in (wd_pad[s*MacW+:MacW]),
+            .wmask_in (wm_pad[s*MacW+:MacW])
+          );
+        end
+      end
+    end
+
+    assign rd_word = rd_bank[rd_bank_q][Width-1:0];
+
+    // The macro outputs are only defined the cycle after a read; hold them for later cycles.
+    always_ff @(posedge clk_i) begin : hold_reg
+      if (rd_fresh_q) begin
+        hold_q <= rd_word;
+      end
+    end
+
+    assign rdata_o = rd_fresh_q ? rd_word : hold_q;
+  end
+`endif
+
+  // Addresses within the array (Depth need not be a power of two). The RAM has no reset, so the
+  // checks are never disabled.
+  `AXL_ASSERT(a_raddr_range, re_i |-> (32'(raddr_i) < Depth), clk_i, 1'b1)
+  `AXL_ASSERT(a_waddr_range, we_i |-> (32'(waddr_i) < Depth), clk_i, 1'b1)
+
+endmodule

@@ -1,0 +1,240 @@
+// -----------------------------------------------------------------------------------------------
+// axl_ram_sp -- single-port synchronous RAM wrapper, Depth words of Width bits, write enable per
+//               column of ColW bits.
+// Function : en_i && we_i writes the columns selected by be_i at addr_i; en_i && !we_i reads.
+//            Contents are not reset. Behavioral array by default; with AXL_ASAP7 defined an
+//            array of more than 4,096 bits is tiled onto the ASAP7 single-port fakeram macros
+//            (the cheapest macro by area for the column width and depth): each column maps to
+//            its own macros, as the macros have no write mask, and depth beyond one macro is
+//            split into banks selected by the upper address bits. Smaller arrays stay as flops.
+// Latency  : read data at rdata_o one cycle after en_i && !we_i, held until the next read (a
+//            hold register behind the macros keeps it through writes and idle cycles).
+// Handshake: none; one access per cycle.
+// -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
+module axl_ram_sp
+  import axl_pkg::*;
+#(
+  parameter int unsigned Width = 72,
+  parameter int unsigned Depth = 4096,
+  parameter int unsigned ColW  = Width
+) (
+  input  logic                     clk_i,
+  // access
+  input  logic                     en_i,
+  input  logic                     we_i,
+  input  logic [Width/ColW-1:0]    be_i,
+  input  logic [$clog2(Depth)-1:0] addr_i,
+  input  logic [Width-1:0]         wdata_i,
+  output logic [Width-1:0]         rdata_o
+);
+
+  localparam int unsigned Cols = Width / ColW;
+
+  `AXL_ELAB_CHECK(g_chk_col, (ColW >= 1) && ((Width % ColW) == 0),
+                  "axl_ram_sp: Width must be a multiple of ColW")
+  `AXL_ELAB_CHECK(g_chk_depth, Depth >= 2, "axl_ram_sp: Depth must be at least 2")
+
+`ifdef AXL_ASAP7
+  localparam int unsigned AddrW = $clog2(Depth);
+  localparam int unsigned MaxFlopBits = 4096;  // larger arrays are refused as flops
+  localparam bit UseMacro = (Width * Depth) > MaxFlopBits;
+
+  // The macro choice below is only used when the array is tiled onto macros.
+  // verilator lint_off UNUSEDPARAM
+  // Macro kinds, widths, depths and areas (square nanometres / 1000, from the platform LEFs).
+  localparam int unsigned Kinds = 5;
+  localparam int unsigned K256x256 = 0;
+  localparam int unsigned K2048x39 = 1;
+  localparam int unsigned K256x32 = 2;
+  localparam int unsigned K128x64 = 3;
+  localparam int unsigned K64x256 = 4;
+
+  function automatic int unsigned mac_w_f(int unsigned k);
+    case (k)
+      K256x256: return 256;
+      K2048x39: return 39;
+      K256x32:  return 32;
+      K128x64:  return 64;
+      default:  return 256;
+    endcase
+  endfunction
+
+  function automatic int unsigned mac_d_f(int unsigned k);
+    case (k)
+      K256x256: return 256;
+      K2048x39: return 2048;
+      K256x32:  return 256;
+      K128x64:  return 128;
+      default:  return 64;
+    endcase
+  endfunction
+
+  function automatic longint unsigned mac_area_f(int unsigned k);
+    case (k)
+      K256x256: return 64'd2793000;  // 33.25 x 84.0 um
+      K2048x39: return 64'd3386978;  // 20.33 x 166.6 um
+      K256x32:  return 64'd351120;   // 8.36 x 42.0 um
+      K128x64:  return 64'd361152;   // 16.72 x 21.6 um
+      default:  return 64'd1556100;  // 33.25 x 46.8 um
+    endcase
+  endfunction
+
+  function automatic int unsigned ceil_div_f(int unsigned a, int unsigned b);
+    return (a + b - 1) / b;
+  endfunction
+
+  // Cheapest macro kind for one column of ColW bits by Depth words.
+  function automatic int unsigned pick_f(int unsigned colw, int unsigned depth);
+    longint unsigned best_area;
+    longint unsigned area;
+    int unsigned     best;
+    best      = 0;
+    best_area = '1;
+    for (int unsigned k = 0; k < Kinds; k++) begin
+      area = longint'(ceil_div_f(colw, mac_w_f(k))) * ceil_div_f(depth, mac_d_f(k)) * mac_area_f(k);
+      if (area < best_area) begin
+        best_area = area;
+        best      = k;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int unsigned Kind = pick_f(ColW, Depth);
+  localparam int unsigned MacW = mac_w_f(Kind);
+  localparam int unsigned MacD = mac_d_f(Kind);
+  localparam int unsigned MacAW = $clog2(MacD);
+  localparam int unsigned Slices = ceil_div_f(ColW, MacW);
+  localparam int unsigned Banks = ceil_div_f(Depth, MacD);
+  localparam int unsigned BankW = axl_w(Banks);
+  localparam int unsigned PadW = Slices * MacW;
+  // verilator lint_on UNUSEDPARAM
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (!UseMacro) begin : g_flops
+    for (genvar c = 0; c < Cols; c++) begin : g_col
+      logic [ColW-1:0] mem_q [Depth];
+      logic [ColW-1:0] rdata_q;
+
+      always_ff @(posedge clk_i) begin : write_port
+        if (en_i && we_i && be_i[c]) begin
+          mem_q[addr_i] <= wdata_i[c*ColW+:ColW];
+        end
+      end
+
+      always_ff @(posedge clk_i) begin : read_port
+        if (en_i && !we_i) begin
+          rdata_q <= mem_q[addr_i];
+        end
+      end
+
+      assign rdata_o[c*ColW+:ColW] = rdata_q;
+    end
+  end
+
+`ifdef AXL_ASAP7
+  if (UseMacro) begin : g_macro
+    logic [BankW-1:0] bank_sel;
+    logic [MacAW-1:0] mac_addr;
+    logic [BankW-1:0] rd_bank_q;
+    logic             rd_fresh_q;  // the macro outputs carry the read of the previous cycle
+
+    if (Banks > 1) begin : g_banked
+      assign bank_sel = addr_i[AddrW-1:MacAW];
+      assign mac_addr = addr_i[MacAW-1:0];
+    end else begin : g_single
+      assign bank_sel = '0;
+      assign mac_addr = MacAW'(addr_i);
+    end
+
+    always_ff @(posedge clk_i) begin : read_track
+      rd_fresh_q <= en_i && !we_i;
+      if (en_i && !we_i) begin
+        rd_bank_q <= bank_sel;
+      end
+    end
+
+    for (genvar c = 0; c < Cols; c++) begin : g_col
+      logic [PadW-1:0]             wd_pad;
+      logic [Banks-1:0][PadW-1:0]  rd_bank;
+      logic [ColW-1:0]             rd_col;
+      logic [ColW-1:0]             hold_q;
+
+      assign wd_pad = PadW'(wdata_i[c*ColW+:ColW]);
+
+      for (genvar b = 0; b < Banks; b++) begin : g_bank
+        logic ce;
+        assign ce = en_i && (bank_sel == BankW'(b)) && (!we_i || be_i[c]);
+        for (genvar s = 0; s < Slices; s++) begin : g_slice
+          if (Kind == K256x256) begin : g_m
+            fakeram7_256x256 u_mac (
+              .clk    (clk_i),
+              .ce_in  (ce),
+              .we_in  (we_i),
+              .addr_in(mac_addr),
+              .wd_in  (wd_pad[s*MacW+:MacW]),
+              .rd_out (rd_bank[b][s*MacW+:MacW])
+            );
+          end else if (Kind == K2048x39) begin : g_m
+            fakeram7_2048x39 u_mac (
+              .clk    (clk_i),
+              .ce_in  (ce),
+              .we_in  (we_i),
+              .addr_in(mac_addr),
+              .wd_in  (wd_pad[s*MacW+:MacW]),
+              .rd_out (rd_bank[b][s*MacW+:MacW])
+            );
+          end else if (Kind == K256x32) begin : g_m
+            fakeram7_256x32 u_mac (
+              .clk    (clk_i),
+              .ce_in  (ce),
+              .we_in  (we_i),
+              .addr_in(mac_addr),
+              .wd_in  (wd_pad[s*MacW+:MacW]),
+              .rd_out (rd_bank[b][s*MacW+:MacW])
+            );
+          end else if (Kind == K128x64) begin : g_m
+            fakeram7_128x64 u_mac (
+              .clk    (clk_i),
+              .ce_in  (ce),
+              .we_in  (we_i),
+              .addr_in(mac_addr),
+              .wd_in  (wd_pad[s*MacW+:MacW]),
+              .rd_out (rd_bank[b][s*MacW+:MacW])
+            );
+          end else begin : g_m
+            fakeram7_64x256 u_mac (
+              .clk    (clk_i),
+              .ce_in  (ce),
+              .we_in  (we_i),
+              .addr_in(mac_addr),
+              .wd_in  (wd_pad[s*MacW+:MacW]),
+              .rd_out (rd_bank[b][s*MacW+:MacW])
+            );
+          end
+        end
+      end
+
+      assign rd_col = rd_bank[rd_bank_q][ColW-1:0];
+
+      // The macro outputs are only defined the cycle after a read; hold them for later cycles.
+      always_ff @(posedge clk_i) begin : hold_reg
+        if (rd_fresh_q) begin
+          hold_q <= rd_col;
+        end
+      end
+
+      assign rdata_o[c*ColW+:ColW] = rd_fresh_q ? rd_col : hold_q;
+    end
+  end
+`endif
+
+  // Address within the array on every access (Depth need not be a power of two). The RAM has
+  // no reset, so the check is never disabled.
+  `AXL_ASSERT(a_addr_range, en_i |-> (32'(addr_i) < Depth), clk_i, 1'b1)
+
+endmodule

@@ -1,0 +1,73 @@
+// -----------------------------------------------------------------------------------------------
+// axl_rr_arb -- round-robin arbiter over N requesters.
+// Function : grants the first requester at or after the one following the last taken grant,
+//            wrapping around. The grant is combinational from req_i and the registered
+//            priority mask; the mask moves past the granted requester only with advance_i.
+// Latency  : grant combinational; priority update at the edge after advance_i.
+// Handshake: valid_o = any request. advance_i means the current grant was taken this cycle;
+//            a grant that is not taken keeps the priority, so the same requester keeps winning
+//            while it requests. gnt_o is one-hot (zero without requests), gnt_idx_o its index.
+// -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
+module axl_rr_arb
+  import axl_pkg::*;
+#(
+  parameter int unsigned N = 4
+) (
+  input  logic                clk_i,
+  input  logic                rst_ni,
+  // requests
+  input  logic [N-1:0]        req_i,
+  input  logic                advance_i,
+  // grant
+  output logic [N-1:0]        gnt_o,
+  output logic [axl_w(N)-1:0] gnt_idx_o,
+  output logic                valid_o
+);
+
+  `AXL_ELAB_CHECK(g_chk_n, N >= 1, "axl_rr_arb: N must be at least 1")
+
+  // mask_q[i] is set for the requesters after the last taken grant (all set after reset).
+  logic [N-1:0] mask_q;
+  logic [N-1:0] mask_d;
+  logic [N-1:0] req_hi;
+  logic [N-1:0] gnt_hi;
+  logic [N-1:0] gnt_lo;
+
+  assign req_hi = req_i & mask_q;
+  assign gnt_hi = req_hi & (~req_hi + 1'b1);
+  assign gnt_lo = req_i & (~req_i + 1'b1);
+  assign gnt_o  = (|req_hi) ? gnt_hi : gnt_lo;
+  assign valid_o = |req_i;
+
+  axl_onehot_enc #(
+    .N(N)
+  ) u_enc (
+    .onehot_i(gnt_o),
+    .idx_o   (gnt_idx_o)
+  );
+
+  // Requesters strictly above the granted one: ~((gnt << 1) - 1) restricted to N bits.
+  always_comb begin : mask_next
+    mask_d = mask_q;
+    if (advance_i && valid_o) begin
+      mask_d = ~((gnt_o << 1) - 1'b1);
+      mask_d = mask_d & ~gnt_o;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : mask_reg
+    if (!rst_ni) begin
+      mask_q <= '1;
+    end else begin
+      mask_q <= mask_d;
+    end
+  end
+
+  `AXL_ASSERT_ONEHOT0(a_gnt_onehot, gnt_o, clk_i, rst_ni)
+  `AXL_ASSERT(a_gnt_to_req, (gnt_o & ~req_i) == '0, clk_i, rst_ni)
+  `AXL_ASSERT(a_gnt_if_req, valid_o == (gnt_o != '0), clk_i, rst_ni)
+  `AXL_ASSERT_KNOWN(a_ctrl_known, {req_i, advance_i}, clk_i, rst_ni)
+
+endmodule
