@@ -248,7 +248,9 @@ a bank presents one half line of the head of its response queue; the crossbar's 
 round-robin arbiter grants one bank per port per cycle and registers the half into the port's
 output register (``rdata_valid``/``rdata`` to the front end, one half per cycle). A bank sends
 the critical half of a line first. A response may carry one half only (critical-word-first
-forwarding of a fill).
+forwarding of a fill). Every read line request is answered by exactly two half transfers, one
+per half, in either order (critical half first): the front end frees a reorder buffer slot only
+after both halves have landed, so a late half never lands in a reused slot.
 
 Write completion (``axl_wack_t``, valid/ready from bank to crossbar, always accepted by the
 port): one per write or atomic line request, per-port round-robin, registered output.

@@ -1,0 +1,1 @@
+// Controller point of the port front end unit test (+define+AXL_CONTROLLER): no extra files

@@ -1,0 +1,988 @@
+// -----------------------------------------------------------------------------------------------
+// tb_axl_port_fe -- self-checking unit test of the port front end.
+// Function : drives the AXI4 subordinate port with directed and random bursts (INCR, WRAP,
+//            FIXED, narrow, unaligned, 1 to 256 beats, exclusive, atomics, scratchpad window
+//            and aperture outside the window) and answers line requests with a behavioural
+//            bank model that keeps a byte memory, returns credits, and answers read halves and
+//            write completions after random delays, out of order across requests. Expected R
+//            data, response codes, R order within an ID, beat counts, RLAST and B come from the
+//            test's own reference byte memory, updated from the AXI write semantics. The bank
+//            model checks bank, scratchpad way, partition, hint, allocate and QoS of every line
+//            request and the credit limit. Directed checks: AR/AW held until init_done, read
+//            latency of 9 cycles from AR to the first R handshake, one R and one W beat per
+//            cycle on 256-beat bursts. Gateway, or Controller with +define+AXL_CONTROLLER.
+// Latency  : not applicable (testbench); a cycle watchdog ends a hang with TEST FAILED.
+// -----------------------------------------------------------------------------------------------
+module tb_axl_port_fe;
+  import axl_pkg::*;
+
+`ifdef AXL_CONTROLLER
+  parameter int CfgSel = 1;
+`else
+  parameter int CfgSel = 0;
+`endif
+
+  localparam axl_cfg_t Cfg = (CfgSel == 1) ? AXL_CFG_CONTROLLER : AXL_CFG_GATEWAY;
+  localparam int DW = Cfg.port_data_w;
+  localparam int DWB = DW / 8;
+  localparam int BusSize = $clog2(DWB);
+  localparam int NB = Cfg.num_banks;
+  localparam int BB = axl_bank_bits(Cfg);
+  localparam int SB = axl_set_bits(Cfg);
+  localparam int Ways = Cfg.num_ways;
+  localparam longint Cap = longint'(axl_capacity(Cfg));
+  localparam int SpWays = Ways / 2;
+  localparam longint Win = longint'(SpWays) * Cap / Ways;
+  localparam longint Page = 4096;
+  localparam longint SpBase = 64'h40_0000_0000;
+  localparam longint RBase = 64'h00_1000_0000;
+  localparam longint WBase = 64'h00_2000_0000;
+  localparam int WinPages = int'(Win / Page);
+  localparam int Watchdog = 3000000;
+  localparam int NumRd = 1500;
+  localparam int NumWr = 600;
+  localparam int NumAtom = 40;
+  localparam int LatTarget = 9;
+
+  // ---------------------------------------------------------------------------------------------
+  // Clock, reset, DUT
+  // ---------------------------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cyc = 0;
+  always #1 clk = ~clk;
+  always @(posedge clk) cyc <= cyc + 1;
+
+  logic                 awvalid;
+  logic                 awready;
+  axl_ax_t              aw;
+  logic                 wvalid;
+  logic                 wready;
+  logic [DW-1:0]        wdata;
+  logic [DWB-1:0]       wstrb;
+  logic                 wlast;
+  logic                 bvalid;
+  logic                 bready;
+  logic [AXL_ID_W-1:0]  bid;
+  axl_resp_e            bresp;
+  logic                 arvalid;
+  logic                 arready;
+  axl_ax_t              ar;
+  logic                 rvalid;
+  logic                 rready;
+  logic [AXL_ID_W-1:0]  rid;
+  logic [DW-1:0]        rdata;
+  axl_resp_e            rresp;
+  logic                 rlast;
+  axl_reg_cfg_t         cfg;
+  logic                 init_done;
+  logic                 req_valid;
+  logic [AXL_BANK_IDX_W-1:0] req_bank;
+  axl_req_t             req;
+  axl_wline_t           req_wline;
+  logic [NB-1:0]        req_credit;
+  logic                 rdata_valid;
+  axl_rdata_t           rdat;
+  logic                 wack_valid;
+  axl_wack_t            wack;
+
+  axl_port_fe #(
+    .Cfg    (Cfg),
+    .PortIdx(0)
+  ) dut (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .s_awvalid_i  (awvalid),
+    .s_awready_o  (awready),
+    .s_aw_i       (aw),
+    .s_wvalid_i   (wvalid),
+    .s_wready_o   (wready),
+    .s_wdata_i    (wdata),
+    .s_wstrb_i    (wstrb),
+    .s_wlast_i    (wlast),
+    .s_bvalid_o   (bvalid),
+    .s_bready_i   (bready),
+    .s_bid_o      (bid),
+    .s_bresp_o    (bresp),
+    .s_arvalid_i  (arvalid),
+    .s_arready_o  (arready),
+    .s_ar_i       (ar),
+    .s_rvalid_o   (rvalid),
+    .s_rready_i   (rready),
+    .s_rid_o      (rid),
+    .s_rdata_o    (rdata),
+    .s_rresp_o    (rresp),
+    .s_rlast_o    (rlast),
+    .cfg_i        (cfg),
+    .init_done_i  (init_done),
+    .req_valid_o  (req_valid),
+    .req_bank_o   (req_bank),
+    .req_o        (req),
+    .req_wline_o  (req_wline),
+    .req_credit_i (req_credit),
+    .rdata_valid_i(rdata_valid),
+    .rdata_i      (rdat),
+    .wack_valid_i (wack_valid),
+    .wack_i       (wack)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Error reporting
+  // ---------------------------------------------------------------------------------------------
+  int errors = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) $display("[%0d] ERROR: %s", cyc, msg);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Address helpers and memories (reference model and bank model)
+  // ---------------------------------------------------------------------------------------------
+  byte unsigned ref_mem[longint];
+  byte unsigned bank_mem[longint];
+
+  function automatic byte unsigned init_byte(longint a);
+    longint h;
+    h = a * 64'h9E37_79B9_7F4A_7C15;
+    return byte'(h >> 40) ^ byte'(a);
+  endfunction
+
+  function automatic byte unsigned ref_rd(longint a);
+    return ref_mem.exists(a) ? ref_mem[a] : init_byte(a);
+  endfunction
+
+  function automatic byte unsigned bank_rd(longint a);
+    return bank_mem.exists(a) ? bank_mem[a] : init_byte(a);
+  endfunction
+
+  function automatic bit in_aperture(longint a);
+    return (a >= SpBase) && (a < SpBase + Cap);
+  endfunction
+
+  function automatic bit in_window(longint a);
+    return in_aperture(a) && ((a - SpBase) < longint'(cfg.sp_ways) * (Cap / Ways));
+  endfunction
+
+  function automatic bit is_decerr(longint a);
+    return in_aperture(a) && !in_window(a);
+  endfunction
+
+  // Lines the bank model answers with SLVERR.
+  function automatic bit bad_line(longint la);
+    return (la % 29) == 3;
+  endfunction
+
+  // Attributes of a burst are a function of its 4 KiB page, so the bank model can check them.
+  function automatic logic [4:0] page_user(longint a);
+    return 5'(a >> 12);
+  endfunction
+  function automatic logic [3:0] page_qos(longint a);
+    return 4'(a >> 17);
+  endfunction
+  function automatic logic [3:0] page_cache(longint a);
+    return {2'(a >> 21), 2'b11};
+  endfunction
+
+  function automatic int tb_bank(longint la);
+    logic [33:0] l;
+    logic [31:0] above;
+    int          b;
+    l     = 34'(la);
+    above = 32'(l >> BB);
+    b     = 0;
+    for (int i = 0; i < BB; i++) begin
+      b |= int'(l[i] ^ (^(cfg.hash_mask[i] & above))) << i;
+    end
+    return b;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Transactions
+  // ---------------------------------------------------------------------------------------------
+  typedef struct {
+    bit        is_rd;
+    bit        atomic;
+    bit [5:0]  id;
+    longint    addr;
+    int        len;
+    int        size;
+    int        burst;
+    bit        lock;
+    bit [5:0]  atop;
+    int        rbeats;     // expected R beats
+    bit [1:0]  exp_b;      // expected B response
+    longint    t_hs;       // address handshake
+    longint    t_first;    // first R or W beat
+    longint    t_last;     // last R or W beat
+    longint    t_done;     // B handshake
+  } txn_t;
+
+  txn_t txns[$];
+
+  function automatic longint beat_addr(int t, int n);
+    longint a;
+    longint bytes;
+    longint aligned;
+    longint wrap;
+    longint lower;
+    a       = txns[t].addr;
+    bytes   = longint'(1) << txns[t].size;
+    aligned = a & ~(bytes - 1);
+    if (txns[t].burst == 0) return a;
+    if (n == 0) return a;
+    if (txns[t].burst == 1) return aligned + n * bytes;
+    wrap  = (txns[t].len + 1) * bytes;
+    lower = a & ~(wrap - 1);
+    a     = aligned + n * bytes;
+    if (a >= lower + wrap) a -= wrap;
+    return a;
+  endfunction
+
+  // Active byte lanes of a beat: from its address to the end of its size-aligned chunk.
+  function automatic logic [DWB-1:0] beat_lanes(int t, longint a);
+    longint bytes;
+    longint lo;
+    longint hi;
+    logic [DWB-1:0] m;
+    bytes = longint'(1) << txns[t].size;
+    lo    = a % DWB;
+    hi    = (a & ~(bytes - 1)) % DWB + bytes;
+    for (int j = 0; j < DWB; j++) m[j] = (j >= lo) && (j < hi);
+    return m;
+  endfunction
+
+  function automatic bit [1:0] rd_beat_resp(int t, int n);
+    longint a;
+    if (txns[t].atomic || txns[t].burst == 0) return 2'b10;
+    a = beat_addr(t, n);
+    if (is_decerr(a)) return 2'b11;
+    if (bad_line(a >> 6)) return 2'b10;
+    return 2'b00;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Stimulus queues
+  // ---------------------------------------------------------------------------------------------
+  typedef struct {
+    logic [DW-1:0]  data;
+    logic [DWB-1:0] strb;
+    bit             last;
+    int             t;
+  } wbeat_t;
+
+  int     ar_q[$];
+  int     aw_q[$];
+  wbeat_t w_q[$];
+  int     exp_r[64][$];
+  int     exp_b[64][$];
+  int     r_beat[64];
+  int     ar_gap_pct = 0;    // percent of cycles an address is held back
+  int     rready_pct = 100;
+  int     bready_pct = 100;
+  int     wvalid_pct = 100;
+  longint hs_ar_cnt = 0;
+  longint hs_aw_cnt = 0;
+
+  function automatic int add_txn(txn_t x);
+    txns.push_back(x);
+    return txns.size() - 1;
+  endfunction
+
+  function automatic txn_t blank();
+    txn_t x;
+    x = '{default: 0};
+    return x;
+  endfunction
+
+  function automatic void push_rd(longint addr, int len, int size, int burst, bit [5:0] id,
+                                  bit lock);
+    txn_t x;
+    int   t;
+    x        = blank();
+    x.is_rd  = 1;
+    x.id     = id;
+    x.addr   = addr;
+    x.len    = len;
+    x.size   = size;
+    x.burst  = burst;
+    x.lock   = lock;
+    x.rbeats = len + 1;
+    t = add_txn(x);
+    ar_q.push_back(t);
+  endfunction
+
+  // A write: data and strobes are random, the reference memory takes the strobed active lanes.
+  function automatic void push_wr(longint addr, int len, int size, int burst, bit [5:0] id,
+                                  bit lock, bit [5:0] atop, int strb_mode);
+    txn_t   x;
+    int     t;
+    bit     any_bad;
+    bit     perform;
+    x        = blank();
+    x.id     = id;
+    x.addr   = addr;
+    x.len    = len;
+    x.size   = size;
+    x.burst  = burst;
+    x.lock   = lock;
+    x.atop   = atop;
+    x.atomic = (atop != 0);
+    t = add_txn(x);
+    perform = !x.atomic && (burst != 0) && !is_decerr(addr);
+    any_bad = 0;
+    for (int n = 0; n <= len; n++) begin
+      wbeat_t   wb;
+      longint   a;
+      logic [DWB-1:0] lanes;
+      a     = beat_addr(t, n);
+      lanes = beat_lanes(t, a);
+      for (int j = 0; j < DWB; j++) wb.data[8*j+:8] = 8'($urandom);
+      if (strb_mode == 0 || ($urandom_range(99) < 70)) wb.strb = lanes;
+      else wb.strb = lanes & DWB'({$urandom, $urandom, $urandom, $urandom});
+      wb.last = (n == len);
+      wb.t    = t;
+      w_q.push_back(wb);
+      if (perform) begin
+        if (bad_line(a >> 6)) any_bad = 1;
+        for (int j = 0; j < DWB; j++) begin
+          if (wb.strb[j]) ref_mem[(a&~longint'(DWB-1))+j] = wb.data[8*j+:8];
+        end
+      end
+    end
+    if (x.atomic || burst == 0) txns[t].exp_b = 2'b10;
+    else if (is_decerr(addr)) txns[t].exp_b = 2'b11;
+    else if (any_bad) txns[t].exp_b = 2'b10;
+    else txns[t].exp_b = 2'b00;
+    if (atop[5]) txns[t].rbeats = (atop == 6'b110001) ? 1 : len + 1;
+    aw_q.push_back(t);
+  endfunction
+
+  function automatic void drive_ax(ref axl_ax_t ax, input int t);
+    ax       = '0;
+    ax.id    = txns[t].id;
+    ax.addr  = txns[t].addr[39:0];
+    ax.len   = 8'(txns[t].len);
+    ax.size  = 3'(txns[t].size);
+    ax.burst = axl_burst_e'(txns[t].burst);
+    ax.lock  = txns[t].lock;
+    ax.cache = page_cache(txns[t].addr);
+    ax.qos   = page_qos(txns[t].addr);
+    ax.user  = page_user(txns[t].addr);
+    ax.atop  = txns[t].atop;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // AR, AW and W drivers (sample at the edge, drive with non-blocking assignments)
+  // ---------------------------------------------------------------------------------------------
+  always @(posedge clk) begin : ar_driver
+    if (!rst_n) begin
+      arvalid <= 1'b0;
+    end else begin
+      bit busy;
+      busy = arvalid;
+      if (arvalid && arready) begin
+        int t;
+        t = ar_q.pop_front();
+        txns[t].t_hs = cyc;
+        exp_r[txns[t].id].push_back(t);
+        hs_ar_cnt++;
+        busy = 0;
+        arvalid <= 1'b0;
+        if (!init_done) fail("AR accepted before init_done");
+      end
+      if (!busy && ar_q.size() > 0 && ($urandom_range(99) >= ar_gap_pct)) begin
+        axl_ax_t x;
+        drive_ax(x, ar_q[0]);
+        ar      <= x;
+        arvalid <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : aw_driver
+    if (!rst_n) begin
+      awvalid <= 1'b0;
+    end else begin
+      bit busy;
+      busy = awvalid;
+      if (awvalid && awready) begin
+        int t;
+        t = aw_q.pop_front();
+        txns[t].t_hs = cyc;
+        exp_b[txns[t].id].push_back(t);
+        if (txns[t].atop[5]) exp_r[txns[t].id].push_back(t);
+        hs_aw_cnt++;
+        busy = 0;
+        awvalid <= 1'b0;
+        if (!init_done) fail("AW accepted before init_done");
+      end
+      if (!busy && aw_q.size() > 0 && ($urandom_range(99) >= ar_gap_pct)) begin
+        axl_ax_t x;
+        drive_ax(x, aw_q[0]);
+        aw      <= x;
+        awvalid <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : w_driver
+    if (!rst_n) begin
+      wvalid <= 1'b0;
+    end else begin
+      bit busy;
+      busy = wvalid;
+      if (wvalid && wready) begin
+        wbeat_t wb;
+        wb = w_q.pop_front();
+        if (wb.data != wdata || wb.last != wlast) fail("W driver out of step");
+        if (txns[wb.t].t_first == 0) txns[wb.t].t_first = cyc;
+        txns[wb.t].t_last = cyc;
+        busy = 0;
+        wvalid <= 1'b0;
+      end
+      if (!busy && w_q.size() > 0 && ($urandom_range(99) < wvalid_pct)) begin
+        wdata  <= w_q[0].data;
+        wstrb  <= w_q[0].strb;
+        wlast  <= w_q[0].last;
+        wvalid <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : ready_driver
+    rready <= ($urandom_range(99) < rready_pct);
+    bready <= ($urandom_range(99) < bready_pct);
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // R and B checkers
+  // ---------------------------------------------------------------------------------------------
+  longint r_beats_seen = 0;
+
+  always @(posedge clk) begin : r_check
+    if (rst_n && rvalid && rready) begin
+      r_beats_seen++;
+      if (exp_r[rid].size() == 0) begin
+        fail($sformatf("R beat for ID %0d with nothing outstanding", rid));
+      end else begin
+        int       t;
+        int       n;
+        bit [1:0] er;
+        t  = exp_r[rid][0];
+        n  = r_beat[rid];
+        er = rd_beat_resp(t, n);
+        if (n == 0 && txns[t].is_rd) txns[t].t_first = cyc;
+        if (rresp != axl_resp_e'(er)) begin
+          fail($sformatf(
+               "ID %0d txn %0d beat %0d: RRESP %0d, expected %0d (addr %h)",
+               rid,
+               t,
+               n,
+               rresp,
+               er,
+               beat_addr(
+                 t, n
+               )
+               ));
+        end
+        if (rlast != (n == txns[t].rbeats - 1)) begin
+          fail($sformatf(
+               "ID %0d txn %0d beat %0d of %0d: RLAST %0b", rid, t, n, txns[t].rbeats, rlast));
+        end
+        if (er == 2'b00) begin
+          longint         a;
+          logic [DWB-1:0] lanes;
+          a     = beat_addr(t, n);
+          lanes = beat_lanes(t, a);
+          for (int j = 0; j < DWB; j++) begin
+            if (lanes[j] && rdata[8*j+:8] != ref_rd((a & ~longint'(DWB - 1)) + j)) begin
+              fail($sformatf(
+                   "ID %0d txn %0d beat %0d addr %h lane %0d: %h, expected %h",
+                   rid,
+                   t,
+                   n,
+                   a,
+                   j,
+                   rdata[8*j+:8],
+                   ref_rd(
+                     (a & ~longint'(DWB - 1)) + j
+                   )
+                   ));
+              break;
+            end
+          end
+        end
+        if (n == txns[t].rbeats - 1) begin
+          if (txns[t].is_rd) txns[t].t_last = cyc;
+          void'(exp_r[rid].pop_front());
+          r_beat[rid] = 0;
+        end else begin
+          r_beat[rid] = n + 1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : b_check
+    if (rst_n && bvalid && bready) begin
+      if (exp_b[bid].size() == 0) begin
+        fail($sformatf("B for ID %0d with nothing outstanding", bid));
+      end else begin
+        int t;
+        t = exp_b[bid].pop_front();
+        txns[t].t_done = cyc;
+        if (bresp != axl_resp_e'(txns[t].exp_b)) begin
+          fail($sformatf(
+               "ID %0d txn %0d: BRESP %0d, expected %0d (addr %h)",
+               bid,
+               t,
+               bresp,
+               txns[t].exp_b,
+               txns[t].addr
+               ));
+        end
+        if (txns[t].t_last == 0 || txns[t].t_done <= txns[t].t_last) begin
+          fail("B before the last W beat");
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Behavioural bank: per-bank request queue (credited), random service order and delays
+  // ---------------------------------------------------------------------------------------------
+  typedef struct {
+    axl_req_t   req;
+    axl_wline_t wline;
+    longint     t_in;
+  } voq_t;
+
+  typedef struct {
+    longint     t;
+    axl_rdata_t d;
+  } rsp_t;
+
+  typedef struct {
+    longint    t;
+    axl_wack_t d;
+  } ack_t;
+
+  voq_t voq[NB][$];
+  rsp_t rsp_q[$];
+  ack_t ack_q[$];
+  bit   fast_mode = 0;         // fixed pipeline delays, in order
+  int   pop_pct = 50;
+  int   dly_max = 40;
+  bit   slot_busy[AXL_ROB_SLOTS];
+  int   slot_halves[AXL_ROB_SLOTS];
+  longint req_cnt = 0;
+  longint first_req_t = 0;
+
+  function automatic void check_req(axl_req_t q, logic [AXL_BANK_IDX_W-1:0] b);
+    longint la;
+    longint a;
+    int     part;
+    la = longint'(q.la);
+    a  = la << 6;
+    if (q.port != 0) fail("request port field");
+    if (is_decerr(a)) fail($sformatf("request to a DECERR address %h", a));
+    if (in_window(a)) begin
+      longint l;
+      int     way;
+      l   = (a - SpBase) >> 6;
+      way = Ways - 1 - int'(l >> (BB + SB));
+      if (!q.scratch) fail($sformatf("window access %h without scratch", a));
+      if (int'(b) != int'(l % NB)) fail($sformatf("scratch bank %0d for %h", b, a));
+      if (int'(q.sp_way) != way)
+        fail($sformatf("scratch way %0d for %h, exp %0d", q.sp_way, a, way));
+    end else begin
+      if (q.scratch) fail($sformatf("scratch set outside the window, %h", a));
+      if (int'(b) != tb_bank(la))
+        fail($sformatf("bank %0d for la %h, exp %0d", b, la, tb_bank(la)));
+    end
+    part = int'(page_user(a) & 5'h7);
+    if (part >= Cfg.num_parts) part = 0;
+    if (int'(q.part) != part) fail($sformatf("partition %0d for %h, exp %0d", q.part, a, part));
+    if (q.hint != axl_hint_e'(page_user(a) >> 3)) fail("hint field");
+    if (q.alloc != |page_cache(a) [3:2]) fail("alloc field");
+    if (q.qos != page_qos(a)) fail("qos field");
+    if (q.excl) fail("exclusive flag set");
+  endfunction
+
+  always @(posedge clk) begin : bank_model
+    if (!rst_n) begin
+      req_credit  <= '0;
+      rdata_valid <= 1'b0;
+      wack_valid  <= 1'b0;
+    end else begin
+      logic [NB-1:0] credit_n;
+      credit_n = '0;
+      // Receive
+      if (req_valid) begin
+        voq_t e;
+        req_cnt++;
+        if (first_req_t == 0) first_req_t = cyc;
+        check_req(req, req_bank);
+        if (req.op == AXL_OP_READ) begin
+          if (slot_busy[req.rob_slot]) fail($sformatf("slot %0d reused in flight", req.rob_slot));
+          slot_busy[req.rob_slot] = 1;
+          if (req_wline.mask != '0) fail("read with a write mask");
+        end else if (req.op != AXL_OP_WRITE) begin
+          fail("unexpected request op");
+        end
+        e.req   = req;
+        e.wline = req_wline;
+        e.t_in  = cyc;
+        voq[req_bank].push_back(e);
+        if (voq[req_bank].size() > AXL_VOQ_DEPTH) fail("request without a credit");
+      end
+      // Service: pop queue heads, perform, schedule responses
+      for (int b = 0; b < NB; b++) begin
+        if (voq[b].size() > 0 && voq[b][0].t_in < cyc && (fast_mode || $urandom_range(
+            99
+          ) < pop_pct)) begin
+          voq_t   e;
+          longint base;
+          e        = voq[b].pop_front();
+          base     = longint'(e.req.la) << 6;
+          credit_n[b] = 1'b1;
+          if (e.req.op == AXL_OP_READ) begin
+            for (int h = 0; h < 2; h++) begin
+              rsp_t r;
+              r.d          = '0;
+              r.d.port     = '0;
+              r.d.rob_slot = e.req.rob_slot;
+              r.d.half     = 1'(h);
+              r.d.resp     = bad_line(longint'(e.req.la)) ? AXL_RESP_SLVERR : AXL_RESP_OKAY;
+              for (int i = 0; i < 32; i++) r.d.data[8*i+:8] = bank_rd(base + 32 * h + i);
+              if (fast_mode) begin
+                r.t = e.t_in + 7 + ((h == int'(e.req.offset[5])) ? 0 : 1);
+              end else begin
+                r.t = cyc + $urandom_range(dly_max);
+              end
+              rsp_q.push_back(r);
+            end
+          end else begin
+            ack_t k;
+            for (int i = 0; i < 64; i++) begin
+              if (e.wline.mask[i]) bank_mem[base+i] = e.wline.data[8*i+:8];
+            end
+            k.d      = '0;
+            k.d.wtrk = e.req.wtrk;
+            k.d.resp = bad_line(longint'(e.req.la)) ? AXL_RESP_SLVERR : AXL_RESP_OKAY;
+            k.t      = fast_mode ? e.t_in + 7 : cyc + $urandom_range(dly_max);
+            ack_q.push_back(k);
+          end
+        end
+      end
+      req_credit <= credit_n;
+      // One read half a cycle: a random one of those due (the oldest due in fast mode).
+      begin
+        int pick;
+        int ndue;
+        pick = -1;
+        ndue = 0;
+        foreach (rsp_q[i]) begin
+          if (rsp_q[i].t <= cyc) begin
+            ndue++;
+            if (fast_mode) begin
+              if (pick < 0 || rsp_q[i].t < rsp_q[pick].t) pick = i;
+            end else if ($urandom_range(ndue - 1) == 0) begin
+              pick = i;
+            end
+          end
+        end
+        if (pick >= 0) begin
+          int s;
+          rdata_valid <= 1'b1;
+          rdat        <= rsp_q[pick].d;
+          s = int'(rsp_q[pick].d.rob_slot);
+          slot_halves[s]++;
+          if (slot_halves[s] == 2) begin
+            slot_halves[s] = 0;
+            slot_busy[s]   = 0;
+          end
+          rsp_q.delete(pick);
+        end else begin
+          rdata_valid <= 1'b0;
+        end
+      end
+      begin
+        int pick;
+        int ndue;
+        pick = -1;
+        ndue = 0;
+        foreach (ack_q[i]) begin
+          if (ack_q[i].t <= cyc) begin
+            ndue++;
+            if (fast_mode) begin
+              if (pick < 0) pick = i;
+            end else if ($urandom_range(ndue - 1) == 0) begin
+              pick = i;
+            end
+          end
+        end
+        if (pick >= 0) begin
+          wack_valid <= 1'b1;
+          wack       <= ack_q[pick].d;
+          ack_q.delete(pick);
+        end else begin
+          wack_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Random burst generators
+  // ---------------------------------------------------------------------------------------------
+  function automatic int rand_len(int size, longint addr);
+    int     want;
+    longint bytes;
+    longint maxb;
+    bytes = longint'(1) << size;
+    maxb  = (Page - ((addr % Page) & ~(bytes - 1))) / bytes;
+    case ($urandom_range(
+      9
+    ))
+      0, 1, 2, 3, 4: want = $urandom_range(7);
+      5, 6, 7:       want = $urandom_range(63);
+      default:       want = $urandom_range(255);
+    endcase
+    if (want > maxb - 1) want = int'(maxb - 1);
+    return want;
+  endfunction
+
+  function automatic int rand_wrap_len();
+    int l[4] = '{1, 3, 7, 15};
+    return l[$urandom_range(3)];
+  endfunction
+
+  // A random read of the read-only areas: ordinary memory, the window, outside the window.
+  function automatic void gen_rd();
+    longint addr;
+    int     size;
+    int     len;
+    int     burst;
+    int     area;
+    size = $urandom_range(BusSize);
+    area = $urandom_range(99);
+    if (area < 80) addr = RBase + longint'($urandom_range(256 * 1024 - 1)) * 4;
+    else if (area < 93) addr = SpBase + Win / 2 + longint'($urandom_range(int'(Win / 2) - 1));
+    else addr = SpBase + Win + longint'($urandom_range(int'((Cap - Win)) - 1));
+    addr += $urandom_range(3);
+    case ($urandom_range(
+      19
+    ))
+      0:                burst = 0;
+      1, 2, 3, 4, 5:    burst = 2;
+      default:          burst = 1;
+    endcase
+    if (burst == 2) begin
+      addr = addr & ~((longint'(1) << size) - 1);
+      len  = rand_wrap_len();
+    end else if (burst == 0) begin
+      len = $urandom_range(20);
+    end else begin
+      len = rand_len(size, addr);
+    end
+    push_rd(addr, len, size, burst, 6'($urandom_range(15)), ($urandom_range(9) == 0));
+  endfunction
+
+  int wr_page = 0;
+  int win_page = 0;
+
+  function automatic void gen_wr();
+    longint base;
+    longint addr;
+    int     size;
+    int     len;
+    int     burst;
+    int     area;
+    area = $urandom_range(99);
+    if (area < 20 && win_page < WinPages / 2) begin
+      base = SpBase + Page * win_page;
+      win_page++;
+    end else if (area < 27) begin
+      base = SpBase + Win + Page * $urandom_range(int'((Cap - Win) / Page) - 1);
+    end else begin
+      base = WBase + Page * wr_page;
+      wr_page++;
+    end
+    size = $urandom_range(BusSize);
+    addr = base + longint'($urandom_range(4095));
+    case ($urandom_range(
+      19
+    ))
+      0:             burst = 0;
+      1, 2, 3, 4:    burst = 2;
+      default:       burst = 1;
+    endcase
+    if (burst == 2) begin
+      addr = addr & ~((longint'(1) << size) - 1);
+      len  = rand_wrap_len();
+    end else if (burst == 0) begin
+      len = $urandom_range(15);
+    end else begin
+      len = rand_len(size, addr);
+    end
+    push_wr(addr, len, size, burst, 6'($urandom_range(15)), ($urandom_range(9) == 0), 6'd0, 1);
+  endfunction
+
+  // Atomics on their own IDs: Store, Load, Swap, Compare.
+  function automatic void gen_atomic();
+    bit [5:0] atop;
+    int       size;
+    int       len;
+    longint   addr;
+    len = 0;
+    case ($urandom_range(
+      3
+    ))
+      0:       atop = 6'b010000 | 6'($urandom_range(7));
+      1:       atop = 6'b100000 | 6'($urandom_range(7));
+      2:       atop = 6'b110000;
+      default: atop = 6'b110001;
+    endcase
+    size = $urandom_range(3);
+    if (atop == 6'b110001 && size == 3) begin
+      if (DW == 64) len = 1;
+      else size = 4;
+    end
+    addr = WBase + 64'h1000_0000 + (longint'($urandom_range(1023)) << 4);
+    addr = addr & ~((longint'(1) << size) - 1);
+    push_wr(addr, len, size, 1, 6'(60 + $urandom_range(3)), 0, atop, 0);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Sequencing
+  // ---------------------------------------------------------------------------------------------
+  task automatic wait_idle(int limit);
+    int n;
+    n = 0;
+    while (ar_q.size() || aw_q.size() || w_q.size() || rsp_q.size() || ack_q.size() ||
+           busy_exp()) begin
+      @(posedge clk);
+      n++;
+      if (n > limit) begin
+        fail("transactions did not complete");
+        break;
+      end
+    end
+    repeat (5) @(posedge clk);
+  endtask
+
+  function automatic bit busy_exp();
+    for (int i = 0; i < 64; i++) if (exp_r[i].size() || exp_b[i].size()) return 1;
+    return 0;
+  endfunction
+
+  initial begin : watchdog
+    wait (cyc >= Watchdog);
+    $display("TEST FAILED: watchdog after %0d cycles", Watchdog);
+    $finish;
+  end
+
+  initial begin : main
+    int     t;
+    longint pg[$];
+    cfg                  = '0;
+    cfg.hash_mask[0]     = AXL_HASH_MASK0_RST;
+    cfg.hash_mask[1]     = AXL_HASH_MASK1_RST;
+    cfg.sp_base          = SpBase[39:0];
+    cfg.sp_ways          = AXL_WAY_CNT_W'(SpWays);
+    init_done            = 1'b0;
+    wvalid               = 1'b0;
+    rdata_valid          = 1'b0;
+    wack_valid           = 1'b0;
+    req_credit           = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // AR and AW are held until init_done.
+    push_rd(RBase, 0, BusSize, 1, 6'd1, 0);
+    push_wr(WBase + Page * wr_page, 0, BusSize, 1, 6'd1, 0, 6'd0, 0);
+    wr_page++;
+    repeat (30) @(posedge clk);
+    if (hs_ar_cnt != 0 || hs_aw_cnt != 0) fail("address accepted before init_done");
+    init_done <= 1'b1;
+    wait_idle(2000);
+
+    // Read latency, unloaded, bank answering with the pipeline's fixed delay.
+    fast_mode = 1;
+    repeat (10) @(posedge clk);
+    begin
+      longint la_addr;
+      la_addr = RBase + 64 * 5;
+      while (bad_line(la_addr >> 6)) la_addr += 64;
+      push_rd(la_addr, 3, BusSize, 1, 6'd2, 0);
+      t = txns.size() - 1;
+      wait_idle(2000);
+      $display("read latency: AR handshake to first R handshake %0d cycles, first request %0d",
+               txns[t].t_first - txns[t].t_hs, first_req_t);
+      if (txns[t].t_first - txns[t].t_hs != LatTarget) begin
+        fail($sformatf(
+             "read latency %0d cycles, required %0d", txns[t].t_first - txns[t].t_hs, LatTarget));
+      end
+      if (txns[t].t_last - txns[t].t_first != 3) begin
+        fail($sformatf("4 beats took %0d cycles", txns[t].t_last - txns[t].t_first + 1));
+      end
+    end
+
+    // Throughput: 256-beat read and write at full width.
+    push_rd(RBase + 8 * Page, 255, BusSize, 1, 6'd3, 0);
+    t = txns.size() - 1;
+    wait_idle(5000);
+    $display("256-beat read: %0d cycles first to last beat", txns[t].t_last - txns[t].t_first);
+    if (txns[t].t_last - txns[t].t_first > 255 + 4) fail("R below one beat per cycle");
+    push_wr(WBase + Page * wr_page, 255, BusSize, 1, 6'd3, 0, 6'd0, 0);
+    wr_page++;
+    t = txns.size() - 1;
+    wait_idle(5000);
+    $display("256-beat write: %0d cycles first to last W beat", txns[t].t_last - txns[t].t_first);
+    if (txns[t].t_last - txns[t].t_first > 255 + 4) fail("W below one beat per cycle");
+
+    // Random traffic with backpressure and out-of-order bank answers.
+    fast_mode  = 0;
+    rready_pct = 70;
+    bready_pct = 70;
+    wvalid_pct = 85;
+    ar_gap_pct = 20;
+    for (int i = 0; i < NumRd + NumWr + NumAtom; i++) begin
+      int k;
+      k = $urandom_range(NumRd + NumWr + NumAtom - 1);
+      if (k < NumRd) gen_rd();
+      else if (k < NumRd + NumWr) gen_wr();
+      else gen_atomic();
+    end
+    wait_idle(Watchdog);
+    $display("random phase done at cycle %0d, %0d line requests, %0d R beats", cyc, req_cnt,
+             r_beats_seen);
+
+    // Read back every written page (ordinary and window) through the port.
+    rready_pct = 90;
+    for (int p = 0; p < wr_page; p++) pg.push_back(WBase + Page * p);
+    for (int p = 0; p < win_page; p++) pg.push_back(SpBase + Page * p);
+    foreach (pg[i]) begin
+      for (longint a = pg[i]; a < pg[i] + Page; a += 256 * DWB) begin
+        push_rd(a, 255, BusSize, 1, 6'($urandom_range(15)), 0);
+      end
+    end
+    wait_idle(Watchdog);
+
+    // With no scratchpad way open the whole aperture answers DECERR.
+    cfg.sp_ways = '0;
+    repeat (2) @(posedge clk);
+    push_rd(SpBase + 64, 3, BusSize, 1, 6'd4, 0);
+    push_wr(SpBase + 128, 3, BusSize, 1, 6'd4, 0, 6'd0, 0);
+    wait_idle(2000);
+
+    $display("%0d transactions, %0d line requests, %0d R beats, %0d errors", txns.size(), req_cnt,
+             r_beats_seen, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,259 @@
+// -----------------------------------------------------------------------------------------------
+// axl_port_fe -- port front end: one AXI4 subordinate port of the cache.
+// Function : splits INCR and WRAP bursts (narrow, unaligned, 1 to 256 beats) into line requests
+//            to the banks through the request crossbar; reads get a reorder buffer slot each
+//            (32 slots, R in order within an ID), writes are gathered per line with their byte
+//            mask and tracked per burst (16 trackers, B in order within an ID). FIXED bursts and
+//            atomics are answered with SLVERR and accesses outside the scratchpad window of the
+//            aperture with DECERR, without access. Exclusive accesses are performed as normal
+//            accesses and answered OKAY.
+// Latency  : the AR handshake (edge 0) loads the read job queue; the first line request is on
+//            req_valid_o in the next cycle. Read data arriving on rdata_i for the beat that is
+//            next on R, with R idle, is on R in the same cycle.
+// Handshake: AXI4 valid/ready on AR, AW, W, R, B; AR and AW held until init_done_i. Line
+//            requests are credited per bank (AXL_VOQ_DEPTH each); rdata_i and wack_i are always
+//            accepted (slots and trackers are reserved before a request issues).
+// Sub-units: axl_port_rd (AR, split), axl_port_rob (slots, R), axl_port_wr (AW, W gather),
+//            axl_port_wtrk (trackers, B), axl_port_issue (credits, read/write arbitration).
+// -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
+module axl_port_fe
+  import axl_pkg::*;
+#(
+  parameter axl_cfg_t    Cfg     = AXL_CFG_GATEWAY,
+  parameter int unsigned PortIdx = 0
+) (
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  // AXI4 subordinate port (AR and AW payloads as axl_ax_t; atop is zero on AR)
+  input  logic                              s_awvalid_i,
+  output logic                              s_awready_o,
+  input  axl_ax_t                           s_aw_i,
+  input  logic                              s_wvalid_i,
+  output logic                              s_wready_o,
+  input  logic [Cfg.port_data_w-1:0]        s_wdata_i,
+  input  logic [Cfg.port_data_w/8-1:0]      s_wstrb_i,
+  input  logic                              s_wlast_i,
+  output logic                              s_bvalid_o,
+  input  logic                              s_bready_i,
+  output logic [AXL_ID_W-1:0]               s_bid_o,
+  output axl_resp_e                         s_bresp_o,
+  input  logic                              s_arvalid_i,
+  output logic                              s_arready_o,
+  input  axl_ax_t                           s_ar_i,
+  output logic                              s_rvalid_o,
+  input  logic                              s_rready_i,
+  output logic [AXL_ID_W-1:0]               s_rid_o,
+  output logic [Cfg.port_data_w-1:0]        s_rdata_o,
+  output axl_resp_e                         s_rresp_o,
+  output logic                              s_rlast_o,
+  // configuration and status
+  input  axl_reg_cfg_t                      cfg_i,
+  input  logic                              init_done_i,  // all banks ready; hold AR/AW
+  // line requests to the request crossbar (credited per bank)
+  output logic                              req_valid_o,
+  output logic [AXL_BANK_IDX_W-1:0]         req_bank_o,
+  output axl_req_t                          req_o,
+  output axl_wline_t                        req_wline_o,
+  input  logic [Cfg.num_banks-1:0]          req_credit_i,
+  // read data and completions from the response crossbar (always accepted)
+  input  logic                              rdata_valid_i,
+  input  axl_rdata_t                        rdata_i,
+  input  logic                              wack_valid_i,
+  input  axl_wack_t                         wack_i
+);
+
+  `AXL_ELAB_CHECK(g_chk_cfg, axl_cfg_legal(Cfg), "axl_port_fe: illegal configuration")
+  `AXL_ELAB_CHECK(g_chk_port, PortIdx < Cfg.num_ports, "axl_port_fe: PortIdx out of range")
+
+  // ---------------------------------------------------------------------------------------------
+  // Read side
+  // ---------------------------------------------------------------------------------------------
+  logic                      atom_valid;
+  logic [AXL_ID_W-1:0]       atom_id;
+  logic [AXL_LEN_W-1:0]      atom_len;
+  logic                      atom_pop;
+  logic                      item_valid;
+  axl_resp_e                 item_err;
+  logic [AXL_BANK_IDX_W-1:0] item_bank;
+  axl_req_t                  item_req;
+  logic [AXL_ID_W-1:0]       item_id;
+  logic [AXL_OFFSET_W-1:0]   item_off;
+  logic [AXL_SIZE_W-1:0]     item_size;
+  logic [AXL_OFFSET_W-1:0]   item_wmask;
+  logic [AXL_OFFSET_W:0]     item_nbeats;
+  logic                      item_last;
+  logic                      item_take;
+  logic                      slot_avail;
+  logic [AXL_ROB_IDX_W-1:0]  slot_idx;
+  logic                      rd_want;
+  logic                      rd_grant;
+
+  axl_port_rd #(
+    .Cfg    (Cfg),
+    .PortIdx(PortIdx)
+  ) u_rd (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .s_arvalid_i  (s_arvalid_i),
+    .s_arready_o  (s_arready_o),
+    .s_ar_i       (s_ar_i),
+    .atom_valid_i (atom_valid),
+    .atom_id_i    (atom_id),
+    .atom_len_i   (atom_len),
+    .atom_pop_o   (atom_pop),
+    .hash_mask_i  (cfg_i.hash_mask),
+    .sp_base_i    (cfg_i.sp_base),
+    .sp_ways_i    (cfg_i.sp_ways),
+    .init_done_i  (init_done_i),
+    .item_valid_o (item_valid),
+    .item_err_o   (item_err),
+    .item_bank_o  (item_bank),
+    .item_req_o   (item_req),
+    .item_id_o    (item_id),
+    .item_off_o   (item_off),
+    .item_size_o  (item_size),
+    .item_wmask_o (item_wmask),
+    .item_nbeats_o(item_nbeats),
+    .item_last_o  (item_last),
+    .item_slot_i  (slot_idx),
+    .item_take_i  (item_take)
+  );
+
+  // An item with an error code takes a slot without a request.
+  assign rd_want   = item_valid && slot_avail && (item_err == AXL_RESP_OKAY);
+  assign item_take = item_valid && slot_avail && ((item_err != AXL_RESP_OKAY) || rd_grant);
+
+  axl_port_rob #(
+    .Cfg    (Cfg),
+    .PortIdx(PortIdx)
+  ) u_rob (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .free_avail_o  (slot_avail),
+    .free_idx_o    (slot_idx),
+    .alloc_i       (item_take),
+    .alloc_id_i    (item_id),
+    .alloc_off_i   (item_off),
+    .alloc_size_i  (item_size),
+    .alloc_wmask_i (item_wmask),
+    .alloc_nbeats_i(item_nbeats),
+    .alloc_last_i  (item_last),
+    .alloc_err_i   (item_err),
+    .rdata_valid_i (rdata_valid_i),
+    .rdata_i       (rdata_i),
+    .s_rvalid_o    (s_rvalid_o),
+    .s_rready_i    (s_rready_i),
+    .s_rid_o       (s_rid_o),
+    .s_rdata_o     (s_rdata_o),
+    .s_rresp_o     (s_rresp_o),
+    .s_rlast_o     (s_rlast_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Write side
+  // ---------------------------------------------------------------------------------------------
+  logic                      trk_avail;
+  logic [AXL_WTRK_IDX_W-1:0] trk_free_idx;
+  logic                      trk_alloc;
+  logic [AXL_ID_W-1:0]       trk_alloc_id;
+  axl_resp_e                 trk_alloc_err;
+  logic                      trk_line;
+  logic                      trk_last;
+  logic [AXL_WTRK_IDX_W-1:0] trk_idx;
+  logic                      line_valid;
+  logic [AXL_BANK_IDX_W-1:0] line_bank;
+  axl_req_t                  line_req;
+  axl_wline_t                line_wline;
+  logic                      wr_grant;
+
+  axl_port_wr #(
+    .Cfg    (Cfg),
+    .PortIdx(PortIdx)
+  ) u_wr (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .s_awvalid_i    (s_awvalid_i),
+    .s_awready_o    (s_awready_o),
+    .s_aw_i         (s_aw_i),
+    .s_wvalid_i     (s_wvalid_i),
+    .s_wready_o     (s_wready_o),
+    .s_wdata_i      (s_wdata_i),
+    .s_wstrb_i      (s_wstrb_i),
+    .s_wlast_i      (s_wlast_i),
+    .hash_mask_i    (cfg_i.hash_mask),
+    .sp_base_i      (cfg_i.sp_base),
+    .sp_ways_i      (cfg_i.sp_ways),
+    .init_done_i    (init_done_i),
+    .atom_valid_o   (atom_valid),
+    .atom_id_o      (atom_id),
+    .atom_len_o     (atom_len),
+    .atom_pop_i     (atom_pop),
+    .trk_avail_i    (trk_avail),
+    .trk_free_idx_i (trk_free_idx),
+    .trk_alloc_o    (trk_alloc),
+    .trk_alloc_id_o (trk_alloc_id),
+    .trk_alloc_err_o(trk_alloc_err),
+    .trk_line_o     (trk_line),
+    .trk_last_o     (trk_last),
+    .trk_idx_o      (trk_idx),
+    .line_valid_o   (line_valid),
+    .line_bank_o    (line_bank),
+    .line_req_o     (line_req),
+    .line_wline_o   (line_wline),
+    .line_take_i    (wr_grant)
+  );
+
+  axl_port_wtrk #(
+    .PortIdx(PortIdx)
+  ) u_wtrk (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .free_avail_o(trk_avail),
+    .free_idx_o  (trk_free_idx),
+    .alloc_i     (trk_alloc),
+    .alloc_id_i  (trk_alloc_id),
+    .alloc_err_i (trk_alloc_err),
+    .line_i      (trk_line),
+    .last_i      (trk_last),
+    .trk_i       (trk_idx),
+    .wack_valid_i(wack_valid_i),
+    .wack_i      (wack_i),
+    .s_bvalid_o  (s_bvalid_o),
+    .s_bready_i  (s_bready_i),
+    .s_bid_o     (s_bid_o),
+    .s_bresp_o   (s_bresp_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Line request output
+  // ---------------------------------------------------------------------------------------------
+  axl_port_issue #(
+    .Cfg(Cfg)
+  ) u_issue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .rd_want_i   (rd_want),
+    .rd_bank_i   (item_bank),
+    .rd_req_i    (item_req),
+    .rd_grant_o  (rd_grant),
+    .wr_want_i   (line_valid),
+    .wr_bank_i   (line_bank),
+    .wr_req_i    (line_req),
+    .wr_wline_i  (line_wline),
+    .wr_grant_o  (wr_grant),
+    .req_valid_o (req_valid_o),
+    .req_bank_o  (req_bank_o),
+    .req_o       (req_o),
+    .req_wline_o (req_wline_o),
+    .req_credit_i(req_credit_i)
+  );
+
+  // Configuration fields of other units.
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.qos_weight, cfg_i.aging_limit, cfg_i.part_way_mask,
+                        cfg_i.pf_mshr_reserve, cfg_i.pf_enable, cfg_i.scrub_interval,
+                        cfg_i.inj_tag_bits, cfg_i.inj_data_bits};
+
+endmodule

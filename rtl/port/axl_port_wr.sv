@@ -1,0 +1,435 @@
+// -----------------------------------------------------------------------------------------------
+// axl_port_wr -- write address and data side of the port front end.
+// Function : queues AW bursts as write jobs (FIXED and atomics marked at the queue input),
+//            takes W beats of the head job one per cycle and gathers them per line with their
+//            byte mask (narrow and unaligned beats use only their active lanes under WSTRB).
+//            A line is complete at its last beat (by the burst's beat count) and then moves,
+//            with its command, into a two-entry line queue toward the issue arbiter, so a line
+//            request issues only with all its data. Jobs with an error code (FIXED or atomic:
+//            SLVERR, outside the scratchpad window: DECERR) only consume their W beats.
+//            AtomicLoad, Swap and Compare also queue their SLVERR read response for the read
+//            side (Load and Swap: as many beats as the write data, Compare: one beat).
+//            The write trackers (axl_port_wtrk) count lines and answer B.
+// Latency  : a W beat is gathered in the cycle of its handshake; a completed line is at the
+//            line queue head the next cycle.
+// Handshake: AW and W valid/ready. AW ready is low until init_done_i. W ready needs the AW of
+//            its burst, a write tracker and room in the line queue.
+// -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
+// verilator lint_off SYNCASYNCNET
+// Reason: the reset is also the disable condition of the concurrent assertions; no logic
+// samples it synchronously.
+
+module axl_port_wr
+  import axl_pkg::*;
+#(
+  parameter axl_cfg_t    Cfg     = AXL_CFG_GATEWAY,
+  parameter int unsigned PortIdx = 0
+) (
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  // AXI4 write address and data channels
+  input  logic                              s_awvalid_i,
+  output logic                              s_awready_o,
+  input  axl_ax_t                           s_aw_i,
+  input  logic                              s_wvalid_i,
+  output logic                              s_wready_o,
+  input  logic [Cfg.port_data_w-1:0]        s_wdata_i,
+  input  logic [Cfg.port_data_w/8-1:0]      s_wstrb_i,
+  input  logic                              s_wlast_i,
+  // configuration and status
+  input  logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0] hash_mask_i,
+  input  logic [AXL_PA_W-1:0]               sp_base_i,
+  input  logic [AXL_WAY_CNT_W-1:0]          sp_ways_i,
+  input  logic                              init_done_i,
+  // atomic read responses to the read side
+  output logic                              atom_valid_o,
+  output logic [AXL_ID_W-1:0]               atom_id_o,
+  output logic [AXL_LEN_W-1:0]              atom_len_o,
+  input  logic                              atom_pop_i,
+  // write tracker allocation and events
+  input  logic                              trk_avail_i,
+  input  logic [AXL_WTRK_IDX_W-1:0]         trk_free_idx_i,
+  output logic                              trk_alloc_o,
+  output logic [AXL_ID_W-1:0]               trk_alloc_id_o,
+  output axl_resp_e                         trk_alloc_err_o,
+  output logic                              trk_line_o,      // a line of trk_idx_o queued
+  output logic                              trk_last_o,      // the burst's last beat taken
+  output logic [AXL_WTRK_IDX_W-1:0]         trk_idx_o,
+  // complete write lines toward the issue arbiter
+  output logic                              line_valid_o,
+  output logic [AXL_BANK_IDX_W-1:0]         line_bank_o,
+  output axl_req_t                          line_req_o,
+  output axl_wline_t                        line_wline_o,
+  input  logic                              line_take_i
+);
+
+  localparam int unsigned DW = Cfg.port_data_w;
+  localparam int unsigned DWB = DW / 8;
+  localparam int unsigned BusBits = $clog2(DWB);
+  localparam int unsigned WordW = AXL_OFFSET_W - BusBits;  // beat index in a line
+  localparam int unsigned JobDepth = 2;
+  localparam int unsigned AtomDepth = 2;
+  localparam int unsigned LineDepth = 2;
+  localparam int unsigned CntW = AXL_OFFSET_W + 1;
+  localparam int unsigned PartBits = AXL_PART_W;
+
+  `AXL_ELAB_CHECK(g_chk_port, PortIdx < Cfg.num_ports, "axl_port_wr: PortIdx out of range")
+
+  typedef logic [AXL_OFFSET_W-1:0] off_t;
+
+  typedef struct packed {
+    axl_ax_t   ax;
+    axl_resp_e err;      // OKAY: perform (unless outside the window); SLVERR: consume only
+  } wr_job_t;
+
+  typedef struct packed {
+    logic [AXL_BANK_IDX_W-1:0] bank;
+    axl_req_t                  req;
+    axl_wline_t                wline;
+  } wr_line_t;
+
+  typedef struct packed {
+    logic [AXL_ID_W-1:0]  id;
+    logic [AXL_LEN_W-1:0] len;
+  } atom_job_t;
+
+  function automatic off_t next_off(off_t off, logic [AXL_SIZE_W-1:0] size, off_t wmask);
+    off_t step;
+    off_t inc;
+    step = off_t'(1) << size;
+    inc  = (off & ~(step - 1'b1)) + step;
+    return (off & ~wmask) | (inc & wmask);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // AW: job queue and atomic read responses
+  // ---------------------------------------------------------------------------------------------
+  logic      job_full;
+  logic      job_empty;
+  logic      job_pop;
+  logic      aw_fire;
+  wr_job_t   job_in;
+  wr_job_t   head;
+  logic      aw_atomic;
+  logic      aw_atom_rd;
+  logic      atom_full;
+  logic      atom_empty;
+  atom_job_t atom_in;
+  atom_job_t atom_head;
+  logic [$clog2(JobDepth+1)-1:0]  job_count;
+  logic [$clog2(AtomDepth+1)-1:0] atom_count;
+
+  assign aw_atomic  = (s_aw_i.atop[5:4] != AXL_ATOP_NONE);
+  // AtomicLoad, Swap and Compare return read data.
+  assign aw_atom_rd = s_aw_i.atop[5];
+
+  always_comb begin : aw_job
+    job_in = '{ax: s_aw_i, err: AXL_RESP_OKAY};
+    // An answered-only burst is walked as full-width INCR beats from offset zero.
+    if (aw_atomic || (s_aw_i.burst == AXL_BURST_FIXED) || (s_aw_i.burst == AXL_BURST_RSVD)) begin
+      job_in.err      = AXL_RESP_SLVERR;
+      job_in.ax.addr  = '0;
+      job_in.ax.size  = AXL_SIZE_W'(BusBits);
+      job_in.ax.burst = AXL_BURST_INCR;
+    end
+  end
+
+  // Compare returns half its write data: one beat (its write data is at most two beats).
+  assign atom_in.id  = s_aw_i.id;
+  assign atom_in.len = (s_aw_i.atop == AXL_ATOP_CMP) ? '0 : s_aw_i.len;
+
+  assign s_awready_o = init_done_i && !job_full && !atom_full;
+  assign aw_fire     = s_awvalid_i && s_awready_o;
+
+  axl_fifo #(
+    .T    (wr_job_t),
+    .Depth(JobDepth)
+  ) u_job_q (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (aw_fire),
+    .data_i (job_in),
+    .full_o (job_full),
+    .pop_i  (job_pop),
+    .data_o (head),
+    .empty_o(job_empty),
+    .count_o(job_count)
+  );
+
+  axl_fifo #(
+    .T    (atom_job_t),
+    .Depth(AtomDepth)
+  ) u_atom_q (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (aw_fire && aw_atom_rd),
+    .data_i (atom_in),
+    .full_o (atom_full),
+    .pop_i  (atom_pop_i),
+    .data_o (atom_head),
+    .empty_o(atom_empty),
+    .count_o(atom_count)
+  );
+
+  assign atom_valid_o = !atom_empty;
+  assign atom_id_o    = atom_head.id;
+  assign atom_len_o   = atom_head.len;
+
+  // ---------------------------------------------------------------------------------------------
+  // W walk: beat position of the head burst
+  // ---------------------------------------------------------------------------------------------
+  logic                      act_q;        // head burst has a tracker and has taken beats
+  logic                      open_q;       // a line of the burst is partly gathered
+  logic [AXL_WTRK_IDX_W-1:0] trk_q;
+  logic [AXL_LEN_W:0]        bleft_q;      // beats left in the burst
+  logic [CntW-1:0]           lleft_q;      // beats left in the open line
+  off_t                      boff_q;       // offset of the next beat in the open line
+  off_t                      wmask_q;
+  logic [AXL_PA_W-1:0]       next_line_q;  // first beat of the next line item
+  logic                      line_start;
+  logic [AXL_PA_W-1:0]       split_addr;
+  logic [AXL_LEN_W:0]        bleft;
+  logic [CntW-1:0]           split_nb;
+  logic                      split_last;
+  off_t                      split_wmask;
+  logic [AXL_PA_W-1:0]       split_next;
+  off_t                      boff;
+  off_t                      wmask;
+  logic [CntW-1:0]           lleft;
+  logic                      w_fire;
+  logic                      line_end;
+  logic                      burst_end;
+  logic                      perform;
+  logic                      perform_q;
+  axl_resp_e                 burst_err;
+  logic                      decerr;
+  logic                      scratch;
+  logic                      lq_full;
+  logic                      lq_empty;
+  logic [AXL_WTRK_IDX_W-1:0] trk;
+
+  assign line_start = !act_q || !open_q;
+  assign split_addr = act_q ? next_line_q : head.ax.addr;
+  assign bleft      = act_q ? bleft_q : ({1'b0, head.ax.len} + 1'b1);
+
+  axl_port_split u_split (
+    .addr_i     (split_addr),
+    .left_i     (bleft),
+    .size_i     (head.ax.size),
+    .burst_i    (head.ax.burst),
+    .len_i      (head.ax.len),
+    .nbeats_o   (split_nb),
+    .last_o     (split_last),
+    .wmask_o    (split_wmask),
+    .next_addr_o(split_next)
+  );
+
+  assign boff      = line_start ? split_addr[AXL_OFFSET_W-1:0] : boff_q;
+  assign wmask     = line_start ? split_wmask : wmask_q;
+  assign lleft     = line_start ? split_nb : lleft_q;
+  assign line_end  = (lleft == CntW'(1));
+  assign burst_end = (bleft == (AXL_LEN_W + 1)'(1));
+  // A burst lies wholly inside or outside the window (4 KiB-aligned edges): its first beat
+  // decides, the decision is held for the rest of the burst (later beats decode the address
+  // of the next line, which may lie past the aperture), and the tracker gets that answer.
+  assign perform   = act_q ? perform_q : ((head.err == AXL_RESP_OKAY) && !decerr);
+  assign burst_err = (head.err != AXL_RESP_OKAY) ? head.err :
+                     decerr ? AXL_RESP_DECERR : AXL_RESP_OKAY;
+  assign trk       = act_q ? trk_q : trk_free_idx_i;
+
+  assign s_wready_o = !job_empty && (act_q || trk_avail_i) && !lq_full;
+  assign w_fire     = s_wvalid_i && s_wready_o;
+  assign job_pop    = w_fire && burst_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : walk_ctrl
+    if (!rst_ni) begin
+      act_q  <= 1'b0;
+      open_q <= 1'b0;
+    end else if (w_fire) begin
+      act_q  <= !burst_end;
+      open_q <= !line_end;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : walk_data
+    if (w_fire) begin
+      trk_q     <= trk;
+      perform_q <= perform;
+      bleft_q   <= bleft - 1'b1;
+      lleft_q <= lleft - 1'b1;
+      boff_q  <= next_off(boff, head.ax.size, wmask);
+      wmask_q <= wmask;
+      if (line_start) begin
+        next_line_q <= split_next;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Gather: byte lanes of the beat into the open line
+  // ---------------------------------------------------------------------------------------------
+  logic [AXL_LINE_W-1:0]     g_data_q;
+  logic [AXL_LINE_BYTES-1:0] g_mask_q;
+  axl_req_t                  g_req_q;
+  logic [AXL_BANK_IDX_W-1:0] g_bank_q;
+  logic [DWB-1:0]            lanes;        // active lanes of the beat (narrow, unaligned)
+  logic [AXL_LINE_BYTES-1:0] beat_mask;
+  logic [AXL_LINE_W-1:0]     data_n;
+  logic [AXL_LINE_BYTES-1:0] mask_n;
+  logic [AXL_LINE_W-1:0]     data_out;
+  axl_req_t                  req_now;
+  axl_req_t                  line_req;
+  logic [AXL_BANK_IDX_W-1:0] bank_now;
+  logic [AXL_BANK_IDX_W-1:0] hash_bank;
+  logic [AXL_BANK_IDX_W-1:0] sp_bank;
+  logic [AXL_WAY_IDX_W-1:0]  sp_way;
+  logic [AXL_PART_W-1:0]     part;
+  logic [WordW-1:0]          bword;
+  logic [AXL_SET_IDX_W-1:0]  hash_set;
+  logic [AXL_MAX_TAG_W-1:0]  hash_tag;
+
+  always_comb begin : beat_lanes
+    logic [BusBits:0] lo;
+    logic [BusBits:0] hi;   // one past the last active lane
+    logic [BusBits:0] step;
+    step = (BusBits + 1)'(1) << head.ax.size;
+    lo   = {1'b0, boff[BusBits-1:0]};
+    hi   = ({1'b0, boff[BusBits-1:0]} & ~(step - 1'b1)) + step;
+    for (int j = 0; j < DWB; j++) begin
+      lanes[j] = ((BusBits + 1)'(j) >= lo) && ((BusBits + 1)'(j) < hi) && s_wstrb_i[j];
+    end
+  end
+
+  assign bword = boff[AXL_OFFSET_W-1:BusBits];
+
+  always_comb begin : gather
+    mask_n = line_start ? '0 : g_mask_q;
+    data_n = g_data_q;
+    for (int i = 0; i < AXL_LINE_BYTES; i++) begin
+      beat_mask[i] = (WordW'(i / DWB) == bword) && lanes[i%DWB];
+      if (beat_mask[i]) begin
+        data_n[8*i+:8] = s_wdata_i[8*(i%DWB)+:8];
+      end
+    end
+    mask_n = mask_n | beat_mask;
+    for (int i = 0; i < AXL_LINE_BYTES; i++) begin
+      data_out[8*i+:8] = mask_n[i] ? data_n[8*i+:8] : 8'h00;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : gather_regs
+    if (w_fire && perform) begin
+      g_data_q <= data_n;
+      g_mask_q <= mask_n;
+      if (line_start) begin
+        g_req_q  <= req_now;
+        g_bank_q <= bank_now;
+      end
+    end
+  end
+
+  axl_bank_hash #(
+    .Cfg(Cfg)
+  ) u_hash (
+    .la_i       (split_addr[AXL_PA_W-1:AXL_OFFSET_W]),
+    .hash_mask_i(hash_mask_i),
+    .bank_o     (hash_bank),
+    .set_o      (hash_set),
+    .tag_o      (hash_tag)
+  );
+
+  axl_port_apdec #(
+    .Cfg(Cfg)
+  ) u_line_apdec (
+    .addr_i   (split_addr),
+    .sp_base_i(sp_base_i),
+    .sp_ways_i(sp_ways_i),
+    .decerr_o (decerr),
+    .scratch_o(scratch),
+    .sp_bank_o(sp_bank),
+    .sp_way_o (sp_way)
+  );
+
+  assign part = (int'(head.ax.user[PartBits-1:0]) >= int'(Cfg.num_parts)) ? '0 :
+                head.ax.user[PartBits-1:0];
+
+  always_comb begin : line_command
+    req_now          = '0;
+    req_now.op       = AXL_OP_WRITE;
+    req_now.la       = split_addr[AXL_PA_W-1:AXL_OFFSET_W];
+    req_now.port     = AXL_PORT_IDX_W'(PortIdx);
+    req_now.wtrk     = trk;
+    req_now.offset   = split_addr[AXL_OFFSET_W-1:0];
+    req_now.size     = head.ax.size;
+    req_now.qos      = head.ax.qos;
+    req_now.part     = part;
+    req_now.hint     = axl_hint_e'(head.ax.user[AXL_USER_W-1:PartBits]);
+    req_now.alloc    = |head.ax.cache[3:2];
+    req_now.scratch  = scratch;
+    req_now.sp_way   = scratch ? sp_way : '0;
+    bank_now         = scratch ? sp_bank : hash_bank;
+    line_req         = line_start ? req_now : g_req_q;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Line queue: complete lines with their command
+  // ---------------------------------------------------------------------------------------------
+  logic     lq_push;
+  wr_line_t lq_in;
+  wr_line_t lq_head;
+  logic [$clog2(LineDepth+1)-1:0] lq_count;
+
+  assign lq_push = w_fire && perform && line_end;
+  assign lq_in   = '{bank: line_start ? bank_now : g_bank_q,
+                     req: line_req,
+                     wline: '{data: data_out, mask: mask_n}};
+
+  axl_fifo #(
+    .T    (wr_line_t),
+    .Depth(LineDepth)
+  ) u_line_q (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (lq_push),
+    .data_i (lq_in),
+    .full_o (lq_full),
+    .pop_i  (line_take_i),
+    .data_o (lq_head),
+    .empty_o(lq_empty),
+    .count_o(lq_count)
+  );
+
+  assign line_valid_o = !lq_empty;
+  assign line_bank_o  = lq_head.bank;
+  assign line_req_o   = lq_head.req;
+  assign line_wline_o = lq_head.wline;
+
+  // ---------------------------------------------------------------------------------------------
+  // Tracker events
+  // ---------------------------------------------------------------------------------------------
+  assign trk_alloc_o     = w_fire && !act_q;
+  assign trk_alloc_id_o  = head.ax.id;
+  assign trk_alloc_err_o = burst_err;
+  assign trk_line_o      = lq_push;
+  assign trk_last_o      = w_fire && burst_end;
+  assign trk_idx_o       = trk;
+
+  // Fields of the AW payload the front end does not use (exclusive is performed as normal).
+  logic unused_ax;
+  assign unused_ax = ^{head.ax.lock, head.ax.prot, head.ax.atop, split_last, hash_set, hash_tag,
+                       job_count, atom_count, lq_count};
+
+  `AXL_ASSERT(a_aw_after_init, aw_fire |-> init_done_i, clk_i, rst_ni)
+  `AXL_ASSERT(a_aw_stable, (s_awvalid_i && !s_awready_o) |=> s_awvalid_i, clk_i, rst_ni)
+  `AXL_ASSERT(a_w_stable, (s_wvalid_i && !s_wready_o) |=> s_wvalid_i, clk_i, rst_ni)
+  `AXL_ASSERT(a_wlast_count, w_fire |-> (s_wlast_i == burst_end), clk_i, rst_ni)
+  `AXL_ASSERT(a_burst_end_line, (w_fire && burst_end) |-> line_end, clk_i, rst_ni)
+  `AXL_ASSERT(a_take_valid, line_take_i |-> line_valid_o, clk_i, rst_ni)
+  `AXL_ASSERT(a_size_legal, (w_fire && perform) |-> (head.ax.size <= AXL_SIZE_W'(BusBits)), clk_i,
+              rst_ni)
+  `AXL_ASSERT_KNOWN(a_ready_known, {s_awready_o, s_wready_o}, clk_i, rst_ni)
+  `AXL_ASSERT_KNOWN(a_line_known, line_valid_o, clk_i, rst_ni)
+
+endmodule
