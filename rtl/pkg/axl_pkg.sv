@@ -222,6 +222,11 @@ package axl_pkg;
   localparam logic [5:0] AXL_ATOP_SWAP  = 6'b110000;
   localparam logic [5:0] AXL_ATOP_CMP   = 6'b110001;
 
+  // AxCACHE allocate bits (AXI4): ARCACHE[2] is Allocate for reads (ARCACHE[3] Other Allocate);
+  // AWCACHE[3] is Allocate for writes (AWCACHE[2] Other Allocate).
+  localparam int unsigned AXL_ARCACHE_ALLOC_BIT = 2;
+  localparam int unsigned AXL_AWCACHE_ALLOC_BIT = 3;
+
   // AxUSER hint field
   typedef enum logic [AXL_HINT_W-1:0] {
     AXL_HINT_DEFAULT = 2'd0,
@@ -267,7 +272,7 @@ package axl_pkg;
     logic [AXL_QOS_W-1:0]        qos;
     logic [AXL_PART_W-1:0]       part;       // partition, already folded to a legal ID
     axl_hint_e                   hint;
-    logic                        alloc;      // allocate on miss (AxCACHE[3:2] != 0)
+    logic                        alloc;      // allocate on miss (ARCACHE[2], AWCACHE[3])
     logic                        excl;       // exclusive access
     logic [AXL_EXCL_IDX_W-1:0]   excl_slot;  // reservation slot of the port
     logic                        scratch;    // scratchpad window access (set, way are direct)

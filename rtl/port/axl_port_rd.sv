@@ -215,7 +215,7 @@ module axl_port_rd
     item_req_o.qos       = head.ax.qos;
     item_req_o.part      = part;
     item_req_o.hint      = axl_hint_e'(head.ax.user[AXL_USER_W-1:PartBits]);
-    item_req_o.alloc     = |head.ax.cache[3:2];
+    item_req_o.alloc     = head.ax.cache[AXL_ARCACHE_ALLOC_BIT];
     item_req_o.scratch   = scratch;
     item_req_o.sp_way    = scratch ? sp_way : '0;
   end

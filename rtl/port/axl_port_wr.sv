@@ -366,7 +366,7 @@ module axl_port_wr
     req_now.qos      = head.ax.qos;
     req_now.part     = part;
     req_now.hint     = axl_hint_e'(head.ax.user[AXL_USER_W-1:PartBits]);
-    req_now.alloc    = |head.ax.cache[3:2];
+    req_now.alloc    = head.ax.cache[AXL_AWCACHE_ALLOC_BIT];
     req_now.scratch  = scratch;
     req_now.sp_way   = scratch ? sp_way : '0;
     bank_now         = scratch ? sp_bank : hash_bank;
