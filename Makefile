@@ -1,0 +1,106 @@
+# Axial-L2C build targets (GNU make), run from the repository root.
+#   make lint    Verilator -Wall and slang on each preset, Verible format check, file list check
+#   make elab    Yosys reads the whole design per preset: no latch, loop, undriven or multiply
+#                driven net
+#   make test    top-level tests of dv/tests/testlist.txt and every unit testbench of dv/unit
+#   make all     lint elab test
+#   make format  rewrite the sources in the Verible format that `make lint` checks
+SHELL       := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+PRESETS    ?= gateway controller midpoint
+TOP        := axl_l2c
+RTL_F      ?= rtl/axl_l2c.f
+DV_F       ?= dv/dv.f
+TESTLIST   ?= dv/tests/testlist.txt
+KNOWN_FAIL ?= dv/tests/known_fail.txt
+UNIT_DIR   ?= dv/unit
+BUILD      ?= build
+JOBS       ?= $(shell nproc)
+VJOBS      ?= 4
+TIMEOUT    ?= 600
+
+VLT           := lint/verilator.vlt
+VERIBLE_FLAGS := lint/verible.flags
+ELAB_SCRIPT   := syn/elab.ys
+ELAB_CMDS      = read_slang -D SYNTHESIS -G Preset="$(1)" -f $(RTL_F) --top $(TOP); \
+                 hierarchy -check -top $(TOP); script $(ELAB_SCRIPT); \
+                 write_rtlil $(BUILD)/elab/$(1).il
+# A module-level connection to a constant with x bits is an undriven net (see ELAB_SCRIPT).
+UNDRIVEN_RE   := ^  connect .*[0-9]+'[01xz]*x
+# Behavioral models of the ASAP7 macros: used only with AXL_ASAP7 (layout flow, netlist test).
+MACRO_MODELS  := rtl/common/asap7
+FORMAT_FILES   = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
+
+export TMPDIR := /tmp
+
+.PHONY: all lint elab test clean format check-filelist lint-format
+all: lint elab test
+
+# ------------------------------------------------------------------------------------------------
+# lint
+# ------------------------------------------------------------------------------------------------
+lint: check-filelist $(addprefix lint-verilator-,$(PRESETS)) $(addprefix lint-slang-,$(PRESETS)) \
+      lint-format
+
+lint-verilator-%:
+	verilator --lint-only -Wall $(VLT) -f $(RTL_F) --top-module $(TOP) -GPreset='"$*"'
+
+lint-slang-%:
+	slang -q -Werror -f $(RTL_F) --top $(TOP) -G Preset='"$*"'
+
+lint-format:
+	@bad=0; for f in $(FORMAT_FILES); do \
+	  verible-verilog-format --flagfile=$(VERIBLE_FLAGS) --verify $$f > /dev/null 2>&1 || \
+	    { echo "lint-format: $$f needs formatting (make format)"; bad=1; }; \
+	done; \
+	[ $$bad -eq 0 ] && echo "lint-format: $(words $(FORMAT_FILES)) files formatted"
+
+format:
+	@for f in $(FORMAT_FILES); do \
+	  verible-verilog-format --flagfile=$(VERIBLE_FLAGS) --inplace $$f; \
+	done
+
+# Every RTL source under rtl/ (the macro models aside) is in the file list once, and every file
+# the list names exists.
+check-filelist:
+	@listed=$$(grep -E '\.svh?$$' $(RTL_F) | sort); \
+	present=$$(find rtl -name '*.sv' -not -path '$(MACRO_MODELS)/*' | sort); \
+	missing=$$(comm -13 <(echo "$$listed") <(echo "$$present")); \
+	absent=$$(comm -23 <(echo "$$listed") <(echo "$$present")); \
+	dup=$$(echo "$$listed" | uniq -d); \
+	[ -z "$$missing" ] || echo "check-filelist: not in $(RTL_F):" $$missing; \
+	[ -z "$$absent" ] || echo "check-filelist: listed in $(RTL_F) but missing:" $$absent; \
+	[ -z "$$dup" ] || echo "check-filelist: listed twice in $(RTL_F):" $$dup; \
+	[ -z "$$missing$$absent$$dup" ] && echo "check-filelist: $(RTL_F) matches rtl/"
+
+# ------------------------------------------------------------------------------------------------
+# elab
+# ------------------------------------------------------------------------------------------------
+elab: $(addprefix elab-,$(PRESETS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	@t0=$$(date +%s%N); \
+	yosys -q -l $(BUILD)/elab/$*.log -p '$(call ELAB_CMDS,$*)' > /dev/null || \
+	  { grep -E 'ERROR|Warning|error:' $(BUILD)/elab/$*.log | head -20 || true; \
+	    echo "elab $*: FAILED (log $(BUILD)/elab/$*.log)"; exit 1; }; \
+	undriven=$$(grep -cE "$(UNDRIVEN_RE)" $(BUILD)/elab/$*.il || true); \
+	if [ "$$undriven" -ne 0 ]; then \
+	  grep -m 20 -E "$(UNDRIVEN_RE)" $(BUILD)/elab/$*.il || true; \
+	  echo "elab $*: FAILED, $$undriven undriven nets (connected to x) in $(BUILD)/elab/$*.il"; \
+	  exit 1; \
+	fi; \
+	t1=$$(date +%s%N); \
+	echo "elab $*: passed in $$(( (t1 - t0) / 1000000 )) ms (log $(BUILD)/elab/$*.log)"
+
+# ------------------------------------------------------------------------------------------------
+# test
+# ------------------------------------------------------------------------------------------------
+test:
+	python3 dv/run_tests.py --rtl-f $(RTL_F) --dv-f $(DV_F) --testlist $(TESTLIST) \
+	  --known-fail $(KNOWN_FAIL) --unit-dir $(UNIT_DIR) --build $(BUILD) \
+	  --presets "$(PRESETS)" --jobs $(JOBS) --vjobs $(VJOBS) --timeout $(TIMEOUT)
+
+clean:
+	rm -rf $(BUILD)/sim $(BUILD)/unit $(BUILD)/logs $(BUILD)/elab

@@ -1,0 +1,15 @@
+// Lint waivers of Axial-L2C for Verilator. Each waiver is one line with its reason in the comment
+// above it; waivers inside the RTL sit beside the code they cover, with their reason.
+`verilator_config
+
+// The shared package defines the widths and encodings of every configuration and of every link;
+// a configuration, or the set of units built so far, does not use each of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/axl_pkg.sv"
+
+// The package's configuration functions take the whole configuration record and read only the
+// fields they need.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/axl_pkg.sv"
+
+// Concurrent assertions use the asynchronous reset in "disable iff", which Verilator counts as
+// a synchronous use of the reset net; no flop uses a reset as data.
+lint_off -rule SYNCASYNCNET

@@ -1,0 +1,38 @@
+# OpenROAD flow settings for axl_l2c, Controller preset, ASAP7 (stock flow scripts):
+#   make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=<repository>/syn/config.mk
+# Not run by the CI targets.
+AXL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = axl_l2c
+export DESIGN_NICKNAME = axl_l2c_controller
+
+# Design sources: the file list of the design (include and define lines removed)
+export VERILOG_FILES        = $(addprefix $(AXL_ROOT)/, \
+                                $(shell grep -E '\.sv$$' $(AXL_ROOT)/rtl/axl_l2c.f))
+export VERILOG_INCLUDE_DIRS = $(AXL_ROOT)/rtl/common
+# AXL_ASAP7 maps RAM wrappers above 4,096 bits onto the platform macros.
+export VERILOG_DEFINES      = -D SYNTHESIS -D AXL_ASAP7
+export VERILOG_TOP_PARAMS   = Preset {"controller"}
+export SDC_FILE             = $(AXL_ROOT)/syn/axl_l2c.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE    :=
+
+# Corners: slow (setup) and fast (hold)
+export CORNER        = WC
+export CORNERS       = WC BC
+export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros the technology wrappers may choose
+AXL_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64 \
+             fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach m,$(AXL_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(AXL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60
+export MACRO_PLACE_HALO = 2 2
