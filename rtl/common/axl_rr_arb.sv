@@ -48,12 +48,17 @@ module axl_rr_arb
     .idx_o   (gnt_idx_o)
   );
 
-  // Requesters strictly above the granted one: ~((gnt << 1) - 1) restricted to N bits.
+  // Requesters strictly above the granted one: ~((gnt << 1) - 1) restricted to N bits. The
+  // shift is done one bit wider so that N = 1 does not shift out of its operand.
+  logic [N:0]   gnt_up;
+  logic [N-1:0] at_or_below;
+  assign gnt_up      = {1'b0, gnt_o} << 1;
+  assign at_or_below = N'(gnt_up - 1'b1);  // bit N of the difference is always zero
+
   always_comb begin : mask_next
     mask_d = mask_q;
     if (advance_i && valid_o) begin
-      mask_d = ~((gnt_o << 1) - 1'b1);
-      mask_d = mask_d & ~gnt_o;
+      mask_d = ~at_or_below;
     end
   end
 
