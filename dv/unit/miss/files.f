@@ -1,0 +1,13 @@
+-Irtl/common
+rtl/pkg/axl_pkg.sv
+rtl/common/axl_onehot_enc.sv
+rtl/common/axl_prio_enc.sv
+rtl/common/axl_popcount.sv
+rtl/common/axl_rr_arb.sv
+rtl/common/axl_fifo.sv
+rtl/bank/axl_mshr_file.sv
+rtl/bank/axl_evict_buf.sv
+rtl/mem/axl_mem_rd_path.sv
+rtl/mem/axl_mem_wr_path.sv
+rtl/mem/axl_mem_mgr.sv
+dv/unit/miss/tb_axl_miss.sv

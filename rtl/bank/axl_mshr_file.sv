@@ -1,0 +1,503 @@
+// -----------------------------------------------------------------------------------------------
+// axl_mshr_file -- miss status holding registers of one bank.
+// Function : Cfg.num_mshr entries, one outstanding line miss each: the allocation record (line,
+//            victim way, primary target), a line buffer with a byte mask of merged write bytes,
+//            a received bit per manager beat and the worst fill response. An entry requests its
+//            refill (held while an eviction entry of the same line is valid), writes the fill
+//            beats in WRAP order from the critical beat without overwriting merged bytes, asks
+//            S0 for a FWD of each half of a read target (critical half first) once that half is
+//            in, then for FILL; S3 of the FILL frees it. A full-line entry asks for FILL at once.
+// Latency  : refill request valid the cycle after allocation when no older request waits; a
+//            fill beat is in the line buffer the cycle after it arrives; an operation request is
+//            valid the cycle after its condition holds. Read port and alloc_idx_o combinational.
+// Handshake: mem_rd and op are valid/ready from output registers (payload stable until ready);
+//            fill beats always accepted; allocation and free are one-cycle pulses, at most one
+//            of each per cycle; allocation only while free_cnt_o is not zero.
+// -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
+// verilator lint_off SYNCASYNCNET
+// Reason: the reset is also the disable condition of the concurrent assertions; no logic
+// samples it synchronously.
+
+module axl_mshr_file
+  import axl_pkg::*;
+#(
+  parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY
+) (
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+  // occupancy
+  output logic [AXL_MSHR_IDX_W:0]             free_cnt_o,     // registered free entries
+  // allocation, from S3 (one per cycle)
+  input  logic                                alloc_valid_i,
+  input  axl_mshr_alloc_t                     alloc_i,
+  input  axl_wline_t                          alloc_wline_i,  // bytes of a write primary
+  output logic [AXL_MSHR_IDX_W-1:0]           alloc_idx_o,    // lowest free entry
+  // eviction buffer state: a refill waits behind a write-back of the same line
+  input  logic [AXL_MAX_WB-1:0]               wb_valid_i,
+  input  logic [AXL_MAX_WB-1:0][AXL_LA_W-1:0] wb_la_i,
+  // refill requests to the memory-side manager (valid/ready)
+  output logic                                mem_rd_valid_o,
+  output axl_mem_rd_t                         mem_rd_o,
+  input  logic                                mem_rd_ready_i,
+  // fill beats (always accepted)
+  input  logic                                fill_valid_i,
+  input  axl_fill_hdr_t                       fill_hdr_i,
+  input  logic [Cfg.mem_data_w-1:0]           fill_data_i,
+  // operation requests to S0 (valid/ready)
+  output logic                                op_valid_o,
+  output axl_mshr_op_t                        op_o,
+  input  logic                                op_ready_i,
+  // entry read port for S3 of a FWD or FILL operation (combinational)
+  input  logic [AXL_MSHR_IDX_W-1:0]           rd_idx_i,
+  output axl_mshr_alloc_t                     rd_entry_o,
+  output logic [AXL_LINE_W-1:0]               rd_data_o,
+  output logic [AXL_LINE_BYTES-1:0]           rd_merged_o,
+  output axl_resp_e                           rd_resp_o,
+  // free, from S3 of the FILL operation
+  input  logic                                free_valid_i,
+  input  logic [AXL_MSHR_IDX_W-1:0]           free_idx_i
+);
+
+  localparam int unsigned NumMshr = Cfg.num_mshr;
+  localparam int unsigned Beats = axl_mem_beats(Cfg);
+  localparam int unsigned BeatW = axl_w(Beats);
+  localparam int unsigned HalfBeats = Beats / 2;
+  localparam int unsigned BeatBytes = Cfg.mem_data_w / 8;
+  localparam int unsigned ArbW = axl_w(NumMshr);
+  localparam int unsigned CntW = AXL_MSHR_IDX_W + 1;
+  localparam logic [CntW-1:0] NumMshrCnt = CntW'(NumMshr);
+
+  `AXL_ELAB_CHECK(g_chk_mshr, (NumMshr >= 2) && (NumMshr <= AXL_MAX_MSHR),
+                  "axl_mshr_file: num_mshr must be 2 to 16")
+  `AXL_ELAB_CHECK(g_chk_mdw, (Cfg.mem_data_w == 64) || (Cfg.mem_data_w == 128),
+                  "axl_mshr_file: mem_data_w must be 64 or 128")
+  `AXL_ELAB_CHECK(g_chk_beats, (Beats <= AXL_MAX_BEATS) && (BeatW <= AXL_BEAT_IDX_W),
+                  "axl_mshr_file: too many manager beats a line")
+
+  typedef logic [NumMshr-1:0] mshr_vec_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Entry state
+  // ---------------------------------------------------------------------------------------------
+  // Control (reset)
+  mshr_vec_t                              valid_q;
+  mshr_vec_t                              valid_d;
+  mshr_vec_t                              rd_req_q;   // refill still to be requested
+  mshr_vec_t                              rd_req_d;
+  mshr_vec_t                              rd_sent_q;  // refill handed to the output register
+  mshr_vec_t                              rd_sent_d;
+  logic [NumMshr-1:0][AXL_MAX_WB-1:0]     wait_q;     // eviction entries the refill waits for
+  logic [NumMshr-1:0][AXL_MAX_WB-1:0]     wait_d;
+  logic [NumMshr-1:0][Beats-1:0]          rcvd_q;     // manager beats in the line buffer
+  logic [NumMshr-1:0][Beats-1:0]          rcvd_d;
+  logic [NumMshr-1:0][BeatW-1:0]          ptr_q;      // line position of the next fill beat
+  logic [NumMshr-1:0][BeatW-1:0]          ptr_d;
+  logic [NumMshr-1:0][AXL_RESP_W-1:0]     resp_q;     // worst fill response so far
+  logic [NumMshr-1:0][AXL_RESP_W-1:0]     resp_d;
+  logic [NumMshr-1:0][1:0]                fwd_q;      // FWD of each half granted
+  logic [NumMshr-1:0][1:0]                fwd_d;
+  mshr_vec_t                              fill_q;     // FILL granted
+  mshr_vec_t                              fill_d;
+  mshr_vec_t                              busy_q;     // an operation of the entry is presented
+  mshr_vec_t                              busy_d;
+  logic [CntW-1:0]                        free_cnt_q;
+  logic [CntW-1:0]                        free_cnt_d;
+  // Datapath (written with enables, read only while the entry is valid)
+  axl_mshr_alloc_t [NumMshr-1:0]          entry_q;
+  logic [NumMshr-1:0][AXL_LINE_W-1:0]     line_q;
+  logic [NumMshr-1:0][AXL_LINE_BYTES-1:0] merged_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Allocation: lowest free entry; a refill waits for every valid eviction entry of its line
+  // ---------------------------------------------------------------------------------------------
+  logic [ArbW-1:0]       free_idx;
+  logic                  any_free;
+  mshr_vec_t             alloc_oh;
+  mshr_vec_t             free_oh;
+  logic [AXL_MAX_WB-1:0] alloc_wb_match;
+  logic                  alloc_needs_rd;
+  logic                  alloc_is_write;
+
+  axl_prio_enc #(
+    .N(NumMshr)
+  ) u_free_enc (
+    .req_i  (~valid_q),
+    .idx_o  (free_idx),
+    .valid_o(any_free)
+  );
+
+  assign alloc_idx_o    = AXL_MSHR_IDX_W'(free_idx);
+  assign alloc_needs_rd = !alloc_i.full_line;
+  assign alloc_is_write = (alloc_i.tgt.kind == AXL_TGT_WRITE);
+
+  always_comb begin : alloc_free_decode
+    for (int i = 0; i < NumMshr; i++) begin
+      alloc_oh[i] = alloc_valid_i && any_free && (free_idx == ArbW'(i));
+      free_oh[i]  = free_valid_i && (free_idx_i == AXL_MSHR_IDX_W'(i));
+    end
+  end
+
+  always_comb begin : alloc_wb_compare
+    for (int j = 0; j < AXL_MAX_WB; j++) begin
+      alloc_wb_match[j] = wb_valid_i[j] && (wb_la_i[j] == alloc_i.la);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Refill requests: round-robin over entries whose wait mask is clear; a new allocation goes
+  // straight into the output register when nothing older is waiting for it.
+  // ---------------------------------------------------------------------------------------------
+  logic                   rd_valid_q;
+  logic                   rd_valid_d;
+  axl_mem_rd_t            rd_q;
+  axl_mem_rd_t            rd_d;
+  mshr_vec_t              rd_cand;
+  mshr_vec_t              rd_gnt;
+  logic [ArbW-1:0]        rd_gnt_idx;
+  logic                   rd_gnt_valid;
+  logic                   rd_load;
+  logic                   rd_take_entry;
+  logic                   rd_take_alloc;
+  axl_mshr_alloc_t        rd_gnt_entry;
+
+  always_comb begin : rd_candidates
+    for (int i = 0; i < NumMshr; i++) begin
+      rd_cand[i] = valid_q[i] && rd_req_q[i] && (wait_q[i] == '0);
+    end
+  end
+
+  axl_rr_arb #(
+    .N(NumMshr)
+  ) u_rd_arb (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (rd_cand),
+    .advance_i(rd_take_entry),
+    .gnt_o    (rd_gnt),
+    .gnt_idx_o(rd_gnt_idx),
+    .valid_o  (rd_gnt_valid)
+  );
+
+  assign rd_load       = !rd_valid_q || mem_rd_ready_i;
+  assign rd_take_entry = rd_load && rd_gnt_valid;
+  assign rd_take_alloc = rd_load && !rd_gnt_valid && alloc_valid_i && alloc_needs_rd &&
+                         (alloc_wb_match == '0);
+  assign rd_valid_d    = rd_take_entry || rd_take_alloc || (rd_valid_q && !mem_rd_ready_i);
+
+  always_comb begin : rd_gnt_mux
+    rd_gnt_entry = entry_q[0];
+    for (int i = 0; i < NumMshr; i++) begin
+      if (rd_gnt[i]) begin
+        rd_gnt_entry = entry_q[i];
+      end
+    end
+  end
+
+  always_comb begin : rd_payload
+    rd_d = rd_q;
+    if (rd_take_entry) begin
+      rd_d.mshr      = AXL_MSHR_IDX_W'(rd_gnt_idx);
+      rd_d.la        = rd_gnt_entry.la;
+      rd_d.crit_beat = rd_gnt_entry.crit_beat;
+      rd_d.part      = rd_gnt_entry.part;
+    end else if (rd_take_alloc) begin
+      rd_d.mshr      = alloc_idx_o;
+      rd_d.la        = alloc_i.la;
+      rd_d.crit_beat = alloc_i.crit_beat;
+      rd_d.part      = alloc_i.part;
+    end
+  end
+
+  // Only the line, critical beat and partition of the granted entry go to the manager.
+  logic unused_rd_gnt_entry;
+  assign unused_rd_gnt_entry = ^{rd_gnt_entry.way, rd_gnt_entry.allocate, rd_gnt_entry.prefetch,
+                                 rd_gnt_entry.full_line, rd_gnt_entry.tgt};
+
+  assign mem_rd_valid_o = rd_valid_q;
+  assign mem_rd_o       = rd_q;
+
+  always_comb begin : rd_state_next
+    for (int i = 0; i < NumMshr; i++) begin
+      rd_req_d[i]  = rd_req_q[i] && !(rd_take_entry && rd_gnt[i]);
+      rd_sent_d[i] = rd_sent_q[i] || (rd_take_entry && rd_gnt[i]);
+      // An eviction entry that is no longer valid has had its B response.
+      wait_d[i]    = wait_q[i] & wb_valid_i;
+      if (alloc_oh[i]) begin
+        rd_req_d[i]  = alloc_needs_rd && !rd_take_alloc;
+        rd_sent_d[i] = rd_take_alloc;
+        wait_d[i]    = alloc_wb_match;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Fill beats: beat position = (crit_beat + beats received) within the line, kept as a pointer
+  // that wraps in BeatW bits. Merged bytes are never overwritten.
+  // ---------------------------------------------------------------------------------------------
+  mshr_vec_t fill_oh;
+
+  always_comb begin : fill_decode
+    for (int i = 0; i < NumMshr; i++) begin
+      fill_oh[i] = fill_valid_i && (fill_hdr_i.mshr == AXL_MSHR_IDX_W'(i));
+    end
+  end
+
+  always_comb begin : fill_state_next
+    for (int i = 0; i < NumMshr; i++) begin
+      rcvd_d[i] = rcvd_q[i];
+      ptr_d[i]  = ptr_q[i];
+      resp_d[i] = resp_q[i];
+      if (alloc_oh[i]) begin
+        rcvd_d[i] = alloc_i.full_line ? '1 : '0;
+        ptr_d[i]  = alloc_i.crit_beat[BeatW-1:0];
+        resp_d[i] = AXL_RESP_OKAY;
+      end else if (fill_oh[i]) begin
+        rcvd_d[i][ptr_q[i]] = 1'b1;
+        ptr_d[i]            = ptr_q[i] + 1'b1;
+        // SLVERR and DECERR (resp[1] set) win over OKAY; the first error is kept.
+        if (!resp_q[i][1]) begin
+          resp_d[i] = fill_hdr_i.resp[1] ? fill_hdr_i.resp : AXL_RESP_OKAY;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : line_regs
+    for (int i = 0; i < NumMshr; i++) begin
+      if (alloc_oh[i]) begin
+        entry_q[i]  <= alloc_i;
+        merged_q[i] <= alloc_is_write ? alloc_wline_i.mask : '0;
+      end
+      for (int b = 0; b < AXL_LINE_BYTES; b++) begin
+        if (alloc_oh[i] && alloc_is_write && alloc_wline_i.mask[b]) begin
+          line_q[i][8*b+:8] <= alloc_wline_i.data[8*b+:8];
+        end else if (fill_oh[i] && (ptr_q[i] == BeatW'(b / BeatBytes)) && !merged_q[i][b]) begin
+          line_q[i][8*b+:8] <= fill_data_i[8*(b%BeatBytes)+:8];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Operation requests: per entry at most one candidate (FWD critical half, FWD other half,
+  // FILL, in that order); round-robin among entries into the output register.
+  // ---------------------------------------------------------------------------------------------
+  logic                   op_valid_q;
+  logic                   op_valid_d;
+  axl_mshr_op_t           op_q;
+  axl_mshr_op_t           op_d;
+  mshr_vec_t              op_cand;
+  mshr_vec_t              op_cand_fwd;
+  mshr_vec_t              op_cand_half;
+  mshr_vec_t              op_gnt;
+  logic [ArbW-1:0]        op_gnt_idx;
+  logic                   op_gnt_valid;
+  logic                   op_load;
+  logic                   op_take;
+  logic                   op_hs;
+
+  always_comb begin : op_candidates
+    for (int i = 0; i < NumMshr; i++) begin
+      logic       is_rd;
+      logic       crit;
+      logic [1:0] half_in;
+      logic       fwd_crit;
+      logic       fwd_other;
+      logic       fill_rdy;
+      is_rd      = (entry_q[i].tgt.kind == AXL_TGT_READ);
+      crit       = entry_q[i].tgt.half;
+      half_in[0] = &rcvd_q[i][HalfBeats-1:0];
+      half_in[1] = &rcvd_q[i][Beats-1:HalfBeats];
+      fwd_crit   = is_rd && !fwd_q[i][crit] && half_in[crit];
+      fwd_other  = is_rd && fwd_q[i][crit] && !fwd_q[i][!crit] && half_in[!crit];
+      fill_rdy   = (&rcvd_q[i]) && (!is_rd || (&fwd_q[i])) && !fill_q[i];
+      op_cand[i]      = valid_q[i] && !busy_q[i] && (fwd_crit || fwd_other || fill_rdy);
+      op_cand_fwd[i]  = fwd_crit || fwd_other;
+      op_cand_half[i] = fwd_crit ? crit : !crit;
+    end
+  end
+
+  axl_rr_arb #(
+    .N(NumMshr)
+  ) u_op_arb (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (op_cand),
+    .advance_i(op_take),
+    .gnt_o    (op_gnt),
+    .gnt_idx_o(op_gnt_idx),
+    .valid_o  (op_gnt_valid)
+  );
+
+  assign op_load    = !op_valid_q || op_ready_i;
+  assign op_take    = op_load && op_gnt_valid;
+  assign op_hs      = op_valid_q && op_ready_i;
+  assign op_valid_d = op_take || (op_valid_q && !op_ready_i);
+
+  always_comb begin : op_payload
+    op_d = op_q;
+    if (op_take) begin
+      op_d.mshr = AXL_MSHR_IDX_W'(op_gnt_idx);
+      op_d.kind = (|(op_gnt & op_cand_fwd)) ? AXL_MOP_FWD : AXL_MOP_FILL;
+      op_d.half = |(op_gnt & op_cand_half);
+    end
+  end
+
+  assign op_valid_o = op_valid_q;
+  assign op_o       = op_q;
+
+  always_comb begin : op_state_next
+    for (int i = 0; i < NumMshr; i++) begin
+      logic hs_here;
+      hs_here   = op_hs && (op_q.mshr == AXL_MSHR_IDX_W'(i));
+      busy_d[i] = (busy_q[i] && !hs_here) || (op_take && op_gnt[i]);
+      fwd_d[i]  = fwd_q[i];
+      fill_d[i] = fill_q[i];
+      if (hs_here && (op_q.kind == AXL_MOP_FWD)) begin
+        fwd_d[i][op_q.half] = 1'b1;
+      end
+      if (hs_here && (op_q.kind == AXL_MOP_FILL)) begin
+        fill_d[i] = 1'b1;
+      end
+      if (alloc_oh[i]) begin
+        busy_d[i] = 1'b0;
+        fwd_d[i]  = '0;
+        fill_d[i] = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Entry valid and free count
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : valid_next
+    valid_d = (valid_q | alloc_oh) & ~free_oh;
+  end
+
+  always_comb begin : free_cnt_next
+    free_cnt_d = free_cnt_q;
+    if (alloc_valid_i && !free_valid_i) begin
+      free_cnt_d = free_cnt_q - 1'b1;
+    end else if (free_valid_i && !alloc_valid_i) begin
+      free_cnt_d = free_cnt_q + 1'b1;
+    end
+  end
+
+  assign free_cnt_o = free_cnt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_regs
+    if (!rst_ni) begin
+      valid_q    <= '0;
+      rd_req_q   <= '0;
+      rd_sent_q  <= '0;
+      wait_q     <= '0;
+      rcvd_q     <= '0;
+      ptr_q      <= '0;
+      resp_q     <= '0;
+      fwd_q      <= '0;
+      fill_q     <= '0;
+      busy_q     <= '0;
+      free_cnt_q <= NumMshrCnt;
+      rd_valid_q <= 1'b0;
+      op_valid_q <= 1'b0;
+    end else begin
+      valid_q    <= valid_d;
+      rd_req_q   <= rd_req_d;
+      rd_sent_q  <= rd_sent_d;
+      wait_q     <= wait_d;
+      rcvd_q     <= rcvd_d;
+      ptr_q      <= ptr_d;
+      resp_q     <= resp_d;
+      fwd_q      <= fwd_d;
+      fill_q     <= fill_d;
+      busy_q     <= busy_d;
+      free_cnt_q <= free_cnt_d;
+      rd_valid_q <= rd_valid_d;
+      op_valid_q <= op_valid_d;
+    end
+  end
+
+  // Output payload registers: loaded only together with their valid.
+  always_ff @(posedge clk_i) begin : out_regs
+    if (rd_take_entry || rd_take_alloc) begin
+      rd_q <= rd_d;
+    end
+    if (op_take) begin
+      op_q <= op_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Entry read port (combinational)
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : read_port
+    rd_entry_o  = entry_q[0];
+    rd_data_o   = line_q[0];
+    rd_merged_o = merged_q[0];
+    rd_resp_o   = axl_resp_e'(resp_q[0]);
+    for (int i = 1; i < NumMshr; i++) begin
+      if (rd_idx_i == AXL_MSHR_IDX_W'(i)) begin
+        rd_entry_o  = entry_q[i];
+        rd_data_o   = line_q[i];
+        rd_merged_o = merged_q[i];
+        rd_resp_o   = axl_resp_e'(resp_q[i]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [CntW-1:0] free_pop;
+  logic            fill_ok;
+  logic            fill_last_ok;
+  logic            free_ok;
+
+  axl_popcount #(
+    .N(NumMshr)
+  ) u_free_pop (
+    .vec_i  (~valid_q),
+    .count_o(free_pop[axl_log2(NumMshr+1)-1:0])
+  );
+  if (CntW > axl_log2(NumMshr + 1)) begin : g_pop_pad
+    assign free_pop[CntW-1:axl_log2(NumMshr+1)] = '0;
+  end
+
+  always_comb begin : chk_terms
+    fill_ok      = 1'b0;
+    fill_last_ok = 1'b0;
+    free_ok      = 1'b0;
+    for (int i = 0; i < NumMshr; i++) begin
+      if (fill_hdr_i.mshr == AXL_MSHR_IDX_W'(i)) begin
+        // A fill beat is legal only for a valid entry whose refill went out and is incomplete.
+        fill_ok      = valid_q[i] && rd_sent_q[i] && !(&rcvd_q[i]);
+        fill_last_ok = (&(rcvd_q[i] | (Beats'(1) << ptr_q[i]))) == fill_hdr_i.last;
+      end
+      if (free_idx_i == AXL_MSHR_IDX_W'(i)) begin
+        free_ok = valid_q[i] && fill_q[i];
+      end
+    end
+  end
+
+  `AXL_ASSERT(a_alloc_not_full, alloc_valid_i |-> any_free, clk_i, rst_ni)
+  `AXL_ASSERT(a_fill_idle_mshr, fill_valid_i |-> fill_ok, clk_i, rst_ni)
+  `AXL_ASSERT(a_fill_last, fill_valid_i |-> fill_last_ok, clk_i, rst_ni)
+  `AXL_ASSERT(a_free_after_fill, free_valid_i |-> free_ok, clk_i, rst_ni)
+  `AXL_ASSERT(a_free_cnt_range, free_cnt_q <= NumMshrCnt, clk_i, rst_ni)
+  `AXL_ASSERT(a_free_cnt_match, free_cnt_q == free_pop, clk_i, rst_ni)
+  `AXL_ASSERT_ONEHOT0(a_busy_onehot, busy_q, clk_i, rst_ni)
+  `AXL_ASSERT_ONEHOT0(a_alloc_onehot, alloc_oh, clk_i, rst_ni)
+  `AXL_ASSERT(a_rd_gnt_req, rd_take_entry |-> ((rd_gnt & rd_cand) == rd_gnt), clk_i, rst_ni)
+  `AXL_ASSERT(a_op_gnt_req, op_take |-> ((op_gnt & op_cand) == op_gnt), clk_i, rst_ni)
+  `AXL_ASSERT(a_rd_stable, mem_rd_valid_o && !mem_rd_ready_i |=> mem_rd_valid_o && $stable(mem_rd_o
+                                                                                            ),
+              clk_i, rst_ni)
+  `AXL_ASSERT(a_op_stable, op_valid_o && !op_ready_i |=> op_valid_o && $stable(op_o), clk_i, rst_ni)
+  `AXL_ASSERT_KNOWN(a_ctrl_known, {alloc_valid_i, fill_valid_i, free_valid_i, op_ready_i,
+                                   mem_rd_ready_i}, clk_i, rst_ni)
+`endif
+
+endmodule

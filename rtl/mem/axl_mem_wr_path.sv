@@ -1,0 +1,335 @@
+// -----------------------------------------------------------------------------------------------
+// axl_mem_wr_path -- write side of a memory-side manager port: write-backs (AW, W) and B.
+// Function : round-robin among the write-back requests of the banks of this port into a
+//            two-entry AW queue; its head drives AW: AWID = {bank within the port, eviction
+//            index}, INCR of a whole line from {la, 6'b0}, AWUSER = partition. Each AW handshake
+//            queues its burst for W; W bursts leave in AW order, never ahead of their AW. The W
+//            engine reads the head burst's beats from its bank's eviction buffer, one a cycle,
+//            into a two-entry W queue (WSTRB = byte mask, zero strobes sent too; WUSER = poison
+//            of the beat; WLAST on the last). B is always accepted, registered and steered by
+//            BID[5:4] to its bank with the eviction index and the response code.
+// Latency  : AW valid the cycle after the grant; first W beat one cycle after the AW
+//            handshake; B reaches its bank one cycle after the handshake.
+// Handshake: wr valid/ready (ready = grant and AW queue not full); AXI4 AW and W valid/ready
+//            from queue heads; B always ready; wb_resp always accepted by the bank.
+// -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
+// verilator lint_off SYNCASYNCNET
+// Reason: the reset is also the disable condition of the concurrent assertions; no logic
+// samples it synchronously.
+
+module axl_mem_wr_path
+  import axl_pkg::*;
+#(
+  parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY
+) (
+  input  logic                                                    clk_i,
+  input  logic                                                    rst_ni,
+  // write-back requests, W beat read ports and B of the banks of this port
+  input  logic         [axl_banks_per_mport(Cfg)-1:0]             wr_valid_i,
+  input  axl_mem_wr_t  [axl_banks_per_mport(Cfg)-1:0]             wr_i,
+  output logic         [axl_banks_per_mport(Cfg)-1:0]             wr_ready_o,
+  output logic         [axl_banks_per_mport(Cfg)-1:0][AXL_WB_IDX_W-1:0]   wb_rd_idx_o,
+  output logic         [axl_banks_per_mport(Cfg)-1:0][AXL_BEAT_IDX_W-1:0] wb_rd_beat_o,
+  input  logic         [axl_banks_per_mport(Cfg)-1:0][Cfg.mem_data_w-1:0] wb_rd_data_i,
+  input  logic       [axl_banks_per_mport(Cfg)-1:0][Cfg.mem_data_w/8-1:0] wb_rd_strb_i,
+  input  logic         [axl_banks_per_mport(Cfg)-1:0]             wb_rd_poison_i,
+  output logic         [axl_banks_per_mport(Cfg)-1:0]             wb_resp_valid_o,
+  output axl_wb_resp_t [axl_banks_per_mport(Cfg)-1:0]             wb_resp_o,
+  // AXI4 AW channel
+  output logic                                                    m_awvalid_o,
+  input  logic                                                    m_awready_i,
+  output logic         [AXL_MEM_ID_W-1:0]                         m_awid_o,
+  output logic         [AXL_PA_W-1:0]                             m_awaddr_o,
+  output logic         [7:0]                                      m_awlen_o,
+  output logic         [2:0]                                      m_awsize_o,
+  output logic         [1:0]                                      m_awburst_o,
+  output logic                                                    m_awlock_o,
+  output logic         [3:0]                                      m_awcache_o,
+  output logic         [2:0]                                      m_awprot_o,
+  output logic         [3:0]                                      m_awqos_o,
+  output logic         [AXL_MEM_USER_W-1:0]                       m_awuser_o,
+  // AXI4 W channel
+  output logic                                                    m_wvalid_o,
+  input  logic                                                    m_wready_i,
+  output logic         [Cfg.mem_data_w-1:0]                       m_wdata_o,
+  output logic         [Cfg.mem_data_w/8-1:0]                     m_wstrb_o,
+  output logic                                                    m_wlast_o,
+  output logic                                                    m_wuser_o,
+  // AXI4 B channel
+  input  logic                                                    m_bvalid_i,
+  output logic                                                    m_bready_o,
+  input  logic         [AXL_MEM_ID_W-1:0]                         m_bid_i,
+  input  logic         [1:0]                                      m_bresp_i
+);
+
+  localparam int unsigned Bpm = axl_banks_per_mport(Cfg);
+  localparam int unsigned BankW = axl_w(Bpm);
+  localparam int unsigned MemDataW = Cfg.mem_data_w;
+  localparam int unsigned MemStrbW = MemDataW / 8;
+  localparam int unsigned Beats = axl_mem_beats(Cfg);
+  localparam int unsigned BeatOffW = $clog2(MemStrbW);
+  localparam int unsigned WbLo = 0;
+  localparam int unsigned BankLo = AXL_MSHR_IDX_W;  // ID = {bank, 0, eviction index}
+  localparam int unsigned IdPadW = AXL_MEM_ID_W - AXL_BANK_IDX_W - AXL_WB_IDX_W;
+  localparam logic [7:0] LineLen = 8'(Beats - 1);
+  localparam logic [2:0] BeatSize = 3'(BeatOffW);
+  localparam logic [3:0] MemCache = 4'b0011;
+  localparam logic [AXL_BEAT_IDX_W-1:0] LastBeat = AXL_BEAT_IDX_W'(Beats - 1);
+  localparam int unsigned AwDepth = 2;
+  localparam int unsigned WqDepth = 4;  // AW handshakes ahead of the W engine
+  localparam int unsigned WoutDepth = 2;
+
+  `AXL_ELAB_CHECK(g_chk_bpm, (Bpm >= 1) && (Bpm <= 4),
+                  "axl_mem_wr_path: 1 to 4 banks a manager port")
+  `AXL_ELAB_CHECK(g_chk_id, AXL_MEM_ID_W >= AXL_BANK_IDX_W + AXL_WB_IDX_W,
+                  "axl_mem_wr_path: ID too narrow for {bank, eviction index}")
+
+  typedef struct packed {
+    logic [AXL_BANK_IDX_W-1:0] bank;
+    logic [AXL_WB_IDX_W-1:0]   wb;
+    logic [AXL_LA_W-1:0]       la;
+    logic [AXL_PART_W-1:0]     part;
+  } aw_entry_t;
+
+  typedef struct packed {
+    logic [AXL_BANK_IDX_W-1:0] bank;
+    logic [AXL_WB_IDX_W-1:0]   wb;
+  } w_burst_t;
+
+  typedef struct packed {
+    logic [MemDataW-1:0] data;
+    logic [MemStrbW-1:0] strb;
+    logic                last;
+    logic                poison;
+  } w_beat_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // AW: round-robin among banks into the AW queue
+  // ---------------------------------------------------------------------------------------------
+  logic [Bpm-1:0]   gnt;
+  logic [BankW-1:0] gnt_idx;
+  logic             gnt_valid;
+  logic             aw_full;
+  logic             aw_empty;
+  logic             aw_push;
+  logic             aw_hs;
+  axl_mem_wr_t      gnt_wr;
+  aw_entry_t        aw_in;
+  aw_entry_t        aw_head;
+  logic             wq_full;
+  logic             wq_empty;
+  logic             wq_pop;
+  w_burst_t         wq_head;
+  logic [$clog2(AwDepth+1)-1:0]   unused_aw_count;
+  logic [$clog2(WqDepth+1)-1:0]   unused_wq_count;
+  logic [$clog2(WoutDepth+1)-1:0] unused_wout_count;
+
+  axl_rr_arb #(
+    .N(Bpm)
+  ) u_aw_arb (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (wr_valid_i),
+    .advance_i(aw_push),
+    .gnt_o    (gnt),
+    .gnt_idx_o(gnt_idx),
+    .valid_o  (gnt_valid)
+  );
+
+  assign aw_push    = gnt_valid && !aw_full;
+  assign wr_ready_o = aw_full ? '0 : gnt;
+
+  always_comb begin : aw_gnt_mux
+    gnt_wr = wr_i[0];
+    for (int b = 1; b < Bpm; b++) begin
+      if (gnt[b]) begin
+        gnt_wr = wr_i[b];
+      end
+    end
+  end
+
+  always_comb begin : aw_build
+    aw_in.bank = AXL_BANK_IDX_W'(gnt_idx);
+    aw_in.wb   = gnt_wr.wb;
+    aw_in.la   = gnt_wr.la;
+    aw_in.part = gnt_wr.part;
+  end
+
+  axl_fifo #(
+    .T    (aw_entry_t),
+    .Depth(AwDepth)
+  ) u_aw_q (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (aw_push),
+    .data_i (aw_in),
+    .full_o (aw_full),
+    .pop_i  (aw_hs),
+    .data_o (aw_head),
+    .empty_o(aw_empty),
+    .count_o(unused_aw_count)
+  );
+
+  // AW waits while the W burst queue is full; that only drains, so AWVALID never drops.
+  assign m_awvalid_o = !aw_empty && !wq_full;
+  assign aw_hs       = m_awvalid_o && m_awready_i;
+  assign m_awid_o    = {aw_head.bank, IdPadW'(0), aw_head.wb};
+  assign m_awaddr_o  = {aw_head.la, AXL_OFFSET_W'(0)};
+  assign m_awlen_o   = LineLen;
+  assign m_awsize_o  = BeatSize;
+  assign m_awburst_o = AXL_BURST_INCR;
+  assign m_awlock_o  = 1'b0;
+  assign m_awcache_o = MemCache;
+  assign m_awprot_o  = '0;
+  assign m_awqos_o   = '0;
+  assign m_awuser_o  = aw_head.part;
+
+  // ---------------------------------------------------------------------------------------------
+  // W: bursts in AW order; beats read from the eviction buffer into the W queue
+  // ---------------------------------------------------------------------------------------------
+  w_burst_t                  wq_in;
+  logic [AXL_BEAT_IDX_W-1:0] beat_q;
+  logic [AXL_BEAT_IDX_W-1:0] beat_d;
+  logic                      wout_full;
+  logic                      wout_empty;
+  logic                      wout_push;
+  logic                      wout_pop;
+  w_beat_t                   wout_in;
+  w_beat_t                   wout_head;
+
+  assign wq_in.bank = aw_head.bank;
+  assign wq_in.wb   = aw_head.wb;
+
+  axl_fifo #(
+    .T    (w_burst_t),
+    .Depth(WqDepth)
+  ) u_w_burst_q (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (aw_hs),
+    .data_i (wq_in),
+    .full_o (wq_full),
+    .pop_i  (wq_pop),
+    .data_o (wq_head),
+    .empty_o(wq_empty),
+    .count_o(unused_wq_count)
+  );
+
+  assign wout_push = !wq_empty && !wout_full;
+  assign wq_pop    = wout_push && (beat_q == LastBeat);
+
+  always_comb begin : beat_next
+    beat_d = beat_q;
+    if (wout_push) begin
+      beat_d = (beat_q == LastBeat) ? '0 : beat_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : beat_reg
+    if (!rst_ni) begin
+      beat_q <= '0;
+    end else begin
+      beat_q <= beat_d;
+    end
+  end
+
+  // Every bank's read port gets the head burst's index; only the head's bank is used.
+  always_comb begin : wb_rd_drive
+    for (int b = 0; b < Bpm; b++) begin
+      wb_rd_idx_o[b]  = wq_empty ? '0 : wq_head.wb;
+      wb_rd_beat_o[b] = beat_q;
+    end
+  end
+
+  always_comb begin : w_beat_mux
+    wout_in.data   = wb_rd_data_i[0];
+    wout_in.strb   = wb_rd_strb_i[0];
+    wout_in.poison = wb_rd_poison_i[0];
+    for (int b = 1; b < Bpm; b++) begin
+      if (wq_head.bank == AXL_BANK_IDX_W'(b)) begin
+        wout_in.data   = wb_rd_data_i[b];
+        wout_in.strb   = wb_rd_strb_i[b];
+        wout_in.poison = wb_rd_poison_i[b];
+      end
+    end
+    wout_in.last = (beat_q == LastBeat);
+  end
+
+  axl_fifo #(
+    .T    (w_beat_t),
+    .Depth(WoutDepth)
+  ) u_w_beat_q (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (wout_push),
+    .data_i (wout_in),
+    .full_o (wout_full),
+    .pop_i  (wout_pop),
+    .data_o (wout_head),
+    .empty_o(wout_empty),
+    .count_o(unused_wout_count)
+  );
+
+  assign m_wvalid_o = !wout_empty;
+  assign wout_pop   = m_wvalid_o && m_wready_i;
+  assign m_wdata_o  = wout_head.data;
+  assign m_wstrb_o  = wout_head.strb;
+  assign m_wlast_o  = wout_head.last;
+  assign m_wuser_o  = wout_head.poison;
+
+  // ---------------------------------------------------------------------------------------------
+  // B: always accepted (the eviction entry waits for it), registered, steered by BID
+  // ---------------------------------------------------------------------------------------------
+  logic                      b_valid_q;
+  logic [AXL_BANK_IDX_W-1:0] b_bank_q;
+  axl_wb_resp_t              b_resp_q;
+
+  assign m_bready_o = 1'b1;
+
+  // The ID bits between the eviction index and the bank field are always zero.
+  logic unused_bid_pad;
+  assign unused_bid_pad = ^m_bid_i[AXL_WB_IDX_W+:IdPadW];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : b_ctrl_reg
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+    end else begin
+      b_valid_q <= m_bvalid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : b_data_reg
+    if (m_bvalid_i) begin
+      b_bank_q      <= m_bid_i[BankLo +: AXL_BANK_IDX_W];
+      b_resp_q.wb   <= m_bid_i[WbLo +: AXL_WB_IDX_W];
+      b_resp_q.resp <= axl_resp_e'(m_bresp_i);
+    end
+  end
+
+  always_comb begin : b_steer
+    for (int b = 0; b < Bpm; b++) begin
+      wb_resp_valid_o[b] = b_valid_q && (b_bank_q == AXL_BANK_IDX_W'(b));
+      wb_resp_o[b]       = b_resp_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  `AXL_ASSERT_ONEHOT0(a_gnt_onehot, gnt, clk_i, rst_ni)
+  `AXL_ASSERT_ONEHOT0(a_ready_onehot, wr_ready_o, clk_i, rst_ni)
+  `AXL_ASSERT(a_ready_valid, (wr_ready_o & ~wr_valid_i) == '0, clk_i, rst_ni)
+  `AXL_ASSERT(a_bid_bank, m_bvalid_i |-> (m_bid_i[BankLo+:AXL_BANK_IDX_W] < AXL_BANK_IDX_W'(Bpm)),
+              clk_i, rst_ni)
+  `AXL_ASSERT(a_aw_stable, m_awvalid_o && !m_awready_i |=> m_awvalid_o && $stable
+                           ({m_awid_o, m_awaddr_o, m_awuser_o}), clk_i, rst_ni)
+  `AXL_ASSERT(a_w_stable, m_wvalid_o && !m_wready_i |=> m_wvalid_o && $stable
+                          ({m_wdata_o, m_wstrb_o, m_wlast_o, m_wuser_o}), clk_i, rst_ni)
+  `AXL_ASSERT(a_wq_room, aw_hs |-> !wq_full, clk_i, rst_ni)
+  `AXL_ASSERT_KNOWN(a_ctrl_known, {wr_valid_i, m_awready_i, m_wready_i, m_bvalid_i}, clk_i, rst_ni)
+`endif
+
+endmodule
