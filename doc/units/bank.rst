@@ -1,0 +1,230 @@
+Bank pipeline
+=============
+
+``axl_bank`` is one bank of the cache: a five-stage pipeline that performs one operation a
+cycle on its tag and data arrays, with the MSHR file, the eviction buffer, the write merge
+buffer, a replay queue and the response queues around it. Its port list is the one of the
+Interfaces chapter. Submodules (``rtl/bank``):
+
+==========================  ====================================================================
+module                      function
+==========================  ====================================================================
+``axl_bank_s0_arb``         S0 fixed-priority arbiter with slot checks and starvation guard
+``axl_tag_array``           1R1W tag RAM, all ways of a set in one word, a column per way
+``axl_plru``                tree pseudo-LRU bits per set (flops), victim choice under a mask
+``axl_bank_tag_check``      S2: tag SECDED check, compare, victim, decision
+``axl_bank_hazard``         S2: set and line hazards, MSHR line table, eviction entry match
+``axl_replay_q``            replay queue with age-ordered line match
+``axl_data_array``          eight 72-bit single-port word columns, address {set, way}
+``axl_bank_merge``          S4: SECDED correction, merge buffer forwarding, byte merge
+``axl_wmb``                 write merge buffer
+``axl_bank_rspq``           read data queue (line entries) and ack queue, with reservations
+``axl_bank_init``           tag initialization walk after reset
+``axl_bank_status``         valid line count, error events, prefetcher and counter events
+``axl_bank_excl``           exclusive access slot table (ports x 8 reservations)
+``axl_mshr_file``           MSHR file (its own chapter)
+``axl_evict_buf``           eviction buffer (its own chapter)
+==========================  ====================================================================
+
+Pipeline
+--------
+
+::
+
+    req (credited) ---> [input queue, 2] --+
+    replay queue ------------------------+ |
+    MSHR FWD / FILL ops ----------------+| |
+    prefetch, drain slot -------------+ || |
+                                      v vv v
+   S0  arbitrate, reserve response slot, tag RAM read address
+    |  edge 3
+   S1  tag RAM access (all ways), pseudo-LRU bits of the set
+    |  edge 4 (tag codewords and PLRU bits registered)
+   S2  SECDED check || raw compare, victim, hazards, resources -> decision
+    |  edge 5          (replay -> replay queue)
+   S3  data array read or word write, tag write, MSHR alloc / free, merge buffer drain
+    |  edge 6
+   S4  correct 8 words, merge buffer forward, merge write bytes
+    |  edge 7
+       read data queue / ack queue / eviction buffer / merge buffer
+    |  cycle 7-8: queue head on rdata_o / wack_o (from the queue storage)
+
+Unloaded read hit (edges counted as in the Interfaces chapter): the input queue is written at
+edge 2 from ``req_valid_i``; S0 arbitrates in cycle 2-3 and drives the tag RAM read address
+combinationally; edge 3 loads S1; edge 4 registers the tag codewords; S2 decides in cycle 4-5;
+S3 drives the data RAM in cycle 5-6; S4 corrects in cycle 6-7 and writes the read data queue at
+edge 7; the head is presented in cycle 7-8 and the response crossbar registers it at edge 8.
+``req_credit_o`` pulses from a register the cycle after the input queue pops.
+
+Stages
+------
+
+S0 arbitrate
+  Priority: MSHR operations (FWD and FILL, from ``op_valid_o`` of the MSHR file), the replay
+  queue head, a drain slot when the write merge buffer is full (not while one is already in S1
+  or S2), maintenance, demand (input queue head), prefetch, scrub. A prefetch or scrub that has
+  waited 16 cycles goes ahead of demand (starvation guard). A source is eligible only if its
+  response slot can be reserved: a read data queue entry for reads, returning atomics and FWD;
+  an ack queue entry for writes, atomics and FILL (every FILL reserves one, given back in S3 if
+  the entry has no write target). A new demand request also needs room in the replay queue for
+  itself and every demand operation in S1 and S2. Nothing issues before the initialization walk
+  is done. Demand requests get an age stamp when they leave the input queue.
+
+S1 tag read
+  The tag RAM returns all ways of the set; the pseudo-LRU bits of the set are registered.
+
+S2 check, compare, decide
+  Every way's entry is checked by SECDED in parallel with the compare of the raw tag and state
+  bits; a way hits only when its syndrome is zero. The victim is an allowed way (partition way
+  mask, minus the top ``sp_ways`` scratchpad ways, minus fill-pending ways): an invalid allowed
+  way first, else the pseudo-LRU walk that turns away from subtrees without an allowed way. No
+  allowed way makes the access non-allocating. The decision takes, in this order: set hazard,
+  uncorrectable tag, correctable tag, line hazards, then hit or miss with resource checks. This
+  is the bank's serialization point.
+
+S3 data access
+  Reads the line (hit, partial write, dirty victim) or writes whole words by column (write hit
+  without partial words, FILL); writes tag state (per-way enables); allocates the MSHR
+  (``alloc_valid_i``, with the victim way and the primary target) and records its line in the
+  hazard unit's MSHR line table; frees the MSHR of a FILL (``free_valid_i``) the cycle the fill
+  writes; reads FWD and FILL data through the MSHR file's read port; gives back response slots
+  of operations that will not respond. When the operation leaves the data array idle, the
+  lowest write merge buffer entry drains into it.
+
+S4 respond
+  Corrects the eight words, forwards newer merge buffer words of the same location, merges the
+  bytes of a partial write, and writes the read data queue (a whole line with the critical half
+  first, or one forwarded half), the ack queue, the write merge buffer, or the eviction buffer
+  (dirty victim with its line address rebuilt by ``axl_line_addr``, uncorrectable words marked
+  in ``wr_poison_i``; or a non-allocating write-back).
+
+Operations
+----------
+
+* Read hit: line to the read data queue, OKAY (SLVERR if poisoned or an uncorrectable word);
+  PLRU update; a tag write only to clear ``prefetched`` (first demand hit, reported to the
+  prefetcher).
+* Write hit: whole words written by column in S3 (their copies in the merge buffer are cleared);
+  with a partial word, the line is read in S3, merged in S4 and put in the merge buffer. Dirty
+  set by a tag write if not already (a whole-line write also clears ``poisoned``). Ack at S4.
+* Read miss: an MSHR (free count minus an allocation in S3) and, for a dirty victim, an eviction
+  entry (free count minus entries taken in S3 and S4), else replay. The victim's tag is
+  rewritten {new tag, fill-pending, partition}; the dirty victim is read in S3 and written to
+  the eviction buffer in S4; the merge buffer entry of the victim location is dropped (after
+  forwarding). The reserved read slot is given back: data comes by FWD operations.
+* Write miss, allocating: MSHR with a WRITE target and the write's bytes; a whole-line write sets
+  ``full_line`` (no refill). The ack comes at the FILL.
+* Write miss, not allocating (``alloc`` clear or no allowed way): write-back into the eviction
+  buffer, merged into an unissued entry of the same line, else a new entry (an entry is always
+  reserved, so a merge target issued between S2 and S4 falls back to a new entry); an issued
+  entry of the line found at S2 replays the write. Ack at S4.
+* Read miss, not allocating: MSHR with ``allocate`` clear (no victim, no tag write).
+* Access to a line with an MSHR (fill-pending way or MSHR line table): replay.
+* FWD: S3 reads the half through ``rd_idx_i``; S4 pushes it with ``rd_resp_o``.
+* FILL: S3 writes the whole line and the tag {tag, valid, dirty = write target or merged bytes,
+  prefetched = prefetch entry, partition} and frees the MSHR; on an error response no data
+  write and the way is invalidated; ``allocate`` clear writes nothing. A write target is acked
+  at S4 with the fill response.
+* Prefetch: a read with no target; a hit is dropped; a miss allocates only while free MSHRs
+  (minus an allocation in S3) exceed ``pf_mshr_reserve`` and an allowed way (and an eviction
+  entry for a dirty victim) exists, else it is dropped; it never replays.
+  ``pf_pause_o`` = free MSHRs at or below the reserve.
+* Atomics: answered SLVERR on the ack link (and on the read link when they return data).
+* Scratchpad window accesses (``scratch``): served at ``sp_way`` of the set without tag compare.
+* Exclusives: at S2 a performed exclusive read records its (port, slot) line; a performed write
+  clears every entry of its line; an exclusive write without a valid matching entry is dropped
+  with OKAY, with one it is performed and acked EXOKAY (a miss is written back without
+  allocation, so the EXOKAY ack comes from S4).
+
+Hazards and replay
+------------------
+
+An operation in S2 replays when:
+
+* an older operation in S3, S4 or one cycle past S4 writes tag state of its set (its tag read
+  was issued before that write took effect; the 1R1W RAM returns old data for a same-cycle
+  read);
+* an older operation in S3 or S4 puts a partial write of the line into the merge buffer or a
+  write-back of the line into the eviction buffer (not yet visible in their state);
+* the line has an older entry in the replay queue, or an older replayed operation is in S1;
+* an MSHR holds the line;
+* a needed MSHR, eviction entry or merge buffer entry is missing.
+
+Replays re-enter S0 ahead of new requests. The replay line match uses the age stamps, so only
+older entries hold an operation back: a younger access never overtakes an older one to the same
+line (ordering rules 1 and 2 of the architecture), and the oldest one always progresses. A
+prefetch that meets a hazard is dropped.
+
+Ordering
+--------
+
+Accesses to one line are performed in the order they reach S2. Tag state read in S2 is never
+stale (set hazard). Data array accesses are in pipeline order, and S4 reads the merge buffer
+after every older insert, so reads see older partial writes. A whole-word write that follows a
+partial write to the same line still in S3/S4 replays, so no older merge buffer word can later
+overwrite it. A miss's refill is held by the MSHR file behind a valid eviction entry of the same
+line; the window before the entry is visible is covered by the set hazard (dirty victims) and
+the S3/S4 line check (write-backs).
+
+Response reservation
+--------------------
+
+Each queue keeps a reservation count: queue entries plus operations between S0 and S4 that will
+push. S0 takes a slot when it issues an operation that answers; S3 gives it back for one that
+will not (a miss, a replay, a FILL without a write target); a pop gives it back. The read data
+queue holds 8 lines, the ack queue 8 acks, so a push always finds room and the response links
+never stall the pipeline.
+
+ECC handling
+------------
+
+* Tag: a correctable entry is written back corrected and the access replays (TAG_CE); an
+  uncorrectable entry invalidates its way and the access gets SLVERR (TAG_UE). Scratchpad ways
+  are not checked.
+* Data: a correctable word is corrected in the response; for a read hit the corrected words are
+  written back in place through the merge buffer when it has room no younger write needs
+  (DATA_CE). An uncorrectable word makes the read SLVERR and is reported (DATA_UE); a dirty
+  victim is written back with those words poisoned.
+* One error event a cycle (``err_valid_o``), in the order tag UE, data UE, write-back error,
+  tag CE, data CE; others of the same cycle are not reported.
+
+Write merge buffer
+------------------
+
+Four line entries keyed by data array location {set, way}: 64-bit words with a word mask.
+S4 inserts merged words, coalescing into the entry of its location (an insert that meets the
+entry draining in the same cycle takes a new entry). Reads, victims and partial writes get its
+newer words in S4. S3's whole-word writes clear their words from the entry. An allocating miss
+drops the entry of its victim location in S4. The lowest entry drains when S3 leaves the data
+array idle; when the buffer is full, S0 issues empty drain slots. S2 reserves an entry for every
+partial write (free entries minus inserts in S3 and S4).
+
+Initialization
+--------------
+
+After reset ``axl_bank_init`` writes every set with invalid entries carrying valid check bits,
+one set a cycle (``sets_per_bank`` cycles); ``init_done_o`` then rises. The arbiter grants
+nothing before. The pseudo-LRU bits are reset flops. ``valid_any_o`` comes from a count of valid
+lines (fills add, victims and invalidated ways subtract).
+
+Not implemented yet
+-------------------
+
+* Maintenance operations and scrubs: ``mnt_ready_o``, ``mnt_done_o`` and ``scrub_ready_o`` stay
+  low; the S0 slots exist.
+* Secondary MSHR targets: an access to a line with an MSHR replays until the FILL.
+* Atomic unit: atomics are answered SLVERR.
+* Uncorrectable data: the clean line is not invalidated and re-fetched, and a dirty line is not
+  marked poisoned; the read gets SLVERR each time.
+* Error injection from the register block (no bank port for it).
+
+Verification
+------------
+
+``dv/unit/bank/tb_axl_bank.sv`` drives the bank alone with a behavioural memory (random refill
+latency, WRAP beats, write-back data read through the port, B after a delay): random reads,
+whole-line, whole-word and partial writes, allocating or not, and prefetches over a few sets
+with more lines than ways, exclusive pairs, under random response and memory back-pressure.
+Expected read data comes from a line model updated in issue order (exclusive reservations are
+modelled per line). It checks every half, response code and ack, and the unloaded hit latency
+(five edges from the input queue write to the response queue write). Run at Gateway, Controller and Midpoint with 20,000 operations per seed.

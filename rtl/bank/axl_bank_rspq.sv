@@ -1,0 +1,156 @@
+// -----------------------------------------------------------------------------------------------
+// axl_bank_rspq -- response queues of a bank: read data (line entries) and write acks.
+// Function : S4 pushes a read line (both halves, critical half first) or one forwarded half,
+//            and at most one ack, per cycle. The read queue head is presented a half per cycle
+//            on the valid/ready read data link; an entry pops with its last half. Each queue
+//            has a reservation count (entries held by operations between S0 and S4 plus
+//            entries in the queue): S0 takes a slot at issue, S3 gives it back for an
+//            operation that will not respond (a miss, a replay), a pop gives it back. A push
+//            therefore always finds room, and the response link never stalls the pipeline.
+// Latency  : a push is presented the cycle after it, from the queue storage.
+// Handshake: rdata and wack valid/ready toward the response crossbar, payload from registers.
+// -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
+module axl_bank_rspq
+  import axl_pkg::*;
+#(
+  parameter int unsigned RdDepth  = 8,
+  parameter int unsigned AckDepth = 8
+) (
+  input  logic          clk_i,
+  input  logic          rst_ni,
+  // reservations
+  input  logic          rd_take_i,     // S0 issue of an operation with a read response
+  input  logic          rd_give_i,     // S3: the reserved slot is not used
+  output logic          rd_slot_o,     // a read slot can be reserved this cycle
+  input  logic          ack_take_i,
+  input  logic          ack_give_i,
+  output logic          ack_slot_o,
+  // push from S4
+  input  logic          rd_push_i,
+  input  logic [AXL_PORT_IDX_W-1:0] rd_port_i,
+  input  logic [AXL_ROB_IDX_W-1:0]  rd_rob_slot_i,
+  input  axl_resp_e     rd_resp_i,
+  input  logic          rd_first_half_i,  // half sent first
+  input  logic          rd_both_i,        // 1: whole line, 0: only the first half
+  input  logic [AXL_LINE_W-1:0] rd_data_i,
+  input  logic          ack_push_i,
+  input  axl_wack_t     ack_i,
+  // response links
+  output logic          rdata_valid_o,
+  output axl_rdata_t    rdata_o,
+  input  logic          rdata_ready_i,
+  output logic          wack_valid_o,
+  output axl_wack_t     wack_o,
+  input  logic          wack_ready_i
+);
+
+  typedef struct packed {
+    logic [AXL_PORT_IDX_W-1:0] port;
+    logic [AXL_ROB_IDX_W-1:0]  rob_slot;
+    axl_resp_e                 resp;
+    logic                      first_half;
+    logic                      both;
+    logic [AXL_LINE_W-1:0]     data;
+  } rd_entry_t;
+
+  localparam int unsigned RdCntW  = $clog2(RdDepth + 1);
+  localparam int unsigned AckCntW = $clog2(AckDepth + 1);
+
+  rd_entry_t            rd_in;
+  rd_entry_t            rd_head;
+  logic                 rd_empty;
+  logic                 rd_full;
+  logic                 rd_pop;
+  logic                 second_q;   // the head's first half has been sent
+  logic                 cur_half;
+  logic [RdCntW-1:0]    rd_count;
+  logic [RdCntW-1:0]    rd_resv_q;
+  logic                 ack_empty;
+  logic                 ack_full;
+  logic                 ack_pop;
+  logic [AckCntW-1:0]   ack_count;
+  logic [AckCntW-1:0]   ack_resv_q;
+
+  assign rd_in = '{port: rd_port_i, rob_slot: rd_rob_slot_i, resp: rd_resp_i,
+                   first_half: rd_first_half_i, both: rd_both_i, data: rd_data_i};
+
+  axl_fifo #(
+    .T    (rd_entry_t),
+    .Depth(RdDepth)
+  ) u_rd_fifo (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (rd_push_i),
+    .data_i (rd_in),
+    .full_o (rd_full),
+    .pop_i  (rd_pop),
+    .data_o (rd_head),
+    .empty_o(rd_empty),
+    .count_o(rd_count)
+  );
+
+  assign cur_half      = rd_head.first_half ^ second_q;
+  assign rdata_valid_o = !rd_empty;
+  assign rdata_o       = '{port: rd_head.port, rob_slot: rd_head.rob_slot, half: cur_half,
+                           resp: rd_head.resp,
+                           data: rd_head.data[AXL_HALF_W*cur_half +: AXL_HALF_W]};
+  assign rd_pop        = rdata_valid_o && rdata_ready_i && (second_q || !rd_head.both);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : half_reg
+    if (!rst_ni) begin
+      second_q <= 1'b0;
+    end else if (rdata_valid_o && rdata_ready_i) begin
+      second_q <= !rd_pop;
+    end
+  end
+
+  axl_fifo #(
+    .T    (axl_wack_t),
+    .Depth(AckDepth)
+  ) u_ack_fifo (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (ack_push_i),
+    .data_i (ack_i),
+    .full_o (ack_full),
+    .pop_i  (ack_pop),
+    .data_o (wack_o),
+    .empty_o(ack_empty),
+    .count_o(ack_count)
+  );
+
+  assign wack_valid_o = !ack_empty;
+  assign ack_pop      = wack_valid_o && wack_ready_i;
+
+  // Reservation counts: queue entries plus operations in flight that will push.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : resv_regs
+    if (!rst_ni) begin
+      rd_resv_q  <= '0;
+      ack_resv_q <= '0;
+    end else begin
+      rd_resv_q  <= rd_resv_q + RdCntW'(rd_take_i) - RdCntW'(rd_give_i) - RdCntW'(rd_pop);
+      ack_resv_q <= ack_resv_q + AckCntW'(ack_take_i) - AckCntW'(ack_give_i)
+                  - AckCntW'(ack_pop);
+    end
+  end
+
+  assign rd_slot_o  = (rd_resv_q < RdCntW'(RdDepth));
+  assign ack_slot_o = (ack_resv_q < AckCntW'(AckDepth));
+
+  `AXL_ASSERT(a_rd_take_slot, rd_take_i |-> rd_slot_o, clk_i, rst_ni)
+  `AXL_ASSERT(a_ack_take_slot, ack_take_i |-> ack_slot_o, clk_i, rst_ni)
+  `AXL_ASSERT(a_rd_push_room, rd_push_i |-> !rd_full, clk_i, rst_ni)
+  `AXL_ASSERT(a_ack_push_room, ack_push_i |-> !ack_full, clk_i, rst_ni)
+  `AXL_ASSERT(a_rd_resv_cover, rd_resv_q >= rd_count, clk_i, rst_ni)
+  `AXL_ASSERT(a_ack_resv_cover, ack_resv_q >= ack_count, clk_i, rst_ni)
+  `AXL_ASSERT(a_rd_resv_range, rd_resv_q <= RdCntW'(RdDepth), clk_i, rst_ni)
+  `AXL_ASSERT(a_ack_resv_range, ack_resv_q <= AckCntW'(AckDepth), clk_i, rst_ni)
+  `AXL_ASSERT(a_rd_give_held, rd_give_i |-> rd_resv_q > rd_count || rd_take_i, clk_i, rst_ni)
+  `AXL_ASSERT(a_rdata_stable, rdata_valid_o && !rdata_ready_i |=> rdata_valid_o
+              && $stable(rdata_o), clk_i, rst_ni)
+  `AXL_ASSERT(a_wack_stable, wack_valid_o && !wack_ready_i |=> wack_valid_o
+              && $stable(wack_o), clk_i, rst_ni)
+
+endmodule

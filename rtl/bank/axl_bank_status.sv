@@ -1,0 +1,164 @@
+// -----------------------------------------------------------------------------------------------
+// axl_bank_status -- status and event outputs of a bank.
+// Function : counts valid lines (a fill adds one, a victim or an invalidated way removes one;
+//            never below zero, as an unreadable entry may or may not have been counted), so the
+//            register block can refuse hash mask writes while any line is valid. Reports one
+//            error event a cycle to the error log, uncorrectable before correctable (tag UE,
+//            data UE, write-back error, tag CE, data CE); the others of that cycle are not
+//            reported. Registers the prefetcher events (demand misses, first demand hits on a
+//            prefetched line) and the hit, miss and dirty eviction counter pulses.
+// Latency  : every output is registered: one cycle after S3 (tag events, demand events) or S4
+//            (data events, evictions).
+// Handshake: none; err_valid_o and pf_evt_valid_o are one-cycle pulses, always accepted.
+// -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
+module axl_bank_status
+  import axl_pkg::*;
+#(
+  parameter axl_cfg_t    Cfg     = AXL_CFG_GATEWAY,
+  parameter int unsigned BankIdx = 0,
+  localparam int unsigned WayW   = axl_w(Cfg.num_ways),
+  localparam int unsigned SetW   = axl_w(Cfg.sets_per_bank)
+) (
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  // valid line count
+  input  logic                      valid_inc_i,
+  input  logic [WayW:0]             valid_dec_i,
+  output logic                      valid_any_o,
+  // tag errors (S3)
+  input  logic                      tag_ue_i,
+  input  logic                      tag_ce_i,
+  input  logic [SetW-1:0]           tag_set_i,
+  input  logic [WayW-1:0]           tag_way_i,
+  input  logic [AXL_LA_W-1:0]       tag_la_i,
+  input  logic [AXL_SYND_W-1:0]     tag_synd_i,
+  // data errors (S4)
+  input  logic                      data_ue_i,
+  input  logic                      data_ce_i,
+  input  logic [SetW-1:0]           data_set_i,
+  input  logic [WayW-1:0]           data_way_i,
+  input  logic [AXL_WORD_IDX_W-1:0] data_word_i,
+  input  logic [AXL_LA_W-1:0]       data_la_i,
+  input  logic [AXL_SYND_W-1:0]     data_synd_i,
+  // write-back answered with an error
+  input  logic                      wb_err_i,
+  input  logic [AXL_LA_W-1:0]       wb_err_la_i,
+  output logic                      err_valid_o,
+  output axl_err_evt_t              err_o,
+  // demand events (S3) and dirty evictions (S4)
+  input  logic                      dem_i,
+  input  logic                      dem_hit_i,
+  input  logic                      dem_miss_i,
+  input  logic                      dem_pf_hit_i,
+  input  axl_req_t                  dem_req_i,
+  input  logic                      evict_i,
+  output logic                      pf_evt_valid_o,
+  output axl_pf_evt_t               pf_evt_o,
+  output logic                      evt_hit_o,
+  output logic                      evt_miss_o,
+  output logic                      evt_evict_o
+);
+
+  localparam int unsigned ValCntW = $clog2(Cfg.sets_per_bank * Cfg.num_ways + 1);
+
+  logic [ValCntW-1:0] valid_cnt_q;
+  logic               err_valid_q;
+  axl_err_evt_t       err_q;
+  axl_err_evt_t       err_d;
+  logic               err_d_valid;
+  logic               pf_evt_valid_q;
+  axl_pf_evt_t        pf_evt_q;
+  logic               evt_hit_q;
+  logic               evt_miss_q;
+  logic               evt_evict_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : valid_count
+    if (!rst_ni) begin
+      valid_cnt_q <= '0;
+    end else if (valid_inc_i) begin
+      valid_cnt_q <= valid_cnt_q + 1'b1;
+    end else if (valid_cnt_q > ValCntW'(valid_dec_i)) begin
+      valid_cnt_q <= valid_cnt_q - ValCntW'(valid_dec_i);
+    end else begin
+      valid_cnt_q <= '0;
+    end
+  end
+  assign valid_any_o = (valid_cnt_q != '0);
+
+  always_comb begin : err_select
+    err_d_valid    = 1'b1;
+    err_d          = '0;
+    err_d.bank     = AXL_BANK_IDX_W'(BankIdx);
+    err_d.set      = AXL_SET_IDX_W'(tag_set_i);
+    err_d.way      = AXL_WAY_IDX_W'(tag_way_i);
+    err_d.la       = tag_la_i;
+    err_d.syndrome = tag_synd_i;
+    if (tag_ue_i) begin
+      err_d.kind = AXL_ERR_TAG_UE;
+    end else if (data_ue_i || (!wb_err_i && !tag_ce_i && data_ce_i)) begin
+      err_d.kind     = data_ue_i ? AXL_ERR_DATA_UE : AXL_ERR_DATA_CE;
+      err_d.set      = AXL_SET_IDX_W'(data_set_i);
+      err_d.way      = AXL_WAY_IDX_W'(data_way_i);
+      err_d.word     = data_word_i;
+      err_d.la       = data_la_i;
+      err_d.syndrome = data_synd_i;
+    end else if (wb_err_i) begin
+      err_d.kind     = AXL_ERR_WB;
+      err_d.set      = '0;
+      err_d.way      = '0;
+      err_d.la       = wb_err_la_i;
+      err_d.syndrome = '0;
+    end else if (tag_ce_i) begin
+      err_d.kind = AXL_ERR_TAG_CE;
+    end else begin
+      err_d_valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : event_regs
+    if (!rst_ni) begin
+      err_valid_q    <= 1'b0;
+      pf_evt_valid_q <= 1'b0;
+      evt_hit_q      <= 1'b0;
+      evt_miss_q     <= 1'b0;
+      evt_evict_q    <= 1'b0;
+    end else begin
+      err_valid_q    <= err_d_valid;
+      pf_evt_valid_q <= dem_i && (dem_miss_i || dem_pf_hit_i);
+      evt_hit_q      <= dem_i && dem_hit_i;
+      evt_miss_q     <= dem_i && dem_miss_i;
+      evt_evict_q    <= evict_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : event_payload
+    if (err_d_valid) begin
+      err_q <= err_d;
+    end
+    if (dem_i) begin
+      pf_evt_q.kind <= dem_miss_i ? AXL_PF_EVT_MISS : AXL_PF_EVT_HIT_PF;
+      pf_evt_q.la   <= dem_req_i.la;
+      pf_evt_q.part <= dem_req_i.part;
+      pf_evt_q.hint <= dem_req_i.hint;
+    end
+  end
+
+  assign err_valid_o    = err_valid_q;
+  assign err_o          = err_q;
+  assign pf_evt_valid_o = pf_evt_valid_q;
+  assign pf_evt_o       = pf_evt_q;
+  assign evt_hit_o      = evt_hit_q;
+  assign evt_miss_o     = evt_miss_q;
+  assign evt_evict_o    = evt_evict_q;
+
+  // Request fields other than the line, partition and hint are not reported.
+  logic unused_req;
+  assign unused_req = ^dem_req_i;
+
+  `AXL_ASSERT(a_err_known, err_valid_q |-> !$isunknown(err_q.kind), clk_i, rst_ni)
+  `AXL_ASSERT(a_valid_inc_room, valid_inc_i |-> valid_cnt_q
+              < ValCntW'(Cfg.sets_per_bank * Cfg.num_ways), clk_i, rst_ni)
+
+endmodule

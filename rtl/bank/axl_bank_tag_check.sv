@@ -1,0 +1,358 @@
+// -----------------------------------------------------------------------------------------------
+// axl_bank_tag_check -- stage S2 of the bank pipeline: tag check, compare and decision.
+// Function : SECDED check of every way's tag entry in parallel with the raw compare (a way hits
+//            only when its syndrome is zero); victim choice (allowed ways: the partition's mask
+//            minus scratchpad ways and fill-pending ways; an invalid allowed way first, else
+//            the pseudo-LRU way; none allowed makes the access non-allocating); then the
+//            decision of a demand or prefetch operation from the hazards and resources found:
+//            replay, respond, hit access, MSHR allocation with victim rewrite and write-back,
+//            non-allocating write-back, tag corrections. This is the bank's serialization point.
+//            Precedence: set hazard, tag UE, tag CE, line hazards, hit or miss.
+// Latency  : combinational (S2); the bank registers the decision into S3.
+// Handshake: none.
+// -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
+module axl_bank_tag_check
+  import axl_pkg::*;
+#(
+  parameter axl_cfg_t    Cfg  = AXL_CFG_GATEWAY,
+  localparam int unsigned Ways = Cfg.num_ways,
+  localparam int unsigned TagW = axl_tag_bits(Cfg),
+  localparam int unsigned EntW = TagW + AXL_STATE_W,
+  localparam int unsigned ChkW = axl_secded_check_w(EntW),
+  localparam int unsigned CwW  = EntW + ChkW,
+  localparam int unsigned WayW = axl_w(Ways)
+) (
+  input  axl_reg_cfg_t                cfg_i,
+  // operation in S2
+  input  logic                        op_req_i,     // demand request
+  input  logic                        op_pf_i,      // prefetch
+  input  axl_req_t                    req_i,
+  input  logic [AXL_LINE_BYTES-1:0]   wmask_i,
+  // tag entries of the set (registered at the end of S1)
+  input  logic [Ways-1:0][CwW-1:0]    tag_cw_i,
+  // pseudo-LRU victim over allowed_o
+  output logic [Ways-1:0]             allowed_o,
+  input  logic [WayW-1:0]             plru_victim_i,
+  // hazards
+  input  logic                        set_hazard_i,
+  input  logic                        line_hazard_i,
+  input  logic                        wb_match_i,
+  input  logic                        wb_issued_i,
+  input  logic                        excl_ok_i,     // exclusive write finds its reservation
+  // resources left after the operations in flight
+  input  logic                        mshr_ok_i,
+  input  logic                        pf_mshr_ok_i,
+  input  logic                        wb_ok_i,
+  input  logic                        wmb_ok_i,
+  // decision
+  output logic                        replay_o,
+  output logic                        excl_fail_o,   // exclusive write dropped (OKAY)
+  output logic [WayW-1:0]             way_o,         // hit way or victim way
+  output logic                        data_rd_o,     // S3 reads the line at way_o
+  output logic                        data_wr_o,     // S3 writes whole words at way_o
+  output logic [AXL_WORDS-1:0]        data_wword_o,
+  output logic [Ways-1:0]             tag_we_o,
+  output logic [Ways-1:0][EntW-1:0]   tag_wentry_o,
+  output logic                        alloc_o,
+  output logic                        alloc_allocate_o,
+  output logic                        alloc_full_line_o,
+  output axl_tgt_kind_e               alloc_tgt_o,
+  output logic                        evict_o,       // dirty victim to the eviction buffer
+  output logic [TagW-1:0]             victim_tag_o,
+  output logic                        wmb_inv_o,     // victim location leaves the merge buffer
+  output logic                        wb_write_o,    // non-allocating write-back
+  output logic                        wb_merge_o,
+  output logic                        wmb_ins_o,     // partial write merged in S4
+  output logic                        rsp_rd_o,
+  output logic                        rsp_ack_o,
+  output axl_resp_e                   resp_o,
+  output logic                        plru_upd_o,
+  output logic [WayW:0]               valid_dec_o,   // valid lines dropped by this decision
+  output logic                        tag_ue_o,
+  output logic                        tag_ce_o,
+  output logic [WayW-1:0]             err_way_o,
+  output logic [AXL_SYND_W-1:0]       err_synd_o,
+  output logic                        evt_hit_o,
+  output logic                        evt_miss_o,
+  output logic                        evt_pf_hit_o   // first demand hit on a prefetched line
+);
+
+  localparam int unsigned SetBits  = axl_set_bits(Cfg);
+  localparam int unsigned BankBits = axl_bank_bits(Cfg);
+
+  `AXL_ELAB_CHECK(g_chk_tag, TagW <= AXL_MAX_TAG_W, "axl_bank_tag_check: tag too wide")
+  `AXL_ELAB_CHECK(g_chk_synd, ChkW <= AXL_SYND_W, "axl_bank_tag_check: syndrome too wide")
+
+  logic [Ways-1:0][EntW-1:0]  corr;
+  logic [Ways-1:0][ChkW-1:0]  synd;
+  logic [Ways-1:0]            ce_raw;
+  logic [Ways-1:0]            ue_raw;
+  axl_line_state_t [Ways-1:0] st;
+  logic [Ways-1:0][TagW-1:0]  tg;
+  logic [Ways-1:0]            sp_mask;
+  logic [Ways-1:0]            ok;
+  logic [Ways-1:0]            ce_m;
+  logic [Ways-1:0]            ue_m;
+  logic [Ways-1:0]            hit_vec;
+  logic [Ways-1:0]            pend_vec;
+  logic [Ways-1:0]            free_vec;
+  logic [Ways-1:0]            ue_valid;
+  logic [TagW-1:0]            req_tag;
+  logic [WayW-1:0]            hit_way;
+  logic                       hit_any;
+  logic [WayW-1:0]            free_way;
+  logic                       free_any;
+  logic [WayW-1:0]            victim;
+  logic [WayW-1:0]            ue_way;
+  logic                       ue_any;
+  logic [WayW-1:0]            ce_way;
+  logic                       ce_any;
+  logic [WayW:0]              ue_valid_cnt;
+  logic [AXL_WORDS-1:0]       part_word;
+  logic [AXL_WORDS-1:0]       full_word;
+  logic                       any_partial;
+  logic                       full_line;
+  logic                       is_rd;
+  logic                       is_wr;
+  logic                       is_at;
+  logic                       at_ret;
+  logic                       allocate;
+  logic                       victim_dirty;
+  axl_line_state_t            hit_st;
+  axl_line_state_t            vic_st;
+  axl_line_state_t            new_st;
+
+  for (genvar w = 0; w < int'(Ways); w++) begin : g_way
+    axl_secded_dec #(
+      .DataW(EntW)
+    ) u_dec (
+      .code_i    (tag_cw_i[w]),
+      .data_o    (corr[w]),
+      .syndrome_o(synd[w]),
+      .ce_o      (ce_raw[w]),
+      .ue_o      (ue_raw[w])
+    );
+    // raw fields: used only where the syndrome is zero, so the compare runs beside the check
+    assign st[w] = axl_line_state_t'(tag_cw_i[w][AXL_STATE_W-1:0]);
+    assign tg[w] = tag_cw_i[w][EntW-1:AXL_STATE_W];
+    // scratchpad ways are the top cfg_i.sp_ways ways
+    assign sp_mask[w] = (w + int'(cfg_i.sp_ways)) >= int'(Ways);
+  end
+
+  assign req_tag = req_i.la[BankBits+SetBits +: TagW];
+
+  always_comb begin : way_vectors
+    for (int w = 0; w < int'(Ways); w++) begin
+      ok[w]        = !ce_raw[w] && !ue_raw[w];
+      ce_m[w]      = ce_raw[w] && !sp_mask[w];
+      ue_m[w]      = ue_raw[w] && !sp_mask[w];
+      ue_valid[w]  = ue_m[w] && st[w].valid;
+      hit_vec[w]   = ok[w] && st[w].valid && (tg[w] == req_tag) && !sp_mask[w];
+      pend_vec[w]  = ok[w] && st[w].fill_pending && (tg[w] == req_tag) && !sp_mask[w];
+      allowed_o[w] = cfg_i.part_way_mask[req_i.part][w] && !sp_mask[w]
+                  && !(ok[w] && st[w].fill_pending);
+      free_vec[w]  = allowed_o[w] && ok[w] && !st[w].valid;
+    end
+  end
+
+  axl_prio_enc #(.N(Ways)) u_hit_enc (
+    .req_i  (hit_vec),
+    .idx_o  (hit_way),
+    .valid_o(hit_any)
+  );
+
+  axl_prio_enc #(.N(Ways)) u_free_enc (
+    .req_i  (free_vec),
+    .idx_o  (free_way),
+    .valid_o(free_any)
+  );
+
+  axl_prio_enc #(.N(Ways)) u_ue_enc (
+    .req_i  (ue_m),
+    .idx_o  (ue_way),
+    .valid_o(ue_any)
+  );
+
+  axl_prio_enc #(.N(Ways)) u_ce_enc (
+    .req_i  (ce_m),
+    .idx_o  (ce_way),
+    .valid_o(ce_any)
+  );
+
+  axl_popcount #(.N(Ways)) u_ue_cnt (
+    .vec_i  (ue_valid),
+    .count_o(ue_valid_cnt)
+  );
+
+  assign victim   = free_any ? free_way : plru_victim_i;
+  assign hit_st   = st[hit_way];
+  assign vic_st   = st[victim];
+  assign err_way_o  = ue_any ? ue_way : ce_way;
+  assign err_synd_o = AXL_SYND_W'(synd[err_way_o]);
+  assign victim_tag_o = tg[victim];
+
+  always_comb begin : write_shape
+    for (int w = 0; w < int'(AXL_WORDS); w++) begin
+      full_word[w] = &wmask_i[8*w +: 8];
+      part_word[w] = (|wmask_i[8*w +: 8]) && !full_word[w];
+    end
+  end
+  assign any_partial = |part_word;
+  assign full_line   = &wmask_i;
+  assign is_rd  = (req_i.op == AXL_OP_READ) || op_pf_i;
+  assign is_wr  = (req_i.op == AXL_OP_WRITE) && op_req_i;
+  assign is_at  = (req_i.op == AXL_OP_ATOMIC) && op_req_i;
+  assign at_ret = req_i.atop[5:4] != AXL_ATOP_STORE;
+  // An exclusive write that misses is written back at once, so its EXOKAY comes from S4.
+  assign allocate     = (|allowed_o) && (op_pf_i || req_i.alloc) && !(is_wr && req_i.excl);
+  assign victim_dirty = allocate && vic_st.valid && vic_st.dirty;
+
+  always_comb begin : decide
+    replay_o          = 1'b0;
+    excl_fail_o       = 1'b0;
+    way_o             = hit_way;
+    data_rd_o         = 1'b0;
+    data_wr_o         = 1'b0;
+    data_wword_o      = full_word;
+    tag_we_o          = '0;
+    tag_wentry_o      = corr;
+    alloc_o           = 1'b0;
+    alloc_allocate_o  = allocate;
+    alloc_full_line_o = 1'b0;
+    alloc_tgt_o       = op_pf_i ? AXL_TGT_NONE : (is_wr ? AXL_TGT_WRITE : AXL_TGT_READ);
+    evict_o           = 1'b0;
+    wmb_inv_o         = 1'b0;
+    wb_write_o        = 1'b0;
+    wb_merge_o        = 1'b0;
+    wmb_ins_o         = 1'b0;
+    rsp_rd_o          = 1'b0;
+    rsp_ack_o         = 1'b0;
+    resp_o            = AXL_RESP_OKAY;
+    plru_upd_o        = 1'b0;
+    valid_dec_o       = '0;
+    tag_ue_o          = 1'b0;
+    tag_ce_o          = 1'b0;
+    evt_hit_o         = 1'b0;
+    evt_miss_o        = 1'b0;
+    evt_pf_hit_o      = 1'b0;
+    new_st            = hit_st;
+    if (!(op_req_i || op_pf_i)) begin
+      // not a tag-checked operation
+    end else if (is_at) begin
+      // atomics are answered with an error (no atomic unit in this bank)
+      rsp_ack_o = 1'b1;
+      rsp_rd_o  = at_ret;
+      resp_o    = AXL_RESP_SLVERR;
+    end else if (set_hazard_i) begin
+      // the tag read missed an older write of this set: nothing decided from it
+      replay_o = op_req_i;
+    end else if (req_i.scratch && op_req_i) begin
+      way_o = req_i.sp_way[WayW-1:0];
+      if (line_hazard_i || (is_wr && any_partial && !wmb_ok_i)) begin
+        replay_o = 1'b1;
+      end else if (is_wr) begin
+        rsp_ack_o = 1'b1;
+        data_rd_o = any_partial;
+        wmb_ins_o = any_partial;
+        data_wr_o = !any_partial;
+      end else begin
+        rsp_rd_o  = 1'b1;
+        data_rd_o = 1'b1;
+      end
+    end else if (ue_any) begin
+      // uncorrectable tag: invalidate those ways, correct the others, error to the access
+      tag_ue_o    = 1'b1;
+      tag_we_o    = ue_m | ce_m;
+      valid_dec_o = ue_valid_cnt;
+      for (int w = 0; w < int'(Ways); w++) begin
+        if (ue_m[w]) begin
+          tag_wentry_o[w] = '0;
+        end
+      end
+      rsp_rd_o  = op_req_i && is_rd;
+      rsp_ack_o = is_wr;
+      resp_o    = AXL_RESP_SLVERR;
+    end else if (ce_any) begin
+      // correctable tag: write the corrected entries back, decide again after the replay
+      tag_ce_o = 1'b1;
+      tag_we_o = ce_m;
+      replay_o = op_req_i;
+    end else if (line_hazard_i || (|pend_vec)) begin
+      replay_o = op_req_i;
+    end else if (is_wr && req_i.excl && !excl_ok_i) begin
+      // exclusive write without its reservation: not performed
+      excl_fail_o = 1'b1;
+      rsp_ack_o   = 1'b1;
+    end else if (hit_any) begin
+      if (op_pf_i) begin
+        // prefetch of a resident line: dropped
+      end else if (is_wr && any_partial && !wmb_ok_i) begin
+        replay_o = 1'b1;
+      end else begin
+        plru_upd_o   = 1'b1;
+        evt_hit_o    = 1'b1;
+        evt_pf_hit_o = hit_st.prefetched;
+        new_st.prefetched = 1'b0;
+        if (is_wr) begin
+          rsp_ack_o = 1'b1;
+          resp_o    = req_i.excl ? AXL_RESP_EXOKAY : AXL_RESP_OKAY;
+          data_rd_o = any_partial;
+          wmb_ins_o = any_partial;
+          data_wr_o = !any_partial;
+          new_st.dirty = 1'b1;
+          if (full_line) begin
+            new_st.poisoned = 1'b0;
+          end
+          tag_we_o[hit_way] = !hit_st.dirty || hit_st.prefetched
+                           || (full_line && hit_st.poisoned);
+        end else begin
+          rsp_rd_o = 1'b1;
+          resp_o   = hit_st.poisoned ? AXL_RESP_SLVERR : AXL_RESP_OKAY;
+          data_rd_o = 1'b1;
+          tag_we_o[hit_way] = hit_st.prefetched;
+        end
+        tag_wentry_o[hit_way] = {tg[hit_way], new_st};
+      end
+    end else begin
+      // miss
+      way_o = victim;
+      if (is_wr && !allocate) begin
+        if ((wb_match_i && wb_issued_i) || !wb_ok_i) begin
+          replay_o = 1'b1;
+        end else begin
+          wb_write_o = 1'b1;
+          wb_merge_o = wb_match_i;
+          rsp_ack_o  = 1'b1;
+          resp_o     = req_i.excl ? AXL_RESP_EXOKAY : AXL_RESP_OKAY;
+          evt_miss_o = 1'b1;
+        end
+      end else if (op_pf_i && !(allocate && pf_mshr_ok_i && (!victim_dirty || wb_ok_i))) begin
+        // prefetch without an allowed way, spare MSHR or eviction entry: dropped
+      end else if (!op_pf_i && !(mshr_ok_i && (!victim_dirty || wb_ok_i))) begin
+        replay_o = 1'b1;
+      end else begin
+        alloc_o           = 1'b1;
+        alloc_full_line_o = is_wr && full_line;
+        evt_miss_o        = op_req_i;
+        if (allocate) begin
+          evict_o     = victim_dirty;
+          data_rd_o   = victim_dirty;
+          wmb_inv_o   = 1'b1;
+          valid_dec_o = (WayW + 1)'(vic_st.valid);
+          tag_we_o[victim] = 1'b1;
+          tag_wentry_o[victim] = {req_tag, axl_line_state_t'{
+            valid: 1'b0, dirty: 1'b0, fill_pending: 1'b1, poisoned: 1'b0, prefetched: 1'b0,
+            part: req_i.part}};
+        end
+      end
+    end
+  end
+
+  // Fields of the request, the configuration and the victim state that S2 does not read.
+  logic unused_inputs;
+  assign unused_inputs = ^{req_i, cfg_i, vic_st};
+
+
+endmodule
