@@ -1,0 +1,413 @@
+// -----------------------------------------------------------------------------------------------
+// axl_dram_model -- AXI4 subordinate model of the DRAM behind one manager port of the cache.
+// Function : sparse byte memory (a never-written byte reads axl_dv_init_byte(address)); INCR,
+//            WRAP and FIXED bursts by axl_dv_beat_addr. Every request is served 'latency'
+//            cycles after its AR handshake (reads) or after its AW and last W beat (writes);
+//            with 'reorder' set any request whose time has come may go next (random pick), in
+//            order within an ID; otherwise strictly in arrival order. One R beat and one B per
+//            cycle, bursts not interleaved; W accepted one beat per cycle, in AW order (W may
+//            come before its AW). ready_pct backpressures AR, AW and W; resp_gap_pct idles R
+//            and B. Errors: add_error() ranges (SLVERR or DECERR on R beats and/or B) and
+//            rand_err_pct per burst; a write answered with an error is not performed. Poison:
+//            bytes written in a beat with WUSER=1 are marked (a clean write clears them); a read
+//            beat covering a marked byte returns SLVERR. Counters of beats and the busy window.
+//            Read bandwidth = rd_beats / (rd_last_cycle - rd_first_cycle + 1).
+// Timing   : samples at the rising edge of clk, drives axl_dv_skew after it; the first R beat
+//            (or the B) handshakes 'latency' edges after the request completed, at the earliest.
+// Handshakes: AXI4 subordinate.
+// -----------------------------------------------------------------------------------------------
+class axl_dram_model #(
+  parameter int DW = 128
+);
+  localparam int NB = DW / 8;
+
+  typedef struct packed {
+    bit [5:0]  id;
+    bit [39:0] addr;
+    bit [7:0]  len;
+    bit [2:0]  size;
+    bit [1:0]  burst;
+    bit [1:0]  err;       // injected response of the whole burst (OKAY: none)
+    longint    ready_at;  // first edge its response may handshake
+  } req_t;
+
+  typedef struct packed {
+    bit [DW-1:0]   data;
+    bit [NB-1:0]   strb;
+    bit            last;
+    bit            user;
+  } wbeat_t;
+
+  typedef struct packed {
+    bit [39:0] lo;
+    bit [39:0] hi;
+    bit [1:0]  resp;
+    bit        on_read;
+    bit        on_write;
+  } err_range_t;
+
+  string                         name;
+  virtual axl_axi_if #(DW, 6, 3) vif;
+
+  // knobs
+  int latency = 100;
+  bit reorder = 1'b0;
+  int ready_pct = 100;
+  int resp_gap_pct = 0;
+  int rand_err_pct = 0;
+
+  // contents
+  bit [7:0] mem[bit [39:0]];
+  bit       poison[bit [39:0]];
+  err_range_t err_ranges[$];
+
+  // counters
+  int unsigned rd_beats;
+  int unsigned wr_beats;
+  int unsigned rd_bursts;
+  int unsigned wr_bursts;
+  int unsigned rd_err_beats;   // R beats answered with an error
+  int unsigned wr_err_bursts;  // B answered with an error
+  int unsigned n_errors;       // protocol errors seen from the manager
+  longint      first_cycle;    // first R or W beat since the counters were cleared (-1: none)
+  longint      last_cycle;     // last R or W beat
+  longint      rd_first_cycle; // first R beat since the counters were cleared (-1: none)
+  longint      rd_last_cycle;  // last R beat
+  longint      cyc;
+
+  // state
+  req_t   rd_pend[$];          // accepted reads, arrival order
+  req_t   aw_pend[$];          // accepted AWs waiting for their W beats
+  wbeat_t w_pend[$];           // W beats not yet matched to an AW
+  int     w_idx;               // beats applied of aw_pend[0]
+  req_t   b_pend[$];           // completed writes waiting for B
+  bit     r_busy;              // a burst is on R
+  req_t   r_cur;
+  int     r_beat;
+  bit     r_shown;
+  bit     b_shown;
+  req_t   b_cur;
+
+  function new(string name, virtual axl_axi_if #(DW, 6, 3) vif);
+    this.name = name;
+    this.vif = vif;
+    cyc = 0;
+    n_errors = 0;
+    clear_counters();
+    reset_state();
+  endfunction
+
+  function void clear_counters();
+    rd_beats = 0;
+    wr_beats = 0;
+    rd_bursts = 0;
+    wr_bursts = 0;
+    rd_err_beats = 0;
+    wr_err_bursts = 0;
+    first_cycle = -1;
+    last_cycle = -1;
+    rd_first_cycle = -1;
+    rd_last_cycle = -1;
+  endfunction
+
+  function void reset_state();
+    rd_pend.delete();
+    aw_pend.delete();
+    w_pend.delete();
+    b_pend.delete();
+    w_idx = 0;
+    r_busy = 1'b0;
+    r_beat = 0;
+    r_shown = 1'b0;
+    b_shown = 1'b0;
+  endfunction
+
+  function void add_error(bit [39:0] lo, bit [39:0] hi, bit [1:0] resp, bit on_read, bit on_write);
+    err_range_t e;
+    e.lo = lo;
+    e.hi = hi;
+    e.resp = resp;
+    e.on_read = on_read;
+    e.on_write = on_write;
+    err_ranges.push_back(e);
+  endfunction
+
+  function void clear_errors();
+    err_ranges.delete();
+  endfunction
+
+  function bit [7:0] peek(bit [39:0] a);
+    if (mem.exists(a)) return mem[a];
+    return axl_dv_init_byte(a);
+  endfunction
+
+  function void poke(bit [39:0] a, bit [7:0] v);
+    mem[a] = v;
+  endfunction
+
+  function bit roll(int pct);
+    if (pct <= 0) return 1'b0;
+    if (pct >= 100) return 1'b1;
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  function void err(string msg);
+    n_errors++;
+    $error("%s DRAM model: %s", name, msg);
+  endfunction
+
+  // Error response of a range of bytes from the error ranges (OKAY if none matches).
+  function bit [1:0] range_err(bit [39:0] lo, bit [39:0] hi, bit rd);
+    foreach (err_ranges[i]) begin
+      if ((rd ? err_ranges[i].on_read : err_ranges[i].on_write) &&
+          (lo <= err_ranges[i].hi) && (hi >= err_ranges[i].lo))
+        return err_ranges[i].resp;
+    end
+    return AXL_DV_OKAY;
+  endfunction
+
+  function bit [1:0] rand_err();
+    if (!roll(rand_err_pct)) return AXL_DV_OKAY;
+    return ($urandom_range(1) != 0) ? AXL_DV_SLVERR : AXL_DV_DECERR;
+  endfunction
+
+  // Lowest and highest byte address a burst touches.
+  function void burst_span(req_t q, output bit [39:0] lo, output bit [39:0] hi);
+    bit [39:0] ba;
+    bit [39:0] top;
+    lo = '1;
+    hi = '0;
+    for (int b = 0; b <= int'(q.len); b++) begin
+      ba = axl_dv_beat_addr(q.addr, q.len, q.size, q.burst, b);
+      top = (ba & ~((40'd1 << q.size) - 40'd1)) + (40'd1 << q.size) - 40'd1;
+      if (ba < lo) lo = ba;
+      if (top > hi) hi = top;
+    end
+  endfunction
+
+  function void note_beat();
+    if (first_cycle < 0) first_cycle = cyc;
+    last_cycle = cyc;
+  endfunction
+
+  function req_t take_ar();
+    req_t q;
+    q.id = vif.arid;
+    q.addr = vif.araddr;
+    q.len = vif.arlen;
+    q.size = vif.arsize;
+    q.burst = vif.arburst;
+    q.err = rand_err();
+    q.ready_at = cyc + longint'(latency);
+    if ((1 << q.size) > NB) err($sformatf("AR size %0d above the bus width", q.size));
+    return q;
+  endfunction
+
+  function req_t take_aw();
+    req_t       q;
+    bit [39:0]  lo;
+    bit [39:0]  hi;
+    q.id = vif.awid;
+    q.addr = vif.awaddr;
+    q.len = vif.awlen;
+    q.size = vif.awsize;
+    q.burst = vif.awburst;
+    burst_span(q, lo, hi);
+    q.err = range_err(lo, hi, 1'b0);
+    if (q.err == AXL_DV_OKAY) q.err = rand_err();
+    q.ready_at = 0;
+    if ((1 << q.size) > NB) err($sformatf("AW size %0d above the bus width", q.size));
+    return q;
+  endfunction
+
+  // Apply W beats to the AWs they belong to (AW order); a completed write waits for B.
+  function void match_writes();
+    req_t       q;
+    wbeat_t     w;
+    bit [39:0]  ba;
+    bit [39:0]  a;
+    bit [NB-1:0] lanes;
+    while ((aw_pend.size() != 0) && (w_pend.size() != 0)) begin
+      q = aw_pend[0];
+      w = w_pend.pop_front();
+      ba = axl_dv_beat_addr(q.addr, q.len, q.size, q.burst, w_idx);
+      lanes = NB'(axl_dv_lanes(ba, q.size, DW));
+      if ((w.strb & ~lanes) != '0)
+        err($sformatf("WSTRB %h outside the lanes %h of beat %0d at %h", w.strb, lanes, w_idx, ba));
+      if (w.last != (w_idx == int'(q.len)))
+        err(
+          $sformatf(
+          "WLAST=%0d on beat %0d of a %0d-beat burst at %h", w.last, w_idx, int'(q.len) + 1, q.addr
+          ));
+      if (q.err == AXL_DV_OKAY) begin
+        for (int l = 0; l < NB; l++) begin
+          if (w.strb[l] && lanes[l]) begin
+            a = (ba & ~(40'(NB) - 40'd1)) + 40'(l);
+            mem[a] = w.data[8 * l +: 8];
+            if (w.user) poison[a] = 1'b1;
+            else if (poison.exists(a)) poison.delete(a);
+          end
+        end
+      end
+      if (w_idx == int'(q.len)) begin
+        q.ready_at = cyc + longint'(latency);
+        b_pend.push_back(q);
+        void'(aw_pend.pop_front());
+        w_idx = 0;
+        wr_bursts++;
+      end else begin
+        w_idx++;
+      end
+    end
+  endfunction
+
+  // Index of the next request to serve in a queue, or -1: its time has come and no older one
+  // of its ID waits. Without reorder only the oldest may go.
+  function int pick(ref req_t qs[$]);
+    int  cand[$];
+    bit  seen[64];
+    if (qs.size() == 0) return -1;
+    if (!reorder) return (qs[0].ready_at <= cyc + 1) ? 0 : -1;
+    for (int i = 0; i < 64; i++) seen[i] = 1'b0;
+    foreach (qs[i]) begin
+      if (!seen[qs[i].id]) begin
+        seen[qs[i].id] = 1'b1;
+        if (qs[i].ready_at <= cyc + 1) cand.push_back(i);
+      end
+    end
+    if (cand.size() == 0) return -1;
+    return cand[$urandom_range(cand.size()-1)];
+  endfunction
+
+  task drive_r_beat();
+    bit [39:0]   ba;
+    bit [39:0]   a;
+    bit [NB-1:0] lanes;
+    bit [DW-1:0] d;
+    bit [1:0]    resp;
+    bit [39:0]   top;
+    bit          pois;
+    ba = axl_dv_beat_addr(r_cur.addr, r_cur.len, r_cur.size, r_cur.burst, r_beat);
+    lanes = NB'(axl_dv_lanes(ba, r_cur.size, DW));
+    d = '0;
+    pois = 1'b0;
+    for (int l = 0; l < NB; l++) begin
+      if (lanes[l]) begin
+        a = (ba & ~(40'(NB) - 40'd1)) + 40'(l);
+        d[8 * l +: 8] = peek(a);
+        if (poison.exists(a)) pois = 1'b1;
+      end
+    end
+    top = (ba & ~((40'd1 << r_cur.size) - 40'd1)) + (40'd1 << r_cur.size) - 40'd1;
+    resp = r_cur.err;
+    if (resp == AXL_DV_OKAY) resp = range_err(ba, top, 1'b1);
+    if ((resp == AXL_DV_OKAY) && pois) resp = AXL_DV_SLVERR;
+    vif.rvalid <= 1'b1;
+    vif.rid <= r_cur.id;
+    vif.rdata <= d;
+    vif.rresp <= resp;
+    vif.rlast <= (r_beat == int'(r_cur.len));
+    if (resp != AXL_DV_OKAY) rd_err_beats++;
+  endtask
+
+  task drive_idle();
+    vif.arready <= 1'b0;
+    vif.awready <= 1'b0;
+    vif.wready <= 1'b0;
+    vif.rvalid <= 1'b0;
+    vif.bvalid <= 1'b0;
+  endtask
+
+  task start();
+    fork
+      run();
+    join_none
+  endtask
+
+  task run();
+    int     i;
+    wbeat_t w;
+    vif.arready <= 1'b0;
+    vif.awready <= 1'b0;
+    vif.wready <= 1'b0;
+    vif.rvalid <= 1'b0;
+    vif.bvalid <= 1'b0;
+    forever begin
+      @(posedge vif.clk);
+      cyc++;
+      if (vif.rst_n !== 1'b1) begin
+        reset_state();
+        axl_dv_skew();
+        drive_idle();
+        continue;
+      end
+      // sample the handshakes of this edge
+      if (vif.arvalid && vif.arready) rd_pend.push_back(take_ar());
+      if (vif.awvalid && vif.awready) aw_pend.push_back(take_aw());
+      if (vif.wvalid && vif.wready) begin
+        w.data = vif.wdata;
+        w.strb = vif.wstrb;
+        w.last = vif.wlast;
+        w.user = vif.wuser[0];
+        w_pend.push_back(w);
+        wr_beats++;
+        note_beat();
+      end
+      match_writes();
+      if (r_shown && vif.rvalid && vif.rready) begin
+        r_shown = 1'b0;
+        rd_beats++;
+        note_beat();
+        if (rd_first_cycle < 0) rd_first_cycle = cyc;
+        rd_last_cycle = cyc;
+        if (r_beat == int'(r_cur.len)) begin
+          r_busy = 1'b0;
+          rd_bursts++;
+        end else begin
+          r_beat++;
+        end
+      end
+      if (b_shown && vif.bvalid && vif.bready) begin
+        b_shown = 1'b0;
+      end
+      axl_dv_skew();
+      // R: continue the burst on R, or start the next one that may go
+      if (!r_shown) begin
+        if (!r_busy) begin
+          i = pick(rd_pend);
+          if (i >= 0) begin
+            r_cur = rd_pend[i];
+            rd_pend.delete(i);
+            r_busy = 1'b1;
+            r_beat = 0;
+          end
+        end
+        if (r_busy && !roll(resp_gap_pct)) begin
+          drive_r_beat();
+          r_shown = 1'b1;
+        end else begin
+          vif.rvalid <= 1'b0;
+        end
+      end
+      // B
+      if (!b_shown) begin
+        i = roll(resp_gap_pct) ? -1 : pick(b_pend);
+        if (i >= 0) begin
+          b_cur = b_pend[i];
+          b_pend.delete(i);
+          vif.bvalid <= 1'b1;
+          vif.bid <= b_cur.id;
+          vif.bresp <= b_cur.err;
+          if (b_cur.err != AXL_DV_OKAY) wr_err_bursts++;
+          b_shown = 1'b1;
+        end else begin
+          vif.bvalid <= 1'b0;
+        end
+      end
+      // backpressure
+      vif.arready <= roll(ready_pct);
+      vif.awready <= roll(ready_pct);
+      vif.wready <= roll(ready_pct);
+    end
+  endtask
+endclass
