@@ -1,0 +1,70 @@
+Register block
+==============
+
+``axl_regs`` (rtl/regs) is the APB4 register port of the cache. The register map is in the
+Registers chapter; this chapter describes the structure and timing.
+
+Structure
+---------
+
+* ``axl_regs_apb`` (APB clock domain): in the setup phase it loads a request register
+  {write, address, write data, strobes} (strobes zero on reads) and raises the request valid;
+  the access phase waits until the response comes back, then drives ``PREADY`` high for one
+  cycle with ``PRDATA`` and ``PSLVERR``. ``PREADY`` is low in every other cycle.
+* ``axl_cdc_hs`` (request, APB to core) and ``axl_cdc_hs`` (response, core to APB): four-phase
+  request/acknowledge synchronizers from the common cells. The request register stays stable
+  from the setup phase to the end of the transfer, so each crossing word comes from flops of
+  its source domain.
+* ``axl_regs_core`` (core clock domain): takes a request only while its response register is
+  empty, decodes the word offset into a register select and an access type, performs the write
+  (byte-strobed merge) or the side effect in that cycle, and loads the response register with
+  the read data (0 for writes) and the error flag.
+
+There is one access in flight at a time, as APB allows; an access takes about two synchronizer
+delays in each direction plus one core cycle (about 7 APB cycles at 100 MHz APB and 500 MHz
+core, more when the APB clock is the faster one).
+
+Core side
+---------
+
+All configuration registers, the interrupt status and enables, the event counters and the
+error-log clear are core-domain flops with asynchronous reset; ``cfg_o`` is driven from them and
+from constants (fields of registers not yet implemented), so units read their configuration
+without synchronizers. Quasi-static fields may change only by a register write; the hash masks
+are protected by refusing the write while any configured bank reports a valid line.
+
+* Error-log clear: a write of 1 to ERR_CLEAR bit 0 (with its strobe) gives a one-cycle pulse on
+  ``err_log_clear_o``.
+* Error interrupt: the status bit sets in the cycle the error log's uncorrectable counter is
+  seen above its value of the previous cycle (after a clear, above zero). The log counts every
+  uncorrectable and downstream error, so each one sets the bit, until the counter saturates.
+* ``irq_err_o`` and ``irq_maint_o`` are flops loaded with status and enable of the next state,
+  so they follow a status change or an enable write in the same edge.
+* Event counters: 32-bit, each cycle adds the number of configured banks pulsing the event; a
+  write loads zero plus that cycle's events.
+
+Error log
+---------
+
+``axl_err_log`` (rtl/ecc) takes one ``axl_err_evt_t`` per bank and cycle. The first event since
+reset or clear is stored (valid, kind, bank, set, way, word, line address, syndrome); among
+banks reporting in the same cycle the lowest bank is stored and the others count and set the
+overflow flag. The bank field is the input index. Every event increments the correctable
+counter (kinds ``*_CE``) or the uncorrectable counter (all others), both 16 bits and saturating;
+a cycle adds up to the bank count. ``clear_i`` empties the log; events of the clear cycle are
+recorded into the emptied log. Latency one edge.
+
+Verification
+------------
+
+``dv/unit/regs/tb_axl_regs.sv`` runs the whole block twice from reset, with an APB clock of
+10.3 ns and of 3.1 ns against a 2.0 ns core clock, and checks against the register map typed in
+the test: reset values of every register and of ``cfg_o``; STATUS against the bank status
+inputs (absent banks ignored); byte strobes; read-back masks (scratchpad alignment, way masks,
+reserved bits); PSLVERR for unmapped offsets, read-only and not yet implemented registers and a
+hash mask write while each configured bank holds a valid line (and none for an absent bank);
+that refused writes change nothing; the error-log view; exactly one clear pulse per ERR_CLEAR
+write of bit 0; interrupt set, mask, write-one-to-clear and re-trigger after a log clear with
+the irq outputs; the event counters against the test's own sum of random pulses, and their
+clear. Every access must complete within 100 APB cycles. Run for Gateway, Controller and
+Midpoint with ``-GPreset``. The error log is exercised at the top level only.

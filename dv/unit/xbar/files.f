@@ -1,0 +1,9 @@
+// Request crossbar unit test: paths relative to the repository root
++incdir+rtl/common
+rtl/pkg/axl_pkg.sv
+rtl/common/axl_onehot_enc.sv
+rtl/common/axl_fifo.sv
+rtl/common/axl_credit_cnt.sv
+rtl/common/axl_wrr_arb.sv
+rtl/xbar/axl_req_xbar.sv
+dv/unit/xbar/tb_axl_req_xbar.sv

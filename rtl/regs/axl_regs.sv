@@ -1,0 +1,154 @@
+// -----------------------------------------------------------------------------------------------
+// axl_regs -- register block: APB4 port in its own clock domain, register storage in the core
+//             domain, joined by two request/acknowledge handshake synchronizers.
+// Function : axl_regs_apb runs the APB4 protocol on pclk_i; each access crosses to the core
+//            domain as {write, address, write data, strobes} and is performed there by
+//            axl_regs_core, whose result {error, read data} crosses back. All storage, cfg_o,
+//            the counters and the interrupt outputs are core-domain flops, so the units read
+//            their configuration without synchronizers.
+// Latency  : one APB access takes a few cycles of each clock (two handshake crossings and one
+//            core cycle); PREADY stays low meanwhile.
+// Handshake: APB4 with PSTRB and PSLVERR; PPROT is not decoded. One access in flight.
+// -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
+// verilator lint_off SYNCASYNCNET
+// Reason: the reset is also the disable condition of the concurrent assertions; no logic
+// samples it synchronously.
+
+module axl_regs
+  import axl_pkg::*;
+#(
+  parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY
+) (
+  input  logic                      clk_i,      // core domain (register storage)
+  input  logic                      rst_ni,
+  input  logic                      pclk_i,     // APB domain (protocol only)
+  input  logic                      presetn_i,  // synchronized APB reset
+  // APB4 subordinate
+  input  logic                      psel_i,
+  input  logic                      penable_i,
+  input  logic                      pwrite_i,
+  input  logic [AXL_APB_ADDR_W-1:0] paddr_i,
+  input  logic [31:0]               pwdata_i,
+  input  logic [3:0]                pstrb_i,
+  input  logic [2:0]                pprot_i,
+  output logic [31:0]               prdata_o,
+  output logic                      pready_o,
+  output logic                      pslverr_o,
+  // configuration and status of the units (core domain)
+  output axl_reg_cfg_t              cfg_o,
+  input  axl_unit_status_t          status_i,
+  input  axl_err_log_t              err_log_i,     // error log contents
+  output logic                      err_log_clear_o,
+  // interrupts, levels from core-domain flops
+  output logic                      irq_err_o,
+  output logic                      irq_maint_o
+);
+
+  localparam int unsigned DataW = AXL_APB_DATA_W;
+  localparam int unsigned StrbW = DataW / 8;
+  localparam int unsigned ReqW  = 1 + AXL_APB_ADDR_W + DataW + StrbW;  // write, addr, data, strb
+  localparam int unsigned RspW  = 1 + DataW;                           // error, read data
+
+  // APB side request and response
+  logic                      apb_req_valid;
+  logic                      apb_req_ready;
+  logic                      apb_req_write;
+  logic [AXL_APB_ADDR_W-1:0] apb_req_addr;
+  logic [DataW-1:0]          apb_req_wdata;
+  logic [StrbW-1:0]          apb_req_strb;
+  logic                      apb_rsp_valid;
+  logic                      apb_rsp_ready;
+  logic [RspW-1:0]           apb_rsp_data;
+
+  // Core side request and response
+  logic                      core_req_valid;
+  logic                      core_req_ready;
+  logic [ReqW-1:0]           core_req_data;
+  logic                      core_rsp_valid;
+  logic                      core_rsp_ready;
+  logic [DataW-1:0]          core_rsp_rdata;
+  logic                      core_rsp_slverr;
+
+  axl_regs_apb u_apb (
+    .pclk_i      (pclk_i),
+    .presetn_i   (presetn_i),
+    .psel_i      (psel_i),
+    .penable_i   (penable_i),
+    .pwrite_i    (pwrite_i),
+    .paddr_i     (paddr_i),
+    .pwdata_i    (pwdata_i),
+    .pstrb_i     (pstrb_i),
+    .pprot_i     (pprot_i),
+    .prdata_o    (prdata_o),
+    .pready_o    (pready_o),
+    .pslverr_o   (pslverr_o),
+    .req_valid_o (apb_req_valid),
+    .req_ready_i (apb_req_ready),
+    .req_write_o (apb_req_write),
+    .req_addr_o  (apb_req_addr),
+    .req_wdata_o (apb_req_wdata),
+    .req_strb_o  (apb_req_strb),
+    .rsp_valid_i (apb_rsp_valid),
+    .rsp_ready_o (apb_rsp_ready),
+    .rsp_rdata_i (apb_rsp_data[DataW-1:0]),
+    .rsp_slverr_i(apb_rsp_data[DataW])
+  );
+
+  // Request: APB domain to core domain
+  axl_cdc_hs #(
+    .Width(ReqW)
+  ) u_cdc_req (
+    .src_clk_i  (pclk_i),
+    .src_rst_ni (presetn_i),
+    .src_valid_i(apb_req_valid),
+    .src_ready_o(apb_req_ready),
+    .src_data_i ({apb_req_write, apb_req_addr, apb_req_wdata, apb_req_strb}),
+    .dst_clk_i  (clk_i),
+    .dst_rst_ni (rst_ni),
+    .dst_valid_o(core_req_valid),
+    .dst_ready_i(core_req_ready),
+    .dst_data_o (core_req_data)
+  );
+
+  // Response: core domain to APB domain
+  axl_cdc_hs #(
+    .Width(RspW)
+  ) u_cdc_rsp (
+    .src_clk_i  (clk_i),
+    .src_rst_ni (rst_ni),
+    .src_valid_i(core_rsp_valid),
+    .src_ready_o(core_rsp_ready),
+    .src_data_i ({core_rsp_slverr, core_rsp_rdata}),
+    .dst_clk_i  (pclk_i),
+    .dst_rst_ni (presetn_i),
+    .dst_valid_o(apb_rsp_valid),
+    .dst_ready_i(apb_rsp_ready),
+    .dst_data_o (apb_rsp_data)
+  );
+
+  axl_regs_core #(
+    .Cfg(Cfg)
+  ) u_core (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .req_valid_i    (core_req_valid),
+    .req_ready_o    (core_req_ready),
+    .req_write_i    (core_req_data[ReqW-1]),
+    .req_addr_i     (core_req_data[DataW+StrbW +: AXL_APB_ADDR_W]),
+    .req_wdata_i    (core_req_data[StrbW +: DataW]),
+    .req_strb_i     (core_req_data[StrbW-1:0]),
+    .rsp_valid_o    (core_rsp_valid),
+    .rsp_ready_i    (core_rsp_ready),
+    .rsp_rdata_o    (core_rsp_rdata),
+    .rsp_slverr_o   (core_rsp_slverr),
+    .cfg_o          (cfg_o),
+    .status_i       (status_i),
+    .err_log_i      (err_log_i),
+    .err_log_clear_o(err_log_clear_o),
+    .irq_err_o      (irq_err_o),
+    .irq_maint_o    (irq_maint_o)
+  );
+
+endmodule

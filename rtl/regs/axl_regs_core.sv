@@ -1,0 +1,508 @@
+// -----------------------------------------------------------------------------------------------
+// axl_regs_core -- register storage, decode and read multiplexer (core clock domain).
+// Function : performs one register access per request from the APB side: address decode, error
+//            check, byte-strobed write or W1C / clear side effect, read data. Holds every
+//            configuration register (driving cfg_o), the interrupt status and enable, and the
+//            hit, miss and eviction counters. The register map is the specification's
+//            (Registers chapter); registers not yet implemented read 0 and refuse writes.
+// Latency  : an access is performed in the cycle the request is taken; its result is held in
+//            the response register until the response synchronizer takes it.
+// Handshake: request and response valid/ready with the synchronizers; a new request is taken
+//            only while the response register is empty. PSLVERR for an unmapped offset, a
+//            write to a read-only or not implemented register, and a hash mask write while a
+//            bank holds a valid line (the write is then dropped).
+// -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
+// verilator lint_off SYNCASYNCNET
+// Reason: the reset is also the disable condition of the concurrent assertions; no logic
+// samples it synchronously.
+
+module axl_regs_core
+  import axl_pkg::*;
+#(
+  parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY
+) (
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  // request from the APB side (valid/ready)
+  input  logic                      req_valid_i,
+  output logic                      req_ready_o,
+  input  logic                      req_write_i,
+  input  logic [AXL_APB_ADDR_W-1:0] req_addr_i,
+  input  logic [AXL_APB_DATA_W-1:0] req_wdata_i,
+  input  logic [3:0]                req_strb_i,
+  // response to the APB side (valid/ready)
+  output logic                      rsp_valid_o,
+  input  logic                      rsp_ready_i,
+  output logic [AXL_APB_DATA_W-1:0] rsp_rdata_o,
+  output logic                      rsp_slverr_o,
+  // configuration and status of the units
+  output axl_reg_cfg_t              cfg_o,
+  input  axl_unit_status_t          status_i,
+  input  axl_err_log_t              err_log_i,
+  output logic                      err_log_clear_o,
+  // interrupts (levels from flops)
+  output logic                      irq_err_o,
+  output logic                      irq_maint_o
+);
+
+  localparam int unsigned DataW    = AXL_APB_DATA_W;
+  localparam int unsigned NumBanks = Cfg.num_banks;
+  localparam int unsigned NumWays  = Cfg.num_ways;
+  localparam int unsigned WordW    = AXL_APB_ADDR_W - 2;  // registers are 32-bit words
+  localparam int unsigned CapBits  = $clog2(axl_capacity(Cfg));
+  localparam int unsigned CntW     = 32;
+  localparam int unsigned EvtCntW  = $clog2(AXL_MAX_BANKS + 1);
+  localparam int unsigned IrqW     = 2;
+  localparam int unsigned IrqErr   = 0;
+  localparam int unsigned IrqMaint = 1;
+
+  // Identification
+  localparam logic [DataW-1:0] IdMagic = 32'h4158_4C32;  // "AXL2"
+  localparam logic [15:0]      VerMajor = 16'd1;
+  localparam logic [15:0]      VerMinor = 16'd0;
+
+  // Register word offsets (byte offset / 4)
+  localparam logic [WordW-1:0] OffId          = WordW'(12'h000 >> 2);
+  localparam logic [WordW-1:0] OffVersion     = WordW'(12'h004 >> 2);
+  localparam logic [WordW-1:0] OffConfig0     = WordW'(12'h008 >> 2);
+  localparam logic [WordW-1:0] OffConfig1     = WordW'(12'h00C >> 2);
+  localparam logic [WordW-1:0] OffConfig2     = WordW'(12'h010 >> 2);
+  localparam logic [WordW-1:0] OffStatus      = WordW'(12'h014 >> 2);
+  localparam logic [WordW-1:0] OffCtrl        = WordW'(12'h018 >> 2);
+  localparam logic [WordW-1:0] OffHashMask0   = WordW'(12'h020 >> 2);
+  localparam logic [WordW-1:0] OffHashMask1   = WordW'(12'h024 >> 2);
+  localparam logic [WordW-1:0] OffQosWeight   = WordW'(12'h028 >> 2);
+  localparam logic [WordW-1:0] OffAgingLimit  = WordW'(12'h02C >> 2);
+  localparam logic [WordW-1:0] OffSpBaseLo    = WordW'(12'h030 >> 2);
+  localparam logic [WordW-1:0] OffSpBaseHi    = WordW'(12'h034 >> 2);
+  localparam logic [WordW-1:0] OffSpWays      = WordW'(12'h038 >> 2);
+  localparam logic [WordW-1:0] OffSpStatus    = WordW'(12'h03C >> 2);
+  localparam logic [WordW-1:0] OffPartMask    = WordW'(12'h040 >> 2);  // 8 registers
+  localparam logic [WordW-1:0] OffMaintFirst  = WordW'(12'h060 >> 2);  // 0x060 to 0x078
+  localparam logic [WordW-1:0] OffMaintLast   = WordW'(12'h078 >> 2);
+  localparam logic [WordW-1:0] OffErrInj      = WordW'(12'h080 >> 2);
+  localparam logic [WordW-1:0] OffPfReserve   = WordW'(12'h084 >> 2);
+  localparam logic [WordW-1:0] OffScrubIntvl  = WordW'(12'h088 >> 2);
+  localparam logic [WordW-1:0] OffErrStatus   = WordW'(12'h100 >> 2);
+  localparam logic [WordW-1:0] OffErrLoc      = WordW'(12'h104 >> 2);
+  localparam logic [WordW-1:0] OffErrLaLo     = WordW'(12'h108 >> 2);
+  localparam logic [WordW-1:0] OffErrLaHi     = WordW'(12'h10C >> 2);
+  localparam logic [WordW-1:0] OffErrSynd     = WordW'(12'h110 >> 2);
+  localparam logic [WordW-1:0] OffErrCount    = WordW'(12'h114 >> 2);
+  localparam logic [WordW-1:0] OffErrClear    = WordW'(12'h118 >> 2);
+  localparam logic [WordW-1:0] OffIrqStatus   = WordW'(12'h120 >> 2);
+  localparam logic [WordW-1:0] OffIrqEnable   = WordW'(12'h124 >> 2);
+  localparam logic [WordW-1:0] OffIrqClear    = WordW'(12'h128 >> 2);
+  localparam logic [WordW-1:0] OffHitCount    = WordW'(12'h140 >> 2);
+  localparam logic [WordW-1:0] OffMissCount   = WordW'(12'h144 >> 2);
+  localparam logic [WordW-1:0] OffEvictCount  = WordW'(12'h148 >> 2);
+  localparam logic [WordW-1:0] OffPfIssued    = WordW'(12'h14C >> 2);
+  localparam logic [WordW-1:0] OffPfUseful    = WordW'(12'h150 >> 2);
+  localparam logic [WordW-1:0] OffPartCntFirst = WordW'(12'h180 >> 2);  // 0x180 to 0x1BC
+  localparam logic [WordW-1:0] OffPartCntLast  = WordW'(12'h1BC >> 2);
+
+  // Field positions
+  localparam int unsigned CtrlPfEnable   = 0;
+  localparam int unsigned StatInitDone   = 4;
+  localparam int unsigned StatValidAny   = 8;
+  localparam int unsigned ErrStKind      = 4;
+  localparam int unsigned ErrLocSet      = 8;
+  localparam int unsigned ErrLocWay      = 16;
+  localparam int unsigned ErrLocWord     = 24;
+  localparam int unsigned ErrCntUe       = 16;
+  localparam int unsigned ErrClearBit    = 0;
+
+  // Reset values
+  localparam logic                 PfEnableRst = 1'b1;
+  localparam logic [NumWays-1:0]   WayMaskRst  = '1;
+  localparam logic [AXL_PA_W-1:0]  SpAlignMask = ~((AXL_PA_W'(1) << CapBits) - AXL_PA_W'(1));
+  localparam logic [AXL_MSHR_IDX_W:0] PfReserveRst = (AXL_MSHR_IDX_W + 1)'(Cfg.num_mshr / 4);
+  localparam logic [AXL_MAX_BANKS-1:0] BankMask = AXL_MAX_BANKS'((1 << NumBanks) - 1);
+
+  `AXL_ELAB_CHECK(gen_chk_ways, (NumWays >= 1) && (NumWays <= AXL_MAX_WAYS),
+                  "axl_regs_core: way count out of range")
+  `AXL_ELAB_CHECK(gen_chk_banks, (NumBanks >= 1) && (NumBanks <= AXL_MAX_BANKS),
+                  "axl_regs_core: bank count out of range")
+  `AXL_ELAB_CHECK(gen_chk_cap, CapBits <= 32, "axl_regs_core: capacity above the address map")
+
+  // Access kinds of the decoded register
+  typedef enum logic [2:0] {
+    ACC_NONE,  // unmapped: PSLVERR
+    ACC_RO,    // read only: write gives PSLVERR
+    ACC_RW,    // read and byte-strobed write
+    ACC_WO,    // write side effect only, reads 0
+    ACC_NYI    // not yet implemented: reads 0, write gives PSLVERR
+  } acc_e;
+
+  // Decoded register
+  typedef enum logic [4:0] {
+    REG_NONE,
+    REG_RO_CONST,   // ID, version, configuration, status, error log: read data only
+    REG_CTRL,
+    REG_HASH0,
+    REG_HASH1,
+    REG_QOS,
+    REG_AGING,
+    REG_SP_LO,
+    REG_SP_HI,
+    REG_PART_MASK,
+    REG_ERR_CLEAR,
+    REG_IRQ_STATUS,
+    REG_IRQ_ENABLE,
+    REG_IRQ_CLEAR,
+    REG_HIT_CNT,
+    REG_MISS_CNT,
+    REG_EVICT_CNT,
+    REG_NYI
+  } reg_e;
+
+  // -------------------------------------------------------------------------------------------
+  // Registers
+  // -------------------------------------------------------------------------------------------
+  logic                                           pf_enable_q;
+  logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0] hash_mask_q;
+  logic [AXL_MAX_PORTS-1:0][3:0]                  qos_weight_q;
+  logic [7:0]                                     aging_limit_q;
+  logic [AXL_PA_W-1:0]                            sp_base_q;
+  logic [AXL_MAX_PARTS-1:0][NumWays-1:0]          part_mask_q;
+  logic [IrqW-1:0]                                irq_status_q;
+  logic [IrqW-1:0]                                irq_status_d;
+  logic [IrqW-1:0]                                irq_enable_q;
+  logic                                           irq_err_q;
+  logic                                           irq_maint_q;
+  logic [CntW-1:0]                                hit_cnt_q;
+  logic [CntW-1:0]                                hit_cnt_d;
+  logic [CntW-1:0]                                miss_cnt_q;
+  logic [CntW-1:0]                                miss_cnt_d;
+  logic [CntW-1:0]                                evict_cnt_q;
+  logic [CntW-1:0]                                evict_cnt_d;
+  logic                                           err_clear_q;
+  logic                                           err_clear_dly_q;  // log shows the clear
+  logic [15:0]                                    ue_seen_q;
+  logic                                           rsp_valid_q;
+  logic                                           rsp_valid_d;
+  logic [DataW-1:0]                               rsp_rdata_q;
+  logic                                           rsp_slverr_q;
+
+  // -------------------------------------------------------------------------------------------
+  // Decode
+  // -------------------------------------------------------------------------------------------
+  logic [WordW-1:0]  word;
+  logic [2:0]        part_idx;
+  reg_e              sel;
+  acc_e              acc;
+  logic [DataW-1:0]  ro_data;     // read data of the read-only registers
+  logic [DataW-1:0]  rdata;
+  logic [DataW-1:0]  wmask;       // byte strobes as a bit mask
+  logic              access;
+  logic              slverr;
+  logic              wr_ok;
+  logic              valid_any;
+  logic [AXL_MAX_BANKS-1:0] init_done;
+
+  assign word      = req_addr_i[AXL_APB_ADDR_W-1:2];
+  assign part_idx  = word[2:0];
+  assign access    = req_valid_i && !rsp_valid_q;
+  assign valid_any = |(status_i.bank_valid_any & BankMask);
+  assign init_done = status_i.bank_init_done & BankMask;
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      wmask[8*i +: 8] = {8{req_strb_i[i]}};
+    end
+  end
+
+  // Register select and access kind
+  always_comb begin
+    sel = REG_NONE;
+    acc = ACC_NONE;
+    if (word inside {OffId, OffVersion, OffConfig0, OffConfig1, OffConfig2, OffStatus,
+                     OffErrStatus, OffErrLoc, OffErrLaLo, OffErrLaHi, OffErrSynd,
+                     OffErrCount, OffIrqStatus}) begin
+      sel = (word == OffIrqStatus) ? REG_IRQ_STATUS : REG_RO_CONST;
+      acc = ACC_RO;
+    end else if ((word >= OffPartMask) && (word < OffPartMask + WordW'(AXL_MAX_PARTS))) begin
+      sel = REG_PART_MASK;
+      acc = ACC_RW;
+    end else if (((word >= OffMaintFirst) && (word <= OffMaintLast)) ||
+                 ((word >= OffPartCntFirst) && (word <= OffPartCntLast)) ||
+                 (word inside {OffSpWays, OffSpStatus, OffErrInj, OffPfReserve, OffScrubIntvl,
+                               OffPfIssued, OffPfUseful})) begin
+      sel = REG_NYI;
+      acc = ACC_NYI;
+    end else begin
+      unique case (word)
+        OffCtrl:       begin sel = REG_CTRL;       acc = ACC_RW; end
+        OffHashMask0:  begin sel = REG_HASH0;      acc = ACC_RW; end
+        OffHashMask1:  begin sel = REG_HASH1;      acc = ACC_RW; end
+        OffQosWeight:  begin sel = REG_QOS;        acc = ACC_RW; end
+        OffAgingLimit: begin sel = REG_AGING;      acc = ACC_RW; end
+        OffSpBaseLo:   begin sel = REG_SP_LO;      acc = ACC_RW; end
+        OffSpBaseHi:   begin sel = REG_SP_HI;      acc = ACC_RW; end
+        OffErrClear:   begin sel = REG_ERR_CLEAR;  acc = ACC_WO; end
+        OffIrqEnable:  begin sel = REG_IRQ_ENABLE; acc = ACC_RW; end
+        OffIrqClear:   begin sel = REG_IRQ_CLEAR;  acc = ACC_WO; end
+        OffHitCount:   begin sel = REG_HIT_CNT;    acc = ACC_RW; end
+        OffMissCount:  begin sel = REG_MISS_CNT;   acc = ACC_RW; end
+        OffEvictCount: begin sel = REG_EVICT_CNT;  acc = ACC_RW; end
+        default:       begin sel = REG_NONE;       acc = ACC_NONE; end
+      endcase
+    end
+  end
+
+  // Error check; a refused write changes nothing.
+  always_comb begin
+    slverr = 1'b0;
+    if (acc == ACC_NONE) begin
+      slverr = 1'b1;
+    end else if (req_write_i && ((acc == ACC_RO) || (acc == ACC_NYI))) begin
+      slverr = 1'b1;
+    end else if (req_write_i && ((sel == REG_HASH0) || (sel == REG_HASH1)) && valid_any) begin
+      slverr = 1'b1;
+    end
+  end
+
+  assign wr_ok = access && req_write_i && !slverr;
+
+  // -------------------------------------------------------------------------------------------
+  // Read data
+  // -------------------------------------------------------------------------------------------
+  always_comb begin
+    ro_data = '0;
+    unique case (word)
+      OffId:        ro_data = IdMagic;
+      OffVersion:   ro_data = {VerMajor, VerMinor};
+      OffConfig0:   ro_data = {8'(Cfg.num_ports), 8'(axl_set_bits(Cfg)), 8'(Cfg.num_ways),
+                               8'(Cfg.num_banks)};
+      OffConfig1:   ro_data = {8'(Cfg.num_mshr), 8'(Cfg.mem_data_w / 8), 8'(Cfg.num_mports),
+                               8'(Cfg.port_data_w / 8)};
+      OffConfig2:   ro_data = {8'(Cfg.num_parts), 8'(Cfg.pf_budget), 8'(Cfg.num_streams),
+                               8'(Cfg.num_wb)};
+      OffStatus: begin
+        ro_data[AXL_MAX_BANKS-1:0] = init_done;
+        ro_data[StatInitDone]      = (init_done == BankMask);
+        ro_data[StatValidAny]      = valid_any;
+      end
+      OffErrStatus: begin
+        ro_data[0]                       = err_log_i.valid;
+        ro_data[1]                       = err_log_i.overflow;
+        ro_data[ErrStKind +: 3]          = err_log_i.first.kind;
+      end
+      OffErrLoc: begin
+        ro_data[AXL_BANK_IDX_W-1:0]          = err_log_i.first.bank;
+        ro_data[ErrLocSet +: AXL_SET_IDX_W]  = err_log_i.first.set;
+        ro_data[ErrLocWay +: AXL_WAY_IDX_W]  = err_log_i.first.way;
+        ro_data[ErrLocWord +: AXL_WORD_IDX_W] = err_log_i.first.word;
+      end
+      OffErrLaLo:   ro_data = err_log_i.first.la[31:0];
+      OffErrLaHi:   ro_data = DataW'(err_log_i.first.la[AXL_LA_W-1:32]);
+      OffErrSynd:   ro_data = DataW'(err_log_i.first.syndrome);
+      OffErrCount: begin
+        ro_data[15:0]            = err_log_i.ce_count;
+        ro_data[ErrCntUe +: 16]  = err_log_i.ue_count;
+      end
+      default:      ro_data = '0;
+    endcase
+  end
+
+  always_comb begin
+    rdata = '0;
+    unique case (sel)
+      REG_RO_CONST:   rdata = ro_data;
+      REG_CTRL:       rdata[CtrlPfEnable] = pf_enable_q;
+      REG_HASH0:      rdata = hash_mask_q[0];
+      REG_HASH1:      rdata = hash_mask_q[1];
+      REG_QOS:        rdata = DataW'(qos_weight_q);
+      REG_AGING:      rdata = DataW'(aging_limit_q);
+      REG_SP_LO:      rdata = sp_base_q[31:0];
+      REG_SP_HI:      rdata = DataW'(sp_base_q[AXL_PA_W-1:32]);
+      REG_PART_MASK:  rdata = DataW'(part_mask_q[part_idx]);
+      REG_IRQ_STATUS: rdata = DataW'(irq_status_q);
+      REG_IRQ_ENABLE: rdata = DataW'(irq_enable_q);
+      REG_HIT_CNT:    rdata = hit_cnt_q;
+      REG_MISS_CNT:   rdata = miss_cnt_q;
+      REG_EVICT_CNT:  rdata = evict_cnt_q;
+      default:        rdata = '0;  // write-only, not yet implemented, unmapped
+    endcase
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Configuration registers (byte-strobed writes)
+  // -------------------------------------------------------------------------------------------
+  function automatic logic [DataW-1:0] merge(logic [DataW-1:0] old, logic [DataW-1:0] wdata,
+                                             logic [DataW-1:0] mask);
+    return (old & ~mask) | (wdata & mask);
+  endfunction
+
+  logic [DataW-1:0] merged;  // the selected register's read value with the write applied
+
+  assign merged = merge(rdata, req_wdata_i, wmask);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_enable_q   <= PfEnableRst;
+      hash_mask_q   <= {AXL_HASH_MASK1_RST, AXL_HASH_MASK0_RST};
+      qos_weight_q  <= {AXL_MAX_PORTS{AXL_QOS_WEIGHT_RST}};
+      aging_limit_q <= AXL_AGING_RST;
+      sp_base_q     <= AXL_SP_BASE_RST & SpAlignMask;
+      part_mask_q   <= {AXL_MAX_PARTS{WayMaskRst}};
+    end else if (wr_ok) begin
+      unique case (sel)
+        REG_CTRL:      pf_enable_q    <= merged[CtrlPfEnable];
+        REG_HASH0:     hash_mask_q[0] <= merged;
+        REG_HASH1:     hash_mask_q[1] <= merged;
+        REG_QOS:       qos_weight_q   <= merged[AXL_MAX_PORTS*4-1:0];
+        REG_AGING:     aging_limit_q  <= merged[7:0];
+        REG_SP_LO:     sp_base_q[31:0] <= merged & SpAlignMask[31:0];
+        REG_SP_HI:     sp_base_q[AXL_PA_W-1:32] <= merged[AXL_PA_W-33:0];
+        REG_PART_MASK: part_mask_q[part_idx] <= merged[NumWays-1:0];
+        default:       ;
+      endcase
+    end
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Interrupts: status set by events, cleared by IRQ_CLEAR write-one; a set wins over a clear
+  // in the same cycle so that no event is lost.
+  // -------------------------------------------------------------------------------------------
+  logic [IrqW-1:0] irq_set;
+  logic [IrqW-1:0] irq_clr;
+  logic [IrqW-1:0] irq_enable_d;
+  logic [15:0]     ue_ref;
+
+  // The log's UE counter rises for every uncorrectable or downstream error. After a clear the
+  // counter restarts from zero.
+  assign ue_ref            = err_clear_dly_q ? '0 : ue_seen_q;
+  assign irq_set[IrqErr]   = (err_log_i.ue_count > ue_ref);
+  assign irq_set[IrqMaint] = 1'b0;  // no unit reports maintenance completion yet
+  assign irq_clr           = (wr_ok && (sel == REG_IRQ_CLEAR)) ? req_wdata_i[IrqW-1:0] &
+                                                                 wmask[IrqW-1:0] : '0;
+  assign irq_status_d      = (irq_status_q & ~irq_clr) | irq_set;
+  assign irq_enable_d      = (wr_ok && (sel == REG_IRQ_ENABLE)) ? merged[IrqW-1:0] :
+                                                                  irq_enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q    <= '0;
+      irq_enable_q    <= '0;
+      irq_err_q       <= 1'b0;
+      irq_maint_q     <= 1'b0;
+      ue_seen_q       <= '0;
+      err_clear_q     <= 1'b0;
+      err_clear_dly_q <= 1'b0;
+    end else begin
+      irq_status_q    <= irq_status_d;
+      irq_enable_q    <= irq_enable_d;
+      irq_err_q       <= irq_status_d[IrqErr] && irq_enable_d[IrqErr];
+      irq_maint_q     <= irq_status_d[IrqMaint] && irq_enable_d[IrqMaint];
+      ue_seen_q       <= err_log_i.ue_count;
+      err_clear_q     <= wr_ok && (sel == REG_ERR_CLEAR) && req_wdata_i[ErrClearBit] &&
+                         req_strb_i[0];
+      err_clear_dly_q <= err_clear_q;
+    end
+  end
+
+  assign irq_err_o       = irq_err_q;
+  assign irq_maint_o     = irq_maint_q;
+  assign err_log_clear_o = err_clear_q;
+
+  // -------------------------------------------------------------------------------------------
+  // Event counters: sums over the banks, a write clears (events of that cycle still count)
+  // -------------------------------------------------------------------------------------------
+  function automatic logic [EvtCntW-1:0] count_bits(logic [AXL_MAX_BANKS-1:0] v);
+    logic [EvtCntW-1:0] n;
+    n = '0;
+    for (int i = 0; i < AXL_MAX_BANKS; i++) begin
+      n = n + EvtCntW'(v[i]);
+    end
+    return n;
+  endfunction
+
+  always_comb begin
+    hit_cnt_d   = ((wr_ok && (sel == REG_HIT_CNT)) ? '0 : hit_cnt_q) +
+                  CntW'(count_bits(status_i.evt_hit & BankMask));
+    miss_cnt_d  = ((wr_ok && (sel == REG_MISS_CNT)) ? '0 : miss_cnt_q) +
+                  CntW'(count_bits(status_i.evt_miss & BankMask));
+    evict_cnt_d = ((wr_ok && (sel == REG_EVICT_CNT)) ? '0 : evict_cnt_q) +
+                  CntW'(count_bits(status_i.evt_evict & BankMask));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_cnt_q   <= '0;
+      miss_cnt_q  <= '0;
+      evict_cnt_q <= '0;
+    end else begin
+      hit_cnt_q   <= hit_cnt_d;
+      miss_cnt_q  <= miss_cnt_d;
+      evict_cnt_q <= evict_cnt_d;
+    end
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Response register
+  // -------------------------------------------------------------------------------------------
+  always_comb begin
+    rsp_valid_d = rsp_valid_q;
+    if (access) begin
+      rsp_valid_d = 1'b1;
+    end else if (rsp_ready_i) begin
+      rsp_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= rsp_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (access) begin
+      rsp_rdata_q  <= req_write_i ? '0 : rdata;
+      rsp_slverr_q <= slverr;
+    end
+  end
+
+  assign req_ready_o  = !rsp_valid_q;
+  assign rsp_valid_o  = rsp_valid_q;
+  assign rsp_rdata_o  = rsp_rdata_q;
+  assign rsp_slverr_o = rsp_slverr_q;
+
+  // -------------------------------------------------------------------------------------------
+  // Configuration output: fields not yet programmable are driven from their reset values.
+  // -------------------------------------------------------------------------------------------
+  always_comb begin
+    cfg_o                 = '0;
+    cfg_o.hash_mask       = hash_mask_q;
+    cfg_o.qos_weight      = qos_weight_q;
+    cfg_o.aging_limit     = aging_limit_q;
+    for (int p = 0; p < AXL_MAX_PARTS; p++) begin
+      cfg_o.part_way_mask[p] = AXL_MAX_WAYS'(part_mask_q[p]);
+    end
+    cfg_o.sp_base         = sp_base_q;
+    cfg_o.sp_ways         = '0;
+    cfg_o.pf_mshr_reserve = PfReserveRst;
+    cfg_o.pf_enable       = pf_enable_q;
+    cfg_o.scrub_interval  = '0;
+    cfg_o.inj_tag_bits    = '0;
+    cfg_o.inj_data_bits   = '0;
+  end
+
+  // Status inputs of banks a configuration does not have, and injection events, are unused.
+  logic unused_status;
+  assign unused_status = ^{status_i.bank_init_done, status_i.bank_valid_any,
+                           status_i.evt_hit, status_i.evt_miss, status_i.evt_evict,
+                           status_i.evt_inj_tag_done, status_i.evt_inj_data_done,
+                           req_addr_i[1:0]};
+
+  `AXL_ASSERT(a_rsp_hold, rsp_valid_q && !rsp_ready_i |=> rsp_valid_q && $stable(rsp_rdata_q),
+              clk_i, rst_ni)
+  `AXL_ASSERT(a_clear_pulse, err_clear_q |=> !err_clear_q, clk_i, rst_ni)
+  `AXL_ASSERT_KNOWN(a_req_valid_known, req_valid_i, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,101 @@
+/*
+ * axl_l2c_drv.c -- small driver for the Axial-L2C register block.
+ */
+#include "axl_l2c_drv.h"
+
+void axl_l2c_init(axl_l2c_t *dev, uintptr_t base)
+{
+  dev->base = (volatile uint32_t *)base;
+}
+
+uint32_t axl_l2c_read(const axl_l2c_t *dev, uint32_t offset)
+{
+  return dev->base[offset / 4u];
+}
+
+void axl_l2c_write(const axl_l2c_t *dev, uint32_t offset, uint32_t value)
+{
+  dev->base[offset / 4u] = value;
+}
+
+int axl_l2c_wait_init(const axl_l2c_t *dev, uint32_t max_polls)
+{
+  uint32_t n;
+
+  if (axl_l2c_read(dev, AXL_REG_ID) != AXL_ID_MAGIC) {
+    return -1;
+  }
+  for (n = 0; n < max_polls; n++) {
+    if ((axl_l2c_read(dev, AXL_REG_STATUS) & AXL_STATUS_INIT_DONE) != 0u) {
+      return 0;
+    }
+  }
+  return -2;
+}
+
+int axl_l2c_set_hash_masks(const axl_l2c_t *dev, uint32_t mask0, uint32_t mask1)
+{
+  /* The block refuses the write while a line is valid; check first so that the caller
+   * gets an error code instead of a bus error. */
+  if ((axl_l2c_read(dev, AXL_REG_STATUS) & AXL_STATUS_VALID_ANY) != 0u) {
+    return -1;
+  }
+  axl_l2c_write(dev, AXL_REG_HASH_MASK0, mask0);
+  axl_l2c_write(dev, AXL_REG_HASH_MASK1, mask1);
+  return 0;
+}
+
+void axl_l2c_set_qos_weight(const axl_l2c_t *dev, uint32_t port, uint32_t weight)
+{
+  uint32_t v = axl_l2c_read(dev, AXL_REG_QOS_WEIGHT);
+
+  v &= ~(AXL_QOS_WEIGHT_MASK << AXL_QOS_WEIGHT_SHIFT(port));
+  v |= (weight & AXL_QOS_WEIGHT_MASK) << AXL_QOS_WEIGHT_SHIFT(port);
+  axl_l2c_write(dev, AXL_REG_QOS_WEIGHT, v);
+}
+
+void axl_l2c_set_aging_limit(const axl_l2c_t *dev, uint32_t cycles)
+{
+  axl_l2c_write(dev, AXL_REG_AGING_LIMIT, cycles & 0xFFu);
+}
+
+void axl_l2c_read_err_log(const axl_l2c_t *dev, axl_l2c_err_t *log)
+{
+  uint32_t st  = axl_l2c_read(dev, AXL_REG_ERR_STATUS);
+  uint32_t loc = axl_l2c_read(dev, AXL_REG_ERR_LOC);
+  uint32_t lo  = axl_l2c_read(dev, AXL_REG_ERR_LA_LO);
+  uint32_t hi  = axl_l2c_read(dev, AXL_REG_ERR_LA_HI);
+  uint32_t cnt = axl_l2c_read(dev, AXL_REG_ERR_COUNT);
+
+  log->valid     = st & AXL_ERR_STATUS_VALID;
+  log->overflow  = (st & AXL_ERR_STATUS_OVERFLOW) != 0u;
+  log->kind      = AXL_ERR_STATUS_KIND(st);
+  log->bank      = AXL_ERR_LOC_BANK(loc);
+  log->set       = AXL_ERR_LOC_SET(loc);
+  log->way       = AXL_ERR_LOC_WAY(loc);
+  log->word      = AXL_ERR_LOC_WORD(loc);
+  log->line_addr = ((uint64_t)(hi & 0x3u) << 32) | lo;
+  log->syndrome  = axl_l2c_read(dev, AXL_REG_ERR_SYNDROME) & 0xFFu;
+  log->ce_count  = AXL_ERR_COUNT_CE(cnt);
+  log->ue_count  = AXL_ERR_COUNT_UE(cnt);
+}
+
+void axl_l2c_clear_err_log(const axl_l2c_t *dev)
+{
+  axl_l2c_write(dev, AXL_REG_ERR_CLEAR, AXL_ERR_CLEAR_BIT);
+}
+
+void axl_l2c_irq_enable(const axl_l2c_t *dev, uint32_t mask)
+{
+  axl_l2c_write(dev, AXL_REG_IRQ_ENABLE, mask & (AXL_IRQ_ERR | AXL_IRQ_MAINT));
+}
+
+uint32_t axl_l2c_irq_status(const axl_l2c_t *dev)
+{
+  return axl_l2c_read(dev, AXL_REG_IRQ_STATUS);
+}
+
+void axl_l2c_irq_ack(const axl_l2c_t *dev, uint32_t mask)
+{
+  axl_l2c_write(dev, AXL_REG_IRQ_CLEAR, mask & (AXL_IRQ_ERR | AXL_IRQ_MAINT));
+}

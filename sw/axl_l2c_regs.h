@@ -1,0 +1,124 @@
+/*
+ * axl_l2c_regs.h -- register map of the Axial-L2C register block (APB4, 32-bit registers).
+ *
+ * Offsets are byte offsets from the block's APB base. Registers marked "not yet implemented"
+ * in the Registers chapter of the specification read 0 and answer a write with PSLVERR.
+ */
+#ifndef AXL_L2C_REGS_H
+#define AXL_L2C_REGS_H
+
+#include <stdint.h>
+
+/* ---- identification and configuration (read only) ---- */
+#define AXL_REG_ID              0x000u
+#define AXL_REG_VERSION         0x004u
+#define AXL_REG_CONFIG0         0x008u
+#define AXL_REG_CONFIG1         0x00Cu
+#define AXL_REG_CONFIG2         0x010u
+#define AXL_REG_STATUS          0x014u
+
+#define AXL_ID_MAGIC            0x41584C32u  /* "AXL2" */
+#define AXL_VERSION_MAJOR(v)    (((v) >> 16) & 0xFFFFu)
+#define AXL_VERSION_MINOR(v)    ((v) & 0xFFFFu)
+
+#define AXL_CONFIG0_BANKS(v)      ((v) & 0xFFu)
+#define AXL_CONFIG0_WAYS(v)       (((v) >> 8) & 0xFFu)
+#define AXL_CONFIG0_SET_BITS(v)   (((v) >> 16) & 0xFFu)  /* log2 of sets per bank */
+#define AXL_CONFIG0_PORTS(v)      (((v) >> 24) & 0xFFu)
+#define AXL_CONFIG1_PORT_BYTES(v) ((v) & 0xFFu)          /* requester port data bytes */
+#define AXL_CONFIG1_MPORTS(v)     (((v) >> 8) & 0xFFu)
+#define AXL_CONFIG1_MEM_BYTES(v)  (((v) >> 16) & 0xFFu)  /* manager port data bytes */
+#define AXL_CONFIG1_MSHRS(v)      (((v) >> 24) & 0xFFu)  /* per bank */
+#define AXL_CONFIG2_WB(v)         ((v) & 0xFFu)          /* write-back entries per bank */
+#define AXL_CONFIG2_STREAMS(v)    (((v) >> 8) & 0xFFu)
+#define AXL_CONFIG2_PF_BUDGET(v)  (((v) >> 16) & 0xFFu)
+#define AXL_CONFIG2_PARTS(v)      (((v) >> 24) & 0xFFu)
+
+#define AXL_STATUS_BANK_INIT_DONE_MASK 0x0000000Fu  /* one bit per bank */
+#define AXL_STATUS_INIT_DONE           (1u << 4)    /* every bank */
+#define AXL_STATUS_VALID_ANY           (1u << 8)    /* some bank holds a valid line */
+
+/* ---- control and hash ---- */
+#define AXL_REG_CTRL            0x018u
+#define AXL_CTRL_PF_ENABLE      (1u << 0)
+
+#define AXL_REG_HASH_MASK0      0x020u  /* writable only while no line is valid */
+#define AXL_REG_HASH_MASK1      0x024u
+#define AXL_REG_QOS_WEIGHT      0x028u  /* 4 bits per port, port p at bits 4p+3:4p */
+#define AXL_QOS_WEIGHT_SHIFT(p) (4u * (uint32_t)(p))
+#define AXL_QOS_WEIGHT_MASK     0xFu
+#define AXL_REG_AGING_LIMIT     0x02Cu  /* bits 7:0, cycles */
+
+/* ---- scratchpad ---- */
+#define AXL_REG_SP_BASE_LO      0x030u  /* address bits 31:0, bits below the capacity read 0 */
+#define AXL_REG_SP_BASE_HI      0x034u  /* address bits 39:32 */
+#define AXL_REG_SP_WAYS         0x038u  /* not yet implemented */
+#define AXL_REG_SP_STATUS       0x03Cu  /* not yet implemented */
+
+/* ---- partitions ---- */
+#define AXL_REG_PART_WAY_MASK(i) (0x040u + 4u * (uint32_t)(i))  /* i = 0..7 */
+#define AXL_NUM_PART_REGS        8u
+
+/* ---- maintenance, injection, prefetcher, scrubber: not yet implemented ---- */
+#define AXL_REG_MAINT_CMD       0x060u
+#define AXL_REG_MAINT_START_LO  0x064u
+#define AXL_REG_MAINT_START_HI  0x068u
+#define AXL_REG_MAINT_END_LO    0x06Cu
+#define AXL_REG_MAINT_END_HI    0x070u
+#define AXL_REG_MAINT_SET_WAY   0x074u
+#define AXL_REG_MAINT_STATUS    0x078u
+#define AXL_REG_ERR_INJ         0x080u
+#define AXL_REG_PF_MSHR_RESERVE 0x084u
+#define AXL_REG_SCRUB_INTERVAL  0x088u
+
+/* ---- error log (read only) ---- */
+#define AXL_REG_ERR_STATUS      0x100u
+#define AXL_REG_ERR_LOC         0x104u
+#define AXL_REG_ERR_LA_LO       0x108u  /* line address bits 31:0 */
+#define AXL_REG_ERR_LA_HI       0x10Cu  /* line address bits 33:32 */
+#define AXL_REG_ERR_SYNDROME    0x110u
+#define AXL_REG_ERR_COUNT       0x114u
+#define AXL_REG_ERR_CLEAR       0x118u  /* write only */
+
+#define AXL_ERR_STATUS_VALID    (1u << 0)
+#define AXL_ERR_STATUS_OVERFLOW (1u << 1)
+#define AXL_ERR_STATUS_KIND(v)  (((v) >> 4) & 0x7u)
+#define AXL_ERR_KIND_DATA_CE    0u
+#define AXL_ERR_KIND_DATA_UE    1u
+#define AXL_ERR_KIND_TAG_CE     2u
+#define AXL_ERR_KIND_TAG_UE     3u
+#define AXL_ERR_KIND_WB         4u
+#define AXL_ERR_KIND_FILL       5u
+#define AXL_ERR_LOC_BANK(v)     ((v) & 0x3u)
+#define AXL_ERR_LOC_SET(v)      (((v) >> 8) & 0xFFu)
+#define AXL_ERR_LOC_WAY(v)      (((v) >> 16) & 0xFu)
+#define AXL_ERR_LOC_WORD(v)     (((v) >> 24) & 0x7u)
+#define AXL_ERR_COUNT_CE(v)     ((v) & 0xFFFFu)
+#define AXL_ERR_COUNT_UE(v)     (((v) >> 16) & 0xFFFFu)
+#define AXL_ERR_CLEAR_BIT       (1u << 0)
+
+/* ---- interrupts ---- */
+#define AXL_REG_IRQ_STATUS      0x120u  /* read only */
+#define AXL_REG_IRQ_ENABLE      0x124u
+#define AXL_REG_IRQ_CLEAR       0x128u  /* write one to clear */
+#define AXL_IRQ_ERR             (1u << 0)
+#define AXL_IRQ_MAINT           (1u << 1)
+
+/* ---- event counters (a write clears) ---- */
+#define AXL_REG_HIT_COUNT       0x140u
+#define AXL_REG_MISS_COUNT      0x144u
+#define AXL_REG_EVICT_COUNT     0x148u
+#define AXL_REG_PF_ISSUED_COUNT 0x14Cu  /* not yet implemented */
+#define AXL_REG_PF_USEFUL_COUNT 0x150u  /* not yet implemented */
+#define AXL_REG_PART_HIT_COUNT(i)  (0x180u + 4u * (uint32_t)(i))  /* not yet implemented */
+#define AXL_REG_PART_MISS_COUNT(i) (0x1A0u + 4u * (uint32_t)(i))  /* not yet implemented */
+
+/* ---- reset values ---- */
+#define AXL_RST_CTRL            0x00000001u
+#define AXL_RST_HASH_MASK0      0x84210842u
+#define AXL_RST_HASH_MASK1      0x10842108u
+#define AXL_RST_QOS_WEIGHT      0x00001111u
+#define AXL_RST_AGING_LIMIT     0x00000040u
+#define AXL_RST_SP_BASE_HI      0x000000FFu
+
+#endif /* AXL_L2C_REGS_H */
