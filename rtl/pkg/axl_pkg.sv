@@ -195,6 +195,7 @@ package axl_pkg;
     ok &= (c.num_streams >= 1) && (c.num_streams <= 16);
     ok &= (c.pf_budget >= c.num_streams) && (c.pf_budget <= 64);
     ok &= (c.num_parts >= 1) && (c.num_parts <= AXL_MAX_PARTS);
+    ok &= (axl_tag_bits(c) <= AXL_MAX_TAG_W);  // tag field of the link structs
     return ok;
   endfunction
 

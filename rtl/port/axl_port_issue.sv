@@ -45,8 +45,11 @@ module axl_port_issue
   localparam int unsigned Banks = Cfg.num_banks;
 
   logic [Banks-1:0] avail;
+  logic [Banks-1:0] avail_now;           // a counted credit, or one returning this cycle
   logic [AXL_MAX_BANKS-1:0] avail_all;   // indexed by the bank field, unused banks zero
+  logic [Banks-1:0] send;
   logic [Banks-1:0] take;
+  logic [Banks-1:0] give;
   logic [Banks-1:0][$clog2(AXL_VOQ_DEPTH+1)-1:0] credit_count;
   logic             rd_ok;
   logic             wr_ok;
@@ -59,14 +62,20 @@ module axl_port_issue
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .take_i (take[b]),
-      .give_i (req_credit_i[b]),
+      .give_i (give[b]),
       .avail_o(avail[b]),
       .count_o(credit_count[b])
     );
-    assign take[b] = req_valid_o && (req_bank_o == AXL_BANK_IDX_W'(b));
+    // A credit returned this cycle (a register pulse of the crossbar) is spent at once, so one
+    // port streaming to one bank issues every cycle with AXL_VOQ_DEPTH credits; a send and a
+    // return in the same cycle leave the counter alone.
+    assign send[b]      = req_valid_o && (req_bank_o == AXL_BANK_IDX_W'(b));
+    assign take[b]      = send[b] && !req_credit_i[b];
+    assign give[b]      = req_credit_i[b] && !send[b];
+    assign avail_now[b] = avail[b] || req_credit_i[b];
   end
 
-  assign avail_all  = AXL_MAX_BANKS'(avail);
+  assign avail_all  = AXL_MAX_BANKS'(avail_now);
   assign rd_ok      = rd_want_i && avail_all[rd_bank_i];
   assign wr_ok      = wr_want_i && avail_all[wr_bank_i];
   assign rd_grant_o = rd_ok && (!wr_ok || last_wr_q);
