@@ -1,0 +1,55 @@
++incdir+rtl/common
+rtl/pkg/axl_pkg.sv
+rtl/common/axl_fifo.sv
+rtl/common/axl_fifo_ram.sv
+rtl/common/axl_skid.sv
+rtl/common/axl_rr_arb.sv
+rtl/common/axl_wrr_arb.sv
+rtl/common/axl_credit_cnt.sv
+rtl/common/axl_onehot_enc.sv
+rtl/common/axl_prio_enc.sv
+rtl/common/axl_popcount.sv
+rtl/common/axl_secded_enc.sv
+rtl/common/axl_secded_dec.sv
+rtl/common/axl_ram_sp.sv
+rtl/common/axl_ram_1r1w.sv
+rtl/common/axl_clk_gate.sv
+rtl/common/axl_sync.sv
+rtl/common/axl_reset_sync.sv
+rtl/common/axl_cdc_hs.sv
+rtl/xbar/axl_bank_hash.sv
+rtl/xbar/axl_line_addr.sv
+rtl/xbar/axl_req_xbar.sv
+rtl/xbar/axl_resp_xbar.sv
+rtl/port/axl_port_apdec.sv
+rtl/port/axl_port_split.sv
+rtl/port/axl_port_issue.sv
+rtl/port/axl_port_rob.sv
+rtl/port/axl_port_rd.sv
+rtl/port/axl_port_wtrk.sv
+rtl/port/axl_port_wr.sv
+rtl/port/axl_port_fe.sv
+rtl/bank/axl_mshr_file.sv
+rtl/bank/axl_evict_buf.sv
+rtl/bank/axl_bank_init.sv
+rtl/bank/axl_tag_array.sv
+rtl/bank/axl_data_array.sv
+rtl/bank/axl_plru.sv
+rtl/bank/axl_bank_s0_arb.sv
+rtl/bank/axl_bank_tag_check.sv
+rtl/bank/axl_bank_hazard.sv
+rtl/bank/axl_replay_q.sv
+rtl/bank/axl_bank_merge.sv
+rtl/bank/axl_wmb.sv
+rtl/bank/axl_bank_rspq.sv
+rtl/bank/axl_bank_status.sv
+rtl/bank/axl_bank_excl.sv
+rtl/bank/axl_bank.sv
+rtl/mem/axl_mem_rd_path.sv
+rtl/mem/axl_mem_wr_path.sv
+rtl/mem/axl_mem_mgr.sv
+rtl/ecc/axl_err_log.sv
+rtl/regs/axl_regs_apb.sv
+rtl/regs/axl_regs_core.sv
+rtl/regs/axl_regs.sv
+rtl/top/axl_l2c.sv

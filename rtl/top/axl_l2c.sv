@@ -1,0 +1,585 @@
+// -----------------------------------------------------------------------------------------------
+// axl_l2c -- Axial-L2C banked write-back L2 cache, top level.
+// Function : connects the port front ends, the request and response crossbars, the banks, the
+//            memory-side managers, the register block and the error log. Bank b is served by
+//            manager port b / BanksPerMport. Reset synchronizers, one per clock domain.
+// Latency  : unloaded read hit 9 core cycles from the AR handshake to the first R beat
+//            (front end 1, request crossbar 1, bank S0-S4 5, response crossbar 1, R 1).
+// Handshake: AXI4 on the subordinate and manager ports, APB4 on the register port (pclk_i).
+//            Internal links are credited, valid/ready or always accepted as the Interfaces
+//            chapter fixes; no valid/ready path is combinational across a unit boundary.
+//            AR and AW are back-pressured until every bank has finished its tag walk.
+// -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
+module axl_l2c
+  import axl_pkg::*;
+#(
+  parameter string    Preset = "gateway",  // "gateway", "controller", "midpoint"
+  parameter axl_cfg_t Cfg    = axl_preset(Preset),
+  localparam int unsigned NP = Cfg.num_ports,
+  localparam int unsigned DW = Cfg.port_data_w,
+  localparam int unsigned NM = Cfg.num_mports,
+  localparam int unsigned MW = Cfg.mem_data_w
+) (
+  input  logic clk_i,      // core clock
+  input  logic rst_ni,     // core reset, active low, asynchronous assert
+  input  logic test_en_i,  // test mode: clock gates open, reset synchronizers bypassed
+  // AXI4 subordinate ports, one element per requester port
+  input  logic [NP-1:0]                 s_axi_awvalid_i,
+  output logic [NP-1:0]                 s_axi_awready_o,
+  input  logic [NP-1:0][AXL_ID_W-1:0]   s_axi_awid_i,
+  input  logic [NP-1:0][AXL_PA_W-1:0]   s_axi_awaddr_i,
+  input  logic [NP-1:0][7:0]            s_axi_awlen_i,
+  input  logic [NP-1:0][2:0]            s_axi_awsize_i,
+  input  logic [NP-1:0][1:0]            s_axi_awburst_i,
+  input  logic [NP-1:0]                 s_axi_awlock_i,
+  input  logic [NP-1:0][3:0]            s_axi_awcache_i,
+  input  logic [NP-1:0][2:0]            s_axi_awprot_i,
+  input  logic [NP-1:0][3:0]            s_axi_awqos_i,
+  input  logic [NP-1:0][AXL_USER_W-1:0] s_axi_awuser_i,  // {hint[1:0], partition[2:0]}
+  input  logic [NP-1:0][5:0]            s_axi_awatop_i,
+  input  logic [NP-1:0]                 s_axi_wvalid_i,
+  output logic [NP-1:0]                 s_axi_wready_o,
+  input  logic [NP-1:0][DW-1:0]         s_axi_wdata_i,
+  input  logic [NP-1:0][DW/8-1:0]       s_axi_wstrb_i,
+  input  logic [NP-1:0]                 s_axi_wlast_i,
+  output logic [NP-1:0]                 s_axi_bvalid_o,
+  input  logic [NP-1:0]                 s_axi_bready_i,
+  output logic [NP-1:0][AXL_ID_W-1:0]   s_axi_bid_o,
+  output logic [NP-1:0][1:0]            s_axi_bresp_o,
+  input  logic [NP-1:0]                 s_axi_arvalid_i,
+  output logic [NP-1:0]                 s_axi_arready_o,
+  input  logic [NP-1:0][AXL_ID_W-1:0]   s_axi_arid_i,
+  input  logic [NP-1:0][AXL_PA_W-1:0]   s_axi_araddr_i,
+  input  logic [NP-1:0][7:0]            s_axi_arlen_i,
+  input  logic [NP-1:0][2:0]            s_axi_arsize_i,
+  input  logic [NP-1:0][1:0]            s_axi_arburst_i,
+  input  logic [NP-1:0]                 s_axi_arlock_i,
+  input  logic [NP-1:0][3:0]            s_axi_arcache_i,
+  input  logic [NP-1:0][2:0]            s_axi_arprot_i,
+  input  logic [NP-1:0][3:0]            s_axi_arqos_i,
+  input  logic [NP-1:0][AXL_USER_W-1:0] s_axi_aruser_i,
+  output logic [NP-1:0]                 s_axi_rvalid_o,
+  input  logic [NP-1:0]                 s_axi_rready_i,
+  output logic [NP-1:0][AXL_ID_W-1:0]   s_axi_rid_o,
+  output logic [NP-1:0][DW-1:0]         s_axi_rdata_o,
+  output logic [NP-1:0][1:0]            s_axi_rresp_o,
+  output logic [NP-1:0]                 s_axi_rlast_o,
+  // AXI4 manager ports, one element per manager port
+  output logic [NM-1:0]                     m_axi_awvalid_o,
+  input  logic [NM-1:0]                     m_axi_awready_i,
+  output logic [NM-1:0][AXL_MEM_ID_W-1:0]   m_axi_awid_o,
+  output logic [NM-1:0][AXL_PA_W-1:0]       m_axi_awaddr_o,
+  output logic [NM-1:0][7:0]                m_axi_awlen_o,
+  output logic [NM-1:0][2:0]                m_axi_awsize_o,
+  output logic [NM-1:0][1:0]                m_axi_awburst_o,
+  output logic [NM-1:0]                     m_axi_awlock_o,
+  output logic [NM-1:0][3:0]                m_axi_awcache_o,
+  output logic [NM-1:0][2:0]                m_axi_awprot_o,
+  output logic [NM-1:0][3:0]                m_axi_awqos_o,
+  output logic [NM-1:0][AXL_MEM_USER_W-1:0] m_axi_awuser_o,  // partition
+  output logic [NM-1:0]                     m_axi_wvalid_o,
+  input  logic [NM-1:0]                     m_axi_wready_i,
+  output logic [NM-1:0][MW-1:0]             m_axi_wdata_o,
+  output logic [NM-1:0][MW/8-1:0]           m_axi_wstrb_o,
+  output logic [NM-1:0]                     m_axi_wlast_o,
+  output logic [NM-1:0]                     m_axi_wuser_o,   // poison of this beat
+  input  logic [NM-1:0]                     m_axi_bvalid_i,
+  output logic [NM-1:0]                     m_axi_bready_o,
+  input  logic [NM-1:0][AXL_MEM_ID_W-1:0]   m_axi_bid_i,
+  input  logic [NM-1:0][1:0]                m_axi_bresp_i,
+  output logic [NM-1:0]                     m_axi_arvalid_o,
+  input  logic [NM-1:0]                     m_axi_arready_i,
+  output logic [NM-1:0][AXL_MEM_ID_W-1:0]   m_axi_arid_o,
+  output logic [NM-1:0][AXL_PA_W-1:0]       m_axi_araddr_o,
+  output logic [NM-1:0][7:0]                m_axi_arlen_o,
+  output logic [NM-1:0][2:0]                m_axi_arsize_o,
+  output logic [NM-1:0][1:0]                m_axi_arburst_o,
+  output logic [NM-1:0]                     m_axi_arlock_o,
+  output logic [NM-1:0][3:0]                m_axi_arcache_o,
+  output logic [NM-1:0][2:0]                m_axi_arprot_o,
+  output logic [NM-1:0][3:0]                m_axi_arqos_o,
+  output logic [NM-1:0][AXL_MEM_USER_W-1:0] m_axi_aruser_o,
+  input  logic [NM-1:0]                     m_axi_rvalid_i,
+  output logic [NM-1:0]                     m_axi_rready_o,
+  input  logic [NM-1:0][AXL_MEM_ID_W-1:0]   m_axi_rid_i,
+  input  logic [NM-1:0][MW-1:0]             m_axi_rdata_i,
+  input  logic [NM-1:0][1:0]                m_axi_rresp_i,
+  input  logic [NM-1:0]                     m_axi_rlast_i,
+  // APB4 register port, own clock domain
+  input  logic                      pclk_i,
+  input  logic                      presetn_i,
+  input  logic                      psel_i,
+  input  logic                      penable_i,
+  input  logic                      pwrite_i,
+  input  logic [AXL_APB_ADDR_W-1:0] paddr_i,
+  input  logic [31:0]               pwdata_i,
+  input  logic [3:0]                pstrb_i,
+  input  logic [2:0]                pprot_i,
+  output logic [31:0]               prdata_o,
+  output logic                      pready_o,
+  output logic                      pslverr_o,
+  // interrupts, active-high levels in the core clock domain
+  output logic                      irq_err_o,
+  output logic                      irq_maint_o
+);
+
+  localparam int unsigned NB = Cfg.num_banks;
+  localparam int unsigned BPM = axl_banks_per_mport(Cfg);
+
+  // ---------------------------------------------------------------------------------------------
+  // Elaboration checks
+  // ---------------------------------------------------------------------------------------------
+  `AXL_ELAB_CHECK(gen_chk_preset, axl_preset_known(Preset), "axl_l2c: unknown preset name")
+  `AXL_ELAB_CHECK(gen_chk_cfg, axl_cfg_legal(Cfg), "axl_l2c: illegal configuration")
+  `AXL_ELAB_CHECK(gen_chk_banks, NB <= AXL_MAX_BANKS, "axl_l2c: more banks than status bits")
+
+  // ---------------------------------------------------------------------------------------------
+  // Reset synchronizers: asynchronous assert, release synchronous to each domain's clock
+  // ---------------------------------------------------------------------------------------------
+  logic rst_n;      // core domain
+  logic presetn_s;  // APB domain
+
+  axl_reset_sync u_rst_sync_core (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .test_en_i(test_en_i),
+    .rst_no   (rst_n)
+  );
+
+  axl_reset_sync u_rst_sync_apb (
+    .clk_i    (pclk_i),
+    .rst_ni   (presetn_i),
+    .test_en_i(test_en_i),
+    .rst_no   (presetn_s)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Internal links
+  // ---------------------------------------------------------------------------------------------
+  // register block configuration and unit status
+  axl_reg_cfg_t     reg_cfg;
+  axl_unit_status_t unit_status;
+  axl_err_log_t     err_log;
+  logic             err_log_clear;
+
+  // bank status
+  logic [NB-1:0] bank_init_done;
+  logic [NB-1:0] bank_valid_any;
+  logic          init_done;  // every bank has finished its tag walk
+
+  // port front ends -> request crossbar
+  logic       [NP-1:0]                     port_req_valid;
+  logic       [NP-1:0][AXL_BANK_IDX_W-1:0] port_req_bank;
+  axl_req_t   [NP-1:0]                     port_req;
+  axl_wline_t [NP-1:0]                     port_req_wline;
+  logic       [NP-1:0][NB-1:0]             port_req_credit;
+
+  // request crossbar -> banks
+  logic       [NB-1:0] bank_req_valid;
+  axl_req_t   [NB-1:0] bank_req;
+  axl_wline_t [NB-1:0] bank_req_wline;
+  logic       [NB-1:0] bank_req_credit;
+
+  // banks -> response crossbar
+  logic       [NB-1:0] bank_rdata_valid;
+  axl_rdata_t [NB-1:0] bank_rdata;
+  logic       [NB-1:0] bank_rdata_ready;
+  logic       [NB-1:0] bank_wack_valid;
+  axl_wack_t  [NB-1:0] bank_wack;
+  logic       [NB-1:0] bank_wack_ready;
+
+  // response crossbar -> port front ends
+  logic       [NP-1:0] port_rdata_valid;
+  axl_rdata_t [NP-1:0] port_rdata;
+  logic       [NP-1:0] port_wack_valid;
+  axl_wack_t  [NP-1:0] port_wack;
+
+  // banks <-> memory-side managers
+  logic          [NB-1:0]                     mem_rd_valid;
+  axl_mem_rd_t   [NB-1:0]                     mem_rd;
+  logic          [NB-1:0]                     mem_rd_ready;
+  logic          [NB-1:0]                     fill_valid;
+  axl_fill_hdr_t [NB-1:0]                     fill_hdr;
+  logic          [NB-1:0][MW-1:0]             fill_data;
+  logic          [NB-1:0]                     mem_wr_valid;
+  axl_mem_wr_t   [NB-1:0]                     mem_wr;
+  logic          [NB-1:0]                     mem_wr_ready;
+  logic          [NB-1:0][AXL_WB_IDX_W-1:0]   wb_rd_idx;
+  logic          [NB-1:0][AXL_BEAT_IDX_W-1:0] wb_rd_beat;
+  logic          [NB-1:0][MW-1:0]             wb_rd_data;
+  logic          [NB-1:0][MW/8-1:0]           wb_rd_strb;
+  logic          [NB-1:0]                     wb_rd_poison;
+  logic          [NB-1:0]                     wb_resp_valid;
+  axl_wb_resp_t  [NB-1:0]                     wb_resp;
+
+  // banks -> error log and event counters
+  logic         [NB-1:0] err_valid;
+  axl_err_evt_t [NB-1:0] err_evt;
+  logic         [NB-1:0] evt_hit;
+  logic         [NB-1:0] evt_miss;
+  logic         [NB-1:0] evt_evict;
+
+  // Bank inputs from the stream prefetcher, the maintenance engine with partition control, and
+  // the patrol scrubber. Those units drive these links once they are built; until then the
+  // valids are tied low and the payloads to zero, so the banks' S0 never selects those sources.
+  logic           [NB-1:0] pf_req_valid;
+  axl_pf_req_t    [NB-1:0] pf_req;
+  logic           [NB-1:0] mnt_valid;
+  axl_mnt_op_t    [NB-1:0] mnt_op;
+  logic           [NB-1:0] scrub_valid;
+  axl_scrub_req_t [NB-1:0] scrub_req;
+
+  assign pf_req_valid = '0;
+  assign pf_req       = '0;
+  assign mnt_valid    = '0;
+  assign mnt_op       = '0;
+  assign scrub_valid  = '0;
+  assign scrub_req    = '0;
+
+  // Bank outputs toward those units, read by them once they are built.
+  // verilator lint_off UNUSEDSIGNAL
+  // Their readers (prefetcher, maintenance engine, scrubber) are not built yet.
+  logic        [NB-1:0] pf_req_ready;
+  logic        [NB-1:0] pf_evt_valid;
+  axl_pf_evt_t [NB-1:0] pf_evt;
+  logic        [NB-1:0] pf_pause;
+  logic        [NB-1:0] mnt_ready;
+  logic        [NB-1:0] mnt_done;
+  logic        [NB-1:0] scrub_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ---------------------------------------------------------------------------------------------
+  // Port front ends: the flat s_axi_* arrays are gathered into address-channel records
+  // ---------------------------------------------------------------------------------------------
+  for (genvar p = 0; p < NP; p++) begin : gen_port
+    axl_ax_t aw;
+    axl_ax_t ar;
+
+    assign aw = '{
+      id:    s_axi_awid_i[p],
+      addr:  s_axi_awaddr_i[p],
+      len:   s_axi_awlen_i[p],
+      size:  s_axi_awsize_i[p],
+      burst: axl_burst_e'(s_axi_awburst_i[p]),
+      lock:  s_axi_awlock_i[p],
+      cache: s_axi_awcache_i[p],
+      prot:  s_axi_awprot_i[p],
+      qos:   s_axi_awqos_i[p],
+      user:  s_axi_awuser_i[p],
+      atop:  s_axi_awatop_i[p]
+    };
+
+    // AR carries no atomic operation
+    assign ar = '{
+      id:    s_axi_arid_i[p],
+      addr:  s_axi_araddr_i[p],
+      len:   s_axi_arlen_i[p],
+      size:  s_axi_arsize_i[p],
+      burst: axl_burst_e'(s_axi_arburst_i[p]),
+      lock:  s_axi_arlock_i[p],
+      cache: s_axi_arcache_i[p],
+      prot:  s_axi_arprot_i[p],
+      qos:   s_axi_arqos_i[p],
+      user:  s_axi_aruser_i[p],
+      atop:  '0
+    };
+
+    axl_port_fe #(
+      .Cfg    (Cfg),
+      .PortIdx(p)
+    ) u_port_fe (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      // AXI4 subordinate port
+      .s_awvalid_i  (s_axi_awvalid_i[p]),
+      .s_awready_o  (s_axi_awready_o[p]),
+      .s_aw_i       (aw),
+      .s_wvalid_i   (s_axi_wvalid_i[p]),
+      .s_wready_o   (s_axi_wready_o[p]),
+      .s_wdata_i    (s_axi_wdata_i[p]),
+      .s_wstrb_i    (s_axi_wstrb_i[p]),
+      .s_wlast_i    (s_axi_wlast_i[p]),
+      .s_bvalid_o   (s_axi_bvalid_o[p]),
+      .s_bready_i   (s_axi_bready_i[p]),
+      .s_bid_o      (s_axi_bid_o[p]),
+      .s_bresp_o    (s_axi_bresp_o[p]),
+      .s_arvalid_i  (s_axi_arvalid_i[p]),
+      .s_arready_o  (s_axi_arready_o[p]),
+      .s_ar_i       (ar),
+      .s_rvalid_o   (s_axi_rvalid_o[p]),
+      .s_rready_i   (s_axi_rready_i[p]),
+      .s_rid_o      (s_axi_rid_o[p]),
+      .s_rdata_o    (s_axi_rdata_o[p]),
+      .s_rresp_o    (s_axi_rresp_o[p]),
+      .s_rlast_o    (s_axi_rlast_o[p]),
+      // configuration and status
+      .cfg_i        (reg_cfg),
+      .init_done_i  (init_done),
+      // line requests to the request crossbar
+      .req_valid_o  (port_req_valid[p]),
+      .req_bank_o   (port_req_bank[p]),
+      .req_o        (port_req[p]),
+      .req_wline_o  (port_req_wline[p]),
+      .req_credit_i (port_req_credit[p]),
+      // read data and completions from the response crossbar
+      .rdata_valid_i(port_rdata_valid[p]),
+      .rdata_i      (port_rdata[p]),
+      .wack_valid_i (port_wack_valid[p]),
+      .wack_i       (port_wack[p])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Request and response crossbars
+  // ---------------------------------------------------------------------------------------------
+  axl_req_xbar #(
+    .Cfg(Cfg)
+  ) u_req_xbar (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .cfg_i            (reg_cfg),
+    // from the port front ends
+    .port_req_valid_i (port_req_valid),
+    .port_req_bank_i  (port_req_bank),
+    .port_req_i       (port_req),
+    .port_req_wline_i (port_req_wline),
+    .port_req_credit_o(port_req_credit),
+    // to the banks
+    .bank_req_valid_o (bank_req_valid),
+    .bank_req_o       (bank_req),
+    .bank_req_wline_o (bank_req_wline),
+    .bank_req_credit_i(bank_req_credit)
+  );
+
+  axl_resp_xbar #(
+    .Cfg(Cfg)
+  ) u_resp_xbar (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    // from the banks
+    .bank_rdata_valid_i(bank_rdata_valid),
+    .bank_rdata_i      (bank_rdata),
+    .bank_rdata_ready_o(bank_rdata_ready),
+    .bank_wack_valid_i (bank_wack_valid),
+    .bank_wack_i       (bank_wack),
+    .bank_wack_ready_o (bank_wack_ready),
+    // to the port front ends
+    .port_rdata_valid_o(port_rdata_valid),
+    .port_rdata_o      (port_rdata),
+    .port_wack_valid_o (port_wack_valid),
+    .port_wack_o       (port_wack)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------------------------
+  for (genvar b = 0; b < NB; b++) begin : gen_bank
+    axl_bank #(
+      .Cfg    (Cfg),
+      .BankIdx(b)
+    ) u_bank (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cfg_i         (reg_cfg),
+      .init_done_o   (bank_init_done[b]),
+      .valid_any_o   (bank_valid_any[b]),
+      // demand requests from the request crossbar
+      .req_valid_i   (bank_req_valid[b]),
+      .req_i         (bank_req[b]),
+      .req_wline_i   (bank_req_wline[b]),
+      .req_credit_o  (bank_req_credit[b]),
+      // responses to the response crossbar
+      .rdata_valid_o (bank_rdata_valid[b]),
+      .rdata_o       (bank_rdata[b]),
+      .rdata_ready_i (bank_rdata_ready[b]),
+      .wack_valid_o  (bank_wack_valid[b]),
+      .wack_o        (bank_wack[b]),
+      .wack_ready_i  (bank_wack_ready[b]),
+      // memory-side manager
+      .mem_rd_valid_o(mem_rd_valid[b]),
+      .mem_rd_o      (mem_rd[b]),
+      .mem_rd_ready_i(mem_rd_ready[b]),
+      .fill_valid_i  (fill_valid[b]),
+      .fill_hdr_i    (fill_hdr[b]),
+      .fill_data_i   (fill_data[b]),
+      .mem_wr_valid_o(mem_wr_valid[b]),
+      .mem_wr_o      (mem_wr[b]),
+      .mem_wr_ready_i(mem_wr_ready[b]),
+      .wb_rd_idx_i   (wb_rd_idx[b]),
+      .wb_rd_beat_i  (wb_rd_beat[b]),
+      .wb_rd_data_o  (wb_rd_data[b]),
+      .wb_rd_strb_o  (wb_rd_strb[b]),
+      .wb_rd_poison_o(wb_rd_poison[b]),
+      .wb_resp_valid_i(wb_resp_valid[b]),
+      .wb_resp_i     (wb_resp[b]),
+      // prefetcher
+      .pf_req_valid_i(pf_req_valid[b]),
+      .pf_req_i      (pf_req[b]),
+      .pf_req_ready_o(pf_req_ready[b]),
+      .pf_evt_valid_o(pf_evt_valid[b]),
+      .pf_evt_o      (pf_evt[b]),
+      .pf_pause_o    (pf_pause[b]),
+      // maintenance engine and partition control
+      .mnt_valid_i   (mnt_valid[b]),
+      .mnt_op_i      (mnt_op[b]),
+      .mnt_ready_o   (mnt_ready[b]),
+      .mnt_done_o    (mnt_done[b]),
+      // scrubber
+      .scrub_valid_i (scrub_valid[b]),
+      .scrub_i       (scrub_req[b]),
+      .scrub_ready_o (scrub_ready[b]),
+      // errors and event counters
+      .err_valid_o   (err_valid[b]),
+      .err_o         (err_evt[b]),
+      .evt_hit_o     (evt_hit[b]),
+      .evt_miss_o    (evt_miss[b]),
+      .evt_evict_o   (evt_evict[b])
+    );
+  end
+
+  assign init_done = &bank_init_done;
+
+  // ---------------------------------------------------------------------------------------------
+  // Memory-side managers: manager port m serves banks m*BPM to (m+1)*BPM-1
+  // ---------------------------------------------------------------------------------------------
+  for (genvar m = 0; m < NM; m++) begin : gen_mport
+    axl_mem_mgr #(
+      .Cfg     (Cfg),
+      .MportIdx(m)
+    ) u_mem_mgr (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      // banks served by this manager port
+      .rd_valid_i     (mem_rd_valid[m*BPM+:BPM]),
+      .rd_i           (mem_rd[m*BPM+:BPM]),
+      .rd_ready_o     (mem_rd_ready[m*BPM+:BPM]),
+      .fill_valid_o   (fill_valid[m*BPM+:BPM]),
+      .fill_hdr_o     (fill_hdr[m*BPM+:BPM]),
+      .fill_data_o    (fill_data[m*BPM+:BPM]),
+      .wr_valid_i     (mem_wr_valid[m*BPM+:BPM]),
+      .wr_i           (mem_wr[m*BPM+:BPM]),
+      .wr_ready_o     (mem_wr_ready[m*BPM+:BPM]),
+      .wb_rd_idx_o    (wb_rd_idx[m*BPM+:BPM]),
+      .wb_rd_beat_o   (wb_rd_beat[m*BPM+:BPM]),
+      .wb_rd_data_i   (wb_rd_data[m*BPM+:BPM]),
+      .wb_rd_strb_i   (wb_rd_strb[m*BPM+:BPM]),
+      .wb_rd_poison_i (wb_rd_poison[m*BPM+:BPM]),
+      .wb_resp_valid_o(wb_resp_valid[m*BPM+:BPM]),
+      .wb_resp_o      (wb_resp[m*BPM+:BPM]),
+      // AXI4 manager port
+      .m_awvalid_o    (m_axi_awvalid_o[m]),
+      .m_awready_i    (m_axi_awready_i[m]),
+      .m_awid_o       (m_axi_awid_o[m]),
+      .m_awaddr_o     (m_axi_awaddr_o[m]),
+      .m_awlen_o      (m_axi_awlen_o[m]),
+      .m_awsize_o     (m_axi_awsize_o[m]),
+      .m_awburst_o    (m_axi_awburst_o[m]),
+      .m_awlock_o     (m_axi_awlock_o[m]),
+      .m_awcache_o    (m_axi_awcache_o[m]),
+      .m_awprot_o     (m_axi_awprot_o[m]),
+      .m_awqos_o      (m_axi_awqos_o[m]),
+      .m_awuser_o     (m_axi_awuser_o[m]),
+      .m_wvalid_o     (m_axi_wvalid_o[m]),
+      .m_wready_i     (m_axi_wready_i[m]),
+      .m_wdata_o      (m_axi_wdata_o[m]),
+      .m_wstrb_o      (m_axi_wstrb_o[m]),
+      .m_wlast_o      (m_axi_wlast_o[m]),
+      .m_wuser_o      (m_axi_wuser_o[m]),
+      .m_bvalid_i     (m_axi_bvalid_i[m]),
+      .m_bready_o     (m_axi_bready_o[m]),
+      .m_bid_i        (m_axi_bid_i[m]),
+      .m_bresp_i      (axl_resp_e'(m_axi_bresp_i[m])),
+      .m_arvalid_o    (m_axi_arvalid_o[m]),
+      .m_arready_i    (m_axi_arready_i[m]),
+      .m_arid_o       (m_axi_arid_o[m]),
+      .m_araddr_o     (m_axi_araddr_o[m]),
+      .m_arlen_o      (m_axi_arlen_o[m]),
+      .m_arsize_o     (m_axi_arsize_o[m]),
+      .m_arburst_o    (m_axi_arburst_o[m]),
+      .m_arlock_o     (m_axi_arlock_o[m]),
+      .m_arcache_o    (m_axi_arcache_o[m]),
+      .m_arprot_o     (m_axi_arprot_o[m]),
+      .m_arqos_o      (m_axi_arqos_o[m]),
+      .m_aruser_o     (m_axi_aruser_o[m]),
+      .m_rvalid_i     (m_axi_rvalid_i[m]),
+      .m_rready_o     (m_axi_rready_o[m]),
+      .m_rid_i        (m_axi_rid_i[m]),
+      .m_rdata_i      (m_axi_rdata_i[m]),
+      .m_rresp_i      (axl_resp_e'(m_axi_rresp_i[m])),
+      .m_rlast_i      (m_axi_rlast_i[m])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Status to the register block; bits of banks a configuration does not have read zero
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    unit_status                = '0;
+    unit_status.bank_init_done = AXL_MAX_BANKS'(bank_init_done);
+    unit_status.bank_valid_any = AXL_MAX_BANKS'(bank_valid_any);
+    unit_status.evt_hit        = AXL_MAX_BANKS'(evt_hit);
+    unit_status.evt_miss       = AXL_MAX_BANKS'(evt_miss);
+    unit_status.evt_evict      = AXL_MAX_BANKS'(evt_evict);
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Register block and error log
+  // ---------------------------------------------------------------------------------------------
+  axl_regs #(
+    .Cfg(Cfg)
+  ) u_regs (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .pclk_i         (pclk_i),
+    .presetn_i      (presetn_s),
+    // APB4
+    .psel_i         (psel_i),
+    .penable_i      (penable_i),
+    .pwrite_i       (pwrite_i),
+    .paddr_i        (paddr_i),
+    .pwdata_i       (pwdata_i),
+    .pstrb_i        (pstrb_i),
+    .pprot_i        (pprot_i),
+    .prdata_o       (prdata_o),
+    .pready_o       (pready_o),
+    .pslverr_o      (pslverr_o),
+    // configuration, status and error log
+    .cfg_o          (reg_cfg),
+    .status_i       (unit_status),
+    .err_log_i      (err_log),
+    .err_log_clear_o(err_log_clear),
+    // interrupts
+    .irq_err_o      (irq_err_o),
+    .irq_maint_o    (irq_maint_o)
+  );
+
+  axl_err_log #(
+    .Cfg(Cfg)
+  ) u_err_log (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .err_valid_i(err_valid),
+    .err_i      (err_evt),
+    .clear_i    (err_log_clear),
+    .log_o      (err_log)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  // The tag walk runs once after reset: ready banks stay ready until the next reset.
+  `AXL_ASSERT(a_init_done_stays, init_done |=> init_done, clk_i, rst_n)
+  // No unknown valid or ready leaves the block once out of reset.
+  `AXL_ASSERT_KNOWN(a_s_valid_known, {s_axi_awready_o, s_axi_wready_o, s_axi_bvalid_o,
+                                      s_axi_arready_o, s_axi_rvalid_o}, clk_i, rst_n)
+  `AXL_ASSERT_KNOWN(a_m_valid_known, {m_axi_awvalid_o, m_axi_wvalid_o, m_axi_bready_o,
+                                      m_axi_arvalid_o, m_axi_rready_o}, clk_i, rst_n)
+  `AXL_ASSERT_KNOWN(a_irq_known, {irq_err_o, irq_maint_o}, clk_i, rst_n)
+  // Before the tag walk ends no request may be accepted.
+  logic addr_accept_any;  // some AR or AW handshake this cycle
+  assign addr_accept_any = |{s_axi_arvalid_i & s_axi_arready_o, s_axi_awvalid_i & s_axi_awready_o};
+  `AXL_ASSERT(a_no_accept_before_init, !init_done |-> !addr_accept_any, clk_i, rst_n)
+
+endmodule
