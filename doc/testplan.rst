@@ -1,0 +1,185 @@
+Test plan
+=========
+
+This chapter maps every item of the verification part of the requirements (Acceptance;
+Verification and sign-off) to the part of the top-level environment or the test that
+exercises it, and says plainly what is not covered yet and why. Unit testbenches of single
+blocks are described in their unit chapters.
+
+Environment
+-----------
+
+The top-level testbench (``dv/tb/axl_tb_top.sv``) instantiates ``axl_l2c`` with the preset
+named by the ``AXL_PRESET`` define and builds one environment (``dv/env/axl_env.sv``) of plain
+classes:
+
+* one AXI requester agent per subordinate port (driver, monitor, R and B backpressure knobs,
+  the port's 32 read and 16 write outstanding limits);
+* one DRAM model per manager port (programmable latency, reordering across IDs, AR/AW/W
+  backpressure, error injection by address range, poison capture);
+* the APB agent;
+* AXI protocol checkers (concurrent assertions) on every requester and manager port and an APB
+  checker, instantiated in the testbench top;
+* the transaction-level reference model (``dv/model/axl_ref_model.sv``), written from the
+  specification: byte memory of the 40-bit address space, AXI burst addressing (INCR, WRAP,
+  FIXED, narrow, unaligned, strobes), response codes, scratchpad aperture and window;
+* one scoreboard per requester port (``dv/env/axl_scoreboard.sv``);
+* functional coverage (``dv/env/axl_coverage.sv``).
+
+Checking rules
+~~~~~~~~~~~~~~
+
+* Every completed transaction is checked: read data byte by byte, RRESP of every beat, BRESP.
+  Hit or miss is never checked.
+* When writes from different ports or IDs overlap in time on the same bytes, the legal values
+  of a read byte are the value of the last write completed (B handshake) before the read's AR
+  handshake, and the values of every write whose [AW handshake, B handshake] interval overlaps
+  [AW handshake of that write, last R beat of the read]. A write is dropped from the set when a
+  write of the same port accepted later to the same byte completed before the read's AR
+  handshake (one port's accesses to a line are performed in acceptance order). The set is
+  computed from the model's per-line write history; a read is checked once every write sent up
+  to its completion has completed. Without overlap the set has one value: the exact value.
+* R and B are checked to return in order within an ID per port (against send order, which is
+  the order of the address handshakes).
+* At the end of every functional test every line written since reset is read back through
+  the ports and checked (``axl_env::readback``).
+* A test fails on any scoreboard error, any assertion of a checker, a missing completion, a
+  watchdog time-out (``+MAX_CYCLES``, default per test), or when it checked nothing.
+
+Tests
+-----
+
+All tests are listed in ``dv/tests/testlist.txt`` with fixed seeds; functional tests run on
+Gateway, Controller and Midpoint (the third point of the smoke requirement), performance tests
+on Gateway. Every run starts from random initial state (``+verilator+rand+reset+2``).
+
+================ ===================================================================
+test             what it checks
+================ ===================================================================
+smoke            per port, in parallel: read (never-written content), write, read of
+                 every size up to the port width, INCR of 1, 2, 4, 16 beats aligned
+                 and unaligned, WRAP of 2, 4, 8, 16 beats starting mid-block, full and
+                 partial strobes, one 256-beat INCR over a 4 KiB page; read-back
+rand_mixed       random legal traffic on every port (INCR/WRAP, narrow, unaligned,
+                 partial strobes, up to 64 beats, random QoS, AxCACHE, AxUSER, IDs 0-7),
+                 30% into a range shared by all ports (cross-port races on bytes),
+                 RREADY/BREADY low 40% of the time, DRAM reordering and backpressure;
+                 read-back
+thrash           footprint four times the capacity of the sets it uses (two set
+                 indices, 4 x ways x banks lines each): misses, dirty evictions and
+                 write-backs dominate; each port owns its lines so data is exact;
+                 read-back
+reset_traffic    rst_ni asserted for a few cycles under random traffic; R/B valids and
+                 manager AR/AW/W valids low in reset; design initializes again; the
+                 DRAM model and the reference model restart from the never-written
+                 content; random traffic afterwards and read-back all correct
+rand_init        own seed, random initial state: every handshake output known after
+                 bank initialization, then write-heavy random traffic and read-back
+err_fixed        FIXED reads and writes: SLVERR on every R beat and on B, no write
+                 performed (later reads and read-back), same-ID ordering of error
+                 responses among normal ones
+err_aperture     scratchpad aperture at its reset base with no scratchpad ways: DECERR
+                 on every beat and B at its first and last line and random offsets,
+                 nothing written; the lines just outside are ordinary memory
+err_dram         DRAM read errors (SLVERR, DECERR) on chosen lines reach every read
+                 beat of that line (whole line, narrow, WRAP, two-line INCR across an
+                 error line and a good one), twice (a failed fill does not allocate)
+regs             APB: ID, VERSION, CONFIG0-2 against the preset, STATUS after bank
+                 initialization, reset values; PSLVERR and no change on unmapped
+                 offsets, read-only and not-yet-implemented registers, and a hash-mask
+                 write while lines are valid; RW registers with PSTRB (QoS weights,
+                 aging limit, way masks, control); hash masks changed while empty;
+                 aperture base moved (DECERR at the new base, memory at the old);
+                 traffic with the new weights; event counters count and clear; a fill
+                 error is logged (ERR_STATUS, ERR_LA, ERR_COUNT), raises IRQ_STATUS.ERR
+                 and irq_err_o, and both clear; read-back
+err_log          a dirty line whose write-back the DRAM answers SLVERR is evicted: the
+                 error log holds a write-back error with its line address and count,
+                 IRQ_STATUS.ERR and irq_err_o rise (enabled) and clear; then a fill
+                 error is answered SLVERR and counted with OVERFLOW set; ERR_CLEAR
+                 empties the log
+perf_latency     unloaded read hit, AR handshake to first R handshake with RREADY high:
+                 prints the worst of 8 lines on every port, fails above 9 cycles
+perf_hit_bw      512 resident lines, random 64-byte reads from every port, no
+                 backpressure: total R beats per cycle over 1500 cycles after warm-up;
+                 fails below 0.85 per port (3.4 on four ports)
+perf_miss_bw     distinct never-touched lines from every port, DRAM latency 100, no
+                 backpressure: R beats per cycle of each manager port over 1500 cycles
+                 after warm-up; fails below 0.9
+================ ===================================================================
+
+Requirements map
+----------------
+
+================================================ ==========================================
+requirement item                                 covered by
+================================================ ==========================================
+layered class-based environment                  ``axl_env`` and the classes above
+AXI requester agents, constrained-random         agents; random headers in every random
+sequences, backpressure                          test; backpressure in rand_mixed, thrash,
+                                                 reset_traffic
+DRAM model: programmable latency                 all tests (30 to 100 cycles)
+DRAM model: reordering                           rand_mixed, thrash, err_dram, perf_hit_bw
+DRAM model: error injection                      err_dram (read errors), err_log (write-
+                                                 back and fill errors in the error log and
+                                                 interrupt); poison: not covered yet (ECC
+                                                 is built later)
+AXI protocol checkers on every port              testbench top, all tests
+covergroups                                      ``axl_coverage``: request mix (kind, burst,
+                                                 length bucket, size, alignment, port, QoS,
+                                                 AxCACHE allocate, AxUSER hint, exclusive),
+                                                 response codes, races
+end-to-end scoreboard on every port against      all tests
+the reference model of memory
+reference model: atomics                         not covered yet: the model answers
+                                                 atomics SLVERR with no write (a switch;
+                                                 the ALU hooks compute them once the atomic
+                                                 unit is built); no test sends atomics yet
+reference model: exclusives                      not covered yet: modelled as normal
+                                                 accesses with OKAY (a switch; reservation
+                                                 hooks); no test sends exclusives yet
+reference model: scratchpad mapping              err_aperture (empty window: DECERR); the
+                                                 window mapping is modelled but cannot be
+                                                 opened until the scratchpad split exists
+data checked, never hit or miss                  scoreboard (by construction)
+race: dirty victim in the write-back buffer      cover point victim_wb_then_miss (manager
+while a new miss to the line issues              AR of a line whose write-back is open or
+                                                 just finished); thrash, rand_mixed
+race: write merging into an MSHR whose fill is   cover point write_into_fill (a requester
+arriving                                         write in flight while a refill of its line
+                                                 is in flight); thrash, rand_mixed
+race: range clean overlapping live writes        not covered yet: cover bin present, no
+                                                 stimulus until the maintenance engine
+race: ways moved to scratchpad while dirty       not covered yet: cover bin present, no
+                                                 stimulus until the scratchpad split
+race: uncorrectable error on a dirty victim      not covered yet: cover bin present, no
+during eviction                                  stimulus until ECC error injection
+performance: read-hit latency <= 9               perf_latency
+performance: hit bandwidth >= 3.4 beats/cycle    perf_hit_bw
+performance: miss bandwidth >= 0.9 beats/cycle   perf_miss_bw
+per manager port
+performance: prefetch, 90% hits after four       not covered yet (prefetcher not built)
+lines of eight streams
+performance: 64 AtomicLoad-adds, one per four    not covered yet (atomic unit not built)
+cycles
+errors: FIXED, aperture, downstream              err_fixed, err_aperture, err_dram
+errors: uncorrectable data, poisoned lines       not covered yet (ECC not built)
+reset under traffic                              reset_traffic
+random initial state                             every run; rand_init with its own seed
+directed and random tests on fixed seeds         the test list
+coverage: 90% of RTL lines and branches,         not run yet (the coverage target comes
+test plan cover points                           once every unit runs at the top level);
+                                                 the cover points are in ``axl_coverage``
+formal: small control blocks                     not part of this testbench (SymbiYosys
+                                                 on the arbiters, FIFOs, credit counters)
+mutants: 30 one-line faults                      not run yet; the table is built with the
+                                                 mutant target
+================================================ ==========================================
+
+Coverage collection
+-------------------
+
+Verilator builds covergroups with ``--coverage-user``; ``get_coverage()`` returns 0 there, so
+no test asserts on coverage: it is read from the coverage data file. Each test prints the
+number of race events it saw (``coverage: races seen``) and the scoreboard counts of checked
+reads, bytes, raced bytes and writes.

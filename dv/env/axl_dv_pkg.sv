@@ -1,0 +1,71 @@
+// -----------------------------------------------------------------------------------------------
+// axl_dv_pkg -- class library of the Axial-L2C top-level testbench.
+// Function : configuration of the preset under test (from the AXL_PRESET define), the shared
+//            testbench controls (reset request, cycle count, interrupt levels), and every class
+//            of the environment in dependency order: utilities, AXI transaction, agents and
+//            sequences, APB agent, DRAM model, reference model, scoreboard, coverage,
+//            environment, tests.
+// Latency  : none (definitions only).
+// Handshake: none. Interfaces and checker modules are compiled separately.
+// -----------------------------------------------------------------------------------------------
+`ifndef AXL_PRESET
+`define AXL_PRESET "gateway"
+`endif
+
+package axl_dv_pkg;
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  import axl_pkg::*;
+
+  // Configuration of the preset under test
+  localparam string       PRESET_NAME = `AXL_PRESET;
+  localparam axl_cfg_t    DV_CFG      = axl_preset(`AXL_PRESET);
+  localparam int unsigned NP          = DV_CFG.num_ports;
+  localparam int unsigned PDW         = DV_CFG.port_data_w;
+  localparam int unsigned NM          = DV_CFG.num_mports;
+  localparam int unsigned MDW         = DV_CFG.mem_data_w;
+  localparam int unsigned PBYTES      = PDW / 8;
+  localparam longint unsigned DV_CAPACITY = axl_capacity(DV_CFG);
+
+  // Testbench controls shared between the classes and the top module
+  bit     g_rst_req;     // 1: the top holds rst_ni low (reset under traffic)
+  longint g_cycle;       // core clock cycles since time 0
+  bit     g_irq_err;     // level of irq_err_o
+  bit     g_irq_maint;   // level of irq_maint_o
+  int     g_irq_err_rises;
+  int     g_irq_maint_rises;
+
+  // Classes of the stimulus and memory side
+  `include "axl_dv_util.sv"
+  `include "axl_axi_txn.sv"
+  `include "axl_axi_monitor.sv"
+  `include "axl_axi_driver.sv"
+  `include "axl_axi_agent.sv"
+  `include "axl_axi_seq.sv"
+  `include "axl_apb_agent.sv"
+  `include "axl_dram_model.sv"
+
+  // Reference model, checking and environment
+  `include "axl_ref_model.sv"
+  `include "axl_coverage.sv"
+  `include "axl_scoreboard.sv"
+  `include "axl_env.sv"
+
+  // Tests
+  `include "axl_test_base.sv"
+  `include "axl_test_smoke.sv"
+  `include "axl_test_rand_mixed.sv"
+  `include "axl_test_thrash.sv"
+  `include "axl_test_reset_traffic.sv"
+  `include "axl_test_rand_init.sv"
+  `include "axl_test_err_fixed.sv"
+  `include "axl_test_err_aperture.sv"
+  `include "axl_test_err_dram.sv"
+  `include "axl_test_regs.sv"
+  `include "axl_test_err_log.sv"
+  `include "axl_test_perf_latency.sv"
+  `include "axl_test_perf_hit_bw.sv"
+  `include "axl_test_perf_miss_bw.sv"
+
+endpackage

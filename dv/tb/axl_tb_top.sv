@@ -1,0 +1,582 @@
+// -----------------------------------------------------------------------------------------------
+// axl_tb_top -- top-level testbench of Axial-L2C.
+// Function : instantiates axl_l2c with the preset named by the AXL_PRESET define, one AXI
+//            interface per requester port (port width of the preset) and per manager port
+//            (memory width), the APB interface, AXI protocol checkers on every port and the APB
+//            checker; generates the core clock (2.0 ns), the APB clock (10.3 ns) and both
+//            active-low resets (asserted asynchronously at time zero, released after a few
+//            cycles; rst_ni is asserted again on a test's request); observes the interrupts;
+//            builds the environment and runs the test named by +TEST=<name>.
+// Latency  : none.
+// Handshake: the test prints the final TEST PASSED / TEST FAILED line and calls $finish.
+// -----------------------------------------------------------------------------------------------
+module axl_tb_top;
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  import axl_pkg::*;
+  import axl_dv_pkg::*;
+
+  localparam axl_cfg_t Cfg = axl_preset(`AXL_PRESET);
+  localparam int NPT = int'(Cfg.num_ports);
+  localparam int DW  = int'(Cfg.port_data_w);
+  localparam int NMT = int'(Cfg.num_mports);
+  localparam int MW  = int'(Cfg.mem_data_w);
+  // Outstanding limits of a manager port: the MSHRs and write-back entries of its banks
+  localparam int BPM = int'(Cfg.num_banks / Cfg.num_mports);
+  localparam int MGR_MAX_RD = int'(Cfg.num_mshr) * BPM;
+  localparam int MGR_MAX_WR = int'(Cfg.num_wb) * BPM;
+
+  localparam realtime CLK_HALF  = 1.0ns;    // core clock 500 MHz
+  localparam realtime PCLK_HALF = 5.15ns;   // APB clock about 97 MHz, unrelated to the core
+  localparam int      RST_CYCLES = 5;       // reset length at time zero
+
+  // Clocks and resets
+  logic clk;
+  logic pclk;
+  logic por_n;
+  logic rst_n;
+  logic presetn;
+  logic irq_err;
+  logic irq_maint;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLK_HALF) clk = ~clk;
+  end
+
+  initial begin
+    pclk = 1'b0;
+    #(3.7ns);
+    forever #(PCLK_HALF) pclk = ~pclk;
+  end
+
+  // Power-on reset: asserted at time zero, released between clock edges a few cycles later
+  initial begin
+    por_n = 1'b0;
+    presetn = 1'b0;
+    #(2 * CLK_HALF * RST_CYCLES + 0.3ns);
+    por_n = 1'b1;
+    #(2 * PCLK_HALF * 2);
+    presetn = 1'b1;
+  end
+
+  // rst_ni: power-on reset, or a test's reset under traffic (asserted asynchronously)
+  assign rst_n = por_n && !g_rst_req;
+
+  always @(posedge clk) g_cycle <= g_cycle + 1;
+
+  // Interrupt levels and their rising edges
+  always @(posedge clk) begin
+    if (irq_err === 1'b1 && !g_irq_err) g_irq_err_rises <= g_irq_err_rises + 1;
+    if (irq_maint === 1'b1 && !g_irq_maint) g_irq_maint_rises <= g_irq_maint_rises + 1;
+    g_irq_err <= (irq_err === 1'b1);
+    g_irq_maint <= (irq_maint === 1'b1);
+  end
+
+  // Interfaces
+  axl_axi_if #(.DW(DW), .IDW(AXL_ID_W), .UW(AXL_USER_W)) s_if [NPT] (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+  axl_axi_if #(.DW(MW), .IDW(AXL_MEM_ID_W), .UW(AXL_MEM_USER_W)) m_if [NMT] (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+  axl_apb_if apb_if (
+    .pclk   (pclk),
+    .presetn(presetn)
+  );
+
+  virtual axl_axi_if #(PDW, 6, 5) s_vif[NP];
+  virtual axl_axi_if #(MDW, 6, 3) m_vif[NM];
+
+  for (genvar p = 0; p < NPT; p++) begin : g_s_vif
+    initial s_vif[p] = s_if[p];
+  end
+  for (genvar m = 0; m < NMT; m++) begin : g_m_vif
+    initial m_vif[m] = m_if[m];
+  end
+
+  // Requester ports: packed arrays of the top level, one element per interface
+  logic [NPT-1:0]                 s_awvalid;
+  logic [NPT-1:0][AXL_ID_W-1:0] s_awid;
+  logic [NPT-1:0][AXL_PA_W-1:0] s_awaddr;
+  logic [NPT-1:0][8-1:0] s_awlen;
+  logic [NPT-1:0][3-1:0] s_awsize;
+  logic [NPT-1:0][2-1:0] s_awburst;
+  logic [NPT-1:0]                 s_awlock;
+  logic [NPT-1:0][4-1:0] s_awcache;
+  logic [NPT-1:0][3-1:0] s_awprot;
+  logic [NPT-1:0][4-1:0] s_awqos;
+  logic [NPT-1:0][AXL_USER_W-1:0] s_awuser;
+  logic [NPT-1:0][6-1:0] s_awatop;
+  logic [NPT-1:0]                 s_wvalid;
+  logic [NPT-1:0][DW-1:0] s_wdata;
+  logic [NPT-1:0][DW/8-1:0] s_wstrb;
+  logic [NPT-1:0]                 s_wlast;
+  logic [NPT-1:0]                 s_bready;
+  logic [NPT-1:0]                 s_arvalid;
+  logic [NPT-1:0][AXL_ID_W-1:0] s_arid;
+  logic [NPT-1:0][AXL_PA_W-1:0] s_araddr;
+  logic [NPT-1:0][8-1:0] s_arlen;
+  logic [NPT-1:0][3-1:0] s_arsize;
+  logic [NPT-1:0][2-1:0] s_arburst;
+  logic [NPT-1:0]                 s_arlock;
+  logic [NPT-1:0][4-1:0] s_arcache;
+  logic [NPT-1:0][3-1:0] s_arprot;
+  logic [NPT-1:0][4-1:0] s_arqos;
+  logic [NPT-1:0][AXL_USER_W-1:0] s_aruser;
+  logic [NPT-1:0]                 s_rready;
+  logic [NPT-1:0]                 s_awready;
+  logic [NPT-1:0]                 s_wready;
+  logic [NPT-1:0]                 s_bvalid;
+  logic [NPT-1:0][AXL_ID_W-1:0] s_bid;
+  logic [NPT-1:0][2-1:0] s_bresp;
+  logic [NPT-1:0]                 s_arready;
+  logic [NPT-1:0]                 s_rvalid;
+  logic [NPT-1:0][AXL_ID_W-1:0] s_rid;
+  logic [NPT-1:0][DW-1:0] s_rdata;
+  logic [NPT-1:0][2-1:0] s_rresp;
+  logic [NPT-1:0]                 s_rlast;
+  // Manager ports
+  logic [NMT-1:0]                 m_awvalid;
+  logic [NMT-1:0][AXL_MEM_ID_W-1:0] m_awid;
+  logic [NMT-1:0][AXL_PA_W-1:0] m_awaddr;
+  logic [NMT-1:0][8-1:0] m_awlen;
+  logic [NMT-1:0][3-1:0] m_awsize;
+  logic [NMT-1:0][2-1:0] m_awburst;
+  logic [NMT-1:0]                 m_awlock;
+  logic [NMT-1:0][4-1:0] m_awcache;
+  logic [NMT-1:0][3-1:0] m_awprot;
+  logic [NMT-1:0][4-1:0] m_awqos;
+  logic [NMT-1:0][AXL_MEM_USER_W-1:0] m_awuser;
+  logic [NMT-1:0]                 m_wvalid;
+  logic [NMT-1:0][MW-1:0] m_wdata;
+  logic [NMT-1:0][MW/8-1:0] m_wstrb;
+  logic [NMT-1:0]                 m_wlast;
+  logic [NMT-1:0]                 m_wuser;
+  logic [NMT-1:0]                 m_bready;
+  logic [NMT-1:0]                 m_arvalid;
+  logic [NMT-1:0][AXL_MEM_ID_W-1:0] m_arid;
+  logic [NMT-1:0][AXL_PA_W-1:0] m_araddr;
+  logic [NMT-1:0][8-1:0] m_arlen;
+  logic [NMT-1:0][3-1:0] m_arsize;
+  logic [NMT-1:0][2-1:0] m_arburst;
+  logic [NMT-1:0]                 m_arlock;
+  logic [NMT-1:0][4-1:0] m_arcache;
+  logic [NMT-1:0][3-1:0] m_arprot;
+  logic [NMT-1:0][4-1:0] m_arqos;
+  logic [NMT-1:0][AXL_MEM_USER_W-1:0] m_aruser;
+  logic [NMT-1:0]                 m_rready;
+  logic [NMT-1:0]                 m_awready;
+  logic [NMT-1:0]                 m_wready;
+  logic [NMT-1:0]                 m_bvalid;
+  logic [NMT-1:0][AXL_MEM_ID_W-1:0] m_bid;
+  logic [NMT-1:0][2-1:0] m_bresp;
+  logic [NMT-1:0]                 m_arready;
+  logic [NMT-1:0]                 m_rvalid;
+  logic [NMT-1:0][AXL_MEM_ID_W-1:0] m_rid;
+  logic [NMT-1:0][MW-1:0] m_rdata;
+  logic [NMT-1:0][2-1:0] m_rresp;
+  logic [NMT-1:0]                 m_rlast;
+
+  for (genvar p = 0; p < NPT; p++) begin : g_s_conn
+    assign s_awvalid[p] = s_if[p].awvalid;
+    assign s_awid[p] = s_if[p].awid;
+    assign s_awaddr[p] = s_if[p].awaddr;
+    assign s_awlen[p] = s_if[p].awlen;
+    assign s_awsize[p] = s_if[p].awsize;
+    assign s_awburst[p] = s_if[p].awburst;
+    assign s_awlock[p] = s_if[p].awlock;
+    assign s_awcache[p] = s_if[p].awcache;
+    assign s_awprot[p] = s_if[p].awprot;
+    assign s_awqos[p] = s_if[p].awqos;
+    assign s_awuser[p] = s_if[p].awuser;
+    assign s_awatop[p] = s_if[p].awatop;
+    assign s_wvalid[p] = s_if[p].wvalid;
+    assign s_wdata[p] = s_if[p].wdata;
+    assign s_wstrb[p] = s_if[p].wstrb;
+    assign s_wlast[p] = s_if[p].wlast;
+    assign s_bready[p] = s_if[p].bready;
+    assign s_arvalid[p] = s_if[p].arvalid;
+    assign s_arid[p] = s_if[p].arid;
+    assign s_araddr[p] = s_if[p].araddr;
+    assign s_arlen[p] = s_if[p].arlen;
+    assign s_arsize[p] = s_if[p].arsize;
+    assign s_arburst[p] = s_if[p].arburst;
+    assign s_arlock[p] = s_if[p].arlock;
+    assign s_arcache[p] = s_if[p].arcache;
+    assign s_arprot[p] = s_if[p].arprot;
+    assign s_arqos[p] = s_if[p].arqos;
+    assign s_aruser[p] = s_if[p].aruser;
+    assign s_rready[p] = s_if[p].rready;
+    assign s_if[p].awready = s_awready[p];
+    assign s_if[p].wready = s_wready[p];
+    assign s_if[p].bvalid = s_bvalid[p];
+    assign s_if[p].bid = s_bid[p];
+    assign s_if[p].bresp = s_bresp[p];
+    assign s_if[p].arready = s_arready[p];
+    assign s_if[p].rvalid = s_rvalid[p];
+    assign s_if[p].rid = s_rid[p];
+    assign s_if[p].rdata = s_rdata[p];
+    assign s_if[p].rresp = s_rresp[p];
+    assign s_if[p].rlast = s_rlast[p];
+  end
+
+  for (genvar m = 0; m < NMT; m++) begin : g_m_conn
+    assign m_if[m].awatop = '0;  // manager ports carry no atomics
+    assign m_if[m].awvalid = m_awvalid[m];
+    assign m_if[m].awid = m_awid[m];
+    assign m_if[m].awaddr = m_awaddr[m];
+    assign m_if[m].awlen = m_awlen[m];
+    assign m_if[m].awsize = m_awsize[m];
+    assign m_if[m].awburst = m_awburst[m];
+    assign m_if[m].awlock = m_awlock[m];
+    assign m_if[m].awcache = m_awcache[m];
+    assign m_if[m].awprot = m_awprot[m];
+    assign m_if[m].awqos = m_awqos[m];
+    assign m_if[m].awuser = m_awuser[m];
+    assign m_if[m].wvalid = m_wvalid[m];
+    assign m_if[m].wdata = m_wdata[m];
+    assign m_if[m].wstrb = m_wstrb[m];
+    assign m_if[m].wlast = m_wlast[m];
+    assign m_if[m].wuser = m_wuser[m];
+    assign m_if[m].bready = m_bready[m];
+    assign m_if[m].arvalid = m_arvalid[m];
+    assign m_if[m].arid = m_arid[m];
+    assign m_if[m].araddr = m_araddr[m];
+    assign m_if[m].arlen = m_arlen[m];
+    assign m_if[m].arsize = m_arsize[m];
+    assign m_if[m].arburst = m_arburst[m];
+    assign m_if[m].arlock = m_arlock[m];
+    assign m_if[m].arcache = m_arcache[m];
+    assign m_if[m].arprot = m_arprot[m];
+    assign m_if[m].arqos = m_arqos[m];
+    assign m_if[m].aruser = m_aruser[m];
+    assign m_if[m].rready = m_rready[m];
+    assign m_awready[m] = m_if[m].awready;
+    assign m_wready[m] = m_if[m].wready;
+    assign m_bvalid[m] = m_if[m].bvalid;
+    assign m_bid[m] = m_if[m].bid;
+    assign m_bresp[m] = m_if[m].bresp;
+    assign m_arready[m] = m_if[m].arready;
+    assign m_rvalid[m] = m_if[m].rvalid;
+    assign m_rid[m] = m_if[m].rid;
+    assign m_rdata[m] = m_if[m].rdata;
+    assign m_rresp[m] = m_if[m].rresp;
+    assign m_rlast[m] = m_if[m].rlast;
+  end
+
+  axl_l2c #(
+    .Preset(`AXL_PRESET)
+  ) u_dut (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .test_en_i(1'b0),
+    .s_axi_awvalid_i(s_awvalid),
+    .s_axi_awid_i(s_awid),
+    .s_axi_awaddr_i(s_awaddr),
+    .s_axi_awlen_i(s_awlen),
+    .s_axi_awsize_i(s_awsize),
+    .s_axi_awburst_i(s_awburst),
+    .s_axi_awlock_i(s_awlock),
+    .s_axi_awcache_i(s_awcache),
+    .s_axi_awprot_i(s_awprot),
+    .s_axi_awqos_i(s_awqos),
+    .s_axi_awuser_i(s_awuser),
+    .s_axi_awatop_i(s_awatop),
+    .s_axi_wvalid_i(s_wvalid),
+    .s_axi_wdata_i(s_wdata),
+    .s_axi_wstrb_i(s_wstrb),
+    .s_axi_wlast_i(s_wlast),
+    .s_axi_bready_i(s_bready),
+    .s_axi_arvalid_i(s_arvalid),
+    .s_axi_arid_i(s_arid),
+    .s_axi_araddr_i(s_araddr),
+    .s_axi_arlen_i(s_arlen),
+    .s_axi_arsize_i(s_arsize),
+    .s_axi_arburst_i(s_arburst),
+    .s_axi_arlock_i(s_arlock),
+    .s_axi_arcache_i(s_arcache),
+    .s_axi_arprot_i(s_arprot),
+    .s_axi_arqos_i(s_arqos),
+    .s_axi_aruser_i(s_aruser),
+    .s_axi_rready_i(s_rready),
+    .s_axi_awready_o(s_awready),
+    .s_axi_wready_o(s_wready),
+    .s_axi_bvalid_o(s_bvalid),
+    .s_axi_bid_o(s_bid),
+    .s_axi_bresp_o(s_bresp),
+    .s_axi_arready_o(s_arready),
+    .s_axi_rvalid_o(s_rvalid),
+    .s_axi_rid_o(s_rid),
+    .s_axi_rdata_o(s_rdata),
+    .s_axi_rresp_o(s_rresp),
+    .s_axi_rlast_o(s_rlast),
+    .m_axi_awvalid_o(m_awvalid),
+    .m_axi_awid_o(m_awid),
+    .m_axi_awaddr_o(m_awaddr),
+    .m_axi_awlen_o(m_awlen),
+    .m_axi_awsize_o(m_awsize),
+    .m_axi_awburst_o(m_awburst),
+    .m_axi_awlock_o(m_awlock),
+    .m_axi_awcache_o(m_awcache),
+    .m_axi_awprot_o(m_awprot),
+    .m_axi_awqos_o(m_awqos),
+    .m_axi_awuser_o(m_awuser),
+    .m_axi_wvalid_o(m_wvalid),
+    .m_axi_wdata_o(m_wdata),
+    .m_axi_wstrb_o(m_wstrb),
+    .m_axi_wlast_o(m_wlast),
+    .m_axi_wuser_o(m_wuser),
+    .m_axi_bready_o(m_bready),
+    .m_axi_arvalid_o(m_arvalid),
+    .m_axi_arid_o(m_arid),
+    .m_axi_araddr_o(m_araddr),
+    .m_axi_arlen_o(m_arlen),
+    .m_axi_arsize_o(m_arsize),
+    .m_axi_arburst_o(m_arburst),
+    .m_axi_arlock_o(m_arlock),
+    .m_axi_arcache_o(m_arcache),
+    .m_axi_arprot_o(m_arprot),
+    .m_axi_arqos_o(m_arqos),
+    .m_axi_aruser_o(m_aruser),
+    .m_axi_rready_o(m_rready),
+    .m_axi_awready_i(m_awready),
+    .m_axi_wready_i(m_wready),
+    .m_axi_bvalid_i(m_bvalid),
+    .m_axi_bid_i(m_bid),
+    .m_axi_bresp_i(m_bresp),
+    .m_axi_arready_i(m_arready),
+    .m_axi_rvalid_i(m_rvalid),
+    .m_axi_rid_i(m_rid),
+    .m_axi_rdata_i(m_rdata),
+    .m_axi_rresp_i(m_rresp),
+    .m_axi_rlast_i(m_rlast),
+    .pclk_i     (pclk),
+    .presetn_i  (presetn),
+    .psel_i     (apb_if.psel),
+    .penable_i  (apb_if.penable),
+    .pwrite_i   (apb_if.pwrite),
+    .paddr_i    (apb_if.paddr),
+    .pwdata_i   (apb_if.pwdata),
+    .pstrb_i    (apb_if.pstrb),
+    .pprot_i    (apb_if.pprot),
+    .prdata_o   (apb_if.prdata),
+    .pready_o   (apb_if.pready),
+    .pslverr_o  (apb_if.pslverr),
+    .irq_err_o  (irq_err),
+    .irq_maint_o(irq_maint)
+  );
+
+  // Protocol checkers on every requester and manager port and on APB
+  for (genvar i = 0; i < NPT; i++) begin : g_s_chk
+    axl_axi_checker #(
+      .DW             (DW),
+      .IDW            (AXL_ID_W),
+      .UW             (AXL_USER_W),
+      .MAX_RD         (32),
+      .MAX_WR         (16),
+      .IS_MANAGER_SIDE(1'b0)
+    ) u_chk (
+      .clk    (s_if[i].clk),
+      .rst_n  (s_if[i].rst_n),
+      .awvalid(s_if[i].awvalid),
+      .awready(s_if[i].awready),
+      .awid   (s_if[i].awid),
+      .awaddr (s_if[i].awaddr),
+      .awlen  (s_if[i].awlen),
+      .awsize (s_if[i].awsize),
+      .awburst(s_if[i].awburst),
+      .awlock (s_if[i].awlock),
+      .awcache(s_if[i].awcache),
+      .awprot (s_if[i].awprot),
+      .awqos  (s_if[i].awqos),
+      .awuser (s_if[i].awuser),
+      .awatop (s_if[i].awatop),
+      .wvalid (s_if[i].wvalid),
+      .wready (s_if[i].wready),
+      .wdata  (s_if[i].wdata),
+      .wstrb  (s_if[i].wstrb),
+      .wlast  (s_if[i].wlast),
+      .wuser  (s_if[i].wuser),
+      .bvalid (s_if[i].bvalid),
+      .bready (s_if[i].bready),
+      .bid    (s_if[i].bid),
+      .bresp  (s_if[i].bresp),
+      .arvalid(s_if[i].arvalid),
+      .arready(s_if[i].arready),
+      .arid   (s_if[i].arid),
+      .araddr (s_if[i].araddr),
+      .arlen  (s_if[i].arlen),
+      .arsize (s_if[i].arsize),
+      .arburst(s_if[i].arburst),
+      .arlock (s_if[i].arlock),
+      .arcache(s_if[i].arcache),
+      .arprot (s_if[i].arprot),
+      .arqos  (s_if[i].arqos),
+      .aruser (s_if[i].aruser),
+      .rvalid (s_if[i].rvalid),
+      .rready (s_if[i].rready),
+      .rid    (s_if[i].rid),
+      .rdata  (s_if[i].rdata),
+      .rresp  (s_if[i].rresp),
+      .rlast  (s_if[i].rlast)
+    );
+  end
+  for (genvar i = 0; i < NMT; i++) begin : g_m_chk
+    axl_axi_checker #(
+      .DW             (MW),
+      .IDW            (AXL_MEM_ID_W),
+      .UW             (AXL_MEM_USER_W),
+      .MAX_RD         (MGR_MAX_RD),
+      .MAX_WR         (MGR_MAX_WR),
+      .IS_MANAGER_SIDE(1'b1)
+    ) u_chk (
+      .clk    (m_if[i].clk),
+      .rst_n  (m_if[i].rst_n),
+      .awvalid(m_if[i].awvalid),
+      .awready(m_if[i].awready),
+      .awid   (m_if[i].awid),
+      .awaddr (m_if[i].awaddr),
+      .awlen  (m_if[i].awlen),
+      .awsize (m_if[i].awsize),
+      .awburst(m_if[i].awburst),
+      .awlock (m_if[i].awlock),
+      .awcache(m_if[i].awcache),
+      .awprot (m_if[i].awprot),
+      .awqos  (m_if[i].awqos),
+      .awuser (m_if[i].awuser),
+      .awatop (m_if[i].awatop),
+      .wvalid (m_if[i].wvalid),
+      .wready (m_if[i].wready),
+      .wdata  (m_if[i].wdata),
+      .wstrb  (m_if[i].wstrb),
+      .wlast  (m_if[i].wlast),
+      .wuser  (m_if[i].wuser),
+      .bvalid (m_if[i].bvalid),
+      .bready (m_if[i].bready),
+      .bid    (m_if[i].bid),
+      .bresp  (m_if[i].bresp),
+      .arvalid(m_if[i].arvalid),
+      .arready(m_if[i].arready),
+      .arid   (m_if[i].arid),
+      .araddr (m_if[i].araddr),
+      .arlen  (m_if[i].arlen),
+      .arsize (m_if[i].arsize),
+      .arburst(m_if[i].arburst),
+      .arlock (m_if[i].arlock),
+      .arcache(m_if[i].arcache),
+      .arprot (m_if[i].arprot),
+      .arqos  (m_if[i].arqos),
+      .aruser (m_if[i].aruser),
+      .rvalid (m_if[i].rvalid),
+      .rready (m_if[i].rready),
+      .rid    (m_if[i].rid),
+      .rdata  (m_if[i].rdata),
+      .rresp  (m_if[i].rresp),
+      .rlast  (m_if[i].rlast)
+    );
+  end
+  axl_apb_checker u_apb_chk (
+    .pclk   (apb_if.pclk),
+    .presetn(apb_if.presetn),
+    .psel   (apb_if.psel),
+    .penable(apb_if.penable),
+    .pwrite (apb_if.pwrite),
+    .paddr  (apb_if.paddr),
+    .pwdata (apb_if.pwdata),
+    .pstrb  (apb_if.pstrb),
+    .pprot  (apb_if.pprot),
+    .prdata (apb_if.prdata),
+    .pready (apb_if.pready),
+    .pslverr(apb_if.pslverr)
+  );
+
+  // Test selection
+  initial begin
+    string        test_name;
+    axl_env       env;
+    axl_test_base t;
+    #(0.1ns);
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      $display("TEST FAILED none: no +TEST=<name> given");
+      $finish;
+    end
+    env = new(s_vif, m_vif, apb_if);
+    t = null;
+    case (test_name)
+      "smoke": begin
+        axl_test_smoke x;
+        x = new(env);
+        t = x;
+      end
+      "rand_mixed": begin
+        axl_test_rand_mixed x;
+        x = new(env);
+        t = x;
+      end
+      "thrash": begin
+        axl_test_thrash x;
+        x = new(env);
+        t = x;
+      end
+      "reset_traffic": begin
+        axl_test_reset_traffic x;
+        x = new(env);
+        t = x;
+      end
+      "rand_init": begin
+        axl_test_rand_init x;
+        x = new(env);
+        t = x;
+      end
+      "err_fixed": begin
+        axl_test_err_fixed x;
+        x = new(env);
+        t = x;
+      end
+      "err_aperture": begin
+        axl_test_err_aperture x;
+        x = new(env);
+        t = x;
+      end
+      "err_dram": begin
+        axl_test_err_dram x;
+        x = new(env);
+        t = x;
+      end
+      "regs": begin
+        axl_test_regs x;
+        x = new(env);
+        t = x;
+      end
+      "err_log": begin
+        axl_test_err_log x;
+        x = new(env);
+        t = x;
+      end
+      "perf_latency": begin
+        axl_test_perf_latency x;
+        x = new(env);
+        t = x;
+      end
+      "perf_hit_bw": begin
+        axl_test_perf_hit_bw x;
+        x = new(env);
+        t = x;
+      end
+      "perf_miss_bw": begin
+        axl_test_perf_miss_bw x;
+        x = new(env);
+        t = x;
+      end
+      default: begin
+        $display("TEST FAILED %s: unknown test name", test_name);
+        $finish;
+      end
+    endcase
+    t.run();
+  end
+endmodule
