@@ -44,6 +44,10 @@ rtl/bank/axl_wmb.sv
 rtl/bank/axl_bank_rspq.sv
 rtl/bank/axl_bank_status.sv
 rtl/bank/axl_bank_excl.sv
+rtl/bank/axl_bank_pkg.sv
+rtl/bank/axl_bank_s0.sv
+rtl/bank/axl_bank_arrays.sv
+rtl/bank/axl_bank_s4.sv
 rtl/bank/axl_bank.sv
 rtl/mem/axl_mem_rd_path.sv
 rtl/mem/axl_mem_wr_path.sv

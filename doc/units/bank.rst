@@ -9,13 +9,21 @@ Interfaces chapter. Submodules (``rtl/bank``):
 ==========================  ====================================================================
 module                      function
 ==========================  ====================================================================
+``axl_bank_pkg``            package: operation kind and the operation record of S0 to S3
+``axl_bank_s0``             S0: input queue and credit return, age stamps, replay queue,
+                            arbiter, operation record of the winner
 ``axl_bank_s0_arb``         S0 fixed-priority arbiter with slot checks and starvation guard
+``axl_bank_arrays``         tag array, data array and PLRU with the S3 write and access
+                            selection (initialization walk, FILL, S3 operation, merge buffer
+                            drain)
 ``axl_tag_array``           1R1W tag RAM, all ways of a set in one word, a column per way
 ``axl_plru``                tree pseudo-LRU bits per set (flops), victim choice under a mask
 ``axl_bank_tag_check``      S2: tag SECDED check, compare, victim, decision
 ``axl_bank_hazard``         S2: set and line hazards, MSHR line table, eviction entry match
 ``axl_replay_q``            replay queue with age-ordered line match
 ``axl_data_array``          eight 72-bit single-port word columns, address {set, way}
+``axl_bank_s4``             S4: correction, merge, write merge buffer, response queues, victim
+                            line address, eviction buffer write with the merge re-check
 ``axl_bank_merge``          S4: SECDED correction, merge buffer forwarding, byte merge
 ``axl_wmb``                 write merge buffer
 ``axl_bank_rspq``           read data queue (line entries) and ack queue, with reservations
@@ -25,6 +33,10 @@ module                      function
 ``axl_mshr_file``           MSHR file (its own chapter)
 ``axl_evict_buf``           eviction buffer (its own chapter)
 ==========================  ====================================================================
+
+``axl_bank`` itself holds the stage registers and records (S1 to S4), the S2 decision (hazard,
+tag check, exclusive table and resource counts), the S3 MSHR allocation record and the S3 to S4
+record, and the MSHR file, eviction buffer and status instances.
 
 Pipeline
 --------
@@ -115,9 +127,11 @@ Operations
 * Write miss, allocating: MSHR with a WRITE target and the write's bytes; a whole-line write sets
   ``full_line`` (no refill). The ack comes at the FILL.
 * Write miss, not allocating (``alloc`` clear or no allowed way): write-back into the eviction
-  buffer, merged into an unissued entry of the same line, else a new entry (an entry is always
-  reserved, so a merge target issued between S2 and S4 falls back to a new entry); an issued
-  entry of the line found at S2 replays the write. Ack at S4.
+  buffer, merged into an unissued entry of the same line, else a new entry. S4 re-checks the
+  merge target (still valid, same line, not issued) in the cycle of the write; an entry is
+  always reserved at S2, so a target issued between S2 and S4 falls back to a new entry, which
+  the eviction buffer does not issue before the B of the older one. An issued entry of the line
+  found at S2 replays the write. Ack at S4.
 * Read miss, not allocating: MSHR with ``allocate`` clear (no victim, no tag write).
 * Access to a line with an MSHR (fill-pending way or MSHR line table): replay.
 * FWD: S3 reads the half through ``rd_idx_i``; S4 pushes it with ``rd_resp_o``.
@@ -164,7 +178,9 @@ after every older insert, so reads see older partial writes. A whole-word write 
 partial write to the same line still in S3/S4 replays, so no older merge buffer word can later
 overwrite it. A miss's refill is held by the MSHR file behind a valid eviction entry of the same
 line; the window before the entry is visible is covered by the set hazard (dirty victims) and
-the S3/S4 line check (write-backs).
+the S3/S4 line check (write-backs). Two write-backs of one line reach memory in order: the
+eviction buffer issues an entry only when no older entry of its line waits for its B (its
+chapter).
 
 Response reservation
 --------------------
@@ -221,10 +237,16 @@ Not implemented yet
 Verification
 ------------
 
-``dv/unit/bank/tb_axl_bank.sv`` drives the bank alone with a behavioural memory (random refill
-latency, WRAP beats, write-back data read through the port, B after a delay): random reads,
-whole-line, whole-word and partial writes, allocating or not, and prefetches over a few sets
-with more lines than ways, exclusive pairs, under random response and memory back-pressure.
+``dv/unit/bank/tb_axl_bank.sv`` (file list ``dv/unit/bank/files.f``) drives the bank alone
+with a behavioural memory (random refill latency, WRAP beats, write-back data read through the
+port, B after a delay): random reads, whole-line, whole-word and partial writes, allocating or
+not, and prefetches over a few sets with more lines than ways, exclusive pairs, under random
+response and memory back-pressure.
 Expected read data comes from a line model updated in issue order (exclusive reservations are
 modelled per line). It checks every half, response code and ack, and the unloaded hit latency
-(five edges from the input queue write to the response queue write). Run at Gateway, Controller and Midpoint with 20,000 operations per seed.
+(five edges from the input queue write to the response queue write), and reports how often a
+write-back merge fell back to a new entry at S4. Gateway by default, Controller and Midpoint
+with ``+define+AXL_CONTROLLER`` / ``+define+AXL_MIDPOINT`` (``files_controller.f``,
+``files_midpoint.f``); 4,000 operations by default (``+ops=N``), seed from ``+seed=N`` or
+``+SEED=N``. Run at the three points with seeds 1 to 3 (4,000 operations, each well under a
+second) and seeds 1 to 4 with 20,000 operations.

@@ -9,9 +9,10 @@ that of the Interfaces chapter (Bank-internal links, Eviction buffer).
 Entry contents
 --------------
 
-``valid``, ``issued`` (control, reset); ``la``, ``part``, 512 data bits, a 64-bit byte mask and a
-poison bit per 64-bit word (datapath, written with enables). ``valid_o``, ``la_o``,
-``issued_o`` and ``free_cnt_o`` are these registers; bits above ``num_wb`` are zero.
+``valid``, ``issued`` and ``wait`` (control, reset; ``wait`` is a mask over the other
+entries); ``la``, ``part``, 512 data bits, a 64-bit byte mask and a poison bit per 64-bit word
+(datapath, written with enables). ``valid_o``, ``la_o``, ``issued_o`` and ``free_cnt_o`` are
+these registers; bits above ``num_wb`` are zero.
 
 Writes
 ------
@@ -23,18 +24,54 @@ entry ``wr_merge_idx_i``, the mask is ORed in, a word fully covered by the new w
 new poison bit and a partly covered word keeps its poison (ORed with the new one). A merge is
 legal only into a valid entry whose ``issued_o`` is low in the cycle of the merge and that has
 the same line; an assertion checks it. A merge in the same cycle as the entry's write-back
-handshake is safe: the manager reads W beats from the following cycles on, so they carry the
-merged bytes. Because the entry may be issued between the bank's S2 check and the merge in S4,
-the bank must re-check ``issued_o`` in the merge cycle or keep the two apart (ordering rule 5).
+handshake is safe: the manager reads W beats only after its AW handshake, which is at least a
+cycle later, so they carry the merged bytes. The entry may be issued between the bank's S2
+check and the merge in S4; the bank re-checks ``valid_o``, ``la_o`` and ``issued_o`` of the
+merge target in the merge cycle and, if the target is issued, allocates a new entry instead
+(the entry it reserved at S2). That new entry is then held as described below.
 
 Write-back requests
 -------------------
 
 A queue of entry indices in allocation order (``axl_fifo``, ``num_wb`` deep) gives the oldest
-unissued entry; ``mem_wr_valid_o`` is "queue not empty" and ``mem_wr_o`` is its index, line and
-partition, all from registers. The handshake pops the queue and sets ``issued``. Write-backs
-therefore reach memory in allocation order, and two write-backs of one line cannot both be
-pending, since a second write of the line merges or replays.
+unissued entry; ``mem_wr_o`` is its index, line and partition, all from registers. The
+handshake pops the queue and sets ``issued``. Write-backs leave in allocation order.
+
+Two write-backs of one line (architecture, Ordering rules: they reach memory in order). The
+memory may reorder transactions with different IDs, and every entry has its own ID, so two
+write-backs of one line must never be outstanding together. They can meet: a non-allocating
+write that found an unissued entry of its line at S2 may find it issued at S4 and then takes a
+new entry. The buffer therefore holds the later one:
+
+* at allocation, ``wait`` of the new entry records every other valid entry of the same line
+  (compared against the registered ``la`` and ``valid``), leaving out an entry whose B frees it
+  in that same cycle;
+* each B clears its entry's bit in every ``wait`` mask;
+* ``mem_wr_valid_o`` is "queue not empty and the head's ``wait`` is empty".
+
+The recorded entries are older, so they are ahead in the queue: when the new entry reaches the
+head they are issued, and it is offered the cycle after the last of their B responses frees
+them. A head that waits also holds the younger entries behind it, so the order stays the
+allocation order; the hold lasts one write-back round trip and arises only from the two-cycle
+window above. ``mem_wr_valid_o``, once high, stays high until the handshake (``wait`` bits only
+clear). Merging into a held entry is allowed: its bytes go out in its own, later write-back.
+
+No window is left:
+
+* a write whose target is issued at S2 replays at S2 (the bank's rule); one issued between S2
+  and S4 takes a new entry, which is held; one issued in the merge cycle itself takes the merge,
+  which reaches the W beats;
+* writes of a line still in S3 or S4 are not yet visible in the buffer; the bank replays a
+  younger access to the line in S2 until they are: a non-allocating write-back by its line
+  hazard, a dirty victim by the set hazard (its tag was rewritten in S3), so each write sees the
+  entries of all earlier writes of its line;
+* the allocation compare uses the registered entries, which include every earlier write, since
+  there is at most one write a cycle;
+* an entry freed and allocated again is a new line; its old ``wait`` bits were cleared by its B
+  before its new allocation.
+
+Assertions check that no two issued entries hold one line and that the offered head's line has
+no issued entry.
 
 W beat read port
 ----------------
@@ -56,5 +93,15 @@ Assertions
 ----------
 
 No allocation while full; merge only into a valid, unissued entry of the same line; B only for
-an issued entry; the queue head is valid and unissued; order queue never overflows; free count in
-range; request payload stable while not taken; at most one allocation.
+an issued entry; the queue head is valid and unissued; no two issued entries of one line and no
+offer of a line that has an issued entry; order queue never overflows; free count in range;
+request payload stable while not taken; at most one allocation.
+
+Verification
+------------
+
+``dv/unit/miss/tb_axl_miss.sv`` (Gateway, and Controller with ``+define+AXL_CONTROLLER``) checks
+allocation order, payloads, merges, poison, W beats and B steering against its own model, and
+in the phase "same-line write-backs" allocates new entries for lines whose entry is issued: at
+every write-back handshake it fails if an older entry of the same line is still issued and
+unanswered, and it fails if no such entry was allocated.

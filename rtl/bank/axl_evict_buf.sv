@@ -4,10 +4,13 @@
 //            512 data bits, byte mask and a poison bit per 64-bit word. A write allocates the
 //            lowest free entry, or merges its bytes into a valid entry that is not yet issued.
 //            Entries are offered to the memory-side manager in allocation order; the AW
-//            handshake marks an entry issued (no more merges), its B response frees it. The
-//            manager reads W beats through a combinational (index, beat) port.
-// Latency  : an allocated entry is offered the cycle after the write; valid_o, la_o, issued_o
-//            and free_cnt_o are registers; an entry frees the cycle after its B response;
+//            handshake marks an entry issued (no more merges), its B response frees it. An entry
+//            is not offered while an older entry of its line is still valid (issued, B pending),
+//            so two write-backs of one line are never outstanding together. The manager reads W
+//            beats through a combinational (index, beat) port.
+// Latency  : an allocated entry is offered the cycle after the write, or the cycle after the
+//            B response of the last older entry of its line; valid_o, la_o, issued_o and
+//            free_cnt_o are registers; an entry frees the cycle after its B response;
 //            wb_err_valid_o follows an error B response by one cycle.
 // Handshake: mem_wr valid/ready, valid and payload from the order queue head registers;
 //            wr_valid_i, wb_resp_valid_i one-cycle pulses (always accepted). The bank reserves
@@ -177,7 +180,48 @@ module axl_evict_buf
     .count_o(unused_ord_count)
   );
 
-  assign mem_wr_valid_o = !ord_empty;
+  // ---------------------------------------------------------------------------------------------
+  // Write-back order of one line: a new entry records the older entries of its line that are
+  // still valid (they are ahead of it in the order queue, so by the time it reaches the head
+  // they are issued and wait for B). The head is not offered until their B responses have freed
+  // them, so the memory never holds two write-backs of one line that it could reorder. An entry
+  // freed in the cycle of the allocation is not recorded.
+  // ---------------------------------------------------------------------------------------------
+  wb_vec_t              same_line;
+  wb_vec_t [NumWb-1:0]  wait_q;
+  wb_vec_t [NumWb-1:0]  wait_d;
+  logic                 head_wait;
+
+  always_comb begin : line_match
+    for (int j = 0; j < NumWb; j++) begin
+      same_line[j] = valid_q[j] && !resp_oh[j] && (la_q[j] == wr_la_i);
+    end
+  end
+
+  always_comb begin : wait_next
+    for (int i = 0; i < NumWb; i++) begin
+      wait_d[i] = alloc_oh[i] ? same_line : (wait_q[i] & ~resp_oh);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : wait_regs
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      wait_q <= wait_d;
+    end
+  end
+
+  always_comb begin : head_wait_mux
+    head_wait = |wait_q[0];
+    for (int i = 1; i < NumWb; i++) begin
+      if (ord_head == IdxW'(i)) begin
+        head_wait = |wait_q[i];
+      end
+    end
+  end
+
+  assign mem_wr_valid_o = !ord_empty && !head_wait;
   assign wr_hs          = mem_wr_valid_o && mem_wr_ready_i;
 
   always_comb begin : wr_payload
@@ -306,12 +350,24 @@ module axl_evict_buf
   logic merge_ok;
   logic resp_ok;
   logic head_ok;
+  logic head_line_free;   // no issued entry holds the line of the head
+  logic issued_unique;    // no two issued entries hold one line
 
   always_comb begin : chk_terms
-    merge_ok = 1'b0;
-    resp_ok  = 1'b0;
-    head_ok  = 1'b0;
+    merge_ok       = 1'b0;
+    resp_ok        = 1'b0;
+    head_ok        = 1'b0;
+    head_line_free = 1'b1;
+    issued_unique  = 1'b1;
     for (int i = 0; i < NumWb; i++) begin
+      if (valid_q[i] && issued_q[i] && (la_q[i] == mem_wr_o.la)) begin
+        head_line_free = 1'b0;
+      end
+      for (int j = i + 1; j < NumWb; j++) begin
+        if (issued_q[i] && issued_q[j] && (la_q[i] == la_q[j])) begin
+          issued_unique = 1'b0;
+        end
+      end
       if (wr_merge_idx_i == AXL_WB_IDX_W'(i)) begin
         merge_ok = valid_q[i] && !issued_q[i] && (la_q[i] == wr_la_i);
       end
@@ -329,6 +385,8 @@ module axl_evict_buf
   `AXL_ASSERT(a_resp_issued, wb_resp_valid_i |-> resp_ok, clk_i, rst_ni)
   `AXL_ASSERT(a_head_unissued, mem_wr_valid_o |-> head_ok, clk_i, rst_ni)
   `AXL_ASSERT(a_order_room, do_alloc |-> !ord_full, clk_i, rst_ni)
+  `AXL_ASSERT(a_issue_line_free, mem_wr_valid_o |-> head_line_free, clk_i, rst_ni)
+  `AXL_ASSERT(a_issued_unique, issued_unique, clk_i, rst_ni)
   `AXL_ASSERT(a_free_cnt_range, free_cnt_q <= NumWbCnt, clk_i, rst_ni)
   `AXL_ASSERT(a_wr_stable, mem_wr_valid_o && !mem_wr_ready_i |=> mem_wr_valid_o && $stable(mem_wr_o
                                                                                             ),

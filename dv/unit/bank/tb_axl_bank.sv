@@ -8,6 +8,8 @@
 //            latency in WRAP order and answers write-backs. Also measures the unloaded hit
 //            latency: five edges from the edge that writes the input queue to the edge that
 //            writes the response queue (rdata_valid_o high after it).
+// Preset: Gateway, or Controller / Midpoint with +define+AXL_CONTROLLER / +define+AXL_MIDPOINT.
+// Plusargs: +ops=N (default 4000), +seed=N or +SEED=N (default 1), +trace.
 // Prints one TEST PASSED / TEST FAILED line; a watchdog fails a hang.
 // -----------------------------------------------------------------------------------------------
 `timescale 1ns / 1ps
@@ -15,18 +17,24 @@
 module tb_axl_bank;
   import axl_pkg::*;
 
-  parameter string Preset  = "gateway";
+`ifdef AXL_CONTROLLER
+  parameter string Preset = "controller";
+`elsif AXL_MIDPOINT
+  parameter string Preset = "midpoint";
+`else
+  parameter string Preset = "gateway";
+`endif
   int NumOps = 4000;  // +ops=N
   int Seed   = 1;     // +seed=N
   localparam axl_cfg_t Cfg = axl_preset(Preset);
-  localparam int unsigned BankIdx  = (Cfg.num_banks > 1) ? 1 : 0;
+  localparam int unsigned BankIdx = (Cfg.num_banks > 1) ? 1 : 0;
   localparam int unsigned BankBits = axl_bank_bits(Cfg);
-  localparam int unsigned SetBits  = axl_set_bits(Cfg);
-  localparam int unsigned MW       = Cfg.mem_data_w;
-  localparam int unsigned Beats    = AXL_LINE_W / MW;
+  localparam int unsigned SetBits = axl_set_bits(Cfg);
+  localparam int unsigned MW = Cfg.mem_data_w;
+  localparam int unsigned Beats = AXL_LINE_W / MW;
   localparam int unsigned NumLines = 3 * (Cfg.num_ways + Cfg.num_ways / 2);
-  localparam int          HitLatency = 5;  // input queue write edge to response queue write edge
-  localparam longint      Watchdog = 400000;
+  localparam int HitLatency = 5;  // input queue write edge to response queue write edge
+  localparam longint Watchdog = 400000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -65,23 +73,60 @@ module tb_axl_bank;
   axl_err_evt_t err;
   logic evt_hit, evt_miss, evt_evict;
 
-  axl_bank #(.Cfg(Cfg), .BankIdx(BankIdx)) dut (
-    .clk_i(clk), .rst_ni(rst_n), .cfg_i(cfg), .init_done_o(init_done), .valid_any_o(valid_any),
-    .req_valid_i(req_valid), .req_i(req), .req_wline_i(req_wline), .req_credit_o(req_credit),
-    .rdata_valid_o(rdata_valid), .rdata_o(rdata), .rdata_ready_i(rdata_ready),
-    .wack_valid_o(wack_valid), .wack_o(wack), .wack_ready_i(wack_ready),
-    .mem_rd_valid_o(mem_rd_valid), .mem_rd_o(mem_rd), .mem_rd_ready_i(mem_rd_ready),
-    .fill_valid_i(fill_valid), .fill_hdr_i(fill_hdr), .fill_data_i(fill_data),
-    .mem_wr_valid_o(mem_wr_valid), .mem_wr_o(mem_wr), .mem_wr_ready_i(mem_wr_ready),
-    .wb_rd_idx_i(wb_rd_idx), .wb_rd_beat_i(wb_rd_beat), .wb_rd_data_o(wb_rd_data),
-    .wb_rd_strb_o(wb_rd_strb), .wb_rd_poison_o(wb_rd_poison),
-    .wb_resp_valid_i(wb_resp_valid), .wb_resp_i(wb_resp),
-    .pf_req_valid_i(pf_req_valid), .pf_req_i(pf_req), .pf_req_ready_o(pf_req_ready),
-    .pf_evt_valid_o(pf_evt_valid), .pf_evt_o(pf_evt), .pf_pause_o(pf_pause),
-    .mnt_valid_i(1'b0), .mnt_op_i('0), .mnt_ready_o(mnt_ready), .mnt_done_o(mnt_done),
-    .scrub_valid_i(1'b0), .scrub_i('0), .scrub_ready_o(scrub_ready),
-    .err_valid_o(err_valid), .err_o(err), .evt_hit_o(evt_hit), .evt_miss_o(evt_miss),
-    .evt_evict_o(evt_evict));
+  axl_bank #(
+    .Cfg(Cfg),
+    .BankIdx(BankIdx)
+  ) dut (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .cfg_i(cfg),
+    .init_done_o(init_done),
+    .valid_any_o(valid_any),
+    .req_valid_i(req_valid),
+    .req_i(req),
+    .req_wline_i(req_wline),
+    .req_credit_o(req_credit),
+    .rdata_valid_o(rdata_valid),
+    .rdata_o(rdata),
+    .rdata_ready_i(rdata_ready),
+    .wack_valid_o(wack_valid),
+    .wack_o(wack),
+    .wack_ready_i(wack_ready),
+    .mem_rd_valid_o(mem_rd_valid),
+    .mem_rd_o(mem_rd),
+    .mem_rd_ready_i(mem_rd_ready),
+    .fill_valid_i(fill_valid),
+    .fill_hdr_i(fill_hdr),
+    .fill_data_i(fill_data),
+    .mem_wr_valid_o(mem_wr_valid),
+    .mem_wr_o(mem_wr),
+    .mem_wr_ready_i(mem_wr_ready),
+    .wb_rd_idx_i(wb_rd_idx),
+    .wb_rd_beat_i(wb_rd_beat),
+    .wb_rd_data_o(wb_rd_data),
+    .wb_rd_strb_o(wb_rd_strb),
+    .wb_rd_poison_o(wb_rd_poison),
+    .wb_resp_valid_i(wb_resp_valid),
+    .wb_resp_i(wb_resp),
+    .pf_req_valid_i(pf_req_valid),
+    .pf_req_i(pf_req),
+    .pf_req_ready_o(pf_req_ready),
+    .pf_evt_valid_o(pf_evt_valid),
+    .pf_evt_o(pf_evt),
+    .pf_pause_o(pf_pause),
+    .mnt_valid_i(1'b0),
+    .mnt_op_i('0),
+    .mnt_ready_o(mnt_ready),
+    .mnt_done_o(mnt_done),
+    .scrub_valid_i(1'b0),
+    .scrub_i('0),
+    .scrub_ready_o(scrub_ready),
+    .err_valid_o(err_valid),
+    .err_o(err),
+    .evt_hit_o(evt_hit),
+    .evt_miss_o(evt_miss),
+    .evt_evict_o(evt_evict)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Reference: memory contents and the line model (state after every issued write)
@@ -94,7 +139,7 @@ module tb_axl_bank;
 
   function automatic logic [AXL_LINE_W-1:0] init_line(logic [AXL_LA_W-1:0] la);
     logic [AXL_LINE_W-1:0] l;
-    for (int w = 0; w < 16; w++) l[32*w +: 32] = 32'h9E37_79B9 * (la[31:0] + 32'(w)) ^ 32'(w);
+    for (int w = 0; w < 16; w++) l[32*w+:32] = 32'h9E37_79B9 * (la[31:0] + 32'(w)) ^ 32'(w);
     return l;
   endfunction
 
@@ -135,52 +180,69 @@ module tb_axl_bank;
   int issued = 0, rd_done = 0, wr_done = 0, n_rd = 0, n_wr = 0;
 
   // Response checks
-  always @(posedge clk) if (rst_n) begin
-    if (rdata_valid && rdata_ready) begin
-      int p, s;
-      p = rdata.port; s = rdata.rob_slot;
-      if (!rd_busy[p][s]) begin
-        $display("ERROR %0d: read data for idle tag %0d/%0d", cyc, p, s); errors++;
-      end else begin
-        if (rd_got[p][s][rdata.half]) begin
-          $display("ERROR %0d: half %0d twice for %0d/%0d", cyc, rdata.half, p, s); errors++;
+  always @(posedge clk)
+    if (rst_n) begin
+      if (rdata_valid && rdata_ready) begin
+        int p, s;
+        p = rdata.port;
+        s = rdata.rob_slot;
+        if (!rd_busy[p][s]) begin
+          $display("ERROR %0d: read data for idle tag %0d/%0d", cyc, p, s);
+          errors++;
+        end else begin
+          if (rd_got[p][s][rdata.half]) begin
+            $display("ERROR %0d: half %0d twice for %0d/%0d", cyc, rdata.half, p, s);
+            errors++;
+          end
+          rd_got[p][s][rdata.half] = 1'b1;
+          if (rdata.resp != AXL_RESP_OKAY) begin
+            $display("ERROR %0d: read resp %0d", cyc, rdata.resp);
+            errors++;
+          end
+          if (rdata.data != rd_exp[p][s][AXL_HALF_W*rdata.half+:AXL_HALF_W]) begin
+            $display("ERROR %0d: read data mismatch tag %0d/%0d half %0d\n got %h\n exp %h", cyc, p,
+                     s, rdata.half, rdata.data, rd_exp[p][s][AXL_HALF_W*rdata.half+:AXL_HALF_W]);
+            errors++;
+          end
+          if (&rd_got[p][s]) begin
+            rd_busy[p][s] = 1'b0;
+            rd_done++;
+          end
         end
-        rd_got[p][s][rdata.half] = 1'b1;
-        if (rdata.resp != AXL_RESP_OKAY) begin
-          $display("ERROR %0d: read resp %0d", cyc, rdata.resp); errors++;
-        end
-        if (rdata.data != rd_exp[p][s][AXL_HALF_W*rdata.half +: AXL_HALF_W]) begin
-          $display("ERROR %0d: read data mismatch tag %0d/%0d half %0d\n got %h\n exp %h", cyc,
-                   p, s, rdata.half, rdata.data, rd_exp[p][s][AXL_HALF_W*rdata.half +: AXL_HALF_W]);
+      end
+      if (wack_valid && wack_ready) begin
+        if (!wr_busy[wack.port][wack.wtrk]) begin
+          $display("ERROR %0d: ack for idle tag", cyc);
           errors++;
         end
-        if (&rd_got[p][s]) begin
-          rd_busy[p][s] = 1'b0; rd_done++;
+        if (wack.resp != wr_exp_resp[wack.port][wack.wtrk]) begin
+          $display("ERROR %0d: write resp %0d expected %0d", cyc, wack.resp,
+                   wr_exp_resp[wack.port][wack.wtrk]);
+          errors++;
         end
+        wr_busy[wack.port][wack.wtrk] = 1'b0;
+        wr_done++;
+      end
+      if (err_valid) begin
+        $display("ERROR %0d: unexpected error event kind %0d", cyc, err.kind);
+        errors++;
       end
     end
-    if (wack_valid && wack_ready) begin
-      if (!wr_busy[wack.port][wack.wtrk]) begin
-        $display("ERROR %0d: ack for idle tag", cyc); errors++;
-      end
-      if (wack.resp != wr_exp_resp[wack.port][wack.wtrk]) begin
-        $display("ERROR %0d: write resp %0d expected %0d", cyc, wack.resp,
-                 wr_exp_resp[wack.port][wack.wtrk]); errors++;
-      end
-      wr_busy[wack.port][wack.wtrk] = 1'b0; wr_done++;
-    end
-    if (err_valid) begin
-      $display("ERROR %0d: unexpected error event kind %0d", cyc, err.kind); errors++;
-    end
-  end
 
   // ---------------------------------------------------------------------------------------------
   // Memory: refills with random latency, one beat a cycle; write-backs read and answered
   // ---------------------------------------------------------------------------------------------
-  typedef struct { longint t; axl_mem_rd_t r; logic [AXL_LINE_W-1:0] line; } fill_job_t;
+  typedef struct {
+    longint t;
+    axl_mem_rd_t r;
+    logic [AXL_LINE_W-1:0] line;
+  } fill_job_t;
   fill_job_t fills[$];
   int fill_beat = 0;
-  typedef struct { longint t; logic [AXL_WB_IDX_W-1:0] wb; } b_job_t;
+  typedef struct {
+    longint t;
+    logic [AXL_WB_IDX_W-1:0] wb;
+  } b_job_t;
   b_job_t bq[$];
   int wb_beat = -1;
   axl_mem_wr_t wb_cur;
@@ -213,7 +275,8 @@ module tb_axl_bank;
         fill_data          <= fills[0].line[MW*b +: MW];
         fill_beat++;
         if (fill_beat == Beats) begin
-          fill_beat = 0; void'(fills.pop_front());
+          fill_beat = 0;
+          void'(fills.pop_front());
         end
       end
       // write-back data beats, read through the combinational port
@@ -221,16 +284,18 @@ module tb_axl_bank;
         logic [AXL_LINE_W-1:0] l;
         l = mem_get(wb_cur.la);
         for (int i = 0; i < int'(MW / 8); i++) begin
-          if (wb_rd_strb[i]) l[MW*wb_beat + 8*i +: 8] = wb_rd_data[8*i +: 8];
+          if (wb_rd_strb[i]) l[MW*wb_beat+8*i+:8] = wb_rd_data[8*i+:8];
         end
         if (wb_rd_poison) begin
-          $display("ERROR %0d: poisoned write-back", cyc); errors++;
+          $display("ERROR %0d: poisoned write-back", cyc);
+          errors++;
         end
         mem[wb_cur.la] = l;
         wb_beat++;
         if (wb_beat == Beats) begin
           b_job_t bj;
-          bj.t = cyc + $urandom_range(10, 2); bj.wb = wb_cur.wb;
+          bj.t = cyc + $urandom_range(10, 2);
+          bj.wb = wb_cur.wb;
           bq.push_back(bj);
           wb_beat = -1;
         end
@@ -259,7 +324,9 @@ module tb_axl_bank;
     @(negedge clk);
     while (credits == 0) @(negedge clk);
     credits--;
-    req = r; req_wline = wl; req_valid = 1'b1;
+    req = r;
+    req_wline = wl;
+    req_valid = 1'b1;
     @(negedge clk);
     req_valid = 1'b0;
   endtask
@@ -267,31 +334,45 @@ module tb_axl_bank;
   task automatic issue_read(logic [AXL_LA_W-1:0] la, logic alloc, output int p, output int s,
                             input bit excl = 0, input int slot = 0, input int xp = 0);
     axl_req_t r;
-    do begin p = excl ? xp : $urandom_range(Cfg.num_ports - 1); s = $urandom_range(31); end
-    while (rd_busy[p][s]);
-    rd_busy[p][s] = 1'b1; rd_got[p][s] = '0; rd_exp[p][s] = model_get(la);
-    r = '0; r.op = AXL_OP_READ; r.la = la; r.port = 2'(p); r.rob_slot = 5'(s);
-    r.offset = 6'($urandom_range(63)); r.alloc = alloc; r.part = 3'($urandom_range(7));
-    r.excl = excl; r.excl_slot = 3'(slot);
+    do begin
+      p = excl ? xp : $urandom_range(Cfg.num_ports - 1);
+      s = $urandom_range(31);
+    end while (rd_busy[p][s]);
+    rd_busy[p][s] = 1'b1;
+    rd_got[p][s] = '0;
+    rd_exp[p][s] = model_get(la);
+    r = '0;
+    r.op = AXL_OP_READ;
+    r.la = la;
+    r.port = 2'(p);
+    r.rob_slot = 5'(s);
+    r.offset = 6'($urandom_range(63));
+    r.alloc = alloc;
+    r.part = 3'($urandom_range(7));
+    r.excl = excl;
+    r.excl_slot = 3'(slot);
     if (excl) begin
-      resv_valid[p][slot] = 1'b1; resv_la[p][slot] = la;
+      resv_valid[p][slot] = 1'b1;
+      resv_la[p][slot] = la;
     end
     n_rd++;
     if ($test$plusargs("trace")) $display("%0d issue read %0d/%0d la %h", cyc, p, s, la);
     send(r, '0);
   endtask
 
-  task automatic issue_write(logic [AXL_LA_W-1:0] la, logic alloc, int shape,
-                             input bit excl = 0, input int xp = 0, input int slot = 0);
+  task automatic issue_write(logic [AXL_LA_W-1:0] la, logic alloc, int shape, input bit excl = 0,
+                             input int xp = 0, input int slot = 0);
     axl_req_t r;
     axl_wline_t wl;
     logic [AXL_LINE_W-1:0] l;
     int p, t;
-    do begin p = excl ? xp : $urandom_range(Cfg.num_ports - 1); t = $urandom_range(15); end
-    while (wr_busy[p][t]);
+    do begin
+      p = excl ? xp : $urandom_range(Cfg.num_ports - 1);
+      t = $urandom_range(15);
+    end while (wr_busy[p][t]);
     wr_busy[p][t] = 1'b1;
     wr_exp_resp[p][t] = AXL_RESP_OKAY;
-    for (int w = 0; w < 16; w++) wl.data[32*w +: 32] = $urandom;
+    for (int w = 0; w < 16; w++) wl.data[32*w+:32] = $urandom;
     case (shape)
       0: wl.mask = '1;                                           // whole line
       1: for (int w = 0; w < 8; w++) wl.mask[8*w +: 8] = {8{$urandom_range(1)}};  // words
@@ -302,13 +383,20 @@ module tb_axl_bank;
     if (!excl || (resv_valid[p][slot] && resv_la[p][slot] == la)) begin
       if (excl) wr_exp_resp[p][t] = AXL_RESP_EXOKAY;
       l = model_get(la);
-      for (int b = 0; b < 64; b++) if (wl.mask[b]) l[8*b +: 8] = wl.data[8*b +: 8];
+      for (int b = 0; b < 64; b++) if (wl.mask[b]) l[8*b+:8] = wl.data[8*b+:8];
       model[la] = l;
-      for (int q = 0; q < 4; q++) for (int e = 0; e < 8; e++)
-        if (resv_valid[q][e] && resv_la[q][e] == la) resv_valid[q][e] = 1'b0;
+      for (int q = 0; q < 4; q++)
+      for (int e = 0; e < 8; e++)
+      if (resv_valid[q][e] && resv_la[q][e] == la) resv_valid[q][e] = 1'b0;
     end
-    r = '0; r.op = AXL_OP_WRITE; r.la = la; r.port = 2'(p); r.wtrk = 4'(t); r.alloc = alloc;
-    r.excl = excl; r.excl_slot = 3'(slot);
+    r = '0;
+    r.op = AXL_OP_WRITE;
+    r.la = la;
+    r.port = 2'(p);
+    r.wtrk = 4'(t);
+    r.alloc = alloc;
+    r.excl = excl;
+    r.excl_slot = 3'(slot);
     r.part = 3'($urandom_range(7));
     n_wr++;
     send(r, wl);
@@ -319,14 +407,21 @@ module tb_axl_bank;
     longint t0, lat;
     void'($value$plusargs("ops=%d", NumOps));
     void'($value$plusargs("seed=%d", Seed));
+    void'($value$plusargs("SEED=%d", Seed));
+    $display("tb_axl_bank: preset %s, %0d operations, seed %0d", Preset, NumOps, Seed);
     void'($urandom(Seed));
     cfg = '0;
     cfg.hash_mask[0] = AXL_HASH_MASK0_RST;
     cfg.hash_mask[1] = AXL_HASH_MASK1_RST;
     for (int i = 0; i < 8; i++) cfg.part_way_mask[i] = '1;
     cfg.pf_mshr_reserve = 2;
-    req_valid = 1'b0; req = '0; req_wline = '0; pf_req_valid = 1'b0; pf_req = '0;
-    rdata_ready = 1'b1; wack_ready = 1'b1;
+    req_valid = 1'b0;
+    req = '0;
+    req_wline = '0;
+    pf_req_valid = 1'b0;
+    pf_req = '0;
+    rdata_ready = 1'b1;
+    wack_ready = 1'b1;
     credits = AXL_BANK_IQ_DEPTH;
     for (int i = 0; i < NumLines; i++) lines[i] = make_la(i % 3, 5 + i / 3);
     repeat (5) @(posedge clk);
@@ -341,7 +436,8 @@ module tb_axl_bank;
     while (!rdata_valid) @(negedge clk);
     lat = cyc - t0;
     if (lat != HitLatency) begin
-      $display("ERROR: hit latency %0d cycles, expected %0d", lat, HitLatency); errors++;
+      $display("ERROR: hit latency %0d cycles, expected %0d", lat, HitLatency);
+      errors++;
     end else begin
       $display("hit latency in the bank: %0d cycles", lat);
     end
@@ -362,8 +458,7 @@ module tb_axl_bank;
             j = $urandom_range(8 * Cfg.num_ports - 1);
             if (k < 55) issue_read(lines[j], 1'b1, p, s, 1, j % 8, j / 8);
             else issue_write(lines[j], 1'b1, $urandom_range(2), 1, j / 8, j % 8);
-          end
-          else issue_write(la, $urandom_range(9) != 0, $urandom_range(2));
+          end else issue_write(la, $urandom_range(9) != 0, $urandom_range(2));
           if ($urandom_range(9) == 0) repeat ($urandom_range(5)) @(posedge clk);
         end
       end
@@ -378,7 +473,8 @@ module tb_axl_bank;
             pf_req.part  <= 3'($urandom_range(7));
           end
         end
-        rdata_ready <= 1'b1; wack_ready <= 1'b1;
+        rdata_ready <= 1'b1;
+        wack_ready <= 1'b1;
         @(posedge clk);
         while (pf_req_valid && !pf_req_ready) @(posedge clk);
         pf_req_valid <= 1'b0;
@@ -395,35 +491,59 @@ module tb_axl_bank;
   initial begin
     #(2 * Watchdog);
     $display("state: rq %0d iq_empty %0d mshr_free %0d rd_slot %0d ack_slot %0d mop %0d %0d",
-             dut.rq_count, dut.iq_empty, dut.mshr_free_cnt, dut.rd_slot, dut.ack_slot,
+             dut.u_s0.rq_count, dut.u_s0.iq_empty, dut.mshr_free_cnt, dut.rd_slot, dut.ack_slot,
              dut.mop_valid, dut.wb_free_cnt);
-    for (int p = 0; p < 4; p++) for (int q = 0; q < 32; q++) if (rd_busy[p][q])
-      $display("outstanding read %0d/%0d got %b", p, q, rd_got[p][q]);
-    $display("rq head la %h op %0d; wmb free %0d; s2 %0d", dut.rq_head_req.la, dut.rq_head_req.op,
-             dut.wmb_free, dut.s2_op_q.kind);
-    $display("TEST FAILED (watchdog: reads %0d/%0d writes %0d/%0d)", rd_done, n_rd, wr_done,
-             n_wr);
+    for (int p = 0; p < 4; p++)
+    for (int q = 0; q < 32; q++)
+    if (rd_busy[p][q]) $display("outstanding read %0d/%0d got %b", p, q, rd_got[p][q]);
+    $display("rq head la %h op %0d; wmb free %0d; s2 %0d", dut.u_s0.rq_head_req.la,
+             dut.u_s0.rq_head_req.op, dut.wmb_free, dut.s2_op_q.kind);
+    $display("TEST FAILED (watchdog: reads %0d/%0d writes %0d/%0d)", rd_done, n_rd, wr_done, n_wr);
     $finish;
   end
 
   // counters of interest
-  int n_hit = 0, n_miss = 0, n_evict = 0, n_exokay = 0;
-  always @(posedge clk) if (rst_n) begin
-    n_exokay += int'(wack_valid && wack_ready && wack.resp == AXL_RESP_EXOKAY);
-    n_hit += int'(evt_hit); n_miss += int'(evt_miss); n_evict += int'(evt_evict);
-  end
-  always @(posedge clk) if ($test$plusargs("trace") && dut.s2_op_q.kind != 0)
-    $display("%0d S2 kind %0d op %0d la %h rep %0d sh %0d lh %0d hit %0d alloc %0d wbw %0d",
-             cyc, dut.s2_op_q.kind, dut.s2_op_q.req.op, dut.s2_op_q.req.la, dut.s2_dec.replay,
-             dut.set_hazard, dut.line_hazard, dut.s2_dec.evt_hit, dut.s2_dec.alloc,
-             dut.s2_dec.wb_write);
-  always @(posedge clk) if ($test$plusargs("trace") && rst_n) begin
-    if (req_valid) $display("%0d IQ push op %0d la %h", cyc, req.op, req.la);
-    if (dut.gnt_dem)
-      $display("%0d IQ pop op %0d la %h", cyc, dut.iq_head.req.op, dut.iq_head.req.la);
-    if (dut.gnt_rq) $display("%0d RQ pop la %h", cyc, dut.rq_head_req.la);
-  end
-  final $display("hits %0d misses %0d dirty evictions %0d exclusive successes %0d", n_hit,
-                 n_miss, n_evict, n_exokay);
+  int n_hit = 0, n_miss = 0, n_evict = 0, n_exokay = 0, n_merge_new = 0;
+  always @(posedge clk)
+    if (rst_n) begin
+      // a write-back that found an unissued entry at S2 but takes a new entry at S4
+      n_merge_new += int'(dut.wb_wr && dut.s4_q.wb_write && dut.s4_q.wb_merge && !dut.wb_wr_merge);
+      n_exokay += int'(wack_valid && wack_ready && wack.resp == AXL_RESP_EXOKAY);
+      n_hit += int'(evt_hit);
+      n_miss += int'(evt_miss);
+      n_evict += int'(evt_evict);
+    end
+  always @(posedge clk)
+    if ($test$plusargs("trace") && dut.s2_op_q.kind != 0)
+      $display(
+        "%0d S2 kind %0d op %0d la %h rep %0d sh %0d lh %0d hit %0d alloc %0d wbw %0d",
+        cyc,
+        dut.s2_op_q.kind,
+        dut.s2_op_q.req.op,
+        dut.s2_op_q.req.la,
+        dut.s2_dec.replay,
+        dut.set_hazard,
+        dut.line_hazard,
+        dut.s2_dec.evt_hit,
+        dut.s2_dec.alloc,
+        dut.s2_dec.wb_write
+      );
+  always @(posedge clk)
+    if ($test$plusargs("trace") && rst_n) begin
+      if (req_valid) $display("%0d IQ push op %0d la %h", cyc, req.op, req.la);
+      if (dut.u_s0.gnt_dem)
+        $display("%0d IQ pop op %0d la %h", cyc, dut.u_s0.iq_head.req.op, dut.u_s0.iq_head.req.la);
+      if (dut.u_s0.gnt_rq) $display("%0d RQ pop la %h", cyc, dut.u_s0.rq_head_req.la);
+    end
+  final
+    $display(
+      "hits %0d misses %0d dirty evictions %0d exclusive successes %0d",
+      n_hit,
+      n_miss,
+      n_evict,
+      n_exokay,
+      "; merges that took a new entry %0d",
+      n_merge_new
+    );
 
 endmodule

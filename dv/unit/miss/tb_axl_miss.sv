@@ -5,13 +5,20 @@
 // write-backs and merges) and the memory (random latency, reordering and interleaving across
 // IDs, backpressure, error responses on chosen lines). Expected values come from the test's own
 // model of memory, MSHR entries and eviction entries, written from the specification.
-// Phases: random traffic, then a read stream and a write stream that measure beats per cycle.
+// Phases: random traffic; write-backs to lines whose entry is already issued (a second entry of
+// the line must not be issued before the B of the first); then a read stream and a write stream
+// that measure beats per cycle.
 // Inputs are driven at the falling edge; handshakes are evaluated just before the rising edge.
+// Gateway, or Controller (one bank, two eviction entries) with +define+AXL_CONTROLLER.
 // -----------------------------------------------------------------------------------------------
 module tb_axl_miss;
   import axl_pkg::*;
 
+`ifdef AXL_CONTROLLER
+  parameter string Preset = "controller";
+`else
   parameter string Preset = "gateway";
+`endif
 
   localparam axl_cfg_t Cfg = axl_preset(Preset);
   localparam int Bpm = int'(axl_banks_per_mport(Cfg));
@@ -317,6 +324,7 @@ module tb_axl_miss;
 
   // knobs of the current phase
   int p_alloc, p_evict, p_op_ready, p_arready, p_awready, p_wready, p_rvalid, p_bvalid;
+  int p_same;  // write-backs aimed at a line with a live entry, issued or not
   int lat_min, lat_max;
   int          allocs_left [Bpm];
   int          evicts_left [Bpm];
@@ -331,6 +339,7 @@ module tb_axl_miss;
   // statistics
   int n_alloc, n_fill, n_fwd, n_ar, n_rbeat, n_ev_alloc, n_ev_merge, n_aw, n_wbeat;
   int n_b, n_b_err, n_fill_err, n_wait_hit, n_poison_beats;
+  int n_same_line;  // entries allocated while an issued entry of their line waited for B
   longint r_first, r_last, r_cnt, w_first, w_last, w_cnt;
   bit measure;
 
@@ -406,6 +415,20 @@ module tb_axl_miss;
   function automatic int la_ev_idx(int b, bit [33:0] la);  // live entry of the line, or -1
     for (int i = 0; i < NW; i++) if (em_live[b][i] && em_la[b][i] == la) return i;
     return -1;
+  endfunction
+
+  function automatic int la_ev_unissued(int b, bit [33:0] la);  // unissued entry, or -1
+    for (int i = 0; i < NW; i++) begin
+      if (em_live[b][i] && !em_issued[b][i] && em_la[b][i] == la) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit la_ev_issued(int b, bit [33:0] la, int skip);  // issued entry, not skip
+    for (int i = 0; i < NW; i++) begin
+      if (i != skip && em_live[b][i] && em_issued[b][i] && em_la[b][i] == la) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   task automatic fail(string msg);
@@ -543,8 +566,17 @@ module tb_axl_miss;
     cur_ev_la_valid[b] = 0;
     if (evicts_left[b] == 0 || !pct(p_evict)) return;
     found = 1'b0;
+    // Write again to a line whose entry is issued: the bank then takes a new entry (it can no
+    // longer merge), which must wait for the B of the issued one.
+    if (!stream_la && p_same > 0 && pct(p_same)) begin
+      e = rnd(NW);
+      if (em_live[b][e] && !la_mshr_live(b, em_la[b][e])) begin
+        la    = em_la[b][e];
+        found = 1'b1;
+      end
+    end
     // Often write again to a line that has an entry, to merge into it while it is unissued.
-    if (!stream_la && pct(30)) begin
+    if (!found && !stream_la && pct(30)) begin
       e = rnd(NW);
       if (em_live[b][e] && !em_issued[b][e] && !la_mshr_live(b, em_la[b][e])) begin
         la    = em_la[b][e];
@@ -558,11 +590,12 @@ module tb_axl_miss;
       if (!la_mshr_live(b, la)) found = 1'b1;
     end
     if (!found) return;
-    e = la_ev_idx(b, la);
+    e = la_ev_unissued(b, la);
     // A merge in the cycle the entry is issued is legal (W beats are read later); once
-    // issued_o is set the bank replays the write-back instead.
+    // issued_o is set the bank replays the write-back, or (phase with p_same) takes a new entry
+    // as it does when the entry was issued between its check and its write.
+    if (e < 0 && la_ev_idx(b, la) >= 0 && p_same == 0) return;
     if (e >= 0) begin
-      if (em_issued[b][e]) return;
       idx = e;
     end else begin
       idx = -1;
@@ -741,8 +774,9 @@ module tb_axl_miss;
         for (int w = 0; w < 8; w++) begin
           em_poison[b][i][w] = e_wr_poison[b][w] && (|e_wr_mask[b][8*w+:8]);
         end
-        em_ser[b][i]    = next_ser++;
-        ord[b][(ord_h[b] + ord_n[b]) % NW] = i;
+        em_ser[b][i] = next_ser++;
+        if (la_ev_issued(b, e_wr_la[b], i)) n_same_line++;
+        ord[b][(ord_h[b]+ord_n[b])%NW] = i;
         ord_n[b]++;
         n_ev_alloc++;
       end
@@ -757,6 +791,12 @@ module tb_axl_miss;
         ord_h[b] = (ord_h[b] + 1) % NW;
         ord_n[b]--;
       end
+      // two write-backs of one line are never outstanding together (the memory may reorder)
+      if (em_live[b][i] && la_ev_issued(b, em_la[b][i], i))
+        fail(
+          $sformatf(
+          "bank %0d entry %0d issued before the B of an older entry of line %h", b, i, em_la[b][i]
+          ));
       if (!em_live[b][i] || em_issued[b][i] || wr[b].la != em_la[b][i] ||
           wr[b].part != em_part[b][i])
         fail($sformatf("bank %0d write-back request payload of entry %0d", b, i));
@@ -1109,6 +1149,8 @@ module tb_axl_miss;
     r_cnt = 0;
     w_cnt = 0;
     stream_la = 1'b0;
+    p_same = 0;
+    n_same_line = 0;
     $display("tb_axl_miss: preset %s, %0d bank(s), %0d-bit manager port, %0d MSHRs, %0d entries",
              Preset, Bpm, MW, NM, NW);
     repeat (5) @(negedge clk);
@@ -1127,6 +1169,17 @@ module tb_axl_miss;
     lat_min = 2;
     lat_max = 80;
     run_phase("random", 1500, 1200);
+
+    // write-backs to lines with an issued entry: long B latency keeps entries issued, few
+    // refills (they must wait for both entries of their line)
+    p_alloc = 15;
+    p_evict = 50;
+    p_same = 60;
+    p_bvalid = 50;
+    lat_min = 20;
+    lat_max = 60;
+    run_phase("same-line write-backs", 100, 400);
+    p_same = 0;
 
     // read stream: no backpressure, fixed latency; R must run at about one beat a cycle
     p_alloc = 100;
@@ -1158,10 +1211,12 @@ module tb_axl_miss;
     $display("evictions %0d, merges %0d, AWs %0d, W beats %0d (%0d poisoned), Bs %0d (%0d error)",
              n_ev_alloc, n_ev_merge, n_aw, n_wbeat, n_poison_beats, n_b, n_b_err);
     $display("refills that waited for a write-back: %0d", n_wait_hit);
+    $display("entries allocated behind an issued entry of their line: %0d", n_same_line);
     $display("read stream: %0.3f R beats a cycle; write stream: %0.3f W beats a cycle", r_util,
              w_util);
     if (n_alloc != n_fill) fail("not every allocation was filled");
-    if (n_fill_err == 0 || n_b_err == 0 || n_wait_hit == 0 || n_poison_beats == 0)
+    if (n_fill_err == 0 || n_b_err == 0 || n_wait_hit == 0 || n_poison_beats == 0 ||
+        n_same_line == 0)
       fail("a required case was not exercised");
     // With two entries on one bank an entry is issued the cycle after it is written, so merges
     // are exercised only where AW backpressure can queue entries.

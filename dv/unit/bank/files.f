@@ -1,0 +1,34 @@
+// Bank pipeline unit test: paths relative to the repository root
++incdir+rtl/common
+rtl/pkg/axl_pkg.sv
+rtl/common/axl_fifo.sv
+rtl/common/axl_onehot_enc.sv
+rtl/common/axl_prio_enc.sv
+rtl/common/axl_popcount.sv
+rtl/common/axl_rr_arb.sv
+rtl/common/axl_secded_enc.sv
+rtl/common/axl_secded_dec.sv
+rtl/common/axl_ram_sp.sv
+rtl/common/axl_ram_1r1w.sv
+rtl/xbar/axl_line_addr.sv
+rtl/bank/axl_mshr_file.sv
+rtl/bank/axl_evict_buf.sv
+rtl/bank/axl_bank_init.sv
+rtl/bank/axl_tag_array.sv
+rtl/bank/axl_data_array.sv
+rtl/bank/axl_plru.sv
+rtl/bank/axl_bank_s0_arb.sv
+rtl/bank/axl_bank_tag_check.sv
+rtl/bank/axl_bank_hazard.sv
+rtl/bank/axl_replay_q.sv
+rtl/bank/axl_bank_merge.sv
+rtl/bank/axl_wmb.sv
+rtl/bank/axl_bank_rspq.sv
+rtl/bank/axl_bank_status.sv
+rtl/bank/axl_bank_excl.sv
+rtl/bank/axl_bank_pkg.sv
+rtl/bank/axl_bank_s0.sv
+rtl/bank/axl_bank_arrays.sv
+rtl/bank/axl_bank_s4.sv
+rtl/bank/axl_bank.sv
+dv/unit/bank/tb_axl_bank.sv

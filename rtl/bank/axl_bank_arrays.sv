@@ -1,0 +1,217 @@
+// -----------------------------------------------------------------------------------------------
+// axl_bank_arrays -- tag array, data array and replacement state of a bank, with the selection
+//                    of their S3 write and access ports.
+// Function : the tag RAM is read from S0 for S1 and written by the initialization walk, else by
+//            a FILL (its victim way, entry from the MSHR record), else by the per-way enables of
+//            the S3 operation. The data array is used by S3: a FILL writes the whole line, a
+//            hit reads the line or writes word columns; a cycle the S3 operation leaves idle
+//            drains the lowest write merge buffer entry. The pseudo-LRU bits are read in S1 and
+//            updated by S3 hits and by fills that write their line.
+// Latency  : tag codewords the cycle after the S0 read; data codewords the cycle after the S3
+//            read (in S4); writes take effect at the end of S3.
+// Handshake: drain_o takes the merge buffer entry offered on drain_valid_i in that cycle.
+// -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
+module axl_bank_arrays
+  import axl_pkg::*;
+#(
+  parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY,
+  // derived
+  localparam int unsigned Ways = Cfg.num_ways,
+  localparam int unsigned Sets = Cfg.sets_per_bank,
+  localparam int unsigned EntW = axl_tag_bits(Cfg) + AXL_STATE_W,
+  localparam int unsigned CwW  = EntW + axl_secded_check_w(EntW),
+  localparam int unsigned WayW = axl_w(Ways),
+  localparam int unsigned SetW = axl_w(Sets),
+  localparam int unsigned KeyW = SetW + WayW
+) (
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
+  // S0 tag read, S1 replacement read
+  input  logic                                 tag_re_i,
+  input  logic [SetW-1:0]                      tag_rset_i,
+  output logic [Ways-1:0][CwW-1:0]             tag_rcode_o,
+  input  logic                                 plru_rd_en_i,
+  input  logic [SetW-1:0]                      plru_rd_set_i,
+  input  logic [Ways-1:0]                      plru_allowed_i,
+  output logic [WayW-1:0]                      plru_victim_o,
+  // initialization walk
+  input  logic                                 init_we_i,
+  input  logic [SetW-1:0]                      init_set_i,
+  // S3 demand or prefetch operation with its S2 decision
+  input  logic                                 s3_tag_op_i,
+  input  logic [SetW-1:0]                      s3_set_i,
+  input  logic [WayW-1:0]                      s3_way_i,
+  input  logic [Ways-1:0]                      s3_tag_we_i,
+  input  logic [Ways-1:0][EntW-1:0]            s3_tag_wentry_i,
+  input  logic                                 s3_data_rd_i,
+  input  logic                                 s3_data_wr_i,
+  input  logic [AXL_WORDS-1:0]                 s3_wword_i,
+  input  logic [AXL_WORDS-1:0][AXL_WORD_W-1:0] s3_wdata_i,
+  input  logic                                 s3_plru_upd_i,
+  // S3 FILL operation: tag write (allocating entry), line write (and no downstream error)
+  input  logic                                 fill_tag_wr_i,
+  input  logic                                 fill_data_wr_i,
+  input  logic [SetW-1:0]                      fill_set_i,
+  input  logic [WayW-1:0]                      fill_way_i,
+  input  logic [EntW-1:0]                      fill_wentry_i,
+  input  logic [AXL_WORDS-1:0][AXL_WORD_W-1:0] fill_data_i,
+  // write merge buffer drain
+  input  logic                                 drain_valid_i,
+  input  logic [KeyW-1:0]                      drain_key_i,
+  input  logic [AXL_WORDS-1:0][AXL_WORD_W-1:0] drain_data_i,
+  input  logic [AXL_WORDS-1:0]                 drain_wmask_i,
+  output logic                                 drain_o,
+  // data array read codewords (S4) and the S3 tag write, for the set hazard
+  output logic [AXL_WORDS-1:0][AXL_CW_W-1:0]   da_rcode_o,
+  output logic                                 s3_tagw_o,
+  output logic [SetW-1:0]                      s3_tset_o
+);
+
+  `AXL_ELAB_CHECK(g_chk_cfg, axl_cfg_legal(Cfg), "axl_bank_arrays: illegal configuration")
+
+  logic                                 tag_we;
+  logic [Ways-1:0]                      tag_wway;
+  logic [SetW-1:0]                      tag_wset;
+  logic [Ways-1:0][EntW-1:0]            tag_wentry;
+  logic                                 da_en;
+  logic                                 da_we;
+  logic [AXL_WORDS-1:0]                 da_wword;
+  logic [KeyW-1:0]                      da_addr;
+  logic [AXL_WORDS-1:0][AXL_WORD_W-1:0] da_wdata;
+  logic                                 plru_upd;
+  logic [SetW-1:0]                      plru_upd_set;
+  logic [WayW-1:0]                      plru_upd_way;
+
+  // ---------------------------------------------------------------------------------------------
+  // Tag array: the initialization walk, then a FILL, then the S3 operation
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : tag_write
+    tag_we     = 1'b0;
+    tag_wway   = '0;
+    tag_wset   = s3_set_i;
+    tag_wentry = s3_tag_wentry_i;
+    if (init_we_i) begin
+      tag_we     = 1'b1;
+      tag_wway   = '1;
+      tag_wset   = init_set_i;
+      tag_wentry = '0;
+    end else if (fill_tag_wr_i) begin
+      tag_we               = 1'b1;
+      tag_wway[fill_way_i] = 1'b1;
+      tag_wset             = fill_set_i;
+      for (int w = 0; w < int'(Ways); w++) begin
+        tag_wentry[w] = fill_wentry_i;
+      end
+    end else if (s3_tag_op_i && (|s3_tag_we_i)) begin
+      tag_we   = 1'b1;
+      tag_wway = s3_tag_we_i;
+    end
+  end
+  assign s3_tagw_o = tag_we && !init_we_i;
+  assign s3_tset_o = tag_wset;
+
+  axl_tag_array #(
+    .Ways(Ways),
+    .Sets(Sets),
+    .EntW(EntW),
+    .CwW (CwW)
+  ) u_tags (
+    .clk_i   (clk_i),
+    .re_i    (tag_re_i),
+    .raddr_i (tag_rset_i),
+    .rcode_o (tag_rcode_o),
+    .we_i    (tag_we),
+    .wway_i  (tag_wway),
+    .waddr_i (tag_wset),
+    .wentry_i(tag_wentry)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Data array: the S3 operation first; a merge buffer entry drains when the array is idle
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : data_access
+    da_en    = 1'b0;
+    da_we    = 1'b0;
+    da_wword = '0;
+    da_addr  = {s3_set_i, s3_way_i};
+    da_wdata = s3_wdata_i;
+    drain_o  = 1'b0;
+    if (fill_data_wr_i) begin
+      da_en    = 1'b1;
+      da_we    = 1'b1;
+      da_wword = '1;
+      da_addr  = {fill_set_i, fill_way_i};
+      da_wdata = fill_data_i;
+    end else if (s3_tag_op_i && s3_data_rd_i) begin
+      da_en = 1'b1;
+    end else if (s3_tag_op_i && s3_data_wr_i) begin
+      da_en    = 1'b1;
+      da_we    = 1'b1;
+      da_wword = s3_wword_i;
+    end else if (drain_valid_i) begin
+      da_en    = 1'b1;
+      da_we    = 1'b1;
+      da_wword = drain_wmask_i;
+      da_addr  = drain_key_i;
+      da_wdata = drain_data_i;
+      drain_o  = 1'b1;
+    end
+  end
+
+  axl_data_array #(
+    .Depth(Sets * Ways)
+  ) u_data (
+    .clk_i  (clk_i),
+    .en_i   (da_en),
+    .we_i   (da_we),
+    .wword_i(da_wword),
+    .addr_i (da_addr),
+    .wdata_i(da_wdata),
+    .rcode_o(da_rcode_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Replacement state: hits in S3, fills when they write the line
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : plru_update
+    plru_upd     = s3_tag_op_i && s3_plru_upd_i;
+    plru_upd_set = s3_set_i;
+    plru_upd_way = s3_way_i;
+    if (fill_data_wr_i) begin
+      plru_upd     = 1'b1;
+      plru_upd_set = fill_set_i;
+      plru_upd_way = fill_way_i;
+    end
+  end
+
+  axl_plru #(
+    .Ways(Ways),
+    .Sets(Sets)
+  ) u_plru (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .rd_en_i  (plru_rd_en_i),
+    .rd_set_i (plru_rd_set_i),
+    .allowed_i(plru_allowed_i),
+    .victim_o (plru_victim_o),
+    .upd_en_i (plru_upd),
+    .upd_set_i(plru_upd_set),
+    .upd_way_i(plru_upd_way)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  // One operation is in S3: a FILL and a demand or prefetch access never meet there.
+  `AXL_ASSERT(a_fill_alone, fill_tag_wr_i |-> !s3_tag_op_i, clk_i, rst_ni)
+  `AXL_ASSERT(a_fill_data_allocates, fill_data_wr_i |-> fill_tag_wr_i, clk_i, rst_ni)
+  // Nothing is in S3 during the initialization walk.
+  `AXL_ASSERT(a_init_alone, init_we_i |-> !fill_tag_wr_i && !s3_tag_op_i, clk_i, rst_ni)
+  `AXL_ASSERT(a_read_or_write, s3_tag_op_i |-> !(s3_data_rd_i && s3_data_wr_i), clk_i, rst_ni)
+  `AXL_ASSERT(a_drain_when_idle,
+              drain_o |-> !fill_data_wr_i && !(s3_tag_op_i && (s3_data_rd_i || s3_data_wr_i)),
+              clk_i, rst_ni)
+
+endmodule

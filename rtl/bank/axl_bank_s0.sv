@@ -1,0 +1,260 @@
+// -----------------------------------------------------------------------------------------------
+// axl_bank_s0 -- stage S0 of the bank pipeline: operation sources and arbitration.
+// Function : the demand input queue (credited, AXL_BANK_IQ_DEPTH entries) with its credit
+//            return, the age stamp of demand requests, the replay queue fed by S2, and the
+//            fixed-priority arbiter (axl_bank_s0_arb) over MSHR operations, replays, merge
+//            buffer drain slots, demand requests and prefetches. Builds the operation record that
+//            enters S1 and reserves its response slot. A new demand request issues only when the
+//            replay queue could take it and every demand operation in S1 and S2.
+// Latency  : input queue written at the edge after req_valid_i; the operation record and the
+//            grants are combinational from queue heads; req_credit_o pulses from a register
+//            the cycle after the input queue pops.
+// Handshake: req credited; MSHR operations and prefetch requests valid/ready with the grant as
+//            ready (gnt_mshr_o, pf_req_ready_o); replay pushes only with room (checked).
+// -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
+module axl_bank_s0
+  import axl_pkg::*;
+  import axl_bank_pkg::*;
+#(
+  parameter int unsigned RqDepth = 4
+) (
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
+  input  logic                        init_done_i,
+  // demand requests from the request crossbar (credited)
+  input  logic                        req_valid_i,
+  input  axl_req_t                    req_i,
+  input  axl_wline_t                  req_wline_i,
+  output logic                        req_credit_o,
+  // replays from S2, and the line match of the S2 operation against older replays
+  input  logic                        rq_push_i,
+  input  axl_req_t                    rq_push_req_i,
+  input  axl_wline_t                  rq_push_wline_i,
+  input  logic [AXL_BANK_AGE_W-1:0]   rq_push_age_i,
+  input  logic [AXL_LA_W-1:0]         rq_match_la_i,
+  input  logic [AXL_BANK_AGE_W-1:0]   rq_match_age_i,
+  output logic                        rq_match_o,
+  // operations in S1 and S2 (replay room, drain slots)
+  input  axl_bank_op_e                s1_kind_i,
+  input  axl_bank_op_e                s2_kind_i,
+  // response slots that can be reserved
+  input  logic                        rd_slot_i,
+  input  logic                        ack_slot_i,
+  // MSHR operations (valid/ready)
+  input  logic                        mop_valid_i,
+  input  axl_mshr_op_t                mop_i,
+  output logic                        gnt_mshr_o,
+  // write merge buffer full: drain slots
+  input  logic                        wmb_full_i,
+  // maintenance and scrub sources (their slots)
+  input  logic                        mnt_valid_i,
+  output logic                        gnt_mnt_o,
+  input  logic                        scrub_valid_i,
+  output logic                        gnt_scrub_o,
+  // prefetch requests (valid/ready)
+  input  logic                        pf_req_valid_i,
+  input  axl_pf_req_t                 pf_req_i,
+  output logic                        pf_req_ready_o,
+  // operation into S1
+  output axl_bank_op_t                s0_op_o,
+  output axl_wline_t                  s0_wline_o
+);
+
+  localparam int unsigned RqCntW = $clog2(RqDepth + 1);
+  localparam int unsigned AgeW = AXL_BANK_AGE_W;
+
+  typedef struct packed {
+    axl_req_t   req;
+    axl_wline_t wline;
+  } iq_entry_t;
+
+  // Reads and returning atomics answer on the read data link, writes and atomics on the ack link.
+  function automatic logic need_rd(axl_req_op_e op, logic [1:0] atop_kind);
+    return (op == AXL_OP_READ) || ((op == AXL_OP_ATOMIC) && (atop_kind != AXL_ATOP_STORE));
+  endfunction
+
+  function automatic logic need_ack(axl_req_op_e op);
+    return (op == AXL_OP_WRITE) || (op == AXL_OP_ATOMIC);
+  endfunction
+
+  iq_entry_t                              iq_in;
+  iq_entry_t                              iq_head;
+  logic                                   iq_empty;
+  logic                                   iq_full;
+  logic [$clog2(AXL_BANK_IQ_DEPTH+1)-1:0] iq_count;
+  logic                                   credit_q;
+  axl_req_t                               rq_head_req;
+  axl_wline_t                             rq_head_wline;
+  logic                                   rq_valid;
+  logic [RqCntW-1:0]                      rq_count;
+  logic [AgeW-1:0]                        rq_head_age;
+  logic [AgeW-1:0]                        age_q;
+  logic                                   replay_room;
+  logic                                   gnt_rq;
+  logic                                   gnt_drain;
+  logic                                   gnt_dem;
+  logic                                   gnt_pf;
+  axl_req_t                               pf_as_req;
+
+  // ---------------------------------------------------------------------------------------------
+  // Demand input queue and its credit return
+  // ---------------------------------------------------------------------------------------------
+  assign iq_in = '{req: req_i, wline: req_wline_i};
+
+  axl_fifo #(
+    .T    (iq_entry_t),
+    .Depth(AXL_BANK_IQ_DEPTH)
+  ) u_iq (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (req_valid_i),
+    .data_i (iq_in),
+    .full_o (iq_full),
+    .pop_i  (gnt_dem),
+    .data_o (iq_head),
+    .empty_o(iq_empty),
+    .count_o(iq_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : credit_reg
+    if (!rst_ni) begin
+      credit_q <= 1'b0;
+    end else begin
+      credit_q <= gnt_dem;
+    end
+  end
+  assign req_credit_o = credit_q;
+
+  // Age stamp of demand requests, in the order they leave the input queue.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : age_reg
+    if (!rst_ni) begin
+      age_q <= '0;
+    end else if (gnt_dem) begin
+      age_q <= age_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Replay queue
+  // ---------------------------------------------------------------------------------------------
+  axl_replay_q #(
+    .Depth(RqDepth),
+    .AgeW (AgeW)
+  ) u_rq (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (rq_push_i),
+    .push_req_i  (rq_push_req_i),
+    .push_wline_i(rq_push_wline_i),
+    .push_age_i  (rq_push_age_i),
+    .pop_i       (gnt_rq),
+    .valid_o     (rq_valid),
+    .head_req_o  (rq_head_req),
+    .head_wline_o(rq_head_wline),
+    .head_age_o  (rq_head_age),
+    .count_o     (rq_count),
+    .match_la_i  (rq_match_la_i),
+    .match_age_i (rq_match_age_i),
+    .match_o     (rq_match_o)
+  );
+
+  // A new demand request may replay at S2: the queue must hold every demand op in S1 and S2.
+  assign replay_room = (int'(rq_count) + int'(s1_kind_i == AXL_BANK_OP_REQ)
+                        + int'(s2_kind_i == AXL_BANK_OP_REQ)) < int'(RqDepth);
+
+  // ---------------------------------------------------------------------------------------------
+  // Arbitration
+  // ---------------------------------------------------------------------------------------------
+  axl_bank_s0_arb u_arb (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .init_done_i   (init_done_i),
+    .rd_slot_i     (rd_slot_i),
+    .ack_slot_i    (ack_slot_i),
+    .replay_room_i (replay_room),
+    .mshr_valid_i  (mop_valid_i),
+    .mshr_fill_i   (mop_i.kind == AXL_MOP_FILL),
+    .rq_valid_i    (rq_valid),
+    .rq_need_rd_i  (need_rd(rq_head_req.op, rq_head_req.atop[5:4])),
+    .rq_need_ack_i (need_ack(rq_head_req.op)),
+    .drain_valid_i (wmb_full_i && (s1_kind_i != AXL_BANK_OP_DRAIN)
+                    && (s2_kind_i != AXL_BANK_OP_DRAIN)),
+    .mnt_valid_i   (mnt_valid_i),
+    .dem_valid_i   (!iq_empty),
+    .dem_need_rd_i (need_rd(iq_head.req.op, iq_head.req.atop[5:4])),
+    .dem_need_ack_i(need_ack(iq_head.req.op)),
+    .pf_valid_i    (pf_req_valid_i),
+    .scrub_valid_i (scrub_valid_i),
+    .gnt_mshr_o    (gnt_mshr_o),
+    .gnt_rq_o      (gnt_rq),
+    .gnt_drain_o   (gnt_drain),
+    .gnt_mnt_o     (gnt_mnt_o),
+    .gnt_dem_o     (gnt_dem),
+    .gnt_pf_o      (gnt_pf),
+    .gnt_scrub_o   (gnt_scrub_o)
+  );
+
+  assign pf_req_ready_o = gnt_pf;
+
+  always_comb begin : pf_request
+    pf_as_req       = '0;
+    pf_as_req.op    = AXL_OP_READ;
+    pf_as_req.la    = pf_req_i.la;
+    pf_as_req.part  = pf_req_i.part;
+    pf_as_req.hint  = AXL_HINT_DEFAULT;
+    pf_as_req.alloc = 1'b1;
+  end
+
+  // Operation record of the granted source, with the response slot it reserves.
+  always_comb begin : s0_select
+    s0_op_o    = '0;
+    s0_wline_o = '0;
+    if (gnt_mshr_o) begin
+      s0_op_o.kind     = (mop_i.kind == AXL_MOP_FILL) ? AXL_BANK_OP_FILL : AXL_BANK_OP_FWD;
+      s0_op_o.mshr     = mop_i.mshr;
+      s0_op_o.half     = mop_i.half;
+      s0_op_o.rd_resv  = (mop_i.kind == AXL_MOP_FWD);
+      s0_op_o.ack_resv = (mop_i.kind == AXL_MOP_FILL);
+    end else if (gnt_rq) begin
+      s0_op_o.kind     = AXL_BANK_OP_REQ;
+      s0_op_o.replayed = 1'b1;
+      s0_op_o.age      = rq_head_age;
+      s0_op_o.req      = rq_head_req;
+      s0_op_o.rd_resv  = need_rd(rq_head_req.op, rq_head_req.atop[5:4]);
+      s0_op_o.ack_resv = need_ack(rq_head_req.op);
+      s0_wline_o       = rq_head_wline;
+    end else if (gnt_dem) begin
+      s0_op_o.kind     = AXL_BANK_OP_REQ;
+      s0_op_o.req      = iq_head.req;
+      s0_op_o.age      = age_q;
+      s0_op_o.rd_resv  = need_rd(iq_head.req.op, iq_head.req.atop[5:4]);
+      s0_op_o.ack_resv = need_ack(iq_head.req.op);
+      s0_wline_o       = iq_head.wline;
+    end else if (gnt_pf) begin
+      s0_op_o.kind = AXL_BANK_OP_PF;
+      s0_op_o.req  = pf_as_req;
+    end else if (gnt_drain) begin
+      s0_op_o.kind = AXL_BANK_OP_DRAIN;
+    end
+  end
+
+  // The queue fill level is not needed: credits bound it.
+  logic unused_iq_count;
+  assign unused_iq_count = ^iq_count;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  `AXL_ASSERT(a_iq_no_overflow, req_valid_i |-> !iq_full, clk_i, rst_ni)
+  `AXL_ASSERT(a_rq_no_overflow, rq_push_i |-> (int'(rq_count) < int'(RqDepth)) || gnt_rq, clk_i,
+              rst_ni)
+  `AXL_ASSERT(a_no_issue_before_init, !init_done_i |-> (s0_op_o.kind == AXL_BANK_OP_NONE), clk_i,
+              rst_ni)
+  `AXL_ASSERT_ONEHOT0(a_one_grant, {gnt_mshr_o, gnt_rq, gnt_drain, gnt_mnt_o, gnt_dem, gnt_pf,
+                                    gnt_scrub_o}, clk_i, rst_ni)
+  `AXL_ASSERT(a_dem_from_queue, gnt_dem |-> !iq_empty, clk_i, rst_ni)
+  `AXL_ASSERT(a_rq_from_queue, gnt_rq |-> rq_valid, clk_i, rst_ni)
+
+endmodule
