@@ -1,0 +1,106 @@
+Integration
+===========
+
+This chapter tells a SoC integrator how to instantiate ``axl_l2c``. The port list is in the
+Interfaces chapter, section "Top level".
+
+Instantiation
+-------------
+
+.. code-block:: systemverilog
+
+   axl_l2c #(
+     .Preset("gateway")               // "gateway", "controller" or "midpoint"
+   ) u_l2c (
+     .clk_i      (core_clk),
+     .rst_ni     (core_rst_n),
+     .test_en_i  (scan_mode),
+     .s_axi_awvalid_i (l2_awvalid),   // [NP-1:0], one element per requester port
+     // ... every s_axi_*, m_axi_* and APB port, connected by name ...
+     .pclk_i     (apb_clk),
+     .presetn_i  (apb_rst_n),
+     // ...
+     .irq_err_o  (l2_irq_err),
+     .irq_maint_o(l2_irq_maint)
+   );
+
+The AXI ports are packed arrays with one element per port, index 0 first: ``s_axi_*`` over
+``NP = Cfg.num_ports`` requester ports of ``DW = Cfg.port_data_w`` bits, ``m_axi_*`` over
+``NM = Cfg.num_mports`` manager ports of ``MW = Cfg.mem_data_w`` bits.
+
+Parameters
+----------
+
+``Preset`` (string) selects a shipped configuration; ``Cfg`` (``axl_cfg_t`` from ``axl_pkg``)
+defaults to ``axl_preset(Preset)`` and may be overridden with another legal record. Elaboration
+stops on an unknown preset name or an illegal record (the checks are listed in the Architecture
+chapter, section "Configurations"). The shipped presets are ``gateway`` (1 MiB, four ports,
+two manager ports), ``controller`` (16 KiB, two 64-bit ports, one manager port) and
+``midpoint`` (128 KiB, three ports, one manager port).
+
+Clocks
+------
+
+* ``clk_i``: core clock, 500 MHz target on ASAP7. All AXI ports and the interrupts are
+  synchronous to it.
+* ``pclk_i``: APB clock, 100 MHz target, asynchronous to ``clk_i``. Only the APB port is
+  synchronous to it.
+
+Resets
+------
+
+``rst_ni`` (core) and ``presetn_i`` (APB) are active low and may be asserted asynchronously;
+each is released inside the block through a reset synchronizer of its own domain, so they may
+also be released asynchronously. Assert both together for a full reset. After the core reset
+releases, each bank initializes its tags (one set per cycle: 256 cycles on Gateway); AR and AW
+are not accepted until then. With ``test_en_i`` high the reset synchronizers are bypassed and
+the resets act directly; keep ``test_en_i`` low in functional mode.
+
+Interrupts
+----------
+
+``irq_err_o`` (errors logged: ECC, downstream errors) and ``irq_maint_o`` (maintenance command
+or scratchpad resize completed) are active-high levels from core-domain flops. Each is set by a
+status bit, masked by its enable register and cleared by writing one to the status bit over
+APB. Synchronize them if the interrupt controller runs on another clock.
+
+Manager-port ID scheme
+----------------------
+
+Manager port ``m`` serves banks ``m x BanksPerMport`` to ``(m + 1) x BanksPerMport - 1``
+(``BanksPerMport = banks / manager ports``). Its 6-bit AXI ID is ``{bank within the port [1:0],
+MSHR or eviction buffer index [3:0]}``; no two outstanding transactions share an ID, so the
+memory controller may return R and B in any order across IDs. Refills are WRAP bursts starting
+at the critical beat (INCR when that is beat 0) and write-backs INCR bursts, both of one line
+(``AxLEN`` = beats a line minus one, ``AxSIZE`` = log2(MW/8)); ``AxCACHE`` = 4'b0011, ``AxPROT``
+= 0, ``AxLOCK`` = 0, ``AxQOS`` = 0, ``AxUSER`` = partition ID, ``WUSER`` = poison bit of the beat.
+The memory controller must accept ``AxUSER`` and ``WUSER`` or leave them unconnected, and must
+return SLVERR for reads of data written with ``WUSER`` set if poison is to be kept in memory.
+
+Requester-port user bits
+------------------------
+
+``AxUSER`` = {prefetch hint [1:0], partition ID [2:0]}. Hint 0 is the default, 1 means no
+prefetch, 2 marks a stream, 3 acts as 0. Partition IDs at or above the configured count use
+partition 0.
+
+File list
+---------
+
+``rtl/axl_l2c.f`` lists every design source in compilation order, with ``+incdir+rtl/common``
+for the assertion macros; give it with ``-f``. Sources are plain SystemVerilog with no vendor
+primitive. Defines:
+
+* ``SYNTHESIS``: removes the concurrent assertions (set it for synthesis).
+* ``AXL_ASAP7``: maps RAM wrappers above 4,096 bits onto the ASAP7 fakeram and fakeregfile
+  macros; their behavioral models for simulation are in ``rtl/common/asap7`` and are not in the
+  file list.
+
+Constraints
+-----------
+
+``syn/axl_l2c.sdc`` defines ``clk_i`` at 2.0 ns and ``pclk_i`` at 10 ns as asynchronous clock
+groups, input and output delays of 30% of the period on every port of each domain, and false
+paths only to the first flop of each synchronizer (the register ``sync_q[0]`` of
+``axl_sync``), which samples the other domain by design. ``syn/config.mk`` holds the OpenROAD
+flow settings for the Controller preset on ASAP7.
