@@ -33,94 +33,68 @@ class axl_coverage;
   bit [33:0] aw_la[NM][64];    // line of an outstanding write-back per manager ID
   bit [33:0] ar_la[NM][64];    // line of an outstanding refill per manager ID
 
-  covergroup cg_req with function sample(bit wr, bit [1:0] burst, bit [7:0] len, bit [2:0] size,
-                                         bit [1:0] align, int port, bit [3:0] qos,
-                                         bit [3:0] cache, bit [1:0] hint, bit lock);
-    cp_kind: coverpoint wr {
-      bins read  = {1'b0};
-      bins write = {1'b1};
-    }
-    cp_burst: coverpoint burst {
-      bins fixed = {2'd0};
-      bins incr  = {2'd1};
-      bins wrap  = {2'd2};
-    }
+  covergroup cg_req with function sample (
+    bit wr,
+    bit [1:0] burst,
+    bit [7:0] len,
+    bit [2:0] size,
+    bit [1:0] align,
+    int port,
+    bit [3:0] qos,
+    bit [3:0] cache,
+    bit [1:0] hint,
+    bit lock
+  );
+    cp_kind: coverpoint wr {bins read = {1'b0}; bins write = {1'b1};}
+    cp_burst: coverpoint burst {bins fixed = {2'd0}; bins incr = {2'd1}; bins wrap = {2'd2};}
     cp_len: coverpoint len {
-      bins one      = {8'd0};
-      bins two      = {8'd1};
-      bins b3_4     = {[8'd2 : 8'd3]};
-      bins b5_8     = {[8'd4 : 8'd7]};
-      bins b9_16    = {[8'd8 : 8'd15]};
-      bins b17_64   = {[8'd16 : 8'd63]};
-      bins b65_256  = {[8'd64 : 8'd255]};
+      bins one = {8'd0};
+      bins two = {8'd1};
+      bins b3_4 = {[8'd2 : 8'd3]};
+      bins b5_8 = {[8'd4 : 8'd7]};
+      bins b9_16 = {[8'd8 : 8'd15]};
+      bins b17_64 = {[8'd16 : 8'd63]};
+      bins b65_256 = {[8'd64 : 8'd255]};
     }
     cp_size: coverpoint size {
-      bins s1  = {3'd0};
-      bins s2  = {3'd1};
-      bins s4  = {3'd2};
-      bins s8  = {3'd3};
-      bins s16 = {3'd4};
+      bins s1 = {3'd0}; bins s2 = {3'd1}; bins s4 = {3'd2}; bins s8 = {3'd3}; bins s16 = {3'd4};
     }
     cp_align: coverpoint align {
-      bins line_aligned = {2'd0};
-      bins size_aligned = {2'd1};
-      bins unaligned    = {2'd2};
+      bins line_aligned = {2'd0}; bins size_aligned = {2'd1}; bins unaligned = {2'd2};
     }
-    cp_port: coverpoint port {
-      bins p0 = {0};
-      bins p1 = {1};
-      bins p2 = {2};
-      bins p3 = {3};
-    }
+    cp_port: coverpoint port {bins p0 = {0}; bins p1 = {1}; bins p2 = {2}; bins p3 = {3};}
     cp_qos: coverpoint qos {
-      bins zero = {4'd0};
-      bins low  = {[4'd1 : 4'd7]};
-      bins high = {[4'd8 : 4'd15]};
+      bins zero = {4'd0}; bins low = {[4'd1 : 4'd7]}; bins high = {[4'd8 : 4'd15]};
     }
-    cp_alloc: coverpoint cache[3:2] {
-      bins no_alloc = {2'd0};
-      bins alloc    = {[2'd1 : 2'd3]};
-    }
+    cp_alloc: coverpoint cache[3:2] {bins no_alloc = {2'd0}; bins alloc = {[2'd1 : 2'd3]};}
     cp_hint: coverpoint hint {
-      bins dflt = {2'd0};
-      bins nopf = {2'd1};
-      bins strm = {2'd2};
-      bins rsvd = {2'd3};
+      bins dflt = {2'd0}; bins nopf = {2'd1}; bins strm = {2'd2}; bins rsvd = {2'd3};
     }
-    cp_lock: coverpoint lock {
-      bins normal    = {1'b0};
-      bins exclusive = {1'b1};
-    }
+    cp_lock: coverpoint lock {bins normal = {1'b0}; bins exclusive = {1'b1};}
     x_kind_burst: cross cp_kind, cp_burst;
     x_burst_size: cross cp_burst, cp_size;
-    x_kind_len:   cross cp_kind, cp_len;
+    x_kind_len: cross cp_kind, cp_len;
     x_kind_align: cross cp_kind, cp_align;
-    x_kind_port:  cross cp_kind, cp_port;
+    x_kind_port: cross cp_kind, cp_port;
   endgroup
 
-  covergroup cg_resp with function sample(bit wr, bit [1:0] resp);
-    cp_kind: coverpoint wr {
-      bins read  = {1'b0};
-      bins write = {1'b1};
-    }
+  covergroup cg_resp with function sample (bit wr, bit [1:0] resp);
+    cp_kind: coverpoint wr {bins read = {1'b0}; bins write = {1'b1};}
     cp_resp: coverpoint resp {
-      bins okay   = {2'd0};
-      bins exokay = {2'd1};
-      bins slverr = {2'd2};
-      bins decerr = {2'd3};
+      bins okay = {2'd0}; bins exokay = {2'd1}; bins slverr = {2'd2}; bins decerr = {2'd3};
     }
     x_kind_resp: cross cp_kind, cp_resp;
   endgroup
 
-  covergroup cg_race with function sample(int kind);
+  covergroup cg_race with function sample (int kind);
     cp_race: coverpoint kind {
       bins victim_wb_then_miss = {RACE_VICTIM_WB_THEN_MISS};
-      bins write_into_fill     = {RACE_WRITE_INTO_FILL};
-      bins clean_over_writes   = {RACE_CLEAN_OVER_WRITES};
-      bins sp_move_dirty       = {RACE_SP_MOVE_DIRTY};
-      bins ue_dirty_victim     = {RACE_UE_DIRTY_VICTIM};
-      bins read_after_wb       = {RACE_READ_AFTER_WB};
-      bins cross_port_bytes    = {RACE_CROSS_PORT_BYTES};
+      bins write_into_fill = {RACE_WRITE_INTO_FILL};
+      bins clean_over_writes = {RACE_CLEAN_OVER_WRITES};
+      bins sp_move_dirty = {RACE_SP_MOVE_DIRTY};
+      bins ue_dirty_victim = {RACE_UE_DIRTY_VICTIM};
+      bins read_after_wb = {RACE_READ_AFTER_WB};
+      bins cross_port_bytes = {RACE_CROSS_PORT_BYTES};
     }
   endgroup
 
@@ -168,8 +142,11 @@ class axl_coverage;
     for (bit [33:0] l = la; l <= la_last; l++) begin
       if (t.kind == axl_axi_txn::AXL_WR) begin
         // The write was in flight while a refill of its line was arriving
-        if (fill_ar.exists(l) && fill_ar[l] <= t.t_done &&
-            (!fill_end.exists(l) || fill_end[l] >= t.t_addr || fill_end[l] < fill_ar[l])) begin
+        if (fill_ar.exists(
+            l
+          ) && fill_ar[l] <= t.t_done && (!fill_end.exists(
+            l
+          ) || fill_end[l] >= t.t_addr || fill_end[l] < fill_ar[l])) begin
           sample_race(RACE_WRITE_INTO_FILL);
         end
       end else begin
@@ -198,8 +175,11 @@ class axl_coverage;
         l = m_vif[m].araddr[39:6];
         ar_la[m][m_vif[m].arid] = l;
         // A miss to a line whose dirty victim is still being written back, or just was
-        if (wb_aw.exists(l) && (!wb_b.exists(l) || wb_b[l] < wb_aw[l] ||
-                                g_cycle - wb_b[l] < 32)) begin
+        if (wb_aw.exists(
+            l
+          ) && (!wb_b.exists(
+            l
+          ) || wb_b[l] < wb_aw[l] || g_cycle - wb_b[l] < 32)) begin
           sample_race(RACE_VICTIM_WB_THEN_MISS);
         end
         fill_ar[l] = g_cycle;

@@ -13,28 +13,27 @@
 `endif
 
 package axl_dv_pkg;
-  timeunit 1ns;
-  timeprecision 1ps;
+  timeunit 1ns; timeprecision 1ps;
 
   import axl_pkg::*;
 
   // Configuration of the preset under test
-  localparam string       PRESET_NAME = `AXL_PRESET;
-  localparam axl_cfg_t    DV_CFG      = axl_preset(`AXL_PRESET);
-  localparam int unsigned NP          = DV_CFG.num_ports;
-  localparam int unsigned PDW         = DV_CFG.port_data_w;
-  localparam int unsigned NM          = DV_CFG.num_mports;
-  localparam int unsigned MDW         = DV_CFG.mem_data_w;
-  localparam int unsigned PBYTES      = PDW / 8;
+  localparam string PRESET_NAME = `AXL_PRESET;
+  localparam axl_cfg_t DV_CFG = axl_preset(`AXL_PRESET);
+  localparam int unsigned NP = DV_CFG.num_ports;
+  localparam int unsigned PDW = DV_CFG.port_data_w;
+  localparam int unsigned NM = DV_CFG.num_mports;
+  localparam int unsigned MDW = DV_CFG.mem_data_w;
+  localparam int unsigned PBYTES = PDW / 8;
   localparam longint unsigned DV_CAPACITY = axl_capacity(DV_CFG);
 
   // Testbench controls shared between the classes and the top module
-  bit     g_rst_req;     // 1: the top holds rst_ni low (reset under traffic)
-  longint g_cycle;       // core clock cycles since time 0
-  bit     g_irq_err;     // level of irq_err_o
-  bit     g_irq_maint;   // level of irq_maint_o
-  int     g_irq_err_rises;
-  int     g_irq_maint_rises;
+  bit g_rst_req;  // 1: the top holds rst_ni low (reset under traffic)
+  longint g_cycle;  // core clock cycles since time 0
+  bit g_irq_err;  // level of irq_err_o
+  bit g_irq_maint;  // level of irq_maint_o
+  int g_irq_err_rises;
+  int g_irq_maint_rises;
 
   // Classes of the stimulus and memory side
   `include "axl_dv_util.sv"

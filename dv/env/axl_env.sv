@@ -11,7 +11,7 @@
 // Handshake: tests call send() / send_throttled(), wait_idle(), readback(), reset_dut().
 // -----------------------------------------------------------------------------------------------
 class axl_env;
-  localparam int unsigned READY_TIMEOUT = 4000;   // cycles to wait for AWREADY/ARREADY
+  localparam int unsigned READY_TIMEOUT = 4000;  // cycles to wait for AWREADY/ARREADY
 
   virtual axl_axi_if #(PDW, 6, 5) s_vif[NP];
   virtual axl_axi_if #(MDW, 6, 3) m_vif[NM];

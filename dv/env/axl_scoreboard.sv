@@ -19,8 +19,8 @@ class axl_sent;
 endclass
 
 class axl_scoreboard;
-  localparam int unsigned MARGIN    = 4;    // cycles of slack between agents' time stamps
-  localparam int unsigned MAX_PRINT = 20;   // error messages printed per port
+  localparam int unsigned MARGIN = 4;  // cycles of slack between agents' time stamps
+  localparam int unsigned MAX_PRINT = 20;  // error messages printed per port
 
   int                    port;
   int                    dw_bytes;
@@ -44,7 +44,7 @@ class axl_scoreboard;
   bit          enabled;                     // 0 while the design is held in reset
 
   function new(int port_idx, int bus_bytes, axl_ref_model m, axl_coverage c,
-               mailbox #(axl_axi_txn) mbx);
+               mailbox#(axl_axi_txn) mbx);
     port = port_idx;
     dw_bytes = bus_bytes;
     model = m;
@@ -124,8 +124,13 @@ class axl_scoreboard;
       return 1'b0;
     end
     if (idx != 0) begin
-      error($sformatf("%s response out of order within ID %0d: %0d older transactions open: %s",
-                      (t.kind == axl_axi_txn::AXL_WR) ? "B" : "R", t.id, idx, t.sprint()));
+      error($sformatf(
+            "%s response out of order within ID %0d: %0d older transactions open: %s",
+            (t.kind == axl_axi_txn::AXL_WR) ? "B" : "R",
+            t.id,
+            idx,
+            t.sprint()
+            ));
     end
     sent = q[idx].sent;
     if (t.kind == axl_axi_txn::AXL_WR) begin
@@ -154,8 +159,8 @@ class axl_scoreboard;
       end
       if (model.atomic_has_rdata(t) && !model.atomics_enabled) begin
         if (t.atomic_rdata_resp != exp) begin
-          error($sformatf("atomic R response %0d, expected %0d: %s", t.atomic_rdata_resp,
-                          exp, t.sprint()));
+          error($sformatf(
+                "atomic R response %0d, expected %0d: %s", t.atomic_rdata_resp, exp, t.sprint()));
         end
       end
       model.apply_write(t, dw_bytes);
@@ -177,16 +182,23 @@ class axl_scoreboard;
     int        bad;
     bad = 0;
     if (t.data.size() != int'(t.len) + 1 || t.resp.size() != int'(t.len) + 1) begin
-      error($sformatf("read returned %0d beats / %0d responses, expected %0d: %s",
-                      t.data.size(), t.resp.size(), int'(t.len) + 1, t.sprint()));
+      error($sformatf(
+            "read returned %0d beats / %0d responses, expected %0d: %s",
+            t.data.size(),
+            t.resp.size(),
+            int'(t.len) + 1,
+            t.sprint()
+            ));
       return;
     end
     for (int b = 0; b <= int'(t.len); b++) begin
       a = axl_ref_model::beat_addr(t.addr, t.len, t.size, t.burst, b);
       exp = model.read_beat_resp(t, b, dw_bytes);
       if (t.resp[b] != exp) begin
-        error($sformatf("RRESP %0d on beat %0d (addr %010h), expected %0d: %s", t.resp[b], b, a,
-                        exp, t.sprint()));
+        error(
+          $sformatf(
+          "RRESP %0d on beat %0d (addr %010h), expected %0d: %s", t.resp[b], b, a, exp, t.sprint()
+          ));
         continue;
       end
       if (exp != 2'b00 && exp != 2'b01) continue;  // data of an error beat is not defined
@@ -206,8 +218,15 @@ class axl_scoreboard;
         if (!ok) begin
           bad++;
           if (bad <= 4) begin
-            error($sformatf("read data byte %010h = %02h, legal %p (beat %0d lane %0d): %s", ba,
-                            got, vals, b, i, t.sprint()));
+            error($sformatf(
+                  "read data byte %010h = %02h, legal %p (beat %0d lane %0d): %s",
+                  ba,
+                  got,
+                  vals,
+                  b,
+                  i,
+                  t.sprint()
+                  ));
           end
         end
       end
@@ -243,7 +262,9 @@ class axl_scoreboard;
   // Drop everything in flight (reset of the design under traffic)
   function void reset();
     axl_axi_txn t;
-    while (in_mbx.try_get(t)) begin
+    while (in_mbx.try_get(
+      t
+    )) begin
     end
     for (int i = 0; i < 64; i++) begin
       rdq[i].delete();
@@ -263,7 +284,7 @@ class axl_scoreboard;
   endfunction
 
   function void report();
-    $display("scoreboard port %0d: %0d reads (%0d bytes, %0d raced), %0d writes, %0d errors",
-             port, n_rd_checked, n_bytes_checked, n_raced_bytes, n_wr_checked, errors);
+    $display("scoreboard port %0d: %0d reads (%0d bytes, %0d raced), %0d writes, %0d errors", port,
+             n_rd_checked, n_bytes_checked, n_raced_bytes, n_wr_checked, errors);
   endfunction
 endclass

@@ -36,11 +36,11 @@ endclass
 
 class axl_ref_model;
   // Response codes
-  localparam bit [1:0] OKAY   = 2'b00;
+  localparam bit [1:0] OKAY = 2'b00;
   localparam bit [1:0] EXOKAY = 2'b01;
   localparam bit [1:0] SLVERR = 2'b10;
   localparam bit [1:0] DECERR = 2'b11;
-  localparam longint   T_MIN  = -(64'sd1 <<< 62);  // before any handshake
+  localparam longint T_MIN = -(64'sd1 <<< 62);  // before any handshake
 
   // Behaviour switches: the atomic unit and the exclusive monitor are not built yet. While off,
   // atomics are answered SLVERR and not performed, exclusives are performed as normal accesses

@@ -11,25 +11,24 @@
 // Handshake: the test prints the final TEST PASSED / TEST FAILED line and calls $finish.
 // -----------------------------------------------------------------------------------------------
 module axl_tb_top;
-  timeunit 1ns;
-  timeprecision 1ps;
+  timeunit 1ns; timeprecision 1ps;
 
   import axl_pkg::*;
   import axl_dv_pkg::*;
 
   localparam axl_cfg_t Cfg = axl_preset(`AXL_PRESET);
   localparam int NPT = int'(Cfg.num_ports);
-  localparam int DW  = int'(Cfg.port_data_w);
+  localparam int DW = int'(Cfg.port_data_w);
   localparam int NMT = int'(Cfg.num_mports);
-  localparam int MW  = int'(Cfg.mem_data_w);
+  localparam int MW = int'(Cfg.mem_data_w);
   // Outstanding limits of a manager port: the MSHRs and write-back entries of its banks
   localparam int BPM = int'(Cfg.num_banks / Cfg.num_mports);
   localparam int MGR_MAX_RD = int'(Cfg.num_mshr) * BPM;
   localparam int MGR_MAX_WR = int'(Cfg.num_wb) * BPM;
 
-  localparam realtime CLK_HALF  = 1.0ns;    // core clock 500 MHz
-  localparam realtime PCLK_HALF = 5.15ns;   // APB clock about 97 MHz, unrelated to the core
-  localparam int      RST_CYCLES = 5;       // reset length at time zero
+  localparam realtime CLK_HALF = 1.0ns;  // core clock 500 MHz
+  localparam realtime PCLK_HALF = 5.15ns;  // APB clock about 97 MHz, unrelated to the core
+  localparam int RST_CYCLES = 5;  // reset length at time zero
 
   // Clocks and resets
   logic clk;
@@ -75,11 +74,19 @@ module axl_tb_top;
   end
 
   // Interfaces
-  axl_axi_if #(.DW(DW), .IDW(AXL_ID_W), .UW(AXL_USER_W)) s_if [NPT] (
+  axl_axi_if #(
+    .DW(DW),
+    .IDW(AXL_ID_W),
+    .UW(AXL_USER_W)
+  ) s_if[NPT] (
     .clk  (clk),
     .rst_n(rst_n)
   );
-  axl_axi_if #(.DW(MW), .IDW(AXL_MEM_ID_W), .UW(AXL_MEM_USER_W)) m_if [NMT] (
+  axl_axi_if #(
+    .DW(MW),
+    .IDW(AXL_MEM_ID_W),
+    .UW(AXL_MEM_USER_W)
+  ) m_if[NMT] (
     .clk  (clk),
     .rst_n(rst_n)
   );

@@ -183,7 +183,9 @@ class axl_test_base;
     addr = lo + ({$urandom, $urandom} % span);
     if ($urandom_range(99, 0) < wrap_pct) begin
       burst = AXL_BURST_WRAP;
-      case ($urandom_range(3, 0))
+      case ($urandom_range(
+        3, 0
+      ))
         0: len = 1;
         1: len = 3;
         2: len = 7;
@@ -214,8 +216,8 @@ class axl_test_base;
 
   // Line-sized read or write at a line address (port width beats, INCR)
   function axl_axi_txn mk_line(bit wr, int port, int id, bit [39:0] addr);
-    return mk(wr, port, id, {addr[39:6], 6'd0}, AXL_LINE_BYTES / PBYTES - 1, max_size,
-              AXL_BURST_INCR);
+    return
+      mk(wr, port, id, {addr[39:6], 6'd0}, AXL_LINE_BYTES / PBYTES - 1, max_size, AXL_BURST_INCR);
   endfunction
 
   // Run n random transactions on port p inside [lo, hi) with at most max_out open

@@ -25,8 +25,7 @@ class axl_test_err_dram extends axl_test_base;
     for (int k = 0; k < int'(N_ERR); k++) begin
       err_line[k] = base + 40'(k) * 40'h1000 + 40'h80;
       resp = (k % 2 == 0) ? 2'b10 : 2'b11;
-      foreach (env.dram[m]) env.dram[m].add_error(err_line[k], err_line[k] + 63, resp, 1'b1,
-                                                  1'b0);
+      foreach (env.dram[m]) env.dram[m].add_error(err_line[k], err_line[k] + 63, resp, 1'b1, 1'b0);
       env.model.add_dram_error(err_line[k], err_line[k] + 63, resp);
     end
   endfunction
@@ -42,8 +41,8 @@ class axl_test_err_dram extends axl_test_base;
         env.send_throttled(mk(1'b0, p, k % 4, e + 8, 3, 0, AXL_BURST_INCR), 16);
         env.send_throttled(mk(1'b0, p, (k + 1) % 4, e + 16, 3, max_size, AXL_BURST_WRAP), 16);
         // two lines: the good line before the error line, then the error line
-        env.send_throttled(mk(1'b0, p, (k + 2) % 4, e - 64, 2 * (64 / PBYTES) - 1, max_size,
-                              AXL_BURST_INCR), 16);
+        env.send_throttled(
+          mk(1'b0, p, (k + 2) % 4, e - 64, 2 * (64 / PBYTES) - 1, max_size, AXL_BURST_INCR), 16);
         env.send_throttled(mk_line(1'b1, p, (k + 3) % 4, good), 16);
         env.send_throttled(mk_line(1'b0, p, (k + 3) % 4, good), 16);
       end

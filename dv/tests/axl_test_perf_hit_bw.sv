@@ -9,11 +9,11 @@
 // Handshake: data checked by the scoreboards as usual.
 // -----------------------------------------------------------------------------------------------
 class axl_test_perf_hit_bw extends axl_test_base;
-  localparam real         TARGET_PER_PORT = 0.85;
-  localparam int unsigned N_LINES  = 512;
-  localparam int unsigned N_READS  = 700;   // per port
-  localparam int unsigned WARMUP   = 300;   // cycles after the timed phase starts
-  localparam int unsigned WINDOW   = 1500;  // cycles counted
+  localparam real TARGET_PER_PORT = 0.85;
+  localparam int unsigned N_LINES = 512;
+  localparam int unsigned N_READS = 700;  // per port
+  localparam int unsigned WARMUP = 300;  // cycles after the timed phase starts
+  localparam int unsigned WINDOW = 1500;  // cycles counted
   bit [39:0] base = 40'h00_0700_0000;
 
   function new(axl_env e);
@@ -24,8 +24,9 @@ class axl_test_perf_hit_bw extends axl_test_base;
 
   task port_reads(int p);
     for (int i = 0; i < int'(N_READS); i++) begin
-      env.send_throttled(mk_line(1'b0, p, $urandom_range(15, 0),
-                                 base + 40'($urandom_range(N_LINES - 1, 0)) * 64), 32);
+      env.send_throttled(
+        mk_line(1'b0, p, $urandom_range(15, 0), base + 40'($urandom_range(N_LINES - 1, 0)) * 64),
+        32);
     end
   endtask
 
@@ -59,10 +60,9 @@ class axl_test_perf_hit_bw extends axl_test_base;
     foreach (env.s_rbeats[p]) b1 += env.s_rbeats[p];
     bw = real'(b1 - b0) / real'(WINDOW);
     target = TARGET_PER_PORT * real'(NP);
-    $display("PERF perf_hit_bw: %0.3f R beats per cycle over %0d cycles on %0d ports %s%0.2f)",
-             bw, WINDOW, NP, "(target >= ", target);
-    check(bw >= target, $sformatf("read-hit bandwidth %0.3f beats/cycle below %0.2f", bw,
-                                  target));
+    $display("PERF perf_hit_bw: %0.3f R beats per cycle over %0d cycles on %0d ports %s%0.2f)", bw,
+             WINDOW, NP, "(target >= ", target);
+    check(bw >= target, $sformatf("read-hit bandwidth %0.3f beats/cycle below %0.2f", bw, target));
     wait (n_done == int'(NP));
   endtask
 endclass

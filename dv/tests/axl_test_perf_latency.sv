@@ -34,18 +34,17 @@ class axl_test_perf_latency extends axl_test_base;
         env.send(mk_line(1'b0, p, i, a));
         env.wait_port_idle(p);
         env.wait_cycles(20);
-        t = mk(1'b0, p, i, a + 40'(PBYTES * (i % (64 / PBYTES))), 0, max_size,
-               AXL_BURST_INCR);
+        t = mk(1'b0, p, i, a + 40'(PBYTES * (i % (64 / PBYTES))), 0, max_size, AXL_BURST_INCR);
         env.send(t);
         env.wait_port_idle(p);
         lat = t.t_first - t.t_addr;
         if (lat > worst) worst = lat;
         n++;
-        check(lat <= TARGET, $sformatf("read-hit latency %0d cycles on port %0d (target <= %0d)",
-                                      lat, p, TARGET));
+        check(lat <= TARGET, $sformatf(
+              "read-hit latency %0d cycles on port %0d (target <= %0d)", lat, p, TARGET));
       end
     end
-    $display("PERF perf_latency: worst read-hit latency %0d cycles over %0d reads %s%0d)",
-             worst, n, "(AR handshake to first R handshake, target <= ", TARGET);
+    $display("PERF perf_latency: worst read-hit latency %0d cycles over %0d reads %s%0d)", worst,
+             n, "(AR handshake to first R handshake, target <= ", TARGET);
   endtask
 endclass

@@ -9,10 +9,10 @@
 // Handshake: data (the never-written content) checked by the scoreboards as usual.
 // -----------------------------------------------------------------------------------------------
 class axl_test_perf_miss_bw extends axl_test_base;
-  localparam real         TARGET  = 0.9;
-  localparam int unsigned N_READS = 350;   // per port
-  localparam int unsigned WARMUP  = 400;
-  localparam int unsigned WINDOW  = 1500;
+  localparam real TARGET = 0.9;
+  localparam int unsigned N_READS = 350;  // per port
+  localparam int unsigned WARMUP = 400;
+  localparam int unsigned WINDOW = 1500;
   bit [39:0] base = 40'h01_0000_0000;
 
   function new(axl_env e);
@@ -51,10 +51,10 @@ class axl_test_perf_miss_bw extends axl_test_base;
     env.wait_cycles(WINDOW);
     for (int m = 0; m < int'(NM); m++) begin
       bw = real'(env.m_rbeats[m] - b0[m]) / real'(WINDOW);
-      $display("PERF perf_miss_bw: manager port %0d: %0.3f R beats per cycle over %0d %s%0.2f)",
-               m, bw, WINDOW, "cycles (target >= ", TARGET);
-      check(bw >= TARGET, $sformatf("miss bandwidth of manager port %0d %0.3f below %0.2f", m,
-                                    bw, TARGET));
+      $display("PERF perf_miss_bw: manager port %0d: %0.3f R beats per cycle over %0d %s%0.2f)", m,
+               bw, WINDOW, "cycles (target >= ", TARGET);
+      check(bw >= TARGET, $sformatf(
+            "miss bandwidth of manager port %0d %0.3f below %0.2f", m, bw, TARGET));
     end
     wait (n_done == int'(NP));
   endtask

@@ -19,14 +19,26 @@ class axl_test_rand_init extends axl_test_rand_mixed;
     for (int c = 0; c < n; c++) begin
       @(posedge env.s_vif[0].clk);
       for (int p = 0; p < int'(NP); p++) begin
-        check(!$isunknown({env.s_vif[p].awready, env.s_vif[p].wready, env.s_vif[p].arready,
-                           env.s_vif[p].bvalid, env.s_vif[p].rvalid}),
-              $sformatf("X on a handshake output of port %0d after reset", p));
+        check(!$isunknown(
+              {
+                env.s_vif[p].awready,
+                env.s_vif[p].wready,
+                env.s_vif[p].arready,
+                env.s_vif[p].bvalid,
+                env.s_vif[p].rvalid
+              }
+              ), $sformatf("X on a handshake output of port %0d after reset", p));
       end
       for (int m = 0; m < int'(NM); m++) begin
-        check(!$isunknown({env.m_vif[m].awvalid, env.m_vif[m].wvalid, env.m_vif[m].arvalid,
-                           env.m_vif[m].bready, env.m_vif[m].rready}),
-              $sformatf("X on a handshake output of manager port %0d after reset", m));
+        check(!$isunknown(
+              {
+                env.m_vif[m].awvalid,
+                env.m_vif[m].wvalid,
+                env.m_vif[m].arvalid,
+                env.m_vif[m].bready,
+                env.m_vif[m].rready
+              }
+              ), $sformatf("X on a handshake output of manager port %0d after reset", m));
       end
     end
   endtask

@@ -14,42 +14,42 @@
 // -----------------------------------------------------------------------------------------------
 class axl_test_regs extends axl_test_base;
   // Register offsets
-  localparam bit [11:0] R_ID           = 12'h000;
-  localparam bit [11:0] R_VERSION      = 12'h004;
-  localparam bit [11:0] R_CONFIG0      = 12'h008;
-  localparam bit [11:0] R_CONFIG1      = 12'h00C;
-  localparam bit [11:0] R_CONFIG2      = 12'h010;
-  localparam bit [11:0] R_STATUS       = 12'h014;
-  localparam bit [11:0] R_CTRL         = 12'h018;
-  localparam bit [11:0] R_HASH_MASK0   = 12'h020;
-  localparam bit [11:0] R_HASH_MASK1   = 12'h024;
-  localparam bit [11:0] R_QOS_WEIGHT   = 12'h028;
-  localparam bit [11:0] R_AGING_LIMIT  = 12'h02C;
-  localparam bit [11:0] R_SP_BASE_LO   = 12'h030;
-  localparam bit [11:0] R_SP_BASE_HI   = 12'h034;
-  localparam bit [11:0] R_SP_WAYS      = 12'h038;
-  localparam bit [11:0] R_SP_STATUS    = 12'h03C;
-  localparam bit [11:0] R_PART_MASK0   = 12'h040;
-  localparam bit [11:0] R_MAINT_CMD    = 12'h060;
-  localparam bit [11:0] R_ERR_STATUS   = 12'h100;
-  localparam bit [11:0] R_ERR_LOC      = 12'h104;
-  localparam bit [11:0] R_ERR_LA_LO    = 12'h108;
-  localparam bit [11:0] R_ERR_LA_HI    = 12'h10C;
+  localparam bit [11:0] R_ID = 12'h000;
+  localparam bit [11:0] R_VERSION = 12'h004;
+  localparam bit [11:0] R_CONFIG0 = 12'h008;
+  localparam bit [11:0] R_CONFIG1 = 12'h00C;
+  localparam bit [11:0] R_CONFIG2 = 12'h010;
+  localparam bit [11:0] R_STATUS = 12'h014;
+  localparam bit [11:0] R_CTRL = 12'h018;
+  localparam bit [11:0] R_HASH_MASK0 = 12'h020;
+  localparam bit [11:0] R_HASH_MASK1 = 12'h024;
+  localparam bit [11:0] R_QOS_WEIGHT = 12'h028;
+  localparam bit [11:0] R_AGING_LIMIT = 12'h02C;
+  localparam bit [11:0] R_SP_BASE_LO = 12'h030;
+  localparam bit [11:0] R_SP_BASE_HI = 12'h034;
+  localparam bit [11:0] R_SP_WAYS = 12'h038;
+  localparam bit [11:0] R_SP_STATUS = 12'h03C;
+  localparam bit [11:0] R_PART_MASK0 = 12'h040;
+  localparam bit [11:0] R_MAINT_CMD = 12'h060;
+  localparam bit [11:0] R_ERR_STATUS = 12'h100;
+  localparam bit [11:0] R_ERR_LOC = 12'h104;
+  localparam bit [11:0] R_ERR_LA_LO = 12'h108;
+  localparam bit [11:0] R_ERR_LA_HI = 12'h10C;
   localparam bit [11:0] R_ERR_SYNDROME = 12'h110;
-  localparam bit [11:0] R_ERR_COUNT    = 12'h114;
-  localparam bit [11:0] R_ERR_CLEAR    = 12'h118;
-  localparam bit [11:0] R_IRQ_STATUS   = 12'h120;
-  localparam bit [11:0] R_IRQ_ENABLE   = 12'h124;
-  localparam bit [11:0] R_IRQ_CLEAR    = 12'h128;
-  localparam bit [11:0] R_HIT_COUNT    = 12'h140;
-  localparam bit [11:0] R_MISS_COUNT   = 12'h144;
-  localparam bit [11:0] R_EVICT_COUNT  = 12'h148;
+  localparam bit [11:0] R_ERR_COUNT = 12'h114;
+  localparam bit [11:0] R_ERR_CLEAR = 12'h118;
+  localparam bit [11:0] R_IRQ_STATUS = 12'h120;
+  localparam bit [11:0] R_IRQ_ENABLE = 12'h124;
+  localparam bit [11:0] R_IRQ_CLEAR = 12'h128;
+  localparam bit [11:0] R_HIT_COUNT = 12'h140;
+  localparam bit [11:0] R_MISS_COUNT = 12'h144;
+  localparam bit [11:0] R_EVICT_COUNT = 12'h148;
 
-  localparam bit [31:0] ID_MAGIC    = 32'h4158_4C32;
+  localparam bit [31:0] ID_MAGIC = 32'h4158_4C32;
   localparam bit [31:0] VERSION_1_0 = 32'h0001_0000;
-  localparam bit [1:0]  SLVERR      = 2'b10;
-  localparam bit [2:0]  KIND_WB     = 3'd4;
-  localparam bit [2:0]  KIND_FILL   = 3'd5;
+  localparam bit [1:0] SLVERR = 2'b10;
+  localparam bit [2:0] KIND_WB = 3'd4;
+  localparam bit [2:0] KIND_FILL = 3'd5;
 
   bit [39:0] traffic_base = 40'h00_0800_0000;
 
@@ -65,8 +65,8 @@ class axl_test_regs extends axl_test_base;
     bit        err;
     env.apb.read(a, d, err);
     check(!err, $sformatf("%s: PSLVERR on read of 0x%03h", what, a));
-    check((d & mask) == (exp & mask), $sformatf("%s: 0x%03h reads 0x%08h, expected 0x%08h",
-                                                what, a, d & mask, exp & mask));
+    check((d & mask) == (exp & mask), $sformatf(
+          "%s: 0x%03h reads 0x%08h, expected 0x%08h", what, a, d & mask, exp & mask));
   endtask
 
   task rd(bit [11:0] a, output bit [31:0] d);
@@ -79,8 +79,9 @@ class axl_test_regs extends axl_test_base;
   task wr(bit [11:0] a, bit [31:0] d, bit [3:0] strb, bit exp_err, string what);
     bit err;
     env.apb.write(a, d, strb, err);
-    check(err == exp_err, $sformatf("%s: write of 0x%08h to 0x%03h gave PSLVERR %0d, expected %0d",
-                                    what, d, a, err, exp_err));
+    check(err == exp_err, $sformatf(
+          "%s: write of 0x%08h to 0x%03h gave PSLVERR %0d, expected %0d", what, d, a, err, exp_err
+          ));
   endtask
 
   task check_identity();

@@ -36,13 +36,14 @@ class axl_test_reset_traffic extends axl_test_rand_mixed;
     @(posedge env.s_vif[0].clk);
     while (g_rst_req) begin
       for (int p = 0; p < int'(NP); p++) begin
-        check(env.s_vif[p].rvalid !== 1'b1 && env.s_vif[p].bvalid !== 1'b1,
-              $sformatf("RVALID or BVALID high in reset on port %0d", p));
+        check(env.s_vif[p].rvalid !== 1'b1 && env.s_vif[p].bvalid !== 1'b1, $sformatf(
+              "RVALID or BVALID high in reset on port %0d", p));
       end
       for (int m = 0; m < int'(NM); m++) begin
-        check(env.m_vif[m].arvalid !== 1'b1 && env.m_vif[m].awvalid !== 1'b1 &&
+        check(
+          env.m_vif[m].arvalid !== 1'b1 && env.m_vif[m].awvalid !== 1'b1 &&
               env.m_vif[m].wvalid !== 1'b1,
-              $sformatf("ARVALID, AWVALID or WVALID high in reset on manager port %0d", m));
+          $sformatf("ARVALID, AWVALID or WVALID high in reset on manager port %0d", m));
       end
       @(posedge env.s_vif[0].clk);
     end

@@ -50,8 +50,8 @@ class axl_test_smoke extends axl_test_base;
       foreach (wrap_lens[i]) begin
         chunk = base + 40'(k) * 40'd512;
         // start in the second half of the wrap block so the burst wraps
-        one_case(p, chunk + 40'(nb * ((wrap_lens[i] + 1) / 2)), wrap_lens[i], size,
-                 AXL_BURST_WRAP, (k % 2) == 1);
+        one_case(p, chunk + 40'(nb * ((wrap_lens[i] + 1) / 2)), wrap_lens[i], size, AXL_BURST_WRAP,
+                 (k % 2) == 1);
         k++;
       end
     end

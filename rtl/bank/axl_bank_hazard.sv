@@ -113,7 +113,9 @@ module axl_bank_hazard
     end
   end
 
-  axl_prio_enc #(.N(NumWb)) u_wb_enc (
+  axl_prio_enc #(
+    .N(NumWb)
+  ) u_wb_enc (
     .req_i  (wb_hit),
     .idx_o  (wb_idx),
     .valid_o(wb_match_o)
@@ -125,9 +127,9 @@ module axl_bank_hazard
   logic unused_wb;
   assign unused_wb = ^{wb_valid_i, wb_la_i, wb_issued_i};
 
-  `AXL_ASSERT(a_alloc_free_entry, alloc_i |-> !mshr_valid_q[alloc_idx_i[axl_w(NumMshr)-1:0]]
-              || (free_i && free_idx_i == alloc_idx_i), clk_i, rst_ni)
-  `AXL_ASSERT(a_free_used_entry, free_i |-> mshr_valid_q[free_idx_i[axl_w(NumMshr)-1:0]],
-              clk_i, rst_ni)
+  `AXL_ASSERT(a_alloc_free_entry, alloc_i |-> !mshr_valid_q[alloc_idx_i[axl_w(NumMshr
+                                  )-1:0]] || (free_i && free_idx_i == alloc_idx_i), clk_i, rst_ni)
+  `AXL_ASSERT(a_free_used_entry, free_i |-> mshr_valid_q[free_idx_i[axl_w(NumMshr)-1:0]], clk_i,
+              rst_ni)
 
 endmodule

@@ -62,20 +62,24 @@ module axl_bank_merge
 
   always_comb begin : line_build
     for (int w = 0; w < int'(AXL_WORDS); w++) begin
-      line_o[AXL_WORD_W*w +: AXL_WORD_W] = use_fwd[w] ? fwd_data_i[w] : corr[w];
+      line_o[AXL_WORD_W*w+:AXL_WORD_W] = use_fwd[w] ? fwd_data_i[w] : corr[w];
     end
     for (int b = 0; b < int'(AXL_LINE_BYTES); b++) begin
-      merged_o[8*b +: 8] = wr_mask_i[b] ? wr_data_i[8*b +: 8] : line_o[8*b +: 8];
+      merged_o[8*b+:8] = wr_mask_i[b] ? wr_data_i[8*b+:8] : line_o[8*b+:8];
     end
   end
 
-  axl_prio_enc #(.N(AXL_WORDS)) u_ue_enc (
+  axl_prio_enc #(
+    .N(AXL_WORDS)
+  ) u_ue_enc (
     .req_i  (ue_o),
     .idx_o  (ue_idx),
     .valid_o(ue_any)
   );
 
-  axl_prio_enc #(.N(AXL_WORDS)) u_ce_enc (
+  axl_prio_enc #(
+    .N(AXL_WORDS)
+  ) u_ce_enc (
     .req_i  (ce_o),
     .idx_o  (ce_idx),
     .valid_o(ce_any)

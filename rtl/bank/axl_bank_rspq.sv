@@ -55,7 +55,7 @@ module axl_bank_rspq
     logic [AXL_LINE_W-1:0]     data;
   } rd_entry_t;
 
-  localparam int unsigned RdCntW  = $clog2(RdDepth + 1);
+  localparam int unsigned RdCntW = $clog2(RdDepth + 1);
   localparam int unsigned AckCntW = $clog2(AckDepth + 1);
 
   rd_entry_t            rd_in;
@@ -73,8 +73,14 @@ module axl_bank_rspq
   logic [AckCntW-1:0]   ack_count;
   logic [AckCntW-1:0]   ack_resv_q;
 
-  assign rd_in = '{port: rd_port_i, rob_slot: rd_rob_slot_i, resp: rd_resp_i,
-                   first_half: rd_first_half_i, both: rd_both_i, data: rd_data_i};
+  assign rd_in = '{
+      port: rd_port_i,
+      rob_slot: rd_rob_slot_i,
+      resp: rd_resp_i,
+      first_half: rd_first_half_i,
+      both: rd_both_i,
+      data: rd_data_i
+    };
 
   axl_fifo #(
     .T    (rd_entry_t),
@@ -148,9 +154,9 @@ module axl_bank_rspq
   `AXL_ASSERT(a_rd_resv_range, rd_resv_q <= RdCntW'(RdDepth), clk_i, rst_ni)
   `AXL_ASSERT(a_ack_resv_range, ack_resv_q <= AckCntW'(AckDepth), clk_i, rst_ni)
   `AXL_ASSERT(a_rd_give_held, rd_give_i |-> rd_resv_q > rd_count || rd_take_i, clk_i, rst_ni)
-  `AXL_ASSERT(a_rdata_stable, rdata_valid_o && !rdata_ready_i |=> rdata_valid_o
-              && $stable(rdata_o), clk_i, rst_ni)
-  `AXL_ASSERT(a_wack_stable, wack_valid_o && !wack_ready_i |=> wack_valid_o
-              && $stable(wack_o), clk_i, rst_ni)
+  `AXL_ASSERT(a_rdata_stable,
+              rdata_valid_o && !rdata_ready_i |=> rdata_valid_o && $stable(rdata_o), clk_i, rst_ni)
+  `AXL_ASSERT(a_wack_stable, wack_valid_o && !wack_ready_i |=> wack_valid_o && $stable(wack_o),
+              clk_i, rst_ni)
 
 endmodule

@@ -138,11 +138,19 @@ module axl_bank_s0_arb
   `AXL_ASSERT(a_gnt_pf_req, gnt_pf_o |-> pf_valid_i, clk_i, rst_ni)
   `AXL_ASSERT(a_gnt_scrub_req, gnt_scrub_o |-> scrub_valid_i, clk_i, rst_ni)
   `AXL_ASSERT(a_gnt_mnt_req, gnt_mnt_o |-> mnt_valid_i, clk_i, rst_ni)
-  `AXL_ASSERT(a_gnt_rd_slot, (gnt_mshr_o && !mshr_fill_i) || (gnt_rq_o && rq_need_rd_i)
-                             || (gnt_dem_o && dem_need_rd_i) |-> rd_slot_i, clk_i, rst_ni)
-  `AXL_ASSERT(a_gnt_ack_slot, (gnt_mshr_o && mshr_fill_i) || (gnt_rq_o && rq_need_ack_i)
-                              || (gnt_dem_o && dem_need_ack_i) |-> ack_slot_i, clk_i, rst_ni)
-  `AXL_ASSERT(a_no_gnt_before_init, !init_done_i |-> !(gnt_mshr_o || gnt_rq_o || gnt_drain_o
-              || gnt_mnt_o || gnt_dem_o || gnt_pf_o || gnt_scrub_o), clk_i, rst_ni)
+  // Grants that must hold a reserved response slot, and any grant at all (assertion terms)
+  logic gnt_needs_rd;
+  logic gnt_needs_ack;
+  logic gnt_any;
+  assign gnt_needs_rd = (gnt_mshr_o && !mshr_fill_i) || (gnt_rq_o && rq_need_rd_i) ||
+      (gnt_dem_o && dem_need_rd_i);
+  assign gnt_needs_ack = (gnt_mshr_o && mshr_fill_i) || (gnt_rq_o && rq_need_ack_i) ||
+      (gnt_dem_o && dem_need_ack_i);
+  assign gnt_any = gnt_mshr_o || gnt_rq_o || gnt_drain_o || gnt_mnt_o || gnt_dem_o || gnt_pf_o ||
+      gnt_scrub_o;
+
+  `AXL_ASSERT(a_gnt_rd_slot, gnt_needs_rd |-> rd_slot_i, clk_i, rst_ni)
+  `AXL_ASSERT(a_gnt_ack_slot, gnt_needs_ack |-> ack_slot_i, clk_i, rst_ni)
+  `AXL_ASSERT(a_no_gnt_before_init, !init_done_i |-> !gnt_any, clk_i, rst_ni)
 
 endmodule

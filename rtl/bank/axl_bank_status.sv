@@ -158,7 +158,8 @@ module axl_bank_status
   assign unused_req = ^dem_req_i;
 
   `AXL_ASSERT(a_err_known, err_valid_q |-> !$isunknown(err_q.kind), clk_i, rst_ni)
-  `AXL_ASSERT(a_valid_inc_room, valid_inc_i |-> valid_cnt_q
-              < ValCntW'(Cfg.sets_per_bank * Cfg.num_ways), clk_i, rst_ni)
+  `AXL_ASSERT(a_valid_inc_room,
+              valid_inc_i |-> valid_cnt_q < ValCntW'(Cfg.sets_per_bank * Cfg.num_ways), clk_i,
+              rst_ni)
 
 endmodule

@@ -79,7 +79,7 @@ module axl_bank_tag_check
   output logic                        evt_pf_hit_o   // first demand hit on a prefetched line
 );
 
-  localparam int unsigned SetBits  = axl_set_bits(Cfg);
+  localparam int unsigned SetBits = axl_set_bits(Cfg);
   localparam int unsigned BankBits = axl_bank_bits(Cfg);
 
   `AXL_ELAB_CHECK(g_chk_tag, TagW <= AXL_MAX_TAG_W, "axl_bank_tag_check: tag too wide")
@@ -141,7 +141,7 @@ module axl_bank_tag_check
     assign sp_mask[w] = (w + int'(cfg_i.sp_ways)) >= int'(Ways);
   end
 
-  assign req_tag = req_i.la[BankBits+SetBits +: TagW];
+  assign req_tag = req_i.la[BankBits+SetBits+:TagW];
 
   always_comb begin : way_vectors
     for (int w = 0; w < int'(Ways); w++) begin
@@ -157,31 +157,41 @@ module axl_bank_tag_check
     end
   end
 
-  axl_prio_enc #(.N(Ways)) u_hit_enc (
+  axl_prio_enc #(
+    .N(Ways)
+  ) u_hit_enc (
     .req_i  (hit_vec),
     .idx_o  (hit_way),
     .valid_o(hit_any)
   );
 
-  axl_prio_enc #(.N(Ways)) u_free_enc (
+  axl_prio_enc #(
+    .N(Ways)
+  ) u_free_enc (
     .req_i  (free_vec),
     .idx_o  (free_way),
     .valid_o(free_any)
   );
 
-  axl_prio_enc #(.N(Ways)) u_ue_enc (
+  axl_prio_enc #(
+    .N(Ways)
+  ) u_ue_enc (
     .req_i  (ue_m),
     .idx_o  (ue_way),
     .valid_o(ue_any)
   );
 
-  axl_prio_enc #(.N(Ways)) u_ce_enc (
+  axl_prio_enc #(
+    .N(Ways)
+  ) u_ce_enc (
     .req_i  (ce_m),
     .idx_o  (ce_way),
     .valid_o(ce_any)
   );
 
-  axl_popcount #(.N(Ways)) u_ue_cnt (
+  axl_popcount #(
+    .N(Ways)
+  ) u_ue_cnt (
     .vec_i  (ue_valid),
     .count_o(ue_valid_cnt)
   );
@@ -305,8 +315,7 @@ module axl_bank_tag_check
           if (full_line) begin
             new_st.poisoned = 1'b0;
           end
-          tag_we_o[hit_way] = !hit_st.dirty || hit_st.prefetched
-                           || (full_line && hit_st.poisoned);
+          tag_we_o[hit_way] = !hit_st.dirty || hit_st.prefetched || (full_line && hit_st.poisoned);
         end else begin
           rsp_rd_o = 1'b1;
           resp_o   = hit_st.poisoned ? AXL_RESP_SLVERR : AXL_RESP_OKAY;

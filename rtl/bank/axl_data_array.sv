@@ -11,7 +11,7 @@
 module axl_data_array
   import axl_pkg::*;
 #(
-  parameter int unsigned Depth = 4096   // sets x ways
+  parameter int unsigned Depth = 4096  // sets x ways
 ) (
   input  logic                                 clk_i,
   // access (S3)

@@ -33,8 +33,8 @@ module axl_plru
 );
 
   localparam int unsigned Levels = axl_log2(Ways);
-  localparam int unsigned Nodes  = 2 * Ways - 1;
-  localparam int unsigned WayW   = axl_w(Ways);
+  localparam int unsigned Nodes = 2 * Ways - 1;
+  localparam int unsigned WayW = axl_w(Ways);
 
   `AXL_ELAB_CHECK(g_chk_ways, (Ways >= 2) && ((Ways & (Ways - 1)) == 0),
                   "axl_plru: Ways must be a power of two of at least 2")
@@ -77,10 +77,10 @@ module axl_plru
   always_comb begin : subtree_allowed
     any_allowed = '0;
     for (int w = 0; w < int'(Ways); w++) begin
-      any_allowed[int'(Ways) - 1 + w] = allowed_i[w];
+      any_allowed[int'(Ways)-1+w] = allowed_i[w];
     end
     for (int n = int'(Ways) - 2; n >= 0; n--) begin
-      any_allowed[n] = any_allowed[2 * n + 1] | any_allowed[2 * n + 2];
+      any_allowed[n] = any_allowed[2*n+1] | any_allowed[2*n+2];
     end
   end
 

@@ -81,7 +81,9 @@ module axl_wmb
     end
   end
 
-  axl_prio_enc #(.N(Entries)) u_lk_enc (
+  axl_prio_enc #(
+    .N(Entries)
+  ) u_lk_enc (
     .req_i  (lk_match),
     .idx_o  (lk_idx),
     .valid_o(lk_hit_o)
@@ -89,7 +91,9 @@ module axl_wmb
   assign lk_data_o  = data_q[lk_idx];
   assign lk_wmask_o = wmask_q[lk_idx];
 
-  axl_prio_enc #(.N(Entries)) u_drain_enc (
+  axl_prio_enc #(
+    .N(Entries)
+  ) u_drain_enc (
     .req_i  (valid_q),
     .idx_o  (drain_idx),
     .valid_o(drain_valid_o)
@@ -105,7 +109,9 @@ module axl_wmb
     end
   end
 
-  axl_prio_enc #(.N(Entries)) u_free_enc (
+  axl_prio_enc #(
+    .N(Entries)
+  ) u_free_enc (
     .req_i  (~valid_q),
     .idx_o  (free_idx),
     .valid_o(free_any)

@@ -34,8 +34,8 @@ module axl_err_log
 );
 
   localparam int unsigned NumBanks = Cfg.num_banks;
-  localparam int unsigned CntW     = 16;
-  localparam int unsigned EvtCntW  = $clog2(AXL_MAX_BANKS + 1);
+  localparam int unsigned CntW = 16;
+  localparam int unsigned EvtCntW = $clog2(AXL_MAX_BANKS + 1);
   localparam logic [CntW-1:0] CntMax = '1;
 
   `AXL_ELAB_CHECK(gen_chk_banks, (NumBanks >= 1) && (NumBanks <= AXL_MAX_BANKS),

@@ -12,75 +12,75 @@ package axl_pkg;
   // ---------------------------------------------------------------------------------------------
   // Fixed widths (every configuration)
   // ---------------------------------------------------------------------------------------------
-  localparam int unsigned AXL_PA_W        = 40;  // physical address
-  localparam int unsigned AXL_LINE_BYTES  = 64;  // cache line
-  localparam int unsigned AXL_OFFSET_W    = 6;   // byte offset within a line
-  localparam int unsigned AXL_LA_W        = AXL_PA_W - AXL_OFFSET_W;  // line address, 34 bits
-  localparam int unsigned AXL_LINE_W      = AXL_LINE_BYTES * 8;       // 512
-  localparam int unsigned AXL_HALF_W      = AXL_LINE_W / 2;           // 256
-  localparam int unsigned AXL_HALF_BYTES  = AXL_LINE_BYTES / 2;       // 32
-  localparam int unsigned AXL_WORD_W      = 64;  // ECC word
-  localparam int unsigned AXL_WORDS       = AXL_LINE_W / AXL_WORD_W;  // 8 words a line
-  localparam int unsigned AXL_WORD_IDX_W  = 3;
-  localparam int unsigned AXL_ECC_W       = 8;   // check bits of a (72,64) word
-  localparam int unsigned AXL_CW_W        = AXL_WORD_W + AXL_ECC_W;   // 72-bit stored word
+  localparam int unsigned AXL_PA_W = 40;  // physical address
+  localparam int unsigned AXL_LINE_BYTES = 64;  // cache line
+  localparam int unsigned AXL_OFFSET_W = 6;  // byte offset within a line
+  localparam int unsigned AXL_LA_W = AXL_PA_W - AXL_OFFSET_W;  // line address, 34 bits
+  localparam int unsigned AXL_LINE_W = AXL_LINE_BYTES * 8;  // 512
+  localparam int unsigned AXL_HALF_W = AXL_LINE_W / 2;  // 256
+  localparam int unsigned AXL_HALF_BYTES = AXL_LINE_BYTES / 2;  // 32
+  localparam int unsigned AXL_WORD_W = 64;  // ECC word
+  localparam int unsigned AXL_WORDS = AXL_LINE_W / AXL_WORD_W;  // 8 words a line
+  localparam int unsigned AXL_WORD_IDX_W = 3;
+  localparam int unsigned AXL_ECC_W = 8;  // check bits of a (72,64) word
+  localparam int unsigned AXL_CW_W = AXL_WORD_W + AXL_ECC_W;  // 72-bit stored word
 
-  localparam int unsigned AXL_ID_W        = 6;   // subordinate port AXI ID
-  localparam int unsigned AXL_LEN_W       = 8;
-  localparam int unsigned AXL_SIZE_W      = 3;
-  localparam int unsigned AXL_BURST_W     = 2;
-  localparam int unsigned AXL_CACHE_W     = 4;
-  localparam int unsigned AXL_PROT_W      = 3;
-  localparam int unsigned AXL_QOS_W       = 4;
-  localparam int unsigned AXL_ATOP_W      = 6;
-  localparam int unsigned AXL_RESP_W      = 2;
-  localparam int unsigned AXL_PART_W      = 3;   // partition ID
-  localparam int unsigned AXL_HINT_W      = 2;   // prefetch hint
-  localparam int unsigned AXL_USER_W      = AXL_HINT_W + AXL_PART_W;  // AxUSER = {hint, part}
-  localparam int unsigned AXL_MEM_ID_W    = 6;   // manager port AXI ID
-  localparam int unsigned AXL_MEM_USER_W  = AXL_PART_W;  // manager AxUSER = partition
-  localparam int unsigned AXL_APB_ADDR_W  = 12;
-  localparam int unsigned AXL_APB_DATA_W  = 32;
+  localparam int unsigned AXL_ID_W = 6;  // subordinate port AXI ID
+  localparam int unsigned AXL_LEN_W = 8;
+  localparam int unsigned AXL_SIZE_W = 3;
+  localparam int unsigned AXL_BURST_W = 2;
+  localparam int unsigned AXL_CACHE_W = 4;
+  localparam int unsigned AXL_PROT_W = 3;
+  localparam int unsigned AXL_QOS_W = 4;
+  localparam int unsigned AXL_ATOP_W = 6;
+  localparam int unsigned AXL_RESP_W = 2;
+  localparam int unsigned AXL_PART_W = 3;  // partition ID
+  localparam int unsigned AXL_HINT_W = 2;  // prefetch hint
+  localparam int unsigned AXL_USER_W = AXL_HINT_W + AXL_PART_W;  // AxUSER = {hint, part}
+  localparam int unsigned AXL_MEM_ID_W = 6;  // manager port AXI ID
+  localparam int unsigned AXL_MEM_USER_W = AXL_PART_W;  // manager AxUSER = partition
+  localparam int unsigned AXL_APB_ADDR_W = 12;
+  localparam int unsigned AXL_APB_DATA_W = 32;
 
-  localparam int unsigned AXL_MAX_PORTS   = 4;
-  localparam int unsigned AXL_PORT_IDX_W  = 2;
-  localparam int unsigned AXL_MAX_BANKS   = 4;
-  localparam int unsigned AXL_BANK_IDX_W  = 2;
-  localparam int unsigned AXL_MAX_MPORTS  = 2;
-  localparam int unsigned AXL_MAX_WAYS    = 16;
-  localparam int unsigned AXL_WAY_IDX_W   = 4;
-  localparam int unsigned AXL_WAY_CNT_W   = 5;   // 0 to 16 ways
-  localparam int unsigned AXL_MAX_SETS    = 256; // sets per bank over the shipped points
-  localparam int unsigned AXL_SET_IDX_W   = 8;
-  localparam int unsigned AXL_MAX_PARTS   = 8;
-  localparam int unsigned AXL_MAX_TAG_W   = 28;  // Controller: 34 - 0 - 6
+  localparam int unsigned AXL_MAX_PORTS = 4;
+  localparam int unsigned AXL_PORT_IDX_W = 2;
+  localparam int unsigned AXL_MAX_BANKS = 4;
+  localparam int unsigned AXL_BANK_IDX_W = 2;
+  localparam int unsigned AXL_MAX_MPORTS = 2;
+  localparam int unsigned AXL_MAX_WAYS = 16;
+  localparam int unsigned AXL_WAY_IDX_W = 4;
+  localparam int unsigned AXL_WAY_CNT_W = 5;  // 0 to 16 ways
+  localparam int unsigned AXL_MAX_SETS = 256;  // sets per bank over the shipped points
+  localparam int unsigned AXL_SET_IDX_W = 8;
+  localparam int unsigned AXL_MAX_PARTS = 8;
+  localparam int unsigned AXL_MAX_TAG_W = 28;  // Controller: 34 - 0 - 6
 
-  localparam int unsigned AXL_ROB_SLOTS   = 32;  // read reorder buffer lines per port
-  localparam int unsigned AXL_ROB_IDX_W   = 5;
-  localparam int unsigned AXL_RD_TRK      = 32;  // read trackers per port
-  localparam int unsigned AXL_WR_TRK      = 16;  // write trackers per port
-  localparam int unsigned AXL_WTRK_IDX_W  = 4;
-  localparam int unsigned AXL_EXCL_SLOTS  = 8;   // exclusive reservations per port
-  localparam int unsigned AXL_EXCL_IDX_W  = 3;
-  localparam int unsigned AXL_MAX_MSHR    = 16;
-  localparam int unsigned AXL_MSHR_IDX_W  = 4;
-  localparam int unsigned AXL_MAX_WB      = 8;
-  localparam int unsigned AXL_WB_IDX_W    = 3;
-  localparam int unsigned AXL_MAX_BEATS   = 8;   // manager beats a line (64-bit manager port)
-  localparam int unsigned AXL_BEAT_IDX_W  = 3;
+  localparam int unsigned AXL_ROB_SLOTS = 32;  // read reorder buffer lines per port
+  localparam int unsigned AXL_ROB_IDX_W = 5;
+  localparam int unsigned AXL_RD_TRK = 32;  // read trackers per port
+  localparam int unsigned AXL_WR_TRK = 16;  // write trackers per port
+  localparam int unsigned AXL_WTRK_IDX_W = 4;
+  localparam int unsigned AXL_EXCL_SLOTS = 8;  // exclusive reservations per port
+  localparam int unsigned AXL_EXCL_IDX_W = 3;
+  localparam int unsigned AXL_MAX_MSHR = 16;
+  localparam int unsigned AXL_MSHR_IDX_W = 4;
+  localparam int unsigned AXL_MAX_WB = 8;
+  localparam int unsigned AXL_WB_IDX_W = 3;
+  localparam int unsigned AXL_MAX_BEATS = 8;  // manager beats a line (64-bit manager port)
+  localparam int unsigned AXL_BEAT_IDX_W = 3;
   localparam int unsigned AXL_HASH_MASK_W = 32;  // one mask per bank-index bit, over LA[b+31:b]
-  localparam int unsigned AXL_SYND_W      = 8;   // error log syndrome field
+  localparam int unsigned AXL_SYND_W = 8;  // error log syndrome field
 
   // Request crossbar and response queue depths (designer's choice, fixed for all points)
-  localparam int unsigned AXL_VOQ_DEPTH   = 2;   // per (port, bank) queue, credits per port
-  localparam int unsigned AXL_BANK_IQ_DEPTH = 2; // bank demand input queue, credits to xbar
+  localparam int unsigned AXL_VOQ_DEPTH = 2;  // per (port, bank) queue, credits per port
+  localparam int unsigned AXL_BANK_IQ_DEPTH = 2;  // bank demand input queue, credits to xbar
 
   // Reset values
   localparam logic [AXL_HASH_MASK_W-1:0] AXL_HASH_MASK0_RST = 32'h8421_0842;
   localparam logic [AXL_HASH_MASK_W-1:0] AXL_HASH_MASK1_RST = 32'h1084_2108;
-  localparam logic [AXL_PA_W-1:0]        AXL_SP_BASE_RST    = 40'hFF_0000_0000;
-  localparam logic [7:0]                 AXL_AGING_RST      = 8'd64;
-  localparam logic [3:0]                 AXL_QOS_WEIGHT_RST = 4'd1;
+  localparam logic [AXL_PA_W-1:0] AXL_SP_BASE_RST = 40'hFF_0000_0000;
+  localparam logic [7:0] AXL_AGING_RST = 8'd64;
+  localparam logic [3:0] AXL_QOS_WEIGHT_RST = 4'd1;
 
   // ---------------------------------------------------------------------------------------------
   // Configuration record and presets
@@ -101,18 +101,45 @@ package axl_pkg;
   } axl_cfg_t;
 
   localparam axl_cfg_t AXL_CFG_GATEWAY = '{
-    num_banks: 4, num_ways: 16, sets_per_bank: 256, num_ports: 4, port_data_w: 128,
-    num_mports: 2, mem_data_w: 128, num_mshr: 16, num_wb: 8, num_streams: 16, pf_budget: 64,
+    num_banks: 4,
+    num_ways: 16,
+    sets_per_bank: 256,
+    num_ports: 4,
+    port_data_w: 128,
+    num_mports: 2,
+    mem_data_w: 128,
+    num_mshr: 16,
+    num_wb: 8,
+    num_streams: 16,
+    pf_budget: 64,
     num_parts: 8
   };
   localparam axl_cfg_t AXL_CFG_CONTROLLER = '{
-    num_banks: 1, num_ways: 4, sets_per_bank: 64, num_ports: 2, port_data_w: 64,
-    num_mports: 1, mem_data_w: 64, num_mshr: 4, num_wb: 2, num_streams: 2, pf_budget: 8,
+    num_banks: 1,
+    num_ways: 4,
+    sets_per_bank: 64,
+    num_ports: 2,
+    port_data_w: 64,
+    num_mports: 1,
+    mem_data_w: 64,
+    num_mshr: 4,
+    num_wb: 2,
+    num_streams: 2,
+    pf_budget: 8,
     num_parts: 2
   };
   localparam axl_cfg_t AXL_CFG_MIDPOINT = '{
-    num_banks: 2, num_ways: 8, sets_per_bank: 128, num_ports: 3, port_data_w: 128,
-    num_mports: 1, mem_data_w: 128, num_mshr: 8, num_wb: 4, num_streams: 4, pf_budget: 16,
+    num_banks: 2,
+    num_ways: 8,
+    sets_per_bank: 128,
+    num_ports: 3,
+    port_data_w: 128,
+    num_mports: 1,
+    mem_data_w: 128,
+    num_mshr: 8,
+    num_wb: 4,
+    num_streams: 4,
+    pf_budget: 16,
     num_parts: 4
   };
 
@@ -167,7 +194,7 @@ package axl_pkg;
     return AXL_LINE_W / c.port_data_w;
   endfunction
 
-  function automatic int unsigned axl_mem_beats(axl_cfg_t c);   // manager beats in a line
+  function automatic int unsigned axl_mem_beats(axl_cfg_t c);  // manager beats in a line
     return AXL_LINE_W / c.mem_data_w;
   endfunction
 
@@ -217,11 +244,11 @@ package axl_pkg;
   } axl_burst_e;
 
   // AWATOP[5:4]: 00 none, 01 AtomicStore, 10 AtomicLoad, 11 Swap (000) or Compare (001)
-  localparam logic [1:0] AXL_ATOP_NONE  = 2'b00;
+  localparam logic [1:0] AXL_ATOP_NONE = 2'b00;
   localparam logic [1:0] AXL_ATOP_STORE = 2'b01;
-  localparam logic [1:0] AXL_ATOP_LOAD  = 2'b10;
-  localparam logic [5:0] AXL_ATOP_SWAP  = 6'b110000;
-  localparam logic [5:0] AXL_ATOP_CMP   = 6'b110001;
+  localparam logic [1:0] AXL_ATOP_LOAD = 2'b10;
+  localparam logic [5:0] AXL_ATOP_SWAP = 6'b110000;
+  localparam logic [5:0] AXL_ATOP_CMP = 6'b110001;
 
   // AxCACHE allocate bits (AXI4): ARCACHE[2] is Allocate for reads (ARCACHE[3] Other Allocate);
   // AWCACHE[3] is Allocate for writes (AWCACHE[2] Other Allocate).
@@ -331,7 +358,7 @@ package axl_pkg;
   typedef struct packed {
     logic [AXL_WB_IDX_W-1:0]   wb;
     axl_resp_e                 resp;
-  } axl_wb_resp_t;   // write-back B, always accepted
+  } axl_wb_resp_t;  // write-back B, always accepted
 
   // ---------------------------------------------------------------------------------------------
   // Line state in a tag entry (under the tag's check bits)

@@ -48,8 +48,8 @@ module axl_regs
 
   localparam int unsigned DataW = AXL_APB_DATA_W;
   localparam int unsigned StrbW = DataW / 8;
-  localparam int unsigned ReqW  = 1 + AXL_APB_ADDR_W + DataW + StrbW;  // write, addr, data, strb
-  localparam int unsigned RspW  = 1 + DataW;                           // error, read data
+  localparam int unsigned ReqW = 1 + AXL_APB_ADDR_W + DataW + StrbW;  // write, addr, data, strb
+  localparam int unsigned RspW = 1 + DataW;  // error, read data
 
   // APB side request and response
   logic                      apb_req_valid;

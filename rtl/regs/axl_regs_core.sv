@@ -47,77 +47,77 @@ module axl_regs_core
   output logic                      irq_maint_o
 );
 
-  localparam int unsigned DataW    = AXL_APB_DATA_W;
+  localparam int unsigned DataW = AXL_APB_DATA_W;
   localparam int unsigned NumBanks = Cfg.num_banks;
-  localparam int unsigned NumWays  = Cfg.num_ways;
-  localparam int unsigned WordW    = AXL_APB_ADDR_W - 2;  // registers are 32-bit words
-  localparam int unsigned CapBits  = $clog2(axl_capacity(Cfg));
-  localparam int unsigned CntW     = 32;
-  localparam int unsigned EvtCntW  = $clog2(AXL_MAX_BANKS + 1);
-  localparam int unsigned IrqW     = 2;
-  localparam int unsigned IrqErr   = 0;
+  localparam int unsigned NumWays = Cfg.num_ways;
+  localparam int unsigned WordW = AXL_APB_ADDR_W - 2;  // registers are 32-bit words
+  localparam int unsigned CapBits = $clog2(axl_capacity(Cfg));
+  localparam int unsigned CntW = 32;
+  localparam int unsigned EvtCntW = $clog2(AXL_MAX_BANKS + 1);
+  localparam int unsigned IrqW = 2;
+  localparam int unsigned IrqErr = 0;
   localparam int unsigned IrqMaint = 1;
 
   // Identification
   localparam logic [DataW-1:0] IdMagic = 32'h4158_4C32;  // "AXL2"
-  localparam logic [15:0]      VerMajor = 16'd1;
-  localparam logic [15:0]      VerMinor = 16'd0;
+  localparam logic [15:0] VerMajor = 16'd1;
+  localparam logic [15:0] VerMinor = 16'd0;
 
   // Register word offsets (byte offset / 4)
-  localparam logic [WordW-1:0] OffId          = WordW'(12'h000 >> 2);
-  localparam logic [WordW-1:0] OffVersion     = WordW'(12'h004 >> 2);
-  localparam logic [WordW-1:0] OffConfig0     = WordW'(12'h008 >> 2);
-  localparam logic [WordW-1:0] OffConfig1     = WordW'(12'h00C >> 2);
-  localparam logic [WordW-1:0] OffConfig2     = WordW'(12'h010 >> 2);
-  localparam logic [WordW-1:0] OffStatus      = WordW'(12'h014 >> 2);
-  localparam logic [WordW-1:0] OffCtrl        = WordW'(12'h018 >> 2);
-  localparam logic [WordW-1:0] OffHashMask0   = WordW'(12'h020 >> 2);
-  localparam logic [WordW-1:0] OffHashMask1   = WordW'(12'h024 >> 2);
-  localparam logic [WordW-1:0] OffQosWeight   = WordW'(12'h028 >> 2);
-  localparam logic [WordW-1:0] OffAgingLimit  = WordW'(12'h02C >> 2);
-  localparam logic [WordW-1:0] OffSpBaseLo    = WordW'(12'h030 >> 2);
-  localparam logic [WordW-1:0] OffSpBaseHi    = WordW'(12'h034 >> 2);
-  localparam logic [WordW-1:0] OffSpWays      = WordW'(12'h038 >> 2);
-  localparam logic [WordW-1:0] OffSpStatus    = WordW'(12'h03C >> 2);
-  localparam logic [WordW-1:0] OffPartMask    = WordW'(12'h040 >> 2);  // 8 registers
-  localparam logic [WordW-1:0] OffMaintFirst  = WordW'(12'h060 >> 2);  // 0x060 to 0x078
-  localparam logic [WordW-1:0] OffMaintLast   = WordW'(12'h078 >> 2);
-  localparam logic [WordW-1:0] OffErrInj      = WordW'(12'h080 >> 2);
-  localparam logic [WordW-1:0] OffPfReserve   = WordW'(12'h084 >> 2);
-  localparam logic [WordW-1:0] OffScrubIntvl  = WordW'(12'h088 >> 2);
-  localparam logic [WordW-1:0] OffErrStatus   = WordW'(12'h100 >> 2);
-  localparam logic [WordW-1:0] OffErrLoc      = WordW'(12'h104 >> 2);
-  localparam logic [WordW-1:0] OffErrLaLo     = WordW'(12'h108 >> 2);
-  localparam logic [WordW-1:0] OffErrLaHi     = WordW'(12'h10C >> 2);
-  localparam logic [WordW-1:0] OffErrSynd     = WordW'(12'h110 >> 2);
-  localparam logic [WordW-1:0] OffErrCount    = WordW'(12'h114 >> 2);
-  localparam logic [WordW-1:0] OffErrClear    = WordW'(12'h118 >> 2);
-  localparam logic [WordW-1:0] OffIrqStatus   = WordW'(12'h120 >> 2);
-  localparam logic [WordW-1:0] OffIrqEnable   = WordW'(12'h124 >> 2);
-  localparam logic [WordW-1:0] OffIrqClear    = WordW'(12'h128 >> 2);
-  localparam logic [WordW-1:0] OffHitCount    = WordW'(12'h140 >> 2);
-  localparam logic [WordW-1:0] OffMissCount   = WordW'(12'h144 >> 2);
-  localparam logic [WordW-1:0] OffEvictCount  = WordW'(12'h148 >> 2);
-  localparam logic [WordW-1:0] OffPfIssued    = WordW'(12'h14C >> 2);
-  localparam logic [WordW-1:0] OffPfUseful    = WordW'(12'h150 >> 2);
+  localparam logic [WordW-1:0] OffId = WordW'(12'h000 >> 2);
+  localparam logic [WordW-1:0] OffVersion = WordW'(12'h004 >> 2);
+  localparam logic [WordW-1:0] OffConfig0 = WordW'(12'h008 >> 2);
+  localparam logic [WordW-1:0] OffConfig1 = WordW'(12'h00C >> 2);
+  localparam logic [WordW-1:0] OffConfig2 = WordW'(12'h010 >> 2);
+  localparam logic [WordW-1:0] OffStatus = WordW'(12'h014 >> 2);
+  localparam logic [WordW-1:0] OffCtrl = WordW'(12'h018 >> 2);
+  localparam logic [WordW-1:0] OffHashMask0 = WordW'(12'h020 >> 2);
+  localparam logic [WordW-1:0] OffHashMask1 = WordW'(12'h024 >> 2);
+  localparam logic [WordW-1:0] OffQosWeight = WordW'(12'h028 >> 2);
+  localparam logic [WordW-1:0] OffAgingLimit = WordW'(12'h02C >> 2);
+  localparam logic [WordW-1:0] OffSpBaseLo = WordW'(12'h030 >> 2);
+  localparam logic [WordW-1:0] OffSpBaseHi = WordW'(12'h034 >> 2);
+  localparam logic [WordW-1:0] OffSpWays = WordW'(12'h038 >> 2);
+  localparam logic [WordW-1:0] OffSpStatus = WordW'(12'h03C >> 2);
+  localparam logic [WordW-1:0] OffPartMask = WordW'(12'h040 >> 2);  // 8 registers
+  localparam logic [WordW-1:0] OffMaintFirst = WordW'(12'h060 >> 2);  // 0x060 to 0x078
+  localparam logic [WordW-1:0] OffMaintLast = WordW'(12'h078 >> 2);
+  localparam logic [WordW-1:0] OffErrInj = WordW'(12'h080 >> 2);
+  localparam logic [WordW-1:0] OffPfReserve = WordW'(12'h084 >> 2);
+  localparam logic [WordW-1:0] OffScrubIntvl = WordW'(12'h088 >> 2);
+  localparam logic [WordW-1:0] OffErrStatus = WordW'(12'h100 >> 2);
+  localparam logic [WordW-1:0] OffErrLoc = WordW'(12'h104 >> 2);
+  localparam logic [WordW-1:0] OffErrLaLo = WordW'(12'h108 >> 2);
+  localparam logic [WordW-1:0] OffErrLaHi = WordW'(12'h10C >> 2);
+  localparam logic [WordW-1:0] OffErrSynd = WordW'(12'h110 >> 2);
+  localparam logic [WordW-1:0] OffErrCount = WordW'(12'h114 >> 2);
+  localparam logic [WordW-1:0] OffErrClear = WordW'(12'h118 >> 2);
+  localparam logic [WordW-1:0] OffIrqStatus = WordW'(12'h120 >> 2);
+  localparam logic [WordW-1:0] OffIrqEnable = WordW'(12'h124 >> 2);
+  localparam logic [WordW-1:0] OffIrqClear = WordW'(12'h128 >> 2);
+  localparam logic [WordW-1:0] OffHitCount = WordW'(12'h140 >> 2);
+  localparam logic [WordW-1:0] OffMissCount = WordW'(12'h144 >> 2);
+  localparam logic [WordW-1:0] OffEvictCount = WordW'(12'h148 >> 2);
+  localparam logic [WordW-1:0] OffPfIssued = WordW'(12'h14C >> 2);
+  localparam logic [WordW-1:0] OffPfUseful = WordW'(12'h150 >> 2);
   localparam logic [WordW-1:0] OffPartCntFirst = WordW'(12'h180 >> 2);  // 0x180 to 0x1BC
-  localparam logic [WordW-1:0] OffPartCntLast  = WordW'(12'h1BC >> 2);
+  localparam logic [WordW-1:0] OffPartCntLast = WordW'(12'h1BC >> 2);
 
   // Field positions
-  localparam int unsigned CtrlPfEnable   = 0;
-  localparam int unsigned StatInitDone   = 4;
-  localparam int unsigned StatValidAny   = 8;
-  localparam int unsigned ErrStKind      = 4;
-  localparam int unsigned ErrLocSet      = 8;
-  localparam int unsigned ErrLocWay      = 16;
-  localparam int unsigned ErrLocWord     = 24;
-  localparam int unsigned ErrCntUe       = 16;
-  localparam int unsigned ErrClearBit    = 0;
+  localparam int unsigned CtrlPfEnable = 0;
+  localparam int unsigned StatInitDone = 4;
+  localparam int unsigned StatValidAny = 8;
+  localparam int unsigned ErrStKind = 4;
+  localparam int unsigned ErrLocSet = 8;
+  localparam int unsigned ErrLocWay = 16;
+  localparam int unsigned ErrLocWord = 24;
+  localparam int unsigned ErrCntUe = 16;
+  localparam int unsigned ErrClearBit = 0;
 
   // Reset values
-  localparam logic                 PfEnableRst = 1'b1;
-  localparam logic [NumWays-1:0]   WayMaskRst  = '1;
-  localparam logic [AXL_PA_W-1:0]  SpAlignMask = ~((AXL_PA_W'(1) << CapBits) - AXL_PA_W'(1));
+  localparam logic PfEnableRst = 1'b1;
+  localparam logic [NumWays-1:0] WayMaskRst = '1;
+  localparam logic [AXL_PA_W-1:0] SpAlignMask = ~((AXL_PA_W'(1) << CapBits) - AXL_PA_W'(1));
   localparam logic [AXL_MSHR_IDX_W:0] PfReserveRst = (AXL_MSHR_IDX_W + 1)'(Cfg.num_mshr / 4);
   localparam logic [AXL_MAX_BANKS-1:0] BankMask = AXL_MAX_BANKS'((1 << NumBanks) - 1);
 
@@ -210,7 +210,7 @@ module axl_regs_core
 
   always_comb begin
     for (int i = 0; i < 4; i++) begin
-      wmask[8*i +: 8] = {8{req_strb_i[i]}};
+      wmask[8*i+:8] = {8{req_strb_i[i]}};
     end
   end
 
@@ -234,20 +234,62 @@ module axl_regs_core
       acc = ACC_NYI;
     end else begin
       unique case (word)
-        OffCtrl:       begin sel = REG_CTRL;       acc = ACC_RW; end
-        OffHashMask0:  begin sel = REG_HASH0;      acc = ACC_RW; end
-        OffHashMask1:  begin sel = REG_HASH1;      acc = ACC_RW; end
-        OffQosWeight:  begin sel = REG_QOS;        acc = ACC_RW; end
-        OffAgingLimit: begin sel = REG_AGING;      acc = ACC_RW; end
-        OffSpBaseLo:   begin sel = REG_SP_LO;      acc = ACC_RW; end
-        OffSpBaseHi:   begin sel = REG_SP_HI;      acc = ACC_RW; end
-        OffErrClear:   begin sel = REG_ERR_CLEAR;  acc = ACC_WO; end
-        OffIrqEnable:  begin sel = REG_IRQ_ENABLE; acc = ACC_RW; end
-        OffIrqClear:   begin sel = REG_IRQ_CLEAR;  acc = ACC_WO; end
-        OffHitCount:   begin sel = REG_HIT_CNT;    acc = ACC_RW; end
-        OffMissCount:  begin sel = REG_MISS_CNT;   acc = ACC_RW; end
-        OffEvictCount: begin sel = REG_EVICT_CNT;  acc = ACC_RW; end
-        default:       begin sel = REG_NONE;       acc = ACC_NONE; end
+        OffCtrl: begin
+          sel = REG_CTRL;
+          acc = ACC_RW;
+        end
+        OffHashMask0: begin
+          sel = REG_HASH0;
+          acc = ACC_RW;
+        end
+        OffHashMask1: begin
+          sel = REG_HASH1;
+          acc = ACC_RW;
+        end
+        OffQosWeight: begin
+          sel = REG_QOS;
+          acc = ACC_RW;
+        end
+        OffAgingLimit: begin
+          sel = REG_AGING;
+          acc = ACC_RW;
+        end
+        OffSpBaseLo: begin
+          sel = REG_SP_LO;
+          acc = ACC_RW;
+        end
+        OffSpBaseHi: begin
+          sel = REG_SP_HI;
+          acc = ACC_RW;
+        end
+        OffErrClear: begin
+          sel = REG_ERR_CLEAR;
+          acc = ACC_WO;
+        end
+        OffIrqEnable: begin
+          sel = REG_IRQ_ENABLE;
+          acc = ACC_RW;
+        end
+        OffIrqClear: begin
+          sel = REG_IRQ_CLEAR;
+          acc = ACC_WO;
+        end
+        OffHitCount: begin
+          sel = REG_HIT_CNT;
+          acc = ACC_RW;
+        end
+        OffMissCount: begin
+          sel = REG_MISS_CNT;
+          acc = ACC_RW;
+        end
+        OffEvictCount: begin
+          sel = REG_EVICT_CNT;
+          acc = ACC_RW;
+        end
+        default: begin
+          sel = REG_NONE;
+          acc = ACC_NONE;
+        end
       endcase
     end
   end

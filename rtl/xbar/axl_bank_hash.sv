@@ -25,9 +25,9 @@ module axl_bank_hash
   output logic [AXL_MAX_TAG_W-1:0]                       tag_o    // zero-extended
 );
 
-  localparam int          BankBits = int'(axl_bank_bits(Cfg));
-  localparam int unsigned SetBits  = axl_set_bits(Cfg);
-  localparam int unsigned TagBits  = axl_tag_bits(Cfg);
+  localparam int BankBits = int'(axl_bank_bits(Cfg));
+  localparam int unsigned SetBits = axl_set_bits(Cfg);
+  localparam int unsigned TagBits = axl_tag_bits(Cfg);
   localparam logic [AXL_LA_W-1:0] SetMask = AXL_LA_W'((64'd1 << SetBits) - 64'd1);
 
   `AXL_ELAB_CHECK(gen_chk_bank_bits, BankBits <= AXL_BANK_IDX_W, "axl_bank_hash: too many banks")

@@ -44,8 +44,8 @@ module axl_req_xbar
 
   localparam int unsigned NumPorts = Cfg.num_ports;
   localparam int unsigned NumBanks = Cfg.num_banks;
-  localparam int unsigned VoqCntW  = $clog2(AXL_VOQ_DEPTH + 1);
-  localparam int unsigned IqCntW   = $clog2(AXL_BANK_IQ_DEPTH + 1);
+  localparam int unsigned VoqCntW = $clog2(AXL_VOQ_DEPTH + 1);
+  localparam int unsigned IqCntW = $clog2(AXL_BANK_IQ_DEPTH + 1);
   localparam int unsigned PortIdxW = axl_w(NumPorts);
 
   `AXL_ELAB_CHECK(gen_chk_ports, (NumPorts >= 1) && (NumPorts <= AXL_MAX_PORTS),
@@ -87,8 +87,7 @@ module axl_req_xbar
       if (NumBanks == 1) begin : gen_one_bank
         assign voq_push[p][b] = port_req_valid_i[p];
       end else begin : gen_multi_bank
-        assign voq_push[p][b] = port_req_valid_i[p] &&
-                                (port_req_bank_i[p] == AXL_BANK_IDX_W'(b));
+        assign voq_push[p][b] = port_req_valid_i[p] && (port_req_bank_i[p] == AXL_BANK_IDX_W'(b));
       end
 
       axl_fifo #(
@@ -114,8 +113,8 @@ module axl_req_xbar
     end
 
     if (NumBanks > 1) begin : gen_chk_bank_idx
-      `AXL_ASSERT(a_port_bank_legal,
-                  port_req_valid_i[p] |-> (int'(port_req_bank_i[p]) < NumBanks), clk_i, rst_ni)
+      `AXL_ASSERT(a_port_bank_legal, port_req_valid_i[p] |-> (int'(port_req_bank_i[p]) < NumBanks),
+                  clk_i, rst_ni)
     end
     `AXL_ASSERT_KNOWN(a_port_valid_known, port_req_valid_i[p], clk_i, rst_ni)
   end
@@ -208,8 +207,8 @@ module axl_req_xbar
     `AXL_ASSERT(a_iq_credit_range, iq_credit_count <= IqCntW'(AXL_BANK_IQ_DEPTH), clk_i, rst_ni)
     // A bank never returns more credits than it holds entries sent by the crossbar.
     `AXL_ASSERT(a_iq_credit_no_overflow,
-                bank_req_credit_i[b] |-> (iq_credit_count < IqCntW'(AXL_BANK_IQ_DEPTH)),
-                clk_i, rst_ni)
+                bank_req_credit_i[b] |-> (iq_credit_count < IqCntW'(AXL_BANK_IQ_DEPTH)), clk_i,
+                rst_ni)
   end
 
   // -------------------------------------------------------------------------------------------

@@ -171,14 +171,21 @@ module axl_resp_xbar
 
   // A bank presents only items for existing ports; one of them would never be granted.
   for (genvar b = 0; b < NumBanks; b++) begin : gen_chk_bank
-    `AXL_ASSERT(a_rd_port_legal,
-                bank_rdata_valid_i[b] |-> (int'(bank_rdata_i[b].port) < NumPorts), clk_i, rst_ni)
-    `AXL_ASSERT(a_wk_port_legal,
-                bank_wack_valid_i[b] |-> (int'(bank_wack_i[b].port) < NumPorts), clk_i, rst_ni)
-    `AXL_ASSERT(a_rd_hold, bank_rdata_valid_i[b] && !bank_rdata_ready_o[b] |=>
-                bank_rdata_valid_i[b] && $stable(bank_rdata_i[b]), clk_i, rst_ni)
-    `AXL_ASSERT(a_wk_hold, bank_wack_valid_i[b] && !bank_wack_ready_o[b] |=>
-                bank_wack_valid_i[b] && $stable(bank_wack_i[b]), clk_i, rst_ni)
+    `AXL_ASSERT(a_rd_port_legal, bank_rdata_valid_i[b] |-> (int'(bank_rdata_i[b].port) < NumPorts),
+                clk_i, rst_ni)
+    `AXL_ASSERT(a_wk_port_legal, bank_wack_valid_i[b] |-> (int'(bank_wack_i[b].port) < NumPorts),
+                clk_i, rst_ni)
+    `AXL_ASSERT(a_rd_hold,
+                bank_rdata_valid_i[b] && !bank_rdata_ready_o[b] |=>
+                bank_rdata_valid_i[b] && $stable(
+                  bank_rdata_i[b]
+                ),
+                clk_i, rst_ni)
+    `AXL_ASSERT(a_wk_hold,
+                bank_wack_valid_i[b] && !bank_wack_ready_o[b] |=> bank_wack_valid_i[b] && $stable(
+                  bank_wack_i[b]
+                ),
+                clk_i, rst_ni)
   end
 
 endmodule

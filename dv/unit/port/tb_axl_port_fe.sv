@@ -606,7 +606,7 @@ module tb_axl_port_fe;
     if (int'(q.part) != part) fail($sformatf("partition %0d for %h, exp %0d", q.part, a, part));
     if (q.hint != axl_hint_e'(page_user(a) >> 3)) fail("hint field");
     // AXI4: ARCACHE[2] is the read Allocate bit, AWCACHE[3] the write Allocate bit
-    if (q.alloc != page_cache(a)[(q.op == AXL_OP_READ) ? 2 : 3]) fail("alloc field");
+    if (q.alloc != page_cache(a) [(q.op==AXL_OP_READ)?2 : 3]) fail("alloc field");
     if (q.qos != page_qos(a)) fail("qos field");
     if (q.excl) fail("exclusive flag set");
   endfunction

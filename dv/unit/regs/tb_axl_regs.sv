@@ -20,7 +20,7 @@ module tb_axl_regs;
   localparam axl_cfg_t Cfg = axl_preset(Preset);
   localparam int NB = Cfg.num_banks;
   localparam int WatchdogCycles = 400000;  // core cycles
-  localparam int ApbTimeout = 100;         // APB cycles for one access
+  localparam int ApbTimeout = 100;  // APB cycles for one access
 
   // Register map (byte offsets), from the specification
   localparam bit [11:0] ID = 12'h000, VERSION = 12'h004, CONFIG0 = 12'h008, CONFIG1 = 12'h00C;
@@ -39,8 +39,7 @@ module tb_axl_regs;
   localparam bit [11:0] PART_MISS_COUNT7 = 12'h1BC;
 
   localparam bit [31:0] WayMask = (64'd1 << Cfg.num_ways) - 1;
-  localparam int CapLog2 = $clog2(longint'(Cfg.num_banks) * Cfg.sets_per_bank * Cfg.num_ways *
-                                  64);
+  localparam int CapLog2 = $clog2(longint'(Cfg.num_banks) * Cfg.sets_per_bank * Cfg.num_ways * 64);
   localparam bit [39:0] SpAlign = ~((40'd1 << CapLog2) - 40'd1);
 
   // ---------------------------------------------------------------------------------------------
@@ -72,7 +71,9 @@ module tb_axl_regs;
   logic             irq_err;
   logic             irq_maint;
 
-  axl_regs #(.Cfg(Cfg)) dut (
+  axl_regs #(
+    .Cfg(Cfg)
+  ) dut (
     .clk_i          (clk),
     .rst_ni         (rst_n),
     .pclk_i         (pclk),
@@ -106,8 +107,8 @@ module tb_axl_regs;
   // ---------------------------------------------------------------------------------------------
   // APB4 master (drives after the rising APB edge, samples at it)
   // ---------------------------------------------------------------------------------------------
-  task automatic apb_xfer(input bit wr, input bit [11:0] a, input bit [31:0] d,
-                          input bit [3:0] s, output bit [31:0] rd, output bit err);
+  task automatic apb_xfer(input bit wr, input bit [11:0] a, input bit [31:0] d, input bit [3:0] s,
+                          output bit [31:0] rd, output bit err);
     int n;
     @(posedge pclk);
     #0.1;
@@ -148,16 +149,14 @@ module tb_axl_regs;
     bit [31:0] rd;
     bit err;
     apb_xfer(1'b1, a, d, s, rd, err);
-    if (err !== exp_err) fail($sformatf("write 0x%03h: PSLVERR %b, expected %b", a, err,
-                                        exp_err));
+    if (err !== exp_err) fail($sformatf("write 0x%03h: PSLVERR %b, expected %b", a, err, exp_err));
   endtask
 
   task automatic rd_check(input bit [11:0] a, input bit [31:0] exp, input bit exp_err = 1'b0);
     bit [31:0] rd;
     bit err;
     apb_xfer(1'b0, a, $urandom, 4'h0, rd, err);
-    if (err !== exp_err) fail($sformatf("read 0x%03h: PSLVERR %b, expected %b", a, err,
-                                        exp_err));
+    if (err !== exp_err) fail($sformatf("read 0x%03h: PSLVERR %b, expected %b", a, err, exp_err));
     if (rd !== exp) fail($sformatf("read 0x%03h: 0x%08h, expected 0x%08h", a, rd, exp));
   endtask
 
@@ -201,8 +200,8 @@ module tb_axl_regs;
       status.evt_hit   = 4'($urandom);
       status.evt_miss  = 4'($urandom);
       status.evt_evict = 4'($urandom);
-      exp_hit   += count_banks(status.evt_hit);
-      exp_miss  += count_banks(status.evt_miss);
+      exp_hit += count_banks(status.evt_hit);
+      exp_miss += count_banks(status.evt_miss);
       exp_evict += count_banks(status.evt_evict);
     end else begin
       status.evt_hit   = '0;
@@ -240,12 +239,13 @@ module tb_axl_regs;
     bit [31:0] v;
     rd_check(ID, 32'h4158_4C32);
     rd_check(VERSION, 32'h0001_0000);
-    rd_check(CONFIG0, {8'(Cfg.num_ports), 8'($clog2(Cfg.sets_per_bank)), 8'(Cfg.num_ways),
-                       8'(Cfg.num_banks)});
-    rd_check(CONFIG1, {8'(Cfg.num_mshr), 8'(Cfg.mem_data_w / 8), 8'(Cfg.num_mports),
-                       8'(Cfg.port_data_w / 8)});
-    rd_check(CONFIG2, {8'(Cfg.num_parts), 8'(Cfg.pf_budget), 8'(Cfg.num_streams),
-                       8'(Cfg.num_wb)});
+    rd_check(CONFIG0, {
+             8'(Cfg.num_ports), 8'($clog2(Cfg.sets_per_bank)), 8'(Cfg.num_ways), 8'(Cfg.num_banks)
+             });
+    rd_check(CONFIG1, {
+             8'(Cfg.num_mshr), 8'(Cfg.mem_data_w / 8), 8'(Cfg.num_mports), 8'(Cfg.port_data_w / 8)
+             });
+    rd_check(CONFIG2, {8'(Cfg.num_parts), 8'(Cfg.pf_budget), 8'(Cfg.num_streams), 8'(Cfg.num_wb)});
     rd_check(CTRL, 32'h1);
     rd_check(HASH_MASK0, AXL_HASH_MASK0_RST);
     rd_check(HASH_MASK1, AXL_HASH_MASK1_RST);
@@ -423,8 +423,8 @@ module tb_axl_regs;
     pulses = clear_pulses;
     wr(ERR_CLEAR, 32'h1);
     core_cycles(4);
-    if (clear_pulses != pulses + 1) fail($sformatf("ERR_CLEAR gave %0d pulses",
-                                                   clear_pulses - pulses));
+    if (clear_pulses != pulses + 1)
+      fail($sformatf("ERR_CLEAR gave %0d pulses", clear_pulses - pulses));
     wr(ERR_CLEAR, 32'h0);
     wr(ERR_CLEAR, 32'h1, 4'b0000);
     core_cycles(4);
@@ -557,9 +557,9 @@ module tb_axl_regs;
 
   initial begin
     run_idx = 0;
-    do_run(5.15);   // APB 10.3 ns
+    do_run(5.15);  // APB 10.3 ns
     run_idx = 1;
-    do_run(1.55);   // APB 3.1 ns
+    do_run(1.55);  // APB 3.1 ns
     if (errors == 0) $display("TEST PASSED tb_axl_regs (%s)", Preset);
     else $display("TEST FAILED tb_axl_regs (%s): %0d errors", Preset, errors);
     $finish;

@@ -23,7 +23,7 @@ module tb_axl_req_xbar;
   localparam int NP = Cfg.num_ports;
   localparam int NB = Cfg.num_banks;
   localparam int VoqDepth = AXL_VOQ_DEPTH;
-  localparam int IqDepth  = AXL_BANK_IQ_DEPTH;
+  localparam int IqDepth = AXL_BANK_IQ_DEPTH;
   localparam int WatchdogCycles = 200000;
 
   // ---------------------------------------------------------------------------------------------
@@ -45,7 +45,9 @@ module tb_axl_req_xbar;
 
   always #1.0 clk = ~clk;  // 2.0 ns core clock
 
-  axl_req_xbar #(.Cfg(Cfg)) dut (
+  axl_req_xbar #(
+    .Cfg(Cfg)
+  ) dut (
     .clk_i            (clk),
     .rst_ni           (rst_n),
     .cfg_i            (cfg),
@@ -82,7 +84,11 @@ module tb_axl_req_xbar;
   int     n_aged_wins = 0;
 
   // Phase knobs
-  typedef enum {BANK_RANDOM, BANK_FIXED, BANK_ZERO} bank_mode_e;
+  typedef enum {
+    BANK_RANDOM,
+    BANK_FIXED,
+    BANK_ZERO
+  } bank_mode_e;
   int         send_pct [NP];
   bank_mode_e bank_mode;
   int         fixed_bank [NP];
@@ -107,7 +113,7 @@ module tb_axl_req_xbar;
 
   function automatic axl_wline_t rand_wline();
     axl_wline_t w;
-    for (int i = 0; i < $bits(axl_wline_t) / 32; i++) w[32*i +: 32] = $urandom;
+    for (int i = 0; i < $bits(axl_wline_t) / 32; i++) w[32*i+:32] = $urandom;
     return w;
   endfunction
 
@@ -141,8 +147,8 @@ module tb_axl_req_xbar;
     for (int p = 0; p < NP; p++) begin
       for (int b = 0; b < NB; b++) begin
         if (port_req_credit[p][b] === 1'b1) begin
-          if (port_credit[p][b] >= VoqDepth) fail($sformatf("credit overflow port %0d bank %0d",
-                                                            p, b));
+          if (port_credit[p][b] >= VoqDepth)
+            fail($sformatf("credit overflow port %0d bank %0d", p, b));
           port_credit[p][b]++;
         end else if (port_req_credit[p][b] !== 1'b0) begin
           fail("credit output unknown");
@@ -185,14 +191,20 @@ module tb_axl_req_xbar;
       for (int p = 0; p < NP; p++) begin
         if (voq_model[p][b].size() > 0 && voq_model[p][b][0].sent < cyc) begin
           any_elig = 1;
-          if (int'(voq_model[p][b][0].req.qos) > max_qos) max_qos = int'(voq_model[p][b][0].req.qos);
+          if (int'(voq_model[p][b][0].req.qos) > max_qos)
+            max_qos = int'(voq_model[p][b][0].req.qos);
           if (cyc - head_since(p, b) > longint'(cfg.aging_limit)) any_aged = 1;
         end
       end
       expect_issue = any_elig && (bank_occ[b] < IqDepth);
       if (bank_req_valid[b] !== expect_issue) begin
-        fail($sformatf("bank %0d valid %b, model expects %b (occ %0d)", b, bank_req_valid[b],
-                       expect_issue, bank_occ[b]));
+        fail($sformatf(
+             "bank %0d valid %b, model expects %b (occ %0d)",
+             b,
+             bank_req_valid[b],
+             expect_issue,
+             bank_occ[b]
+             ));
       end
       if (bank_req_valid[b] === 1'b1) begin
         int g;
@@ -212,8 +224,8 @@ module tb_axl_req_xbar;
               n_aged_wins++;
             end
           end else if (int'(exp_item.req.qos) != max_qos) begin
-            fail($sformatf("bank %0d: port %0d qos %0d won over qos %0d", b, g,
-                           exp_item.req.qos, max_qos));
+            fail($sformatf(
+                 "bank %0d: port %0d qos %0d won over qos %0d", b, g, exp_item.req.qos, max_qos));
           end
           void'(voq_model[g][b].pop_front());
           last_pop[g][b] = cyc;
@@ -258,8 +270,7 @@ module tb_axl_req_xbar;
 
   function automatic bit all_empty();
     for (int p = 0; p < NP; p++)
-      for (int b = 0; b < NB; b++)
-        if (voq_model[p][b].size() != 0) return 0;
+    for (int b = 0; b < NB; b++) if (voq_model[p][b].size() != 0) return 0;
     for (int b = 0; b < NB; b++) if (bank_occ[b] != 0) return 0;
     return 1;
   endfunction
@@ -281,8 +292,7 @@ module tb_axl_req_xbar;
   // ---------------------------------------------------------------------------------------------
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
-    $display("TEST FAILED tb_axl_req_xbar (%s): watchdog after %0d cycles", Preset,
-             WatchdogCycles);
+    $display("TEST FAILED tb_axl_req_xbar (%s): watchdog after %0d cycles", Preset, WatchdogCycles);
     $finish;
   end
 
@@ -301,10 +311,10 @@ module tb_axl_req_xbar;
     bank_req_credit = '0;
     bank_pop_prev   = '0;
     for (int p = 0; p < NP; p++)
-      for (int b = 0; b < NB; b++) begin
-        port_credit[p][b] = VoqDepth;
-        last_pop[p][b]    = -10;
-      end
+    for (int b = 0; b < NB; b++) begin
+      port_credit[p][b] = VoqDepth;
+      last_pop[p][b]    = -10;
+    end
     for (int b = 0; b < NB; b++) bank_occ[b] = 0;
     phase_reset();
 
@@ -320,10 +330,10 @@ module tb_axl_req_xbar;
       first_recv = n_recv;
       for (int p = 0; p < NP; p++) sends_phase[p] = 0;
       run(300);
-      if (sends_phase[0] != 300) fail($sformatf("stream: port 0 sent %0d of 300 cycles",
-                                               sends_phase[0]));
-      if (n_recv - first_recv != 300) fail($sformatf("stream: bank 0 took %0d in 300 cycles",
-                                                     n_recv - first_recv));
+      if (sends_phase[0] != 300)
+        fail($sformatf("stream: port 0 sent %0d of 300 cycles", sends_phase[0]));
+      if (n_recv - first_recv != 300)
+        fail($sformatf("stream: bank 0 took %0d in 300 cycles", n_recv - first_recv));
       $display("stream 1 port -> 1 bank: %0d requests in 300 cycles", sends_phase[0]);
       drain();
     end
@@ -342,8 +352,8 @@ module tb_axl_req_xbar;
       recv_start = n_recv;
       run(300);
       expect_n = 300 * ((NP < NB) ? NP : NB);
-      if (n_recv - recv_start < expect_n) fail($sformatf("parallel: %0d of %0d requests", n_recv -
-                                                     recv_start, expect_n));
+      if (n_recv - recv_start < expect_n)
+        fail($sformatf("parallel: %0d of %0d requests", n_recv - recv_start, expect_n));
       $display("parallel ports -> banks: %0d requests in 300 cycles", n_recv - recv_start);
       drain();
     end
@@ -366,8 +376,13 @@ module tb_axl_req_xbar;
         int expect_n;
         expect_n = 50 * (p + 1);
         if (grants_phase[p] < expect_n - 4 || grants_phase[p] > expect_n + 4) begin
-          fail($sformatf("wrr: port %0d weight %0d got %0d grants, expected about %0d", p, p + 1,
-                         grants_phase[p], expect_n));
+          fail($sformatf(
+               "wrr: port %0d weight %0d got %0d grants, expected about %0d",
+               p,
+               p + 1,
+               grants_phase[p],
+               expect_n
+               ));
         end
       end
       drain();
@@ -416,9 +431,9 @@ module tb_axl_req_xbar;
 
     // Every credit is back with its owner.
     for (int p = 0; p < NP; p++)
-      for (int b = 0; b < NB; b++)
-        if (port_credit[p][b] != VoqDepth) fail($sformatf("port %0d bank %0d holds %0d credits",
-                                                         p, b, port_credit[p][b]));
+    for (int b = 0; b < NB; b++)
+    if (port_credit[p][b] != VoqDepth)
+      fail($sformatf("port %0d bank %0d holds %0d credits", p, b, port_credit[p][b]));
     if (n_sent != n_recv) fail($sformatf("sent %0d, received %0d", n_sent, n_recv));
 
     if (errors == 0) begin
