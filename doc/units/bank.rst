@@ -137,8 +137,9 @@ Operations
 * FWD: S3 reads the half through ``rd_idx_i``; S4 pushes it with ``rd_resp_o``.
 * FILL: S3 writes the whole line and the tag {tag, valid, dirty = write target or merged bytes,
   prefetched = prefetch entry, partition} and frees the MSHR; on an error response no data
-  write and the way is invalidated; ``allocate`` clear writes nothing. A write target is acked
-  at S4 with the fill response.
+  write and the way is invalidated, and the refill error is reported to the error log
+  (``AXL_ERR_FILL`` with the line address); ``allocate`` clear writes nothing. A write target is
+  acked at S4 with the fill response.
 * Prefetch: a read with no target; a hit is dropped; a miss allocates only while free MSHRs
   (minus an allocation in S3) exceed ``pf_mshr_reserve`` and an allowed way (and an eviction
   entry for a dirty victim) exists, else it is dropped; it never replays.
@@ -202,7 +203,7 @@ ECC handling
   (DATA_CE). An uncorrectable word makes the read SLVERR and is reported (DATA_UE); a dirty
   victim is written back with those words poisoned.
 * One error event a cycle (``err_valid_o``), in the order tag UE, data UE, write-back error,
-  tag CE, data CE; others of the same cycle are not reported.
+  refill error, tag CE, data CE; others of the same cycle are not reported.
 
 Write merge buffer
 ------------------

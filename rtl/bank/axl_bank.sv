@@ -839,6 +839,8 @@ module axl_bank
     .data_synd_i    (s4_err_synd),
     .wb_err_i       (wb_err_valid),
     .wb_err_la_i    (wb_err_la),
+    .fill_err_i     (mshr_free && !fill_ok),
+    .fill_err_la_i  (mrd_entry.la),
     .err_valid_o    (err_valid_o),
     .err_o          (err_o),
     .dem_i          (s3_op_q.kind == AXL_BANK_OP_REQ),

@@ -4,9 +4,9 @@
 //            never below zero, as an unreadable entry may or may not have been counted), so the
 //            register block can refuse hash mask writes while any line is valid. Reports one
 //            error event a cycle to the error log, uncorrectable before correctable (tag UE,
-//            data UE, write-back error, tag CE, data CE); the others of that cycle are not
-//            reported. Registers the prefetcher events (demand misses, first demand hits on a
-//            prefetched line) and the hit, miss and dirty eviction counter pulses.
+//            data UE, write-back error, refill error, tag CE, data CE); the others of that cycle
+//            are not reported. Registers the prefetcher events (demand misses, first demand hits
+//            on a prefetched line) and the hit, miss and dirty eviction counter pulses.
 // Latency  : every output is registered: one cycle after S3 (tag events, demand events) or S4
 //            (data events, evictions).
 // Handshake: none; err_valid_o and pf_evt_valid_o are one-cycle pulses, always accepted.
@@ -45,6 +45,9 @@ module axl_bank_status
   // write-back answered with an error
   input  logic                      wb_err_i,
   input  logic [AXL_LA_W-1:0]       wb_err_la_i,
+  // refill answered with an error downstream (S3 of the FILL operation)
+  input  logic                      fill_err_i,
+  input  logic [AXL_LA_W-1:0]       fill_err_la_i,
   output logic                      err_valid_o,
   output axl_err_evt_t              err_o,
   // demand events (S3) and dirty evictions (S4)
@@ -97,7 +100,7 @@ module axl_bank_status
     err_d.syndrome = tag_synd_i;
     if (tag_ue_i) begin
       err_d.kind = AXL_ERR_TAG_UE;
-    end else if (data_ue_i || (!wb_err_i && !tag_ce_i && data_ce_i)) begin
+    end else if (data_ue_i || (!wb_err_i && !fill_err_i && !tag_ce_i && data_ce_i)) begin
       err_d.kind     = data_ue_i ? AXL_ERR_DATA_UE : AXL_ERR_DATA_CE;
       err_d.set      = AXL_SET_IDX_W'(data_set_i);
       err_d.way      = AXL_WAY_IDX_W'(data_way_i);
@@ -109,6 +112,12 @@ module axl_bank_status
       err_d.set      = '0;
       err_d.way      = '0;
       err_d.la       = wb_err_la_i;
+      err_d.syndrome = '0;
+    end else if (fill_err_i) begin
+      err_d.kind     = AXL_ERR_FILL;
+      err_d.set      = '0;
+      err_d.way      = '0;
+      err_d.la       = fill_err_la_i;
       err_d.syndrome = '0;
     end else if (tag_ce_i) begin
       err_d.kind = AXL_ERR_TAG_CE;
