@@ -445,7 +445,10 @@ Unit port lists
      output axl_err_evt_t                      err_o,
      output logic                              evt_hit_o,
      output logic                              evt_miss_o,
-     output logic                              evt_evict_o
+     output logic                              evt_evict_o,
+     // error injection (cfg_i.inj_*): pulse when the armed flip was applied
+     output logic                              inj_tag_done_o,
+     output logic                              inj_data_done_o
    );
 
    module axl_mem_mgr #(

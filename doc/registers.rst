@@ -49,7 +49,7 @@ offset     name                access  reset                        state
 0x070      MAINT_END_HI        RW      0x00000000                   not yet implemented
 0x074      MAINT_SET_WAY       RW      0x00000000                   not yet implemented
 0x078      MAINT_STATUS        RO      0x00000000                   not yet implemented
-0x080      ERR_INJ             RW      0x00000000                   not yet implemented
+0x080      ERR_INJ             RW      0x00000000                   implemented
 0x084      PF_MSHR_RESERVE     RW      MSHRs per bank / 4           not yet implemented
 0x088      SCRUB_INTERVAL      RW      0x00000000 (off)             not yet implemented
 0x100      ERR_STATUS          RO      0x00000000                   implemented
@@ -73,7 +73,7 @@ offset     name                access  reset                        state
 
 A register *not yet implemented* reads 0 and refuses writes; the configuration field it will
 drive is held at its reset value meanwhile (``sp_ways`` 0, ``pf_mshr_reserve`` MSHRs per
-bank / 4, ``scrub_interval`` 0, error injection off).
+bank / 4, ``scrub_interval`` 0).
 
 Fields
 ------
@@ -138,8 +138,15 @@ MAINT_CMD .. MAINT_STATUS (0x060-0x078, not yet implemented)
   push; MAINT_START_LO/HI and MAINT_END_LO/HI the physical address range; MAINT_SET_WAY [7:0]
   set, [19:16] way; MAINT_STATUS [2:0] queued commands, [8] busy.
 
-ERR_INJ (0x080, not yet implemented)
-  [1:0] bits to flip in the next tag write (1 or 2); [3:2] bits to flip in the next data write.
+ERR_INJ (0x080)
+  Error injection, for test. [1:0] TAG_BITS: bits to flip (1 or 2; 0 and 3 none) in the
+  codeword of the next tag entry that bank BANK writes; [3:2] DATA_BITS: bits to flip (1 or 2)
+  in the codeword of the next data word that bank BANK writes; [5:4] BANK. A field reads back
+  its value while armed and returns to 0 when the bank reports the injection done (bank outputs
+  ``inj_tag_done_o`` / ``inj_data_done_o``, ``axl_unit_status_t.evt_inj_*_done``). The flipped
+  bits are codeword bits 0 (and 1): data bits of the entry or word. A bank injects at most once
+  per arming: it ignores the field until the field has gone back to 0. A write while a field is
+  armed replaces it.
 
 PF_MSHR_RESERVE (0x084, not yet implemented)
   [4:0] free MSHRs a bank keeps from prefetches.

@@ -514,6 +514,7 @@ package axl_pkg;
     logic [15:0]                                       scrub_interval; // 0: scrubber off
     logic [1:0]                                        inj_tag_bits;  // 1 or 2: inject once
     logic [1:0]                                        inj_data_bits;
+    logic [AXL_BANK_IDX_W-1:0]                         inj_bank;      // bank that injects
   } axl_reg_cfg_t;
 
   // Units -> register block: status and event pulses (core domain)
