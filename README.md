@@ -1,0 +1,126 @@
+# Axial-L2C
+
+A non-blocking, banked, write-back shared L2 system cache in SystemVerilog: 16 KiB to 1 MiB,
+up to four banks, up to four AXI4 requester ports, one or two AXI4 manager ports toward DRAM,
+an APB4 register port in its own clock domain, SECDED ECC on tags and data, and level
+interrupts. One RTL source serves every configuration through a preset parameter.
+
+```
+  s_axi[0..NP-1]                                                        m_axi[0..NM-1]
+  (AXI4, 64/128 b)                                                      (AXI4, 64/128 b)
+        |                                                                     ^
+  +-------------+   line requests   +--------------+   +------------+   +-------------+
+  | axl_port_fe |----(credited)---->| axl_req_xbar |-->|  axl_bank  |<->| axl_mem_mgr |
+  |  per port   |                   | VOQ, QoS WRR |   |  per bank  |   | per manager |
+  | split, ROB, |   half lines,     +--------------+   | S0..S4,    |   |    port     |
+  | W gather,   |<--write acks------| axl_resp_xbar|<--| MSHR file, |   +-------------+
+  | trackers    |   (2 beats/cycle) +--------------+   | evict buf  |
+  +-------------+                                      +------------+
+        ^                 configuration / status             |  error events
+        |          +---------------------------------+       v
+  APB4 (pclk) ---->| axl_regs (CDC)  <--  axl_err_log |<------+
+                   +---------------------------------+---> irq_err_o, irq_maint_o
+```
+
+## Features
+
+What the top level contains and the tests exercise (`make test`):
+
+- AXI4 subordinate ports with 6-bit IDs: INCR and WRAP bursts up to 256 beats, narrow and
+  unaligned transfers, 32 reads and 16 writes outstanding, R and B in order within an ID and
+  reordered across IDs, a 32-line read reorder buffer, write data gathered per line. FIXED
+  bursts answer SLVERR; the scratchpad aperture answers DECERR (the window is empty until the
+  scratchpad split is built).
+- Request crossbar: programmable XOR bank hash, a credited queue per (port, bank), per-bank
+  arbitration by QoS, weighted round-robin and aging. Response crossbar: a half line (two
+  beats) per cycle per port.
+- Five-stage bank pipeline (arbitrate, tag read, ECC check and compare, data access, respond):
+  SECDED tag and data arrays behind RAM wrappers, tree pseudo-LRU, same-set hazard replay,
+  write merge buffer with forwarding, post-reset tag initialization. (The victim choice applies
+  the partition way-mask registers; no test changes them yet.)
+- MSHR file per bank (critical-word-first refills as WRAP bursts, full-line writes allocate
+  without a refill), eviction buffer per bank (dirty victims and non-allocating write-backs,
+  refills held behind a write-back of the same line, write-backs of one line kept in order),
+  memory-side manager per manager port (unique downstream IDs, error mapping, WUSER poison).
+- Register block on APB4 with a request/acknowledge clock-domain crossing, error log, error
+  and maintenance interrupts, hit/miss/eviction counters.
+
+Not built yet: see Known issues.
+
+## Configurations
+
+One RTL source; the top-level parameter `Preset` selects a shipped point.
+
+| Preset | Size | Banks x ways (sets) | Ports | Mgr ports | MSHR, WB | Streams, budget | Part. |
+|---|---|---|---|---|---|---|---|
+| `gateway` | 1 MiB | 4 x 16 (256) | 4, 128 b | 2, 128 b | 16, 8 | 16, 64 | 8 |
+| `controller` | 16 KiB | 1 x 4 (64) | 2, 64 b | 1, 64 b | 4, 2 | 2, 8 | 2 |
+| `midpoint` | 128 KiB | 2 x 8 (128) | 3, 128 b | 1, 128 b | 8, 4 | 4, 16 | 4 |
+
+Elaboration checks reject illegal parameter combinations and unknown preset names.
+
+## Build and test
+
+Tools on `PATH`: Verilator 5.052, slang, Yosys with `read_slang`, Verible, GNU make, Python 3
+and a C++ compiler.
+
+```
+make lint     # Verilator -Wall and slang per preset, Verible format check, file list check
+make elab     # Yosys: no latch, combinational loop, undriven or multiply driven net, per preset
+make test     # top-level tests (dv/tests/testlist.txt) and unit testbenches (dv/unit)
+make lint elab test    # the test command; what CI runs (.ci/run)
+make format   # rewrite the sources in the checked Verible format
+```
+
+`make test` builds one simulator per preset into `build/sim/<preset>/`, writes one log per run
+to `build/logs/`, prints one result line per run and ends with `N passed, N failed`. Tests
+listed in `dv/tests/known_fail.txt` still run and are reported as known failures.
+Variables: `PRESETS`, `JOBS` (parallel runs), `VJOBS` (C++ build jobs per simulator),
+`TIMEOUT` (seconds per run).
+
+Documentation: `doc/index.rst` (architecture, interfaces, registers, integration, units, test
+plan).
+
+## Measured results
+
+Gateway, measured in cycles by the performance tests of `make test` (fixed seed 1):
+
+| Figure | Target | Result | Measured by |
+|---|---|---|---|
+| Read-hit latency, unloaded, AR to first R | <= 9 cycles | 9 cycles | `make test` (`perf_latency`) |
+| Hit bandwidth, random line reads, 4 ports | >= 3.4 beats/cycle | 4.00 beats/cycle | `make test` (`perf_hit_bw`) |
+| Miss bandwidth, 100-cycle memory, per manager port | >= 0.9 beats/cycle | 0.996 and 0.937 | `make test` (`perf_miss_bw`) |
+| Prefetch hit rate, 8 streams | >= 90% | not measured (no prefetcher) | -- |
+| Same-address AtomicLoad-add | 1 per 4 cycles | not measured (no atomic unit) | -- |
+| Timing at 500 MHz, ASAP7 | no negative slack | not run | -- |
+
+`make elab` takes about 45 s (Gateway), 5 s (Controller) and 13 s (Midpoint); `make lint elab
+test` took about 8 minutes on 8 cores.
+
+## Known issues
+
+Features of the release not built yet:
+- Secondary MSHR targets: an access to a line with an outstanding refill replays until the
+  refill has been written.
+- Atomic unit: atomics (AWATOP) are answered SLVERR and not performed (AtomicLoad, Swap and
+  Compare also return R beats with SLVERR).
+- Exclusive monitor in the front end: exclusive accesses are performed as normal accesses and
+  answered OKAY. The bank's slot table exists but no front end drives it.
+- Stream prefetcher: the banks' prefetch inputs are tied off at the top level.
+- Maintenance engine and partition control: the banks' maintenance inputs are tied off and not
+  served; the scratchpad split (SP_WAYS) is not implemented, so the whole aperture is DECERR.
+- Patrol scrubber: the banks' scrub inputs are tied off and not served.
+- Uncorrectable data errors: reads of the word answer SLVERR, but a clean line is not
+  invalidated and refilled and a dirty line is not marked poisoned as the architecture says.
+- A bank reports one error event a cycle; other errors of the same cycle are not logged.
+- Coverage, formal, mutation, synthesis and layout targets are not provided yet.
+
+Weaknesses found by tests or by reasoning:
+- Miss bandwidth has little margin: 0.937 beats/cycle on manager port 1 with random addresses;
+  an evenly strided address pattern measured 0.853 on manager port 0 during development (below
+  the 0.9 target; the shipped test uses random addresses).
+- Controller streams write-backs at about 0.55 beats/cycle (two eviction entries per bank),
+  measured by the miss-path unit test.
+- A failed assertion stops the simulator before the test prints its TEST FAILED line; the test
+  runner counts the run as failed (no TEST PASSED line, non-zero exit).
+- The testbench's X checks do nothing under Verilator's two-state simulation.
