@@ -50,11 +50,17 @@ module axl_tb_top;
     forever #(PCLK_HALF) pclk = ~pclk;
   end
 
-  // Power-on reset: asserted at time zero, released between clock edges a few cycles later
+  // Power-on reset: asserted just after time zero, released between clock edges a few cycles
+  // later. Two-state simulation starts every variable at a random value, so the resets are
+  // driven high first and low 1 ps later: every asynchronously reset flop (the reset
+  // synchronizers included) then sees a falling edge before the first clock edge.
   initial begin
+    por_n = 1'b1;
+    presetn = 1'b1;
+    #(1ps);
     por_n = 1'b0;
     presetn = 1'b0;
-    #(2 * CLK_HALF * RST_CYCLES + 0.3ns);
+    #(2 * CLK_HALF * RST_CYCLES + 0.3ns - 1ps);
     por_n = 1'b1;
     #(2 * PCLK_HALF * 2);
     presetn = 1'b1;
