@@ -59,7 +59,7 @@
 #define AXL_REG_PART_WAY_MASK(i) (0x040u + 4u * (uint32_t)(i))  /* i = 0..7 */
 #define AXL_NUM_PART_REGS        8u
 
-/* ---- maintenance, injection, prefetcher, scrubber: not yet implemented ---- */
+/* ---- maintenance, prefetcher, scrubber: not yet implemented (ERR_INJ is implemented) ---- */
 #define AXL_REG_MAINT_CMD       0x060u
 #define AXL_REG_MAINT_START_LO  0x064u
 #define AXL_REG_MAINT_START_HI  0x068u
@@ -67,7 +67,7 @@
 #define AXL_REG_MAINT_END_HI    0x070u
 #define AXL_REG_MAINT_SET_WAY   0x074u
 #define AXL_REG_MAINT_STATUS    0x078u
-#define AXL_REG_ERR_INJ         0x080u
+#define AXL_REG_ERR_INJ         0x080u  /* error injection for test */
 #define AXL_REG_PF_MSHR_RESERVE 0x084u
 #define AXL_REG_SCRUB_INTERVAL  0x088u
 
@@ -96,6 +96,12 @@
 #define AXL_ERR_COUNT_CE(v)     ((v) & 0xFFFFu)
 #define AXL_ERR_COUNT_UE(v)     (((v) >> 16) & 0xFFFFu)
 #define AXL_ERR_CLEAR_BIT       (1u << 0)
+
+/* ERR_INJ fields: bits to invert (1 or 2) in the next tag entry / data word write of BANK; a
+ * field reads back its value while armed and returns to 0 once the bank has injected. */
+#define AXL_ERR_INJ_TAG_BITS(n)  (((uint32_t)(n) & 0x3u) << 0)
+#define AXL_ERR_INJ_DATA_BITS(n) (((uint32_t)(n) & 0x3u) << 2)
+#define AXL_ERR_INJ_BANK(b)      (((uint32_t)(b) & 0x3u) << 4)
 
 /* ---- interrupts ---- */
 #define AXL_REG_IRQ_STATUS      0x120u  /* read only */

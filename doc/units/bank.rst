@@ -204,6 +204,16 @@ ECC handling
   victim is written back with those words poisoned.
 * One error event a cycle (``err_valid_o``), in the order tag UE, data UE, write-back error,
   refill error, tag CE, data CE; others of the same cycle are not reported.
+* A correctable word is not written back in place when a younger whole-word write in S3
+  writes that word of the same location in the same cycle: the corrected old value would
+  later drain over the new data.
+* Error injection for test (``cfg_i.inj_*``, the ERR_INJ register): while ``inj_bank`` names
+  this bank and a field asks for one or two bits, the next tag write other than the
+  initialization walk inverts codeword bit 0 (and 1) of its lowest written way, and the next
+  data array write those of its lowest written column; addresses, enables and timing are
+  unchanged. ``axl_bank_arrays`` pulses ``inj_tag_done_o`` / ``inj_data_done_o`` the cycle
+  after and injects nothing more until the field has been 0 (the register block clears it on
+  the pulse), so one arming injects once.
 
 Write merge buffer
 ------------------
@@ -233,7 +243,6 @@ Not implemented yet
 * Atomic unit: atomics are answered SLVERR.
 * Uncorrectable data: the clean line is not invalidated and re-fetched, and a dirty line is not
   marked poisoned; the read gets SLVERR each time.
-* Error injection from the register block (no bank port for it).
 
 Verification
 ------------
@@ -251,3 +260,12 @@ with ``+define+AXL_CONTROLLER`` / ``+define+AXL_MIDPOINT`` (``files_controller.f
 ``files_midpoint.f``); 4,000 operations by default (``+ops=N``), seed from ``+seed=N`` or
 ``+SEED=N``. Run at the three points with seeds 1 to 3 (4,000 operations, each well under a
 second) and seeds 1 to 4 with 20,000 operations.
+
+``dv/unit/bank/tb_axl_bank_ecc.sv`` (same file lists and presets) is a directed test of error
+injection and the ECC paths: it arms the injection fields as the register block does and checks
+that the initialization walk and another bank's arming inject nothing, that one arming injects
+once into codeword bit 0 (and 1) of the lowest written way or column, that a correctable data
+error is corrected in the response, reported and corrected in place, that a correctable tag
+error is corrected and the access replayed, that an uncorrectable data error answers SLVERR
+until the whole line is rewritten, that an uncorrectable tag error answers SLVERR with the way
+invalidated, and a read hit correcting a word followed at once by a whole-word write of it.

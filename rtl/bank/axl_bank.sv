@@ -80,7 +80,10 @@ module axl_bank
   output axl_err_evt_t                      err_o,
   output logic                              evt_hit_o,
   output logic                              evt_miss_o,
-  output logic                              evt_evict_o
+  output logic                              evt_evict_o,
+  // error injection (cfg_i.inj_*): pulse when the armed flip was applied
+  output logic                              inj_tag_done_o,
+  output logic                              inj_data_done_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -578,7 +581,12 @@ module axl_bank
     .drain_o        (wmb_drain),
     .da_rcode_o     (da_rcode),
     .s3_tagw_o      (s3_tagw),
-    .s3_tset_o      (s3_tset)
+    .s3_tset_o      (s3_tset),
+    .inj_sel_i      (cfg_i.inj_bank == AXL_BANK_IDX_W'(BankIdx)),
+    .inj_tag_bits_i (cfg_i.inj_tag_bits),
+    .inj_data_bits_i(cfg_i.inj_data_bits),
+    .inj_tag_done_o (inj_tag_done_o),
+    .inj_data_done_o(inj_data_done_o)
   );
 
   // MSHR allocation record of a miss.

@@ -6,9 +6,12 @@
 //            the S3 operation. The data array is used by S3: a FILL writes the whole line, a
 //            hit reads the line or writes word columns; a cycle the S3 operation leaves idle
 //            drains the lowest write merge buffer entry. The pseudo-LRU bits are read in S1 and
-//            updated by S3 hits and by fills that write their line.
+//            updated by S3 hits and by fills that write their line. Error injection for test
+//            inverts codeword bits of the next tag write (lowest written way) and of the next
+//            data write (lowest written column) once per arming.
 // Latency  : tag codewords the cycle after the S0 read; data codewords the cycle after the S3
-//            read (in S4); writes take effect at the end of S3.
+//            read (in S4); writes take effect at the end of S3; an injection done pulse the
+//            cycle after the write that carried it.
 // Handshake: drain_o takes the merge buffer entry offered on drain_valid_i in that cycle.
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
@@ -66,7 +69,13 @@ module axl_bank_arrays
   // data array read codewords (S4) and the S3 tag write, for the set hazard
   output logic [AXL_WORDS-1:0][AXL_CW_W-1:0]   da_rcode_o,
   output logic                                 s3_tagw_o,
-  output logic [SetW-1:0]                      s3_tset_o
+  output logic [SetW-1:0]                      s3_tset_o,
+  // error injection for test: this bank selected, bits to invert (1 or 2), done pulses
+  input  logic                                 inj_sel_i,
+  input  logic [1:0]                           inj_tag_bits_i,
+  input  logic [1:0]                           inj_data_bits_i,
+  output logic                                 inj_tag_done_o,
+  output logic                                 inj_data_done_o
 );
 
   `AXL_ELAB_CHECK(g_chk_cfg, axl_cfg_legal(Cfg), "axl_bank_arrays: illegal configuration")
@@ -83,6 +92,26 @@ module axl_bank_arrays
   logic                                 plru_upd;
   logic [SetW-1:0]                      plru_upd_set;
   logic [WayW-1:0]                      plru_upd_way;
+  // error injection
+  localparam int unsigned InjW = 2;
+  localparam logic [InjW-1:0] InjOneBit = 2'd1;  // field value: invert codeword bit 0
+  localparam logic [InjW-1:0] InjTwoBits = 2'd2;  // field value: invert codeword bits 0 and 1
+  localparam logic [InjW-1:0] FlipOne = 2'b01;
+  localparam logic [InjW-1:0] FlipTwo = 2'b11;
+  logic [InjW-1:0]                      tag_flip;
+  logic [InjW-1:0]                      data_flip;
+  logic                                 tag_inj;
+  logic                                 data_inj;
+  logic [WayW-1:0]                      inj_way;
+  logic                                 inj_way_any;
+  logic [AXL_WORD_IDX_W-1:0]            inj_col;
+  logic                                 inj_col_any;
+  logic [Ways-1:0][CwW-1:0]             tag_wflip;
+  logic [AXL_WORDS-1:0][AXL_CW_W-1:0]   da_wflip;
+  logic                                 tag_injected_q;
+  logic                                 data_injected_q;
+  logic                                 tag_inj_done_q;
+  logic                                 data_inj_done_q;
 
   // ---------------------------------------------------------------------------------------------
   // Tag array: the initialization walk, then a FILL, then the S3 operation
@@ -125,7 +154,8 @@ module axl_bank_arrays
     .we_i    (tag_we),
     .wway_i  (tag_wway),
     .waddr_i (tag_wset),
-    .wentry_i(tag_wentry)
+    .wentry_i(tag_wentry),
+    .wflip_i (tag_wflip)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -160,6 +190,66 @@ module axl_bank_arrays
     end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Error injection for test. Armed while this bank is selected, the field asks for one or two
+  // bits and nothing was injected since the field was last 0 (the register clears the field a
+  // few cycles after the done pulse, so one arming injects once). The next tag write other than
+  // the initialization walk inverts codeword bit 0 (and 1) of its lowest written way; the next
+  // data array write those of its lowest written column. Addresses, enables, data and timing of
+  // the writes are unchanged.
+  // ---------------------------------------------------------------------------------------------
+  assign tag_flip  = (inj_tag_bits_i == InjOneBit) ? FlipOne
+                   : ((inj_tag_bits_i == InjTwoBits) ? FlipTwo : '0);
+  assign data_flip = (inj_data_bits_i == InjOneBit) ? FlipOne
+                   : ((inj_data_bits_i == InjTwoBits) ? FlipTwo : '0);
+
+  axl_prio_enc #(
+    .N(Ways)
+  ) u_inj_way (
+    .req_i  (tag_wway),
+    .idx_o  (inj_way),
+    .valid_o(inj_way_any)
+  );
+
+  axl_prio_enc #(
+    .N(AXL_WORDS)
+  ) u_inj_col (
+    .req_i  (da_wword),
+    .idx_o  (inj_col),
+    .valid_o(inj_col_any)
+  );
+
+  assign tag_inj  = inj_sel_i && (|tag_flip) && !tag_injected_q && s3_tagw_o && inj_way_any;
+  assign data_inj = inj_sel_i && (|data_flip) && !data_injected_q && da_we && inj_col_any;
+
+  always_comb begin : inj_masks
+    tag_wflip = '0;
+    da_wflip  = '0;
+    if (tag_inj) begin
+      tag_wflip[inj_way][InjW-1:0] = tag_flip;
+    end
+    if (data_inj) begin
+      da_wflip[inj_col][InjW-1:0] = data_flip;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : inj_regs
+    if (!rst_ni) begin
+      tag_injected_q  <= 1'b0;
+      data_injected_q <= 1'b0;
+      tag_inj_done_q  <= 1'b0;
+      data_inj_done_q <= 1'b0;
+    end else begin
+      tag_injected_q  <= tag_inj || (tag_injected_q && (inj_tag_bits_i != '0));
+      data_injected_q <= data_inj || (data_injected_q && (inj_data_bits_i != '0));
+      tag_inj_done_q  <= tag_inj;
+      data_inj_done_q <= data_inj;
+    end
+  end
+
+  assign inj_tag_done_o  = tag_inj_done_q;
+  assign inj_data_done_o = data_inj_done_q;
+
   axl_data_array #(
     .Depth(Sets * Ways)
   ) u_data (
@@ -169,6 +259,7 @@ module axl_bank_arrays
     .wword_i(da_wword),
     .addr_i (da_addr),
     .wdata_i(da_wdata),
+    .wflip_i(da_wflip),
     .rcode_o(da_rcode_o)
   );
 
@@ -210,6 +301,9 @@ module axl_bank_arrays
   // Nothing is in S3 during the initialization walk.
   `AXL_ASSERT(a_init_alone, init_we_i |-> !fill_tag_wr_i && !s3_tag_op_i, clk_i, rst_ni)
   `AXL_ASSERT(a_read_or_write, s3_tag_op_i |-> !(s3_data_rd_i && s3_data_wr_i), clk_i, rst_ni)
+  // One injection per arming: nothing more until the field has been 0.
+  `AXL_ASSERT(a_inj_tag_once, tag_injected_q |-> !tag_inj, clk_i, rst_ni)
+  `AXL_ASSERT(a_inj_data_once, data_injected_q |-> !data_inj, clk_i, rst_ni)
   `AXL_ASSERT(a_drain_when_idle,
               drain_o |-> !fill_data_wr_i && !(s3_tag_op_i && (s3_data_rd_i || s3_data_wr_i)),
               clk_i, rst_ni)

@@ -117,6 +117,7 @@ module axl_bank_s4
   logic [AXL_WORDS-1:0]                 s4_ce;
   logic [AXL_WORDS-1:0]                 s4_ue;
   logic [AXL_WORDS-1:0]                 s4_wr_words;
+  logic [AXL_WORDS-1:0]                 s4_ce_words;
   logic                                 s4_ce_fix;
   logic [AXL_LA_W-1:0]                  victim_la;
   axl_resp_e                            s4_rd_resp;
@@ -159,14 +160,17 @@ module axl_bank_s4
   // Write merge buffer
   // ---------------------------------------------------------------------------------------------
   // An in-place correction of a read hit goes through the merge buffer when it has room that
-  // no younger write in S2 or S3 may still need.
-  assign s4_ce_fix = s4_valid_i && s4_read_hit_i && (|s4_ce) && !(|s4_ue)
-                  && ((int'(wmb_free_o) - int'(s3_wmb_ins_i) - int'(s2_write_i)) >= 1);
+  // no younger write in S2 or S3 may still need. Words that a younger whole-word write in S3
+  // puts into the array at this location in this cycle are left out: their corrected old
+  // values would otherwise drain over the new data later.
+  assign s4_ce_words = s4_ce & ~((s3_clr_i && (s3_clr_key_i == s4_key)) ? s3_clr_wmask_i : '0);
+  assign s4_ce_fix   = s4_valid_i && s4_read_hit_i && (|s4_ce_words) && !(|s4_ue)
+                    && ((int'(wmb_free_o) - int'(s3_wmb_ins_i) - int'(s2_write_i)) >= 1);
 
   always_comb begin : wmb_insert
     wmb_ins       = s4_valid_i && (s4_wmb_ins_i || s4_ce_fix);
     wmb_ins_data  = s4_wmb_ins_i ? s4_merged : s4_line;
-    wmb_ins_wmask = s4_wmb_ins_i ? s4_wr_words : s4_ce;
+    wmb_ins_wmask = s4_wmb_ins_i ? s4_wr_words : s4_ce_words;
   end
 
   axl_wmb #(

@@ -2,7 +2,8 @@
 // axl_data_array -- data array of a bank: eight single-port word columns of 72 bits.
 // Function : address {set, way}, one whole line per access; a write enable per word column, so
 //            whole 64-bit words are written without a read-modify-write. Write words are
-//            SECDED-encoded here; read codewords are returned raw for correction in S4.
+//            SECDED-encoded here, then the codeword bits set in wflip_i are inverted (error
+//            injection for test); read codewords are returned raw for correction in S4.
 // Latency  : read codewords valid the cycle after a read (S4) and held until the next read.
 // Handshake: none; one access (read or write) per cycle.
 // -----------------------------------------------------------------------------------------------
@@ -20,6 +21,7 @@ module axl_data_array
   input  logic [AXL_WORDS-1:0]                 wword_i,   // word columns written
   input  logic [axl_w(Depth)-1:0]              addr_i,
   input  logic [AXL_WORDS-1:0][AXL_WORD_W-1:0] wdata_i,
+  input  logic [AXL_WORDS-1:0][AXL_CW_W-1:0]   wflip_i,   // inverted after encoding
   // read codewords (S4)
   output logic [AXL_WORDS-1:0][AXL_CW_W-1:0]   rcode_o
 );
@@ -51,7 +53,7 @@ module axl_data_array
       .we_i   (we_i),
       .be_i   (1'b1),
       .addr_i (addr_i),
-      .wdata_i(wcode),
+      .wdata_i(wcode ^ wflip_i[c]),
       .rdata_o(rcode_o[c])
     );
   end

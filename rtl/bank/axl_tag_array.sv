@@ -2,7 +2,8 @@
 // axl_tag_array -- tag and line-state array of a bank.
 // Function : one 1R1W RAM word per set holding the SECDED codeword of every way's entry
 //            {tag, axl_line_state_t}; a column per way, so one way is written without a
-//            read-modify-write. Write entries are encoded here; read codewords are returned raw
+//            read-modify-write. Write entries are encoded here, then the codeword bits set in
+//            wflip_i are inverted (error injection for test); read codewords are returned raw
 //            so that S2 checks them in parallel with the compare.
 // Latency  : read codewords valid the cycle after re_i (S1); a read of a set written in the
 //            same cycle returns the old entries (the pipeline's set hazard covers this).
@@ -27,7 +28,8 @@ module axl_tag_array
   input  logic                           we_i,
   input  logic [Ways-1:0]                wway_i,
   input  logic [axl_w(Sets)-1:0]         waddr_i,
-  input  logic [Ways-1:0][EntW-1:0]      wentry_i
+  input  logic [Ways-1:0][EntW-1:0]      wentry_i,
+  input  logic [Ways-1:0][CwW-1:0]       wflip_i    // codeword bits inverted after encoding
 );
 
   `AXL_ELAB_CHECK(g_chk_cw, CwW == EntW + axl_secded_check_w(EntW),
@@ -56,7 +58,7 @@ module axl_tag_array
     .we_i   (we_i),
     .wbe_i  (wway_i),
     .waddr_i(waddr_i),
-    .wdata_i(wcode)
+    .wdata_i(wcode ^ wflip_i)
   );
 
 endmodule

@@ -2,9 +2,11 @@
 // axl_regs_core -- register storage, decode and read multiplexer (core clock domain).
 // Function : performs one register access per request from the APB side: address decode, error
 //            check, byte-strobed write or W1C / clear side effect, read data. Holds every
-//            configuration register (driving cfg_o), the interrupt status and enable, and the
-//            hit, miss and eviction counters. The register map is the specification's
-//            (Registers chapter); registers not yet implemented read 0 and refuse writes.
+//            configuration register (driving cfg_o), the interrupt status and enable, the
+//            hit, miss and eviction counters, and the error injection fields (cleared when the
+//            bank they select reports the injection done). The register map is the
+//            specification's (Registers chapter); registers not yet implemented read 0 and
+//            refuse writes.
 // Latency  : an access is performed in the cycle the request is taken; its result is held in
 //            the response register until the response synchronizer takes it.
 // Handshake: request and response valid/ready with the synchronizers; a new request is taken
@@ -113,6 +115,11 @@ module axl_regs_core
   localparam int unsigned ErrLocWord = 24;
   localparam int unsigned ErrCntUe = 16;
   localparam int unsigned ErrClearBit = 0;
+  localparam int unsigned InjTagLsb = 0;  // ERR_INJ TAG_BITS [1:0]
+  localparam int unsigned InjDataLsb = 2;  // ERR_INJ DATA_BITS [3:2]
+  localparam int unsigned InjBankLsb = 4;  // ERR_INJ BANK [5:4]
+  localparam int unsigned InjBitsW = 2;
+  localparam int unsigned InjFieldsByte = 0;  // byte lane of every ERR_INJ field
 
   // Reset values
   localparam logic PfEnableRst = 1'b1;
@@ -155,6 +162,7 @@ module axl_regs_core
     REG_HIT_CNT,
     REG_MISS_CNT,
     REG_EVICT_CNT,
+    REG_ERR_INJ,
     REG_NYI
   } reg_e;
 
@@ -181,6 +189,12 @@ module axl_regs_core
   logic                                           err_clear_q;
   logic                                           err_clear_dly_q;  // log shows the clear
   logic [15:0]                                    ue_seen_q;
+  logic [InjBitsW-1:0]                            inj_tag_q;
+  logic [InjBitsW-1:0]                            inj_tag_d;
+  logic [InjBitsW-1:0]                            inj_data_q;
+  logic [InjBitsW-1:0]                            inj_data_d;
+  logic [AXL_BANK_IDX_W-1:0]                      inj_bank_q;
+  logic [AXL_BANK_IDX_W-1:0]                      inj_bank_d;
   logic                                           rsp_valid_q;
   logic                                           rsp_valid_d;
   logic [DataW-1:0]                               rsp_rdata_q;
@@ -228,7 +242,7 @@ module axl_regs_core
       acc = ACC_RW;
     end else if (((word >= OffMaintFirst) && (word <= OffMaintLast)) ||
                  ((word >= OffPartCntFirst) && (word <= OffPartCntLast)) ||
-                 (word inside {OffSpWays, OffSpStatus, OffErrInj, OffPfReserve, OffScrubIntvl,
+                 (word inside {OffSpWays, OffSpStatus, OffPfReserve, OffScrubIntvl,
                                OffPfIssued, OffPfUseful})) begin
       sel = REG_NYI;
       acc = ACC_NYI;
@@ -260,6 +274,10 @@ module axl_regs_core
         end
         OffSpBaseHi: begin
           sel = REG_SP_HI;
+          acc = ACC_RW;
+        end
+        OffErrInj: begin
+          sel = REG_ERR_INJ;
           acc = ACC_RW;
         end
         OffErrClear: begin
@@ -366,6 +384,11 @@ module axl_regs_core
       REG_HIT_CNT:    rdata = hit_cnt_q;
       REG_MISS_CNT:   rdata = miss_cnt_q;
       REG_EVICT_CNT:  rdata = evict_cnt_q;
+      REG_ERR_INJ: begin
+        rdata[InjTagLsb +: InjBitsW]        = inj_tag_q;
+        rdata[InjDataLsb +: InjBitsW]       = inj_data_q;
+        rdata[InjBankLsb +: AXL_BANK_IDX_W] = inj_bank_q;
+      end
       default:        rdata = '0;  // write-only, not yet implemented, unmapped
     endcase
   end
@@ -402,6 +425,48 @@ module axl_regs_core
         REG_PART_MASK: part_mask_q[part_idx] <= merged[NumWays-1:0];
         default:       ;
       endcase
+    end
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Error injection: a field stays armed until the bank it names reports the injection done; a
+  // write of the fields in the same cycle as that report wins (all fields are in byte 0).
+  // -------------------------------------------------------------------------------------------
+  logic                     inj_wr;
+  logic [AXL_MAX_BANKS-1:0] inj_tag_done;
+  logic [AXL_MAX_BANKS-1:0] inj_data_done;
+
+  assign inj_wr        = wr_ok && (sel == REG_ERR_INJ) && req_strb_i[InjFieldsByte];
+  assign inj_tag_done  = status_i.evt_inj_tag_done & BankMask;
+  assign inj_data_done = status_i.evt_inj_data_done & BankMask;
+
+  always_comb begin : err_inj_next
+    inj_tag_d  = inj_tag_q;
+    inj_data_d = inj_data_q;
+    inj_bank_d = inj_bank_q;
+    if (inj_wr) begin
+      inj_tag_d  = merged[InjTagLsb +: InjBitsW];
+      inj_data_d = merged[InjDataLsb +: InjBitsW];
+      inj_bank_d = merged[InjBankLsb +: AXL_BANK_IDX_W];
+    end else begin
+      if (inj_tag_done[inj_bank_q]) begin
+        inj_tag_d = '0;
+      end
+      if (inj_data_done[inj_bank_q]) begin
+        inj_data_d = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : err_inj_regs
+    if (!rst_ni) begin
+      inj_tag_q  <= '0;
+      inj_data_q <= '0;
+      inj_bank_q <= '0;
+    end else begin
+      inj_tag_q  <= inj_tag_d;
+      inj_data_q <= inj_data_d;
+      inj_bank_q <= inj_bank_d;
     end
   end
 
@@ -531,11 +596,12 @@ module axl_regs_core
     cfg_o.pf_mshr_reserve = PfReserveRst;
     cfg_o.pf_enable       = pf_enable_q;
     cfg_o.scrub_interval  = '0;
-    cfg_o.inj_tag_bits    = '0;
-    cfg_o.inj_data_bits   = '0;
+    cfg_o.inj_tag_bits    = inj_tag_q;
+    cfg_o.inj_data_bits   = inj_data_q;
+    cfg_o.inj_bank        = inj_bank_q;
   end
 
-  // Status inputs of banks a configuration does not have, and injection events, are unused.
+  // Status inputs of banks a configuration does not have are unused.
   logic unused_status;
   assign unused_status = ^{status_i.bank_init_done, status_i.bank_valid_any,
                            status_i.evt_hit, status_i.evt_miss, status_i.evt_evict,

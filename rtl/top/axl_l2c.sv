@@ -220,6 +220,8 @@ module axl_l2c
   logic         [NB-1:0] evt_hit;
   logic         [NB-1:0] evt_miss;
   logic         [NB-1:0] evt_evict;
+  logic         [NB-1:0] inj_tag_done;   // error injection applied (pulses)
+  logic         [NB-1:0] inj_data_done;
 
   // Bank inputs from the stream prefetcher, the maintenance engine with partition control, and
   // the patrol scrubber. Those units drive these links once they are built; until then the
@@ -435,7 +437,10 @@ module axl_l2c
       .err_o         (err_evt[b]),
       .evt_hit_o     (evt_hit[b]),
       .evt_miss_o    (evt_miss[b]),
-      .evt_evict_o   (evt_evict[b])
+      .evt_evict_o   (evt_evict[b]),
+      // error injection done
+      .inj_tag_done_o (inj_tag_done[b]),
+      .inj_data_done_o(inj_data_done[b])
     );
   end
 
@@ -522,6 +527,8 @@ module axl_l2c
     unit_status.evt_hit        = AXL_MAX_BANKS'(evt_hit);
     unit_status.evt_miss       = AXL_MAX_BANKS'(evt_miss);
     unit_status.evt_evict      = AXL_MAX_BANKS'(evt_evict);
+    unit_status.evt_inj_tag_done  = AXL_MAX_BANKS'(inj_tag_done);
+    unit_status.evt_inj_data_done = AXL_MAX_BANKS'(inj_data_done);
   end
 
   // ---------------------------------------------------------------------------------------------

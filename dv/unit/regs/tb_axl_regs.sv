@@ -6,7 +6,8 @@
 //            cfg_o, byte strobes, PSLVERR on unmapped offsets, read-only and not implemented
 //            registers and on a hash mask write while a bank holds a valid line, the error log
 //            view and its clear pulse, interrupt status, enable and write-one-to-clear with the
-//            irq outputs, and the event counters against a count kept by the test.
+//            irq outputs, the event counters against a count kept by the test, and the error
+//            injection register (read-back, strobes, clear by the selected bank's done pulse).
 //            Expected values come from the register map of the specification, typed here.
 // Latency  : every APB access must complete within a bound of APB cycles.
 // Handshake: prints one TEST PASSED / TEST FAILED line; a cycle watchdog fails on a hang.
@@ -230,7 +231,8 @@ module tb_axl_regs;
     if (cfg.pf_mshr_reserve !== 5'(Cfg.num_mshr / 4)) fail("cfg pf_mshr_reserve reset");
     if (cfg.pf_enable !== 1'b1) fail("cfg pf_enable reset");
     if (cfg.scrub_interval !== '0) fail("cfg scrub_interval reset");
-    if (cfg.inj_tag_bits !== '0 || cfg.inj_data_bits !== '0) fail("cfg injection reset");
+    if (cfg.inj_tag_bits !== '0 || cfg.inj_data_bits !== '0 || cfg.inj_bank !== '0)
+      fail("cfg injection reset");
     if (irq_err !== 1'b0 || irq_maint !== 1'b0) fail("irq outputs after reset");
     if (err_log_clear !== 1'b0) fail("err_log_clear after reset");
   endtask
@@ -261,12 +263,12 @@ module tb_axl_regs;
     rd_check(HIT_COUNT, 32'h0);
     rd_check(MISS_COUNT, 32'h0);
     rd_check(EVICT_COUNT, 32'h0);
+    rd_check(ERR_INJ, 32'h0);
     // not yet implemented: read 0, no error
     rd_check(SP_WAYS, 32'h0);
     rd_check(SP_STATUS, 32'h0);
     rd_check(MAINT_CMD, 32'h0);
     rd_check(MAINT_STATUS, 32'h0);
-    rd_check(ERR_INJ, 32'h0);
     rd_check(PF_MSHR_RESERVE, 32'h0);
     rd_check(SCRUB_INTERVAL, 32'h0);
     rd_check(PF_ISSUED_COUNT, 32'h0);
@@ -367,7 +369,6 @@ module tb_axl_regs;
     // not yet implemented: write refused, still reads 0
     wr(SP_WAYS, 32'h4, 4'hF, 1'b1);
     wr(MAINT_CMD, 32'h8000_0001, 4'hF, 1'b1);
-    wr(ERR_INJ, 32'h1, 4'hF, 1'b1);
     wr(PF_MSHR_RESERVE, 32'h1, 4'hF, 1'b1);
     wr(SCRUB_INTERVAL, 32'h10, 4'hF, 1'b1);
     wr(PART_HIT_COUNT0, 32'h10, 4'hF, 1'b1);
@@ -395,6 +396,97 @@ module tb_axl_regs;
     @(negedge clk);  // core-domain inputs change away from the core edge
     status.bank_valid_any = 4'b0000;
     core_cycles(2);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Error injection: ERR_INJ TAG_BITS [1:0], DATA_BITS [3:2], BANK [5:4], RW, reset 0; a field
+  // returns to 0 when the bank BANK pulses its done event; a write in that cycle wins.
+  // ---------------------------------------------------------------------------------------------
+  bit inj_race = 0;  // pulse both done events of inj_race_bank in the cycle of the next write
+  int inj_race_bank = 0;
+
+  // The core performs an access at the edge after a negative edge where a request is offered
+  // and the response register is empty; the done pulses are driven for exactly that edge.
+  always @(negedge clk) begin
+    if (inj_race && dut.u_core.req_valid_i && dut.u_core.req_ready_o &&
+        dut.u_core.req_write_i) begin
+      inj_race = 0;
+      status.evt_inj_tag_done  = 4'(1 << inj_race_bank);
+      status.evt_inj_data_done = 4'(1 << inj_race_bank);
+      @(negedge clk);
+      status.evt_inj_tag_done  = '0;
+      status.evt_inj_data_done = '0;
+    end
+  end
+
+  task automatic inj_pulse(input bit tag, input int b);
+    @(negedge clk);  // core-domain inputs change away from the core edge
+    if (tag) status.evt_inj_tag_done = 4'(1 << b);
+    else status.evt_inj_data_done = 4'(1 << b);
+    @(negedge clk);
+    status.evt_inj_tag_done  = '0;
+    status.evt_inj_data_done = '0;
+    core_cycles(2);
+  endtask
+
+  task automatic inj_expect(input bit [5:0] v, input string what);
+    rd_check(ERR_INJ, 32'(v));
+    if (cfg.inj_tag_bits !== v[1:0] || cfg.inj_data_bits !== v[3:2] || cfg.inj_bank !== v[5:4])
+      fail($sformatf(
+           "cfg injection fields %0d/%0d/%0d after %s, expected %0d/%0d/%0d",
+           cfg.inj_tag_bits,
+           cfg.inj_data_bits,
+           cfg.inj_bank,
+           what,
+           v[1:0],
+           v[3:2],
+           v[5:4]
+           ));
+  endtask
+
+  task automatic check_err_inj();
+    bit [5:0] v;
+    // every field bit is stored; reserved bits read 0
+    wr(ERR_INJ, 32'hFFFF_FFFF);
+    inj_expect(6'h3F, "write of all ones");
+    wr(ERR_INJ, 32'h0000_0000, 4'b1110);  // byte 0 not strobed: no change
+    inj_expect(6'h3F, "write without byte 0");
+    wr(ERR_INJ, 32'hFFFF_FF00, 4'b0001);
+    inj_expect(6'h00, "write of byte 0");
+    for (int b = 0; b < NB; b++) begin
+      v = {2'(b), 2'd2, 2'd1};
+      wr(ERR_INJ, 32'hFFFF_FFC0 | 32'(v));
+      inj_expect(v, $sformatf("arming bank %0d", b));
+      // done pulses of every other bank index (absent banks too) leave the fields armed
+      for (int o = 0; o < AXL_MAX_BANKS; o++) begin
+        if (o != b) begin
+          inj_pulse(1'b1, o);
+          inj_pulse(1'b0, o);
+        end
+      end
+      inj_expect(v, "done pulses of other banks");
+      // the selected bank's data done clears DATA_BITS only, its tag done TAG_BITS only
+      inj_pulse(1'b0, b);
+      inj_expect({2'(b), 2'd0, 2'd1}, "the data done pulse");
+      inj_pulse(1'b1, b);
+      inj_expect({2'(b), 2'd0, 2'd0}, "the tag done pulse");
+      // a write while armed replaces the fields
+      wr(ERR_INJ, 32'(6'(v)));
+      wr(ERR_INJ, 32'({2'(b), 2'd1, 2'd2}));
+      inj_expect({2'(b), 2'd1, 2'd2}, "a write while armed");
+      // a write in the cycle of both done pulses wins over them
+      inj_race_bank = b;
+      inj_race = 1;
+      wr(ERR_INJ, 32'({2'(b), 2'd2, 2'd2}));
+      if (inj_race) fail("no write seen for the same-cycle done pulses");
+      inj_race = 0;
+      inj_expect({2'(b), 2'd2, 2'd2}, "a write in the cycle of the done pulses");
+      inj_pulse(1'b1, b);
+      inj_pulse(1'b0, b);
+      inj_expect({2'(b), 2'd0, 2'd0}, "the done pulses after the write");
+    end
+    wr(ERR_INJ, 32'h0);
+    inj_expect(6'h00, "the final write of 0");
   endtask
 
   task automatic check_err_log_and_irq();
@@ -541,6 +633,7 @@ module tb_axl_regs;
     check_reset_values();
     check_status();
     check_rw();
+    check_err_inj();
     check_slverr();
     check_err_log_and_irq();
     check_counters();
