@@ -71,12 +71,15 @@ module axl_tb_top;
 
   always @(posedge clk) g_cycle <= g_cycle + 1;
 
-  // Interrupt levels and their rising edges
+  // Interrupt levels and their rising edges, counted out of reset only (before the first reset
+  // the outputs hold their random initial state)
   always @(posedge clk) begin
-    if (irq_err === 1'b1 && !g_irq_err) g_irq_err_rises <= g_irq_err_rises + 1;
-    if (irq_maint === 1'b1 && !g_irq_maint) g_irq_maint_rises <= g_irq_maint_rises + 1;
-    g_irq_err <= (irq_err === 1'b1);
-    g_irq_maint <= (irq_maint === 1'b1);
+    if (rst_n === 1'b1 && irq_err === 1'b1 && !g_irq_err) g_irq_err_rises <= g_irq_err_rises + 1;
+    if (rst_n === 1'b1 && irq_maint === 1'b1 && !g_irq_maint) begin
+      g_irq_maint_rises <= g_irq_maint_rises + 1;
+    end
+    g_irq_err <= (rst_n === 1'b1) && (irq_err === 1'b1);
+    g_irq_maint <= (rst_n === 1'b1) && (irq_maint === 1'b1);
   end
 
   // Interfaces
