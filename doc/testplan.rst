@@ -98,6 +98,20 @@ err_log          a dirty line whose write-back the DRAM answers SLVERR is evicte
                  IRQ_STATUS.ERR and irq_err_o rise (enabled) and clear; then a fill
                  error is answered SLVERR and counted with OVERFLOW set; ERR_CLEAR
                  empties the log
+ecc              ERR_INJ with one flipped bit on two lines of every bank. Data: armed,
+                 a write of another bank leaves it armed, then a full-line allocating
+                 write of a new line. Tag: a full-line write hit on a clean resident
+                 line (the tag write that sets dirty). The armed field reads back
+                 until it returns to 0 (a time-out fails). The line reads back
+                 correct with OKAY; the log holds one correctable error of that kind
+                 with its bank and set, the line address (data only) and a nonzero
+                 syndrome, ERR_COUNT 1 and 0, IRQ_STATUS.ERR and irq_err_o low; a
+                 second read counts nothing (corrected in place); every line read
+                 once more with the log cleared logs nothing; read-back.
+                 ``+ECC_UE=1`` (not in the test list): two data bits on a dirty line,
+                 SLVERR on every beat of two reads, an uncorrectable data error
+                 logged with IRQ_STATUS.ERR and irq_err_o, a full-line write makes
+                 the line good again
 perf_latency     unloaded read hit, AR handshake to first R handshake with RREADY high:
                  prints the worst of 8 lines on every port, fails above 9 cycles
 perf_hit_bw      512 resident lines, random 64-byte reads from every port, no
@@ -122,8 +136,9 @@ DRAM model: programmable latency                 all tests (30 to 100 cycles)
 DRAM model: reordering                           rand_mixed, thrash, err_dram, perf_hit_bw
 DRAM model: error injection                      err_dram (read errors), err_log (write-
                                                  back and fill errors in the error log and
-                                                 interrupt); poison: not covered yet (ECC
-                                                 is built later)
+                                                 interrupt); poison: not covered yet (no
+                                                 test evicts a line with an uncorrectable
+                                                 word)
 AXI protocol checkers on every port              testbench top, all tests
 covergroups                                      ``axl_coverage``: request mix (kind, burst,
                                                  length bucket, size, alignment, port, QoS,
@@ -152,8 +167,9 @@ race: range clean overlapping live writes        not covered yet: cover bin pres
                                                  stimulus until the maintenance engine
 race: ways moved to scratchpad while dirty       not covered yet: cover bin present, no
                                                  stimulus until the scratchpad split
-race: uncorrectable error on a dirty victim      not covered yet: cover bin present, no
-during eviction                                  stimulus until ECC error injection
+race: uncorrectable error on a dirty victim      not covered yet: cover bin present;
+during eviction                                  injection exists (ecc), but no test
+                                                 evicts the poisoned line yet
 performance: read-hit latency <= 9               perf_latency
 performance: hit bandwidth >= 3.4 beats/cycle    perf_hit_bw
 performance: miss bandwidth >= 0.9 beats/cycle   perf_miss_bw
@@ -163,7 +179,21 @@ lines of eight streams
 performance: 64 AtomicLoad-adds, one per four    not covered yet (atomic unit not built)
 cycles
 errors: FIXED, aperture, downstream              err_fixed, err_aperture, err_dram
-errors: uncorrectable data, poisoned lines       not covered yet (ECC not built)
+ECC: SECDED on data words and tag entries,       ecc: one-bit data and tag errors in
+correction in place, error log, injection        every bank (corrected data, log kind,
+                                                 bank, set, line address, syndrome,
+                                                 counters, no interrupt, no second count,
+                                                 injection only in the armed bank); not
+                                                 checked: ERR_LOC way and word, the line
+                                                 address of a tag error (the
+                                                 specification does not fix them); patrol
+                                                 scrubber not covered (not built)
+errors: uncorrectable data, poisoned lines       ecc with ``+ECC_UE=1`` only, off in the
+                                                 test list: the uncorrectable handling
+                                                 (clean line invalidated and re-fetched,
+                                                 dirty line poisoned) is a later feature;
+                                                 two-bit tag errors (uncorrectable tag,
+                                                 way invalidated, SLVERR) not covered
 reset under traffic                              reset_traffic
 random initial state                             every run; rand_init with its own seed
 directed and random tests on fixed seeds         the test list

@@ -63,6 +63,7 @@ package axl_dv_pkg;
   `include "axl_test_err_dram.sv"
   `include "axl_test_regs.sv"
   `include "axl_test_err_log.sv"
+  `include "axl_test_ecc.sv"
   `include "axl_test_perf_latency.sv"
   `include "axl_test_perf_hit_bw.sv"
   `include "axl_test_perf_miss_bw.sv"

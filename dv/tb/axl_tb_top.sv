@@ -573,6 +573,11 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      "ecc": begin
+        axl_test_ecc x;
+        x = new(env);
+        t = x;
+      end
       "perf_latency": begin
         axl_test_perf_latency x;
         x = new(env);
