@@ -149,8 +149,9 @@ module axl_dv_selftest_viol (
     end
     if ((got_sub != exp_sub) || (got_mgr != exp_mgr)) begin
       fails++;
-      $display({"SELFTEST FAIL: planted step '%s': subordinate checks %b (expected %b), ",
-                "manager checks %b (expected %b)"}, name, got_sub, exp_sub, got_mgr, exp_mgr);
+      $write("SELFTEST FAIL: planted step '%s': subordinate checks %b (expected %b), ", name,
+             got_sub, exp_sub);
+      $display("manager checks %b (expected %b)", got_mgr, exp_mgr);
     end else begin
       $display("planted step '%s': checks fired as expected", name);
     end

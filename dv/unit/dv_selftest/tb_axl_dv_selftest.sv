@@ -67,19 +67,12 @@ module tb_axl_dv_selftest;
     end
     total = fails_128 + fails_64 + fails_atomic + fails_viol + fails_apb;
     if (total == 0) $display("TEST PASSED dv_selftest");
-    else
-      $display(
-        {
-          "TEST FAILED dv_selftest: %0d failures (128-bit %0d, 64-bit %0d, atomic %0d, ",
-          "planted %0d, APB %0d)"
-        },
-        total,
-        fails_128,
-        fails_64,
-        fails_atomic,
-        fails_viol,
-        fails_apb
-      );
+    else begin
+      // one literal per format string: Verilator takes a concatenation as a number
+      $write("TEST FAILED dv_selftest: %0d failures (128-bit %0d, 64-bit %0d, ", total, fails_128,
+             fails_64);
+      $display("atomic %0d, planted %0d, APB %0d)", fails_atomic, fails_viol, fails_apb);
+    end
     $finish;
   end
 endmodule
