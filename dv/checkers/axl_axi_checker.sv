@@ -2,13 +2,17 @@
 // axl_axi_checker -- AXI4 protocol checker for one port (subordinate or manager side).
 // Function : concurrent assertions: valid held and payload stable until ready on every channel,
 //            no X on valids (and on the control payload while valid) out of reset, burst rules
-//            (no reserved burst, size within the bus, WRAP of 2/4/8/16 beats with an aligned
-//            start, INCR within 4 KiB, exclusive size and alignment), outstanding limits. A
-//            clocked bookkeeping block tracks bursts and per-ID outstanding requests and checks
-//            WLAST and RLAST on the right beat, R and B only for an outstanding ID and B only
-//            after a completed W burst; atomics with a return value (AWATOP) expect R beats
-//            with the AWID. IS_MANAGER_SIDE adds: one outstanding request per ID and channel,
-//            no atomics, no exclusives. Per-ID ordering is left to the scoreboard.
+//            (no reserved burst, size within the bus, FIXED of at most 16 beats, WRAP of
+//            2/4/8/16 beats with an aligned start, INCR within 4 KiB, exclusive size and
+//            alignment), outstanding limits. A clocked bookkeeping block tracks bursts and
+//            per-ID outstanding requests and checks WLAST on the right beat, RLAST on the right
+//            beat of the oldest outstanding burst of the RID (a response that overtakes an older
+//            one of its ID shows when their lengths differ), R and B only for an outstanding ID,
+//            and each B only after the last W beat of its own write (W bursts follow AW order);
+//            atomics with a return value (AWATOP) expect R beats with the AWID. IS_MANAGER_SIDE
+//            adds: one outstanding request per ID and channel, no atomics, no exclusives. The
+//            order of data within an ID is checked by the scoreboard. The X checks only fire in
+//            a four-state simulator.
 // Reporting: every failure increments err_cnt[check] and err_total and calls $error (or only
 //            prints, with 'quiet' set, for tests that plant violations on purpose).
 // Ports    : named like the signals of axl_axi_if, so a bind into the interface may use .*.
@@ -73,6 +77,7 @@ module axl_axi_checker #(
 );
   localparam int NID = 1 << IDW;
   localparam int BUS_SIZE = $clog2(DW / 8);  // largest AxSIZE
+  localparam logic [1:0] BURST_FIXED = 2'b00;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [1:0] BURST_WRAP = 2'b10;
   localparam logic [1:0] BURST_RSVD = 2'b11;
@@ -134,7 +139,7 @@ module axl_axi_checker #(
       C_WLAST: return "WLAST not on the last beat";
       C_RLAST: return "RLAST not on the last beat of its ID";
       C_RID: return "R with no outstanding request of its ID";
-      C_BID: return "B with no outstanding write of its ID or before its last W";
+      C_BID: return "B with no outstanding write of its ID or before the last W of its write";
       C_RD_LIMIT: return "more reads outstanding than the limit";
       C_WR_LIMIT: return "more writes outstanding than the limit";
       C_ID_UNIQUE: return "manager reused an outstanding ID";
@@ -163,6 +168,7 @@ module axl_axi_checker #(
     start = {1'b0, addr[11:0]} & ~mask;
     bytes = (21'(len) + 21'd1) << size;
     ok = (burst != BURST_RSVD) && (int'(size) <= BUS_SIZE);
+    if (burst == BURST_FIXED) ok &= (len <= 8'd15);
     if (burst == BURST_WRAP)
       ok &= ((len == 8'd1) || (len == 8'd3) || (len == 8'd7) || (len == 8'd15)) &&
             ((addr[12:0] & mask) == 13'd0);
@@ -274,11 +280,12 @@ module axl_axi_checker #(
   int unsigned rexp_beats[NID][$];   // R bursts expected per ID (reads and atomics)
   bit          rexp_atomic[NID][$];
   int unsigned r_beat[NID];          // beats seen of the oldest R burst of each ID
-  int unsigned wr_open[NID];         // AW handshakes without B, per ID
+  int unsigned wr_seq[NID][$];       // AW sequence numbers of writes without B, per ID
   int unsigned aw_len_q[$];          // AWLEN of bursts whose W beats are not all seen
   int unsigned w_early_q[$];         // beat counts of W bursts that finished before their AW
   int unsigned w_cnt;                // beats of the current W burst
-  int unsigned w_done;               // writes with AW and all W beats, waiting for B
+  int unsigned aw_seq;               // AW handshakes since reset (sequence number of the next)
+  int unsigned w_bursts;             // W bursts complete and matched to their AW, in AW order
   int unsigned rd_total;             // reads outstanding (AR to last R)
   int unsigned wr_total;             // writes outstanding (AW to B)
 
@@ -294,12 +301,13 @@ module axl_axi_checker #(
       rexp_beats[i].delete();
       rexp_atomic[i].delete();
       r_beat[i] = 0;
-      wr_open[i] = 0;
+      wr_seq[i].delete();
     end
     aw_len_q.delete();
     w_early_q.delete();
     w_cnt = 0;
-    w_done = 0;
+    aw_seq = 0;
+    w_bursts = 0;
     rd_total = 0;
     wr_total = 0;
   endtask
@@ -307,6 +315,7 @@ module axl_axi_checker #(
   always @(posedge clk) begin : books
     int unsigned id;
     int unsigned n;
+    int unsigned seq;
     bit          exp_last;
     if (rst_n !== 1'b1) begin
       clear_books();
@@ -335,13 +344,15 @@ module axl_axi_checker #(
       // B
       if (bvalid && bready) begin
         id = int'(bid);
-        if (wr_open[id] == 0) begin
+        if (wr_seq[id].size() == 0) begin
           fail(C_BID, $sformatf("bid=%0d", id));
         end else begin
-          wr_open[id]--;
+          // The oldest write of the ID; W bursts complete in AW order, so its W burst is
+          // complete once w_bursts has passed its sequence number.
+          seq = wr_seq[id].pop_front();
           if (wr_total != 0) wr_total--;
-          if (w_done == 0) fail(C_BID, $sformatf("bid=%0d before its last W beat", id));
-          else w_done--;
+          if (seq >= w_bursts)
+            fail(C_BID, $sformatf("bid=%0d before the last W beat of its write", id));
         end
       end
       // AR
@@ -356,8 +367,10 @@ module axl_axi_checker #(
       // AW
       if (awvalid && awready) begin
         id = int'(awid);
-        if (IS_MANAGER_SIDE && (wr_open[id] != 0)) fail(C_ID_UNIQUE, $sformatf("awid=%0d", id));
-        wr_open[id]++;
+        if (IS_MANAGER_SIDE && (wr_seq[id].size() != 0))
+          fail(C_ID_UNIQUE, $sformatf("awid=%0d", id));
+        wr_seq[id].push_back(aw_seq);
+        aw_seq++;
         wr_total++;
         n = atomic_r_beats(awatop, awlen);
         if (n != 0) begin
@@ -369,7 +382,7 @@ module axl_axi_checker #(
           if (n != int'(awlen) + 1)
             fail(C_WLAST, $sformatf(
                  "W burst of %0d beats sent ahead of an AW of %0d", n, int'(awlen) + 1));
-          w_done++;
+          w_bursts++;
         end else begin
           aw_len_q.push_back(int'(awlen));
         end
@@ -384,7 +397,7 @@ module axl_axi_checker #(
           if (wlast || exp_last) begin
             void'(aw_len_q.pop_front());
             w_cnt = 0;
-            w_done++;
+            w_bursts++;
           end else begin
             w_cnt++;
           end

@@ -4,8 +4,11 @@
 //            port, QoS, AxCACHE allocate bits, AxUSER hint, exclusive), on response codes, and
 //            on the races named by the requirements, sampled from events the environment sees
 //            on the requester ports and, through passive watchers, on the manager ports.
-//            Races that need units not built yet (maintenance, scratchpad split, ECC injection)
-//            have bins that stay empty until their tests call sample_race().
+//            Races that need units not built yet (maintenance, scratchpad split, poisoned
+//            victims) have bins that stay empty until their tests call sample_race(). The
+//            write_into_fill bin counts a requester write in flight while a refill of its line
+//            is in flight; while MSHRs take no secondary targets such a write replays in the
+//            bank instead of merging into the fill.
 // Latency  : none; manager-port watchers sample at each core clock edge.
 // Handshake: passive; never drives a signal. get_coverage() is not used (Verilator returns 0):
 //            coverage is read from the coverage data file; race_count[] is printed by tests.
@@ -13,7 +16,7 @@
 class axl_coverage;
   typedef enum int {
     RACE_VICTIM_WB_THEN_MISS = 0,  // dirty victim in the write-back buffer, new miss to it
-    RACE_WRITE_INTO_FILL     = 1,  // write merging into an MSHR whose fill is arriving
+    RACE_WRITE_INTO_FILL     = 1,  // write to a line whose refill is arriving
     RACE_CLEAN_OVER_WRITES   = 2,  // range clean overlapping live writes
     RACE_SP_MOVE_DIRTY       = 3,  // ways moved to scratchpad while they hold dirty lines
     RACE_UE_DIRTY_VICTIM     = 4,  // uncorrectable error found on a dirty victim at eviction

@@ -1,23 +1,19 @@
 // -----------------------------------------------------------------------------------------------
 // axl_scoreboard -- end-to-end checker of one requester port of Axial-L2C.
-// Function : takes every completed transaction of its port from the agent, checks that R and
-//            B return in order within an ID (against the order the transactions were sent,
-//            which is the order of their address handshakes), checks response codes against
-//            the reference model, records completed writes in the model and checks every read
-//            byte against the model's set of legal values. Never checks hit or miss.
+// Function : takes every completed transaction of its port from the agent, checks its response
+//            codes against the reference model, records completed writes in the model and checks
+//            every read byte against the model's set of legal values. Never checks hit or miss.
+//            Order within an ID: the monitor gives each R beat and each B to the oldest open
+//            request of its ID, as AXI defines, so a response that overtakes an older one of its
+//            ID shows here as wrong data, a wrong beat count or a wrong response code (the tests
+//            mix slow and fast responses, e.g. misses and errors, on one ID for that). The match
+//            against the send order below is a consistency check of that bookkeeping.
 // Latency  : a read is checked once every write sent (on any port) up to a few cycles after
 //            its last R beat has completed, so that all writes that could race with it are
 //            known with their handshake times.
 // Handshake: note_sent() before each agent send(); run() consumes the agent's done mailbox;
 //            check_pending() is called periodically and at drain points.
 // -----------------------------------------------------------------------------------------------
-
-// A sent transaction waiting for its completion
-class axl_sent;
-  axl_axi_txn t;
-  longint     sent;
-endclass
-
 class axl_scoreboard;
   localparam int unsigned MARGIN = 4;  // cycles of slack between agents' time stamps
   localparam int unsigned MAX_PRINT = 20;  // error messages printed per port
@@ -29,8 +25,10 @@ class axl_scoreboard;
   axl_scoreboard         peers[$];          // every port's scoreboard (this one included)
   mailbox #(axl_axi_txn) in_mbx;
 
-  axl_sent               rdq[64][$];        // reads sent, per ID, in send order
-  axl_sent               wrq[64][$];        // writes sent, per ID, in send order
+  axl_axi_txn            rdq[64][$];        // reads sent, per ID, in send order
+  longint                rd_sent[64][$];    // their send cycles
+  axl_axi_txn            wrq[64][$];        // writes sent, per ID, in send order
+  longint                wr_sent[64][$];    // their send cycles
   axl_axi_txn            pending[$];        // completed reads not yet checked
   int unsigned           n_out_rd;
   int unsigned           n_out_wr;
@@ -74,22 +72,20 @@ class axl_scoreboard;
     longint m;
     m = 64'h7FFF_FFFF_FFFF_FFFF;
     for (int i = 0; i < 64; i++) begin
-      if (wrq[i].size() > 0 && wrq[i][0].sent < m) m = wrq[i][0].sent;
+      if (wr_sent[i].size() > 0 && wr_sent[i][0] < m) m = wr_sent[i][0];
     end
     return m;
   endfunction
 
   // Record a transaction about to be sent
   function void note_sent(axl_axi_txn t, longint cycle);
-    axl_sent s;
-    s = new();
-    s.t = t;
-    s.sent = cycle;
     if (t.kind == axl_axi_txn::AXL_WR) begin
-      wrq[t.id].push_back(s);
+      wrq[t.id].push_back(t);
+      wr_sent[t.id].push_back(cycle);
       n_out_wr++;
     end else begin
-      rdq[t.id].push_back(s);
+      rdq[t.id].push_back(t);
+      rd_sent[t.id].push_back(cycle);
       n_out_rd++;
     end
   endfunction
@@ -107,14 +103,14 @@ class axl_scoreboard;
 
   // Match a completion with the oldest sent transaction of its ID and kind
   function bit match_order(axl_axi_txn t, output longint sent);
-    axl_sent q[$];
-    int      idx;
+    axl_axi_txn q[$];
+    int         idx;
     sent = 0;
     idx = -1;
     if (t.kind == axl_axi_txn::AXL_WR) q = wrq[t.id];
     else q = rdq[t.id];
     foreach (q[i]) begin
-      if (same_txn(q[i].t, t)) begin
+      if (same_txn(q[i], t)) begin
         idx = i;
         break;
       end
@@ -132,12 +128,15 @@ class axl_scoreboard;
             t.sprint()
             ));
     end
-    sent = q[idx].sent;
     if (t.kind == axl_axi_txn::AXL_WR) begin
+      sent = wr_sent[t.id][idx];
       wrq[t.id].delete(idx);
+      wr_sent[t.id].delete(idx);
       n_out_wr--;
     end else begin
+      sent = rd_sent[t.id][idx];
       rdq[t.id].delete(idx);
+      rd_sent[t.id].delete(idx);
       n_out_rd--;
     end
     return 1'b1;
@@ -157,7 +156,9 @@ class axl_scoreboard;
       end else if (t.resp[0] != exp) begin
         error($sformatf("BRESP %0d, expected %0d: %s", t.resp[0], exp, t.sprint()));
       end
-      if (model.atomic_has_rdata(t) && !model.atomics_enabled) begin
+      // While atomics are not performed their R beats carry the BRESP code (the model stops
+      // the simulation if atomics are switched on, so their return data is never unchecked).
+      if (model.atomic_has_rdata(t)) begin
         if (t.atomic_rdata_resp != exp) begin
           error($sformatf(
                 "atomic R response %0d, expected %0d: %s", t.atomic_rdata_resp, exp, t.sprint()));
@@ -268,7 +269,9 @@ class axl_scoreboard;
     end
     for (int i = 0; i < 64; i++) begin
       rdq[i].delete();
+      rd_sent[i].delete();
       wrq[i].delete();
+      wr_sent[i].delete();
     end
     pending.delete();
     n_out_rd = 0;

@@ -6,35 +6,32 @@
 //            with write strobes; expected response codes (FIXED -> SLVERR, scratchpad aperture
 //            outside the window -> DECERR, downstream fill errors, atomics while unsupported);
 //            per-byte write history with handshake times, from which the set of legal values
-//            of a read byte is computed when writes race.
+//            of a read byte is computed when writes race. The atomic unit and the exclusive
+//            monitor are not modelled yet: switching them on stops the simulation (a check that
+//            cannot be made fails rather than passing).
 // Latency  : none (untimed; times are cycles stamped by the agents).
 // Handshake: none. The scoreboard calls apply_write() for every completed write and
 //            legal_values() / read_beat_resp() for every completed read.
 // -----------------------------------------------------------------------------------------------
 
-// One write's bytes on one line, with the cycles of its AW and B handshakes
-class axl_wrec;
-  longint     aw;
-  longint     b;
-  int         port;
-  int         id;
-  bit [7:0]   data[AXL_LINE_BYTES];
-  bit [63:0]  mask;
-endclass
-
-// Write history of one line, oldest completion first
-class axl_line_hist;
-  axl_wrec recs[$];
-endclass
-
-// A downstream error range injected on the DRAM model (read side)
-class axl_err_range;
-  bit [39:0] lo;
-  bit [39:0] hi;
-  bit [1:0]  resp;
-endclass
-
 class axl_ref_model;
+  // One write's bytes on one line, with the cycles of its AW and B handshakes
+  typedef struct {
+    longint    aw;
+    longint    b;
+    int        port;
+    int        id;
+    bit [7:0]  data[AXL_LINE_BYTES];
+    bit [63:0] mask;
+  } wrec_t;
+
+  // A downstream error range injected on the DRAM model (read side)
+  typedef struct {
+    bit [39:0] lo;
+    bit [39:0] hi;
+    bit [1:0]  resp;
+  } err_range_t;
+
   // Response codes
   localparam bit [1:0] OKAY = 2'b00;
   localparam bit [1:0] EXOKAY = 2'b01;
@@ -44,7 +41,8 @@ class axl_ref_model;
 
   // Behaviour switches: the atomic unit and the exclusive monitor are not built yet. While off,
   // atomics are answered SLVERR and not performed, exclusives are performed as normal accesses
-  // with OKAY. When switched on, the hooks atomic_*() and excl_*() below compute them.
+  // with OKAY. Their model is not written yet either: switched on, the hooks atomic_*() and
+  // excl_*() below stop the simulation.
   bit atomics_enabled = 1'b0;
   bit excl_enabled    = 1'b0;
 
@@ -55,8 +53,8 @@ class axl_ref_model;
   bit [39:0]       sp_base;
   int unsigned     sp_ways;
 
-  axl_line_hist    lines[bit [33:0]];
-  axl_err_range    rd_err[$];
+  wrec_t           lines[bit [33:0]][$];  // write history per line, oldest completion first
+  err_range_t      rd_err[$];
   int unsigned     n_writes_applied;
 
   function new(longint unsigned capacity_bytes, int unsigned ways);
@@ -98,8 +96,7 @@ class axl_ref_model;
   endfunction
 
   function void add_dram_error(bit [39:0] lo, bit [39:0] hi, bit [1:0] resp);
-    axl_err_range r;
-    r = new();
+    err_range_t r;
     r.lo = lo;
     r.hi = hi;
     r.resp = resp;
@@ -232,32 +229,33 @@ class axl_ref_model;
   // Whether a write changes memory (its bytes enter the history)
   function bit write_performed(axl_axi_txn t, int dw_bytes);
     if (burst_resp(t, dw_bytes) != OKAY) return 1'b0;
-    if (is_atomic(t)) return 1'b0;  // atomic results are applied by atomic_apply()
+    if (is_atomic(t)) return 1'b0;  // atomics are not performed (see atomic_resp())
     if (t.lock && excl_enabled) return excl_write_resp(t) == EXOKAY;
     return 1'b1;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // Hooks for the atomic unit and the exclusive monitor (computed here once they are built)
+  // Atomic unit and exclusive monitor: not modelled yet (see the behaviour switches)
   // ---------------------------------------------------------------------------------------------
-  virtual function bit [1:0] atomic_resp(axl_axi_txn t);
-    // Operands over 8 bytes get SLVERR (architecture, Atomic unit); the ALU result is applied
-    // by atomic_apply() when atomics_enabled is set.
-    if (!atomics_enabled) return SLVERR;
-    if ((int'(t.len) + 1) * (1 << t.size) > 8 && t.atop != AXL_ATOP_CMP) return SLVERR;
-    return OKAY;
+  function void not_modelled(string what);
+    $fatal(1, "axl_ref_model: %s switched on but not modelled", what);
   endfunction
 
-  virtual function void atomic_apply(axl_axi_txn t);
-    // Placeholder: read-modify-write of the operand with the AWATOP operation.
+  virtual function bit [1:0] atomic_resp(axl_axi_txn t);
+    // Operands over 8 bytes get SLVERR (architecture, Atomic unit)
+    if (!atomics_enabled) return SLVERR;
+    not_modelled("atomics");
+    return SLVERR;
   endfunction
 
   virtual function bit [1:0] excl_read_resp(axl_axi_txn t);
-    return OKAY;  // placeholder: EXOKAY once reservations are modelled
+    not_modelled("exclusive accesses");
+    return OKAY;
   endfunction
 
   virtual function bit [1:0] excl_write_resp(axl_axi_txn t);
-    return OKAY;  // placeholder: EXOKAY when the reservation of (port, ID, line) holds
+    not_modelled("exclusive accesses");
+    return OKAY;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -269,9 +267,8 @@ class axl_ref_model;
     bit [39:0]    ba;
     bit [15:0]    lanes;
     bit [33:0]    la;
-    axl_wrec      rec;
-    axl_wrec      by_line[bit [33:0]];
-    axl_line_hist h;
+    wrec_t        rec;
+    wrec_t        by_line[bit [33:0]];
     if (!write_performed(t, dw_bytes)) return;
     for (int b = 0; b <= int'(t.len); b++) begin
       a = beat_addr(t.addr, t.len, t.size, t.burst, b);
@@ -281,12 +278,12 @@ class axl_ref_model;
         ba = lane_addr(a, i, dw_bytes);
         la = ba[39:6];
         if (!by_line.exists(la)) begin
-          rec = new();
           rec.aw = t.t_addr;
           rec.b = t.t_done;
           rec.port = t.port;
           rec.id = int'(t.id);
           rec.mask = '0;
+          foreach (rec.data[k]) rec.data[k] = 8'h00;
           by_line[la] = rec;
         end
         by_line[la].data[ba[5:0]] = t.data[b][8*i+:8];
@@ -294,11 +291,8 @@ class axl_ref_model;
       end
     end
     foreach (by_line[l]) begin
-      if (!lines.exists(l)) begin
-        h = new();
-        lines[l] = h;
-      end
-      lines[l].recs.push_back(by_line[l]);
+      if (!lines.exists(l)) lines[l] = {};
+      lines[l].push_back(by_line[l]);
     end
     n_writes_applied++;
   endfunction
@@ -309,14 +303,14 @@ class axl_ref_model;
   // a later-accepted write of the same port to the byte completed before ta: one port's
   // accesses to a line are performed in the order the port accepted them.
   function void legal_values(bit [39:0] a, longint ta, longint td, ref bit [7:0] vals[$]);
-    bit [33:0]    la;
-    int           off;
-    axl_line_hist h;
-    axl_wrec      last;
-    axl_wrec      cand[$];
-    longint       lo;
-    bit           keep;
-    bit [7:0]     v;
+    bit [33:0] la;
+    int        off;
+    int        n;
+    int        last;  // index in the history of the last write completed before ta (-1: none)
+    int        cand[$];
+    longint    lo;
+    bit        keep;
+    bit [7:0]  v;
     vals.delete();
     la = a[39:6];
     off = int'(a[5:0]);
@@ -324,31 +318,29 @@ class axl_ref_model;
       vals.push_back(init_byte(a));
       return;
     end
-    h = lines[la];
-    last = null;
-    foreach (h.recs[i]) begin
-      if (h.recs[i].mask[off] && h.recs[i].b < ta) begin
-        if (last == null || h.recs[i].b > last.b) last = h.recs[i];
+    n = lines[la].size();
+    last = -1;
+    for (int i = 0; i < n; i++) begin
+      if (lines[la][i].mask[off] && lines[la][i].b < ta) begin
+        if (last < 0 || lines[la][i].b > lines[la][last].b) last = i;
       end
     end
-    lo = (last == null) ? T_MIN : last.aw;
-    foreach (h.recs[i]) begin
-      if (!h.recs[i].mask[off]) continue;
-      if (h.recs[i] == last || (h.recs[i].aw <= td && h.recs[i].b >= lo)) begin
-        cand.push_back(h.recs[i]);
-      end
+    lo = (last < 0) ? T_MIN : lines[la][last].aw;
+    for (int i = 0; i < n; i++) begin
+      if (!lines[la][i].mask[off]) continue;
+      if (i == last || (lines[la][i].aw <= td && lines[la][i].b >= lo)) cand.push_back(i);
     end
-    if (last == null) vals.push_back(init_byte(a));
-    foreach (cand[i]) begin
+    if (last < 0) vals.push_back(init_byte(a));
+    foreach (cand[c]) begin
       keep = 1'b1;
-      foreach (h.recs[j]) begin
-        if (h.recs[j].mask[off] && h.recs[j].port == cand[i].port &&
-            h.recs[j].aw > cand[i].aw && h.recs[j].b < ta) begin
+      for (int j = 0; j < n; j++) begin
+        if (lines[la][j].mask[off] && lines[la][j].port == lines[la][cand[c]].port &&
+            lines[la][j].aw > lines[la][cand[c]].aw && lines[la][j].b < ta) begin
           keep = 1'b0;
         end
       end
       if (!keep) continue;
-      v = cand[i].data[off];
+      v = lines[la][cand[c]].data[off];
       keep = 1'b1;
       foreach (vals[k]) if (vals[k] == v) keep = 1'b0;
       if (keep) vals.push_back(v);

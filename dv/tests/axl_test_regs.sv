@@ -31,6 +31,9 @@ class axl_test_regs extends axl_test_base;
   localparam bit [11:0] R_SP_STATUS = 12'h03C;
   localparam bit [11:0] R_PART_MASK0 = 12'h040;
   localparam bit [11:0] R_MAINT_CMD = 12'h060;
+  localparam bit [11:0] R_INJ = 12'h080;  // ERR_INJ
+  localparam bit [11:0] R_PF_MSHR_RESERVE = 12'h084;
+  localparam bit [11:0] R_SCRUB_INTERVAL = 12'h088;
   localparam bit [11:0] R_ERR_STATUS = 12'h100;
   localparam bit [11:0] R_ERR_LOC = 12'h104;
   localparam bit [11:0] R_ERR_LA_LO = 12'h108;
@@ -122,6 +125,11 @@ class axl_test_regs extends axl_test_base;
     rd_check(R_ERR_COUNT, 32'h0, '1, "ERR_COUNT reset");
     rd_check(R_IRQ_STATUS, 32'h0, '1, "IRQ_STATUS reset");
     rd_check(R_IRQ_ENABLE, 32'h0, '1, "IRQ_ENABLE reset");
+    rd_check(R_INJ, 32'h0, '1, "ERR_INJ reset");
+    rd_check(R_PF_MSHR_RESERVE, 32'h0, '1, "PF_MSHR_RESERVE (not yet implemented) reads 0");
+    rd_check(R_SCRUB_INTERVAL, 32'h0, '1, "SCRUB_INTERVAL (not yet implemented) reads 0");
+    rd_check(R_HIT_COUNT, 32'h0, '1, "HIT_COUNT reset");
+    rd_check(R_MISS_COUNT, 32'h0, '1, "MISS_COUNT reset");
     rd_check(R_EVICT_COUNT, 32'h0, '1, "EVICT_COUNT reset");
   endtask
 
