@@ -112,6 +112,22 @@ ecc              ERR_INJ with one flipped bit on two lines of every bank. Data: 
                  SLVERR on every beat of two reads, an uncorrectable data error
                  logged with IRQ_STATUS.ERR and irq_err_o, a full-line write makes
                  the line good again
+race             victim_wb rounds, each in a fresh set of one bank: a dirty line and
+                 W-1 clean ones fill the W ways; the dirty line, then a clean one,
+                 are read; W-1 misses to new lines of the set evict every way but
+                 the clean one, and the dirty line is accessed again (line, WRAP
+                 or narrow read, partial or whole-line write, same or another
+                 port) while its write-back waits for the B (DRAM latency 240).
+                 write_fill rounds: a read miss of a new line and, once its refill
+                 AR is out, partial and whole-line writes to the line from the
+                 reading port and another port, and reads, while the refill
+                 arrives (DRAM latency 200). Banks, sets and ports vary. Fails on
+                 a manager AR of a line whose write-back has no B, or an AW of a
+                 line whose refill is open (ordering rule 4), and when either race
+                 was seen fewer than 8 times by the coverage collector or by the
+                 test's own timing (request handshake before the write-back's B;
+                 write accepted after the refill AR, its data complete before the
+                 last fill beat); read-back
 perf_latency     unloaded read hit, AR handshake to first R handshake with RREADY high:
                  prints the worst of 8 lines on every port, fails above 9 cycles
 perf_hit_bw      512 resident lines, random 64-byte reads from every port, no
@@ -157,12 +173,15 @@ reference model: scratchpad mapping              err_aperture (empty window: DEC
                                                  window mapping is modelled but cannot be
                                                  opened until the scratchpad split exists
 data checked, never hit or miss                  scoreboard (by construction)
-race: dirty victim in the write-back buffer      cover point victim_wb_then_miss (manager
-while a new miss to the line issues              AR of a line whose write-back is open or
+race: dirty victim in the write-back buffer      race (directed, at least 8 a run, ordering
+while a new miss to the line issues              rule 4 checked on the manager ports);
+                                                 cover point victim_wb_then_miss (manager
+                                                 AR of a line whose write-back is open or
                                                  just finished); thrash, rand_mixed
-race: write merging into an MSHR whose fill is   cover point write_into_fill (a requester
-arriving                                         write in flight while a refill of its line
-                                                 is in flight); thrash, rand_mixed
+race: write merging into an MSHR whose fill is   race (directed, at least 8 a run); cover
+arriving                                         point write_into_fill (a requester write
+                                                 in flight while a refill of its line is
+                                                 in flight); thrash, rand_mixed
 race: range clean overlapping live writes        not covered yet: cover bin present, no
                                                  stimulus until the maintenance engine
 race: ways moved to scratchpad while dirty       not covered yet: cover bin present, no

@@ -578,6 +578,11 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      "race": begin
+        axl_test_race x;
+        x = new(env);
+        t = x;
+      end
       "perf_latency": begin
         axl_test_perf_latency x;
         x = new(env);
