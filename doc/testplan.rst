@@ -39,8 +39,11 @@ Checking rules
   handshake (one port's accesses to a line are performed in acceptance order). The set is
   computed from the model's per-line write history; a read is checked once every write sent up
   to its completion has completed. Without overlap the set has one value: the exact value.
-* R and B are checked to return in order within an ID per port (against send order, which is
-  the order of the address handshakes).
+* Order within an ID: the monitor gives each R beat and each B to the oldest open request of
+  its ID, as AXI defines, so a response that overtakes an older one of its ID shows as wrong
+  data, a wrong beat count or a wrong response code; err_fixed and the random tests mix slow
+  (miss) and fast (error, hit) responses on one ID for that. The protocol checker also checks
+  RLAST against the oldest burst of the RID.
 * At the end of every functional test every line written since reset is read back through
   the ports and checked (``axl_env::readback``).
 * A test fails on any scoreboard error, any assertion of a checker, a missing completion, a
@@ -59,7 +62,9 @@ test             what it checks
 smoke            per port, in parallel: read (never-written content), write, read of
                  every size up to the port width, INCR of 1, 2, 4, 16 beats aligned
                  and unaligned, WRAP of 2, 4, 8, 16 beats starting mid-block, full and
-                 partial strobes, one 256-beat INCR over a 4 KiB page; read-back
+                 partial strobes, one 256-beat INCR over a 4 KiB page; then with
+                 RREADY and BREADY held low every port must accept 32 line reads and
+                 16 line writes (AR and AW handshakes) within a time-out; read-back
 rand_mixed       random legal traffic on every port (INCR/WRAP, narrow, unaligned,
                  partial strobes, up to 64 beats, random QoS, AxCACHE, AxUSER, IDs 0-7),
                  30% into a range shared by all ports (cross-port races on bytes),
@@ -73,11 +78,16 @@ reset_traffic    rst_ni asserted for a few cycles under random traffic; R/B vali
                  manager AR/AW/W valids low in reset; design initializes again; the
                  DRAM model and the reference model restart from the never-written
                  content; random traffic afterwards and read-back all correct
-rand_init        own seed, random initial state: every handshake output known after
-                 bank initialization, then write-heavy random traffic and read-back
+rand_init        own seed, random initial state: for 64 cycles after bank
+                 initialization, before any request, no RVALID or BVALID on a
+                 requester port and no ARVALID, AWVALID or WVALID on a manager port
+                 (the X part of the check only fires in a four-state simulator), then
+                 write-heavy random traffic and read-back
 err_fixed        FIXED reads and writes: SLVERR on every R beat and on B, no write
                  performed (later reads and read-back), same-ID ordering of error
-                 responses among normal ones
+                 responses among normal ones, and on several IDs a miss (read, partial
+                 write) followed at once by a FIXED burst of the same ID and another
+                 length, whose fast error response must not overtake the miss
 err_aperture     scratchpad aperture at its reset base with no scratchpad ways: DECERR
                  on every beat and B at its first and last line and random offsets,
                  nothing written; the lines just outside are ordinary memory
@@ -90,9 +100,8 @@ regs             APB: ID, VERSION, CONFIG0-2 against the preset, STATUS after ba
                  write while lines are valid; RW registers with PSTRB (QoS weights,
                  aging limit, way masks, control); hash masks changed while empty;
                  aperture base moved (DECERR at the new base, memory at the old);
-                 traffic with the new weights; event counters count and clear; a fill
-                 error is logged (ERR_STATUS, ERR_LA, ERR_COUNT), raises IRQ_STATUS.ERR
-                 and irq_err_o, and both clear; read-back
+                 traffic with the new weights; event counters count and clear;
+                 read-back (the error log and interrupts are checked by err_log)
 err_log          a dirty line whose write-back the DRAM answers SLVERR is evicted: the
                  error log holds a write-back error with its line address and count,
                  IRQ_STATUS.ERR and irq_err_o rise (enabled) and clear; then a fill
@@ -148,7 +157,7 @@ layered class-based environment                  ``axl_env`` and the classes abo
 AXI requester agents, constrained-random         agents; random headers in every random
 sequences, backpressure                          test; backpressure in rand_mixed, thrash,
                                                  reset_traffic
-DRAM model: programmable latency                 all tests (30 to 100 cycles)
+DRAM model: programmable latency                 all tests (30 to 240 cycles)
 DRAM model: reordering                           rand_mixed, thrash, err_dram, perf_hit_bw
 DRAM model: error injection                      err_dram (read errors), err_log (write-
                                                  back and fill errors in the error log and
@@ -156,6 +165,9 @@ DRAM model: error injection                      err_dram (read errors), err_log
                                                  test evicts a line with an uncorrectable
                                                  word)
 AXI protocol checkers on every port              testbench top, all tests
+32 reads and 16 writes outstanding per port      smoke (R and B held, every port must
+                                                 accept 32 reads and 16 writes); the
+                                                 protocol checker's outstanding limits
 covergroups                                      ``axl_coverage``: request mix (kind, burst,
                                                  length bucket, size, alignment, port, QoS,
                                                  AxCACHE allocate, AxUSER hint, exclusive),
@@ -163,12 +175,14 @@ covergroups                                      ``axl_coverage``: request mix (
 end-to-end scoreboard on every port against      all tests
 the reference model of memory
 reference model: atomics                         not covered yet: the model answers
-                                                 atomics SLVERR with no write (a switch;
+                                                 atomics SLVERR with no write (switched
+                                                 on, it stops the simulation;
                                                  the ALU hooks compute them once the atomic
                                                  unit is built); no test sends atomics yet
 reference model: exclusives                      not covered yet: modelled as normal
-                                                 accesses with OKAY (a switch; reservation
-                                                 hooks); no test sends exclusives yet
+                                                 accesses with OKAY (switched on, it stops
+                                                 the simulation); no test sends
+                                                 exclusives yet
 reference model: scratchpad mapping              err_aperture (empty window: DECERR); the
                                                  window mapping is modelled but cannot be
                                                  opened until the scratchpad split exists
