@@ -28,7 +28,8 @@ Clocks and resets
   each bank walks its sets and writes invalid tags with valid check bits before it accepts
   requests (256 cycles on Gateway); the front ends hold AR and AW until every bank has
   finished, and a status bit shows it.
-* ``test_en_i`` bypasses the reset synchronizers and opens clock gates for test.
+* ``test_en_i`` bypasses the reset synchronizers for test and opens every clock gate (the design
+  instantiates none yet).
 * ``irq_err_o`` and ``irq_maint_o``: active-high levels from core-domain flops, set by status
   bits, masked by enables, cleared by writing one to the status bit.
 
@@ -144,8 +145,8 @@ always accepted. Downstream errors on a fill become the response of every read t
 on a write-back are logged and raise the error interrupt. WUSER carries a poison bit per beat.
 
 **Stream prefetcher, maintenance engine, partition control, scrubber.** Specified in the
-requirements and in the Interfaces chapter; not built yet. The top level ties the banks'
-prefetch, maintenance and scrub inputs inactive until these units exist.
+requirements; their links to the banks are fixed in the Interfaces chapter. They are not built
+yet (section "Implementation status").
 
 **ECC and error log.** SECDED over each 64-bit data word and each tag entry. Correctable errors
 are corrected in the returned data and written back in place. An uncorrectable data error in a
@@ -206,3 +207,35 @@ Latency and throughput budget (Gateway)
   out of 32 (two banks of 16 MSHRs), so an MSHR is freed the cycle its fill writes and the memory
   read issues within a few cycles of S3.
 * Atomics: one per four cycles to one address relies on the atomic unit's result forwarding.
+
+Implementation status
+---------------------
+
+The RTL implements this architecture except for the following parts, which the first release
+still needs:
+
+* **Stream prefetcher.** Not built. The top level ties the banks' prefetch request inputs
+  inactive and leaves their prefetch event and pause outputs unread. The banks serve prefetch
+  requests (an MSHR only while free MSHRs exceed the reserve), but none arrive. ``CTRL.PF_ENABLE``
+  is stored and read by no unit.
+* **Maintenance engine and partition control.** Not built. The top level ties the banks'
+  maintenance inputs inactive, and the banks do not serve them yet (``mnt_ready_o`` and
+  ``mnt_done_o`` stay low). The scratchpad split is not run: ``SP_WAYS`` is not implemented, the
+  window stays empty and every access in the aperture gets DECERR. Nothing sets
+  ``IRQ_STATUS.MAINT``.
+* **Patrol scrubber.** Not built. The banks' scrub inputs are tied inactive and not served
+  (``scrub_ready_o`` stays low); ``SCRUB_INTERVAL`` is not implemented.
+* **Secondary MSHR targets.** An access to a line with an outstanding refill replays until the
+  refill has been written; it never merges into the fill buffer. So no demand hit on an
+  in-flight prefetch is reported either.
+* **Atomic unit.** Atomics (AWATOP not zero) are answered SLVERR and not performed; AtomicLoad,
+  AtomicSwap and AtomicCompare also return their R beats with SLVERR.
+* **Exclusive monitor of the front end.** Exclusive accesses are performed as normal accesses
+  and answered OKAY; the bank's reservation table exists but no front end drives it.
+* **Uncorrectable data errors.** A read of the word answers SLVERR, but a clean line is not
+  invalidated and refilled, and a dirty line is not marked poisoned.
+* **Error events.** A bank reports one error event a cycle (uncorrectable before correctable);
+  other errors of the same cycle are not logged.
+* **Event counters.** The prefetch and per-partition counters are not implemented.
+
+The Registers chapter marks the registers of these parts *not yet implemented*.

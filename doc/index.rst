@@ -10,6 +10,7 @@ manager ports and an APB4 register port.
 
    architecture
    interfaces
+   registers
    integration
    testplan
 

@@ -60,7 +60,8 @@ Interrupts
 ----------
 
 ``irq_err_o`` (errors logged: ECC, downstream errors) and ``irq_maint_o`` (maintenance command
-or scratchpad resize completed) are active-high levels from core-domain flops. Each is set by a
+or scratchpad resize completed; nothing raises it yet, see the Architecture chapter, section
+"Implementation status") are active-high levels from core-domain flops. Each is set by a
 status bit, masked by its enable register and cleared by writing one to the status bit over
 APB. Synchronize them if the interrupt controller runs on another clock.
 
@@ -101,6 +102,10 @@ Constraints
 
 ``syn/axl_l2c.sdc`` defines ``clk_i`` at 2.0 ns and ``pclk_i`` at 10 ns as asynchronous clock
 groups, input and output delays of 30% of the period on every port of each domain, and false
-paths only to the first flop of each synchronizer (the register ``sync_q[0]`` of
-``axl_sync``), which samples the other domain by design. ``syn/config.mk`` holds the OpenROAD
+paths to the first flop of each synchronizer (the register ``sync_q[0]`` of ``axl_sync``),
+which samples the other domain by design. The asynchronous clock groups remove every path
+between the two domains from timing, the data paths of the two handshake crossings of the
+register block included; those need a maximum delay of one destination clock period (Common
+cells chapter, ``axl_cdc_hs``), which the file does not set yet. An integrator who times the
+block in a larger design should add it. ``syn/config.mk`` holds the OpenROAD
 flow settings for the Controller preset on ASAP7.

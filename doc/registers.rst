@@ -101,7 +101,9 @@ STATUS (0x014)
   some configured bank holds a valid line.
 
 CTRL (0x018)
-  [0] PF_ENABLE, prefetcher enable (reset 1). Other bits reserved, read 0.
+  [0] PF_ENABLE, prefetcher enable (reset 1). Other bits reserved, read 0. The bit is stored and
+  drives the configuration; the prefetcher that reads it is not built yet (Architecture chapter,
+  section "Implementation status").
 
 HASH_MASK0, HASH_MASK1 (0x020, 0x024)
   [31:0] mask of bank-index bit 0 and 1 over line-address bits ``LA[b+31:b]`` (architecture,
@@ -141,9 +143,11 @@ MAINT_CMD .. MAINT_STATUS (0x060-0x078, not yet implemented)
 ERR_INJ (0x080)
   Error injection, for test. [1:0] TAG_BITS: bits to flip (1 or 2; 0 and 3 none) in the
   codeword of the next tag entry that bank BANK writes; [3:2] DATA_BITS: bits to flip (1 or 2)
-  in the codeword of the next data word that bank BANK writes; [5:4] BANK. A field reads back
-  its value while armed and returns to 0 when the bank reports the injection done (bank outputs
-  ``inj_tag_done_o`` / ``inj_data_done_o``, ``axl_unit_status_t.evt_inj_*_done``). The flipped
+  in the codeword of the next data word that bank BANK writes; [5:4] BANK. TAG_BITS and
+  DATA_BITS read back their value while armed and each returns to 0 when bank BANK reports that
+  injection done (bank outputs ``inj_tag_done_o`` / ``inj_data_done_o``,
+  ``axl_unit_status_t.evt_inj_*_done``); BANK keeps its value. All fields are in byte 0: a write
+  with PSTRB[0] low leaves them unchanged. The flipped
   bits are codeword bits 0 (and 1): data bits of the entry or word. A bank injects at most once
   per arming: it ignores the field until the field has gone back to 0. A write while a field is
   armed replaces it.
@@ -172,7 +176,7 @@ ERR_COUNT (0x114)
   [15:0] correctable errors; [31:16] uncorrectable and downstream errors; both saturate.
 
 ERR_CLEAR (0x118)
-  [0] write 1 to empty the error log and zero both counters.
+  [0] write 1 (with PSTRB[0]) to empty the error log and zero both counters.
 
 IRQ_STATUS (0x120)
   [0] ERR: set when the log counts an uncorrectable or downstream error; [1] MAINT: set when a
@@ -189,4 +193,8 @@ IRQ_CLEAR (0x128)
 
 HIT_COUNT, MISS_COUNT, EVICT_COUNT (0x140-0x148)
   [31:0] demand hits, demand misses and dirty evictions summed over the banks, wrapping. Any
-  write sets the counter to 0 (events of that cycle still count).
+  write sets the counter to 0, whatever its data and PSTRB (events of that cycle still count).
+
+PF_ISSUED_COUNT .. PART_MISS_COUNT7 (0x14C-0x1BC, not yet implemented)
+  [31:0] PF_ISSUED_COUNT prefetches issued, PF_USEFUL_COUNT prefetched lines hit by demand,
+  PART_HIT_COUNTi and PART_MISS_COUNTi demand hits and misses of partition i.

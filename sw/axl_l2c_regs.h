@@ -97,8 +97,9 @@
 #define AXL_ERR_COUNT_UE(v)     (((v) >> 16) & 0xFFFFu)
 #define AXL_ERR_CLEAR_BIT       (1u << 0)
 
-/* ERR_INJ fields: bits to invert (1 or 2) in the next tag entry / data word write of BANK; a
- * field reads back its value while armed and returns to 0 once the bank has injected. */
+/* ERR_INJ fields (all in byte 0): bits to invert (1 or 2) in the next tag entry / data word
+ * write of BANK; TAG_BITS and DATA_BITS read back while armed and return to 0 once that bank
+ * has injected; BANK keeps its value. */
 #define AXL_ERR_INJ_TAG_BITS(n)  (((uint32_t)(n) & 0x3u) << 0)
 #define AXL_ERR_INJ_DATA_BITS(n) (((uint32_t)(n) & 0x3u) << 2)
 #define AXL_ERR_INJ_BANK(b)      (((uint32_t)(b) & 0x3u) << 4)
@@ -110,7 +111,7 @@
 #define AXL_IRQ_ERR             (1u << 0)
 #define AXL_IRQ_MAINT           (1u << 1)
 
-/* ---- event counters (a write clears) ---- */
+/* ---- event counters (any write clears, whatever its data and strobes) ---- */
 #define AXL_REG_HIT_COUNT       0x140u
 #define AXL_REG_MISS_COUNT      0x144u
 #define AXL_REG_EVICT_COUNT     0x148u

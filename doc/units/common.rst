@@ -217,12 +217,13 @@ Clocks, resets and crossings
   returns, and the destination samples it only after the request has passed two of its flops,
   so the data path needs no synchronizer; the timing constraint for the path from the source
   data register is a maximum delay of one destination clock period (a set_max_delay, not a false
-  path). The word reaches the destination two to three destination edges after its capture; the
-  next word can be accepted after the four phases, about three edges of each clock for each
-  direction twice (about 70 ns between a 100 MHz and a 500 MHz clock). Both resets
-  must be applied together, before traffic (they are, through the two reset synchronizers of the
-  top level). Assertions: source register stable while the request is high, destination valid
-  and data held until taken.
+  path). The shipped constraints do not set it yet (Integration chapter, section
+  "Constraints"). The word reaches the destination two to three destination edges after its
+  capture; the next word can be accepted after the four phases, about three edges of each
+  clock for each direction twice (about 70 ns between a 100 MHz and a 500 MHz clock). Both
+  resets must be applied together, before traffic (they are, through the two reset
+  synchronizers of the top level). Assertions: source register stable while the request is
+  high, destination valid and data held until taken.
 
 Verification
 ------------

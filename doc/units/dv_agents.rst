@@ -16,7 +16,7 @@ Common rules
   testbench must be 100 ps or finer.
 * ``randomize()`` is used for headers at most, never for each beat. Payloads are filled with
   ``$urandom``.
-* Helper functions (``axl_dv_util.sv``) have no state:
+* Utility functions (``axl_dv_util.sv``) have no state:
 
   ``axl_dv_init_byte(a)``
     The content of a DRAM byte that was never written: a fixed 64-bit mixing hash of the
@@ -121,11 +121,14 @@ Static functions that build transactions:
   ``addr`` and the swap value in the other half of its container. When the container takes two
   beats and ``addr`` is its upper half, the burst is WRAP.
 
-``rand_txn(port, lo, hi, dw = 128, wr_pct = 50, max_len = 15, wrap_pct = 20, narrow_pct = 25, unaligned_pct = 15, strb_hole_pct = 10, excl_pct = 0, max_id = 63)``
-  A legal random transaction. Every byte it touches lies in ``[lo, hi]``, both ends included.
-  The size is up to the bus width. INCR bursts stay within 4 KiB. WRAP bursts have 2, 4, 8 or
-  16 beats from an aligned start. Starts may be narrow or unaligned. ID, QoS, AxCACHE, AxPROT
-  and AxUSER are random. Write strobes may have holes. Exclusives are optional.
+``rand_txn(port, lo, hi, dw, wr_pct, max_len, wrap_pct, narrow_pct, ...)``
+  A legal random transaction. The knobs and their defaults: ``dw`` = 128, ``wr_pct`` = 50,
+  ``max_len`` = 15, ``wrap_pct`` = 20, ``narrow_pct`` = 25, ``unaligned_pct`` = 15,
+  ``strb_hole_pct`` = 10, ``excl_pct`` = 0, ``max_id`` = 63. Every byte it touches lies in
+  ``[lo, hi]``, both ends included. The size is up to the bus width. INCR bursts stay within
+  4 KiB. WRAP bursts have 2, 4, 8 or 16 beats from an aligned start. Starts may be narrow or
+  unaligned. ID, QoS, AxCACHE, AxPROT and AxUSER are random. Write strobes may have holes.
+  Exclusives are optional.
 
 ``fill_payload(t, dw, strb_hole_pct)``
   Fills the payload after ``randomize()``.
@@ -210,21 +213,28 @@ channel, that:
 
 * valid stays high and the payload stays stable until ready;
 * there is no X on valids and readies out of reset, and no X on the control payload while
-  valid;
-* bursts are legal: no reserved burst type, no size wider than the bus, WRAP of 2, 4, 8 or 16
-  beats from an aligned start, INCR within 4 KiB, and an exclusive of a power-of-two size of at
-  most 128 bytes, aligned to that size;
+  valid (these checks only fire in a four-state simulator; Verilator starts every bit at 0 or
+  1);
+* bursts are legal: no reserved burst type, no size wider than the bus, FIXED of at most 16
+  beats, WRAP of 2, 4, 8 or 16 beats from an aligned start, INCR within 4 KiB, and an exclusive
+  of a power-of-two size of at most 128 bytes, aligned to that size;
 * the outstanding requests stay within ``MAX_RD`` and ``MAX_WR``.
 
 A clocked bookkeeping block keeps per-ID queues of expected R bursts, counts the W beats of each
 burst, and uses immediate checks for the rules SVA cannot express:
 
-* WLAST and RLAST come on the right beat (W bursts may come before their AW);
-* R and B come only for an outstanding ID, and B only after the last W beat.
+* WLAST comes on the last beat of its burst (W bursts may come before their AW);
+* RLAST comes on the last beat of the oldest outstanding burst of its RID, so a burst that
+  overtakes an older one of its ID is flagged when their lengths differ;
+* R and B come only for an outstanding ID, and a B only after the last W beat of its own write
+  (the oldest open write of its BID; W bursts follow AW order).
 
 Atomics that return a value (per AWATOP) expect R beats with the AWID. With
 ``IS_MANAGER_SIDE`` set, the checker also requires one outstanding request per ID on each
-channel, and no atomics or exclusives. Ordering within an ID is left to the scoreboard.
+channel, and no atomics or exclusives. The order of data within an ID is checked by the
+scoreboard: the monitor gives every R beat and B to the oldest open request of its ID, so a
+response that overtakes an older one of its ID shows as wrong data, a wrong beat count or a
+wrong response code.
 
 Each failure adds one to ``err_cnt[check]`` and ``err_total``, and calls ``$error``. A test that
 plants violations on purpose sets ``quiet``, and failures are then only printed.
@@ -275,7 +285,7 @@ Atomic test
   * the R beats collected for AtomicLoad, AtomicSwap and AtomicCompare, and none for
     AtomicStore;
   * the ID interlock between reads and atomics;
-  * the helper functions, against values worked out by hand.
+  * the utility functions, against values worked out by hand.
 
 Planted AXI violations
   A legal sequence must raise nothing. A legal atomic must raise only the manager-side check.

@@ -49,9 +49,10 @@ address of the next item's first beat.
 Line request fields (``axl_req_t``): ``la`` the item's line, ``offset`` the byte offset of the
 item's first beat (the critical word of the first line, zero on later lines, except the start
 offset of a small WRAP), ``size`` AxSIZE, ``qos`` AxQOS, ``part`` AxUSER[2:0] folded to 0 when
-at or above the configured partition count, ``hint`` AxUSER[4:3], ``alloc`` = AxCACHE[3] or
-AxCACHE[2], ``port`` = ``PortIdx``, ``rob_slot`` (reads) or ``wtrk`` (writes). Exclusive
-accesses (AxLOCK) are performed as normal accesses (``excl`` = 0) and answered OKAY.
+at or above the configured partition count, ``hint`` AxUSER[4:3], ``alloc`` the Allocate bit
+(ARCACHE[2] for reads, AWCACHE[3] for writes), ``port`` = ``PortIdx``, ``rob_slot`` (reads) or
+``wtrk`` (writes). Exclusive accesses (AxLOCK) are performed as normal accesses (``excl`` = 0)
+and answered OKAY.
 
 Scratchpad aperture
 -------------------

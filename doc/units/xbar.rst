@@ -53,10 +53,9 @@ while it holds a credit. The loop send - register - pop - credit register - send
 so two entries sustain one request per cycle per bank.
 
 The port side has the same loop: the front end must treat a ``req_credit`` pulse as usable in
-the cycle it arrives (count or pulse). With a counter that makes a returned credit usable only
-one cycle later, one port streaming to one bank reaches two requests in three cycles (measured
-with that change applied to the crossbar's bank side: 200 requests in 300 cycles); the unit
-test measures one per cycle with the specified behaviour.
+the cycle it arrives (count or pulse). A counter that made a returned credit usable only one
+cycle later would lengthen the loop to three cycles, and one port streaming to one bank would
+reach two requests in three cycles; the unit test measures one per cycle.
 
 Each queue sustains one push and one pop per cycle (the FIFO allows both while neither is
 illegal); each port sends at most one request per cycle and each bank receives at most one.
