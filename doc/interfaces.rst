@@ -56,93 +56,97 @@ Top level: ``axl_l2c``
 .. code-block:: systemverilog
 
    module axl_l2c #(
-     parameter string    Preset = "gateway",            // "gateway", "controller", "midpoint"
-     parameter axl_cfg_t Cfg    = axl_preset(Preset)
+     parameter string    Preset = "gateway",  // "gateway", "controller", "midpoint"
+     parameter axl_cfg_t Cfg    = axl_preset(Preset),
+     localparam int unsigned NP = Cfg.num_ports,
+     localparam int unsigned DW = Cfg.port_data_w,
+     localparam int unsigned NM = Cfg.num_mports,
+     localparam int unsigned MW = Cfg.mem_data_w
    ) (
-     input  logic clk_i,          // core clock
-     input  logic rst_ni,         // core reset, active low, asynchronous assert
-     input  logic test_en_i,      // test mode: clock gates open, reset synchronizers bypassed
+     input  logic clk_i,      // core clock
+     input  logic rst_ni,     // core reset, active low, asynchronous assert
+     input  logic test_en_i,  // test mode: clock gates open, reset synchronizers bypassed
      // AXI4 subordinate ports, one element per requester port
-     input  logic [NP-1:0]                 s_axi_awvalid_i,
-     output logic [NP-1:0]                 s_axi_awready_o,
-     input  logic [NP-1:0][AXL_ID_W-1:0]   s_axi_awid_i,
-     input  logic [NP-1:0][AXL_PA_W-1:0]   s_axi_awaddr_i,
-     input  logic [NP-1:0][7:0]            s_axi_awlen_i,
-     input  logic [NP-1:0][2:0]            s_axi_awsize_i,
-     input  logic [NP-1:0][1:0]            s_axi_awburst_i,
-     input  logic [NP-1:0]                 s_axi_awlock_i,
-     input  logic [NP-1:0][3:0]            s_axi_awcache_i,
-     input  logic [NP-1:0][2:0]            s_axi_awprot_i,
-     input  logic [NP-1:0][3:0]            s_axi_awqos_i,
-     input  logic [NP-1:0][AXL_USER_W-1:0] s_axi_awuser_i,   // {hint[1:0], partition[2:0]}
-     input  logic [NP-1:0][5:0]            s_axi_awatop_i,
-     input  logic [NP-1:0]                 s_axi_wvalid_i,
-     output logic [NP-1:0]                 s_axi_wready_o,
-     input  logic [NP-1:0][DW-1:0]         s_axi_wdata_i,
-     input  logic [NP-1:0][DW/8-1:0]       s_axi_wstrb_i,
-     input  logic [NP-1:0]                 s_axi_wlast_i,
-     output logic [NP-1:0]                 s_axi_bvalid_o,
-     input  logic [NP-1:0]                 s_axi_bready_i,
-     output logic [NP-1:0][AXL_ID_W-1:0]   s_axi_bid_o,
-     output logic [NP-1:0][1:0]            s_axi_bresp_o,
-     input  logic [NP-1:0]                 s_axi_arvalid_i,
-     output logic [NP-1:0]                 s_axi_arready_o,
-     input  logic [NP-1:0][AXL_ID_W-1:0]   s_axi_arid_i,
-     input  logic [NP-1:0][AXL_PA_W-1:0]   s_axi_araddr_i,
-     input  logic [NP-1:0][7:0]            s_axi_arlen_i,
-     input  logic [NP-1:0][2:0]            s_axi_arsize_i,
-     input  logic [NP-1:0][1:0]            s_axi_arburst_i,
-     input  logic [NP-1:0]                 s_axi_arlock_i,
-     input  logic [NP-1:0][3:0]            s_axi_arcache_i,
-     input  logic [NP-1:0][2:0]            s_axi_arprot_i,
-     input  logic [NP-1:0][3:0]            s_axi_arqos_i,
-     input  logic [NP-1:0][AXL_USER_W-1:0] s_axi_aruser_i,
-     output logic [NP-1:0]                 s_axi_rvalid_o,
-     input  logic [NP-1:0]                 s_axi_rready_i,
-     output logic [NP-1:0][AXL_ID_W-1:0]   s_axi_rid_o,
-     output logic [NP-1:0][DW-1:0]         s_axi_rdata_o,
-     output logic [NP-1:0][1:0]            s_axi_rresp_o,
-     output logic [NP-1:0]                 s_axi_rlast_o,
+     input  logic [NP-1:0]                  s_axi_awvalid_i,
+     output logic [NP-1:0]                  s_axi_awready_o,
+     input  logic [NP-1:0][AXL_ID_W-1:0]    s_axi_awid_i,
+     input  logic [NP-1:0][AXL_PA_W-1:0]    s_axi_awaddr_i,
+     input  logic [NP-1:0][AXL_LEN_W-1:0]   s_axi_awlen_i,
+     input  logic [NP-1:0][AXL_SIZE_W-1:0]  s_axi_awsize_i,
+     input  logic [NP-1:0][AXL_BURST_W-1:0] s_axi_awburst_i,
+     input  logic [NP-1:0]                  s_axi_awlock_i,
+     input  logic [NP-1:0][AXL_CACHE_W-1:0] s_axi_awcache_i,
+     input  logic [NP-1:0][AXL_PROT_W-1:0]  s_axi_awprot_i,
+     input  logic [NP-1:0][AXL_QOS_W-1:0]   s_axi_awqos_i,
+     input  logic [NP-1:0][AXL_USER_W-1:0]  s_axi_awuser_i,  // {hint[1:0], partition[2:0]}
+     input  logic [NP-1:0][AXL_ATOP_W-1:0]  s_axi_awatop_i,
+     input  logic [NP-1:0]                  s_axi_wvalid_i,
+     output logic [NP-1:0]                  s_axi_wready_o,
+     input  logic [NP-1:0][DW-1:0]          s_axi_wdata_i,
+     input  logic [NP-1:0][DW/8-1:0]        s_axi_wstrb_i,
+     input  logic [NP-1:0]                  s_axi_wlast_i,
+     output logic [NP-1:0]                  s_axi_bvalid_o,
+     input  logic [NP-1:0]                  s_axi_bready_i,
+     output logic [NP-1:0][AXL_ID_W-1:0]    s_axi_bid_o,
+     output logic [NP-1:0][AXL_RESP_W-1:0]  s_axi_bresp_o,
+     input  logic [NP-1:0]                  s_axi_arvalid_i,
+     output logic [NP-1:0]                  s_axi_arready_o,
+     input  logic [NP-1:0][AXL_ID_W-1:0]    s_axi_arid_i,
+     input  logic [NP-1:0][AXL_PA_W-1:0]    s_axi_araddr_i,
+     input  logic [NP-1:0][AXL_LEN_W-1:0]   s_axi_arlen_i,
+     input  logic [NP-1:0][AXL_SIZE_W-1:0]  s_axi_arsize_i,
+     input  logic [NP-1:0][AXL_BURST_W-1:0] s_axi_arburst_i,
+     input  logic [NP-1:0]                  s_axi_arlock_i,
+     input  logic [NP-1:0][AXL_CACHE_W-1:0] s_axi_arcache_i,
+     input  logic [NP-1:0][AXL_PROT_W-1:0]  s_axi_arprot_i,
+     input  logic [NP-1:0][AXL_QOS_W-1:0]   s_axi_arqos_i,
+     input  logic [NP-1:0][AXL_USER_W-1:0]  s_axi_aruser_i,
+     output logic [NP-1:0]                  s_axi_rvalid_o,
+     input  logic [NP-1:0]                  s_axi_rready_i,
+     output logic [NP-1:0][AXL_ID_W-1:0]    s_axi_rid_o,
+     output logic [NP-1:0][DW-1:0]          s_axi_rdata_o,
+     output logic [NP-1:0][AXL_RESP_W-1:0]  s_axi_rresp_o,
+     output logic [NP-1:0]                  s_axi_rlast_o,
      // AXI4 manager ports, one element per manager port
      output logic [NM-1:0]                     m_axi_awvalid_o,
      input  logic [NM-1:0]                     m_axi_awready_i,
      output logic [NM-1:0][AXL_MEM_ID_W-1:0]   m_axi_awid_o,
      output logic [NM-1:0][AXL_PA_W-1:0]       m_axi_awaddr_o,
-     output logic [NM-1:0][7:0]                m_axi_awlen_o,
-     output logic [NM-1:0][2:0]                m_axi_awsize_o,
-     output logic [NM-1:0][1:0]                m_axi_awburst_o,
+     output logic [NM-1:0][AXL_LEN_W-1:0]      m_axi_awlen_o,
+     output logic [NM-1:0][AXL_SIZE_W-1:0]     m_axi_awsize_o,
+     output logic [NM-1:0][AXL_BURST_W-1:0]    m_axi_awburst_o,
      output logic [NM-1:0]                     m_axi_awlock_o,
-     output logic [NM-1:0][3:0]                m_axi_awcache_o,
-     output logic [NM-1:0][2:0]                m_axi_awprot_o,
-     output logic [NM-1:0][3:0]                m_axi_awqos_o,
-     output logic [NM-1:0][AXL_MEM_USER_W-1:0] m_axi_awuser_o,   // partition
+     output logic [NM-1:0][AXL_CACHE_W-1:0]    m_axi_awcache_o,
+     output logic [NM-1:0][AXL_PROT_W-1:0]     m_axi_awprot_o,
+     output logic [NM-1:0][AXL_QOS_W-1:0]      m_axi_awqos_o,
+     output logic [NM-1:0][AXL_MEM_USER_W-1:0] m_axi_awuser_o,  // partition
      output logic [NM-1:0]                     m_axi_wvalid_o,
      input  logic [NM-1:0]                     m_axi_wready_i,
      output logic [NM-1:0][MW-1:0]             m_axi_wdata_o,
      output logic [NM-1:0][MW/8-1:0]           m_axi_wstrb_o,
      output logic [NM-1:0]                     m_axi_wlast_o,
-     output logic [NM-1:0]                     m_axi_wuser_o,    // poison of this beat
+     output logic [NM-1:0]                     m_axi_wuser_o,   // poison of this beat
      input  logic [NM-1:0]                     m_axi_bvalid_i,
      output logic [NM-1:0]                     m_axi_bready_o,
      input  logic [NM-1:0][AXL_MEM_ID_W-1:0]   m_axi_bid_i,
-     input  logic [NM-1:0][1:0]                m_axi_bresp_i,
+     input  logic [NM-1:0][AXL_RESP_W-1:0]     m_axi_bresp_i,
      output logic [NM-1:0]                     m_axi_arvalid_o,
      input  logic [NM-1:0]                     m_axi_arready_i,
      output logic [NM-1:0][AXL_MEM_ID_W-1:0]   m_axi_arid_o,
      output logic [NM-1:0][AXL_PA_W-1:0]       m_axi_araddr_o,
-     output logic [NM-1:0][7:0]                m_axi_arlen_o,
-     output logic [NM-1:0][2:0]                m_axi_arsize_o,
-     output logic [NM-1:0][1:0]                m_axi_arburst_o,
+     output logic [NM-1:0][AXL_LEN_W-1:0]      m_axi_arlen_o,
+     output logic [NM-1:0][AXL_SIZE_W-1:0]     m_axi_arsize_o,
+     output logic [NM-1:0][AXL_BURST_W-1:0]    m_axi_arburst_o,
      output logic [NM-1:0]                     m_axi_arlock_o,
-     output logic [NM-1:0][3:0]                m_axi_arcache_o,
-     output logic [NM-1:0][2:0]                m_axi_arprot_o,
-     output logic [NM-1:0][3:0]                m_axi_arqos_o,
+     output logic [NM-1:0][AXL_CACHE_W-1:0]    m_axi_arcache_o,
+     output logic [NM-1:0][AXL_PROT_W-1:0]     m_axi_arprot_o,
+     output logic [NM-1:0][AXL_QOS_W-1:0]      m_axi_arqos_o,
      output logic [NM-1:0][AXL_MEM_USER_W-1:0] m_axi_aruser_o,
      input  logic [NM-1:0]                     m_axi_rvalid_i,
      output logic [NM-1:0]                     m_axi_rready_o,
      input  logic [NM-1:0][AXL_MEM_ID_W-1:0]   m_axi_rid_i,
      input  logic [NM-1:0][MW-1:0]             m_axi_rdata_i,
-     input  logic [NM-1:0][1:0]                m_axi_rresp_i,
+     input  logic [NM-1:0][AXL_RESP_W-1:0]     m_axi_rresp_i,
      input  logic [NM-1:0]                     m_axi_rlast_i,
      // APB4 register port, own clock domain
      input  logic                      pclk_i,
@@ -151,19 +155,19 @@ Top level: ``axl_l2c``
      input  logic                      penable_i,
      input  logic                      pwrite_i,
      input  logic [AXL_APB_ADDR_W-1:0] paddr_i,
-     input  logic [31:0]               pwdata_i,
-     input  logic [3:0]                pstrb_i,
-     input  logic [2:0]                pprot_i,
-     output logic [31:0]               prdata_o,
+     input  logic [AXL_APB_DATA_W-1:0] pwdata_i,
+     input  logic [AXL_APB_STRB_W-1:0] pstrb_i,
+     input  logic [AXL_APB_PROT_W-1:0] pprot_i,
+     output logic [AXL_APB_DATA_W-1:0] prdata_o,
      output logic                      pready_o,
      output logic                      pslverr_o,
      // interrupts, active-high levels in the core clock domain
-     output logic                      irq_err_o,
-     output logic                      irq_maint_o
+     output logic irq_err_o,
+     output logic irq_maint_o
    );
 
-with ``NP = Cfg.num_ports``, ``DW = Cfg.port_data_w``, ``NM = Cfg.num_mports`` and
-``MW = Cfg.mem_data_w``. The top level instantiates two ``axl_reset_sync`` (core and APB),
+The localparams ``NP``, ``DW``, ``NM`` and ``MW`` name the port counts and data widths of the
+configuration. The top level instantiates two ``axl_reset_sync`` (core and APB),
 one ``axl_port_fe`` per port, ``axl_req_xbar``, ``axl_resp_xbar``, one ``axl_bank`` per bank,
 one ``axl_mem_mgr`` per manager port, ``axl_regs`` and ``axl_err_log``, and checks
 ``axl_cfg_legal(Cfg)`` and ``axl_preset_known(Preset)`` at elaboration. Manager port ``m``
@@ -281,13 +285,17 @@ An error on a write-back is carried in ``wb_resp.resp``; the bank reports it to 
 Prefetcher, maintenance, scrubber links of a bank
 -------------------------------------------------
 
-``pf_req`` (``axl_pf_req_t``, valid/ready into the bank's prefetch queue), ``pf_evt``
+``pf_req`` (``axl_pf_req_t``, valid/ready; the bank's S0 arbiter takes it, ``pf_req_ready``
+is its grant, and the sender holds valid and payload until then), ``pf_evt``
 (``axl_pf_evt_t``, valid, may be dropped), ``pf_pause`` (level: free MSHRs at or below
 ``cfg.pf_mshr_reserve``); ``mnt_op`` (``axl_mnt_op_t``, valid/ready) with ``mnt_done`` (pulse
 when an accepted operation has finished in the bank, its write-backs issued); ``scrub``
 (``axl_scrub_req_t``, valid/ready). The S0 arbiter has their slots and priorities (architecture,
-Bank); the units that drive them are built with the prefetcher, maintenance and ECC features,
-until then the top level ties their valids low (listed in the README's known issues).
+Bank). Built so far (Architecture chapter, section "Implementation status"): the bank serves
+``pf_req`` and drives ``pf_evt`` (demand misses and first demand hits on prefetched lines) and
+``pf_pause``; it does not serve maintenance operations or scrubs yet (``mnt_ready``,
+``mnt_done`` and ``scrub_ready`` stay low). The prefetcher, maintenance engine and scrubber are
+not built: the top level ties ``pf_req_valid``, ``mnt_valid`` and ``scrub_valid`` low.
 
 Error events
 ------------
@@ -457,49 +465,97 @@ Unit port lists
    ) (
      input  logic clk_i,
      input  logic rst_ni,
-     // banks served by this manager port (BanksPerMport = Cfg.num_banks / Cfg.num_mports)
-     input  logic          [BPM-1:0]                     rd_valid_i,
-     input  axl_mem_rd_t   [BPM-1:0]                     rd_i,
-     output logic          [BPM-1:0]                     rd_ready_o,
-     output logic          [BPM-1:0]                     fill_valid_o,
-     output axl_fill_hdr_t [BPM-1:0]                     fill_hdr_o,
-     output logic          [BPM-1:0][Cfg.mem_data_w-1:0] fill_data_o,
-     input  logic          [BPM-1:0]                     wr_valid_i,
-     input  axl_mem_wr_t   [BPM-1:0]                     wr_i,
-     output logic          [BPM-1:0]                     wr_ready_o,
-     output logic          [BPM-1:0][AXL_WB_IDX_W-1:0]   wb_rd_idx_o,
-     output logic          [BPM-1:0][AXL_BEAT_IDX_W-1:0] wb_rd_beat_o,
-     input  logic          [BPM-1:0][Cfg.mem_data_w-1:0] wb_rd_data_i,
-     input  logic        [BPM-1:0][Cfg.mem_data_w/8-1:0] wb_rd_strb_i,
-     input  logic          [BPM-1:0]                     wb_rd_poison_i,
-     output logic          [BPM-1:0]                     wb_resp_valid_o,
-     output axl_wb_resp_t  [BPM-1:0]                     wb_resp_o,
-     // AXI4 manager port: the m_axi_* signals of one element of the top level, without the
-     // m_axi_ prefix (m_awvalid_o, m_awready_i, ..., m_rlast_i)
-     ...
+     // banks served by this manager port: refills and fill beats
+     input  logic          [axl_banks_per_mport(Cfg)-1:0]                     rd_valid_i,
+     input  axl_mem_rd_t   [axl_banks_per_mport(Cfg)-1:0]                     rd_i,
+     output logic          [axl_banks_per_mport(Cfg)-1:0]                     rd_ready_o,
+     output logic          [axl_banks_per_mport(Cfg)-1:0]                     fill_valid_o,
+     output axl_fill_hdr_t [axl_banks_per_mport(Cfg)-1:0]                     fill_hdr_o,
+     output logic          [axl_banks_per_mport(Cfg)-1:0][Cfg.mem_data_w-1:0] fill_data_o,
+     // banks served by this manager port: write-backs, W beat read ports, B responses
+     input  logic         [axl_banks_per_mport(Cfg)-1:0]                       wr_valid_i,
+     input  axl_mem_wr_t  [axl_banks_per_mport(Cfg)-1:0]                       wr_i,
+     output logic         [axl_banks_per_mport(Cfg)-1:0]                       wr_ready_o,
+     output logic         [axl_banks_per_mport(Cfg)-1:0][AXL_WB_IDX_W-1:0]     wb_rd_idx_o,
+     output logic         [axl_banks_per_mport(Cfg)-1:0][AXL_BEAT_IDX_W-1:0]   wb_rd_beat_o,
+     input  logic         [axl_banks_per_mport(Cfg)-1:0][Cfg.mem_data_w-1:0]   wb_rd_data_i,
+     input  logic         [axl_banks_per_mport(Cfg)-1:0][Cfg.mem_data_w/8-1:0] wb_rd_strb_i,
+     input  logic         [axl_banks_per_mport(Cfg)-1:0]                       wb_rd_poison_i,
+     output logic         [axl_banks_per_mport(Cfg)-1:0]                       wb_resp_valid_o,
+     output axl_wb_resp_t [axl_banks_per_mport(Cfg)-1:0]                       wb_resp_o,
+     // AXI4 manager port: AW
+     output logic                      m_awvalid_o,
+     input  logic                      m_awready_i,
+     output logic [AXL_MEM_ID_W-1:0]   m_awid_o,
+     output logic [AXL_PA_W-1:0]       m_awaddr_o,
+     output logic [AXL_LEN_W-1:0]      m_awlen_o,
+     output logic [AXL_SIZE_W-1:0]     m_awsize_o,
+     output logic [AXL_BURST_W-1:0]    m_awburst_o,
+     output logic                      m_awlock_o,
+     output logic [AXL_CACHE_W-1:0]    m_awcache_o,
+     output logic [AXL_PROT_W-1:0]     m_awprot_o,
+     output logic [AXL_QOS_W-1:0]      m_awqos_o,
+     output logic [AXL_MEM_USER_W-1:0] m_awuser_o,
+     // AXI4 manager port: W
+     output logic                        m_wvalid_o,
+     input  logic                        m_wready_i,
+     output logic [Cfg.mem_data_w-1:0]   m_wdata_o,
+     output logic [Cfg.mem_data_w/8-1:0] m_wstrb_o,
+     output logic                        m_wlast_o,
+     output logic                        m_wuser_o,  // poison
+     // AXI4 manager port: B
+     input  logic                    m_bvalid_i,
+     output logic                    m_bready_o,
+     input  logic [AXL_MEM_ID_W-1:0] m_bid_i,
+     input  logic [AXL_RESP_W-1:0]   m_bresp_i,
+     // AXI4 manager port: AR
+     output logic                      m_arvalid_o,
+     input  logic                      m_arready_i,
+     output logic [AXL_MEM_ID_W-1:0]   m_arid_o,
+     output logic [AXL_PA_W-1:0]       m_araddr_o,
+     output logic [AXL_LEN_W-1:0]      m_arlen_o,
+     output logic [AXL_SIZE_W-1:0]     m_arsize_o,
+     output logic [AXL_BURST_W-1:0]    m_arburst_o,
+     output logic                      m_arlock_o,
+     output logic [AXL_CACHE_W-1:0]    m_arcache_o,
+     output logic [AXL_PROT_W-1:0]     m_arprot_o,
+     output logic [AXL_QOS_W-1:0]      m_arqos_o,
+     output logic [AXL_MEM_USER_W-1:0] m_aruser_o,
+     // AXI4 manager port: R
+     input  logic                      m_rvalid_i,
+     output logic                      m_rready_o,
+     input  logic [AXL_MEM_ID_W-1:0]   m_rid_i,
+     input  logic [Cfg.mem_data_w-1:0] m_rdata_i,
+     input  logic [AXL_RESP_W-1:0]     m_rresp_i,
+     input  logic                      m_rlast_i
    );
 
-   module axl_regs #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (
-     input  logic clk_i,        // core domain (register storage)
+   module axl_regs #(
+     parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY
+   ) (
+     input  logic clk_i,      // core domain (register storage)
      input  logic rst_ni,
-     input  logic pclk_i,       // APB domain (protocol only)
-     input  logic presetn_i,    // synchronized APB reset
+     input  logic pclk_i,     // APB domain (protocol only)
+     input  logic presetn_i,  // synchronized APB reset
+     // APB4 subordinate
      input  logic                      psel_i,
      input  logic                      penable_i,
      input  logic                      pwrite_i,
      input  logic [AXL_APB_ADDR_W-1:0] paddr_i,
-     input  logic [31:0]               pwdata_i,
-     input  logic [3:0]                pstrb_i,
-     input  logic [2:0]                pprot_i,
-     output logic [31:0]               prdata_o,
+     input  logic [AXL_APB_DATA_W-1:0] pwdata_i,
+     input  logic [AXL_APB_STRB_W-1:0] pstrb_i,
+     input  logic [AXL_APB_PROT_W-1:0] pprot_i,
+     output logic [AXL_APB_DATA_W-1:0] prdata_o,
      output logic                      pready_o,
      output logic                      pslverr_o,
-     output axl_reg_cfg_t              cfg_o,
-     input  axl_unit_status_t          status_i,
-     input  axl_err_log_t              err_log_i,     // error log contents
-     output logic                      err_log_clear_o,
-     output logic                      irq_err_o,
-     output logic                      irq_maint_o
+     // configuration and status of the units (core domain)
+     output axl_reg_cfg_t     cfg_o,
+     input  axl_unit_status_t status_i,
+     input  axl_err_log_t     err_log_i,     // error log contents
+     output logic             err_log_clear_o,
+     // interrupts, levels from core-domain flops
+     output logic irq_err_o,
+     output logic irq_maint_o
    );
 
    module axl_err_log #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (
@@ -626,8 +682,13 @@ Common cells (rtl/common)
      input  logic pop_i,  output T data_o, output logic empty_o,
      output logic [$clog2(Depth+1)-1:0] count_o
    );  // flop based; data_o is the head; a push into an empty FIFO is visible next cycle
-   module axl_fifo_ram #(parameter int unsigned Width = 8, parameter int unsigned Depth = 16)
-     (...same ports with logic [Width-1:0] data...);  // 1R1W RAM wrapper, prefetched head
+   module axl_fifo_ram #(parameter int unsigned Width = 8, parameter int unsigned Depth = 16) (
+     input  logic clk_i, input logic rst_ni,
+     input  logic push_i, input logic [Width-1:0] data_i, output logic full_o,
+     input  logic pop_i,  output logic [Width-1:0] data_o, output logic empty_o,
+     output logic [$clog2(Depth+1)-1:0] count_o
+   );  // words in an axl_ram_1r1w, head in registers; a push into an empty FIFO is visible
+       // next cycle
    module axl_skid #(parameter type T = logic) (
      input  logic clk_i, input logic rst_ni,
      input  logic in_valid_i, output logic in_ready_o, input T in_data_i,
@@ -641,7 +702,8 @@ Common cells (rtl/common)
    module axl_wrr_arb #(parameter int unsigned N = 4) (
      input  logic clk_i, input logic rst_ni,
      input  logic [N-1:0] req_i, input logic [N-1:0][AXL_QOS_W-1:0] qos_i,
-     input  logic [N-1:0][3:0] weight_i, input logic [7:0] aging_limit_i,
+     input  logic [N-1:0][AXL_QOS_WEIGHT_W-1:0] weight_i,
+     input  logic [AXL_AGING_W-1:0] aging_limit_i,
      input  logic advance_i,
      output logic [N-1:0] gnt_o, output logic [axl_w(N)-1:0] gnt_idx_o, output logic valid_o
    );  // aged head first, then highest QoS, then weighted round-robin (weight 0 acts as 1)

@@ -17,7 +17,6 @@
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
-
 module axl_bank
   import axl_pkg::*;
   import axl_bank_pkg::*;
@@ -527,7 +526,7 @@ module axl_bank
   assign mshr_free = (s3_op_q.kind == AXL_BANK_OP_FILL);
 
   // FILL: line, victim way and state come from the MSHR entry.
-  assign fill_ok      = !mrd_resp[1];
+  assign fill_ok      = !axl_resp_is_err(mrd_resp);
   assign fill_set     = set_of(mrd_entry.la);
   assign fill_tag     = mrd_entry.la[BankBits+SetBits +: TagW];
   assign fill_tag_wr  = (s3_op_q.kind == AXL_BANK_OP_FILL) && mrd_entry.allocate;
@@ -790,32 +789,32 @@ module axl_bank
   axl_evict_buf #(
     .Cfg(Cfg)
   ) u_evict (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .free_cnt_o    (wb_free_cnt),
-    .valid_o       (wb_valid),
-    .la_o          (wb_la),
-    .issued_o      (wb_issued_vec),
-    .wr_valid_i    (wb_wr),
-    .wr_merge_i    (wb_wr_merge),
-    .wr_merge_idx_i(wb_wr_idx),
-    .wr_la_i       (wb_wr_la),
-    .wr_part_i     (wb_wr_part),
-    .wr_data_i     (wb_wr_data),
-    .wr_mask_i     (wb_wr_mask),
-    .wr_poison_i   (wb_wr_poison),
-    .mem_wr_valid_o(mem_wr_valid_o),
-    .mem_wr_o      (mem_wr_o),
-    .mem_wr_ready_i(mem_wr_ready_i),
-    .wb_rd_idx_i   (wb_rd_idx_i),
-    .wb_rd_beat_i  (wb_rd_beat_i),
-    .wb_rd_data_o  (wb_rd_data_o),
-    .wb_rd_strb_o  (wb_rd_strb_o),
-    .wb_rd_poison_o(wb_rd_poison_o),
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .free_cnt_o     (wb_free_cnt),
+    .valid_o        (wb_valid),
+    .la_o           (wb_la),
+    .issued_o       (wb_issued_vec),
+    .wr_valid_i     (wb_wr),
+    .wr_merge_i     (wb_wr_merge),
+    .wr_merge_idx_i (wb_wr_idx),
+    .wr_la_i        (wb_wr_la),
+    .wr_part_i      (wb_wr_part),
+    .wr_data_i      (wb_wr_data),
+    .wr_mask_i      (wb_wr_mask),
+    .wr_poison_i    (wb_wr_poison),
+    .mem_wr_valid_o (mem_wr_valid_o),
+    .mem_wr_o       (mem_wr_o),
+    .mem_wr_ready_i (mem_wr_ready_i),
+    .wb_rd_idx_i    (wb_rd_idx_i),
+    .wb_rd_beat_i   (wb_rd_beat_i),
+    .wb_rd_data_o   (wb_rd_data_o),
+    .wb_rd_strb_o   (wb_rd_strb_o),
+    .wb_rd_poison_o (wb_rd_poison_o),
     .wb_resp_valid_i(wb_resp_valid_i),
-    .wb_resp_i     (wb_resp_i),
-    .wb_err_valid_o(wb_err_valid),
-    .wb_err_la_o   (wb_err_la)
+    .wb_resp_i      (wb_resp_i),
+    .wb_err_valid_o (wb_err_valid),
+    .wb_err_la_o    (wb_err_la)
   );
 
   assign pf_pause_o = int'(mshr_free_cnt) <= int'(cfg_i.pf_mshr_reserve);

@@ -29,19 +29,19 @@ module axl_bank_arrays
   localparam int unsigned SetW = axl_w(Sets),
   localparam int unsigned KeyW = SetW + WayW
 ) (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
+  input  logic clk_i,
+  input  logic rst_ni,
   // S0 tag read, S1 replacement read
-  input  logic                                 tag_re_i,
-  input  logic [SetW-1:0]                      tag_rset_i,
-  output logic [Ways-1:0][CwW-1:0]             tag_rcode_o,
-  input  logic                                 plru_rd_en_i,
-  input  logic [SetW-1:0]                      plru_rd_set_i,
-  input  logic [Ways-1:0]                      plru_allowed_i,
-  output logic [WayW-1:0]                      plru_victim_o,
+  input  logic                     tag_re_i,
+  input  logic [SetW-1:0]          tag_rset_i,
+  output logic [Ways-1:0][CwW-1:0] tag_rcode_o,
+  input  logic                     plru_rd_en_i,
+  input  logic [SetW-1:0]          plru_rd_set_i,
+  input  logic [Ways-1:0]          plru_allowed_i,
+  output logic [WayW-1:0]          plru_victim_o,
   // initialization walk
-  input  logic                                 init_we_i,
-  input  logic [SetW-1:0]                      init_set_i,
+  input  logic            init_we_i,
+  input  logic [SetW-1:0] init_set_i,
   // S3 demand or prefetch operation with its S2 decision
   input  logic                                 s3_tag_op_i,
   input  logic [SetW-1:0]                      s3_set_i,
@@ -67,15 +67,15 @@ module axl_bank_arrays
   input  logic [AXL_WORDS-1:0]                 drain_wmask_i,
   output logic                                 drain_o,
   // data array read codewords (S4) and the S3 tag write, for the set hazard
-  output logic [AXL_WORDS-1:0][AXL_CW_W-1:0]   da_rcode_o,
-  output logic                                 s3_tagw_o,
-  output logic [SetW-1:0]                      s3_tset_o,
+  output logic [AXL_WORDS-1:0][AXL_CW_W-1:0] da_rcode_o,
+  output logic                               s3_tagw_o,
+  output logic [SetW-1:0]                    s3_tset_o,
   // error injection for test: this bank selected, bits to invert (1 or 2), done pulses
-  input  logic                                 inj_sel_i,
-  input  logic [1:0]                           inj_tag_bits_i,
-  input  logic [1:0]                           inj_data_bits_i,
-  output logic                                 inj_tag_done_o,
-  output logic                                 inj_data_done_o
+  input  logic                      inj_sel_i,
+  input  logic [AXL_INJ_BITS_W-1:0] inj_tag_bits_i,
+  input  logic [AXL_INJ_BITS_W-1:0] inj_data_bits_i,
+  output logic                      inj_tag_done_o,
+  output logic                      inj_data_done_o
 );
 
   `AXL_ELAB_CHECK(g_chk_cfg, axl_cfg_legal(Cfg), "axl_bank_arrays: illegal configuration")
@@ -93,9 +93,9 @@ module axl_bank_arrays
   logic [SetW-1:0]                      plru_upd_set;
   logic [WayW-1:0]                      plru_upd_way;
   // error injection
-  localparam int unsigned InjW = 2;
-  localparam logic [InjW-1:0] InjOneBit = 2'd1;  // field value: invert codeword bit 0
-  localparam logic [InjW-1:0] InjTwoBits = 2'd2;  // field value: invert codeword bits 0 and 1
+  localparam int unsigned InjW = AXL_INJ_BITS_W;
+  localparam logic [InjW-1:0] InjOneBit = InjW'(1);  // field value: invert codeword bit 0
+  localparam logic [InjW-1:0] InjTwoBits = InjW'(2);  // field value: invert codeword bits 0 and 1
   localparam logic [InjW-1:0] FlipOne = 2'b01;
   localparam logic [InjW-1:0] FlipTwo = 2'b11;
   logic [InjW-1:0]                      tag_flip;

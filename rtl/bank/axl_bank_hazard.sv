@@ -61,6 +61,8 @@ module axl_bank_hazard
   output logic [AXL_WB_IDX_W-1:0]             wb_idx_o
 );
 
+  localparam int unsigned MshrW = axl_w(NumMshr);
+
   logic [NumMshr-1:0]               mshr_valid_q;
   logic [NumMshr-1:0][AXL_LA_W-1:0] mshr_la_q;
   logic [NumMshr-1:0]               mshr_hit;
@@ -127,9 +129,10 @@ module axl_bank_hazard
   logic unused_wb;
   assign unused_wb = ^{wb_valid_i, wb_la_i, wb_issued_i};
 
-  `AXL_ASSERT(a_alloc_free_entry, alloc_i |-> !mshr_valid_q[alloc_idx_i[axl_w(NumMshr
-                                  )-1:0]] || (free_i && free_idx_i == alloc_idx_i), clk_i, rst_ni)
-  `AXL_ASSERT(a_free_used_entry, free_i |-> mshr_valid_q[free_idx_i[axl_w(NumMshr)-1:0]], clk_i,
-              rst_ni)
+  `AXL_ASSERT(
+    a_alloc_free_entry,
+    alloc_i |-> !mshr_valid_q[alloc_idx_i[MshrW-1:0]] || (free_i && (free_idx_i == alloc_idx_i)),
+    clk_i, rst_ni)
+  `AXL_ASSERT(a_free_used_entry, free_i |-> mshr_valid_q[free_idx_i[MshrW-1:0]], clk_i, rst_ni)
 
 endmodule

@@ -34,6 +34,9 @@ module axl_bank_merge
 
   localparam int unsigned ChkW = axl_secded_check_w(AXL_WORD_W);
 
+  // The syndrome of a word is reported whole in the error log field.
+  `AXL_ELAB_CHECK(g_chk_synd, ChkW <= AXL_SYND_W, "axl_bank_merge: syndrome too wide")
+
   logic [AXL_WORDS-1:0][AXL_WORD_W-1:0] corr;
   logic [AXL_WORDS-1:0][ChkW-1:0]       synd;
   logic [AXL_WORDS-1:0]                 ce_raw;

@@ -18,32 +18,32 @@ module axl_bank_rspq
   parameter int unsigned RdDepth  = 8,
   parameter int unsigned AckDepth = 8
 ) (
-  input  logic          clk_i,
-  input  logic          rst_ni,
+  input  logic clk_i,
+  input  logic rst_ni,
   // reservations
-  input  logic          rd_take_i,     // S0 issue of an operation with a read response
-  input  logic          rd_give_i,     // S3: the reserved slot is not used
-  output logic          rd_slot_o,     // a read slot can be reserved this cycle
-  input  logic          ack_take_i,
-  input  logic          ack_give_i,
-  output logic          ack_slot_o,
+  input  logic rd_take_i,     // S0 issue of an operation with a read response
+  input  logic rd_give_i,     // S3: the reserved slot is not used
+  output logic rd_slot_o,     // a read slot can be reserved this cycle
+  input  logic ack_take_i,
+  input  logic ack_give_i,
+  output logic ack_slot_o,
   // push from S4
-  input  logic          rd_push_i,
-  input  logic [AXL_PORT_IDX_W-1:0] rd_port_i,
-  input  logic [AXL_ROB_IDX_W-1:0]  rd_rob_slot_i,
-  input  axl_resp_e     rd_resp_i,
-  input  logic          rd_first_half_i,  // half sent first
-  input  logic          rd_both_i,        // 1: whole line, 0: only the first half
-  input  logic [AXL_LINE_W-1:0] rd_data_i,
-  input  logic          ack_push_i,
-  input  axl_wack_t     ack_i,
+  input  logic                           rd_push_i,
+  input  logic      [AXL_PORT_IDX_W-1:0] rd_port_i,
+  input  logic      [AXL_ROB_IDX_W-1:0]  rd_rob_slot_i,
+  input  axl_resp_e                      rd_resp_i,
+  input  logic                           rd_first_half_i,  // half sent first
+  input  logic                           rd_both_i,        // 1: whole line, 0: only the first half
+  input  logic      [AXL_LINE_W-1:0]     rd_data_i,
+  input  logic                           ack_push_i,
+  input  axl_wack_t                      ack_i,
   // response links
-  output logic          rdata_valid_o,
-  output axl_rdata_t    rdata_o,
-  input  logic          rdata_ready_i,
-  output logic          wack_valid_o,
-  output axl_wack_t     wack_o,
-  input  logic          wack_ready_i
+  output logic       rdata_valid_o,
+  output axl_rdata_t rdata_o,
+  input  logic       rdata_ready_i,
+  output logic       wack_valid_o,
+  output axl_wack_t  wack_o,
+  input  logic       wack_ready_i
 );
 
   typedef struct packed {

@@ -71,7 +71,7 @@ module axl_bank_s0
   } iq_entry_t;
 
   // Reads and returning atomics answer on the read data link, writes and atomics on the ack link.
-  function automatic logic need_rd(axl_req_op_e op, logic [1:0] atop_kind);
+  function automatic logic need_rd(axl_req_op_e op, logic [AXL_ATOP_TYPE_W-1:0] atop_kind);
     return (op == AXL_OP_READ) || ((op == AXL_OP_ATOMIC) && (atop_kind != AXL_ATOP_STORE));
   endfunction
 
@@ -177,13 +177,13 @@ module axl_bank_s0
     .mshr_valid_i  (mop_valid_i),
     .mshr_fill_i   (mop_i.kind == AXL_MOP_FILL),
     .rq_valid_i    (rq_valid),
-    .rq_need_rd_i  (need_rd(rq_head_req.op, rq_head_req.atop[5:4])),
+    .rq_need_rd_i  (need_rd(rq_head_req.op, axl_atop_type(rq_head_req.atop))),
     .rq_need_ack_i (need_ack(rq_head_req.op)),
     .drain_valid_i (wmb_full_i && (s1_kind_i != AXL_BANK_OP_DRAIN)
                     && (s2_kind_i != AXL_BANK_OP_DRAIN)),
     .mnt_valid_i   (mnt_valid_i),
     .dem_valid_i   (!iq_empty),
-    .dem_need_rd_i (need_rd(iq_head.req.op, iq_head.req.atop[5:4])),
+    .dem_need_rd_i (need_rd(iq_head.req.op, axl_atop_type(iq_head.req.atop))),
     .dem_need_ack_i(need_ack(iq_head.req.op)),
     .pf_valid_i    (pf_req_valid_i),
     .scrub_valid_i (scrub_valid_i),
@@ -222,14 +222,14 @@ module axl_bank_s0
       s0_op_o.replayed = 1'b1;
       s0_op_o.age      = rq_head_age;
       s0_op_o.req      = rq_head_req;
-      s0_op_o.rd_resv  = need_rd(rq_head_req.op, rq_head_req.atop[5:4]);
+      s0_op_o.rd_resv  = need_rd(rq_head_req.op, axl_atop_type(rq_head_req.atop));
       s0_op_o.ack_resv = need_ack(rq_head_req.op);
       s0_wline_o       = rq_head_wline;
     end else if (gnt_dem) begin
       s0_op_o.kind     = AXL_BANK_OP_REQ;
       s0_op_o.req      = iq_head.req;
       s0_op_o.age      = age_q;
-      s0_op_o.rd_resv  = need_rd(iq_head.req.op, iq_head.req.atop[5:4]);
+      s0_op_o.rd_resv  = need_rd(iq_head.req.op, axl_atop_type(iq_head.req.atop));
       s0_op_o.ack_resv = need_ack(iq_head.req.op);
       s0_wline_o       = iq_head.wline;
     end else if (gnt_pf) begin
@@ -256,5 +256,10 @@ module axl_bank_s0
                                     gnt_scrub_o}, clk_i, rst_ni)
   `AXL_ASSERT(a_dem_from_queue, gnt_dem |-> !iq_empty, clk_i, rst_ni)
   `AXL_ASSERT(a_rq_from_queue, gnt_rq |-> rq_valid, clk_i, rst_ni)
+  // Valid/ready sources hold valid and payload until their grant.
+  `AXL_ASSERT(a_pf_req_hold, pf_req_valid_i && !pf_req_ready_o |=> $stable(pf_req_i)
+                             && pf_req_valid_i, clk_i, rst_ni)
+  `AXL_ASSERT(a_mop_hold, mop_valid_i && !gnt_mshr_o |=> mop_valid_i && $stable(mop_i), clk_i,
+              rst_ni)
 
 endmodule

@@ -214,7 +214,7 @@ module axl_bank_tag_check
   assign is_rd  = (req_i.op == AXL_OP_READ) || op_pf_i;
   assign is_wr  = (req_i.op == AXL_OP_WRITE) && op_req_i;
   assign is_at  = (req_i.op == AXL_OP_ATOMIC) && op_req_i;
-  assign at_ret = req_i.atop[5:4] != AXL_ATOP_STORE;
+  assign at_ret = axl_atop_type(req_i.atop) != AXL_ATOP_STORE;
   // An exclusive write that misses is written back at once, so its EXOKAY comes from S4.
   assign allocate     = (|allowed_o) && (op_pf_i || req_i.alloc) && !(is_wr && req_i.excl);
   assign victim_dirty = allocate && vic_st.valid && vic_st.dirty;
@@ -362,6 +362,5 @@ module axl_bank_tag_check
   // Fields of the request, the configuration and the victim state that S2 does not read.
   logic unused_inputs;
   assign unused_inputs = ^{req_i, cfg_i, vic_st};
-
 
 endmodule

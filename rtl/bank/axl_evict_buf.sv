@@ -268,7 +268,7 @@ module axl_evict_buf
       valid_q     <= valid_d;
       issued_q    <= issued_d;
       free_cnt_q  <= free_cnt_d;
-      err_valid_q <= wb_resp_valid_i && wb_resp_i.resp[1];
+      err_valid_q <= wb_resp_valid_i && axl_resp_is_err(wb_resp_i.resp);
     end
   end
 
@@ -287,7 +287,7 @@ module axl_evict_buf
   end
 
   always_ff @(posedge clk_i) begin : err_regs
-    if (wb_resp_valid_i && wb_resp_i.resp[1]) begin
+    if (wb_resp_valid_i && axl_resp_is_err(wb_resp_i.resp)) begin
       err_la_q <= resp_la;
     end
   end
@@ -388,9 +388,8 @@ module axl_evict_buf
   `AXL_ASSERT(a_issue_line_free, mem_wr_valid_o |-> head_line_free, clk_i, rst_ni)
   `AXL_ASSERT(a_issued_unique, issued_unique, clk_i, rst_ni)
   `AXL_ASSERT(a_free_cnt_range, free_cnt_q <= NumWbCnt, clk_i, rst_ni)
-  `AXL_ASSERT(a_wr_stable, mem_wr_valid_o && !mem_wr_ready_i |=> mem_wr_valid_o && $stable(mem_wr_o
-                                                                                            ),
-              clk_i, rst_ni)
+  `AXL_ASSERT(a_wr_stable, mem_wr_valid_o && !mem_wr_ready_i |=> $stable(mem_wr_o)
+                           && mem_wr_valid_o, clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_alloc_onehot, alloc_oh, clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_ctrl_known, {wr_valid_i, wb_resp_valid_i, mem_wr_ready_i}, clk_i, rst_ni)
 `endif

@@ -63,7 +63,8 @@ module axl_mshr_file
   localparam int unsigned NumMshr = Cfg.num_mshr;
   localparam int unsigned Beats = axl_mem_beats(Cfg);
   localparam int unsigned BeatW = axl_w(Beats);
-  localparam int unsigned HalfBeats = Beats / 2;
+  localparam int unsigned Halves = 2;  // half lines, forwarded separately
+  localparam int unsigned HalfBeats = Beats / Halves;
   localparam int unsigned BeatBytes = Cfg.mem_data_w / 8;
   localparam int unsigned ArbW = axl_w(NumMshr);
   localparam int unsigned CntW = AXL_MSHR_IDX_W + 1;
@@ -96,8 +97,8 @@ module axl_mshr_file
   logic [NumMshr-1:0][BeatW-1:0]          ptr_d;
   logic [NumMshr-1:0][AXL_RESP_W-1:0]     resp_q;     // worst fill response so far
   logic [NumMshr-1:0][AXL_RESP_W-1:0]     resp_d;
-  logic [NumMshr-1:0][1:0]                fwd_q;      // FWD of each half granted
-  logic [NumMshr-1:0][1:0]                fwd_d;
+  logic [NumMshr-1:0][Halves-1:0]         fwd_q;      // FWD of each half granted
+  logic [NumMshr-1:0][Halves-1:0]         fwd_d;
   mshr_vec_t                              fill_q;     // FILL granted
   mshr_vec_t                              fill_d;
   mshr_vec_t                              busy_q;     // an operation of the entry is presented
@@ -256,9 +257,9 @@ module axl_mshr_file
       end else if (fill_oh[i]) begin
         rcvd_d[i][ptr_q[i]] = 1'b1;
         ptr_d[i]            = ptr_q[i] + 1'b1;
-        // SLVERR and DECERR (resp[1] set) win over OKAY; the first error is kept.
-        if (!resp_q[i][1]) begin
-          resp_d[i] = fill_hdr_i.resp[1] ? fill_hdr_i.resp : AXL_RESP_OKAY;
+        // SLVERR and DECERR win over OKAY; the first error is kept.
+        if (!axl_resp_is_err(resp_q[i])) begin
+          resp_d[i] = axl_resp_is_err(fill_hdr_i.resp) ? fill_hdr_i.resp : AXL_RESP_OKAY;
         end
       end
     end
@@ -300,12 +301,12 @@ module axl_mshr_file
 
   always_comb begin : op_candidates
     for (int i = 0; i < NumMshr; i++) begin
-      logic       is_rd;
-      logic       crit;
-      logic [1:0] half_in;
-      logic       fwd_crit;
-      logic       fwd_other;
-      logic       fill_rdy;
+      logic              is_rd;
+      logic              crit;
+      logic [Halves-1:0] half_in;
+      logic              fwd_crit;
+      logic              fwd_other;
+      logic              fill_rdy;
       is_rd      = (entry_q[i].tgt.kind == AXL_TGT_READ);
       crit       = entry_q[i].tgt.half;
       half_in[0] = &rcvd_q[i][HalfBeats-1:0];
@@ -492,9 +493,8 @@ module axl_mshr_file
   `AXL_ASSERT_ONEHOT0(a_alloc_onehot, alloc_oh, clk_i, rst_ni)
   `AXL_ASSERT(a_rd_gnt_req, rd_take_entry |-> ((rd_gnt & rd_cand) == rd_gnt), clk_i, rst_ni)
   `AXL_ASSERT(a_op_gnt_req, op_take |-> ((op_gnt & op_cand) == op_gnt), clk_i, rst_ni)
-  `AXL_ASSERT(a_rd_stable, mem_rd_valid_o && !mem_rd_ready_i |=> mem_rd_valid_o && $stable(mem_rd_o
-                                                                                            ),
-              clk_i, rst_ni)
+  `AXL_ASSERT(a_rd_stable, mem_rd_valid_o && !mem_rd_ready_i |=> $stable(mem_rd_o)
+                           && mem_rd_valid_o, clk_i, rst_ni)
   `AXL_ASSERT(a_op_stable, op_valid_o && !op_ready_i |=> op_valid_o && $stable(op_o), clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_ctrl_known, {alloc_valid_i, fill_valid_i, free_valid_i, op_ready_i,
                                    mem_rd_ready_i}, clk_i, rst_ni)

@@ -101,4 +101,7 @@ module axl_plru
     victim_o = WayW'(node - (Ways - 1));
   end
 
+  // The walk never enters a subtree without an allowed way once the root has one.
+  `AXL_ASSERT(a_victim_allowed, (allowed_i != '0) |-> allowed_i[victim_o], clk_i, rst_ni)
+
 endmodule

@@ -179,6 +179,8 @@ module axl_wmb
   `AXL_ASSERT(a_ins_room, ins_i |-> (|ins_match) || free_any, clk_i, rst_ni)
   `AXL_ASSERT(a_drain_valid, drain_i |-> drain_valid_o, clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_one_entry_per_key, lk_match, clk_i, rst_ni)
+  `AXL_ASSERT_ONEHOT0(a_ins_onehot, ins_sel, clk_i, rst_ni)
+  `AXL_ASSERT_ONEHOT0(a_drain_onehot, drain_sel, clk_i, rst_ni)
   `AXL_ASSERT(a_free_count, int'(free_q) == int'(Entries) - $countones(valid_q), clk_i, rst_ni)
 
 endmodule

@@ -9,9 +9,11 @@
 // Handshake: none.
 // -----------------------------------------------------------------------------------------------
 module axl_clk_gate (
+  // clock and enables
   input  logic clk_i,
   input  logic en_i,
   input  logic test_en_i,
+  // gated clock
   output logic clk_o
 );
 

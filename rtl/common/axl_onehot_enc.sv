@@ -7,16 +7,22 @@
 // Latency  : combinational.
 // Handshake: none.
 // -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
 module axl_onehot_enc
   import axl_pkg::*;
 #(
   parameter int unsigned N = 4
 ) (
+  // one-hot (or zero) vector
   input  logic [N-1:0]         onehot_i,
+  // index of the set bit
   output logic [axl_w(N)-1:0]  idx_o
 );
 
   localparam int unsigned IdxW = axl_w(N);
+
+  `AXL_ELAB_CHECK(g_chk_n, N >= 1, "axl_onehot_enc: N must be at least 1")
 
   // Positions whose index has bit b set.
   function automatic logic [N-1:0] bit_mask_f(int unsigned b);

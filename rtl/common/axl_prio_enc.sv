@@ -5,15 +5,21 @@
 // Latency  : combinational.
 // Handshake: none.
 // -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
 module axl_prio_enc
   import axl_pkg::*;
 #(
   parameter int unsigned N = 4
 ) (
+  // requests
   input  logic [N-1:0]        req_i,
+  // lowest set index, any bit set
   output logic [axl_w(N)-1:0] idx_o,
   output logic                valid_o
 );
+
+  `AXL_ELAB_CHECK(g_chk_n, N >= 1, "axl_prio_enc: N must be at least 1")
 
   logic [N-1:0] lowest;
 

@@ -7,10 +7,14 @@
 //            edges of clk_i after rst_ni rises.
 // Handshake: none.
 // -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
 module axl_reset_sync (
+  // clock of the domain, asynchronous reset, test mode
   input  logic clk_i,
   input  logic rst_ni,
   input  logic test_en_i,
+  // reset of the domain, released on a clk_i edge
   output logic rst_no
 );
 
@@ -29,5 +33,8 @@ module axl_reset_sync (
   );
 
   assign rst_no = test_en_i ? rst_ni : rst_sync;
+
+  // An unknown test enable would leave the released reset unknown.
+  `AXL_ASSERT_KNOWN(a_test_en_known, test_en_i, clk_i, rst_ni)
 
 endmodule

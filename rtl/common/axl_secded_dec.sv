@@ -10,12 +10,16 @@
 //            flip (log2 depth; well inside a 2 ns stage with the array read before it).
 // Handshake: none.
 // -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
 module axl_secded_dec
   import axl_pkg::*;
 #(
   parameter int unsigned DataW = 64
 ) (
+  // stored codeword {check, data}
   input  logic [DataW+axl_secded_check_w(DataW)-1:0] code_i,
+  // corrected data, syndrome and error flags
   output logic [DataW-1:0]                           data_o,
   output logic [axl_secded_check_w(DataW)-1:0]       syndrome_o,
   output logic                                       ce_o,
@@ -25,6 +29,8 @@ module axl_secded_dec
   localparam int unsigned CheckW = axl_secded_check_w(DataW);
   localparam int unsigned HamW = CheckW - 1;
   localparam int unsigned LastPos = DataW + HamW;  // highest Hamming position in use
+
+  `AXL_ELAB_CHECK(g_chk_data, DataW >= 1, "axl_secded_dec: DataW must be at least 1")
 
   function automatic int unsigned data_pos_f(int unsigned i);
     int unsigned pos;

@@ -9,17 +9,23 @@
 //            the parity bit one of DataW + R inputs (log2 depth, a fraction of a 2 ns stage).
 // Handshake: none.
 // -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
 module axl_secded_enc
   import axl_pkg::*;
 #(
   parameter int unsigned DataW = 64
 ) (
+  // data word
   input  logic [DataW-1:0]                           data_i,
+  // codeword {check, data}
   output logic [DataW+axl_secded_check_w(DataW)-1:0] code_o
 );
 
   localparam int unsigned CheckW = axl_secded_check_w(DataW);
   localparam int unsigned HamW = CheckW - 1;
+
+  `AXL_ELAB_CHECK(g_chk_data, DataW >= 1, "axl_secded_enc: DataW must be at least 1")
 
   // Hamming position of data bit i: positions 1, 2, 3, ... skipping the powers of two.
   function automatic int unsigned data_pos_f(int unsigned i);

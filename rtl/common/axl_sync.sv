@@ -13,8 +13,10 @@ module axl_sync #(
   parameter int unsigned Stages   = 2,
   parameter logic        ResetVal = 1'b0
 ) (
+  // destination clock and reset
   input  logic clk_i,
   input  logic rst_ni,
+  // level from another domain, synchronized level
   input  logic d_i,
   output logic q_o
 );

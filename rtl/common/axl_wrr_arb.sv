@@ -18,24 +18,24 @@ module axl_wrr_arb
 #(
   parameter int unsigned N = 4
 ) (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
+  input  logic clk_i,
+  input  logic rst_ni,
   // requests and their attributes
-  input  logic [N-1:0]                req_i,
-  input  logic [N-1:0][AXL_QOS_W-1:0] qos_i,
-  input  logic [N-1:0][3:0]           weight_i,
-  input  logic [7:0]                  aging_limit_i,
+  input  logic [N-1:0]                       req_i,
+  input  logic [N-1:0][AXL_QOS_W-1:0]        qos_i,
+  input  logic [N-1:0][AXL_QOS_WEIGHT_W-1:0] weight_i,
+  input  logic [AXL_AGING_W-1:0]             aging_limit_i,
   // grant
-  input  logic                        advance_i,
-  output logic [N-1:0]                gnt_o,
-  output logic [axl_w(N)-1:0]         gnt_idx_o,
-  output logic                        valid_o
+  input  logic                advance_i,
+  output logic [N-1:0]        gnt_o,
+  output logic [axl_w(N)-1:0] gnt_idx_o,
+  output logic                valid_o
 );
 
   localparam int unsigned IdxW = axl_w(N);
-  localparam int unsigned WeightW = 4;
+  localparam int unsigned WeightW = AXL_QOS_WEIGHT_W;
   // One bit wider than the limit, so that a limit of 255 still promotes after 256 cycles.
-  localparam int unsigned AgeW = 9;
+  localparam int unsigned AgeW = AXL_AGING_W + 1;
   localparam logic [AgeW-1:0] AgeSat = '1;
   localparam logic [IdxW-1:0] LastIdx = IdxW'(N - 1);
 

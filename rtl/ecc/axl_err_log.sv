@@ -34,7 +34,7 @@ module axl_err_log
 );
 
   localparam int unsigned NumBanks = Cfg.num_banks;
-  localparam int unsigned CntW = 16;
+  localparam int unsigned CntW = AXL_ERR_CNT_W;
   localparam int unsigned EvtCntW = $clog2(AXL_MAX_BANKS + 1);
   localparam logic [CntW-1:0] CntMax = '1;
 

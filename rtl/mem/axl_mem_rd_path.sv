@@ -23,35 +23,35 @@ module axl_mem_rd_path
 #(
   parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY
 ) (
-  input  logic                                                  clk_i,
-  input  logic                                                  rst_ni,
+  input  logic clk_i,
+  input  logic rst_ni,
   // refill requests and fill beats of the banks of this port
-  input  logic          [axl_banks_per_mport(Cfg)-1:0]          rd_valid_i,
-  input  axl_mem_rd_t   [axl_banks_per_mport(Cfg)-1:0]          rd_i,
-  output logic          [axl_banks_per_mport(Cfg)-1:0]          rd_ready_o,
-  output logic          [axl_banks_per_mport(Cfg)-1:0]          fill_valid_o,
-  output axl_fill_hdr_t [axl_banks_per_mport(Cfg)-1:0]          fill_hdr_o,
+  input  logic          [axl_banks_per_mport(Cfg)-1:0]                     rd_valid_i,
+  input  axl_mem_rd_t   [axl_banks_per_mport(Cfg)-1:0]                     rd_i,
+  output logic          [axl_banks_per_mport(Cfg)-1:0]                     rd_ready_o,
+  output logic          [axl_banks_per_mport(Cfg)-1:0]                     fill_valid_o,
+  output axl_fill_hdr_t [axl_banks_per_mport(Cfg)-1:0]                     fill_hdr_o,
   output logic          [axl_banks_per_mport(Cfg)-1:0][Cfg.mem_data_w-1:0] fill_data_o,
   // AXI4 AR channel
-  output logic                                                  m_arvalid_o,
-  input  logic                                                  m_arready_i,
-  output logic          [AXL_MEM_ID_W-1:0]                      m_arid_o,
-  output logic          [AXL_PA_W-1:0]                          m_araddr_o,
-  output logic          [7:0]                                   m_arlen_o,
-  output logic          [2:0]                                   m_arsize_o,
-  output logic          [1:0]                                   m_arburst_o,
-  output logic                                                  m_arlock_o,
-  output logic          [3:0]                                   m_arcache_o,
-  output logic          [2:0]                                   m_arprot_o,
-  output logic          [3:0]                                   m_arqos_o,
-  output logic          [AXL_MEM_USER_W-1:0]                    m_aruser_o,
+  output logic                      m_arvalid_o,
+  input  logic                      m_arready_i,
+  output logic [AXL_MEM_ID_W-1:0]   m_arid_o,
+  output logic [AXL_PA_W-1:0]       m_araddr_o,
+  output logic [AXL_LEN_W-1:0]      m_arlen_o,
+  output logic [AXL_SIZE_W-1:0]     m_arsize_o,
+  output logic [AXL_BURST_W-1:0]    m_arburst_o,
+  output logic                      m_arlock_o,
+  output logic [AXL_CACHE_W-1:0]    m_arcache_o,
+  output logic [AXL_PROT_W-1:0]     m_arprot_o,
+  output logic [AXL_QOS_W-1:0]      m_arqos_o,
+  output logic [AXL_MEM_USER_W-1:0] m_aruser_o,
   // AXI4 R channel
-  input  logic                                                  m_rvalid_i,
-  output logic                                                  m_rready_o,
-  input  logic          [AXL_MEM_ID_W-1:0]                      m_rid_i,
-  input  logic          [Cfg.mem_data_w-1:0]                    m_rdata_i,
-  input  logic          [1:0]                                   m_rresp_i,
-  input  logic                                                  m_rlast_i
+  input  logic                      m_rvalid_i,
+  output logic                      m_rready_o,
+  input  logic [AXL_MEM_ID_W-1:0]   m_rid_i,
+  input  logic [Cfg.mem_data_w-1:0] m_rdata_i,
+  input  logic [AXL_RESP_W-1:0]     m_rresp_i,
+  input  logic                      m_rlast_i
 );
 
   localparam int unsigned Bpm = axl_banks_per_mport(Cfg);
@@ -61,12 +61,12 @@ module axl_mem_rd_path
   localparam int unsigned BeatOffW = $clog2(Cfg.mem_data_w / 8);  // byte offset in a beat
   localparam int unsigned MshrLo = 0;
   localparam int unsigned BankLo = AXL_MSHR_IDX_W;  // ID = {bank, mshr}
-  localparam logic [7:0] LineLen = 8'(Beats - 1);
-  localparam logic [2:0] BeatSize = 3'(BeatOffW);
-  localparam logic [3:0] MemCache = 4'b0011;  // normal, bufferable
+  localparam logic [AXL_LEN_W-1:0] LineLen = AXL_LEN_W'(Beats - 1);
+  localparam logic [AXL_SIZE_W-1:0] BeatSize = AXL_SIZE_W'(BeatOffW);
+  localparam logic [AXL_CACHE_W-1:0] MemCache = 4'b0011;  // normal, bufferable
   localparam int unsigned ArDepth = 2;
 
-  `AXL_ELAB_CHECK(g_chk_bpm, (Bpm >= 1) && (Bpm <= 4),
+  `AXL_ELAB_CHECK(g_chk_bpm, (Bpm >= 1) && (Bpm <= AXL_MAX_BANKS),
                   "axl_mem_rd_path: 1 to 4 banks a manager port")
   `AXL_ELAB_CHECK(g_chk_id, AXL_MEM_ID_W == AXL_BANK_IDX_W + AXL_MSHR_IDX_W,
                   "axl_mem_rd_path: ID must be {bank, MSHR}")
@@ -201,8 +201,14 @@ module axl_mem_rd_path
   `AXL_ASSERT(a_ready_valid, (rd_ready_o & ~rd_valid_i) == '0, clk_i, rst_ni)
   `AXL_ASSERT(a_rid_bank, m_rvalid_i |-> (m_rid_i[BankLo+:AXL_BANK_IDX_W] < AXL_BANK_IDX_W'(Bpm)),
               clk_i, rst_ni)
-  `AXL_ASSERT(a_ar_stable, m_arvalid_o && !m_arready_i |=> m_arvalid_o && $stable
-                           ({m_arid_o, m_araddr_o, m_arburst_o, m_aruser_o}), clk_i, rst_ni)
+  `AXL_ASSERT(a_ar_stable, m_arvalid_o && !m_arready_i |=> m_arvalid_o && $stable(m_arid_o)
+                           && $stable(m_araddr_o) && $stable(m_arburst_o) && $stable(m_aruser_o),
+              clk_i, rst_ni)
+  // The banks hold a refill request and its payload until it is taken.
+  for (genvar b = 0; b < Bpm; b++) begin : g_chk_rd_hold
+    `AXL_ASSERT(a_rd_hold, rd_valid_i[b] && !rd_ready_o[b] |=> rd_valid_i[b] && $stable(rd_i[b]),
+                clk_i, rst_ni)
+  end
   `AXL_ASSERT_KNOWN(a_ctrl_known, {rd_valid_i, m_arready_i, m_rvalid_i}, clk_i, rst_ni)
 `endif
 

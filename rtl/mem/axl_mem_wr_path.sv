@@ -24,44 +24,44 @@ module axl_mem_wr_path
 #(
   parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY
 ) (
-  input  logic                                                    clk_i,
-  input  logic                                                    rst_ni,
+  input  logic clk_i,
+  input  logic rst_ni,
   // write-back requests, W beat read ports and B of the banks of this port
-  input  logic         [axl_banks_per_mport(Cfg)-1:0]             wr_valid_i,
-  input  axl_mem_wr_t  [axl_banks_per_mport(Cfg)-1:0]             wr_i,
-  output logic         [axl_banks_per_mport(Cfg)-1:0]             wr_ready_o,
-  output logic         [axl_banks_per_mport(Cfg)-1:0][AXL_WB_IDX_W-1:0]   wb_rd_idx_o,
-  output logic         [axl_banks_per_mport(Cfg)-1:0][AXL_BEAT_IDX_W-1:0] wb_rd_beat_o,
-  input  logic         [axl_banks_per_mport(Cfg)-1:0][Cfg.mem_data_w-1:0] wb_rd_data_i,
-  input  logic       [axl_banks_per_mport(Cfg)-1:0][Cfg.mem_data_w/8-1:0] wb_rd_strb_i,
-  input  logic         [axl_banks_per_mport(Cfg)-1:0]             wb_rd_poison_i,
-  output logic         [axl_banks_per_mport(Cfg)-1:0]             wb_resp_valid_o,
-  output axl_wb_resp_t [axl_banks_per_mport(Cfg)-1:0]             wb_resp_o,
+  input  logic         [axl_banks_per_mport(Cfg)-1:0]                       wr_valid_i,
+  input  axl_mem_wr_t  [axl_banks_per_mport(Cfg)-1:0]                       wr_i,
+  output logic         [axl_banks_per_mport(Cfg)-1:0]                       wr_ready_o,
+  output logic         [axl_banks_per_mport(Cfg)-1:0][AXL_WB_IDX_W-1:0]     wb_rd_idx_o,
+  output logic         [axl_banks_per_mport(Cfg)-1:0][AXL_BEAT_IDX_W-1:0]   wb_rd_beat_o,
+  input  logic         [axl_banks_per_mport(Cfg)-1:0][Cfg.mem_data_w-1:0]   wb_rd_data_i,
+  input  logic         [axl_banks_per_mport(Cfg)-1:0][Cfg.mem_data_w/8-1:0] wb_rd_strb_i,
+  input  logic         [axl_banks_per_mport(Cfg)-1:0]                       wb_rd_poison_i,
+  output logic         [axl_banks_per_mport(Cfg)-1:0]                       wb_resp_valid_o,
+  output axl_wb_resp_t [axl_banks_per_mport(Cfg)-1:0]                       wb_resp_o,
   // AXI4 AW channel
-  output logic                                                    m_awvalid_o,
-  input  logic                                                    m_awready_i,
-  output logic         [AXL_MEM_ID_W-1:0]                         m_awid_o,
-  output logic         [AXL_PA_W-1:0]                             m_awaddr_o,
-  output logic         [7:0]                                      m_awlen_o,
-  output logic         [2:0]                                      m_awsize_o,
-  output logic         [1:0]                                      m_awburst_o,
-  output logic                                                    m_awlock_o,
-  output logic         [3:0]                                      m_awcache_o,
-  output logic         [2:0]                                      m_awprot_o,
-  output logic         [3:0]                                      m_awqos_o,
-  output logic         [AXL_MEM_USER_W-1:0]                       m_awuser_o,
+  output logic                      m_awvalid_o,
+  input  logic                      m_awready_i,
+  output logic [AXL_MEM_ID_W-1:0]   m_awid_o,
+  output logic [AXL_PA_W-1:0]       m_awaddr_o,
+  output logic [AXL_LEN_W-1:0]      m_awlen_o,
+  output logic [AXL_SIZE_W-1:0]     m_awsize_o,
+  output logic [AXL_BURST_W-1:0]    m_awburst_o,
+  output logic                      m_awlock_o,
+  output logic [AXL_CACHE_W-1:0]    m_awcache_o,
+  output logic [AXL_PROT_W-1:0]     m_awprot_o,
+  output logic [AXL_QOS_W-1:0]      m_awqos_o,
+  output logic [AXL_MEM_USER_W-1:0] m_awuser_o,
   // AXI4 W channel
-  output logic                                                    m_wvalid_o,
-  input  logic                                                    m_wready_i,
-  output logic         [Cfg.mem_data_w-1:0]                       m_wdata_o,
-  output logic         [Cfg.mem_data_w/8-1:0]                     m_wstrb_o,
-  output logic                                                    m_wlast_o,
-  output logic                                                    m_wuser_o,
+  output logic                        m_wvalid_o,
+  input  logic                        m_wready_i,
+  output logic [Cfg.mem_data_w-1:0]   m_wdata_o,
+  output logic [Cfg.mem_data_w/8-1:0] m_wstrb_o,
+  output logic                        m_wlast_o,
+  output logic                        m_wuser_o,
   // AXI4 B channel
-  input  logic                                                    m_bvalid_i,
-  output logic                                                    m_bready_o,
-  input  logic         [AXL_MEM_ID_W-1:0]                         m_bid_i,
-  input  logic         [1:0]                                      m_bresp_i
+  input  logic                    m_bvalid_i,
+  output logic                    m_bready_o,
+  input  logic [AXL_MEM_ID_W-1:0] m_bid_i,
+  input  logic [AXL_RESP_W-1:0]   m_bresp_i
 );
 
   localparam int unsigned Bpm = axl_banks_per_mport(Cfg);
@@ -71,17 +71,17 @@ module axl_mem_wr_path
   localparam int unsigned Beats = axl_mem_beats(Cfg);
   localparam int unsigned BeatOffW = $clog2(MemStrbW);
   localparam int unsigned WbLo = 0;
-  localparam int unsigned BankLo = AXL_MSHR_IDX_W;  // ID = {bank, 0, eviction index}
   localparam int unsigned IdPadW = AXL_MEM_ID_W - AXL_BANK_IDX_W - AXL_WB_IDX_W;
-  localparam logic [7:0] LineLen = 8'(Beats - 1);
-  localparam logic [2:0] BeatSize = 3'(BeatOffW);
-  localparam logic [3:0] MemCache = 4'b0011;
+  localparam int unsigned BankLo = WbLo + AXL_WB_IDX_W + IdPadW;  // ID = {bank, 0, eviction index}
+  localparam logic [AXL_LEN_W-1:0] LineLen = AXL_LEN_W'(Beats - 1);
+  localparam logic [AXL_SIZE_W-1:0] BeatSize = AXL_SIZE_W'(BeatOffW);
+  localparam logic [AXL_CACHE_W-1:0] MemCache = 4'b0011;  // normal, bufferable
   localparam logic [AXL_BEAT_IDX_W-1:0] LastBeat = AXL_BEAT_IDX_W'(Beats - 1);
   localparam int unsigned AwDepth = 2;
   localparam int unsigned WqDepth = 4;  // AW handshakes ahead of the W engine
   localparam int unsigned WoutDepth = 2;
 
-  `AXL_ELAB_CHECK(g_chk_bpm, (Bpm >= 1) && (Bpm <= 4),
+  `AXL_ELAB_CHECK(g_chk_bpm, (Bpm >= 1) && (Bpm <= AXL_MAX_BANKS),
                   "axl_mem_wr_path: 1 to 4 banks a manager port")
   `AXL_ELAB_CHECK(g_chk_id, AXL_MEM_ID_W >= AXL_BANK_IDX_W + AXL_WB_IDX_W,
                   "axl_mem_wr_path: ID too narrow for {bank, eviction index}")
@@ -324,10 +324,15 @@ module axl_mem_wr_path
   `AXL_ASSERT(a_ready_valid, (wr_ready_o & ~wr_valid_i) == '0, clk_i, rst_ni)
   `AXL_ASSERT(a_bid_bank, m_bvalid_i |-> (m_bid_i[BankLo+:AXL_BANK_IDX_W] < AXL_BANK_IDX_W'(Bpm)),
               clk_i, rst_ni)
-  `AXL_ASSERT(a_aw_stable, m_awvalid_o && !m_awready_i |=> m_awvalid_o && $stable
-                           ({m_awid_o, m_awaddr_o, m_awuser_o}), clk_i, rst_ni)
-  `AXL_ASSERT(a_w_stable, m_wvalid_o && !m_wready_i |=> m_wvalid_o && $stable
-                          ({m_wdata_o, m_wstrb_o, m_wlast_o, m_wuser_o}), clk_i, rst_ni)
+  `AXL_ASSERT(a_aw_stable, m_awvalid_o && !m_awready_i |=> m_awvalid_o && $stable(m_awid_o)
+                           && $stable(m_awaddr_o) && $stable(m_awuser_o), clk_i, rst_ni)
+  `AXL_ASSERT(a_w_stable, m_wvalid_o && !m_wready_i |=> $stable(m_wdata_o) && $stable(m_wstrb_o)
+                          && $stable(m_wlast_o) && $stable(m_wuser_o) && m_wvalid_o, clk_i, rst_ni)
+  // The banks hold a write-back request and its payload until it is taken.
+  for (genvar b = 0; b < Bpm; b++) begin : g_chk_wr_hold
+    `AXL_ASSERT(a_wr_hold, wr_valid_i[b] && !wr_ready_o[b] |=> wr_valid_i[b] && $stable(wr_i[b]),
+                clk_i, rst_ni)
+  end
   `AXL_ASSERT(a_wq_room, aw_hs |-> !wq_full, clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_ctrl_known, {wr_valid_i, m_awready_i, m_wready_i, m_bvalid_i}, clk_i, rst_ni)
 `endif

@@ -41,6 +41,8 @@ package axl_pkg;
   localparam int unsigned AXL_MEM_USER_W = AXL_PART_W;  // manager AxUSER = partition
   localparam int unsigned AXL_APB_ADDR_W = 12;
   localparam int unsigned AXL_APB_DATA_W = 32;
+  localparam int unsigned AXL_APB_STRB_W = AXL_APB_DATA_W / 8;
+  localparam int unsigned AXL_APB_PROT_W = 3;
 
   localparam int unsigned AXL_MAX_PORTS = 4;
   localparam int unsigned AXL_PORT_IDX_W = 2;
@@ -70,6 +72,11 @@ package axl_pkg;
   localparam int unsigned AXL_BEAT_IDX_W = 3;
   localparam int unsigned AXL_HASH_MASK_W = 32;  // one mask per bank-index bit, over LA[b+31:b]
   localparam int unsigned AXL_SYND_W = 8;  // error log syndrome field
+  localparam int unsigned AXL_ERR_CNT_W = 16;  // error log CE and UE counters
+  localparam int unsigned AXL_QOS_WEIGHT_W = 4;  // weighted round-robin weight of a port
+  localparam int unsigned AXL_AGING_W = 8;  // aging limit of the request arbiters, cycles
+  localparam int unsigned AXL_SCRUB_INT_W = 16;  // patrol scrubber interval
+  localparam int unsigned AXL_INJ_BITS_W = 2;  // error injection field: bits to invert, 0 to 2
 
   // Request crossbar and response queue depths (designer's choice, fixed for all points)
   localparam int unsigned AXL_VOQ_DEPTH = 2;  // per (port, bank) queue, credits per port
@@ -79,8 +86,8 @@ package axl_pkg;
   localparam logic [AXL_HASH_MASK_W-1:0] AXL_HASH_MASK0_RST = 32'h8421_0842;
   localparam logic [AXL_HASH_MASK_W-1:0] AXL_HASH_MASK1_RST = 32'h1084_2108;
   localparam logic [AXL_PA_W-1:0] AXL_SP_BASE_RST = 40'hFF_0000_0000;
-  localparam logic [7:0] AXL_AGING_RST = 8'd64;
-  localparam logic [3:0] AXL_QOS_WEIGHT_RST = 4'd1;
+  localparam logic [AXL_AGING_W-1:0] AXL_AGING_RST = AXL_AGING_W'(64);
+  localparam logic [AXL_QOS_WEIGHT_W-1:0] AXL_QOS_WEIGHT_RST = AXL_QOS_WEIGHT_W'(1);
 
   // ---------------------------------------------------------------------------------------------
   // Configuration record and presets
@@ -236,6 +243,11 @@ package axl_pkg;
     AXL_RESP_DECERR = 2'b11
   } axl_resp_e;
 
+  // SLVERR and DECERR: the error responses (the upper response bit set).
+  function automatic logic axl_resp_is_err(logic [AXL_RESP_W-1:0] resp);
+    return (resp == AXL_RESP_SLVERR) || (resp == AXL_RESP_DECERR);
+  endfunction
+
   typedef enum logic [AXL_BURST_W-1:0] {
     AXL_BURST_FIXED = 2'b00,
     AXL_BURST_INCR  = 2'b01,
@@ -244,11 +256,18 @@ package axl_pkg;
   } axl_burst_e;
 
   // AWATOP[5:4]: 00 none, 01 AtomicStore, 10 AtomicLoad, 11 Swap (000) or Compare (001)
-  localparam logic [1:0] AXL_ATOP_NONE = 2'b00;
-  localparam logic [1:0] AXL_ATOP_STORE = 2'b01;
-  localparam logic [1:0] AXL_ATOP_LOAD = 2'b10;
-  localparam logic [5:0] AXL_ATOP_SWAP = 6'b110000;
-  localparam logic [5:0] AXL_ATOP_CMP = 6'b110001;
+  localparam int unsigned AXL_ATOP_TYPE_W = 2;  // operation type field AWATOP[5:4]
+  localparam int unsigned AXL_ATOP_TYPE_LSB = AXL_ATOP_W - AXL_ATOP_TYPE_W;
+  localparam logic [AXL_ATOP_TYPE_W-1:0] AXL_ATOP_NONE = 2'b00;
+  localparam logic [AXL_ATOP_TYPE_W-1:0] AXL_ATOP_STORE = 2'b01;
+  localparam logic [AXL_ATOP_TYPE_W-1:0] AXL_ATOP_LOAD = 2'b10;
+  localparam logic [AXL_ATOP_W-1:0] AXL_ATOP_SWAP = 6'b110000;
+  localparam logic [AXL_ATOP_W-1:0] AXL_ATOP_CMP = 6'b110001;
+
+  // Operation type field of an AWATOP value.
+  function automatic logic [AXL_ATOP_TYPE_W-1:0] axl_atop_type(logic [AXL_ATOP_W-1:0] atop);
+    return atop[AXL_ATOP_TYPE_LSB+:AXL_ATOP_TYPE_W];
+  endfunction
 
   // AxCACHE allocate bits (AXI4): ARCACHE[2] is Allocate for reads (ARCACHE[3] Other Allocate);
   // AWCACHE[3] is Allocate for writes (AWCACHE[2] Other Allocate).
@@ -494,8 +513,8 @@ package axl_pkg;
   typedef struct packed {
     logic                      valid;     // first error captured since the last clear
     axl_err_evt_t              first;     // the first error: kind, location, address, syndrome
-    logic [15:0]               ce_count;  // correctable errors, saturating
-    logic [15:0]               ue_count;  // uncorrectable and downstream errors, saturating
+    logic [AXL_ERR_CNT_W-1:0]  ce_count;  // correctable errors, saturating
+    logic [AXL_ERR_CNT_W-1:0]  ue_count;  // uncorrectable and downstream errors, saturating
     logic                      overflow;  // an error arrived while the log held one
   } axl_err_log_t;
 
@@ -504,16 +523,16 @@ package axl_pkg;
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
     logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0]   hash_mask;     // per bank-index bit
-    logic [AXL_MAX_PORTS-1:0][3:0]                     qos_weight;    // WRR weight per port
-    logic [7:0]                                        aging_limit;   // cycles before promotion
+    logic [AXL_MAX_PORTS-1:0][AXL_QOS_WEIGHT_W-1:0]    qos_weight;    // WRR weight per port
+    logic [AXL_AGING_W-1:0]                            aging_limit;   // cycles before promotion
     logic [AXL_MAX_PARTS-1:0][AXL_MAX_WAYS-1:0]        part_way_mask; // allocation ways
     logic [AXL_PA_W-1:0]                               sp_base;       // scratchpad aperture
     logic [AXL_WAY_CNT_W-1:0]                          sp_ways;       // open scratchpad ways
     logic [AXL_MSHR_IDX_W:0]                           pf_mshr_reserve;
     logic                                              pf_enable;
-    logic [15:0]                                       scrub_interval; // 0: scrubber off
-    logic [1:0]                                        inj_tag_bits;  // 1 or 2: inject once
-    logic [1:0]                                        inj_data_bits;
+    logic [AXL_SCRUB_INT_W-1:0]                        scrub_interval; // 0: scrubber off
+    logic [AXL_INJ_BITS_W-1:0]                         inj_tag_bits;  // 1 or 2: inject once
+    logic [AXL_INJ_BITS_W-1:0]                         inj_data_bits;
     logic [AXL_BANK_IDX_W-1:0]                         inj_bank;      // bank that injects
   } axl_reg_cfg_t;
 

@@ -60,6 +60,7 @@ module axl_port_rob
   localparam int unsigned RamAW = SlotW + 1;
   localparam int unsigned CntW = AXL_OFFSET_W + 1;
   localparam int unsigned HalfBit = AXL_OFFSET_W - 1;
+  localparam int unsigned Halves = 2;  // half lines of a slot
 
   `AXL_ELAB_CHECK(g_chk_dw, (DW == 64) || (DW == 128), "axl_port_rob: data width 64 or 128")
 
@@ -85,8 +86,8 @@ module axl_port_rob
   logic [Slots-1:0]                 started_q;    // taken by the cursor
   logic [Slots-1:0]                 pred_v_q;     // an earlier slot of the ID is not finished
   logic [Slots-1:0]                 rdone_q;      // last beat has left on R
-  logic [Slots-1:0][1:0]            hv_q;         // half valid
-  logic [Slots-1:0][1:0][1:0]       hresp_q;      // response per half
+  logic [Slots-1:0][Halves-1:0]     hv_q;         // half valid
+  logic [Slots-1:0][Halves-1:0][AXL_RESP_W-1:0] hresp_q;  // response per half
   logic [Slots-1:0][SlotW-1:0]      pred_q;
   logic [Slots-1:0][AXL_ID_W-1:0]   id_q;
   logic [Slots-1:0][AXL_OFFSET_W-1:0] off_q;
@@ -94,7 +95,7 @@ module axl_port_rob
   logic [Slots-1:0][AXL_OFFSET_W-1:0] wmask_q;
   logic [Slots-1:0][CntW-1:0]       nb_q;
   logic [Slots-1:0]                 lastb_q;      // holds the last beat of the burst
-  logic [Slots-1:0][1:0]            err_q;        // non-OKAY: no data, beats carry this code
+  logic [Slots-1:0][AXL_RESP_W-1:0] err_q;        // non-OKAY: no data, beats carry this code
   logic [Ids-1:0]                   tail_v_q;     // youngest unfinished slot of each ID
   logic [Ids-1:0][SlotW-1:0]        tail_q;
 
@@ -135,7 +136,7 @@ module axl_port_rob
       // With the cursor busy, a successor of the cursor's slot may be chosen to follow it.
       startable[s] = used_q[s] && !started_q[s] &&
                      (!pred_v_q[s] || (cur_v_q && (pred_q[s] == cur_slot_q)));
-      arb_req[s]   = startable[s] && ((err_q[s] != 2'b00) || hv_q[s][off_q[s][HalfBit]]);
+      arb_req[s]   = startable[s] && ((err_q[s] != AXL_RESP_OKAY) || hv_q[s][off_q[s][HalfBit]]);
     end
   end
 
@@ -152,7 +153,7 @@ module axl_port_rob
   );
 
   assign rs        = rdata_i.rob_slot;
-  assign direct_ok = !cur_v_q && rdata_valid_i && startable[rs] && (err_q[rs] == 2'b00) &&
+  assign direct_ok = !cur_v_q && rdata_valid_i && startable[rs] && (err_q[rs] == AXL_RESP_OKAY) &&
                      (off_q[rs][HalfBit] == rdata_i.half);
   assign sel_valid = direct_ok || arb_valid;
   assign sel_idx   = direct_ok ? rs : arb_idx;
@@ -168,7 +169,7 @@ module axl_port_rob
   off_t                 nb_wmask;
   logic [AXL_ID_W-1:0]  nb_id;
   logic                 nb_lastb;
-  logic [1:0]           nb_err;
+  logic [AXL_RESP_W-1:0] nb_err;
   logic                 nb_arr;         // its half is arriving now
   logic                 bypass;
   logic                 shown;
@@ -201,7 +202,7 @@ module axl_port_rob
   assign nb_lastb = lastb_q[nb_slot];
   assign nb_err   = err_q[nb_slot];
 
-  assign nb_arr = cur_v_q ? (rdata_valid_i && (rs == cur_slot_q) && (nb_err == 2'b00) &&
+  assign nb_arr = cur_v_q ? (rdata_valid_i && (rs == cur_slot_q) && (nb_err == AXL_RESP_OKAY) &&
                              (rdata_i.half == cur_off_q[HalfBit])) :
                             direct_ok;
   assign bypass = !p_v_q && nb_arr;
@@ -219,8 +220,8 @@ module axl_port_rob
       pb_off  = nb_off;
       pb_left = nb_left;
     end
-    pb_ram = pb_v && ((nb_err != 2'b00) || hv_q[nb_slot][pb_off[HalfBit]]);
-    pb_arr = pb_v && (nb_err == 2'b00) && rdata_valid_i && (rs == nb_slot) &&
+    pb_ram = pb_v && ((nb_err != AXL_RESP_OKAY) || hv_q[nb_slot][pb_off[HalfBit]]);
+    pb_arr = pb_v && (nb_err == AXL_RESP_OKAY) && rdata_valid_i && (rs == nb_slot) &&
              (rdata_i.half == pb_off[HalfBit]);
     plan   = free_next && (pb_ram || pb_arr);
     if (plan) begin
@@ -243,7 +244,7 @@ module axl_port_rob
   logic             ram_re;
   logic [RamAW-1:0] ram_raddr;
 
-  assign ram_re    = plan && pb_ram && (nb_err == 2'b00);
+  assign ram_re    = plan && pb_ram && (nb_err == AXL_RESP_OKAY);
   assign ram_raddr = {nb_slot, pb_off[HalfBit]};
 
   axl_ram_1r1w #(
@@ -306,17 +307,17 @@ module axl_port_rob
     end
   end
 
-  assign p_load_data = plan ? !(pb_ram && (nb_err == 2'b00)) : (shown && !fire);
+  assign p_load_data = plan ? !(pb_ram && (nb_err == AXL_RESP_OKAY)) : (shown && !fire);
 
   always_ff @(posedge clk_i) begin : p_data
     if (plan) begin
-      p_ram_q   <= pb_ram && (nb_err == 2'b00);
+      p_ram_q   <= pb_ram && (nb_err == AXL_RESP_OKAY);
       p_word_q  <= pb_off[HalfBit-1:BusBits];
       p_id_q    <= nb_id;
       p_rlast_q <= nb_lastb && (pb_left == CntW'(1));
       p_slast_q <= (pb_left == CntW'(1));
       p_slot_q  <= nb_slot;
-      if (nb_err != 2'b00) begin
+      if (nb_err != AXL_RESP_OKAY) begin
         p_resp_q <= axl_resp_e'(nb_err);
       end else if (pb_ram) begin
         p_resp_q <= axl_resp_e'(hresp_q[nb_slot][pb_off[HalfBit]]);
@@ -334,7 +335,8 @@ module axl_port_rob
     end
     if (p_load_data) begin
       if (plan) begin
-        p_data_q <= (nb_err != 2'b00) ? '0 : beat_of(rdata_i.data, pb_off[HalfBit-1:BusBits]);
+        p_data_q <= (nb_err != AXL_RESP_OKAY) ? '0 :
+          beat_of(rdata_i.data, pb_off[HalfBit-1:BusBits]);
       end else begin
         p_data_q <= shown_data;
       end
@@ -388,7 +390,7 @@ module axl_port_rob
   assign alloc_pred_v = tail_v_q[alloc_id_i] && !(finish && (nb_slot == alloc_tail));
 
   logic [Slots-1:0]      rdone_n;
-  logic [Slots-1:0][1:0] hv_n;
+  logic [Slots-1:0][Halves-1:0] hv_n;
 
   always_comb begin : slot_events
     for (int s = 0; s < Slots; s++) begin
@@ -425,7 +427,7 @@ module axl_port_rob
           rdone_q[s] <= rdone_n[s];
           hv_q[s]    <= hv_n[s];
           // Free once the last beat has left and no half of the line is still to come.
-          if (used_q[s] && rdone_n[s] && ((err_q[s] != 2'b00) || (hv_n[s] == 2'b11))) begin
+          if (used_q[s] && rdone_n[s] && ((err_q[s] != AXL_RESP_OKAY) || (hv_n[s] == '1))) begin
             used_q[s] <= 1'b0;
           end
         end
@@ -476,7 +478,8 @@ module axl_port_rob
   `AXL_ASSERT(a_alloc_beats, alloc_i |-> (alloc_nbeats_i != '0), clk_i, rst_ni)
   `AXL_ASSERT(a_rdata_port, rdata_valid_i |-> (rdata_i.port == AXL_PORT_IDX_W'(PortIdx)), clk_i,
               rst_ni)
-  `AXL_ASSERT(a_rdata_slot, rdata_valid_i |-> (used_q[rs] && (err_q[rs] == 2'b00)), clk_i, rst_ni)
+  `AXL_ASSERT(a_rdata_slot, rdata_valid_i |-> (used_q[rs] && (err_q[rs] == AXL_RESP_OKAY)), clk_i,
+              rst_ni)
   `AXL_ASSERT(a_rdata_once, rdata_valid_i |-> !hv_q[rs][rdata_i.half], clk_i, rst_ni)
   `AXL_ASSERT(a_plan_one_src, plan |-> !(pb_ram && pb_arr), clk_i, rst_ni)
   `AXL_ASSERT(a_cursor_slot, cur_v_q |-> (used_q[cur_slot_q] && started_q[cur_slot_q]), clk_i,

@@ -29,10 +29,16 @@ module axl_port_split
 );
 
   localparam int unsigned CntW = AXL_OFFSET_W + 1;  // 0 to 64 beats a line
-  localparam int unsigned ContW = AXL_LEN_W + 1 + 7;  // container bytes up to 256 x 128
+  localparam int unsigned MaxSizeLog2 = (1 << AXL_SIZE_W) - 1;  // AxSIZE 7: 128 bytes a beat
+  localparam int unsigned ContW = AXL_LEN_W + 1 + MaxSizeLog2;  // container bytes to 256 x 128
   localparam int unsigned WrapLoW = 8;  // WRAP containers are 256 bytes max
   localparam logic [CntW-1:0] LineBytes = CntW'(AXL_LINE_BYTES);
   localparam logic [ContW-1:0] LineBytesC = ContW'(AXL_LINE_BYTES);
+
+  `AXL_ELAB_CHECK(g_chk_line, (1 << AXL_OFFSET_W) == AXL_LINE_BYTES,
+                  "axl_port_split: line offset width does not match the line size")
+  `AXL_ELAB_CHECK(g_chk_wrap, (1 << WrapLoW) >= AXL_LINE_BYTES,
+                  "axl_port_split: WRAP container field narrower than a line")
 
   logic [AXL_OFFSET_W-1:0] off;
   logic [CntW-1:0]         to_line_end;   // beats from this beat to the end of the line

@@ -121,9 +121,9 @@ module axl_port_wr
   logic [$clog2(JobDepth+1)-1:0]  job_count;
   logic [$clog2(AtomDepth+1)-1:0] atom_count;
 
-  assign aw_atomic  = (s_aw_i.atop[5:4] != AXL_ATOP_NONE);
+  assign aw_atomic  = (axl_atop_type(s_aw_i.atop) != AXL_ATOP_NONE);
   // AtomicLoad, Swap and Compare return read data.
-  assign aw_atom_rd = s_aw_i.atop[5];
+  assign aw_atom_rd = aw_atomic && (axl_atop_type(s_aw_i.atop) != AXL_ATOP_STORE);
 
   always_comb begin : aw_job
     job_in = '{ax: s_aw_i, err: AXL_RESP_OKAY};
@@ -258,9 +258,9 @@ module axl_port_wr
       trk_q     <= trk;
       perform_q <= perform;
       bleft_q   <= bleft - 1'b1;
-      lleft_q <= lleft - 1'b1;
-      boff_q  <= next_off(boff, head.ax.size, wmask);
-      wmask_q <= wmask;
+      lleft_q   <= lleft - 1'b1;
+      boff_q    <= next_off(boff, head.ax.size, wmask);
+      wmask_q   <= wmask;
       if (line_start) begin
         next_line_q <= split_next;
       end

@@ -52,7 +52,7 @@ module axl_port_wtrk
   logic [Trk-1:0]             done_q;      // the burst's last beat was taken
   logic [Trk-1:0]             pred_v_q;    // an earlier burst of the ID has no B yet
   logic [Trk-1:0][CntW-1:0]   cnt_q;       // lines queued and not yet acknowledged
-  logic [Trk-1:0][1:0]        err_q;       // first error response, OKAY if none
+  logic [Trk-1:0][AXL_RESP_W-1:0] err_q;   // first error response, OKAY if none
   logic [Trk-1:0]             allex_q;     // every acknowledged line answered EXOKAY
   logic [Trk-1:0]             anyline_q;   // at least one line was queued
   logic [Trk-1:0][TrkW-1:0]   pred_q;
@@ -104,7 +104,7 @@ module axl_port_wtrk
   assign b_load = b_any && (!b_v_q || s_bready_i);
 
   always_comb begin : b_resp_merge
-    if (err_q[b_idx] != 2'b00) begin
+    if (err_q[b_idx] != AXL_RESP_OKAY) begin
       b_resp_n = axl_resp_e'(err_q[b_idx]);
     end else if (allex_q[b_idx] && anyline_q[b_idx]) begin
       b_resp_n = AXL_RESP_EXOKAY;
@@ -160,7 +160,7 @@ module axl_port_wtrk
             anyline_q[t] <= 1'b1;
           end
           if (ack[t]) begin
-            if (wack_i.resp[1] && (err_q[t] == 2'b00)) begin
+            if (axl_resp_is_err(wack_i.resp) && (err_q[t] == AXL_RESP_OKAY)) begin
               err_q[t] <= wack_i.resp;
             end
             if (wack_i.resp != AXL_RESP_EXOKAY) begin

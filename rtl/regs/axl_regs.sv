@@ -21,35 +21,37 @@ module axl_regs
 #(
   parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY
 ) (
-  input  logic                      clk_i,      // core domain (register storage)
-  input  logic                      rst_ni,
-  input  logic                      pclk_i,     // APB domain (protocol only)
-  input  logic                      presetn_i,  // synchronized APB reset
+  input  logic clk_i,      // core domain (register storage)
+  input  logic rst_ni,
+  input  logic pclk_i,     // APB domain (protocol only)
+  input  logic presetn_i,  // synchronized APB reset
   // APB4 subordinate
   input  logic                      psel_i,
   input  logic                      penable_i,
   input  logic                      pwrite_i,
   input  logic [AXL_APB_ADDR_W-1:0] paddr_i,
-  input  logic [31:0]               pwdata_i,
-  input  logic [3:0]                pstrb_i,
-  input  logic [2:0]                pprot_i,
-  output logic [31:0]               prdata_o,
+  input  logic [AXL_APB_DATA_W-1:0] pwdata_i,
+  input  logic [AXL_APB_STRB_W-1:0] pstrb_i,
+  input  logic [AXL_APB_PROT_W-1:0] pprot_i,
+  output logic [AXL_APB_DATA_W-1:0] prdata_o,
   output logic                      pready_o,
   output logic                      pslverr_o,
   // configuration and status of the units (core domain)
-  output axl_reg_cfg_t              cfg_o,
-  input  axl_unit_status_t          status_i,
-  input  axl_err_log_t              err_log_i,     // error log contents
-  output logic                      err_log_clear_o,
+  output axl_reg_cfg_t     cfg_o,
+  input  axl_unit_status_t status_i,
+  input  axl_err_log_t     err_log_i,     // error log contents
+  output logic             err_log_clear_o,
   // interrupts, levels from core-domain flops
-  output logic                      irq_err_o,
-  output logic                      irq_maint_o
+  output logic irq_err_o,
+  output logic irq_maint_o
 );
 
   localparam int unsigned DataW = AXL_APB_DATA_W;
-  localparam int unsigned StrbW = DataW / 8;
+  localparam int unsigned StrbW = AXL_APB_STRB_W;
   localparam int unsigned ReqW = 1 + AXL_APB_ADDR_W + DataW + StrbW;  // write, addr, data, strb
   localparam int unsigned RspW = 1 + DataW;  // error, read data
+
+  `AXL_ELAB_CHECK(g_chk_cfg, axl_cfg_legal(Cfg), "axl_regs: illegal configuration")
 
   // APB side request and response
   logic                      apb_req_valid;

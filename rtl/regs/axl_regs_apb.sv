@@ -19,16 +19,16 @@
 module axl_regs_apb
   import axl_pkg::*;
 (
-  input  logic                      pclk_i,
-  input  logic                      presetn_i,
+  input  logic pclk_i,
+  input  logic presetn_i,
   // APB4 subordinate
   input  logic                      psel_i,
   input  logic                      penable_i,
   input  logic                      pwrite_i,
   input  logic [AXL_APB_ADDR_W-1:0] paddr_i,
   input  logic [AXL_APB_DATA_W-1:0] pwdata_i,
-  input  logic [3:0]                pstrb_i,
-  input  logic [2:0]                pprot_i,
+  input  logic [AXL_APB_STRB_W-1:0] pstrb_i,
+  input  logic [AXL_APB_PROT_W-1:0] pprot_i,
   output logic [AXL_APB_DATA_W-1:0] prdata_o,
   output logic                      pready_o,
   output logic                      pslverr_o,
@@ -38,7 +38,7 @@ module axl_regs_apb
   output logic                      req_write_o,
   output logic [AXL_APB_ADDR_W-1:0] req_addr_o,
   output logic [AXL_APB_DATA_W-1:0] req_wdata_o,
-  output logic [3:0]                req_strb_o,
+  output logic [AXL_APB_STRB_W-1:0] req_strb_o,
   // response from the core domain (valid/ready)
   input  logic                      rsp_valid_i,
   output logic                      rsp_ready_o,
@@ -55,7 +55,7 @@ module axl_regs_apb
   logic                      req_write_q;
   logic [AXL_APB_ADDR_W-1:0] req_addr_q;
   logic [AXL_APB_DATA_W-1:0] req_wdata_q;
-  logic [3:0]                req_strb_q;
+  logic [AXL_APB_STRB_W-1:0] req_strb_q;
   logic                      done;          // the access phase completes this cycle
 
   assign setup  = psel_i && !penable_i;
@@ -98,7 +98,7 @@ module axl_regs_apb
       req_write_q <= pwrite_i;
       req_addr_q  <= paddr_i;
       req_wdata_q <= pwdata_i;
-      req_strb_q  <= pwrite_i ? pstrb_i : 4'b0000;
+      req_strb_q  <= pwrite_i ? pstrb_i : '0;
     end
   end
 

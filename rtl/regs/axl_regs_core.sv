@@ -25,100 +25,110 @@ module axl_regs_core
 #(
   parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY
 ) (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
+  input  logic clk_i,
+  input  logic rst_ni,
   // request from the APB side (valid/ready)
   input  logic                      req_valid_i,
   output logic                      req_ready_o,
   input  logic                      req_write_i,
   input  logic [AXL_APB_ADDR_W-1:0] req_addr_i,
   input  logic [AXL_APB_DATA_W-1:0] req_wdata_i,
-  input  logic [3:0]                req_strb_i,
+  input  logic [AXL_APB_STRB_W-1:0] req_strb_i,
   // response to the APB side (valid/ready)
   output logic                      rsp_valid_o,
   input  logic                      rsp_ready_i,
   output logic [AXL_APB_DATA_W-1:0] rsp_rdata_o,
   output logic                      rsp_slverr_o,
   // configuration and status of the units
-  output axl_reg_cfg_t              cfg_o,
-  input  axl_unit_status_t          status_i,
-  input  axl_err_log_t              err_log_i,
-  output logic                      err_log_clear_o,
+  output axl_reg_cfg_t     cfg_o,
+  input  axl_unit_status_t status_i,
+  input  axl_err_log_t     err_log_i,
+  output logic             err_log_clear_o,
   // interrupts (levels from flops)
-  output logic                      irq_err_o,
-  output logic                      irq_maint_o
+  output logic irq_err_o,
+  output logic irq_maint_o
 );
 
   localparam int unsigned DataW = AXL_APB_DATA_W;
+  localparam int unsigned StrbW = AXL_APB_STRB_W;
+  localparam int unsigned ByteOffW = $clog2(StrbW);  // byte offset within a register word
   localparam int unsigned NumBanks = Cfg.num_banks;
   localparam int unsigned NumWays = Cfg.num_ways;
-  localparam int unsigned WordW = AXL_APB_ADDR_W - 2;  // registers are 32-bit words
+  localparam int unsigned WordW = AXL_APB_ADDR_W - ByteOffW;  // registers are 32-bit words
   localparam int unsigned CapBits = $clog2(axl_capacity(Cfg));
-  localparam int unsigned CntW = 32;
+  localparam int unsigned CntW = DataW;  // event counters fill a register
   localparam int unsigned EvtCntW = $clog2(AXL_MAX_BANKS + 1);
   localparam int unsigned IrqW = 2;
   localparam int unsigned IrqErr = 0;
   localparam int unsigned IrqMaint = 1;
+  localparam int unsigned PartIdxW = $clog2(AXL_MAX_PARTS);
 
   // Identification
   localparam logic [DataW-1:0] IdMagic = 32'h4158_4C32;  // "AXL2"
-  localparam logic [15:0] VerMajor = 16'd1;
-  localparam logic [15:0] VerMinor = 16'd0;
+  localparam int unsigned VerW = DataW / 2;  // major and minor version fields
+  localparam logic [VerW-1:0] VerMajor = VerW'(1);
+  localparam logic [VerW-1:0] VerMinor = VerW'(0);
 
   // Register word offsets (byte offset / 4)
-  localparam logic [WordW-1:0] OffId = WordW'(12'h000 >> 2);
-  localparam logic [WordW-1:0] OffVersion = WordW'(12'h004 >> 2);
-  localparam logic [WordW-1:0] OffConfig0 = WordW'(12'h008 >> 2);
-  localparam logic [WordW-1:0] OffConfig1 = WordW'(12'h00C >> 2);
-  localparam logic [WordW-1:0] OffConfig2 = WordW'(12'h010 >> 2);
-  localparam logic [WordW-1:0] OffStatus = WordW'(12'h014 >> 2);
-  localparam logic [WordW-1:0] OffCtrl = WordW'(12'h018 >> 2);
-  localparam logic [WordW-1:0] OffHashMask0 = WordW'(12'h020 >> 2);
-  localparam logic [WordW-1:0] OffHashMask1 = WordW'(12'h024 >> 2);
-  localparam logic [WordW-1:0] OffQosWeight = WordW'(12'h028 >> 2);
-  localparam logic [WordW-1:0] OffAgingLimit = WordW'(12'h02C >> 2);
-  localparam logic [WordW-1:0] OffSpBaseLo = WordW'(12'h030 >> 2);
-  localparam logic [WordW-1:0] OffSpBaseHi = WordW'(12'h034 >> 2);
-  localparam logic [WordW-1:0] OffSpWays = WordW'(12'h038 >> 2);
-  localparam logic [WordW-1:0] OffSpStatus = WordW'(12'h03C >> 2);
-  localparam logic [WordW-1:0] OffPartMask = WordW'(12'h040 >> 2);  // 8 registers
-  localparam logic [WordW-1:0] OffMaintFirst = WordW'(12'h060 >> 2);  // 0x060 to 0x078
-  localparam logic [WordW-1:0] OffMaintLast = WordW'(12'h078 >> 2);
-  localparam logic [WordW-1:0] OffErrInj = WordW'(12'h080 >> 2);
-  localparam logic [WordW-1:0] OffPfReserve = WordW'(12'h084 >> 2);
-  localparam logic [WordW-1:0] OffScrubIntvl = WordW'(12'h088 >> 2);
-  localparam logic [WordW-1:0] OffErrStatus = WordW'(12'h100 >> 2);
-  localparam logic [WordW-1:0] OffErrLoc = WordW'(12'h104 >> 2);
-  localparam logic [WordW-1:0] OffErrLaLo = WordW'(12'h108 >> 2);
-  localparam logic [WordW-1:0] OffErrLaHi = WordW'(12'h10C >> 2);
-  localparam logic [WordW-1:0] OffErrSynd = WordW'(12'h110 >> 2);
-  localparam logic [WordW-1:0] OffErrCount = WordW'(12'h114 >> 2);
-  localparam logic [WordW-1:0] OffErrClear = WordW'(12'h118 >> 2);
-  localparam logic [WordW-1:0] OffIrqStatus = WordW'(12'h120 >> 2);
-  localparam logic [WordW-1:0] OffIrqEnable = WordW'(12'h124 >> 2);
-  localparam logic [WordW-1:0] OffIrqClear = WordW'(12'h128 >> 2);
-  localparam logic [WordW-1:0] OffHitCount = WordW'(12'h140 >> 2);
-  localparam logic [WordW-1:0] OffMissCount = WordW'(12'h144 >> 2);
-  localparam logic [WordW-1:0] OffEvictCount = WordW'(12'h148 >> 2);
-  localparam logic [WordW-1:0] OffPfIssued = WordW'(12'h14C >> 2);
-  localparam logic [WordW-1:0] OffPfUseful = WordW'(12'h150 >> 2);
-  localparam logic [WordW-1:0] OffPartCntFirst = WordW'(12'h180 >> 2);  // 0x180 to 0x1BC
-  localparam logic [WordW-1:0] OffPartCntLast = WordW'(12'h1BC >> 2);
+  localparam logic [WordW-1:0] OffId = WordW'(12'h000 >> ByteOffW);
+  localparam logic [WordW-1:0] OffVersion = WordW'(12'h004 >> ByteOffW);
+  localparam logic [WordW-1:0] OffConfig0 = WordW'(12'h008 >> ByteOffW);
+  localparam logic [WordW-1:0] OffConfig1 = WordW'(12'h00C >> ByteOffW);
+  localparam logic [WordW-1:0] OffConfig2 = WordW'(12'h010 >> ByteOffW);
+  localparam logic [WordW-1:0] OffStatus = WordW'(12'h014 >> ByteOffW);
+  localparam logic [WordW-1:0] OffCtrl = WordW'(12'h018 >> ByteOffW);
+  localparam logic [WordW-1:0] OffHashMask0 = WordW'(12'h020 >> ByteOffW);
+  localparam logic [WordW-1:0] OffHashMask1 = WordW'(12'h024 >> ByteOffW);
+  localparam logic [WordW-1:0] OffQosWeight = WordW'(12'h028 >> ByteOffW);
+  localparam logic [WordW-1:0] OffAgingLimit = WordW'(12'h02C >> ByteOffW);
+  localparam logic [WordW-1:0] OffSpBaseLo = WordW'(12'h030 >> ByteOffW);
+  localparam logic [WordW-1:0] OffSpBaseHi = WordW'(12'h034 >> ByteOffW);
+  localparam logic [WordW-1:0] OffSpWays = WordW'(12'h038 >> ByteOffW);
+  localparam logic [WordW-1:0] OffSpStatus = WordW'(12'h03C >> ByteOffW);
+  localparam logic [WordW-1:0] OffPartMask = WordW'(12'h040 >> ByteOffW);  // 8 registers
+  localparam logic [WordW-1:0] OffMaintFirst = WordW'(12'h060 >> ByteOffW);  // 0x060 to 0x078
+  localparam logic [WordW-1:0] OffMaintLast = WordW'(12'h078 >> ByteOffW);
+  localparam logic [WordW-1:0] OffErrInj = WordW'(12'h080 >> ByteOffW);
+  localparam logic [WordW-1:0] OffPfReserve = WordW'(12'h084 >> ByteOffW);
+  localparam logic [WordW-1:0] OffScrubIntvl = WordW'(12'h088 >> ByteOffW);
+  localparam logic [WordW-1:0] OffErrStatus = WordW'(12'h100 >> ByteOffW);
+  localparam logic [WordW-1:0] OffErrLoc = WordW'(12'h104 >> ByteOffW);
+  localparam logic [WordW-1:0] OffErrLaLo = WordW'(12'h108 >> ByteOffW);
+  localparam logic [WordW-1:0] OffErrLaHi = WordW'(12'h10C >> ByteOffW);
+  localparam logic [WordW-1:0] OffErrSynd = WordW'(12'h110 >> ByteOffW);
+  localparam logic [WordW-1:0] OffErrCount = WordW'(12'h114 >> ByteOffW);
+  localparam logic [WordW-1:0] OffErrClear = WordW'(12'h118 >> ByteOffW);
+  localparam logic [WordW-1:0] OffIrqStatus = WordW'(12'h120 >> ByteOffW);
+  localparam logic [WordW-1:0] OffIrqEnable = WordW'(12'h124 >> ByteOffW);
+  localparam logic [WordW-1:0] OffIrqClear = WordW'(12'h128 >> ByteOffW);
+  localparam logic [WordW-1:0] OffHitCount = WordW'(12'h140 >> ByteOffW);
+  localparam logic [WordW-1:0] OffMissCount = WordW'(12'h144 >> ByteOffW);
+  localparam logic [WordW-1:0] OffEvictCount = WordW'(12'h148 >> ByteOffW);
+  localparam logic [WordW-1:0] OffPfIssued = WordW'(12'h14C >> ByteOffW);
+  localparam logic [WordW-1:0] OffPfUseful = WordW'(12'h150 >> ByteOffW);
+  localparam logic [WordW-1:0] OffPartCntFirst = WordW'(12'h180 >> ByteOffW);  // 0x180 to 0x1BC
+  localparam logic [WordW-1:0] OffPartCntLast = WordW'(12'h1BC >> ByteOffW);
 
   // Field positions
+  localparam int unsigned CfgFieldW = 8;  // fields of CONFIG0 to CONFIG2
   localparam int unsigned CtrlPfEnable = 0;
   localparam int unsigned StatInitDone = 4;
   localparam int unsigned StatValidAny = 8;
+  localparam int unsigned ErrStValid = 0;
+  localparam int unsigned ErrStOverflow = 1;
   localparam int unsigned ErrStKind = 4;
+  localparam int unsigned ErrKindW = $bits(axl_err_kind_e);
   localparam int unsigned ErrLocSet = 8;
   localparam int unsigned ErrLocWay = 16;
   localparam int unsigned ErrLocWord = 24;
+  localparam int unsigned ErrCntCe = 0;
   localparam int unsigned ErrCntUe = 16;
   localparam int unsigned ErrClearBit = 0;
+  localparam int unsigned ErrClearByte = 0;  // byte lane of ERR_CLEAR.CLEAR
   localparam int unsigned InjTagLsb = 0;  // ERR_INJ TAG_BITS [1:0]
   localparam int unsigned InjDataLsb = 2;  // ERR_INJ DATA_BITS [3:2]
   localparam int unsigned InjBankLsb = 4;  // ERR_INJ BANK [5:4]
-  localparam int unsigned InjBitsW = 2;
+  localparam int unsigned InjBitsW = AXL_INJ_BITS_W;
   localparam int unsigned InjFieldsByte = 0;  // byte lane of every ERR_INJ field
 
   // Reset values
@@ -132,7 +142,7 @@ module axl_regs_core
                   "axl_regs_core: way count out of range")
   `AXL_ELAB_CHECK(gen_chk_banks, (NumBanks >= 1) && (NumBanks <= AXL_MAX_BANKS),
                   "axl_regs_core: bank count out of range")
-  `AXL_ELAB_CHECK(gen_chk_cap, CapBits <= 32, "axl_regs_core: capacity above the address map")
+  `AXL_ELAB_CHECK(gen_chk_cap, CapBits <= DataW, "axl_regs_core: capacity above the address map")
 
   // Access kinds of the decoded register
   typedef enum logic [2:0] {
@@ -171,8 +181,8 @@ module axl_regs_core
   // -------------------------------------------------------------------------------------------
   logic                                           pf_enable_q;
   logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0] hash_mask_q;
-  logic [AXL_MAX_PORTS-1:0][3:0]                  qos_weight_q;
-  logic [7:0]                                     aging_limit_q;
+  logic [AXL_MAX_PORTS-1:0][AXL_QOS_WEIGHT_W-1:0] qos_weight_q;
+  logic [AXL_AGING_W-1:0]                         aging_limit_q;
   logic [AXL_PA_W-1:0]                            sp_base_q;
   logic [AXL_MAX_PARTS-1:0][NumWays-1:0]          part_mask_q;
   logic [IrqW-1:0]                                irq_status_q;
@@ -188,7 +198,7 @@ module axl_regs_core
   logic [CntW-1:0]                                evict_cnt_d;
   logic                                           err_clear_q;
   logic                                           err_clear_dly_q;  // log shows the clear
-  logic [15:0]                                    ue_seen_q;
+  logic [AXL_ERR_CNT_W-1:0]                       ue_seen_q;
   logic [InjBitsW-1:0]                            inj_tag_q;
   logic [InjBitsW-1:0]                            inj_tag_d;
   logic [InjBitsW-1:0]                            inj_data_q;
@@ -204,7 +214,7 @@ module axl_regs_core
   // Decode
   // -------------------------------------------------------------------------------------------
   logic [WordW-1:0]  word;
-  logic [2:0]        part_idx;
+  logic [PartIdxW-1:0] part_idx;
   reg_e              sel;
   acc_e              acc;
   logic [DataW-1:0]  ro_data;     // read data of the read-only registers
@@ -216,14 +226,14 @@ module axl_regs_core
   logic              valid_any;
   logic [AXL_MAX_BANKS-1:0] init_done;
 
-  assign word      = req_addr_i[AXL_APB_ADDR_W-1:2];
-  assign part_idx  = word[2:0];
+  assign word      = req_addr_i[AXL_APB_ADDR_W-1:ByteOffW];
+  assign part_idx  = word[PartIdxW-1:0];
   assign access    = req_valid_i && !rsp_valid_q;
   assign valid_any = |(status_i.bank_valid_any & BankMask);
   assign init_done = status_i.bank_init_done & BankMask;
 
   always_comb begin
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < StrbW; i++) begin
       wmask[8*i+:8] = {8{req_strb_i[i]}};
     end
   end
@@ -334,21 +344,27 @@ module axl_regs_core
     unique case (word)
       OffId:        ro_data = IdMagic;
       OffVersion:   ro_data = {VerMajor, VerMinor};
-      OffConfig0:   ro_data = {8'(Cfg.num_ports), 8'(axl_set_bits(Cfg)), 8'(Cfg.num_ways),
-                               8'(Cfg.num_banks)};
-      OffConfig1:   ro_data = {8'(Cfg.num_mshr), 8'(Cfg.mem_data_w / 8), 8'(Cfg.num_mports),
-                               8'(Cfg.port_data_w / 8)};
-      OffConfig2:   ro_data = {8'(Cfg.num_parts), 8'(Cfg.pf_budget), 8'(Cfg.num_streams),
-                               8'(Cfg.num_wb)};
+      OffConfig0: begin
+        ro_data = {CfgFieldW'(Cfg.num_ports), CfgFieldW'(axl_set_bits(Cfg)),
+                   CfgFieldW'(Cfg.num_ways), CfgFieldW'(Cfg.num_banks)};
+      end
+      OffConfig1: begin
+        ro_data = {CfgFieldW'(Cfg.num_mshr), CfgFieldW'(Cfg.mem_data_w / 8),
+                   CfgFieldW'(Cfg.num_mports), CfgFieldW'(Cfg.port_data_w / 8)};
+      end
+      OffConfig2: begin
+        ro_data = {CfgFieldW'(Cfg.num_parts), CfgFieldW'(Cfg.pf_budget),
+                   CfgFieldW'(Cfg.num_streams), CfgFieldW'(Cfg.num_wb)};
+      end
       OffStatus: begin
         ro_data[AXL_MAX_BANKS-1:0] = init_done;
         ro_data[StatInitDone]      = (init_done == BankMask);
         ro_data[StatValidAny]      = valid_any;
       end
       OffErrStatus: begin
-        ro_data[0]                       = err_log_i.valid;
-        ro_data[1]                       = err_log_i.overflow;
-        ro_data[ErrStKind +: 3]          = err_log_i.first.kind;
+        ro_data[ErrStValid]             = err_log_i.valid;
+        ro_data[ErrStOverflow]          = err_log_i.overflow;
+        ro_data[ErrStKind +: ErrKindW]  = err_log_i.first.kind;
       end
       OffErrLoc: begin
         ro_data[AXL_BANK_IDX_W-1:0]          = err_log_i.first.bank;
@@ -356,12 +372,12 @@ module axl_regs_core
         ro_data[ErrLocWay +: AXL_WAY_IDX_W]  = err_log_i.first.way;
         ro_data[ErrLocWord +: AXL_WORD_IDX_W] = err_log_i.first.word;
       end
-      OffErrLaLo:   ro_data = err_log_i.first.la[31:0];
-      OffErrLaHi:   ro_data = DataW'(err_log_i.first.la[AXL_LA_W-1:32]);
+      OffErrLaLo:   ro_data = err_log_i.first.la[DataW-1:0];
+      OffErrLaHi:   ro_data = DataW'(err_log_i.first.la[AXL_LA_W-1:DataW]);
       OffErrSynd:   ro_data = DataW'(err_log_i.first.syndrome);
       OffErrCount: begin
-        ro_data[15:0]            = err_log_i.ce_count;
-        ro_data[ErrCntUe +: 16]  = err_log_i.ue_count;
+        ro_data[ErrCntCe +: AXL_ERR_CNT_W] = err_log_i.ce_count;
+        ro_data[ErrCntUe +: AXL_ERR_CNT_W] = err_log_i.ue_count;
       end
       default:      ro_data = '0;
     endcase
@@ -376,8 +392,8 @@ module axl_regs_core
       REG_HASH1:      rdata = hash_mask_q[1];
       REG_QOS:        rdata = DataW'(qos_weight_q);
       REG_AGING:      rdata = DataW'(aging_limit_q);
-      REG_SP_LO:      rdata = sp_base_q[31:0];
-      REG_SP_HI:      rdata = DataW'(sp_base_q[AXL_PA_W-1:32]);
+      REG_SP_LO:      rdata = sp_base_q[DataW-1:0];
+      REG_SP_HI:      rdata = DataW'(sp_base_q[AXL_PA_W-1:DataW]);
       REG_PART_MASK:  rdata = DataW'(part_mask_q[part_idx]);
       REG_IRQ_STATUS: rdata = DataW'(irq_status_q);
       REG_IRQ_ENABLE: rdata = DataW'(irq_enable_q);
@@ -418,10 +434,10 @@ module axl_regs_core
         REG_CTRL:      pf_enable_q    <= merged[CtrlPfEnable];
         REG_HASH0:     hash_mask_q[0] <= merged;
         REG_HASH1:     hash_mask_q[1] <= merged;
-        REG_QOS:       qos_weight_q   <= merged[AXL_MAX_PORTS*4-1:0];
-        REG_AGING:     aging_limit_q  <= merged[7:0];
-        REG_SP_LO:     sp_base_q[31:0] <= merged & SpAlignMask[31:0];
-        REG_SP_HI:     sp_base_q[AXL_PA_W-1:32] <= merged[AXL_PA_W-33:0];
+        REG_QOS:       qos_weight_q   <= merged[AXL_MAX_PORTS*AXL_QOS_WEIGHT_W-1:0];
+        REG_AGING:     aging_limit_q  <= merged[AXL_AGING_W-1:0];
+        REG_SP_LO:     sp_base_q[DataW-1:0] <= merged & SpAlignMask[DataW-1:0];
+        REG_SP_HI:     sp_base_q[AXL_PA_W-1:DataW] <= merged[AXL_PA_W-DataW-1:0];
         REG_PART_MASK: part_mask_q[part_idx] <= merged[NumWays-1:0];
         default:       ;
       endcase
@@ -477,7 +493,7 @@ module axl_regs_core
   logic [IrqW-1:0] irq_set;
   logic [IrqW-1:0] irq_clr;
   logic [IrqW-1:0] irq_enable_d;
-  logic [15:0]     ue_ref;
+  logic [AXL_ERR_CNT_W-1:0] ue_ref;
 
   // The log's UE counter rises for every uncorrectable or downstream error. After a clear the
   // counter restarts from zero.
@@ -506,7 +522,7 @@ module axl_regs_core
       irq_maint_q     <= irq_status_d[IrqMaint] && irq_enable_d[IrqMaint];
       ue_seen_q       <= err_log_i.ue_count;
       err_clear_q     <= wr_ok && (sel == REG_ERR_CLEAR) && req_wdata_i[ErrClearBit] &&
-                         req_strb_i[0];
+                         req_strb_i[ErrClearByte];
       err_clear_dly_q <= err_clear_q;
     end
   end
@@ -606,11 +622,14 @@ module axl_regs_core
   assign unused_status = ^{status_i.bank_init_done, status_i.bank_valid_any,
                            status_i.evt_hit, status_i.evt_miss, status_i.evt_evict,
                            status_i.evt_inj_tag_done, status_i.evt_inj_data_done,
-                           req_addr_i[1:0]};
+                           req_addr_i[ByteOffW-1:0]};
 
   `AXL_ASSERT(a_rsp_hold, rsp_valid_q && !rsp_ready_i |=> rsp_valid_q && $stable(rsp_rdata_q),
               clk_i, rst_ni)
   `AXL_ASSERT(a_clear_pulse, err_clear_q |=> !err_clear_q, clk_i, rst_ni)
+  `AXL_ASSERT(a_req_hold, req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_write_i)
+                          && $stable(req_addr_i) && $stable(req_wdata_i) && $stable(req_strb_i),
+              clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_req_valid_known, req_valid_i, clk_i, rst_ni)
 
 endmodule

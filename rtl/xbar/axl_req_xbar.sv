@@ -125,7 +125,7 @@ module axl_req_xbar
   for (genvar b = 0; b < NumBanks; b++) begin : gen_arb
     logic [NumPorts-1:0]                head_valid;
     logic [NumPorts-1:0][AXL_QOS_W-1:0] head_qos;
-    logic [NumPorts-1:0][3:0]           head_weight;
+    logic [NumPorts-1:0][AXL_QOS_WEIGHT_W-1:0] head_weight;
     logic [NumPorts-1:0]                gnt;
     logic [PortIdxW-1:0]                gnt_idx;
     logic                               gnt_valid;
