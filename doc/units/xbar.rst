@@ -27,7 +27,7 @@ Request crossbar
 Structure
 ~~~~~~~~~
 
-* One ``axl_fifo`` of ``AXL_VOQ_DEPTH`` (2) entries per (port, bank), holding the command
+* One ``axl_fifo`` of ``AXL_VOQ_DEPTH`` (4) entries per (port, bank), holding the command
   (``axl_req_t``) and its write line (``axl_wline_t``) together. A request presented by a port
   in cycle t is written at edge t+1 and can be chosen in cycle t+1.
 * Per bank one ``axl_wrr_arb`` over the port queue heads: an aged head first (waited more than
@@ -51,6 +51,15 @@ t+1) is usable by the crossbar in cycle t: the arbiter sees ``count != 0 or cred
 and a return in the same cycle are not passed to the counter, which therefore only sees a take
 while it holds a credit. The loop send - register - pop - credit register - send is two cycles,
 so two entries sustain one request per cycle per bank.
+
+The queues are four deep for miss bandwidth, not for this loop. The front end issues its line
+requests in AR order, so a port whose queue to a bank is full stops sending to every bank; a
+bank whose MSHRs are all busy admits no new miss and its queues fill. With two entries the
+ports spend most cycles blocked behind such a bank while the other bank of the same manager
+port runs short of misses, which costs that manager port its 0.9 beats per cycle under random
+line misses (the miss-bandwidth test of the Test plan chapter). Four entries let each port park
+four misses per bank and keep issuing to the others. The cost is two more entries of command
+and write line in each of the ports x banks queues.
 
 The port side has the same loop: the front end must treat a ``req_credit`` pulse as usable in
 the cycle it arrives (count or pulse). A counter that made a returned credit usable only one

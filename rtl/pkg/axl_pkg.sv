@@ -79,7 +79,9 @@ package axl_pkg;
   localparam int unsigned AXL_INJ_BITS_W = 2;  // error injection field: bits to invert, 0 to 2
 
   // Request crossbar and response queue depths (designer's choice, fixed for all points)
-  localparam int unsigned AXL_VOQ_DEPTH = 2;  // per (port, bank) queue, credits per port
+  // Per (port, bank) queue, credits per port. Two would sustain one request a cycle; four let a
+  // port park misses for a bank whose MSHRs are all busy and keep issuing to the other banks.
+  localparam int unsigned AXL_VOQ_DEPTH = 4;
   localparam int unsigned AXL_BANK_IQ_DEPTH = 2;  // bank demand input queue, credits to xbar
 
   // Reset values
