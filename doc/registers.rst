@@ -148,7 +148,8 @@ ERR_INJ (0x080)
   injection done (bank outputs ``inj_tag_done_o`` / ``inj_data_done_o``,
   ``axl_unit_status_t.evt_inj_*_done``); BANK keeps its value. All fields are in byte 0: a write
   with PSTRB[0] low leaves them unchanged. The flipped
-  bits are codeword bits 0 (and 1): data bits of the entry or word. A bank injects at most once
+  bits of a tag entry are its valid bit (and its dirty bit), so that a failed correction shows
+  as a lost line; those of a data word are its data bits 0 (and 1). A bank injects at most once
   per arming: it ignores the field until the field has gone back to 0. A write while a field is
   armed replaces it.
 

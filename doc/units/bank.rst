@@ -209,8 +209,10 @@ ECC handling
   later drain over the new data.
 * Error injection for test (``cfg_i.inj_*``, the ERR_INJ register): while ``inj_bank`` names
   this bank and a field asks for one or two bits, the next tag write other than the
-  initialization walk inverts codeword bit 0 (and 1) of its lowest written way, and the next
-  data array write those of its lowest written column; addresses, enables and timing are
+  initialization walk inverts the valid bit (and the dirty bit) of the entry of its lowest
+  written way, and the next data array write data bit 0 (and 1) of its lowest written column
+  (the codewords are {check, data}, so these are codeword bits); addresses, enables and timing
+  are
   unchanged. ``axl_bank_arrays`` pulses ``inj_tag_done_o`` / ``inj_data_done_o`` the cycle
   after and injects nothing more until the field has been 0 (the register block clears it on
   the pulse), so one arming injects once.
@@ -264,7 +266,7 @@ second) and seeds 1 to 4 with 20,000 operations.
 ``dv/unit/bank/tb_axl_bank_ecc.sv`` (same file lists and presets) is a directed test of error
 injection and the ECC paths: it arms the injection fields as the register block does and checks
 that the initialization walk and another bank's arming inject nothing, that one arming injects
-once into codeword bit 0 (and 1) of the lowest written way or column, that a correctable data
+once into the lowest written way or column, that a correctable data
 error is corrected in the response, reported and corrected in place, that a correctable tag
 error is corrected and the access replayed, that an uncorrectable data error answers SLVERR
 until the whole line is rewritten, that an uncorrectable tag error answers SLVERR with the way

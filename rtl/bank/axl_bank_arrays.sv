@@ -7,8 +7,8 @@
 //            hit reads the line or writes word columns; a cycle the S3 operation leaves idle
 //            drains the lowest write merge buffer entry. The pseudo-LRU bits are read in S1 and
 //            updated by S3 hits and by fills that write their line. Error injection for test
-//            inverts codeword bits of the next tag write (lowest written way) and of the next
-//            data write (lowest written column) once per arming.
+//            inverts the valid (and dirty) bit of the next tag write (lowest written way) and
+//            data bit 0 (and 1) of the next data write (lowest written column) once per arming.
 // Latency  : tag codewords the cycle after the S0 read; data codewords the cycle after the S3
 //            read (in S4); writes take effect at the end of S3; an injection done pulse the
 //            cycle after the write that carried it.
@@ -94,8 +94,17 @@ module axl_bank_arrays
   logic [WayW-1:0]                      plru_upd_way;
   // error injection
   localparam int unsigned InjW = AXL_INJ_BITS_W;
-  localparam logic [InjW-1:0] InjOneBit = InjW'(1);  // field value: invert codeword bit 0
-  localparam logic [InjW-1:0] InjTwoBits = InjW'(2);  // field value: invert codeword bits 0 and 1
+  localparam logic [InjW-1:0] InjOneBit = InjW'(1);  // field value: invert one bit
+  localparam logic [InjW-1:0] InjTwoBits = InjW'(2);  // field value: invert two bits
+  // Tag codeword bits inverted: {valid, dirty} of the entry's line state (the codeword is
+  // {check, tag, state} with the state's last field lowest), so that a correction that fails
+  // shows as a lost line; data codeword bits inverted: data bits 0 (and 1) of the word.
+  localparam int unsigned TagInjLsb = AXL_STATE_W - InjW;
+  localparam axl_line_state_t StValid = '{valid: 1'b1, default: '0};
+  localparam axl_line_state_t StDirty = '{dirty: 1'b1, default: '0};
+  localparam logic [AXL_STATE_W-1:0] InjPair = {StValid | StDirty};
+  `AXL_ELAB_CHECK(g_chk_inj, InjPair[TagInjLsb+:InjW] == '1 && $countones(InjPair) == InjW,
+                  "axl_bank_arrays: tag injection expects valid and dirty as the top state bits")
   localparam logic [InjW-1:0] FlipOne = 2'b01;
   localparam logic [InjW-1:0] FlipTwo = 2'b11;
   logic [InjW-1:0]                      tag_flip;
@@ -194,9 +203,9 @@ module axl_bank_arrays
   // Error injection for test. Armed while this bank is selected, the field asks for one or two
   // bits and nothing was injected since the field was last 0 (the register clears the field a
   // few cycles after the done pulse, so one arming injects once). The next tag write other than
-  // the initialization walk inverts codeword bit 0 (and 1) of its lowest written way; the next
-  // data array write those of its lowest written column. Addresses, enables, data and timing of
-  // the writes are unchanged.
+  // the initialization walk inverts the valid bit (and the dirty bit) of the entry of its lowest
+  // written way; the next data array write inverts data bit 0 (and 1) of its lowest written
+  // column. Addresses, enables, data and timing of the writes are unchanged.
   // ---------------------------------------------------------------------------------------------
   assign tag_flip  = (inj_tag_bits_i == InjOneBit) ? FlipOne
                    : ((inj_tag_bits_i == InjTwoBits) ? FlipTwo : '0);
@@ -226,7 +235,8 @@ module axl_bank_arrays
     tag_wflip = '0;
     da_wflip  = '0;
     if (tag_inj) begin
-      tag_wflip[inj_way][InjW-1:0] = tag_flip;
+      // one bit: valid; two bits: valid and dirty
+      tag_wflip[inj_way][TagInjLsb+:InjW] = {tag_flip[0], tag_flip[1]};
     end
     if (data_inj) begin
       da_wflip[inj_col][InjW-1:0] = data_flip;

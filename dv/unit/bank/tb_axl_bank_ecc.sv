@@ -3,7 +3,7 @@
 // Function : arms the configuration's injection fields as the register block does (a field
 //            returns to 0 some cycles after the bank's done pulse) and checks, against the
 //            specification: no injection by the initialization walk or for another bank, one
-//            injection per arming, codeword bit 0 (and 1) of the lowest written way or column;
+//            injection per arming, into the lowest written way (valid, dirty bits) or column;
 //            a correctable data error corrected in the response, reported DATA_CE with its
 //            word and corrected in place (a second read reports nothing); a correctable tag
 //            error corrected and the access replayed (TAG_CE); an uncorrectable data error
