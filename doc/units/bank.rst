@@ -9,7 +9,10 @@ Interfaces chapter. Submodules (``rtl/bank``):
 ==========================  ====================================================================
 module                      function
 ==========================  ====================================================================
-``axl_bank_pkg``            package: operation kind and the operation record of S0 to S3
+``axl_bank_pkg``            package: operation kind and the operation record of S0 to S3 (the
+                            S2 decision record and the S3 to S4 record, whose widths follow the
+                            configuration, are declared in ``axl_bank`` and passed to
+                            ``axl_bank_s2`` and ``axl_bank_s3`` as type parameters)
 ``axl_bank_s0``             S0: input queue and credit return, age stamps, replay queue,
                             arbiter, operation record of the winner
 ``axl_bank_s0_arb``         S0 fixed-priority arbiter with slot checks and starvation guard
@@ -18,8 +21,13 @@ module                      function
                             drain)
 ``axl_tag_array``           1R1W tag RAM, all ways of a set in one word, a column per way
 ``axl_plru``                tree pseudo-LRU bits per set (flops), victim choice under a mask
-``axl_bank_tag_check``      S2: tag SECDED check, compare, victim, decision
+``axl_bank_s2``             S1 and S2 stage registers, hazards, resource counts, tag check,
+                            exclusive table, replay push, decision registered into S3
+``axl_bank_tag_check``      S2: tag SECDED check, compare, victim, decision (in ``axl_bank_s2``)
 ``axl_bank_hazard``         S2: set and line hazards, MSHR line table, eviction entry match
+                            (in ``axl_bank_s2``)
+``axl_bank_s3``             S3: FILL tag and line write, MSHR allocation record and free,
+                            response slots given back, S3 to S4 record and S4 registers
 ``axl_replay_q``            replay queue with age-ordered line match
 ``axl_data_array``          eight 72-bit single-port word columns, address {set, way}
 ``axl_bank_s4``             S4: correction, merge, write merge buffer, response queues, victim
@@ -29,14 +37,19 @@ module                      function
 ``axl_bank_rspq``           read data queue (line entries) and ack queue, with reservations
 ``axl_bank_init``           tag initialization walk after reset
 ``axl_bank_status``         valid line count, error events, prefetcher and counter events
-``axl_bank_excl``           exclusive access slot table (ports x 8 reservations)
+``axl_bank_excl``           exclusive access slot table (ports x 8 reservations, in
+                            ``axl_bank_s2``)
 ``axl_mshr_file``           MSHR file (its own chapter)
 ``axl_evict_buf``           eviction buffer (its own chapter)
 ==========================  ====================================================================
 
-``axl_bank`` itself holds the stage registers and records (S1 to S4), the S2 decision (hazard,
-tag check, exclusive table and resource counts), the S3 MSHR allocation record and the S3 to S4
-record, and the MSHR file, eviction buffer and status instances.
+``axl_bank`` itself holds the instances of its sub-units and their hookups (initialization
+walk, S0, ``axl_bank_s2``, which carries the operation from S1 into S3, the arrays,
+``axl_bank_s3``, S4, the MSHR file, the eviction buffer and the status), the prefetch pause
+compare, the tie-offs of the maintenance and scrub links, and the assertions on MSHR and
+eviction entry allocation. ``axl_bank_s2`` asserts that at most one valid way of a set
+holds the line of a demand or prefetch operation (the hit vector of the tag compare is one-hot
+or zero).
 
 Pipeline
 --------

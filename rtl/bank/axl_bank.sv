@@ -3,11 +3,12 @@
 //             eviction buffer, write merge buffer, replay queue and response queues.
 // Function : S0 (axl_bank_s0) arbitrates MSHR FWD/FILL, replays, merge buffer drains,
 //            maintenance, demand, prefetch and scrub and reserves the response slot; S1 reads
-//            the tags of all ways and the replacement state (axl_bank_arrays); S2 checks and
-//            compares the tags, finds hazards and resources and decides (the serialization
-//            point); S3 accesses the data array, writes tag state, allocates MSHRs, reads dirty
-//            victims; S4 (axl_bank_s4) corrects the data, forwards merge buffer words and writes
-//            the response, victim and merge queues.
+//            the tags of all ways and the replacement state (axl_bank_arrays); S2 (axl_bank_s2)
+//            checks and compares the tags, finds hazards and resources and decides (the
+//            serialization point); S3 accesses the data array and writes tag state
+//            (axl_bank_arrays), allocates and frees MSHRs (axl_bank_s3); S4 (axl_bank_s4)
+//            corrects the data, forwards merge buffer words and writes the response, victim and
+//            merge queues.
 // Latency  : demand request registered into the input queue; S0 the next cycle; response queue
 //            written five edges after the input queue; an unloaded read hit is presented on
 //            rdata_valid_o six cycles after req_valid_i.
@@ -103,15 +104,14 @@ module axl_bank
   localparam int unsigned AckDepth = 8;  // ack queue
   localparam int unsigned WmbDepth = 4;  // write merge buffer entries
   localparam int unsigned WmbCntW = $clog2(WmbDepth + 1);
-  localparam int unsigned BeatShift = $clog2(Cfg.mem_data_w / 8);
-  localparam int unsigned AgeW = AXL_BANK_AGE_W;  // age stamp of demand requests
 
   `AXL_ELAB_CHECK(g_chk_cfg, axl_cfg_legal(Cfg), "axl_bank: illegal configuration")
   `AXL_ELAB_CHECK(g_chk_bank, BankIdx < Cfg.num_banks, "axl_bank: BankIdx out of range")
   `AXL_ELAB_CHECK(g_chk_sets, SetBits == SetW, "axl_bank: sets per bank below two")
 
   // ---------------------------------------------------------------------------------------------
-  // Pipeline records (the operation record axl_bank_op_t is in axl_bank_pkg)
+  // Pipeline records whose widths follow the configuration, passed to axl_bank_s2 and
+  // axl_bank_s3 as type parameters
   // ---------------------------------------------------------------------------------------------
   // S2 decision, registered into S3 (fields as in axl_bank_tag_check)
   typedef struct packed {
@@ -175,6 +175,7 @@ module axl_bank
   // ---------------------------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------------------------
+
   // initialization
   logic                       init_we;
   logic [SetW-1:0]            init_set;
@@ -191,30 +192,11 @@ module axl_bank
   axl_wline_t                 s0_wline;
   // S1, S2
   axl_bank_op_t               s1_op_q;
-  axl_wline_t                 s1_wline_q;
   axl_bank_op_t               s2_op_q;
   axl_wline_t                 s2_wline_q;
   logic [Ways-1:0][CwW-1:0]   tag_rcode;
-  logic [Ways-1:0][CwW-1:0]   s2_tag_q;
   logic [Ways-1:0]            allowed;
   logic [WayW-1:0]            plru_victim;
-  logic [SetW-1:0]            s2_set;
-  dec_t                       s2_dec;
-  logic [AgeW-1:0]            s1_age_diff;
-  logic                       s1_older_replay;
-  logic                       set_hazard;
-  logic                       line_hazard;
-  logic                       mshr_match;
-  logic                       wb_match;
-  logic                       wb_issued;
-  logic [AXL_WB_IDX_W-1:0]    wb_idx;
-  logic                       mshr_ok;
-  logic                       excl_ok;
-  logic                       excl_fail;
-  logic                       s2_done;
-  logic                       pf_mshr_ok;
-  logic                       wb_ok;
-  logic                       wmb_ok;
   // S3
   axl_bank_op_t               s3_op_q;
   axl_wline_t                 s3_wline_q;
@@ -224,25 +206,20 @@ module axl_bank
   logic [SetW-1:0]            s3_tset;
   logic                       s3_tag_op;    // demand or prefetch with a decision
   logic                       s3_alloc;
-  logic                       fill_ok;
   logic                       fill_tag_wr;  // FILL of an allocating entry writes its tag
   logic                       fill_data_wr; // and, without a downstream error, its line
   logic [SetW-1:0]            fill_set;
-  logic [TagW-1:0]            fill_tag;
-  axl_line_state_t            fill_st;
-  logic                       s3_rd_push;
-  logic                       s3_ack_push;
-  s4_t                        s3_to_s4;
+  logic [WayW-1:0]            fill_way;
+  logic [EntW-1:0]            fill_wentry;
+  logic                       fill_err;
+  logic                       rd_give;
+  logic                       ack_give;
   logic [AXL_WORDS-1:0][AXL_CW_W-1:0] da_rcode;
-  // S4, S5
+  // S4
   s4_t                        s4_q;
   logic                       s4_valid_q;
   axl_wline_t                 s4_wline_q;
   logic [AXL_HALF_W-1:0]      s4_fwd_data_q;
-  logic                       s4_tagw_q;
-  logic [SetW-1:0]            s4_tset_q;
-  logic                       s5_tagw_q;
-  logic [SetW-1:0]            s5_tset_q;
   logic                       s4_data_ue;
   logic                       s4_data_ce;
   logic [AXL_WORD_IDX_W-1:0]  s4_err_word;
@@ -349,198 +326,79 @@ module axl_bank
   assign scrub_ready_o = 1'b0;
 
   // ---------------------------------------------------------------------------------------------
-  // S1: tag read of all ways, replacement state (in axl_bank_arrays)
+  // S1 and S2: stage registers, hazards, resources, tag check and decision; S3 registers
   // ---------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin : s1_ctrl
-    if (!rst_ni) begin
-      s1_op_q <= '0;
-      s2_op_q <= '0;
-    end else begin
-      s1_op_q <= s0_op;
-      s2_op_q <= s1_op_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : s12_data
-    if (s0_op.kind == AXL_BANK_OP_REQ) begin
-      s1_wline_q <= s0_wline;
-    end
-    if (s1_op_q.kind == AXL_BANK_OP_REQ) begin
-      s2_wline_q <= s1_wline_q;
-    end
-    if ((s1_op_q.kind == AXL_BANK_OP_REQ) || (s1_op_q.kind == AXL_BANK_OP_PF)) begin
-      s2_tag_q <= tag_rcode;
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // S2: check, compare, hazards, decision
-  // ---------------------------------------------------------------------------------------------
-  assign s2_set = set_of(s2_op_q.req.la);
-
-  // A replayed operation in S1 holds back the S2 operation only if it is the older one.
-  assign s1_age_diff     = s2_op_q.age - s1_op_q.age;
-  assign s1_older_replay = (s1_op_q.kind == AXL_BANK_OP_REQ) && s1_op_q.replayed
-                        && (s1_age_diff != '0) && !s1_age_diff[AgeW-1];
-
-  axl_bank_hazard #(
-    .NumMshr(Cfg.num_mshr),
-    .NumWb  (Cfg.num_wb),
-    .SetW   (SetW)
-  ) u_hazard (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .s2_la_i      (s2_op_q.req.la),
-    .s2_set_i     (s2_set),
-    .s3_tagw_i    (s3_tagw),
-    .s3_set_i     (s3_tset),
-    .s4_tagw_i    (s4_tagw_q),
-    .s4_set_i     (s4_tset_q),
-    .s5_tagw_i    (s5_tagw_q),
-    .s5_set_i     (s5_tset_q),
-    .s3_bufw_i    (s3_tag_op && (s3_dec_q.wmb_ins || s3_dec_q.wb_write)),
-    .s3_la_i      (s3_op_q.req.la),
-    .s4_bufw_i    (s4_valid_q && (s4_q.wmb_ins || s4_q.wb_write)),
-    .s4_la_i      (s4_q.req.la),
-    .rq_match_i   (rq_match),
-    .s1_replay_i  (s1_older_replay),
-    .s1_la_i      (s1_op_q.req.la),
-    .alloc_i      (s3_alloc),
-    .alloc_la_i   (s3_op_q.req.la),
-    .alloc_idx_i  (alloc_idx),
-    .free_i       (mshr_free),
-    .free_idx_i   (s3_op_q.mshr),
-    .wb_valid_i   (wb_valid),
-    .wb_la_i      (wb_la),
-    .wb_issued_i  (wb_issued_vec),
-    .set_hazard_o (set_hazard),
-    .line_hazard_o(line_hazard),
-    .mshr_match_o (mshr_match),
-    .wb_match_o   (wb_match),
-    .wb_issued_o  (wb_issued),
-    .wb_idx_o     (wb_idx)
+  axl_bank_s2 #(
+    .Cfg     (Cfg),
+    .WmbDepth(WmbDepth),
+    .dec_t   (dec_t),
+    .s4_t    (s4_t)
+  ) u_s2 (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .cfg_i          (cfg_i),
+    .s0_op_i        (s0_op),
+    .s0_wline_i     (s0_wline),
+    .s1_op_o        (s1_op_q),
+    .s2_op_o        (s2_op_q),
+    .s2_wline_o     (s2_wline_q),
+    .tag_rcode_i    (tag_rcode),
+    .allowed_o      (allowed),
+    .plru_victim_i  (plru_victim),
+    .rq_push_o      (rq_push),
+    .rq_match_i     (rq_match),
+    .s3_tagw_i      (s3_tagw),
+    .s3_tset_i      (s3_tset),
+    .s4_valid_i     (s4_valid_q),
+    .s4_i           (s4_q),
+    .mshr_free_cnt_i(mshr_free_cnt),
+    .alloc_idx_i    (alloc_idx),
+    .wb_free_cnt_i  (wb_free_cnt),
+    .wb_valid_i     (wb_valid),
+    .wb_la_i        (wb_la),
+    .wb_issued_i    (wb_issued_vec),
+    .wmb_free_i     (wmb_free),
+    .s3_op_o        (s3_op_q),
+    .s3_wline_o     (s3_wline_q),
+    .s3_dec_o       (s3_dec_q)
   );
 
-  // Resources left after the allocations of the older operations in S3 and S4.
-  assign mshr_ok    = int'(mshr_free_cnt) > int'(s3_alloc);
-  assign pf_mshr_ok = (int'(mshr_free_cnt) - int'(s3_alloc)) > int'(cfg_i.pf_mshr_reserve);
-  assign wb_ok      = (int'(wb_free_cnt)
-                       - int'(s3_tag_op && (s3_dec_q.evict || s3_dec_q.wb_write))
-                       - int'(s4_valid_q && (s4_q.evict || s4_q.wb_write))) >= 1;
-  assign wmb_ok     = (int'(wmb_free) - int'(s3_tag_op && s3_dec_q.wmb_ins)
-                       - int'(s4_valid_q && s4_q.wmb_ins)) >= 1;
-
-  axl_bank_tag_check #(
-    .Cfg(Cfg)
-  ) u_check (
-    .cfg_i            (cfg_i),
-    .op_req_i         (s2_op_q.kind == AXL_BANK_OP_REQ),
-    .op_pf_i          (s2_op_q.kind == AXL_BANK_OP_PF),
-    .req_i            (s2_op_q.req),
-    .wmask_i          ((s2_op_q.req.op == AXL_OP_WRITE) ? s2_wline_q.mask : '0),
-    .tag_cw_i         (s2_tag_q),
-    .allowed_o        (allowed),
-    .plru_victim_i    (plru_victim),
-    .set_hazard_i     (set_hazard),
-    .line_hazard_i    (line_hazard),
-    .wb_match_i       (wb_match),
-    .wb_issued_i      (wb_issued),
-    .excl_ok_i        (excl_ok),
-    .mshr_ok_i        (mshr_ok),
-    .pf_mshr_ok_i     (pf_mshr_ok),
-    .wb_ok_i          (wb_ok),
-    .wmb_ok_i         (wmb_ok),
-    .replay_o         (s2_dec.replay),
-    .excl_fail_o      (excl_fail),
-    .way_o            (s2_dec.way),
-    .data_rd_o        (s2_dec.data_rd),
-    .data_wr_o        (s2_dec.data_wr),
-    .data_wword_o     (s2_dec.wword),
-    .tag_we_o         (s2_dec.tag_we),
-    .tag_wentry_o     (s2_dec.tag_wentry),
-    .alloc_o          (s2_dec.alloc),
-    .alloc_allocate_o (s2_dec.allocate),
-    .alloc_full_line_o(s2_dec.full_line),
-    .alloc_tgt_o      (s2_dec.tgt),
-    .evict_o          (s2_dec.evict),
-    .victim_tag_o     (s2_dec.victim_tag),
-    .wmb_inv_o        (s2_dec.wmb_inv),
-    .wb_write_o       (s2_dec.wb_write),
-    .wb_merge_o       (s2_dec.wb_merge),
-    .wmb_ins_o        (s2_dec.wmb_ins),
-    .rsp_rd_o         (s2_dec.rsp_rd),
-    .rsp_ack_o        (s2_dec.rsp_ack),
-    .resp_o           (s2_dec.resp),
-    .plru_upd_o       (s2_dec.plru_upd),
-    .valid_dec_o      (s2_dec.valid_dec),
-    .tag_ue_o         (s2_dec.tag_ue),
-    .tag_ce_o         (s2_dec.tag_ce),
-    .err_way_o        (s2_dec.err_way),
-    .err_synd_o       (s2_dec.err_synd),
-    .evt_hit_o        (s2_dec.evt_hit),
-    .evt_miss_o       (s2_dec.evt_miss),
-    .evt_pf_hit_o     (s2_dec.evt_pf_hit)
-  );
-  assign s2_dec.wb_idx = wb_idx;
-
-  assign rq_push = (s2_op_q.kind == AXL_BANK_OP_REQ) && s2_dec.replay;
-
-  // Exclusive reservations, updated by the demand operation performed in S2.
-  assign s2_done = (s2_op_q.kind == AXL_BANK_OP_REQ) && !s2_dec.replay;
-
-  axl_bank_excl #(
-    .NumPorts(Cfg.num_ports)
-  ) u_excl (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .port_i(s2_op_q.req.port),
-    .slot_i(s2_op_q.req.excl_slot),
-    .la_i  (s2_op_q.req.la),
-    .ok_o  (excl_ok),
-    .set_i (s2_done && (s2_op_q.req.op == AXL_OP_READ) && s2_op_q.req.excl),
-    .clr_i (s2_done && (s2_op_q.req.op == AXL_OP_WRITE) && !excl_fail)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : s3_ctrl
-    if (!rst_ni) begin
-      s3_op_q  <= '0;
-      s3_dec_q <= '0;
-    end else begin
-      s3_op_q  <= s2_op_q;
-      s3_dec_q <= s2_dec;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : s3_data
-    if (s2_op_q.kind == AXL_BANK_OP_REQ) begin
-      s3_wline_q <= s2_wline_q;
-    end
-  end
-
   // ---------------------------------------------------------------------------------------------
-  // S3: MSHR file read port, tag writes, data array access, MSHR allocation and free
+  // S3: FILL write, MSHR allocation and free, response slots given back, S4 record
   // ---------------------------------------------------------------------------------------------
-  assign s3_set    = set_of(s3_op_q.req.la);
-  assign s3_tag_op = (s3_op_q.kind == AXL_BANK_OP_REQ) || (s3_op_q.kind == AXL_BANK_OP_PF);
-  assign s3_alloc  = s3_tag_op && s3_dec_q.alloc;
-  assign mshr_free = (s3_op_q.kind == AXL_BANK_OP_FILL);
-
-  // FILL: line, victim way and state come from the MSHR entry.
-  assign fill_ok      = !axl_resp_is_err(mrd_resp);
-  assign fill_set     = set_of(mrd_entry.la);
-  assign fill_tag     = mrd_entry.la[BankBits+SetBits +: TagW];
-  assign fill_tag_wr  = (s3_op_q.kind == AXL_BANK_OP_FILL) && mrd_entry.allocate;
-  assign fill_data_wr = fill_tag_wr && fill_ok;
-
-  always_comb begin : fill_state
-    fill_st              = '0;
-    fill_st.part         = mrd_entry.part;
-    if (fill_ok) begin
-      fill_st.valid      = 1'b1;
-      fill_st.dirty      = (mrd_entry.tgt.kind == AXL_TGT_WRITE) || (|mrd_merged);
-      fill_st.prefetched = mrd_entry.prefetch;
-    end
-  end
+  axl_bank_s3 #(
+    .Cfg  (Cfg),
+    .dec_t(dec_t),
+    .s4_t (s4_t)
+  ) u_s3 (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .s3_op_i       (s3_op_q),
+    .s3_wline_i    (s3_wline_q),
+    .s3_dec_i      (s3_dec_q),
+    .s3_tag_op_o   (s3_tag_op),
+    .s3_set_o      (s3_set),
+    .mrd_entry_i   (mrd_entry),
+    .mrd_data_i    (mrd_data),
+    .mrd_merged_i  (mrd_merged),
+    .mrd_resp_i    (mrd_resp),
+    .fill_tag_wr_o (fill_tag_wr),
+    .fill_data_wr_o(fill_data_wr),
+    .fill_set_o    (fill_set),
+    .fill_way_o    (fill_way),
+    .fill_wentry_o (fill_wentry),
+    .fill_err_o    (fill_err),
+    .alloc_valid_o (s3_alloc),
+    .alloc_o       (alloc),
+    .alloc_wline_o (alloc_wline),
+    .free_valid_o  (mshr_free),
+    .rd_give_o     (rd_give),
+    .ack_give_o    (ack_give),
+    .s4_valid_o    (s4_valid_q),
+    .s4_o          (s4_q),
+    .s4_wline_o    (s4_wline_q),
+    .s4_fwd_data_o (s4_fwd_data_q)
+  );
 
   // Tag array (read in S0 and S1), data array and replacement state with their S3 ports.
   axl_bank_arrays #(
@@ -570,8 +428,8 @@ module axl_bank
     .fill_tag_wr_i  (fill_tag_wr),
     .fill_data_wr_i (fill_data_wr),
     .fill_set_i     (fill_set),
-    .fill_way_i     (mrd_entry.way[WayW-1:0]),
-    .fill_wentry_i  ({fill_tag, fill_st}),
+    .fill_way_i     (fill_way),
+    .fill_wentry_i  (fill_wentry),
     .fill_data_i    (mrd_data),
     .drain_valid_i  (wmb_drain_valid),
     .drain_key_i    (wmb_drain_key),
@@ -588,90 +446,6 @@ module axl_bank
     .inj_data_done_o(inj_data_done_o)
   );
 
-  // MSHR allocation record of a miss.
-  always_comb begin : mshr_alloc
-    alloc               = '0;
-    alloc.la            = s3_op_q.req.la;
-    alloc.way           = AXL_WAY_IDX_W'(s3_dec_q.way);
-    alloc.allocate      = s3_dec_q.allocate;
-    alloc.part          = s3_op_q.req.part;
-    alloc.prefetch      = (s3_op_q.kind == AXL_BANK_OP_PF);
-    alloc.full_line     = s3_dec_q.full_line;
-    alloc.crit_beat     = AXL_BEAT_IDX_W'(s3_op_q.req.offset >> BeatShift);
-    alloc.tgt.kind      = s3_dec_q.tgt;
-    alloc.tgt.port      = s3_op_q.req.port;
-    alloc.tgt.rob_slot  = s3_op_q.req.rob_slot;
-    alloc.tgt.wtrk      = s3_op_q.req.wtrk;
-    alloc.tgt.half      = s3_op_q.req.offset[AXL_OFFSET_W-1];
-    alloc_wline.data    = s3_wline_q.data;
-    alloc_wline.mask    = (s3_dec_q.tgt == AXL_TGT_WRITE) ? s3_wline_q.mask : '0;
-  end
-
-  // Responses pushed by S4, and reserved slots given back here when there are none.
-  assign s3_rd_push  = (s3_tag_op && s3_dec_q.rsp_rd) || (s3_op_q.kind == AXL_BANK_OP_FWD);
-  assign s3_ack_push = (s3_tag_op && s3_dec_q.rsp_ack)
-                    || ((s3_op_q.kind == AXL_BANK_OP_FILL)
-                        && (mrd_entry.tgt.kind == AXL_TGT_WRITE));
-
-  always_comb begin : s3_record
-    s3_to_s4            = '0;
-    s3_to_s4.kind       = s3_op_q.kind;
-    s3_to_s4.req        = s3_op_q.req;
-    s3_to_s4.set        = s3_set;
-    s3_to_s4.way        = s3_dec_q.way;
-    s3_to_s4.data_rd    = s3_tag_op && s3_dec_q.data_rd;
-    s3_to_s4.read_hit   = s3_tag_op && s3_dec_q.rsp_rd && s3_dec_q.data_rd
-                       && (s3_op_q.req.op == AXL_OP_READ);
-    s3_to_s4.rsp_rd     = s3_rd_push;
-    s3_to_s4.rsp_both   = (s3_op_q.kind != AXL_BANK_OP_FWD);
-    s3_to_s4.rsp_half   = (s3_op_q.kind == AXL_BANK_OP_FWD) ? s3_op_q.half
-                                                            : s3_op_q.req.offset[AXL_OFFSET_W-1];
-    s3_to_s4.rsp_ack    = s3_ack_push;
-    s3_to_s4.resp       = s3_dec_q.resp;
-    s3_to_s4.port       = s3_op_q.req.port;
-    s3_to_s4.rob_slot   = s3_op_q.req.rob_slot;
-    s3_to_s4.wtrk       = s3_op_q.req.wtrk;
-    s3_to_s4.evict      = s3_tag_op && s3_dec_q.evict;
-    s3_to_s4.victim_tag = s3_dec_q.victim_tag;
-    s3_to_s4.wmb_inv    = s3_tag_op && s3_dec_q.wmb_inv;
-    s3_to_s4.wb_write   = s3_tag_op && s3_dec_q.wb_write;
-    s3_to_s4.wb_merge   = s3_dec_q.wb_merge;
-    s3_to_s4.wb_idx     = s3_dec_q.wb_idx;
-    s3_to_s4.wmb_ins    = s3_tag_op && s3_dec_q.wmb_ins;
-    if ((s3_op_q.kind == AXL_BANK_OP_FWD) || (s3_op_q.kind == AXL_BANK_OP_FILL)) begin
-      s3_to_s4.resp     = mrd_resp;
-      s3_to_s4.port     = mrd_entry.tgt.port;
-      s3_to_s4.rob_slot = mrd_entry.tgt.rob_slot;
-      s3_to_s4.wtrk     = mrd_entry.tgt.wtrk;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : s4_ctrl
-    if (!rst_ni) begin
-      s4_valid_q <= 1'b0;
-      s4_q       <= '0;
-      s4_tagw_q  <= 1'b0;
-      s4_tset_q  <= '0;
-      s5_tagw_q  <= 1'b0;
-      s5_tset_q  <= '0;
-    end else begin
-      s4_valid_q <= (s3_op_q.kind != AXL_BANK_OP_NONE);
-      s4_q       <= s3_to_s4;
-      s4_tagw_q  <= s3_tagw;
-      s4_tset_q  <= s3_tset;
-      s5_tagw_q  <= s4_tagw_q;
-      s5_tset_q  <= s4_tset_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : s4_data
-    if (s3_op_q.kind == AXL_BANK_OP_REQ) begin
-      s4_wline_q <= s3_wline_q;
-    end
-    if (s3_op_q.kind == AXL_BANK_OP_FWD) begin
-      s4_fwd_data_q <= mrd_data[AXL_HALF_W*s3_op_q.half+:AXL_HALF_W];
-    end
-  end
 
   // ---------------------------------------------------------------------------------------------
   // S4: correction, merge buffer forwarding, responses, victims, merge buffer inserts
@@ -724,10 +498,10 @@ module axl_bank
     .wmb_free_o     (wmb_free),
     .wmb_full_o     (wmb_full),
     .rd_take_i      (s0_op.rd_resv),
-    .rd_give_i      (s3_op_q.rd_resv && !s3_rd_push),
+    .rd_give_i      (rd_give),
     .rd_slot_o      (rd_slot),
     .ack_take_i     (s0_op.ack_resv),
-    .ack_give_i     (s3_op_q.ack_resv && !s3_ack_push),
+    .ack_give_i     (ack_give),
     .ack_slot_o     (ack_slot),
     .rdata_valid_o  (rdata_valid_o),
     .rdata_o        (rdata_o),
@@ -846,7 +620,7 @@ module axl_bank
     .data_synd_i    (s4_err_synd),
     .wb_err_i       (wb_err_valid),
     .wb_err_la_i    (wb_err_la),
-    .fill_err_i     (mshr_free && !fill_ok),
+    .fill_err_i     (fill_err),
     .fill_err_la_i  (mrd_entry.la),
     .err_valid_o    (err_valid_o),
     .err_o          (err_o),
@@ -866,10 +640,9 @@ module axl_bank
   // Maintenance and scrub operations are not served yet (their ready outputs stay low).
   logic unused_inputs;
   assign unused_inputs = ^{mnt_valid_i, mnt_op_i, scrub_valid_i, scrub_i, gnt_mnt, gnt_scrub};
-  // Record fields that a later stage carries but does not read.
+  // Record fields that a later stage carries, or that this level passes on, but does not read.
   logic unused_fields;
-  assign unused_fields = ^{mshr_match, s3_op_q.replayed, s3_op_q.age, s3_dec_q.replay, s4_q.kind,
-                           mrd_entry.crit_beat, mrd_entry.full_line};
+  assign unused_fields = ^{s1_op_q, s2_op_q, s4_q.kind, mrd_entry.crit_beat, mrd_entry.full_line};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -877,8 +650,6 @@ module axl_bank
   `AXL_ASSERT(a_mshr_alloc_free, s3_alloc |-> mshr_free_cnt != '0, clk_i, rst_ni)
   `AXL_ASSERT(a_wb_alloc_free, wb_wr && !wb_wr_merge |-> wb_free_cnt != '0, clk_i, rst_ni)
   `AXL_ASSERT(a_tag_write_after_init, s3_tagw |-> init_done, clk_i, rst_ni)
-  `AXL_ASSERT(a_rd_push_reserved, s3_rd_push |-> s3_op_q.rd_resv, clk_i, rst_ni)
-  `AXL_ASSERT(a_ack_push_reserved, s3_ack_push |-> s3_op_q.ack_resv, clk_i, rst_ni)
   `AXL_ASSERT(a_fill_frees_used,
               mshr_free |-> mshr_free_cnt != (AXL_MSHR_IDX_W + 1)'(Cfg.num_mshr), clk_i, rst_ni)
   `AXL_ASSERT(a_mshr_op_stable, mop_valid && !gnt_mshr |=> mop_valid, clk_i, rst_ni)

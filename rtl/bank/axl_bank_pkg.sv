@@ -1,7 +1,9 @@
 // -----------------------------------------------------------------------------------------------
 // axl_bank_pkg -- definitions shared by the modules of the bank pipeline.
 // Function : the kind of an operation in the pipeline and the operation record that travels
-//            from S0 to S3 with it. Both are the same in every configuration.
+//            from S0 to S3 with it (the same in every configuration). The S2 decision record
+//            and the S3 to S4 record follow the configuration: axl_bank declares them and
+//            passes them to axl_bank_s2 and axl_bank_s3 as type parameters.
 // Latency  : none (definitions only).
 // Handshake: none.
 // -----------------------------------------------------------------------------------------------

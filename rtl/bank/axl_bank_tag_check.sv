@@ -32,6 +32,7 @@ module axl_bank_tag_check
   input  logic [AXL_LINE_BYTES-1:0]   wmask_i,
   // tag entries of the set (registered at the end of S1)
   input  logic [Ways-1:0][CwW-1:0]    tag_cw_i,
+  output logic [Ways-1:0]             hit_vec_o,     // ways that hold the line (for checks)
   // pseudo-LRU victim over allowed_o
   output logic [Ways-1:0]             allowed_o,
   input  logic [WayW-1:0]             plru_victim_i,
@@ -195,6 +196,8 @@ module axl_bank_tag_check
     .vec_i  (ue_valid),
     .count_o(ue_valid_cnt)
   );
+
+  assign hit_vec_o = hit_vec;
 
   assign victim   = free_any ? free_way : plru_victim_i;
   assign hit_st   = st[hit_way];

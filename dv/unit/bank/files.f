@@ -28,6 +28,8 @@ rtl/bank/axl_bank_status.sv
 rtl/bank/axl_bank_excl.sv
 rtl/bank/axl_bank_pkg.sv
 rtl/bank/axl_bank_s0.sv
+rtl/bank/axl_bank_s2.sv
+rtl/bank/axl_bank_s3.sv
 rtl/bank/axl_bank_arrays.sv
 rtl/bank/axl_bank_s4.sv
 rtl/bank/axl_bank.sv

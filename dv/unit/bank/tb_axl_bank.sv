@@ -521,12 +521,12 @@ module tb_axl_bank;
         dut.s2_op_q.kind,
         dut.s2_op_q.req.op,
         dut.s2_op_q.req.la,
-        dut.s2_dec.replay,
-        dut.set_hazard,
-        dut.line_hazard,
-        dut.s2_dec.evt_hit,
-        dut.s2_dec.alloc,
-        dut.s2_dec.wb_write
+        dut.u_s2.s2_dec.replay,
+        dut.u_s2.set_hazard,
+        dut.u_s2.line_hazard,
+        dut.u_s2.s2_dec.evt_hit,
+        dut.u_s2.s2_dec.alloc,
+        dut.u_s2.s2_dec.wb_write
       );
   always @(posedge clk)
     if ($test$plusargs("trace") && rst_n) begin

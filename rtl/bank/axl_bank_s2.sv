@@ -1,0 +1,337 @@
+// -----------------------------------------------------------------------------------------------
+// axl_bank_s2 -- stage S2 of the bank pipeline: hazards, resources and the decision.
+// Function : carries the operation from S0 through S1 into S2 with its write data and the tag
+//            entries read in S1; finds the hazards of the S2 operation (axl_bank_hazard) and the
+//            MSHRs, eviction entries and merge buffer entries left after the older operations
+//            in S3 and S4; checks and compares the tags and decides (axl_bank_tag_check); keeps
+//            the exclusive reservations (axl_bank_excl); pushes a replaying demand operation to
+//            the replay queue; registers the operation and its decision into S3. This is the
+//            bank's serialization point.
+// Latency  : S1 and S2 operation records registered at the edges after S0 and S1; the decision
+//            is combinational in S2 and registered into S3 at the next edge (s3_op_o, s3_dec_o).
+//            The tag writes of S3 are delayed here by one and two cycles for the set hazard.
+// Handshake: none; the replay push (rq_push_o, payload s2_op_o and s2_wline_o) is taken by S0,
+//            which keeps room for every demand operation in S1 and S2.
+// -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
+module axl_bank_s2
+  import axl_pkg::*;
+  import axl_bank_pkg::*;
+#(
+  parameter axl_cfg_t    Cfg      = AXL_CFG_GATEWAY,
+  parameter int unsigned WmbDepth = 4,  // write merge buffer entries
+  // S2 decision and S3 to S4 records, declared by axl_bank (widths follow Cfg)
+  parameter type          dec_t = logic,
+  parameter type          s4_t  = logic,
+  // derived
+  localparam int unsigned Ways    = Cfg.num_ways,
+  localparam int unsigned TagW    = axl_tag_bits(Cfg),
+  localparam int unsigned EntW    = TagW + AXL_STATE_W,
+  localparam int unsigned CwW     = EntW + axl_secded_check_w(EntW),
+  localparam int unsigned WayW    = axl_w(Ways),
+  localparam int unsigned SetW    = axl_w(Cfg.sets_per_bank),
+  localparam int unsigned WmbCntW = $clog2(WmbDepth + 1)
+) (
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+  input  axl_reg_cfg_t                        cfg_i,
+  // operation granted by S0 (enters S1)
+  input  axl_bank_op_t                        s0_op_i,
+  input  axl_wline_t                          s0_wline_i,
+  // operations in S1 and S2 (S0 replay room, tag array and PLRU reads)
+  output axl_bank_op_t                        s1_op_o,
+  output axl_bank_op_t                        s2_op_o,
+  output axl_wline_t                          s2_wline_o,
+  // tag entries of the set read in S1, and the pseudo-LRU victim over allowed_o
+  input  logic [Ways-1:0][CwW-1:0]            tag_rcode_i,
+  output logic [Ways-1:0]                     allowed_o,
+  input  logic [WayW-1:0]                     plru_victim_i,
+  // replay queue: push of the S2 operation, and its line match against older replays
+  output logic                                rq_push_o,
+  input  logic                                rq_match_i,
+  // tag write of the operation in S3 (from the arrays)
+  input  logic                                s3_tagw_i,
+  input  logic [SetW-1:0]                     s3_tset_i,
+  // older operation in S4: buffer writes of a line and entries it takes
+  input  logic                                s4_valid_i,
+  input  s4_t             s4_i,
+  // MSHR file: free entries and the index of the allocation in S3
+  input  logic [AXL_MSHR_IDX_W:0]             mshr_free_cnt_i,
+  input  logic [AXL_MSHR_IDX_W-1:0]           alloc_idx_i,
+  // eviction buffer: free entries and entry state
+  input  logic [AXL_WB_IDX_W:0]               wb_free_cnt_i,
+  input  logic [AXL_MAX_WB-1:0]               wb_valid_i,
+  input  logic [AXL_MAX_WB-1:0][AXL_LA_W-1:0] wb_la_i,
+  input  logic [AXL_MAX_WB-1:0]               wb_issued_i,
+  // write merge buffer: free entries
+  input  logic [WmbCntW-1:0]                  wmb_free_i,
+  // operation and decision in S3
+  output axl_bank_op_t                        s3_op_o,
+  output axl_wline_t                          s3_wline_o,
+  output dec_t            s3_dec_o
+);
+
+  localparam int unsigned BankBits = axl_bank_bits(Cfg);
+  localparam int unsigned AgeW = AXL_BANK_AGE_W;  // age stamp of demand requests
+
+  `AXL_ELAB_CHECK(g_chk_cfg, axl_cfg_legal(Cfg), "axl_bank_s2: illegal configuration")
+  `AXL_ELAB_CHECK(g_chk_types, ($bits(dec_t) > 1) && ($bits(s4_t) > 1),
+                  "axl_bank_s2: the record type parameters must be given")
+  `AXL_ELAB_CHECK(g_chk_wmb, WmbDepth >= 1, "axl_bank_s2: merge buffer depth out of range")
+
+
+  axl_bank_op_t             s1_op_q;
+  axl_wline_t               s1_wline_q;
+  axl_bank_op_t             s2_op_q;
+  axl_wline_t               s2_wline_q;
+  logic [Ways-1:0][CwW-1:0] s2_tag_q;
+  axl_bank_op_t             s3_op_q;
+  axl_wline_t               s3_wline_q;
+  dec_t                     s3_dec_q;
+  logic                     s4_tagw_q;
+  logic [SetW-1:0]          s4_tset_q;
+  logic                     s5_tagw_q;
+  logic [SetW-1:0]          s5_tset_q;
+  logic [SetW-1:0]          s2_set;
+  dec_t                     s2_dec;
+  logic [Ways-1:0]          hit_vec;
+  logic [AgeW-1:0]          s1_age_diff;
+  logic                     s1_older_replay;
+  logic                     set_hazard;
+  logic                     line_hazard;
+  logic                     mshr_match;
+  logic                     wb_match;
+  logic                     wb_issued;
+  logic [AXL_WB_IDX_W-1:0]  wb_idx;
+  logic                     mshr_ok;
+  logic                     pf_mshr_ok;
+  logic                     wb_ok;
+  logic                     wmb_ok;
+  logic                     excl_ok;
+  logic                     excl_fail;
+  logic                     s2_done;
+  logic                     s3_tag_op;    // demand or prefetch with a decision
+  logic                     s3_alloc;
+  logic                     s3_free;      // FILL frees its MSHR
+
+  // ---------------------------------------------------------------------------------------------
+  // S1 and S2 stage registers
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : s1_ctrl
+    if (!rst_ni) begin
+      s1_op_q <= '0;
+      s2_op_q <= '0;
+    end else begin
+      s1_op_q <= s0_op_i;
+      s2_op_q <= s1_op_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : s12_data
+    if (s0_op_i.kind == AXL_BANK_OP_REQ) begin
+      s1_wline_q <= s0_wline_i;
+    end
+    if (s1_op_q.kind == AXL_BANK_OP_REQ) begin
+      s2_wline_q <= s1_wline_q;
+    end
+    if ((s1_op_q.kind == AXL_BANK_OP_REQ) || (s1_op_q.kind == AXL_BANK_OP_PF)) begin
+      s2_tag_q <= tag_rcode_i;
+    end
+  end
+
+  assign s1_op_o    = s1_op_q;
+  assign s2_op_o    = s2_op_q;
+  assign s2_wline_o = s2_wline_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Hazards
+  // ---------------------------------------------------------------------------------------------
+  assign s2_set = s2_op_q.req.la[BankBits+:SetW];
+
+  // The older operations in S3 that a hazard or a resource count looks at.
+  assign s3_tag_op = (s3_op_q.kind == AXL_BANK_OP_REQ) || (s3_op_q.kind == AXL_BANK_OP_PF);
+  assign s3_alloc  = s3_tag_op && s3_dec_q.alloc;
+  assign s3_free   = (s3_op_q.kind == AXL_BANK_OP_FILL);
+
+  // Tag writes one and two cycles past S3: the set hazard covers them until they are visible.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : tagw_delay
+    if (!rst_ni) begin
+      s4_tagw_q <= 1'b0;
+      s4_tset_q <= '0;
+      s5_tagw_q <= 1'b0;
+      s5_tset_q <= '0;
+    end else begin
+      s4_tagw_q <= s3_tagw_i;
+      s4_tset_q <= s3_tset_i;
+      s5_tagw_q <= s4_tagw_q;
+      s5_tset_q <= s4_tset_q;
+    end
+  end
+
+  // A replayed operation in S1 holds back the S2 operation only if it is the older one.
+  assign s1_age_diff     = s2_op_q.age - s1_op_q.age;
+  assign s1_older_replay = (s1_op_q.kind == AXL_BANK_OP_REQ) && s1_op_q.replayed
+                        && (s1_age_diff != '0) && !s1_age_diff[AgeW-1];
+
+  axl_bank_hazard #(
+    .NumMshr(Cfg.num_mshr),
+    .NumWb  (Cfg.num_wb),
+    .SetW   (SetW)
+  ) u_hazard (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .s2_la_i      (s2_op_q.req.la),
+    .s2_set_i     (s2_set),
+    .s3_tagw_i    (s3_tagw_i),
+    .s3_set_i     (s3_tset_i),
+    .s4_tagw_i    (s4_tagw_q),
+    .s4_set_i     (s4_tset_q),
+    .s5_tagw_i    (s5_tagw_q),
+    .s5_set_i     (s5_tset_q),
+    .s3_bufw_i    (s3_tag_op && (s3_dec_q.wmb_ins || s3_dec_q.wb_write)),
+    .s3_la_i      (s3_op_q.req.la),
+    .s4_bufw_i    (s4_valid_i && (s4_i.wmb_ins || s4_i.wb_write)),
+    .s4_la_i      (s4_i.req.la),
+    .rq_match_i   (rq_match_i),
+    .s1_replay_i  (s1_older_replay),
+    .s1_la_i      (s1_op_q.req.la),
+    .alloc_i      (s3_alloc),
+    .alloc_la_i   (s3_op_q.req.la),
+    .alloc_idx_i  (alloc_idx_i),
+    .free_i       (s3_free),
+    .free_idx_i   (s3_op_q.mshr),
+    .wb_valid_i   (wb_valid_i),
+    .wb_la_i      (wb_la_i),
+    .wb_issued_i  (wb_issued_i),
+    .set_hazard_o (set_hazard),
+    .line_hazard_o(line_hazard),
+    .mshr_match_o (mshr_match),
+    .wb_match_o   (wb_match),
+    .wb_issued_o  (wb_issued),
+    .wb_idx_o     (wb_idx)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Resources left after the allocations of the older operations in S3 and S4
+  // ---------------------------------------------------------------------------------------------
+  assign mshr_ok    = int'(mshr_free_cnt_i) > int'(s3_alloc);
+  assign pf_mshr_ok = (int'(mshr_free_cnt_i) - int'(s3_alloc)) > int'(cfg_i.pf_mshr_reserve);
+  assign wb_ok      = (int'(wb_free_cnt_i)
+                       - int'(s3_tag_op && (s3_dec_q.evict || s3_dec_q.wb_write))
+                       - int'(s4_valid_i && (s4_i.evict || s4_i.wb_write))) >= 1;
+  assign wmb_ok     = (int'(wmb_free_i) - int'(s3_tag_op && s3_dec_q.wmb_ins)
+                       - int'(s4_valid_i && s4_i.wmb_ins)) >= 1;
+
+  // ---------------------------------------------------------------------------------------------
+  // Tag check, compare and decision
+  // ---------------------------------------------------------------------------------------------
+  axl_bank_tag_check #(
+    .Cfg(Cfg)
+  ) u_check (
+    .cfg_i            (cfg_i),
+    .op_req_i         (s2_op_q.kind == AXL_BANK_OP_REQ),
+    .op_pf_i          (s2_op_q.kind == AXL_BANK_OP_PF),
+    .req_i            (s2_op_q.req),
+    .wmask_i          ((s2_op_q.req.op == AXL_OP_WRITE) ? s2_wline_q.mask : '0),
+    .tag_cw_i         (s2_tag_q),
+    .hit_vec_o        (hit_vec),
+    .allowed_o        (allowed_o),
+    .plru_victim_i    (plru_victim_i),
+    .set_hazard_i     (set_hazard),
+    .line_hazard_i    (line_hazard),
+    .wb_match_i       (wb_match),
+    .wb_issued_i      (wb_issued),
+    .excl_ok_i        (excl_ok),
+    .mshr_ok_i        (mshr_ok),
+    .pf_mshr_ok_i     (pf_mshr_ok),
+    .wb_ok_i          (wb_ok),
+    .wmb_ok_i         (wmb_ok),
+    .replay_o         (s2_dec.replay),
+    .excl_fail_o      (excl_fail),
+    .way_o            (s2_dec.way),
+    .data_rd_o        (s2_dec.data_rd),
+    .data_wr_o        (s2_dec.data_wr),
+    .data_wword_o     (s2_dec.wword),
+    .tag_we_o         (s2_dec.tag_we),
+    .tag_wentry_o     (s2_dec.tag_wentry),
+    .alloc_o          (s2_dec.alloc),
+    .alloc_allocate_o (s2_dec.allocate),
+    .alloc_full_line_o(s2_dec.full_line),
+    .alloc_tgt_o      (s2_dec.tgt),
+    .evict_o          (s2_dec.evict),
+    .victim_tag_o     (s2_dec.victim_tag),
+    .wmb_inv_o        (s2_dec.wmb_inv),
+    .wb_write_o       (s2_dec.wb_write),
+    .wb_merge_o       (s2_dec.wb_merge),
+    .wmb_ins_o        (s2_dec.wmb_ins),
+    .rsp_rd_o         (s2_dec.rsp_rd),
+    .rsp_ack_o        (s2_dec.rsp_ack),
+    .resp_o           (s2_dec.resp),
+    .plru_upd_o       (s2_dec.plru_upd),
+    .valid_dec_o      (s2_dec.valid_dec),
+    .tag_ue_o         (s2_dec.tag_ue),
+    .tag_ce_o         (s2_dec.tag_ce),
+    .err_way_o        (s2_dec.err_way),
+    .err_synd_o       (s2_dec.err_synd),
+    .evt_hit_o        (s2_dec.evt_hit),
+    .evt_miss_o       (s2_dec.evt_miss),
+    .evt_pf_hit_o     (s2_dec.evt_pf_hit)
+  );
+  assign s2_dec.wb_idx = wb_idx;
+
+  assign rq_push_o = (s2_op_q.kind == AXL_BANK_OP_REQ) && s2_dec.replay;
+
+  // Exclusive reservations, updated by the demand operation performed in S2.
+  assign s2_done = (s2_op_q.kind == AXL_BANK_OP_REQ) && !s2_dec.replay;
+
+  axl_bank_excl #(
+    .NumPorts(Cfg.num_ports)
+  ) u_excl (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .port_i(s2_op_q.req.port),
+    .slot_i(s2_op_q.req.excl_slot),
+    .la_i  (s2_op_q.req.la),
+    .ok_o  (excl_ok),
+    .set_i (s2_done && (s2_op_q.req.op == AXL_OP_READ) && s2_op_q.req.excl),
+    .clr_i (s2_done && (s2_op_q.req.op == AXL_OP_WRITE) && !excl_fail)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // S3 stage registers
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : s3_ctrl
+    if (!rst_ni) begin
+      s3_op_q  <= '0;
+      s3_dec_q <= '0;
+    end else begin
+      s3_op_q  <= s2_op_q;
+      s3_dec_q <= s2_dec;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : s3_data
+    if (s2_op_q.kind == AXL_BANK_OP_REQ) begin
+      s3_wline_q <= s2_wline_q;
+    end
+  end
+
+  assign s3_op_o    = s3_op_q;
+  assign s3_wline_o = s3_wline_q;
+  assign s3_dec_o   = s3_dec_q;
+
+  // The MSHR line match is part of line_hazard; its own output is not read here. The hazards
+  // and resource counts read only the buffer writes of the S4 record.
+  logic unused_fields;
+  assign unused_fields = ^{mshr_match, s4_i};
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  // At most one valid way of the set holds the line (tag entries of a demand or prefetch).
+  `AXL_ASSERT(a_hit_onehot0,
+              (s2_op_q.kind == AXL_BANK_OP_REQ) || (s2_op_q.kind == AXL_BANK_OP_PF) |-> $onehot0
+              (hit_vec), clk_i, rst_ni)
+
+endmodule
