@@ -65,6 +65,7 @@ package axl_dv_pkg;
   `include "axl_test_err_log.sv"
   `include "axl_test_ecc.sv"
   `include "axl_test_race.sv"
+  `include "axl_test_merge.sv"
   `include "axl_test_perf_latency.sv"
   `include "axl_test_perf_hit_bw.sv"
   `include "axl_test_perf_miss_bw.sv"

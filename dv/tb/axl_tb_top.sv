@@ -6,7 +6,9 @@
 //            checker; generates the core clock (2.0 ns), the APB clock (10.3 ns) and both
 //            active-low resets (asserted asynchronously at time zero, released after a few
 //            cycles; rst_ni is asserted again on a test's request); observes the interrupts;
-//            builds the environment and runs the test named by +TEST=<name>.
+//            counts write merge buffer events of every bank for the merge test (a cover block
+//            that probes the bank hierarchy and drives nothing); builds the environment and
+//            runs the test named by +TEST=<name>.
 // Latency  : none.
 // Handshake: the test prints the final TEST PASSED / TEST FAILED line and calls $finish.
 // -----------------------------------------------------------------------------------------------
@@ -510,6 +512,43 @@ module axl_tb_top;
     .pslverr(apb_if.pslverr)
   );
 
+  // ---------------------------------------------------------------------------------------------
+  // Cover block: counting only. It never drives or checks anything. Write merge buffer events
+  // of every bank are not visible on any port, so they are counted here from the bank's S4
+  // stage and merge buffer (Bank pipeline chapter, "Write merge buffer"); the merge test
+  // requires minimum counts in the bank it loads.
+  //   fwd_rd  : a read in S4 whose data array location has a merge buffer entry (newer words
+  //             forwarded into the response)
+  //   coalesce: a merge buffer insert that merges into the existing entry of its location
+  //   clear   : an S3 whole-word write that clears words held by an entry of its location
+  //   drain   : an entry drained into the data array
+  // ---------------------------------------------------------------------------------------------
+  for (genvar b = 0; b < int'(Cfg.num_banks); b++) begin : g_cov_wmb
+    always @(posedge clk) begin
+      if (rst_n === 1'b1) begin
+        if (u_dut.gen_bank[b].u_bank.u_s4.s4_valid_i && u_dut.gen_bank[b].u_bank.u_s4.s4_rsp_rd_i
+            && u_dut.gen_bank[b].u_bank.u_s4.s4_data_rd_i
+            && u_dut.gen_bank[b].u_bank.u_s4.u_wmb.lk_hit_o) begin
+          axl_test_merge::cov_fwd_rd[b]++;
+        end
+        if (u_dut.gen_bank[b].u_bank.u_s4.u_wmb.ins_i
+            && (|u_dut.gen_bank[b].u_bank.u_s4.u_wmb.ins_match)) begin
+          axl_test_merge::cov_coalesce[b]++;
+        end
+        if (u_dut.gen_bank[b].u_bank.u_s4.u_wmb.clr_i) begin
+          for (int e = 0; e < $bits(u_dut.gen_bank[b].u_bank.u_s4.u_wmb.clr_match); e++) begin
+            if (u_dut.gen_bank[b].u_bank.u_s4.u_wmb.clr_match[e]
+                && (|(u_dut.gen_bank[b].u_bank.u_s4.u_wmb.wmask_q[e]
+                      & u_dut.gen_bank[b].u_bank.u_s4.u_wmb.clr_wmask_i))) begin
+              axl_test_merge::cov_clear[b]++;
+            end
+          end
+        end
+        if (u_dut.gen_bank[b].u_bank.u_s4.u_wmb.drain_i) axl_test_merge::cov_drain[b]++;
+      end
+    end
+  end
+
   // Test selection
   initial begin
     string        test_name;
@@ -580,6 +619,11 @@ module axl_tb_top;
       end
       "race": begin
         axl_test_race x;
+        x = new(env);
+        t = x;
+      end
+      "merge": begin
+        axl_test_merge x;
         x = new(env);
         t = x;
       end

@@ -25,9 +25,6 @@ class axl_test_race extends axl_test_base;
   localparam int unsigned SLACK = 8;  // cycles from a port handshake to the bank, at least
   localparam int unsigned FILL_BATCH = 4;  // write_fill rounds run in parallel
   localparam int unsigned MAX_ORDER_PRINT = 10;
-  // Bank hash masks at reset (Registers chapter, HASH_MASK0 and HASH_MASK1)
-  localparam bit [31:0] HASH_MASK0 = 32'h8421_0842;
-  localparam bit [31:0] HASH_MASK1 = 32'h1084_2108;
   localparam int unsigned WB_TAG = 32'h100;  // first tag of the victim_wb lines (even sets)
   localparam int unsigned FILL_TAG = 32'h180;  // tag of the write_fill lines (odd sets)
 
@@ -54,25 +51,6 @@ class axl_test_race extends axl_test_base;
   function new(axl_env e);
     super.new("race", e);
     max_cycles = 400000;
-  endfunction
-
-  // ---------------------------------------------------------------------------------------------
-  // Address map of the specification: line address of (bank, set, tag) under the reset hash
-  // ---------------------------------------------------------------------------------------------
-  function bit [33:0] line_at(int unsigned bank, int unsigned set, int unsigned tag);
-    int unsigned b;
-    int unsigned s;
-    bit [33:0]   upper;  // LA[33:b] = {tag, set}
-    bit [31:0]   u;
-    bit [1:0]    h;
-    b = axl_bank_bits(DV_CFG);
-    s = axl_set_bits(DV_CFG);
-    upper = (34'(tag) << s) | 34'(set);
-    if (b == 0) return upper;
-    u = upper[31:0];
-    h[0] = ^(HASH_MASK0 & u);
-    h[1] = ^(HASH_MASK1 & u);
-    return (upper << b) | ((34'(bank) ^ 34'(h)) & ((34'd1 << b) - 34'd1));
   endfunction
 
   // ---------------------------------------------------------------------------------------------
