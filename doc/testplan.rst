@@ -90,7 +90,13 @@ err_fixed        FIXED reads and writes: SLVERR on every R beat and on B, no wri
                  length, whose fast error response must not overtake the miss
 err_aperture     scratchpad aperture at its reset base with no scratchpad ways: DECERR
                  on every beat and B at its first and last line and random offsets,
-                 nothing written; the lines just outside are ordinary memory
+                 nothing written; the lines just outside are ordinary memory. Every
+                 (bank, set) of an aperture line written, and of the lines just
+                 outside, then gets 2 x ways read misses of new lines, one a set at a
+                 time, so that a line wrongly kept in the cache is written back.
+                 Fails on any manager-port AR or AW address inside the aperture during
+                 the test, on a DRAM model byte written inside it, and when the
+                 manager-port watchers saw no AR or no AW at all; read-back
 err_dram         DRAM read errors (SLVERR, DECERR) on chosen lines reach every read
                  beat of that line (whole line, narrow, WRAP, two-line INCR across an
                  error line and a good one), twice (a failed fill does not allocate)
@@ -116,8 +122,10 @@ ecc              ERR_INJ with one flipped bit on two lines of every bank. Data: 
                  with its bank and set, the line address (data only) and a nonzero
                  syndrome, ERR_COUNT 1 and 0, IRQ_STATUS.ERR and irq_err_o low; a
                  second read counts nothing (corrected in place); every line read
-                 once more with the log cleared logs nothing; read-back.
-                 ``+ECC_UE=1`` (not in the test list): two data bits on a dirty line,
+                 once more with the log cleared logs nothing; read-back. The tag
+                 injection flips the entry's valid bit, so a failed correction loses
+                 the dirty line (scoreboard). ``+ECC_UE=1`` (seed 2 lines of the test
+                 list) adds two data bits on a dirty line:
                  SLVERR on every beat of two reads, an uncorrectable data error
                  logged with IRQ_STATUS.ERR and irq_err_o, a full-line write makes
                  the line good again
@@ -137,6 +145,27 @@ race             victim_wb rounds, each in a fresh set of one bank: a dirty line
                  test's own timing (request handshake before the write-back's B;
                  write accepted after the refill AR, its data complete before the
                  last fill beat); read-back
+merge            write merge buffer of one bank (chosen by the seed): hot and cold
+                 lines made resident and dirty by whole-line writes; every port keeps
+                 the bank's data array busy with read hits and whole-word writes of
+                 the cold lines (no backpressure; reads in flight within the bank's
+                 read data queue, so none waits for a slot at the bank's input).
+                 Mixed phase: each port sends partial (sub-word strobe) writes to
+                 three hot lines, each followed closely by reads and further partial
+                 writes of the line from the same and the other ports, some reads
+                 only after the write's B, and whole-word writes over words it wrote
+                 partially. Strict phase, 24 rounds: a partial write, after its B a
+                 partial write of another port to the same word, after its B (every
+                 other round) a whole-word write over the first port's partial word,
+                 after the last B a whole-line read with one legal value per byte.
+                 Each byte has one writing port, so read data are exact where no
+                 write of its owner is in flight. Fails unless the testbench's cover
+                 block (counting only; it probes the bank's S4 stage and merge
+                 buffer, which no port shows) counted in that bank, in the mixed
+                 phase, at least 64 reads given merge buffer words, 64 partial writes
+                 coalesced into an existing entry and 64 whole-word writes clearing
+                 words of an entry, and in the strict phase the same events in at
+                 least half of the rounds; read-back
 perf_latency     unloaded read hit, AR handshake to first R handshake with RREADY high:
                  prints the worst of 8 lines on every port, fails above 9 cycles
 perf_hit_bw      512 resident lines, random 64-byte reads from every port, no
@@ -205,7 +234,7 @@ during eviction                                  injection exists (ecc), but no 
                                                  evicts the poisoned line yet
 performance: read-hit latency <= 9               perf_latency
 performance: hit bandwidth >= 3.4 beats/cycle    perf_hit_bw
-performance: miss bandwidth >= 0.9 beats/cycle   perf_miss_bw
+performance: miss bandwidth >= 0.9 beats/cycle   perf_miss_bw (seeds 1 and 3)
 per manager port
 performance: prefetch, 90% hits after four       not covered yet (prefetcher not built)
 lines of eight streams
@@ -221,10 +250,12 @@ correction in place, error log, injection        every bank (corrected data, log
                                                  address of a tag error (the
                                                  specification does not fix them); patrol
                                                  scrubber not covered (not built)
-errors: uncorrectable data, poisoned lines       ecc with ``+ECC_UE=1`` only, off in the
-                                                 test list: the uncorrectable handling
-                                                 (clean line invalidated and re-fetched,
-                                                 dirty line poisoned) is a later feature;
+errors: uncorrectable data, poisoned lines       ecc with ``+ECC_UE=1`` (SLVERR on reads
+                                                 of the word, log, interrupt, rewrite);
+                                                 the uncorrectable handling of the
+                                                 architecture (clean line invalidated and
+                                                 re-fetched, dirty line poisoned) is a
+                                                 later feature and not covered;
                                                  two-bit tag errors (uncorrectable tag,
                                                  way invalidated, SLVERR) not covered
 reset under traffic                              reset_traffic
@@ -233,16 +264,109 @@ directed and random tests on fixed seeds         the test list
 coverage: 90% of RTL lines and branches,         not run yet (the coverage target comes
 test plan cover points                           once every unit runs at the top level);
                                                  the cover points are in ``axl_coverage``
-formal: small control blocks                     not part of this testbench (SymbiYosys
-                                                 on the arbiters, FIFOs, credit counters)
+formal: small control blocks                     not run yet (SymbiYosys on the arbiters,
+                                                 FIFOs and credit counters comes with the
+                                                 formal target)
 mutants: 30 one-line faults                      not run yet; the table is built with the
-                                                 mutant target
+                                                 mutant target (the hand-planted faults of
+                                                 the section below are not that table)
 ================================================ ==========================================
 
 Coverage collection
 -------------------
 
 Verilator builds covergroups with ``--coverage-user``; ``get_coverage()`` returns 0 there, so
-no test asserts on coverage: it is read from the coverage data file. Each test prints the
-number of race events it saw (``coverage: races seen``) and the scoreboard counts of checked
-reads, bytes, raced bytes and writes.
+no test asserts on covergroup coverage: it is read from the coverage data file. Each test
+prints the number of race events it saw (``coverage: races seen``, counted by
+``axl_coverage`` from the ports) and the scoreboard counts of checked reads, bytes, raced bytes
+and writes. Two tests require their condition to have happened: race requires a minimum of
+both race counts, and merge requires minimum counts from a cover block in the testbench top
+that counts, per bank, merge buffer forwards, coalescing inserts and cleared words (it probes
+the bank hierarchy for counting only and drives nothing).
+
+Planted-fault checks
+--------------------
+
+Every test was shown once to be able to fail: a deliberate test bug, a one-line change of the
+RTL (or, for the DV self-test, of the DV component it checks), was applied to a copy of the
+repository, never to the product, and only that test was built and run on seed 1. A kill is a
+TEST FAILED line, a concurrent assertion or the cycle watchdog; a build error or a wall-clock
+time-out would not count. The faults are described by file and expression (line numbers move).
+
+============== ========== =============================================== ====================
+test           preset     deliberate fault (file: old -> new)             result
+============== ========== =============================================== ====================
+smoke          Controller axl_port_split: WRAP container ``len + 1`` ->   killed (scoreboard,
+                          ``len``                                         WRAP read bytes)
+smoke          Controller axl_port_wr: W byte lane gated by ``wstrb``     killed (scoreboard)
+                          -> strobe ignored
+rand_mixed     Controller axl_port_rob: same-ID predecessor check ->      killed (monitor:
+                          always true                                     RLAST on wrong beat)
+rand_mixed     Controller axl_mshr_file: refill skips merged bytes ->     killed (scoreboard)
+                          refill overwrites them
+rand_mixed     Controller axl_wmb: insert into the entry draining that    survived: no random
+                          cycle allowed                                   test keeps an entry
+rand_mixed     Controller axl_bank_merge: merge buffer forwarding -> none survived (merge test
+                                                                          added for it)
+merge          Controller axl_bank_merge: merge buffer forwarding -> none killed (scoreboard)
+merge          Controller merge buffer forwarding off for reads only      killed (scoreboard)
+merge          Controller axl_wmb: coalescing replaces the word mask      killed (scoreboard,
+                                                                          clear count)
+merge          Controller axl_wmb: whole-word writes do not clear words   killed (scoreboard)
+thrash         Controller axl_bank_tag_check: write hit sets dirty ->     killed (scoreboard)
+                          never sets dirty
+thrash         Controller axl_evict_buf: write-back beat ``k`` -> ``k-1`` killed (scoreboard)
+reset_traffic  Controller axl_bank_init: done flag reset -> kept          killed (scoreboard,
+                                                                          after the reset)
+rand_init      Controller axl_bank_init: walk starts at set 0 -> at its   killed (scoreboard)
+                          random initial set
+err_fixed      Controller axl_port_rd: FIXED answer SLVERR -> DECERR      killed (scoreboard)
+err_fixed      Controller axl_port_wr: FIXED decode -> reserved burst     killed (scoreboard)
+err_aperture   Controller axl_port_apdec: window ``< sp_ways`` ->         killed (scoreboard)
+                          ``<= sp_ways``
+err_aperture   Controller axl_port_apdec: aperture compare one bit        killed (scoreboard)
+                          short (twice the size)
+err_aperture   Controller axl_port_wr: DECERR write not performed ->      survived; killed
+                          performed (B still DECERR)                      after the test was
+                                                                          extended (manager
+                                                                          port watch)
+err_dram       Controller axl_mem_rd_path: DECERR mapped to SLVERR        killed (scoreboard)
+err_dram       Controller axl_bank: failed SLVERR fill does not allocate  killed (scoreboard)
+                          -> allocates
+regs           Controller axl_regs_core: PSTRB byte enables -> all bytes  killed (read value)
+regs           Controller axl_regs_core: way-mask decode ``<`` -> ``<=``  killed (PSLVERR)
+err_log        Controller axl_err_log: first error kept -> overwritten    killed (ERR_STATUS)
+err_log        Controller axl_err_log: overflow on a second error -> lost killed (ERR_STATUS)
+ecc            Controller axl_secded_dec: correction on odd parity ->     killed (scoreboard)
+                          on even parity
+ecc            Controller axl_bank_s4: in-place data fix -> none          killed (ERR_STATUS
+                                                                          after a second read)
+ecc            Controller axl_bank_arrays: tag injection -> none          killed (ERR_STATUS)
+ecc            Controller axl_secded_dec: tag-width decoder corrects      survived (injected
+                          nothing                                         bits were partition
+                                                                          bits; see below)
+perf_latency   Gateway    axl_port_rob: first-beat bypass -> off          killed (10 cycles)
+perf_hit_bw    Gateway    axl_resp_xbar: grant every other cycle          killed (2.566)
+perf_miss_bw   Gateway    axl_bank: 4 of 16 MSHRs held back               killed (0.812)
+perf_miss_bw   Gateway    axl_mem_rd_path: AR queue 2 -> 1 deep           survived: equivalent
+                                                                          for the target (0.225
+                                                                          AR a cycle needed)
+ecc (after)    Controller axl_secded_dec: tag-width decoder corrects      killed (scoreboard:
+                          nothing, with the valid/dirty injection         the dirty line lost)
+race           Controller axl_mshr_file: refill held behind a write-back  killed (ordering
+                          of its line -> not held                         check, manager port)
+unit: cdc_hs   default    axl_cdc_hs: destination acknowledge condition   killed (testbench
+                          inverted                                        and assertion)
+unit: fifo     default    axl_fifo: count on push only                    killed (model, assertion)
+unit: ram      default    axl_ram_sp: column write enable ignores ``be``  killed (mismatches)
+unit: secded   default    axl_secded_dec: last position ``<=`` -> ``<``   killed (mismatches)
+unit: wrr_arb  default    axl_wrr_arb: aging ``>`` -> ``>=``              killed (mismatches)
+unit: port_fe  Controller axl_port_wr: W strobe dropped                   killed (errors)
+unit: miss     Controller axl_mem_rd_path: critical beat test inverted    killed (errors)
+unit: bank     Controller axl_bank_hazard: S4 tag-write set term removed  killed (read data)
+unit: bank_ecc Controller axl_bank_s4: in-place data fix -> none          killed (errors)
+unit: xbar     Gateway    axl_req_xbar: weight of port ``p`` -> of bank   killed (grant counts)
+unit: regs     Gateway    axl_regs_core: UE count ``>`` -> ``>=``         killed (IRQ_STATUS)
+unit: dv self  default    axl_axi_checker: read limit 32 -> 33            killed (planted step)
+unit: dv self  default    axl_dram_model: W strobes ignored               killed (loopback)
+============== ========== =============================================== ====================
