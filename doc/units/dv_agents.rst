@@ -289,7 +289,24 @@ Atomic test
 
 Planted AXI violations
   A legal sequence must raise nothing. A legal atomic must raise only the manager-side check.
-  After that, each of 16 violation steps must raise exactly its check.
+  A second legal sequence must raise nothing: a FIXED write and a FIXED read of 16 beats, the
+  write's B right after its last W beat, and two writes of different IDs whose B come in
+  reverse order, the younger one's right after its own last W beat. After that, each of 18
+  violation steps must raise exactly its check, on both checkers unless noted:
+
+  * ARVALID dropped before ARREADY, and an AR address changed while waiting;
+  * a WRAP of three beats, an INCR across a 4 KiB boundary and a FIXED of 17 beats;
+  * WLAST on the second of four beats, and RLAST on the first of two;
+  * an R of an ID with nothing outstanding, and a B with no write outstanding;
+  * a B before the last W beat of its write;
+  * a B of the younger of two writes of different IDs before its last W beat, while the older
+    write has all its W beats (a count of finished W bursts across IDs would miss it);
+  * the same read ID twice outstanding (manager side only);
+  * five reads and three writes outstanding against limits of four and two (subordinate side
+    only);
+  * RVALID dropped before RREADY;
+  * W data, B ID and AW payload changed while waiting, each with its valid then dropped (the
+    hold check fires too).
 
 APB test
   The agent runs against a completer with random wait states, from two threads at once. Three

@@ -1,10 +1,11 @@
 // -----------------------------------------------------------------------------------------------
 // axl_dv_selftest_viol -- planted protocol violations against the AXI checker.
-// Function : drives one axl_axi_if by hand, step by step, each step after a reset: a legal
-//            sequence (W ahead of its AW, interleaved R of two IDs, an atomic with a return
-//            value) that must raise nothing, then one violation per step. Two checkers watch the
-//            bus in quiet mode: a subordinate-side one with limits of 4 reads and 2 writes and a
-//            manager-side one. Each step must raise exactly the expected checks.
+// Function : drives one axl_axi_if by hand, step by step, each step after a reset: legal
+//            sequences (W ahead of its AW, interleaved R of two IDs, an atomic with a return
+//            value, FIXED bursts of 16 beats, B of two IDs in reverse order) that must raise
+//            nothing, then one violation per step. Two checkers watch the bus in quiet mode: a
+//            subordinate-side one with limits of 4 reads and 2 writes and a manager-side one.
+//            Each step must raise exactly the expected checks.
 // Timing   : own reset; done_o rises when every step has run; fails_o counts failures.
 // -----------------------------------------------------------------------------------------------
 `timescale 1ns / 1ps
@@ -243,6 +244,63 @@ module axl_dv_selftest_viol (
     v_if.bvalid = 1'b0;
     step_end("legal atomic", '0, bits(C_MGR_FIELDS));
 
+    // legal: a FIXED write and a FIXED read of 16 beats each, the write's B right after its last
+    // W beat; then two writes of different IDs whose B come in reverse order, the younger one's
+    // B right after its own last W beat while the older one still waits for its B
+    step_begin();
+    v_if.awvalid = 1'b1;
+    v_if.awready = 1'b1;
+    v_if.awid = 6'd8;
+    v_if.awaddr = 40'h40;
+    v_if.awburst = AXL_DV_FIXED;
+    v_if.awlen = 8'd15;
+    v_if.arvalid = 1'b1;
+    v_if.arready = 1'b1;
+    v_if.arid = 6'd9;
+    v_if.arburst = AXL_DV_FIXED;
+    v_if.arlen = 8'd15;
+    v_if.wvalid = 1'b1;
+    v_if.wready = 1'b1;
+    v_if.rready = 1'b1;
+    v_if.bready = 1'b1;
+    for (int i = 0; i < 16; i++) begin
+      v_if.wlast = (i == 15);
+      edge_skew();
+      v_if.awvalid = 1'b0;
+      v_if.arvalid = 1'b0;
+      v_if.rvalid = 1'b1;
+      v_if.rid = 6'd9;
+      v_if.rlast = (i == 15);
+    end
+    v_if.bvalid = 1'b1;
+    v_if.bid = 6'd8;
+    v_if.awvalid = 1'b1;
+    v_if.awid = 6'd12;
+    v_if.awaddr = 40'h100;
+    v_if.awburst = AXL_DV_INCR;
+    v_if.awlen = 8'd1;
+    v_if.wlast = 1'b0;
+    edge_skew();
+    v_if.rvalid = 1'b0;
+    v_if.rlast = 1'b0;
+    v_if.bvalid = 1'b0;
+    v_if.awid = 6'd13;
+    v_if.awaddr = 40'h200;
+    v_if.awlen = 8'd0;
+    v_if.wlast = 1'b1;
+    edge_skew();
+    v_if.awvalid = 1'b0;
+    edge_skew();
+    v_if.wvalid = 1'b0;
+    v_if.wlast = 1'b0;
+    v_if.bvalid = 1'b1;
+    v_if.bid = 6'd13;
+    edge_skew();
+    v_if.bid = 6'd12;
+    edge_skew();
+    v_if.bvalid = 1'b0;
+    step_end("legal FIXED of 16 and B after own W", '0, '0);
+
     // ARVALID dropped before ARREADY
     step_begin();
     v_if.arvalid = 1'b1;
@@ -345,6 +403,50 @@ module axl_dv_selftest_viol (
     edge_skew();
     v_if.bvalid = 1'b0;
     step_end("B before W", bits(C_BID), bits(C_BID));
+
+    // FIXED of 17 beats
+    step_begin();
+    v_if.awvalid = 1'b1;
+    v_if.awready = 1'b1;
+    v_if.awburst = AXL_DV_FIXED;
+    v_if.awlen = 8'd16;
+    edge_skew();
+    v_if.awvalid = 1'b0;
+    step_end("FIXED length", bits(C_AW_BURST), bits(C_AW_BURST));
+
+    // B of the younger of two writes before its last W beat, while the older write of another
+    // ID has all its W beats: the B must wait for the W burst of its own write
+    step_begin();
+    v_if.awvalid = 1'b1;
+    v_if.awready = 1'b1;
+    v_if.awid = 6'd14;
+    v_if.awlen = 8'd0;
+    v_if.wvalid = 1'b1;
+    v_if.wready = 1'b1;
+    v_if.wlast = 1'b1;
+    v_if.bready = 1'b1;
+    edge_skew();
+    v_if.awid = 6'd15;
+    v_if.awaddr = 40'h100;
+    v_if.awlen = 8'd1;
+    v_if.wlast = 1'b0;
+    edge_skew();
+    v_if.awvalid = 1'b0;
+    v_if.wvalid = 1'b0;
+    v_if.bvalid = 1'b1;
+    v_if.bid = 6'd15;
+    edge_skew();
+    v_if.bvalid = 1'b0;
+    v_if.wvalid = 1'b1;
+    v_if.wlast = 1'b1;
+    edge_skew();
+    v_if.wvalid = 1'b0;
+    v_if.wlast = 1'b0;
+    v_if.bvalid = 1'b1;
+    v_if.bid = 6'd14;
+    edge_skew();
+    v_if.bvalid = 1'b0;
+    step_end("B before its own W", bits(C_BID), bits(C_BID));
 
     // the same read ID twice outstanding (legal on a subordinate port)
     step_begin();
