@@ -306,6 +306,8 @@ rand_mixed     Controller axl_mshr_file: refill skips merged bytes ->     killed
                           refill overwrites them
 rand_mixed     Controller axl_wmb: insert into the entry draining that    survived: no random
                           cycle allowed                                   test keeps an entry
+merge          Controller axl_wmb: insert into the entry draining that    killed (scoreboard)
+                          cycle allowed
 rand_mixed     Controller axl_bank_merge: merge buffer forwarding -> none survived (merge test
                                                                           added for it)
 merge          Controller axl_bank_merge: merge buffer forwarding -> none killed (scoreboard)
