@@ -1,5 +1,6 @@
 // Bank pipeline unit test: paths relative to the repository root
 +incdir+rtl/common
++incdir+dv/unit/bank
 rtl/pkg/axl_pkg.sv
 rtl/common/axl_fifo.sv
 rtl/common/axl_onehot_enc.sv

@@ -18,158 +18,41 @@
 module tb_axl_bank_ecc;
   import axl_pkg::*;
 
-`ifdef AXL_CONTROLLER
-  parameter string Preset = "controller";
-`elsif AXL_MIDPOINT
-  parameter string Preset = "midpoint";
-`else
-  parameter string Preset = "gateway";
-`endif
-  localparam axl_cfg_t Cfg = axl_preset(Preset);
-  localparam int unsigned BankIdx = (Cfg.num_banks > 1) ? 1 : 0;
-  localparam int unsigned OtherBank = BankIdx ^ 1;  // another bank index (absent on Controller)
-  localparam int unsigned BankBits = axl_bank_bits(Cfg);
-  localparam int unsigned SetBits = axl_set_bits(Cfg);
-  localparam int unsigned MW = Cfg.mem_data_w;
-  localparam int unsigned Beats = AXL_LINE_W / MW;
+  `include "axl_bank_tb_harness.svh"
+
+  // another bank index (absent on Controller)
+  localparam int unsigned OtherBank = BankIdx ^ 1;
   localparam int FillLatency = 20;
   localparam int Settle = 30;  // cycles after a response before the error events are checked
   localparam longint Watchdog = 100000;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  // Memory timing of the harness: fixed refill latency and B delay; ready but while a write-back
+  // is being read
+  function automatic int mem_fill_delay();
+    return FillLatency;
+  endfunction
 
-  axl_reg_cfg_t cfg;
-  logic init_done, valid_any;
-  logic req_valid;
-  axl_req_t req;
-  axl_wline_t req_wline;
-  logic req_credit;
-  logic rdata_valid;
-  axl_rdata_t rdata;
-  logic wack_valid;
-  axl_wack_t wack;
-  logic mem_rd_valid;
-  axl_mem_rd_t mem_rd;
-  logic fill_valid;
-  axl_fill_hdr_t fill_hdr;
-  logic [MW-1:0] fill_data;
-  logic mem_wr_valid;
-  axl_mem_wr_t mem_wr;
-  logic [AXL_WB_IDX_W-1:0] wb_rd_idx;
-  logic [AXL_BEAT_IDX_W-1:0] wb_rd_beat;
-  logic [MW-1:0] wb_rd_data;
-  logic [MW/8-1:0] wb_rd_strb;
-  logic wb_rd_poison;
-  logic wb_resp_valid;
-  axl_wb_resp_t wb_resp;
-  logic pf_req_ready, pf_evt_valid, pf_pause;
-  axl_pf_evt_t pf_evt;
-  logic mnt_ready, mnt_done, scrub_ready;
-  logic err_valid;
-  axl_err_evt_t err;
-  logic evt_hit, evt_miss, evt_evict;
-  logic inj_tag_done, inj_data_done;
+  function automatic int mem_b_delay();
+    return 3;
+  endfunction
 
-  axl_bank #(
-    .Cfg(Cfg),
-    .BankIdx(BankIdx)
-  ) dut (
-    .clk_i(clk),
-    .rst_ni(rst_n),
-    .cfg_i(cfg),
-    .init_done_o(init_done),
-    .valid_any_o(valid_any),
-    .req_valid_i(req_valid),
-    .req_i(req),
-    .req_wline_i(req_wline),
-    .req_credit_o(req_credit),
-    .rdata_valid_o(rdata_valid),
-    .rdata_o(rdata),
-    .rdata_ready_i(1'b1),
-    .wack_valid_o(wack_valid),
-    .wack_o(wack),
-    .wack_ready_i(1'b1),
-    .mem_rd_valid_o(mem_rd_valid),
-    .mem_rd_o(mem_rd),
-    .mem_rd_ready_i(1'b1),
-    .fill_valid_i(fill_valid),
-    .fill_hdr_i(fill_hdr),
-    .fill_data_i(fill_data),
-    .mem_wr_valid_o(mem_wr_valid),
-    .mem_wr_o(mem_wr),
-    .mem_wr_ready_i(1'b1),
-    .wb_rd_idx_i(wb_rd_idx),
-    .wb_rd_beat_i(wb_rd_beat),
-    .wb_rd_data_o(wb_rd_data),
-    .wb_rd_strb_o(wb_rd_strb),
-    .wb_rd_poison_o(wb_rd_poison),
-    .wb_resp_valid_i(wb_resp_valid),
-    .wb_resp_i(wb_resp),
-    .pf_req_valid_i(1'b0),
-    .pf_req_i('0),
-    .pf_req_ready_o(pf_req_ready),
-    .pf_evt_valid_o(pf_evt_valid),
-    .pf_evt_o(pf_evt),
-    .pf_pause_o(pf_pause),
-    .mnt_valid_i(1'b0),
-    .mnt_op_i('0),
-    .mnt_ready_o(mnt_ready),
-    .mnt_done_o(mnt_done),
-    .scrub_valid_i(1'b0),
-    .scrub_i('0),
-    .scrub_ready_o(scrub_ready),
-    .err_valid_o(err_valid),
-    .err_o(err),
-    .evt_hit_o(evt_hit),
-    .evt_miss_o(evt_miss),
-    .evt_evict_o(evt_evict),
-    .inj_tag_done_o(inj_tag_done),
-    .inj_data_done_o(inj_data_done)
-  );
+  assign mem_rd_ready = 1'b1;
+  assign mem_wr_ready = (wb_beat < 0);
+
+  // one requester port, no response back-pressure, no prefetch requests
+  assign rdata_ready = 1'b1;
+  assign wack_ready = 1'b1;
+  assign pf_req_valid = 1'b0;
+  assign pf_req = '0;
 
   // ---------------------------------------------------------------------------------------------
-  // Checks, memory and line model
+  // Checks
   // ---------------------------------------------------------------------------------------------
-  int errors = 0;
-  longint cyc = 0;
-  logic [AXL_LINE_W-1:0] mem   [logic [AXL_LA_W-1:0]];
-  logic [AXL_LINE_W-1:0] model [logic [AXL_LA_W-1:0]];
-
   function automatic void check(bit ok, string msg);
     if (!ok) begin
       errors++;
       $display("ERROR %0d: %s", cyc, msg);
     end
-  endfunction
-
-  function automatic logic [AXL_LINE_W-1:0] init_line(logic [AXL_LA_W-1:0] la);
-    logic [AXL_LINE_W-1:0] l;
-    for (int w = 0; w < 16; w++) l[32*w+:32] = 32'h9E37_79B9 * (la[31:0] + 32'(w)) ^ 32'(w);
-    return l;
-  endfunction
-
-  function automatic logic [AXL_LINE_W-1:0] mem_get(logic [AXL_LA_W-1:0] la);
-    if (!mem.exists(la)) mem[la] = init_line(la);
-    return mem[la];
-  endfunction
-
-  function automatic logic [AXL_LINE_W-1:0] model_get(logic [AXL_LA_W-1:0] la);
-    if (!model.exists(la)) model[la] = mem_get(la);
-    return model[la];
-  endfunction
-
-  // bank hash of the specification: h[i] = parity(mask[i] & LA[b+31:b]), bank = LA[b-1:0] ^ h
-  function automatic logic [AXL_LA_W-1:0] make_la(int unsigned set, int unsigned tag);
-    logic [AXL_LA_W-1:0] la;
-    logic [31:0] above;
-    la = (AXL_LA_W'(tag) << (BankBits + SetBits)) | (AXL_LA_W'(set) << BankBits);
-    above = 32'(la >> BankBits);
-    for (int i = 0; i < int'(BankBits); i++) begin
-      la[i] = BankIdx[i] ^ (^(cfg.hash_mask[i] & above));
-    end
-    return la;
   endfunction
 
   function automatic int unsigned set_of(logic [AXL_LA_W-1:0] la);
@@ -188,7 +71,6 @@ module tb_axl_bank_ecc;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      cyc++;
       if (err_valid) evq.push_back(err);
       if (inj_tag_done) begin
         tag_done_n++;
@@ -244,85 +126,8 @@ module tb_axl_bank_ecc;
   endtask
 
   // ---------------------------------------------------------------------------------------------
-  // Memory: refills after a fixed latency in WRAP order; write-backs read and answered
-  // ---------------------------------------------------------------------------------------------
-  typedef struct {
-    longint t;
-    axl_mem_rd_t r;
-    logic [AXL_LINE_W-1:0] line;
-  } fill_job_t;
-  fill_job_t fills[$];
-  int fill_beat = 0;
-  int wb_beat = -1;
-  axl_mem_wr_t wb_cur;
-  int poisoned_wb = 0;
-  typedef struct {
-    longint t;
-    logic [AXL_WB_IDX_W-1:0] wb;
-  } b_job_t;
-  b_job_t bq[$];
-
-  assign wb_rd_idx  = wb_cur.wb;
-  assign wb_rd_beat = AXL_BEAT_IDX_W'((wb_beat < 0) ? 0 : wb_beat);
-
-  always @(posedge clk) begin
-    fill_valid    <= 1'b0;
-    wb_resp_valid <= 1'b0;
-    if (rst_n) begin
-      if (mem_rd_valid) begin
-        fill_job_t j;
-        j.t = cyc + FillLatency;
-        j.r = mem_rd;
-        j.line = mem_get(mem_rd.la);
-        fills.push_back(j);
-      end
-      if (fills.size() > 0 && fills[0].t <= cyc) begin
-        int b;
-        b = (int'(fills[0].r.crit_beat) + fill_beat) % Beats;
-        fill_valid    <= 1'b1;
-        fill_hdr.mshr <= fills[0].r.mshr;
-        fill_hdr.resp <= AXL_RESP_OKAY;
-        fill_hdr.last <= (fill_beat == Beats - 1);
-        fill_data     <= fills[0].line[MW*b+:MW];
-        fill_beat++;
-        if (fill_beat == Beats) begin
-          fill_beat = 0;
-          void'(fills.pop_front());
-        end
-      end
-      if (wb_beat >= 0) begin
-        logic [AXL_LINE_W-1:0] l;
-        l = mem_get(wb_cur.la);
-        for (int i = 0; i < int'(MW / 8); i++) begin
-          if (wb_rd_strb[i]) l[MW*wb_beat+8*i+:8] = wb_rd_data[8*i+:8];
-        end
-        poisoned_wb += int'(wb_rd_poison);
-        mem[wb_cur.la] = l;
-        wb_beat++;
-        if (wb_beat == Beats) begin
-          b_job_t bj;
-          bj.t = cyc + 3;
-          bj.wb = wb_cur.wb;
-          bq.push_back(bj);
-          wb_beat = -1;
-        end
-      end else if (mem_wr_valid) begin
-        wb_cur  = mem_wr;
-        wb_beat = 0;
-      end
-      if (bq.size() > 0 && bq[0].t <= cyc) begin
-        wb_resp_valid <= 1'b1;
-        wb_resp.wb    <= bq[0].wb;
-        wb_resp.resp  <= AXL_RESP_OKAY;
-        void'(bq.pop_front());
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
   // Requests and responses (one requester port, no response back-pressure)
   // ---------------------------------------------------------------------------------------------
-  int credits;
   logic [AXL_LINE_W-1:0] rd_line[32];
   axl_resp_e             rd_resp[32];
   bit [1:0]              rd_got[32];
@@ -333,7 +138,6 @@ module tb_axl_bank_ecc;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (req_credit) credits++;
       if (rdata_valid) begin
         rd_line[rdata.rob_slot][AXL_HALF_W*rdata.half+:AXL_HALF_W] = rdata.data;
         check(!rd_got[rdata.rob_slot][rdata.half], "half delivered twice");
@@ -493,21 +297,11 @@ module tb_axl_bank_ecc;
     axl_wline_t wl;
     $display("tb_axl_bank_ecc: preset %s, bank %0d", Preset, BankIdx);
     void'($urandom(7));
-    cfg = '0;
-    cfg.hash_mask[0] = AXL_HASH_MASK0_RST;
-    cfg.hash_mask[1] = AXL_HASH_MASK1_RST;
-    for (int i = 0; i < 8; i++) cfg.part_way_mask[i] = '1;
-    cfg.pf_mshr_reserve = 1;
-    req_valid = 1'b0;
-    req = '0;
-    req_wline = '0;
-    credits = AXL_BANK_IQ_DEPTH;
+    harness_init(1);
     // 1. armed across reset: the initialization walk does not inject
     cfg.inj_tag_bits = 2'd1;
     cfg.inj_bank = AXL_BANK_IDX_W'(BankIdx);
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    wait (init_done);
+    harness_reset();
     repeat (20) @(negedge clk);
     expect_done(0, 0, "initialization walk");
     check(cfg.inj_tag_bits == 2'd1, "tag field cleared without a done pulse");
