@@ -43,7 +43,9 @@ What the top level contains and the tests exercise (`make test`):
   refills held behind a write-back of the same line, write-backs of one line kept in order),
   memory-side manager per manager port (unique downstream IDs, error mapping, WUSER poison).
 - Register block on APB4 with a request/acknowledge clock-domain crossing, error log, error
-  and maintenance interrupts, hit/miss/eviction counters.
+  and maintenance interrupts, hit/miss/eviction counters, and an error injection register
+  (ERR_INJ) that flips one or two codeword bits of the next tag or data write of a chosen bank,
+  so that correction in place and the error log are tested through the top level.
 
 Not built yet: see Known issues.
 
@@ -83,19 +85,25 @@ plan).
 
 ## Measured results
 
-Gateway, measured in cycles by the performance tests of `make test` (fixed seed 1):
+Gateway, measured in cycles by the performance tests of `make test` (fixed seeds: 1, and 3 for
+the miss bandwidth as well):
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
 | Read-hit latency, unloaded, AR to first R | <= 9 cycles | 9 cycles | `make test` (`perf_latency`) |
 | Hit bandwidth, random line reads, 4 ports | >= 3.4 beats/cycle | 4.00 beats/cycle | `make test` (`perf_hit_bw`) |
-| Miss bandwidth, 100-cycle memory, per manager port | >= 0.9 beats/cycle | 0.996 and 0.937 | `make test` (`perf_miss_bw`) |
+| Miss bandwidth, 100-cycle memory, per manager port | >= 0.9 beats/cycle | 1.000 and 0.958 (seed 1), 0.996 and 0.952 (seed 3) | `make test` (`perf_miss_bw`) |
 | Prefetch hit rate, 8 streams | >= 90% | not measured (no prefetcher) | -- |
 | Same-address AtomicLoad-add | 1 per 4 cycles | not measured (no atomic unit) | -- |
 | Timing at 500 MHz, ASAP7 | no negative slack | not run | -- |
 
-`make elab` takes about 45 s (Gateway), 5 s (Controller) and 13 s (Midpoint); `make lint elab
-test` took about 8 minutes on 8 cores.
+`make elab` takes about 62 s (Gateway), 8 s (Controller) and 21 s (Midpoint). `.ci/run` (`make
+lint elab test`, 72 runs: 49 top-level test-list lines and 23 unit testbench runs) took 9.5
+minutes on 8 cores from a clean clone, with 72 passed and 0 failed.
+
+Tests that require their stimulus to have happened (`make test`): `race` requires at least 8 of
+each of the two write-back and refill races (20 to 22 and 78 to 90 seen on seed 1), and `merge`
+requires minimum counts of write-merge-buffer forwards, coalescing inserts and cleared words.
 
 ## Known issues
 
@@ -116,9 +124,19 @@ Features of the release not built yet:
 - Coverage, formal, mutation, synthesis and layout targets are not provided yet.
 
 Weaknesses found by tests or by reasoning:
-- Miss bandwidth has little margin: 0.937 beats/cycle on manager port 1 with random addresses;
-  an evenly strided address pattern measured 0.853 on manager port 0 during development (below
-  the 0.9 target; the shipped test uses random addresses).
+- Miss bandwidth is measured with random line addresses only. Address patterns that put most
+  misses on one bank of a manager port get less (that bank's 16 MSHRs bound it); no test
+  measures such patterns.
+- The DRAM model applies write data when the W beats arrive, not at the B response, so a refill
+  that overtakes the write-back of its line would still return correct data; the race test
+  checks that ordering directly on the manager ports instead.
+- The synthesis constraints cut every path between the core and APB clocks (asynchronous clock
+  groups); the data paths of the register block's handshake crossings have no maximum-delay
+  constraint yet.
+- In the RAM wrappers' ASAP7 macro path a read-valid flop (`rd_fresh_q`) has no reset (the
+  wrappers have no reset port); its value only matters after the first read.
+- Names in the read reorder buffer (`axl_port_rob`: `nb_*`, `pb_*`, `p_*_q`) need their
+  comments to be read.
 - Controller streams write-backs at about 0.55 beats/cycle (two eviction entries per bank),
   measured by the miss-path unit test.
 - A failed assertion stops the simulator before the test prints its TEST FAILED line; the test
