@@ -328,6 +328,31 @@ package axl_pkg;
     logic [AXL_WAY_IDX_W-1:0]    sp_way;     // scratchpad way (scratch == 1)
   } axl_req_t;
 
+  // Line request for one line of a burst, with the fields that reads and writes share: line
+  // address and first byte from addr, requester port, size, QoS, partition from AxUSER (IDs at
+  // or above the configuration's count use partition 0), prefetch hint, allocate bit (the
+  // AxCACHE bit alloc_bit of the channel) and scratchpad mapping. The caller sets op and its
+  // tracker field.
+  function automatic axl_req_t axl_line_req(axl_cfg_t cfg, int unsigned port, axl_ax_t ax,
+                                            logic [AXL_PA_W-1:0] addr, int unsigned alloc_bit,
+                                            logic scratch, logic [AXL_WAY_IDX_W-1:0] sp_way);
+    axl_req_t              r;
+    logic [AXL_PART_W-1:0] part;
+    part      = ax.user[AXL_PART_W-1:0];
+    r         = '0;
+    r.la      = addr[AXL_PA_W-1:AXL_OFFSET_W];
+    r.port    = AXL_PORT_IDX_W'(port);
+    r.offset  = addr[AXL_OFFSET_W-1:0];
+    r.size    = ax.size;
+    r.qos     = ax.qos;
+    r.part    = (int'(part) >= int'(cfg.num_parts)) ? '0 : part;
+    r.hint    = axl_hint_e'(ax.user[AXL_USER_W-1:AXL_PART_W]);
+    r.alloc   = ax.cache[alloc_bit];
+    r.scratch = scratch;
+    r.sp_way  = scratch ? sp_way : '0;
+    return r;
+  endfunction
+
   // Write data of a line request: carried in the same queue entry as its command.
   typedef struct packed {
     logic [AXL_LINE_W-1:0]     data;

@@ -58,7 +58,6 @@ module axl_port_rd
 
   localparam int unsigned BusSize = $clog2(Cfg.port_data_w / 8);  // AxSIZE of a full beat
   localparam int unsigned JobDepth = 2;
-  localparam int unsigned PartBits = AXL_PART_W;
 
   `AXL_ELAB_CHECK(g_chk_port, PortIdx < Cfg.num_ports, "axl_port_rd: PortIdx out of range")
 
@@ -172,7 +171,6 @@ module axl_port_rd
   logic [AXL_BANK_IDX_W-1:0] hash_bank;
   logic [AXL_BANK_IDX_W-1:0] sp_bank;
   logic [AXL_WAY_IDX_W-1:0]  sp_way;
-  logic [AXL_PART_W-1:0]     part;
   logic                      decerr;
   logic                      scratch;
   logic [AXL_SET_IDX_W-1:0]  hash_set;
@@ -200,24 +198,11 @@ module axl_port_rd
     .sp_way_o (sp_way)
   );
 
-  // Partition IDs at or above the configured count use partition 0.
-  assign part = (int'(head.ax.user[PartBits-1:0]) >= int'(Cfg.num_parts)) ? '0 :
-                head.ax.user[PartBits-1:0];
-
   always_comb begin : item_req
-    item_req_o           = '0;
-    item_req_o.op        = AXL_OP_READ;
-    item_req_o.la        = cur_addr[AXL_PA_W-1:AXL_OFFSET_W];
-    item_req_o.port      = AXL_PORT_IDX_W'(PortIdx);
-    item_req_o.rob_slot  = item_slot_i;
-    item_req_o.offset    = cur_addr[AXL_OFFSET_W-1:0];
-    item_req_o.size      = head.ax.size;
-    item_req_o.qos       = head.ax.qos;
-    item_req_o.part      = part;
-    item_req_o.hint      = axl_hint_e'(head.ax.user[AXL_USER_W-1:PartBits]);
-    item_req_o.alloc     = head.ax.cache[AXL_ARCACHE_ALLOC_BIT];
-    item_req_o.scratch   = scratch;
-    item_req_o.sp_way    = scratch ? sp_way : '0;
+    item_req_o = axl_line_req(Cfg, PortIdx, head.ax, cur_addr, AXL_ARCACHE_ALLOC_BIT, scratch,
+                              sp_way);
+    item_req_o.op       = AXL_OP_READ;
+    item_req_o.rob_slot = item_slot_i;
   end
 
   assign item_valid_o  = !job_empty;

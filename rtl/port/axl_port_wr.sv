@@ -73,7 +73,6 @@ module axl_port_wr
   localparam int unsigned AtomDepth = 2;
   localparam int unsigned LineDepth = 2;
   localparam int unsigned CntW = AXL_OFFSET_W + 1;
-  localparam int unsigned PartBits = AXL_PART_W;
 
   `AXL_ELAB_CHECK(g_chk_port, PortIdx < Cfg.num_ports, "axl_port_wr: PortIdx out of range")
 
@@ -285,7 +284,6 @@ module axl_port_wr
   logic [AXL_BANK_IDX_W-1:0] hash_bank;
   logic [AXL_BANK_IDX_W-1:0] sp_bank;
   logic [AXL_WAY_IDX_W-1:0]  sp_way;
-  logic [AXL_PART_W-1:0]     part;
   logic [WordW-1:0]          bword;
   logic [AXL_SET_IDX_W-1:0]  hash_set;
   logic [AXL_MAX_TAG_W-1:0]  hash_tag;
@@ -352,23 +350,11 @@ module axl_port_wr
     .sp_way_o (sp_way)
   );
 
-  assign part = (int'(head.ax.user[PartBits-1:0]) >= int'(Cfg.num_parts)) ? '0 :
-                head.ax.user[PartBits-1:0];
-
   always_comb begin : line_command
-    req_now          = '0;
+    req_now = axl_line_req(Cfg, PortIdx, head.ax, split_addr, AXL_AWCACHE_ALLOC_BIT, scratch,
+                           sp_way);
     req_now.op       = AXL_OP_WRITE;
-    req_now.la       = split_addr[AXL_PA_W-1:AXL_OFFSET_W];
-    req_now.port     = AXL_PORT_IDX_W'(PortIdx);
     req_now.wtrk     = trk;
-    req_now.offset   = split_addr[AXL_OFFSET_W-1:0];
-    req_now.size     = head.ax.size;
-    req_now.qos      = head.ax.qos;
-    req_now.part     = part;
-    req_now.hint     = axl_hint_e'(head.ax.user[AXL_USER_W-1:PartBits]);
-    req_now.alloc    = head.ax.cache[AXL_AWCACHE_ALLOC_BIT];
-    req_now.scratch  = scratch;
-    req_now.sp_way   = scratch ? sp_way : '0;
     bank_now         = scratch ? sp_bank : hash_bank;
     line_req         = line_start ? req_now : g_req_q;
   end
