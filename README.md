@@ -98,8 +98,9 @@ the miss bandwidth as well):
 | Timing at 500 MHz, ASAP7 | no negative slack | not run | -- |
 
 `make elab` takes about 62 s (Gateway), 8 s (Controller) and 21 s (Midpoint). `.ci/run` (`make
-lint elab test`, 72 runs: 49 top-level test-list lines and 23 unit testbench runs) took 9.5
-minutes on 8 cores from a clean clone, with 72 passed and 0 failed.
+lint elab test`, 72 runs: 49 top-level test-list lines and 23 unit testbench runs) took 9.3 to
+10.4 minutes on 8 cores from a clean clone in three runs, each with 72 passed and 0 failed; the
+ten-minute aim has no margin left.
 
 Tests that require their stimulus to have happened (`make test`): `race` requires at least 8 of
 each of the two write-back and refill races (20 to 22 and 78 to 90 seen on seed 1), and `merge`
