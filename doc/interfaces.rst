@@ -300,8 +300,14 @@ not built: the top level ties ``pf_req_valid``, ``mnt_valid`` and ``scrub_valid`
 Error events
 ------------
 
-Each bank reports at most one ``axl_err_evt_t`` a cycle (``err_valid``), uncorrectable before
-correctable. ``axl_err_log`` takes one input per bank.
+Each bank has ``AXL_ERR_SRCS`` (four) error event links, one per source (``axl_err_src_e``:
+tag check, data correction, write-back response, refill response): ``err_valid[AXL_ERR_SRCS]``
+and ``err[AXL_ERR_SRCS]`` (``axl_err_evt_t``), one-cycle pulses, always accepted, so that
+errors found in the same cycle by different stages are all reported. ``axl_err_log`` takes
+``banks x AXL_ERR_SRCS`` inputs; it counts every event (correctable and uncorrectable counters,
+saturating), holds the first one (an uncorrectable event replaces a held correctable one; among
+events of one cycle the lowest bank and source wins, uncorrectable first) and sets the overflow
+flag when an event arrives while one is held.
 
 Register block to units
 -----------------------

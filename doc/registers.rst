@@ -67,6 +67,8 @@ offset     name                access  reset                        state
 0x148      EVICT_COUNT         RWC     0x00000000                   implemented
 0x14C      PF_ISSUED_COUNT     RWC     0x00000000                   not yet implemented
 0x150      PF_USEFUL_COUNT     RWC     0x00000000                   not yet implemented
+0x154      PF_LATE_COUNT       RWC     0x00000000                   not yet implemented
+0x158      PF_DROP_COUNT       RWC     0x00000000                   not yet implemented
 0x180-19C  PART_HIT_COUNT0..7  RWC     0x00000000                   not yet implemented
 0x1A0-1BC  PART_MISS_COUNT0..7 RWC     0x00000000                   not yet implemented
 =========  ==================  ======  ===========================  ===================
@@ -199,3 +201,8 @@ HIT_COUNT, MISS_COUNT, EVICT_COUNT (0x140-0x148)
 PF_ISSUED_COUNT .. PART_MISS_COUNT7 (0x14C-0x1BC, not yet implemented)
   [31:0] PF_ISSUED_COUNT prefetches issued, PF_USEFUL_COUNT prefetched lines hit by demand,
   PART_HIT_COUNTi and PART_MISS_COUNTi demand hits and misses of partition i.
+  PF_LATE_COUNT demand accesses that met an in-flight prefetch (late prefetches),
+  PF_DROP_COUNT bank events the prefetcher could not take (it takes one a cycle). The banks
+  and the prefetcher report these in ``axl_unit_status_t`` (``evt_pf_issued``,
+  ``evt_pf_useful``, ``evt_pf_late``, ``pf_evt_drop``, and ``evt_dem_part`` for the partition
+  counters).

@@ -484,6 +484,16 @@ package axl_pkg;
     AXL_ERR_RSVD7   = 3'd7
   } axl_err_kind_e;
 
+  // Error event sources of a bank: each has its own event link to the error log, so that
+  // errors found in one cycle by different stages are all counted.
+  typedef enum logic [1:0] {
+    AXL_ERR_SRC_TAG  = 2'd0,  // S2/S3 tag check
+    AXL_ERR_SRC_DATA = 2'd1,  // S4 data correction (demand, victim, scrub)
+    AXL_ERR_SRC_WB   = 2'd2,  // write-back answered with an error
+    AXL_ERR_SRC_FILL = 2'd3   // refill answered with an error
+  } axl_err_src_e;
+  localparam int unsigned AXL_ERR_SRCS = 4;
+
   typedef struct packed {
     axl_err_kind_e             kind;
     logic [AXL_BANK_IDX_W-1:0] bank;
@@ -572,6 +582,11 @@ package axl_pkg;
     logic [AXL_MAX_BANKS-1:0] evt_evict;       // dirty victim written back (pulse)
     logic [AXL_MAX_BANKS-1:0] evt_inj_tag_done;   // a tag error injection was applied
     logic [AXL_MAX_BANKS-1:0] evt_inj_data_done;  // a data error injection was applied
+    logic [AXL_MAX_BANKS-1:0] evt_pf_issued;   // a prefetch allocated an MSHR (pulse)
+    logic [AXL_MAX_BANKS-1:0] evt_pf_useful;   // first demand hit on a prefetched line (pulse)
+    logic [AXL_MAX_BANKS-1:0] evt_pf_late;     // demand met an in-flight prefetch (pulse)
+    logic [AXL_BANK_IDX_W:0]  pf_evt_drop;     // prefetcher events dropped this cycle (count)
+    logic [AXL_MAX_BANKS-1:0][AXL_PART_W-1:0] evt_dem_part;  // partition of evt_hit/evt_miss
   } axl_unit_status_t;
 
 endpackage
