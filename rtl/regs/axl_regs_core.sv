@@ -623,6 +623,10 @@ module axl_regs_core
                            status_i.evt_hit, status_i.evt_miss, status_i.evt_evict,
                            status_i.evt_inj_tag_done, status_i.evt_inj_data_done,
                            req_addr_i[ByteOffW-1:0]};
+  // Prefetcher and partition event inputs: their counters are not in the map yet.
+  logic unused_pf_status;
+  assign unused_pf_status = ^{status_i.evt_pf_issued, status_i.evt_pf_useful,
+                              status_i.evt_pf_late, status_i.pf_evt_drop, status_i.evt_dem_part};
 
   `AXL_ASSERT(a_rsp_hold, rsp_valid_q && !rsp_ready_i |=> rsp_valid_q && $stable(rsp_rdata_q),
               clk_i, rst_ni)
