@@ -55,6 +55,13 @@ rtl/mem/axl_mem_rd_path.sv
 rtl/mem/axl_mem_wr_path.sv
 rtl/mem/axl_mem_mgr.sv
 rtl/ecc/axl_err_log.sv
+rtl/pf/axl_pf_intake.sv
+rtl/pf/axl_pf_filter.sv
+rtl/pf/axl_pf_lru.sv
+rtl/pf/axl_pf_queue.sv
+rtl/pf/axl_pf_issue.sv
+rtl/pf/axl_pf_table.sv
+rtl/pf/axl_prefetcher.sv
 rtl/regs/axl_regs_apb.sv
 rtl/regs/axl_regs_core.sv
 rtl/regs/axl_regs.sv

@@ -78,6 +78,15 @@ package axl_pkg;
   localparam int unsigned AXL_SCRUB_INT_W = 16;  // patrol scrubber interval
   localparam int unsigned AXL_INJ_BITS_W = 2;  // error injection field: bits to invert, 0 to 2
 
+  // Stream prefetcher (Stream prefetcher chapter)
+  localparam int unsigned AXL_MAX_STREAMS = 16;  // stream table entries over the shipped points
+  localparam int unsigned AXL_PF_DEPTH_W = 7;  // a stream's depth or a line count, 0 to 64
+  localparam int unsigned AXL_PF_MAX_DEPTH = 32;  // deepest a stream may prefetch, lines
+  localparam int unsigned AXL_PF_MAX_BUDGET = 64;  // line budget over all streams, at most
+  localparam int unsigned AXL_PF_FILTER_DEPTH = 8;  // recent-miss filter entries
+  localparam int unsigned AXL_PF_QUEUE_DEPTH = 2;  // prefetch queue entries toward each bank
+  localparam int unsigned AXL_PAGE_LINES_W = 6;  // line index within a 4 KiB page (64 lines)
+
   // Request crossbar and response queue depths (designer's choice, fixed for all points)
   // Per (port, bank) queue, credits per port. Two would sustain one request a cycle; four let a
   // port park misses for a bank whose MSHRs are all busy and keep issuing to the other banks.
@@ -228,8 +237,8 @@ package axl_pkg;
     ok &= (c.num_mports <= c.num_banks) && ((c.num_banks % c.num_mports) == 0);
     ok &= (c.num_mshr >= 2) && (c.num_mshr <= AXL_MAX_MSHR);
     ok &= (c.num_wb >= 1) && (c.num_wb <= AXL_MAX_WB);
-    ok &= (c.num_streams >= 1) && (c.num_streams <= 16);
-    ok &= (c.pf_budget >= c.num_streams) && (c.pf_budget <= 64);
+    ok &= (c.num_streams >= 1) && (c.num_streams <= AXL_MAX_STREAMS);
+    ok &= (c.pf_budget >= c.num_streams) && (c.pf_budget <= AXL_PF_MAX_BUDGET);
     ok &= (c.num_parts >= 1) && (c.num_parts <= AXL_MAX_PARTS);
     ok &= (axl_tag_bits(c) <= AXL_MAX_TAG_W);  // tag field of the link structs
     return ok;
