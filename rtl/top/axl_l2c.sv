@@ -223,18 +223,30 @@ module axl_l2c
   logic         [NB-1:0] inj_tag_done;   // error injection applied (pulses)
   logic         [NB-1:0] inj_data_done;
 
-  // Bank inputs from the stream prefetcher, the maintenance engine with partition control, and
-  // the patrol scrubber. Those units drive these links once they are built; until then the
-  // valids are tied low and the payloads to zero, so the banks' S0 never selects those sources.
-  logic           [NB-1:0] pf_req_valid;
-  axl_pf_req_t    [NB-1:0] pf_req;
+  // banks <-> stream prefetcher
+  logic                    [NB-1:0] pf_req_valid;
+  axl_pf_req_t             [NB-1:0] pf_req;
+  logic                    [NB-1:0] pf_req_ready;
+  logic                    [NB-1:0] pf_evt_valid;
+  axl_pf_evt_t             [NB-1:0] pf_evt;
+  logic                    [NB-1:0] pf_pause;
+  logic                    [NB-1:0] pf_evt_useful;  // first demand hit on a prefetched line
+  logic                    [NB-1:0] pf_evt_late;    // demand met an in-flight prefetch
+  logic [AXL_BANK_IDX_W:0]          pf_evt_drop;
+  // verilator lint_off UNUSEDSIGNAL
+  // Stream state for coverage and tests; no status register reads it yet.
+  logic [AXL_MAX_STREAMS-1:0]                     pf_stream_valid;
+  logic [AXL_MAX_STREAMS-1:0][AXL_PF_DEPTH_W-1:0] pf_stream_depth;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Bank inputs from the maintenance engine with partition control, and the patrol scrubber.
+  // Those units drive these links once they are built; until then the valids are tied low and
+  // the payloads to zero, so the banks' S0 never selects those sources.
   logic           [NB-1:0] mnt_valid;
   axl_mnt_op_t    [NB-1:0] mnt_op;
   logic           [NB-1:0] scrub_valid;
   axl_scrub_req_t [NB-1:0] scrub_req;
 
-  assign pf_req_valid = '0;
-  assign pf_req       = '0;
   assign mnt_valid    = '0;
   assign mnt_op       = '0;
   assign scrub_valid  = '0;
@@ -242,11 +254,7 @@ module axl_l2c
 
   // Bank outputs toward those units, read by them once they are built.
   // verilator lint_off UNUSEDSIGNAL
-  // Their readers (prefetcher, maintenance engine, scrubber) are not built yet.
-  logic        [NB-1:0] pf_req_ready;
-  logic        [NB-1:0] pf_evt_valid;
-  axl_pf_evt_t [NB-1:0] pf_evt;
-  logic        [NB-1:0] pf_pause;
+  // Their readers (maintenance engine, scrubber) are not built yet.
   logic        [NB-1:0] mnt_ready;
   logic        [NB-1:0] mnt_done;
   logic        [NB-1:0] scrub_ready;
@@ -447,6 +455,36 @@ module axl_l2c
   assign init_done = &bank_init_done;
 
   // ---------------------------------------------------------------------------------------------
+  // Stream prefetcher: events from every bank, one prefetch queue per bank
+  // ---------------------------------------------------------------------------------------------
+  axl_prefetcher #(
+    .Cfg(Cfg)
+  ) u_prefetcher (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .cfg_i         (reg_cfg),
+    // events from the banks
+    .evt_valid_i   (pf_evt_valid),
+    .evt_i         (pf_evt),
+    // prefetch requests to the banks
+    .req_valid_o   (pf_req_valid),
+    .req_o         (pf_req),
+    .req_ready_i   (pf_req_ready),
+    .pause_i       (pf_pause),
+    // status
+    .evt_drop_o    (pf_evt_drop),
+    .stream_valid_o(pf_stream_valid),
+    .stream_depth_o(pf_stream_depth)
+  );
+
+  // Useful and late prefetch counter pulses: the banks' events of those kinds, counted whether
+  // or not the prefetcher takes them.
+  for (genvar b = 0; b < NB; b++) begin : gen_pf_evt_cnt
+    assign pf_evt_useful[b] = pf_evt_valid[b] && (pf_evt[b].kind == AXL_PF_EVT_HIT_PF);
+    assign pf_evt_late[b]   = pf_evt_valid[b] && (pf_evt[b].kind == AXL_PF_EVT_HIT_INFL);
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Memory-side managers: manager port m serves banks m*BPM to (m+1)*BPM-1
   // ---------------------------------------------------------------------------------------------
   for (genvar m = 0; m < NM; m++) begin : gen_mport
@@ -529,6 +567,9 @@ module axl_l2c
     unit_status.evt_evict      = AXL_MAX_BANKS'(evt_evict);
     unit_status.evt_inj_tag_done  = AXL_MAX_BANKS'(inj_tag_done);
     unit_status.evt_inj_data_done = AXL_MAX_BANKS'(inj_data_done);
+    unit_status.evt_pf_useful  = AXL_MAX_BANKS'(pf_evt_useful);
+    unit_status.evt_pf_late    = AXL_MAX_BANKS'(pf_evt_late);
+    unit_status.pf_evt_drop    = pf_evt_drop;
   end
 
   // ---------------------------------------------------------------------------------------------
