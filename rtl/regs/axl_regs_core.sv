@@ -106,6 +106,8 @@ module axl_regs_core
   localparam logic [WordW-1:0] OffEvictCount = WordW'(12'h148 >> ByteOffW);
   localparam logic [WordW-1:0] OffPfIssued = WordW'(12'h14C >> ByteOffW);
   localparam logic [WordW-1:0] OffPfUseful = WordW'(12'h150 >> ByteOffW);
+  localparam logic [WordW-1:0] OffPfLate = WordW'(12'h154 >> ByteOffW);
+  localparam logic [WordW-1:0] OffPfDrop = WordW'(12'h158 >> ByteOffW);
   localparam logic [WordW-1:0] OffPartCntFirst = WordW'(12'h180 >> ByteOffW);  // 0x180 to 0x1BC
   localparam logic [WordW-1:0] OffPartCntLast = WordW'(12'h1BC >> ByteOffW);
 
@@ -173,6 +175,11 @@ module axl_regs_core
     REG_MISS_CNT,
     REG_EVICT_CNT,
     REG_ERR_INJ,
+    REG_PF_RESERVE,
+    REG_PF_ISSUED,
+    REG_PF_USEFUL,
+    REG_PF_LATE,
+    REG_PF_DROP,
     REG_NYI
   } reg_e;
 
@@ -180,6 +187,15 @@ module axl_regs_core
   // Registers
   // -------------------------------------------------------------------------------------------
   logic                                           pf_enable_q;
+  logic [AXL_MSHR_IDX_W:0]                        pf_reserve_q;
+  logic [CntW-1:0]                                pf_issued_cnt_q;
+  logic [CntW-1:0]                                pf_issued_cnt_d;
+  logic [CntW-1:0]                                pf_useful_cnt_q;
+  logic [CntW-1:0]                                pf_useful_cnt_d;
+  logic [CntW-1:0]                                pf_late_cnt_q;
+  logic [CntW-1:0]                                pf_late_cnt_d;
+  logic [CntW-1:0]                                pf_drop_cnt_q;
+  logic [CntW-1:0]                                pf_drop_cnt_d;
   logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0] hash_mask_q;
   logic [AXL_MAX_PORTS-1:0][AXL_QOS_WEIGHT_W-1:0] qos_weight_q;
   logic [AXL_AGING_W-1:0]                         aging_limit_q;
@@ -252,8 +268,7 @@ module axl_regs_core
       acc = ACC_RW;
     end else if (((word >= OffMaintFirst) && (word <= OffMaintLast)) ||
                  ((word >= OffPartCntFirst) && (word <= OffPartCntLast)) ||
-                 (word inside {OffSpWays, OffSpStatus, OffPfReserve, OffScrubIntvl,
-                               OffPfIssued, OffPfUseful})) begin
+                 (word inside {OffSpWays, OffSpStatus, OffScrubIntvl})) begin
       sel = REG_NYI;
       acc = ACC_NYI;
     end else begin
@@ -312,6 +327,26 @@ module axl_regs_core
         end
         OffEvictCount: begin
           sel = REG_EVICT_CNT;
+          acc = ACC_RW;
+        end
+        OffPfReserve: begin
+          sel = REG_PF_RESERVE;
+          acc = ACC_RW;
+        end
+        OffPfIssued: begin
+          sel = REG_PF_ISSUED;
+          acc = ACC_RW;
+        end
+        OffPfUseful: begin
+          sel = REG_PF_USEFUL;
+          acc = ACC_RW;
+        end
+        OffPfLate: begin
+          sel = REG_PF_LATE;
+          acc = ACC_RW;
+        end
+        OffPfDrop: begin
+          sel = REG_PF_DROP;
           acc = ACC_RW;
         end
         default: begin
@@ -400,6 +435,11 @@ module axl_regs_core
       REG_HIT_CNT:    rdata = hit_cnt_q;
       REG_MISS_CNT:   rdata = miss_cnt_q;
       REG_EVICT_CNT:  rdata = evict_cnt_q;
+      REG_PF_RESERVE: rdata = DataW'(pf_reserve_q);
+      REG_PF_ISSUED:  rdata = pf_issued_cnt_q;
+      REG_PF_USEFUL:  rdata = pf_useful_cnt_q;
+      REG_PF_LATE:    rdata = pf_late_cnt_q;
+      REG_PF_DROP:    rdata = pf_drop_cnt_q;
       REG_ERR_INJ: begin
         rdata[InjTagLsb +: InjBitsW]        = inj_tag_q;
         rdata[InjDataLsb +: InjBitsW]       = inj_data_q;
@@ -424,6 +464,7 @@ module axl_regs_core
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pf_enable_q   <= PfEnableRst;
+      pf_reserve_q  <= PfReserveRst;
       hash_mask_q   <= {AXL_HASH_MASK1_RST, AXL_HASH_MASK0_RST};
       qos_weight_q  <= {AXL_MAX_PORTS{AXL_QOS_WEIGHT_RST}};
       aging_limit_q <= AXL_AGING_RST;
@@ -432,6 +473,7 @@ module axl_regs_core
     end else if (wr_ok) begin
       unique case (sel)
         REG_CTRL:      pf_enable_q    <= merged[CtrlPfEnable];
+        REG_PF_RESERVE: pf_reserve_q  <= merged[AXL_MSHR_IDX_W:0];
         REG_HASH0:     hash_mask_q[0] <= merged;
         REG_HASH1:     hash_mask_q[1] <= merged;
         REG_QOS:       qos_weight_q   <= merged[AXL_MAX_PORTS*AXL_QOS_WEIGHT_W-1:0];
@@ -565,6 +607,35 @@ module axl_regs_core
   end
 
   // -------------------------------------------------------------------------------------------
+  // Prefetch counters: summed over the banks (issued, useful, late) and the prefetcher's count
+  // of dropped events; a write clears (events of that cycle still count)
+  // -------------------------------------------------------------------------------------------
+  always_comb begin : pf_count_next
+    pf_issued_cnt_d = ((wr_ok && (sel == REG_PF_ISSUED)) ? '0 : pf_issued_cnt_q) +
+                      CntW'(count_bits(status_i.evt_pf_issued & BankMask));
+    pf_useful_cnt_d = ((wr_ok && (sel == REG_PF_USEFUL)) ? '0 : pf_useful_cnt_q) +
+                      CntW'(count_bits(status_i.evt_pf_useful & BankMask));
+    pf_late_cnt_d   = ((wr_ok && (sel == REG_PF_LATE)) ? '0 : pf_late_cnt_q) +
+                      CntW'(count_bits(status_i.evt_pf_late & BankMask));
+    pf_drop_cnt_d   = ((wr_ok && (sel == REG_PF_DROP)) ? '0 : pf_drop_cnt_q) +
+                      CntW'(status_i.pf_evt_drop);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : pf_count_regs
+    if (!rst_ni) begin
+      pf_issued_cnt_q <= '0;
+      pf_useful_cnt_q <= '0;
+      pf_late_cnt_q   <= '0;
+      pf_drop_cnt_q   <= '0;
+    end else begin
+      pf_issued_cnt_q <= pf_issued_cnt_d;
+      pf_useful_cnt_q <= pf_useful_cnt_d;
+      pf_late_cnt_q   <= pf_late_cnt_d;
+      pf_drop_cnt_q   <= pf_drop_cnt_d;
+    end
+  end
+
+  // -------------------------------------------------------------------------------------------
   // Response register
   // -------------------------------------------------------------------------------------------
   always_comb begin
@@ -609,7 +680,7 @@ module axl_regs_core
     end
     cfg_o.sp_base         = sp_base_q;
     cfg_o.sp_ways         = '0;
-    cfg_o.pf_mshr_reserve = PfReserveRst;
+    cfg_o.pf_mshr_reserve = pf_reserve_q;
     cfg_o.pf_enable       = pf_enable_q;
     cfg_o.scrub_interval  = '0;
     cfg_o.inj_tag_bits    = inj_tag_q;
@@ -622,11 +693,11 @@ module axl_regs_core
   assign unused_status = ^{status_i.bank_init_done, status_i.bank_valid_any,
                            status_i.evt_hit, status_i.evt_miss, status_i.evt_evict,
                            status_i.evt_inj_tag_done, status_i.evt_inj_data_done,
+                           status_i.evt_pf_issued, status_i.evt_pf_useful, status_i.evt_pf_late,
                            req_addr_i[ByteOffW-1:0]};
-  // Prefetcher and partition event inputs: their counters are not in the map yet.
+  // Partition event inputs: their counters are not in the map yet.
   logic unused_pf_status;
-  assign unused_pf_status = ^{status_i.evt_pf_issued, status_i.evt_pf_useful,
-                              status_i.evt_pf_late, status_i.pf_evt_drop, status_i.evt_dem_part};
+  assign unused_pf_status = ^status_i.evt_dem_part;
 
   `AXL_ASSERT(a_rsp_hold, rsp_valid_q && !rsp_ready_i |=> rsp_valid_q && $stable(rsp_rdata_q),
               clk_i, rst_ni)
