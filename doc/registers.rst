@@ -50,7 +50,7 @@ offset     name                access  reset                        state
 0x074      MAINT_SET_WAY       RW      0x00000000                   not yet implemented
 0x078      MAINT_STATUS        RO      0x00000000                   not yet implemented
 0x080      ERR_INJ             RW      0x00000000                   implemented
-0x084      PF_MSHR_RESERVE     RW      MSHRs per bank / 4           not yet implemented
+0x084      PF_MSHR_RESERVE     RW      MSHRs per bank / 4           implemented
 0x088      SCRUB_INTERVAL      RW      0x00000000 (off)             not yet implemented
 0x100      ERR_STATUS          RO      0x00000000                   implemented
 0x104      ERR_LOC             RO      0x00000000                   implemented
@@ -65,17 +65,16 @@ offset     name                access  reset                        state
 0x140      HIT_COUNT           RWC     0x00000000                   implemented
 0x144      MISS_COUNT          RWC     0x00000000                   implemented
 0x148      EVICT_COUNT         RWC     0x00000000                   implemented
-0x14C      PF_ISSUED_COUNT     RWC     0x00000000                   not yet implemented
-0x150      PF_USEFUL_COUNT     RWC     0x00000000                   not yet implemented
-0x154      PF_LATE_COUNT       RWC     0x00000000                   not yet implemented
-0x158      PF_DROP_COUNT       RWC     0x00000000                   not yet implemented
+0x14C      PF_ISSUED_COUNT     RWC     0x00000000                   implemented
+0x150      PF_USEFUL_COUNT     RWC     0x00000000                   implemented
+0x154      PF_LATE_COUNT       RWC     0x00000000                   implemented
+0x158      PF_DROP_COUNT       RWC     0x00000000                   implemented
 0x180-19C  PART_HIT_COUNT0..7  RWC     0x00000000                   not yet implemented
 0x1A0-1BC  PART_MISS_COUNT0..7 RWC     0x00000000                   not yet implemented
 =========  ==================  ======  ===========================  ===================
 
 A register *not yet implemented* reads 0 and refuses writes; the configuration field it will
-drive is held at its reset value meanwhile (``sp_ways`` 0, ``pf_mshr_reserve`` MSHRs per
-bank / 4, ``scrub_interval`` 0).
+drive is held at its reset value meanwhile (``sp_ways`` 0, ``scrub_interval`` 0).
 
 Fields
 ------
@@ -103,9 +102,10 @@ STATUS (0x014)
   some configured bank holds a valid line.
 
 CTRL (0x018)
-  [0] PF_ENABLE, prefetcher enable (reset 1). Other bits reserved, read 0. The bit is stored and
-  drives the configuration; the prefetcher that reads it is not built yet (Architecture chapter,
-  section "Implementation status").
+  [0] PF_ENABLE, prefetcher enable (reset 1). Other bits reserved, read 0. While it is 0 the
+  stream prefetcher still trains its streams on the banks' events but issues no prefetch, and
+  discards queued prefetches that no bank has been shown yet (Stream prefetcher chapter). Clear
+  it before a hash mask write, so that no prefetch is queued across the change.
 
 HASH_MASK0, HASH_MASK1 (0x020, 0x024)
   [31:0] mask of bank-index bit 0 and 1 over line-address bits ``LA[b+31:b]`` (architecture,
@@ -155,8 +155,11 @@ ERR_INJ (0x080)
   per arming: it ignores the field until the field has gone back to 0. A write while a field is
   armed replaces it.
 
-PF_MSHR_RESERVE (0x084, not yet implemented)
-  [4:0] free MSHRs a bank keeps from prefetches.
+PF_MSHR_RESERVE (0x084)
+  [4:0] free MSHRs a bank keeps from prefetches (reset MSHRs per bank / 4: 4 on Gateway, 1 on
+  Controller, 2 on Midpoint). A bank allocates an MSHR for a prefetch only while its free MSHRs
+  exceed this value, and signals the prefetcher to pause at or below it. A value at or above
+  the bank's MSHR count stops prefetching into that bank.
 
 SCRUB_INTERVAL (0x088, not yet implemented)
   [15:0] cycles between patrol scrub steps, 0 turns the scrubber off.
@@ -198,11 +201,15 @@ HIT_COUNT, MISS_COUNT, EVICT_COUNT (0x140-0x148)
   [31:0] demand hits, demand misses and dirty evictions summed over the banks, wrapping. Any
   write sets the counter to 0, whatever its data and PSTRB (events of that cycle still count).
 
-PF_ISSUED_COUNT .. PART_MISS_COUNT7 (0x14C-0x1BC, not yet implemented)
-  [31:0] PF_ISSUED_COUNT prefetches issued, PF_USEFUL_COUNT prefetched lines hit by demand,
-  PART_HIT_COUNTi and PART_MISS_COUNTi demand hits and misses of partition i.
-  PF_LATE_COUNT demand accesses that met an in-flight prefetch (late prefetches),
-  PF_DROP_COUNT bank events the prefetcher could not take (it takes one a cycle). The banks
-  and the prefetcher report these in ``axl_unit_status_t`` (``evt_pf_issued``,
-  ``evt_pf_useful``, ``evt_pf_late``, ``pf_evt_drop``, and ``evt_dem_part`` for the partition
-  counters).
+PF_ISSUED_COUNT, PF_USEFUL_COUNT, PF_LATE_COUNT, PF_DROP_COUNT (0x14C-0x158)
+  [31:0] summed over the banks, wrapping; any write sets the counter to 0, whatever its data
+  and PSTRB (events of that cycle still count). PF_ISSUED_COUNT: prefetches that allocated an
+  MSHR (``axl_unit_status_t.evt_pf_issued``, from the banks). PF_USEFUL_COUNT: first demand
+  hits on prefetched lines (``evt_pf_useful``: the banks' HIT_PF events). PF_LATE_COUNT:
+  demand accesses that met an in-flight prefetch (``evt_pf_late``: the banks' HIT_INFL events).
+  PF_DROP_COUNT: bank events the prefetcher could not take (it takes one a cycle;
+  ``pf_evt_drop``, a count per cycle).
+
+PART_HIT_COUNT0..7, PART_MISS_COUNT0..7 (0x180-0x1BC, not yet implemented)
+  [31:0] demand hits and misses of partition i (``evt_dem_part`` with ``evt_hit`` and
+  ``evt_miss``).

@@ -59,6 +59,37 @@ void axl_l2c_set_aging_limit(const axl_l2c_t *dev, uint32_t cycles)
   axl_l2c_write(dev, AXL_REG_AGING_LIMIT, cycles & 0xFFu);
 }
 
+void axl_l2c_pf_enable(const axl_l2c_t *dev, int enable)
+{
+  uint32_t v = axl_l2c_read(dev, AXL_REG_CTRL);
+
+  v = enable ? (v | AXL_CTRL_PF_ENABLE) : (v & ~AXL_CTRL_PF_ENABLE);
+  axl_l2c_write(dev, AXL_REG_CTRL, v);
+}
+
+void axl_l2c_pf_set_reserve(const axl_l2c_t *dev, uint32_t mshrs)
+{
+  axl_l2c_write(dev, AXL_REG_PF_MSHR_RESERVE, mshrs & AXL_PF_MSHR_RESERVE_MASK);
+}
+
+static uint32_t axl_l2c_read_count(const axl_l2c_t *dev, uint32_t offset, int clear)
+{
+  uint32_t v = axl_l2c_read(dev, offset);
+
+  if (clear) {
+    axl_l2c_write(dev, offset, 0u);
+  }
+  return v;
+}
+
+void axl_l2c_pf_read_counts(const axl_l2c_t *dev, axl_l2c_pf_count_t *cnt, int clear)
+{
+  cnt->issued  = axl_l2c_read_count(dev, AXL_REG_PF_ISSUED_COUNT, clear);
+  cnt->useful  = axl_l2c_read_count(dev, AXL_REG_PF_USEFUL_COUNT, clear);
+  cnt->late    = axl_l2c_read_count(dev, AXL_REG_PF_LATE_COUNT, clear);
+  cnt->dropped = axl_l2c_read_count(dev, AXL_REG_PF_DROP_COUNT, clear);
+}
+
 void axl_l2c_read_err_log(const axl_l2c_t *dev, axl_l2c_err_t *log)
 {
   uint32_t st  = axl_l2c_read(dev, AXL_REG_ERR_STATUS);

@@ -59,7 +59,7 @@
 #define AXL_REG_PART_WAY_MASK(i) (0x040u + 4u * (uint32_t)(i))  /* i = 0..7 */
 #define AXL_NUM_PART_REGS        8u
 
-/* ---- maintenance, prefetcher, scrubber: not yet implemented (ERR_INJ is implemented) ---- */
+/* ---- maintenance and scrubber: not yet implemented; ERR_INJ and PF_MSHR_RESERVE are ---- */
 #define AXL_REG_MAINT_CMD       0x060u
 #define AXL_REG_MAINT_START_LO  0x064u
 #define AXL_REG_MAINT_START_HI  0x068u
@@ -68,7 +68,8 @@
 #define AXL_REG_MAINT_SET_WAY   0x074u
 #define AXL_REG_MAINT_STATUS    0x078u
 #define AXL_REG_ERR_INJ         0x080u  /* error injection for test */
-#define AXL_REG_PF_MSHR_RESERVE 0x084u
+#define AXL_REG_PF_MSHR_RESERVE 0x084u  /* bits 4:0, free MSHRs kept from prefetches */
+#define AXL_PF_MSHR_RESERVE_MASK 0x1Fu
 #define AXL_REG_SCRUB_INTERVAL  0x088u
 
 /* ---- error log (read only) ---- */
@@ -115,8 +116,10 @@
 #define AXL_REG_HIT_COUNT       0x140u
 #define AXL_REG_MISS_COUNT      0x144u
 #define AXL_REG_EVICT_COUNT     0x148u
-#define AXL_REG_PF_ISSUED_COUNT 0x14Cu  /* not yet implemented */
-#define AXL_REG_PF_USEFUL_COUNT 0x150u  /* not yet implemented */
+#define AXL_REG_PF_ISSUED_COUNT 0x14Cu  /* prefetches that allocated an MSHR */
+#define AXL_REG_PF_USEFUL_COUNT 0x150u  /* first demand hits on prefetched lines */
+#define AXL_REG_PF_LATE_COUNT   0x154u  /* demand accesses that met an in-flight prefetch */
+#define AXL_REG_PF_DROP_COUNT   0x158u  /* bank events the prefetcher could not take */
 #define AXL_REG_PART_HIT_COUNT(i)  (0x180u + 4u * (uint32_t)(i))  /* not yet implemented */
 #define AXL_REG_PART_MISS_COUNT(i) (0x1A0u + 4u * (uint32_t)(i))  /* not yet implemented */
 
