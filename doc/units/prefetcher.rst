@@ -1,0 +1,239 @@
+Stream prefetcher (``axl_prefetcher``)
+======================================
+
+One central unit. It detects ascending streams from the demand misses of every bank, gives each
+stream an adaptive depth under a global line budget, and sends prefetches to the banks' S0
+through a small queue per bank. Prefetches throttle when a bank's MSHRs run short.
+
+Requirements: "Stream prefetcher: a central unit that detects ascending streams from demand
+misses across all banks. Each stream has an adaptive depth: a demand hit on a line still in
+flight raises that stream's depth, taken from the least recently hit stream, under a global line
+budget. Prefetches throttle when MSHRs run short." Performance: with eight concurrent ascending
+streams, at least 90% of demand reads hit after each stream's first four lines (measured as the
+Architecture chapter's decision "Prefetch figure" describes). AxUSER = ``{hint[1:0],
+partition[2:0]}``; hint 0 default, 1 no prefetch, 2 stream, 3 as 0.
+
+Specification
+-------------
+
+Module and ports
+~~~~~~~~~~~~~~~~
+
+.. code-block:: systemverilog
+
+   module axl_prefetcher import axl_pkg::*; #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (
+     input  logic                                   clk_i,
+     input  logic                                   rst_ni,
+     input  axl_reg_cfg_t                           cfg_i,        // pf_enable, hash_mask
+     // events from the banks (valid pulses, never back-pressured; may be dropped)
+     input  logic        [Cfg.num_banks-1:0]        evt_valid_i,
+     input  axl_pf_evt_t [Cfg.num_banks-1:0]        evt_i,
+     // prefetch requests to the banks' S0 (valid/ready; valid and payload held until ready)
+     output logic        [Cfg.num_banks-1:0]        req_valid_o,
+     output axl_pf_req_t [Cfg.num_banks-1:0]        req_o,
+     input  logic        [Cfg.num_banks-1:0]        req_ready_i,
+     input  logic        [Cfg.num_banks-1:0]        pause_i,      // bank free MSHRs <= reserve
+     // status
+     output logic [AXL_BANK_IDX_W:0]                evt_drop_o,   // events dropped
+     output logic [AXL_MAX_STREAMS-1:0]             stream_valid_o,
+     output logic [AXL_MAX_STREAMS-1:0][AXL_PF_DEPTH_W-1:0] stream_depth_o
+   );
+
+``axl_pkg`` fixes ``AXL_MAX_STREAMS`` = 16, ``AXL_PF_DEPTH_W`` = 7 (a depth or line count, 0 to
+64), ``AXL_PF_MAX_DEPTH`` = 32, ``AXL_PF_FILTER_DEPTH`` = 8 and ``AXL_PF_QUEUE_DEPTH`` = 2.
+Entries of ``stream_valid_o`` and ``stream_depth_o`` at or above ``Cfg.num_streams`` read 0; both
+are registered state, for coverage, tests and a future status register. ``evt_drop_o`` is the
+number of events dropped by the intake, registered (it lags the events by one cycle).
+
+Definitions
+~~~~~~~~~~~
+
+* LA: the 34-bit line address. page(LA) = LA[33:6] (4 KiB pages of 64 lines).
+* Stream s: valid, page, last (the line of its newest demand access), next (the next line it
+  will prefetch), depth d (1 to ``AXL_PF_MAX_DEPTH`` = 32 lines), part (partition of the demand
+  that allocated it), and a recency order for "least recently hit".
+* Budget B = ``Cfg.pf_budget``; D0 = B / ``Cfg.num_streams`` (a constant: 4 on all three
+  presets). Invariant: the sum of the depths of valid streams is at most B (an assertion checks
+  it). pool = B - sum.
+* Recent-miss filter: the last 8 demand-miss line addresses (FIFO), excluding hint 1.
+
+Event intake
+~~~~~~~~~~~~
+
+* At most one bank event is taken a cycle: a round-robin choice among the valid
+  ``evt_valid_i``; the others of that cycle are dropped and counted on ``evt_drop_o`` (their
+  number). Events are taken into a registered stage, so the match below runs on registered
+  inputs.
+* Events with hint ``AXL_HINT_NOPF`` are ignored (taken, no effect). With ``pf_enable`` = 0
+  events still train the streams, but no request is issued, and queued requests are discarded
+  (see Queues for the one a bank is already shown).
+* The event line is compared in parallel with every stream (registered match, the next cycle
+  acts). "L is in stream s's window" means s.valid and s.last < L <= s.last + s.d + 1 (line
+  address arithmetic; the window may cross into the next page only by this rule).
+
+Event semantics
+~~~~~~~~~~~~~~~
+
+MISS(L) (demand miss), HIT_PF(L) (first demand hit on a prefetched line), HIT_INFL(L) (demand
+access met an in-flight prefetch):
+
+1. If L is in the window of some stream s (the lowest index if several): s.last = L; if
+   page(L) differs from s.page then s.page = page(L) (the stream follows the demand into the
+   next page); s.next = max(s.next, L + 1); s becomes the most recently hit stream. If the event
+   is HIT_INFL, s.d increases by one (up to ``AXL_PF_MAX_DEPTH``): from the pool if pool > 0,
+   else taken from the least recently hit other valid stream whose depth exceeds 1 (its depth
+   decreases by one); if there is none, no change.
+2. Else if the event is MISS and ((L - 1) is in the recent-miss filter or the hint is
+   ``AXL_HINT_STREAM``): a stream is allocated: an invalid entry (lowest index) if any, else the
+   least recently hit stream is replaced (its depth returns to the pool first). New stream:
+   page = page(L), last = L, next = L + 1, part = the event's partition, most recently hit,
+   d = min(D0, pool); if that is 0, d = 1 taken from the least recently hit stream whose depth
+   exceeds 1 (one always exists, since B >= the stream count).
+3. Else nothing (HIT_PF and HIT_INFL outside every window change nothing).
+
+A MISS is always pushed into the recent-miss filter (after the step above). Only ascending
+streams are detected.
+
+Issue
+~~~~~
+
+* Stream s wants to issue when s.valid, s.next <= s.last + s.d and page(s.next) = s.page
+  (prefetches stop at the 4 KiB boundary; the stream continues only when its demand crosses).
+  At most one prefetch is issued a cycle, round-robin over the streams that want to issue, and
+  only if ``pf_enable`` is set and the target bank's queue has room; the request is
+  ``axl_pf_req_t'{la: s.next, part: s.part}`` to bank hash(s.next) (``axl_bank_hash`` with
+  ``cfg_i.hash_mask``); then s.next increments.
+* Per-bank prefetch queue of 2 entries toward the bank (valid/ready). A bank with ``pause_i``
+  high is given no new requests (its queue holds); ``pf_pause`` is the throttle: the bank
+  allocates an MSHR for a prefetch only while its free MSHRs exceed ``PF_MSHR_RESERVE``.
+* A prefetch of a resident line or of a line with an MSHR is dropped by the bank (no event).
+
+Bank side
+~~~~~~~~~
+
+The bank reports MISS on a demand miss, HIT_PF on the first demand hit of a line filled by a
+prefetch, and HIT_INFL when a demand access meets an MSHR allocated by a prefetch. Prefetched
+lines allocate into the partition given in the request.
+
+Registers
+~~~~~~~~~
+
+``CTRL.PF_ENABLE`` (reset 1), ``PF_MSHR_RESERVE`` (0x084, [4:0], reset MSHRs per bank / 4), and
+the counters ``PF_ISSUED_COUNT`` (0x14C), ``PF_USEFUL_COUNT`` (0x150), ``PF_LATE_COUNT`` (0x154)
+and ``PF_DROP_COUNT`` (0x158), each cleared by a write and summed over the banks; they count the
+``axl_unit_status_t`` pulses ``evt_pf_issued``, ``evt_pf_useful`` and ``evt_pf_late`` of the banks
+and the prefetcher's ``pf_evt_drop`` (Registers chapter).
+
+Microarchitecture
+-----------------
+
+Submodules under ``rtl/pf``:
+
+================= ================================================================================
+module            function
+================= ================================================================================
+``axl_pf_intake`` round-robin choice of one event a cycle, drop count, intake register
+``axl_pf_table``  stream table: match stage, update stage, depth budget
+``axl_pf_filter`` recent-miss filter, 8 entries
+``axl_pf_lru``    least-recently-hit order (age matrix) and its three picks
+``axl_pf_issue``  issue choice, bank of each stream's next line, pause register, queues
+``axl_pf_queue``  two-entry request queue toward one bank
+================= ================================================================================
+
+Stream state
+~~~~~~~~~~~~
+
+Each stream keeps ``last`` (34 bits), ``ahead`` = next - last, its depth, its partition and the
+bank hash of its page. Because a stream only prefetches within the page of its last line,
+page(s) = page(last) always, and next = last + ahead with 1 <= ahead <= d + 1 (at most
+``AXL_PF_MAX_DEPTH`` + 1; a donor's ahead may exceed its reduced depth by one until its demand
+moves on). Storing ahead instead of next keeps every issue and training calculation a few bits
+wide:
+
+* wants to issue: ahead <= d and last[5:0] + ahead < 64 (a 7-bit add);
+* the issued line: {last[33:6], last[5:0] + ahead} (no carry into the page);
+* training by L: ahead becomes max(ahead + issued - (L - last), 1), where issued is 1 if the
+  stream issues in the same cycle, so a same-cycle issue and training merge without a lost
+  update.
+
+The bank of the next line is the page part of the hash XOR the hash of the 6 line-in-page bits.
+The hash is linear, so the page part (computed once per event in the match stage) is stored per
+stream and only a hash over 4 or 5 bits is evaluated per stream per cycle. When the hash masks
+change the stored page hashes are stale, so the prefetcher invalidates every stream (and issues
+nothing that cycle). The register block allows a mask write only while no line is valid; software
+should also clear ``CTRL.PF_ENABLE`` first, so that no prefetch is queued across the change.
+
+Pipeline
+~~~~~~~~
+
+=========== ===========================================================================
+cycle       work
+=========== ===========================================================================
+intake      round-robin choice among the banks' events; event and drop count registered
+match       L - last for every stream in parallel (34-bit subtracts), kept as "distance
+            1 to 127" and its low 7 bits; the same against the line of the event now in
+            the update stage (bypass); recent-miss filter test; page hash of L; registered
+update      window test (distance <= d + 1) against the registered depths, lowest match,
+            training or allocation, depth raise or steal, running depth total, LRU touch,
+            filter push; the stream written is remembered for the next event's bypass
+=========== ===========================================================================
+
+Back-to-back events: the event in the match stage is one cycle behind the one in the update
+stage and so does not see its update in the table registers. The update changes the last line
+of at most one stream (the trained or allocated one); for that stream the next update uses the
+bypass distance (against the older event's line) instead of the stored one. Depths, validity,
+the LRU order and the pool are read from registers in the update stage itself, so they are
+always current. For the filter, the entry that the older event's push overwrites is left out of
+the test and the older event's line is tested by the bypass distance (distance 1). The table
+therefore behaves exactly as if the events were applied one at a time, at one event a cycle.
+
+Least recently hit
+~~~~~~~~~~~~~~~~~~
+
+``axl_pf_lru`` holds one flop per pair of streams (i < j: i was hit before j), index order after
+reset; a touch makes a stream more recent than all others, which keeps a total order (an
+assertion checks that every non-empty set has exactly one least recently hit member). From the
+registered order it picks: the LRU valid stream (replacement); the LRU donor (valid, depth > 1);
+and the LRU donor without that first pick. A raise takes from the first donor, or from the
+second when the first is the stream being raised; so no pick waits on the window result.
+
+Depth budget
+~~~~~~~~~~~~
+
+The sum of the depths is a registered running total, updated by the delta of each event: +1 for
+a raise from the pool, d_new - d_old for an allocation (0 when the new stream's line is stolen);
+steals move a line between streams and leave it unchanged. pool = B - total. Assertions check
+that the total equals the sum of the depths (a sum computed only in the assertion) and never
+exceeds B, that a valid stream's depth is 1 to 32 and an invalid one's 0.
+
+Queues
+~~~~~~
+
+``axl_pf_queue`` has a head register, presented to the bank, and a tail behind it; full is
+registered (it does not look at the same cycle's pop), so the issue choice never waits on a
+bank's ready. With ``pf_enable`` = 0 the tail is discarded; the head is already presented and,
+as the valid/ready rule requires, stays until the bank takes it (the bank's S0 starvation guard
+bounds that). ``pause_i`` is registered before the issue choice.
+
+Timing
+~~~~~~
+
+Match stage: one 34-bit subtract and a zero test per stream (about 1.4 ns), in parallel.
+Update stage: a 7-bit compare per stream, a 16-way lowest-index pick and the depth, ahead and
+total updates (7-bit adds, multiplexers); the LRU picks and the allocation depth come from
+registers in parallel. Issue: a 7-bit add, a 4- or 5-bit hash, a queue-room multiplexer and a
+16-way round-robin pick, then the request multiplexer into the queue.
+
+Assertions
+~~~~~~~~~~
+
+Request valid and payload held until ready, one issue a cycle, issue only when enabled, wanted
+and open, budget invariant, depth and ahead ranges, one-hot hit, grant, donor and allocation
+selects, round-robin grants one-hot (``axl_rr_arb``), queue push only with room.
+
+Verification
+------------
+
+The unit testbench with its independent model and the top-level prefetch hit-rate and
+adaptive-depth tests are written from this specification by someone other than the designer
+(Test plan chapter).
