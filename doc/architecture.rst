@@ -144,9 +144,13 @@ DRAM may reorder freely. It arbitrates AR and AW among its banks and steers R an
 always accepted. Downstream errors on a fill become the response of every read target; errors
 on a write-back are logged and raise the error interrupt. WUSER carries a poison bit per beat.
 
-**Stream prefetcher, maintenance engine, partition control, scrubber.** Specified in the
-requirements; their links to the banks are fixed in the Interfaces chapter. They are not built
-yet (section "Implementation status").
+**Stream prefetcher** (``axl_prefetcher``, one). Takes one bank event a cycle, trains or
+allocates ascending streams with adaptive depths under the global line budget and issues one
+prefetch a cycle into a two-entry queue per bank (Stream prefetcher chapter).
+
+**Maintenance engine, partition control, scrubber.** Specified in the requirements; their links
+to the banks are fixed in the Interfaces chapter. They are not built yet (section
+"Implementation status").
 
 **ECC and error log.** SECDED over each 64-bit data word and each tag entry. Correctable errors
 are corrected in the returned data and written back in place. An uncorrectable data error in a
@@ -214,10 +218,9 @@ Implementation status
 The RTL implements this architecture except for the following parts, which the first release
 still needs:
 
-* **Stream prefetcher.** Not built. The top level ties the banks' prefetch request inputs
-  inactive and leaves their prefetch event and pause outputs unread. The banks serve prefetch
-  requests (an MSHR only while free MSHRs exceed the reserve), but none arrive. ``CTRL.PF_ENABLE``
-  is stored and read by no unit.
+* **Stream prefetcher.** Built and connected. The banks do not report HIT_INFL events yet (see
+  Secondary MSHR targets), so depths never rise above D0, and they do not drive
+  ``evt_pf_issued``, so ``PF_ISSUED_COUNT`` stays 0.
 * **Maintenance engine and partition control.** Not built. The top level ties the banks'
   maintenance inputs inactive, and the banks do not serve them yet (``mnt_ready_o`` and
   ``mnt_done_o`` stay low). The scratchpad split is not run: ``SP_WAYS`` is not implemented, the
@@ -236,6 +239,6 @@ still needs:
   invalidated and refilled, and a dirty line is not marked poisoned.
 * **Error events.** A bank reports one error event a cycle (uncorrectable before correctable);
   other errors of the same cycle are not logged.
-* **Event counters.** The prefetch and per-partition counters are not implemented.
+* **Event counters.** The per-partition counters are not implemented.
 
 The Registers chapter marks the registers of these parts *not yet implemented*.

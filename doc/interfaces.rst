@@ -293,9 +293,9 @@ when an accepted operation has finished in the bank, its write-backs issued); ``
 (``axl_scrub_req_t``, valid/ready). The S0 arbiter has their slots and priorities (architecture,
 Bank). Built so far (Architecture chapter, section "Implementation status"): the bank serves
 ``pf_req`` and drives ``pf_evt`` (demand misses and first demand hits on prefetched lines) and
-``pf_pause``; it does not serve maintenance operations or scrubs yet (``mnt_ready``,
-``mnt_done`` and ``scrub_ready`` stay low). The prefetcher, maintenance engine and scrubber are
-not built: the top level ties ``pf_req_valid``, ``mnt_valid`` and ``scrub_valid`` low.
+``pf_pause``, all connected to the stream prefetcher; it does not serve maintenance operations
+or scrubs yet (``mnt_ready``, ``mnt_done`` and ``scrub_ready`` stay low). The maintenance engine
+and scrubber are not built: the top level ties ``mnt_valid`` and ``scrub_valid`` low.
 
 Error events
 ------------
