@@ -6,8 +6,9 @@
 //            cfg_o, byte strobes, PSLVERR on unmapped offsets, read-only and not implemented
 //            registers and on a hash mask write while a bank holds a valid line, the error log
 //            view and its clear pulse, interrupt status, enable and write-one-to-clear with the
-//            irq outputs, the event counters against a count kept by the test, and the error
-//            injection register (read-back, strobes, clear by the selected bank's done pulse).
+//            irq outputs, the event and prefetch counters against a count kept by the test,
+//            PF_MSHR_RESERVE and its cfg_o field, and the error injection register (read-back,
+//            strobes, clear by the selected bank's done pulse).
 //            Expected values come from the register map of the specification, typed here.
 // Latency  : every APB access must complete within a bound of APB cycles.
 // Handshake: prints one TEST PASSED / TEST FAILED line; a cycle watchdog fails on a hang.
@@ -36,7 +37,8 @@ module tb_axl_regs;
   localparam bit [11:0] ERR_CLEAR = 12'h118, IRQ_STATUS = 12'h120, IRQ_ENABLE = 12'h124;
   localparam bit [11:0] IRQ_CLEAR = 12'h128, HIT_COUNT = 12'h140, MISS_COUNT = 12'h144;
   localparam bit [11:0] EVICT_COUNT = 12'h148, PF_ISSUED_COUNT = 12'h14C;
-  localparam bit [11:0] PF_USEFUL_COUNT = 12'h150, PART_HIT_COUNT0 = 12'h180;
+  localparam bit [11:0] PF_USEFUL_COUNT = 12'h150, PF_LATE_COUNT = 12'h154;
+  localparam bit [11:0] PF_DROP_COUNT = 12'h158, PART_HIT_COUNT0 = 12'h180;
   localparam bit [11:0] PART_MISS_COUNT7 = 12'h1BC;
 
   localparam bit [31:0] WayMask = (64'd1 << Cfg.num_ways) - 1;
@@ -174,6 +176,10 @@ module tb_axl_regs;
   longint  exp_hit = 0;
   longint  exp_miss = 0;
   longint  exp_evict = 0;
+  longint  exp_pf_issued = 0;
+  longint  exp_pf_useful = 0;
+  longint  exp_pf_late = 0;
+  longint  exp_pf_drop = 0;
   int      clear_pulses = 0;
 
   function automatic int count_banks(logic [AXL_MAX_BANKS-1:0] v);
@@ -204,10 +210,22 @@ module tb_axl_regs;
       exp_hit += count_banks(status.evt_hit);
       exp_miss += count_banks(status.evt_miss);
       exp_evict += count_banks(status.evt_evict);
+      status.evt_pf_issued = 4'($urandom);
+      status.evt_pf_useful = 4'($urandom);
+      status.evt_pf_late   = 4'($urandom);
+      status.pf_evt_drop   = 3'($urandom_range(NB - 1, 0));  // the prefetcher drops at most NB-1
+      exp_pf_issued += count_banks(status.evt_pf_issued);
+      exp_pf_useful += count_banks(status.evt_pf_useful);
+      exp_pf_late += count_banks(status.evt_pf_late);
+      exp_pf_drop += status.pf_evt_drop;
     end else begin
-      status.evt_hit   = '0;
-      status.evt_miss  = '0;
-      status.evt_evict = '0;
+      status.evt_hit       = '0;
+      status.evt_miss      = '0;
+      status.evt_evict     = '0;
+      status.evt_pf_issued = '0;
+      status.evt_pf_useful = '0;
+      status.evt_pf_late   = '0;
+      status.pf_evt_drop   = '0;
     end
   end
 
@@ -264,15 +282,17 @@ module tb_axl_regs;
     rd_check(MISS_COUNT, 32'h0);
     rd_check(EVICT_COUNT, 32'h0);
     rd_check(ERR_INJ, 32'h0);
+    rd_check(PF_MSHR_RESERVE, 32'(Cfg.num_mshr / 4));
+    rd_check(PF_ISSUED_COUNT, 32'h0);
+    rd_check(PF_USEFUL_COUNT, 32'h0);
+    rd_check(PF_LATE_COUNT, 32'h0);
+    rd_check(PF_DROP_COUNT, 32'h0);
     // not yet implemented: read 0, no error
     rd_check(SP_WAYS, 32'h0);
     rd_check(SP_STATUS, 32'h0);
     rd_check(MAINT_CMD, 32'h0);
     rd_check(MAINT_STATUS, 32'h0);
-    rd_check(PF_MSHR_RESERVE, 32'h0);
     rd_check(SCRUB_INTERVAL, 32'h0);
-    rd_check(PF_ISSUED_COUNT, 32'h0);
-    rd_check(PF_USEFUL_COUNT, 32'h0);
     rd_check(PART_HIT_COUNT0, 32'h0);
     rd_check(PART_MISS_COUNT7, 32'h0);
     rd_val(STATUS, v);
@@ -331,6 +351,17 @@ module tb_axl_regs;
     wr(CTRL, 32'hFFFF_FFFF);
     rd_check(CTRL, 32'h1);
     if (cfg.pf_enable !== 1'b1) fail("cfg pf_enable after write 1");
+    // PF_MSHR_RESERVE [4:0]
+    wr(PF_MSHR_RESERVE, 32'hFFFF_FFFF);
+    rd_check(PF_MSHR_RESERVE, 32'h1F);
+    if (cfg.pf_mshr_reserve !== 5'h1F) fail("cfg pf_mshr_reserve after write of all ones");
+    wr(PF_MSHR_RESERVE, 32'h0000_0003, 4'b1110);  // byte 0 not strobed: no change
+    rd_check(PF_MSHR_RESERVE, 32'h1F);
+    wr(PF_MSHR_RESERVE, 32'hFFFF_FFE3, 4'b0001);
+    rd_check(PF_MSHR_RESERVE, 32'h3);
+    if (cfg.pf_mshr_reserve !== 5'h3) fail("cfg pf_mshr_reserve after write of 3");
+    wr(PF_MSHR_RESERVE, 32'(Cfg.num_mshr / 4));
+    if (cfg.pf_mshr_reserve !== 5'(Cfg.num_mshr / 4)) fail("cfg pf_mshr_reserve restored");
     wr(SP_BASE_LO, 32'hFFFF_FFFF);
     rd_check(SP_BASE_LO, 32'hFFFF_FFFF & SpAlign[31:0]);
     wr(SP_BASE_HI, 32'hFFFF_FF12);
@@ -369,7 +400,6 @@ module tb_axl_regs;
     // not yet implemented: write refused, still reads 0
     wr(SP_WAYS, 32'h4, 4'hF, 1'b1);
     wr(MAINT_CMD, 32'h8000_0001, 4'hF, 1'b1);
-    wr(PF_MSHR_RESERVE, 32'h1, 4'hF, 1'b1);
     wr(SCRUB_INTERVAL, 32'h10, 4'hF, 1'b1);
     wr(PART_HIT_COUNT0, 32'h10, 4'hF, 1'b1);
     rd_check(SP_WAYS, 32'h0);
@@ -586,7 +616,22 @@ module tb_axl_regs;
     rd_check(HIT_COUNT, 32'(exp_hit));
     rd_check(MISS_COUNT, 32'(exp_miss));
     rd_check(EVICT_COUNT, 32'(exp_evict));
-    if (exp_hit == 0) fail("no events generated");
+    rd_check(PF_ISSUED_COUNT, 32'(exp_pf_issued));
+    rd_check(PF_USEFUL_COUNT, 32'(exp_pf_useful));
+    rd_check(PF_LATE_COUNT, 32'(exp_pf_late));
+    rd_check(PF_DROP_COUNT, 32'(exp_pf_drop));
+    if (exp_hit == 0 || exp_pf_late == 0) fail("no events generated");
+    if (NB > 1 && exp_pf_drop == 0) fail("no dropped-event counts generated");
+    // any write clears a prefetch counter, the others keep counting
+    wr(PF_ISSUED_COUNT, 32'h0);
+    wr(PF_USEFUL_COUNT, 32'hFFFF_FFFF, 4'b0000);
+    wr(PF_DROP_COUNT, 32'h1234_5678, 4'b1000);
+    rd_check(PF_ISSUED_COUNT, 32'h0);
+    rd_check(PF_USEFUL_COUNT, 32'h0);
+    rd_check(PF_LATE_COUNT, 32'(exp_pf_late));
+    rd_check(PF_DROP_COUNT, 32'h0);
+    wr(PF_LATE_COUNT, 32'h0);
+    rd_check(PF_LATE_COUNT, 32'h0);
     wr(HIT_COUNT, 32'h0);
     wr(MISS_COUNT, 32'hFFFF_FFFF, 4'b0001);
     rd_check(HIT_COUNT, 32'h0);
@@ -620,6 +665,10 @@ module tb_axl_regs;
     exp_hit = 0;
     exp_miss = 0;
     exp_evict = 0;
+    exp_pf_issued = 0;
+    exp_pf_useful = 0;
+    exp_pf_late = 0;
+    exp_pf_drop = 0;
     rst_n = 1'b0;
     presetn = 1'b0;
     #(20.0);
