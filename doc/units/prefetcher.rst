@@ -43,7 +43,8 @@ Module and ports
 64), ``AXL_PF_MAX_DEPTH`` = 32, ``AXL_PF_FILTER_DEPTH`` = 8 and ``AXL_PF_QUEUE_DEPTH`` = 2.
 Entries of ``stream_valid_o`` and ``stream_depth_o`` at or above ``Cfg.num_streams`` read 0; both
 are registered state, for coverage, tests and a future status register. ``evt_drop_o`` is the
-number of events dropped by the intake, registered (it lags the events by one cycle).
+number of events the intake drops in the same cycle (a popcount of the valid events, not
+registered).
 
 Definitions
 ~~~~~~~~~~~

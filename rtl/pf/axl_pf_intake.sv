@@ -5,7 +5,8 @@
 //            An event with the no-prefetch hint is taken (it moves the round-robin pointer) but
 //            not passed on. The taken event is registered, so that the stream match runs on
 //            registered inputs.
-// Latency  : one cycle from evt_valid_i to ev_valid_o; drop_o is registered with the same delay.
+// Latency  : one cycle from evt_valid_i to ev_valid_o; drop_o counts the events of this cycle
+//            (combinational from evt_valid_i, a popcount of at most four bits).
 // Handshake: none. Events are one-cycle pulses that are never back-pressured; ev_valid_o is a
 //            one-cycle pulse per taken event.
 // -----------------------------------------------------------------------------------------------
@@ -25,7 +26,7 @@ module axl_pf_intake
   // taken event (registered)
   output logic                 ev_valid_o,
   output axl_pf_evt_t          ev_o,
-  // events dropped in the cycle before (registered count)
+  // events dropped this cycle
   output logic [AXL_BANK_IDX_W:0] drop_o
 );
 
@@ -41,10 +42,9 @@ module axl_pf_intake
   axl_pf_evt_t      ev_sel;
   logic             ev_use;    // the taken event trains the streams
   logic [CntW-1:0]  n_valid;   // events offered this cycle
-  logic [CntW-1:0]  drop_d;
+  logic [CntW-1:0]  n_drop;    // events offered but not taken
   logic             ev_valid_q;
   axl_pf_evt_t      ev_q;
-  logic [CntW-1:0]  drop_q;
 
   axl_rr_arb #(
     .N(NB)
@@ -66,16 +66,14 @@ module axl_pf_intake
     for (int b = 0; b < NB; b++) begin
       n_valid = n_valid + CntW'(evt_valid_i[b]);
     end
-    drop_d = take ? n_valid - 1'b1 : '0;
+    n_drop = take ? n_valid - 1'b1 : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_regs
     if (!rst_ni) begin
       ev_valid_q <= 1'b0;
-      drop_q     <= '0;
     end else begin
       ev_valid_q <= ev_use;
-      drop_q     <= drop_d;
     end
   end
 
@@ -87,11 +85,11 @@ module axl_pf_intake
 
   assign ev_valid_o = ev_valid_q;
   assign ev_o       = ev_q;
-  assign drop_o     = drop_q;
+  assign drop_o     = n_drop;
 
   `AXL_ASSERT(a_gnt_valid, take |-> evt_valid_i[gnt_idx], clk_i, rst_ni)
   `AXL_ASSERT(a_gnt_is_idx, take |-> (gnt == (NB'(1) << gnt_idx)), clk_i, rst_ni)
-  `AXL_ASSERT(a_drop_range, drop_q < CntW'(NB), clk_i, rst_ni)
+  `AXL_ASSERT(a_drop_range, n_drop < CntW'(NB), clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_evt_valid_known, evt_valid_i, clk_i, rst_ni)
   `AXL_ASSERT(a_ev_known, ev_valid_q |-> !$isunknown(ev_q), clk_i, rst_ni)
 
