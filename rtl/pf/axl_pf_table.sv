@@ -215,13 +215,15 @@ module axl_pf_table
   // from the least recently hit other donor.
   logic          raise;
   logic          raise_pool;
+  logic [NS-1:0] other_donor;  // least recently hit donor other than the hit stream
   logic [NS-1:0] raise_donor;  // one-hot: donor of a raise without pool
 
+  // The hit stream may itself be the only donor: then there is no other and no raise.
+  assign other_donor = ((hit & lru_donor) != '0) ? lru_donor2 : lru_donor;
   assign raise       = hit_any && (up_ev_q.kind == AXL_PF_EVT_HIT_INFL) && ((hit & at_max) == '0)
-                       && ((pool != '0) || (lru_donor != '0));
+                       && ((pool != '0) || (other_donor != '0));
   assign raise_pool  = raise && (pool != '0);
-  assign raise_donor = (raise && !raise_pool) ?
-                       (((hit & lru_donor) != '0) ? lru_donor2 : lru_donor) : '0;
+  assign raise_donor = (raise && !raise_pool) ? other_donor : '0;
 
   // Allocation: lowest invalid entry, else the least recently hit stream is replaced (its depth
   // returns to the pool first).
@@ -374,6 +376,7 @@ module axl_pf_table
   `AXL_ASSERT_ONEHOT0(a_grant_onehot, grant_i, clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_raise_donor_onehot, raise_donor, clk_i, rst_ni)
   `AXL_ASSERT(a_raise_donor_other, (raise_donor & hit) == '0, clk_i, rst_ni)
+  `AXL_ASSERT(a_raise_balanced, raise && !raise_pool |-> $onehot(raise_donor), clk_i, rst_ni)
   `AXL_ASSERT(a_alloc_one, alloc |-> $onehot(alloc_sel), clk_i, rst_ni)
   // An allocation into a free entry with the pool empty always finds a donor, because the
   // budget is at least the stream count.
