@@ -230,8 +230,6 @@ module axl_l2c
   logic                    [NB-1:0] pf_evt_valid;
   axl_pf_evt_t             [NB-1:0] pf_evt;
   logic                    [NB-1:0] pf_pause;
-  logic                    [NB-1:0] pf_evt_useful;  // first demand hit on a prefetched line
-  logic                    [NB-1:0] pf_evt_late;    // demand met an in-flight prefetch
   logic [AXL_BANK_IDX_W:0]          pf_evt_drop;
   // verilator lint_off UNUSEDSIGNAL
   // Stream state for coverage and tests; no status register reads it yet.
@@ -477,13 +475,6 @@ module axl_l2c
     .stream_depth_o(pf_stream_depth)
   );
 
-  // Useful and late prefetch counter pulses: the banks' events of those kinds, counted whether
-  // or not the prefetcher takes them.
-  for (genvar b = 0; b < NB; b++) begin : gen_pf_evt_cnt
-    assign pf_evt_useful[b] = pf_evt_valid[b] && (pf_evt[b].kind == AXL_PF_EVT_HIT_PF);
-    assign pf_evt_late[b]   = pf_evt_valid[b] && (pf_evt[b].kind == AXL_PF_EVT_HIT_INFL);
-  end
-
   // ---------------------------------------------------------------------------------------------
   // Memory-side managers: manager port m serves banks m*BPM to (m+1)*BPM-1
   // ---------------------------------------------------------------------------------------------
@@ -567,8 +558,6 @@ module axl_l2c
     unit_status.evt_evict      = AXL_MAX_BANKS'(evt_evict);
     unit_status.evt_inj_tag_done  = AXL_MAX_BANKS'(inj_tag_done);
     unit_status.evt_inj_data_done = AXL_MAX_BANKS'(inj_data_done);
-    unit_status.evt_pf_useful  = AXL_MAX_BANKS'(pf_evt_useful);
-    unit_status.evt_pf_late    = AXL_MAX_BANKS'(pf_evt_late);
     unit_status.pf_evt_drop    = pf_evt_drop;
   end
 
