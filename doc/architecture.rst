@@ -220,7 +220,7 @@ still needs:
 
 * **Stream prefetcher.** Built and connected. The banks do not report HIT_INFL events yet (see
   Secondary MSHR targets), so depths never rise above D0, and they do not drive
-  ``evt_pf_issued``, so ``PF_ISSUED_COUNT`` stays 0.
+  ``evt_pf_issued``, ``evt_pf_useful`` and ``evt_pf_late`` yet, so those counters stay 0.
 * **Maintenance engine and partition control.** Not built. The top level ties the banks'
   maintenance inputs inactive, and the banks do not serve them yet (``mnt_ready_o`` and
   ``mnt_done_o`` stay low). The scratchpad split is not run: ``SP_WAYS`` is not implemented, the

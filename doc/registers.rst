@@ -205,8 +205,8 @@ PF_ISSUED_COUNT, PF_USEFUL_COUNT, PF_LATE_COUNT, PF_DROP_COUNT (0x14C-0x158)
   [31:0] summed over the banks, wrapping; any write sets the counter to 0, whatever its data
   and PSTRB (events of that cycle still count). PF_ISSUED_COUNT: prefetches that allocated an
   MSHR (``axl_unit_status_t.evt_pf_issued``, from the banks). PF_USEFUL_COUNT: first demand
-  hits on prefetched lines (``evt_pf_useful``: the banks' HIT_PF events). PF_LATE_COUNT:
-  demand accesses that met an in-flight prefetch (``evt_pf_late``: the banks' HIT_INFL events).
+  hits on prefetched lines (``evt_pf_useful``, from the banks). PF_LATE_COUNT: demand accesses
+  that met an in-flight prefetch (``evt_pf_late``, from the banks).
   PF_DROP_COUNT: bank events the prefetcher could not take (it takes one a cycle;
   ``pf_evt_drop``, a count per cycle).
 
