@@ -104,3 +104,39 @@ test:
 
 clean:
 	rm -rf $(BUILD)/sim $(BUILD)/unit $(BUILD)/logs $(BUILD)/elab
+
+# ------------------------------------------------------------------------------------------------
+# synth (not part of CI): the stock OpenROAD flow's synthesis step (Yosys, slang front end,
+# ASAP7, RAM wrappers on the platform macros) on SYN_PRESET, then OpenSTA at the slow corner
+# with syn/axl_l2c.sdc. Prints the worst slack per path group, the worst paths, the cell and
+# macro counts; fails when the flow fails or a report is missing or cannot be parsed.
+# ------------------------------------------------------------------------------------------------
+FLOW_HOME  ?= /opt/orfs/flow
+SYN_PRESET ?= gateway
+SYN_CORES  ?= 4
+SYN_WORK    = $(abspath $(BUILD))/synth/$(SYN_PRESET)
+# The flow's own make, without this make's command-line variables and job server
+SYN_FLOW    = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory \
+                -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+                AXL_PRESET=$(SYN_PRESET) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES)
+
+.PHONY: synth
+synth:
+	@mkdir -p $(SYN_WORK)
+	@command -v yosys > /dev/null && command -v sta > /dev/null && [ -f $(FLOW_HOME)/Makefile ] || \
+	  { echo "synth: FAILED, yosys, sta or the flow in $(FLOW_HOME) not found"; exit 1; }
+	$(SYN_FLOW) synth > $(SYN_WORK)/flow.log 2>&1 || \
+	  { tail -30 $(SYN_WORK)/flow.log; echo "synth: FAILED, flow log $(SYN_WORK)/flow.log"; exit 1; }
+	@res=$$($(SYN_FLOW) print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: //p'); \
+	rep=$$($(SYN_FLOW) print-REPORTS_DIR | sed -n 's/^REPORTS_DIR: //p'); \
+	libs=$$($(SYN_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
+	[ -n "$$res" ] && [ -n "$$rep" ] && [ -n "$$libs" ] || \
+	  { echo "synth: FAILED, flow settings not readable"; exit 1; }; \
+	AXL_LIBS="$$libs" AXL_NETLIST=$$res/1_2_yosys.v AXL_SDC=syn/axl_l2c.sdc \
+	AXL_REPORT=$(SYN_WORK)/sta_summary.txt AXL_PATHS=$(SYN_WORK)/sta_paths.txt \
+	  sta -no_init -exit syn/sta.tcl > $(SYN_WORK)/sta.log 2>&1 || \
+	  { tail -30 $(SYN_WORK)/sta.log; echo "synth: FAILED, timing log $(SYN_WORK)/sta.log"; \
+	    exit 1; }; \
+	python3 syn/synth_report.py --sta $(SYN_WORK)/sta_summary.txt --stat $$rep/synth_stat.txt \
+	  --paths $(SYN_WORK)/sta_paths.txt; \
+	echo "synth $(SYN_PRESET): reports in $(SYN_WORK) (sta_paths.txt: full worst paths)"

@@ -100,12 +100,50 @@ primitive. Defines:
 Constraints
 -----------
 
-``syn/axl_l2c.sdc`` defines ``clk_i`` at 2.0 ns and ``pclk_i`` at 10 ns as asynchronous clock
-groups, input and output delays of 30% of the period on every port of each domain, and false
-paths to the first flop of each synchronizer (the register ``sync_q[0]`` of ``axl_sync``),
-which samples the other domain by design. The asynchronous clock groups remove every path
-between the two domains from timing, the data paths of the two handshake crossings of the
-register block included; those need a maximum delay of one destination clock period (Common
-cells chapter, ``axl_cdc_hs``), which the file does not set yet. An integrator who times the
-block in a larger design should add it. ``syn/config.mk`` holds the OpenROAD
-flow settings for the Controller preset on ASAP7.
+``syn/axl_l2c.sdc`` holds the timing constraints:
+
+* ``clk_i`` at 2.0 ns (500 MHz) and ``pclk_i`` at 10 ns (100 MHz).
+* Input and output delays on every port, 30% of the period of the port's domain (600 ps on the
+  AXI ports, the core reset, ``test_en_i`` and the interrupts; 3 ns on the APB port and
+  ``presetn_i``). The budget gives the block on the other side of the port (interconnect, DRAM
+  controller, APB bridge) 30% of the cycle for its clock-to-output and wire before an input, or
+  its wire, logic and setup after an output, and leaves the cache 70% (1.4 ns at 500 MHz) for
+  its logic between the port and its first or last register. An integrator whose interconnect
+  has a different split changes the two figures at the top of the file.
+* ``test_en_i`` held low by case analysis (functional mode).
+* The two clocks in asynchronous clock groups, declared with ``-allow_paths`` so that the
+  exceptions below stay in force (without it the clock groups would override them), and:
+
+  - false paths to the first flop of each synchronizer (register ``sync_q[0]`` of ``axl_sync``),
+    which samples the other domain by design;
+  - a maximum delay on the data paths of the register block's two handshake crossings (register
+    ``data_q`` of ``axl_cdc_hs`` into the other domain): one destination period, 2.0 ns for
+    the APB request into the core domain and 10 ns for the response into the APB domain. The
+    word is held from before ``req`` is seen until ``ack`` returns, and the destination uses it
+    no earlier than two destination edges after ``req`` reaches the first synchronizer stage,
+    so one destination period bounds the skew with margin.
+
+  Any other path between the domains stays timed as a synchronous path and appears in the
+  timing report as a crossing outside the common cells; the ``make synth`` summary counts them.
+
+Synthesis and timing (make synth)
+---------------------------------
+
+``make synth`` runs the stock OpenROAD flow's synthesis step (Yosys with the slang front end,
+``syn/config.mk``) on the Gateway preset (``SYN_PRESET`` selects another) with ``SYNTHESIS``
+and ``AXL_ASAP7`` defined, so that the RAM wrappers above 4,096 bits map onto the ASAP7 fakeram
+and fakeregfile macros, which the flow takes from the platform's LEF and Liberty files. It
+then runs OpenSTA (``syn/sta.tcl``) on the netlist at the slow corner with
+``syn/axl_l2c.sdc`` and prints, through ``syn/synth_report.py``, the worst setup slack of each
+path group, the number of violating endpoints, the 20 worst paths with their start and end
+points, the paths between the clock domains and the cell and macro counts. It fails when the
+flow or the timing run fails or a report section is missing or cannot be parsed; timing
+violations are printed, not turned into a failure. The work folder is ``build/synth/<preset>``
+(``sta_paths.txt`` there has the full worst paths).
+
+Before placement the clocks are ideal, the nets have no wire load and the reset nets are not
+buffered, so only data pins are timed: recovery and removal checks of the asynchronous reset
+pins are left to layout. The synthesis settings raise the flow's limit on inferred flop
+arrays (``SYNTH_MEMORY_MAX_BITS``) from 4,096 to 8,192 bits, as the bank's read-response queue
+(eight entries of 523 bits, flops by design) is just above the default. ``make synth`` is not
+part of CI (``make lint elab test``).

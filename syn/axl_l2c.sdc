@@ -1,20 +1,21 @@
 # Timing constraints of axl_l2c (ASAP7, units of picoseconds in the platform libraries).
-# Core clock 500 MHz, APB clock 100 MHz, asynchronous to each other.
+# Core clock clk_i 500 MHz, APB clock pclk_i 100 MHz, asynchronous to each other.
 
 set core_period 2000
 set apb_period  10000
-# Input and output delays: 30% of the clock period of the port's domain.
-set core_io [expr {0.3 * $core_period}]
-set apb_io  [expr {0.3 * $apb_period}]
 
 create_clock -name clk  -period $core_period [get_ports clk_i]
 create_clock -name pclk -period $apb_period  [get_ports pclk_i]
 
-# The only crossing between the domains is the register block's request/acknowledge handshake
-# through the common synchronizer cells; no other path between them is timed.
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+# Boundary budget: the block on the other side of a port (AXI interconnect, DRAM controller,
+# APB bridge) is given 30% of the port's clock period for its part of each boundary path:
+# clock-to-output and wire before an input, wire, logic and setup after an output. The cache
+# keeps 70% (1.4 ns at 500 MHz) for its own logic between a port and its first or last
+# register, which is its budget for an unregistered valid/ready decision at the boundary.
+set core_io [expr {0.3 * $core_period}]
+set apb_io  [expr {0.3 * $apb_period}]
 
-# APB port (and its reset) in the pclk domain.
+# APB port (and its reset) in the pclk domain
 set apb_in  [get_ports {presetn_i psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i*}]
 set apb_out [get_ports {prdata_o* pready_o pslverr_o}]
 set_input_delay  $apb_io -clock pclk $apb_in
@@ -27,10 +28,35 @@ set core_out [get_ports {s_axi_*_o m_axi_*_o irq_err_o irq_maint_o}]
 set_input_delay  $core_io -clock clk $core_in
 set_output_delay $core_io -clock clk $core_out
 
+# Functional mode: test_en_i (clock gates open, reset synchronizers bypassed) is held low.
+set_case_analysis 0 [get_ports test_en_i]
+
+# The two clocks are asynchronous. -allow_paths keeps the paths between them visible to the
+# exceptions below (without it the clock groups would override the maximum-delay constraints
+# of the handshake data); the first synchronizer stages are cut and the handshake data paths
+# are bounded, so any other path between the domains is timed as if synchronous and shows up
+# in the timing report as a crossing outside the common cells.
+set_clock_groups -asynchronous -allow_paths -group [get_clocks clk] -group [get_clocks pclk]
+
 # The first flop of each synchronizer (axl_sync, register sync_q[0]) samples a signal of the
 # other clock domain or an asynchronous reset release. Its timing cannot be met by construction;
 # metastability is resolved by the following stage, so only paths ending at those D pins are cut.
 set sync_first_d [get_pins -hierarchical {*sync_q?0?*/D}]
-if {[llength $sync_first_d] > 0} {
-  set_false_path -to $sync_first_d
+if {[llength $sync_first_d] == 0} {
+  error "axl_l2c.sdc: no synchronizer first-stage flops (sync_q\[0\]) found"
 }
+set_false_path -to $sync_first_d
+
+# Handshake data of the register block's crossings (axl_cdc_hs, register data_q): the word is
+# held from its capture, launched by the same source edge as req, until ack returns. The
+# destination uses it no earlier than two destination edges after req reaches the first
+# synchronizer stage, so the path from data_q into the destination domain must settle within
+# one destination period. The bound holds the crossing's skew without a synchronizer on each
+# bit; the paths are not otherwise timed (the clocks are asynchronous).
+set cdc_req_data [get_cells -hierarchical {*u_cdc_req*data_q*}]
+set cdc_rsp_data [get_cells -hierarchical {*u_cdc_rsp*data_q*}]
+if {[llength $cdc_req_data] == 0 || [llength $cdc_rsp_data] == 0} {
+  error "axl_l2c.sdc: handshake data registers of the register block (data_q) not found"
+}
+set_max_delay $core_period -from $cdc_req_data -to [get_clocks clk]
+set_max_delay $apb_period  -from $cdc_rsp_data -to [get_clocks pclk]

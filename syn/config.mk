@@ -1,19 +1,22 @@
-# OpenROAD flow settings for axl_l2c, Controller preset, ASAP7 (stock flow scripts):
-#   make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=<repository>/syn/config.mk
-# Not run by the CI targets.
-AXL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+# OpenROAD flow settings for axl_l2c on ASAP7 (stock flow scripts):
+#   make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=<repository>/syn/config.mk AXL_PRESET=<preset>
+# AXL_PRESET selects the shipped configuration (the top-level Preset parameter): gateway for
+# the synthesis and timing check (make synth), controller for layout. Not run by the CI targets.
+AXL_ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+AXL_PRESET ?= controller
 
 export PLATFORM        = asap7
 export DESIGN_NAME     = axl_l2c
-export DESIGN_NICKNAME = axl_l2c_controller
+export DESIGN_NICKNAME = axl_l2c_$(AXL_PRESET)
 
 # Design sources: the file list of the design (include and define lines removed)
 export VERILOG_FILES        = $(addprefix $(AXL_ROOT)/, \
                                 $(shell grep -E '\.sv$$' $(AXL_ROOT)/rtl/axl_l2c.f))
 export VERILOG_INCLUDE_DIRS = $(AXL_ROOT)/rtl/common
-# AXL_ASAP7 maps RAM wrappers above 4,096 bits onto the platform macros.
+# AXL_ASAP7 maps RAM wrappers above 4,096 bits onto the platform macros; the macros' behavioural
+# models (rtl/common/asap7) are not read: the flow takes the macros from their LEF and Liberty.
 export VERILOG_DEFINES      = -D SYNTHESIS -D AXL_ASAP7
-export VERILOG_TOP_PARAMS   = Preset {"controller"}
+export VERILOG_TOP_PARAMS   = Preset {"$(AXL_PRESET)"}
 export SDC_FILE             = $(AXL_ROOT)/syn/axl_l2c.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -36,3 +39,9 @@ export ADDITIONAL_LIBS = $(foreach m,$(AXL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Flop arrays: the flow refuses an inferred memory above SYNTH_MEMORY_MAX_BITS (default 4,096),
+# meant to catch RAMs that should be macros. RAM wrappers above 4,096 bits already map to
+# macros; the largest flop FIFO (the bank's read-response queue, 8 entries of 523 bits) is just
+# above the default and is meant as flops, so the limit is raised to the next power of two.
+export SYNTH_MEMORY_MAX_BITS = 8192

@@ -1,0 +1,116 @@
+# Static timing of the synthesized axl_l2c netlist with OpenSTA, slow corner, before placement.
+#   sta -no_init -exit syn/sta.tcl
+# Environment: AXL_LIBS (Liberty files of the corner, standard cells and macros), AXL_NETLIST,
+# AXL_SDC, AXL_REPORT (summary report written here, read by syn/synth_report.py) and
+# AXL_PATHS (full reports of the worst paths, for reading by hand).
+# Clocks are ideal and nets have no wire load until placement. Reset nets are unbuffered until
+# placement, so recovery and removal checks (asynchronous reset pins) are not timed here: only
+# data pins are.
+
+foreach lib $env(AXL_LIBS) {
+  read_liberty $lib
+}
+read_verilog $env(AXL_NETLIST)
+link_design axl_l2c
+read_sdc $env(AXL_SDC)
+set sta_recovery_removal_checks_enabled 0
+
+set rpt [open $env(AXL_REPORT) w]
+set worst_count 20
+
+proc fmt_ps {value} {
+  return [format "%.1f" $value]
+}
+
+# Clocks of the constraints
+puts $rpt "#SECTION clocks"
+foreach clk [all_clocks] {
+  puts $rpt "[get_name $clk] [fmt_ps [get_property $clk period]]"
+}
+
+# Worst setup slack of each path group (a group per clock, plus the path-delay group of the
+# maximum-delay constraints); a group without a constrained path is reported as such.
+puts $rpt "#SECTION group_slack"
+foreach group [sta::path_group_names] {
+  set paths [find_timing_paths -path_group $group -path_delay max -group_path_count 1]
+  if {[llength $paths] == 0} {
+    puts $rpt "[string map {{ } _} $group] none"
+    continue
+  }
+  set path [lindex $paths 0]
+  puts $rpt "[string map {{ } _} $group] [fmt_ps [get_property $path slack]]"
+}
+
+# Number of violating endpoints per group
+puts $rpt "#SECTION violations"
+foreach group [sta::path_group_names] {
+  set paths [find_timing_paths -path_group $group -path_delay max -group_path_count 100000 \
+               -endpoint_path_count 1 -slack_max 0]
+  puts $rpt "[string map {{ } _} $group] [llength $paths]"
+}
+
+# The worst setup paths over all groups, one per endpoint
+puts $rpt "#SECTION worst_paths"
+set paths [find_timing_paths -path_delay max -group_path_count $worst_count \
+             -endpoint_path_count 1 -sort_by_slack]
+set rank 0
+foreach path $paths {
+  incr rank
+  set start [get_full_name [get_property $path startpoint]]
+  set end [get_full_name [get_property $path endpoint]]
+  set sclk [get_property $path startpoint_clock]
+  set eclk [get_property $path endpoint_clock]
+  set sname [expr {$sclk eq "" ? "-" : [get_name $sclk]}]
+  set ename [expr {$eclk eq "" ? "-" : [get_name $eclk]}]
+  puts $rpt "$rank [fmt_ps [get_property $path slack]] $sname $ename $start $end"
+}
+
+# Paths between the two clock domains: only the handshake data paths (maximum-delay
+# constraints) may appear; anything else is a crossing outside the common cells.
+puts $rpt "#SECTION crossings"
+foreach {from to} {clk pclk pclk clk} {
+  set paths [find_timing_paths -from [get_clocks $from] -to [get_clocks $to] -path_delay max \
+               -group_path_count 100000 -endpoint_path_count 1]
+  set timed 0
+  set other 0
+  foreach path $paths {
+    incr timed
+    if {[get_property $path path_group] ne "path delay"} {
+      incr other
+    }
+  }
+  puts $rpt "$from $to $timed $other"
+}
+
+# Constraint completeness: unclocked registers, unconstrained endpoints, loops
+puts $rpt "#SECTION checks"
+set unconstrained 0
+foreach pin [sta::endpoints] {
+  if {![sta::is_constrained $pin]} {
+    incr unconstrained
+  }
+}
+puts $rpt "unconstrained_endpoints $unconstrained"
+
+# Cell and macro counts of the netlist
+puts $rpt "#SECTION cells"
+set cells [get_cells *]
+set macros [get_cells -quiet -filter "ref_name =~ fake*" *]
+puts $rpt "cells [llength $cells]"
+puts $rpt "macros [llength $macros]"
+set kinds [dict create]
+foreach cell $macros {
+  dict incr kinds [get_property [get_lib_cells -of_objects $cell] name]
+}
+dict for {kind count} $kinds {
+  puts $rpt "macro $kind $count"
+}
+puts $rpt "#END"
+close $rpt
+
+# Full reports of the worst paths for reading by hand
+report_checks -path_delay max -group_path_count $worst_count -endpoint_path_count 1 \
+  -sort_by_slack -fields {fanout cap slew input_pins} -digits 1 > $env(AXL_PATHS)
+report_check_types -max_slew -max_capacitance -max_fanout -violators >> $env(AXL_PATHS)
+check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -loops \
+  >> $env(AXL_PATHS)

@@ -1,0 +1,155 @@
+#!/usr/bin/env python3
+"""Summary of `make synth`: reads the OpenSTA summary written by syn/sta.tcl and the Yosys cell
+statistics of the synthesis step, prints the worst setup slack per clock and path group, the
+violating endpoints, the worst paths with start and end points, the cell and macro counts, and
+exits with status 1 when a report or a section of one is missing or cannot be parsed.
+Timing violations are printed, not turned into a failing status (the README lists them).
+"""
+import argparse
+import pathlib
+import re
+import sys
+
+SECTIONS = ("clocks", "group_slack", "violations", "worst_paths", "crossings", "checks", "cells")
+
+
+class ReportError(Exception):
+    """A report is missing, incomplete or has a line that does not parse."""
+
+
+def read_sections(path):
+    """Sections of the OpenSTA summary: name -> list of lines split into words."""
+    p = pathlib.Path(path)
+    if not p.is_file():
+        raise ReportError(f"{path}: missing")
+    sections = {}
+    current = None
+    ended = False
+    for line in p.read_text().splitlines():
+        if line.startswith("#SECTION "):
+            current = line.split(None, 1)[1].strip()
+            sections[current] = []
+        elif line.strip() == "#END":
+            ended = True
+            current = None
+        elif line.strip():
+            if current is None:
+                raise ReportError(f"{path}: line outside a section: {line!r}")
+            sections[current].append(line.split())
+    if not ended:
+        raise ReportError(f"{path}: no #END line (the timing run stopped early)")
+    for name in SECTIONS:
+        if name not in sections:
+            raise ReportError(f"{path}: section '{name}' missing")
+    return sections
+
+
+def number(word, what):
+    try:
+        return float(word)
+    except ValueError as exc:
+        raise ReportError(f"{what}: '{word}' is not a number") from exc
+
+
+def yosys_cells(path):
+    """Total cell count from the Yosys `stat` report of the synthesis step."""
+    p = pathlib.Path(path)
+    if not p.is_file():
+        raise ReportError(f"{path}: missing")
+    text = p.read_text()
+    # "   123456 cells" (recent Yosys) or "Number of cells: 123456" (older)
+    found = re.findall(r"^\s*(\d+)\s+cells\s*$", text, re.M)
+    found += re.findall(r"Number of cells:\s+(\d+)", text)
+    if not found:
+        raise ReportError(f"{path}: no cell count")
+    area = re.findall(r"Chip area for (?:top )?module.*?:\s+([0-9.]+)", text)
+    return int(found[-1]), (float(area[-1]) if area else None)
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    ap.add_argument("--sta", required=True, help="summary written by syn/sta.tcl")
+    ap.add_argument("--stat", required=True, help="Yosys synth_stat.txt of the flow")
+    ap.add_argument("--paths", required=True, help="full path report (must exist)")
+    args = ap.parse_args()
+
+    try:
+        sec = read_sections(args.sta)
+        if not pathlib.Path(args.paths).is_file():
+            raise ReportError(f"{args.paths}: missing")
+        ycells, yarea = yosys_cells(args.stat)
+
+        print("Clocks (period, ps):")
+        if not sec["clocks"]:
+            raise ReportError("no clock defined")
+        for row in sec["clocks"]:
+            if len(row) != 2:
+                raise ReportError(f"clocks: bad line {row}")
+            print(f"  {row[0]:<12} {number(row[1], 'clock period'):>10.1f}")
+
+        print("Worst setup slack per path group (ps):")
+        if not sec["group_slack"]:
+            raise ReportError("group_slack: no path group")
+        viol = {}
+        for row in sec["violations"]:
+            if len(row) != 2:
+                raise ReportError(f"violations: bad line {row}")
+            viol[row[0]] = int(number(row[1], "violation count"))
+        clocks = {row[0] for row in sec["clocks"]}
+        for row in sec["group_slack"]:
+            if len(row) != 2:
+                raise ReportError(f"group_slack: bad line {row}")
+            group, slack = row
+            if group in clocks and slack == "none":
+                raise ReportError(f"clock group {group} has no constrained path")
+            if slack == "none":
+                print(f"  {group:<20} {'no paths':>10}")
+                continue
+            value = number(slack, f"slack of {group}")
+            state = "MET" if value >= 0 else f"VIOLATED, {viol.get(group, '?')} endpoints"
+            print(f"  {group:<20} {value:>10.1f}  {state}")
+
+        print(f"Worst {len(sec['worst_paths'])} setup paths (slack ps, launch/capture clock, "
+              "start point -> end point):")
+        if not sec["worst_paths"]:
+            raise ReportError("worst_paths: empty")
+        for row in sec["worst_paths"]:
+            if len(row) != 6:
+                raise ReportError(f"worst_paths: bad line {row}")
+            rank, slack, sclk, eclk, start, end = row
+            print(f"  {int(number(rank, 'rank')):>2} {number(slack, 'slack'):>8.1f} "
+                  f"{sclk}/{eclk}  {start} -> {end}")
+
+        print("Paths between the clock domains (timed, outside the max-delay constraints):")
+        for row in sec["crossings"]:
+            if len(row) != 4:
+                raise ReportError(f"crossings: bad line {row}")
+            print(f"  {row[0]} -> {row[1]}: {int(number(row[2], 'count'))} timed, "
+                  f"{int(number(row[3], 'count'))} outside the handshake constraints")
+
+        checks = {row[0]: row[1:] for row in sec["checks"]}
+        if "unconstrained_endpoints" not in checks:
+            raise ReportError("checks: unconstrained_endpoints missing")
+        print(f"Unconstrained endpoints: {int(number(checks['unconstrained_endpoints'][0], 'count'))}")
+
+        cells = {row[0]: row[1:] for row in sec["cells"] if row[0] in ("cells", "macros")}
+        if "cells" not in cells or "macros" not in cells:
+            raise ReportError("cells: cell or macro count missing")
+        ncells = int(number(cells["cells"][0], "cell count"))
+        nmacros = int(number(cells["macros"][0], "macro count"))
+        print(f"Cells: {ncells} in the timed netlist ({ycells} in the Yosys statistics"
+              + (f", area {yarea:.0f} um^2)" if yarea is not None else ")"))
+        print(f"Macros: {nmacros}")
+        for row in sec["cells"]:
+            if row[0] == "macro":
+                if len(row) != 3:
+                    raise ReportError(f"cells: bad macro line {row}")
+                print(f"  {row[1]:<22} {int(number(row[2], 'macro count')):>4}")
+    except ReportError as err:
+        print(f"synth report: FAILED: {err}")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
