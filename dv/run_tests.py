@@ -4,25 +4,43 @@
 Builds one Verilator simulator of the top-level testbench per preset named in the test list,
 and one per unit testbench (dv/unit/<unit>/tb_*.sv with dv/unit/<unit>/files.f, and again with
 +define+AXL_<V> and files_<v>.f for each dv/unit/<unit>/files_<v>.f there), runs every
-test-list line and every unit testbench in parallel, writes one log a run, prints one result a
-run and ends with the line "N passed, N failed". A run passes only if its log has a
-"TEST PASSED" line, no "TEST FAILED" line and the simulator exits with status 0. A run named in
-the known-failure list still runs; if it fails it is reported as a known failure and not counted.
+test-list line and every unit testbench, writes one log a run, prints one result a run and ends
+with the line "N passed, N failed". A run passes only if its log has a "TEST PASSED" line, no
+"TEST FAILED" line and the simulator exits with status 0. A run named in the known-failure list
+still runs; if it fails it is reported as a known failure and not counted.
 Exit status: 0 if no run failed and at least one ran, else 1.
+
+Scheduling: --jobs CPU slots are shared by every step through a GNU make job server, so the C++
+compilers of all builds, the Verilator front ends and the simulation runs together never use
+more than --jobs slots, and a build's compiler uses every slot that nothing else needs. Steps
+start largest first: the top-level simulators (Gateway, Midpoint, Controller), then the unit
+testbenches by the size of their sources; a simulation run starts before a build of lower
+rank. The Verilator run-time library (identical for every simulator, as all are built with the
+same options) is compiled once and copied into each build.
 """
 import argparse
-import concurrent.futures as cf
+import heapq
+import itertools
 import os
 import pathlib
+import shutil
 import subprocess
 import sys
+import tempfile
+import threading
 import time
 
 # -Werror-USERERROR: an elaboration check ($error in a generate block) stops the build even
-# though other warnings do not.
-SIM_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Werror-USERERROR",
+# though other warnings do not. --main --exe: a simulator binary (the C++ build is run by this
+# script through the job server instead of Verilator's --build).
+SIM_FLAGS = ["--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Werror-USERERROR",
              "--x-initial", "unique", "--x-assign", "unique", "-O1"]
 TB_TOP = "axl_tb_top"
+# Verilator run-time library objects that every simulator links
+RUNTIME_OBJS = ["verilated", "verilated_covergroup", "verilated_timing", "verilated_random",
+                "verilated_threads"]
+# Rank of the top-level simulators: larger configurations build and run longer
+PRESET_RANK = {"gateway": 3, "midpoint": 2, "controller": 1}
 
 
 def read_lines(path):
@@ -38,16 +56,85 @@ def read_lines(path):
     return rows
 
 
-def run_logged(cmd, log, timeout=None):
+def list_bytes(flists, extra=()):
+    """Total size of the source files named in file lists (for ordering builds)."""
+    total = 0
+    for flist in flists:
+        for row in read_lines(flist):
+            for word in row:
+                p = pathlib.Path(word)
+                if p.suffix in (".sv", ".svh", ".v") and p.is_file():
+                    total += p.stat().st_size
+    for p in extra:
+        total += pathlib.Path(p).stat().st_size
+    return total
+
+
+class JobServer:
+    """GNU make job server (named pipe) with one token per CPU slot; Python steps take a token
+    in priority order, child makes take further tokens for their parallel compiles."""
+
+    def __init__(self, slots, directory):
+        folder = pathlib.Path(tempfile.mkdtemp(prefix="jobserver.", dir=directory)).resolve()
+        self.path = folder / "fifo"
+        os.mkfifo(self.path)
+        self.fd = os.open(self.path, os.O_RDWR)
+        os.write(self.fd, b"+" * slots)
+        self.slots = slots
+        self.lock = threading.Condition()
+        self.waiting = []  # heap of (priority, sequence)
+        self.seq = itertools.count()
+
+    def acquire(self, priority):
+        """Block until this step is the most urgent waiting one and a token is free."""
+        me = (priority, next(self.seq))
+        with self.lock:
+            heapq.heappush(self.waiting, me)
+            while self.waiting[0] != me:
+                self.lock.wait()
+        token = os.read(self.fd, 1)  # blocks until a slot frees
+        with self.lock:
+            heapq.heappop(self.waiting)
+            self.lock.notify_all()
+        return token
+
+    def release(self, token):
+        os.write(self.fd, token)
+
+    def make_env(self):
+        env = dict(os.environ)
+        for var in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEFILES"):
+            env.pop(var, None)
+        env["MAKEFLAGS"] = f"-j{self.slots} --jobserver-auth=fifo:{self.path}"
+        return env
+
+    def close(self):
+        os.close(self.fd)
+        shutil.rmtree(self.path.parent, ignore_errors=True)
+
+
+def clean_env():
+    """Environment without the calling make's job server (steps that are not makes)."""
+    env = dict(os.environ)
+    for var in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEFILES"):
+        env.pop(var, None)
+    return env
+
+
+def run_logged(cmd, log, timeout=None, env=None, append=False, cwd=None):
     """Run cmd with stdout and stderr to log; return (exit status or None on time-out, seconds)."""
     start = time.monotonic()
-    with open(log, "w") as f:
+    with open(log, "a" if append else "w") as f:
         f.write("# " + " ".join(cmd) + "\n")
         f.flush()
         try:
-            rc = subprocess.run(cmd, stdout=f, stderr=subprocess.STDOUT, timeout=timeout).returncode
+            rc = subprocess.run(cmd, stdout=f, stderr=subprocess.STDOUT, timeout=timeout,
+                                env=env if env is not None else clean_env(), cwd=cwd).returncode
         except subprocess.TimeoutExpired:
             rc = None
+        except OSError as err:
+            f.write(f"cannot run {cmd[0]}: {err}\n")
+            rc = 127
     return rc, time.monotonic() - start
 
 
@@ -67,6 +154,67 @@ def verdict(rc, log, timeout):
     return True, ""
 
 
+def model_signature(mdir, prefix):
+    """Settings of a generated model that the run-time library objects are compiled with."""
+    lines = []
+    for name in (f"{prefix}_classes.mk", f"{prefix}.mk"):
+        p = pathlib.Path(mdir) / name
+        if not p.is_file():
+            return None
+        for line in p.read_text().splitlines():
+            if line.startswith(("VM_C11", "VM_TIMING", "VM_COVERAGE", "VM_TRACE", "VM_VPI",
+                                "VM_SC ", "VM_USER_CFLAGS", "VM_USER_LDLIBS")):
+                lines.append(line.strip())
+            elif line.startswith("\t-") and lines and lines[-1].startswith("VM_USER"):
+                lines.append(line.strip())
+    return "\n".join(lines)
+
+
+class Runtime:
+    """The Verilator run-time library, compiled once from a minimal model with SIM_FLAGS."""
+
+    def __init__(self, build, js, vjobs):
+        self.dir = build / "vlt_runtime"
+        self.js = js
+        self.vjobs = vjobs
+        self.ready = threading.Event()
+        self.signature = None
+        self.log = build / "logs" / "build_vlt_runtime.log"
+
+    def build(self):
+        self.dir.mkdir(parents=True, exist_ok=True)
+        src = self.dir / "axl_vlt_runtime.sv"
+        # A delay, so that the model is built with timing support like every simulator
+        src.write_text("// Minimal model: compiles the Verilator run-time library once.\n"
+                       "module axl_vlt_runtime;\n  initial begin\n    #1 $finish;\n  end\n"
+                       "endmodule\n")
+        prefix = "Vaxl_vlt_runtime"
+        rc, _ = run_logged(["verilator"] + SIM_FLAGS + ["-j", "1", str(src), "--top-module",
+                            "axl_vlt_runtime", "--Mdir", str(self.dir), "--prefix", prefix],
+                           self.log)
+        if rc == 0:
+            rc, _ = run_logged(["make", "-C", str(self.dir), "-f", f"{prefix}.mk"]
+                               + [o + ".o" for o in RUNTIME_OBJS], self.log,
+                               env=self.js.make_env(), append=True)
+        if rc == 0 and all((self.dir / (o + ".o")).is_file() for o in RUNTIME_OBJS):
+            self.signature = model_signature(self.dir, prefix)
+        self.ready.set()
+
+    def install(self, mdir, prefix):
+        """Copy the library objects into a model folder whose settings match; True if done."""
+        self.ready.wait()
+        if self.signature is None or model_signature(mdir, prefix) != self.signature:
+            return False
+        for obj in RUNTIME_OBJS:
+            for ext in (".o", ".d"):
+                src = self.dir / (obj + ext)
+                if src.is_file():
+                    shutil.copyfile(src, mdir / (obj + ext))
+            # Newer than the regenerated model makefile, so make keeps the copy
+            os.utime(mdir / (obj + ".o"))
+        return True
+
+
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("--rtl-f", default="rtl/axl_l2c.f")
@@ -76,10 +224,19 @@ def main():
     ap.add_argument("--unit-dir", default="dv/unit")
     ap.add_argument("--build", default="build")
     ap.add_argument("--presets", default="gateway controller midpoint")
-    ap.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    ap.add_argument("--vjobs", type=int, default=4, help="C++ build jobs per simulator")
+    ap.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                    help="CPU slots shared by all builds and runs")
+    ap.add_argument("--vjobs", type=int, default=4,
+                    help="Verilator front-end threads and output file groups per build")
     ap.add_argument("--timeout", type=int, default=600, help="seconds per run")
     args = ap.parse_args()
+    t_start = time.monotonic()
+
+    for tool in ("verilator", "make"):
+        if shutil.which(tool) is None:
+            print(f"{tool} not found on PATH")
+            print("0 passed, 1 failed")
+            return 1
 
     build = pathlib.Path(args.build)
     logs = build / "logs"
@@ -88,10 +245,11 @@ def main():
              for row in read_lines(args.known_fail)}
     presets = args.presets.split()
 
-    # Builds: name -> (command, log, binary)
+    # Builds: name -> dict(cmd, log, mdir, prefix, rank)
     builds = {}
     runs = []  # (run name, build name, arguments, log)
     results = {}  # run name -> (passed, reason, log)
+    top_bytes = list_bytes([args.rtl_f, args.dv_f])
     for row in read_lines(args.testlist):
         if len(row) < 3:
             name = " ".join(row)
@@ -111,7 +269,9 @@ def main():
                    f'+define+AXL_PRESET="{preset}"', "-Irtl/common", "-f", args.rtl_f,
                    "-f", args.dv_f, "--top-module", TB_TOP, "--Mdir", str(mdir),
                    "-o", f"V{TB_TOP}"])
-            builds[bname] = (cmd, logs / f"build_{preset}.log", mdir / f"V{TB_TOP}")
+            builds[bname] = dict(cmd=cmd, log=logs / f"build_{preset}.log", mdir=mdir,
+                                 prefix=f"V{TB_TOP}",
+                                 rank=top_bytes * (1 + PRESET_RANK.get(preset, 0)))
         run_args = [f"+TEST={test}", f"+SEED={seed}", "+verilator+rand+reset+2",
                     f"+verilator+seed+{seed}"] + plusargs
         runs.append((name, bname, run_args, logs / f"{preset}__{test}__{seed}.log"))
@@ -121,72 +281,133 @@ def main():
         flist = udir / "files.f"
         listed = {pathlib.Path(w).name for row in read_lines(flist) for w in row}
         # files_<variant>.f: every testbench again with +define+AXL_<VARIANT> and that list
-        variants = [("", [])] + [
+        variants = [("", [], [])] + [
             ("_" + v.stem[len("files_"):],
-             [f"+define+AXL_{v.stem[len('files_'):].upper()}", "-f", str(v)])
+             [f"+define+AXL_{v.stem[len('files_'):].upper()}", "-f", str(v)], [v])
             for v in sorted(udir.glob("files_*.f"))]
         for tb in sorted(udir.glob("tb_*.sv")):
-            for suffix, extra in variants:
+            for suffix, extra, vlists in variants:
                 name = f"unit/{udir.name}/{tb.stem}{suffix}"
                 mdir = build / "unit" / udir.name / (tb.stem + suffix)
                 cmd = (["verilator"] + SIM_FLAGS + ["-j", str(args.vjobs), "-Irtl/common"]
                        + extra + (["-f", str(flist)] if flist.is_file() else [])
                        + ([] if tb.name in listed else [str(tb)])
                        + ["--top-module", tb.stem, "--Mdir", str(mdir), "-o", f"V{tb.stem}"])
-                builds[name] = (cmd, logs / f"build_unit_{udir.name}_{tb.stem}{suffix}.log",
-                                mdir / f"V{tb.stem}")
+                rank = list_bytes([flist] + vlists, [] if tb.name in listed else [tb])
+                builds[name] = dict(cmd=cmd,
+                                    log=logs / f"build_unit_{udir.name}_{tb.stem}{suffix}.log",
+                                    mdir=mdir, prefix=f"V{tb.stem}", rank=rank)
                 runs.append((name, name, ["+SEED=1", "+verilator+rand+reset+2",
                                           "+verilator+seed+1"],
                              logs / f"unit__{udir.name}__{tb.stem}{suffix}.log"))
 
-    def do_run(name, bname, run_args, log):
-        rc, secs = run_logged([str(builds[bname][2])] + run_args, log, args.timeout)
-        ok, why = verdict(rc, log, args.timeout)
-        return name, ok, why, log, secs
+    js = JobServer(max(1, args.jobs), build)
+    runtime = Runtime(build, js, args.vjobs)
+    print_lock = threading.Lock()
+    timing = {}  # build name -> (front-end seconds, compile seconds)
+    run_secs = {}  # run name -> seconds
+    threads = []
 
-    build_pool = cf.ThreadPoolExecutor(max_workers=max(1, args.jobs // max(1, args.vjobs)))
-    run_pool = cf.ThreadPoolExecutor(max_workers=max(1, args.jobs))
-    for _, _, binary in builds.values():
-        binary.parent.mkdir(parents=True, exist_ok=True)
-    bfut = {build_pool.submit(run_logged, c, l): b for b, (c, l, _) in builds.items()}
-    rfut = []
-    for f in cf.as_completed(bfut):
-        bname = bfut[f]
-        rc, secs = f.result()
-        blog = builds[bname][1]
-        ok = rc == 0 and builds[bname][2].is_file()
-        print(f"{'built' if ok else 'BUILD FAILED'}  {bname} ({secs:.0f} s, log {blog})",
-              flush=True)
-        for name, b, run_args, log in runs:
-            if b != bname:
-                continue
-            if ok:
-                rfut.append(run_pool.submit(do_run, name, b, run_args, log))
-            else:
-                results[name] = (False, "build failed", blog)
-    for f in cf.as_completed(rfut):
-        name, ok, why, log, secs = f.result()
+    def say(text):
+        with print_lock:
+            print(text, flush=True)
+
+    def do_run(name, bname, run_args, log, priority):
+        token = js.acquire(priority)
+        try:
+            binary = builds[bname]["mdir"] / builds[bname]["prefix"]
+            rc, secs = run_logged([str(binary)] + run_args, log, args.timeout)
+        finally:
+            js.release(token)
+        ok, why = verdict(rc, log, args.timeout)
         results[name] = (ok, why, log)
-    build_pool.shutdown()
-    run_pool.shutdown()
+        run_secs[name] = secs
+
+    def do_build(bname, order):
+        b = builds[bname]
+        b["mdir"].mkdir(parents=True, exist_ok=True)
+        # Priorities: smaller is more urgent. Runs of a build come before any build step of a
+        # lower rank; a build's compile comes before front ends of lower rank.
+        base = order * 3
+        token = js.acquire(base + 2)
+        try:
+            rc, t_fe = run_logged(b["cmd"], b["log"])
+        finally:
+            js.release(token)
+        t_cc = 0.0
+        if rc == 0:
+            shared = runtime.install(b["mdir"], b["prefix"])
+            token = js.acquire(base + 1)
+            try:
+                with open(b["log"], "a") as f:
+                    f.write(f"# run-time library {'copied' if shared else 'compiled here'}\n")
+                rc, t_cc = run_logged(["make", "-C", str(b["mdir"]), "-f", f"{b['prefix']}.mk"],
+                                      b["log"], env=js.make_env(), append=True)
+            finally:
+                js.release(token)
+        timing[bname] = (t_fe, t_cc)
+        ok = rc == 0 and (b["mdir"] / b["prefix"]).is_file()
+        say(f"{'built' if ok else 'BUILD FAILED'}  {bname} ({t_fe:.0f} s front end, "
+            f"{t_cc:.0f} s C++, log {b['log']})")
+        mine = [r for r in runs if r[1] == bname]
+        if not ok:
+            for name, _, _, _ in mine:
+                results[name] = (False, "build failed", b["log"])
+            return
+        run_threads = [threading.Thread(target=do_run, args=(name, bb, ra, lg, base))
+                       for name, bb, ra, lg in mine]
+        for t in run_threads:
+            t.start()
+        for t in run_threads:
+            t.join()
+
+    def do_runtime():
+        token = js.acquire(-1)
+        try:
+            runtime.build()
+        finally:
+            js.release(token)
+        state = "built" if runtime.signature is not None else "not built (each build compiles it)"
+        say(f"run-time library {state} (log {runtime.log})")
+
+    threads.append(threading.Thread(target=do_runtime))
+    ordered = sorted(builds, key=lambda n: -builds[n]["rank"])
+    for order, bname in enumerate(ordered):
+        threads.append(threading.Thread(target=do_build, args=(bname, order)))
+    for t in threads:
+        t.start()
+    for t in threads:
+        t.join()
+    js.close()
 
     n_pass = n_fail = n_known = 0
     for name, _, _, _ in runs:
-        ok, why, log = results[name]
+        ok, why, log = results.get(name, (False, "did not run", None))
         test = name.split("/")[1] if not name.startswith("unit/") else name
         kreason = known.get(name, known.get(test))
+        secs = f" ({run_secs[name]:.0f} s)" if name in run_secs else ""
         if ok:
             n_pass += 1
             note = " (listed as a known failure)" if kreason is not None else ""
-            print(f"PASSED        {name}{note}")
+            print(f"PASSED        {name}{secs}{note}")
         elif kreason is not None:
             n_known += 1
-            print(f"KNOWN FAILURE {name}: {kreason} [{why}" + (f"; log {log}]" if log else "]"))
+            print(f"KNOWN FAILURE {name}{secs}: {kreason} [{why}"
+                  + (f"; log {log}]" if log else "]"))
         else:
             n_fail += 1
-            print(f"FAILED        {name}: {why}" + (f" (log {log})" if log else ""))
+            print(f"FAILED        {name}{secs}: {why}" + (f" (log {log})" if log else ""))
     if not runs:
         print("no test ran: the test list and the unit folders are empty or missing")
+    slowest = sorted(run_secs.items(), key=lambda kv: -kv[1])[:8]
+    if slowest:
+        print("longest runs: " + ", ".join(f"{n} {s:.0f} s" for n, s in slowest))
+    if timing:
+        fe = sum(t[0] for t in timing.values())
+        cc = sum(t[1] for t in timing.values())
+        print(f"{len(timing)} builds: {fe:.0f} s front end and {cc:.0f} s C++ in total; "
+              f"{sum(run_secs.values()):.0f} s of runs; {time.monotonic() - t_start:.0f} s "
+              f"elapsed on {args.jobs} slots")
     if n_known:
         print(f"{n_known} known failures (not counted)")
     print(f"{n_pass} passed, {n_fail} failed")
