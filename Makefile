@@ -111,14 +111,19 @@ clean:
 # with syn/axl_l2c.sdc. Prints the worst slack per path group, the worst paths, the cell and
 # macro counts; fails when the flow fails or a report is missing or cannot be parsed.
 # ------------------------------------------------------------------------------------------------
+# SYN_TOP names a unit instead (unit by unit: the unit's default configuration, Gateway, and
+# syn/axl_unit.sdc).
 FLOW_HOME  ?= /opt/orfs/flow
 SYN_PRESET ?= gateway
+SYN_TOP    ?= $(TOP)
 SYN_CORES  ?= 4
-SYN_WORK    = $(abspath $(BUILD))/synth/$(SYN_PRESET)
+SYN_WORK    = $(abspath $(BUILD))/synth/$(if $(filter $(TOP),$(SYN_TOP)),$(SYN_PRESET),$(SYN_TOP))
+SYN_SDC     = syn/$(if $(filter $(TOP),$(SYN_TOP)),axl_l2c,axl_unit).sdc
 # The flow's own make, without this make's command-line variables and job server
 SYN_FLOW    = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory \
                 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-                AXL_PRESET=$(SYN_PRESET) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES)
+                AXL_PRESET=$(SYN_PRESET) AXL_TOP=$(SYN_TOP) WORK_HOME=$(SYN_WORK) \
+                NUM_CORES=$(SYN_CORES)
 
 .PHONY: synth
 synth:
@@ -132,11 +137,11 @@ synth:
 	libs=$$($(SYN_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
 	[ -n "$$res" ] && [ -n "$$rep" ] && [ -n "$$libs" ] || \
 	  { echo "synth: FAILED, flow settings not readable"; exit 1; }; \
-	AXL_LIBS="$$libs" AXL_NETLIST=$$res/1_2_yosys.v AXL_SDC=syn/axl_l2c.sdc \
+	AXL_LIBS="$$libs" AXL_NETLIST=$$res/1_2_yosys.v AXL_SDC=$(SYN_SDC) AXL_TOP=$(SYN_TOP) \
 	AXL_REPORT=$(SYN_WORK)/sta_summary.txt AXL_PATHS=$(SYN_WORK)/sta_paths.txt \
 	  sta -no_init -exit syn/sta.tcl > $(SYN_WORK)/sta.log 2>&1 || \
 	  { tail -30 $(SYN_WORK)/sta.log; echo "synth: FAILED, timing log $(SYN_WORK)/sta.log"; \
 	    exit 1; }; \
 	python3 syn/synth_report.py --sta $(SYN_WORK)/sta_summary.txt --stat $$rep/synth_stat.txt \
 	  --paths $(SYN_WORK)/sta_paths.txt; \
-	echo "synth $(SYN_PRESET): reports in $(SYN_WORK) (sta_paths.txt: full worst paths)"
+	echo "synth $(SYN_TOP) $(SYN_PRESET): reports in $(SYN_WORK) (sta_paths.txt: full worst paths)"

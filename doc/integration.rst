@@ -139,7 +139,10 @@ path group, the number of violating endpoints, the 20 worst paths with their sta
 points, the paths between the clock domains and the cell and macro counts. It fails when the
 flow or the timing run fails or a report section is missing or cannot be parsed; timing
 violations are printed, not turned into a failure. The work folder is ``build/synth/<preset>``
-(``sta_paths.txt`` there has the full worst paths).
+(``sta_paths.txt`` there has the full worst paths). ``make synth SYN_TOP=<unit>`` synthesizes
+one unit on its own instead (for example ``axl_req_xbar``), with the unit's default
+configuration (Gateway) and ``syn/axl_unit.sdc``, which gives the unit's ports the same 30%
+boundary budget on the core clock.
 
 Before placement the clocks are ideal, the nets have no wire load and the reset nets are not
 buffered, so only data pins are timed: recovery and removal checks of the asynchronous reset

@@ -4,10 +4,17 @@
 # the synthesis and timing check (make synth), controller for layout. Not run by the CI targets.
 AXL_ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 AXL_PRESET ?= controller
+# AXL_TOP selects a unit instead of the top level (unit by unit, with the unit's default
+# configuration, which is Gateway, and the unit constraints syn/axl_unit.sdc).
+AXL_TOP    ?= axl_l2c
 
 export PLATFORM        = asap7
-export DESIGN_NAME     = axl_l2c
+export DESIGN_NAME     = $(AXL_TOP)
+ifeq ($(AXL_TOP),axl_l2c)
 export DESIGN_NICKNAME = axl_l2c_$(AXL_PRESET)
+else
+export DESIGN_NICKNAME = $(AXL_TOP)
+endif
 
 # Design sources: the file list of the design (include and define lines removed)
 export VERILOG_FILES        = $(addprefix $(AXL_ROOT)/, \
@@ -16,8 +23,12 @@ export VERILOG_INCLUDE_DIRS = $(AXL_ROOT)/rtl/common
 # AXL_ASAP7 maps RAM wrappers above 4,096 bits onto the platform macros; the macros' behavioural
 # models (rtl/common/asap7) are not read: the flow takes the macros from their LEF and Liberty.
 export VERILOG_DEFINES      = -D SYNTHESIS -D AXL_ASAP7
+ifeq ($(AXL_TOP),axl_l2c)
 export VERILOG_TOP_PARAMS   = Preset {"$(AXL_PRESET)"}
 export SDC_FILE             = $(AXL_ROOT)/syn/axl_l2c.sdc
+else
+export SDC_FILE             = $(AXL_ROOT)/syn/axl_unit.sdc
+endif
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc

@@ -1,8 +1,8 @@
 # Static timing of the synthesized axl_l2c netlist with OpenSTA, slow corner, before placement.
 #   sta -no_init -exit syn/sta.tcl
 # Environment: AXL_LIBS (Liberty files of the corner, standard cells and macros), AXL_NETLIST,
-# AXL_SDC, AXL_REPORT (summary report written here, read by syn/synth_report.py) and
-# AXL_PATHS (full reports of the worst paths, for reading by hand).
+# AXL_TOP (its top module), AXL_SDC, AXL_REPORT (summary report written here, read by
+# syn/synth_report.py) and AXL_PATHS (full reports of the worst paths, for reading by hand).
 # Clocks are ideal and nets have no wire load until placement. Reset nets are unbuffered until
 # placement, so recovery and removal checks (asynchronous reset pins) are not timed here: only
 # data pins are.
@@ -11,7 +11,7 @@ foreach lib $env(AXL_LIBS) {
   read_liberty $lib
 }
 read_verilog $env(AXL_NETLIST)
-link_design axl_l2c
+link_design $env(AXL_TOP)
 read_sdc $env(AXL_SDC)
 set sta_recovery_removal_checks_enabled 0
 
@@ -68,7 +68,11 @@ foreach path $paths {
 # Paths between the two clock domains: only the handshake data paths (maximum-delay
 # constraints) may appear; anything else is a crossing outside the common cells.
 puts $rpt "#SECTION crossings"
-foreach {from to} {clk pclk pclk clk} {
+set clock_pairs {}
+if {[llength [get_clocks -quiet pclk]] > 0} {
+  set clock_pairs {clk pclk pclk clk}
+}
+foreach {from to} $clock_pairs {
   set paths [find_timing_paths -from [get_clocks $from] -to [get_clocks $to] -path_delay max \
                -group_path_count 100000 -endpoint_path_count 1]
   set timed 0

@@ -1,0 +1,41 @@
+# Timing constraints of one unit of axl_l2c synthesized on its own (unit by unit), ASAP7, units
+# of picoseconds. The unit runs on the core clock clk_i at 500 MHz; a unit with an APB side
+# (the register block) also has pclk_i at 100 MHz, asynchronous.
+
+set core_period 2000
+set apb_period  10000
+
+create_clock -name clk -period $core_period [get_ports clk_i]
+set has_pclk [expr {[llength [get_ports -quiet pclk_i]] > 0}]
+if {$has_pclk} {
+  create_clock -name pclk -period $apb_period [get_ports pclk_i]
+}
+
+# Boundary budget: the neighbouring unit gets 30% of the period on its side of each boundary
+# path (its register's clock-to-output and the wire before an input; the wire, its logic and
+# setup after an output), as at the ports of the whole block (axl_l2c.sdc). Units exchange
+# credits and registered valids, so most boundary paths start or end at a register.
+set core_io [expr {0.3 * $core_period}]
+set apb_io  [expr {0.3 * $apb_period}]
+
+set clk_ports [get_ports {clk_i pclk_i}]
+set apb_ports [get_ports -quiet {presetn_i psel_i penable_i pwrite_i paddr_i* pwdata_i* \
+                                  pstrb_i* pprot_i* prdata_o* pready_o pslverr_o}]
+set core_in  [remove_from_collection [all_inputs] [concat $clk_ports $apb_ports]]
+set core_out [remove_from_collection [all_outputs] $apb_ports]
+set_input_delay  $core_io -clock clk $core_in
+set_output_delay $core_io -clock clk $core_out
+if {$has_pclk} {
+  set_input_delay  $apb_io -clock pclk [get_ports -quiet {presetn_i psel_i penable_i pwrite_i \
+                                          paddr_i* pwdata_i* pstrb_i* pprot_i*}]
+  set_output_delay $apb_io -clock pclk [get_ports -quiet {prdata_o* pready_o pslverr_o}]
+
+  # As in axl_l2c.sdc: asynchronous clocks, first synchronizer stages cut, handshake data
+  # bounded by one destination period.
+  set_clock_groups -asynchronous -allow_paths -group [get_clocks clk] -group [get_clocks pclk]
+  set_false_path -to [get_pins -hierarchical {*sync_q?0?*/D}]
+  set_max_delay $core_period -from [get_cells -hierarchical {*u_cdc_req*data_q*}] \
+    -to [get_clocks clk]
+  set_max_delay $apb_period -from [get_cells -hierarchical {*u_cdc_rsp*data_q*}] \
+    -to [get_clocks pclk]
+}
