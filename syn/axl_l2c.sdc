@@ -1,10 +1,11 @@
 # Timing constraints of axl_l2c (ASAP7, units of picoseconds in the platform libraries).
-# Core clock clk_i 500 MHz, APB clock pclk_i 100 MHz, asynchronous to each other.
+# Core clock clk_i 500 MHz, APB clock pclk_i 100 MHz, asynchronous to each other. The flow reads
+# the core period from the "set clk_period" line for its synthesis settings.
 
-set core_period 2000
+set clk_period 2000
 set apb_period  10000
 
-create_clock -name clk  -period $core_period [get_ports clk_i]
+create_clock -name clk  -period $clk_period [get_ports clk_i]
 create_clock -name pclk -period $apb_period  [get_ports pclk_i]
 
 # Boundary budget: the block on the other side of a port (AXI interconnect, DRAM controller,
@@ -12,7 +13,7 @@ create_clock -name pclk -period $apb_period  [get_ports pclk_i]
 # clock-to-output and wire before an input, wire, logic and setup after an output. The cache
 # keeps 70% (1.4 ns at 500 MHz) for its own logic between a port and its first or last
 # register, which is its budget for an unregistered valid/ready decision at the boundary.
-set core_io [expr {0.3 * $core_period}]
+set core_io [expr {0.3 * $clk_period}]
 set apb_io  [expr {0.3 * $apb_period}]
 
 # APB port (and its reset) in the pclk domain
@@ -58,5 +59,5 @@ set cdc_rsp_data [get_cells -hierarchical {*u_cdc_rsp*data_q*}]
 if {[llength $cdc_req_data] == 0 || [llength $cdc_rsp_data] == 0} {
   error "axl_l2c.sdc: handshake data registers of the register block (data_q) not found"
 }
-set_max_delay $core_period -from $cdc_req_data -to [get_clocks clk]
+set_max_delay $clk_period -from $cdc_req_data -to [get_clocks clk]
 set_max_delay $apb_period  -from $cdc_rsp_data -to [get_clocks pclk]

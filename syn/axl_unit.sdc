@@ -2,10 +2,10 @@
 # of picoseconds. The unit runs on the core clock clk_i at 500 MHz; a unit with an APB side
 # (the register block) also has pclk_i at 100 MHz, asynchronous.
 
-set core_period 2000
+set clk_period 2000
 set apb_period  10000
 
-create_clock -name clk -period $core_period [get_ports clk_i]
+create_clock -name clk -period $clk_period [get_ports clk_i]
 set has_pclk [expr {[llength [get_ports -quiet pclk_i]] > 0}]
 if {$has_pclk} {
   create_clock -name pclk -period $apb_period [get_ports pclk_i]
@@ -15,7 +15,7 @@ if {$has_pclk} {
 # path (its register's clock-to-output and the wire before an input; the wire, its logic and
 # setup after an output), as at the ports of the whole block (axl_l2c.sdc). Units exchange
 # credits and registered valids, so most boundary paths start or end at a register.
-set core_io [expr {0.3 * $core_period}]
+set core_io [expr {0.3 * $clk_period}]
 set apb_io  [expr {0.3 * $apb_period}]
 
 set clk_ports [get_ports {clk_i pclk_i}]
@@ -34,7 +34,7 @@ if {$has_pclk} {
   # bounded by one destination period.
   set_clock_groups -asynchronous -allow_paths -group [get_clocks clk] -group [get_clocks pclk]
   set_false_path -to [get_pins -hierarchical {*sync_q?0?*/D}]
-  set_max_delay $core_period -from [get_cells -hierarchical {*u_cdc_req*data_q*}] \
+  set_max_delay $clk_period -from [get_cells -hierarchical {*u_cdc_req*data_q*}] \
     -to [get_clocks clk]
   set_max_delay $apb_period -from [get_cells -hierarchical {*u_cdc_rsp*data_q*}] \
     -to [get_clocks pclk]
