@@ -132,9 +132,10 @@ synth:
 	  { echo "synth: FAILED, yosys, sta or the flow in $(FLOW_HOME) not found"; exit 1; }
 	$(SYN_FLOW) synth > $(SYN_WORK)/flow.log 2>&1 || \
 	  { tail -30 $(SYN_WORK)/flow.log; echo "synth: FAILED, flow log $(SYN_WORK)/flow.log"; exit 1; }
-	@res=$$($(SYN_FLOW) print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: //p'); \
-	rep=$$($(SYN_FLOW) print-REPORTS_DIR | sed -n 's/^REPORTS_DIR: //p'); \
-	libs=$$($(SYN_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
+	@vars=$$($(SYN_FLOW) print-RESULTS_DIR print-REPORTS_DIR print-WC_LIB_FILES); \
+	res=$$(echo "$$vars" | sed -n 's/^RESULTS_DIR: //p'); \
+	rep=$$(echo "$$vars" | sed -n 's/^REPORTS_DIR: //p'); \
+	libs=$$(echo "$$vars" | sed -n 's/^WC_LIB_FILES: //p'); \
 	[ -n "$$res" ] && [ -n "$$rep" ] && [ -n "$$libs" ] || \
 	  { echo "synth: FAILED, flow settings not readable"; exit 1; }; \
 	AXL_LIBS="$$libs" AXL_NETLIST=$$res/1_2_yosys.v AXL_SDC=$(SYN_SDC) AXL_TOP=$(SYN_TOP) \

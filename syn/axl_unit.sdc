@@ -18,11 +18,20 @@ if {$has_pclk} {
 set core_io [expr {0.3 * $clk_period}]
 set apb_io  [expr {0.3 * $apb_period}]
 
-set clk_ports [get_ports {clk_i pclk_i}]
-set apb_ports [get_ports -quiet {presetn_i psel_i penable_i pwrite_i paddr_i* pwdata_i* \
-                                  pstrb_i* pprot_i* prdata_o* pready_o pslverr_o}]
-set core_in  [remove_from_collection [all_inputs] [concat $clk_ports $apb_ports]]
-set core_out [remove_from_collection [all_outputs] $apb_ports]
+# Core-domain ports: every port except the clocks and the APB port
+set core_in {}
+foreach port [all_inputs] {
+  set name [get_name $port]
+  if {![regexp {^(clk|pclk|psel|penable|pwrite|paddr|pwdata|pstrb|pprot|presetn)_i(\[[0-9]+\])?$} $name]} {
+    lappend core_in $port
+  }
+}
+set core_out {}
+foreach port [all_outputs] {
+  if {![regexp {^(prdata|pready|pslverr)_o(\[[0-9]+\])?$} [get_name $port]]} {
+    lappend core_out $port
+  }
+}
 set_input_delay  $core_io -clock clk $core_in
 set_output_delay $core_io -clock clk $core_out
 if {$has_pclk} {

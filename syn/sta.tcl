@@ -32,7 +32,7 @@ foreach clk [all_clocks] {
 # maximum-delay constraints); a group without a constrained path is reported as such.
 puts $rpt "#SECTION group_slack"
 foreach group [sta::path_group_names] {
-  set paths [find_timing_paths -path_group $group -path_delay max -group_path_count 1]
+  set paths [find_timing_paths -path_group [list $group] -path_delay max -group_path_count 1]
   if {[llength $paths] == 0} {
     puts $rpt "[string map {{ } _} $group] none"
     continue
@@ -44,7 +44,7 @@ foreach group [sta::path_group_names] {
 # Number of violating endpoints per group
 puts $rpt "#SECTION violations"
 foreach group [sta::path_group_names] {
-  set paths [find_timing_paths -path_group $group -path_delay max -group_path_count 100000 \
+  set paths [find_timing_paths -path_group [list $group] -path_delay max -group_path_count 100000 \
                -endpoint_path_count 1 -slack_max 0]
   puts $rpt "[string map {{ } _} $group] [llength $paths]"
 }

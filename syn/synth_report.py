@@ -57,8 +57,9 @@ def yosys_cells(path):
     if not p.is_file():
         raise ReportError(f"{path}: missing")
     text = p.read_text()
-    # "   123456 cells" (recent Yosys) or "Number of cells: 123456" (older)
-    found = re.findall(r"^\s*(\d+)\s+cells\s*$", text, re.M)
+    # "   123456 3.08E+04 cells" (count and area, recent Yosys), "   123456 cells" or
+    # "Number of cells: 123456" (older)
+    found = re.findall(r"^\s*(\d+)\s+(?:[0-9.eE+-]+\s+)?cells\s*$", text, re.M)
     found += re.findall(r"Number of cells:\s+(\d+)", text)
     if not found:
         raise ReportError(f"{path}: no cell count")
