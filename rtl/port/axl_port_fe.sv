@@ -3,20 +3,28 @@
 // Function : splits INCR and WRAP bursts (narrow, unaligned, 1 to 256 beats) into line requests
 //            to the banks through the request crossbar; reads get a reorder buffer slot each
 //            (32 slots, R in order within an ID), writes are gathered per line with their byte
-//            mask and tracked per burst (16 trackers, B in order within an ID). FIXED bursts and
-//            atomics are answered with SLVERR and accesses outside the scratchpad window of the
-//            aperture with DECERR, without access. Exclusive accesses are performed as normal
-//            accesses and answered OKAY.
+//            mask and tracked per burst (16 trackers, B in order within an ID). AMBA 5 atomics
+//            (AWATOP) travel the write path as one line request each; Load, Swap and Compare
+//            also take a reorder buffer slot for their R beats. Exclusive accesses get a
+//            reservation slot of the exclusive monitor (8 per port); an exclusive write without
+//            its reservation is answered OKAY without access. FIXED bursts and illegal atomics
+//            are answered with SLVERR and accesses outside the scratchpad window of the
+//            aperture with DECERR, without access.
 // Latency  : the AR handshake (edge 0) loads the read job queue; the first line request is on
 //            req_valid_o in the next cycle. Read data arriving on rdata_i for the beat that is
 //            next on R, with R idle, is on R in the same cycle.
 // Handshake: AXI4 valid/ready on AR, AW, W, R, B; AR and AW held until init_done_i. Line
 //            requests are credited per bank (AXL_VOQ_DEPTH each); rdata_i and wack_i are always
 //            accepted (slots and trackers are reserved before a request issues).
-// Sub-units: axl_port_rd (AR, split), axl_port_rob (slots, R), axl_port_wr (AW, W gather),
-//            axl_port_wtrk (trackers, B), axl_port_issue (credits, read/write arbitration).
+// Sub-units: axl_port_rd (AR, split), axl_port_rob (slots, R), axl_port_wr (AW, W gather,
+//            atomics), axl_port_wtrk (trackers, B), axl_port_excl (reservations),
+//            axl_port_issue (credits, read/write arbitration).
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
+
+// verilator lint_off SYNCASYNCNET
+// Reason: the reset is also the disable condition of the concurrent assertions; no logic
+// samples it synchronously.
 
 module axl_port_fe
   import axl_pkg::*;
@@ -73,7 +81,11 @@ module axl_port_fe
   logic                      atom_valid;
   logic [AXL_ID_W-1:0]       atom_id;
   logic [AXL_LEN_W-1:0]      atom_len;
+  axl_resp_e                 atom_err;
+  logic [AXL_OFFSET_W-1:0]   atom_off;
   logic                      atom_pop;
+  logic                      atom_slot_ready;
+  logic                      atom_slot_push;
   logic                      item_valid;
   axl_resp_e                 item_err;
   logic [AXL_BANK_IDX_W-1:0] item_bank;
@@ -84,7 +96,12 @@ module axl_port_fe
   logic [AXL_OFFSET_W-1:0]   item_wmask;
   logic [AXL_OFFSET_W:0]     item_nbeats;
   logic                      item_last;
+  logic                      item_atom;
+  logic                      item_excl;
+  logic [AXL_SIZE_W-1:0]     item_excl_size;
   logic                      item_take;
+  logic                      excl_rd_avail;
+  logic [AXL_EXCL_IDX_W-1:0] excl_rd_slot;
   logic                      slot_avail;
   logic [AXL_ROB_IDX_W-1:0]  slot_idx;
   logic                      rd_want;
@@ -102,6 +119,8 @@ module axl_port_fe
     .atom_valid_i (atom_valid),
     .atom_id_i    (atom_id),
     .atom_len_i   (atom_len),
+    .atom_err_i   (atom_err),
+    .atom_off_i   (atom_off),
     .atom_pop_o   (atom_pop),
     .hash_mask_i  (cfg_i.hash_mask),
     .sp_base_i    (cfg_i.sp_base),
@@ -117,13 +136,23 @@ module axl_port_fe
     .item_wmask_o (item_wmask),
     .item_nbeats_o(item_nbeats),
     .item_last_o  (item_last),
+    .item_atom_o  (item_atom),
+    .item_excl_o  (item_excl),
+    .item_excl_size_o(item_excl_size),
     .item_slot_i  (slot_idx),
+    .item_excl_slot_i(excl_rd_slot),
     .item_take_i  (item_take)
   );
 
-  // An item with an error code takes a slot without a request.
-  assign rd_want   = item_valid && slot_avail && (item_err == AXL_RESP_OKAY);
-  assign item_take = item_valid && slot_avail && ((item_err != AXL_RESP_OKAY) || rd_grant);
+  // An item with an error code takes a slot without a request; so does a performed atomic's
+  // item, whose slot goes to the write side (its line request carries it). An exclusive read
+  // issues only with a reservation slot.
+  assign rd_want        = item_valid && slot_avail && (item_err == AXL_RESP_OKAY) && !item_atom &&
+                          (!item_excl || excl_rd_avail);
+  assign atom_slot_push = item_valid && slot_avail && item_atom && (item_err == AXL_RESP_OKAY) &&
+                          atom_slot_ready;
+  assign item_take      = item_valid && slot_avail &&
+                          ((item_err != AXL_RESP_OKAY) || rd_grant || atom_slot_push);
 
   axl_port_rob #(
     .Cfg    (Cfg),
@@ -141,6 +170,7 @@ module axl_port_fe
     .alloc_nbeats_i(item_nbeats),
     .alloc_last_i  (item_last),
     .alloc_err_i   (item_err),
+    .alloc_excl_i  (item_excl),
     .rdata_valid_i (rdata_valid_i),
     .rdata_i       (rdata_i),
     .s_rvalid_o    (s_rvalid_o),
@@ -167,6 +197,13 @@ module axl_port_fe
   axl_req_t                  line_req;
   axl_wline_t                line_wline;
   logic                      wr_grant;
+  logic [AXL_ID_W-1:0]       excl_wr_id;
+  logic [AXL_LA_W-1:0]       excl_wr_la;
+  logic [AXL_SIZE_W-1:0]     excl_wr_size;
+  logic                      excl_wr_hit;
+  logic [AXL_EXCL_IDX_W-1:0] excl_wr_slot;
+  logic                      excl_wr_end;
+  logic                      excl_wr_send;
 
   axl_port_wr #(
     .Cfg    (Cfg),
@@ -189,7 +226,19 @@ module axl_port_fe
     .atom_valid_o   (atom_valid),
     .atom_id_o      (atom_id),
     .atom_len_o     (atom_len),
+    .atom_err_o     (atom_err),
+    .atom_off_o     (atom_off),
     .atom_pop_i     (atom_pop),
+    .atom_slot_ready_o(atom_slot_ready),
+    .atom_slot_valid_i(atom_slot_push),
+    .atom_slot_i    (slot_idx),
+    .excl_id_o      (excl_wr_id),
+    .excl_la_o      (excl_wr_la),
+    .excl_size_o    (excl_wr_size),
+    .excl_hit_i     (excl_wr_hit),
+    .excl_slot_i    (excl_wr_slot),
+    .excl_end_o     (excl_wr_end),
+    .excl_send_o    (excl_wr_send),
     .trk_avail_i    (trk_avail),
     .trk_free_idx_i (trk_free_idx),
     .trk_alloc_o    (trk_alloc),
@@ -227,6 +276,32 @@ module axl_port_fe
   );
 
   // ---------------------------------------------------------------------------------------------
+  // Exclusive monitor
+  // ---------------------------------------------------------------------------------------------
+  axl_port_excl #(
+    .PortIdx(PortIdx)
+  ) u_excl (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .rd_avail_o  (excl_rd_avail),
+    .rd_slot_o   (excl_rd_slot),
+    .rd_alloc_i  (rd_grant && item_excl),
+    .rd_id_i     (item_id),
+    .rd_la_i     (item_req.la),
+    .rd_size_i   (item_excl_size),
+    .wr_id_i     (excl_wr_id),
+    .wr_la_i     (excl_wr_la),
+    .wr_size_i   (excl_wr_size),
+    .wr_hit_o    (excl_wr_hit),
+    .wr_slot_o   (excl_wr_slot),
+    .wr_end_i    (excl_wr_end),
+    .wr_send_i   (excl_wr_send),
+    .wr_trk_i    (trk_idx),
+    .wack_valid_i(wack_valid_i),
+    .wack_i      (wack_i)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Line request output
   // ---------------------------------------------------------------------------------------------
   axl_port_issue #(
@@ -249,6 +324,10 @@ module axl_port_fe
     .req_wline_o (req_wline_o),
     .req_credit_i(req_credit_i)
   );
+
+  `AXL_ASSERT(a_take_slot, item_take |-> slot_avail, clk_i, rst_ni)
+  `AXL_ASSERT(a_atom_no_request, atom_slot_push |-> !rd_grant, clk_i, rst_ni)
+  `AXL_ASSERT(a_excl_read_slot, (rd_grant && item_excl) |-> excl_rd_avail, clk_i, rst_ni)
 
   // Configuration fields of other units.
   logic unused_cfg;

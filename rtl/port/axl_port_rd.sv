@@ -1,13 +1,15 @@
 // -----------------------------------------------------------------------------------------------
 // axl_port_rd -- read address side of the port front end.
-// Function : queues AR bursts (and the read responses of atomics from the write side) as read
-//            jobs, marks FIXED bursts at the queue input, and walks the head job one line item
-//            per cycle: line address, bank (hash, or direct in the
-//            scratchpad window), partition, hint, allocate, QoS, critical offset, and the beat
-//            layout of the item for the reorder buffer. Items of a FIXED burst or an atomic
-//            (SLVERR, walked as INCR beats of the bus width) and items outside the scratchpad
-//            window of the aperture (DECERR; a burst never crosses the 4 KiB-aligned window
-//            edge) carry an error code and are never sent to a bank.
+// Function : queues AR bursts (and the read jobs of atomics from the write side) as read jobs,
+//            marks FIXED bursts and the exclusive shape at the queue input, and walks the head
+//            job one line item per cycle: line address, bank (hash, or direct in the scratchpad
+//            window), partition, hint, allocate, QoS, critical offset, exclusive slot, and the
+//            beat layout of the item for the reorder buffer. Items of a FIXED burst or an
+//            illegal atomic (SLVERR, walked as INCR beats of the bus width) and items outside the
+//            scratchpad window of the aperture (DECERR; a burst never crosses the 4 KiB-aligned
+//            window edge) carry an error code and are never sent to a bank. The item of a
+//            performed atomic (one beat at its operand) takes a slot without a request: its
+//            line request leaves from the write side with that slot.
 // Latency  : the AR handshake writes the job queue; the first item is valid in the next cycle,
 //            combinational from the queue head, so its line request can be sent in that cycle.
 // Handshake: AR valid/ready, ready low until init_done_i and while an atomic job waits (atomic
@@ -31,10 +33,12 @@ module axl_port_rd
   input  logic                        s_arvalid_i,
   output logic                        s_arready_o,
   input  axl_ax_t                     s_ar_i,
-  // read responses of atomics (SLVERR beats), from the write side
+  // read jobs of atomics, from the write side
   input  logic                        atom_valid_i,
   input  logic [AXL_ID_W-1:0]         atom_id_i,
   input  logic [AXL_LEN_W-1:0]        atom_len_i,     // R beats minus one
+  input  axl_resp_e                   atom_err_i,     // OKAY: data from the bank
+  input  logic [AXL_OFFSET_W-1:0]     atom_off_i,     // first byte of the operand
   output logic                        atom_pop_o,
   // configuration and status
   input  logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0] hash_mask_i,
@@ -52,7 +56,11 @@ module axl_port_rd
   output logic [AXL_OFFSET_W-1:0]     item_wmask_o,   // wrap mask of beat offsets
   output logic [AXL_OFFSET_W:0]       item_nbeats_o,  // beats in this line, 1 to 64
   output logic                        item_last_o,    // last item of the burst (RLAST)
+  output logic                        item_atom_o,    // an atomic's R: slot, no request
+  output logic                        item_excl_o,    // exclusive read (needs a reservation)
+  output logic [AXL_SIZE_W-1:0]       item_excl_size_o, // log2 of its total bytes
   input  logic [AXL_ROB_IDX_W-1:0]    item_slot_i,    // reorder buffer slot it will take
+  input  logic [AXL_EXCL_IDX_W-1:0]   item_excl_slot_i, // reservation slot it will take
   input  logic                        item_take_i
 );
 
@@ -62,8 +70,11 @@ module axl_port_rd
   `AXL_ELAB_CHECK(g_chk_port, PortIdx < Cfg.num_ports, "axl_port_rd: PortIdx out of range")
 
   typedef struct packed {
-    axl_ax_t   ax;
-    axl_resp_e err;      // OKAY: perform (unless outside the window); SLVERR: answer only
+    axl_ax_t               ax;
+    axl_resp_e             err;        // OKAY: perform (unless outside the window); else answer
+    logic                  atom;       // an atomic's R: err is final, no request
+    logic                  excl;       // exclusive within the AXI rules and one line
+    logic [AXL_SIZE_W-1:0] excl_size;  // log2 of its total bytes
   } rd_job_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -79,25 +90,41 @@ module axl_port_rd
   rd_job_t head;
   logic [$clog2(JobDepth+1)-1:0] job_count;
 
+  logic                  ar_excl;
+  logic [AXL_SIZE_W-1:0] ar_excl_size;
+
+  axl_port_excl_rule u_excl_rule (
+    .ax_i  (s_ar_i),
+    .excl_o(ar_excl),
+    .size_o(ar_excl_size)
+  );
+
   // An answered-only job is walked as full-width INCR beats from offset zero.
   always_comb begin : ar_job
-    job_ar         = '{ax: s_ar_i, err: AXL_RESP_OKAY};
+    job_ar = '{ax: s_ar_i, err: AXL_RESP_OKAY, atom: 1'b0, excl: ar_excl,
+               excl_size: ar_excl_size};
     job_ar.ax.atop = '0;
     if (s_ar_i.burst == AXL_BURST_FIXED || s_ar_i.burst == AXL_BURST_RSVD) begin
       job_ar.err      = AXL_RESP_SLVERR;
+      job_ar.excl     = 1'b0;
       job_ar.ax.addr  = '0;
       job_ar.ax.size  = AXL_SIZE_W'(BusSize);
       job_ar.ax.burst = AXL_BURST_INCR;
     end
   end
 
+  // A performed atomic's R is one beat at its operand; an answered one is walked from zero.
   always_comb begin : atom_job
     job_atom          = '0;
     job_atom.ax.id    = atom_id_i;
     job_atom.ax.len   = atom_len_i;
     job_atom.ax.size  = AXL_SIZE_W'(BusSize);
     job_atom.ax.burst = AXL_BURST_INCR;
-    job_atom.err      = AXL_RESP_SLVERR;
+    job_atom.err      = atom_err_i;
+    job_atom.atom     = 1'b1;
+    if (atom_err_i == AXL_RESP_OKAY) begin
+      job_atom.ax.addr = AXL_PA_W'(atom_off_i);
+    end
   end
 
   assign s_arready_o = init_done_i && !job_full && !atom_valid_i;
@@ -201,13 +228,19 @@ module axl_port_rd
   always_comb begin : item_req
     item_req_o = axl_line_req(Cfg, PortIdx, head.ax, cur_addr, AXL_ARCACHE_ALLOC_BIT, scratch,
                               sp_way);
-    item_req_o.op       = AXL_OP_READ;
-    item_req_o.rob_slot = item_slot_i;
+    item_req_o.op        = AXL_OP_READ;
+    item_req_o.rob_slot  = item_slot_i;
+    item_req_o.excl      = head.excl;
+    item_req_o.excl_slot = item_excl_slot_i;
   end
 
+  // An atomic's answer was decided on the write side (its address is not decoded here).
   assign item_valid_o  = !job_empty;
-  assign item_err_o    = (head.err != AXL_RESP_OKAY) ? head.err :
+  assign item_err_o    = (head.err != AXL_RESP_OKAY || head.atom) ? head.err :
                          decerr ? AXL_RESP_DECERR : AXL_RESP_OKAY;
+  assign item_atom_o   = head.atom;
+  assign item_excl_o   = head.excl && !decerr;
+  assign item_excl_size_o = head.excl_size;
   assign item_bank_o   = scratch ? sp_bank : hash_bank;
   assign item_id_o     = head.ax.id;
   assign item_off_o    = cur_addr[AXL_OFFSET_W-1:0];
@@ -216,13 +249,18 @@ module axl_port_rd
   assign item_nbeats_o = nbeats;
   assign item_last_o   = last;
 
-  // Fields of the AR payload the front end does not use (exclusive is performed as normal).
+  // Fields of the AR payload the front end does not use.
   logic unused_ax;
   assign unused_ax = ^{head.ax.lock, head.ax.prot, head.ax.atop, hash_set, hash_tag, job_count};
 
   `AXL_ASSERT(a_ar_after_init, (s_arvalid_i && s_arready_o) |-> init_done_i, clk_i, rst_ni)
   `AXL_ASSERT(a_ar_stable, (s_arvalid_i && !s_arready_o) |=> s_arvalid_i, clk_i, rst_ni)
   `AXL_ASSERT(a_take_valid, item_take_i |-> item_valid_o, clk_i, rst_ni)
+  `AXL_ASSERT(a_excl_one_line, (item_valid_o && item_excl_o) |-> item_last_o, clk_i, rst_ni)
+  logic atom_data_item;  // a performed atomic's item: one beat, the last
+  assign atom_data_item = item_valid_o && item_atom_o && (item_err_o == AXL_RESP_OKAY);
+  `AXL_ASSERT(a_atom_one_beat, atom_data_item |-> (item_last_o && (item_nbeats_o == 7'd1)), clk_i,
+              rst_ni)
   `AXL_ASSERT(a_size_legal, item_valid_o |-> (item_size_o <= AXL_SIZE_W'(BusSize)), clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_arready_known, s_arready_o, clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_item_known, item_valid_o, clk_i, rst_ni)

@@ -39,6 +39,7 @@ module axl_port_rob
   input  logic [AXL_OFFSET_W:0]       alloc_nbeats_i,
   input  logic                        alloc_last_i,
   input  axl_resp_e                   alloc_err_i,
+  input  logic                        alloc_excl_i,   // exclusive read: OKAY beats as EXOKAY
   // read data from the response crossbar (always accepted)
   input  logic                        rdata_valid_i,
   input  axl_rdata_t                  rdata_i,
@@ -67,12 +68,17 @@ module axl_port_rob
   typedef logic [AXL_OFFSET_W-1:0] off_t;
 
   // Offset of the beat after off: size-aligned step, wrapped inside wmask.
-  function automatic off_t next_off(off_t off, logic [AXL_SIZE_W-1:0] size, off_t wmask);
+  function automatic off_t step_off(off_t off, logic [AXL_SIZE_W-1:0] size, off_t wmask);
     off_t step;
     off_t inc;
     step = off_t'(1) << size;
     inc  = (off & ~(step - 1'b1)) + step;
     return (off & ~wmask) | (inc & wmask);
+  endfunction
+
+  // Response of a data beat: an exclusive read's OKAY is EXOKAY (errors stay errors).
+  function automatic axl_resp_e beat_resp(logic [AXL_RESP_W-1:0] resp, logic excl);
+    return (excl && (resp == AXL_RESP_OKAY)) ? AXL_RESP_EXOKAY : axl_resp_e'(resp);
   endfunction
 
   function automatic logic [DW-1:0] beat_of(logic [AXL_HALF_W-1:0] half, logic [WordW-1:0] word);
@@ -84,37 +90,38 @@ module axl_port_rob
   // ---------------------------------------------------------------------------------------------
   logic [Slots-1:0]                 used_q;       // allocated
   logic [Slots-1:0]                 started_q;    // taken by the cursor
-  logic [Slots-1:0]                 pred_v_q;     // an earlier slot of the ID is not finished
-  logic [Slots-1:0]                 rdone_q;      // last beat has left on R
-  logic [Slots-1:0][Halves-1:0]     hv_q;         // half valid
-  logic [Slots-1:0][Halves-1:0][AXL_RESP_W-1:0] hresp_q;  // response per half
+  logic [Slots-1:0]                 pred_valid_q;     // an earlier slot of the ID is not finished
+  logic [Slots-1:0]                 beats_done_q;      // last beat has left on R
+  logic [Slots-1:0][Halves-1:0]     half_valid_q;         // half valid
+  logic [Slots-1:0][Halves-1:0][AXL_RESP_W-1:0] half_resp_q;  // response per half
   logic [Slots-1:0][SlotW-1:0]      pred_q;
   logic [Slots-1:0][AXL_ID_W-1:0]   id_q;
   logic [Slots-1:0][AXL_OFFSET_W-1:0] off_q;
   logic [Slots-1:0][AXL_SIZE_W-1:0] size_q;
   logic [Slots-1:0][AXL_OFFSET_W-1:0] wmask_q;
-  logic [Slots-1:0][CntW-1:0]       nb_q;
-  logic [Slots-1:0]                 lastb_q;      // holds the last beat of the burst
+  logic [Slots-1:0][CntW-1:0]       beats_q;
+  logic [Slots-1:0]                 has_rlast_q;      // holds the last beat of the burst
   logic [Slots-1:0][AXL_RESP_W-1:0] err_q;        // non-OKAY: no data, beats carry this code
-  logic [Ids-1:0]                   tail_v_q;     // youngest unfinished slot of each ID
+  logic [Slots-1:0]                 excl_q;       // exclusive read: OKAY data beats as EXOKAY
+  logic [Ids-1:0]                   tail_valid_q;     // youngest unfinished slot of each ID
   logic [Ids-1:0][SlotW-1:0]        tail_q;
 
   // ---------------------------------------------------------------------------------------------
   // Cursor and output register
   // ---------------------------------------------------------------------------------------------
-  logic                     cur_v_q;
-  logic [SlotW-1:0]         cur_slot_q;
-  off_t                     cur_off_q;
-  logic [CntW-1:0]          cur_left_q;
-  logic                     p_v_q;          // a beat is held for R
-  logic                     p_ram_q;        // its data is at the RAM output
-  logic [WordW-1:0]         p_word_q;
-  logic [DW-1:0]            p_data_q;
-  axl_resp_e                p_resp_q;
-  logic [AXL_ID_W-1:0]      p_id_q;
-  logic                     p_rlast_q;
-  logic                     p_slast_q;      // last beat of its slot
-  logic [SlotW-1:0]         p_slot_q;
+  logic                     cursor_valid_q;
+  logic [SlotW-1:0]         cursor_slot_q;
+  off_t                     cursor_off_q;
+  logic [CntW-1:0]          cursor_left_q;
+  logic                     out_valid_q;          // a beat is held for R
+  logic                     out_from_ram_q;        // its data is at the RAM output
+  logic [WordW-1:0]         out_word_q;
+  logic [DW-1:0]            out_data_q;
+  axl_resp_e                out_resp_q;
+  logic [AXL_ID_W-1:0]      out_id_q;
+  logic                     out_rlast_q;
+  logic                     out_slot_last_q;      // last beat of its slot
+  logic [SlotW-1:0]         out_slot_q;
 
   // ---------------------------------------------------------------------------------------------
   // Slot selection: round-robin among startable slots whose first half is stored; a half that
@@ -126,7 +133,7 @@ module axl_port_rob
   logic [SlotW-1:0] arb_idx;
   logic             arb_valid;
   logic             arb_take;
-  logic [SlotW-1:0] rs;              // slot of the arriving half
+  logic [SlotW-1:0] rdata_slot;              // slot of the arriving half
   logic             direct_ok;
   logic             sel_valid;
   logic [SlotW-1:0] sel_idx;
@@ -135,8 +142,9 @@ module axl_port_rob
     for (int s = 0; s < Slots; s++) begin
       // With the cursor busy, a successor of the cursor's slot may be chosen to follow it.
       startable[s] = used_q[s] && !started_q[s] &&
-                     (!pred_v_q[s] || (cur_v_q && (pred_q[s] == cur_slot_q)));
-      arb_req[s]   = startable[s] && ((err_q[s] != AXL_RESP_OKAY) || hv_q[s][off_q[s][HalfBit]]);
+                     (!pred_valid_q[s] || (cursor_valid_q && (pred_q[s] == cursor_slot_q)));
+      arb_req[s]   = startable[s] &&
+                     ((err_q[s] != AXL_RESP_OKAY) || half_valid_q[s][off_q[s][HalfBit]]);
     end
   end
 
@@ -152,91 +160,95 @@ module axl_port_rob
     .valid_o  (arb_valid)
   );
 
-  assign rs        = rdata_i.rob_slot;
-  assign direct_ok = !cur_v_q && rdata_valid_i && startable[rs] && (err_q[rs] == AXL_RESP_OKAY) &&
-                     (off_q[rs][HalfBit] == rdata_i.half);
+  assign rdata_slot        = rdata_i.rob_slot;
+  assign direct_ok = !cursor_valid_q && rdata_valid_i && startable[rdata_slot] &&
+                     (err_q[rdata_slot] == AXL_RESP_OKAY) &&
+                     (off_q[rdata_slot][HalfBit] == rdata_i.half);
   assign sel_valid = direct_ok || arb_valid;
-  assign sel_idx   = direct_ok ? rs : arb_idx;
+  assign sel_idx   = direct_ok ? rdata_slot : arb_idx;
 
   // ---------------------------------------------------------------------------------------------
-  // Next beat (nb): the cursor's, or the first beat of the selected slot
+  // Next beat: the cursor's, or the first beat of the selected slot. The planned beat is the one
+  // loaded into the output register this cycle (after a bypassed beat, the one behind it).
   // ---------------------------------------------------------------------------------------------
-  logic                 nb_v;
-  logic [SlotW-1:0]     nb_slot;
-  off_t                 nb_off;
-  logic [CntW-1:0]      nb_left;
-  logic [AXL_SIZE_W-1:0] nb_size;
-  off_t                 nb_wmask;
-  logic [AXL_ID_W-1:0]  nb_id;
-  logic                 nb_lastb;
-  logic [AXL_RESP_W-1:0] nb_err;
-  logic                 nb_arr;         // its half is arriving now
+  logic                 next_valid;
+  logic [SlotW-1:0]     next_slot;
+  off_t                 next_off;
+  logic [CntW-1:0]      next_left;
+  logic [AXL_SIZE_W-1:0] next_size;
+  off_t                 next_wmask;
+  logic [AXL_ID_W-1:0]  next_id;
+  logic                 next_has_rlast;
+  logic [AXL_RESP_W-1:0] next_err;
+  logic                 next_arriving;         // its half is arriving now
   logic                 bypass;
-  logic                 shown;
-  logic                 fire;
-  logic                 free_next;
-  logic                 pb_v;           // beat to plan into the output register
-  off_t                 pb_off;
-  logic [CntW-1:0]      pb_left;
-  logic                 pb_ram;
-  logic                 pb_arr;
-  logic                 plan;
-  logic                 consumed;       // at least one beat of nb's slot consumed
-  off_t                 after_off;
-  logic [CntW-1:0]      after_left;
-  logic                 finish;         // nb's slot hands out its last beat this cycle
-  logic                 fire_slast;     // R handshake of a slot's last beat
-  logic [SlotW-1:0]     fire_slot;
+  logic                 r_shown;
+  logic                 r_fire;
+  logic                 out_free;
+  logic                 plan_valid;           // beat to plan into the output register
+  off_t                 plan_off;
+  logic [CntW-1:0]      plan_left;
+  logic                 plan_from_ram;
+  logic                 plan_arriving;
+  logic                 plan_load;
+  logic                 consumed;       // at least one beat of the next beat's slot consumed
+  off_t                 cursor_off_d;
+  logic [CntW-1:0]      cursor_left_d;
+  logic                 finish;         // the next beat's slot hands out its last beat this cycle
+  logic                 r_fire_slot_last;     // R handshake of a slot's last beat
+  logic [SlotW-1:0]     r_fire_slot;
   logic [DW-1:0]        ram_beat;
   logic [AXL_HALF_W-1:0] ram_rdata;
-  logic [DW-1:0]        byp_beat;
-  logic [DW-1:0]        shown_data;
+  logic [DW-1:0]        bypass_beat;
+  logic [DW-1:0]        r_shown_data;
 
-  assign nb_v     = cur_v_q || sel_valid;
-  assign nb_slot  = cur_v_q ? cur_slot_q : sel_idx;
-  assign nb_off   = cur_v_q ? cur_off_q : off_q[sel_idx];
-  assign nb_left  = cur_v_q ? cur_left_q : nb_q[sel_idx];
-  assign nb_size  = size_q[nb_slot];
-  assign nb_wmask = wmask_q[nb_slot];
-  assign nb_id    = id_q[nb_slot];
-  assign nb_lastb = lastb_q[nb_slot];
-  assign nb_err   = err_q[nb_slot];
+  assign next_valid     = cursor_valid_q || sel_valid;
+  assign next_slot  = cursor_valid_q ? cursor_slot_q : sel_idx;
+  assign next_off   = cursor_valid_q ? cursor_off_q : off_q[sel_idx];
+  assign next_left  = cursor_valid_q ? cursor_left_q : beats_q[sel_idx];
+  assign next_size  = size_q[next_slot];
+  assign next_wmask = wmask_q[next_slot];
+  assign next_id    = id_q[next_slot];
+  assign next_has_rlast = has_rlast_q[next_slot];
+  assign next_err   = err_q[next_slot];
 
-  assign nb_arr = cur_v_q ? (rdata_valid_i && (rs == cur_slot_q) && (nb_err == AXL_RESP_OKAY) &&
-                             (rdata_i.half == cur_off_q[HalfBit])) :
-                            direct_ok;
-  assign bypass = !p_v_q && nb_arr;
-  assign shown  = p_v_q || bypass;
-  assign fire   = shown && s_rready_i;
-  assign free_next = !shown || fire;
+  assign next_arriving = cursor_valid_q ?
+      (rdata_valid_i && (rdata_slot == cursor_slot_q) && (next_err == AXL_RESP_OKAY) &&
+       (rdata_i.half == cursor_off_q[HalfBit])) : direct_ok;
+  assign bypass = !out_valid_q && next_arriving;
+  assign r_shown  = out_valid_q || bypass;
+  assign r_fire   = r_shown && s_rready_i;
+  assign out_free = !r_shown || r_fire;
 
   always_comb begin : plan_beat
     if (bypass) begin
-      pb_v    = (nb_left > CntW'(1));
-      pb_off  = next_off(nb_off, nb_size, nb_wmask);
-      pb_left = nb_left - 1'b1;
+      plan_valid    = (next_left > CntW'(1));
+      plan_off  = step_off(next_off, next_size, next_wmask);
+      plan_left = next_left - 1'b1;
     end else begin
-      pb_v    = nb_v;
-      pb_off  = nb_off;
-      pb_left = nb_left;
+      plan_valid    = next_valid;
+      plan_off  = next_off;
+      plan_left = next_left;
     end
-    pb_ram = pb_v && ((nb_err != AXL_RESP_OKAY) || hv_q[nb_slot][pb_off[HalfBit]]);
-    pb_arr = pb_v && (nb_err == AXL_RESP_OKAY) && rdata_valid_i && (rs == nb_slot) &&
-             (rdata_i.half == pb_off[HalfBit]);
-    plan   = free_next && (pb_ram || pb_arr);
-    if (plan) begin
-      after_off  = next_off(pb_off, nb_size, nb_wmask);
-      after_left = pb_left - 1'b1;
+    plan_from_ram = plan_valid &&
+                    ((next_err != AXL_RESP_OKAY) || half_valid_q[next_slot][plan_off[HalfBit]]);
+    plan_arriving = plan_valid && (next_err == AXL_RESP_OKAY) && rdata_valid_i &&
+                    (rdata_slot == next_slot) && (rdata_i.half == plan_off[HalfBit]);
+    plan_load   = out_free && (plan_from_ram || plan_arriving);
+    if (plan_load) begin
+      cursor_off_d  = step_off(plan_off, next_size, next_wmask);
+      cursor_left_d = plan_left - 1'b1;
     end else begin
-      after_off  = pb_off;
-      after_left = pb_left;
+      cursor_off_d  = plan_off;
+      cursor_left_d = plan_left;
     end
   end
 
-  assign consumed = bypass || plan;
-  assign finish   = nb_v && ((bypass && (nb_left == CntW'(1))) ||
-                             (plan && (pb_left == CntW'(1))));
-  assign arb_take = (!cur_v_q && !direct_ok && consumed) || (cur_v_q && finish && arb_valid);
+  assign consumed = bypass || plan_load;
+  assign finish   = next_valid && ((bypass && (next_left == CntW'(1))) ||
+                             (plan_load && (plan_left == CntW'(1))));
+  assign arb_take = (!cursor_valid_q && !direct_ok && consumed) ||
+                    (cursor_valid_q && finish && arb_valid);
 
   // ---------------------------------------------------------------------------------------------
   // RAM: half lines written from rdata_i, one half read a cycle for the planned beat
@@ -244,8 +256,8 @@ module axl_port_rob
   logic             ram_re;
   logic [RamAW-1:0] ram_raddr;
 
-  assign ram_re    = plan && pb_ram && (nb_err == AXL_RESP_OKAY);
-  assign ram_raddr = {nb_slot, pb_off[HalfBit]};
+  assign ram_re    = plan_load && plan_from_ram && (next_err == AXL_RESP_OKAY);
+  assign ram_raddr = {next_slot, plan_off[HalfBit]};
 
   axl_ram_1r1w #(
     .Width(AXL_HALF_W),
@@ -258,110 +270,111 @@ module axl_port_rob
     .rdata_o(ram_rdata),
     .we_i   (rdata_valid_i),
     .wbe_i  (1'b1),
-    .waddr_i({rs, rdata_i.half}),
+    .waddr_i({rdata_slot, rdata_i.half}),
     .wdata_i(rdata_i.data)
   );
 
   // ---------------------------------------------------------------------------------------------
   // R channel
   // ---------------------------------------------------------------------------------------------
-  assign ram_beat = beat_of(ram_rdata, p_word_q);
-  assign byp_beat = beat_of(rdata_i.data, nb_off[HalfBit-1:BusBits]);
+  assign ram_beat = beat_of(ram_rdata, out_word_q);
+  assign bypass_beat = beat_of(rdata_i.data, next_off[HalfBit-1:BusBits]);
 
   always_comb begin : r_out
-    if (p_v_q) begin
-      shown_data = p_ram_q ? ram_beat : p_data_q;
-      s_rid_o    = p_id_q;
-      s_rresp_o  = p_resp_q;
-      s_rlast_o  = p_rlast_q;
+    if (out_valid_q) begin
+      r_shown_data = out_from_ram_q ? ram_beat : out_data_q;
+      s_rid_o    = out_id_q;
+      s_rresp_o  = out_resp_q;
+      s_rlast_o  = out_rlast_q;
     end else begin
-      shown_data = byp_beat;
-      s_rid_o    = nb_id;
-      s_rresp_o  = rdata_i.resp;
-      s_rlast_o  = nb_lastb && (nb_left == CntW'(1));
+      r_shown_data = bypass_beat;
+      s_rid_o    = next_id;
+      s_rresp_o  = beat_resp(rdata_i.resp, excl_q[next_slot]);
+      s_rlast_o  = next_has_rlast && (next_left == CntW'(1));
     end
     // Nothing but zeros leaves while R is idle.
-    if (!shown) begin
-      shown_data = '0;
+    if (!r_shown) begin
+      r_shown_data = '0;
       s_rid_o    = '0;
       s_rresp_o  = AXL_RESP_OKAY;
       s_rlast_o  = 1'b0;
     end
   end
 
-  assign s_rvalid_o = shown;
-  assign s_rdata_o  = shown_data;
-  assign fire_slast = fire && (p_v_q ? p_slast_q : (nb_left == CntW'(1)));
-  assign fire_slot  = p_v_q ? p_slot_q : nb_slot;
+  assign s_rvalid_o = r_shown;
+  assign s_rdata_o  = r_shown_data;
+  assign r_fire_slot_last = r_fire && (out_valid_q ? out_slot_last_q : (next_left == CntW'(1)));
+  assign r_fire_slot  = out_valid_q ? out_slot_q : next_slot;
 
   // ---------------------------------------------------------------------------------------------
   // Output register and cursor registers
   // ---------------------------------------------------------------------------------------------
-  logic p_load_data;
+  logic out_load_data;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl
+  always_ff @(posedge clk_i or negedge rst_ni) begin : out_ctrl
     if (!rst_ni) begin
-      p_v_q <= 1'b0;
+      out_valid_q <= 1'b0;
     end else begin
-      p_v_q <= plan || (shown && !fire);
+      out_valid_q <= plan_load || (r_shown && !r_fire);
     end
   end
 
-  assign p_load_data = plan ? !(pb_ram && (nb_err == AXL_RESP_OKAY)) : (shown && !fire);
+  assign out_load_data = plan_load ? !(plan_from_ram && (next_err == AXL_RESP_OKAY)) :
+                                      (r_shown && !r_fire);
 
-  always_ff @(posedge clk_i) begin : p_data
-    if (plan) begin
-      p_ram_q   <= pb_ram && (nb_err == AXL_RESP_OKAY);
-      p_word_q  <= pb_off[HalfBit-1:BusBits];
-      p_id_q    <= nb_id;
-      p_rlast_q <= nb_lastb && (pb_left == CntW'(1));
-      p_slast_q <= (pb_left == CntW'(1));
-      p_slot_q  <= nb_slot;
-      if (nb_err != AXL_RESP_OKAY) begin
-        p_resp_q <= axl_resp_e'(nb_err);
-      end else if (pb_ram) begin
-        p_resp_q <= axl_resp_e'(hresp_q[nb_slot][pb_off[HalfBit]]);
+  always_ff @(posedge clk_i) begin : out_data
+    if (plan_load) begin
+      out_from_ram_q   <= plan_from_ram && (next_err == AXL_RESP_OKAY);
+      out_word_q  <= plan_off[HalfBit-1:BusBits];
+      out_id_q    <= next_id;
+      out_rlast_q <= next_has_rlast && (plan_left == CntW'(1));
+      out_slot_last_q <= (plan_left == CntW'(1));
+      out_slot_q  <= next_slot;
+      if (next_err != AXL_RESP_OKAY) begin
+        out_resp_q <= axl_resp_e'(next_err);
+      end else if (plan_from_ram) begin
+        out_resp_q <= beat_resp(half_resp_q[next_slot][plan_off[HalfBit]], excl_q[next_slot]);
       end else begin
-        p_resp_q <= rdata_i.resp;
+        out_resp_q <= beat_resp(rdata_i.resp, excl_q[next_slot]);
       end
-    end else if (shown && !fire) begin
+    end else if (r_shown && !r_fire) begin
       // Stalled: keep the shown beat in the register.
-      p_ram_q   <= 1'b0;
-      p_id_q    <= s_rid_o;
-      p_rlast_q <= s_rlast_o;
-      p_resp_q  <= s_rresp_o;
-      p_slast_q <= p_v_q ? p_slast_q : (nb_left == CntW'(1));
-      p_slot_q  <= fire_slot;
+      out_from_ram_q   <= 1'b0;
+      out_id_q    <= s_rid_o;
+      out_rlast_q <= s_rlast_o;
+      out_resp_q  <= s_rresp_o;
+      out_slot_last_q <= out_valid_q ? out_slot_last_q : (next_left == CntW'(1));
+      out_slot_q  <= r_fire_slot;
     end
-    if (p_load_data) begin
-      if (plan) begin
-        p_data_q <= (nb_err != AXL_RESP_OKAY) ? '0 :
-          beat_of(rdata_i.data, pb_off[HalfBit-1:BusBits]);
+    if (out_load_data) begin
+      if (plan_load) begin
+        out_data_q <= (next_err != AXL_RESP_OKAY) ? '0 :
+          beat_of(rdata_i.data, plan_off[HalfBit-1:BusBits]);
       end else begin
-        p_data_q <= shown_data;
+        out_data_q <= r_shown_data;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : cur_ctrl
     if (!rst_ni) begin
-      cur_v_q <= 1'b0;
+      cursor_valid_q <= 1'b0;
     end else if (finish) begin
-      cur_v_q <= cur_v_q && arb_valid;
+      cursor_valid_q <= cursor_valid_q && arb_valid;
     end else if (consumed) begin
-      cur_v_q <= 1'b1;
+      cursor_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin : cur_data
     if (finish) begin
-      cur_slot_q <= arb_idx;
-      cur_off_q  <= off_q[arb_idx];
-      cur_left_q <= nb_q[arb_idx];
+      cursor_slot_q <= arb_idx;
+      cursor_off_q  <= off_q[arb_idx];
+      cursor_left_q <= beats_q[arb_idx];
     end else if (consumed) begin
-      cur_slot_q <= nb_slot;
-      cur_off_q  <= after_off;
-      cur_left_q <= after_left;
+      cursor_slot_q <= next_slot;
+      cursor_off_q  <= cursor_off_d;
+      cursor_left_q <= cursor_left_d;
     end
   end
 
@@ -383,21 +396,21 @@ module axl_port_rob
   );
 
   assign free_idx_o = alloc_idx;
-  assign start_ev   = (!cur_v_q && consumed) || (cur_v_q && finish && arb_valid);
-  assign start_idx  = cur_v_q ? arb_idx : sel_idx;
+  assign start_ev   = (!cursor_valid_q && consumed) || (cursor_valid_q && finish && arb_valid);
+  assign start_idx  = cursor_valid_q ? arb_idx : sel_idx;
   assign alloc_tail = tail_q[alloc_id_i];
   // The predecessor is the ID's youngest slot unless it hands out its last beat now.
-  assign alloc_pred_v = tail_v_q[alloc_id_i] && !(finish && (nb_slot == alloc_tail));
+  assign alloc_pred_v = tail_valid_q[alloc_id_i] && !(finish && (next_slot == alloc_tail));
 
-  logic [Slots-1:0]      rdone_n;
-  logic [Slots-1:0][Halves-1:0] hv_n;
+  logic [Slots-1:0]      beats_done_d;
+  logic [Slots-1:0][Halves-1:0] half_valid_d;
 
   always_comb begin : slot_events
     for (int s = 0; s < Slots; s++) begin
-      rdone_n[s] = rdone_q[s] || (fire_slast && (fire_slot == SlotW'(s)));
-      hv_n[s]    = hv_q[s];
-      if (rdata_valid_i && (rs == SlotW'(s))) begin
-        hv_n[s][rdata_i.half] = 1'b1;
+      beats_done_d[s] = beats_done_q[s] || (r_fire_slot_last && (r_fire_slot == SlotW'(s)));
+      half_valid_d[s]    = half_valid_q[s];
+      if (rdata_valid_i && (rdata_slot == SlotW'(s))) begin
+        half_valid_d[s][rdata_i.half] = 1'b1;
       end
     end
   end
@@ -406,28 +419,29 @@ module axl_port_rob
     if (!rst_ni) begin
       used_q    <= '0;
       started_q <= '0;
-      pred_v_q  <= '0;
-      rdone_q   <= '0;
-      hv_q      <= '0;
+      pred_valid_q  <= '0;
+      beats_done_q   <= '0;
+      half_valid_q      <= '0;
     end else begin
       for (int s = 0; s < Slots; s++) begin
         if (alloc_i && (alloc_idx == SlotW'(s))) begin
           used_q[s]    <= 1'b1;
           started_q[s] <= 1'b0;
-          pred_v_q[s]  <= alloc_pred_v;
-          rdone_q[s]   <= 1'b0;
-          hv_q[s]      <= '0;
+          pred_valid_q[s]  <= alloc_pred_v;
+          beats_done_q[s]   <= 1'b0;
+          half_valid_q[s]      <= '0;
         end else begin
           if (start_ev && (start_idx == SlotW'(s))) begin
             started_q[s] <= 1'b1;
           end
-          if (finish && (pred_q[s] == nb_slot)) begin
-            pred_v_q[s] <= 1'b0;
+          if (finish && (pred_q[s] == next_slot)) begin
+            pred_valid_q[s] <= 1'b0;
           end
-          rdone_q[s] <= rdone_n[s];
-          hv_q[s]    <= hv_n[s];
+          beats_done_q[s] <= beats_done_d[s];
+          half_valid_q[s]    <= half_valid_d[s];
           // Free once the last beat has left and no half of the line is still to come.
-          if (used_q[s] && rdone_n[s] && ((err_q[s] != AXL_RESP_OKAY) || (hv_n[s] == '1))) begin
+          if (used_q[s] && beats_done_d[s] &&
+              ((err_q[s] != AXL_RESP_OKAY) || (half_valid_d[s] == '1))) begin
             used_q[s] <= 1'b0;
           end
         end
@@ -441,26 +455,27 @@ module axl_port_rob
       off_q[alloc_idx]   <= alloc_off_i;
       size_q[alloc_idx]  <= alloc_size_i;
       wmask_q[alloc_idx] <= alloc_wmask_i;
-      nb_q[alloc_idx]    <= alloc_nbeats_i;
-      lastb_q[alloc_idx] <= alloc_last_i;
+      beats_q[alloc_idx]    <= alloc_nbeats_i;
+      has_rlast_q[alloc_idx] <= alloc_last_i;
       err_q[alloc_idx]   <= alloc_err_i;
+      excl_q[alloc_idx]  <= alloc_excl_i && (alloc_err_i == AXL_RESP_OKAY);
       pred_q[alloc_idx]  <= alloc_tail;
     end
     if (rdata_valid_i) begin
-      hresp_q[rs][rdata_i.half] <= rdata_i.resp;
+      half_resp_q[rdata_slot][rdata_i.half] <= rdata_i.resp;
     end
   end
 
   // The allocation is the ID's new youngest; a finishing youngest leaves the table.
   always_ff @(posedge clk_i or negedge rst_ni) begin : tail_ctrl
     if (!rst_ni) begin
-      tail_v_q <= '0;
+      tail_valid_q <= '0;
     end else begin
-      if (finish && (tail_q[nb_id] == nb_slot)) begin
-        tail_v_q[nb_id] <= 1'b0;
+      if (finish && (tail_q[next_id] == next_slot)) begin
+        tail_valid_q[next_id] <= 1'b0;
       end
       if (alloc_i) begin
-        tail_v_q[alloc_id_i] <= 1'b1;
+        tail_valid_q[alloc_id_i] <= 1'b1;
       end
     end
   end
@@ -478,12 +493,14 @@ module axl_port_rob
   `AXL_ASSERT(a_alloc_beats, alloc_i |-> (alloc_nbeats_i != '0), clk_i, rst_ni)
   `AXL_ASSERT(a_rdata_port, rdata_valid_i |-> (rdata_i.port == AXL_PORT_IDX_W'(PortIdx)), clk_i,
               rst_ni)
-  `AXL_ASSERT(a_rdata_slot, rdata_valid_i |-> (used_q[rs] && (err_q[rs] == AXL_RESP_OKAY)), clk_i,
+  `AXL_ASSERT(a_rdata_slot,
+              rdata_valid_i |-> (used_q[rdata_slot] && (err_q[rdata_slot] == AXL_RESP_OKAY)),
+              clk_i, rst_ni)
+  `AXL_ASSERT(a_rdata_once, rdata_valid_i |-> !half_valid_q[rdata_slot][rdata_i.half], clk_i,
               rst_ni)
-  `AXL_ASSERT(a_rdata_once, rdata_valid_i |-> !hv_q[rs][rdata_i.half], clk_i, rst_ni)
-  `AXL_ASSERT(a_plan_one_src, plan |-> !(pb_ram && pb_arr), clk_i, rst_ni)
-  `AXL_ASSERT(a_cursor_slot, cur_v_q |-> (used_q[cur_slot_q] && started_q[cur_slot_q]), clk_i,
-              rst_ni)
+  `AXL_ASSERT(a_plan_one_src, plan_load |-> !(plan_from_ram && plan_arriving), clk_i, rst_ni)
+  `AXL_ASSERT(a_cursor_slot, cursor_valid_q |-> (used_q[cursor_slot_q] && started_q[cursor_slot_q]),
+              clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_sel_onehot, arb_gnt, clk_i, rst_ni)
   `AXL_ASSERT(a_r_stable, (s_rvalid_o && !s_rready_i) |=> (s_rvalid_o && $stable(s_rid_o)
                           && $stable(s_rdata_o) && $stable(s_rresp_o) && $stable(s_rlast_o)),

@@ -1,19 +1,21 @@
 // -----------------------------------------------------------------------------------------------
 // axl_port_wr -- write address and data side of the port front end.
-// Function : queues AW bursts as write jobs (FIXED and atomics marked at the queue input),
-//            takes W beats of the head job one per cycle and gathers them per line with their
-//            byte mask (narrow and unaligned beats use only their active lanes under WSTRB).
-//            A line is complete at its last beat (by the burst's beat count) and then moves,
-//            with its command, into a two-entry line queue toward the issue arbiter, so a line
-//            request issues only with all its data. Jobs with an error code (FIXED or atomic:
-//            SLVERR, outside the scratchpad window: DECERR) only consume their W beats.
-//            AtomicLoad, Swap and Compare also queue their SLVERR read response for the read
-//            side (Load and Swap: as many beats as the write data, Compare: one beat).
+// Function : queues AW bursts as write jobs (FIXED, illegal atomics and exclusive shape decoded
+//            at the queue input), takes W beats of the head job one per cycle and gathers them
+//            per line with their byte mask (narrow and unaligned beats use only their active
+//            lanes under WSTRB; an atomic takes every byte of its outbound data). A complete
+//            line moves with its command into a two-entry line queue, so a line request issues
+//            only with all its data. Jobs with an error code (FIXED, illegal atomic: SLVERR;
+//            outside the scratchpad window: DECERR) and exclusive writes without a reservation
+//            (OKAY) only consume their W beats. At its first beat an atomic that returns data
+//            queues its read job for the read side; a performed one then waits, at the line
+//            queue head, for the reorder buffer slot the read side gives it.
 //            The write trackers (axl_port_wtrk) count lines and answer B.
 // Latency  : a W beat is gathered in the cycle of its handshake; a completed line is at the
 //            line queue head the next cycle.
 // Handshake: AW and W valid/ready. AW ready is low until init_done_i. W ready needs the AW of
-//            its burst, a write tracker and room in the line queue.
+//            its burst, a write tracker and room in the line queue (and for an atomic's first
+//            beat room in the atomic read job queue).
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
@@ -43,11 +45,24 @@ module axl_port_wr
   input  logic [AXL_PA_W-1:0]               sp_base_i,
   input  logic [AXL_WAY_CNT_W-1:0]          sp_ways_i,
   input  logic                              init_done_i,
-  // atomic read responses to the read side
+  // atomic read jobs to the read side, and the reorder buffer slots it gives them
   output logic                              atom_valid_o,
   output logic [AXL_ID_W-1:0]               atom_id_o,
-  output logic [AXL_LEN_W-1:0]              atom_len_o,
+  output logic [AXL_LEN_W-1:0]              atom_len_o,      // R beats minus one
+  output axl_resp_e                         atom_err_o,      // OKAY: data from the bank
+  output logic [AXL_OFFSET_W-1:0]           atom_off_o,      // first byte of the operand
   input  logic                              atom_pop_i,
+  output logic                              atom_slot_ready_o,
+  input  logic                              atom_slot_valid_i,
+  input  logic [AXL_ROB_IDX_W-1:0]          atom_slot_i,
+  // exclusive monitor: lookup at the first beat of an exclusive write
+  output logic [AXL_ID_W-1:0]               excl_id_o,
+  output logic [AXL_LA_W-1:0]               excl_la_o,
+  output logic [AXL_SIZE_W-1:0]             excl_size_o,
+  input  logic                              excl_hit_i,
+  input  logic [AXL_EXCL_IDX_W-1:0]         excl_slot_i,
+  output logic                              excl_end_o,
+  output logic                              excl_send_o,
   // write tracker allocation and events
   input  logic                              trk_avail_i,
   input  logic [AXL_WTRK_IDX_W-1:0]         trk_free_idx_i,
@@ -71,6 +86,9 @@ module axl_port_wr
   localparam int unsigned WordW = AXL_OFFSET_W - BusBits;  // beat index in a line
   localparam int unsigned JobDepth = 2;
   localparam int unsigned AtomDepth = 2;
+  // Slots given to performed atomics that have not issued: at most the atomics in the line
+  // queue and the open line, each one line.
+  localparam int unsigned SlotDepth = 4;
   localparam int unsigned LineDepth = 2;
   localparam int unsigned CntW = AXL_OFFSET_W + 1;
 
@@ -79,8 +97,15 @@ module axl_port_wr
   typedef logic [AXL_OFFSET_W-1:0] off_t;
 
   typedef struct packed {
-    axl_ax_t   ax;
-    axl_resp_e err;      // OKAY: perform (unless outside the window); SLVERR: consume only
+    axl_ax_t                 ax;
+    axl_resp_e               err;        // OKAY: perform (unless outside the window or a
+                                         // failed exclusive); SLVERR: consume only
+    logic                    atomic;     // a legal atomic: one line request AXL_OP_ATOMIC
+    logic                    returns;    // Load, Swap, Compare (legal or not): R beats
+    logic [AXL_SIZE_W-1:0]   opsize;     // atomic operand size, log2 bytes
+    logic [AXL_LEN_W-1:0]    rlen;       // atomic R beats minus one
+    logic                    excl;       // exclusive within the AXI rules and one line
+    logic [AXL_SIZE_W-1:0]   excl_size;  // log2 of its total bytes
   } wr_job_t;
 
   typedef struct packed {
@@ -90,8 +115,10 @@ module axl_port_wr
   } wr_line_t;
 
   typedef struct packed {
-    logic [AXL_ID_W-1:0]  id;
-    logic [AXL_LEN_W-1:0] len;
+    logic [AXL_ID_W-1:0]     id;
+    logic [AXL_LEN_W-1:0]    len;
+    axl_resp_e               err;
+    logic [AXL_OFFSET_W-1:0] off;
   } atom_job_t;
 
   function automatic off_t next_off(off_t off, logic [AXL_SIZE_W-1:0] size, off_t wmask);
@@ -103,43 +130,68 @@ module axl_port_wr
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // AW: job queue and atomic read responses
+  // AW: job queue
   // ---------------------------------------------------------------------------------------------
-  logic      job_full;
-  logic      job_empty;
-  logic      job_pop;
-  logic      aw_fire;
-  wr_job_t   job_in;
-  wr_job_t   head;
-  logic      aw_atomic;
-  logic      aw_atom_rd;
-  logic      atom_full;
-  logic      atom_empty;
-  atom_job_t atom_in;
-  atom_job_t atom_head;
-  logic [$clog2(JobDepth+1)-1:0]  job_count;
-  logic [$clog2(AtomDepth+1)-1:0] atom_count;
+  logic                  job_full;
+  logic                  job_empty;
+  logic                  job_pop;
+  logic                  aw_fire;
+  wr_job_t               job_in;
+  wr_job_t               head;
+  logic                  aw_atomic;
+  logic                  aw_returns;
+  logic                  aw_atom_legal;
+  logic [AXL_SIZE_W-1:0] aw_opsize;
+  logic [AXL_LEN_W-1:0]  aw_rlen;
+  logic                  aw_excl;
+  logic [AXL_SIZE_W-1:0] aw_excl_size;
+  logic [$clog2(JobDepth+1)-1:0] job_count;
 
-  assign aw_atomic  = (axl_atop_type(s_aw_i.atop) != AXL_ATOP_NONE);
-  // AtomicLoad, Swap and Compare return read data.
-  assign aw_atom_rd = aw_atomic && (axl_atop_type(s_aw_i.atop) != AXL_ATOP_STORE);
+  axl_port_atop #(
+    .Cfg(Cfg)
+  ) u_atop (
+    .ax_i     (s_aw_i),
+    .atomic_o (aw_atomic),
+    .returns_o(aw_returns),
+    .legal_o  (aw_atom_legal),
+    .opsize_o (aw_opsize),
+    .rlen_o   (aw_rlen)
+  );
+
+  axl_port_excl_rule u_excl_rule (
+    .ax_i   (s_aw_i),
+    .excl_o (aw_excl),
+    .size_o (aw_excl_size)
+  );
 
   always_comb begin : aw_job
-    job_in = '{ax: s_aw_i, err: AXL_RESP_OKAY};
+    job_in = '{
+      ax: s_aw_i,
+      err: AXL_RESP_OKAY,
+      atomic: aw_atom_legal,
+      returns: aw_returns,
+      opsize: aw_opsize,
+      rlen: aw_rlen,
+      excl: aw_excl,
+      excl_size: aw_excl_size
+    };
+    // An atomic is never an exclusive access.
+    if (aw_atomic) begin
+      job_in.excl = 1'b0;
+    end
     // An answered-only burst is walked as full-width INCR beats from offset zero.
-    if (aw_atomic || (s_aw_i.burst == AXL_BURST_FIXED) || (s_aw_i.burst == AXL_BURST_RSVD)) begin
+    if ((aw_atomic && !aw_atom_legal) || (s_aw_i.burst == AXL_BURST_FIXED) ||
+        (s_aw_i.burst == AXL_BURST_RSVD)) begin
       job_in.err      = AXL_RESP_SLVERR;
+      job_in.atomic   = 1'b0;
+      job_in.excl     = 1'b0;
       job_in.ax.addr  = '0;
       job_in.ax.size  = AXL_SIZE_W'(BusBits);
       job_in.ax.burst = AXL_BURST_INCR;
     end
   end
 
-  // Compare returns half its write data: one beat (its write data is at most two beats).
-  assign atom_in.id  = s_aw_i.id;
-  assign atom_in.len = (s_aw_i.atop == AXL_ATOP_CMP) ? '0 : s_aw_i.len;
-
-  assign s_awready_o = init_done_i && !job_full && !atom_full;
+  assign s_awready_o = init_done_i && !job_full;
   assign aw_fire     = s_awvalid_i && s_awready_o;
 
   axl_fifo #(
@@ -156,25 +208,6 @@ module axl_port_wr
     .empty_o(job_empty),
     .count_o(job_count)
   );
-
-  axl_fifo #(
-    .T    (atom_job_t),
-    .Depth(AtomDepth)
-  ) u_atom_q (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .push_i (aw_fire && aw_atom_rd),
-    .data_i (atom_in),
-    .full_o (atom_full),
-    .pop_i  (atom_pop_i),
-    .data_o (atom_head),
-    .empty_o(atom_empty),
-    .count_o(atom_count)
-  );
-
-  assign atom_valid_o = !atom_empty;
-  assign atom_id_o    = atom_head.id;
-  assign atom_len_o   = atom_head.len;
 
   // ---------------------------------------------------------------------------------------------
   // W walk: beat position of the head burst
@@ -202,11 +235,13 @@ module axl_port_wr
   logic                      burst_end;
   logic                      perform;
   logic                      perform_q;
+  logic                      excl_fail;    // exclusive write without its reservation
   axl_resp_e                 burst_err;
   logic                      decerr;
   logic                      scratch;
   logic                      lq_full;
   logic                      lq_empty;
+  logic                      atom_full;
   logic [AXL_WTRK_IDX_W-1:0] trk;
 
   assign line_start = !act_q || !open_q;
@@ -233,12 +268,14 @@ module axl_port_wr
   // A burst lies wholly inside or outside the window (4 KiB-aligned edges): its first beat
   // decides, the decision is held for the rest of the burst (later beats decode the address
   // of the next line, which may lie past the aperture), and the tracker gets that answer.
-  assign perform   = act_q ? perform_q : ((head.err == AXL_RESP_OKAY) && !decerr);
+  assign excl_fail = head.excl && !excl_hit_i;
+  assign perform   = act_q ? perform_q : ((head.err == AXL_RESP_OKAY) && !decerr && !excl_fail);
   assign burst_err = (head.err != AXL_RESP_OKAY) ? head.err :
                      decerr ? AXL_RESP_DECERR : AXL_RESP_OKAY;
   assign trk       = act_q ? trk_q : trk_free_idx_i;
 
-  assign s_wready_o = !job_empty && (act_q || trk_avail_i) && !lq_full;
+  assign s_wready_o = !job_empty && (act_q || (trk_avail_i && !(head.returns && atom_full))) &&
+                      !lq_full;
   assign w_fire     = s_wvalid_i && s_wready_o;
   assign job_pop    = w_fire && burst_end;
 
@@ -293,10 +330,14 @@ module axl_port_wr
     logic [BusBits:0] hi;   // one past the last active lane
     logic [BusBits:0] step;
     step = (BusBits + 1)'(1) << head.ax.size;
-    lo   = {1'b0, boff[BusBits-1:0]};
+    // An atomic beat carries its whole size-aligned container: a one-beat Compare addressed
+    // to its upper half sends the swap value below the address. Its strobes are not used.
+    lo   = head.atomic ? ({1'b0, boff[BusBits-1:0]} & ~(step - 1'b1)) :
+                         {1'b0, boff[BusBits-1:0]};
     hi   = ({1'b0, boff[BusBits-1:0]} & ~(step - 1'b1)) + step;
     for (int j = 0; j < DWB; j++) begin
-      lanes[j] = ((BusBits + 1)'(j) >= lo) && ((BusBits + 1)'(j) < hi) && s_wstrb_i[j];
+      lanes[j] = ((BusBits + 1)'(j) >= lo) && ((BusBits + 1)'(j) < hi) &&
+                 (s_wstrb_i[j] || head.atomic);
     end
   end
 
@@ -353,8 +394,18 @@ module axl_port_wr
   always_comb begin : line_command
     req_now = axl_line_req(Cfg, PortIdx, head.ax, split_addr, AXL_AWCACHE_ALLOC_BIT, scratch,
                            sp_way);
-    req_now.op       = AXL_OP_WRITE;
-    req_now.wtrk     = trk;
+    req_now.op        = AXL_OP_WRITE;
+    req_now.wtrk      = trk;
+    req_now.excl      = head.excl;
+    req_now.excl_slot = excl_slot_i;
+    // The operand's first byte is the item's first byte (AWADDR[5:0]); rob_slot is filled in
+    // at the line queue head.
+    if (head.atomic) begin
+      req_now.op   = AXL_OP_ATOMIC;
+      req_now.atop = head.ax.atop;
+      req_now.size = head.opsize;
+      req_now.excl = 1'b0;
+    end
     bank_now         = scratch ? sp_bank : hash_bank;
     line_req         = line_start ? req_now : g_req_q;
   end
@@ -387,10 +438,93 @@ module axl_port_wr
     .count_o(lq_count)
   );
 
-  assign line_valid_o = !lq_empty;
+  // ---------------------------------------------------------------------------------------------
+  // Reorder buffer slots of performed atomics that return data, in AW order
+  // ---------------------------------------------------------------------------------------------
+  logic                           sq_full;
+  logic                           sq_empty;
+  logic                           sq_pop;
+  logic [AXL_ROB_IDX_W-1:0]       sq_head;
+  logic                           lq_needs_slot;
+  logic [$clog2(SlotDepth+1)-1:0] sq_count;
+
+  axl_fifo #(
+    .T    (logic [AXL_ROB_IDX_W-1:0]),
+    .Depth(SlotDepth)
+  ) u_slot_q (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (atom_slot_valid_i),
+    .data_i (atom_slot_i),
+    .full_o (sq_full),
+    .pop_i  (sq_pop),
+    .data_o (sq_head),
+    .empty_o(sq_empty),
+    .count_o(sq_count)
+  );
+
+  assign atom_slot_ready_o = !sq_full;
+  assign lq_needs_slot = (lq_head.req.op == AXL_OP_ATOMIC) &&
+                         (axl_atop_type(lq_head.req.atop) != AXL_ATOP_STORE);
+  assign sq_pop        = line_take_i && lq_needs_slot;
+
+  always_comb begin : line_out
+    line_req_o = lq_head.req;
+    if (lq_needs_slot) begin
+      line_req_o.rob_slot = sq_head;
+    end
+  end
+
+  // An atomic that returns data issues only with its slot, so its read data has a place.
+  assign line_valid_o = !lq_empty && (!lq_needs_slot || !sq_empty);
   assign line_bank_o  = lq_head.bank;
-  assign line_req_o   = lq_head.req;
   assign line_wline_o = lq_head.wline;
+
+  // ---------------------------------------------------------------------------------------------
+  // Atomic read jobs: queued at the atomic's first W beat, when its answer is known
+  // ---------------------------------------------------------------------------------------------
+  logic      atom_push;
+  logic      atom_empty;
+  atom_job_t atom_in;
+  atom_job_t atom_head;
+  logic [$clog2(AtomDepth+1)-1:0] atom_count;
+
+  assign atom_push   = w_fire && !act_q && head.returns;
+  assign atom_in.id  = head.ax.id;
+  assign atom_in.len = head.rlen;
+  assign atom_in.err = burst_err;
+  assign atom_in.off = head.ax.addr[AXL_OFFSET_W-1:0];
+
+  axl_fifo #(
+    .T    (atom_job_t),
+    .Depth(AtomDepth)
+  ) u_atom_q (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (atom_push),
+    .data_i (atom_in),
+    .full_o (atom_full),
+    .pop_i  (atom_pop_i),
+    .data_o (atom_head),
+    .empty_o(atom_empty),
+    .count_o(atom_count)
+  );
+
+  assign atom_valid_o = !atom_empty;
+  assign atom_id_o    = atom_head.id;
+  assign atom_len_o   = atom_head.len;
+  assign atom_err_o   = atom_head.err;
+  assign atom_off_o   = atom_head.off;
+
+  // ---------------------------------------------------------------------------------------------
+  // Exclusive monitor: an exclusive write is decided at its first beat; a window or aperture
+  // error ends the reservation as well.
+  // ---------------------------------------------------------------------------------------------
+  assign excl_id_o   = head.ax.id;
+  assign excl_la_o   = split_addr[AXL_PA_W-1:AXL_OFFSET_W];
+  assign excl_size_o = head.excl_size;
+  assign excl_end_o  = w_fire && !act_q && head.excl;
+  assign excl_send_o = excl_end_o && excl_hit_i && !decerr;
 
   // ---------------------------------------------------------------------------------------------
   // Tracker events
@@ -402,10 +536,10 @@ module axl_port_wr
   assign trk_last_o      = w_fire && burst_end;
   assign trk_idx_o       = trk;
 
-  // Fields of the AW payload the front end does not use (exclusive is performed as normal).
+  // Fields of the AW payload the front end does not use.
   logic unused_ax;
-  assign unused_ax = ^{head.ax.lock, head.ax.prot, head.ax.atop, split_last, hash_set, hash_tag,
-                       job_count, atom_count, lq_count};
+  assign unused_ax = ^{head.ax.lock, head.ax.prot, split_last, hash_set, hash_tag, job_count,
+                       atom_count, lq_count, sq_count};
 
   `AXL_ASSERT(a_aw_after_init, aw_fire |-> init_done_i, clk_i, rst_ni)
   `AXL_ASSERT(a_aw_stable, (s_awvalid_i && !s_awready_o) |=> s_awvalid_i, clk_i, rst_ni)
@@ -415,6 +549,12 @@ module axl_port_wr
   `AXL_ASSERT(a_take_valid, line_take_i |-> line_valid_o, clk_i, rst_ni)
   `AXL_ASSERT(a_size_legal, (w_fire && perform) |-> (head.ax.size <= AXL_SIZE_W'(BusBits)), clk_i,
               rst_ni)
+  `AXL_ASSERT(
+    a_atom_one_line,
+    (w_fire && !act_q && perform && head.atomic) |-> (bleft == (AXL_LEN_W + 1)'(split_nb)), clk_i,
+    rst_ni)
+  `AXL_ASSERT(a_slot_push_room, atom_slot_valid_i |-> !sq_full, clk_i, rst_ni)
+  `AXL_ASSERT(a_atom_push_room, atom_push |-> !atom_full, clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_ready_known, {s_awready_o, s_wready_o}, clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_line_known, line_valid_o, clk_i, rst_ni)
 
