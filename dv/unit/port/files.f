@@ -10,6 +10,9 @@ rtl/common/axl_ram_1r1w.sv
 rtl/xbar/axl_bank_hash.sv
 rtl/port/axl_port_split.sv
 rtl/port/axl_port_apdec.sv
+rtl/port/axl_port_atop.sv
+rtl/port/axl_port_excl_rule.sv
+rtl/port/axl_port_excl.sv
 rtl/port/axl_port_rd.sv
 rtl/port/axl_port_rob.sv
 rtl/port/axl_port_wr.sv

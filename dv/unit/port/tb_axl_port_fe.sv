@@ -6,11 +6,16 @@
 //            bank model that keeps a byte memory, returns credits, and answers read halves and
 //            write completions after random delays, out of order across requests. Expected R
 //            data, response codes, R order within an ID, beat counts, RLAST and B come from the
-//            test's own reference byte memory, updated from the AXI write semantics. The bank
-//            model checks bank, scratchpad way, partition, hint, allocate and QoS of every line
-//            request and the credit limit. Directed checks: AR/AW held until init_done, read
-//            latency of 9 cycles from AR to the first R handshake, one R and one W beat per
-//            cycle on 256-beat bursts. Gateway, or Controller with +define+AXL_CONTROLLER.
+//            test's own reference byte memory, updated from the AXI write semantics, the AXI
+//            atomic operations (computed by the test's own ALU) and the exclusive access rules
+//            (the test's own monitor rules). The bank model checks bank, scratchpad way,
+//            partition, hint, allocate, QoS, the exclusive flag and the atomic operand layout of
+//            every line request and the credit limit, performs atomics and keeps an exclusive
+//            slot table as the architecture describes the bank's. Directed checks: AR/AW held
+//            until init_done, read latency of 9 cycles from AR to the first R handshake, one R
+//            and one W beat per cycle on 256-beat bursts, exclusive pass and fail paths, the
+//            least recently used replacement of the eight reservations, atomics in the
+//            scratchpad window. Gateway, or Controller with +define+AXL_CONTROLLER.
 // Latency  : not applicable (testbench); a cycle watchdog ends a hang with TEST FAILED.
 // -----------------------------------------------------------------------------------------------
 module tb_axl_port_fe;
@@ -41,7 +46,9 @@ module tb_axl_port_fe;
   localparam int Watchdog = 3000000;
   localparam int NumRd = 1500;
   localparam int NumWr = 600;
-  localparam int NumAtom = 40;
+  localparam int NumAtom = 300;
+  localparam longint ABase = WBase + 64'h1000_0000;  // atomics only
+  localparam longint XBase = WBase + 64'h2000_0000;  // directed exclusive accesses only
   localparam int LatTarget = 9;
 
   // ---------------------------------------------------------------------------------------------
@@ -212,6 +219,11 @@ module tb_axl_port_fe;
     bit [5:0]  atop;
     int        rbeats;     // expected R beats
     bit [1:0]  exp_b;      // expected B response
+    bit        excl_rd;    // exclusive read within the rules: EXOKAY beats
+    bit [1:0]  atom_r;     // expected RRESP of an atomic's beats
+    longint    atom_a;     // operand address of a performed atomic
+    int        atom_s;     // operand bytes
+    byte unsigned orig[8]; // original value of the operand (R data)
     longint    t_hs;       // address handshake
     longint    t_first;    // first R or W beat
     longint    t_last;     // last R or W beat
@@ -254,12 +266,135 @@ module tb_axl_port_fe;
 
   function automatic bit [1:0] rd_beat_resp(int t, int n);
     longint a;
-    if (txns[t].atomic || txns[t].burst == 0) return 2'b10;
+    if (txns[t].atomic) return txns[t].atom_r;
+    if (txns[t].burst == 0) return 2'b10;
     a = beat_addr(t, n);
     if (is_decerr(a)) return 2'b11;
     if (bad_line(a >> 6)) return 2'b10;
-    return 2'b00;
+    return txns[t].excl_rd ? 2'b01 : 2'b00;
   endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI rules, written from the AMBA AXI Protocol Specification (exclusive accesses, atomic
+  // transactions) and the cache's specification (exclusives of one line, operands to 8 bytes)
+  // ---------------------------------------------------------------------------------------------
+  // Exclusive access within the AXI4 rules and one line: a power-of-two total of at most 64
+  // bytes, aligned to the total, at most 16 beats, INCR or WRAP.
+  function automatic bit excl_legal(longint a, int len, int size, int burst);
+    int     beats;
+    longint total;
+    beats = len + 1;
+    total = longint'(beats) << size;
+    if (burst != 1 && burst != 2) return 0;
+    if (beats > 16 || (beats & (beats - 1)) != 0) return 0;
+    if (total > 64) return 0;
+    return (a % total) == 0;
+  endfunction
+
+  // Atomic shape: Store, Load, Swap 1 to 8 bytes in one beat aligned to the size, INCR; Compare
+  // 2 to 16 bytes, aligned to half, more than one beat only at the full bus width, INCR from the
+  // lower half or WRAP. op_log2: log2 of the operand bytes.
+  function automatic bit atom_legal(bit [5:0] atop, longint a, int len, int size, int burst,
+                                    output int op_log2);
+    bit     is_cmp;
+    int     beats;
+    longint total;
+    is_cmp  = (atop == 6'b110001);
+    beats   = len + 1;
+    total   = longint'(beats) << size;
+    op_log2 = 0;
+    if (!(atop[5:4] == 2'b01 || atop[5:4] == 2'b10 || atop == 6'b110000 || is_cmp)) return 0;
+    if (beats > 1 && size != BusSize) return 0;
+    if (is_cmp) begin
+      if (total < 2 || total > 16) return 0;
+      op_log2 = $clog2(total) - 1;
+      if (a % (total / 2) != 0) return 0;
+      if (beats == 1) return (burst == 1) || (burst == 2);
+      return (burst == 2) || (burst == 1 && (a % total) == 0);
+    end
+    if (beats != 1 || total > 8) return 0;
+    op_log2 = size;
+    if (a % total != 0) return 0;
+    return burst == 1;
+  endfunction
+
+  // R beats of an atomic that returns data: as many as W for Load and Swap, half (rounded up)
+  // for Compare.
+  function automatic int atom_rbeats(bit [5:0] atop, int len);
+    return (atop == 6'b110001) ? (len >> 1) + 1 : len + 1;
+  endfunction
+
+  // The atomic operation on an operand of nbytes: orig is the memory value, opnd the outbound
+  // operand (the compare value for Compare) and swapv the swap value, each as bytes in address
+  // order; the result in res. Store and Load use AWATOP[3] as the endianness (1: big).
+  function automatic void atom_alu(bit [5:0] atop, int nbytes, byte unsigned orig[8],
+                                   byte unsigned opnd[8], byte unsigned swapv[8],
+                                   output byte unsigned res[8]);
+    longint unsigned o;
+    longint unsigned d;
+    longint unsigned r;
+    longint          so;
+    longint          sd;
+    bit              big;
+    bit              equal;
+    int              sh;
+    big = atop[3] && (atop[5:4] != 2'b11);
+    o   = 0;
+    d   = 0;
+    for (int i = 0; i < nbytes; i++) begin
+      sh = big ? 8 * (nbytes - 1 - i) : 8 * i;
+      o |= longint'(orig[i]) << sh;
+      d |= longint'(opnd[i]) << sh;
+    end
+    sh = 64 - 8 * nbytes;
+    so = longint'(o << sh) >>> sh;
+    sd = longint'(d << sh) >>> sh;
+    res = orig;
+    if (atop == 6'b110000) begin
+      res = opnd;
+    end else if (atop == 6'b110001) begin
+      equal = 1;
+      for (int i = 0; i < nbytes; i++) if (orig[i] != opnd[i]) equal = 0;
+      if (equal) res = swapv;
+    end else begin
+      case (atop[2:0])
+        3'd0: r = o + d;
+        3'd1: r = o & ~d;
+        3'd2: r = o ^ d;
+        3'd3: r = o | d;
+        3'd4: r = (so > sd) ? o : d;
+        3'd5: r = (so < sd) ? o : d;
+        3'd6: r = (o > d) ? o : d;
+        default: r = (o < d) ? o : d;
+      endcase
+      for (int i = 0; i < nbytes; i++) begin
+        sh     = big ? 8 * (nbytes - 1 - i) : 8 * i;
+        res[i] = byte'(r >> sh);
+      end
+    end
+  endfunction
+
+  // A performed atomic as the bank must receive it, in issue order (write path order).
+  typedef struct {
+    longint          la;
+    int              off;
+    int              size;
+    bit [5:0]        atop;
+    logic [63:0]     mask;
+    byte unsigned    data[64];
+  } exp_atom_t;
+
+  exp_atom_t exp_atom_q[$];
+  int        n_atom_legal = 0;         // atomics pushed by outcome
+  int        n_atom_illegal = 0;
+  int        n_atom_decerr = 0;
+  int        n_atom_req = 0;           // atomic requests checked at the bank
+  int        n_atom_rdata = 0;         // atomic R beats whose original value was checked
+  int        n_r_exokay = 0;
+  int        n_b_exokay = 0;
+  int        excl_rd_lines[longint];   // lines of exclusive reads within the rules
+  int        excl_wr_lines[longint];   // lines of exclusive writes expected at the bank
+  int        no_wr_lines[longint];     // lines that must get no write request
 
   // ---------------------------------------------------------------------------------------------
   // Stimulus queues
@@ -308,13 +443,18 @@ module tb_axl_port_fe;
     x.burst  = burst;
     x.lock   = lock;
     x.rbeats = len + 1;
+    x.excl_rd = lock && excl_legal(addr, len, size, burst) && !is_decerr(addr);
+    if (x.excl_rd) excl_rd_lines[addr>>6] = 1;
     t = add_txn(x);
     ar_q.push_back(t);
   endfunction
 
   // A write: data and strobes are random, the reference memory takes the strobed active lanes.
+  // Exclusive writes within the rules (lock set): excl_mode 1 expects EXOKAY (performed), 2 a
+  // failure in the front end (OKAY, no request), 3 a failure in the bank (OKAY, not written);
+  // a random one (excl_mode 0) has no reservation and fails in the front end.
   function automatic void push_wr(longint addr, int len, int size, int burst, bit [5:0] id,
-                                  bit lock, bit [5:0] atop, int strb_mode);
+                                  bit lock, bit [5:0] atop, int strb_mode, int excl_mode = 0);
     txn_t   x;
     int     t;
     bit     any_bad;
@@ -330,6 +470,14 @@ module tb_axl_port_fe;
     x.atomic = (atop != 0);
     t = add_txn(x);
     perform = !x.atomic && (burst != 0) && !is_decerr(addr);
+    if (lock && excl_legal(addr, len, size, burst) && perform) begin
+      if (excl_mode == 0) excl_mode = 2;
+      if (excl_mode != 1) perform = 0;
+      if (excl_mode == 2) no_wr_lines[addr>>6] = 1;
+      else excl_wr_lines[addr>>6] = 1;
+    end else begin
+      excl_mode = 0;
+    end
     any_bad = 0;
     for (int n = 0; n <= len; n++) begin
       wbeat_t   wb;
@@ -352,9 +500,96 @@ module tb_axl_port_fe;
     end
     if (x.atomic || burst == 0) txns[t].exp_b = 2'b10;
     else if (is_decerr(addr)) txns[t].exp_b = 2'b11;
+    else if (excl_mode == 1) txns[t].exp_b = 2'b01;
     else if (any_bad) txns[t].exp_b = 2'b10;
     else txns[t].exp_b = 2'b00;
-    if (atop[5]) txns[t].rbeats = (atop == 6'b110001) ? 1 : len + 1;
+    aw_q.push_back(t);
+  endfunction
+
+  // An atomic. The outbound data fills the size-aligned container of each beat; cmp_hit makes a
+  // Compare's compare value equal to the current memory value.
+  function automatic void push_atomic(longint addr, int len, int size, int burst, bit [5:0] id,
+                                      bit [5:0] atop, bit cmp_hit);
+    txn_t         x;
+    int           t;
+    int           op_log2;
+    bit           legal;
+    bit [1:0]     resp;
+    longint       a;
+    longint       cbase;
+    longint       win;
+    int           nb;
+    byte unsigned out_b[longint];
+    byte unsigned orig[8];
+    byte unsigned opnd[8];
+    byte unsigned swapv[8];
+    byte unsigned res[8];
+    exp_atom_t    e;
+    x        = blank();
+    x.id     = id;
+    x.addr   = addr;
+    x.len    = len;
+    x.size   = size;
+    x.burst  = burst;
+    x.atop   = atop;
+    x.atomic = 1;
+    legal    = atom_legal(atop, addr, len, size, burst, op_log2);
+    nb       = 1 << op_log2;
+    t        = add_txn(x);
+    for (int n = 0; n <= len; n++) begin
+      wbeat_t wb;
+      a     = beat_addr(t, n);
+      cbase = a & ~((longint'(1) << size) - 1);
+      wb.strb = '0;
+      for (int j = 0; j < DWB; j++) wb.data[8*j+:8] = 8'($urandom);
+      for (longint b = cbase; b < cbase + (longint'(1) << size); b++) begin
+        if (legal && atop == 6'b110001 && cmp_hit && b >= addr && b < addr + nb) begin
+          wb.data[8*(b%DWB)+:8] = ref_rd(b);
+        end
+        wb.strb[b%DWB] = 1'b1;
+        out_b[b]       = wb.data[8*(b%DWB)+:8];
+      end
+      wb.last = (n == len);
+      wb.t    = t;
+      w_q.push_back(wb);
+    end
+    if (!legal) n_atom_illegal++;
+    else if (is_decerr(addr)) n_atom_decerr++;
+    else n_atom_legal++;
+    if (!legal) resp = 2'b10;
+    else if (is_decerr(addr)) resp = 2'b11;
+    else if (bad_line(addr >> 6)) resp = 2'b10;
+    else resp = 2'b00;
+    if (legal && !is_decerr(addr)) begin
+      // Request layout: operand at its address, a Compare's swap value at address XOR size.
+      e.la   = addr >> 6;
+      e.off  = int'(addr % 64);
+      e.size = op_log2;
+      e.atop = atop;
+      e.mask = '0;
+      win    = (atop == 6'b110001) ? (addr & ~longint'(2 * nb - 1)) : addr;
+      for (int i = 0; i < 64; i++) e.data[i] = 0;
+      for (longint b = win; b < win + ((atop == 6'b110001) ? 2 * nb : nb); b++) begin
+        e.mask[b%64] = 1'b1;
+        e.data[b%64] = out_b[b];
+      end
+      exp_atom_q.push_back(e);
+    end
+    if (resp == 2'b00) begin
+      for (int i = 0; i < 8; i++) begin
+        orig[i]  = (i < nb) ? ref_rd(addr + i) : 0;
+        opnd[i]  = (i < nb) ? out_b[addr+i] : 0;
+        swapv[i] = (i < nb && atop == 6'b110001) ? out_b[(addr^longint'(nb))+i] : 0;
+      end
+      atom_alu(atop, nb, orig, opnd, swapv, res);
+      for (int i = 0; i < nb; i++) ref_mem[addr+i] = res[i];
+      txns[t].atom_a = addr;
+      txns[t].atom_s = nb;
+      txns[t].orig   = orig;
+    end
+    txns[t].exp_b  = resp;
+    txns[t].atom_r = resp;
+    if (atop[5]) txns[t].rbeats = atom_rbeats(atop, len);
     aw_q.push_back(t);
   endfunction
 
@@ -490,7 +725,27 @@ module tb_axl_port_fe;
           fail($sformatf(
                "ID %0d txn %0d beat %0d of %0d: RLAST %0b", rid, t, n, txns[t].rbeats, rlast));
         end
-        if (er == 2'b00) begin
+        if (rresp == AXL_RESP_EXOKAY) n_r_exokay++;
+        if (txns[t].atomic && er == 2'b00) begin
+          n_atom_rdata++;
+          // the original value of the operand, at the byte lanes of its address
+          for (int i = 0; i < txns[t].atom_s; i++) begin
+            longint a;
+            a = txns[t].atom_a + i;
+            if (rdata[8*(a%DWB)+:8] != txns[t].orig[i]) begin
+              fail($sformatf(
+                   "ID %0d txn %0d atomic R byte %0d at %h: %h, expected %h",
+                   rid,
+                   t,
+                   i,
+                   a,
+                   rdata[8*(a%DWB)+:8],
+                   txns[t].orig[i]
+                   ));
+              break;
+            end
+          end
+        end else if (er == 2'b00 || er == 2'b01) begin
           longint         a;
           logic [DWB-1:0] lanes;
           a     = beat_addr(t, n);
@@ -531,6 +786,7 @@ module tb_axl_port_fe;
       end else begin
         int t;
         t = exp_b[bid].pop_front();
+        if (bresp == AXL_RESP_EXOKAY) n_b_exokay++;
         txns[t].t_done = cyc;
         if (bresp != axl_resp_e'(txns[t].exp_b)) begin
           fail($sformatf(
@@ -608,7 +864,56 @@ module tb_axl_port_fe;
     // AXI4: ARCACHE[2] is the read Allocate bit, AWCACHE[3] the write Allocate bit
     if (q.alloc != page_cache(a) [(q.op==AXL_OP_READ)?2 : 3]) fail("alloc field");
     if (q.qos != page_qos(a)) fail("qos field");
-    if (q.excl) fail("exclusive flag set");
+    if (q.op == AXL_OP_READ && q.excl && !excl_rd_lines.exists(la))
+      fail($sformatf("exclusive read request for line %h", la));
+    if (q.op == AXL_OP_WRITE && q.excl && !excl_wr_lines.exists(la))
+      fail($sformatf("exclusive write request for line %h", la));
+    if (q.op == AXL_OP_WRITE && !q.excl && excl_wr_lines.exists(la))
+      fail($sformatf("exclusive write for line %h sent without its slot", la));
+    if (q.op == AXL_OP_ATOMIC && q.excl) fail("atomic request with the exclusive flag");
+    if (q.op != AXL_OP_READ && no_wr_lines.exists(la))
+      fail($sformatf("write request for line %h, whose exclusive write must fail", la));
+  endfunction
+
+  // Atomic request: layout against the next expected atomic (the write path keeps AW order).
+  function automatic void check_atomic(axl_req_t q, axl_wline_t w);
+    exp_atom_t e;
+    if (exp_atom_q.size() == 0) begin
+      fail("atomic request not expected");
+      return;
+    end
+    e = exp_atom_q.pop_front();
+    n_atom_req++;
+    if (longint'(q.la) != e.la || int'(q.offset) != e.off || int'(q.size) != e.size ||
+        q.atop != e.atop) begin
+      fail($sformatf(
+           "atomic request la %h off %0d size %0d atop %b, expected %h %0d %0d %b",
+           q.la,
+           q.offset,
+           q.size,
+           q.atop,
+           e.la,
+           e.off,
+           e.size,
+           e.atop
+           ));
+    end
+    if (w.mask != e.mask) fail($sformatf("atomic mask %h, expected %h", w.mask, e.mask));
+    for (int i = 0; i < 64; i++) begin
+      if (e.mask[i] && w.data[8*i+:8] != e.data[i]) begin
+        fail($sformatf("atomic data byte %0d: %h, expected %h", i, w.data[8*i+:8], e.data[i]));
+        break;
+      end
+    end
+  endfunction
+
+  // Exclusive slot table of the bank (port 0): an exclusive read records its slot's line, any
+  // performed write clears the entries of its line, an exclusive write needs its slot's entry.
+  bit     xt_valid[AXL_EXCL_SLOTS];
+  longint xt_la[AXL_EXCL_SLOTS];
+
+  function automatic void xt_clear(longint la);
+    for (int i = 0; i < AXL_EXCL_SLOTS; i++) if (xt_valid[i] && xt_la[i] == la) xt_valid[i] = 0;
   endfunction
 
   always @(posedge clk) begin : bank_model
@@ -625,10 +930,14 @@ module tb_axl_port_fe;
         req_cnt++;
         if (first_req_t == 0) first_req_t = cyc;
         check_req(req, req_bank);
-        if (req.op == AXL_OP_READ) begin
+        if (req.op == AXL_OP_READ || (req.op == AXL_OP_ATOMIC && req.atop[5])) begin
           if (slot_busy[req.rob_slot]) fail($sformatf("slot %0d reused in flight", req.rob_slot));
           slot_busy[req.rob_slot] = 1;
+        end
+        if (req.op == AXL_OP_READ) begin
           if (req_wline.mask != '0) fail("read with a write mask");
+        end else if (req.op == AXL_OP_ATOMIC) begin
+          check_atomic(req, req_wline);
         end else if (req.op != AXL_OP_WRITE) begin
           fail("unexpected request op");
         end
@@ -648,7 +957,11 @@ module tb_axl_port_fe;
           e        = voq[b].pop_front();
           base     = longint'(e.req.la) << 6;
           credit_n[b] = 1'b1;
-          if (e.req.op == AXL_OP_READ) begin
+          if (e.req.op == AXL_OP_READ && e.req.excl) begin
+            xt_valid[e.req.excl_slot] = 1;
+            xt_la[e.req.excl_slot]    = longint'(e.req.la);
+          end
+          if (e.req.op == AXL_OP_READ || (e.req.op == AXL_OP_ATOMIC && e.req.atop[5])) begin
             for (int h = 0; h < 2; h++) begin
               rsp_t r;
               r.d          = '0;
@@ -664,14 +977,41 @@ module tb_axl_port_fe;
               end
               rsp_q.push_back(r);
             end
-          end else begin
+          end
+          if (e.req.op != AXL_OP_READ) begin
             ack_t k;
-            for (int i = 0; i < 64; i++) begin
-              if (e.wline.mask[i]) bank_mem[base+i] = e.wline.data[8*i+:8];
+            bit   excl_ok;
+            excl_ok = !e.req.excl || (xt_valid[e.req.excl_slot] &&
+                                      xt_la[e.req.excl_slot] == longint'(e.req.la));
+            if (bad_line(longint'(e.req.la)) || !excl_ok) begin
+              // not performed
+            end else if (e.req.op == AXL_OP_ATOMIC) begin
+              byte unsigned orig[8];
+              byte unsigned opnd[8];
+              byte unsigned swapv[8];
+              byte unsigned res[8];
+              longint       a;
+              int           nb;
+              nb = 1 << e.req.size;
+              a  = base + longint'(e.req.offset);
+              for (int i = 0; i < 8; i++) begin
+                orig[i]  = (i < nb) ? bank_rd(a + i) : 0;
+                opnd[i]  = (i < nb) ? e.wline.data[8*((e.req.offset+i)%64)+:8] : 0;
+                swapv[i] = (i < nb) ? e.wline.data[8*(((e.req.offset^nb)+i)%64)+:8] : 0;
+              end
+              atom_alu(e.req.atop, nb, orig, opnd, swapv, res);
+              for (int i = 0; i < nb; i++) bank_mem[a+i] = res[i];
+              xt_clear(longint'(e.req.la));
+            end else begin
+              for (int i = 0; i < 64; i++) begin
+                if (e.wline.mask[i]) bank_mem[base+i] = e.wline.data[8*i+:8];
+              end
+              xt_clear(longint'(e.req.la));
             end
             k.d      = '0;
             k.d.wtrk = e.req.wtrk;
-            k.d.resp = bad_line(longint'(e.req.la)) ? AXL_RESP_SLVERR : AXL_RESP_OKAY;
+            k.d.resp = bad_line(longint'(e.req.la)) ? AXL_RESP_SLVERR :
+                       (e.req.excl && excl_ok) ? AXL_RESP_EXOKAY : AXL_RESP_OKAY;
             k.t      = fast_mode ? e.t_in + 7 : cyc + $urandom_range(dly_max);
             ack_q.push_back(k);
           end
@@ -831,29 +1171,65 @@ module tb_axl_port_fe;
     push_wr(addr, len, size, burst, 6'($urandom_range(15)), ($urandom_range(9) == 0), 6'd0, 1);
   endfunction
 
-  // Atomics on their own IDs: Store, Load, Swap, Compare.
-  function automatic void gen_atomic();
+  // Atomics on their own IDs: Store, Load, Swap, Compare, and reserved encodings; legal and
+  // illegal sizes, alignments, beat counts and bursts; a few outside the scratchpad window.
+  function automatic void gen_atomic(longint region, int slots);
     bit [5:0] atop;
+    int       kind;
+    int       total_log2;
     int       size;
     int       len;
+    int       burst;
+    int       nb;
     longint   addr;
-    len = 0;
+    kind = $urandom_range(20);
+    if (kind < 5) atop = 6'b010000 | 6'($urandom_range(15));
+    else if (kind < 10) atop = 6'b100000 | 6'($urandom_range(15));
+    else if (kind < 13) atop = 6'b110000;
+    else if (kind < 20) atop = 6'b110001;
+    else atop = 6'b110000 | 6'($urandom_range(2, 15));
+    // outbound bytes: mostly legal, sometimes one step too large or too small
+    if (atop == 6'b110001) total_log2 = $urandom_range(1, 4);
+    else total_log2 = $urandom_range(3);
     case ($urandom_range(
-      3
+      15
     ))
-      0:       atop = 6'b010000 | 6'($urandom_range(7));
-      1:       atop = 6'b100000 | 6'($urandom_range(7));
-      2:       atop = 6'b110000;
-      default: atop = 6'b110001;
+      0: total_log2 = total_log2 + 1;
+      1: total_log2 = (total_log2 > 0) ? total_log2 - 1 : 0;
+      default: ;
     endcase
-    size = $urandom_range(3);
-    if (atop == 6'b110001 && size == 3) begin
-      if (DW == 64) len = 1;
-      else size = 4;
+    if (total_log2 <= BusSize) begin
+      size = total_log2;
+      len  = 0;
+      if (total_log2 > 0 && $urandom_range(15) == 0) begin
+        size = total_log2 - 1;  // two narrow beats: more beats than the size needs
+        len  = 1;
+      end
+    end else begin
+      size = BusSize;
+      len  = (1 << (total_log2 - BusSize)) - 1;
     end
-    addr = WBase + 64'h1000_0000 + (longint'($urandom_range(1023)) << 4);
-    addr = addr & ~((longint'(1) << size) - 1);
-    push_wr(addr, len, size, 1, 6'(60 + $urandom_range(3)), 0, atop, 0);
+    nb = (atop == 6'b110001) ? (1 << total_log2) / 2 : (1 << total_log2);
+    if (nb < 1) nb = 1;
+    // a 16-byte slot not at the end of its page, then the operand's place in it
+    begin
+      int sl;
+      sl = $urandom_range(slots - 1);
+      if (sl % 256 == 255) sl--;
+      addr = region + 64'h10 * sl;
+    end
+    if (atop == 6'b110001 && $urandom_range(1)) addr += nb;  // Compare: the upper half
+    if ($urandom_range(15) == 0) addr += 1;  // misaligned
+    burst = 1;
+    if (atop == 6'b110001 && len > 0 && (addr % (2 * nb)) != 0) begin
+      burst = ($urandom_range(7) == 0) ? 1 : 2;
+    end else if (atop == 6'b110001) begin
+      burst = ($urandom_range(3) == 0) ? 2 : 1;
+    end else if ($urandom_range(19) == 0) begin
+      burst = 2;
+    end
+    if ($urandom_range(39) == 0) burst = 0;
+    push_atomic(addr, len, size, burst, 6'(60 + $urandom_range(3)), atop, $urandom_range(1));
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -872,6 +1248,85 @@ module tb_axl_port_fe;
       end
     end
     repeat (5) @(posedge clk);
+  endtask
+
+  // A line of the exclusive area, four lines apart, not one the bank model answers SLVERR.
+  function automatic longint xline(int k);
+    longint a;
+    a = XBase + 256 * k;
+    while (bad_line(a >> 6)) a += 64;
+    return a;
+  endfunction
+
+  // Exclusive accesses, each step decided before the next starts, so that every answer follows
+  // from the rules: pass, fail at the bank after another write, fail in the front end without
+  // a reservation, least recently used replacement, replacement by the same ID, end by a failed
+  // write, size mismatch, accesses outside the rules, a whole line, then a read-back.
+  task automatic excl_directed();
+    longint rq0;
+    int     ok_writes;
+    // pass
+    push_rd(xline(0), 0, 3, 1, 6'd20, 1);
+    wait_idle(2000);
+    push_wr(xline(0), 0, 3, 1, 6'd20, 1, 6'd0, 0, 1);
+    wait_idle(2000);
+    // another ID writes the line: the bank drops the exclusive write
+    push_rd(xline(1), 0, 3, 1, 6'd21, 1);
+    wait_idle(2000);
+    push_wr(xline(1), 0, 3, 1, 6'd22, 0, 6'd0, 0);
+    wait_idle(2000);
+    push_wr(xline(1), 0, 3, 1, 6'd21, 1, 6'd0, 0, 3);
+    wait_idle(2000);
+    // no reservation: the front end fails it without a request
+    rq0 = req_cnt;
+    push_wr(xline(2), 0, 3, 1, 6'd23, 1, 6'd0, 0, 2);
+    wait_idle(2000);
+    if (req_cnt != rq0) fail("a failed exclusive write sent a request");
+    // eight reservations; the ninth ID replaces the least recently allocated one
+    for (int k = 0; k < 8; k++) begin
+      push_rd(xline(10 + k), 0, 3, 1, 6'(30 + k), 1);
+      wait_idle(2000);
+    end
+    push_rd(xline(10), 0, 3, 1, 6'd30, 1);  // ID 30 again: its own slot, now the youngest
+    wait_idle(2000);
+    push_rd(xline(18), 0, 3, 1, 6'd38, 1);  // replaces ID 31
+    wait_idle(2000);
+    rq0 = req_cnt;
+    push_wr(xline(11), 0, 3, 1, 6'd31, 1, 6'd0, 0, 2);
+    push_wr(xline(10), 0, 3, 1, 6'd30, 1, 6'd0, 0, 1);
+    for (int k = 2; k < 9; k++) push_wr(xline(10 + k), 0, 3, 1, 6'(30 + k), 1, 6'd0, 0, 1);
+    wait_idle(4000);
+    ok_writes = int'(req_cnt - rq0);
+    if (ok_writes != 8) fail($sformatf("%0d exclusive write requests, expected 8", ok_writes));
+    // a new exclusive read of the ID replaces its reservation; a failed write ends it
+    push_rd(xline(20), 0, 3, 1, 6'd40, 1);
+    wait_idle(2000);
+    push_rd(xline(21), 0, 3, 1, 6'd40, 1);
+    wait_idle(2000);
+    push_wr(xline(20), 0, 3, 1, 6'd40, 1, 6'd0, 0, 2);
+    wait_idle(2000);
+    push_wr(xline(21), 0, 3, 1, 6'd40, 1, 6'd0, 0, 2);
+    wait_idle(2000);
+    // another size than the reservation's
+    push_rd(xline(22), 0, 3, 1, 6'd41, 1);
+    wait_idle(2000);
+    push_wr(xline(22), 0, 2, 1, 6'd41, 1, 6'd0, 0, 2);
+    wait_idle(2000);
+    // outside the rules (misaligned; 128 bytes): normal accesses, OKAY
+    push_rd(xline(23) + 1, 0, 3, 1, 6'd42, 1);
+    wait_idle(2000);
+    push_wr(xline(23) + 1, 0, 3, 1, 6'd42, 1, 6'd0, 0);
+    push_rd(XBase + 256 * 24, 128 / DWB - 1, BusSize, 1, 6'd43, 1);
+    wait_idle(2000);
+    push_wr(XBase + 256 * 24, 128 / DWB - 1, BusSize, 1, 6'd43, 1, 6'd0, 0);
+    wait_idle(2000);
+    // a whole line, WRAP
+    push_rd(xline(26) & ~longint'(63), 64 / DWB - 1, BusSize, 2, 6'd44, 1);
+    wait_idle(2000);
+    push_wr(xline(26) & ~longint'(63), 64 / DWB - 1, BusSize, 2, 6'd44, 1, 6'd0, 0, 1);
+    wait_idle(2000);
+    for (int k = 0; k < 28; k++) push_rd(XBase + 256 * k, 256 / DWB - 1, BusSize, 1, 6'd50, 0);
+    wait_idle(20000);
   endtask
 
   function automatic bit busy_exp();
@@ -955,7 +1410,8 @@ module tb_axl_port_fe;
       k = $urandom_range(NumRd + NumWr + NumAtom - 1);
       if (k < NumRd) gen_rd();
       else if (k < NumRd + NumWr) gen_wr();
-      else gen_atomic();
+      else if ($urandom_range(9) == 0) gen_atomic(SpBase + Win, 256);
+      else gen_atomic(ABase, 1024);
     end
     wait_idle(Watchdog);
     $display("random phase done at cycle %0d, %0d line requests, %0d R beats", cyc, req_cnt,
@@ -972,6 +1428,20 @@ module tb_axl_port_fe;
     end
     wait_idle(Watchdog);
 
+    // Read back the atomic area.
+    for (longint a = ABase; a < ABase + 1024 * 16; a += 256 * DWB) begin
+      push_rd(a, 255, BusSize, 1, 6'($urandom_range(15)), 0);
+    end
+    wait_idle(Watchdog);
+
+    // Atomics in the scratchpad window (bank, set and way direct), then read back.
+    for (int i = 0; i < 40; i++) gen_atomic(SpBase, 4);
+    wait_idle(20000);
+    push_rd(SpBase, 64 / DWB - 1, BusSize, 1, 6'd5, 0);
+    wait_idle(2000);
+
+    excl_directed();
+
     // With no scratchpad way open the whole aperture answers DECERR.
     cfg.sp_ways = '0;
     repeat (2) @(posedge clk);
@@ -981,6 +1451,17 @@ module tb_axl_port_fe;
 
     $display("%0d transactions, %0d line requests, %0d R beats, %0d errors", txns.size(), req_cnt,
              r_beats_seen, errors);
+    $display("atomics: %0d legal, %0d illegal, %0d DECERR; %0d requests checked, %0d R values",
+             n_atom_legal, n_atom_illegal, n_atom_decerr, n_atom_req, n_atom_rdata);
+    $display("exclusives: %0d R beats and %0d B with EXOKAY", n_r_exokay, n_b_exokay);
+    // The stimulus must have happened: every kind of atomic outcome and the exclusive passes.
+    if (n_atom_req < 150 || n_atom_illegal < 10 || n_atom_decerr < 5 || n_atom_rdata < 100) begin
+      fail("too few atomics of some outcome");
+    end
+    if (exp_atom_q.size() != 0) fail($sformatf("%0d atomic requests missing", exp_atom_q.size()));
+    if (n_b_exokay != 10)
+      fail($sformatf("%0d exclusive writes with EXOKAY, expected 10", n_b_exokay));
+    if (n_r_exokay < 20) fail("too few exclusive read beats with EXOKAY");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
