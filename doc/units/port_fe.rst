@@ -10,20 +10,28 @@ source (data width 64 or 128 bits, one to four banks).
 Structure
 ---------
 
-================== =============================================================================
-module             function
-================== =============================================================================
-``axl_port_rd``    AR job queue (two entries), FIXED decode, walk of the head burst one line item
-                   a cycle, bank hash or scratchpad mapping, request fields
-``axl_port_rob``   32 reorder buffer slots over one ``axl_ram_1r1w`` (64 half lines of 256 bits),
-                   per-ID order, beat cursor, R output with bypass
-``axl_port_wr``    AW job queue (two entries), atomic read-response queue (two entries), W walk,
-                   per-line gather with byte mask, line queue (two entries)
-``axl_port_wtrk``  16 write trackers, response merge, per-ID B order, B output register
-``axl_port_issue`` per-bank credit counters, read/write arbitration of the one request output
-``axl_port_split`` combinational: beats of a line item, wrap mask, address of the next item
-``axl_port_apdec`` combinational: scratchpad aperture and window decode, direct bank and way
-================== =============================================================================
+====================== =========================================================================
+module                 function
+====================== =========================================================================
+``axl_port_rd``        AR job queue (two entries), FIXED and exclusive decode, walk of the head
+                       burst one line item a cycle, bank hash or scratchpad mapping, request
+                       fields
+``axl_port_rob``       32 reorder buffer slots over one ``axl_ram_1r1w`` (64 half lines of 256
+                       bits), per-ID order, beat cursor, R output with bypass, EXOKAY of
+                       exclusive reads
+``axl_port_wr``        AW job queue (two entries), atomic and exclusive decode, W walk, per-line
+                       gather with byte mask, line queue (two entries), atomic read job queue
+                       (two entries), queue of reorder buffer slots of atomics (four entries)
+``axl_port_wtrk``      16 write trackers, response merge, per-ID B order, B output register
+``axl_port_excl``      exclusive monitor: eight reservation slots, least recently allocated
+                       replacement, lookup of exclusive writes
+``axl_port_atop``      combinational: AWATOP decode, legal atomic shape, operand size, R beats
+``axl_port_excl_rule`` combinational: AXI4 exclusive access rules, one line
+``axl_port_issue``     per-bank credit counters, read/write arbitration of the one request
+                       output
+``axl_port_split``     combinational: beats of a line item, wrap mask, address of the next item
+``axl_port_apdec``     combinational: scratchpad aperture and window decode, direct bank and way
+====================== =========================================================================
 
 Burst splitting
 ---------------
@@ -50,9 +58,10 @@ Line request fields (``axl_req_t``): ``la`` the item's line, ``offset`` the byte
 item's first beat (the critical word of the first line, zero on later lines, except the start
 offset of a small WRAP), ``size`` AxSIZE, ``qos`` AxQOS, ``part`` AxUSER[2:0] folded to 0 when
 at or above the configured partition count, ``hint`` AxUSER[4:3], ``alloc`` the Allocate bit
-(ARCACHE[2] for reads, AWCACHE[3] for writes), ``port`` = ``PortIdx``, ``rob_slot`` (reads) or
-``wtrk`` (writes). Exclusive accesses (AxLOCK) are performed as normal accesses (``excl`` = 0)
-and answered OKAY.
+(ARCACHE[2] for reads, AWCACHE[3] for writes), ``port`` = ``PortIdx``, ``rob_slot`` (reads,
+atomics that return data) and ``wtrk`` (writes, atomics), ``excl`` and ``excl_slot`` for
+exclusive accesses (section Exclusive accesses), ``atop`` for atomics (section Atomic
+transactions).
 
 Scratchpad aperture
 -------------------
@@ -148,12 +157,100 @@ burst is complete, whose lines are all acknowledged and whose predecessor has an
 eligible, and a round-robin arbiter moves one a cycle into the B output register (the tracker is
 then free). B is valid two cycles after the last completion.
 
-Atomics (AWATOP not zero) are not performed yet: the burst takes its W beats and answers B
-SLVERR. AtomicLoad, AtomicSwap and AtomicCompare also queue a read response with the AWID: as
-many beats as the write data for Load and Swap (AWLEN+1), half the write data for Compare (one
-beat, since its write data is at most two beats). The read side takes these into its job queue
-ahead of AR (AR ready is low while one waits) and answers them with SLVERR beats through the
-reorder buffer, in order with other reads of that ID.
+Atomic transactions
+-------------------
+
+An AW with AWATOP[5:4] not zero is an AMBA 5 atomic transaction (AMBA AXI Protocol
+Specification, atomic transactions). ``axl_port_atop`` decodes it at the AW queue input:
+
+* type AWATOP[5:4]: 01 AtomicStore, 10 AtomicLoad (operation AWATOP[2:0]: add, clear,
+  exclusive-or, set, signed max, signed min, unsigned max, unsigned min; AWATOP[3] the
+  endianness, 1 big), 11 with AWATOP[3:0] = 0000 AtomicSwap or 0001 AtomicCompare; the other
+  encodings of type 11 are reserved and illegal. The front end passes AWATOP unchanged to the
+  bank, whose atomic unit performs the operation.
+* legal shapes: Store, Load and Swap send 1, 2, 4 or 8 bytes in one beat (AWLEN = 0, AWSIZE the
+  size), the address aligned to the size, INCR. Compare sends 2, 4, 8 or 16 bytes (a compare and
+  a swap value of 1 to 8 bytes each), the address aligned to the operand (half the outbound
+  data): in one beat when it fits the bus (INCR, or WRAP), else in two full-width beats (a
+  16-byte Compare on a 64-bit port), INCR when the address is aligned to the whole 16 bytes,
+  WRAP from either half. A 32-byte Compare, a misaligned atomic, a reserved encoding, another
+  burst type (FIXED included), or more beats than the size needs (narrow multi-beat bursts, more
+  than two beats) is illegal: the burst takes its W beats, answers B SLVERR and, for the types
+  that return data, R beats with SLVERR, and nothing is sent to a bank.
+* R beats of Load, Swap and Compare, also for an illegal shape: AWLEN+1 for Load and Swap, half
+  of them rounded up for Compare (one beat for every legal shape), all with RID = AWID.
+* data placement: the outbound data sits at its addresses, the compare value at AWADDR and the
+  swap value in the other half of the 2 x operand aligned window (AWADDR XOR operand size):
+  the AXI rule that the compare value is sent at the addressed location, first on the bus. An
+  atomic beat carries its whole AWSIZE-aligned container (a one-beat Compare addressed to its
+  upper half sends the swap value below AWADDR), and WSTRB is not used for it (the protocol
+  requires the strobes of the data set).
+
+A legal atomic is one line request: ``op`` = ``AXL_OP_ATOMIC``, ``atop`` = AWATOP, ``size`` =
+log2 of the operand (half the outbound size for Compare), ``offset`` = AWADDR[5:0], ``wtrk``,
+and for Load, Swap and Compare ``rob_slot``; ``wline`` holds the outbound bytes at their line
+lanes and its mask exactly those bytes. The bank answers one completion (the B response) and,
+for Load, Swap and Compare, both halves of the line with the original data to ``rob_slot``; the
+front end returns the bus word that holds the operand (its bytes at the lanes of AWADDR) on R.
+In the scratchpad window an atomic carries ``scratch`` and ``sp_way`` and is performed by the
+bank; in the aperture outside the window it answers B DECERR (and R beats DECERR) and is not
+sent.
+
+Read slot of an atomic. The R of an atomic counts against the port's 32 reads outstanding: it
+takes a reorder buffer slot, which is also its read tracker. At the atomic's first W beat, when
+its answer is known (OKAY, SLVERR or DECERR), the write side queues an atomic read job (two
+entries; W stalls while it is full). The read side takes these jobs into its job queue ahead of
+AR. The item of an answered atomic takes an error slot, like a FIXED burst. The item of a
+performed atomic (one beat at the operand) takes a data slot without a request and pushes the
+slot number into a four-entry queue toward the write side; the atomic's line, at the line queue
+head, issues only with the slot at that queue's head. Slots therefore go to atomics in AW order.
+
+Ordering and deadlock. AXI forbids an ID of an atomic to be used by outstanding non-atomic
+transactions, so there is no order to keep between an atomic's R and plain reads; the reorder
+buffer still orders them within an ID, and orders R of atomics of one ID in AW order. B of an
+atomic is ordered with other writes of its ID by the write trackers; its R and its B are not
+ordered with each other. No cycle of waits exists: a performed atomic waits for a slot only
+while every slot is held by reads (whose requests have issued and whose data always comes) or
+by earlier atomics (which are ahead in the in-order write path and so issue first); the slot
+queue holds at most the atomics of the line queue and the open line, and the read side waits
+for room in it while the write side pops it. An AW accepted while all 32 slots are taken
+therefore waits at the line queue head, W stops when the line queue is full, and both resume
+as read data drains. Slot and tracker exist before the request leaves, so the read data and the
+completion of an atomic are always accepted.
+
+Exclusive accesses
+------------------
+
+``axl_port_excl`` is the port's exclusive monitor (architecture, Exclusive accesses). An access
+with AxLOCK set is exclusive only within the AXI4 rules (AMBA AXI Protocol Specification,
+exclusive accesses: total bytes (AxLEN+1) x 2^AxSIZE a power of two up to 128, the address
+aligned to the total, at most 16 beats) and only if it lies in one line (total up to 64 bytes);
+``axl_port_excl_rule`` checks this at the AR and AW queue inputs. An access with AxLOCK that
+breaks the rules, or a 128-byte one, is performed as a normal access and answered OKAY. FIXED
+bursts answer SLVERR and atomics are never exclusive.
+
+Reservation. A slot holds (ID, line, log2 of the total bytes). It covers the whole 64-byte line:
+the bank's slot table records the line, and any write to the line at the bank's S2 (from any
+port, including atomics) clears it there.
+
+* Exclusive read: at its line request the read takes the slot of its ID if one is valid (a new
+  exclusive read of an ID replaces that ID's reservation), else a free slot, else the least
+  recently allocated valid slot; the request carries ``excl`` = 1 and ``excl_slot`` and the bank
+  records the line at S2. Its R beats answer EXOKAY (an error answer stays an error). An
+  exclusive read in the aperture outside the window answers DECERR and reserves nothing.
+* Exclusive write: at its first W beat it looks for a valid slot of its ID, line and size. With
+  one, its line request carries ``excl`` = 1 and the slot, and the bank performs it with EXOKAY
+  if its table entry is still valid for the line, else drops it with OKAY (nothing written).
+  Without one the front end fails it: the W beats are taken, nothing is sent, B answers OKAY in
+  ID order. Either way the decision ends the ID's reservation (also when the write answers
+  DECERR in the aperture).
+* A slot whose exclusive write went to the bank is held until that write's completion returns
+  (matched by its write tracker), and is not given to another ID meanwhile, so that a younger
+  reservation of the same slot cannot overwrite the bank's entry before the write is decided
+  there. An exclusive read that finds every slot held waits (completions always come).
+* An exclusive read and an exclusive write of one ID decided in the same cycle: the read's new
+  reservation stands. A requester that starts the write before its read has completed may see
+  it fail.
 
 Issue and credits
 -----------------
@@ -184,22 +281,26 @@ case                                         answer
 ============================================ ===================================================
 FIXED burst                                  R: AxLEN+1 beats SLVERR; W consumed, B SLVERR
 aperture, outside the window (or no way)     R: DECERR beats; W consumed, B DECERR
-atomic (any AWATOP)                          B SLVERR; Load, Swap, Compare also R beats SLVERR
+illegal atomic (section Atomic transactions) B SLVERR; Load, Swap, Compare also R beats SLVERR
+atomic outside the window (aperture)         B DECERR; Load, Swap, Compare also R beats DECERR
 bank answers SLVERR or DECERR for a half     R beats of that half carry it
 a line of a write answers an error           B carries the first error of the burst
-exclusive (AxLOCK)                           performed as normal, OKAY
+exclusive outside the rules, or 128 bytes    performed as normal, OKAY
+exclusive write without its reservation      not performed, B OKAY
 ============================================ ===================================================
 
 Assertions
 ----------
 
 Handshake stability of R and B, AR/AW only after ``init_done_i``, AR/AW/W valid held until
-ready, no allocation of a used slot or tracker, read data only for an allocated data slot and
-each half once, completions only for a tracker with lines outstanding, one source per planned
-beat, cursor slot allocated and started, one-hot arbiter grants, read and write grants
-exclusive, a request only with a credit of its bank, bank index in range, no unknown value on
-any valid or on a payload while valid. The common cells carry their own FIFO and credit
-assertions.
+ready, no allocation of a used slot or tracker, a performed atomic in one line and its read item
+in one beat, an exclusive read in one line and only with a reservation slot, one-hot reservation
+lookups and replacement choice, room in the atomic queues before a push, read data only for an
+allocated data slot and each half once, completions only for a tracker with lines outstanding,
+one source per planned beat, cursor slot allocated and started, one-hot arbiter grants, read and
+write grants exclusive, a request only with a credit of its bank, bank index in range, no
+unknown value on any valid or on a payload while valid. The common cells carry their own FIFO
+and credit assertions.
 
 Verification
 ------------
@@ -208,13 +309,22 @@ Verification
 point, 64-bit data, one bank, two partitions) drives the port with directed and random bursts
 and answers line requests with a behavioural bank: per-bank queues bounded by the credits,
 random service, and read halves and completions after random delays in random order across
-requests (both halves of a line in either order). Expected data and responses come from the
-test's own byte memory, updated from the AXI write rules; written pages are read back through
-the port. The bank model checks every request's bank (its own hash, or the window mapping), way,
-partition fold, hint, allocate and QoS, and that no request reaches a DECERR address. Directed
-parts: AR and AW held before ``init_done``, 9-cycle read latency, 256-beat read and write at one
-beat per cycle, whole aperture DECERR with no scratchpad way. Random part: INCR, WRAP and FIXED,
-sizes 1 byte to the bus width, unaligned starts, 1 to 256 beats, exclusives, the four atomic
-kinds, window and DECERR areas, RREADY and BREADY backpressure, gaps on AR, AW and W.
-
-Not yet built: exclusive monitor (eight reservations), atomics performed in the bank.
+requests (both halves of a line in either order). The bank model performs atomics with the
+test's own ALU (written from the AXI operation definitions) and keeps an exclusive slot table
+as the architecture describes the bank's. Expected data and responses come from the test's own
+byte memory, updated from the AXI write rules, its own atomic legality rules and ALU, and its
+own exclusive rules; written pages are read back through the port. The bank model checks every
+request's bank (its own hash, or the window mapping), way, partition fold, hint, allocate, QoS
+and exclusive flag, every atomic request's line, offset, size, AWATOP, mask and data against the
+test's expected layout (in AW order), and that no request reaches a DECERR address or the line
+of an exclusive write that must fail. Directed parts: AR and AW held before ``init_done``,
+9-cycle read latency, 256-beat read and write at one beat per cycle, atomics in the window,
+exclusive sequences (pass, fail at the bank after another ID's write, fail without a
+reservation, eight reservations and least recently allocated replacement, replacement by the
+same ID and end by a failed write, size mismatch, misaligned and 128-byte exclusives performed
+as normal, a whole-line WRAP exclusive), whole aperture DECERR with no scratchpad way. Random
+part: INCR, WRAP and FIXED, sizes 1 byte to the bus width, unaligned starts, 1 to 256 beats,
+exclusives (within and outside the rules), atomics of every type with legal and illegal sizes,
+alignments, beat counts and bursts, Compare values equal and unequal to memory, window and
+DECERR areas, RREADY and BREADY backpressure, gaps on AR, AW and W. The test requires minimum
+counts of performed, illegal and DECERR atomics, checked atomic R values and EXOKAY answers.
