@@ -171,14 +171,16 @@ Specification, atomic transactions). ``axl_port_atop`` decodes it at the AW queu
 * legal shapes: Store, Load and Swap send 1, 2, 4 or 8 bytes in one beat (AWLEN = 0, AWSIZE the
   size), the address aligned to the size, INCR. Compare sends 2, 4, 8 or 16 bytes (a compare and
   a swap value of 1 to 8 bytes each), the address aligned to the operand (half the outbound
-  data): in one beat when it fits the bus (INCR, or WRAP), else in two full-width beats (a
-  16-byte Compare on a 64-bit port), INCR when the address is aligned to the whole 16 bytes,
-  WRAP from either half. A 32-byte Compare, a misaligned atomic, a reserved encoding, another
-  burst type (FIXED included), or more beats than the size needs (narrow multi-beat bursts, more
-  than two beats) is illegal: the burst takes its W beats, answers B SLVERR and, for the types
-  that return data, R beats with SLVERR, and nothing is sent to a bank.
+  data): in one INCR beat when it fits the bus, else in two full-width beats (a 16-byte Compare
+  on a 64-bit port), INCR when the address is aligned to the whole 16 bytes, WRAP when it is
+  the upper half. AWLOCK must be low (an atomic is never exclusive). A 32-byte Compare, a
+  misaligned atomic, a reserved encoding, another burst type (FIXED included), AWLOCK set, or
+  more beats than the size needs (narrow multi-beat bursts, more than two beats) is illegal:
+  the burst takes its W beats, answers B SLVERR and, for Load, Swap and Compare, R beats with
+  SLVERR, and nothing is sent to a bank.
 * R beats of Load, Swap and Compare, also for an illegal shape: AWLEN+1 for Load and Swap, half
-  of them rounded up for Compare (one beat for every legal shape), all with RID = AWID.
+  of them (at least one) for Compare, one beat for every legal shape, all with RID = AWID. A
+  reserved encoding returns no R beats.
 * data placement: the outbound data sits at its addresses, the compare value at AWADDR and the
   swap value in the other half of the 2 x operand aligned window (AWADDR XOR operand size):
   the AXI rule that the compare value is sent at the addressed location, first on the bus. An
@@ -229,7 +231,7 @@ aligned to the total, at most 16 beats) and only if it lies in one line (total u
 breaks the rules, or a 128-byte one, is performed as a normal access and answered OKAY. FIXED
 bursts answer SLVERR and atomics are never exclusive.
 
-Reservation. A slot holds (ID, line, log2 of the total bytes). It covers the whole 64-byte line:
+Reservation. A slot holds (ID, line). It covers the whole 64-byte line:
 the bank's slot table records the line, and any write to the line at the bank's S2 (from any
 port, including atomics) clears it there.
 
@@ -238,7 +240,8 @@ port, including atomics) clears it there.
   recently allocated valid slot; the request carries ``excl`` = 1 and ``excl_slot`` and the bank
   records the line at S2. Its R beats answer EXOKAY (an error answer stays an error). An
   exclusive read in the aperture outside the window answers DECERR and reserves nothing.
-* Exclusive write: at its first W beat it looks for a valid slot of its ID, line and size. With
+* Exclusive write: at its first W beat it looks for a valid slot of its ID and line (its size
+  is not compared: AXI requires it to equal its read's, and the answer is line-granular). With
   one, its line request carries ``excl`` = 1 and the slot, and the bank performs it with EXOKAY
   if its table entry is still valid for the line, else drops it with OKAY (nothing written).
   Without one the front end fails it: the W beats are taken, nothing is sent, B answers OKAY in
@@ -310,10 +313,10 @@ point, 64-bit data, one bank, two partitions) drives the port with directed and 
 and answers line requests with a behavioural bank: per-bank queues bounded by the credits,
 random service, and read halves and completions after random delays in random order across
 requests (both halves of a line in either order). The bank model performs atomics with the
-test's own ALU (written from the AXI operation definitions) and keeps an exclusive slot table
-as the architecture describes the bank's. Expected data and responses come from the test's own
-byte memory, updated from the AXI write rules, its own atomic legality rules and ALU, and its
-own exclusive rules; written pages are read back through the port. The bank model checks every
+test's own ALU (written from the AXI operation definitions) and keeps an exclusive slot table as
+the architecture describes the bank's. Expected data and responses come from the test's own byte
+memory, updated from the AXI write rules, its own atomic legality rules and ALU, and its own
+exclusive rules; written pages are read back through the port. The bank model checks every
 request's bank (its own hash, or the window mapping), way, partition fold, hint, allocate, QoS
 and exclusive flag, every atomic request's line, offset, size, AWATOP, mask and data against the
 test's expected layout (in AW order), and that no request reaches a DECERR address or the line
@@ -321,10 +324,11 @@ of an exclusive write that must fail. Directed parts: AR and AW held before ``in
 9-cycle read latency, 256-beat read and write at one beat per cycle, atomics in the window,
 exclusive sequences (pass, fail at the bank after another ID's write, fail without a
 reservation, eight reservations and least recently allocated replacement, replacement by the
-same ID and end by a failed write, size mismatch, misaligned and 128-byte exclusives performed
-as normal, a whole-line WRAP exclusive), whole aperture DECERR with no scratchpad way. Random
-part: INCR, WRAP and FIXED, sizes 1 byte to the bus width, unaligned starts, 1 to 256 beats,
-exclusives (within and outside the rules), atomics of every type with legal and illegal sizes,
-alignments, beat counts and bursts, Compare values equal and unequal to memory, window and
-DECERR areas, RREADY and BREADY backpressure, gaps on AR, AW and W. The test requires minimum
-counts of performed, illegal and DECERR atomics, checked atomic R values and EXOKAY answers.
+same ID and end by a failed write, another size than the read's, misaligned and 128-byte
+exclusives performed as normal, a whole-line WRAP exclusive), whole aperture DECERR with no
+scratchpad way. Random part: INCR, WRAP and FIXED, sizes 1 byte to the bus width, unaligned
+starts, 1 to 256 beats, exclusives (within and outside the rules), atomics of every type with
+legal and illegal sizes, alignments, beat counts and bursts, Compare values equal and unequal to
+memory, window and DECERR areas, RREADY and BREADY backpressure, gaps on AR, AW and W. The test
+requires minimum counts of performed, illegal and DECERR atomics, checked atomic R values and
+EXOKAY answers.

@@ -5,11 +5,11 @@
 //            its shape is legal (AMBA AXI Protocol Specification, atomic transactions: outbound
 //            data of 1, 2, 4 or 8 bytes for Store, Load and Swap, 2, 4, 8 or 16 bytes here for
 //            Compare; address aligned to the total size, for Compare to half of it; no more
-//            beats than the size needs, so more than one beat only at the full bus width; INCR
-//            bursts, and for Compare INCR from an address aligned to the total size or WRAP
-//            from its upper half), the operand size (log2 bytes; half the outbound data for
-//            Compare) and the number of R beats minus one (AWLEN+1 beats for Load and Swap,
-//            half of them rounded up for Compare, also for an illegal shape).
+//            beats than the size needs, so more than one beat only at the full bus width; INCR,
+//            except a Compare of more than one beat addressed to its upper half: WRAP; AWLOCK
+//            low), the operand size (log2 bytes; half the outbound data for Compare) and the
+//            number of R beats minus one (AWLEN+1 for Load and Swap, half of them for Compare,
+//            at least one, also for an illegal shape; reserved encodings return no R).
 // Latency  : combinational.
 // Handshake: none.
 // -----------------------------------------------------------------------------------------------
@@ -24,7 +24,7 @@ module axl_port_atop
   input  axl_ax_t                  ax_i,
   // decode
   output logic                     atomic_o,   // AWATOP names an atomic operation
-  output logic                     returns_o,  // Load, Swap or Compare: R beats with the AWID
+  output logic                     returns_o,  // Load, Swap, Compare: R beats with the AWID
   output logic                     legal_o,    // performed; else SLVERR without access
   output logic [AXL_SIZE_W-1:0]    opsize_o,   // operand size, log2 bytes (legal shapes)
   output logic [AXL_LEN_W-1:0]     rlen_o      // R beats minus one
@@ -63,7 +63,7 @@ module axl_port_atop
   assign enc_ok  = (kind == AXL_ATOP_STORE) || (kind == AXL_ATOP_LOAD) || is_swap || is_cmp;
 
   assign atomic_o  = (kind != AXL_ATOP_NONE);
-  assign returns_o = atomic_o && (kind != AXL_ATOP_STORE);
+  assign returns_o = (kind == AXL_ATOP_LOAD) || is_swap || is_cmp;
 
   assign one_beat   = (ax_i.len == '0);
   assign two_beats  = (ax_i.len == AXL_LEN_W'(1)) && (ax_i.size == AXL_SIZE_W'(BusSize));
@@ -86,25 +86,20 @@ module axl_port_atop
   assign op_aligned    = ((low_addr & op_mask) == '0);
   assign total_aligned = ((low_addr & total_mask) == '0);
 
-  always_comb begin : burst_rule
-    if (is_cmp && two_beats) begin
-      // INCR from the lower half, WRAP from either half (the compare value is sent first)
-      burst_ok = ((ax_i.burst == AXL_BURST_INCR) && total_aligned) ||
-                 (ax_i.burst == AXL_BURST_WRAP);
-    end else if (is_cmp) begin
-      burst_ok = (ax_i.burst == AXL_BURST_INCR) || (ax_i.burst == AXL_BURST_WRAP);
-    end else begin
-      burst_ok = (ax_i.burst == AXL_BURST_INCR);
-    end
-  end
+  // A two-beat Compare from its upper half wraps (the compare value is sent first); every
+  // other legal atomic is INCR.
+  assign burst_ok = (two_beats && !total_aligned) ? (ax_i.burst == AXL_BURST_WRAP) :
+                                                    (ax_i.burst == AXL_BURST_INCR);
 
-  assign legal_o  = atomic_o && enc_ok && shape_ok && op_aligned && burst_ok;
+  // An atomic is never an exclusive access.
+  assign legal_o  = atomic_o && enc_ok && shape_ok && op_aligned && burst_ok && !ax_i.lock;
   assign opsize_o = op_log2;
-  assign rlen_o   = is_cmp ? (ax_i.len >> 1) : ax_i.len;
+  // Compare returns half its beats: AWLEN 1 gives one beat, AWLEN 2 one, AWLEN 3 two.
+  assign rlen_o   = !is_cmp ? ax_i.len : (ax_i.len == '0) ? '0 : ((ax_i.len - 1'b1) >> 1);
 
   // The check reads only the low address bits and the atomic fields of the payload.
   logic unused_ax;
-  assign unused_ax = ^{ax_i.id, ax_i.addr[AXL_PA_W-1:AlignW], ax_i.lock, ax_i.cache, ax_i.prot,
-                       ax_i.qos, ax_i.user};
+  assign unused_ax = ^{ax_i.id, ax_i.addr[AXL_PA_W-1:AlignW], ax_i.cache, ax_i.prot, ax_i.qos,
+                       ax_i.user};
 
 endmodule

@@ -1,14 +1,13 @@
 // -----------------------------------------------------------------------------------------------
 // axl_port_excl -- exclusive access monitor of the port front end.
-// Function : eight reservation slots (AXI ID, line, log2 of the total bytes). An exclusive
-//            read takes the slot of its ID if it has one (a new exclusive read replaces the
-//            ID's reservation), else a free slot, else the least recently allocated one; the
-//            slot number travels with its line request so the bank records the line in its slot
-//            table. An exclusive write finds the slot of its ID, line and size (wr_hit_o); its
-//            decision ends the ID's reservation, whether it hit or not. A slot whose exclusive
-//            write went to the bank is held (not given to another ID) until that write's
-//            completion returns, so a younger reservation cannot overwrite the bank's entry
-//            before the write is decided there.
+// Function : eight reservation slots (AXI ID, line). An exclusive read takes the slot of its
+//            ID if it has one (a new exclusive read replaces the ID's reservation), else a free
+//            slot, else the least recently allocated one; the slot number travels with its line
+//            request so the bank records the line in its slot table. An exclusive write finds
+//            the slot of its ID and line (wr_hit_o); its decision ends the ID's reservation,
+//            whether it hit or not. A slot whose exclusive write went to the bank is held (not
+//            given to another ID) until that write's completion returns, so a younger
+//            reservation cannot overwrite the bank's entry before the write is decided there.
 // Latency  : slot choice and lookup are combinational on registered state; updates take effect
 //            at the next edge. When an exclusive read of an ID and that ID's exclusive write
 //            are decided in one cycle, the read's new reservation stands.
@@ -33,12 +32,10 @@ module axl_port_excl
   input  logic                      rd_alloc_i,   // the exclusive read issues with rd_slot_o
   input  logic [AXL_ID_W-1:0]       rd_id_i,
   input  logic [AXL_LA_W-1:0]       rd_la_i,
-  input  logic [AXL_SIZE_W-1:0]     rd_size_i,    // log2 of the total bytes
   // exclusive write: lookup and end of the reservation
   input  logic [AXL_ID_W-1:0]       wr_id_i,
   input  logic [AXL_LA_W-1:0]       wr_la_i,
-  input  logic [AXL_SIZE_W-1:0]     wr_size_i,
-  output logic                      wr_hit_o,     // a reservation of this ID, line and size
+  output logic                      wr_hit_o,     // a reservation of this ID and line
   output logic [AXL_EXCL_IDX_W-1:0] wr_slot_o,
   input  logic                      wr_end_i,     // the write is decided: end the ID's slot
   input  logic                      wr_send_i,    // it hit and its line goes to the bank
@@ -59,7 +56,6 @@ module axl_port_excl
   logic [Slots-1:0]                 held_q;    // its exclusive write waits for completion
   logic [Slots-1:0][AXL_ID_W-1:0]   id_q;
   logic [Slots-1:0][AXL_LA_W-1:0]   la_q;
-  logic [Slots-1:0][AXL_SIZE_W-1:0] size_q;
   logic [Slots-1:0][AXL_WTRK_IDX_W-1:0] trk_q;
   logic [Slots-1:0][Slots-1:0]      older_q;   // [i][j]: slot i was allocated before slot j
 
@@ -106,13 +102,13 @@ module axl_port_excl
   // ---------------------------------------------------------------------------------------------
   // Lookup of an exclusive write
   // ---------------------------------------------------------------------------------------------
-  logic [Slots-1:0] wr_match;   // reservation of the write's ID, line and size
+  logic [Slots-1:0] wr_match;   // reservation of the write's ID and line
   logic [Slots-1:0] wr_own;     // reservation of the write's ID
 
   always_comb begin : write_lookup
     for (int i = 0; i < Slots; i++) begin
       wr_own[i]   = valid_q[i] && (id_q[i] == wr_id_i);
-      wr_match[i] = wr_own[i] && (la_q[i] == wr_la_i) && (size_q[i] == wr_size_i);
+      wr_match[i] = wr_own[i] && (la_q[i] == wr_la_i);
     end
   end
 
@@ -191,7 +187,6 @@ module axl_port_excl
       if (alloc_vec[i]) begin
         id_q[i]   <= rd_id_i;
         la_q[i]   <= rd_la_i;
-        size_q[i] <= rd_size_i;
       end
       if (send_vec[i]) begin
         trk_q[i] <= wr_trk_i;

@@ -18,8 +18,7 @@ module axl_port_excl_rule
   // address channel payload
   input  axl_ax_t               ax_i,
   // decode
-  output logic                  excl_o,   // exclusive within the rules and one line
-  output logic [AXL_SIZE_W-1:0] size_o    // log2 of the total bytes (valid with excl_o)
+  output logic                  excl_o    // exclusive within the rules and one line
 );
 
   localparam int unsigned MaxBeats = 16;  // exclusive burst length limit
@@ -53,7 +52,6 @@ module axl_port_excl_rule
   assign burst_ok   = (ax_i.burst == AXL_BURST_INCR) || (ax_i.burst == AXL_BURST_WRAP);
   assign excl_o     = ax_i.lock && len_pow2 && burst_ok && aligned &&
                       (total_log2 <= TotalW'(AXL_OFFSET_W));
-  assign size_o     = AXL_SIZE_W'(total_log2);
 
   // The check reads only the shape fields of the payload.
   logic unused_ax;

@@ -58,7 +58,6 @@ module axl_port_rd
   output logic                        item_last_o,    // last item of the burst (RLAST)
   output logic                        item_atom_o,    // an atomic's R: slot, no request
   output logic                        item_excl_o,    // exclusive read (needs a reservation)
-  output logic [AXL_SIZE_W-1:0]       item_excl_size_o, // log2 of its total bytes
   input  logic [AXL_ROB_IDX_W-1:0]    item_slot_i,    // reorder buffer slot it will take
   input  logic [AXL_EXCL_IDX_W-1:0]   item_excl_slot_i, // reservation slot it will take
   input  logic                        item_take_i
@@ -74,7 +73,6 @@ module axl_port_rd
     axl_resp_e             err;        // OKAY: perform (unless outside the window); else answer
     logic                  atom;       // an atomic's R: err is final, no request
     logic                  excl;       // exclusive within the AXI rules and one line
-    logic [AXL_SIZE_W-1:0] excl_size;  // log2 of its total bytes
   } rd_job_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -91,18 +89,15 @@ module axl_port_rd
   logic [$clog2(JobDepth+1)-1:0] job_count;
 
   logic                  ar_excl;
-  logic [AXL_SIZE_W-1:0] ar_excl_size;
 
   axl_port_excl_rule u_excl_rule (
     .ax_i  (s_ar_i),
-    .excl_o(ar_excl),
-    .size_o(ar_excl_size)
+    .excl_o(ar_excl)
   );
 
   // An answered-only job is walked as full-width INCR beats from offset zero.
   always_comb begin : ar_job
-    job_ar = '{ax: s_ar_i, err: AXL_RESP_OKAY, atom: 1'b0, excl: ar_excl,
-               excl_size: ar_excl_size};
+    job_ar = '{ax: s_ar_i, err: AXL_RESP_OKAY, atom: 1'b0, excl: ar_excl};
     job_ar.ax.atop = '0;
     if (s_ar_i.burst == AXL_BURST_FIXED || s_ar_i.burst == AXL_BURST_RSVD) begin
       job_ar.err      = AXL_RESP_SLVERR;
@@ -240,7 +235,6 @@ module axl_port_rd
                          decerr ? AXL_RESP_DECERR : AXL_RESP_OKAY;
   assign item_atom_o   = head.atom;
   assign item_excl_o   = head.excl && !decerr;
-  assign item_excl_size_o = head.excl_size;
   assign item_bank_o   = scratch ? sp_bank : hash_bank;
   assign item_id_o     = head.ax.id;
   assign item_off_o    = cur_addr[AXL_OFFSET_W-1:0];

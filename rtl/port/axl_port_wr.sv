@@ -58,7 +58,6 @@ module axl_port_wr
   // exclusive monitor: lookup at the first beat of an exclusive write
   output logic [AXL_ID_W-1:0]               excl_id_o,
   output logic [AXL_LA_W-1:0]               excl_la_o,
-  output logic [AXL_SIZE_W-1:0]             excl_size_o,
   input  logic                              excl_hit_i,
   input  logic [AXL_EXCL_IDX_W-1:0]         excl_slot_i,
   output logic                              excl_end_o,
@@ -105,7 +104,6 @@ module axl_port_wr
     logic [AXL_SIZE_W-1:0]   opsize;     // atomic operand size, log2 bytes
     logic [AXL_LEN_W-1:0]    rlen;       // atomic R beats minus one
     logic                    excl;       // exclusive within the AXI rules and one line
-    logic [AXL_SIZE_W-1:0]   excl_size;  // log2 of its total bytes
   } wr_job_t;
 
   typedef struct packed {
@@ -144,7 +142,6 @@ module axl_port_wr
   logic [AXL_SIZE_W-1:0] aw_opsize;
   logic [AXL_LEN_W-1:0]  aw_rlen;
   logic                  aw_excl;
-  logic [AXL_SIZE_W-1:0] aw_excl_size;
   logic [$clog2(JobDepth+1)-1:0] job_count;
 
   axl_port_atop #(
@@ -160,8 +157,7 @@ module axl_port_wr
 
   axl_port_excl_rule u_excl_rule (
     .ax_i   (s_aw_i),
-    .excl_o (aw_excl),
-    .size_o (aw_excl_size)
+    .excl_o (aw_excl)
   );
 
   always_comb begin : aw_job
@@ -172,8 +168,7 @@ module axl_port_wr
       returns: aw_returns,
       opsize: aw_opsize,
       rlen: aw_rlen,
-      excl: aw_excl,
-      excl_size: aw_excl_size
+      excl: aw_excl
     };
     // An atomic is never an exclusive access.
     if (aw_atomic) begin
@@ -522,7 +517,6 @@ module axl_port_wr
   // ---------------------------------------------------------------------------------------------
   assign excl_id_o   = head.ax.id;
   assign excl_la_o   = split_addr[AXL_PA_W-1:AXL_OFFSET_W];
-  assign excl_size_o = head.excl_size;
   assign excl_end_o  = w_fire && !act_q && head.excl;
   assign excl_send_o = excl_end_o && excl_hit_i && !decerr;
 

@@ -293,9 +293,10 @@ module tb_axl_port_fe;
 
   // Atomic shape: Store, Load, Swap 1 to 8 bytes in one beat aligned to the size, INCR; Compare
   // 2 to 16 bytes, aligned to half, more than one beat only at the full bus width, INCR from the
-  // lower half or WRAP. op_log2: log2 of the operand bytes.
-  function automatic bit atom_legal(bit [5:0] atop, longint a, int len, int size, int burst,
-                                    output int op_log2);
+  // lower half, WRAP from the upper half of more than one beat; AWLOCK low. op_log2: log2 of the
+  // operand bytes.
+  function automatic bit atom_legal(bit [5:0] atop, bit lock, longint a, int len, int size,
+                                    int burst, output int op_log2);
     bit     is_cmp;
     int     beats;
     longint total;
@@ -303,14 +304,15 @@ module tb_axl_port_fe;
     beats   = len + 1;
     total   = longint'(beats) << size;
     op_log2 = 0;
+    if (lock) return 0;
     if (!(atop[5:4] == 2'b01 || atop[5:4] == 2'b10 || atop == 6'b110000 || is_cmp)) return 0;
     if (beats > 1 && size != BusSize) return 0;
     if (is_cmp) begin
       if (total < 2 || total > 16) return 0;
       op_log2 = $clog2(total) - 1;
       if (a % (total / 2) != 0) return 0;
-      if (beats == 1) return (burst == 1) || (burst == 2);
-      return (burst == 2) || (burst == 1 && (a % total) == 0);
+      if (beats == 1 || (a % total) == 0) return burst == 1;
+      return burst == 2;
     end
     if (beats != 1 || total > 8) return 0;
     op_log2 = size;
@@ -318,10 +320,14 @@ module tb_axl_port_fe;
     return burst == 1;
   endfunction
 
-  // R beats of an atomic that returns data: as many as W for Load and Swap, half (rounded up)
-  // for Compare.
+  // Atomics that return the original value on R: Load, Swap, Compare (not the reserved
+  // encodings). R beats: as many as W for Load and Swap, half of them (at least one) for Compare.
+  function automatic bit atom_returns(bit [5:0] atop);
+    return (atop[5:4] == 2'b10) || (atop == 6'b110000) || (atop == 6'b110001);
+  endfunction
+
   function automatic int atom_rbeats(bit [5:0] atop, int len);
-    return (atop == 6'b110001) ? (len >> 1) + 1 : len + 1;
+    return (atop == 6'b110001) ? ((len == 0) ? 1 : (len + 1) / 2) : len + 1;
   endfunction
 
   // The atomic operation on an operand of nbytes: orig is the memory value, opnd the outbound
@@ -509,7 +515,7 @@ module tb_axl_port_fe;
   // An atomic. The outbound data fills the size-aligned container of each beat; cmp_hit makes a
   // Compare's compare value equal to the current memory value.
   function automatic void push_atomic(longint addr, int len, int size, int burst, bit [5:0] id,
-                                      bit [5:0] atop, bit cmp_hit);
+                                      bit [5:0] atop, bit cmp_hit, bit lock = 0);
     txn_t         x;
     int           t;
     int           op_log2;
@@ -533,7 +539,8 @@ module tb_axl_port_fe;
     x.burst  = burst;
     x.atop   = atop;
     x.atomic = 1;
-    legal    = atom_legal(atop, addr, len, size, burst, op_log2);
+    x.lock   = lock;
+    legal    = atom_legal(atop, lock, addr, len, size, burst, op_log2);
     nb       = 1 << op_log2;
     t        = add_txn(x);
     for (int n = 0; n <= len; n++) begin
@@ -589,7 +596,7 @@ module tb_axl_port_fe;
     end
     txns[t].exp_b  = resp;
     txns[t].atom_r = resp;
-    if (atop[5]) txns[t].rbeats = atom_rbeats(atop, len);
+    if (atom_returns(atop)) txns[t].rbeats = atom_rbeats(atop, len);
     aw_q.push_back(t);
   endfunction
 
@@ -646,7 +653,7 @@ module tb_axl_port_fe;
         t = aw_q.pop_front();
         txns[t].t_hs = cyc;
         exp_b[txns[t].id].push_back(t);
-        if (txns[t].atop[5]) exp_r[txns[t].id].push_back(t);
+        if (txns[t].atomic && atom_returns(txns[t].atop)) exp_r[txns[t].id].push_back(t);
         hs_aw_cnt++;
         busy = 0;
         awvalid <= 1'b0;
@@ -1229,7 +1236,8 @@ module tb_axl_port_fe;
       burst = 2;
     end
     if ($urandom_range(39) == 0) burst = 0;
-    push_atomic(addr, len, size, burst, 6'(60 + $urandom_range(3)), atop, $urandom_range(1));
+    push_atomic(addr, len, size, burst, 6'(60 + $urandom_range(3)), atop, $urandom_range(1),
+                ($urandom_range(39) == 0));
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -1261,7 +1269,8 @@ module tb_axl_port_fe;
   // Exclusive accesses, each step decided before the next starts, so that every answer follows
   // from the rules: pass, fail at the bank after another write, fail in the front end without
   // a reservation, least recently used replacement, replacement by the same ID, end by a failed
-  // write, size mismatch, accesses outside the rules, a whole line, then a read-back.
+  // write, another size than the read's, accesses outside the rules, a whole line, then a
+  // read-back.
   task automatic excl_directed();
     longint rq0;
     int     ok_writes;
@@ -1307,10 +1316,10 @@ module tb_axl_port_fe;
     wait_idle(2000);
     push_wr(xline(21), 0, 3, 1, 6'd40, 1, 6'd0, 0, 2);
     wait_idle(2000);
-    // another size than the reservation's
+    // another size than the reservation's: the reservation covers the line
     push_rd(xline(22), 0, 3, 1, 6'd41, 1);
     wait_idle(2000);
-    push_wr(xline(22), 0, 2, 1, 6'd41, 1, 6'd0, 0, 2);
+    push_wr(xline(22), 0, 2, 1, 6'd41, 1, 6'd0, 0, 1);
     wait_idle(2000);
     // outside the rules (misaligned; 128 bytes): normal accesses, OKAY
     push_rd(xline(23) + 1, 0, 3, 1, 6'd42, 1);
@@ -1459,8 +1468,8 @@ module tb_axl_port_fe;
       fail("too few atomics of some outcome");
     end
     if (exp_atom_q.size() != 0) fail($sformatf("%0d atomic requests missing", exp_atom_q.size()));
-    if (n_b_exokay != 10)
-      fail($sformatf("%0d exclusive writes with EXOKAY, expected 10", n_b_exokay));
+    if (n_b_exokay != 11)
+      fail($sformatf("%0d exclusive writes with EXOKAY, expected 11", n_b_exokay));
     if (n_r_exokay < 20) fail("too few exclusive read beats with EXOKAY");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
