@@ -1334,6 +1334,20 @@ module tb_axl_port_fe;
     wait_idle(2000);
     push_wr(xline(26) & ~longint'(63), 64 / DWB - 1, BusSize, 2, 6'd44, 1, 6'd0, 0, 1);
     wait_idle(2000);
+    // A slot whose exclusive write is on its way to the bank is not given to another ID: with
+    // eight reservations, the write of ID 30 ends its own, and a new ID's read that follows
+    // must replace another one (else its line could reach the bank's slot table first and
+    // make the write fail). Repeated, so that the read overtakes the write at the bank model.
+    for (int r = 0; r < 16; r++) begin
+      int tw;
+      for (int k = 0; k < 8; k++) push_rd(xline(40 + 9 * r + k), 0, 3, 1, 6'(30 + k), 1);
+      wait_idle(4000);
+      push_wr(xline(40 + 9 * r), 0, 3, 1, 6'd30, 1, 6'd0, 0, 1);
+      tw = txns.size() - 1;
+      while (txns[tw].t_last == 0) @(posedge clk);
+      push_rd(xline(40 + 9 * r + 8), 0, 3, 1, 6'(45 + r), 1);
+      wait_idle(4000);
+    end
     for (int k = 0; k < 28; k++) push_rd(XBase + 256 * k, 256 / DWB - 1, BusSize, 1, 6'd50, 0);
     wait_idle(20000);
   endtask
@@ -1468,8 +1482,8 @@ module tb_axl_port_fe;
       fail("too few atomics of some outcome");
     end
     if (exp_atom_q.size() != 0) fail($sformatf("%0d atomic requests missing", exp_atom_q.size()));
-    if (n_b_exokay != 11)
-      fail($sformatf("%0d exclusive writes with EXOKAY, expected 11", n_b_exokay));
+    if (n_b_exokay != 27)
+      fail($sformatf("%0d exclusive writes with EXOKAY, expected 27", n_b_exokay));
     if (n_r_exokay < 20) fail("too few exclusive read beats with EXOKAY");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
