@@ -5,8 +5,9 @@
 //            result to the read data queue (a whole line or one forwarded half), the ack queue,
 //            the write merge buffer (partial writes, in-place corrections of read hits) or the
 //            eviction buffer (dirty victims with the line address rebuilt from tag, set and
-//            bank; non-allocating write-backs). Holds the write merge buffer and the response
-//            queues with their reservation counts.
+//            bank; non-allocating write-backs). Holds the write merge buffer, the atomic unit
+//            (line lock and the ALU stage after S4, whose result goes into the merge buffer)
+//            and the response queues with their reservation counts.
 // Latency  : the S4 operation writes the queues and buffers at the end of S4; queue heads are
 //            presented from queue storage; a merge into an eviction entry is re-checked in S4.
 // Handshake: rdata and wack valid/ready from queue storage; S0 takes a response slot with
@@ -57,6 +58,17 @@ module axl_bank_s4
   input  logic [AXL_WB_IDX_W-1:0]                    s4_wb_idx_i,
   input  axl_wline_t                                 s4_wline_i,
   input  logic [AXL_HALF_W-1:0]                      s4_fwd_data_i,  // FWD half from S3
+  input  axl_req_t                                   s4_req_i,       // atomic operand fields
+  // atomic unit: locks of the S2 operation, performed atomic in S3
+  input  logic [AXL_LA_W-1:0]                        s2_la_i,
+  input  logic                                       s2_wr_i,        // S2 holds a write
+  output logic                                       at_set_lock_o,
+  output logic                                       at_line_lock_o,
+  input  logic                                       s3_at_i,
+  input  logic [AXL_LA_W-1:0]                        s3_la_i,
+  output logic [1:0]                                 at_pend_o,      // atomics in S4 and S5
+  output logic                                       unlock_valid_o, // a line lock ends
+  output logic [AXL_LA_W-1:0]                        unlock_la_o,
   // data array codewords read in S3
   input  logic [AXL_WORDS-1:0][AXL_CW_W-1:0]         da_rcode_i,
   // younger operations: merge buffer entries they may need, whole-word writes in S3
@@ -129,6 +141,11 @@ module axl_bank_s4
   logic [AXL_WORDS-1:0][AXL_WORD_W-1:0] wmb_ins_data;
   logic [AXL_WORDS-1:0]                 wmb_ins_wmask;
   logic [KeyW-1:0]                      s4_key;
+  logic                                 s4_at;
+  logic                                 at_ins;
+  logic [KeyW-1:0]                      at_ins_key;
+  logic [AXL_WORDS-1:0][AXL_WORD_W-1:0] at_ins_data;
+  logic [AXL_WORDS-1:0]                 at_ins_wmask;
 
   assign s4_key = {s4_set_i, s4_way_i};
 
@@ -160,12 +177,14 @@ module axl_bank_s4
   // Write merge buffer
   // ---------------------------------------------------------------------------------------------
   // An in-place correction of a read hit goes through the merge buffer when it has room that
-  // no younger write in S2 or S3 may still need. Words that a younger whole-word write in S3
+  // no younger write or atomic in S2 or S3 may still need, beside an atomic result written in
+  // the same cycle. Words that a younger whole-word write in S3
   // puts into the array at this location in this cycle are left out: their corrected old
   // values would otherwise drain over the new data later.
   assign s4_ce_words = s4_ce & ~((s3_clr_i && (s3_clr_key_i == s4_key)) ? s3_clr_wmask_i : '0);
   assign s4_ce_fix   = s4_valid_i && s4_read_hit_i && (|s4_ce_words) && !(|s4_ue)
-                    && ((int'(wmb_free_o) - int'(s3_wmb_ins_i) - int'(s2_write_i)) >= 1);
+                    && ((int'(wmb_free_o) - int'(s3_wmb_ins_i) - int'(s2_write_i)
+                         - int'(at_ins)) >= 1);
 
   always_comb begin : wmb_insert
     wmb_ins       = s4_valid_i && (s4_wmb_ins_i || s4_ce_fix);
@@ -187,6 +206,10 @@ module axl_bank_s4
     .ins_key_i    (s4_key),
     .ins_data_i   (wmb_ins_data),
     .ins_wmask_i  (wmb_ins_wmask),
+    .at_ins_i     (at_ins),
+    .at_ins_key_i (at_ins_key),
+    .at_ins_data_i(at_ins_data),
+    .at_ins_wmask_i(at_ins_wmask),
     .inv_i        (s4_valid_i && s4_wmb_inv_i),
     .inv_key_i    (s4_key),
     .clr_i        (s3_clr_i),
@@ -202,6 +225,38 @@ module axl_bank_s4
   );
 
   // ---------------------------------------------------------------------------------------------
+  // Atomic unit: the original line of an atomic is its read response (below); the result word
+  // is written into the merge buffer one stage later.
+  // ---------------------------------------------------------------------------------------------
+  axl_atomic_unit #(
+    .KeyW  (KeyW),
+    .SetLsb(axl_bank_bits(Cfg)),
+    .SetW  (SetW)
+  ) u_atomic (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .s2_la_i       (s2_la_i),
+    .s2_write_i    (s2_wr_i),
+    .set_lock_o    (at_set_lock_o),
+    .line_lock_o   (at_line_lock_o),
+    .s3_at_i       (s3_at_i),
+    .s3_la_i       (s3_la_i),
+    .s4_at_o       (s4_at),
+    .s4_req_i      (s4_req_i),
+    .s4_key_i      (s4_key),
+    .s4_line_i     (s4_line),
+    .s4_ue_i       (|s4_ue),
+    .s4_wdata_i    (s4_wline_i.data),
+    .ins_o         (at_ins),
+    .ins_key_o     (at_ins_key),
+    .ins_data_o    (at_ins_data),
+    .ins_wmask_o   (at_ins_wmask),
+    .pend_o        (at_pend_o),
+    .unlock_valid_o(unlock_valid_o),
+    .unlock_la_o   (unlock_la_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Responses
   // ---------------------------------------------------------------------------------------------
   // Read data: a whole line (critical half first) or one forwarded half; an uncorrectable
@@ -213,7 +268,12 @@ module axl_bank_s4
     end
   end
 
-  assign s4_ack = '{port: s4_port_i, wtrk: s4_wtrk_i, resp: s4_resp_i};
+  // An atomic whose line has an uncorrectable word writes nothing and answers SLVERR.
+  assign s4_ack = '{
+      port: s4_port_i,
+      wtrk: s4_wtrk_i,
+      resp: (s4_at && (|s4_ue)) ? AXL_RESP_SLVERR : s4_resp_i
+    };
 
   axl_bank_rspq #(
     .RdDepth (RdqDepth),
@@ -292,6 +352,10 @@ module axl_bank_s4
   `AXL_ASSERT(a_merge_unissued, wb_wr_o && wb_wr_merge_o |-> !wb_issued_i[s4_wb_idx_i], clk_i,
               rst_ni)
   `AXL_ASSERT(a_one_buffer_write, s4_valid_i |-> !(s4_evict_i && s4_wb_write_i), clk_i, rst_ni)
+  `AXL_ASSERT(a_atomic_reads_line, s4_at |-> s4_valid_i && s4_data_rd_i && s4_rsp_ack_i, clk_i,
+              rst_ni)
+  `AXL_ASSERT(a_atomic_no_partial, s4_at |-> !s4_wmb_ins_i && !s4_evict_i && !s4_wb_write_i, clk_i,
+              rst_ni)
   `AXL_ASSERT(a_rsp_link_known, s4_valid_i |-> !$isunknown({s4_rsp_rd_i, s4_rsp_ack_i}), clk_i,
               rst_ni)
 

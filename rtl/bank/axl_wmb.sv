@@ -4,13 +4,15 @@
 //            64-bit words of partial writes (and of in-place ECC corrections) with a word mask.
 //            S4 inserts merged words (coalescing into the entry of the same location) and looks
 //            up the entry of its location to forward newer words over the data array's; a
+//            second insert port takes the result word of an atomic one stage after S4; a
 //            victim taken from a location drops that entry. S3 clears the words that a
 //            whole-word write puts straight into the array. The lowest valid entry drains into
 //            the data array in a cycle when S3 does not use the array.
 // Latency  : insert, clear, invalidate and drain take effect at the clock edge; lookup and the
 //            drain head are combinational; free_cnt_o is registered.
 // Handshake: insert only with a free entry or a match (the bank reserves at S2); an insert that
-//            matches the entry draining in the same cycle takes a new entry instead.
+//            matches the entry draining in the same cycle takes a new entry instead. The two
+//            insert ports never carry the same location in one cycle (the atomic line lock).
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
@@ -32,6 +34,11 @@ module axl_wmb
   input  logic [KeyW-1:0]                      ins_key_i,
   input  logic [AXL_WORDS-1:0][AXL_WORD_W-1:0] ins_data_i,
   input  logic [AXL_WORDS-1:0]                 ins_wmask_i,
+  // insert the result word of an atomic (one stage after S4)
+  input  logic                                 at_ins_i,
+  input  logic [KeyW-1:0]                      at_ins_key_i,
+  input  logic [AXL_WORDS-1:0][AXL_WORD_W-1:0] at_ins_data_i,
+  input  logic [AXL_WORDS-1:0]                 at_ins_wmask_i,
   // drop the entry of a victim location (S4)
   input  logic                                 inv_i,
   input  logic [KeyW-1:0]                      inv_key_i,
@@ -66,6 +73,12 @@ module axl_wmb
   logic [Entries-1:0]                              drain_sel;
   logic [Entries-1:0]                              ins_new;
   logic [Entries-1:0]                              ins_sel;
+  logic [Entries-1:0]                              at_match;
+  logic [Entries-1:0]                              at_new;
+  logic [Entries-1:0]                              at_sel;
+  logic [Entries-1:0]                              free_vec2;  // free after port A's new entry
+  logic [IdxW-1:0]                                 free2_idx;
+  logic                                            free2_any;
   logic [CntW-1:0]                                 free_q;
   logic [IdxW-1:0]                                 lk_idx;
   logic [IdxW-1:0]                                 drain_idx;
@@ -78,6 +91,7 @@ module axl_wmb
       ins_match[e] = valid_q[e] && (key_q[e] == ins_key_i) && !drain_sel[e];
       inv_match[e] = valid_q[e] && (key_q[e] == inv_key_i);
       clr_match[e] = valid_q[e] && (key_q[e] == clr_key_i);
+      at_match[e]  = valid_q[e] && (key_q[e] == at_ins_key_i) && !drain_sel[e];
     end
   end
 
@@ -126,6 +140,25 @@ module axl_wmb
     ins_sel = ins_i ? (ins_match | ins_new) : '0;
   end
 
+  // The atomic port takes the lowest free entry that port A leaves.
+  assign free_vec2 = ~valid_q & ~ins_new;
+
+  axl_prio_enc #(
+    .N(Entries)
+  ) u_free2_enc (
+    .req_i  (free_vec2),
+    .idx_o  (free2_idx),
+    .valid_o(free2_any)
+  );
+
+  always_comb begin : at_insert_target
+    at_new = '0;
+    if (at_ins_i && !(|at_match) && free2_any) begin
+      at_new[free2_idx] = 1'b1;
+    end
+    at_sel = at_ins_i ? (at_match | at_new) : '0;
+  end
+
   always_comb begin : state_next
     valid_d = valid_q;
     wmask_d = wmask_q;
@@ -144,6 +177,12 @@ module axl_wmb
         wmask_d[e] = ins_wmask_i;
       end else if (ins_sel[e]) begin
         wmask_d[e] = wmask_q[e] | ins_wmask_i;
+      end
+      if (at_new[e]) begin
+        valid_d[e] = 1'b1;
+        wmask_d[e] = at_ins_wmask_i;
+      end else if (at_sel[e]) begin
+        wmask_d[e] = wmask_q[e] | at_ins_wmask_i;
       end
     end
   end
@@ -164,10 +203,14 @@ module axl_wmb
     for (int e = 0; e < int'(Entries); e++) begin
       if (ins_new[e]) begin
         key_q[e] <= ins_key_i;
+      end else if (at_new[e]) begin
+        key_q[e] <= at_ins_key_i;
       end
       for (int w = 0; w < int'(AXL_WORDS); w++) begin
         if (ins_sel[e] && ins_wmask_i[w]) begin
           data_q[e][w] <= ins_data_i[w];
+        end else if (at_sel[e] && at_ins_wmask_i[w]) begin
+          data_q[e][w] <= at_ins_data_i[w];
         end
       end
     end
@@ -180,6 +223,9 @@ module axl_wmb
   `AXL_ASSERT(a_drain_valid, drain_i |-> drain_valid_o, clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_one_entry_per_key, lk_match, clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_ins_onehot, ins_sel, clk_i, rst_ni)
+  `AXL_ASSERT(a_at_ins_room, at_ins_i |-> (|at_match) || free2_any, clk_i, rst_ni)
+  `AXL_ASSERT_ONEHOT0(a_at_ins_onehot, at_sel, clk_i, rst_ni)
+  `AXL_ASSERT(a_ports_apart, !(|(ins_sel & at_sel)), clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_drain_onehot, drain_sel, clk_i, rst_ni)
   `AXL_ASSERT(a_free_count, int'(free_q) == int'(Entries) - $countones(valid_q), clk_i, rst_ni)
 

@@ -22,6 +22,8 @@ rtl/bank/axl_bank_s0_arb.sv
 rtl/bank/axl_bank_tag_check.sv
 rtl/bank/axl_bank_hazard.sv
 rtl/bank/axl_replay_q.sv
+rtl/bank/axl_atomic_alu.sv
+rtl/bank/axl_atomic_unit.sv
 rtl/bank/axl_bank_merge.sv
 rtl/bank/axl_wmb.sv
 rtl/bank/axl_bank_rspq.sv
