@@ -145,6 +145,7 @@ module axl_bank
     logic                      evt_hit;
     logic                      evt_miss;
     logic                      evt_pf_hit;
+    logic                      at_op;       // atomic performed on the line (S3 to S5 locked)
   } dec_t;
 
   // S3 to S4 record
@@ -225,6 +226,16 @@ module axl_bank
   logic [AXL_WORD_IDX_W-1:0]  s4_err_word;
   logic [AXL_SYND_W-1:0]      s4_err_synd;
   logic [AXL_LA_W-1:0]        s4_err_la;
+  // atomic unit
+  logic                       at_set_lock;   // an atomic of the S2 operation's set is in S3
+  logic                       at_line_lock;  // S2 writes the line of an atomic in S4
+  logic [1:0]                 at_pend;       // atomics in S4 and S5 (merge buffer inserts)
+  // Line unlocked: one-cycle pulse with the line address in the cycle after the last cycle of
+  // an atomic's lock (S5, its result is written into the merge buffer at the end of it). Every
+  // write replayed on the line lock was pushed into the replay queue before this cycle and may
+  // be granted by S0 from this cycle on. The set lock is a one-cycle set hazard.
+  logic                       lock_rel_valid;
+  logic [AXL_LA_W-1:0]        lock_rel_la;
   // write merge buffer
   logic                       wmb_drain_valid;
   logic [KeyW-1:0]            wmb_drain_key;
@@ -358,6 +369,9 @@ module axl_bank
     .wb_la_i        (wb_la),
     .wb_issued_i    (wb_issued_vec),
     .wmb_free_i     (wmb_free),
+    .at_set_lock_i  (at_set_lock),
+    .at_line_lock_i (at_line_lock),
+    .at_pend_i      (at_pend),
     .s3_op_o        (s3_op_q),
     .s3_wline_o     (s3_wline_q),
     .s3_dec_o       (s3_dec_q)
@@ -484,9 +498,20 @@ module axl_bank
     .s4_wb_idx_i    (s4_q.wb_idx),
     .s4_wline_i     (s4_wline_q),
     .s4_fwd_data_i  (s4_fwd_data_q),
+    .s4_req_i       (s4_q.req),
+    .s2_la_i        (s2_op_q.req.la),
+    .s2_wr_i        ((s2_op_q.kind == AXL_BANK_OP_REQ) && (s2_op_q.req.op == AXL_OP_WRITE)),
+    .at_set_lock_o  (at_set_lock),
+    .at_line_lock_o (at_line_lock),
+    .s3_at_i        (s3_tag_op && s3_dec_q.at_op),
+    .s3_la_i        (s3_op_q.req.la),
+    .at_pend_o      (at_pend),
+    .unlock_valid_o (lock_rel_valid),
+    .unlock_la_o    (lock_rel_la),
     .da_rcode_i     (da_rcode),
-    .s3_wmb_ins_i   (s3_tag_op && s3_dec_q.wmb_ins),
-    .s2_write_i     ((s2_op_q.kind == AXL_BANK_OP_REQ) && (s2_op_q.req.op == AXL_OP_WRITE)),
+    .s3_wmb_ins_i   (s3_tag_op && (s3_dec_q.wmb_ins || s3_dec_q.at_op)),
+    .s2_write_i     ((s2_op_q.kind == AXL_BANK_OP_REQ)
+                     && ((s2_op_q.req.op == AXL_OP_WRITE) || (s2_op_q.req.op == AXL_OP_ATOMIC))),
     .s3_clr_i       (s3_tag_op && s3_dec_q.data_wr),
     .s3_clr_key_i   ({s3_set, s3_dec_q.way}),
     .s3_clr_wmask_i (s3_dec_q.wword),
@@ -643,6 +668,10 @@ module axl_bank
   // Record fields that a later stage carries, or that this level passes on, but does not read.
   logic unused_fields;
   assign unused_fields = ^{s1_op_q, s2_op_q, s4_q.kind, mrd_entry.crit_beat, mrd_entry.full_line};
+  // The line unlocked event is for the replay queue's wake-up; the replay queue retries on its
+  // own schedule for now.
+  logic unused_lock_rel;
+  assign unused_lock_rel = ^{lock_rel_valid, lock_rel_la};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

@@ -66,6 +66,11 @@ module axl_bank_s2
   input  logic [AXL_MAX_WB-1:0]               wb_issued_i,
   // write merge buffer: free entries
   input  logic [WmbCntW-1:0]                  wmb_free_i,
+  // atomic unit: set lock (an atomic of the set in S3, a one-cycle set hazard), line lock (a
+  // write of the line of an atomic in S4); atomics in S4 and S5 that insert into the buffer
+  input  logic                                at_set_lock_i,
+  input  logic                                at_line_lock_i,
+  input  logic [1:0]                          at_pend_i,
   // operation and decision in S3
   output axl_bank_op_t                        s3_op_o,
   output axl_wline_t                          s3_wline_o,
@@ -221,7 +226,8 @@ module axl_bank_s2
                        - int'(s3_tag_op && (s3_dec_q.evict || s3_dec_q.wb_write))
                        - int'(s4_valid_i && (s4_i.evict || s4_i.wb_write))) >= 1;
   assign wmb_ok     = (int'(wmb_free_i) - int'(s3_tag_op && s3_dec_q.wmb_ins)
-                       - int'(s4_valid_i && s4_i.wmb_ins)) >= 1;
+                       - int'(s4_valid_i && s4_i.wmb_ins) - int'(s3_tag_op && s3_dec_q.at_op)
+                       - int'(at_pend_i)) >= 1;
 
   // ---------------------------------------------------------------------------------------------
   // Tag check, compare and decision
@@ -238,8 +244,8 @@ module axl_bank_s2
     .hit_vec_o        (hit_vec),
     .allowed_o        (allowed_o),
     .plru_victim_i    (plru_victim_i),
-    .set_hazard_i     (set_hazard),
-    .line_hazard_i    (line_hazard),
+    .set_hazard_i     (set_hazard || at_set_lock_i),
+    .line_hazard_i    (line_hazard || at_line_lock_i),
     .wb_match_i       (wb_match),
     .wb_issued_i      (wb_issued),
     .excl_ok_i        (excl_ok),
@@ -276,7 +282,8 @@ module axl_bank_s2
     .err_synd_o       (s2_dec.err_synd),
     .evt_hit_o        (s2_dec.evt_hit),
     .evt_miss_o       (s2_dec.evt_miss),
-    .evt_pf_hit_o     (s2_dec.evt_pf_hit)
+    .evt_pf_hit_o     (s2_dec.evt_pf_hit),
+    .at_op_o          (s2_dec.at_op)
   );
   assign s2_dec.wb_idx = wb_idx;
 
@@ -295,7 +302,7 @@ module axl_bank_s2
     .la_i  (s2_op_q.req.la),
     .ok_o  (excl_ok),
     .set_i (s2_done && (s2_op_q.req.op == AXL_OP_READ) && s2_op_q.req.excl),
-    .clr_i (s2_done && (s2_op_q.req.op == AXL_OP_WRITE) && !excl_fail)
+    .clr_i (s2_done && (((s2_op_q.req.op == AXL_OP_WRITE) && !excl_fail) || s2_dec.at_op))
   );
 
   // ---------------------------------------------------------------------------------------------

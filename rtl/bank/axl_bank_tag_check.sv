@@ -6,7 +6,9 @@
 //            the pseudo-LRU way; none allowed makes the access non-allocating); then the
 //            decision of a demand or prefetch operation from the hazards and resources found:
 //            replay, respond, hit access, MSHR allocation with victim rewrite and write-back,
-//            non-allocating write-back, tag corrections. This is the bank's serialization point.
+//            non-allocating write-back, tag corrections, atomics (performed on a hit with the
+//            line locked; a miss allocates an MSHR with no target and replays). This is the
+//            bank's serialization point.
 //            Precedence: set hazard, tag UE, tag CE, line hazards, hit or miss.
 // Latency  : combinational (S2); the bank registers the decision into S3.
 // Handshake: none.
@@ -77,7 +79,8 @@ module axl_bank_tag_check
   output logic [AXL_SYND_W-1:0]       err_synd_o,
   output logic                        evt_hit_o,
   output logic                        evt_miss_o,
-  output logic                        evt_pf_hit_o   // first demand hit on a prefetched line
+  output logic                        evt_pf_hit_o,  // first demand hit on a prefetched line
+  output logic                        at_op_o        // atomic performed (S3 to S5 line lock)
 );
 
   localparam int unsigned SetBits = axl_set_bits(Cfg);
@@ -121,6 +124,8 @@ module axl_bank_tag_check
   logic                       at_ret;
   logic                       allocate;
   logic                       victim_dirty;
+  logic                       part_ways_any;  // the partition has a way outside the scratchpad
+  logic                       at_no_way;      // atomic miss with no way free to take now
   axl_line_state_t            hit_st;
   axl_line_state_t            vic_st;
   axl_line_state_t            new_st;
@@ -218,9 +223,12 @@ module axl_bank_tag_check
   assign is_wr  = (req_i.op == AXL_OP_WRITE) && op_req_i;
   assign is_at  = (req_i.op == AXL_OP_ATOMIC) && op_req_i;
   assign at_ret = axl_atop_type(req_i.atop) != AXL_ATOP_STORE;
-  // An exclusive write that misses is written back at once, so its EXOKAY comes from S4.
-  assign allocate     = (|allowed_o) && (op_pf_i || req_i.alloc) && !(is_wr && req_i.excl);
+  // An exclusive write that misses is written back at once, so its EXOKAY comes from S4. An
+  // atomic always fetches its line (it is performed only as a hit).
+  assign allocate     = (|allowed_o) && (op_pf_i || req_i.alloc || is_at) && !(is_wr && req_i.excl);
   assign victim_dirty = allocate && vic_st.valid && vic_st.dirty;
+  assign part_ways_any = |(cfg_i.part_way_mask[req_i.part][Ways-1:0] & ~sp_mask);
+  assign at_no_way     = is_at && !allocate;
 
   always_comb begin : decide
     replay_o          = 1'b0;
@@ -234,7 +242,8 @@ module axl_bank_tag_check
     alloc_o           = 1'b0;
     alloc_allocate_o  = allocate;
     alloc_full_line_o = 1'b0;
-    alloc_tgt_o       = op_pf_i ? AXL_TGT_NONE : (is_wr ? AXL_TGT_WRITE : AXL_TGT_READ);
+    alloc_tgt_o       = (op_pf_i || is_at) ? AXL_TGT_NONE
+                                         : (is_wr ? AXL_TGT_WRITE : AXL_TGT_READ);
     evict_o           = 1'b0;
     wmb_inv_o         = 1'b0;
     wb_write_o        = 1'b0;
@@ -250,21 +259,23 @@ module axl_bank_tag_check
     evt_hit_o         = 1'b0;
     evt_miss_o        = 1'b0;
     evt_pf_hit_o      = 1'b0;
+    at_op_o           = 1'b0;
     new_st            = hit_st;
     if (!(op_req_i || op_pf_i)) begin
       // not a tag-checked operation
-    end else if (is_at) begin
-      // atomics are answered with an error (no atomic unit in this bank)
-      rsp_ack_o = 1'b1;
-      rsp_rd_o  = at_ret;
-      resp_o    = AXL_RESP_SLVERR;
     end else if (set_hazard_i) begin
       // the tag read missed an older write of this set: nothing decided from it
       replay_o = op_req_i;
     end else if (req_i.scratch && op_req_i) begin
       way_o = req_i.sp_way[WayW-1:0];
-      if (line_hazard_i || (is_wr && any_partial && !wmb_ok_i)) begin
+      if (line_hazard_i || ((is_wr && any_partial) || is_at) && !wmb_ok_i) begin
         replay_o = 1'b1;
+      end else if (is_at) begin
+        // scratchpad atomic: performed in place (no tag, so the line lock alone holds others)
+        rsp_ack_o = 1'b1;
+        rsp_rd_o  = at_ret;
+        data_rd_o = 1'b1;
+        at_op_o   = 1'b1;
       end else if (is_wr) begin
         rsp_ack_o = 1'b1;
         data_rd_o = any_partial;
@@ -284,8 +295,8 @@ module axl_bank_tag_check
           tag_wentry_o[w] = '0;
         end
       end
-      rsp_rd_o  = op_req_i && is_rd;
-      rsp_ack_o = is_wr;
+      rsp_rd_o  = op_req_i && (is_rd || (is_at && at_ret));
+      rsp_ack_o = is_wr || is_at;
       resp_o    = AXL_RESP_SLVERR;
     end else if (ce_any) begin
       // correctable tag: write the corrected entries back, decide again after the replay
@@ -301,8 +312,29 @@ module axl_bank_tag_check
     end else if (hit_any) begin
       if (op_pf_i) begin
         // prefetch of a resident line: dropped
-      end else if (is_wr && any_partial && !wmb_ok_i) begin
+      end else if (is_at && hit_st.poisoned) begin
+        // atomic on a poisoned line: not performed; the line goes out as a read of it would
+        rsp_ack_o = 1'b1;
+        rsp_rd_o  = at_ret;
+        resp_o    = AXL_RESP_SLVERR;
+        data_rd_o = at_ret;
+      end else if (((is_wr && any_partial) || is_at) && !wmb_ok_i) begin
         replay_o = 1'b1;
+      end else if (is_at) begin
+        // atomic hit: the line is read in S3, returned in S4 and its result written into the
+        // merge buffer after S4 (the atomic unit's locks hold back what would miss it); the
+        // line becomes dirty.
+        plru_upd_o        = 1'b1;
+        evt_hit_o         = 1'b1;
+        evt_pf_hit_o      = hit_st.prefetched;
+        rsp_ack_o         = 1'b1;
+        rsp_rd_o          = at_ret;
+        data_rd_o         = 1'b1;
+        at_op_o           = 1'b1;
+        new_st.prefetched = 1'b0;
+        new_st.dirty      = 1'b1;
+        tag_we_o[hit_way] = !hit_st.dirty || hit_st.prefetched;
+        tag_wentry_o[hit_way] = {tg[hit_way], new_st};
       end else begin
         plru_upd_o   = 1'b1;
         evt_hit_o    = 1'b1;
@@ -342,12 +374,21 @@ module axl_bank_tag_check
         end
       end else if (op_pf_i && !(allocate && pf_mshr_ok_i && (!victim_dirty || wb_ok_i))) begin
         // prefetch without an allowed way, spare MSHR or eviction entry: dropped
-      end else if (!op_pf_i && !(mshr_ok_i && (!victim_dirty || wb_ok_i))) begin
+      end else if (is_at && !allocate && !part_ways_any) begin
+        // atomic of a partition without a cache way: the line cannot be fetched
+        rsp_ack_o  = 1'b1;
+        rsp_rd_o   = at_ret;
+        resp_o     = AXL_RESP_SLVERR;
+        evt_miss_o = 1'b1;
+      end else if (!op_pf_i && (!(mshr_ok_i && (!victim_dirty || wb_ok_i)) || at_no_way)) begin
+        // (an atomic also waits while every way it may take is reserved by a refill)
         replay_o = 1'b1;
       end else begin
         alloc_o           = 1'b1;
         alloc_full_line_o = is_wr && full_line;
         evt_miss_o        = op_req_i;
+        // an atomic fetches the line (MSHR with no target) and replays until it hits
+        replay_o          = is_at;
         if (allocate) begin
           evict_o     = victim_dirty;
           data_rd_o   = victim_dirty;
