@@ -480,7 +480,7 @@ package axl_pkg;
     AXL_ERR_TAG_UE  = 3'd3,  // uncorrectable tag error, way invalidated
     AXL_ERR_WB      = 3'd4,  // write-back answered with an error downstream
     AXL_ERR_FILL    = 3'd5,  // fill answered with an error downstream
-    AXL_ERR_RSVD6   = 3'd6,
+    AXL_ERR_LOST_DIRTY = 3'd6,  // uncorrectable tag of a way that read as dirty: data lost
     AXL_ERR_RSVD7   = 3'd7
   } axl_err_kind_e;
 
