@@ -2,14 +2,15 @@
 // axl_bank_status -- status and event outputs of a bank.
 // Function : counts valid lines (a fill adds one, a victim or an invalidated way removes one;
 //            never below zero, as an unreadable entry may or may not have been counted), so the
-//            register block can refuse hash mask writes while any line is valid. Reports one
-//            error event a cycle to the error log, uncorrectable before correctable (tag UE,
-//            data UE, write-back error, refill error, tag CE, data CE); the others of that cycle
-//            are not reported. Registers the prefetcher events (demand misses, first demand hits
+//            register block can refuse hash mask writes while any line is valid. Reports the
+//            error events on one link per source (axl_err_src_e): tag check (UE, lost dirty
+//            line, CE), data correction (UE before CE, the first word of the line), write-back
+//            and refill responses; all sources of a cycle are reported. Registers the
+//            prefetcher events (demand misses, first demand hits
 //            on a prefetched line) and the hit, miss and dirty eviction counter pulses.
 // Latency  : every output is registered: one cycle after S3 (tag events, demand events) or S4
 //            (data events, evictions).
-// Handshake: none; err_valid_o and pf_evt_valid_o are one-cycle pulses, always accepted.
+// Handshake: none; err_valid_o bits and pf_evt_valid_o are one-cycle pulses, always accepted.
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
@@ -29,6 +30,7 @@ module axl_bank_status
   output logic                      valid_any_o,
   // tag errors (S3)
   input  logic                      tag_ue_i,
+  input  logic                      tag_lost_i,    // the uncorrectable entry read as dirty
   input  logic                      tag_ce_i,
   input  logic [SetW-1:0]           tag_set_i,
   input  logic [WayW-1:0]           tag_way_i,
@@ -48,8 +50,8 @@ module axl_bank_status
   // refill answered with an error downstream (S3 of the FILL operation)
   input  logic                      fill_err_i,
   input  logic [AXL_LA_W-1:0]       fill_err_la_i,
-  output logic                      err_valid_o,
-  output axl_err_evt_t              err_o,
+  output logic [AXL_ERR_SRCS-1:0]   err_valid_o,
+  output axl_err_evt_t [AXL_ERR_SRCS-1:0] err_o,
   // demand events (S3) and dirty evictions (S4)
   input  logic                      dem_i,
   input  logic                      dem_hit_i,
@@ -67,10 +69,10 @@ module axl_bank_status
   localparam int unsigned ValCntW = $clog2(Cfg.sets_per_bank * Cfg.num_ways + 1);
 
   logic [ValCntW-1:0] valid_cnt_q;
-  logic               err_valid_q;
-  axl_err_evt_t       err_q;
-  axl_err_evt_t       err_d;
-  logic               err_d_valid;
+  logic         [AXL_ERR_SRCS-1:0] err_valid_q;
+  logic         [AXL_ERR_SRCS-1:0] err_valid_d;
+  axl_err_evt_t [AXL_ERR_SRCS-1:0] err_q;
+  axl_err_evt_t [AXL_ERR_SRCS-1:0] err_d;
   logic               pf_evt_valid_q;
   axl_pf_evt_t        pf_evt_q;
   logic               evt_hit_q;
@@ -90,51 +92,43 @@ module axl_bank_status
   end
   assign valid_any_o = (valid_cnt_q != '0);
 
-  always_comb begin : err_select
-    err_d_valid    = 1'b1;
-    err_d          = '0;
-    err_d.bank     = AXL_BANK_IDX_W'(BankIdx);
-    err_d.set      = AXL_SET_IDX_W'(tag_set_i);
-    err_d.way      = AXL_WAY_IDX_W'(tag_way_i);
-    err_d.la       = tag_la_i;
-    err_d.syndrome = tag_synd_i;
-    if (tag_ue_i) begin
-      err_d.kind = AXL_ERR_TAG_UE;
-    end else if (data_ue_i || (!wb_err_i && !fill_err_i && !tag_ce_i && data_ce_i)) begin
-      err_d.kind     = data_ue_i ? AXL_ERR_DATA_UE : AXL_ERR_DATA_CE;
-      err_d.set      = AXL_SET_IDX_W'(data_set_i);
-      err_d.way      = AXL_WAY_IDX_W'(data_way_i);
-      err_d.word     = data_word_i;
-      err_d.la       = data_la_i;
-      err_d.syndrome = data_synd_i;
-    end else if (wb_err_i) begin
-      err_d.kind     = AXL_ERR_WB;
-      err_d.set      = '0;
-      err_d.way      = '0;
-      err_d.la       = wb_err_la_i;
-      err_d.syndrome = '0;
-    end else if (fill_err_i) begin
-      err_d.kind     = AXL_ERR_FILL;
-      err_d.set      = '0;
-      err_d.way      = '0;
-      err_d.la       = fill_err_la_i;
-      err_d.syndrome = '0;
-    end else if (tag_ce_i) begin
-      err_d.kind = AXL_ERR_TAG_CE;
-    end else begin
-      err_d_valid = 1'b0;
+  // One event per source and cycle; unused location fields are zero.
+  always_comb begin : err_events
+    err_d = '0;
+    for (int e = 0; e < int'(AXL_ERR_SRCS); e++) begin
+      err_d[e].bank = AXL_BANK_IDX_W'(BankIdx);
     end
+    err_valid_d[AXL_ERR_SRC_TAG]       = tag_ue_i || tag_ce_i;
+    err_d[AXL_ERR_SRC_TAG].kind        = tag_ue_i ? (tag_lost_i ? AXL_ERR_LOST_DIRTY : AXL_ERR_TAG_UE)
+                                                  : AXL_ERR_TAG_CE;
+    err_d[AXL_ERR_SRC_TAG].set         = AXL_SET_IDX_W'(tag_set_i);
+    err_d[AXL_ERR_SRC_TAG].way         = AXL_WAY_IDX_W'(tag_way_i);
+    err_d[AXL_ERR_SRC_TAG].la          = tag_la_i;
+    err_d[AXL_ERR_SRC_TAG].syndrome    = tag_synd_i;
+    err_valid_d[AXL_ERR_SRC_DATA]      = data_ue_i || data_ce_i;
+    err_d[AXL_ERR_SRC_DATA].kind       = data_ue_i ? AXL_ERR_DATA_UE : AXL_ERR_DATA_CE;
+    err_d[AXL_ERR_SRC_DATA].set        = AXL_SET_IDX_W'(data_set_i);
+    err_d[AXL_ERR_SRC_DATA].way        = AXL_WAY_IDX_W'(data_way_i);
+    err_d[AXL_ERR_SRC_DATA].word       = data_word_i;
+    err_d[AXL_ERR_SRC_DATA].la         = data_la_i;
+    err_d[AXL_ERR_SRC_DATA].syndrome   = data_synd_i;
+    err_valid_d[AXL_ERR_SRC_WB]        = wb_err_i;
+    err_d[AXL_ERR_SRC_WB].kind         = AXL_ERR_WB;
+    err_d[AXL_ERR_SRC_WB].la           = wb_err_la_i;
+    err_valid_d[AXL_ERR_SRC_FILL]      = fill_err_i;
+    err_d[AXL_ERR_SRC_FILL].kind       = AXL_ERR_FILL;
+    err_d[AXL_ERR_SRC_FILL].la         = fill_err_la_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : event_regs
     if (!rst_ni) begin
-      err_valid_q    <= 1'b0;
+      err_valid_q    <= '0;
       pf_evt_valid_q <= 1'b0;
       evt_hit_q      <= 1'b0;
       evt_miss_q     <= 1'b0;
       evt_evict_q    <= 1'b0;
     end else begin
-      err_valid_q    <= err_d_valid;
+      err_valid_q    <= err_valid_d;
       pf_evt_valid_q <= dem_i && (dem_miss_i || dem_pf_hit_i);
       evt_hit_q      <= dem_i && dem_hit_i;
       evt_miss_q     <= dem_i && dem_miss_i;
@@ -143,8 +137,10 @@ module axl_bank_status
   end
 
   always_ff @(posedge clk_i) begin : event_payload
-    if (err_d_valid) begin
-      err_q <= err_d;
+    for (int e = 0; e < int'(AXL_ERR_SRCS); e++) begin
+      if (err_valid_d[e]) begin
+        err_q[e] <= err_d[e];
+      end
     end
     if (dem_i) begin
       pf_evt_q.kind <= dem_miss_i ? AXL_PF_EVT_MISS : AXL_PF_EVT_HIT_PF;
@@ -166,7 +162,10 @@ module axl_bank_status
   logic unused_req;
   assign unused_req = ^dem_req_i;
 
-  `AXL_ASSERT(a_err_known, err_valid_q |-> !$isunknown(err_q.kind), clk_i, rst_ni)
+  `AXL_ASSERT_KNOWN(a_err_valid_known, err_valid_q, clk_i, rst_ni)
+  `AXL_ASSERT(a_tag_one_kind, !(tag_ue_i && tag_ce_i), clk_i, rst_ni)
+  `AXL_ASSERT(a_data_known, err_valid_q[AXL_ERR_SRC_DATA] |-> !$isunknown
+                            (err_q[AXL_ERR_SRC_DATA].kind), clk_i, rst_ni)
   `AXL_ASSERT(a_valid_inc_room,
               valid_inc_i |-> valid_cnt_q < ValCntW'(Cfg.sets_per_bank * Cfg.num_ways), clk_i,
               rst_ni)

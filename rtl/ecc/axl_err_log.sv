@@ -1,12 +1,14 @@
 // -----------------------------------------------------------------------------------------------
 // axl_err_log -- error log: first error with its location and syndrome, error counters.
-// Function : takes at most one error event per bank and cycle. The first event since the last
-//            clear is kept (valid, kind, bank, set, way, word, line address, syndrome); when
-//            several banks report in one cycle the lowest bank is the one logged. Every event
-//            counts: correctable kinds (*_CE) in a saturating CE counter, all other kinds
-//            (uncorrectable, downstream write-back and fill errors) in a saturating UE counter.
-//            The overflow flag sets for an event that arrives while an error is logged,
-//            including the higher banks of the cycle that logs the first one.
+// Function : takes AXL_ERR_SRCS event links per bank (tag check, data correction, write-back
+//            response, refill response), every one counted: correctable kinds (*_CE) in a
+//            saturating CE counter, all other kinds (uncorrectable, lost dirty line, downstream
+//            write-back and refill errors) in a saturating UE counter. The first event since the
+//            last clear is kept (kind, bank, set, way, word, line address, syndrome); an
+//            uncorrectable event replaces a held correctable one, once. Among events of one
+//            cycle the uncorrectable ones go first, then the lowest bank, then the lowest
+//            source. The overflow flag sets for an event that arrives while an error is held,
+//            and for the other events of the cycle that logs the first one.
 // Latency  : one edge from event to log_o.
 // Handshake: events are always accepted. clear_i (pulse) empties the log and zeroes the
 //            counters; events of the same cycle are recorded after the clear.
@@ -24,18 +26,20 @@ module axl_err_log
 ) (
   input  logic clk_i,
   input  logic rst_ni,
-  // error events, one per bank
-  input  logic         [Cfg.num_banks-1:0] err_valid_i,
-  input  axl_err_evt_t [Cfg.num_banks-1:0] err_i,
+  // error events, one link per bank and source (axl_err_src_e)
+  input  logic         [Cfg.num_banks-1:0][AXL_ERR_SRCS-1:0] err_valid_i,
+  input  axl_err_evt_t [Cfg.num_banks-1:0][AXL_ERR_SRCS-1:0] err_i,
   // clear from the register block (pulse)
-  input  logic                             clear_i,
+  input  logic                                               clear_i,
   // log contents
-  output axl_err_log_t                     log_o
+  output axl_err_log_t                                       log_o
 );
 
   localparam int unsigned NumBanks = Cfg.num_banks;
+  localparam int unsigned NumEvt = NumBanks * AXL_ERR_SRCS;
   localparam int unsigned CntW = AXL_ERR_CNT_W;
-  localparam int unsigned EvtCntW = $clog2(AXL_MAX_BANKS + 1);
+  localparam int unsigned EvtCntW = $clog2(AXL_MAX_BANKS * AXL_ERR_SRCS + 1);
+  localparam int unsigned EvtIdxW = axl_w(NumEvt);
   localparam logic [CntW-1:0] CntMax = '1;
 
   `AXL_ELAB_CHECK(gen_chk_banks, (NumBanks >= 1) && (NumBanks <= AXL_MAX_BANKS),
@@ -44,8 +48,9 @@ module axl_err_log
   // Log registers
   logic              valid_q;
   logic              valid_d;
+  logic              held_ue_q;   // the held error is uncorrectable
+  logic              held_ue_d;
   axl_err_evt_t      first_q;
-  axl_err_evt_t      first_d;
   logic              first_en;
   logic [CntW-1:0]   ce_count_q;
   logic [CntW-1:0]   ce_count_d;
@@ -54,17 +59,26 @@ module axl_err_log
   logic              overflow_q;
   logic              overflow_d;
 
-  // Events of this cycle
-  logic [EvtCntW-1:0] ce_events;
-  logic [EvtCntW-1:0] ue_events;
-  logic [EvtCntW-1:0] all_events;
-  logic               any_event;
-  axl_err_evt_t       lowest_evt;
+  // Events of this cycle, flattened in (bank, source) order
+  logic         [NumEvt-1:0] evt_valid;
+  axl_err_evt_t [NumEvt-1:0] evt;
+  logic         [NumEvt-1:0] evt_ce;
+  logic         [NumEvt-1:0] evt_ue;
+  logic [EvtCntW-1:0]        ce_events;
+  logic [EvtCntW-1:0]        ue_events;
+  logic [EvtCntW-1:0]        all_events;
+  logic                      any_event;
+  logic [EvtIdxW-1:0]        ue_idx;
+  logic                      ue_any;
+  logic [EvtIdxW-1:0]        ce_idx;
+  logic                      ce_any;
+  axl_err_evt_t              pick_evt;
 
   // Log state as seen by this cycle's events: empty after a clear.
   logic               base_valid;
-  logic [CntW-1:0]    base_ce;
-  logic [CntW-1:0]    base_ue;
+  logic               base_ue;
+  logic [CntW-1:0]    base_ce_cnt;
+  logic [CntW-1:0]    base_ue_cnt;
   logic               base_overflow;
 
   function automatic logic is_ce(axl_err_kind_e kind);
@@ -78,70 +92,111 @@ module axl_err_log
     return sum[CntW] ? CntMax : sum[CntW-1:0];
   endfunction
 
-  // Event counts and the lowest reporting bank
-  always_comb begin
-    ce_events  = '0;
-    ue_events  = '0;
-    lowest_evt = '0;
-    for (int b = NumBanks - 1; b >= 0; b--) begin
-      if (err_valid_i[b]) begin
-        lowest_evt      = err_i[b];
-        lowest_evt.bank = AXL_BANK_IDX_W'(b);
-        if (is_ce(err_i[b].kind)) begin
-          ce_events = ce_events + EvtCntW'(1);
-        end else begin
-          ue_events = ue_events + EvtCntW'(1);
-        end
+  // ---------------------------------------------------------------------------------------------
+  // Events of the cycle: classes, counts, the one to log
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : flatten
+    for (int b = 0; b < int'(NumBanks); b++) begin
+      for (int s = 0; s < int'(AXL_ERR_SRCS); s++) begin
+        evt_valid[b*AXL_ERR_SRCS+s] = err_valid_i[b][s];
+        evt[b*AXL_ERR_SRCS+s]       = err_i[b][s];
+        evt[b*AXL_ERR_SRCS+s].bank  = AXL_BANK_IDX_W'(b);
       end
+    end
+    for (int e = 0; e < int'(NumEvt); e++) begin
+      evt_ce[e] = evt_valid[e] && is_ce(evt[e].kind);
+      evt_ue[e] = evt_valid[e] && !is_ce(evt[e].kind);
     end
   end
 
-  assign all_events = ce_events + ue_events;
-  assign any_event  = (all_events != '0);
+  axl_popcount #(
+    .N(NumEvt)
+  ) u_ce_cnt (
+    .vec_i  (evt_ce),
+    .count_o(ce_events[axl_w(NumEvt+1)-1:0])
+  );
 
-  always_comb begin
+  axl_popcount #(
+    .N(NumEvt)
+  ) u_ue_cnt (
+    .vec_i  (evt_ue),
+    .count_o(ue_events[axl_w(NumEvt+1)-1:0])
+  );
+
+  if (axl_w(NumEvt + 1) < EvtCntW) begin : g_cnt_pad
+    assign ce_events[EvtCntW-1:axl_w(NumEvt+1)] = '0;
+    assign ue_events[EvtCntW-1:axl_w(NumEvt+1)] = '0;
+  end
+
+  axl_prio_enc #(
+    .N(NumEvt)
+  ) u_ue_enc (
+    .req_i  (evt_ue),
+    .idx_o  (ue_idx),
+    .valid_o(ue_any)
+  );
+
+  axl_prio_enc #(
+    .N(NumEvt)
+  ) u_ce_enc (
+    .req_i  (evt_ce),
+    .idx_o  (ce_idx),
+    .valid_o(ce_any)
+  );
+
+  assign pick_evt   = ue_any ? evt[ue_idx] : evt[ce_idx];
+  assign all_events = ce_events + ue_events;
+  assign any_event  = ue_any || ce_any;
+
+  always_comb begin : base_state
     base_valid    = clear_i ? 1'b0 : valid_q;
-    base_ce       = clear_i ? '0 : ce_count_q;
-    base_ue       = clear_i ? '0 : ue_count_q;
+    base_ue       = clear_i ? 1'b0 : held_ue_q;
+    base_ce_cnt   = clear_i ? '0 : ce_count_q;
+    base_ue_cnt   = clear_i ? '0 : ue_count_q;
     base_overflow = clear_i ? 1'b0 : overflow_q;
   end
 
-  // First error capture
-  always_comb begin
-    first_en = any_event && !base_valid;
-    first_d  = lowest_evt;
-    valid_d  = base_valid || any_event;
+  // ---------------------------------------------------------------------------------------------
+  // First error capture: an empty log takes the cycle's first event; a held correctable error
+  // gives way to an uncorrectable one.
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : first_capture
+    first_en  = (any_event && !base_valid) || (ue_any && base_valid && !base_ue);
+    valid_d   = base_valid || any_event;
+    held_ue_d = base_ue || ue_any;
   end
 
   // Counters and overflow: a second event of the cycle that logs the first also overflows.
-  always_comb begin
-    ce_count_d = sat_add(base_ce, ce_events);
-    ue_count_d = sat_add(base_ue, ue_events);
+  always_comb begin : counters
+    ce_count_d = sat_add(base_ce_cnt, ce_events);
+    ue_count_d = sat_add(base_ue_cnt, ue_events);
     overflow_d = base_overflow || (base_valid && any_event) || (all_events > EvtCntW'(1));
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_regs
     if (!rst_ni) begin
       valid_q    <= 1'b0;
+      held_ue_q  <= 1'b0;
       ce_count_q <= '0;
       ue_count_q <= '0;
       overflow_q <= 1'b0;
     end else begin
       valid_q    <= valid_d;
+      held_ue_q  <= held_ue_d;
       ce_count_q <= ce_count_d;
       ue_count_q <= ue_count_d;
       overflow_q <= overflow_d;
     end
   end
 
-  // The captured event is datapath: loaded only when the first error arrives.
-  always_ff @(posedge clk_i) begin
+  // The captured event is datapath: loaded only when an error is logged.
+  always_ff @(posedge clk_i) begin : first_reg
     if (first_en) begin
-      first_q <= first_d;
+      first_q <= pick_evt;
     end
   end
 
-  always_comb begin
+  always_comb begin : log_out
     log_o          = '0;
     log_o.valid    = valid_q;
     log_o.first    = valid_q ? first_q : '0;
@@ -153,5 +208,8 @@ module axl_err_log
   `AXL_ASSERT_KNOWN(a_err_valid_known, err_valid_i, clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_clear_known, clear_i, clk_i, rst_ni)
   `AXL_ASSERT(a_overflow_needs_valid, overflow_q |-> valid_q, clk_i, rst_ni)
+  `AXL_ASSERT(a_held_ue_needs_valid, held_ue_q |-> valid_q, clk_i, rst_ni)
+  `AXL_ASSERT(a_ue_kept, valid_q && held_ue_q && !clear_i |=> held_ue_q && $stable(first_q), clk_i,
+              rst_ni)
 
 endmodule

@@ -69,8 +69,8 @@ axl_pf_evt_t pf_evt;
 logic mnt_ready;
 logic mnt_done;
 logic scrub_ready;
-logic err_valid;
-axl_err_evt_t err;
+logic [AXL_ERR_SRCS-1:0] err_valid;  // one event link per source
+axl_err_evt_t [AXL_ERR_SRCS-1:0] err;
 logic evt_hit;
 logic evt_miss;
 logic evt_evict;

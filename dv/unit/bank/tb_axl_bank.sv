@@ -98,9 +98,11 @@ module tb_axl_bank;
         wr_busy[wack.port][wack.wtrk] = 1'b0;
         wr_done++;
       end
-      if (err_valid) begin
-        $display("ERROR %0d: unexpected error event kind %0d", cyc, err.kind);
-        errors++;
+      for (int e = 0; e < AXL_ERR_SRCS; e++) begin
+        if (err_valid[e]) begin
+          $display("ERROR %0d: unexpected error event kind %0d", cyc, err[e].kind);
+          errors++;
+        end
       end
     end
 

@@ -71,7 +71,7 @@ module tb_axl_bank_ecc;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (err_valid) evq.push_back(err);
+      for (int e = 0; e < AXL_ERR_SRCS; e++) if (err_valid[e]) evq.push_back(err[e]);
       if (inj_tag_done) begin
         tag_done_n++;
         tag_clear_cnt = clear_delay;
