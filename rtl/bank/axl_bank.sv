@@ -76,8 +76,8 @@ module axl_bank
   input  axl_scrub_req_t                    scrub_i,
   output logic                              scrub_ready_o,
   // errors and event counters
-  output logic                              err_valid_o,
-  output axl_err_evt_t                      err_o,
+  output logic [AXL_ERR_SRCS-1:0]           err_valid_o,   // one link per axl_err_src_e
+  output axl_err_evt_t [AXL_ERR_SRCS-1:0]   err_o,
   output logic                              evt_hit_o,
   output logic                              evt_miss_o,
   output logic                              evt_evict_o,
@@ -139,6 +139,7 @@ module axl_bank
     logic                      plru_upd;
     logic [WayW:0]             valid_dec;
     logic                      tag_ue;
+    logic                      tag_lost;
     logic                      tag_ce;
     logic [WayW-1:0]           err_way;
     logic [AXL_SYND_W-1:0]     err_synd;
@@ -631,6 +632,7 @@ module axl_bank
     .valid_dec_i    (s3_tag_op ? s3_dec_q.valid_dec : '0),
     .valid_any_o    (valid_any_o),
     .tag_ue_i       (s3_tag_op && s3_dec_q.tag_ue),
+    .tag_lost_i     (s3_dec_q.tag_lost),
     .tag_ce_i       (s3_tag_op && s3_dec_q.tag_ce),
     .tag_set_i      (s3_set),
     .tag_way_i      (s3_dec_q.err_way),

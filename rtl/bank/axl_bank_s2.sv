@@ -277,6 +277,7 @@ module axl_bank_s2
     .plru_upd_o       (s2_dec.plru_upd),
     .valid_dec_o      (s2_dec.valid_dec),
     .tag_ue_o         (s2_dec.tag_ue),
+    .tag_lost_o       (s2_dec.tag_lost),
     .tag_ce_o         (s2_dec.tag_ce),
     .err_way_o        (s2_dec.err_way),
     .err_synd_o       (s2_dec.err_synd),

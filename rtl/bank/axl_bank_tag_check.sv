@@ -74,6 +74,7 @@ module axl_bank_tag_check
   output logic                        plru_upd_o,
   output logic [WayW:0]               valid_dec_o,   // valid lines dropped by this decision
   output logic                        tag_ue_o,
+  output logic                        tag_lost_o,    // an uncorrectable way read as valid, dirty
   output logic                        tag_ce_o,
   output logic [WayW-1:0]             err_way_o,
   output logic [AXL_SYND_W-1:0]       err_synd_o,
@@ -103,6 +104,7 @@ module axl_bank_tag_check
   logic [Ways-1:0]            pend_vec;
   logic [Ways-1:0]            free_vec;
   logic [Ways-1:0]            ue_valid;
+  logic [Ways-1:0]            ue_dirty;
   logic [TagW-1:0]            req_tag;
   logic [WayW-1:0]            hit_way;
   logic                       hit_any;
@@ -155,6 +157,7 @@ module axl_bank_tag_check
       ce_m[w]      = ce_raw[w] && !sp_mask[w];
       ue_m[w]      = ue_raw[w] && !sp_mask[w];
       ue_valid[w]  = ue_m[w] && st[w].valid;
+      ue_dirty[w]  = st[w].dirty;
       hit_vec[w]   = ok[w] && st[w].valid && (tg[w] == req_tag) && !sp_mask[w];
       pend_vec[w]  = ok[w] && st[w].fill_pending && (tg[w] == req_tag) && !sp_mask[w];
       allowed_o[w] = cfg_i.part_way_mask[req_i.part][w] && !sp_mask[w]
@@ -255,6 +258,7 @@ module axl_bank_tag_check
     plru_upd_o        = 1'b0;
     valid_dec_o       = '0;
     tag_ue_o          = 1'b0;
+    tag_lost_o        = 1'b0;
     tag_ce_o          = 1'b0;
     evt_hit_o         = 1'b0;
     evt_miss_o        = 1'b0;
@@ -288,6 +292,8 @@ module axl_bank_tag_check
     end else if (ue_any) begin
       // uncorrectable tag: invalidate those ways, correct the others, error to the access
       tag_ue_o    = 1'b1;
+      // the raw state bits are all that is left of the entry: a dirty line is reported lost
+      tag_lost_o  = |(ue_valid & ue_dirty);
       tag_we_o    = ue_m | ce_m;
       valid_dec_o = ue_valid_cnt;
       for (int w = 0; w < int'(Ways); w++) begin

@@ -215,8 +215,8 @@ module axl_l2c
   axl_wb_resp_t  [NB-1:0]                     wb_resp;
 
   // banks -> error log and event counters
-  logic         [NB-1:0] err_valid;
-  axl_err_evt_t [NB-1:0] err_evt;
+  logic         [NB-1:0][AXL_ERR_SRCS-1:0] err_valid;  // one link per bank and source
+  axl_err_evt_t [NB-1:0][AXL_ERR_SRCS-1:0] err_evt;
   logic         [NB-1:0] evt_hit;
   logic         [NB-1:0] evt_miss;
   logic         [NB-1:0] evt_evict;
