@@ -162,9 +162,19 @@ SCRUB_INTERVAL (0x088, not yet implemented)
   [15:0] cycles between patrol scrub steps, 0 turns the scrubber off.
 
 ERR_STATUS (0x100)
-  [0] VALID: an error is logged; [1] OVERFLOW: another error arrived while one was logged;
-  [6:4] KIND: 0 correctable data, 1 uncorrectable data, 2 correctable tag, 3 uncorrectable tag,
-  4 write-back answered with an error, 5 fill answered with an error.
+  [0] VALID: an error is logged; [1] OVERFLOW: another error arrived while one was logged (or
+  with it, in the cycle that logged it); [6:4] KIND: 0 correctable data, 1 uncorrectable data,
+  2 correctable tag, 3 uncorrectable tag, 4 write-back answered with an error, 5 fill answered
+  with an error, 6 dirty line lost (uncorrectable tag of a way whose entry read as valid and
+  dirty; its data is discarded).
+
+  The log holds the first error since the last clear; an uncorrectable error (every kind but 0
+  and 2) that arrives while a correctable one is held replaces it, once, and sets OVERFLOW.
+  Among errors of one cycle, uncorrectable ones win, then the lowest bank, then the lowest
+  source (tag check, data correction, write-back response, refill response). ERR_LOC,
+  ERR_LA_LO/HI and ERR_SYNDROME describe the held error: set and way for tag and data errors,
+  the word for data errors, the line address for every kind (zero set and way for write-back
+  and fill errors).
 
 ERR_LOC (0x104)
   [1:0] bank; [15:8] set; [19:16] way; [26:24] word of the line.
@@ -176,7 +186,9 @@ ERR_SYNDROME (0x110)
   [7:0] SECDED syndrome of the logged error.
 
 ERR_COUNT (0x114)
-  [15:0] correctable errors; [31:16] uncorrectable and downstream errors; both saturate.
+  [15:0] correctable errors; [31:16] uncorrectable, lost-line and downstream errors; both
+  saturate at 0xFFFF. Every error event is counted, also several in one cycle (each bank
+  reports each source on its own link).
 
 ERR_CLEAR (0x118)
   [0] write 1 (with PSTRB[0]) to empty the error log and zero both counters.

@@ -89,6 +89,7 @@
 #define AXL_ERR_KIND_TAG_UE     3u
 #define AXL_ERR_KIND_WB         4u
 #define AXL_ERR_KIND_FILL       5u
+#define AXL_ERR_KIND_LOST_DIRTY 6u  /* uncorrectable tag of a dirty way: data lost */
 #define AXL_ERR_LOC_BANK(v)     ((v) & 0x3u)
 #define AXL_ERR_LOC_SET(v)      (((v) >> 8) & 0xFFu)
 #define AXL_ERR_LOC_WAY(v)      (((v) >> 16) & 0xFu)
