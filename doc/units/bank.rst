@@ -33,10 +33,14 @@ module                      function
 ``axl_bank_s4``             S4: correction, merge, write merge buffer, response queues, victim
                             line address, eviction buffer write with the merge re-check
 ``axl_bank_merge``          S4: SECDED correction, merge buffer forwarding, byte merge
+``axl_atomic_unit``         atomic unit: set and line locks, operand words, ALU stage S5 after
+                            S4 (in ``axl_bank_s4``; its own chapter)
+``axl_atomic_alu``          8-byte atomic ALU (in ``axl_atomic_unit``)
 ``axl_wmb``                 write merge buffer
 ``axl_bank_rspq``           read data queue (line entries) and ack queue, with reservations
 ``axl_bank_init``           tag initialization walk after reset
-``axl_bank_status``         valid line count, error events, prefetcher and counter events
+``axl_bank_status``         valid line count, error events (one link per source),
+                            prefetcher and counter events
 ``axl_bank_excl``           exclusive access slot table (ports x 8 reservations, in
                             ``axl_bank_s2``)
 ``axl_mshr_file``           MSHR file (its own chapter)
@@ -157,9 +161,14 @@ Operations
   (minus an allocation in S3) exceed ``pf_mshr_reserve`` and an allowed way (and an eviction
   entry for a dirty victim) exists, else it is dropped; it never replays.
   ``pf_pause_o`` = free MSHRs at or below the reserve.
-* Atomics: answered SLVERR on the ack link (and on the read link when they return data).
+* Atomics (Atomic unit chapter): a hit on a valid, not poisoned line reads the line in S3,
+  returns it in S4 (AtomicLoad, Swap, Compare) with the ack, and writes the result into the
+  merge buffer from the ALU stage S5; the tag is written only when the line becomes dirty or
+  loses ``prefetched``. A miss allocates an MSHR with no target and replays; a poisoned line
+  or an uncorrectable word answers SLVERR and writes nothing.
 * Scratchpad window accesses (``scratch``): served at ``sp_way`` of the set without tag compare.
-* Exclusives: at S2 a performed exclusive read records its (port, slot) line; a performed write
+* Exclusives: at S2 a performed exclusive read records its (port, slot) line; every performed
+  write of the line (hit, allocating or non-allocating miss, scratchpad, and an atomic)
   clears every entry of its line; an exclusive write without a valid matching entry is dropped
   with OKAY, with one it is performed and acked EXOKAY (a miss is written back without
   allocation, so the EXOKAY ack comes from S4).
@@ -176,6 +185,8 @@ An operation in S2 replays when:
   write-back of the line into the eviction buffer (not yet visible in their state);
 * the line has an older entry in the replay queue, or an older replayed operation is in S1;
 * an MSHR holds the line;
+* an atomic of the same set is in S3 (set lock, replayed as a set hazard), or the operation is a
+  write of the line of an atomic in S4 (line lock): see the Atomic unit chapter;
 * a needed MSHR, eviction entry or merge buffer entry is missing.
 
 Replays re-enter S0 ahead of new requests. The replay line match uses the age stamps, so only
@@ -215,8 +226,12 @@ ECC handling
   written back in place through the merge buffer when it has room no younger write needs
   (DATA_CE). An uncorrectable word makes the read SLVERR and is reported (DATA_UE); a dirty
   victim is written back with those words poisoned.
-* One error event a cycle (``err_valid_o``), in the order tag UE, data UE, write-back error,
-  refill error, tag CE, data CE; others of the same cycle are not reported.
+* Error events: one link per source (``err_valid_o[AXL_ERR_SRCS]``, ``err_o``, in
+  ``axl_err_src_e`` order), registered in ``axl_bank_status``, so that every event of a cycle
+  reaches the error log: tag check (S3: TAG_UE, or LOST_DIRTY when the uncorrectable entry's raw
+  state bits read valid and dirty, else TAG_CE; set, way, line address, syndrome), data
+  correction (S4: DATA_UE before DATA_CE, the first such word of the line with its syndrome),
+  write-back response (WB, line address) and refill response (FILL, line address).
 * A correctable word is not written back in place when a younger whole-word write in S3
   writes that word of the same location in the same cycle: the corrected old value would
   later drain over the new data.
@@ -235,11 +250,23 @@ Write merge buffer
 
 Four line entries keyed by data array location {set, way}: 64-bit words with a word mask.
 S4 inserts merged words, coalescing into the entry of its location (an insert that meets the
-entry draining in the same cycle takes a new entry). Reads, victims and partial writes get its
+entry draining in the same cycle takes a new entry); a second insert port takes the result word
+of an atomic from S5 (the two never carry one location in a cycle). Reads, victims and partial writes get its
 newer words in S4. S3's whole-word writes clear their words from the entry. An allocating miss
 drops the entry of its victim location in S4. The lowest entry drains when S3 leaves the data
 array idle; when the buffer is full, S0 issues empty drain slots. S2 reserves an entry for every
-partial write (free entries minus inserts in S3 and S4).
+partial write and atomic (free entries minus partial writes in S3 and S4 and atomics in S3 to
+S5).
+
+Line unlocked event
+-------------------
+
+``lock_rel_valid`` with ``lock_rel_la`` (signals of ``axl_bank``, from ``axl_atomic_unit``):
+a one-cycle pulse with the line address in the cycle after the last cycle of an atomic's line
+lock (the atomic is in S5 and its result is written into the merge buffer at the end of that
+cycle). Every operation replayed on that line lock was pushed into the replay queue before the
+pulse, so a replay queue that waits for this event may grant the operation from the pulse cycle
+on. The set lock lasts one cycle and is a set hazard for the replay queue.
 
 Initialization
 --------------
@@ -255,7 +282,6 @@ Not implemented yet
 * Maintenance operations and scrubs: ``mnt_ready_o``, ``mnt_done_o`` and ``scrub_ready_o`` stay
   low; the S0 slots exist.
 * Secondary MSHR targets: an access to a line with an MSHR replays until the FILL.
-* Atomic unit: atomics are answered SLVERR.
 * Uncorrectable data: the clean line is not invalidated and re-fetched, and a dirty line is not
   marked poisoned; the read gets SLVERR each time.
 
@@ -275,6 +301,9 @@ with ``+define+AXL_CONTROLLER`` / ``+define+AXL_MIDPOINT`` (``files_controller.f
 ``files_midpoint.f``); 4,000 operations by default (``+ops=N``), seed from ``+seed=N`` or
 ``+SEED=N``. Run at the three points with seeds 1 to 3 (4,000 operations, each well under a
 second) and seeds 1 to 4 with 20,000 operations.
+
+``dv/unit/bank/tb_axl_bank_atomic.sv`` (same file lists and presets) tests the atomic unit
+(its chapter).
 
 ``dv/unit/bank/tb_axl_bank_ecc.sv`` (same file lists and presets) is a directed test of error
 injection and the ECC paths: it arms the injection fields as the register block does and checks
