@@ -8,6 +8,9 @@
 //            ID shows here as wrong data, a wrong beat count or a wrong response code (the tests
 //            mix slow and fast responses, e.g. misses and errors, on one ID for that). The match
 //            against the send order below is a consistency check of that bookkeeping.
+//            Atomics: BRESP and RRESP of their R beats; the original value an atomic returned
+//            is checked against the legal values once every racing write is known. Exclusives:
+//            EXOKAY of reads, and the success rules of exclusive writes (reference model).
 // Latency  : a read is checked once every write sent (on any port) up to a few cycles after
 //            its last R beat has completed, so that all writes that could race with it are
 //            known with their handshake times.
@@ -30,6 +33,8 @@ class axl_scoreboard;
   axl_axi_txn            wrq[64][$];        // writes sent, per ID, in send order
   longint                wr_sent[64][$];    // their send cycles
   axl_axi_txn            pending[$];        // completed reads not yet checked
+  axl_axi_txn            pend_at[$];        // completed atomics whose return is not checked
+  int                    pend_at_tag[$];    // their history records
   int unsigned           n_out_rd;
   int unsigned           n_out_wr;
 
@@ -39,6 +44,7 @@ class axl_scoreboard;
   int unsigned n_wr_checked;
   longint unsigned n_bytes_checked;
   int unsigned n_raced_bytes;
+  int unsigned n_at_checked;
   bit          enabled;                     // 0 while the design is held in reset
 
   function new(int port_idx, int bus_bytes, axl_ref_model m, axl_coverage c,
@@ -53,6 +59,7 @@ class axl_scoreboard;
     n_wr_checked = 0;
     n_bytes_checked = 0;
     n_raced_bytes = 0;
+    n_at_checked = 0;
     n_out_rd = 0;
     n_out_wr = 0;
     enabled = 1'b1;
@@ -80,6 +87,7 @@ class axl_scoreboard;
   // Record a transaction about to be sent
   function void note_sent(axl_axi_txn t, longint cycle);
     if (t.kind == axl_axi_txn::AXL_WR) begin
+      model.open_write(t);
       wrq[t.id].push_back(t);
       wr_sent[t.id].push_back(cycle);
       n_out_wr++;
@@ -129,6 +137,7 @@ class axl_scoreboard;
             ));
     end
     if (t.kind == axl_axi_txn::AXL_WR) begin
+      model.close_write(wrq[t.id][idx]);
       sent = wr_sent[t.id][idx];
       wrq[t.id].delete(idx);
       wr_sent[t.id].delete(idx);
@@ -146,27 +155,61 @@ class axl_scoreboard;
   function void process(axl_axi_txn t);
     longint   sent;
     bit [1:0] exp;
+    bit       excl_wr;
+    bit       exok;
+    string    why;
     if (!match_order(t, sent)) return;
     t.port = port;
     if (cov != null) cov.sample_done(t);
     if (t.kind == axl_axi_txn::AXL_WR) begin
       exp = model.write_resp(t, dw_bytes);
+      // an exclusive write the monitor serves: OKAY or EXOKAY, decided by the model's rules
+      excl_wr = t.lock && model.excl_enabled && model.excl_served(t) && (exp == 2'b00) &&
+                !model.is_atomic(t);
       if (t.resp.size() < 1) begin
         error($sformatf("write completed without BRESP: %s", t.sprint()));
+      end else if (excl_wr) begin
+        if (t.resp[0] != 2'b00 && t.resp[0] != 2'b01) begin
+          error($sformatf(
+                "BRESP %0d of an exclusive write, expected 0 or 1: %s", t.resp[0], t.sprint()));
+        end else begin
+          why = model.excl_write_check(t, dw_bytes);
+          if (why != "") error($sformatf("%s: %s", why, t.sprint()));
+        end
       end else if (t.resp[0] != exp) begin
         error($sformatf("BRESP %0d, expected %0d: %s", t.resp[0], exp, t.sprint()));
       end
-      // While atomics are not performed their R beats carry the BRESP code (the model stops
-      // the simulation if atomics are switched on, so their return data is never unchecked).
+      // Atomics with a return value: every R beat carries the BRESP code
       if (model.atomic_has_rdata(t)) begin
+        if (t.atomic_rdata.size() != int'(t.r_beats())) begin
+          error($sformatf(
+                "atomic returned %0d R beats, expected %0d: %s",
+                t.atomic_rdata.size(),
+                t.r_beats(),
+                t.sprint()
+                ));
+        end
         if (t.atomic_rdata_resp != exp) begin
           error($sformatf(
                 "atomic R response %0d, expected %0d: %s", t.atomic_rdata_resp, exp, t.sprint()));
         end
       end
-      model.apply_write(t, dw_bytes);
+      if (model.is_atomic(t) && model.atomics_enabled && exp == 2'b00) begin
+        if (model.atomic_has_rdata(t)) begin
+          pend_at.push_back(t);
+          pend_at_tag.push_back(model.apply_atomic_observed(t, dw_bytes));
+        end else begin
+          model.defer_store(t);
+        end
+      end else if (!excl_wr) begin
+        model.apply_write(t, dw_bytes);
+      end
       n_wr_checked++;
     end else begin
+      // an exclusive read answered EXOKAY takes a reservation (in completion order)
+      exok = t.lock && (t.resp.size() > 0);
+      foreach (t.resp[i]) if (t.resp[i] != 2'b01) exok = 1'b0;
+      if (exok) model.excl_read_done(t);
       pending.push_back(t);
     end
   endfunction
@@ -216,6 +259,7 @@ class axl_scoreboard;
           if (cov != null) cov.sample_race(axl_coverage::RACE_CROSS_PORT_BYTES);
         end
         n_bytes_checked++;
+        if (model.vals_wild) ok = 1'b1;  // a raced AtomicStore: any value
         if (!ok) begin
           bad++;
           if (bad <= 4) begin
@@ -239,12 +283,28 @@ class axl_scoreboard;
   function void check_pending(bit force_all);
     longint oldest;
     axl_axi_txn keep[$];
-    oldest = 64'h7FFF_FFFF_FFFF_FFFF;
+    axl_axi_txn keep_at[$];
+    int keep_tag[$];
+    string why;
+    model.settle_stores(force_all, dw_bytes);
+    oldest = model.oldest_pending_store();
     foreach (peers[i]) begin
       longint o;
       o = peers[i].oldest_write_sent();
       if (o < oldest) oldest = o;
     end
+    foreach (pend_at[i]) begin
+      if (force_all || pend_at[i].t_done + MARGIN < oldest) begin
+        why = model.atomic_check_orig(pend_at[i], dw_bytes, pend_at_tag[i]);
+        if (why != "") error($sformatf("%s: %s", why, pend_at[i].sprint()));
+        n_at_checked++;
+      end else begin
+        keep_at.push_back(pend_at[i]);
+        keep_tag.push_back(pend_at_tag[i]);
+      end
+    end
+    pend_at = keep_at;
+    pend_at_tag = keep_tag;
     foreach (pending[i]) begin
       if (force_all || pending[i].t_done + MARGIN < oldest) check_read(pending[i]);
       else keep.push_back(pending[i]);
@@ -274,6 +334,8 @@ class axl_scoreboard;
       wr_sent[i].delete();
     end
     pending.delete();
+    pend_at.delete();
+    pend_at_tag.delete();
     n_out_rd = 0;
     n_out_wr = 0;
   endfunction
@@ -284,10 +346,12 @@ class axl_scoreboard;
       error($sformatf("%0d reads and %0d writes never completed", n_out_rd, n_out_wr));
     end
     if (pending.size() != 0) error($sformatf("%0d reads never checked", pending.size()));
+    if (pend_at.size() != 0) error($sformatf("%0d atomic returns never checked", pend_at.size()));
   endfunction
 
   function void report();
     $display("scoreboard port %0d: %0d reads (%0d bytes, %0d raced), %0d writes, %0d errors", port,
              n_rd_checked, n_bytes_checked, n_raced_bytes, n_wr_checked, errors);
+    if (n_at_checked != 0) $display("scoreboard port %0d: %0d atomic returns", port, n_at_checked);
   endfunction
 endclass

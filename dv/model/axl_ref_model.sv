@@ -1,29 +1,56 @@
 // -----------------------------------------------------------------------------------------------
 // axl_ref_model -- transaction-level reference model of Axial-L2C, written from the
-// specification (requirements, architecture: address map, ordering rules, errors).
-// Function : byte memory of the whole 40-bit address space (never-written bytes read
-//            axl_dv_init_byte(a)); AXI burst addressing (INCR, WRAP, FIXED, narrow, unaligned)
-//            with write strobes; expected response codes (FIXED -> SLVERR, scratchpad aperture
-//            outside the window -> DECERR, downstream fill errors, atomics while unsupported);
-//            per-byte write history with handshake times, from which the set of legal values
-//            of a read byte is computed when writes race. The atomic unit and the exclusive
-//            monitor are not modelled yet: switching them on stops the simulation (a check that
-//            cannot be made fails rather than passing).
+// specification and the AMBA AXI Protocol Specification (atomic transactions, exclusive access).
+// Function : byte memory of the 40-bit address space (never-written bytes read
+//            axl_dv_init_byte(a)); AXI burst addressing with strobes; expected response codes
+//            (FIXED -> SLVERR, aperture outside the window -> DECERR, downstream fill errors,
+//            illegal atomics -> SLVERR, EXOKAY); per-byte write history with handshake times,
+//            from which the legal values of a read byte are computed when writes race.
+//            Atomics: legality, ALU (any endianness), return value and write. An atomic with a
+//            return value is entered from the original value it returned, which is checked
+//            later against the legal values; an AtomicStore is entered once every write that
+//            may precede it is known (its possible results, or any value when raced).
+//            Exclusives: eight reservations per port (least recently used replaced); errors are
+//            a success with a write certainly between its read and it, two racing successes, a
+//            failure with no write of the line near it, a success without a reservation.
 // Latency  : none (untimed; times are cycles stamped by the agents).
-// Handshake: none. The scoreboard calls apply_write() for every completed write and
-//            legal_values() / read_beat_resp() for every completed read.
+// Handshake: the scoreboard calls open_write()/close_write() around every write, apply_write()
+//            or the atomic and exclusive hooks for every completed write, legal_values() /
+//            read_beat_resp() for every completed read and settle_stores() periodically.
 // -----------------------------------------------------------------------------------------------
-
 class axl_ref_model;
   // One write's bytes on one line, with the cycles of its AW and B handshakes
+  // (an AtomicStore raced by other writes may have several possible results, alt, or any
+  // result, wild; an exclusive success keeps the handshakes of its exclusive read).
   typedef struct {
-    longint    aw;
-    longint    b;
-    int        port;
-    int        id;
-    bit [7:0]  data[AXL_LINE_BYTES];
-    bit [63:0] mask;
+    longint     aw;
+    longint     b;
+    int         port;
+    int         id;
+    int         tag;
+    bit [7:0]   data[AXL_LINE_BYTES];
+    bit [63:0]  mask;
+    bit [511:0] alt[$];
+    bit         wild;
+    bit         excl;
+    longint     rd_ta;
+    longint     rd_td;
   } wrec_t;
+
+  // An atomic that wrote nothing (Compare not matched): a write for the exclusive monitor's
+  // purposes only if the design treats it so; either outcome is accepted.
+  typedef struct {
+    longint aw;
+    longint b;
+  } maybe_t;
+
+  // One exclusive reservation of a port: ID, line and its read's handshakes
+  typedef struct {
+    bit [5:0]  id;
+    bit [33:0] la;
+    longint    ta;
+    longint    td;
+  } resv_t;
 
   // A downstream error range injected on the DRAM model (read side)
   typedef struct {
@@ -39,12 +66,14 @@ class axl_ref_model;
   localparam bit [1:0] DECERR = 2'b11;
   localparam longint T_MIN = -(64'sd1 <<< 62);  // before any handshake
 
-  // Behaviour switches: the atomic unit and the exclusive monitor are not built yet. While off,
-  // atomics are answered SLVERR and not performed, exclusives are performed as normal accesses
-  // with OKAY. Their model is not written yet either: switched on, the hooks atomic_*() and
-  // excl_*() below stop the simulation.
-  bit atomics_enabled = 1'b0;
-  bit excl_enabled    = 1'b0;
+  localparam int unsigned MARGIN = 4;  // cycles of slack between agents' time stamps
+  localparam int unsigned MAX_ALT = 16;  // possible results kept for an AtomicStore
+  localparam int unsigned NUM_RESV = AXL_EXCL_SLOTS;  // exclusive reservations per port
+
+  // Behaviour switches (both on: the behaviour of the specification). Off: atomics are
+  // answered SLVERR and not performed; exclusives are performed as normal accesses with OKAY.
+  bit atomics_enabled = 1'b1;
+  bit excl_enabled    = 1'b1;
 
   // Scratchpad aperture: base aligned to the capacity, spanning the capacity. The window is the
   // first sp_ways * (capacity / ways) bytes; it is empty until the scratchpad split is used.
@@ -56,10 +85,24 @@ class axl_ref_model;
   wrec_t           lines[bit [33:0]][$];  // write history per line, oldest completion first
   err_range_t      rd_err[$];
   int unsigned     n_writes_applied;
+  int              n_tags;                // serial number of the next history record
+  maybe_t          maybe_wr[bit [33:0]][$];
+  axl_axi_txn      open_wr[$];            // writes sent and not completed (any port)
+  axl_axi_txn      pend_store[$];         // completed AtomicStores not yet entered
+  resv_t           resv[int][$];          // reservations per port, least recently used first
+  bit              vals_wild;             // set by legal_values(): any value is legal
+  int unsigned     n_atomics;
+  int unsigned     n_excl_ok;
+  int unsigned     n_excl_fail;
+  int unsigned     n_wild;
 
   function new(longint unsigned capacity_bytes, int unsigned ways);
     capacity = capacity_bytes;
     num_ways = ways;
+    n_atomics = 0;
+    n_excl_ok = 0;
+    n_excl_fail = 0;
+    n_wild = 0;
     reset();
   endfunction
 
@@ -71,6 +114,12 @@ class axl_ref_model;
     sp_base = AXL_SP_BASE_RST;
     sp_ways = 0;
     n_writes_applied = 0;
+    n_tags = 0;
+    maybe_wr.delete();
+    open_wr.delete();
+    pend_store.delete();
+    resv.delete();
+    vals_wild = 1'b0;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -216,46 +265,508 @@ class axl_ref_model;
     return OKAY;
   endfunction
 
-  // Expected BRESP of a write
+  // Expected BRESP of a write (for an exclusive write: OKAY or EXOKAY, decided by
+  // excl_write_check())
   function bit [1:0] write_resp(axl_axi_txn t, int dw_bytes);
     bit [1:0] r;
     r = burst_resp(t, dw_bytes);
     if (r != OKAY) return r;
-    if (is_atomic(t)) return atomic_resp(t);
-    if (t.lock && excl_enabled) return excl_write_resp(t);
+    if (is_atomic(t)) return atomic_resp(t, dw_bytes);
     return OKAY;
   endfunction
 
-  // Whether a write changes memory (its bytes enter the history)
+  // Whether a normal write changes memory (its bytes enter the history)
   function bit write_performed(axl_axi_txn t, int dw_bytes);
     if (burst_resp(t, dw_bytes) != OKAY) return 1'b0;
-    if (is_atomic(t)) return 1'b0;  // atomics are not performed (see atomic_resp())
-    if (t.lock && excl_enabled) return excl_write_resp(t) == EXOKAY;
+    if (is_atomic(t)) return 1'b0;  // atomics enter the history through their own hooks
     return 1'b1;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // Atomic unit and exclusive monitor: not modelled yet (see the behaviour switches)
+  // Atomic transactions (AMBA AXI Protocol Specification, section on atomic transactions;
+  // requirements, Atomic unit per bank)
   // ---------------------------------------------------------------------------------------------
-  function void not_modelled(string what);
-    $fatal(1, "axl_ref_model: %s switched on but not modelled", what);
+  // Outbound data bytes: AtomicStore, AtomicLoad, AtomicSwap 1, 2, 4 or 8; AtomicCompare 2, 4,
+  // 8 or 16 (a compare and a swap value of half that each). Data that fits the bus is one
+  // transfer of AWSIZE = data size; wider data uses full-width transfers. Store, Load and Swap
+  // are aligned to their data size and INCR; Compare is aligned to one value: INCR when AWADDR
+  // is the lower half of its data, and (two or more transfers) WRAP when it is the upper half.
+  function int unsigned atomic_total(axl_axi_txn t);
+    return (int'(t.len) + 1) << t.size;
   endfunction
 
-  virtual function bit [1:0] atomic_resp(axl_axi_txn t);
-    // Operands over 8 bytes get SLVERR (architecture, Atomic unit)
+  function bit atomic_cmp(axl_axi_txn t);
+    return t.atop == AXL_ATOP_CMP;
+  endfunction
+
+  function bit atomic_legal(axl_axi_txn t, int dw_bytes);
+    int unsigned total;
+    int unsigned value;
+    total = atomic_total(t);
+    if (t.atop[5:4] == 2'b11 && t.atop[3:1] != 3'b000) return 1'b0;  // reserved encodings
+    if (t.lock) return 1'b0;
+    if (atomic_cmp(t)) begin
+      if (!(total inside {2, 4, 8, 16})) return 1'b0;
+      value = total / 2;
+    end else begin
+      if (!(total inside {1, 2, 4, 8})) return 1'b0;
+      value = total;
+    end
+    if ((t.addr % 40'(value)) != 0) return 1'b0;
+    if (total <= dw_bytes) begin
+      if (t.len != 8'd0 || t.burst != AXL_BURST_INCR) return 1'b0;
+    end else begin
+      if ((1 << t.size) != dw_bytes) return 1'b0;
+      if ((t.addr % 40'(total)) == 0) begin
+        if (t.burst != AXL_BURST_INCR) return 1'b0;
+      end else begin
+        if (!atomic_cmp(t) || t.burst != AXL_BURST_WRAP) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // BRESP (and RRESP of every R beat) of an atomic once the burst checks passed: SLVERR for an
+  // illegal atomic; a downstream error of the line's refill is returned as for reads.
+  virtual function bit [1:0] atomic_resp(axl_axi_txn t, int dw_bytes);
+    bit [1:0] r;
     if (!atomics_enabled) return SLVERR;
-    not_modelled("atomics");
-    return SLVERR;
+    if (!atomic_legal(t, dw_bytes)) return SLVERR;
+    r = line_dram_resp(t.addr);
+    return r;
+  endfunction
+
+  // Operand bytes of a legal atomic: oaddr and n (bytes of one value), opd (Store, Load, Swap:
+  // the operand; Compare: the compare value, at AWADDR) and swp (Compare: the swap value, the
+  // other half of the data), byte i of a value at bits [8i+:8] (byte i at address oaddr + i).
+  function void atomic_operands(axl_axi_txn t, int dw_bytes, output bit [39:0] oaddr, output int n,
+                                output bit [63:0] opd, output bit [63:0] swp);
+    bit [7:0]  by[bit [39:0]];
+    bit [39:0] base;
+    bit [39:0] ba;
+    bit [39:0] half;
+    int        total;
+    total = int'(atomic_total(t));
+    base = t.addr & ~(40'(total) - 40'd1);
+    for (int b = 0; b <= int'(t.len); b++) begin
+      if (total <= dw_bytes) begin
+        for (int k = 0; k < total; k++) begin
+          ba = base + 40'(k);
+          by[ba] = t.data[b][8*int'(ba%40'(dw_bytes))+:8];
+        end
+      end else begin
+        ba = beat_addr(t.addr, t.len, t.size, t.burst, b) & ~(40'(dw_bytes) - 40'd1);
+        for (int k = 0; k < dw_bytes; k++) by[ba+40'(k)] = t.data[b][8*k+:8];
+      end
+    end
+    oaddr = t.addr;
+    n = atomic_cmp(t) ? total / 2 : total;
+    half = (t.addr == base) ? base + 40'(n) : base;
+    opd = '0;
+    swp = '0;
+    for (int i = 0; i < n; i++) begin
+      opd[8*i+:8] = by.exists(oaddr + 40'(i)) ? by[oaddr+40'(i)] : 8'h00;
+      if (atomic_cmp(t)) swp[8*i+:8] = by.exists(half + 40'(i)) ? by[half+40'(i)] : 8'h00;
+    end
+  endfunction
+
+  // Reverse the byte order of an n-byte value
+  static function bit [63:0] byte_swap(bit [63:0] v, int n);
+    bit [63:0] r;
+    r = '0;
+    for (int i = 0; i < n; i++) r[8*i+:8] = v[8*(n-1-i)+:8];
+    return r;
+  endfunction
+
+  // The atomic operation on n-byte values in address order (byte i at bits [8i+:8]). Returns
+  // the new value; wr = 0 when nothing is written (Compare not matched).
+  static function bit [63:0] atomic_alu(bit [5:0] atop, int n, bit [63:0] mem, bit [63:0] opd,
+                                        bit [63:0] swp, output bit wr);
+    bit [63:0]  m;
+    bit [63:0]  o;
+    bit [63:0]  r;
+    bit [63:0]  vmask;
+    bit [63:0]  sbit;
+    bit         m_lt_o_s;
+    bit         m_lt_o_u;
+    vmask = (n == 8) ? '1 : ((64'd1 << (8 * n)) - 64'd1);
+    sbit = 64'd1 << (8 * n - 1);
+    mem &= vmask;
+    opd &= vmask;
+    swp &= vmask;
+    wr = 1'b1;
+    if (atop == AXL_ATOP_SWAP) return opd;
+    if (atop == AXL_ATOP_CMP) begin
+      wr = (mem == opd);
+      return wr ? swp : mem;
+    end
+    // AtomicLoad / AtomicStore: AWATOP[3] = 1 is big-endian (lowest address most significant)
+    m = atop[3] ? byte_swap(mem, n) : mem;
+    o = atop[3] ? byte_swap(opd, n) : opd;
+    m_lt_o_u = (m < o);
+    // signed: flip the sign bits and compare unsigned
+    m_lt_o_s = ((m ^ sbit) < (o ^ sbit));
+    case (atop[2:0])
+      3'd0: r = (m + o) & vmask;  // ADD
+      3'd1: r = m & ~o;  // CLR
+      3'd2: r = m ^ o;  // EOR
+      3'd3: r = m | o;  // SET
+      3'd4: r = m_lt_o_s ? o : m;  // SMAX
+      3'd5: r = m_lt_o_s ? m : o;  // SMIN
+      3'd6: r = m_lt_o_u ? o : m;  // UMAX
+      default: r = m_lt_o_u ? m : o;  // UMIN
+    endcase
+    r &= vmask;
+    return atop[3] ? byte_swap(r, n) : r;
+  endfunction
+
+  // Original value an atomic returned on R (bytes of the compare value for Compare): byte i of
+  // the value at address oaddr + i, in its lane of the R beat that carries it.
+  function bit [63:0] atomic_rdata_value(axl_axi_txn t, int dw_bytes);
+    bit [39:0] oaddr;
+    bit [39:0] a;
+    int        n;
+    int        beat;
+    bit [63:0] opd;
+    bit [63:0] swp;
+    bit [63:0] v;
+    atomic_operands(t, dw_bytes, oaddr, n, opd, swp);
+    v = '0;
+    for (int i = 0; i < n; i++) begin
+      a = oaddr + 40'(i);
+      beat = (n > dw_bytes) ? i / dw_bytes : 0;
+      if (beat < t.atomic_rdata.size())
+        v[8*i+:8] = t.atomic_rdata[beat][8*int'(a%40'(dw_bytes))+:8];
+    end
+    return v;
+  endfunction
+
+  // Enter an atomic's write into the history: n bytes at oaddr, possible results in alts (one:
+  // exact; several: any of them; wild: any value). Returns the record's tag.
+  function int enter_atomic(axl_axi_txn t, bit [39:0] oaddr, int n, bit [63:0] alts[$], bit wild);
+    wrec_t     rec;
+    bit [33:0] la;
+    bit [39:0] a;
+    bit [511:0] line_v;
+    la = oaddr[39:6];
+    rec.aw = t.t_addr;
+    rec.b = t.t_done;
+    rec.port = t.port;
+    rec.id = int'(t.id);
+    rec.tag = n_tags++;
+    rec.mask = '0;
+    rec.wild = wild;
+    rec.excl = 1'b0;
+    rec.rd_ta = 0;
+    rec.rd_td = 0;
+    foreach (rec.data[k]) rec.data[k] = 8'h00;
+    for (int i = 0; i < n; i++) begin
+      a = oaddr + 40'(i);
+      rec.mask[a[5:0]] = 1'b1;
+      if (alts.size() > 0) rec.data[a[5:0]] = alts[0][8*i+:8];
+    end
+    if (alts.size() > 1) begin
+      foreach (alts[j]) begin
+        line_v = '0;
+        for (int i = 0; i < n; i++) begin
+          a = oaddr + 40'(i);
+          line_v[8*int'(a[5:0])+:8] = alts[j][8*i+:8];
+        end
+        rec.alt.push_back(line_v);
+      end
+    end
+    if (wild) n_wild++;
+    if (!lines.exists(la)) lines[la] = {};
+    lines[la].push_back(rec);
+    n_writes_applied++;
+    return rec.tag;
+  endfunction
+
+  // An atomic with a return value completed with OKAY: enter its write computed from the
+  // original value it returned (checked later by atomic_check_orig()). Returns the tag of its
+  // record (-1 when a Compare did not match and nothing was written).
+  function int apply_atomic_observed(axl_axi_txn t, int dw_bytes);
+    bit [39:0] oaddr;
+    int        n;
+    bit [63:0] opd;
+    bit [63:0] swp;
+    bit [63:0] orig;
+    bit [63:0] res;
+    bit [63:0] alts[$];
+    bit        wr;
+    maybe_t    m;
+    atomic_operands(t, dw_bytes, oaddr, n, opd, swp);
+    orig = atomic_rdata_value(t, dw_bytes);
+    res = atomic_alu(t.atop, n, orig, opd, swp, wr);
+    n_atomics++;
+    if (!wr) begin
+      m.aw = t.t_addr;
+      m.b = t.t_done;
+      maybe_wr[oaddr[39:6]].push_back(m);
+      return -1;
+    end
+    alts.push_back(res);
+    return enter_atomic(t, oaddr, n, alts, 1'b0);
+  endfunction
+
+  // Check the original value an atomic returned against the legal values of its bytes (its own
+  // record, tag, excluded). Call once every write that may precede it is known. Returns the
+  // description of a mismatch, or "" when it is legal.
+  function string atomic_check_orig(axl_axi_txn t, int dw_bytes, int tag);
+    bit [39:0] oaddr;
+    int        n;
+    bit [63:0] opd;
+    bit [63:0] swp;
+    bit [63:0] orig;
+    bit [7:0]  vals[$];
+    bit        ok;
+    atomic_operands(t, dw_bytes, oaddr, n, opd, swp);
+    orig = atomic_rdata_value(t, dw_bytes);
+    for (int i = 0; i < n; i++) begin
+      legal_values(oaddr + 40'(i), t.t_addr, t.t_done, vals, t.port, tag);
+      if (vals_wild) continue;
+      ok = 1'b0;
+      foreach (vals[k]) if (vals[k] == orig[8*i+:8]) ok = 1'b1;
+      if (!ok) begin
+        return $sformatf("atomic returned byte %010h = %02h, legal %p", oaddr + 40'(i),
+                         orig[8*i+:8], vals);
+      end
+    end
+    return "";
+  endfunction
+
+  // An AtomicStore completed with OKAY: held until every write that may precede it is known.
+  function void defer_store(axl_axi_txn t);
+    pend_store.push_back(t);
+    n_atomics++;
+  endfunction
+
+  // Writes still open: record and release (the scoreboards call these for every write).
+  function void open_write(axl_axi_txn t);
+    open_wr.push_back(t);
+  endfunction
+
+  function void close_write(axl_axi_txn t);
+    foreach (open_wr[i]) begin
+      if (open_wr[i] == t) begin
+        open_wr.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  // Oldest send cycle among the AtomicStores not yet entered (max if none): reads wait for them
+  function longint oldest_pending_store();
+    longint m;
+    m = 64'h7FFF_FFFF_FFFF_FFFF;
+    foreach (pend_store[i]) if (pend_store[i].t_issue < m) m = pend_store[i].t_issue;
+    return m;
+  endfunction
+
+  // Whether a transaction may write bytes of line la (the size-aligned container of each beat)
+  static function bit txn_touches_line(axl_axi_txn t, bit [33:0] la);
+    bit [39:0] a;
+    for (int b = 0; b <= int'(t.len); b++) begin
+      a = beat_addr(t.addr, t.len, t.size, t.burst, b) & ~((40'd1 << t.size) - 40'd1);
+      if (a[39:6] == la) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Enter the AtomicStores whose possibly preceding writes have all completed (force: all).
+  // The original value is each byte's legal set at the store's handshakes; up to MAX_ALT
+  // combinations are kept as possible results, more (or a raced AtomicStore) give any value.
+  function void settle_stores(bit force_all, int dw_bytes);
+    axl_axi_txn keep[$];
+    axl_axi_txn t;
+    bit         ready;
+    bit         wild;
+    bit [39:0]  oaddr;
+    int         n;
+    bit [63:0]  opd;
+    bit [63:0]  swp;
+    bit [63:0]  combos[$];
+    bit [63:0]  next[$];
+    bit [63:0]  alts[$];
+    bit [63:0]  res;
+    bit [7:0]   vals[$];
+    bit         wr;
+    bit         dup;
+    pend_store.sort() with (item.t_done);
+    foreach (pend_store[i]) begin
+      t = pend_store[i];
+      ready = 1'b1;
+      if (!force_all) begin
+        foreach (open_wr[k]) if (open_wr[k].t_issue <= t.t_done + longint'(MARGIN)) ready = 1'b0;
+      end
+      if (!ready) begin
+        keep.push_back(t);
+        continue;
+      end
+      atomic_operands(t, dw_bytes, oaddr, n, opd, swp);
+      wild = 1'b0;
+      // another AtomicStore of the line still held and overlapping in time: order unknown
+      foreach (pend_store[j]) begin
+        if (j != i && pend_store[j].addr[39:6] == oaddr[39:6] &&
+            pend_store[j].t_addr <= t.t_done && pend_store[j].t_done >= t.t_addr) begin
+          if (j > i || keep.size() > 0) wild = 1'b1;
+        end
+      end
+      combos.delete();
+      combos.push_back('0);
+      for (int b = 0; b < n && !wild; b++) begin
+        legal_values(oaddr + 40'(b), t.t_addr, t.t_done, vals, t.port, -1);
+        if (vals_wild || combos.size() * vals.size() > MAX_ALT) begin
+          wild = 1'b1;
+          break;
+        end
+        next.delete();
+        foreach (combos[c]) begin
+          foreach (vals[v]) begin
+            res = combos[c];
+            res[8*b+:8] = vals[v];
+            next.push_back(res);
+          end
+        end
+        combos = next;
+      end
+      alts.delete();
+      if (!wild) begin
+        foreach (combos[c]) begin
+          res = atomic_alu(t.atop, n, combos[c], opd, swp, wr);
+          dup = 1'b0;
+          foreach (alts[k]) if (alts[k] == res) dup = 1'b1;
+          if (!dup) alts.push_back(res);
+        end
+      end
+      void'(enter_atomic(t, oaddr, n, alts, wild));
+    end
+    pend_store = keep;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Exclusive accesses (AMBA AXI Protocol Specification, section on exclusive accesses;
+  // requirements, Port front end; architecture, Exclusive accesses)
+  // ---------------------------------------------------------------------------------------------
+  // An exclusive access the monitor serves: AXI4 exclusive rules (checked by the protocol
+  // checker) and not wider than a line. Others are performed as normal accesses with OKAY.
+  function bit excl_served(axl_axi_txn t);
+    int unsigned total;
+    bit [39:0]   base;
+    total = (int'(t.len) + 1) << t.size;
+    if (!t.lock) return 1'b0;
+    if (t.len > 8'd15 || total > 128 || (total & (total - 1)) != 0) return 1'b0;
+    base = t.addr & ~(40'(total) - 40'd1);
+    if (base != t.addr) return 1'b0;
+    if (total > AXL_LINE_BYTES) return 1'b0;
+    return 1'b1;
   endfunction
 
   virtual function bit [1:0] excl_read_resp(axl_axi_txn t);
-    not_modelled("exclusive accesses");
-    return OKAY;
+    return excl_served(t) ? EXOKAY : OKAY;
   endfunction
 
-  virtual function bit [1:0] excl_write_resp(axl_axi_txn t);
-    not_modelled("exclusive accesses");
-    return OKAY;
+  // An exclusive read completed with EXOKAY: take (or refresh) its port's reservation of
+  // (ID, line); with eight taken, the least recently used one is replaced.
+  function void excl_read_done(axl_axi_txn t);
+    resv_t r;
+    if (!excl_enabled || !excl_served(t)) return;
+    if (!resv.exists(t.port)) resv[t.port] = {};
+    foreach (resv[t.port][i]) begin
+      if (resv[t.port][i].id == t.id && resv[t.port][i].la == t.addr[39:6]) begin
+        resv[t.port].delete(i);
+        break;
+      end
+    end
+    if (resv[t.port].size() >= NUM_RESV) resv[t.port].delete(0);
+    r.id = t.id;
+    r.la = t.addr[39:6];
+    r.ta = t.t_addr;
+    r.td = t.t_done;
+    resv[t.port].push_back(r);
+  endfunction
+
+  // Reservation of (port, ID, line) taken before cycle t (index, or -1)
+  function int find_resv(int port, bit [5:0] id, bit [33:0] la, longint t_before);
+    if (!resv.exists(port)) return -1;
+    foreach (resv[port][i]) begin
+      if (resv[port][i].id == id && resv[port][i].la == la && resv[port][i].td < t_before) return i;
+    end
+    return -1;
+  endfunction
+
+  // Check a completed exclusive write the monitor serves and enter it when it succeeded.
+  // Returns "" or the description of the rule it broke. A success needs a reservation and no
+  // write of the line performed between its read and it; with no write of the line near both,
+  // it must succeed; of two racing exclusive writes to one line at most one succeeds.
+  function string excl_write_check(axl_axi_txn t, int dw_bytes);
+    bit [33:0] la;
+    int        ri;
+    resv_t     r;
+    bit        must_fail;
+    bit        near;
+    bit        ok;
+    string     why;
+    la = t.addr[39:6];
+    ok = (t.resp.size() > 0) && (t.resp[0] == EXOKAY);
+    ri = find_resv(t.port, t.id, la, t.t_addr);
+    if (ri < 0) begin
+      if (ok) return "exclusive write without a reservation answered EXOKAY";
+      n_excl_fail++;
+      return "";
+    end
+    r = resv[t.port][ri];
+    must_fail = 1'b0;
+    near = 1'b0;
+    why = "";
+    if (lines.exists(la)) begin
+      foreach (lines[la][i]) begin
+        // performed certainly after the reservation's read and before this write
+        if (lines[la][i].aw > r.td && lines[la][i].b < t.t_addr) must_fail = 1'b1;
+        if (lines[la][i].b >= r.ta && lines[la][i].aw <= t.t_done) near = 1'b1;
+        // two racing successes: each one's read was before the other's write
+        if (ok && lines[la][i].excl && lines[la][i].rd_td < t.t_addr && r.td < lines[la][i].aw)
+          why = $sformatf(
+            "two exclusive writes of line %09h succeeded (the other: port %0d ID %0d)",
+            la,
+            lines[la][i].port,
+            lines[la][i].id
+          );
+      end
+    end
+    if (maybe_wr.exists(la)) begin
+      foreach (maybe_wr[la][i]) begin
+        if (maybe_wr[la][i].b >= r.ta && maybe_wr[la][i].aw <= t.t_done) near = 1'b1;
+      end
+    end
+    foreach (open_wr[i]) begin
+      if (open_wr[i] != t && open_wr[i].t_issue <= t.t_done + longint'(MARGIN) && txn_touches_line(
+          open_wr[i], la
+        ))
+        near = 1'b1;
+    end
+    foreach (pend_store[i]) if (pend_store[i].addr[39:6] == la) near = 1'b1;
+    if (ok && must_fail) why = "exclusive write succeeded after a write of its line";
+    if (!ok && !near && !must_fail) why = "exclusive write failed with no write of its line";
+    if (ok) n_excl_ok++;
+    else n_excl_fail++;
+    if (ok) apply_excl_success(t, dw_bytes, r);
+    return why;
+  endfunction
+
+  // Enter a successful exclusive write, keeping its read's handshakes
+  function void apply_excl_success(axl_axi_txn t, int dw_bytes, resv_t r);
+    int n0;
+    n0 = n_tags;
+    apply_write(t, dw_bytes);
+    if (!lines.exists(r.la)) return;
+    foreach (lines[r.la][i]) begin
+      if (lines[r.la][i].tag >= n0) begin
+        lines[r.la][i].excl = 1'b1;
+        lines[r.la][i].rd_ta = r.ta;
+        lines[r.la][i].rd_td = r.td;
+      end
+    end
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -282,6 +793,12 @@ class axl_ref_model;
           rec.b = t.t_done;
           rec.port = t.port;
           rec.id = int'(t.id);
+          rec.tag = n_tags;
+          rec.wild = 1'b0;
+          rec.excl = 1'b0;
+          rec.rd_ta = 0;
+          rec.rd_td = 0;
+          rec.alt.delete();
           rec.mask = '0;
           foreach (rec.data[k]) rec.data[k] = 8'h00;
           by_line[la] = rec;
@@ -294,6 +811,7 @@ class axl_ref_model;
       if (!lines.exists(l)) lines[l] = {};
       lines[l].push_back(by_line[l]);
     end
+    n_tags++;
     n_writes_applied++;
   endfunction
 
@@ -301,8 +819,13 @@ class axl_ref_model;
   // port rd_port. The value of the last write completed before ta is legal, and so is that of
   // every write whose [AW, B] interval overlaps [AW of that write, td]. A write is dropped when
   // a later-accepted write of the same port to the byte completed before ta: one port's
-  // accesses to a line are performed in the order the port accepted them.
-  function void legal_values(bit [39:0] a, longint ta, longint td, ref bit [7:0] vals[$]);
+  // accesses to a line are performed in the order the port accepted them. For an atomic's
+  // original value (self_port >= 0, ta its AW handshake) that ordering is used in full: writes
+  // of its port accepted after it are not legal, nor those followed by a later-accepted write
+  // of its port accepted before it, and its own record (skip_tag) is left out. vals_wild is set
+  // when a record of any value (a raced AtomicStore) is legal.
+  function void legal_values(bit [39:0] a, longint ta, longint td, ref bit [7:0] vals[$],
+                             input int self_port = -1, input int skip_tag = -1);
     bit [33:0] la;
     int        off;
     int        n;
@@ -310,8 +833,11 @@ class axl_ref_model;
     int        cand[$];
     longint    lo;
     bit        keep;
+    bit        own_before;  // a write of self_port accepted before ta covers the byte
     bit [7:0]  v;
+    bit [7:0]  vs[$];
     vals.delete();
+    vals_wild = 1'b0;
     la = a[39:6];
     off = int'(a[5:0]);
     if (!lines.exists(la)) begin
@@ -320,30 +846,48 @@ class axl_ref_model;
     end
     n = lines[la].size();
     last = -1;
+    own_before = 1'b0;
     for (int i = 0; i < n; i++) begin
-      if (lines[la][i].mask[off] && lines[la][i].b < ta) begin
+      if (lines[la][i].tag == skip_tag) continue;
+      if (!lines[la][i].mask[off]) continue;
+      if (self_port >= 0 && lines[la][i].port == self_port) begin
+        if (lines[la][i].aw > ta) continue;
+        if (lines[la][i].aw < ta) own_before = 1'b1;
+      end
+      if (lines[la][i].b < ta) begin
         if (last < 0 || lines[la][i].b > lines[la][last].b) last = i;
       end
     end
     lo = (last < 0) ? T_MIN : lines[la][last].aw;
     for (int i = 0; i < n; i++) begin
+      if (lines[la][i].tag == skip_tag) continue;
       if (!lines[la][i].mask[off]) continue;
+      if (self_port >= 0 && lines[la][i].port == self_port && lines[la][i].aw > ta) continue;
       if (i == last || (lines[la][i].aw <= td && lines[la][i].b >= lo)) cand.push_back(i);
     end
-    if (last < 0) vals.push_back(init_byte(a));
+    if (last < 0 && !own_before) vals.push_back(init_byte(a));
     foreach (cand[c]) begin
       keep = 1'b1;
       for (int j = 0; j < n; j++) begin
-        if (lines[la][j].mask[off] && lines[la][j].port == lines[la][cand[c]].port &&
-            lines[la][j].aw > lines[la][cand[c]].aw && lines[la][j].b < ta) begin
+        if (j == cand[c] || lines[la][j].tag == skip_tag) continue;
+        if (!lines[la][j].mask[off] || lines[la][j].port != lines[la][cand[c]].port) continue;
+        if (lines[la][j].aw > lines[la][cand[c]].aw && lines[la][j].b < ta) keep = 1'b0;
+        if (self_port >= 0 && lines[la][j].port == self_port &&
+            lines[la][j].aw > lines[la][cand[c]].aw && lines[la][j].aw < ta) begin
           keep = 1'b0;
         end
       end
       if (!keep) continue;
-      v = lines[la][cand[c]].data[off];
-      keep = 1'b1;
-      foreach (vals[k]) if (vals[k] == v) keep = 1'b0;
-      if (keep) vals.push_back(v);
+      if (lines[la][cand[c]].wild) vals_wild = 1'b1;
+      vs.delete();
+      vs.push_back(lines[la][cand[c]].data[off]);
+      foreach (lines[la][cand[c]].alt[k]) vs.push_back(lines[la][cand[c]].alt[k][8*off+:8]);
+      foreach (vs[x]) begin
+        v = vs[x];
+        keep = 1'b1;
+        foreach (vals[k]) if (vals[k] == v) keep = 1'b0;
+        if (keep) vals.push_back(v);
+      end
     end
   endfunction
 
