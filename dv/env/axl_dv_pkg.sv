@@ -69,5 +69,12 @@ package axl_dv_pkg;
   `include "axl_test_perf_latency.sv"
   `include "axl_test_perf_hit_bw.sv"
   `include "axl_test_perf_miss_bw.sv"
+  `include "axl_test_atomic_base.sv"
+  `include "axl_test_atomic_directed.sv"
+  `include "axl_test_atomic_illegal.sv"
+  `include "axl_test_atomic_contend.sv"
+  `include "axl_test_atomic_rand.sv"
+  `include "axl_test_excl.sv"
+  `include "axl_test_perf_atomic.sv"
 
 endpackage

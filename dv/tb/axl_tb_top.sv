@@ -642,6 +642,36 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      "atomic_directed": begin
+        axl_test_atomic_directed x;
+        x = new(env);
+        t = x;
+      end
+      "atomic_illegal": begin
+        axl_test_atomic_illegal x;
+        x = new(env);
+        t = x;
+      end
+      "atomic_contend": begin
+        axl_test_atomic_contend x;
+        x = new(env);
+        t = x;
+      end
+      "atomic_rand": begin
+        axl_test_atomic_rand x;
+        x = new(env);
+        t = x;
+      end
+      "excl": begin
+        axl_test_excl x;
+        x = new(env);
+        t = x;
+      end
+      "perf_atomic": begin
+        axl_test_perf_atomic x;
+        x = new(env);
+        t = x;
+      end
       default: begin
         $display("TEST FAILED %s: unknown test name", test_name);
         $finish;
