@@ -174,7 +174,96 @@ perf_hit_bw      512 resident lines, random 64-byte reads from every port, no
 perf_miss_bw     distinct never-touched lines from every port, DRAM latency 100, no
                  backpressure: R beats per cycle of each manager port over 1500 cycles
                  after warm-up; fails below 0.9
+atomic_directed  per port, one fresh line per case, one atomic at a time: AtomicStore
+                 and AtomicLoad with each of the eight operations, both endiannesses
+                 and sizes 1, 2, 4, 8; AtomicSwap of each size; AtomicCompare of each
+                 value size (16 bytes of data: two transfers on Controller's 64-bit
+                 ports), matching and not, AWADDR in the lower and upper half; even
+                 cases miss, odd ones hit a dirty line; operand at a random word and
+                 lane; corner memory and operand values. The test checks the returned
+                 original and the value read back after each atomic against the
+                 model's ALU; the scoreboard checks every response; read-back
+atomic_illegal   on dirty resident and on never-touched lines: misaligned Load, Store,
+                 Swap and Compare; 32-byte and 1-byte Compare; 16-byte Load and Swap;
+                 data in more (narrower) transfers than the size needs; a two-transfer
+                 Compare with AWADDR in the upper half sent INCR; FIXED atomics: BRESP
+                 SLVERR, SLVERR on every R beat (count by the AXI rule), the line reads
+                 back unchanged, and a legal atomic of the same ID right after works.
+                 Atomics of every type in the scratchpad aperture: DECERR, nothing
+                 written; read-back
+atomic_contend   phase 1: every port sends 24 AtomicLoad-ADDs of distinct operands to
+                 one address (never-touched line), four IDs, reads among them, R and
+                 B backpressure: the returned originals form one chain from the
+                 initial value (init plus a permutation of prefix sums), each port's
+                 atomics in its acceptance order, the final value is the sum. Phase
+                 2: per-port 4-byte counters in one line (returns exact) while all
+                 ports send AtomicStore-ADDs of one to a shared counter of that line
+                 (ends at the count). Phase 3: AtomicLoad-ADD 0 then AtomicCompare
+                 (old, old + 1) increment loops on every port, 16 wins each: the
+                 values won are distinct and consecutive; read-back
+atomic_rand      random legal traffic and 35% random legal atomics (every type,
+                 operation, size, endianness, Compare half; Compare values often the
+                 current value) on every port, 30% into 64 lines shared by all ports;
+                 R and B backpressure, request gaps, DRAM reordering and backpressure;
+                 seeds 1 and 2; read-back
+excl             per port: exclusive write without reservation fails (OKAY, nothing
+                 written); read then write succeeds (EXOKAY on both), a second write
+                 without a new read fails; a plain write of another ID of the port in
+                 between makes it fail, a write to another line does not; a 128-byte
+                 exclusive (wider than a line) is a normal access with OKAY and takes
+                 no reservation; eight reservations, one refreshed, a ninth replaces
+                 the least recently used. Across ports: another port's plain write or
+                 atomic in between makes it fail. Contention on one line: 12 rounds in
+                 which every port reads exclusively, then all write at once: exactly
+                 one EXOKAY a round; then exclusive increment loops on every port, 10
+                 wins each: values won distinct and consecutive, counter ends at the
+                 count; read-back
+perf_atomic      Gateway, port 0: 64 AtomicLoad-ADDs to one address, IDs 0-15 in turn,
+                 16 outstanding, no backpressure; round 1 on a resident line, round 2
+                 with the first atomic missing (DRAM latency 100). Figure: cycles from
+                 the first to the last completion (the later of B and R, when the
+                 requester has both); R and B spans printed too; fails above
+                 63 x 4 = 252 in either round and when a returned original is not the
+                 initial value plus the operands accepted before it
 ================ ===================================================================
+
+Atomics and exclusives in the reference model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Written from the requirements (Interfaces; Port front end; Atomic unit per bank), the
+architecture (Atomic unit; Exclusive accesses; Ordering rules) and the AMBA AXI Protocol
+Specification (sections on atomic transactions and on exclusive accesses).
+
+* Legal atomics: AtomicStore, AtomicLoad and AtomicSwap of 1, 2, 4 or 8 bytes, aligned to
+  their size; AtomicCompare of 2, 4, 8 or 16 bytes of data (compare value at AWADDR, swap
+  value in the other half), aligned to one value. Data that fits the bus is one transfer of
+  that AWSIZE and INCR; wider data (only a 16-byte Compare on a 64-bit port) uses full-width
+  transfers, INCR when AWADDR is the lower half and WRAP when it is the upper half. Anything
+  else, and reserved AWATOP encodings, is answered SLVERR on B and on every R beat, and
+  nothing is written. R beats: as many as the W beats for Load and Swap, half of them (at
+  least one) for Compare, with the AWID.
+* ALU: ADD, CLR (memory AND NOT operand), EOR, SET, SMAX, SMIN, UMAX, UMIN on the operand's
+  size; AWATOP[3] = 1 makes the byte at the lowest address the most significant for the
+  arithmetic (AtomicLoad and AtomicStore). Swap writes the operand; Compare writes the swap
+  value only when the compare value equals memory.
+* Serialization: an atomic with a return value is entered into the write history with the
+  result computed from the original it returned; that original is checked later, once every
+  write that could precede it has completed, against the legal values of its bytes, where
+  a write of the same port accepted after the atomic is excluded and one accepted before it
+  hides earlier writes of that port (one port's accesses to a line are performed in the
+  order the port accepted them). An AtomicStore is entered when every write that could
+  precede it has completed: its possible results from each byte's legal values (up to 16),
+  or any value when it raced another AtomicStore or has more possible results; reads of such
+  bytes accept any value until a later write covers them.
+* Exclusives: a served exclusive (AXI4 exclusive rules and not wider than a line) read
+  answers EXOKAY and takes a reservation (port, ID, line) among eight per port, least
+  recently used replaced. An exclusive write is an error when it answers EXOKAY without a
+  reservation, when a performed write of its line lies certainly between its reservation's
+  read and it, or when it and another successful exclusive write of the line each had their
+  read before the other's write; and when it fails although no write of its line (performed,
+  in flight, or a Compare that did not match) lies near its read and write. Exclusives that
+  break the AXI4 rules other than by width are requester protocol violations that the
+  protocol checker flags; only the wider-than-a-line case is sent.
 
 Requirements map
 ----------------
@@ -203,15 +292,13 @@ covergroups                                      ``axl_coverage``: request mix (
                                                  response codes, races
 end-to-end scoreboard on every port against      all tests
 the reference model of memory
-reference model: atomics                         not covered yet: the model answers
-                                                 atomics SLVERR with no write (switched
-                                                 on, it stops the simulation;
-                                                 the ALU hooks compute them once the atomic
-                                                 unit is built); no test sends atomics yet
-reference model: exclusives                      not covered yet: modelled as normal
-                                                 accesses with OKAY (switched on, it stops
-                                                 the simulation); no test sends
-                                                 exclusives yet
+reference model: atomics                         atomic_directed, atomic_illegal,
+                                                 atomic_contend, atomic_rand, perf_atomic;
+                                                 unit testbench of the ALU
+                                                 (``dv/unit/atomic``); known failures until
+                                                 the atomic unit is built
+reference model: exclusives                      excl (known failure until the exclusive
+                                                 monitor is built)
 reference model: scratchpad mapping              err_aperture (empty window: DECERR); the
                                                  window mapping is modelled but cannot be
                                                  opened until the scratchpad split exists
@@ -238,8 +325,8 @@ performance: miss bandwidth >= 0.9 beats/cycle   perf_miss_bw (seeds 1 and 3)
 per manager port
 performance: prefetch, 90% hits after four       not covered yet (prefetcher not built)
 lines of eight streams
-performance: 64 AtomicLoad-adds, one per four    not covered yet (atomic unit not built)
-cycles
+performance: 64 AtomicLoad-adds, one per four    perf_atomic (known failure until the
+cycles                                           atomic unit is built)
 errors: FIXED, aperture, downstream              err_fixed, err_aperture, err_dram
 ECC: SECDED on data words and tag entries,       ecc: one-bit data and tag errors in
 correction in place, error log, injection        every bank (corrected data, log kind,
