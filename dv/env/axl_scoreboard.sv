@@ -157,6 +157,7 @@ class axl_scoreboard;
     bit [1:0] exp;
     bit       excl_wr;
     bit       exok;
+    bit       at_ok;
     string    why;
     if (!match_order(t, sent)) return;
     t.port = port;
@@ -195,7 +196,11 @@ class axl_scoreboard;
         end
       end
       if (model.is_atomic(t) && model.atomics_enabled && exp == 2'b00) begin
-        if (model.atomic_has_rdata(t)) begin
+        // an atomic answered with an error (reported above) has no original value to enter
+        at_ok = (t.resp.size() > 0) && (t.resp[0] == 2'b00);
+        if (model.atomic_has_rdata(t) && t.atomic_rdata_resp != 2'b00) at_ok = 1'b0;
+        if (!at_ok) begin
+        end else if (model.atomic_has_rdata(t)) begin
           pend_at.push_back(t);
           pend_at_tag.push_back(model.apply_atomic_observed(t, dw_bytes));
         end else begin
