@@ -160,7 +160,9 @@ module tb_axl_atomic_alu
     if (result !== exp_r || write !== exp_w) begin
       fail($sformatf("atop %06b size %0d lane %0d mem %016h opd %016h swap %016h", a, n, l, m, o, s
            ));
-      fail($sformatf("  result %016h write %0b, expected %016h %0b", result, write, exp_r, exp_w));
+      if (errors <= 20) begin
+        $display("  result %016h write %0b, expected %016h %0b", result, write, exp_r, exp_w);
+      end
     end
   endtask
 
