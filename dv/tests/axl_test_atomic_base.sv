@@ -52,9 +52,11 @@ class axl_test_atomic_base extends axl_test_base;
     return t;
   endfunction
 
+  // Send and wait for the completion; one more cycle lets the scoreboard enter it in the model
   task send_wait(axl_axi_txn t);
     env.send(t);
     wait (t.closed);
+    env.wait_cycles(1);
   endtask
 
   // Original value an atomic returned (n bytes at its address, address order)
