@@ -76,5 +76,6 @@ package axl_dv_pkg;
   `include "axl_test_atomic_rand.sv"
   `include "axl_test_excl.sv"
   `include "axl_test_perf_atomic.sv"
+  `include "axl_test_atomic_poison.sv"
 
 endpackage

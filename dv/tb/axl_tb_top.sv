@@ -672,6 +672,11 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      "atomic_poison": begin
+        axl_test_atomic_poison x;
+        x = new(env);
+        t = x;
+      end
       default: begin
         $display("TEST FAILED %s: unknown test name", test_name);
         $finish;
