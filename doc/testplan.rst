@@ -218,6 +218,13 @@ excl             per port: exclusive write without reservation fails (OKAY, noth
                  one EXOKAY a round; then exclusive increment loops on every port, 10
                  wins each: values won distinct and consecutive, counter ends at the
                  count; read-back
+atomic_poison    in every bank a dirty line gets an uncorrectable word 0 through
+                 ERR_INJ; AtomicLoad, AtomicStore, AtomicSwap and AtomicCompare on that
+                 word answer SLVERR on B and every R beat; ``+POISON_LINE=1`` (seed 2
+                 lines) also on other words of the line (the poisoned line); a
+                 whole-line write makes it good: an AtomicLoad then returns the
+                 written value with OKAY. That nothing was written is not observable
+                 (the line reads SLVERR until rewritten)
 perf_atomic      Gateway, port 0: 64 AtomicLoad-ADDs to one address, IDs 0-15 in turn,
                  16 outstanding, no backpressure; round 1 on a resident line, round 2
                  with the first atomic missing (DRAM latency 100). Figure: cycles from
@@ -458,4 +465,20 @@ unit: xbar     Gateway    axl_req_xbar: weight of port ``p`` -> of bank   killed
 unit: regs     Gateway    axl_regs_core: UE count ``>`` -> ``>=``         killed (IRQ_STATUS)
 unit: dv self  default    axl_axi_checker: read limit 32 -> 33            killed (planted step)
 unit: dv self  default    axl_dram_model: W strobes ignored               killed (loopback)
+unit: atomic   default    axl_atomic_alu: ``mem_ar + opd_ar`` ->          killed (mismatches)
+                          ``mem_ar | opd_ar``
+unit: atomic   default    axl_atomic_alu: big-endian byte reversal -> none killed (mismatches)
+unit: atomic   default    axl_atomic_alu: sign bit lane ``- 1`` -> ``- 2`` killed (mismatches)
+unit: atomic   default    axl_atomic_alu: ``mem_cmp < opd_cmp`` -> ``>``   killed (mismatches)
+unit: atomic   default    axl_atomic_alu: Compare equality on the first    killed (mismatches)
+                          byte only
+unit: atomic   default    axl_atomic_alu: bytes outside the operand        killed (mismatches)
+                          ``mem_i & ~opd_mask`` -> ``mem_i & opd_mask``
+unit: atomic   default    axl_atomic_alu: operand mask ``<`` -> ``<=``     killed (mismatches)
+                          (one byte too wide)
+unit: atomic   default    axl_atomic_alu: signed compare without the sign  killed (mismatches)
+                          bit inversion
+unit: atomic   default    axl_atomic_alu: CLR ``mem & ~opd`` ->            killed (mismatches)
+                          ``~mem & opd``
+unit: atomic   default    axl_atomic_alu: SMIN/UMIN picks swapped          killed (mismatches)
 ============== ========== =============================================== ====================
