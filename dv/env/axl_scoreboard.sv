@@ -113,6 +113,7 @@ class axl_scoreboard;
   function bit match_order(axl_axi_txn t, output longint sent);
     axl_axi_txn q[$];
     int         idx;
+    int         n_older;
     sent = 0;
     idx = -1;
     if (t.kind == axl_axi_txn::AXL_WR) q = wrq[t.id];
@@ -127,12 +128,18 @@ class axl_scoreboard;
       error($sformatf("completion that was never sent (or completed twice): %s", t.sprint()));
       return 1'b0;
     end
-    if (idx != 0) begin
+    // Older writes of the ID that have their B are atomics still waiting for R beats: they
+    // complete later than their B, so only older writes without a B are out of order.
+    n_older = 0;
+    for (int i = 0; i < idx; i++) begin
+      if (t.kind != axl_axi_txn::AXL_WR || q[i].resp.size() == 0) n_older++;
+    end
+    if (n_older != 0) begin
       error($sformatf(
             "%s response out of order within ID %0d: %0d older transactions open: %s",
             (t.kind == axl_axi_txn::AXL_WR) ? "B" : "R",
             t.id,
-            idx,
+            n_older,
             t.sprint()
             ));
     end

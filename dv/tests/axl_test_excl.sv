@@ -157,6 +157,7 @@ class axl_test_excl extends axl_test_atomic_base;
         env.send(w[p]);
       end
       for (int p = 0; p < int'(NP); p++) wait (w[p].closed);
+      env.wait_cycles(1);  // the scoreboards enter the successful write
       n_ok = 0;
       for (int p = 0; p < int'(NP); p++) if (w[p].resp[0] == 2'b01) n_ok++;
       check(n_ok == 1, $sformatf(
@@ -189,6 +190,7 @@ class axl_test_excl extends axl_test_atomic_base;
     int         n_done;
     bit [63:0]  v0;
     axl_axi_txn r;
+    env.wait_idle();
     v0 = model_value(CNT_ADDR, 8);
     n_done = 0;
     for (int p = 0; p < int'(NP); p++) begin
