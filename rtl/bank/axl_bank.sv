@@ -242,6 +242,7 @@ module axl_bank
   logic [KeyW-1:0]            wmb_drain_key;
   logic [AXL_WORDS-1:0][AXL_WORD_W-1:0] wmb_drain_data;
   logic [AXL_WORDS-1:0]       wmb_drain_wmask;
+  logic [AXL_WORDS-1:0]       wmb_drain_poison;
   logic                       wmb_drain;
   logic [WmbCntW-1:0]         wmb_free;
   logic                       wmb_full;
@@ -450,6 +451,7 @@ module axl_bank
     .drain_key_i    (wmb_drain_key),
     .drain_data_i   (wmb_drain_data),
     .drain_wmask_i  (wmb_drain_wmask),
+    .drain_poison_i (wmb_drain_poison),
     .drain_o        (wmb_drain),
     .da_rcode_o     (da_rcode),
     .s3_tagw_o      (s3_tagw),
@@ -520,6 +522,7 @@ module axl_bank
     .drain_key_o    (wmb_drain_key),
     .drain_data_o   (wmb_drain_data),
     .drain_wmask_o  (wmb_drain_wmask),
+    .drain_poison_o (wmb_drain_poison),
     .drain_i        (wmb_drain),
     .wmb_free_o     (wmb_free),
     .wmb_full_o     (wmb_full),

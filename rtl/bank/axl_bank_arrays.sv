@@ -65,6 +65,7 @@ module axl_bank_arrays
   input  logic [KeyW-1:0]                      drain_key_i,
   input  logic [AXL_WORDS-1:0][AXL_WORD_W-1:0] drain_data_i,
   input  logic [AXL_WORDS-1:0]                 drain_wmask_i,
+  input  logic [AXL_WORDS-1:0]                 drain_poison_i,  // stored uncorrectable
   output logic                                 drain_o,
   // data array read codewords (S4) and the S3 tag write, for the set hazard
   output logic [AXL_WORDS-1:0][AXL_CW_W-1:0] da_rcode_o,
@@ -240,6 +241,13 @@ module axl_bank_arrays
     end
     if (data_inj) begin
       da_wflip[inj_col][InjW-1:0] = data_flip;
+    end
+    // A poisoned merge buffer word is stored with two data bits inverted: an uncorrectable
+    // codeword, so that the word stays unreadable until it is wholly rewritten.
+    for (int c = 0; c < int'(AXL_WORDS); c++) begin
+      if (drain_o && drain_poison_i[c]) begin
+        da_wflip[c][InjW-1:0] = da_wflip[c][InjW-1:0] | FlipTwo;
+      end
     end
   end
 

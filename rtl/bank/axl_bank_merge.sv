@@ -3,7 +3,8 @@
 //                   and partial-write merge of one line.
 // Function : the eight codewords read in S3 are checked and corrected; words held newer in the
 //            write merge buffer replace them (their array copies are stale, so their errors do
-//            not count); the write's bytes are merged over the result. Reports per-word
+//            not count, but a poisoned buffer word counts as uncorrectable); the write's bytes
+//            are merged over the result. Reports per-word
 //            correctable and uncorrectable errors and the word and syndrome of the first one
 //            (an uncorrectable one first).
 // Latency  : combinational (S4).
@@ -20,6 +21,7 @@ module axl_bank_merge
   input  logic                                 fwd_hit_i,
   input  logic [AXL_WORDS-1:0][AXL_WORD_W-1:0] fwd_data_i,
   input  logic [AXL_WORDS-1:0]                 fwd_wmask_i,
+  input  logic [AXL_WORDS-1:0]                 fwd_poison_i,
   // write bytes merged over the line
   input  logic [AXL_LINE_W-1:0]                wr_data_i,
   input  logic [AXL_LINE_BYTES-1:0]            wr_mask_i,
@@ -61,7 +63,7 @@ module axl_bank_merge
 
   assign use_fwd = fwd_hit_i ? fwd_wmask_i : '0;
   assign ce_o    = ce_raw & ~use_fwd;
-  assign ue_o    = ue_raw & ~use_fwd;
+  assign ue_o    = (ue_raw & ~use_fwd) | (use_fwd & fwd_poison_i);
 
   always_comb begin : line_build
     for (int w = 0; w < int'(AXL_WORDS); w++) begin

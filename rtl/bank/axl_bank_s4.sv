@@ -82,6 +82,7 @@ module axl_bank_s4
   output logic [KeyW-1:0]                            drain_key_o,
   output logic [AXL_WORDS-1:0][AXL_WORD_W-1:0]       drain_data_o,
   output logic [AXL_WORDS-1:0]                       drain_wmask_o,
+  output logic [AXL_WORDS-1:0]                       drain_poison_o,
   input  logic                                       drain_i,
   output logic [WmbCntW-1:0]                         wmb_free_o,
   output logic                                       wmb_full_o,
@@ -137,6 +138,8 @@ module axl_bank_s4
   logic                                 wmb_hit;
   logic [AXL_WORDS-1:0][AXL_WORD_W-1:0] wmb_data;
   logic [AXL_WORDS-1:0]                 wmb_wmask;
+  logic [AXL_WORDS-1:0]                 wmb_poison;
+  logic [AXL_WORDS-1:0]                 wmb_ins_poison;
   logic                                 wmb_ins;
   logic [AXL_WORDS-1:0][AXL_WORD_W-1:0] wmb_ins_data;
   logic [AXL_WORDS-1:0]                 wmb_ins_wmask;
@@ -157,6 +160,7 @@ module axl_bank_s4
     .fwd_hit_i  (wmb_hit),
     .fwd_data_i (wmb_data),
     .fwd_wmask_i(wmb_wmask),
+    .fwd_poison_i(wmb_poison),
     .wr_data_i  (s4_wline_i.data),
     .wr_mask_i  (s4_wline_i.mask),
     .line_o     (s4_line),
@@ -190,6 +194,8 @@ module axl_bank_s4
     wmb_ins       = s4_valid_i && (s4_wmb_ins_i || s4_ce_fix);
     wmb_ins_data  = s4_wmb_ins_i ? s4_merged : s4_line;
     wmb_ins_wmask = s4_wmb_ins_i ? s4_wr_words : s4_ce_words;
+    // A partial write merged over an uncorrectable word keeps that word poisoned.
+    wmb_ins_poison = s4_wmb_ins_i ? (s4_wr_words & s4_ue) : '0;
   end
 
   axl_wmb #(
@@ -202,10 +208,12 @@ module axl_bank_s4
     .lk_hit_o     (wmb_hit),
     .lk_data_o    (wmb_data),
     .lk_wmask_o   (wmb_wmask),
+    .lk_poison_o  (wmb_poison),
     .ins_i        (wmb_ins),
     .ins_key_i    (s4_key),
     .ins_data_i   (wmb_ins_data),
     .ins_wmask_i  (wmb_ins_wmask),
+    .ins_poison_i (wmb_ins_poison),
     .at_ins_i     (at_ins),
     .at_ins_key_i (at_ins_key),
     .at_ins_data_i(at_ins_data),
@@ -219,6 +227,7 @@ module axl_bank_s4
     .drain_key_o  (drain_key_o),
     .drain_data_o (drain_data_o),
     .drain_wmask_o(drain_wmask_o),
+    .drain_poison_o(drain_poison_o),
     .drain_i      (drain_i),
     .free_cnt_o   (wmb_free_o),
     .full_o       (wmb_full_o)

@@ -7,7 +7,9 @@
 //            second insert port takes the result word of an atomic one stage after S4; a
 //            victim taken from a location drops that entry. S3 clears the words that a
 //            whole-word write puts straight into the array. The lowest valid entry drains into
-//            the data array in a cycle when S3 does not use the array.
+//            the data array in a cycle when S3 does not use the array. A word merged over an
+//            uncorrectable one carries a poison bit: forwarded as uncorrectable, drained as an
+//            uncorrectable codeword.
 // Latency  : insert, clear, invalidate and drain take effect at the clock edge; lookup and the
 //            drain head are combinational; free_cnt_o is registered.
 // Handshake: insert only with a free entry or a match (the bank reserves at S2); an insert that
@@ -29,11 +31,13 @@ module axl_wmb
   output logic                                 lk_hit_o,
   output logic [AXL_WORDS-1:0][AXL_WORD_W-1:0] lk_data_o,
   output logic [AXL_WORDS-1:0]                 lk_wmask_o,
+  output logic [AXL_WORDS-1:0]                 lk_poison_o,
   // insert merged words (S4)
   input  logic                                 ins_i,
   input  logic [KeyW-1:0]                      ins_key_i,
   input  logic [AXL_WORDS-1:0][AXL_WORD_W-1:0] ins_data_i,
   input  logic [AXL_WORDS-1:0]                 ins_wmask_i,
+  input  logic [AXL_WORDS-1:0]                 ins_poison_i,  // words merged over bad data
   // insert the result word of an atomic (one stage after S4)
   input  logic                                 at_ins_i,
   input  logic [KeyW-1:0]                      at_ins_key_i,
@@ -51,6 +55,7 @@ module axl_wmb
   output logic [KeyW-1:0]                      drain_key_o,
   output logic [AXL_WORDS-1:0][AXL_WORD_W-1:0] drain_data_o,
   output logic [AXL_WORDS-1:0]                 drain_wmask_o,
+  output logic [AXL_WORDS-1:0]                 drain_poison_o,
   input  logic                                 drain_i,
   // occupancy
   output logic [$clog2(Entries+1)-1:0]         free_cnt_o,
@@ -65,6 +70,8 @@ module axl_wmb
   logic [Entries-1:0][KeyW-1:0]                    key_q;
   logic [Entries-1:0][AXL_WORDS-1:0]               wmask_q;
   logic [Entries-1:0][AXL_WORDS-1:0]               wmask_d;
+  logic [Entries-1:0][AXL_WORDS-1:0]               poison_q;
+  logic [Entries-1:0][AXL_WORDS-1:0]               poison_d;
   logic [Entries-1:0][AXL_WORDS-1:0][AXL_WORD_W-1:0] data_q;
   logic [Entries-1:0]                              lk_match;
   logic [Entries-1:0]                              ins_match;
@@ -104,6 +111,7 @@ module axl_wmb
   );
   assign lk_data_o  = data_q[lk_idx];
   assign lk_wmask_o = wmask_q[lk_idx];
+  assign lk_poison_o = poison_q[lk_idx] & wmask_q[lk_idx];
 
   axl_prio_enc #(
     .N(Entries)
@@ -115,6 +123,7 @@ module axl_wmb
   assign drain_key_o   = key_q[drain_idx];
   assign drain_data_o  = data_q[drain_idx];
   assign drain_wmask_o = wmask_q[drain_idx];
+  assign drain_poison_o = poison_q[drain_idx] & wmask_q[drain_idx];
 
   always_comb begin : drain_onehot
     drain_sel = '0;
@@ -160,8 +169,9 @@ module axl_wmb
   end
 
   always_comb begin : state_next
-    valid_d = valid_q;
-    wmask_d = wmask_q;
+    valid_d  = valid_q;
+    wmask_d  = wmask_q;
+    poison_d = poison_q;
     for (int e = 0; e < int'(Entries); e++) begin
       if (drain_sel[e] || (inv_i && inv_match[e])) begin
         valid_d[e] = 1'b0;
@@ -173,28 +183,34 @@ module axl_wmb
         end
       end
       if (ins_new[e]) begin
-        valid_d[e] = 1'b1;
-        wmask_d[e] = ins_wmask_i;
+        valid_d[e]  = 1'b1;
+        wmask_d[e]  = ins_wmask_i;
+        poison_d[e] = ins_poison_i & ins_wmask_i;
       end else if (ins_sel[e]) begin
-        wmask_d[e] = wmask_q[e] | ins_wmask_i;
+        wmask_d[e]  = wmask_q[e] | ins_wmask_i;
+        poison_d[e] = (poison_q[e] & ~ins_wmask_i) | (ins_poison_i & ins_wmask_i);
       end
       if (at_new[e]) begin
-        valid_d[e] = 1'b1;
-        wmask_d[e] = at_ins_wmask_i;
+        valid_d[e]  = 1'b1;
+        wmask_d[e]  = at_ins_wmask_i;
+        poison_d[e] = '0;
       end else if (at_sel[e]) begin
-        wmask_d[e] = wmask_q[e] | at_ins_wmask_i;
+        wmask_d[e]  = wmask_q[e] | at_ins_wmask_i;
+        poison_d[e] = poison_q[e] & ~at_ins_wmask_i;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_regs
     if (!rst_ni) begin
-      valid_q <= '0;
-      wmask_q <= '0;
-      free_q  <= CntW'(Entries);
+      valid_q  <= '0;
+      wmask_q  <= '0;
+      poison_q <= '0;
+      free_q   <= CntW'(Entries);
     end else begin
-      valid_q <= valid_d;
-      wmask_q <= wmask_d;
+      valid_q  <= valid_d;
+      wmask_q  <= wmask_d;
+      poison_q <= poison_d;
       free_q  <= CntW'(Entries - $countones(valid_d));
     end
   end

@@ -7,7 +7,8 @@
 //            a correctable data error corrected in the response, reported DATA_CE with its
 //            word and corrected in place (a second read reports nothing); a correctable tag
 //            error corrected and the access replayed (TAG_CE); an uncorrectable data error
-//            answered SLVERR (DATA_UE) until the whole line is rewritten; an uncorrectable tag
+//            answered SLVERR (DATA_UE) until the whole line is rewritten, also after a partial
+//            write of the bad word (the word stays poisoned); an uncorrectable tag
 //            error answered SLVERR (TAG_UE) with the way invalidated; and a read hit with a
 //            correctable word followed at once by a whole-word write of that word.
 // Preset: Gateway, or Controller / Midpoint with +define+AXL_CONTROLLER / +define+AXL_MIDPOINT.
@@ -372,6 +373,14 @@ module tb_axl_bank_ecc;
     expect_no_event("6 first read, one event");
     read_check(la, AXL_RESP_SLVERR, "6 second read");
     $display("  6 second read of the uncorrectable line: %0d error event(s)", evq.size());
+    evq.delete();
+    // a partial write of the uncorrectable word keeps it unreadable; a whole-word write of
+    // another word leaves the bad word as it was
+    write_check(la, 64'h0000_0000_0000_003C, "6 partial write of the uncorrectable word");
+    write_check(la, word_mask(3), "6 whole-word write of another word");
+    repeat (40) @(negedge clk);  // the merged word drains into the array
+    read_check(la, AXL_RESP_SLVERR, "6 read after the partial write");
+    expect_event(AXL_ERR_DATA_UE, la, 0, "6 read after the partial write");
     evq.delete();
     write_check(la, '1, "6 whole-line rewrite");
     read_check(la, AXL_RESP_OKAY, "6 read after the rewrite");
