@@ -1,7 +1,8 @@
 // -----------------------------------------------------------------------------------------------
 // axl_bank_pkg -- definitions shared by the modules of the bank pipeline.
-// Function : the kind of an operation in the pipeline and the operation record that travels
-//            from S0 to S3 with it (the same in every configuration). The S2 decision record
+// Function : the kind of an operation in the pipeline, the operation record that travels
+//            from S0 to S3 with it (the same in every configuration) and the event a replayed
+//            operation waits for in the replay queue. The S2 decision record
 //            and the S3 to S4 record follow the configuration: axl_bank declares them and
 //            passes them to axl_bank_s2 and axl_bank_s3 as type parameters.
 // Latency  : none (definitions only).
@@ -10,7 +11,9 @@
 package axl_bank_pkg;
   import axl_pkg::*;
 
-  localparam int unsigned AXL_BANK_AGE_W = 8;  // age stamp of demand requests
+  // Age stamp of demand requests: a replay may wait for memory, so the range covers well over the
+  // demand requests issued in a refill round trip (the replay queue bounds it, see axl_replay_q).
+  localparam int unsigned AXL_BANK_AGE_W = 12;
 
   typedef enum logic [2:0] {
     AXL_BANK_OP_NONE  = 3'd0,
@@ -29,7 +32,20 @@ package axl_bank_pkg;
     logic                        ack_resv;  // holds an ack queue reservation
     axl_req_t                    req;
     logic [AXL_MSHR_IDX_W-1:0]   mshr;
+    logic [AXL_TGT_IDX_W-1:0]    tgt;       // read target slot of a FWD
     logic                        half;
   } axl_bank_op_t;
+
+  // Event a replayed demand operation waits for before it re-enters S0.
+  typedef enum logic [2:0] {
+    AXL_WAIT_NONE  = 3'd0,  // next cycle: set hazard, tag correction, older buffer write
+    AXL_WAIT_ORDER = 3'd1,  // older replays of the same line have left the queue
+    AXL_WAIT_MSHR  = 3'd2,  // an MSHR is freed
+    AXL_WAIT_SLOT  = 3'd3,  // a read target slot is freed (or an MSHR is freed)
+    AXL_WAIT_FILL  = 3'd4,  // the FILL of its line has written the line
+    AXL_WAIT_WB    = 3'd5,  // an eviction data slot or tracker entry is released
+    AXL_WAIT_WMB   = 3'd6,  // a write merge buffer entry drains
+    AXL_WAIT_LOCK  = 3'd7   // a locked line is unlocked
+  } axl_bank_wait_e;
 
 endpackage

@@ -1,11 +1,12 @@
 // -----------------------------------------------------------------------------------------------
 // axl_bank_s0 -- stage S0 of the bank pipeline: operation sources and arbitration.
 // Function : the demand input queue (credited, AXL_BANK_IQ_DEPTH entries) with its credit
-//            return, the age stamp of demand requests, the replay queue fed by S2, and the
-//            fixed-priority arbiter (axl_bank_s0_arb) over MSHR operations, replays, merge
-//            buffer drain slots, demand requests and prefetches. Builds the operation record that
-//            enters S1 and reserves its response slot. A new demand request issues only when the
-//            replay queue could take it and every demand operation in S1 and S2.
+//            return, the age stamp of demand requests, the replay queue fed by S2 with its
+//            wake-up events, and the fixed-priority arbiter (axl_bank_s0_arb) over MSHR
+//            operations, woken replays, merge buffer drain slots, demand requests and
+//            prefetches. Builds the operation record that enters S1 and reserves its response
+//            slot. A new demand request issues only when the replay queue could take it and
+//            every demand operation in S1 and S2, and while no queued age stamp nears ambiguity.
 // Latency  : input queue written at the edge after req_valid_i; the operation record and the
 //            grants are combinational from queue heads; req_credit_o pulses from a register
 //            the cycle after the input queue pops.
@@ -18,7 +19,7 @@ module axl_bank_s0
   import axl_pkg::*;
   import axl_bank_pkg::*;
 #(
-  parameter int unsigned RqDepth = 4
+  parameter int unsigned RqDepth = 8
 ) (
   input  logic                        clk_i,
   input  logic                        rst_ni,
@@ -33,9 +34,19 @@ module axl_bank_s0
   input  axl_req_t                    rq_push_req_i,
   input  axl_wline_t                  rq_push_wline_i,
   input  logic [AXL_BANK_AGE_W-1:0]   rq_push_age_i,
+  input  axl_bank_wait_e              rq_push_wait_i,
   input  logic [AXL_LA_W-1:0]         rq_match_la_i,
   input  logic [AXL_BANK_AGE_W-1:0]   rq_match_age_i,
   output logic                        rq_match_o,
+  // wake-up events of parked replays
+  input  logic                        evt_mshr_i,
+  input  logic                        evt_slot_i,
+  input  logic                        evt_fill_i,
+  input  logic [AXL_LA_W-1:0]         evt_fill_la_i,
+  input  logic                        evt_wb_i,
+  input  logic                        evt_wmb_i,
+  input  logic                        evt_unlock_i,
+  input  logic [AXL_LA_W-1:0]         evt_unlock_la_i,
   // operations in S1 and S2 (replay room, drain slots)
   input  axl_bank_op_e                s1_kind_i,
   input  axl_bank_op_e                s2_kind_i,
@@ -92,6 +103,7 @@ module axl_bank_s0
   logic [AgeW-1:0]                        rq_head_age;
   logic [AgeW-1:0]                        age_q;
   logic                                   replay_room;
+  logic                                   rq_old;
   logic                                   gnt_rq;
   logic                                   gnt_drain;
   logic                                   gnt_dem;
@@ -149,20 +161,31 @@ module axl_bank_s0
     .push_req_i  (rq_push_req_i),
     .push_wline_i(rq_push_wline_i),
     .push_age_i  (rq_push_age_i),
+    .push_wait_i (rq_push_wait_i),
     .pop_i       (gnt_rq),
     .valid_o     (rq_valid),
     .head_req_o  (rq_head_req),
     .head_wline_o(rq_head_wline),
     .head_age_o  (rq_head_age),
     .count_o     (rq_count),
+    .cur_age_i   (age_q),
+    .old_o       (rq_old),
     .match_la_i  (rq_match_la_i),
     .match_age_i (rq_match_age_i),
-    .match_o     (rq_match_o)
+    .match_o     (rq_match_o),
+    .evt_mshr_i     (evt_mshr_i),
+    .evt_slot_i     (evt_slot_i),
+    .evt_fill_i     (evt_fill_i),
+    .evt_fill_la_i  (evt_fill_la_i),
+    .evt_wb_i       (evt_wb_i),
+    .evt_wmb_i      (evt_wmb_i),
+    .evt_unlock_i   (evt_unlock_i),
+    .evt_unlock_la_i(evt_unlock_la_i)
   );
 
   // A new demand request may replay at S2: the queue must hold every demand op in S1 and S2.
-  assign replay_room = (int'(rq_count) + int'(s1_kind_i == AXL_BANK_OP_REQ)
-                        + int'(s2_kind_i == AXL_BANK_OP_REQ)) < int'(RqDepth);
+  assign replay_room = ((int'(rq_count) + int'(s1_kind_i == AXL_BANK_OP_REQ)
+                        + int'(s2_kind_i == AXL_BANK_OP_REQ)) < int'(RqDepth)) && !rq_old;
 
   // ---------------------------------------------------------------------------------------------
   // Arbitration
@@ -214,9 +237,9 @@ module axl_bank_s0
     if (gnt_mshr_o) begin
       s0_op_o.kind     = (mop_i.kind == AXL_MOP_FILL) ? AXL_BANK_OP_FILL : AXL_BANK_OP_FWD;
       s0_op_o.mshr     = mop_i.mshr;
+      s0_op_o.tgt      = mop_i.tgt;
       s0_op_o.half     = mop_i.half;
       s0_op_o.rd_resv  = (mop_i.kind == AXL_MOP_FWD);
-      s0_op_o.ack_resv = (mop_i.kind == AXL_MOP_FILL);
     end else if (gnt_rq) begin
       s0_op_o.kind     = AXL_BANK_OP_REQ;
       s0_op_o.replayed = 1'b1;

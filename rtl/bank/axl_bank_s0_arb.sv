@@ -4,7 +4,7 @@
 //            the replay queue, a write merge buffer drain slot (buffer full), maintenance,
 //            demand requests, prefetches and scrubs. A source is eligible only when its
 //            response slot can be reserved (read data queue for reads, FWD and returning
-//            atomics, ack queue for writes, atomics and FILL) and, for a new demand request,
+//            atomics, ack queue for writes and atomics; FILL needs none) and, for a new demand,
 //            when the replay queue can take it should it replay. A starvation guard lifts the
 //            prefetch and scrub sources above demand after they have waited GuardCycles.
 //            Nothing is granted before the tag initialization walk is done.
@@ -27,7 +27,7 @@ module axl_bank_s0_arb
   input  logic replay_room_i,    // the replay queue can take one more new demand request
   // MSHR operations
   input  logic mshr_valid_i,
-  input  logic mshr_fill_i,      // 1: FILL (needs an ack slot), 0: FWD (needs a read slot)
+  input  logic mshr_fill_i,      // 1: FILL (no response slot), 0: FWD (needs a read slot)
   // replay queue head
   input  logic rq_valid_i,
   input  logic rq_need_rd_i,
@@ -66,7 +66,7 @@ module axl_bank_s0_arb
   logic [GuardW-1:0] scrub_wait_q;
   logic [GuardW-1:0] scrub_wait_d;
 
-  assign el_mshr = mshr_valid_i && (mshr_fill_i ? ack_slot_i : rd_slot_i);
+  assign el_mshr = mshr_valid_i && (mshr_fill_i || rd_slot_i);
   assign el_rq   = rq_valid_i && (!rq_need_rd_i || rd_slot_i) && (!rq_need_ack_i || ack_slot_i);
   assign el_dem  = dem_valid_i && replay_room_i && (!dem_need_rd_i || rd_slot_i)
                  && (!dem_need_ack_i || ack_slot_i);
@@ -144,8 +144,7 @@ module axl_bank_s0_arb
   logic gnt_any;
   assign gnt_needs_rd = (gnt_mshr_o && !mshr_fill_i) || (gnt_rq_o && rq_need_rd_i) ||
       (gnt_dem_o && dem_need_rd_i);
-  assign gnt_needs_ack = (gnt_mshr_o && mshr_fill_i) || (gnt_rq_o && rq_need_ack_i) ||
-      (gnt_dem_o && dem_need_ack_i);
+  assign gnt_needs_ack = (gnt_rq_o && rq_need_ack_i) || (gnt_dem_o && dem_need_ack_i);
   assign gnt_any = gnt_mshr_o || gnt_rq_o || gnt_drain_o || gnt_mnt_o || gnt_dem_o || gnt_pf_o ||
       gnt_scrub_o;
 

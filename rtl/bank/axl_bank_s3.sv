@@ -1,11 +1,13 @@
 // -----------------------------------------------------------------------------------------------
 // axl_bank_s3 -- stage S3 of the bank pipeline: MSHR allocation, FILL write and the S4 record.
-// Function : from the S3 operation and its S2 decision, and for FWD and FILL from the MSHR
-//            entry read through the MSHR file's read port: the FILL tag and line write of the
-//            tag and data arrays, the MSHR allocation record of a miss (primary target, victim
-//            way, write bytes) and the MSHR free of a FILL, the response slots given back by
-//            operations that will not answer, and the record of the operation for S4, which
-//            is registered here with the write data and the forwarded half of a FWD.
+// Function : from the S3 operation and its S2 decision, and for FWD, FILL and secondary
+//            accesses from the MSHR entry read through the MSHR file's read port: the FILL tag
+//            and line write of the tag and data arrays (or its retry while a read target waits,
+//            or while merged bytes of a failed or non-allocating refill find no eviction entry),
+//            the MSHR allocation record of a miss, the secondary read target, write merge and
+//            FWD completion of the entry, the MSHR free of a FILL, the response slots given back
+//            by operations that will not answer, and the record of the operation for S4, which
+//            is registered here with the write data and the MSHR line buffer.
 // Latency  : combinational in S3; the S4 record, its write data and the FWD half are registered
 //            at the end of S3.
 // Handshake: none; an allocation is made only with a free MSHR (decided in S2) and a FILL frees
@@ -35,11 +37,17 @@ module axl_bank_s3
   input  dec_t    s3_dec_i,
   output logic                        s3_tag_op_o,    // demand or prefetch with a decision
   output logic [SetW-1:0]             s3_set_o,
-  // MSHR file read port (entry s3_op_i.mshr of a FWD or FILL)
+  // MSHR file read port (entry rd_idx_o, target slot s3_op_i.tgt)
+  output logic [AXL_MSHR_IDX_W-1:0]   rd_idx_o,
   input  axl_mshr_alloc_t             mrd_entry_i,
+  input  axl_mshr_tgt_t               mrd_tgt_i,
   input  logic [AXL_LINE_W-1:0]       mrd_data_i,
   input  logic [AXL_LINE_BYTES-1:0]   mrd_merged_i,
   input  axl_resp_e                   mrd_resp_i,
+  input  logic                        mrd_pend_i,     // a read target still waits
+  input  logic                        mrd_met_i,      // a demand access met the entry
+  // an eviction entry is left for the merged bytes of a FILL (after the operation in S4)
+  input  logic                        wb_room_i,
   // FILL write of the tag and data arrays, refill error
   output logic                        fill_tag_wr_o,
   output logic                        fill_data_wr_o,
@@ -52,6 +60,17 @@ module axl_bank_s3
   output axl_mshr_alloc_t             alloc_o,
   output axl_wline_t                  alloc_wline_o,
   output logic                        free_valid_o,
+  output logic                        fill_retry_o,
+  output logic                        fill_wb_o,      // FILL that writes back merged bytes
+  // secondary access of entry rd_idx_o, and FWD completion
+  output logic                        tgt_add_o,
+  output axl_mshr_tgt_t               tgt_o,
+  output logic                        merge_o,
+  output logic                        met_o,
+  output logic                        fwd_done_o,
+  // events: a prefetch allocated an MSHR, a demand access met a prefetch's MSHR
+  output logic                        pf_issued_o,
+  output logic                        pf_late_o,
   // response slots given back by operations that will not answer
   output logic                        rd_give_o,
   output logic                        ack_give_o,
@@ -59,7 +78,7 @@ module axl_bank_s3
   output logic                        s4_valid_o,
   output s4_t     s4_o,
   output axl_wline_t                  s4_wline_o,
-  output logic [AXL_HALF_W-1:0]       s4_fwd_data_o
+  output logic [AXL_LINE_W-1:0]       s4_mshr_line_o
 );
 
   localparam int unsigned SetBits = axl_set_bits(Cfg);
@@ -74,6 +93,10 @@ module axl_bank_s3
   logic                  s3_tag_op;
   logic [SetW-1:0]       s3_set;
   logic                  fill_ok;
+  logic                  is_fill;
+  logic                  fill_wb;       // merged bytes that only memory can keep
+  logic                  fill_perf;     // FILL performed (else retried)
+  logic                  mshr_rd;       // S3 reads the line buffer for a response
   logic                  fill_tag_wr;   // FILL of an allocating entry writes its tag
   logic [TagW-1:0]       fill_tag;
   axl_line_state_t       fill_st;
@@ -83,7 +106,7 @@ module axl_bank_s3
   s4_t                   s4_q;
   logic                  s4_valid_q;
   axl_wline_t            s4_wline_q;
-  logic [AXL_HALF_W-1:0] s4_fwd_data_q;
+  logic [AXL_LINE_W-1:0] s4_mshr_line_q;
 
   assign s3_set    = s3_op_i.req.la[BankBits+:SetW];
   assign s3_tag_op = (s3_op_i.kind == AXL_BANK_OP_REQ) || (s3_op_i.kind == AXL_BANK_OP_PF);
@@ -91,28 +114,57 @@ module axl_bank_s3
   assign s3_tag_op_o   = s3_tag_op;
   assign s3_set_o      = s3_set;
   assign alloc_valid_o = s3_tag_op && s3_dec_i.alloc;
-  assign free_valid_o  = (s3_op_i.kind == AXL_BANK_OP_FILL);
+  assign rd_idx_o      = s3_tag_op ? s3_dec_i.mshr_idx : s3_op_i.mshr;
 
   // ---------------------------------------------------------------------------------------------
-  // FILL: line, victim way and state come from the MSHR entry
+  // Secondary accesses and FWD completion
   // ---------------------------------------------------------------------------------------------
+  assign tgt_add_o   = s3_tag_op && s3_dec_i.tgt_add;
+  assign merge_o     = s3_tag_op && s3_dec_i.tgt_merge;
+  assign met_o       = s3_tag_op && (s3_dec_i.tgt_add || s3_dec_i.tgt_merge || s3_dec_i.mshr_rsp);
+  assign fwd_done_o  = (s3_op_i.kind == AXL_BANK_OP_FWD);
+  assign pf_issued_o = (s3_op_i.kind == AXL_BANK_OP_PF) && s3_dec_i.alloc;
+  assign pf_late_o   = (s3_op_i.kind == AXL_BANK_OP_REQ) && s3_dec_i.evt_pf_late;
+  assign mshr_rd     = (s3_op_i.kind == AXL_BANK_OP_FWD) || (s3_tag_op && s3_dec_i.mshr_rsp);
+
+  always_comb begin : target_record
+    tgt_o          = '0;
+    tgt_o.kind     = AXL_TGT_READ;
+    tgt_o.port     = s3_op_i.req.port;
+    tgt_o.rob_slot = s3_op_i.req.rob_slot;
+    tgt_o.half     = s3_op_i.req.offset[AXL_OFFSET_W-1];
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // FILL: line, victim way and state come from the MSHR entry. It is performed only when no read
+  // target waits (one recorded after the FILL was granted gets its FWDs first) and, if merged
+  // write bytes must go to memory (refill error, or no way to keep the line), when an eviction
+  // entry is left; otherwise the MSHR file offers it again.
+  // ---------------------------------------------------------------------------------------------
+  assign is_fill        = (s3_op_i.kind == AXL_BANK_OP_FILL);
   assign fill_ok        = !axl_resp_is_err(mrd_resp_i);
+  assign fill_wb        = (|mrd_merged_i) && (!fill_ok || !mrd_entry_i.allocate);
+  assign fill_perf      = is_fill && !mrd_pend_i && (!fill_wb || wb_room_i);
+  assign free_valid_o   = fill_perf;
+  assign fill_retry_o   = is_fill && !fill_perf;
+  assign fill_wb_o      = is_fill && fill_wb;
   assign fill_tag       = mrd_entry_i.la[BankBits+SetBits +: TagW];
-  assign fill_tag_wr    = (s3_op_i.kind == AXL_BANK_OP_FILL) && mrd_entry_i.allocate;
+  assign fill_tag_wr    = fill_perf && mrd_entry_i.allocate;
   assign fill_tag_wr_o  = fill_tag_wr;
   assign fill_data_wr_o = fill_tag_wr && fill_ok;
   assign fill_set_o     = mrd_entry_i.la[BankBits+:SetW];
   assign fill_way_o     = mrd_entry_i.way[WayW-1:0];
   assign fill_wentry_o  = {fill_tag, fill_st};
-  assign fill_err_o     = free_valid_o && !fill_ok;
+  assign fill_err_o     = fill_perf && !fill_ok;
 
+  // A line that a demand access met while in flight is not marked prefetched: it was counted.
   always_comb begin : fill_state
     fill_st              = '0;
     fill_st.part         = mrd_entry_i.part;
     if (fill_ok) begin
       fill_st.valid      = 1'b1;
       fill_st.dirty      = (mrd_entry_i.tgt.kind == AXL_TGT_WRITE) || (|mrd_merged_i);
-      fill_st.prefetched = mrd_entry_i.prefetch;
+      fill_st.prefetched = mrd_entry_i.prefetch && !mrd_met_i;
     end
   end
 
@@ -141,9 +193,7 @@ module axl_bank_s3
   // Responses pushed by S4, and reserved slots given back here when there are none
   // ---------------------------------------------------------------------------------------------
   assign s3_rd_push  = (s3_tag_op && s3_dec_i.rsp_rd) || (s3_op_i.kind == AXL_BANK_OP_FWD);
-  assign s3_ack_push = (s3_tag_op && s3_dec_i.rsp_ack)
-                    || ((s3_op_i.kind == AXL_BANK_OP_FILL)
-                        && (mrd_entry_i.tgt.kind == AXL_TGT_WRITE));
+  assign s3_ack_push = s3_tag_op && s3_dec_i.rsp_ack;
   assign rd_give_o   = s3_op_i.rd_resv && !s3_rd_push;
   assign ack_give_o  = s3_op_i.ack_resv && !s3_ack_push;
 
@@ -161,6 +211,7 @@ module axl_bank_s3
                        && (s3_op_i.req.op == AXL_OP_READ);
     s3_to_s4.rsp_rd     = s3_rd_push;
     s3_to_s4.rsp_both   = (s3_op_i.kind != AXL_BANK_OP_FWD);
+    s3_to_s4.rsp_mshr   = mshr_rd;
     s3_to_s4.rsp_half   = (s3_op_i.kind == AXL_BANK_OP_FWD) ? s3_op_i.half
                                                             : s3_op_i.req.offset[AXL_OFFSET_W-1];
     s3_to_s4.rsp_ack    = s3_ack_push;
@@ -175,11 +226,18 @@ module axl_bank_s3
     s3_to_s4.wb_merge   = s3_dec_i.wb_merge;
     s3_to_s4.wb_idx     = s3_dec_i.wb_idx;
     s3_to_s4.wmb_ins    = s3_tag_op && s3_dec_i.wmb_ins;
-    if ((s3_op_i.kind == AXL_BANK_OP_FWD) || (s3_op_i.kind == AXL_BANK_OP_FILL)) begin
-      s3_to_s4.resp     = mrd_resp_i;
-      s3_to_s4.port     = mrd_entry_i.tgt.port;
-      s3_to_s4.rob_slot = mrd_entry_i.tgt.rob_slot;
-      s3_to_s4.wtrk     = mrd_entry_i.tgt.wtrk;
+    if (mshr_rd) begin
+      s3_to_s4.resp = mrd_resp_i;
+    end
+    if (s3_op_i.kind == AXL_BANK_OP_FWD) begin
+      s3_to_s4.port     = mrd_tgt_i.port;
+      s3_to_s4.rob_slot = mrd_tgt_i.rob_slot;
+    end
+    if (fill_perf && fill_wb) begin
+      // merged bytes of a line that is not kept: a partial write-back, strobes from the mask
+      s3_to_s4.wb_write  = 1'b1;
+      s3_to_s4.req.la    = mrd_entry_i.la;
+      s3_to_s4.req.part  = mrd_entry_i.part;
     end
   end
 
@@ -199,26 +257,32 @@ module axl_bank_s3
   always_ff @(posedge clk_i) begin : s4_data
     if (s3_op_i.kind == AXL_BANK_OP_REQ) begin
       s4_wline_q <= s3_wline_i;
+    end else if (fill_perf && fill_wb) begin
+      s4_wline_q <= '{data: mrd_data_i, mask: mrd_merged_i};
     end
-    if (s3_op_i.kind == AXL_BANK_OP_FWD) begin
-      s4_fwd_data_q <= mrd_data_i[AXL_HALF_W*s3_op_i.half+:AXL_HALF_W];
+    if (mshr_rd) begin
+      s4_mshr_line_q <= mrd_data_i;
     end
   end
 
-  assign s4_valid_o    = s4_valid_q;
-  assign s4_o          = s4_q;
-  assign s4_wline_o    = s4_wline_q;
-  assign s4_fwd_data_o = s4_fwd_data_q;
+  assign s4_valid_o     = s4_valid_q;
+  assign s4_o           = s4_q;
+  assign s4_wline_o     = s4_wline_q;
+  assign s4_mshr_line_o = s4_mshr_line_q;
 
   // Record fields that the tag and data arrays, the MSHR file and the status read beside S3.
   logic unused_fields;
-  assign unused_fields = ^{s3_op_i.replayed, s3_op_i.age, s3_op_i.mshr, s3_dec_i,
-                           mrd_entry_i.crit_beat, mrd_entry_i.full_line};
+  assign unused_fields = ^{s3_op_i.replayed, s3_op_i.age, s3_op_i.tgt, s3_dec_i,
+                           mrd_entry_i.crit_beat, mrd_entry_i.full_line, mrd_entry_i.tgt,
+                           mrd_tgt_i};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
   `AXL_ASSERT(a_rd_push_reserved, s3_rd_push |-> s3_op_i.rd_resv, clk_i, rst_ni)
   `AXL_ASSERT(a_ack_push_reserved, s3_ack_push |-> s3_op_i.ack_resv, clk_i, rst_ni)
+  `AXL_ASSERT(a_secondary_one, s3_tag_op |-> $onehot0({s3_dec_i.alloc, s3_dec_i.tgt_add,
+                                                       s3_dec_i.tgt_merge, s3_dec_i.mshr_rsp}),
+              clk_i, rst_ni)
 
 endmodule

@@ -1,18 +1,19 @@
 // -----------------------------------------------------------------------------------------------
 // axl_mshr_file -- miss status holding registers of one bank.
 // Function : Cfg.num_mshr entries, one outstanding line miss each: the allocation record (line,
-//            victim way, primary target), a line buffer with a byte mask of merged write bytes,
-//            a received bit per manager beat and the worst fill response. An entry requests its
-//            refill (held while an eviction entry of the same line is valid), writes the fill
-//            beats in WRAP order from the critical beat without overwriting merged bytes, asks
-//            S0 for a FWD of each half of a read target (critical half first) once that half is
-//            in, then for FILL; S3 of the FILL frees it. A full-line entry asks for FILL at once.
+//            victim way, primary target), AXL_MSHR_TGTS read target slots (the primary read and
+//            secondary reads), a line buffer with a byte mask of merged write bytes (primary and
+//            secondary writes), a received bit per manager beat and the worst fill response. An
+//            entry requests its refill (held while an eviction tracker entry of the line is
+//            valid), writes fill beats in WRAP order without overwriting merged bytes, asks S0
+//            for a FWD of each half of every read target (critical half first) once that half
+//            is in, then for FILL; S3 of the FILL frees it, or retries it while a target waits.
 // Latency  : refill request valid the cycle after allocation when no older request waits; a
-//            fill beat is in the line buffer the cycle after it arrives; an operation request is
-//            valid the cycle after its condition holds. Read port and alloc_idx_o combinational.
+//            fill beat, a merge or a target is in the entry the cycle after; an operation
+//            request is valid the cycle after its condition holds. Read port combinational.
 // Handshake: mem_rd and op are valid/ready from output registers (payload stable until ready);
-//            fill beats always accepted; allocation and free are one-cycle pulses, at most one
-//            of each per cycle; allocation only while free_cnt_o is not zero.
+//            fill beats always accepted; allocation, target, merge, FWD done, free and retry are
+//            one-cycle pulses from S3, at most one operation a cycle.
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
@@ -34,9 +35,17 @@ module axl_mshr_file
   input  axl_mshr_alloc_t                     alloc_i,
   input  axl_wline_t                          alloc_wline_i,  // bytes of a write primary
   output logic [AXL_MSHR_IDX_W-1:0]           alloc_idx_o,    // lowest free entry
-  // eviction buffer state: a refill waits behind a write-back of the same line
-  input  logic [AXL_MAX_WB-1:0]               wb_valid_i,
-  input  logic [AXL_MAX_WB-1:0][AXL_LA_W-1:0] wb_la_i,
+  // eviction tracker state: a refill waits behind a write-back of the same line
+  input  logic [AXL_MAX_WB_TRK-1:0]               wb_valid_i,
+  input  logic [AXL_MAX_WB_TRK-1:0][AXL_LA_W-1:0] wb_la_i,
+  // entry state for the S2 decision of a secondary access (registered)
+  output axl_mshr_stat_t [AXL_MAX_MSHR-1:0]   stat_o,
+  // secondary access performed in S3 on entry rd_idx_i: read target, write merge, met
+  input  logic                                tgt_add_i,
+  input  axl_mshr_tgt_t                       tgt_i,
+  input  logic                                merge_i,
+  input  axl_wline_t                          merge_wline_i,
+  input  logic                                met_i,          // a demand access met it
   // refill requests to the memory-side manager (valid/ready)
   output logic                                mem_rd_valid_o,
   output axl_mem_rd_t                         mem_rd_o,
@@ -49,14 +58,23 @@ module axl_mshr_file
   output logic                                op_valid_o,
   output axl_mshr_op_t                        op_o,
   input  logic                                op_ready_i,
-  // entry read port for S3 of a FWD or FILL operation (combinational)
+  // entry read port for S3 of a FWD, a FILL or a secondary access (combinational)
   input  logic [AXL_MSHR_IDX_W-1:0]           rd_idx_i,
+  input  logic [AXL_TGT_IDX_W-1:0]            rd_tgt_idx_i,   // target slot of a FWD
   output axl_mshr_alloc_t                     rd_entry_o,
+  output axl_mshr_tgt_t                       rd_tgt_o,
   output logic [AXL_LINE_W-1:0]               rd_data_o,
   output logic [AXL_LINE_BYTES-1:0]           rd_merged_o,
   output axl_resp_e                           rd_resp_o,
-  // free, from S3 of the FILL operation
+  output logic                                rd_pend_o,      // a read target is still valid
+  output logic                                rd_met_o,       // a demand access met it
+  // FWD of target slot fwd_tgt_i of entry free_idx_i read in S3
+  input  logic                                fwd_done_i,
+  input  logic [AXL_TGT_IDX_W-1:0]            fwd_tgt_i,
+  input  logic                                fwd_half_i,
+  // FILL in S3 of entry free_idx_i: performed (free) or retried
   input  logic                                free_valid_i,
+  input  logic                                fill_retry_i,
   input  logic [AXL_MSHR_IDX_W-1:0]           free_idx_i
 );
 
@@ -67,6 +85,8 @@ module axl_mshr_file
   localparam int unsigned HalfBeats = Beats / Halves;
   localparam int unsigned BeatBytes = Cfg.mem_data_w / 8;
   localparam int unsigned ArbW = axl_w(NumMshr);
+  localparam int unsigned Tgts = AXL_MSHR_TGTS;
+  localparam int unsigned TgtW = axl_w(Tgts);
   localparam int unsigned CntW = AXL_MSHR_IDX_W + 1;
   localparam logic [CntW-1:0] NumMshrCnt = CntW'(NumMshr);
 
@@ -76,6 +96,8 @@ module axl_mshr_file
                   "axl_mshr_file: mem_data_w must be 64 or 128")
   `AXL_ELAB_CHECK(g_chk_beats, (Beats <= AXL_MAX_BEATS) && (BeatW <= AXL_BEAT_IDX_W),
                   "axl_mshr_file: too many manager beats a line")
+  `AXL_ELAB_CHECK(g_chk_tgts, (Tgts >= 2) && (TgtW <= AXL_TGT_IDX_W),
+                  "axl_mshr_file: target slots out of range")
 
   typedef logic [NumMshr-1:0] mshr_vec_t;
 
@@ -89,16 +111,22 @@ module axl_mshr_file
   mshr_vec_t                              rd_req_d;
   mshr_vec_t                              rd_sent_q;  // refill handed to the output register
   mshr_vec_t                              rd_sent_d;
-  logic [NumMshr-1:0][AXL_MAX_WB-1:0]     wait_q;     // eviction entries the refill waits for
-  logic [NumMshr-1:0][AXL_MAX_WB-1:0]     wait_d;
+  logic [NumMshr-1:0][AXL_MAX_WB_TRK-1:0] wait_q;    // tracker entries the refill waits for
+  logic [NumMshr-1:0][AXL_MAX_WB_TRK-1:0] wait_d;
   logic [NumMshr-1:0][Beats-1:0]          rcvd_q;     // manager beats in the line buffer
   logic [NumMshr-1:0][Beats-1:0]          rcvd_d;
   logic [NumMshr-1:0][BeatW-1:0]          ptr_q;      // line position of the next fill beat
   logic [NumMshr-1:0][BeatW-1:0]          ptr_d;
   logic [NumMshr-1:0][AXL_RESP_W-1:0]     resp_q;     // worst fill response so far
   logic [NumMshr-1:0][AXL_RESP_W-1:0]     resp_d;
-  logic [NumMshr-1:0][Halves-1:0]         fwd_q;      // FWD of each half granted
-  logic [NumMshr-1:0][Halves-1:0]         fwd_d;
+  logic [NumMshr-1:0][Tgts-1:0]           tv_q;       // read target slot valid
+  logic [NumMshr-1:0][Tgts-1:0]           tv_d;
+  logic [NumMshr-1:0][Tgts-1:0][Halves-1:0] tg_q;     // FWD of each half granted
+  logic [NumMshr-1:0][Tgts-1:0][Halves-1:0] tg_d;
+  logic [NumMshr-1:0][Tgts-1:0][Halves-1:0] td_q;     // FWD of each half read in S3
+  logic [NumMshr-1:0][Tgts-1:0][Halves-1:0] td_d;
+  mshr_vec_t                              met_q;      // a demand access met the entry
+  mshr_vec_t                              met_d;
   mshr_vec_t                              fill_q;     // FILL granted
   mshr_vec_t                              fill_d;
   mshr_vec_t                              busy_q;     // an operation of the entry is presented
@@ -107,6 +135,7 @@ module axl_mshr_file
   logic [CntW-1:0]                        free_cnt_d;
   // Datapath (written with enables, read only while the entry is valid)
   axl_mshr_alloc_t [NumMshr-1:0]          entry_q;
+  axl_mshr_tgt_t [NumMshr-1:0][Tgts-1:0]  tgt_q;      // read targets: port, slot, half
   logic [NumMshr-1:0][AXL_LINE_W-1:0]     line_q;
   logic [NumMshr-1:0][AXL_LINE_BYTES-1:0] merged_q;
 
@@ -117,9 +146,15 @@ module axl_mshr_file
   logic                  any_free;
   mshr_vec_t             alloc_oh;
   mshr_vec_t             free_oh;
-  logic [AXL_MAX_WB-1:0] alloc_wb_match;
+  logic [AXL_MAX_WB_TRK-1:0] alloc_wb_match;
   logic                  alloc_needs_rd;
   logic                  alloc_is_write;
+  logic                  alloc_is_read;
+  mshr_vec_t             s3_oh;      // entry of the secondary access in S3
+  mshr_vec_t             done_oh;    // entry of the FWD, free or retry in S3
+  logic [Tgts-1:0]       add_free;   // free target slots of the entry in S3
+  logic [TgtW-1:0]       add_slot;   // lowest of them
+  logic                  add_any;
 
   axl_prio_enc #(
     .N(NumMshr)
@@ -132,16 +167,37 @@ module axl_mshr_file
   assign alloc_idx_o    = AXL_MSHR_IDX_W'(free_idx);
   assign alloc_needs_rd = !alloc_i.full_line;
   assign alloc_is_write = (alloc_i.tgt.kind == AXL_TGT_WRITE);
+  assign alloc_is_read  = (alloc_i.tgt.kind == AXL_TGT_READ);
 
   always_comb begin : alloc_free_decode
     for (int i = 0; i < NumMshr; i++) begin
       alloc_oh[i] = alloc_valid_i && any_free && (free_idx == ArbW'(i));
       free_oh[i]  = free_valid_i && (free_idx_i == AXL_MSHR_IDX_W'(i));
+      s3_oh[i]    = (rd_idx_i == AXL_MSHR_IDX_W'(i));
+      done_oh[i]  = (free_idx_i == AXL_MSHR_IDX_W'(i));
     end
   end
 
+  // A secondary read takes the lowest free target slot of its entry (S2 found one).
+  always_comb begin : add_slot_mux
+    add_free = ~tv_q[0];
+    for (int i = 1; i < NumMshr; i++) begin
+      if (s3_oh[i]) begin
+        add_free = ~tv_q[i];
+      end
+    end
+  end
+
+  axl_prio_enc #(
+    .N(Tgts)
+  ) u_slot_enc (
+    .req_i  (add_free),
+    .idx_o  (add_slot),
+    .valid_o(add_any)
+  );
+
   always_comb begin : alloc_wb_compare
-    for (int j = 0; j < AXL_MAX_WB; j++) begin
+    for (int j = 0; j < AXL_MAX_WB_TRK; j++) begin
       alloc_wb_match[j] = wb_valid_i[j] && (wb_la_i[j] == alloc_i.la);
     end
   end
@@ -216,6 +272,7 @@ module axl_mshr_file
   assign unused_rd_gnt_entry = ^{rd_gnt_entry.way, rd_gnt_entry.allocate, rd_gnt_entry.prefetch,
                                  rd_gnt_entry.full_line, rd_gnt_entry.tgt};
 
+
   assign mem_rd_valid_o = rd_valid_q;
   assign mem_rd_o       = rd_q;
 
@@ -265,15 +322,20 @@ module axl_mshr_file
     end
   end
 
+  // A write merged in the cycle of a fill beat of the same bytes wins: the beat is older data.
   always_ff @(posedge clk_i) begin : line_regs
     for (int i = 0; i < NumMshr; i++) begin
       if (alloc_oh[i]) begin
         entry_q[i]  <= alloc_i;
         merged_q[i] <= alloc_is_write ? alloc_wline_i.mask : '0;
+      end else if (merge_i && s3_oh[i]) begin
+        merged_q[i] <= merged_q[i] | merge_wline_i.mask;
       end
       for (int b = 0; b < AXL_LINE_BYTES; b++) begin
         if (alloc_oh[i] && alloc_is_write && alloc_wline_i.mask[b]) begin
           line_q[i][8*b+:8] <= alloc_wline_i.data[8*b+:8];
+        end else if (merge_i && s3_oh[i] && merge_wline_i.mask[b]) begin
+          line_q[i][8*b+:8] <= merge_wline_i.data[8*b+:8];
         end else if (fill_oh[i] && (ptr_q[i] == BeatW'(b / BeatBytes)) && !merged_q[i][b]) begin
           line_q[i][8*b+:8] <= fill_data_i[8*(b%BeatBytes)+:8];
         end
@@ -281,9 +343,23 @@ module axl_mshr_file
     end
   end
 
+  // Read target records: the primary read in slot 0 at allocation, a secondary read in the
+  // lowest free slot of its entry.
+  always_ff @(posedge clk_i) begin : tgt_regs
+    for (int i = 0; i < NumMshr; i++) begin
+      if (alloc_oh[i] && alloc_is_read) begin
+        tgt_q[i][0] <= alloc_i.tgt;
+      end else if (tgt_add_i && s3_oh[i]) begin
+        tgt_q[i][add_slot] <= tgt_i;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
-  // Operation requests: per entry at most one candidate (FWD critical half, FWD other half,
-  // FILL, in that order); round-robin among entries into the output register.
+  // Operation requests: per entry at most one candidate, the FWD of the lowest target slot that
+  // has one (its critical half, then its other half, each once all its beats are in), else the
+  // FILL once every beat is in and every target slot has both FWDs granted; round-robin among
+  // entries into the output register.
   // ---------------------------------------------------------------------------------------------
   logic                   op_valid_q;
   logic                   op_valid_d;
@@ -292,31 +368,60 @@ module axl_mshr_file
   mshr_vec_t              op_cand;
   mshr_vec_t              op_cand_fwd;
   mshr_vec_t              op_cand_half;
+  logic [NumMshr-1:0][TgtW-1:0] op_cand_tgt;
   mshr_vec_t              op_gnt;
   logic [ArbW-1:0]        op_gnt_idx;
   logic                   op_gnt_valid;
   logic                   op_load;
   logic                   op_take;
   logic                   op_hs;
+  logic [NumMshr-1:0][Halves-1:0] half_in;
+  logic [NumMshr-1:0][Tgts-1:0]   slot_fwd;    // slot has a FWD to offer
+  logic [NumMshr-1:0][Tgts-1:0]   slot_half;   // the half it offers
+  mshr_vec_t              slot_any;
+  logic [NumMshr-1:0][TgtW-1:0]   slot_idx;
+
+  always_comb begin : slot_candidates
+    for (int i = 0; i < NumMshr; i++) begin
+      half_in[i][0] = &rcvd_q[i][HalfBeats-1:0];
+      half_in[i][1] = &rcvd_q[i][Beats-1:HalfBeats];
+      for (int t = 0; t < Tgts; t++) begin
+        logic crit;
+        logic fwd_crit;
+        logic fwd_other;
+        crit      = tgt_q[i][t].half;
+        fwd_crit  = !tg_q[i][t][crit] && half_in[i][crit];
+        fwd_other = tg_q[i][t][crit] && !tg_q[i][t][!crit] && half_in[i][!crit];
+        slot_fwd[i][t]  = tv_q[i][t] && (fwd_crit || fwd_other);
+        slot_half[i][t] = fwd_crit ? crit : !crit;
+      end
+    end
+  end
+
+  for (genvar g = 0; g < NumMshr; g++) begin : g_slot_enc
+    axl_prio_enc #(
+      .N(Tgts)
+    ) u_enc (
+      .req_i  (slot_fwd[g]),
+      .idx_o  (slot_idx[g]),
+      .valid_o(slot_any[g])
+    );
+  end
 
   always_comb begin : op_candidates
     for (int i = 0; i < NumMshr; i++) begin
-      logic              is_rd;
-      logic              crit;
-      logic [Halves-1:0] half_in;
-      logic              fwd_crit;
-      logic              fwd_other;
-      logic              fill_rdy;
-      is_rd      = (entry_q[i].tgt.kind == AXL_TGT_READ);
-      crit       = entry_q[i].tgt.half;
-      half_in[0] = &rcvd_q[i][HalfBeats-1:0];
-      half_in[1] = &rcvd_q[i][Beats-1:HalfBeats];
-      fwd_crit   = is_rd && !fwd_q[i][crit] && half_in[crit];
-      fwd_other  = is_rd && fwd_q[i][crit] && !fwd_q[i][!crit] && half_in[!crit];
-      fill_rdy   = (&rcvd_q[i]) && (!is_rd || (&fwd_q[i])) && !fill_q[i];
-      op_cand[i]      = valid_q[i] && !busy_q[i] && (fwd_crit || fwd_other || fill_rdy);
-      op_cand_fwd[i]  = fwd_crit || fwd_other;
-      op_cand_half[i] = fwd_crit ? crit : !crit;
+      logic all_gnt;
+      all_gnt = 1'b1;
+      for (int t = 0; t < Tgts; t++) begin
+        if (tv_q[i][t] && !(&tg_q[i][t])) begin
+          all_gnt = 1'b0;
+        end
+      end
+      op_cand_fwd[i]  = slot_any[i];
+      op_cand_tgt[i]  = slot_idx[i];
+      op_cand_half[i] = slot_half[i][slot_idx[i]];
+      op_cand[i]      = valid_q[i] && !busy_q[i]
+                     && (slot_any[i] || ((&rcvd_q[i]) && all_gnt && !fill_q[i]));
     end
   end
 
@@ -343,30 +448,92 @@ module axl_mshr_file
       op_d.mshr = AXL_MSHR_IDX_W'(op_gnt_idx);
       op_d.kind = (|(op_gnt & op_cand_fwd)) ? AXL_MOP_FWD : AXL_MOP_FILL;
       op_d.half = |(op_gnt & op_cand_half);
+      op_d.tgt  = AXL_TGT_IDX_W'(op_cand_tgt[op_gnt_idx]);
     end
   end
 
   assign op_valid_o = op_valid_q;
   assign op_o       = op_q;
 
+  // Busy while the entry's operation sits in the register; FWD halves granted at the handshake
+  // and done at S3; FILL granted at the handshake, cleared again by a retry.
   always_comb begin : op_state_next
     for (int i = 0; i < NumMshr; i++) begin
       logic hs_here;
       hs_here   = op_hs && (op_q.mshr == AXL_MSHR_IDX_W'(i));
       busy_d[i] = (busy_q[i] && !hs_here) || (op_take && op_gnt[i]);
-      fwd_d[i]  = fwd_q[i];
       fill_d[i] = fill_q[i];
-      if (hs_here && (op_q.kind == AXL_MOP_FWD)) begin
-        fwd_d[i][op_q.half] = 1'b1;
-      end
       if (hs_here && (op_q.kind == AXL_MOP_FILL)) begin
         fill_d[i] = 1'b1;
       end
-      if (alloc_oh[i]) begin
-        busy_d[i] = 1'b0;
-        fwd_d[i]  = '0;
+      if (fill_retry_i && done_oh[i]) begin
         fill_d[i] = 1'b0;
       end
+      if (alloc_oh[i]) begin
+        busy_d[i] = 1'b0;
+        fill_d[i] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin : tgt_state_next
+    for (int i = 0; i < NumMshr; i++) begin
+      tv_d[i] = tv_q[i];
+      tg_d[i] = tg_q[i];
+      td_d[i] = td_q[i];
+      if (op_hs && (op_q.mshr == AXL_MSHR_IDX_W'(i)) && (op_q.kind == AXL_MOP_FWD)) begin
+        tg_d[i][op_q.tgt[TgtW-1:0]][op_q.half] = 1'b1;
+      end
+      if (fwd_done_i && done_oh[i]) begin
+        td_d[i][fwd_tgt_i[TgtW-1:0]][fwd_half_i] = 1'b1;
+      end
+      for (int t = 0; t < Tgts; t++) begin
+        // a slot is free once both of its halves were read in S3
+        if (&td_d[i][t]) begin
+          tv_d[i][t] = 1'b0;
+          tg_d[i][t] = '0;
+          td_d[i][t] = '0;
+        end
+      end
+      if (tgt_add_i && s3_oh[i]) begin
+        tv_d[i][add_slot] = 1'b1;
+        tg_d[i][add_slot] = '0;
+        td_d[i][add_slot] = '0;
+      end
+      if (alloc_oh[i]) begin
+        tv_d[i]    = '0;
+        tv_d[i][0] = alloc_is_read;
+        tg_d[i]    = '0;
+        td_d[i]    = '0;
+      end
+    end
+  end
+
+  always_comb begin : met_next
+    for (int i = 0; i < NumMshr; i++) begin
+      met_d[i] = alloc_oh[i] ? 1'b0 : (met_q[i] || (met_i && s3_oh[i]));
+    end
+  end
+
+  // State for S2, zero above num_mshr.
+  logic [NumMshr-1:0][axl_log2(Tgts+1)-1:0] slots_free;
+
+  for (genvar g = 0; g < NumMshr; g++) begin : g_slot_cnt
+    axl_popcount #(
+      .N(Tgts)
+    ) u_cnt (
+      .vec_i  (~tv_q[g]),
+      .count_o(slots_free[g])
+    );
+  end
+
+  always_comb begin : stat_out
+    stat_o = '0;
+    for (int i = 0; i < NumMshr; i++) begin
+      stat_o[i].half_in    = half_in[i];
+      stat_o[i].slots_free = AXL_TGT_IDX_W'(slots_free[i]);
+      stat_o[i].rd_pend    = |tv_q[i];
+      stat_o[i].prefetch   = entry_q[i].prefetch;
     end
   end
 
@@ -397,7 +564,10 @@ module axl_mshr_file
       rcvd_q     <= '0;
       ptr_q      <= '0;
       resp_q     <= '0;
-      fwd_q      <= '0;
+      tv_q       <= '0;
+      tg_q       <= '0;
+      td_q       <= '0;
+      met_q      <= '0;
       fill_q     <= '0;
       busy_q     <= '0;
       free_cnt_q <= NumMshrCnt;
@@ -411,7 +581,10 @@ module axl_mshr_file
       rcvd_q     <= rcvd_d;
       ptr_q      <= ptr_d;
       resp_q     <= resp_d;
-      fwd_q      <= fwd_d;
+      tv_q       <= tv_d;
+      tg_q       <= tg_d;
+      td_q       <= td_d;
+      met_q      <= met_d;
       fill_q     <= fill_d;
       busy_q     <= busy_d;
       free_cnt_q <= free_cnt_d;
@@ -435,15 +608,21 @@ module axl_mshr_file
   // ---------------------------------------------------------------------------------------------
   always_comb begin : read_port
     rd_entry_o  = entry_q[0];
+    rd_tgt_o    = tgt_q[0][rd_tgt_idx_i[TgtW-1:0]];
     rd_data_o   = line_q[0];
     rd_merged_o = merged_q[0];
     rd_resp_o   = axl_resp_e'(resp_q[0]);
+    rd_pend_o   = |tv_q[0];
+    rd_met_o    = met_q[0];
     for (int i = 1; i < NumMshr; i++) begin
       if (rd_idx_i == AXL_MSHR_IDX_W'(i)) begin
         rd_entry_o  = entry_q[i];
+        rd_tgt_o    = tgt_q[i][rd_tgt_idx_i[TgtW-1:0]];
         rd_data_o   = line_q[i];
         rd_merged_o = merged_q[i];
         rd_resp_o   = axl_resp_e'(resp_q[i]);
+        rd_pend_o   = |tv_q[i];
+        rd_met_o    = met_q[i];
       end
     end
   end
@@ -478,7 +657,7 @@ module axl_mshr_file
         fill_last_ok = (&(rcvd_q[i] | (Beats'(1) << ptr_q[i]))) == fill_hdr_i.last;
       end
       if (free_idx_i == AXL_MSHR_IDX_W'(i)) begin
-        free_ok = valid_q[i] && fill_q[i];
+        free_ok = valid_q[i] && fill_q[i] && !(|tv_q[i]);
       end
     end
   end
@@ -487,6 +666,10 @@ module axl_mshr_file
   `AXL_ASSERT(a_fill_idle_mshr, fill_valid_i |-> fill_ok, clk_i, rst_ni)
   `AXL_ASSERT(a_fill_last, fill_valid_i |-> fill_last_ok, clk_i, rst_ni)
   `AXL_ASSERT(a_free_after_fill, free_valid_i |-> free_ok, clk_i, rst_ni)
+  `AXL_ASSERT(a_retry_after_fill, fill_retry_i |-> !free_valid_i, clk_i, rst_ni)
+  `AXL_ASSERT(a_tgt_slot_free, tgt_add_i |-> add_any, clk_i, rst_ni)
+  `AXL_ASSERT_ONEHOT0(a_s3_one_op, {tgt_add_i, merge_i, free_valid_i, fill_retry_i, fwd_done_i},
+                      clk_i, rst_ni)
   `AXL_ASSERT(a_free_cnt_range, free_cnt_q <= NumMshrCnt, clk_i, rst_ni)
   `AXL_ASSERT(a_free_cnt_match, free_cnt_q == free_pop, clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_busy_onehot, busy_q, clk_i, rst_ni)
@@ -497,7 +680,8 @@ module axl_mshr_file
                            && mem_rd_valid_o, clk_i, rst_ni)
   `AXL_ASSERT(a_op_stable, op_valid_o && !op_ready_i |=> op_valid_o && $stable(op_o), clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_ctrl_known, {alloc_valid_i, fill_valid_i, free_valid_i, op_ready_i,
-                                   mem_rd_ready_i}, clk_i, rst_ni)
+                                   mem_rd_ready_i, tgt_add_i, merge_i, fwd_done_i, fill_retry_i},
+                    clk_i, rst_ni)
 `endif
 
 endmodule

@@ -1,21 +1,27 @@
 // -----------------------------------------------------------------------------------------------
-// axl_replay_q -- replay queue of the bank pipeline.
-// Function : FIFO of demand requests (command, write data, age stamp) that met a hazard or a
-//            resource shortage in S2. Replays re-enter S0 ahead of new requests. Every valid
-//            entry older than the operation in S2 is compared with its line, so that a younger
-//            access to a line with a queued replay replays behind it and never overtakes it;
-//            younger entries are ignored, so the oldest access of a line always progresses.
-// Latency  : a push is visible at the head the cycle after; the match is combinational.
-// Handshake: push only when not full, pop only when not empty; the S0 arbiter reserves room
-//            (count_o plus replayable operations in flight) before it issues a new request.
+// axl_replay_q -- replay queue of the bank pipeline, with wake-up.
+// Function : Depth entries of demand requests (command, write data, age stamp) that met a hazard
+//            or a resource shortage in S2, each parked until the event it waits for (an MSHR
+//            freed, a target slot freed, the FILL of its line, an eviction entry released, a
+//            merge buffer drain, its line unlocked, or none) and until every older entry of its
+//            line has left. Parked entries do not re-enter S0; ready ones are offered round-robin.
+//            Every valid entry older than the operation in S2 is compared with its line, so that
+//            a younger access to a line with a queued replay replays behind it. Raises old_o
+//            when an entry's age stamp is about to become ambiguous (half the stamp range behind
+//            the stamp counter, less a margin), so that S0 stops stamping new requests.
+// Latency  : a push is offered the cycle after at the earliest; an event wakes its entries for
+//            the next cycle (an event in the push cycle counts); the match is combinational.
+// Handshake: push only when an entry is free (S0 keeps room for every demand operation in S1
+//            and S2), pop only the offered entry (head_* valid while valid_o).
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
 module axl_replay_q
   import axl_pkg::*;
+  import axl_bank_pkg::*;
 #(
-  parameter int unsigned Depth = 4,
-  parameter int unsigned AgeW  = 8
+  parameter int unsigned Depth = 8,
+  parameter int unsigned AgeW  = 12
 ) (
   input  logic                         clk_i,
   input  logic                         rst_ni,
@@ -24,92 +30,207 @@ module axl_replay_q
   input  axl_req_t                     push_req_i,
   input  axl_wline_t                   push_wline_i,
   input  logic [AgeW-1:0]              push_age_i,
-  // head to S0
+  input  axl_bank_wait_e               push_wait_i,
+  // offered entry to S0
   input  logic                         pop_i,
   output logic                         valid_o,
   output axl_req_t                     head_req_o,
   output axl_wline_t                   head_wline_o,
   output logic [AgeW-1:0]              head_age_o,
   output logic [$clog2(Depth+1)-1:0]   count_o,
+  // age stamp counter of S0, and the stamp-range guard
+  input  logic [AgeW-1:0]              cur_age_i,
+  output logic                         old_o,
   // line match against the operation in S2
   input  logic [AXL_LA_W-1:0]          match_la_i,
   input  logic [AgeW-1:0]              match_age_i,
-  output logic                         match_o
+  output logic                         match_o,
+  // wake-up events (one-cycle pulses)
+  input  logic                         evt_mshr_i,     // an MSHR was freed
+  input  logic                         evt_slot_i,     // a read target slot was freed
+  input  logic                         evt_fill_i,     // a FILL wrote line evt_fill_la_i
+  input  logic [AXL_LA_W-1:0]          evt_fill_la_i,
+  input  logic                         evt_wb_i,       // an eviction data slot or tracker freed
+  input  logic                         evt_wmb_i,      // a merge buffer entry drained
+  input  logic                         evt_unlock_i,   // line evt_unlock_la_i was unlocked
+  input  logic [AXL_LA_W-1:0]          evt_unlock_la_i
 );
 
-  localparam int unsigned PtrW = axl_w(Depth);
+  localparam int unsigned IdxW = axl_w(Depth);
   localparam int unsigned CntW = $clog2(Depth + 1);
-  localparam logic [PtrW-1:0] LastPtr = PtrW'(Depth - 1);
+  localparam logic [AgeW-1:0] AgeLimit = AgeW'((1 << (AgeW - 1)) - 64);
 
   `AXL_ELAB_CHECK(g_chk_depth, Depth >= 3, "axl_replay_q: Depth must cover S0 to S2")
+  `AXL_ELAB_CHECK(g_chk_age, AgeW >= 8, "axl_replay_q: age stamp too narrow")
 
-  axl_req_t        req_q   [Depth];
-  axl_wline_t      wline_q [Depth];
-  logic [AgeW-1:0] age_q   [Depth];
-  logic [AgeW-1:0] age_diff [Depth];
-  logic [Depth-1:0] valid_q;
-  logic [Depth-1:0] valid_d;
-  logic [PtrW-1:0] wr_ptr_q;
-  logic [PtrW-1:0] rd_ptr_q;
-  logic [CntW-1:0] count_q;
-  logic [Depth-1:0] la_hit;
+  typedef logic [Depth-1:0] rq_vec_t;
 
-  assign valid_o      = valid_q[rd_ptr_q];
-  assign head_req_o   = req_q[rd_ptr_q];
-  assign head_wline_o = wline_q[rd_ptr_q];
-  assign head_age_o   = age_q[rd_ptr_q];
+  // Control (reset)
+  rq_vec_t                 valid_q;
+  rq_vec_t                 valid_d;
+  rq_vec_t                 ready_q;     // its event has happened
+  rq_vec_t                 ready_d;
+  rq_vec_t [Depth-1:0]     pred_q;      // older entries of the same line still queued
+  rq_vec_t [Depth-1:0]     pred_d;
+  logic [CntW-1:0]         count_q;
+  // Datapath (written at push)
+  axl_req_t                req_q   [Depth];
+  axl_wline_t              wline_q [Depth];
+  logic [AgeW-1:0]         age_q   [Depth];
+  axl_bank_wait_e          wait_q  [Depth];
+
+  rq_vec_t                 la_hit;
+  rq_vec_t                 wake;
+  rq_vec_t                 elig;
+  rq_vec_t                 gnt;
+  rq_vec_t                 push_oh;
+  rq_vec_t                 pop_oh;
+  rq_vec_t                 old_vec;
+  logic [IdxW-1:0]         gnt_idx;
+  logic                    gnt_valid;
+  logic [IdxW-1:0]         free_idx;
+  logic                    free_any;
+  logic                    push_wake;
+
+  // Event of a wait kind for a line.
+  function automatic logic woken(axl_bank_wait_e w, logic [AXL_LA_W-1:0] la, logic mshr, logic slot,
+                                 logic fill, logic [AXL_LA_W-1:0] fill_la, logic wb, logic wmb,
+                                 logic unlock, logic [AXL_LA_W-1:0] unlock_la);
+    case (w)
+      AXL_WAIT_MSHR: return mshr;
+      AXL_WAIT_SLOT: return slot || mshr;
+      AXL_WAIT_FILL: return fill && (fill_la == la);
+      AXL_WAIT_WB:   return wb;
+      AXL_WAIT_WMB:  return wmb;
+      AXL_WAIT_LOCK: return unlock && (unlock_la == la);
+      default:       return 1'b1;  // NONE, ORDER
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Line match of the S2 operation: valid entries of its line with an older age stamp
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : line_match
+    for (int e = 0; e < int'(Depth); e++) begin
+      logic [AgeW-1:0] diff;
+      diff      = match_age_i - age_q[e];
+      la_hit[e] = valid_q[e] && (req_q[e].la == match_la_i) && (diff != '0) && !diff[AgeW-1];
+    end
+  end
+  assign match_o = |la_hit;
+
+  // ---------------------------------------------------------------------------------------------
+  // Wake-up, eligibility and the offered entry
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : wake_vec
+    for (int e = 0; e < int'(Depth); e++) begin
+      wake[e] = woken(wait_q[e], req_q[e].la, evt_mshr_i, evt_slot_i, evt_fill_i, evt_fill_la_i,
+                      evt_wb_i, evt_wmb_i, evt_unlock_i, evt_unlock_la_i);
+      elig[e] = valid_q[e] && ready_q[e] && (pred_q[e] == '0);
+    end
+  end
+
+  assign push_wake = woken(
+    push_wait_i,
+    push_req_i.la,
+    evt_mshr_i,
+    evt_slot_i,
+    evt_fill_i,
+    evt_fill_la_i,
+    evt_wb_i,
+    evt_wmb_i,
+    evt_unlock_i,
+    evt_unlock_la_i
+  );
+
+  axl_rr_arb #(
+    .N(Depth)
+  ) u_arb (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (elig),
+    .advance_i(pop_i),
+    .gnt_o    (gnt),
+    .gnt_idx_o(gnt_idx),
+    .valid_o  (gnt_valid)
+  );
+
+  assign valid_o      = gnt_valid;
+  assign head_req_o   = req_q[gnt_idx];
+  assign head_wline_o = wline_q[gnt_idx];
+  assign head_age_o   = age_q[gnt_idx];
   assign count_o      = count_q;
 
-  always_comb begin : valid_next
-    valid_d = valid_q;
-    if (pop_i) begin
-      valid_d[rd_ptr_q] = 1'b0;
+  axl_prio_enc #(
+    .N(Depth)
+  ) u_free_enc (
+    .req_i  (~valid_q),
+    .idx_o  (free_idx),
+    .valid_o(free_any)
+  );
+
+  always_comb begin : decode
+    for (int e = 0; e < int'(Depth); e++) begin
+      push_oh[e] = push_i && (free_idx == IdxW'(e));
+      pop_oh[e]  = pop_i && gnt[e];
     end
-    if (push_i) begin
-      valid_d[wr_ptr_q] = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Entry state
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : state_next
+    for (int e = 0; e < int'(Depth); e++) begin
+      valid_d[e] = valid_q[e] && !pop_oh[e];
+      ready_d[e] = ready_q[e] || wake[e];
+      pred_d[e]  = pred_q[e] & ~pop_oh;
+      if (push_oh[e]) begin
+        valid_d[e] = 1'b1;
+        ready_d[e] = push_wake;
+        pred_d[e]  = la_hit & ~pop_oh;
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_regs
     if (!rst_ni) begin
-      valid_q  <= '0;
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      count_q  <= '0;
+      valid_q <= '0;
+      ready_q <= '0;
+      pred_q  <= '0;
+      count_q <= '0;
     end else begin
       valid_q <= valid_d;
-      if (push_i) begin
-        wr_ptr_q <= (wr_ptr_q == LastPtr) ? '0 : wr_ptr_q + 1'b1;
-      end
-      if (pop_i) begin
-        rd_ptr_q <= (rd_ptr_q == LastPtr) ? '0 : rd_ptr_q + 1'b1;
-      end
+      ready_q <= ready_d;
+      pred_q  <= pred_d;
       count_q <= count_q + CntW'(push_i) - CntW'(pop_i);
     end
   end
 
   always_ff @(posedge clk_i) begin : data_regs
-    if (push_i) begin
-      req_q[wr_ptr_q]   <= push_req_i;
-      wline_q[wr_ptr_q] <= push_wline_i;
-      age_q[wr_ptr_q]   <= push_age_i;
-    end
-  end
-
-  always_comb begin : line_match
     for (int e = 0; e < int'(Depth); e++) begin
-      // older: the modular age difference is positive (ages in flight span far less than half
-      // the stamp range)
-      age_diff[e] = match_age_i - age_q[e];
-      la_hit[e] = valid_q[e] && (req_q[e].la == match_la_i) && (age_diff[e] != '0)
-               && !age_diff[e][AgeW-1];
+      if (push_oh[e]) begin
+        req_q[e]   <= push_req_i;
+        wline_q[e] <= push_wline_i;
+        age_q[e]   <= push_age_i;
+        wait_q[e]  <= push_wait_i;
+      end
     end
   end
-  assign match_o = |la_hit;
 
-  `AXL_ASSERT(a_no_push_full, push_i |-> !(&valid_q) || pop_i, clk_i, rst_ni)
+  // Age stamps of waiting entries stay within half the stamp range of the counter.
+  always_comb begin : age_guard
+    for (int e = 0; e < int'(Depth); e++) begin
+      old_vec[e] = valid_q[e] && ((cur_age_i - age_q[e]) >= AgeLimit);
+    end
+  end
+  assign old_o = |old_vec;
+
+  `AXL_ASSERT(a_no_push_full, push_i |-> free_any, clk_i, rst_ni)
   `AXL_ASSERT(a_no_pop_empty, pop_i |-> valid_o, clk_i, rst_ni)
   `AXL_ASSERT(a_count_range, count_q <= CntW'(Depth), clk_i, rst_ni)
   `AXL_ASSERT(a_count_matches, $countones(valid_q) == int'(count_q), clk_i, rst_ni)
+  `AXL_ASSERT(a_offer_ready, valid_o |-> elig[gnt_idx], clk_i, rst_ni)
+  `AXL_ASSERT(a_age_in_range, valid_q[0] |-> ((cur_age_i - age_q[0]) < AgeW'(1 << (AgeW - 1))),
+              clk_i, rst_ni)
 
 endmodule

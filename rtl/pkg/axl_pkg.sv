@@ -68,6 +68,12 @@ package axl_pkg;
   localparam int unsigned AXL_MSHR_IDX_W = 4;
   localparam int unsigned AXL_MAX_WB = 8;
   localparam int unsigned AXL_WB_IDX_W = 3;
+  // Write-back address tracker of the eviction buffer: an entry keeps a line address from its
+  // allocation to its B response; its data slot (one of num_wb) is released at the last W beat.
+  localparam int unsigned AXL_MAX_WB_TRK = 16;
+  localparam int unsigned AXL_WB_TRK_IDX_W = 4;
+  localparam int unsigned AXL_MSHR_TGTS = 5;  // read targets an MSHR entry holds (1 + 4)
+  localparam int unsigned AXL_TGT_IDX_W = 3;
   localparam int unsigned AXL_MAX_BEATS = 8;  // manager beats a line (64-bit manager port)
   localparam int unsigned AXL_BEAT_IDX_W = 3;
   localparam int unsigned AXL_HASH_MASK_W = 32;  // one mask per bank-index bit, over LA[b+31:b]
@@ -205,6 +211,12 @@ package axl_pkg;
 
   function automatic int unsigned axl_mem_beats(axl_cfg_t c);  // manager beats in a line
     return AXL_LINE_W / c.mem_data_w;
+  endfunction
+
+  // Write-back tracker entries per bank: twice the data entries, at most AXL_MAX_WB_TRK (a data
+  // slot is held for the W beats, a tracker entry for the whole write round trip).
+  function automatic int unsigned axl_wb_trk(axl_cfg_t c);
+    return (2 * c.num_wb > AXL_MAX_WB_TRK) ? AXL_MAX_WB_TRK : 2 * c.num_wb;
   endfunction
 
   function automatic int unsigned axl_banks_per_mport(axl_cfg_t c);
@@ -390,7 +402,7 @@ package axl_pkg;
   } axl_mem_rd_t;
 
   typedef struct packed {
-    logic [AXL_WB_IDX_W-1:0]   wb;         // eviction buffer index within the bank
+    logic [AXL_WB_TRK_IDX_W-1:0] wb;       // eviction tracker index within the bank
     logic [AXL_LA_W-1:0]       la;
     logic [AXL_PART_W-1:0]     part;
   } axl_mem_wr_t;
@@ -402,7 +414,7 @@ package axl_pkg;
   } axl_fill_hdr_t;  // with fill data of mem_data_w bits, one beat a cycle, always accepted
 
   typedef struct packed {
-    logic [AXL_WB_IDX_W-1:0]   wb;
+    logic [AXL_WB_TRK_IDX_W-1:0] wb;       // eviction tracker index
     axl_resp_e                 resp;
   } axl_wb_resp_t;  // write-back B, always accepted
 
@@ -510,7 +522,7 @@ package axl_pkg;
   typedef enum logic [1:0] {
     AXL_TGT_NONE  = 2'd0,  // prefetch: no requester waits
     AXL_TGT_READ  = 2'd1,  // read: the line is forwarded to a reorder buffer slot
-    AXL_TGT_WRITE = 2'd2,  // write: bytes merged into the line buffer, acknowledged at FILL
+    AXL_TGT_WRITE = 2'd2,  // write: bytes merged into the line buffer, acknowledged at once
     AXL_TGT_RSVD  = 2'd3
   } axl_tgt_kind_e;
 
@@ -534,15 +546,24 @@ package axl_pkg;
   } axl_mshr_alloc_t;
 
   typedef enum logic {
-    AXL_MOP_FWD  = 1'b0,  // forward one half of the line buffer to the read target
-    AXL_MOP_FILL = 1'b1   // write the line and its state, answer the write target, free
+    AXL_MOP_FWD  = 1'b0,  // forward one half of the line buffer to a read target
+    AXL_MOP_FILL = 1'b1   // write the line and its state, free (retried while targets wait)
   } axl_mshr_op_kind_e;
 
   typedef struct packed {
     axl_mshr_op_kind_e         kind;
     logic [AXL_MSHR_IDX_W-1:0] mshr;
+    logic [AXL_TGT_IDX_W-1:0]  tgt;   // read target slot of a FWD
     logic                      half;
   } axl_mshr_op_t;
+
+  // Per-entry state of the MSHR file that the S2 decision reads for a secondary access
+  typedef struct packed {
+    logic [1:0]               half_in;    // both beats of each half are in the line buffer
+    logic [AXL_TGT_IDX_W-1:0] slots_free; // free read target slots
+    logic                     rd_pend;    // a read target still waits for a FWD
+    logic                     prefetch;   // allocated by a prefetch
+  } axl_mshr_stat_t;
 
   // ---------------------------------------------------------------------------------------------
   // Error log contents (error log -> register block)
