@@ -52,8 +52,9 @@ module axl_bank
   output logic                              mem_wr_valid_o,
   output axl_mem_wr_t                       mem_wr_o,
   input  logic                              mem_wr_ready_i,
-  input  logic [AXL_WB_IDX_W-1:0]           wb_rd_idx_i,
+  input  logic [AXL_WB_TRK_IDX_W-1:0]       wb_rd_idx_i,
   input  logic [AXL_BEAT_IDX_W-1:0]         wb_rd_beat_i,
+  input  logic                              wb_rd_last_i,
   output logic [Cfg.mem_data_w-1:0]         wb_rd_data_o,
   output logic [Cfg.mem_data_w/8-1:0]       wb_rd_strb_o,
   output logic                              wb_rd_poison_o,
@@ -81,6 +82,9 @@ module axl_bank
   output logic                              evt_hit_o,
   output logic                              evt_miss_o,
   output logic                              evt_evict_o,
+  output logic                              evt_pf_issued_o,  // a prefetch allocated an MSHR
+  output logic                              evt_pf_useful_o,  // first demand hit, prefetched
+  output logic                              evt_pf_late_o,    // demand met a prefetch's MSHR
   // error injection (cfg_i.inj_*): pulse when the armed flip was applied
   output logic                              inj_tag_done_o,
   output logic                              inj_data_done_o
@@ -99,7 +103,9 @@ module axl_bank
   localparam int unsigned SetBits = axl_set_bits(Cfg);
   localparam int unsigned BankBits = axl_bank_bits(Cfg);
   localparam int unsigned KeyW = SetW + WayW;  // data array location {set, way}
-  localparam int unsigned RqDepth = 4;  // replay queue
+  // Replay queue: parked replays plus room for the demand operations in S1 and S2 (see the
+  // bank chapter for the depth and the argument that no replay waits forever).
+  localparam int unsigned RqDepth = (Cfg.num_mshr >= 8) ? 8 : 4;
   localparam int unsigned RdqDepth = 8;  // read data queue, lines
   localparam int unsigned AckDepth = 8;  // ack queue
   localparam int unsigned WmbDepth = 4;  // write merge buffer entries
@@ -116,6 +122,7 @@ module axl_bank
   // S2 decision, registered into S3 (fields as in axl_bank_tag_check)
   typedef struct packed {
     logic                      replay;
+    axl_bank_wait_e            wait_ev;
     logic [WayW-1:0]           way;
     logic                      data_rd;
     logic                      data_wr;
@@ -131,8 +138,12 @@ module axl_bank
     logic                      wmb_inv;
     logic                      wb_write;
     logic                      wb_merge;
-    logic [AXL_WB_IDX_W-1:0]   wb_idx;
+    logic [AXL_WB_TRK_IDX_W-1:0] wb_idx;
     logic                      wmb_ins;
+    logic                      tgt_add;
+    logic                      tgt_merge;
+    logic                      mshr_rsp;
+    logic [AXL_MSHR_IDX_W-1:0] mshr_idx;
     logic                      rsp_rd;
     logic                      rsp_ack;
     axl_resp_e                 resp;
@@ -145,6 +156,7 @@ module axl_bank
     logic                      evt_hit;
     logic                      evt_miss;
     logic                      evt_pf_hit;
+    logic                      evt_pf_late;
   } dec_t;
 
   // S3 to S4 record
@@ -158,6 +170,7 @@ module axl_bank
     logic                      rsp_rd;
     logic                      rsp_both;
     logic                      rsp_half;    // half sent first
+    logic                      rsp_mshr;    // data from the MSHR line buffer
     logic                      rsp_ack;
     axl_resp_e                 resp;
     logic [AXL_PORT_IDX_W-1:0] port;
@@ -168,7 +181,7 @@ module axl_bank
     logic                      wmb_inv;
     logic                      wb_write;
     logic                      wb_merge;
-    logic [AXL_WB_IDX_W-1:0]   wb_idx;
+    logic [AXL_WB_TRK_IDX_W-1:0] wb_idx;
     logic                      wmb_ins;
   } s4_t;
 
@@ -183,6 +196,10 @@ module axl_bank
   // S0
   logic                       rq_match;
   logic                       rq_push;
+  axl_bank_wait_e             rq_wait;
+  logic                       evt_slot;
+  logic                       lock_release;     // atomic unit: a locked line was released
+  logic [AXL_LA_W-1:0]        lock_release_la;
   logic                       rd_slot;
   logic                       ack_slot;
   logic                       gnt_mshr;
@@ -219,7 +236,7 @@ module axl_bank
   s4_t                        s4_q;
   logic                       s4_valid_q;
   axl_wline_t                 s4_wline_q;
-  logic [AXL_HALF_W-1:0]      s4_fwd_data_q;
+  logic [AXL_LINE_W-1:0]      s4_mshr_line_q;
   logic                       s4_data_ue;
   logic                       s4_data_ce;
   logic [AXL_WORD_IDX_W-1:0]  s4_err_word;
@@ -245,14 +262,30 @@ module axl_bank
   logic [AXL_LINE_BYTES-1:0]  mrd_merged;
   axl_resp_e                  mrd_resp;
   logic                       mshr_free;
+  logic                       fill_retry;
+  logic                       fill_wb;
+  logic [AXL_MSHR_IDX_W-1:0]  mrd_idx;
+  axl_mshr_tgt_t              mrd_tgt;
+  logic                       mrd_pend;
+  logic                       mrd_met;
+  axl_mshr_stat_t [AXL_MAX_MSHR-1:0] mshr_stat;
+  logic                       tgt_add;
+  axl_mshr_tgt_t              tgt_rec;
+  logic                       tgt_merge;
+  logic                       tgt_met;
+  logic                       fwd_done;
+  logic                       pf_issued;
+  logic                       pf_late;
+  logic                       wb_room;
   // eviction buffer
   logic [AXL_WB_IDX_W:0]      wb_free_cnt;
-  logic [AXL_MAX_WB-1:0]      wb_valid;
-  logic [AXL_MAX_WB-1:0][AXL_LA_W-1:0] wb_la;
-  logic [AXL_MAX_WB-1:0]      wb_issued_vec;
+  logic [AXL_MAX_WB_TRK-1:0]  wb_valid;
+  logic [AXL_MAX_WB_TRK-1:0][AXL_LA_W-1:0] wb_la;
+  logic [AXL_MAX_WB_TRK-1:0]  wb_issued_vec;
+  logic                       wb_release;
   logic                       wb_wr;
   logic                       wb_wr_merge;
-  logic [AXL_WB_IDX_W-1:0]    wb_wr_idx;
+  logic [AXL_WB_TRK_IDX_W-1:0] wb_wr_idx;
   logic [AXL_LA_W-1:0]        wb_wr_la;
   logic [AXL_PART_W-1:0]      wb_wr_part;
   logic [AXL_LINE_W-1:0]      wb_wr_data;
@@ -299,9 +332,18 @@ module axl_bank
     .rq_push_req_i  (s2_op_q.req),
     .rq_push_wline_i(s2_wline_q),
     .rq_push_age_i  (s2_op_q.age),
+    .rq_push_wait_i (rq_wait),
     .rq_match_la_i  (s2_op_q.req.la),
     .rq_match_age_i (s2_op_q.age),
     .rq_match_o     (rq_match),
+    .evt_mshr_i     (mshr_free),
+    .evt_slot_i     (evt_slot),
+    .evt_fill_i     (mshr_free),
+    .evt_fill_la_i  (mrd_entry.la),
+    .evt_wb_i       (wb_release),
+    .evt_wmb_i      (wmb_drain),
+    .evt_unlock_i   (lock_release),
+    .evt_unlock_la_i(lock_release_la),
     .s1_kind_i      (s1_op_q.kind),
     .s2_kind_i      (s2_op_q.kind),
     .rd_slot_i      (rd_slot),
@@ -320,6 +362,14 @@ module axl_bank
     .s0_op_o        (s0_op),
     .s0_wline_o     (s0_wline)
   );
+
+  // A FWD in S3 may complete a read target slot; the slot count is visible the next cycle.
+  assign evt_slot = fwd_done;
+
+  // Line lock release of the atomic unit (no atomic unit in this bank yet): wakes replays that
+  // wait for an unlocked line.
+  assign lock_release    = 1'b0;
+  assign lock_release_la = '0;
 
   assign mnt_ready_o   = 1'b0;
   assign mnt_done_o    = 1'b0;
@@ -346,6 +396,7 @@ module axl_bank
     .allowed_o      (allowed),
     .plru_victim_i  (plru_victim),
     .rq_push_o      (rq_push),
+    .rq_wait_o      (rq_wait),
     .rq_match_i     (rq_match),
     .s3_tagw_i      (s3_tagw),
     .s3_tset_i      (s3_tset),
@@ -353,6 +404,9 @@ module axl_bank
     .s4_i           (s4_q),
     .mshr_free_cnt_i(mshr_free_cnt),
     .alloc_idx_i    (alloc_idx),
+    .mshr_stat_i    (mshr_stat),
+    .s3_free_i      (mshr_free),
+    .s3_fill_wb_i   (fill_wb),
     .wb_free_cnt_i  (wb_free_cnt),
     .wb_valid_i     (wb_valid),
     .wb_la_i        (wb_la),
@@ -378,10 +432,15 @@ module axl_bank
     .s3_dec_i      (s3_dec_q),
     .s3_tag_op_o   (s3_tag_op),
     .s3_set_o      (s3_set),
+    .rd_idx_o      (mrd_idx),
     .mrd_entry_i   (mrd_entry),
+    .mrd_tgt_i     (mrd_tgt),
     .mrd_data_i    (mrd_data),
     .mrd_merged_i  (mrd_merged),
     .mrd_resp_i    (mrd_resp),
+    .mrd_pend_i    (mrd_pend),
+    .mrd_met_i     (mrd_met),
+    .wb_room_i     (wb_room),
     .fill_tag_wr_o (fill_tag_wr),
     .fill_data_wr_o(fill_data_wr),
     .fill_set_o    (fill_set),
@@ -392,13 +451,25 @@ module axl_bank
     .alloc_o       (alloc),
     .alloc_wline_o (alloc_wline),
     .free_valid_o  (mshr_free),
+    .fill_retry_o  (fill_retry),
+    .fill_wb_o     (fill_wb),
+    .tgt_add_o     (tgt_add),
+    .tgt_o         (tgt_rec),
+    .merge_o       (tgt_merge),
+    .met_o         (tgt_met),
+    .fwd_done_o    (fwd_done),
+    .pf_issued_o   (pf_issued),
+    .pf_late_o     (pf_late),
     .rd_give_o     (rd_give),
     .ack_give_o    (ack_give),
     .s4_valid_o    (s4_valid_q),
     .s4_o          (s4_q),
     .s4_wline_o    (s4_wline_q),
-    .s4_fwd_data_o (s4_fwd_data_q)
+    .s4_mshr_line_o(s4_mshr_line_q)
   );
+
+  // An eviction entry is left for the merged bytes of a FILL in S3 after the operation in S4.
+  assign wb_room = (int'(wb_free_cnt) - int'(s4_valid_q && (s4_q.evict || s4_q.wb_write))) >= 1;
 
   // Tag array (read in S0 and S1), data array and replacement state with their S3 ports.
   axl_bank_arrays #(
@@ -483,7 +554,8 @@ module axl_bank
     .s4_wb_merge_i  (s4_q.wb_merge),
     .s4_wb_idx_i    (s4_q.wb_idx),
     .s4_wline_i     (s4_wline_q),
-    .s4_fwd_data_i  (s4_fwd_data_q),
+    .s4_rsp_mshr_i  (s4_q.rsp_mshr),
+    .s4_mshr_line_i (s4_mshr_line_q),
     .da_rcode_i     (da_rcode),
     .s3_wmb_ins_i   (s3_tag_op && s3_dec_q.wmb_ins),
     .s2_write_i     ((s2_op_q.kind == AXL_BANK_OP_REQ) && (s2_op_q.req.op == AXL_OP_WRITE)),
@@ -542,6 +614,12 @@ module axl_bank
     .alloc_idx_o   (alloc_idx),
     .wb_valid_i    (wb_valid),
     .wb_la_i       (wb_la),
+    .stat_o        (mshr_stat),
+    .tgt_add_i     (tgt_add),
+    .tgt_i         (tgt_rec),
+    .merge_i       (tgt_merge),
+    .merge_wline_i (s3_wline_q),
+    .met_i         (tgt_met),
     .mem_rd_valid_o(mem_rd_valid_o),
     .mem_rd_o      (mem_rd_o),
     .mem_rd_ready_i(mem_rd_ready_i),
@@ -551,12 +629,20 @@ module axl_bank
     .op_valid_o    (mop_valid),
     .op_o          (mop),
     .op_ready_i    (gnt_mshr),
-    .rd_idx_i      (s3_op_q.mshr),
+    .rd_idx_i      (mrd_idx),
+    .rd_tgt_idx_i  (s3_op_q.tgt),
     .rd_entry_o    (mrd_entry),
+    .rd_tgt_o      (mrd_tgt),
     .rd_data_o     (mrd_data),
     .rd_merged_o   (mrd_merged),
     .rd_resp_o     (mrd_resp),
+    .rd_pend_o     (mrd_pend),
+    .rd_met_o      (mrd_met),
+    .fwd_done_i    (fwd_done),
+    .fwd_tgt_i     (s3_op_q.tgt),
+    .fwd_half_i    (s3_op_q.half),
     .free_valid_i  (mshr_free),
+    .fill_retry_i  (fill_retry),
     .free_idx_i    (s3_op_q.mshr)
   );
 
@@ -569,6 +655,7 @@ module axl_bank
     .valid_o        (wb_valid),
     .la_o           (wb_la),
     .issued_o       (wb_issued_vec),
+    .release_o      (wb_release),
     .wr_valid_i     (wb_wr),
     .wr_merge_i     (wb_wr_merge),
     .wr_merge_idx_i (wb_wr_idx),
@@ -582,6 +669,7 @@ module axl_bank
     .mem_wr_ready_i (mem_wr_ready_i),
     .wb_rd_idx_i    (wb_rd_idx_i),
     .wb_rd_beat_i   (wb_rd_beat_i),
+    .wb_rd_last_i   (wb_rd_last_i),
     .wb_rd_data_o   (wb_rd_data_o),
     .wb_rd_strb_o   (wb_rd_strb_o),
     .wb_rd_poison_o (wb_rd_poison_o),
@@ -628,13 +716,18 @@ module axl_bank
     .dem_hit_i      (s3_dec_q.evt_hit),
     .dem_miss_i     (s3_dec_q.evt_miss),
     .dem_pf_hit_i   (s3_dec_q.evt_pf_hit),
+    .dem_pf_late_i  (pf_late),
     .dem_req_i      (s3_op_q.req),
+    .pf_issued_i    (pf_issued),
     .evict_i        (s4_valid_q && s4_q.evict),
     .pf_evt_valid_o (pf_evt_valid_o),
     .pf_evt_o       (pf_evt_o),
     .evt_hit_o      (evt_hit_o),
     .evt_miss_o     (evt_miss_o),
-    .evt_evict_o    (evt_evict_o)
+    .evt_evict_o    (evt_evict_o),
+    .evt_pf_issued_o(evt_pf_issued_o),
+    .evt_pf_useful_o(evt_pf_useful_o),
+    .evt_pf_late_o  (evt_pf_late_o)
   );
 
   // Maintenance and scrub operations are not served yet (their ready outputs stay low).
@@ -653,5 +746,6 @@ module axl_bank
   `AXL_ASSERT(a_fill_frees_used,
               mshr_free |-> mshr_free_cnt != (AXL_MSHR_IDX_W + 1)'(Cfg.num_mshr), clk_i, rst_ni)
   `AXL_ASSERT(a_mshr_op_stable, mop_valid && !gnt_mshr |=> mop_valid, clk_i, rst_ni)
+  `AXL_ASSERT(a_fill_wb_room, mshr_free && fill_wb |-> wb_room, clk_i, rst_ni)
 
 endmodule

@@ -47,8 +47,10 @@ module axl_bank_s2
   input  logic [Ways-1:0][CwW-1:0]            tag_rcode_i,
   output logic [Ways-1:0]                     allowed_o,
   input  logic [WayW-1:0]                     plru_victim_i,
-  // replay queue: push of the S2 operation, and its line match against older replays
+  // replay queue: push of the S2 operation with its wait event, and its line match against
+  // older replays
   output logic                                rq_push_o,
+  output axl_bank_wait_e                      rq_wait_o,
   input  logic                                rq_match_i,
   // tag write of the operation in S3 (from the arrays)
   input  logic                                s3_tagw_i,
@@ -56,14 +58,18 @@ module axl_bank_s2
   // older operation in S4: buffer writes of a line and entries it takes
   input  logic                                s4_valid_i,
   input  s4_t             s4_i,
-  // MSHR file: free entries and the index of the allocation in S3
+  // MSHR file: free entries, the index of the allocation in S3, entry state, the FILL in S3
+  // (freed, or needing an eviction entry for merged bytes)
   input  logic [AXL_MSHR_IDX_W:0]             mshr_free_cnt_i,
   input  logic [AXL_MSHR_IDX_W-1:0]           alloc_idx_i,
-  // eviction buffer: free entries and entry state
-  input  logic [AXL_WB_IDX_W:0]               wb_free_cnt_i,
-  input  logic [AXL_MAX_WB-1:0]               wb_valid_i,
-  input  logic [AXL_MAX_WB-1:0][AXL_LA_W-1:0] wb_la_i,
-  input  logic [AXL_MAX_WB-1:0]               wb_issued_i,
+  input  axl_mshr_stat_t [AXL_MAX_MSHR-1:0]   mshr_stat_i,
+  input  logic                                s3_free_i,
+  input  logic                                s3_fill_wb_i,
+  // eviction buffer: free entries and tracker state
+  input  logic [AXL_WB_IDX_W:0]                   wb_free_cnt_i,
+  input  logic [AXL_MAX_WB_TRK-1:0]               wb_valid_i,
+  input  logic [AXL_MAX_WB_TRK-1:0][AXL_LA_W-1:0] wb_la_i,
+  input  logic [AXL_MAX_WB_TRK-1:0]               wb_issued_i,
   // write merge buffer: free entries
   input  logic [WmbCntW-1:0]                  wmb_free_i,
   // operation and decision in S3
@@ -99,11 +105,15 @@ module axl_bank_s2
   logic [AgeW-1:0]          s1_age_diff;
   logic                     s1_older_replay;
   logic                     set_hazard;
+  logic                     order_hazard;
   logic                     line_hazard;
   logic                     mshr_match;
+  logic                     mshr_busy;
+  logic [AXL_MSHR_IDX_W-1:0] mshr_idx;
+  axl_mshr_stat_t           mshr_stat;
   logic                     wb_match;
   logic                     wb_issued;
-  logic [AXL_WB_IDX_W-1:0]  wb_idx;
+  logic [AXL_WB_TRK_IDX_W-1:0] wb_idx;
   logic                     mshr_ok;
   logic                     pf_mshr_ok;
   logic                     wb_ok;
@@ -113,7 +123,7 @@ module axl_bank_s2
   logic                     s2_done;
   logic                     s3_tag_op;    // demand or prefetch with a decision
   logic                     s3_alloc;
-  logic                     s3_free;      // FILL frees its MSHR
+  logic                     s3_fill;      // FILL in S3
 
   // ---------------------------------------------------------------------------------------------
   // S1 and S2 stage registers
@@ -152,7 +162,7 @@ module axl_bank_s2
   // The older operations in S3 that a hazard or a resource count looks at.
   assign s3_tag_op = (s3_op_q.kind == AXL_BANK_OP_REQ) || (s3_op_q.kind == AXL_BANK_OP_PF);
   assign s3_alloc  = s3_tag_op && s3_dec_q.alloc;
-  assign s3_free   = (s3_op_q.kind == AXL_BANK_OP_FILL);
+  assign s3_fill   = (s3_op_q.kind == AXL_BANK_OP_FILL);
 
   // Tag writes one and two cycles past S3: the set hazard covers them until they are visible.
   always_ff @(posedge clk_i or negedge rst_ni) begin : tagw_delay
@@ -176,7 +186,7 @@ module axl_bank_s2
 
   axl_bank_hazard #(
     .NumMshr(Cfg.num_mshr),
-    .NumWb  (Cfg.num_wb),
+    .NumWb  (axl_wb_trk(Cfg)),
     .SetW   (SetW)
   ) u_hazard (
     .clk_i        (clk_i),
@@ -199,14 +209,22 @@ module axl_bank_s2
     .alloc_i      (s3_alloc),
     .alloc_la_i   (s3_op_q.req.la),
     .alloc_idx_i  (alloc_idx_i),
-    .free_i       (s3_free),
+    .fill_i       (s3_fill),
+    .free_i       (s3_free_i),
     .free_idx_i   (s3_op_q.mshr),
+    .mshr_stat_i  (mshr_stat_i),
+    .s3_tgt_add_i (s3_tag_op && s3_dec_q.tgt_add),
+    .s3_tgt_idx_i (s3_dec_q.mshr_idx),
     .wb_valid_i   (wb_valid_i),
     .wb_la_i      (wb_la_i),
     .wb_issued_i  (wb_issued_i),
     .set_hazard_o (set_hazard),
+    .order_hazard_o(order_hazard),
     .line_hazard_o(line_hazard),
     .mshr_match_o (mshr_match),
+    .mshr_busy_o  (mshr_busy),
+    .mshr_idx_o   (mshr_idx),
+    .mshr_stat_o  (mshr_stat),
     .wb_match_o   (wb_match),
     .wb_issued_o  (wb_issued),
     .wb_idx_o     (wb_idx)
@@ -219,6 +237,7 @@ module axl_bank_s2
   assign pf_mshr_ok = (int'(mshr_free_cnt_i) - int'(s3_alloc)) > int'(cfg_i.pf_mshr_reserve);
   assign wb_ok      = (int'(wb_free_cnt_i)
                        - int'(s3_tag_op && (s3_dec_q.evict || s3_dec_q.wb_write))
+                       - int'(s3_fill_wb_i)
                        - int'(s4_valid_i && (s4_i.evict || s4_i.wb_write))) >= 1;
   assign wmb_ok     = (int'(wmb_free_i) - int'(s3_tag_op && s3_dec_q.wmb_ins)
                        - int'(s4_valid_i && s4_i.wmb_ins)) >= 1;
@@ -239,7 +258,11 @@ module axl_bank_s2
     .allowed_o        (allowed_o),
     .plru_victim_i    (plru_victim_i),
     .set_hazard_i     (set_hazard),
+    .order_hazard_i   (order_hazard),
     .line_hazard_i    (line_hazard),
+    .mshr_match_i     (mshr_match),
+    .mshr_busy_i      (mshr_busy),
+    .mshr_stat_i      (mshr_stat),
     .wb_match_i       (wb_match),
     .wb_issued_i      (wb_issued),
     .excl_ok_i        (excl_ok),
@@ -248,6 +271,7 @@ module axl_bank_s2
     .wb_ok_i          (wb_ok),
     .wmb_ok_i         (wmb_ok),
     .replay_o         (s2_dec.replay),
+    .wait_o           (s2_dec.wait_ev),
     .excl_fail_o      (excl_fail),
     .way_o            (s2_dec.way),
     .data_rd_o        (s2_dec.data_rd),
@@ -265,6 +289,9 @@ module axl_bank_s2
     .wb_write_o       (s2_dec.wb_write),
     .wb_merge_o       (s2_dec.wb_merge),
     .wmb_ins_o        (s2_dec.wmb_ins),
+    .tgt_add_o        (s2_dec.tgt_add),
+    .tgt_merge_o      (s2_dec.tgt_merge),
+    .mshr_rsp_o       (s2_dec.mshr_rsp),
     .rsp_rd_o         (s2_dec.rsp_rd),
     .rsp_ack_o        (s2_dec.rsp_ack),
     .resp_o           (s2_dec.resp),
@@ -276,11 +303,14 @@ module axl_bank_s2
     .err_synd_o       (s2_dec.err_synd),
     .evt_hit_o        (s2_dec.evt_hit),
     .evt_miss_o       (s2_dec.evt_miss),
-    .evt_pf_hit_o     (s2_dec.evt_pf_hit)
+    .evt_pf_hit_o     (s2_dec.evt_pf_hit),
+    .evt_pf_late_o    (s2_dec.evt_pf_late)
   );
-  assign s2_dec.wb_idx = wb_idx;
+  assign s2_dec.wb_idx   = wb_idx;
+  assign s2_dec.mshr_idx = mshr_idx;
 
   assign rq_push_o = (s2_op_q.kind == AXL_BANK_OP_REQ) && s2_dec.replay;
+  assign rq_wait_o = s2_dec.wait_ev;
 
   // Exclusive reservations, updated by the demand operation performed in S2.
   assign s2_done = (s2_op_q.kind == AXL_BANK_OP_REQ) && !s2_dec.replay;
@@ -321,10 +351,9 @@ module axl_bank_s2
   assign s3_wline_o = s3_wline_q;
   assign s3_dec_o   = s3_dec_q;
 
-  // The MSHR line match is part of line_hazard; its own output is not read here. The hazards
-  // and resource counts read only the buffer writes of the S4 record.
+  // The hazards and resource counts read only the buffer writes of the S4 record.
   logic unused_fields;
-  assign unused_fields = ^{mshr_match, s4_i};
+  assign unused_fields = ^{s4_i};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

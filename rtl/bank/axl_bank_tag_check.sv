@@ -5,9 +5,12 @@
 //            minus scratchpad ways and fill-pending ways; an invalid allowed way first, else
 //            the pseudo-LRU way; none allowed makes the access non-allocating); then the
 //            decision of a demand or prefetch operation from the hazards and resources found:
-//            replay, respond, hit access, MSHR allocation with victim rewrite and write-back,
-//            non-allocating write-back, tag corrections. This is the bank's serialization point.
-//            Precedence: set hazard, tag UE, tag CE, line hazards, hit or miss.
+//            replay (with the event the replay waits for), respond, hit access, MSHR allocation
+//            with victim rewrite and write-back, secondary access of a line with an MSHR (read
+//            answered from its line buffer or recorded as a target, write merged into it,
+//            prefetch dropped), non-allocating write-back, tag corrections. This is the bank's
+//            serialization point. Precedence: set hazard, tag UE, tag CE, order and line
+//            hazards, exclusive failure, MSHR of the line, hit or miss.
 // Latency  : combinational (S2); the bank registers the decision into S3.
 // Handshake: none.
 // -----------------------------------------------------------------------------------------------
@@ -15,6 +18,7 @@
 
 module axl_bank_tag_check
   import axl_pkg::*;
+  import axl_bank_pkg::*;
 #(
   parameter axl_cfg_t    Cfg  = AXL_CFG_GATEWAY,
   localparam int unsigned Ways = Cfg.num_ways,
@@ -38,7 +42,12 @@ module axl_bank_tag_check
   input  logic [WayW-1:0]             plru_victim_i,
   // hazards
   input  logic                        set_hazard_i,
+  input  logic                        order_hazard_i, // older replay of the line queued
   input  logic                        line_hazard_i,
+  // MSHR of the line
+  input  logic                        mshr_match_i,
+  input  logic                        mshr_busy_i,    // allocated or in its FILL in S3
+  input  axl_mshr_stat_t              mshr_stat_i,
   input  logic                        wb_match_i,
   input  logic                        wb_issued_i,
   input  logic                        excl_ok_i,     // exclusive write finds its reservation
@@ -49,6 +58,7 @@ module axl_bank_tag_check
   input  logic                        wmb_ok_i,
   // decision
   output logic                        replay_o,
+  output axl_bank_wait_e              wait_o,        // event the replay waits for
   output logic                        excl_fail_o,   // exclusive write dropped (OKAY)
   output logic [WayW-1:0]             way_o,         // hit way or victim way
   output logic                        data_rd_o,     // S3 reads the line at way_o
@@ -66,6 +76,9 @@ module axl_bank_tag_check
   output logic                        wb_write_o,    // non-allocating write-back
   output logic                        wb_merge_o,
   output logic                        wmb_ins_o,     // partial write merged in S4
+  output logic                        tgt_add_o,     // read recorded as a target of the MSHR
+  output logic                        tgt_merge_o,   // write merged into the MSHR line buffer
+  output logic                        mshr_rsp_o,    // read answered from the MSHR line buffer
   output logic                        rsp_rd_o,
   output logic                        rsp_ack_o,
   output axl_resp_e                   resp_o,
@@ -77,7 +90,8 @@ module axl_bank_tag_check
   output logic [AXL_SYND_W-1:0]       err_synd_o,
   output logic                        evt_hit_o,
   output logic                        evt_miss_o,
-  output logic                        evt_pf_hit_o   // first demand hit on a prefetched line
+  output logic                        evt_pf_hit_o,  // first demand hit on a prefetched line
+  output logic                        evt_pf_late_o  // demand access met a prefetch's MSHR
 );
 
   localparam int unsigned SetBits = axl_set_bits(Cfg);
@@ -224,6 +238,7 @@ module axl_bank_tag_check
 
   always_comb begin : decide
     replay_o          = 1'b0;
+    wait_o            = mshr_match_i ? AXL_WAIT_FILL : AXL_WAIT_NONE;
     excl_fail_o       = 1'b0;
     way_o             = hit_way;
     data_rd_o         = 1'b0;
@@ -240,6 +255,10 @@ module axl_bank_tag_check
     wb_write_o        = 1'b0;
     wb_merge_o        = 1'b0;
     wmb_ins_o         = 1'b0;
+    tgt_add_o         = 1'b0;
+    tgt_merge_o       = 1'b0;
+    mshr_rsp_o        = 1'b0;
+    evt_pf_late_o     = 1'b0;
     rsp_rd_o          = 1'b0;
     rsp_ack_o         = 1'b0;
     resp_o            = AXL_RESP_OKAY;
@@ -261,10 +280,18 @@ module axl_bank_tag_check
     end else if (set_hazard_i) begin
       // the tag read missed an older write of this set: nothing decided from it
       replay_o = op_req_i;
+      wait_o   = AXL_WAIT_NONE;
     end else if (req_i.scratch && op_req_i) begin
       way_o = req_i.sp_way[WayW-1:0];
-      if (line_hazard_i || (is_wr && any_partial && !wmb_ok_i)) begin
+      if (order_hazard_i) begin
         replay_o = 1'b1;
+        wait_o   = AXL_WAIT_ORDER;
+      end else if (line_hazard_i) begin
+        replay_o = 1'b1;
+        wait_o   = AXL_WAIT_NONE;
+      end else if (is_wr && any_partial && !wmb_ok_i) begin
+        replay_o = 1'b1;
+        wait_o   = AXL_WAIT_WMB;
       end else if (is_wr) begin
         rsp_ack_o = 1'b1;
         data_rd_o = any_partial;
@@ -292,17 +319,56 @@ module axl_bank_tag_check
       tag_ce_o = 1'b1;
       tag_we_o = ce_m;
       replay_o = op_req_i;
-    end else if (line_hazard_i || (|pend_vec)) begin
+      wait_o   = AXL_WAIT_NONE;
+    end else if (order_hazard_i) begin
+      // an older access of the line waits in the replay queue: queue behind it
       replay_o = op_req_i;
+      wait_o   = AXL_WAIT_ORDER;
+    end else if (line_hazard_i) begin
+      replay_o = op_req_i;
+      wait_o   = AXL_WAIT_NONE;
     end else if (is_wr && req_i.excl && !excl_ok_i) begin
       // exclusive write without its reservation: not performed
       excl_fail_o = 1'b1;
       rsp_ack_o   = 1'b1;
+    end else if (mshr_match_i || (|pend_vec)) begin
+      // The line has an outstanding refill: the MSHR is its point of coherence until the FILL.
+      if (op_pf_i) begin
+        // prefetch of a line in flight: dropped
+      end else if (mshr_busy_i || !mshr_match_i) begin
+        // entry allocated or filled in S3 (state not settled): again next cycle
+        replay_o = 1'b1;
+        wait_o   = AXL_WAIT_NONE;
+      end else if (is_rd) begin
+        if (&mshr_stat_i.half_in) begin
+          // the whole line is in the buffer: answered in S4 like a hit
+          rsp_rd_o      = 1'b1;
+          mshr_rsp_o    = 1'b1;
+          evt_pf_late_o = mshr_stat_i.prefetch;
+        end else if (mshr_stat_i.slots_free != '0) begin
+          tgt_add_o     = 1'b1;
+          evt_pf_late_o = mshr_stat_i.prefetch;
+        end else begin
+          replay_o = 1'b1;
+          wait_o   = AXL_WAIT_SLOT;
+        end
+      end else if (mshr_stat_i.rd_pend) begin
+        // a write after a read target that has not been forwarded would change what that read
+        // returns: it waits for the FILL and is then performed on the line
+        replay_o = 1'b1;
+        wait_o   = AXL_WAIT_FILL;
+      end else begin
+        tgt_merge_o   = 1'b1;
+        rsp_ack_o     = 1'b1;
+        resp_o        = req_i.excl ? AXL_RESP_EXOKAY : AXL_RESP_OKAY;
+        evt_pf_late_o = mshr_stat_i.prefetch;
+      end
     end else if (hit_any) begin
       if (op_pf_i) begin
         // prefetch of a resident line: dropped
       end else if (is_wr && any_partial && !wmb_ok_i) begin
         replay_o = 1'b1;
+        wait_o   = AXL_WAIT_WMB;
       end else begin
         plru_upd_o   = 1'b1;
         evt_hit_o    = 1'b1;
@@ -333,6 +399,7 @@ module axl_bank_tag_check
       if (is_wr && !allocate) begin
         if ((wb_match_i && wb_issued_i) || !wb_ok_i) begin
           replay_o = 1'b1;
+          wait_o   = AXL_WAIT_WB;
         end else begin
           wb_write_o = 1'b1;
           wb_merge_o = wb_match_i;
@@ -344,10 +411,13 @@ module axl_bank_tag_check
         // prefetch without an allowed way, spare MSHR or eviction entry: dropped
       end else if (!op_pf_i && !(mshr_ok_i && (!victim_dirty || wb_ok_i))) begin
         replay_o = 1'b1;
+        wait_o   = mshr_ok_i ? AXL_WAIT_WB : AXL_WAIT_MSHR;
       end else begin
         alloc_o           = 1'b1;
         alloc_full_line_o = is_wr && full_line;
         evt_miss_o        = op_req_i;
+        // a write's bytes are in the MSHR line buffer from here: acknowledged at once
+        rsp_ack_o         = is_wr;
         if (allocate) begin
           evict_o     = victim_dirty;
           data_rd_o   = victim_dirty;
