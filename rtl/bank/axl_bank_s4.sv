@@ -2,7 +2,8 @@
 // axl_bank_s4 -- stage S4 of the bank pipeline: correction, merge, responses and write-backs.
 // Function : corrects the eight words read in S3 (axl_bank_merge), forwards newer write merge
 //            buffer words of the location, merges the bytes of a partial write, and writes the
-//            result to the read data queue (a whole line or one forwarded half), the ack queue,
+//            result to the read data queue (a whole line, or one half or the whole of an MSHR
+//            line buffer), the ack queue,
 //            the write merge buffer (partial writes, in-place corrections of read hits) or the
 //            eviction buffer (dirty victims with the line address rebuilt from tag, set and
 //            bank; non-allocating write-backs). Holds the write merge buffer and the response
@@ -54,9 +55,10 @@ module axl_bank_s4
   input  logic                                       s4_wmb_ins_i,   // partial write
   input  logic                                       s4_wb_write_i,  // non-allocating write
   input  logic                                       s4_wb_merge_i,  // S2 found an entry
-  input  logic [AXL_WB_IDX_W-1:0]                    s4_wb_idx_i,
+  input  logic [AXL_WB_TRK_IDX_W-1:0]                s4_wb_idx_i,
   input  axl_wline_t                                 s4_wline_i,
-  input  logic [AXL_HALF_W-1:0]                      s4_fwd_data_i,  // FWD half from S3
+  input  logic                                       s4_rsp_mshr_i,  // data from the MSHR
+  input  logic [AXL_LINE_W-1:0]                      s4_mshr_line_i, // MSHR line buffer (S3)
   // data array codewords read in S3
   input  logic [AXL_WORDS-1:0][AXL_CW_W-1:0]         da_rcode_i,
   // younger operations: merge buffer entries they may need, whole-word writes in S3
@@ -88,12 +90,12 @@ module axl_bank_s4
   output axl_wack_t                                  wack_o,
   input  logic                                       wack_ready_i,
   // eviction buffer: state for the merge re-check, and the write
-  input  logic [AXL_MAX_WB-1:0]                      wb_valid_i,
-  input  logic [AXL_MAX_WB-1:0][AXL_LA_W-1:0]        wb_la_i,
-  input  logic [AXL_MAX_WB-1:0]                      wb_issued_i,
+  input  logic [AXL_MAX_WB_TRK-1:0]                  wb_valid_i,
+  input  logic [AXL_MAX_WB_TRK-1:0][AXL_LA_W-1:0]    wb_la_i,
+  input  logic [AXL_MAX_WB_TRK-1:0]                  wb_issued_i,
   output logic                                       wb_wr_o,
   output logic                                       wb_wr_merge_o,
-  output logic [AXL_WB_IDX_W-1:0]                    wb_wr_idx_o,
+  output logic [AXL_WB_TRK_IDX_W-1:0]                wb_wr_idx_o,
   output logic [AXL_LA_W-1:0]                        wb_wr_la_o,
   output logic [AXL_PART_W-1:0]                      wb_wr_part_o,
   output logic [AXL_LINE_W-1:0]                      wb_wr_data_o,
@@ -233,7 +235,7 @@ module axl_bank_s4
     .rd_resp_i      (s4_rd_resp),
     .rd_first_half_i(s4_rsp_half_i),
     .rd_both_i      (s4_rsp_both_i),
-    .rd_data_i      (s4_rsp_both_i ? s4_line : {s4_fwd_data_i, s4_fwd_data_i}),
+    .rd_data_i      (s4_rsp_mshr_i ? s4_mshr_line_i : s4_line),
     .ack_push_i     (s4_valid_i && s4_rsp_ack_i),
     .ack_i          (s4_ack),
     .rdata_valid_o  (rdata_valid_o),

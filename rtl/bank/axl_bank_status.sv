@@ -6,7 +6,8 @@
 //            error event a cycle to the error log, uncorrectable before correctable (tag UE,
 //            data UE, write-back error, refill error, tag CE, data CE); the others of that cycle
 //            are not reported. Registers the prefetcher events (demand misses, first demand hits
-//            on a prefetched line) and the hit, miss and dirty eviction counter pulses.
+//            on a prefetched line, demand accesses that meet a prefetch's MSHR) and the hit,
+//            miss, dirty eviction and prefetch issued, useful and late counter pulses.
 // Latency  : every output is registered: one cycle after S3 (tag events, demand events) or S4
 //            (data events, evictions).
 // Handshake: none; err_valid_o and pf_evt_valid_o are one-cycle pulses, always accepted.
@@ -55,13 +56,18 @@ module axl_bank_status
   input  logic                      dem_hit_i,
   input  logic                      dem_miss_i,
   input  logic                      dem_pf_hit_i,
+  input  logic                      dem_pf_late_i,  // met the MSHR of a prefetch (HIT_INFL)
   input  axl_req_t                  dem_req_i,
+  input  logic                      pf_issued_i,    // a prefetch allocated an MSHR (S3)
   input  logic                      evict_i,
   output logic                      pf_evt_valid_o,
   output axl_pf_evt_t               pf_evt_o,
   output logic                      evt_hit_o,
   output logic                      evt_miss_o,
-  output logic                      evt_evict_o
+  output logic                      evt_evict_o,
+  output logic                      evt_pf_issued_o,
+  output logic                      evt_pf_useful_o,
+  output logic                      evt_pf_late_o
 );
 
   localparam int unsigned ValCntW = $clog2(Cfg.sets_per_bank * Cfg.num_ways + 1);
@@ -76,6 +82,9 @@ module axl_bank_status
   logic               evt_hit_q;
   logic               evt_miss_q;
   logic               evt_evict_q;
+  logic               evt_pf_issued_q;
+  logic               evt_pf_useful_q;
+  logic               evt_pf_late_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : valid_count
     if (!rst_ni) begin
@@ -133,12 +142,18 @@ module axl_bank_status
       evt_hit_q      <= 1'b0;
       evt_miss_q     <= 1'b0;
       evt_evict_q    <= 1'b0;
+      evt_pf_issued_q <= 1'b0;
+      evt_pf_useful_q <= 1'b0;
+      evt_pf_late_q   <= 1'b0;
     end else begin
       err_valid_q    <= err_d_valid;
-      pf_evt_valid_q <= dem_i && (dem_miss_i || dem_pf_hit_i);
+      pf_evt_valid_q <= dem_i && (dem_miss_i || dem_pf_hit_i || dem_pf_late_i);
       evt_hit_q      <= dem_i && dem_hit_i;
       evt_miss_q     <= dem_i && dem_miss_i;
       evt_evict_q    <= evict_i;
+      evt_pf_issued_q <= pf_issued_i;
+      evt_pf_useful_q <= dem_i && dem_pf_hit_i;
+      evt_pf_late_q   <= dem_i && dem_pf_late_i;
     end
   end
 
@@ -147,7 +162,8 @@ module axl_bank_status
       err_q <= err_d;
     end
     if (dem_i) begin
-      pf_evt_q.kind <= dem_miss_i ? AXL_PF_EVT_MISS : AXL_PF_EVT_HIT_PF;
+      pf_evt_q.kind <= dem_pf_late_i ? AXL_PF_EVT_HIT_INFL :
+                       dem_miss_i ? AXL_PF_EVT_MISS : AXL_PF_EVT_HIT_PF;
       pf_evt_q.la   <= dem_req_i.la;
       pf_evt_q.part <= dem_req_i.part;
       pf_evt_q.hint <= dem_req_i.hint;
@@ -161,6 +177,9 @@ module axl_bank_status
   assign evt_hit_o      = evt_hit_q;
   assign evt_miss_o     = evt_miss_q;
   assign evt_evict_o    = evt_evict_q;
+  assign evt_pf_issued_o = evt_pf_issued_q;
+  assign evt_pf_useful_o = evt_pf_useful_q;
+  assign evt_pf_late_o   = evt_pf_late_q;
 
   // Request fields other than the line, partition and hint are not reported.
   logic unused_req;
