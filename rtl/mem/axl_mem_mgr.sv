@@ -3,7 +3,7 @@
 // Function : serves banks MportIdx*BanksPerMport to (MportIdx+1)*BanksPerMport-1. The read path
 //            arbitrates the banks' refills onto AR (ID = {bank within the port, MSHR}, WRAP from
 //            the critical beat) and steers R beats back by ID; the write path arbitrates their
-//            write-backs onto AW (ID = {bank within the port, eviction index}, INCR), sends the
+//            write-backs onto AW (ID = {bank within the port, tracker index}, INCR), sends the
 //            W beats of each burst in AW order from the bank's eviction buffer, and steers B
 //            back by ID. IDs are unique per outstanding transaction, so memory may reorder
 //            freely across them. Downstream SLVERR and DECERR are passed in fill_hdr_o.resp and
@@ -36,8 +36,9 @@ module axl_mem_mgr
   input  logic         [axl_banks_per_mport(Cfg)-1:0]                       wr_valid_i,
   input  axl_mem_wr_t  [axl_banks_per_mport(Cfg)-1:0]                       wr_i,
   output logic         [axl_banks_per_mport(Cfg)-1:0]                       wr_ready_o,
-  output logic         [axl_banks_per_mport(Cfg)-1:0][AXL_WB_IDX_W-1:0]     wb_rd_idx_o,
+  output logic         [axl_banks_per_mport(Cfg)-1:0][AXL_WB_TRK_IDX_W-1:0] wb_rd_idx_o,
   output logic         [axl_banks_per_mport(Cfg)-1:0][AXL_BEAT_IDX_W-1:0]   wb_rd_beat_o,
+  output logic         [axl_banks_per_mport(Cfg)-1:0]                       wb_rd_last_o,
   input  logic         [axl_banks_per_mport(Cfg)-1:0][Cfg.mem_data_w-1:0]   wb_rd_data_i,
   input  logic         [axl_banks_per_mport(Cfg)-1:0][Cfg.mem_data_w/8-1:0] wb_rd_strb_i,
   input  logic         [axl_banks_per_mport(Cfg)-1:0]                       wb_rd_poison_i,
@@ -136,6 +137,7 @@ module axl_mem_mgr
     .wr_ready_o     (wr_ready_o),
     .wb_rd_idx_o    (wb_rd_idx_o),
     .wb_rd_beat_o   (wb_rd_beat_o),
+    .wb_rd_last_o   (wb_rd_last_o),
     .wb_rd_data_i   (wb_rd_data_i),
     .wb_rd_strb_i   (wb_rd_strb_i),
     .wb_rd_poison_i (wb_rd_poison_i),

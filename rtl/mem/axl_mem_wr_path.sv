@@ -2,12 +2,13 @@
 // axl_mem_wr_path -- write side of a memory-side manager port: write-backs (AW, W) and B.
 // Function : round-robin among the write-back requests of the banks of this port into a
 //            two-entry AW queue; its head drives AW: AWID = {bank within the port, eviction
-//            index}, INCR of a whole line from {la, 6'b0}, AWUSER = partition. Each AW handshake
-//            queues its burst for W; W bursts leave in AW order, never ahead of their AW. The W
-//            engine reads the head burst's beats from its bank's eviction buffer, one a cycle,
-//            into a two-entry W queue (WSTRB = byte mask, zero strobes sent too; WUSER = poison
-//            of the beat; WLAST on the last). B is always accepted, registered and steered by
-//            BID[5:4] to its bank with the eviction index and the response code.
+//            tracker index}, INCR of a whole line from {la, 6'b0}, AWUSER = partition. Each AW
+//            handshake queues its burst for W; W bursts leave in AW order, never ahead of their
+//            AW. The W engine reads the head burst's beats from its bank's eviction buffer, one
+//            a cycle, into a two-entry W queue (WSTRB = byte mask, zero strobes sent too; WUSER
+//            = poison of the beat; WLAST on the last), and tells the bank when it reads the last
+//            one (its data slot is free). B is always accepted, registered and steered by
+//            BID[5:4] to its bank with the tracker index and the response code.
 // Latency  : AW valid the cycle after the grant; first W beat one cycle after the AW
 //            handshake; B reaches its bank one cycle after the handshake.
 // Handshake: wr valid/ready (ready = grant and AW queue not full); AXI4 AW and W valid/ready
@@ -30,8 +31,9 @@ module axl_mem_wr_path
   input  logic         [axl_banks_per_mport(Cfg)-1:0]                       wr_valid_i,
   input  axl_mem_wr_t  [axl_banks_per_mport(Cfg)-1:0]                       wr_i,
   output logic         [axl_banks_per_mport(Cfg)-1:0]                       wr_ready_o,
-  output logic         [axl_banks_per_mport(Cfg)-1:0][AXL_WB_IDX_W-1:0]     wb_rd_idx_o,
+  output logic         [axl_banks_per_mport(Cfg)-1:0][AXL_WB_TRK_IDX_W-1:0] wb_rd_idx_o,
   output logic         [axl_banks_per_mport(Cfg)-1:0][AXL_BEAT_IDX_W-1:0]   wb_rd_beat_o,
+  output logic         [axl_banks_per_mport(Cfg)-1:0]                       wb_rd_last_o,
   input  logic         [axl_banks_per_mport(Cfg)-1:0][Cfg.mem_data_w-1:0]   wb_rd_data_i,
   input  logic         [axl_banks_per_mport(Cfg)-1:0][Cfg.mem_data_w/8-1:0] wb_rd_strb_i,
   input  logic         [axl_banks_per_mport(Cfg)-1:0]                       wb_rd_poison_i,
@@ -71,8 +73,7 @@ module axl_mem_wr_path
   localparam int unsigned Beats = axl_mem_beats(Cfg);
   localparam int unsigned BeatOffW = $clog2(MemStrbW);
   localparam int unsigned WbLo = 0;
-  localparam int unsigned IdPadW = AXL_MEM_ID_W - AXL_BANK_IDX_W - AXL_WB_IDX_W;
-  localparam int unsigned BankLo = WbLo + AXL_WB_IDX_W + IdPadW;  // ID = {bank, 0, eviction index}
+  localparam int unsigned BankLo = WbLo + AXL_WB_TRK_IDX_W;  // ID = {bank, tracker index}
   localparam logic [AXL_LEN_W-1:0] LineLen = AXL_LEN_W'(Beats - 1);
   localparam logic [AXL_SIZE_W-1:0] BeatSize = AXL_SIZE_W'(BeatOffW);
   localparam logic [AXL_CACHE_W-1:0] MemCache = 4'b0011;  // normal, bufferable
@@ -83,19 +84,19 @@ module axl_mem_wr_path
 
   `AXL_ELAB_CHECK(g_chk_bpm, (Bpm >= 1) && (Bpm <= AXL_MAX_BANKS),
                   "axl_mem_wr_path: 1 to 4 banks a manager port")
-  `AXL_ELAB_CHECK(g_chk_id, AXL_MEM_ID_W >= AXL_BANK_IDX_W + AXL_WB_IDX_W,
-                  "axl_mem_wr_path: ID too narrow for {bank, eviction index}")
+  `AXL_ELAB_CHECK(g_chk_id, AXL_MEM_ID_W == AXL_BANK_IDX_W + AXL_WB_TRK_IDX_W,
+                  "axl_mem_wr_path: ID must be {bank, eviction tracker index}")
 
   typedef struct packed {
-    logic [AXL_BANK_IDX_W-1:0] bank;
-    logic [AXL_WB_IDX_W-1:0]   wb;
+    logic [AXL_BANK_IDX_W-1:0]   bank;
+    logic [AXL_WB_TRK_IDX_W-1:0] wb;
     logic [AXL_LA_W-1:0]       la;
     logic [AXL_PART_W-1:0]     part;
   } aw_entry_t;
 
   typedef struct packed {
-    logic [AXL_BANK_IDX_W-1:0] bank;
-    logic [AXL_WB_IDX_W-1:0]   wb;
+    logic [AXL_BANK_IDX_W-1:0]   bank;
+    logic [AXL_WB_TRK_IDX_W-1:0] wb;
   } w_burst_t;
 
   typedef struct packed {
@@ -175,7 +176,7 @@ module axl_mem_wr_path
   // AW waits while the W burst queue is full; that only drains, so AWVALID never drops.
   assign m_awvalid_o = !aw_empty && !wq_full;
   assign aw_hs       = m_awvalid_o && m_awready_i;
-  assign m_awid_o    = {aw_head.bank, IdPadW'(0), aw_head.wb};
+  assign m_awid_o    = {aw_head.bank, aw_head.wb};
   assign m_awaddr_o  = {aw_head.la, AXL_OFFSET_W'(0)};
   assign m_awlen_o   = LineLen;
   assign m_awsize_o  = BeatSize;
@@ -235,11 +236,13 @@ module axl_mem_wr_path
     end
   end
 
-  // Every bank's read port gets the head burst's index; only the head's bank is used.
+  // Every bank's read port gets the head burst's index; only the head's bank is used. Reading
+  // the last beat into the W queue releases the entry's data slot in that bank.
   always_comb begin : wb_rd_drive
     for (int b = 0; b < Bpm; b++) begin
       wb_rd_idx_o[b]  = wq_empty ? '0 : wq_head.wb;
       wb_rd_beat_o[b] = beat_q;
+      wb_rd_last_o[b] = wout_push && (beat_q == LastBeat) && (wq_head.bank == AXL_BANK_IDX_W'(b));
     end
   end
 
@@ -288,10 +291,6 @@ module axl_mem_wr_path
 
   assign m_bready_o = 1'b1;
 
-  // The ID bits between the eviction index and the bank field are always zero.
-  logic unused_bid_pad;
-  assign unused_bid_pad = ^m_bid_i[AXL_WB_IDX_W+:IdPadW];
-
   always_ff @(posedge clk_i or negedge rst_ni) begin : b_ctrl_reg
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
@@ -303,7 +302,7 @@ module axl_mem_wr_path
   always_ff @(posedge clk_i) begin : b_data_reg
     if (m_bvalid_i) begin
       b_bank_q      <= m_bid_i[BankLo +: AXL_BANK_IDX_W];
-      b_resp_q.wb   <= m_bid_i[WbLo +: AXL_WB_IDX_W];
+      b_resp_q.wb   <= m_bid_i[WbLo +: AXL_WB_TRK_IDX_W];
       b_resp_q.resp <= axl_resp_e'(m_bresp_i);
     end
   end
