@@ -29,6 +29,7 @@ rtl/port/axl_port_rd.sv
 rtl/port/axl_port_wtrk.sv
 rtl/port/axl_port_wr.sv
 rtl/port/axl_port_fe.sv
+rtl/bank/axl_bank_pkg.sv
 rtl/bank/axl_mshr_file.sv
 rtl/bank/axl_evict_buf.sv
 rtl/bank/axl_bank_init.sv
@@ -44,7 +45,6 @@ rtl/bank/axl_wmb.sv
 rtl/bank/axl_bank_rspq.sv
 rtl/bank/axl_bank_status.sv
 rtl/bank/axl_bank_excl.sv
-rtl/bank/axl_bank_pkg.sv
 rtl/bank/axl_bank_s0.sv
 rtl/bank/axl_bank_s2.sv
 rtl/bank/axl_bank_s3.sv

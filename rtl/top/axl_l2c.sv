@@ -206,8 +206,9 @@ module axl_l2c
   logic          [NB-1:0]                     mem_wr_valid;
   axl_mem_wr_t   [NB-1:0]                     mem_wr;
   logic          [NB-1:0]                     mem_wr_ready;
-  logic          [NB-1:0][AXL_WB_IDX_W-1:0]   wb_rd_idx;
+  logic          [NB-1:0][AXL_WB_TRK_IDX_W-1:0] wb_rd_idx;
   logic          [NB-1:0][AXL_BEAT_IDX_W-1:0] wb_rd_beat;
+  logic          [NB-1:0]                     wb_rd_last;
   logic          [NB-1:0][MW-1:0]             wb_rd_data;
   logic          [NB-1:0][MW/8-1:0]           wb_rd_strb;
   logic          [NB-1:0]                     wb_rd_poison;
@@ -220,6 +221,9 @@ module axl_l2c
   logic         [NB-1:0] evt_hit;
   logic         [NB-1:0] evt_miss;
   logic         [NB-1:0] evt_evict;
+  logic         [NB-1:0] evt_pf_issued;  // prefetch MSHR allocated, first use, met in flight
+  logic         [NB-1:0] evt_pf_useful;
+  logic         [NB-1:0] evt_pf_late;
   logic         [NB-1:0] inj_tag_done;   // error injection applied (pulses)
   logic         [NB-1:0] inj_data_done;
 
@@ -411,6 +415,7 @@ module axl_l2c
       .mem_wr_ready_i (mem_wr_ready[b]),
       .wb_rd_idx_i    (wb_rd_idx[b]),
       .wb_rd_beat_i   (wb_rd_beat[b]),
+      .wb_rd_last_i   (wb_rd_last[b]),
       .wb_rd_data_o   (wb_rd_data[b]),
       .wb_rd_strb_o   (wb_rd_strb[b]),
       .wb_rd_poison_o (wb_rd_poison[b]),
@@ -438,6 +443,9 @@ module axl_l2c
       .evt_hit_o      (evt_hit[b]),
       .evt_miss_o     (evt_miss[b]),
       .evt_evict_o    (evt_evict[b]),
+      .evt_pf_issued_o(evt_pf_issued[b]),
+      .evt_pf_useful_o(evt_pf_useful[b]),
+      .evt_pf_late_o  (evt_pf_late[b]),
       // error injection done
       .inj_tag_done_o (inj_tag_done[b]),
       .inj_data_done_o(inj_data_done[b])
@@ -468,6 +476,7 @@ module axl_l2c
       .wr_ready_o     (mem_wr_ready[m*BPM+:BPM]),
       .wb_rd_idx_o    (wb_rd_idx[m*BPM+:BPM]),
       .wb_rd_beat_o   (wb_rd_beat[m*BPM+:BPM]),
+      .wb_rd_last_o   (wb_rd_last[m*BPM+:BPM]),
       .wb_rd_data_i   (wb_rd_data[m*BPM+:BPM]),
       .wb_rd_strb_i   (wb_rd_strb[m*BPM+:BPM]),
       .wb_rd_poison_i (wb_rd_poison[m*BPM+:BPM]),
@@ -527,6 +536,9 @@ module axl_l2c
     unit_status.evt_hit        = AXL_MAX_BANKS'(evt_hit);
     unit_status.evt_miss       = AXL_MAX_BANKS'(evt_miss);
     unit_status.evt_evict      = AXL_MAX_BANKS'(evt_evict);
+    unit_status.evt_pf_issued  = AXL_MAX_BANKS'(evt_pf_issued);
+    unit_status.evt_pf_useful  = AXL_MAX_BANKS'(evt_pf_useful);
+    unit_status.evt_pf_late    = AXL_MAX_BANKS'(evt_pf_late);
     unit_status.evt_inj_tag_done  = AXL_MAX_BANKS'(inj_tag_done);
     unit_status.evt_inj_data_done = AXL_MAX_BANKS'(inj_data_done);
   end

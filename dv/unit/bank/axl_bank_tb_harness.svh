@@ -53,7 +53,8 @@ logic [MW-1:0] fill_data;
 logic mem_wr_valid;
 logic mem_wr_ready;
 axl_mem_wr_t mem_wr;
-logic [AXL_WB_IDX_W-1:0] wb_rd_idx;
+logic [AXL_WB_TRK_IDX_W-1:0] wb_rd_idx;
+logic wb_rd_last;
 logic [AXL_BEAT_IDX_W-1:0] wb_rd_beat;
 logic [MW-1:0] wb_rd_data;
 logic [MW/8-1:0] wb_rd_strb;
@@ -107,6 +108,7 @@ axl_bank #(
   .mem_wr_ready_i(mem_wr_ready),
   .wb_rd_idx_i(wb_rd_idx),
   .wb_rd_beat_i(wb_rd_beat),
+  .wb_rd_last_i(wb_rd_last),
   .wb_rd_data_o(wb_rd_data),
   .wb_rd_strb_o(wb_rd_strb),
   .wb_rd_poison_o(wb_rd_poison),
@@ -207,7 +209,7 @@ fill_job_t fills[$];
 int fill_beat = 0;
 typedef struct {
   longint t;
-  logic [AXL_WB_IDX_W-1:0] wb;
+  logic [AXL_WB_TRK_IDX_W-1:0] wb;
 } b_job_t;
 b_job_t bq[$];
 int wb_beat = -1;
@@ -216,6 +218,8 @@ int poisoned_wb = 0;
 
 assign wb_rd_idx  = wb_cur.wb;
 assign wb_rd_beat = AXL_BEAT_IDX_W'((wb_beat < 0) ? 0 : wb_beat);
+// the last beat is read at the next edge: its data slot is released
+assign wb_rd_last = (wb_beat == Beats - 1);
 
 always @(posedge clk) begin
   fill_valid    <= 1'b0;

@@ -12,6 +12,7 @@ rtl/common/axl_secded_dec.sv
 rtl/common/axl_ram_sp.sv
 rtl/common/axl_ram_1r1w.sv
 rtl/xbar/axl_line_addr.sv
+rtl/bank/axl_bank_pkg.sv
 rtl/bank/axl_mshr_file.sv
 rtl/bank/axl_evict_buf.sv
 rtl/bank/axl_bank_init.sv
@@ -27,7 +28,6 @@ rtl/bank/axl_wmb.sv
 rtl/bank/axl_bank_rspq.sv
 rtl/bank/axl_bank_status.sv
 rtl/bank/axl_bank_excl.sv
-rtl/bank/axl_bank_pkg.sv
 rtl/bank/axl_bank_s0.sv
 rtl/bank/axl_bank_s2.sv
 rtl/bank/axl_bank_s3.sv
