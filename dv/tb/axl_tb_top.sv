@@ -23,10 +23,11 @@ module axl_tb_top;
   localparam int DW = int'(Cfg.port_data_w);
   localparam int NMT = int'(Cfg.num_mports);
   localparam int MW = int'(Cfg.mem_data_w);
-  // Outstanding limits of a manager port: the MSHRs and write-back entries of its banks
+  // Outstanding limits of a manager port: the MSHRs and write-back tracker entries of its banks
+  // (a write-back's data slot is released at its last W beat, its tracker entry at its B)
   localparam int BPM = int'(Cfg.num_banks / Cfg.num_mports);
   localparam int MGR_MAX_RD = int'(Cfg.num_mshr) * BPM;
-  localparam int MGR_MAX_WR = int'(Cfg.num_wb) * BPM;
+  localparam int MGR_MAX_WR = int'(axl_wb_trk(Cfg)) * BPM;
 
   localparam realtime CLK_HALF = 1.0ns;  // core clock 500 MHz
   localparam realtime PCLK_HALF = 5.15ns;  // APB clock about 97 MHz, unrelated to the core
