@@ -160,17 +160,29 @@ Memory
   ``mem`` is a sparse byte array. A byte that was never written reads
   ``axl_dv_init_byte(a)``; ``peek(a)`` returns the current content and ``poke(a, v)`` sets it.
 
+When reads and writes take effect
+  * A read takes the data and poison marks of all its beats at its AR handshake.
+  * A write changes memory at its B handshake, not when its W beats arrive. Its W beats are
+    checked (strobes within the lanes, WLAST) as they arrive and kept with the write until then.
+  * So a read whose AR handshake comes before the B of a write to the same bytes returns the old
+    data, even when its R beats leave after that B; a read accepted at the same edge as the B
+    also gets the old data. AXI orders neither case across IDs, so this is legal subordinate
+    behaviour. It is what makes a refill that overtakes the write-back of its line (ordering
+    rule 4) return stale data, which the scoreboard then sees. A read whose AR comes after the B
+    sees the write.
+
 Bursts
   INCR, WRAP and FIXED, with addresses from ``axl_dv_beat_addr``. W beats are taken in AW order
   and may come before their AW.
 
 Service
   * A read is served ``latency`` cycles after its AR handshake. A write is answered
-    ``latency`` cycles after both its AW and its last W beat have arrived. ``latency`` is
-    counted in edges between the two handshakes and defaults to 100.
+    ``latency`` plus a random ``0..b_delay_max`` cycles after both its AW and its last W beat
+    have arrived. ``latency`` is counted in edges between the two handshakes and defaults to
+    100; ``b_delay_max`` defaults to 24 (0: every B exactly ``latency`` after the last W).
   * With ``reorder`` set, any request whose time has come may go next, picked at random, but
     requests of one ID stay in order. Without ``reorder``, requests are served strictly in
-    arrival order.
+    arrival order (a B then also waits for the B of every older write).
   * One R beat and one B per cycle; bursts are not interleaved on R. There is no limit on
     outstanding requests and no per-request serialization, so the model sustains a beat per
     cycle on R and W whenever enough requests are outstanding.
@@ -187,19 +199,27 @@ Errors
   * A write answered with an error is not performed.
 
 Poison
-  Bytes written in a beat with WUSER=1 are recorded in ``poison``; a clean write of a byte
-  clears its mark. A read beat that covers a marked byte returns SLVERR.
+  Bytes written in a beat with WUSER=1 are recorded in ``poison`` (at the write's B, like the
+  data); a clean write of a byte clears its mark. A read beat that covered a marked byte at the
+  read's AR handshake returns SLVERR.
 
 Counters
-  ``rd_beats``, ``wr_beats``, ``rd_bursts``, ``wr_bursts``, ``rd_err_beats`` and
-  ``wr_err_bursts`` count traffic and errors. ``first_cycle`` and ``last_cycle`` mark the busy
-  window of R and W beats; ``rd_first_cycle`` and ``rd_last_cycle`` mark that of R beats alone.
-  ``clear_counters()`` restarts them. The read bandwidth is
-  ``rd_beats / (rd_last_cycle - rd_first_cycle + 1)``.
+  ``rd_beats``, ``wr_beats``, ``rd_bursts``, ``wr_bursts``, ``n_ar``, ``n_aw``,
+  ``rd_err_beats`` and ``wr_err_bursts`` count traffic and errors. ``ar_per_line[la]`` and
+  ``aw_per_line[la]`` count the AR and AW handshakes per line address (address bits 39:6 of the
+  burst's first byte). Requests to one line that overlap are counted too: ``n_rd_over_wr`` (an
+  AR of a line while a write of it has no B: ordering rule 4), ``n_wr_over_wr`` (an AW while
+  another write of the line has no B: rule 5) and ``n_wr_over_rd`` (an AW while a read of the
+  line has not sent its last beat). ``first_cycle`` and ``last_cycle`` mark the busy window of
+  R and W beats; ``rd_first_cycle`` and ``rd_last_cycle`` mark that of R beats alone.
+  ``clear_counters()`` restarts them all. The read bandwidth is
+  ``rd_beats / (rd_last_cycle - rd_first_cycle + 1)``. ``n_in_flight()`` gives the requests
+  accepted and not yet answered (tests wait for it to reach zero before they look at ``mem``).
 
 Reset
-  ``reset_state()`` drops every request in flight and keeps the memory contents. A reset seen on
-  the interface does the same by itself.
+  ``reset_state()`` drops every request in flight, writes without their B included (they are
+  not performed), and keeps the memory contents. A reset seen on the interface does the same by
+  itself.
 
 AXI protocol checker (``axl_axi_checker``)
 ------------------------------------------
@@ -267,8 +287,9 @@ Loopback test, at 128 and 64 bits
   * directed INCR, WRAP, narrow and unaligned round trips, and the programmed latency measured
     exactly;
   * 300 random writes and 300 random reads with backpressure on every channel and reordering.
-    Data is checked against a local byte model, order within each ID is checked, and some
-    reordering must be seen;
+    Data is checked against a local byte model, which takes each write at its B (the order in
+    which the DRAM model performs them), order within each ID is checked, and some reordering
+    must be seen;
   * concurrent reads and writes to separate regions;
   * error ranges on single beats, random errors, and a write answered with an error that must
     not be performed;

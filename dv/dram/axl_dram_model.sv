@@ -1,19 +1,21 @@
 // -----------------------------------------------------------------------------------------------
 // axl_dram_model -- AXI4 subordinate model of the DRAM behind one manager port of the cache.
 // Function : sparse byte memory (a never-written byte reads axl_dv_init_byte(address)); INCR,
-//            WRAP and FIXED bursts by axl_dv_beat_addr. Every request is served 'latency'
-//            cycles after its AR handshake (reads) or after its AW and last W beat (writes);
-//            with 'reorder' set any request whose time has come may go next (random pick), in
-//            order within an ID; otherwise strictly in arrival order. One R beat and one B per
-//            cycle, bursts not interleaved; W accepted one beat per cycle, in AW order (W may
-//            come before its AW). ready_pct backpressures AR, AW and W; resp_gap_pct idles R
-//            and B. Errors: add_error() ranges (SLVERR or DECERR on R beats and/or B) and
-//            rand_err_pct per burst; a write answered with an error is not performed. Poison:
-//            bytes written in a beat with WUSER=1 are marked (a clean write clears them); a read
-//            beat covering a marked byte returns SLVERR. Counters of beats and the busy window.
-//            Read bandwidth = rd_beats / (rd_last_cycle - rd_first_cycle + 1).
-// Timing   : samples at the rising edge of clk, drives axl_dv_skew after it; the first R beat
-//            (or the B) handshakes 'latency' edges after the request completed, at the earliest.
+//            WRAP and FIXED bursts by axl_dv_beat_addr. A read takes its data (and poison marks)
+//            at its AR handshake; a write changes memory at its B handshake, so a read whose AR
+//            comes before the B of a write to its bytes returns the old data. A read is served
+//            'latency' cycles after its AR; a write's B 'latency' plus a random 0..b_delay_max
+//            cycles after its AW and last W beat. With 'reorder' any request whose time has come
+//            may go next (random pick), in order within an ID; else in arrival order. One R beat
+//            and one B per cycle, bursts not interleaved; W one beat per cycle in AW order (W may
+//            come before its AW). ready_pct backpressures AR, AW and W; resp_gap_pct idles R and
+//            B. Errors: add_error() ranges (SLVERR or DECERR on R beats and/or B), rand_err_pct
+//            per burst; a write answered with an error is not performed. Poison: bytes written
+//            with WUSER=1 are marked (a clean write clears them); a read beat covering a marked
+//            byte returns SLVERR. Counters of beats, ARs and AWs per line, overlaps of requests
+//            to one line, and the busy window; read bandwidth = rd_beats / (rd_last_cycle -
+//            rd_first_cycle + 1).
+// Timing   : samples at the rising edge of clk, drives axl_dv_skew after it.
 // Handshakes: AXI4 subordinate.
 // -----------------------------------------------------------------------------------------------
 class axl_dram_model #(
@@ -22,21 +24,26 @@ class axl_dram_model #(
   localparam int NB = DW / 8;
 
   typedef struct packed {
-    bit [5:0]  id;
-    bit [39:0] addr;
-    bit [7:0]  len;
-    bit [2:0]  size;
-    bit [1:0]  burst;
-    bit [1:0]  err;       // injected response of the whole burst (OKAY: none)
-    longint    ready_at;  // first edge its response may handshake
-  } req_t;
-
-  typedef struct packed {
     bit [DW-1:0]   data;
     bit [NB-1:0]   strb;
     bit            last;
     bit            user;
   } wbeat_t;
+
+  // One request. A read carries the data and poison of its beats, taken at its AR handshake; a
+  // write carries its W beats until its B handshake applies them.
+  typedef struct {
+    bit [5:0]    id;
+    bit [39:0]   addr;
+    bit [7:0]    len;
+    bit [2:0]    size;
+    bit [1:0]    burst;
+    bit [1:0]    err;       // injected response of the whole burst (OKAY: none)
+    longint      ready_at;  // first edge its response may handshake
+    bit [DW-1:0] rdata[$];  // read: data of each beat at the AR handshake
+    bit          rpois[$];  // read: a beat covers a poisoned byte
+    wbeat_t      wbeats[$]; // write: its W beats
+  } req_t;
 
   typedef struct packed {
     bit [39:0] lo;
@@ -51,6 +58,7 @@ class axl_dram_model #(
 
   // knobs
   int latency = 100;
+  int b_delay_max = 24;  // largest random extra delay of a B beyond latency (0: none)
   bit reorder = 1'b0;
   int ready_pct = 100;
   int resp_gap_pct = 0;
@@ -66,6 +74,8 @@ class axl_dram_model #(
   int unsigned wr_beats;
   int unsigned rd_bursts;
   int unsigned wr_bursts;
+  int unsigned n_ar;           // AR handshakes
+  int unsigned n_aw;           // AW handshakes
   int unsigned rd_err_beats;   // R beats answered with an error
   int unsigned wr_err_bursts;  // B answered with an error
   int unsigned n_errors;       // protocol errors seen from the manager
@@ -74,12 +84,22 @@ class axl_dram_model #(
   longint      rd_first_cycle; // first R beat since the counters were cleared (-1: none)
   longint      rd_last_cycle;  // last R beat
   longint      cyc;
+  // per line address (address bits 39:6) of the first byte of a burst
+  int unsigned ar_per_line[bit [33:0]];  // AR handshakes
+  int unsigned aw_per_line[bit [33:0]];  // AW handshakes
+  // Requests to a line that overlap others to it (AR handshake to last R beat for a read, AW
+  // handshake to B handshake for a write). AXI orders none of these across IDs.
+  int unsigned n_rd_over_wr;   // AR of a line while a write of it has no B
+  int unsigned n_wr_over_wr;   // AW of a line while another write of it has no B
+  int unsigned n_wr_over_rd;   // AW of a line while a read of it has not ended
+  int          wr_open[bit [33:0]];
+  int          rd_open[bit [33:0]];
 
   // state
   req_t   rd_pend[$];          // accepted reads, arrival order
   req_t   aw_pend[$];          // accepted AWs waiting for their W beats
   wbeat_t w_pend[$];           // W beats not yet matched to an AW
-  int     w_idx;               // beats applied of aw_pend[0]
+  int     w_idx;               // beats matched of aw_pend[0]
   req_t   b_pend[$];           // completed writes waiting for B
   bit     r_busy;              // a burst is on R
   req_t   r_cur;
@@ -102,19 +122,29 @@ class axl_dram_model #(
     wr_beats = 0;
     rd_bursts = 0;
     wr_bursts = 0;
+    n_ar = 0;
+    n_aw = 0;
     rd_err_beats = 0;
     wr_err_bursts = 0;
     first_cycle = -1;
     last_cycle = -1;
     rd_first_cycle = -1;
     rd_last_cycle = -1;
+    ar_per_line.delete();
+    aw_per_line.delete();
+    n_rd_over_wr = 0;
+    n_wr_over_wr = 0;
+    n_wr_over_rd = 0;
   endfunction
 
+  // Requests in flight are dropped (with their unapplied write data); memory is kept.
   function void reset_state();
     rd_pend.delete();
     aw_pend.delete();
     w_pend.delete();
     b_pend.delete();
+    wr_open.delete();
+    rd_open.delete();
     w_idx = 0;
     r_busy = 1'b0;
     r_beat = 0;
@@ -143,6 +173,22 @@ class axl_dram_model #(
 
   function void poke(bit [39:0] a, bit [7:0] v);
     mem[a] = v;
+  endfunction
+
+  // Requests of line l in flight: reads from AR to last R beat, writes from AW to B
+  function int writes_open(bit [33:0] l);
+    if (!wr_open.exists(l)) return 0;
+    return wr_open[l];
+  endfunction
+
+  function int reads_open(bit [33:0] l);
+    if (!rd_open.exists(l)) return 0;
+    return rd_open[l];
+  endfunction
+
+  // Requests accepted and not yet answered (reads up to the last R beat, writes up to the B)
+  function int unsigned n_in_flight();
+    return rd_pend.size() + int'(r_busy) + aw_pend.size() + b_pend.size() + int'(b_shown);
   endfunction
 
   function bit roll(int pct);
@@ -190,8 +236,15 @@ class axl_dram_model #(
     last_cycle = cyc;
   endfunction
 
+  // Take a read and the memory content of its beats at its AR handshake
   function req_t take_ar();
-    req_t q;
+    req_t        q;
+    bit [39:0]   ba;
+    bit [39:0]   a;
+    bit [NB-1:0] lanes;
+    bit [DW-1:0] d;
+    bit          pois;
+    bit [33:0]   l;
     q.id = vif.arid;
     q.addr = vif.araddr;
     q.len = vif.arlen;
@@ -200,6 +253,27 @@ class axl_dram_model #(
     q.err = rand_err();
     q.ready_at = cyc + longint'(latency);
     if ((1 << q.size) > NB) err($sformatf("AR size %0d above the bus width", q.size));
+    for (int b = 0; b <= int'(q.len); b++) begin
+      ba = axl_dv_beat_addr(q.addr, q.len, q.size, q.burst, b);
+      lanes = NB'(axl_dv_lanes(ba, q.size, DW));
+      d = '0;
+      pois = 1'b0;
+      for (int i = 0; i < NB; i++) begin
+        if (lanes[i]) begin
+          a = (ba & ~(40'(NB) - 40'd1)) + 40'(i);
+          d[8 * i +: 8] = peek(a);
+          if (poison.exists(a)) pois = 1'b1;
+        end
+      end
+      q.rdata.push_back(d);
+      q.rpois.push_back(pois);
+    end
+    l = q.addr[39:6];
+    n_ar++;
+    if (!ar_per_line.exists(l)) ar_per_line[l] = 0;
+    ar_per_line[l]++;
+    if (writes_open(l) > 0) n_rd_over_wr++;
+    rd_open[l] = reads_open(l) + 1;
     return q;
   endfunction
 
@@ -207,6 +281,7 @@ class axl_dram_model #(
     req_t       q;
     bit [39:0]  lo;
     bit [39:0]  hi;
+    bit [33:0]  l;
     q.id = vif.awid;
     q.addr = vif.awaddr;
     q.len = vif.awlen;
@@ -217,46 +292,70 @@ class axl_dram_model #(
     if (q.err == AXL_DV_OKAY) q.err = rand_err();
     q.ready_at = 0;
     if ((1 << q.size) > NB) err($sformatf("AW size %0d above the bus width", q.size));
+    l = q.addr[39:6];
+    n_aw++;
+    if (!aw_per_line.exists(l)) aw_per_line[l] = 0;
+    aw_per_line[l]++;
+    if (writes_open(l) > 0) n_wr_over_wr++;
+    if (reads_open(l) > 0) n_wr_over_rd++;
+    wr_open[l] = writes_open(l) + 1;
     return q;
   endfunction
 
-  // Apply W beats to the AWs they belong to (AW order); a completed write waits for B.
+  // Match W beats to the AWs they belong to (AW order) and check them; a write with all its
+  // beats waits for its B, which applies them.
   function void match_writes();
-    req_t       q;
-    wbeat_t     w;
-    bit [39:0]  ba;
-    bit [39:0]  a;
+    wbeat_t      w;
+    bit [39:0]   ba;
     bit [NB-1:0] lanes;
     while ((aw_pend.size() != 0) && (w_pend.size() != 0)) begin
-      q = aw_pend[0];
       w = w_pend.pop_front();
-      ba = axl_dv_beat_addr(q.addr, q.len, q.size, q.burst, w_idx);
-      lanes = NB'(axl_dv_lanes(ba, q.size, DW));
+      ba = axl_dv_beat_addr(aw_pend[0].addr, aw_pend[0].len, aw_pend[0].size, aw_pend[0].burst,
+                            w_idx);
+      lanes = NB'(axl_dv_lanes(ba, aw_pend[0].size, DW));
       if ((w.strb & ~lanes) != '0)
         err($sformatf("WSTRB %h outside the lanes %h of beat %0d at %h", w.strb, lanes, w_idx, ba));
-      if (w.last != (w_idx == int'(q.len)))
-        err(
-          $sformatf(
-          "WLAST=%0d on beat %0d of a %0d-beat burst at %h", w.last, w_idx, int'(q.len) + 1, q.addr
-          ));
-      if (q.err == AXL_DV_OKAY) begin
-        for (int l = 0; l < NB; l++) begin
-          if (w.strb[l] && lanes[l]) begin
-            a = (ba & ~(40'(NB) - 40'd1)) + 40'(l);
-            mem[a] = w.data[8 * l +: 8];
-            if (w.user) poison[a] = 1'b1;
-            else if (poison.exists(a)) poison.delete(a);
-          end
-        end
-      end
-      if (w_idx == int'(q.len)) begin
-        q.ready_at = cyc + longint'(latency);
-        b_pend.push_back(q);
+      if (w.last != (w_idx == int'(aw_pend[0].len)))
+        err($sformatf(
+            "WLAST=%0d on beat %0d of a %0d-beat burst at %h",
+            w.last,
+            w_idx,
+            int'(aw_pend[0].len) + 1,
+            aw_pend[0].addr
+            ));
+      aw_pend[0].wbeats.push_back(w);
+      if (w_idx == int'(aw_pend[0].len)) begin
+        aw_pend[0].ready_at = cyc + longint'(latency);
+        if (b_delay_max > 0) aw_pend[0].ready_at += longint'($urandom_range(b_delay_max, 0));
+        b_pend.push_back(aw_pend[0]);
         void'(aw_pend.pop_front());
         w_idx = 0;
         wr_bursts++;
       end else begin
         w_idx++;
+      end
+    end
+  endfunction
+
+  // Perform a write at its B handshake (nothing if it is answered with an error)
+  function void apply_write(req_t q);
+    bit [39:0]   ba;
+    bit [39:0]   a;
+    bit [NB-1:0] lanes;
+    bit [33:0]   l;
+    l = q.addr[39:6];
+    if (writes_open(l) > 0) wr_open[l]--;
+    if (q.err != AXL_DV_OKAY) return;
+    foreach (q.wbeats[b]) begin
+      ba = axl_dv_beat_addr(q.addr, q.len, q.size, q.burst, b);
+      lanes = NB'(axl_dv_lanes(ba, q.size, DW));
+      for (int i = 0; i < NB; i++) begin
+        if (q.wbeats[b].strb[i] && lanes[i]) begin
+          a = (ba & ~(40'(NB) - 40'd1)) + 40'(i);
+          mem[a] = q.wbeats[b].data[8 * i +: 8];
+          if (q.wbeats[b].user) poison[a] = 1'b1;
+          else if (poison.exists(a)) poison.delete(a);
+        end
       end
     end
   endfunction
@@ -281,30 +380,16 @@ class axl_dram_model #(
 
   task drive_r_beat();
     bit [39:0]   ba;
-    bit [39:0]   a;
-    bit [NB-1:0] lanes;
-    bit [DW-1:0] d;
     bit [1:0]    resp;
     bit [39:0]   top;
-    bit          pois;
     ba = axl_dv_beat_addr(r_cur.addr, r_cur.len, r_cur.size, r_cur.burst, r_beat);
-    lanes = NB'(axl_dv_lanes(ba, r_cur.size, DW));
-    d = '0;
-    pois = 1'b0;
-    for (int l = 0; l < NB; l++) begin
-      if (lanes[l]) begin
-        a = (ba & ~(40'(NB) - 40'd1)) + 40'(l);
-        d[8 * l +: 8] = peek(a);
-        if (poison.exists(a)) pois = 1'b1;
-      end
-    end
     top = (ba & ~((40'd1 << r_cur.size) - 40'd1)) + (40'd1 << r_cur.size) - 40'd1;
     resp = r_cur.err;
     if (resp == AXL_DV_OKAY) resp = range_err(ba, top, 1'b1);
-    if ((resp == AXL_DV_OKAY) && pois) resp = AXL_DV_SLVERR;
+    if ((resp == AXL_DV_OKAY) && r_cur.rpois[r_beat]) resp = AXL_DV_SLVERR;
     vif.rvalid <= 1'b1;
     vif.rid <= r_cur.id;
-    vif.rdata <= d;
+    vif.rdata <= r_cur.rdata[r_beat];
     vif.rresp <= resp;
     vif.rlast <= (r_beat == int'(r_cur.len));
     if (resp != AXL_DV_OKAY) rd_err_beats++;
@@ -327,6 +412,7 @@ class axl_dram_model #(
   task run();
     int     i;
     wbeat_t w;
+    bit [33:0] l;
     vif.arready <= 1'b0;
     vif.awready <= 1'b0;
     vif.wready <= 1'b0;
@@ -341,7 +427,8 @@ class axl_dram_model #(
         drive_idle();
         continue;
       end
-      // sample the handshakes of this edge
+      // sample the handshakes of this edge; a read accepted at the edge of a B takes the data
+      // from before that write
       if (vif.arvalid && vif.arready) rd_pend.push_back(take_ar());
       if (vif.awvalid && vif.awready) aw_pend.push_back(take_aw());
       if (vif.wvalid && vif.wready) begin
@@ -363,12 +450,15 @@ class axl_dram_model #(
         if (r_beat == int'(r_cur.len)) begin
           r_busy = 1'b0;
           rd_bursts++;
+          l = r_cur.addr[39:6];
+          if (reads_open(l) > 0) rd_open[l]--;
         end else begin
           r_beat++;
         end
       end
       if (b_shown && vif.bvalid && vif.bready) begin
         b_shown = 1'b0;
+        apply_write(b_cur);
       end
       axl_dv_skew();
       // R: continue the burst on R, or start the next one that may go
