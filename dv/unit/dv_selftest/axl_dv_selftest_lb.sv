@@ -108,6 +108,7 @@ module axl_dv_selftest_lb #(
   axl_axi_agent #(DW)  agt;
   axl_dram_model #(DW) dram;
   bit [7:0]            ref_mem[bit [39:0]];   // expected memory contents
+  bit                  to_apply[axl_axi_txn]; // writes sent that update ref_mem at their B
   axl_axi_txn          issued[64][$];         // reads per ID in send order
   axl_axi_txn          all_rd[$];             // reads in send order
   int                  fails;
@@ -125,14 +126,10 @@ module axl_dv_selftest_lb #(
     return axl_dv_init_byte(a);
   endfunction
 
-  // Queue a transaction; a write updates the byte model (writes land in send order).
+  // Queue a transaction. The DRAM model performs a write at its B handshake, so a write marked
+  // here updates the byte model when its B is taken (completion order).
   task automatic send(axl_axi_txn t, bit apply = 1'b1);
-    bit [39:0] addrs[$];
-    bit [7:0]  bytes[$];
-    if ((t.kind == axl_axi_txn::AXL_WR) && apply) begin
-      axl_axi_seq_lib::get_bytes(t, DW, addrs, bytes);
-      foreach (addrs[i]) ref_mem[addrs[i]] = bytes[i];
-    end
+    if ((t.kind == axl_axi_txn::AXL_WR) && apply) to_apply[t] = 1'b1;
     if (t.kind == axl_axi_txn::AXL_RD) begin
       issued[t.id].push_back(t);
       all_rd.push_back(t);
@@ -147,6 +144,11 @@ module axl_dv_selftest_lb #(
     if (t.kind == axl_axi_txn::AXL_WR) begin
       if ((t.resp.size() != 1) || (t.resp[0] != exp_resp))
         fail($sformatf("write response: %s", t.sprint()));
+      if (to_apply.exists(t)) begin
+        axl_axi_seq_lib::get_bytes(t, DW, addrs, bytes);
+        foreach (addrs[i]) ref_mem[addrs[i]] = bytes[i];
+        to_apply.delete(t);
+      end
       return;
     end
     if ((issued[t.id].size() == 0) || (issued[t.id][0] != t)) begin
