@@ -103,6 +103,11 @@ class axl_ref_model;
     rd_err.push_back(r);
   endfunction
 
+  // The DRAM model's read error ranges removed (later refills of those lines succeed)
+  function void clear_dram_errors();
+    rd_err.delete();
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Address decoding
   // ---------------------------------------------------------------------------------------------
