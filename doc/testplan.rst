@@ -56,125 +56,172 @@ All tests are listed in ``dv/tests/testlist.txt`` with fixed seeds; functional t
 Gateway, Controller and Midpoint (the third point of the smoke requirement), performance tests
 on Gateway. Every run starts from random initial state (``+verilator+rand+reset+2``).
 
-================ ===================================================================
-test             what it checks
-================ ===================================================================
-smoke            per port, in parallel: read (never-written content), write, read of
-                 every size up to the port width, INCR of 1, 2, 4, 16 beats aligned
-                 and unaligned, WRAP of 2, 4, 8, 16 beats starting mid-block, full and
-                 partial strobes, one 256-beat INCR over a 4 KiB page; then with
-                 RREADY and BREADY held low every port must accept 32 line reads and
-                 16 line writes (AR and AW handshakes) within a time-out; read-back
-rand_mixed       random legal traffic on every port (INCR/WRAP, narrow, unaligned,
-                 partial strobes, up to 64 beats, random QoS, AxCACHE, AxUSER, IDs 0-7),
-                 30% into a range shared by all ports (cross-port races on bytes),
-                 RREADY/BREADY low 40% of the time, DRAM reordering and backpressure;
-                 read-back
-thrash           footprint four times the capacity of the sets it uses (two set
-                 indices, 4 x ways x banks lines each): misses, dirty evictions and
-                 write-backs dominate; each port owns its lines so data is exact;
-                 read-back
-reset_traffic    rst_ni asserted for a few cycles under random traffic; R/B valids and
-                 manager AR/AW/W valids low in reset; design initializes again; the
-                 DRAM model and the reference model restart from the never-written
-                 content; random traffic afterwards and read-back all correct
-rand_init        own seed, random initial state: for 64 cycles after bank
-                 initialization, before any request, no RVALID or BVALID on a
-                 requester port and no ARVALID, AWVALID or WVALID on a manager port
-                 (the X part of the check only fires in a four-state simulator), then
-                 write-heavy random traffic and read-back
-err_fixed        FIXED reads and writes: SLVERR on every R beat and on B, no write
-                 performed (later reads and read-back), same-ID ordering of error
-                 responses among normal ones, and on several IDs a miss (read, partial
-                 write) followed at once by a FIXED burst of the same ID and another
-                 length, whose fast error response must not overtake the miss
-err_aperture     scratchpad aperture at its reset base with no scratchpad ways: DECERR
-                 on every beat and B at its first and last line and random offsets,
-                 nothing written; the lines just outside are ordinary memory. Every
-                 (bank, set) of an aperture line written, and of the lines just
-                 outside, then gets 2 x ways read misses of new lines, one a set at a
-                 time, so that a line wrongly kept in the cache is written back.
-                 Fails on any manager-port AR or AW address inside the aperture during
-                 the test, on a DRAM model byte written inside it, and when the
-                 manager-port watchers saw no AR or no AW at all; read-back
-err_dram         DRAM read errors (SLVERR, DECERR) on chosen lines reach every read
-                 beat of that line (whole line, narrow, WRAP, two-line INCR across an
-                 error line and a good one), twice (a failed fill does not allocate)
-regs             APB: ID, VERSION, CONFIG0-2 against the preset, STATUS after bank
-                 initialization, reset values; PSLVERR and no change on unmapped
-                 offsets, read-only and not-yet-implemented registers, and a hash-mask
-                 write while lines are valid; RW registers with PSTRB (QoS weights,
-                 aging limit, way masks, control); hash masks changed while empty;
-                 aperture base moved (DECERR at the new base, memory at the old);
-                 traffic with the new weights; event counters count and clear;
-                 read-back (the error log and interrupts are checked by err_log)
-err_log          a dirty line whose write-back the DRAM answers SLVERR is evicted: the
-                 error log holds a write-back error with its line address and count,
-                 IRQ_STATUS.ERR and irq_err_o rise (enabled) and clear; then a fill
-                 error is answered SLVERR and counted with OVERFLOW set; ERR_CLEAR
-                 empties the log
-ecc              ERR_INJ with one flipped bit on two lines of every bank. Data: armed,
-                 a write of another bank leaves it armed, then a full-line allocating
-                 write of a new line. Tag: a full-line write hit on a clean resident
-                 line (the tag write that sets dirty). The armed field reads back
-                 until it returns to 0 (a time-out fails). The line reads back
-                 correct with OKAY; the log holds one correctable error of that kind
-                 with its bank and set, the line address (data only) and a nonzero
-                 syndrome, ERR_COUNT 1 and 0, IRQ_STATUS.ERR and irq_err_o low; a
-                 second read counts nothing (corrected in place); every line read
-                 once more with the log cleared logs nothing; read-back. The tag
-                 injection flips the entry's valid bit, so a failed correction loses
-                 the dirty line (scoreboard). ``+ECC_UE=1`` (seed 2 lines of the test
-                 list) adds two data bits on a dirty line:
-                 SLVERR on every beat of two reads, an uncorrectable data error
-                 logged with IRQ_STATUS.ERR and irq_err_o, a full-line write makes
-                 the line good again
-race             victim_wb rounds, each in a fresh set of one bank: a dirty line and
-                 W-1 clean ones fill the W ways; the dirty line, then a clean one,
-                 are read; W-1 misses to new lines of the set evict every way but
-                 the clean one, and the dirty line is accessed again (line, WRAP
-                 or narrow read, partial or whole-line write, same or another
-                 port) while its write-back waits for the B (DRAM latency 240).
-                 write_fill rounds: a read miss of a new line and, once its refill
-                 AR is out, partial and whole-line writes to the line from the
-                 reading port and another port, and reads, while the refill
-                 arrives (DRAM latency 200). Banks, sets and ports vary. Fails on
-                 a manager AR of a line whose write-back has no B, or an AW of a
-                 line whose refill is open (ordering rule 4), and when either race
-                 was seen fewer than 8 times by the coverage collector or by the
-                 test's own timing (request handshake before the write-back's B;
-                 write accepted after the refill AR, its data complete before the
-                 last fill beat); read-back
-merge            write merge buffer of one bank (chosen by the seed): hot and cold
-                 lines made resident and dirty by whole-line writes; every port keeps
-                 the bank's data array busy with read hits and whole-word writes of
-                 the cold lines (no backpressure; reads in flight within the bank's
-                 read data queue, so none waits for a slot at the bank's input).
-                 Mixed phase: each port sends partial (sub-word strobe) writes to
-                 three hot lines, each followed closely by reads and further partial
-                 writes of the line from the same and the other ports, some reads
-                 only after the write's B, and whole-word writes over words it wrote
-                 partially. Strict phase, 24 rounds: a partial write, after its B a
-                 partial write of another port to the same word, after its B (every
-                 other round) a whole-word write over the first port's partial word,
-                 after the last B a whole-line read with one legal value per byte.
-                 Each byte has one writing port, so read data are exact where no
-                 write of its owner is in flight. Fails unless the testbench's cover
-                 block (counting only; it probes the bank's S4 stage and merge
-                 buffer, which no port shows) counted in that bank, in the mixed
-                 phase, at least 64 reads given merge buffer words, 64 partial writes
-                 coalesced into an existing entry and 64 whole-word writes clearing
-                 words of an entry, and in the strict phase the same events in at
-                 least half of the rounds; read-back
-perf_latency     unloaded read hit, AR handshake to first R handshake with RREADY high:
-                 prints the worst of 8 lines on every port, fails above 9 cycles
-perf_hit_bw      512 resident lines, random 64-byte reads from every port, no
-                 backpressure: total R beats per cycle over 1500 cycles after warm-up;
-                 fails below 0.85 per port (3.4 on four ports)
-perf_miss_bw     distinct never-touched lines from every port, DRAM latency 100, no
-                 backpressure: R beats per cycle of each manager port over 1500 cycles
-                 after warm-up; fails below 0.9
-================ ===================================================================
+=================== ===================================================================
+test                what it checks
+=================== ===================================================================
+smoke               per port, in parallel: read (never-written content), write, read of
+                    every size up to the port width, INCR of 1, 2, 4, 16 beats aligned
+                    and unaligned, WRAP of 2, 4, 8, 16 beats starting mid-block, full and
+                    partial strobes, one 256-beat INCR over a 4 KiB page; then with
+                    RREADY and BREADY held low every port must accept 32 line reads and
+                    16 line writes (AR and AW handshakes) within a time-out; read-back
+rand_mixed          random legal traffic on every port (INCR/WRAP, narrow, unaligned,
+                    partial strobes, up to 64 beats, random QoS, AxCACHE, AxUSER, IDs 0-7),
+                    30% into a range shared by all ports (cross-port races on bytes),
+                    RREADY/BREADY low 40% of the time, DRAM reordering and backpressure;
+                    read-back
+thrash              footprint four times the capacity of the sets it uses (two set
+                    indices, 4 x ways x banks lines each): misses, dirty evictions and
+                    write-backs dominate; each port owns its lines so data is exact;
+                    read-back
+reset_traffic       rst_ni asserted for a few cycles under random traffic; R/B valids and
+                    manager AR/AW/W valids low in reset; design initializes again; the
+                    DRAM model and the reference model restart from the never-written
+                    content; random traffic afterwards and read-back all correct
+rand_init           own seed, random initial state: for 64 cycles after bank
+                    initialization, before any request, no RVALID or BVALID on a
+                    requester port and no ARVALID, AWVALID or WVALID on a manager port
+                    (the X part of the check only fires in a four-state simulator), then
+                    write-heavy random traffic and read-back
+err_fixed           FIXED reads and writes: SLVERR on every R beat and on B, no write
+                    performed (later reads and read-back), same-ID ordering of error
+                    responses among normal ones, and on several IDs a miss (read, partial
+                    write) followed at once by a FIXED burst of the same ID and another
+                    length, whose fast error response must not overtake the miss
+err_aperture        scratchpad aperture at its reset base with no scratchpad ways: DECERR
+                    on every beat and B at its first and last line and random offsets,
+                    nothing written; the lines just outside are ordinary memory. Every
+                    (bank, set) of an aperture line written, and of the lines just
+                    outside, then gets 2 x ways read misses of new lines, one a set at a
+                    time, so that a line wrongly kept in the cache is written back.
+                    Fails on any manager-port AR or AW address inside the aperture during
+                    the test, on a DRAM model byte written inside it, and when the
+                    manager-port watchers saw no AR or no AW at all; read-back
+err_dram            DRAM read errors (SLVERR, DECERR) on chosen lines reach every read
+                    beat of that line (whole line, narrow, WRAP, two-line INCR across an
+                    error line and a good one), twice (a failed fill does not allocate)
+regs                APB: ID, VERSION, CONFIG0-2 against the preset, STATUS after bank
+                    initialization, reset values; PSLVERR and no change on unmapped
+                    offsets, read-only and not-yet-implemented registers, and a hash-mask
+                    write while lines are valid; RW registers with PSTRB (QoS weights,
+                    aging limit, way masks, control); hash masks changed while empty;
+                    aperture base moved (DECERR at the new base, memory at the old);
+                    traffic with the new weights; event counters count and clear;
+                    read-back (the error log and interrupts are checked by err_log)
+err_log             a dirty line whose write-back the DRAM answers SLVERR is evicted: the
+                    error log holds a write-back error with its line address and count,
+                    IRQ_STATUS.ERR and irq_err_o rise (enabled) and clear; then a fill
+                    error is answered SLVERR and counted with OVERFLOW set; ERR_CLEAR
+                    empties the log
+ecc                 ERR_INJ with one flipped bit on two lines of every bank. Data: armed,
+                    a write of another bank leaves it armed, then a full-line allocating
+                    write of a new line. Tag: a full-line write hit on a clean resident
+                    line (the tag write that sets dirty). The armed field reads back
+                    until it returns to 0 (a time-out fails). The line reads back
+                    correct with OKAY; the log holds one correctable error of that kind
+                    with its bank and set, the line address (data only) and a nonzero
+                    syndrome, ERR_COUNT 1 and 0, IRQ_STATUS.ERR and irq_err_o low; a
+                    second read counts nothing (corrected in place); every line read
+                    once more with the log cleared logs nothing; read-back. The tag
+                    injection flips the entry's valid bit, so a failed correction loses
+                    the dirty line (scoreboard). ``+ECC_UE=1`` (seed 2 lines of the test
+                    list) adds two data bits on a dirty line:
+                    SLVERR on every beat of two reads, an uncorrectable data error
+                    logged with IRQ_STATUS.ERR and irq_err_o, a full-line write makes
+                    the line good again
+race                victim_wb rounds, each in a fresh set of one bank: a dirty line and
+                    W-1 clean ones fill the W ways; the dirty line, then a clean one,
+                    are read; W-1 misses to new lines of the set evict every way but
+                    the clean one, and the dirty line is accessed again (line, WRAP or
+                    narrow read, partial or whole-line write, same or another port)
+                    while its write-back waits for the B (DRAM latency 240). write_fill
+                    rounds: a read miss of a new line and, once its refill AR is out,
+                    partial and whole-line writes to the line from the reading port and
+                    another port, and reads, while the refill arrives (DRAM latency
+                    200). fill_beat rounds: the same with twelve one-word writes of two
+                    ports started a random 0 to 14 cycles before the first fill beat is
+                    due, and the DRAM model idling R half of the cycles so that the
+                    beats of a fill spread out. Banks, sets and ports vary. Fails on a
+                    manager AR of a line whose write-back has no B, or an AW of a line
+                    whose refill is open (ordering rule 4), and when either race was
+                    seen fewer than 8 times by the coverage collector or by the test's
+                    own timing (request handshake before the write-back's B; write
+                    accepted after the refill AR, its data complete before the last
+                    fill beat), or when the testbench's cover block (counting only, at
+                    the bank boundary) saw fewer than 8 write line requests enter a
+                    bank after the first and before the last fill beat of their line's
+                    refill (printed per number of beats landed); read-back
+merge               write merge buffer of one bank (chosen by the seed): hot and cold
+                    lines made resident and dirty by whole-line writes; every port keeps
+                    the bank's data array busy with read hits and whole-word writes of
+                    the cold lines (no backpressure; reads in flight within the bank's
+                    read data queue, so none waits for a slot at the bank's input).
+                    Mixed phase: each port sends partial (sub-word strobe) writes to
+                    three hot lines, each followed closely by reads and further partial
+                    writes of the line from the same and the other ports, some reads
+                    only after the write's B, and whole-word writes over words it wrote
+                    partially. Strict phase, 24 rounds: a partial write, after its B a
+                    partial write of another port to the same word, after its B (every
+                    other round) a whole-word write over the first port's partial word,
+                    after the last B a whole-line read with one legal value per byte.
+                    Each byte has one writing port, so read data are exact where no
+                    write of its owner is in flight. Fails unless the testbench's cover
+                    block (counting only; it probes the bank's S4 stage and merge
+                    buffer, which no port shows) counted in that bank, in the mixed
+                    phase, at least 64 reads given merge buffer words, 64 partial writes
+                    coalesced into an existing entry and 64 whole-word writes clearing
+                    words of an entry, and in the strict phase the same events in at
+                    least half of the rounds; read-back
+perf_latency        unloaded read hit, AR handshake to first R handshake with RREADY high:
+                    prints the worst of 8 lines on every port, fails above 9 cycles
+perf_hit_bw         512 resident lines, random 64-byte reads from every port, no
+                    backpressure: total R beats per cycle over 1500 cycles after warm-up;
+                    fails below 0.85 per port (3.4 on four ports)
+perf_miss_bw        distinct never-touched lines from every port, DRAM latency 100, no
+                    backpressure: R beats per cycle of each manager port over 1500 cycles
+                    after warm-up; fails below 0.9
+hammer              one_line rounds, four at once in different sets: every port sends
+                    at the same time reads (line, WRAP, narrow) of one never-touched
+                    line and, in every other round, partial writes to its own words of
+                    it and a read after them; at least seven accesses a line (1 + 4
+                    targets overflow, the rest replay). Each line must make exactly one
+                    AR on the manager ports (the DRAM models count ARs per line). Hot
+                    phase: every port sends random reads, partial and whole-line writes
+                    and random bursts to ways + 4 lines of one set and six lines of
+                    other sets, DRAM latency 100, reordering, backpressure. Fails on
+                    any AR of a line while a write of it has no B (ordering rule 4), an
+                    AW of a line while another write of it has no B (rule 5) or while a
+                    read of it is open, as counted by the DRAM models, which perform
+                    writes at the B so that a refill that overtook its write-back
+                    returns stale data to the scoreboard; read-back
+mshr_fill_err       DRAM read errors (SLVERR, DECERR) on 16 never-touched lines; per
+                    line a primary miss (read, or a partial write in every third
+                    round), then once the refill AR is out partial writes of every port
+                    to its own words and reads, then one more write and read after the
+                    failed refill. Every read beat of the line must answer the error,
+                    every write OKAY. With the design and the DRAM models idle, every
+                    byte of every error line in the DRAM model must equal the reference
+                    model (the merged bytes written back with strobes, nothing else
+                    changed); at least as many writes as lines must have been
+                    accepted after their refill AR and answered within 100 cycles of
+                    it (merged, not waiting for the fill). Then the error ranges are removed and every
+                    port reads every line: the written bytes, OKAY; read-back
+perf_mixed_bw       Gateway. 512 lines made resident; ports 0 and 1 read random lines
+                    of their own 64 MiB slices (misses), ports 2 and 3 random resident
+                    lines, 32 reads outstanding each, DRAM latency 100, no
+                    backpressure. Over 1500 cycles after warm-up: fails when a hitting
+                    port is below 0.85 R beats per cycle or a manager port below 0.9;
+                    the missing ports' figures are printed
+perf_dirty_miss_bw  Gateway. Whole-line writes make every way of half the sets of every
+                    bank dirty; then every port reads random never-touched lines of
+                    those sets (every victim dirty), 32 reads outstanding, DRAM latency
+                    100 for reads and B, no backpressure. Over 1500 cycles after
+                    warm-up: fails when a manager port is below 0.9 R beats per cycle; W
+                    beats per cycle are printed; fails when fewer than 0.8 write-backs
+                    were issued per refill (victims not dirty, figure not measured);
+                    with the design idle, every line written back must read in the DRAM
+                    model as the reference model says
+=================== ===================================================================
 
 Requirements map
 ----------------
@@ -188,11 +235,17 @@ sequences, backpressure                          test; backpressure in rand_mixe
                                                  reset_traffic
 DRAM model: programmable latency                 all tests (30 to 240 cycles)
 DRAM model: reordering                           rand_mixed, thrash, err_dram, perf_hit_bw
-DRAM model: error injection                      err_dram (read errors), err_log (write-
-                                                 back and fill errors in the error log and
-                                                 interrupt); poison: not covered yet (no
-                                                 test evicts a line with an uncorrectable
-                                                 word)
+DRAM model: error injection                      err_dram (read errors), mshr_fill_err
+                                                 (refill errors with writes merged into the
+                                                 MSHR), err_log (write-back and fill errors
+                                                 in the error log and interrupt); poison:
+                                                 not covered yet (no test evicts a line
+                                                 with an uncorrectable word)
+DRAM model: writes performed at the B            every test; a refill that overtakes the
+                                                 write-back of its line returns stale data
+                                                 (hammer, race, thrash, rand_mixed), and
+                                                 the model counts overlapping requests to
+                                                 one line
 AXI protocol checkers on every port              testbench top, all tests
 32 reads and 16 writes outstanding per port      smoke (R and B held, every port must
                                                  accept 32 reads and 16 writes); the
@@ -221,10 +274,28 @@ while a new miss to the line issues              rule 4 checked on the manager p
                                                  cover point victim_wb_then_miss (manager
                                                  AR of a line whose write-back is open or
                                                  just finished); thrash, rand_mixed
-race: write merging into an MSHR whose fill is   race (directed, at least 8 a run); cover
-arriving                                         point write_into_fill (a requester write
-                                                 in flight while a refill of its line is
-                                                 in flight); thrash, rand_mixed
+race: write merging into an MSHR whose fill is   race (directed, at least 8 a run;
+arriving                                         fill_beat rounds: at least 8 writes
+                                                 entering a bank between the first and last
+                                                 fill beat of their line, counted by the
+                                                 testbench cover block); cover point
+                                                 write_into_fill (a requester write in
+                                                 flight while a refill of its line is in
+                                                 flight); hammer, mshr_fill_err, thrash,
+                                                 rand_mixed
+MSHR secondary targets: several ports on one     hammer (one_line rounds, seven or more
+missing line make one AR; a fifth target replays accesses a line, ARs counted per line by
+and completes                                    the DRAM models; data by the scoreboards)
+secondary writes merged, acknowledged at once,   hammer, race (scoreboard and read-back),
+fill never overwrites merged bytes, later reads  mshr_fill_err (writes answered within 100
+return them                                      cycles of the refill AR)
+refill error: SLVERR or DECERR to every read     mshr_fill_err (read responses, DRAM image
+target, line not allocated, merged bytes written of every error line, reads after the error
+back with strobes                                ranges are removed)
+ordering rules 4 and 5 (refill never overtakes a race (manager-port watch), hammer (DRAM
+write-back of its line; write-backs of one line  model overlap counters), and every test
+in order)                                        through the DRAM model performing writes
+                                                 at the B
 race: range clean overlapping live writes        not covered yet: cover bin present, no
                                                  stimulus until the maintenance engine
 race: ways moved to scratchpad while dirty       not covered yet: cover bin present, no
@@ -236,6 +307,11 @@ performance: read-hit latency <= 9               perf_latency
 performance: hit bandwidth >= 3.4 beats/cycle    perf_hit_bw
 performance: miss bandwidth >= 0.9 beats/cycle   perf_miss_bw (seeds 1 and 3)
 per manager port
+performance: hits beside misses (replay with     perf_mixed_bw
+wake-up): 0.85 beats/cycle per hitting port, 0.9
+per manager port
+performance: dirty victims, 0.9 read beats/cycle perf_dirty_miss_bw (W beats per cycle
+per manager port with write-backs streaming      printed)
 performance: prefetch, 90% hits after four       not covered yet (prefetcher not built)
 lines of eight streams
 performance: 64 AtomicLoad-adds, one per four    not covered yet (atomic unit not built)

@@ -69,5 +69,9 @@ package axl_dv_pkg;
   `include "axl_test_perf_latency.sv"
   `include "axl_test_perf_hit_bw.sv"
   `include "axl_test_perf_miss_bw.sv"
+  `include "axl_test_hammer.sv"
+  `include "axl_test_mshr_fill_err.sv"
+  `include "axl_test_perf_mixed_bw.sv"
+  `include "axl_test_perf_dirty_miss_bw.sv"
 
 endpackage

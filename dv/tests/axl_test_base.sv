@@ -258,6 +258,20 @@ class axl_test_base;
     end
   endfunction
 
+  // Wait until no DRAM model has a request in flight (checked every 16 cycles, for at most
+  // max_wait cycles); ok = 0 on time-out
+  task wait_dram_idle(int max_wait, output bit ok);
+    int waited;
+    waited = 0;
+    ok = 1'b0;
+    while (!ok && waited < max_wait) begin
+      env.wait_cycles(16);
+      waited += 16;
+      ok = 1'b1;
+      foreach (env.dram[m]) if (env.dram[m].n_in_flight() != 0) ok = 1'b0;
+    end
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Address map of the specification under the bank hash masks at reset (Registers chapter,
   // HASH_MASK0 and HASH_MASK1): bank and set of a line address, line address of (bank, set, tag)

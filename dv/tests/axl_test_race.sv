@@ -1,18 +1,20 @@
 // -----------------------------------------------------------------------------------------------
 // axl_test_race -- directed races of the miss path: write-back open, and writes into a refill.
 // Function : victim_wb rounds, each in a fresh set of one bank: a dirty line A and W-1 clean
-//            lines fill the W ways; A, then a clean line Z, are read (Z most recently used);
-//            W-1 misses to new lines of the set evict every way but Z, so A is written back
-//            while the long DRAM latency holds its B; A is then accessed again (line, WRAP or
-//            narrow read, partial or whole-line write; same or another port) while the
-//            write-back is open. write_fill rounds: a read miss of a new line and, once its
-//            refill is on the manager port, partial and whole-line writes to that line from the
-//            reading port and another port (and a read), while the refill is still arriving.
-//            Checks: data by the scoreboards; ordering rule 4 on every manager port (no refill
-//            AR of a line while a write-back of it has no B, no write-back AW of a line while
-//            its refill is open); each race counted at least MIN_RACES times by the coverage
-//            collector and by the test's own timing (request handshake against the write-back
-//            B, or against the refill AR and last R beat); read-back of every line written.
+//            lines fill the W ways; A, then a clean line Z, are read (Z most recently used); W-1
+//            misses to new lines of the set evict every way but Z, so A is written back while
+//            the long DRAM latency holds its B; A is accessed again (line, WRAP or narrow read,
+//            partial or whole-line write; same or another port) while the write-back is open.
+//            write_fill rounds: a read miss of a new line and, once its refill is on the manager
+//            port, partial and whole-line writes to it from the reading port and another port
+//            (and a read) while the refill arrives. fill_beat rounds: the same, with one-word
+//            writes of two ports timed to reach the bank while the fill beats land (DRAM R gaps
+//            spread them). Checks: data by the scoreboards; ordering rule 4 on every manager
+//            port; each race counted at least MIN_RACES times by the coverage collector, by the
+//            test's own timing (request handshakes against the write-back B, or the refill AR
+//            and last R beat) and, for writes between fill beats, by the testbench's cover block
+//            at the bank boundary (a write line request entering the bank after the first and
+//            before the last fill beat of its line); read-back of every line written.
 // Latency  : DRAM model latency WB_LATENCY (victim_wb) and FILL_LATENCY (write_fill) cycles.
 // Handshake: transactions through the environment; passive watchers on the manager ports.
 // -----------------------------------------------------------------------------------------------
@@ -25,17 +27,31 @@ class axl_test_race extends axl_test_base;
   localparam int unsigned SLACK = 8;  // cycles from a port handshake to the bank, at least
   localparam int unsigned FILL_BATCH = 4;  // write_fill rounds run in parallel
   localparam int unsigned MAX_ORDER_PRINT = 10;
+  localparam int unsigned FILL_BEATS = AXL_LINE_BYTES * 8 / MDW;  // manager beats of a line
   localparam int unsigned WB_TAG = 32'h100;  // first tag of the victim_wb lines (even sets)
   localparam int unsigned FILL_TAG = 32'h180;  // tag of the write_fill lines (odd sets)
+  localparam int unsigned BEAT_TAG = 32'h1C0;  // tag of the fill_beat lines (odd sets)
+  localparam int unsigned BEAT_GAP_PCT = 75;  // DRAM R idle cycles in the fill_beat rounds
+  localparam int unsigned BEAT_WRITES = 6;  // one-word writes per port in a fill_beat round
+  localparam int unsigned BEAT_DELAY_MAX = 4;  // cycles after the first fill beat they start
+  localparam int unsigned MAX_BEATS = 16;  // manager beats of a line, at most
+
+  // Cover block of the testbench top (counting only): write line requests entering bank b
+  // while k beats of their line's refill have landed (0 < k < beats of a line); and before the
+  // first beat (k = 0)
+  static int unsigned cov_wr_beat[AXL_MAX_BANKS][MAX_BEATS];
 
   int unsigned n_wb_rounds = 24;
   int unsigned n_fill_rounds = 24;
+  int unsigned n_beat_rounds = 24;
 
   // Manager-port observations per line, in cycles of env.cycle()
   longint      wb_aw_t[bit [33:0]][$];  // write-back AW handshakes
   longint      wb_b_t[bit [33:0]][$];  // their B handshakes
   longint      rf_ar_t[bit [33:0]][$];  // refill AR handshakes
   longint      rf_end_t[bit [33:0]][$];  // their last R beats
+  longint      rf_first_t[bit [33:0]][$];  // their first R beats
+  bit          r_started[NM][64];  // a burst of this ID has sent its first R beat
   int          wb_open[bit [33:0]];
   int          rf_open[bit [33:0]];
   bit [33:0]   aw_la[NM][64];
@@ -47,6 +63,7 @@ class axl_test_race extends axl_test_base;
   int unsigned n_wb_strict;  // re-accesses accepted before that write-back's B, refilled after
   int unsigned n_fill_writes;  // writes sent into a refill
   int unsigned n_fill_strict;  // writes accepted after the refill AR, complete before its end
+  int unsigned n_beat_writes;  // one-word writes sent in fill_beat rounds
 
   function new(axl_env e);
     super.new("race", e);
@@ -119,11 +136,14 @@ class axl_test_race extends axl_test_base;
         if (wb_open.exists(l) && wb_open[l] > 0) wb_open[l]--;
         wb_b_t[l].push_back(now);
       end
-      if (env.m_vif[m].rvalid === 1'b1 && env.m_vif[m].rready === 1'b1 &&
-          env.m_vif[m].rlast === 1'b1) begin
+      if (env.m_vif[m].rvalid === 1'b1 && env.m_vif[m].rready === 1'b1) begin
         l = ar_la[m][env.m_vif[m].rid];
-        if (rf_open.exists(l) && rf_open[l] > 0) rf_open[l]--;
-        rf_end_t[l].push_back(now);
+        if (!r_started[m][env.m_vif[m].rid]) rf_first_t[l].push_back(now);
+        r_started[m][env.m_vif[m].rid] = (env.m_vif[m].rlast !== 1'b1);
+        if (env.m_vif[m].rlast === 1'b1) begin
+          if (rf_open.exists(l) && rf_open[l] > 0) rf_open[l]--;
+          rf_end_t[l].push_back(now);
+        end
       end
     end
   endtask
@@ -430,21 +450,109 @@ class axl_test_race extends axl_test_base;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // Race 2, beat by beat: one-word writes reaching the bank while the fill beats land
+  // ---------------------------------------------------------------------------------------------
+  task beat_round(int unsigned bank, int unsigned set);
+    axl_axi_txn  ts[$];
+    bit [33:0]   x;
+    int          p;
+    int          q;
+    int          pp;
+    int unsigned n_ar0;
+    int          waited;
+    int          delay;
+    x = line_at(bank, set, BEAT_TAG);
+    p = $urandom_range(NP - 1, 0);
+    q = other_port(p);
+    pp = $urandom_range(1, 0);
+    n_ar0 = n_of(rf_ar_t, x);
+    put(mk_read(p, x), ts);
+    waited = 0;
+    while (!rf_started(
+      x, n_ar0
+    ) && waited < int'(REFILL_TIMEOUT)) begin
+      @(posedge env.s_vif[0].clk);
+      waited++;
+    end
+    // once the first fill beat is on the manager port, after a random delay, one-word writes
+    // one a cycle from each of two ports (the DRAM model's R gaps spread the fill beats)
+    waited = 0;
+    while (n_of(
+      rf_first_t, x
+    ) <= n_ar0 && waited < int'(FILL_LATENCY + REFILL_TIMEOUT)) begin
+      @(posedge env.s_vif[0].clk);
+      waited++;
+    end
+    delay = $urandom_range(BEAT_DELAY_MAX, 0);
+    env.wait_cycles(delay);
+    for (int k = 0; k < int'(BEAT_WRITES); k++) begin
+      put(mk_part_word(p, x, pp), ts);
+      put(mk_part_word(q, x, 1 - pp), ts);
+    end
+    put(mk_read(q, x), ts);
+    put(mk_read(p, x), ts);
+    n_beat_writes += 2 * BEAT_WRITES;
+    wait_closed(ts);
+    if ($test$plusargs("BEAT_DEBUG")) begin
+      $display("DBG beat_round line %09h delay %0d: AR %0d, first beat %0d, last beat %0d", x,
+               delay, rf_ar_t[x][n_ar0], rf_first_t[x][n_ar0], rf_end_t[x][n_ar0]);
+      foreach (ts[i]) begin
+        $display("DBG   %s p%0d issue %0d addr %0d first %0d done %0d",
+                 ts[i].kind == axl_axi_txn::AXL_WR ? "WR" : "RD", ts[i].port, ts[i].t_issue,
+                 ts[i].t_addr, ts[i].t_first, ts[i].t_done);
+      end
+    end
+  endtask
+
+  task beat_phase();
+    int          n_done;
+    int unsigned sets;
+    int unsigned r;
+    sets = DV_CFG.sets_per_bank;
+    set_dram(FILL_LATENCY, 1'b1, 90);
+    foreach (env.dram[m]) env.dram[m].resp_gap_pct = BEAT_GAP_PCT;
+    n_beat_rounds = (n_beat_rounds + FILL_BATCH - 1) / FILL_BATCH * FILL_BATCH;
+    r = 0;
+    while (r < n_beat_rounds) begin
+      n_done = 0;
+      for (int j = 0; j < int'(FILL_BATCH); j++) begin
+        automatic int unsigned rr = r + j;
+        fork
+          begin
+            beat_round(rr % DV_CFG.num_banks, (2 * rr + 1) & (sets - 1));
+            n_done++;
+          end
+        join_none
+      end
+      wait (n_done == int'(FILL_BATCH));
+      r += FILL_BATCH;
+    end
+    env.wait_idle();
+    foreach (env.dram[m]) env.dram[m].resp_gap_pct = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // Test body
   // ---------------------------------------------------------------------------------------------
   virtual task body();
     int unsigned n;
     int          c_wb;
     int          c_fill;
+    int          c_beat;
+    int          c_wait;
+    string       hist;
     if ($value$plusargs("RACE_ROUNDS=%d", n)) begin
       n_wb_rounds = n;
       n_fill_rounds = n;
+      n_beat_rounds = n;
     end
     n_order_err = 0;
     n_wb_evicted = 0;
     n_wb_strict = 0;
     n_fill_writes = 0;
     n_fill_strict = 0;
+    n_beat_writes = 0;
+    foreach (cov_wr_beat[b, k]) cov_wr_beat[b][k] = 0;
     set_backpressure(90, 90, 5);
     for (int m = 0; m < int'(NM); m++) begin
       automatic int mm = m;
@@ -454,6 +562,19 @@ class axl_test_race extends axl_test_base;
     end
     wb_phase();
     fill_phase();
+    beat_phase();
+    c_beat = 0;
+    c_wait = 0;
+    foreach (cov_wr_beat[b, k]) begin
+      if (k == 0) c_wait += cov_wr_beat[b][k];
+      else c_beat += cov_wr_beat[b][k];
+    end
+    hist = "";
+    for (int k = 1; k < int'(FILL_BEATS); k++) begin
+      n = 0;
+      foreach (cov_wr_beat[b]) n += cov_wr_beat[b][k];
+      hist = {hist, $sformatf(" %0d", n)};
+    end
     c_wb = env.cov.race_count[axl_coverage::RACE_VICTIM_WB_THEN_MISS];
     c_fill = env.cov.race_count[axl_coverage::RACE_WRITE_INTO_FILL];
     $display("race: victim_wb: %0d rounds, %0d evicted, %0d re-accesses before the B", n_wb_rounds,
@@ -461,6 +582,11 @@ class axl_test_race extends axl_test_base;
     $display("race: write_fill: %0d rounds, %0d writes, %0d inside the refill", n_fill_rounds,
              n_fill_writes, n_fill_strict);
     $display("race: coverage victim_wb_then_miss %0d, write_into_fill %0d", c_wb, c_fill);
+    $display("race: fill_beat: %0d rounds, %0d writes; bank cover: %0d writes between fill beats",
+             n_beat_rounds, n_beat_writes, c_beat);
+    $display("race: bank cover: writes by fill beats landed (1 to %0d):%s", FILL_BEATS - 1, hist);
+    $display("race: bank cover: %0d writes entered a bank while their refill had no beat yet",
+             c_wait);
     $display("race: ordering rule 4 violations on the manager ports: %0d", n_order_err);
     check(c_wb >= int'(MIN_RACES), $sformatf(
           "coverage saw %0d victim_wb_then_miss races, fewer than %0d", c_wb, MIN_RACES));
@@ -474,6 +600,11 @@ class axl_test_race extends axl_test_base;
     check(n_fill_strict >= MIN_RACES, $sformatf(
           "%0d writes reached a line whose refill was arriving, fewer than %0d",
           n_fill_strict,
+          MIN_RACES
+          ));
+    check(c_beat >= int'(MIN_RACES), $sformatf(
+          "bank cover saw %0d writes between the fill beats of their line, fewer than %0d",
+          c_beat,
           MIN_RACES
           ));
     check(n_order_err == 0, $sformatf("%0d ordering rule 4 violations", n_order_err));
