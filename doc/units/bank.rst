@@ -28,7 +28,8 @@ module                      function
                             (in ``axl_bank_s2``)
 ``axl_bank_s3``             S3: FILL tag and line write, MSHR allocation record and free,
                             response slots given back, S3 to S4 record and S4 registers
-``axl_replay_q``            replay queue with age-ordered line match
+``axl_replay_q``            replay queue: parked replays with wake-up events, age-ordered
+                            line match
 ``axl_data_array``          eight 72-bit single-port word columns, address {set, way}
 ``axl_bank_s4``             S4: correction, merge, write merge buffer, response queues, victim
                             line address, eviction buffer write with the merge re-check
@@ -90,10 +91,11 @@ S0 arbitrate
   or S2), maintenance, demand (input queue head), prefetch, scrub. A prefetch or scrub that has
   waited 16 cycles goes ahead of demand (starvation guard). A source is eligible only if its
   response slot can be reserved: a read data queue entry for reads, returning atomics and FWD;
-  an ack queue entry for writes, atomics and FILL (every FILL reserves one, given back in S3 if
-  the entry has no write target). A new demand request also needs room in the replay queue for
-  itself and every demand operation in S1 and S2. Nothing issues before the initialization walk
-  is done. Demand requests get an age stamp when they leave the input queue.
+  an ack queue entry for writes and atomics; a FILL needs none. A new demand request also needs
+  room in the replay queue for itself and every demand operation in S1 and S2, and no queued
+  replay whose age stamp nears ambiguity (below). Nothing issues before the initialization walk
+  is done. Demand requests get a 12-bit age stamp when they leave the input queue. Only a woken
+  replay (its event has happened) is offered; parked ones do not take S0 slots.
 
 S1 tag read
   The tag RAM returns all ways of the set; the pseudo-LRU bits of the set are registered.
@@ -137,8 +139,9 @@ Operations
   rewritten {new tag, fill-pending, partition}; the dirty victim is read in S3 and written to
   the eviction buffer in S4; the merge buffer entry of the victim location is dropped (after
   forwarding). The reserved read slot is given back: data comes by FWD operations.
-* Write miss, allocating: MSHR with a WRITE target and the write's bytes; a whole-line write sets
-  ``full_line`` (no refill). The ack comes at the FILL.
+* Write miss, allocating: MSHR with a WRITE target and the write's bytes in its line buffer; a
+  whole-line write sets ``full_line`` (no refill). Acknowledged at S4 of its own pass: from here
+  the MSHR is the point of coherence of the line.
 * Write miss, not allocating (``alloc`` clear or no allowed way): write-back into the eviction
   buffer, merged into an unissued entry of the same line, else a new entry. S4 re-checks the
   merge target (still valid, same line, not issued) in the cycle of the write; an entry is
@@ -146,13 +149,44 @@ Operations
   the eviction buffer does not issue before the B of the older one. An issued entry of the line
   found at S2 replays the write. Ack at S4.
 * Read miss, not allocating: MSHR with ``allocate`` clear (no victim, no tag write).
-* Access to a line with an MSHR (fill-pending way or MSHR line table): replay.
-* FWD: S3 reads the half through ``rd_idx_i``; S4 pushes it with ``rd_resp_o``.
+* Access to a line with an MSHR (MSHR line table match): a secondary access, below.
+* FWD: S3 reads the target slot and the line buffer through the read port; S4 pushes the half
+  with ``rd_resp_o`` to the slot's reorder buffer slot. S3 reports the FWD done to the MSHR.
 * FILL: S3 writes the whole line and the tag {tag, valid, dirty = write target or merged bytes,
-  prefetched = prefetch entry, partition} and frees the MSHR; on an error response no data
-  write and the way is invalidated, and the refill error is reported to the error log
-  (``AXL_ERR_FILL`` with the line address); ``allocate`` clear writes nothing. A write target is
-  acked at S4 with the fill response.
+  prefetched = prefetch entry not met by demand, partition} and frees the MSHR; on an error
+  response no data write and the way is invalidated, and the refill error is reported to the
+  error log (``AXL_ERR_FILL`` with the line address); ``allocate`` clear writes nothing. Merged
+  write bytes of a failed or non-allocating entry go to the eviction buffer as a partial
+  write-back (S4, a new entry). The FILL is retried (the MSHR offers it again) while a read
+  target recorded after its grant waits for its FWDs, or while those merged bytes find no
+  eviction entry after the operation in S4.
+
+Secondary accesses
+------------------
+
+An access in S2 whose line matches an MSHR entry (line table, or the allocation in S3) meets the
+entry after the exclusive check. While that entry is allocated in S3 or is in its FILL in S3 the
+access replays for one cycle. Otherwise (state from ``stat_o`` of the MSHR file, corrected for
+a target added in S3):
+
+* read with both halves in the buffer: answered from the buffer in its own pass (S3 reads the
+  line, S4 pushes it, critical half first), within the hit latency;
+* read with a free target slot: recorded (``tgt_add``); its halves come by FWD operations as they
+  land, critical half first; the reserved read slot is given back;
+* read without a free slot (five reads waiting): replays, waiting for a slot;
+* write with no read target waiting: merged into the line buffer under its byte mask and
+  acknowledged (OKAY, EXOKAY for an exclusive with its reservation); fill beats never overwrite
+  merged bytes and the FILL writes the line dirty;
+* write while a read target waits: replays, waiting for the FILL of the line (the earlier read
+  must not see it);
+* prefetch: dropped; atomic: replays (the atomic branch of the decision).
+
+Each demand access met in an MSHR allocated by a prefetch reports ``AXL_PF_EVT_HIT_INFL`` to the
+prefetcher and pulses ``evt_pf_late_o`` once, at S3 of the pass that records, merges or answers
+it; such a line is filled without ``prefetched``. ``evt_pf_issued_o`` pulses for a prefetch
+allocation, ``evt_pf_useful_o`` for the first demand hit on a prefetched line. A secondary access
+counts as neither a hit nor a miss in ``evt_hit_o``/``evt_miss_o`` (its line's miss was counted
+once, at the allocation).
 * Prefetch: a read with no target; a hit is dropped; a miss allocates only while free MSHRs
   (minus an allocation in S3) exceed ``pf_mshr_reserve`` and an allowed way (and an eviction
   entry for a dirty victim) exists, else it is dropped; it never replays.
@@ -176,12 +210,40 @@ An operation in S2 replays when:
   write-back of the line into the eviction buffer (not yet visible in their state);
 * the line has an older entry in the replay queue, or an older replayed operation is in S1;
 * an MSHR holds the line;
-* a needed MSHR, eviction entry or merge buffer entry is missing.
+* a needed MSHR, eviction entry or merge buffer entry is missing;
+* it meets an MSHR of its line that cannot take it (above).
 
-Replays re-enter S0 ahead of new requests. The replay line match uses the age stamps, so only
-older entries hold an operation back: a younger access never overtakes an older one to the same
-line (ordering rules 1 and 2 of the architecture), and the oldest one always progresses. A
-prefetch that meets a hazard is dropped.
+Replay with wake-up. A replaying operation is parked in the replay queue with the event it
+waits for, chosen at S2: the next cycle (set hazard, tag correction, an older buffer write of
+the line in S3 or S4, an MSHR in allocation or FILL), an older replay of its line leaving the
+queue (order hazard), an MSHR freed, a target slot freed (FWD done or MSHR freed), the FILL of
+its line performed, an eviction data slot or tracker entry released, a merge buffer drain, or
+its line unlocked (the atomic unit's release; not driven until that unit exists). An event in
+the push cycle counts. Every entry also waits for the older entries of its line in the queue.
+Only woken entries are offered to S0 (round-robin among them) and they go ahead of new
+requests; parked entries take no S0 slot, so hits to other lines pass them. A new request to a
+line with an older queued replay replays behind it (order hazard), so a younger access never
+overtakes an older one to the same line (ordering rules 1 and 2 of the architecture).
+
+Queue depth: 8 entries where ``num_mshr`` is at least 8 (Gateway, Midpoint), else 4
+(Controller). S0 issues a new demand request only while the queue can take it and every demand
+operation in S1 and S2, so a push always finds an entry; parked entries beyond that space make
+new demand requests wait in the input queue, not replay. The queue does not need an entry per
+MSHR target: an access that finds no slot replays again when woken.
+
+No replay waits forever: each wait event is produced by work that does not depend on the
+parked operation. An MSHR in use always completes: its refill returns (the manager accepts R
+always), FWDs need only a read data queue entry (freed as the response links drain), and a
+FILL retry needs only a FWD or an eviction entry, which frees after its W beats or B. Eviction
+entries free by memory B responses; the merge buffer drains by S0 drain slots when full; a
+lock is released when its atomic completes. The state an S2 decision reads is registered, so
+an event that changes it is seen either by that decision or in its push cycle. The
+oldest same-line entry waits for no other entry, so order waits end. Age stamps: a parked entry
+whose stamp falls half the 12-bit range (less 64) behind the stamp counter stops new requests
+from being stamped until it leaves, so age comparisons stay exact; the entry's event does not
+depend on new requests.
+
+A prefetch that meets a hazard is dropped.
 
 Ordering
 --------
@@ -190,8 +252,8 @@ Accesses to one line are performed in the order they reach S2. Tag state read in
 stale (set hazard). Data array accesses are in pipeline order, and S4 reads the merge buffer
 after every older insert, so reads see older partial writes. A whole-word write that follows a
 partial write to the same line still in S3/S4 replays, so no older merge buffer word can later
-overwrite it. A miss's refill is held by the MSHR file behind a valid eviction entry of the same
-line; the window before the entry is visible is covered by the set hazard (dirty victims) and
+overwrite it. A miss's refill is held by the MSHR file behind a valid eviction tracker entry of the
+same line (until its B); the window before the entry is visible is covered by the set hazard (dirty victims) and
 the S3/S4 line check (write-backs). Two write-backs of one line reach memory in order: the
 eviction buffer issues an entry only when no older entry of its line waits for its B (its
 chapter).
@@ -254,7 +316,6 @@ Not implemented yet
 
 * Maintenance operations and scrubs: ``mnt_ready_o``, ``mnt_done_o`` and ``scrub_ready_o`` stay
   low; the S0 slots exist.
-* Secondary MSHR targets: an access to a line with an MSHR replays until the FILL.
 * Atomic unit: atomics are answered SLVERR.
 * Uncorrectable data: the clean line is not invalidated and re-fetched, and a dirty line is not
   marked poisoned; the read gets SLVERR each time.
