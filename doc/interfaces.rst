@@ -176,7 +176,8 @@ serves banks ``m*BanksPerMport`` to ``(m+1)*BanksPerMport-1``.
 Manager port fixed fields: ``AxBURST`` WRAP for refills (INCR for a refill that starts at beat
 0), INCR for write-backs, ``AxLEN`` = beats a line minus one, ``AxSIZE`` = log2(MW/8),
 ``AxCACHE`` = 4'b0011, ``AxPROT`` = 3'b000, ``AxLOCK`` = 0, ``AxQOS`` = 0,
-``AxID`` = {bank within the port [1:0], MSHR or eviction index [3:0]}.
+``AxID`` = {bank within the port [1:0], MSHR index [3:0]} on AR and {bank within the port
+[1:0], eviction tracker index [3:0]} on AW.
 
 Bank hash and address split: ``axl_bank_hash``, ``axl_line_addr`` (rtl/xbar)
 ----------------------------------------------------------------------------
@@ -273,8 +274,10 @@ signal             type                           handshake, meaning
 ``fill``           ``axl_fill_hdr_t`` + data      always accepted: one manager beat a cycle,
                    ``[MemDataW-1:0]``             in WRAP order from ``crit_beat``
 ``mem_wr``         ``axl_mem_wr_t``               valid/ready: write-back of an eviction entry
-``wb_rd``          idx, beat -> data, strb,       combinational read port of the eviction
-                   poison                         buffer, used by the manager for W beats
+``wb_rd``          idx, beat, last -> data,       combinational read port of the eviction
+                   strb, poison                   buffer, used by the manager for W beats;
+                                                  ``last`` pulses when the manager reads an
+                                                  entry's last beat (its data slot frees)
 ``wb_resp``        ``axl_wb_resp_t``              always accepted: B of a write-back
 ================== ============================== =========================================
 
@@ -292,7 +295,8 @@ is its grant, and the sender holds valid and payload until then), ``pf_evt``
 when an accepted operation has finished in the bank, its write-backs issued); ``scrub``
 (``axl_scrub_req_t``, valid/ready). The S0 arbiter has their slots and priorities (architecture,
 Bank). Built so far (Architecture chapter, section "Implementation status"): the bank serves
-``pf_req`` and drives ``pf_evt`` (demand misses and first demand hits on prefetched lines) and
+``pf_req`` and drives ``pf_evt`` (demand misses, first demand hits on prefetched lines, demand
+accesses that meet a prefetch's MSHR) and
 ``pf_pause``; it does not serve maintenance operations or scrubs yet (``mnt_ready``,
 ``mnt_done`` and ``scrub_ready`` stay low). The prefetcher, maintenance engine and scrubber are
 not built: the top level ties ``pf_req_valid``, ``mnt_valid`` and ``scrub_valid`` low.
@@ -431,8 +435,9 @@ Unit port lists
      output logic                              mem_wr_valid_o,
      output axl_mem_wr_t                       mem_wr_o,
      input  logic                              mem_wr_ready_i,
-     input  logic [AXL_WB_IDX_W-1:0]           wb_rd_idx_i,
+     input  logic [AXL_WB_TRK_IDX_W-1:0]       wb_rd_idx_i,
      input  logic [AXL_BEAT_IDX_W-1:0]         wb_rd_beat_i,
+     input  logic                              wb_rd_last_i,
      output logic [Cfg.mem_data_w-1:0]         wb_rd_data_o,
      output logic [Cfg.mem_data_w/8-1:0]       wb_rd_strb_o,
      output logic                              wb_rd_poison_o,
@@ -460,6 +465,9 @@ Unit port lists
      output logic                              evt_hit_o,
      output logic                              evt_miss_o,
      output logic                              evt_evict_o,
+     output logic                              evt_pf_issued_o,  // a prefetch allocated an MSHR
+     output logic                              evt_pf_useful_o,  // first demand hit, prefetched
+     output logic                              evt_pf_late_o,    // demand met a prefetch's MSHR
      // error injection (cfg_i.inj_*): pulse when the armed flip was applied
      output logic                              inj_tag_done_o,
      output logic                              inj_data_done_o
@@ -482,8 +490,9 @@ Unit port lists
      input  logic         [axl_banks_per_mport(Cfg)-1:0]                       wr_valid_i,
      input  axl_mem_wr_t  [axl_banks_per_mport(Cfg)-1:0]                       wr_i,
      output logic         [axl_banks_per_mport(Cfg)-1:0]                       wr_ready_o,
-     output logic         [axl_banks_per_mport(Cfg)-1:0][AXL_WB_IDX_W-1:0]     wb_rd_idx_o,
+     output logic         [axl_banks_per_mport(Cfg)-1:0][AXL_WB_TRK_IDX_W-1:0] wb_rd_idx_o,
      output logic         [axl_banks_per_mport(Cfg)-1:0][AXL_BEAT_IDX_W-1:0]   wb_rd_beat_o,
+     output logic         [axl_banks_per_mport(Cfg)-1:0]                       wb_rd_last_o,
      input  logic         [axl_banks_per_mport(Cfg)-1:0][Cfg.mem_data_w-1:0]   wb_rd_data_i,
      input  logic         [axl_banks_per_mport(Cfg)-1:0][Cfg.mem_data_w/8-1:0] wb_rd_strb_i,
      input  logic         [axl_banks_per_mport(Cfg)-1:0]                       wb_rd_poison_i,
@@ -593,9 +602,17 @@ MSHR file
      input  axl_mshr_alloc_t             alloc_i,
      input  axl_wline_t                  alloc_wline_i,  // bytes of a write primary
      output logic [AXL_MSHR_IDX_W-1:0]   alloc_idx_o,    // entry this allocation takes
-     // eviction buffer state, to hold a refill behind a write-back of the same line
-     input  logic [AXL_MAX_WB-1:0]       wb_valid_i,
-     input  logic [AXL_MAX_WB-1:0][AXL_LA_W-1:0] wb_la_i,
+     // eviction tracker state, to hold a refill behind a write-back of the same line
+     input  logic [AXL_MAX_WB_TRK-1:0]   wb_valid_i,
+     input  logic [AXL_MAX_WB_TRK-1:0][AXL_LA_W-1:0] wb_la_i,
+     // entry state for the S2 decision of a secondary access (registered)
+     output axl_mshr_stat_t [AXL_MAX_MSHR-1:0] stat_o,
+     // secondary access performed in S3 on entry rd_idx_i
+     input  logic                        tgt_add_i,      // read target into a free slot
+     input  axl_mshr_tgt_t               tgt_i,
+     input  logic                        merge_i,        // write bytes into the line buffer
+     input  axl_wline_t                  merge_wline_i,
+     input  logic                        met_i,          // a demand access met the entry
      // refill requests to the memory-side manager (valid/ready)
      output logic                        mem_rd_valid_o,
      output axl_mem_rd_t                 mem_rd_o,
@@ -608,14 +625,23 @@ MSHR file
      output logic                        op_valid_o,
      output axl_mshr_op_t                op_o,
      input  logic                        op_ready_i,
-     // entry read port for S3 of a FWD or FILL operation (combinational)
+     // entry read port for S3 of a FWD, FILL or secondary access (combinational)
      input  logic [AXL_MSHR_IDX_W-1:0]   rd_idx_i,
+     input  logic [AXL_TGT_IDX_W-1:0]    rd_tgt_idx_i,   // target slot of a FWD
      output axl_mshr_alloc_t             rd_entry_o,     // what was allocated
+     output axl_mshr_tgt_t               rd_tgt_o,       // the target slot's record
      output logic [AXL_LINE_W-1:0]       rd_data_o,      // line buffer: fill and merged bytes
      output logic [AXL_LINE_BYTES-1:0]   rd_merged_o,    // bytes written by write targets
      output axl_resp_e                   rd_resp_o,      // worst fill response so far
-     // free, from S3 of the FILL operation
+     output logic                        rd_pend_o,      // a read target is still valid
+     output logic                        rd_met_o,       // a demand access met it
+     // FWD of slot fwd_tgt_i of entry free_idx_i read in S3
+     input  logic                        fwd_done_i,
+     input  logic [AXL_TGT_IDX_W-1:0]    fwd_tgt_i,
+     input  logic                        fwd_half_i,
+     // FILL in S3 of entry free_idx_i: performed (free) or retried
      input  logic                        free_valid_i,
+     input  logic                        fill_retry_i,
      input  logic [AXL_MSHR_IDX_W-1:0]   free_idx_i
    );
 
@@ -623,17 +649,21 @@ MSHR file
 line is not kept), ``part``, ``prefetch`` (no target), ``full_line`` (no refill: the primary
 write covers the line), ``crit_beat`` (manager beat of ``offset``), and the primary target
 ``axl_mshr_tgt_t``: ``kind`` (none, read, write), ``port``, ``rob_slot``, ``wtrk``, ``half``
-(critical half). ``axl_mshr_op_t``: ``kind`` (FWD: send one half of the line buffer to the read
-target; FILL: write the line into the arrays, answer the write target, free), ``mshr``,
-``half``.
+(critical half). ``axl_mshr_op_t``: ``kind`` (FWD: send one half of the line buffer to a read
+target; FILL: write the line into the arrays and free, or be retried), ``mshr``, ``tgt`` (read
+target slot, ``AXL_TGT_IDX_W`` bits, of ``AXL_MSHR_TGTS`` = 5), ``half``.
+``axl_mshr_stat_t``: ``half_in`` (both beats of each half in), ``slots_free``, ``rd_pend``,
+``prefetch``.
 
-Sequencing of an entry: allocate; if no eviction entry with the same line is valid (``wb_valid``
-and ``wb_la`` compared at allocation, the match mask cleared as entries free), request the
-refill, WRAP from ``crit_beat``; count fill beats into the line buffer, never over merged bytes,
-keep the worst ``resp``; for a read target request FWD of a half as soon as all its beats are
-in (the critical half first); after the last beat and every FWD granted, request FILL; free
-when S3 of the FILL says so. A ``full_line`` entry requests FILL at once. A prefetch entry
-requests only FILL.
+Sequencing of an entry: allocate (a read primary takes target slot 0); if no eviction tracker
+entry with the same line is valid (``wb_valid`` and ``wb_la`` compared at allocation, the match
+mask cleared as entries free at their B), request the refill, WRAP from ``crit_beat``; count
+fill beats into the line buffer, never over merged bytes, keep the worst ``resp``; take
+secondary read targets and write merges from S3; for every read target request FWD of a half
+as soon as all its beats are in (the critical half first); after the last beat and every FWD
+granted, request FILL; free when S3 of the FILL performs it, request FILL again when S3 retries
+it. A ``full_line`` entry requests FILL at once. A prefetch entry requests only FILL (and FWDs of
+secondary reads).
 
 Eviction buffer
 ~~~~~~~~~~~~~~~
@@ -643,14 +673,15 @@ Eviction buffer
    module axl_evict_buf #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (
      input  logic clk_i,
      input  logic rst_ni,
-     output logic [AXL_WB_IDX_W:0]       free_cnt_o,     // registered count of free entries
-     output logic [AXL_MAX_WB-1:0]       valid_o,        // entries in use
-     output logic [AXL_MAX_WB-1:0][AXL_LA_W-1:0] la_o,  // their line addresses
-     output logic [AXL_MAX_WB-1:0]       issued_o,       // AW sent, B not yet received
+     output logic [AXL_WB_IDX_W:0]       free_cnt_o,     // new write-backs that fit
+     output logic [AXL_MAX_WB_TRK-1:0]   valid_o,        // tracker entries in use (to B)
+     output logic [AXL_MAX_WB_TRK-1:0][AXL_LA_W-1:0] la_o,  // their line addresses
+     output logic [AXL_MAX_WB_TRK-1:0]   issued_o,       // AW sent, B not yet received
+     output logic                        release_o,      // a data slot or entry frees (pulse)
      // write from S4: allocate a new entry, or merge into an entry not yet issued
      input  logic                        wr_valid_i,
      input  logic                        wr_merge_i,
-     input  logic [AXL_WB_IDX_W-1:0]     wr_merge_idx_i,
+     input  logic [AXL_WB_TRK_IDX_W-1:0] wr_merge_idx_i,
      input  logic [AXL_LA_W-1:0]         wr_la_i,
      input  logic [AXL_PART_W-1:0]       wr_part_i,
      input  logic [AXL_LINE_W-1:0]       wr_data_i,
@@ -660,8 +691,9 @@ Eviction buffer
      output logic                        mem_wr_valid_o,
      output axl_mem_wr_t                 mem_wr_o,
      input  logic                        mem_wr_ready_i,
-     input  logic [AXL_WB_IDX_W-1:0]     wb_rd_idx_i,
+     input  logic [AXL_WB_TRK_IDX_W-1:0] wb_rd_idx_i,
      input  logic [AXL_BEAT_IDX_W-1:0]   wb_rd_beat_i,
+     input  logic                        wb_rd_last_i,   // last beat read: data slot frees
      output logic [Cfg.mem_data_w-1:0]   wb_rd_data_o,
      output logic [Cfg.mem_data_w/8-1:0] wb_rd_strb_o,
      output logic                        wb_rd_poison_o,
@@ -672,7 +704,10 @@ Eviction buffer
      output logic [AXL_LA_W-1:0]         wb_err_la_o
    );
 
-An entry frees on its B. A merge is legal only into a valid entry with ``issued_o`` low; the
+A tracker entry (``axl_wb_trk(Cfg)``: twice ``num_wb``, at most 16) frees on its B, its data
+slot (``num_wb``) when the manager reads its last W beat. The tracker index is the write-back
+index of ``axl_mem_wr_t.wb``, ``axl_wb_resp_t.wb`` (``AXL_WB_TRK_IDX_W`` = 4 bits) and the
+W beat read port. A merge is legal only into a valid entry with ``issued_o`` low; the
 bank checks that at S2 and replays a write-back to a line whose entry is issued (ordering rule
 5). Reserving an entry is the bank's job: it checks ``free_cnt_o`` against the entries its
 operations in S3 and S4 will take.
