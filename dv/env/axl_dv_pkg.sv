@@ -77,5 +77,9 @@ package axl_dv_pkg;
   `include "axl_test_excl.sv"
   `include "axl_test_perf_atomic.sv"
   `include "axl_test_atomic_poison.sv"
+  `include "axl_test_hammer.sv"
+  `include "axl_test_mshr_fill_err.sv"
+  `include "axl_test_perf_mixed_bw.sv"
+  `include "axl_test_perf_dirty_miss_bw.sv"
 
 endpackage
