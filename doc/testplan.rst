@@ -139,18 +139,19 @@ race                victim_wb rounds, each in a fresh set of one bank: a dirty l
                     partial and whole-line writes to the line from the reading port and
                     another port, and reads, while the refill arrives (DRAM latency
                     200). fill_beat rounds: the same with twelve one-word writes of two
-                    ports started a random 0 to 14 cycles before the first fill beat is
-                    due, and the DRAM model idling R half of the cycles so that the
-                    beats of a fill spread out. Banks, sets and ports vary. Fails on a
-                    manager AR of a line whose write-back has no B, or an AW of a line
-                    whose refill is open (ordering rule 4), and when either race was
-                    seen fewer than 8 times by the coverage collector or by the test's
-                    own timing (request handshake before the write-back's B; write
-                    accepted after the refill AR, its data complete before the last
-                    fill beat), or when the testbench's cover block (counting only, at
-                    the bank boundary) saw fewer than 8 write line requests enter a
-                    bank after the first and before the last fill beat of their line's
-                    refill (printed per number of beats landed); read-back
+                    ports started 0 to 4 cycles after the first fill beat of the refill
+                    shows on the manager port, with the DRAM model idling R three
+                    cycles in four so that the beats of a fill spread out. Banks, sets
+                    and ports vary. Fails on a manager AR of a line whose write-back
+                    has no B, or an AW of a line whose refill is open (ordering rule
+                    4), and when either race was seen fewer than 8 times by the
+                    coverage collector or by the test's own timing (request handshake
+                    before the write-back's B; write accepted after the refill AR, its
+                    data complete before the last fill beat), or when the testbench's
+                    cover block (counting only, at the bank boundary) saw fewer than 8
+                    write line requests enter a bank after the first and before the
+                    last fill beat of their line's refill (printed per number of beats
+                    landed); read-back
 merge               write merge buffer of one bank (chosen by the seed): hot and cold
                     lines made resident and dirty by whole-line writes; every port keeps
                     the bank's data array busy with read hits and whole-word writes of

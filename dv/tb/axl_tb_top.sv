@@ -553,34 +553,27 @@ module axl_tb_top;
   // ---------------------------------------------------------------------------------------------
   // Cover block: counting only, for the race test. A write line request entering a bank (the
   // request crossbar to bank link) is counted by how many fill beats of its line's refill in
-  // that bank have landed (bank to memory-side manager link: the refill request with its MSHR
-  // index and line, then the fill beats of that MSHR up to the last one); requests to lines
-  // with no refill in flight are not counted. Between the first and the last beat, the write
-  // meets the MSHR while its fill is arriving.
+  // that bank have landed (bank to memory-side manager link: the line of each MSHR index from
+  // its refill requests, the beats of that index counted from the first to the last one);
+  // requests to lines with no refill in flight are not counted. Between the first and the last
+  // beat, the write meets the MSHR while its fill is arriving.
   // ---------------------------------------------------------------------------------------------
   for (genvar b = 0; b < int'(Cfg.num_banks); b++) begin : g_cov_fill
-    bit [AXL_LA_W-1:0] rf_la  [1 << AXL_MSHR_IDX_W];
-    bit                rf_open[1 << AXL_MSHR_IDX_W];
-    int                rf_beat[1 << AXL_MSHR_IDX_W];
+    bit [AXL_LA_W-1:0] rf_la  [1 << AXL_MSHR_IDX_W];  // line of the refill of each index
+    bit                rf_pend[1 << AXL_MSHR_IDX_W];  // refill requested, last beat not landed
+    int                rf_beat[1 << AXL_MSHR_IDX_W];  // beats landed of the refill
     always @(posedge clk) begin
       if (rst_n !== 1'b1) begin
-        foreach (rf_open[e]) rf_open[e] = 1'b0;
+        foreach (rf_pend[e]) begin
+          rf_pend[e] = 1'b0;
+          rf_beat[e] = 0;
+        end
       end else begin
         // the request of this edge sees the beats that landed at earlier edges
-        if (u_dut.gen_bank[b].u_bank.req_valid_i && $test$plusargs("COV_DEBUG")) begin
-          $display("COVDBG %0d bank %0d req op %0d la %09h", g_cycle, b,
-                   u_dut.gen_bank[b].u_bank.req_i.op, u_dut.gen_bank[b].u_bank.req_i.la);
-        end
-        if (u_dut.gen_bank[b].u_bank.fill_valid_i && $test$plusargs("COV_DEBUG")) begin
-          $display("COVDBG %0d bank %0d fill mshr %0d la %09h last %0d", g_cycle, b,
-                   u_dut.gen_bank[b].u_bank.fill_hdr_i.mshr,
-                   rf_la[u_dut.gen_bank[b].u_bank.fill_hdr_i.mshr],
-                   u_dut.gen_bank[b].u_bank.fill_hdr_i.last);
-        end
         if (u_dut.gen_bank[b].u_bank.req_valid_i
             && u_dut.gen_bank[b].u_bank.req_i.op == AXL_OP_WRITE) begin
-          foreach (rf_open[e]) begin
-            if (rf_open[e] && rf_la[e] == u_dut.gen_bank[b].u_bank.req_i.la
+          foreach (rf_pend[e]) begin
+            if (rf_pend[e] && rf_la[e] == u_dut.gen_bank[b].u_bank.req_i.la
                 && rf_beat[e] < int'(axl_test_race::MAX_BEATS)) begin
               axl_test_race::cov_wr_beat[b][rf_beat[e]]++;
             end
@@ -589,13 +582,14 @@ module axl_tb_top;
         if (u_dut.gen_bank[b].u_bank.mem_rd_valid_o && u_dut.gen_bank[b].u_bank.mem_rd_ready_i)
         begin
           rf_la[u_dut.gen_bank[b].u_bank.mem_rd_o.mshr] = u_dut.gen_bank[b].u_bank.mem_rd_o.la;
-          rf_open[u_dut.gen_bank[b].u_bank.mem_rd_o.mshr] = 1'b1;
-          rf_beat[u_dut.gen_bank[b].u_bank.mem_rd_o.mshr] = 0;
+          rf_pend[u_dut.gen_bank[b].u_bank.mem_rd_o.mshr] = 1'b1;
         end
         if (u_dut.gen_bank[b].u_bank.fill_valid_i) begin
-          rf_beat[u_dut.gen_bank[b].u_bank.fill_hdr_i.mshr]++;
           if (u_dut.gen_bank[b].u_bank.fill_hdr_i.last) begin
-            rf_open[u_dut.gen_bank[b].u_bank.fill_hdr_i.mshr] = 1'b0;
+            rf_pend[u_dut.gen_bank[b].u_bank.fill_hdr_i.mshr] = 1'b0;
+            rf_beat[u_dut.gen_bank[b].u_bank.fill_hdr_i.mshr] = 0;
+          end else begin
+            rf_beat[u_dut.gen_bank[b].u_bank.fill_hdr_i.mshr]++;
           end
         end
       end

@@ -493,15 +493,6 @@ class axl_test_race extends axl_test_base;
     put(mk_read(p, x), ts);
     n_beat_writes += 2 * BEAT_WRITES;
     wait_closed(ts);
-    if ($test$plusargs("BEAT_DEBUG")) begin
-      $display("DBG beat_round line %09h delay %0d: AR %0d, first beat %0d, last beat %0d", x,
-               delay, rf_ar_t[x][n_ar0], rf_first_t[x][n_ar0], rf_end_t[x][n_ar0]);
-      foreach (ts[i]) begin
-        $display("DBG   %s p%0d issue %0d addr %0d first %0d done %0d",
-                 ts[i].kind == axl_axi_txn::AXL_WR ? "WR" : "RD", ts[i].port, ts[i].t_issue,
-                 ts[i].t_addr, ts[i].t_first, ts[i].t_done);
-      end
-    end
   endtask
 
   task beat_phase();
