@@ -90,6 +90,7 @@ class axl_ref_model;
   axl_axi_txn      open_wr[$];            // writes sent and not completed (any port)
   axl_axi_txn      pend_store[$];         // completed AtomicStores not yet entered
   resv_t           resv[int][$];          // reservations per port, least recently used first
+  resv_t           resv_weak[int][$];          // reservations the design may have ended (see below)
   bit              vals_wild;             // set by legal_values(): any value is legal
   int unsigned     n_atomics;
   int unsigned     n_excl_ok;
@@ -119,6 +120,7 @@ class axl_ref_model;
     open_wr.delete();
     pend_store.delete();
     resv.delete();
+    resv_weak.delete();
     vals_wild = 1'b0;
   endfunction
 
@@ -667,18 +669,30 @@ class axl_ref_model;
   endfunction
 
   // An exclusive read completed with EXOKAY: take (or refresh) its port's reservation of
-  // (ID, line); with eight taken, the least recently used one is replaced.
+  // (ID, line); with eight taken, the least recently used one is replaced. The AMBA AXI
+  // Protocol Specification lets a monitor track one address per ID, and the specification does
+  // not say whether an exclusive write ends its ID's reservation: reservations of the ID for
+  // other lines, replaced ones and those of an ID whose exclusive write completed are kept as
+  // weak ones, for which a write may succeed or fail (unless a write certainly between decides).
   function void excl_read_done(axl_axi_txn t);
     resv_t r;
+    resv_t keep[$];
     if (!excl_enabled || !excl_served(t)) return;
     if (!resv.exists(t.port)) resv[t.port] = {};
+    if (!resv_weak.exists(t.port)) resv_weak[t.port] = {};
     foreach (resv[t.port][i]) begin
-      if (resv[t.port][i].id == t.id && resv[t.port][i].la == t.addr[39:6]) begin
-        resv[t.port].delete(i);
-        break;
+      if (resv[t.port][i].id == t.id && resv[t.port][i].la != t.addr[39:6]) begin
+        resv_weak[t.port].push_back(resv[t.port][i]);
+      end
+      if (resv[t.port][i].id != t.id || resv[t.port][i].la != t.addr[39:6]) begin
+        keep.push_back(resv[t.port][i]);
       end
     end
-    if (resv[t.port].size() >= NUM_RESV) resv[t.port].delete(0);
+    resv[t.port] = keep;
+    if (resv[t.port].size() >= NUM_RESV) begin
+      resv_weak[t.port].push_back(resv[t.port][0]);
+      resv[t.port].delete(0);
+    end
     r.id = t.id;
     r.la = t.addr[39:6];
     r.ta = t.t_addr;
@@ -686,13 +700,35 @@ class axl_ref_model;
     resv[t.port].push_back(r);
   endfunction
 
-  // Reservation of (port, ID, line) taken before cycle t (index, or -1)
-  function int find_resv(int port, bit [5:0] id, bit [33:0] la, longint t_before);
-    if (!resv.exists(port)) return -1;
-    foreach (resv[port][i]) begin
-      if (resv[port][i].id == id && resv[port][i].la == la && resv[port][i].td < t_before) return i;
+  // Reservation of (port, ID, line) taken before cycle t (index, or -1), among the live ones
+  // (is_weak = 0) or the weak ones
+  function int find_resv(int port, bit [5:0] id, bit [33:0] la, longint t_before, bit is_weak);
+    if (!is_weak && resv.exists(port)) begin
+      foreach (resv[port][i]) begin
+        if (resv[port][i].id == id && resv[port][i].la == la && resv[port][i].td < t_before) begin
+          return i;
+        end
+      end
+    end
+    if (is_weak && resv_weak.exists(port)) begin
+      for (int i = resv_weak[port].size() - 1; i >= 0; i--) begin
+        if (resv_weak[port][i].id != id || resv_weak[port][i].la != la) continue;
+        if (resv_weak[port][i].td < t_before) return i;
+      end
     end
     return -1;
+  endfunction
+
+  // An exclusive write of (port, ID) completed: its ID's reservations become weak
+  function void excl_write_done(int port, bit [5:0] id);
+    resv_t keep[$];
+    if (!resv.exists(port)) return;
+    if (!resv_weak.exists(port)) resv_weak[port] = {};
+    foreach (resv[port][i]) begin
+      if (resv[port][i].id == id) resv_weak[port].push_back(resv[port][i]);
+      else keep.push_back(resv[port][i]);
+    end
+    resv[port] = keep;
   endfunction
 
   // Check a completed exclusive write the monitor serves and enter it when it succeeded.
@@ -704,18 +740,27 @@ class axl_ref_model;
     int        ri;
     resv_t     r;
     bit        must_fail;
+    bit        is_weak;
     bit        near;
     bit        ok;
     string     why;
     la = t.addr[39:6];
     ok = (t.resp.size() > 0) && (t.resp[0] == EXOKAY);
-    ri = find_resv(t.port, t.id, la, t.t_addr);
+    is_weak = 1'b0;
+    ri = find_resv(t.port, t.id, la, t.t_addr, 1'b0);
+    if (ri >= 0) begin
+      r = resv[t.port][ri];
+    end else begin
+      is_weak = 1'b1;
+      ri = find_resv(t.port, t.id, la, t.t_addr, 1'b1);
+      if (ri >= 0) r = resv_weak[t.port][ri];
+    end
+    excl_write_done(t.port, t.id);
     if (ri < 0) begin
       if (ok) return "exclusive write without a reservation answered EXOKAY";
       n_excl_fail++;
       return "";
     end
-    r = resv[t.port][ri];
     must_fail = 1'b0;
     near = 1'b0;
     why = "";
@@ -747,7 +792,9 @@ class axl_ref_model;
     end
     foreach (pend_store[i]) if (pend_store[i].addr[39:6] == la) near = 1'b1;
     if (ok && must_fail) why = "exclusive write succeeded after a write of its line";
-    if (!ok && !near && !must_fail) why = "exclusive write failed with no write of its line";
+    if (!ok && !near && !must_fail && !is_weak) begin
+      why = "exclusive write failed with no write of its line";
+    end
     if (ok) n_excl_ok++;
     else n_excl_fail++;
     if (ok) apply_excl_success(t, dw_bytes, r);
