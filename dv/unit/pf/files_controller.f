@@ -1,0 +1,1 @@
+// Controller point of the prefetcher unit test (+define+AXL_CONTROLLER): no extra files

@@ -1,0 +1,944 @@
+// -----------------------------------------------------------------------------------------------
+// tb_axl_prefetcher -- self-checking unit test of the stream prefetcher against a model.
+// Function : drives the bank event inputs, bank ready and pause and the configuration of
+//            axl_prefetcher directly and checks it against axl_pf_model, written from the
+//            specification: after every event the unit settles and the multiset of issued
+//            requests (line, partition, bank from the XOR hash) must equal the model's;
+//            stream_valid_o / stream_depth_o must follow the model's stream table cycle by cycle
+//            at one constant latency (measured on the first event); evt_drop_o must count the
+//            events not taken. Directed: allocation by filter and hint, NOPF, 4 KiB stop and
+//            follow, depth raise and steal, replacement, round-robin intake, round-robin issue,
+//            pause, discard on pf_enable = 0 (a request already shown to a bank may complete).
+//            Random: walker streams with noise, duplicated events, random ready, pause,
+//            pf_enable and hash masks; back-to-back bursts checked by bounds; reset under
+//            traffic. Gateway, or +define+AXL_CONTROLLER / +define+AXL_MIDPOINT.
+// Latency  : not applicable (testbench); a cycle watchdog ends a hang with TEST FAILED.
+// -----------------------------------------------------------------------------------------------
+`include "axl_pf_model.sv"
+
+module tb_axl_prefetcher;
+  import axl_pkg::*;
+
+`ifdef AXL_CONTROLLER
+  localparam axl_cfg_t Cfg = AXL_CFG_CONTROLLER;
+  localparam string Preset = "controller";
+`elsif AXL_MIDPOINT
+  localparam axl_cfg_t Cfg = AXL_CFG_MIDPOINT;
+  localparam string Preset = "midpoint";
+`else
+  localparam axl_cfg_t Cfg = AXL_CFG_GATEWAY;
+  localparam string Preset = "gateway";
+`endif
+
+  localparam int NB = int'(Cfg.num_banks);
+  localparam int NS = int'(Cfg.num_streams);
+  localparam int Budget = int'(Cfg.pf_budget);
+  localparam int D0 = Budget / NS;
+  localparam int MaxStreams = 16;  // AXL_MAX_STREAMS of the specification
+  localparam int DepthW = 7;  // AXL_PF_DEPTH_W of the specification
+  localparam int MaxDepth = 32;  // AXL_PF_MAX_DEPTH of the specification
+  localparam int QDepth = 2;  // prefetch queue entries per bank
+  localparam int Open = 1 << 20;  // room of a bank that drains
+  localparam int Quiet = 24;  // cycles without a request that end a settle
+  localparam int SettleMax = 3000;
+  localparam int MaxLat = 8;
+  localparam longint Watchdog = 2000000;
+  localparam int NRandom = (NS >= 16) ? 1600 : 900;
+  localparam int NBurst = 400;
+
+  // ---------------------------------------------------------------------------------------------
+  // Clock, reset, DUT
+  // ---------------------------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cyc = 0;
+  always #1 clk = ~clk;
+  always @(posedge clk) cyc <= cyc + 1;
+
+  axl_reg_cfg_t                              cfg;
+  logic         [NB-1:0]                     evt_valid;
+  axl_pf_evt_t  [NB-1:0]                     evt;
+  logic         [NB-1:0]                     req_valid;
+  axl_pf_req_t  [NB-1:0]                     req;
+  logic         [NB-1:0]                     req_ready;
+  logic         [NB-1:0]                     pause;
+  logic         [AXL_BANK_IDX_W:0]           evt_drop;
+  logic         [MaxStreams-1:0]             stream_valid;
+  logic         [MaxStreams-1:0][DepthW-1:0] stream_depth;
+
+  axl_prefetcher #(
+    .Cfg(Cfg)
+  ) dut (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .cfg_i         (cfg),
+    .evt_valid_i   (evt_valid),
+    .evt_i         (evt),
+    .req_valid_o   (req_valid),
+    .req_o         (req),
+    .req_ready_i   (req_ready),
+    .pause_i       (pause),
+    .evt_drop_o    (evt_drop),
+    .stream_valid_o(stream_valid),
+    .stream_depth_o(stream_depth)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Error reporting
+  // ---------------------------------------------------------------------------------------------
+  int errors = 0;
+  string section = "reset";
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 30) $display("[%0d] ERROR (%s): %s", cyc, section, msg);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Model and testbench state
+  // ---------------------------------------------------------------------------------------------
+  axl_pf_model model;
+  axl_pf_model::req_t exp_q[$];  // requests the model expects since the last compare
+  axl_pf_model::req_t obs_q[$];  // request handshakes seen since the last compare
+  longint drops_exp;
+  longint drops_obs;
+  longint drops_total;  // events dropped over the whole run (expected)
+  bit issued_since_reset[longint];  // lines handshaked since the last reset
+  bit model_on;  // lockstep comparison of the stream table
+  int lat = -1;  // cycles from an event's edge to its effect on stream_valid_o/stream_depth_o
+  bit cal_pending;
+  longint cal_edge;
+  longint mcyc;  // monitor edges since the reset release
+  bit [NB-1:0] blocked;  // ready held low by the test
+  bit rand_ready;
+  bit one_per_cycle;  // check: at most one request handshake a cycle
+  bit [3:0] en_hist;  // pf_enable at the last four edges
+  bit [NB-1:0] hold_v;
+  axl_pf_req_t hold_p[NB];
+  int lockstep_errors;
+
+  // Model snapshots for the lockstep comparison, indexed by monitor edge modulo 64
+  bit [MaxStreams-1:0] snap_valid[64];
+  int snap_depth[64][MaxStreams];
+
+  function automatic bit [38:0] key_of(axl_pf_model::req_t r);
+    return {34'(r.la), 3'(r.part), 2'(r.bank)};
+  endfunction
+
+  function automatic string req_str(axl_pf_model::req_t r);
+    return $sformatf("line %h part %0d bank %0d", r.la, r.part, r.bank);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Monitor: request handshakes, hold rule, drops, budget, lockstep stream table
+  // ---------------------------------------------------------------------------------------------
+  always @(posedge clk) begin : monitor
+    axl_pf_model::req_t r;
+    int n_hs;
+    int sum;
+    int idx;
+    if (!rst_n) begin
+      mcyc = 0;
+      hold_v = '0;
+      en_hist = '0;
+    end else begin
+      n_hs = 0;
+      for (int b = 0; b < NB; b++) begin
+        if (req_valid[b] && req_ready[b]) begin
+          r.la = longint'(req[b].la);
+          r.part = int'(req[b].part);
+          r.bank = b;
+          obs_q.push_back(r);
+          issued_since_reset[r.la] = 1'b1;
+          n_hs++;
+          if (model.bank_of(r.la) != b) begin
+            fail($sformatf(
+                 "request for line %h on bank %0d, the hash gives bank %0d",
+                 r.la,
+                 b,
+                 model.bank_of(
+                   r.la
+                 )
+                 ));
+          end
+        end
+        if (blocked[b] && req_ready[b]) fail("ready driven while blocked");
+        // valid and payload held until ready (a pf_enable drop discards the queue)
+        if (hold_v[b] && (&en_hist) && cfg.pf_enable) begin
+          if (!req_valid[b]) fail($sformatf("bank %0d: request valid dropped before ready", b));
+          else if (req[b] != hold_p[b])
+            fail($sformatf("bank %0d: payload changed before ready", b));
+        end
+        hold_v[b] = req_valid[b] && !req_ready[b];
+        hold_p[b] = req[b];
+      end
+      en_hist = {en_hist[2:0], cfg.pf_enable};
+      if (one_per_cycle && n_hs > 1) fail($sformatf("%0d request handshakes in one cycle", n_hs));
+      drops_obs += longint'(evt_drop);
+      // budget invariant and unused entries
+      sum = 0;
+      for (int s = 0; s < MaxStreams; s++) begin
+        if (s >= NS && (stream_valid[s] || stream_depth[s] != '0)) begin
+          fail($sformatf("stream entry %0d at or above the stream count reads non-zero", s));
+        end
+        if (stream_valid[s]) begin
+          sum += int'(stream_depth[s]);
+          if (stream_depth[s] == '0 || int'(stream_depth[s]) > MaxDepth) begin
+            fail($sformatf("stream %0d depth %0d outside 1..%0d", s, stream_depth[s], MaxDepth));
+          end
+        end
+      end
+      if (sum > Budget) fail($sformatf("depth sum %0d above the budget %0d", sum, Budget));
+      // snapshot of the model after the events driven before this edge
+      idx = int'(mcyc % 64);
+      for (int s = 0; s < MaxStreams; s++) begin
+        snap_valid[idx][s] = (s < NS) ? model.valid[s] : 1'b0;
+        snap_depth[idx][s] = (s < NS && model.valid[s]) ? model.depth[s] : 0;
+      end
+      if (cal_pending && stream_valid != '0) begin
+        cal_pending = 1'b0;
+        if (lat < 0) begin
+          lat = int'(mcyc - cal_edge);
+          $display("latency from an event to the stream table outputs: %0d cycles", lat);
+          if (lat < 1 || lat > MaxLat) fail($sformatf("event latency %0d cycles", lat));
+        end else if (lat != int'(mcyc - cal_edge)) begin
+          fail($sformatf("event latency %0d cycles, was %0d", mcyc - cal_edge, lat));
+        end
+      end
+      if (model_on && lat >= 0 && mcyc >= longint'(lat)) begin
+        idx = int'((mcyc - longint'(lat)) % 64);
+        for (int s = 0; s < MaxStreams; s++) begin
+          if (stream_valid[s] != snap_valid[idx][s] ||
+              (stream_valid[s] && int'(stream_depth[s]) != snap_depth[idx][s])) begin
+            lockstep_errors++;
+            fail($sformatf(
+                 "stream %0d: valid %0d depth %0d, model valid %0d depth %0d",
+                 s,
+                 stream_valid[s],
+                 stream_depth[s],
+                 snap_valid[idx][s],
+                 snap_depth[idx][s]
+                 ));
+          end
+        end
+      end
+      mcyc++;
+    end
+  end
+
+  // Ready: held low for blocked banks; random or high otherwise (driven after each falling edge)
+  always @(negedge clk) begin : ready_driver
+    for (int b = 0; b < NB; b++) begin
+      if (blocked[b]) req_ready[b] <= 1'b0;
+      else if (rand_ready) req_ready[b] <= ($urandom_range(99, 0) < 65);
+      else req_ready[b] <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Stimulus helpers (called at a falling edge; return at a falling edge)
+  // ---------------------------------------------------------------------------------------------
+  task automatic drive_evt(int kind, longint la, int pt, int hint, bit [NB-1:0] mask);
+    int n;
+    n = 0;
+    for (int b = 0; b < NB; b++) begin
+      evt_valid[b] = mask[b];
+      evt[b].kind = axl_pf_evt_e'(kind);
+      evt[b].la = AXL_LA_W'(la);
+      evt[b].part = AXL_PART_W'(pt);
+      evt[b].hint = axl_hint_e'(hint);
+      n += int'(mask[b]);
+    end
+    if (n > 0) begin
+      drops_exp += longint'(n - 1);
+      drops_total += longint'(n - 1);
+      model.event_in(kind, la, pt, hint);
+    end
+  endtask
+
+  task automatic idle_evt();
+    evt_valid = '0;
+  endtask
+
+  task automatic cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // Room of every bank for the model's issue: paused banks take nothing, others drain
+  function automatic void room(output int cap[4]);
+    for (int b = 0; b < 4; b++) cap[b] = (b < NB && pause[b]) ? 0 : Open;
+  endfunction
+
+  // Let the model issue everything it wants with the given room; collect the requests
+  function automatic void model_issue(int cap[4]);
+    bit amb;
+    model.issue_all(cfg.pf_enable, cap, amb);
+    if (amb) fail("model issue ambiguous (testbench stimulus error)");
+    while (model.issued.size() > 0) exp_q.push_back(model.issued.pop_front());
+  endfunction
+
+  // Wait until no request is handshaked and none waits on a bank that may take it, for Quiet
+  // cycles
+  task automatic settle();
+    int quiet;
+    int n;
+    bit busy;
+    quiet = 0;
+    n = 0;
+    while (quiet < Quiet) begin
+      @(negedge clk);
+      n++;
+      busy = 1'b0;
+      for (int b = 0; b < NB; b++) if (req_valid[b] && !blocked[b]) busy = 1'b1;
+      quiet = busy ? 0 : quiet + 1;
+      if (n > SettleMax) begin
+        fail("the unit did not settle (requests keep coming or wait forever)");
+        break;
+      end
+    end
+  endtask
+
+  // Compare the handshaked requests with the expected ones as multisets, then clear both
+  function automatic void compare_reqs(string what);
+    int cnt[bit [38:0]];
+    int nbad;
+    nbad = 0;
+    foreach (exp_q[i]) begin
+      if (cnt.exists(key_of(exp_q[i]))) cnt[key_of(exp_q[i])]++;
+      else cnt[key_of(exp_q[i])] = 1;
+    end
+    foreach (obs_q[i]) begin
+      if (!cnt.exists(key_of(obs_q[i])) || cnt[key_of(obs_q[i])] == 0) begin
+        if (nbad++ < 4) fail($sformatf("%s: unexpected request %s", what, req_str(obs_q[i])));
+      end else begin
+        cnt[key_of(obs_q[i])]--;
+      end
+    end
+    foreach (exp_q[i]) begin
+      if (cnt[key_of(exp_q[i])] > 0) begin
+        if (nbad++ < 8) fail($sformatf("%s: missing request %s", what, req_str(exp_q[i])));
+        cnt[key_of(exp_q[i])] = 0;
+      end
+    end
+    exp_q.delete();
+    obs_q.delete();
+  endfunction
+
+  function automatic void compare_drops(string what);
+    if (drops_obs != drops_exp) begin
+      fail($sformatf("%s: %0d events dropped, expected %0d", what, drops_obs, drops_exp));
+      drops_obs = drops_exp;
+    end
+  endfunction
+
+  // One event on the banks of mask, then settle and compare everything
+  task automatic ev_mask(int kind, longint la, int pt, int hint, bit [NB-1:0] mask, string what);
+    int cap[4];
+    drive_evt(kind, la, pt, hint, mask);
+    @(negedge clk);
+    idle_evt();
+    room(cap);
+    model_issue(cap);
+    settle();
+    compare_reqs(what);
+    compare_drops(what);
+  endtask
+
+  task automatic ev(int kind, longint la, int pt, int hint, string what);
+    ev_mask(kind, la, pt, hint, NB'(1), what);
+  endtask
+
+  // Change pf_enable or pause at a settled point; lines held back issue on release
+  task automatic set_ctrl(bit en, bit [NB-1:0] p, string what);
+    int cap[4];
+    cfg.pf_enable = en;
+    pause = p;
+    cycles(4);
+    room(cap);
+    model_issue(cap);
+    settle();
+    compare_reqs(what);
+  endtask
+
+  // Reset the unit and the model together; the first event after it measures the latency
+  task automatic do_reset(string what);
+    section = what;
+    evt_valid = '0;
+    rst_n = 1'b0;
+    cycles(3);
+    model.reset();
+    exp_q.delete();
+    obs_q.delete();
+    drops_exp = 0;
+    drops_obs = 0;
+    issued_since_reset.delete();
+    rst_n = 1'b1;
+    cycles(4);
+  endtask
+
+  task automatic calibrate(longint la);
+    cal_pending = 1'b1;
+    cal_edge = mcyc;
+    ev(0, la, 1, 2, "first allocation");
+    if (cal_pending) begin
+      fail("no stream became valid after a MISS with the stream hint");
+      cal_pending = 1'b0;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Directed parts
+  // ---------------------------------------------------------------------------------------------
+  localparam int KMiss = 0;
+  localparam int KHitPf = 1;
+  localparam int KHitInfl = 2;
+  localparam int HDef = 0;
+  localparam int HNopf = 1;
+  localparam int HStream = 2;
+  localparam int HRsvd = 3;
+
+  function automatic longint pg(longint n);  // first line of page n
+    return n * 64;
+  endfunction
+
+  task automatic directed_alloc();
+    longint a;
+    section = "allocation rules";
+    // filter: a miss whose previous line missed recently allocates
+    a = pg(3000) + 20;
+    ev(KMiss, a, 2, HDef, "single miss");
+    ev(KMiss, a + 1, 2, HDef, "miss after miss of the previous line");
+    // NOPF events are ignored, so their line is not in the filter
+    a = pg(3100) + 30;
+    ev(KMiss, a, 3, HNopf, "NOPF miss");
+    ev(KMiss, a + 1, 3, HDef, "miss after a NOPF miss");
+    ev(KMiss, a + 2, 3, HNopf, "NOPF miss after a filter miss");
+    // hits never allocate, even with the stream hint
+    a = pg(3200) + 5;
+    ev(KHitPf, a, 4, HStream, "HIT_PF with the stream hint");
+    ev(KHitInfl, a + 1, 4, HStream, "HIT_INFL with the stream hint");
+    ev(KMiss, a + 2, 4, HDef, "miss after hits");
+    // hint 3 acts as the default
+    a = pg(3300) + 40;
+    ev(KMiss, a, 5, HRsvd, "hint 3 miss");
+    ev(KMiss, a + 1, 5, HRsvd, "hint 3 miss after miss");
+    // filter depth: eight other misses push the line out
+    a = pg(3400) + 1;
+    ev(KMiss, a, 6, HDef, "miss to be aged out");
+    for (int i = 0; i < 8; i++) ev(KMiss, pg(3500 + 7 * i) + 9, 0, HDef, "filler");
+    ev(KMiss, a + 1, 6, HDef, "miss after the filter forgot");
+    ev(KMiss, pg(3600) + 3, 7, HDef, "filter miss");
+    for (int i = 0; i < 7; i++) ev(KMiss, pg(3700 + 7 * i) + 9, 0, HDef, "filler");
+    ev(KMiss, pg(3600) + 4, 7, HDef, "miss with the line seventh newest");
+  endtask
+
+  task automatic directed_page();
+    longint a;
+    section = "page stop and follow";
+    a = pg(4000) + 60;
+    ev(KMiss, a, 1, HStream, "stream near a page end");
+    ev(KHitPf, a + 1, 1, HDef, "demand in the last lines");
+    ev(KHitPf, a + 3, 1, HDef, "demand at the last line");
+    ev(KHitInfl, a + 4, 1, HDef, "demand crosses into the next page");
+    ev(KHitPf, a + 5, 1, HDef, "demand in the next page");
+    a = pg(4100) + 62;
+    ev(KMiss, a, 2, HStream, "second stream near a page end");
+    ev(KMiss, a + 3, 2, HDef, "miss two lines into the next page");
+    ev(KHitPf, a + 10, 2, HDef, "demand beyond the window");
+  endtask
+
+  // Depth raise to the maximum and beyond, stealing, allocation with an empty pool,
+  // replacement of the least recently hit stream
+  task automatic directed_depth();
+    longint a[MaxStreams + 4];
+    section = "depth and replacement";
+    for (int s = 0; s < NS + 3; s++) a[s] = pg(6000 + 100 * s) + 2;
+    for (int s = 0; s < 2; s++) begin
+      ev(KMiss, a[s], s, HStream, "allocate");
+      for (int i = 0; i < MaxDepth + 2; i++) begin
+        a[s]++;
+        ev(KHitInfl, a[s], s, HDef, "raise");
+      end
+    end
+    // every further stream: allocation from whatever the pool holds, then raises steal
+    for (int s = 2; s < NS + 3; s++) begin
+      ev(KMiss, a[s], s % 8, HStream, "allocate with a small pool");
+      for (int i = 0; i < 3; i++) begin
+        a[s]++;
+        ev(KHitInfl, a[s], s % 8, HDef, "raise by stealing");
+      end
+    end
+    // hit the oldest streams again so that the replacement victim changes
+    for (int s = 0; s < NS + 3; s++) begin
+      if ((s % 3) == 0) begin
+        a[s]++;
+        ev(KHitPf, a[s], s % 8, HDef, "touch");
+      end
+    end
+    for (int s = 0; s < 4; s++) ev(KMiss, pg(7900 + s) + 7, 1, HStream, "replace");
+  endtask
+
+  // Round-robin intake: every bank sends a distinct stream-hinted miss in each of NB cycles;
+  // one is taken a cycle, one from each bank over the NB cycles, the rest dropped
+  task automatic directed_intake();
+    longint l;
+    longint p;
+    int c;
+    int b;
+    int seen_c[4];
+    int seen_b[4];
+    int n_pages;
+    longint pages[$];
+    section = "event intake";
+    if (NB == 1) return;
+    model_on = 1'b0;
+    for (c = 0; c < NB; c++) begin
+      for (b = 0; b < NB; b++) begin
+        evt_valid[b] = 1'b1;
+        evt[b].kind = AXL_PF_EVT_MISS;
+        evt[b].la = AXL_LA_W'(pg(1000 * (c * NB + b + 1)) + 5);
+        evt[b].part = AXL_PART_W'(b);
+        evt[b].hint = AXL_HINT_STREAM;
+      end
+      drops_exp += longint'(NB - 1);
+      drops_total += longint'(NB - 1);
+      @(negedge clk);
+    end
+    idle_evt();
+    settle();
+    compare_drops("simultaneous events");
+    if (stream_valid != MaxStreams'((1 << NB) - 1)) begin
+      fail($sformatf("streams valid %b after %0d taken events", stream_valid, NB));
+    end
+    for (int s = 0; s < NB; s++) begin
+      if (int'(stream_depth[s]) != D0) fail($sformatf("stream %0d depth %0d", s, stream_depth[s]));
+    end
+    for (int i = 0; i < 4; i++) begin
+      seen_c[i] = 0;
+      seen_b[i] = 0;
+    end
+    foreach (obs_q[i]) begin
+      p = (obs_q[i].la >> 6) / 1000 - 1;
+      c = int'(p) / NB;
+      b = int'(p) % NB;
+      l = pg(1000 * (p + 1)) + 5;
+      if (p < 0 || c >= NB || obs_q[i].la <= l || obs_q[i].la > l + D0 || obs_q[i].part != b) begin
+        fail($sformatf("intake: request %s from no taken event", req_str(obs_q[i])));
+      end else if (obs_q[i].la == l + 1) begin
+        seen_c[c]++;
+        seen_b[b]++;
+      end
+    end
+    if (obs_q.size() != NB * D0)
+      fail($sformatf("intake: %0d requests, expected %0d", obs_q.size(), NB * D0));
+    for (int i = 0; i < NB; i++) begin
+      if (seen_c[i] != 1) fail($sformatf("intake: %0d events taken in cycle %0d", seen_c[i], i));
+      if (seen_b[i] != 1)
+        fail($sformatf("intake: %0d events taken from bank %0d over %0d cycles", seen_b[i], i, NB));
+    end
+    obs_q.delete();
+    exp_q.delete();
+  endtask
+
+  // Round-robin issue over streams: all streams trained with pf_enable low, then enabled
+  task automatic directed_issue_rr();
+    int cnt[MaxStreams];
+    int s;
+    int mx;
+    int mn;
+    axl_pf_model::req_t order[$];
+    section = "issue round-robin";
+    set_ctrl(1'b0, '0, "disable");
+    for (int i = 0; i < NS; i++) ev(KMiss, pg(20000 + 10 * i) + 3, i % 8, HStream, "train");
+    one_per_cycle = 1'b1;
+    cfg.pf_enable = 1'b1;
+    cycles(2);
+    begin
+      int cap[4];
+      room(cap);
+      model_issue(cap);
+    end
+    settle();
+    one_per_cycle = 1'b0;
+    order = obs_q;
+    compare_reqs("issue after enable");
+    for (int i = 0; i < MaxStreams; i++) cnt[i] = 0;
+    foreach (order[i]) begin
+      s = int'(((order[i].la >> 6) - 20000) / 10);
+      if (s < 0 || s >= NS) continue;
+      cnt[s]++;
+      mx = 0;
+      mn = 1 << 30;
+      for (int k = 0; k < NS; k++) begin
+        if (cnt[k] > mx) mx = cnt[k];
+        if (cnt[k] < mn) mn = cnt[k];
+      end
+      if (mx - mn > 1) begin
+        fail($sformatf(
+             "issue not round-robin: after %0d requests counts differ by %0d", i + 1, mx - mn));
+        break;
+      end
+    end
+  endtask
+
+  // Pause: a paused bank is given no new request; the stream stops at its first line there
+  task automatic directed_pause();
+    longint a;
+    int pb;
+    int cap[4];
+    section = "pause";
+    a = pg(30000) + 10;
+    pb = model.bank_of(a + 2);
+    set_ctrl(1'b1, NB'(1) << pb, "pause one bank");
+    ev(KMiss, a, 3, HStream, "allocate with a bank paused");
+    ev(KHitInfl, a + 1, 3, HDef, "raise with a bank paused");
+    set_ctrl(1'b1, '0, "release the pause");
+    a = pg(30100) + 10;
+    set_ctrl(1'b1, '1, "pause all banks");
+    ev(KMiss, a, 4, HStream, "allocate with all banks paused");
+    set_ctrl(1'b1, '0, "release all");
+  endtask
+
+  // Discard: requests queued for a bank that is not ready are dropped when pf_enable falls
+  task automatic directed_discard();
+    longint a;
+    int bb;
+    int n_bb;
+    int cap[4];
+    axl_pf_model::req_t queued[$];
+    axl_pf_model::req_t rest[$];
+    section = "discard";
+    // a start line whose demand window after 12 raises has three lines on one bank
+    a = pg(40000) + 1;
+    for (int t = 0; t < 64; t++) begin
+      bb = model.bank_of(a + 13);
+      n_bb = 0;
+      for (int i = 13; i <= 28; i++) if (model.bank_of(a + i) == bb) n_bb++;
+      if (n_bb >= 3) break;
+      a += 64;
+    end
+    if (n_bb < 3) begin
+      fail("discard: no suitable start line (testbench)");
+      return;
+    end
+    set_ctrl(1'b0, '0, "disable");
+    ev(KMiss, a, 5, HStream, "train");
+    for (int i = 1; i <= 12; i++) ev(KHitInfl, a + i, 5, HDef, "train raise");
+    blocked = '0;
+    blocked[bb] = 1'b1;
+    cycles(2);
+    cfg.pf_enable = 1'b1;
+    cycles(2);
+    room(cap);
+    cap[bb] = QDepth;
+    model_issue(cap);
+    settle();
+    // the last two expected requests of bank bb wait in its queue
+    for (int i = 0; i < exp_q.size(); i++) begin
+      if (exp_q[i].bank == bb) queued.push_back(exp_q[i]);
+      else rest.push_back(exp_q[i]);
+    end
+    if (queued.size() != QDepth) fail($sformatf("discard: model queued %0d", queued.size()));
+    exp_q = rest;
+    compare_reqs("issue with one bank not ready");
+    if (!req_valid[bb]) fail("discard: no request waits on the bank that is not ready");
+    else if (queued.size() > 0 && longint'(req[bb].la) != queued[0].la) begin
+      fail($sformatf("discard: waiting request line %h, expected %h", req[bb].la, queued[0].la));
+    end
+    // pf_enable falls: the queue is discarded, except that a request already shown to the bank
+    // may stay valid until ready (valid is held until ready); it may also be withdrawn
+    cfg.pf_enable = 1'b0;
+    cycles(8);
+    blocked[bb] = 1'b0;
+    cycles(10);
+    foreach (obs_q[i]) begin
+      if (queued.size() == 0 || key_of(obs_q[i]) != key_of(queued[0]) || i > 0) begin
+        fail($sformatf("discard: request %s after pf_enable fell", req_str(obs_q[i])));
+      end
+    end
+    obs_q.delete();
+    set_ctrl(1'b1, '0, "enable again");
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Random parts
+  // ---------------------------------------------------------------------------------------------
+  localparam int NW = NS + 3;  // walkers: more than streams, so streams are replaced
+  longint wpos[NW];
+  int wpart[NW];
+
+  function automatic longint region(int w);
+    return longint'(w + 1) << 26;
+  endfunction
+
+  function automatic void walkers_init();
+    for (int w = 0; w < NW; w++) begin
+      wpos[w] = region(w) + longint'($urandom_range(300, 0)) * 64 + longint'($urandom_range(63, 0));
+      wpart[w] = $urandom_range(7, 0);
+    end
+  endfunction
+
+  function automatic void gen_event(output int kind, output longint la, output int pt,
+                                    output int hint);
+    int r;
+    int w;
+    r = $urandom_range(99, 0);
+    if (r < 85) begin
+      w = $urandom_range(NW - 1, 0);
+      r = $urandom_range(99, 0);
+      if (r < 62) wpos[w] += 1;
+      else if (r < 78) wpos[w] += longint'($urandom_range(4, 2));
+      else if (r < 86) wpos[w] += longint'($urandom_range(14, 5));
+      else if (r < 92) wpos[w] -= longint'($urandom_range(3, 0));
+      else if (r < 96) wpos[w] = (wpos[w] | 63) - longint'($urandom_range(2, 0));
+      else
+        wpos[w] = region(
+          w
+        ) + longint'($urandom_range(
+          300, 0
+        )) * 64 + longint'($urandom_range(
+          63, 0
+        ));
+      la = wpos[w];
+      pt = ($urandom_range(9, 0) == 0) ? $urandom_range(7, 0) : wpart[w];
+    end else begin
+      la = (longint'(1) << 33) + longint'($urandom);
+      pt = $urandom_range(7, 0);
+    end
+    r = $urandom_range(99, 0);
+    kind = (r < 45) ? KMiss : ((r < 70) ? KHitPf : KHitInfl);
+    r = $urandom_range(99, 0);
+    hint = (r < 72) ? HDef : ((r < 82) ? HStream : ((r < 92) ? HNopf : HRsvd));
+  endfunction
+
+  function automatic bit [NB-1:0] rand_mask();
+    bit [NB-1:0] m;
+    if (NB == 1 || $urandom_range(99, 0) < 75) return NB'(1) << $urandom_range(NB - 1, 0);
+    m = NB'($urandom);
+    if (m == '0) m = '1;
+    return m;
+  endfunction
+
+  // Settled random events with random duplicates, ready, pause and pf_enable
+  task automatic random_settled(int n, string what);
+    int kind;
+    longint la;
+    int pt;
+    int hint;
+    bit [NB-1:0] p;
+    section = what;
+    walkers_init();
+    rand_ready = 1'b1;
+    for (int i = 0; i < n; i++) begin
+      gen_event(kind, la, pt, hint);
+      ev_mask(kind, la, pt, hint, rand_mask(), what);
+      if ($urandom_range(99, 0) < 8) begin
+        p = ($urandom_range(99, 0) < 50) ? '0 : (NB'(1) << $urandom_range(NB - 1, 0));
+        set_ctrl(cfg.pf_enable, p, "pause change");
+      end
+      if ($urandom_range(99, 0) < 3 || (!cfg.pf_enable && $urandom_range(99, 0) < 15)) begin
+        set_ctrl(!cfg.pf_enable, pause, "pf_enable change");
+      end
+    end
+    set_ctrl(1'b1, '0, "end of random part");
+    rand_ready = 1'b0;
+  endtask
+
+  // Back-to-back events (one or none a cycle, duplicates): the stream table is compared cycle
+  // by cycle; requests must come from some stream's allowed range, and at the end every
+  // stream has issued its whole window
+  longint life_lo[int];
+  longint life_hi[int];
+  int life_part[int];
+
+  function automatic void lives_update();
+    int id;
+    for (int s = 0; s < NS; s++) begin
+      if (!model.valid[s]) continue;
+      id = model.life[s];
+      if (!life_lo.exists(id)) begin
+        life_lo[id] = model.last[s] + 1;
+        life_hi[id] = model.last[s];
+        life_part[id] = model.part[s];
+      end
+      if (model.bound(s) > life_hi[id]) life_hi[id] = model.bound(s);
+    end
+  endfunction
+
+  task automatic random_burst(int n, bit with_reset, string what);
+    int kind;
+    longint la;
+    int pt;
+    int hint;
+    int covered;
+    bit ok;
+    int seen[longint];
+    section = what;
+    walkers_init();
+    life_lo.delete();
+    life_hi.delete();
+    life_part.delete();
+    rand_ready = 1'b1;
+    for (int i = 0; i < n; i++) begin
+      if ($urandom_range(99, 0) < 80) begin
+        gen_event(kind, la, pt, hint);
+        drive_evt(kind, la, pt, hint, rand_mask());
+        lives_update();
+      end else begin
+        idle_evt();
+      end
+      if ($urandom_range(99, 0) < 5) pause = NB'($urandom);
+      if ($urandom_range(99, 0) < 20) pause = '0;
+      @(negedge clk);
+      if (with_reset && i == n / 2) begin
+        // reset under traffic: the unit and the model restart from an empty table
+        idle_evt();
+        do_reset({what, " (after reset)"});
+        life_lo.delete();
+        life_hi.delete();
+        life_part.delete();
+        obs_q.delete();
+      end
+    end
+    idle_evt();
+    pause = '0;
+    cycles(4);
+    settle();
+    rand_ready = 1'b0;
+    compare_drops(what);
+    foreach (obs_q[i]) begin
+      ok = 1'b0;
+      foreach (life_lo[id]) begin
+        if (obs_q[i].la >= life_lo[id] && obs_q[i].la <= life_hi[id] &&
+            obs_q[i].part == life_part[id]) begin
+          ok = 1'b1;
+          break;
+        end
+      end
+      if (!ok) fail($sformatf("burst: request %s outside every stream's range", req_str(obs_q[i])));
+      if (seen.exists(obs_q[i].la)) seen[obs_q[i].la]++;
+      else seen[obs_q[i].la] = 1;
+    end
+    foreach (seen[l]) begin
+      covered = 0;
+      foreach (life_lo[id]) if (l >= life_lo[id] && l <= life_hi[id]) covered++;
+      if (seen[l] > covered) begin
+        fail($sformatf("burst: line %h issued %0d times by %0d streams", l, seen[l], covered));
+      end
+    end
+    for (int s = 0; s < NS; s++) begin
+      if (!model.valid[s]) continue;
+      for (longint l = model.last[s] + 1; l <= model.bound(s); l++) begin
+        if (!issued_since_reset.exists(l)) begin
+          fail($sformatf("burst: stream %0d line %h of its window never issued", s, l));
+          break;
+        end
+      end
+    end
+    obs_q.delete();
+    exp_q.delete();
+  endtask
+
+  // After a burst the model's next pointers are not known exactly: start over
+  task automatic burst_section(bit with_reset, string what);
+    do_reset(what);
+    calibrate(pg(90000) + 1);
+    exp_q.delete();
+    obs_q.delete();
+    random_burst(NBurst, with_reset, what);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Main sequence
+  // ---------------------------------------------------------------------------------------------
+  initial begin : main
+    int unsigned seed;
+    process p;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    p = process::self();
+    p.srandom(seed);
+    model = new(NS, Budget, NB);
+    cfg = '0;
+    cfg.hash_mask[0] = AXL_HASH_MASK_W'(32'h8421_0842);
+    cfg.hash_mask[1] = AXL_HASH_MASK_W'(32'h1084_2108);
+    cfg.pf_enable = 1'b1;
+    cfg.pf_mshr_reserve = '0;
+    evt_valid = '0;
+    evt = '0;
+    pause = '0;
+    blocked = '0;
+    rand_ready = 1'b0;
+    one_per_cycle = 1'b0;
+    model_on = 1'b0;
+    lockstep_errors = 0;
+    drops_total = 0;
+    cycles(2);
+    do_reset("calibration");
+    calibrate(pg(100) + 7);
+    model_on = 1'b1;
+    directed_alloc();
+    directed_page();
+    do_reset("depth");
+    directed_depth();
+    do_reset("intake");
+    directed_intake();
+    do_reset("issue round-robin");
+    model_on = 1'b1;
+    directed_issue_rr();
+    do_reset("pause");
+    directed_pause();
+    do_reset("discard");
+    directed_discard();
+    do_reset("random");
+    random_settled(NRandom, "random, reset hash masks");
+    do_reset("random hash");
+    cfg.hash_mask[0] = AXL_HASH_MASK_W'($urandom);
+    cfg.hash_mask[1] = AXL_HASH_MASK_W'($urandom);
+    model.hash_mask[0] = cfg.hash_mask[0];
+    model.hash_mask[1] = cfg.hash_mask[1];
+    random_settled(NRandom / 4, "random, random hash masks");
+    cfg.hash_mask[0] = AXL_HASH_MASK_W'(32'h8421_0842);
+    cfg.hash_mask[1] = AXL_HASH_MASK_W'(32'h1084_2108);
+    model.hash_mask[0] = cfg.hash_mask[0];
+    model.hash_mask[1] = cfg.hash_mask[1];
+    burst_section(1'b0, "burst");
+    burst_section(1'b1, "burst with reset");
+    cycles(10);
+    finish();
+  end
+
+  // Every rule of the specification must have been exercised
+  function automatic void need(int unsigned n, int unsigned min, string what);
+    if (n < min) fail($sformatf("coverage: %s seen %0d times, need %0d", what, n, min));
+  endfunction
+
+  task automatic finish();
+    section = "end";
+    model.report(Preset);
+    need(model.n_ignored_nopf, 5, "NOPF events");
+    need(model.n_window, 100, "window matches");
+    need(model.n_follow, 5, "stream follows into the next page");
+    need(model.n_alloc_filter, 5, "allocation by the recent-miss filter");
+    need(model.n_alloc_hint, 5, "allocation by the stream hint");
+    need(model.n_alloc_invalid, 10, "allocation into an invalid entry");
+    need(model.n_alloc_replace, 5, "replacement of the least recently hit stream");
+    need(model.n_alloc_steal, 1, "allocation taking a line from another stream");
+    need(model.n_raise_pool, 10, "depth raise from the pool");
+    need(model.n_raise_steal, 5, "depth raise taken from another stream");
+    need(model.n_raise_max + model.n_raise_none, 1, "depth raise refused");
+    need(model.n_page_stop, 5, "issue stopped at a page end");
+    need(model.n_issued, 500, "requests");
+    if (NB > 1) need(int'(drops_total), 20, "dropped events");
+    if (model.n_model_errors != 0) fail("model errors");
+    $display("lockstep mismatches: %0d", lockstep_errors);
+    if (errors == 0) $display("TEST PASSED tb_axl_prefetcher (%s)", Preset);
+    else $display("TEST FAILED tb_axl_prefetcher (%s): %0d errors", Preset, errors);
+    $finish;
+  endtask
+
+  initial begin : watchdog
+    #(2 * Watchdog);
+    $display("TEST FAILED tb_axl_prefetcher (%s): watchdog in %s", Preset, section);
+    $finish;
+  end
+endmodule
