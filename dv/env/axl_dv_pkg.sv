@@ -69,5 +69,8 @@ package axl_dv_pkg;
   `include "axl_test_perf_latency.sv"
   `include "axl_test_perf_hit_bw.sv"
   `include "axl_test_perf_miss_bw.sv"
+  `include "axl_test_perf_prefetch.sv"
+  `include "axl_test_pf_adapt.sv"
+  `include "axl_test_pf_throttle.sv"
 
 endpackage

@@ -642,6 +642,21 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      "perf_prefetch": begin
+        axl_test_perf_prefetch x;
+        x = new(env);
+        t = x;
+      end
+      "pf_adapt": begin
+        axl_test_pf_adapt x;
+        x = new(env);
+        t = x;
+      end
+      "pf_throttle": begin
+        axl_test_pf_throttle x;
+        x = new(env);
+        t = x;
+      end
       default: begin
         $display("TEST FAILED %s: unknown test name", test_name);
         $finish;

@@ -259,6 +259,46 @@ class axl_test_base;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
+  // Ascending read streams (prefetcher tests): stream s sends n whole-line reads of the lines
+  // from base upward on port, line k at cycle t0 + k * period (t0: the call), later if the port
+  // already has 32 reads open; IDs id0 to id0 + 7 in turn; AxUSER user. The transactions are
+  // kept in stream_txn[s] in order, for their cycle stamps.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned MAX_TEST_STREAMS = 16;
+  axl_axi_txn stream_txn[MAX_TEST_STREAMS][$];
+
+  task stream_reads(int s, int port, int id0, bit [39:0] base, int n, int period, bit [4:0] user);
+    longint     t0;
+    axl_axi_txn t;
+    t0 = env.cycle();
+    for (int k = 0; k < n; k++) begin
+      while (env.cycle() < t0 + longint'(k) * longint'(period)) @(posedge env.s_vif[0].clk);
+      t = mk_line(1'b0, port, id0 + (k % 8), base + 40'(k) * 40'(AXL_LINE_BYTES));
+      t.user = user;
+      stream_txn[s].push_back(t);
+      env.send_throttled(t, 32);
+    end
+  endtask
+
+  // Read latency of a completed read: AR handshake to first R handshake, in cycles
+  function longint read_latency(axl_axi_txn t);
+    return t.t_first - t.t_addr;
+  endfunction
+
+  // APB register access that must succeed
+  task reg_read(bit [11:0] a, output bit [31:0] d);
+    bit err;
+    env.apb.read(a, d, err);
+    check(!err, $sformatf("PSLVERR reading register 0x%03h", a));
+  endtask
+
+  task reg_write(bit [11:0] a, bit [31:0] d);
+    bit err;
+    env.apb.write(a, d, 4'hF, err);
+    check(!err, $sformatf("PSLVERR writing register 0x%03h", a));
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // Address map of the specification under the bank hash masks at reset (Registers chapter,
   // HASH_MASK0 and HASH_MASK1): bank and set of a line address, line address of (bank, set, tag)
   // ---------------------------------------------------------------------------------------------

@@ -1,0 +1,144 @@
+// -----------------------------------------------------------------------------------------------
+// axl_test_perf_prefetch -- prefetch hit rate (Gateway requirement: with eight concurrent
+// ascending streams, at least 90% of demand reads hit after each stream's first four lines).
+// Function : eight streams, two per port, each in its own never-touched 16 MiB region starting
+//            at a page boundary, each reading whole lines upward, one line every 24 cycles, for
+//            four 4 KiB pages (256 lines, so each stream crosses three page ends, where the
+//            prefetcher must wait for the demand); DRAM model latency 100 cycles, no
+//            backpressure. Every read after a stream's first four lines is classified by its
+//            latency from AR handshake to first R handshake: a hit is at most HIT_MAX cycles.
+//            HIT_MAX is the unloaded hit latency of 9 cycles plus 11 cycles for queueing behind
+//            other ports' responses and fills in the bank under this load; a read that waits
+//            for memory takes at least the DRAM model's 100 cycles plus the pipeline, so a miss
+//            cannot pass as a hit, and a late prefetch (its refill already in flight) can pass
+//            only when its data was at most about 11 cycles from landing. Reads above HIT_MAX
+//            and below MISS_MIN are reported as late, the others as misses. The figure is
+//            printed per stream and in total and fails below 90% in total. The prefetch and
+//            demand counters (HIT_COUNT, MISS_COUNT, PF_*) are read over APB and printed.
+// Latency  : DRAM model latency 100 cycles.
+// Handshake: data checked by the scoreboards as usual.
+// -----------------------------------------------------------------------------------------------
+class axl_test_perf_prefetch extends axl_test_base;
+  localparam real TARGET = 0.90;
+  localparam int unsigned N_STREAMS = 8;
+  localparam int unsigned N_LINES = 256;  // four pages per stream
+  localparam int unsigned PERIOD = 24;  // cycles between two lines of a stream
+  localparam int unsigned SKIP = 4;  // first lines of each stream not counted
+  localparam int unsigned HIT_MAX = 20;  // 9 cycles unloaded hit latency + 11 queueing
+  localparam int unsigned MISS_MIN = 100;  // DRAM model latency
+  localparam bit [11:0] R_HIT = 12'h140;
+  localparam bit [11:0] R_MISS = 12'h144;
+  localparam bit [11:0] R_PF_ISSUED = 12'h14C;
+  localparam bit [11:0] R_PF_USEFUL = 12'h150;
+  localparam bit [11:0] R_PF_LATE = 12'h154;
+  localparam bit [11:0] R_PF_DROP = 12'h158;
+  bit [39:0] base = 40'h03_0000_0000;
+
+  function new(axl_env e);
+    super.new("perf_prefetch", e);
+    max_cycles = 30000;
+    do_readback = 1'b0;
+  endfunction
+
+  virtual task body();
+    int        n_done;
+    int        hit[N_STREAMS];
+    int        late[N_STREAMS];
+    int        miss[N_STREAMS];
+    int        tot_hit;
+    int        tot;
+    int        tot_late;
+    int        tot_miss;
+    longint    lat;
+    longint    worst_hit;
+    bit [31:0] c_hit;
+    bit [31:0] c_miss;
+    bit [31:0] c_issued;
+    bit [31:0] c_useful;
+    bit [31:0] c_late;
+    bit [31:0] c_drop;
+    real       rate;
+    string     msg;
+    set_backpressure(100, 100, 0);
+    set_dram(100, 1'b0, 100);
+    n_done = 0;
+    for (int s = 0; s < int'(N_STREAMS); s++) begin
+      automatic int ss = s;
+      fork
+        begin
+          // stream s on port s % NP, IDs 0-7 or 8-15; streams start 3 cycles apart
+          env.wait_cycles(3 * ss);
+          stream_reads(ss, ss % int'(NP), 8 * ((ss / int'(NP)) % 2), base + 40'(ss) * 40'h100_0000,
+                       N_LINES, PERIOD, 5'd0);
+          n_done++;
+        end
+      join_none
+    end
+    wait (n_done == int'(N_STREAMS));
+    env.wait_idle();
+    tot_hit = 0;
+    tot = 0;
+    tot_late = 0;
+    tot_miss = 0;
+    worst_hit = 0;
+    for (int s = 0; s < int'(N_STREAMS); s++) begin
+      hit[s] = 0;
+      late[s] = 0;
+      miss[s] = 0;
+      foreach (stream_txn[s][k]) begin
+        if (k < int'(SKIP)) continue;
+        lat = read_latency(stream_txn[s][k]);
+        if (lat <= longint'(HIT_MAX)) begin
+          hit[s]++;
+          if (lat > worst_hit) worst_hit = lat;
+        end else if (lat < longint'(MISS_MIN)) begin
+          late[s]++;
+        end else begin
+          miss[s]++;
+        end
+      end
+      tot_hit += hit[s];
+      tot_late += late[s];
+      tot_miss += miss[s];
+      tot += hit[s] + late[s] + miss[s];
+      msg = $sformatf(
+        "stream %0d (port %0d): %0d of %0d reads hit",
+        s,
+        s % int'(NP),
+        hit[s],
+        hit[s] + late[s] + miss[s]
+      );
+      $display("PERF perf_prefetch: %s (%0.1f%%), %0d late, %0d misses", msg,
+               100.0 * real'(hit[s]) / real'(hit[s] + late[s] + miss[s]), late[s], miss[s]);
+    end
+    rate = (tot > 0) ? real'(tot_hit) / real'(tot) : 0.0;
+    reg_read(R_HIT, c_hit);
+    reg_read(R_MISS, c_miss);
+    reg_read(R_PF_ISSUED, c_issued);
+    reg_read(R_PF_USEFUL, c_useful);
+    reg_read(R_PF_LATE, c_late);
+    reg_read(R_PF_DROP, c_drop);
+    msg = $sformatf(
+      "hits %0d misses %0d, prefetches issued %0d useful %0d late %0d",
+      c_hit,
+      c_miss,
+      c_issued,
+      c_useful,
+      c_late
+    );
+    $display("PERF perf_prefetch: counters: %s, dropped events %0d", msg, c_drop);
+    msg = $sformatf(
+      "%0d of %0d reads after each stream's first %0d lines hit (%0.1f%%)",
+      tot_hit,
+      tot,
+      SKIP,
+      100.0 * rate
+    );
+    $display("PERF perf_prefetch: %s; %0d late, %0d misses; hit: <= %0d cycles %s%0d, %s%0.0f%%)",
+             msg, tot_late, tot_miss, HIT_MAX, "AR to first R, slowest hit ", worst_hit,
+             "(target >= ", 100.0 * TARGET);
+    check(tot == int'(N_STREAMS * (N_LINES - SKIP)), $sformatf("%0d reads measured", tot));
+    check(rate >= TARGET, $sformatf(
+          "prefetch hit rate %0.1f%% below %0.0f%%", 100.0 * rate, 100.0 * TARGET));
+  endtask
+endclass
