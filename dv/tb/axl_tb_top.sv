@@ -549,6 +549,15 @@ module axl_tb_top;
     end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Cover block: the stream prefetcher's stream table (its status outputs, which no register
+  // shows yet), copied every cycle for the adaptive-depth test; it drives nothing.
+  // ---------------------------------------------------------------------------------------------
+  always @(posedge clk) begin
+    axl_test_pf_adapt::pf_valid <= 16'(u_dut.u_prefetcher.stream_valid_o);
+    axl_test_pf_adapt::pf_depth <= u_dut.u_prefetcher.stream_depth_o;
+  end
+
   // Test selection
   initial begin
     string        test_name;
