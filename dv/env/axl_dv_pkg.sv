@@ -81,5 +81,8 @@ package axl_dv_pkg;
   `include "axl_test_mshr_fill_err.sv"
   `include "axl_test_perf_mixed_bw.sv"
   `include "axl_test_perf_dirty_miss_bw.sv"
+  `include "axl_test_perf_prefetch.sv"
+  `include "axl_test_pf_adapt.sv"
+  `include "axl_test_pf_throttle.sv"
 
 endpackage

@@ -597,6 +597,15 @@ module axl_tb_top;
     end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Cover block: the stream prefetcher's stream table (its status outputs, which no register
+  // shows yet), copied every cycle for the adaptive-depth test; it drives nothing.
+  // ---------------------------------------------------------------------------------------------
+  always @(posedge clk) begin
+    axl_test_pf_adapt::pf_valid <= 16'(u_dut.u_prefetcher.stream_valid_o);
+    axl_test_pf_adapt::pf_depth <= u_dut.u_prefetcher.stream_depth_o;
+  end
+
   // Test selection
   initial begin
     string        test_name;
@@ -742,6 +751,21 @@ module axl_tb_top;
       end
       "perf_dirty_miss_bw": begin
         axl_test_perf_dirty_miss_bw x;
+        x = new(env);
+        t = x;
+      end
+      "perf_prefetch": begin
+        axl_test_perf_prefetch x;
+        x = new(env);
+        t = x;
+      end
+      "pf_adapt": begin
+        axl_test_pf_adapt x;
+        x = new(env);
+        t = x;
+      end
+      "pf_throttle": begin
+        axl_test_pf_throttle x;
         x = new(env);
         t = x;
       end
