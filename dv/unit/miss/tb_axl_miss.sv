@@ -5,9 +5,15 @@
 // write-backs and merges) and the memory (random latency, reordering and interleaving across
 // IDs, backpressure, error responses on chosen lines). Expected values come from the test's own
 // model of memory, MSHR entries and eviction entries, written from the specification.
+// The bank's secondary accesses are played too: read targets added to live entries (forwarded
+// with their own FWDs, up to the entry's five target slots), write bytes merged into entries
+// without a waiting read target, FILLs retried while a target waits or while the merged bytes
+// of a failed or non-allocating refill find no eviction entry (those bytes are then written back
+// through the eviction buffer with strobes from the merged mask).
 // Phases: random traffic; write-backs to lines whose entry is already issued (a second entry of
 // the line must not be issued before the B of the first); then a read stream and a write stream
-// that measure beats per cycle.
+// that measure beats per cycle (the write stream also checks that the tracker holds more
+// write-backs than there are data slots).
 // Inputs are driven at the falling edge; handshakes are evaluated just before the rising edge.
 // Gateway, or Controller (one bank, two eviction entries) with +define+AXL_CONTROLLER.
 // -----------------------------------------------------------------------------------------------
@@ -26,7 +32,9 @@ module tb_axl_miss;
   localparam int MB = MW / 8;
   localparam int Beats = AXL_LINE_W / MW;
   localparam int NM = int'(Cfg.num_mshr);
-  localparam int NW = int'(Cfg.num_wb);
+  localparam int NW = int'(Cfg.num_wb);  // eviction data slots
+  localparam int NT = int'(axl_wb_trk(Cfg));  // eviction tracker entries
+  localparam int NTG = int'(AXL_MSHR_TGTS);  // read target slots of an MSHR entry
   localparam int S3Delay = 3;  // op handshake to S3 of the operation
   localparam int Watchdog = 400000;  // cycles for the whole test
   localparam int DrainMax = 20000;  // cycles to drain after a phase
@@ -56,7 +64,8 @@ module tb_axl_miss;
   logic          [Bpm-1:0]                     wr_valid;
   axl_mem_wr_t   [Bpm-1:0]                     wr;
   logic          [Bpm-1:0]                     wr_ready;
-  logic          [Bpm-1:0][AXL_WB_IDX_W-1:0]   wb_rd_idx;
+  logic          [Bpm-1:0][AXL_WB_TRK_IDX_W-1:0] wb_rd_idx;
+  logic          [Bpm-1:0]                     wb_rd_last;
   logic          [Bpm-1:0][AXL_BEAT_IDX_W-1:0] wb_rd_beat;
   logic          [Bpm-1:0][MW-1:0]             wb_rd_data;
   logic          [Bpm-1:0][MB-1:0]             wb_rd_strb;
@@ -80,15 +89,30 @@ module tb_axl_miss;
   axl_resp_e                 rdp_resp [Bpm];
   logic                      free_valid [Bpm];
   logic [AXL_MSHR_IDX_W-1:0] free_idx [Bpm];
+  axl_mshr_stat_t [AXL_MAX_MSHR-1:0] m_stat [Bpm];
+  logic                      tgt_add [Bpm];
+  axl_mshr_tgt_t             tgt_rec [Bpm];
+  logic                      merge [Bpm];
+  axl_wline_t                merge_wline [Bpm];
+  logic                      met [Bpm];
+  logic [AXL_TGT_IDX_W-1:0]  rdp_tgt_idx [Bpm];
+  axl_mshr_tgt_t             rdp_tgt [Bpm];
+  logic                      rdp_pend [Bpm];
+  logic                      rdp_met [Bpm];
+  logic                      fwd_done [Bpm];
+  logic [AXL_TGT_IDX_W-1:0]  fwd_tgt [Bpm];
+  logic                      fwd_half [Bpm];
+  logic                      fill_retry [Bpm];
 
   // testbench (bank) <-> eviction buffer
   logic [AXL_WB_IDX_W:0]               e_free_cnt [Bpm];
-  logic [AXL_MAX_WB-1:0]               e_valid [Bpm];
-  logic [AXL_MAX_WB-1:0][AXL_LA_W-1:0] e_la [Bpm];
-  logic [AXL_MAX_WB-1:0]               e_issued [Bpm];
+  logic [AXL_MAX_WB_TRK-1:0]               e_valid [Bpm];
+  logic [AXL_MAX_WB_TRK-1:0][AXL_LA_W-1:0] e_la [Bpm];
+  logic [AXL_MAX_WB_TRK-1:0]               e_issued [Bpm];
+  logic                                e_release [Bpm];
   logic                                e_wr_valid [Bpm];
   logic                                e_wr_merge [Bpm];
-  logic [AXL_WB_IDX_W-1:0]             e_wr_merge_idx [Bpm];
+  logic [AXL_WB_TRK_IDX_W-1:0]         e_wr_merge_idx [Bpm];
   logic [AXL_LA_W-1:0]                 e_wr_la [Bpm];
   logic [AXL_PART_W-1:0]               e_wr_part [Bpm];
   logic [AXL_LINE_W-1:0]               e_wr_data [Bpm];
@@ -115,8 +139,8 @@ module tb_axl_miss;
   // Design under test
   // ---------------------------------------------------------------------------------------------
   for (genvar b = 0; b < Bpm; b++) begin : g_bank
-    logic [AXL_MAX_WB-1:0]               wbv;
-    logic [AXL_MAX_WB-1:0][AXL_LA_W-1:0] wbla;
+    logic [AXL_MAX_WB_TRK-1:0]               wbv;
+    logic [AXL_MAX_WB_TRK-1:0][AXL_LA_W-1:0] wbla;
     assign wbv  = e_valid[b];
     assign wbla = e_la[b];
 
@@ -132,6 +156,12 @@ module tb_axl_miss;
       .alloc_idx_o   (alloc_idx[b]),
       .wb_valid_i    (wbv),
       .wb_la_i       (wbla),
+      .stat_o        (m_stat[b]),
+      .tgt_add_i     (tgt_add[b]),
+      .tgt_i         (tgt_rec[b]),
+      .merge_i       (merge[b]),
+      .merge_wline_i (merge_wline[b]),
+      .met_i         (met[b]),
       .mem_rd_valid_o(rd_valid[b]),
       .mem_rd_o      (rd[b]),
       .mem_rd_ready_i(rd_ready[b]),
@@ -142,11 +172,19 @@ module tb_axl_miss;
       .op_o          (op[b]),
       .op_ready_i    (op_ready[b]),
       .rd_idx_i      (rdp_idx[b]),
+      .rd_tgt_idx_i  (rdp_tgt_idx[b]),
       .rd_entry_o    (rdp_entry[b]),
+      .rd_tgt_o      (rdp_tgt[b]),
       .rd_data_o     (rdp_data[b]),
       .rd_merged_o   (rdp_merged[b]),
       .rd_resp_o     (rdp_resp[b]),
+      .rd_pend_o     (rdp_pend[b]),
+      .rd_met_o      (rdp_met[b]),
+      .fwd_done_i    (fwd_done[b]),
+      .fwd_tgt_i     (fwd_tgt[b]),
+      .fwd_half_i    (fwd_half[b]),
       .free_valid_i  (free_valid[b]),
+      .fill_retry_i  (fill_retry[b]),
       .free_idx_i    (free_idx[b])
     );
 
@@ -159,6 +197,7 @@ module tb_axl_miss;
       .valid_o        (e_valid[b]),
       .la_o           (e_la[b]),
       .issued_o       (e_issued[b]),
+      .release_o      (e_release[b]),
       .wr_valid_i     (e_wr_valid[b]),
       .wr_merge_i     (e_wr_merge[b]),
       .wr_merge_idx_i (e_wr_merge_idx[b]),
@@ -172,6 +211,7 @@ module tb_axl_miss;
       .mem_wr_ready_i (wr_ready[b]),
       .wb_rd_idx_i    (wb_rd_idx[b]),
       .wb_rd_beat_i   (wb_rd_beat[b]),
+      .wb_rd_last_i   (wb_rd_last[b]),
       .wb_rd_data_o   (wb_rd_data[b]),
       .wb_rd_strb_o   (wb_rd_strb[b]),
       .wb_rd_poison_o (wb_rd_poison[b]),
@@ -199,6 +239,7 @@ module tb_axl_miss;
     .wr_ready_o     (wr_ready),
     .wb_rd_idx_o    (wb_rd_idx),
     .wb_rd_beat_o   (wb_rd_beat),
+    .wb_rd_last_o   (wb_rd_last),
     .wb_rd_data_i   (wb_rd_data),
     .wb_rd_strb_i   (wb_rd_strb),
     .wb_rd_poison_i (wb_rd_poison),
@@ -265,24 +306,32 @@ module tb_axl_miss;
   bit [511:0]  mm_line [Bpm][16];
   bit [63:0]   mm_mask [Bpm][16];
   bit [1:0]    mm_resp [Bpm][16];
-  int          mm_wait_ser [Bpm][16][8];
-  bit [7:0]    mm_wait [Bpm][16];
+  int          mm_wait_ser [Bpm][16][16];
+  bit [15:0]   mm_wait [Bpm][16];
   bit          mm_ar [Bpm][16];
   int          mm_beats [Bpm][16];
-  int          mm_fwd [Bpm][16];
-  bit          mm_fwd_half [Bpm][16];
   bit          mm_fill [Bpm][16];
+  // read target slots: valid, record, FWD halves granted (at the op handshake) and read (S3)
+  bit            mm_tv [Bpm][16][8];
+  axl_mshr_tgt_t mm_tgt [Bpm][16][8];
+  bit [1:0]      mm_tg [Bpm][16][8];
+  bit [1:0]      mm_td [Bpm][16][8];
+  bit            mm_met [Bpm][16];
+  longint        mm_tadd [Bpm][16][8];  // cycle the target was recorded
+  longint        op_first [Bpm];         // first cycle the presented operation was valid
+  bit            op_seen_q [Bpm];        // an operation was presented and not taken
 
-  // eviction entries
-  bit          em_live [Bpm][8];
-  bit          em_issued [Bpm][8];
-  bit [33:0]   em_la [Bpm][8];
-  bit [2:0]    em_part [Bpm][8];
-  bit [511:0]  em_data [Bpm][8];
-  bit [63:0]   em_mask [Bpm][8];
-  bit [7:0]    em_poison [Bpm][8];
-  int          em_ser [Bpm][8];
-  int          ord [Bpm][8];
+  // eviction tracker entries (with their data while held)
+  bit          em_live [Bpm][16];
+  bit          em_issued [Bpm][16];
+  bit          em_held [Bpm][16];
+  bit [33:0]   em_la [Bpm][16];
+  bit [2:0]    em_part [Bpm][16];
+  bit [511:0]  em_data [Bpm][16];
+  bit [63:0]   em_mask [Bpm][16];
+  bit [7:0]    em_poison [Bpm][16];
+  int          em_ser [Bpm][16];
+  int          ord [Bpm][16];
   int          ord_h [Bpm];
   int          ord_n [Bpm];
   bit          ser_done [int];
@@ -293,6 +342,7 @@ module tb_axl_miss;
   int          s3_mshr [Bpm][$];
   int          s3_kind [Bpm][$];
   int          s3_half [Bpm][$];
+  int          s3_tgt [Bpm][$];
 
   // B responses expected at a bank the cycle after the memory's B
   bit          exp_br [Bpm];
@@ -335,11 +385,18 @@ module tb_axl_miss;
   int          cur_ev_la_valid [Bpm];
   bit [33:0]   cur_ev_la [Bpm];
   int          cur_ev_idx [Bpm];
+  int          cur_sec [Bpm];       // secondary access of this cycle: 0 none, 1 read, 2 write
+  int          cur_sec_idx [Bpm];
+  bit          cur_fill_wb [Bpm];   // this cycle's eviction write carries FILL merged bytes
+  int          cur_fill_retry [Bpm];
+  int          p_sec;               // percent of cycles with a secondary access
 
   // statistics
   int n_alloc, n_fill, n_fwd, n_ar, n_rbeat, n_ev_alloc, n_ev_merge, n_aw, n_wbeat;
   int n_b, n_b_err, n_fill_err, n_wait_hit, n_poison_beats;
   int n_same_line;  // entries allocated while an issued entry of their line waited for B
+  int n_tgt_add, n_tgt_full, n_merge, n_retry_tgt, n_retry_wb, n_fill_wb, n_rel, n_trk_over;
+  int max_trk_live;
   longint r_first, r_last, r_cnt, w_first, w_last, w_cnt;
   bit measure;
 
@@ -413,19 +470,45 @@ module tb_axl_miss;
   endfunction
 
   function automatic int la_ev_idx(int b, bit [33:0] la);  // live entry of the line, or -1
-    for (int i = 0; i < NW; i++) if (em_live[b][i] && em_la[b][i] == la) return i;
+    for (int i = 0; i < NT; i++) if (em_live[b][i] && em_la[b][i] == la) return i;
     return -1;
   endfunction
 
+  // New write-backs that fit: a free data slot and a free tracker entry each.
+  function automatic int ev_free(int b);
+    int held;
+    int live;
+    held = 0;
+    live = 0;
+    for (int i = 0; i < NT; i++) begin
+      held += int'(em_held[b][i]);
+      live += int'(em_live[b][i]);
+    end
+    return (NW - held < NT - live) ? NW - held : NT - live;
+  endfunction
+
+  function automatic int ev_lowest_free(int b);  // lowest free tracker entry, or -1
+    if (ev_free(b) == 0) return -1;
+    for (int i = 0; i < NT; i++) if (!em_live[b][i]) return i;
+    return -1;
+  endfunction
+
+  function automatic int tv_count(int b, int i);  // valid read targets of an MSHR entry
+    int n;
+    n = 0;
+    for (int t = 0; t < NTG; t++) n += int'(mm_tv[b][i][t]);
+    return n;
+  endfunction
+
   function automatic int la_ev_unissued(int b, bit [33:0] la);  // unissued entry, or -1
-    for (int i = 0; i < NW; i++) begin
+    for (int i = 0; i < NT; i++) begin
       if (em_live[b][i] && !em_issued[b][i] && em_la[b][i] == la) return i;
     end
     return -1;
   endfunction
 
   function automatic bit la_ev_issued(int b, bit [33:0] la, int skip);  // issued entry, not skip
-    for (int i = 0; i < NW; i++) begin
+    for (int i = 0; i < NT; i++) begin
       if (i != skip && em_live[b][i] && em_issued[b][i] && em_la[b][i] == la) return 1'b1;
     end
     return 1'b0;
@@ -455,13 +538,31 @@ module tb_axl_miss;
         fail($sformatf("bank %0d MSHR free_cnt %0d, model %0d", b, m_free_cnt[b], nfree));
       if (nfree > 0 && int'(alloc_idx[b]) != lowest)
         fail($sformatf("bank %0d alloc_idx %0d, lowest free %0d", b, alloc_idx[b], lowest));
-      nfree = 0;
-      for (int i = 0; i < AXL_MAX_WB; i++) begin
+      // read target state of every live MSHR entry
+      for (int i = 0; i < NM; i++) begin
+        if (mm_live[b][i]) begin
+          if (int'(m_stat[b][i].slots_free) != NTG - tv_count(b, i))
+            fail($sformatf(
+                 "bank %0d MSHR %0d slots_free %0d, model %0d",
+                 b,
+                 i,
+                 m_stat[b][i].slots_free,
+                 NTG - tv_count(
+                   b, i
+                 )
+                 ));
+          if (m_stat[b][i].rd_pend != (tv_count(b, i) != 0))
+            fail($sformatf("bank %0d MSHR %0d rd_pend %0b", b, i, m_stat[b][i].rd_pend));
+          if (m_stat[b][i].prefetch != mm_alloc[b][i].prefetch)
+            fail($sformatf("bank %0d MSHR %0d prefetch flag", b, i));
+        end
+      end
+      nfree = ev_free(b);
+      for (int i = 0; i < AXL_MAX_WB_TRK; i++) begin
         bit lv;
         bit is;
-        lv = (i < NW) ? em_live[b][i] : 1'b0;
-        is = (i < NW) ? em_issued[b][i] : 1'b0;
-        if (i < NW && !lv) nfree++;
+        lv = (i < NT) ? em_live[b][i] : 1'b0;
+        is = (i < NT) ? em_issued[b][i] : 1'b0;
         if (e_valid[b][i] !== lv)
           fail($sformatf("bank %0d evict valid_o[%0d] %0b, model %0b", b, i, e_valid[b][i], lv));
         if (e_issued[b][i] !== is)
@@ -504,7 +605,7 @@ module tb_axl_miss;
       if (pct(40)) begin
         for (tries = 0; tries < 8 && !found; tries++) begin
           int e;
-          e = rnd(NW);
+          e = rnd(NT);
           if (em_live[b][e] && !is_wrerr(
               em_la[b][e]
             ) && !la_mshr_live(
@@ -537,7 +638,9 @@ module tb_axl_miss;
     a = '0;
     a.la        = la;
     a.way       = AXL_WAY_IDX_W'($urandom);
-    a.allocate  = 1'($urandom);
+    // The bank allocates an MSHR for a write only with a way (a write without one is written
+    // back at once), so only read and prefetch entries can be non-allocating.
+    a.allocate  = (kind == KWrite || kind == KFull) ? 1'b1 : 1'($urandom);
     a.part      = AXL_PART_W'($urandom);
     a.prefetch  = (kind == KPref);
     a.full_line = (kind == KFull);
@@ -563,13 +666,14 @@ module tb_axl_miss;
     int         e;
     int         idx;
     bit         found;
+    if (cur_fill_wb[b]) return;  // the FILL's merged bytes use the write port
     cur_ev_la_valid[b] = 0;
     if (evicts_left[b] == 0 || !pct(p_evict)) return;
     found = 1'b0;
     // Write again to a line whose entry is issued: the bank then takes a new entry (it can no
     // longer merge), which must wait for the B of the issued one.
     if (!stream_la && p_same > 0 && pct(p_same)) begin
-      e = rnd(NW);
+      e = rnd(NT);
       if (em_live[b][e] && !la_mshr_live(b, em_la[b][e])) begin
         la    = em_la[b][e];
         found = 1'b1;
@@ -577,7 +681,7 @@ module tb_axl_miss;
     end
     // Often write again to a line that has an entry, to merge into it while it is unissued.
     if (!found && !stream_la && pct(30)) begin
-      e = rnd(NW);
+      e = rnd(NT);
       if (em_live[b][e] && !em_issued[b][e] && !la_mshr_live(b, em_la[b][e])) begin
         la    = em_la[b][e];
         found = 1'b1;
@@ -598,8 +702,7 @@ module tb_axl_miss;
     if (e >= 0) begin
       idx = e;
     end else begin
-      idx = -1;
-      for (int i = NW - 1; i >= 0; i--) if (!em_live[b][i]) idx = i;
+      idx = ev_lowest_free(b);
       if (idx < 0) return;
     end
     mask = pct(50) ? '1 : ({$urandom, $urandom} | {$urandom, $urandom});
@@ -607,7 +710,7 @@ module tb_axl_miss;
     poison = pct(15) ? 8'(1 << rnd(8)) : 8'h0;
     e_wr_valid[b]     = 1'b1;
     e_wr_merge[b]     = (e >= 0);
-    e_wr_merge_idx[b] = AXL_WB_IDX_W'((e >= 0) ? e : $urandom);
+    e_wr_merge_idx[b] = AXL_WB_TRK_IDX_W'((e >= 0) ? e : $urandom);
     e_wr_la[b]        = la;
     e_wr_part[b]      = AXL_PART_W'($urandom);
     e_wr_data[b]      = rnd_line();
@@ -617,6 +720,36 @@ module tb_axl_miss;
     cur_ev_la[b]       = la;
     cur_ev_idx[b]      = idx;
     evicts_left[b]--;
+  endtask
+
+  // A secondary access of a live entry, in a cycle without an S3 operation: a read target while
+  // a slot is free, or merged write bytes while no read target waits (the bank's S2 rules).
+  task automatic drive_secondary(int b);
+    int i;
+    i = rnd(NM);
+    if (!mm_live[b][i]) return;
+    if (pct(60)) begin
+      if (tv_count(b, i) == NTG) begin
+        n_tgt_full++;  // the bank replays this access until a slot is free
+        return;
+      end
+      tgt_add[b]          = 1'b1;
+      tgt_rec[b]          = '0;
+      tgt_rec[b].kind     = AXL_TGT_READ;
+      tgt_rec[b].port     = AXL_PORT_IDX_W'($urandom);
+      tgt_rec[b].rob_slot = AXL_ROB_IDX_W'($urandom);
+      tgt_rec[b].half     = 1'($urandom);
+      cur_sec[b]          = 1;
+    end else begin
+      if (tv_count(b, i) != 0) return;  // the bank replays this write until the FILL
+      merge[b]             = 1'b1;
+      merge_wline[b].data  = rnd_line();
+      merge_wline[b].mask  = {$urandom, $urandom} & {$urandom, $urandom};
+      cur_sec[b]           = 2;
+    end
+    met[b]         = 1'b1;
+    rdp_idx[b]     = AXL_MSHR_IDX_W'(i);
+    cur_sec_idx[b] = i;
   endtask
 
   task automatic drive();
@@ -642,12 +775,60 @@ module tb_axl_miss;
       free_idx[b]       = '0;
       op_ready[b]       = pct(p_op_ready);
       rdp_idx[b]        = AXL_MSHR_IDX_W'($urandom);
+      rdp_tgt_idx[b]    = AXL_TGT_IDX_W'($urandom);
+      tgt_add[b]        = 1'b0;
+      tgt_rec[b]        = '0;
+      merge[b]          = 1'b0;
+      merge_wline[b]    = '0;
+      met[b]            = 1'b0;
+      fwd_done[b]       = 1'b0;
+      fwd_tgt[b]        = '0;
+      fwd_half[b]       = 1'b0;
+      fill_retry[b]     = 1'b0;
+      cur_sec[b]        = 0;
+      cur_fill_wb[b]    = 1'b0;
+      cur_fill_retry[b] = 0;
+      cur_ev_la_valid[b] = 0;
       if (s3_due[b].size() > 0 && s3_due[b][0] == int'(cyc)) begin
-        rdp_idx[b] = AXL_MSHR_IDX_W'(s3_mshr[b][0]);
+        int i;
+        i = s3_mshr[b][0];
+        rdp_idx[b]  = AXL_MSHR_IDX_W'(i);
+        free_idx[b] = AXL_MSHR_IDX_W'(i);
         if (s3_kind[b][0] == int'(AXL_MOP_FILL)) begin
-          free_valid[b] = 1'b1;
-          free_idx[b]   = AXL_MSHR_IDX_W'(s3_mshr[b][0]);
+          bit wb_need;
+          // merged bytes of a failed or non-allocating refill go to memory
+          wb_need = (mm_mask[b][i] != '0) &&
+                    ((mm_resp[b][i] != AXL_RESP_OKAY) || !mm_alloc[b][i].allocate);
+          if (tv_count(b, i) != 0) begin
+            fill_retry[b]     = 1'b1;
+            cur_fill_retry[b] = 1;
+          end else if (wb_need && ev_lowest_free(b) < 0) begin
+            fill_retry[b]     = 1'b1;
+            cur_fill_retry[b] = 2;
+          end else begin
+            free_valid[b] = 1'b1;
+            if (wb_need) begin
+              cur_fill_wb[b]     = 1'b1;
+              e_wr_valid[b]      = 1'b1;
+              e_wr_merge[b]      = 1'b0;
+              e_wr_la[b]         = mm_la[b][i];
+              e_wr_part[b]       = mm_alloc[b][i].part;
+              e_wr_data[b]       = mm_line[b][i];
+              e_wr_mask[b]       = mm_mask[b][i];
+              e_wr_poison[b]     = '0;
+              cur_ev_la_valid[b] = 1;
+              cur_ev_la[b]       = mm_la[b][i];
+              cur_ev_idx[b]      = ev_lowest_free(b);
+            end
+          end
+        end else begin
+          rdp_tgt_idx[b] = AXL_TGT_IDX_W'(s3_tgt[b][0]);
+          fwd_done[b]    = 1'b1;
+          fwd_tgt[b]     = AXL_TGT_IDX_W'(s3_tgt[b][0]);
+          fwd_half[b]    = 1'(s3_half[b][0]);
         end
+      end else if (p_sec > 0 && pct(p_sec)) begin
+        drive_secondary(b);
       end
       drive_evict(b);
       drive_mshr_alloc(b);
@@ -727,7 +908,7 @@ module tb_axl_miss;
         mm_resp[b][i]  = (is_rderr(alloc[b].la) && cur_alloc_kind[b] != KFull) ?
                          err_code(alloc[b].la) : AXL_RESP_OKAY;
         mm_wait[b][i]  = '0;
-        for (int e = 0; e < NW; e++) begin
+        for (int e = 0; e < NT; e++) begin
           if (em_live[b][e] && em_la[b][e] == alloc[b].la) begin
             mm_wait[b][i][e]     = 1'b1;
             mm_wait_ser[b][i][e] = em_ser[b][e];
@@ -736,10 +917,44 @@ module tb_axl_miss;
         end
         mm_ar[b][i]       = 1'b0;
         mm_beats[b][i]    = 0;
-        mm_fwd[b][i]      = 0;
-        mm_fwd_half[b][i] = 1'b0;
         mm_fill[b][i]     = 1'b0;
+        mm_met[b][i]      = 1'b0;
+        for (int t = 0; t < NTG; t++) begin
+          mm_tv[b][i][t] = 1'b0;
+          mm_tg[b][i][t] = '0;
+          mm_td[b][i][t] = '0;
+        end
+        if (cur_alloc_kind[b] == KRead) begin
+          mm_tv[b][i][0]   = 1'b1;
+          mm_tgt[b][i][0]  = alloc[b].tgt;
+          mm_tadd[b][i][0] = cyc;
+        end
         n_alloc++;
+      end
+    end
+    // secondary access: a read target in the lowest free slot, or merged write bytes
+    if (cur_sec[b] != 0) begin
+      int i;
+      i = cur_sec_idx[b];
+      mm_met[b][i] = 1'b1;
+      if (cur_sec[b] == 1) begin
+        for (int t = 0; t < NTG; t++) begin
+          if (!mm_tv[b][i][t]) begin
+            mm_tv[b][i][t]   = 1'b1;
+            mm_tgt[b][i][t]  = tgt_rec[b];
+            mm_tadd[b][i][t] = cyc;
+            mm_tg[b][i][t]  = '0;
+            mm_td[b][i][t]  = '0;
+            break;
+          end
+        end
+        n_tgt_add++;
+      end else begin
+        for (int k = 0; k < 64; k++) begin
+          if (merge_wline[b].mask[k]) mm_line[b][i][8*k+:8] = merge_wline[b].data[8*k+:8];
+        end
+        mm_mask[b][i] = mm_mask[b][i] | merge_wline[b].mask;
+        n_merge++;
       end
     end
     // eviction write: allocate or merge; the reference memory takes the bytes now, since
@@ -767,6 +982,7 @@ module tb_axl_miss;
       end else begin
         em_live[b][i]   = 1'b1;
         em_issued[b][i] = 1'b0;
+        em_held[b][i]   = 1'b1;
         em_la[b][i]     = e_wr_la[b];
         em_part[b][i]   = e_wr_part[b];
         em_data[b][i]   = e_wr_data[b];
@@ -776,10 +992,30 @@ module tb_axl_miss;
         end
         em_ser[b][i] = next_ser++;
         if (la_ev_issued(b, e_wr_la[b], i)) n_same_line++;
-        ord[b][(ord_h[b]+ord_n[b])%NW] = i;
+        ord[b][(ord_h[b]+ord_n[b])%NT] = i;
         ord_n[b]++;
         n_ev_alloc++;
+        if (cur_fill_wb[b]) n_fill_wb++;
       end
+    end
+    // last W beat of an entry read by the manager: its data slot is free, the tracker entry
+    // stays until the B
+    if (wb_rd_last[b]) begin
+      int i;
+      i = int'(wb_rd_idx[b]);
+      if (i >= NT || !em_live[b][i] || !em_issued[b][i] || !em_held[b][i]) begin
+        fail($sformatf("bank %0d last W beat read of tracker entry %0d without data", b, i));
+      end else begin
+        em_held[b][i] = 1'b0;
+        n_rel++;
+      end
+    end
+    begin
+      int live;
+      live = 0;
+      for (int i = 0; i < NT; i++) live += int'(em_live[b][i]);
+      if (live > max_trk_live) max_trk_live = live;
+      if (live > NW) n_trk_over++;
     end
     // write-back request taken by the manager: oldest unissued entry first
     if (wr_valid[b] && wr_ready[b]) begin
@@ -788,7 +1024,7 @@ module tb_axl_miss;
       if (ord_n[b] == 0 || ord[b][ord_h[b]] != i) begin
         fail($sformatf("bank %0d write-back of entry %0d out of allocation order", b, i));
       end else begin
-        ord_h[b] = (ord_h[b] + 1) % NW;
+        ord_h[b] = (ord_h[b] + 1) % NT;
         ord_n[b]--;
       end
       // two write-backs of one line are never outstanding together (the memory may reorder)
@@ -832,6 +1068,17 @@ module tb_axl_miss;
       i = s3_mshr[b][0];
       h = s3_half[b][0];
       if (s3_kind[b][0] == int'(AXL_MOP_FWD)) begin
+        int t;
+        t = s3_tgt[b][0];
+        if (rdp_tgt[b].port != mm_tgt[b][i][t].port ||
+            rdp_tgt[b].rob_slot != mm_tgt[b][i][t].rob_slot)
+          fail($sformatf("bank %0d MSHR %0d FWD target %0d record", b, i, t));
+        mm_td[b][i][t][h] = 1'b1;
+        if (mm_td[b][i][t] == 2'b11) begin
+          mm_tv[b][i][t] = 1'b0;
+          mm_tg[b][i][t] = '0;
+          mm_td[b][i][t] = '0;
+        end
         if (rdp_data[b][256*h+:256] != mm_line[b][i][256*h+:256])
           fail($sformatf(
                "bank %0d MSHR %0d FWD half %0d data %h, expected %h",
@@ -841,7 +1088,17 @@ module tb_axl_miss;
                rdp_data[b][256*h+:256],
                mm_line[b][i][256*h+:256]
                ));
+      end else if (cur_fill_retry[b] != 0) begin
+        // retried: offered again once its targets are forwarded or an eviction entry is free
+        if (rdp_pend[b] != (tv_count(b, i) != 0))
+          fail($sformatf("bank %0d MSHR %0d rd_pend_o at FILL", b, i));
+        mm_fill[b][i] = 1'b0;
+        if (cur_fill_retry[b] == 1) n_retry_tgt++;
+        else n_retry_wb++;
       end else begin
+        if (rdp_pend[b]) fail($sformatf("bank %0d MSHR %0d FILL with a waiting target", b, i));
+        if (rdp_met[b] != mm_met[b][i])
+          fail($sformatf("bank %0d MSHR %0d rd_met_o %0b", b, i, rdp_met[b]));
         if (rdp_data[b] != mm_line[b][i])
           fail($sformatf(
                "bank %0d MSHR %0d FILL data (la %h kind %0d)\n  got %h\n  exp %h",
@@ -867,26 +1124,38 @@ module tb_axl_miss;
       void'(s3_mshr[b].pop_front());
       void'(s3_kind[b].pop_front());
       void'(s3_half[b].pop_front());
+      void'(s3_tgt[b].pop_front());
     end
     // operation handshake: sequencing against the entry's kind and its beats
+    if (op_valid[b] && !op_seen_q[b]) op_first[b] = cyc;
+    op_seen_q[b] = op_valid[b] && !op_ready[b];
     if (op_valid[b] && op_ready[b]) begin
       int i;
       i = int'(op[b].mshr);
-      if (i >= NM || !mm_live[b][i] || mm_fill[b][i]) begin
+      // A FWD may follow a FILL that has not reached S3 yet (a target recorded after the FILL
+      // was offered): that FILL is retried.
+      if (i >= NM || !mm_live[b][i] || (mm_fill[b][i] && op[b].kind == AXL_MOP_FILL)) begin
         fail($sformatf("bank %0d op for idle MSHR %0d", b, i));
       end else if (op[b].kind == AXL_MOP_FWD) begin
-        if (mm_kind[b][i] != KRead) fail($sformatf("bank %0d FWD for a non-read MSHR %0d", b, i));
-        else if (mm_fwd[b][i] == 0 && op[b].half != mm_alloc[b][i].tgt.half)
-          fail($sformatf("bank %0d MSHR %0d first FWD is not the critical half", b, i));
-        else if (mm_fwd[b][i] == 1 && op[b].half == mm_fwd_half[b][i])
-          fail($sformatf("bank %0d MSHR %0d FWD of the same half twice", b, i));
-        else if (mm_fwd[b][i] >= 2) fail($sformatf("bank %0d MSHR %0d third FWD", b, i));
-        mm_fwd_half[b][i] = op[b].half;
-        mm_fwd[b][i]++;
+        int t;
+        t = int'(op[b].tgt);
+        if (t >= NTG || !mm_tv[b][i][t]) begin
+          fail($sformatf("bank %0d FWD for MSHR %0d target slot %0d that is not valid", b, i, t));
+        end else begin
+          if (mm_tg[b][i][t] == 2'b00 && op[b].half != mm_tgt[b][i][t].half)
+            fail($sformatf("bank %0d MSHR %0d target %0d: first FWD not the critical half", b, i, t
+                 ));
+          else if (mm_tg[b][i][t][op[b].half])
+            fail($sformatf("bank %0d MSHR %0d target %0d: FWD of the same half twice", b, i, t));
+          mm_tg[b][i][t][op[b].half] = 1'b1;
+        end
         n_fwd++;
       end else begin
-        if (mm_kind[b][i] == KRead && mm_fwd[b][i] != 2)
-          fail($sformatf("bank %0d MSHR %0d FILL before both FWDs", b, i));
+        // targets recorded once the FILL was offered are caught by its retry in S3
+        for (int t = 0; t < NTG; t++) begin
+          if (mm_tv[b][i][t] && mm_tg[b][i][t] != 2'b11 && mm_tadd[b][i][t] + 1 < op_first[b])
+            fail($sformatf("bank %0d MSHR %0d FILL before both FWDs of target %0d", b, i, t));
+        end
         if (mm_kind[b][i] != KFull && mm_beats[b][i] != Beats)
           fail($sformatf(
                "bank %0d MSHR %0d FILL after %0d of %0d beats", b, i, mm_beats[b][i], Beats));
@@ -898,6 +1167,7 @@ module tb_axl_miss;
       s3_mshr[b].push_back(i);
       s3_kind[b].push_back(int'(op[b].kind));
       s3_half[b].push_back(int'(op[b].half));
+      s3_tgt[b].push_back(int'(op[b].tgt));
     end
   endtask
 
@@ -990,10 +1260,9 @@ module tb_axl_miss;
       int bank;
       int idx;
       bank = int'(m_awid[5:4]);
-      idx  = int'(m_awid[2:0]);
+      idx  = int'(m_awid[3:0]);
       n_aw++;
-      if (bank >= Bpm || idx >= NW || m_awid[3] || !em_live[bank][idx] || !em_issued[bank][idx])
-      begin
+      if (bank >= Bpm || idx >= NT || !em_live[bank][idx] || !em_issued[bank][idx]) begin
         fail($sformatf("AW with ID %h for no issued eviction entry", m_awid));
       end else begin
         if (wr_out.exists(int'(m_awid))) fail($sformatf("AW ID %h already outstanding", m_awid));
@@ -1078,7 +1347,7 @@ module tb_axl_miss;
     for (int b = 0; b < Bpm; b++) begin
       if (allocs_left[b] != 0 || evicts_left[b] != 0 || s3_due[b].size() != 0) return 1'b0;
       for (int i = 0; i < NM; i++) if (mm_live[b][i]) return 1'b0;
-      for (int i = 0; i < NW; i++) if (em_live[b][i]) return 1'b0;
+      for (int i = 0; i < NT; i++) if (em_live[b][i]) return 1'b0;
     end
     return (rq_id.size() == 0) && (bq_id.size() == 0) && (wq_bank.size() == 0);
   endfunction
@@ -1131,10 +1400,16 @@ module tb_axl_miss;
       evicts_left[b] = 0;
       cur_ev_la_valid[b] = 0;
       for (int i = 0; i < 16; i++) mm_live[b][i] = 1'b0;
-      for (int i = 0; i < 8; i++) begin
+      for (int i = 0; i < 16; i++) begin
         em_live[b][i]   = 1'b0;
         em_issued[b][i] = 1'b0;
+        em_held[b][i]   = 1'b0;
       end
+      op_seen_q[b]      = 1'b0;
+      op_first[b]       = 0;
+      cur_sec[b]        = 0;
+      cur_fill_wb[b]    = 1'b0;
+      cur_fill_retry[b] = 0;
     end
     m_arready = 1'b0;
     m_awready = 1'b0;
@@ -1151,6 +1426,9 @@ module tb_axl_miss;
     stream_la = 1'b0;
     p_same = 0;
     n_same_line = 0;
+    p_sec = 0;
+    max_trk_live = 0;
+    {n_tgt_add, n_tgt_full, n_merge, n_retry_tgt, n_retry_wb, n_fill_wb, n_rel, n_trk_over} = '0;
     $display("tb_axl_miss: preset %s, %0d bank(s), %0d-bit manager port, %0d MSHRs, %0d entries",
              Preset, Bpm, MW, NM, NW);
     repeat (5) @(negedge clk);
@@ -1168,7 +1446,9 @@ module tb_axl_miss;
     p_bvalid = 70;
     lat_min = 2;
     lat_max = 80;
+    p_sec = 30;
     run_phase("random", 1500, 1200);
+    p_sec = 0;
 
     // write-backs to lines with an issued entry: long B latency keeps entries issued, few
     // refills (they must wait for both entries of their line)
@@ -1214,10 +1494,22 @@ module tb_axl_miss;
     $display("entries allocated behind an issued entry of their line: %0d", n_same_line);
     $display("read stream: %0.3f R beats a cycle; write stream: %0.3f W beats a cycle", r_util,
              w_util);
+    $display("secondary read targets %0d (%0d refused with five), write merges %0d", n_tgt_add,
+             n_tgt_full, n_merge);
+    $display(
+      "FILL retries: %0d for a waiting target, %0d for an eviction entry; FILL write-backs %0d",
+      n_retry_tgt, n_retry_wb, n_fill_wb);
+    $display("data slots released before B %0d; tracker entries live at most %0d (%0d data slots)",
+             n_rel, max_trk_live, NW);
     if (n_alloc != n_fill) fail("not every allocation was filled");
     if (n_fill_err == 0 || n_b_err == 0 || n_wait_hit == 0 || n_poison_beats == 0 ||
         n_same_line == 0)
       fail("a required case was not exercised");
+    if (n_tgt_add == 0 || n_tgt_full == 0 || n_merge == 0 || n_retry_tgt == 0 || n_fill_wb == 0 ||
+        n_rel == 0)
+      fail("a required secondary target case was not exercised");
+    if (NT > NW && n_trk_over == 0)
+      fail("the tracker never held more write-backs than there are data slots");
     // With two entries on one bank an entry is issued the cycle after it is written, so merges
     // are exercised only where AW backpressure can queue entries.
     if (NW >= 4 && n_ev_merge == 0) fail("no write-back merge was exercised");
