@@ -281,6 +281,22 @@ perf_atomic         Gateway, port 0: 64 AtomicLoad-ADDs to one address, IDs 0-15
                     requester has both); R and B spans printed too; fails above
                     63 x 4 = 252 in either round and when a returned original is not the
                     initial value plus the operands accepted before it
+perf_prefetch       eight ascending streams, two per port, each in its own never-touched
+                    region from a page boundary, one whole-line read every 24 cycles for
+                    256 lines (four pages), DRAM latency 100: reads after each stream's
+                    first four lines are hits when AR to first R takes at most 20 cycles
+                    (9 unloaded plus 11 for queueing; a miss needs the DRAM's 100), late
+                    from 21 to 99, misses above; prints the figure per stream and the
+                    prefetch counters; fails below 90% in total
+pf_adapt            sixteen streams (the budget is used up), stream 0 one line every 12
+                    cycles, the others every 48: the stream table outputs of the
+                    prefetcher, copied by the testbench top, sampled every 100 cycles;
+                    fails unless entry 0 reaches twice the initial depth with all streams
+                    valid, the growth taken from the other fifteen
+pf_throttle         PF_MSHR_RESERVE 2; random never-touched line reads on all ports but
+                    the last, two streams on the last port: manager R beats less the
+                    prefetch refill beats (PF_ISSUED_COUNT over APB) per manager port over
+                    2000 cycles after warm-up; fails below 0.9, or if no prefetch was issued
 =================== ===================================================================
 
 Atomics and exclusives in the reference model
@@ -408,8 +424,10 @@ wake-up): 0.85 beats/cycle per hitting port, 0.9
 per manager port
 performance: dirty victims, 0.9 read beats/cycle perf_dirty_miss_bw (W beats per cycle
 per manager port with write-backs streaming      printed)
-performance: prefetch, 90% hits after four       not covered yet (prefetcher not built)
+performance: prefetch, 90% hits after four       perf_prefetch
 lines of eight streams
+stream prefetcher: adaptive depth under the      pf_adapt; unit testbench tb_axl_prefetcher
+budget, throttle on MSHR shortage                (below); pf_throttle
 performance: 64 AtomicLoad-adds, one per four    perf_atomic (known failure until the
 cycles                                           atomic unit is built)
 errors: FIXED, aperture, downstream              err_fixed, err_aperture, err_dram
