@@ -291,15 +291,88 @@ Prefetcher, maintenance, scrubber links of a bank
 ``pf_req`` (``axl_pf_req_t``, valid/ready; the bank's S0 arbiter takes it, ``pf_req_ready``
 is its grant, and the sender holds valid and payload until then), ``pf_evt``
 (``axl_pf_evt_t``, valid, may be dropped), ``pf_pause`` (level: free MSHRs at or below
-``cfg.pf_mshr_reserve``); ``mnt_op`` (``axl_mnt_op_t``, valid/ready) with ``mnt_done`` (pulse
-when an accepted operation has finished in the bank, its write-backs issued); ``scrub``
-(``axl_scrub_req_t``, valid/ready). The S0 arbiter has their slots and priorities (architecture,
-Bank). Built so far (Architecture chapter, section "Implementation status"): the bank serves
-``pf_req`` and drives ``pf_evt`` (demand misses, first demand hits on prefetched lines, demand
-accesses that meet a prefetch's MSHR) and ``pf_pause``, all connected to the stream prefetcher;
-it does not serve maintenance operations or scrubs yet (``mnt_ready``, ``mnt_done`` and
-``scrub_ready`` stay low). The maintenance engine and scrubber are not built: the top level ties
-``mnt_valid`` and ``scrub_valid`` low.
+``cfg.pf_mshr_reserve``); ``mnt_op`` (``axl_mnt_op_t``, valid/ready) with ``mnt_done``;
+``scrub`` (``axl_scrub_req_t``, valid/ready). The S0 arbiter has their slots and priorities
+(architecture, Bank): maintenance ahead of demand with a guaranteed share (not strict
+priority), scrubs last with a starvation guard. The bank serves ``pf_req`` and drives
+``pf_evt`` (demand misses, first demand hits on prefetched lines, demand accesses that meet a
+prefetch's MSHR) and ``pf_pause``, all connected to the stream prefetcher.
+
+Maintenance operation (``mnt_op``), one tag access of one set, decided at S2 like a request:
+
+================ ==========================================================================
+``sel``          ways the operation acts on
+================ ==========================================================================
+``BY_LINE``      the way holding line ``la`` (none: the operation finds nothing to do)
+``BY_WAY``       way ``way`` of set ``set``
+``BY_PART``      the ways of set ``set`` whose valid line carries partition ``part``
+``BY_SET``       every way of set ``set``
+================ ==========================================================================
+
+``kind`` CLEAN writes back a valid dirty line through the eviction buffer and leaves it valid
+and clean; INVAL drops the line (dirty data is discarded, poison is cleared); CLEAN_INV writes
+back a dirty line and drops it. An operation that meets an MSHR of its line, a fill-pending way
+in its scope, an atomic's lock or any hazard replays (parked, as a request would) until the
+event, so nothing of its scope is skipped. Where several ways of one operation need a
+write-back, the bank takes one per pass through the pipeline and replays the operation for the
+next. ``zero`` (``BY_WAY`` only, with INVAL): the way's data words are written zero with valid
+check bits and its tag entry invalid (the scratchpad split). ``mnt_done`` is a one-cycle pulse
+per accepted operation when it has finished in the bank: every write-back it caused holds an
+eviction tracker entry. The B of those write-backs is seen on the tracker links below.
+
+Eviction tracker status (bank to maintenance engine): ``wb_trk_valid`` (one bit per tracker
+entry, ``axl_wb_trk(Cfg)`` entries: the entry holds a write-back without its B) and
+``wb_trk_free`` (one-cycle pulse per entry when its B frees it). The engine completes a command
+only when every entry valid at the end of its walk has been freed, which covers the
+write-backs of the command and every write-back of a line evicted before the command was
+queued.
+
+Scrub operation (``scrub``): way ``way`` of set ``set`` is checked as a read of the whole
+line would be (every tag entry of the set and the way's eight data words). A correctable tag
+or data error is corrected in place; an uncorrectable data error is handled by the bank's
+policy (clean line: invalidated; dirty line: poisoned); an uncorrectable tag error invalidates
+the way. Every error found is reported on the bank's error links like any other. A scrub of an
+invalid way checks its tag entry only; a scrub of a scratchpad way checks and corrects its data
+only. ``scrub_ready`` is the S0 grant.
+
+Maintenance engine, partition control and scrubber
+--------------------------------------------------
+
+================== ============================== ================================================
+link               payload                        rule
+================== ============================== ================================================
+``mnt_cmd``        ``axl_mnt_cmd_t``              register block to engine, valid/ready: ready
+                                                  while the four-entry queue has room; a
+                                                  MAINT_CMD write with PUSH while it is low
+                                                  answers PSLVERR and queues nothing
+``split_cmd``      ``axl_mnt_cmd_t``              partition control to engine, valid/ready, with
+                                                  ``split_done`` (pulse at its completion); the
+                                                  engine starts it ahead of the queue at the
+                                                  next command boundary
+``mnt_status``     ``axl_mnt_status_t``           engine to register block (MAINT_STATUS); its
+                                                  ``done`` pulse sets IRQ_STATUS.MAINT
+``sp_req``         way count (5 bits)             register block to partition control, a pulse
+                                                  per SP_WAYS write that is accepted; the block
+                                                  answers PSLVERR (nothing changes) while
+                                                  ``sp_status.busy`` or for a count above ways
+                                                  minus one
+``sp_status``      ``axl_sp_status_t``            partition control to register block
+                                                  (SP_STATUS); its ``done`` pulse sets
+                                                  IRQ_STATUS.MAINT
+``sp_cfg``         ``sp_ways``, ``sp_alloc_off``  partition control overrides these two fields
+                                                  of the configuration the register block
+                                                  drives, for every bank and port
+``scrub_pass``     count                          scrubber to register block: passes over every
+                                                  line of every bank completed
+================== ============================== ================================================
+
+Split from ``n`` to ``k > n`` scratchpad ways: ``sp_alloc_off`` = ``k`` at once (the ways
+``W-k .. W-n-1`` take no new allocation but still hit); ``split_cmd`` CLEAN_INV of
+``TOP_WAYS`` from way ``W-k``, then INVAL with ``zero`` of the same ways; then ``sp_ways`` =
+``k`` (the window opens), ``done``. From ``n`` to ``k < n``: ``sp_ways`` = ``k`` at once (the
+window shrinks: new accesses above it answer DECERR); after the accesses in flight have left
+the banks, INVAL of ``TOP_WAYS`` from way ``W-n`` (tag entries of the returning ways), then
+``sp_alloc_off`` = ``k``, ``done``.
 
 Error events
 ------------

@@ -108,8 +108,8 @@ module axl_bank_status
       err_d[e].bank = AXL_BANK_IDX_W'(BankIdx);
     end
     err_valid_d[AXL_ERR_SRC_TAG]       = tag_ue_i || tag_ce_i;
-    err_d[AXL_ERR_SRC_TAG].kind        = tag_ue_i ? (tag_lost_i ? AXL_ERR_LOST_DIRTY : AXL_ERR_TAG_UE)
-                                                  : AXL_ERR_TAG_CE;
+    err_d[AXL_ERR_SRC_TAG].kind        = !tag_ue_i  ? AXL_ERR_TAG_CE
+                                       : tag_lost_i ? AXL_ERR_LOST_DIRTY : AXL_ERR_TAG_UE;
     err_d[AXL_ERR_SRC_TAG].set         = AXL_SET_IDX_W'(tag_set_i);
     err_d[AXL_ERR_SRC_TAG].way         = AXL_WAY_IDX_W'(tag_way_i);
     err_d[AXL_ERR_SRC_TAG].la          = tag_la_i;

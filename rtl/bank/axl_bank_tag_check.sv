@@ -111,6 +111,7 @@ module axl_bank_tag_check
   axl_line_state_t [Ways-1:0] st;
   logic [Ways-1:0][TagW-1:0]  tg;
   logic [Ways-1:0]            sp_mask;
+  logic [Ways-1:0]            alloc_off;
   logic [Ways-1:0]            ok;
   logic [Ways-1:0]            ce_m;
   logic [Ways-1:0]            ue_m;
@@ -161,6 +162,8 @@ module axl_bank_tag_check
     assign tg[w] = tag_cw_i[w][EntW-1:AXL_STATE_W];
     // scratchpad ways are the top cfg_i.sp_ways ways
     assign sp_mask[w] = (w + int'(cfg_i.sp_ways)) >= int'(Ways);
+    // ways leaving the cache for the scratchpad: still hit and cleaned, never allocated
+    assign alloc_off[w] = (w + int'(cfg_i.sp_alloc_off)) >= int'(Ways);
   end
 
   assign req_tag = req_i.la[BankBits+SetBits+:TagW];
@@ -174,7 +177,7 @@ module axl_bank_tag_check
       ue_dirty[w]  = st[w].dirty;
       hit_vec[w]   = ok[w] && st[w].valid && (tg[w] == req_tag) && !sp_mask[w];
       pend_vec[w]  = ok[w] && st[w].fill_pending && (tg[w] == req_tag) && !sp_mask[w];
-      allowed_o[w] = cfg_i.part_way_mask[req_i.part][w] && !sp_mask[w]
+      allowed_o[w] = cfg_i.part_way_mask[req_i.part][w] && !sp_mask[w] && !alloc_off[w]
                   && !(ok[w] && st[w].fill_pending);
       free_vec[w]  = allowed_o[w] && ok[w] && !st[w].valid;
     end

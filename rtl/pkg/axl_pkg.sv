@@ -491,6 +491,57 @@ package axl_pkg;
     logic [AXL_WAY_IDX_W-1:0] way;
   } axl_scrub_req_t;
 
+  // Maintenance command: register block (MAINT_* registers) or partition control -> engine
+  typedef enum logic [2:0] {
+    AXL_MNT_SCOPE_RANGE    = 3'd0,  // lines of the physical address range [start_pa, end_pa]
+    AXL_MNT_SCOPE_SET_WAY  = 3'd1,  // one set and way of one bank
+    AXL_MNT_SCOPE_PART     = 3'd2,  // every line whose state carries the partition
+    AXL_MNT_SCOPE_ALL      = 3'd3,  // the whole cache
+    AXL_MNT_SCOPE_TOP_WAYS = 3'd4,  // ways way..top of every set of every bank (partition
+                                    // control only: the scratchpad split)
+    AXL_MNT_SCOPE_RSVD5    = 3'd5,
+    AXL_MNT_SCOPE_RSVD6    = 3'd6,
+    AXL_MNT_SCOPE_RSVD7    = 3'd7
+  } axl_mnt_scope_e;
+
+  typedef struct packed {
+    axl_mnt_kind_e              kind;
+    axl_mnt_scope_e             scope;
+    logic [AXL_PA_W-1:0]        start_pa;  // RANGE: first byte (its line is included)
+    logic [AXL_PA_W-1:0]        end_pa;    // RANGE: last byte (its line is included)
+    logic [AXL_BANK_IDX_W-1:0]  bank;      // SET_WAY
+    logic [AXL_SET_IDX_W-1:0]   set;       // SET_WAY
+    logic [AXL_WAY_IDX_W-1:0]   way;       // SET_WAY; TOP_WAYS: lowest way of the scope
+    logic [AXL_PART_W-1:0]      part;      // PART
+    logic                       zero;      // TOP_WAYS: zero the ways' data, valid check bits
+  } axl_mnt_cmd_t;
+
+  localparam int unsigned AXL_MNT_QDEPTH = 4;  // command queue entries
+  localparam int unsigned AXL_MNT_QCNT_W = 3;  // 0 to 4 queued commands
+  localparam int unsigned AXL_MNT_DONE_W = 8;  // completed-command count (wraps)
+  localparam int unsigned AXL_SCRUB_PASS_W = 16;  // completed scrub passes (wraps)
+
+  // Maintenance engine -> register block (MAINT_STATUS) and interrupt
+  typedef struct packed {
+    logic [AXL_MNT_QCNT_W-1:0]  queued;    // register commands queued, the running one included
+    logic                       busy;      // a command (register or split) is running
+    axl_mnt_kind_e              run_kind;  // of the running command (0 when idle)
+    axl_mnt_scope_e             run_scope;
+    logic                       wb_err;    // a write-back of a command got an error response;
+                                           // set at that command's completion, cleared by the
+                                           // next register command's start
+    logic [AXL_MNT_DONE_W-1:0]  done_cnt;  // completed register commands
+    logic                       done;      // pulse: a register command completed
+  } axl_mnt_status_t;
+
+  // Partition control -> register block (SP_STATUS) and interrupt
+  typedef struct packed {
+    logic [AXL_WAY_CNT_W-1:0]   cur_ways;  // open scratchpad ways (window size)
+    logic [AXL_WAY_CNT_W-1:0]   req_ways;  // requested count (SP_WAYS)
+    logic                       busy;      // split change in progress
+    logic                       done;      // pulse: a split change completed
+  } axl_sp_status_t;
+
   // ---------------------------------------------------------------------------------------------
   // ECC error events (bank, scrubber, manager) -> error log
   // ---------------------------------------------------------------------------------------------
@@ -595,6 +646,8 @@ package axl_pkg;
     logic [AXL_MAX_PARTS-1:0][AXL_MAX_WAYS-1:0]        part_way_mask; // allocation ways
     logic [AXL_PA_W-1:0]                               sp_base;       // scratchpad aperture
     logic [AXL_WAY_CNT_W-1:0]                          sp_ways;       // open scratchpad ways
+    logic [AXL_WAY_CNT_W-1:0]                          sp_alloc_off;  // top ways closed to
+                                                                      // allocation (>= sp_ways)
     logic [AXL_MSHR_IDX_W:0]                           pf_mshr_reserve;
     logic                                              pf_enable;
     logic [AXL_SCRUB_INT_W-1:0]                        scrub_interval; // 0: scrubber off
@@ -617,6 +670,9 @@ package axl_pkg;
     logic [AXL_MAX_BANKS-1:0] evt_pf_late;     // demand met an in-flight prefetch (pulse)
     logic [AXL_BANK_IDX_W:0]  pf_evt_drop;     // prefetcher events dropped this cycle (count)
     logic [AXL_MAX_BANKS-1:0][AXL_PART_W-1:0] evt_dem_part;  // partition of evt_hit/evt_miss
+    axl_mnt_status_t          mnt;             // maintenance engine
+    axl_sp_status_t           sp;              // partition control (scratchpad split)
+    logic [AXL_SCRUB_PASS_W-1:0] scrub_pass;   // completed patrol scrub passes (all banks)
   } axl_unit_status_t;
 
 endpackage

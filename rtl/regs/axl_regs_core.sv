@@ -680,6 +680,7 @@ module axl_regs_core
     end
     cfg_o.sp_base         = sp_base_q;
     cfg_o.sp_ways         = '0;
+    cfg_o.sp_alloc_off    = '0;
     cfg_o.pf_mshr_reserve = pf_reserve_q;
     cfg_o.pf_enable       = pf_enable_q;
     cfg_o.scrub_interval  = '0;
@@ -698,6 +699,9 @@ module axl_regs_core
   // Partition event inputs: their counters are not in the map yet.
   logic unused_pf_status;
   assign unused_pf_status = ^status_i.evt_dem_part;
+  // Maintenance, scratchpad split and scrubber status: no register reads them yet.
+  logic unused_mnt_status;
+  assign unused_mnt_status = ^{status_i.mnt, status_i.sp, status_i.scrub_pass};
 
   `AXL_ASSERT(a_rsp_hold, rsp_valid_q && !rsp_ready_i |=> rsp_valid_q && $stable(rsp_rdata_q),
               clk_i, rst_ni)
