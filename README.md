@@ -31,21 +31,36 @@ What the top level contains and the tests exercise (`make test`):
   reordered across IDs, a 32-line read reorder buffer, write data gathered per line. FIXED
   bursts answer SLVERR; the scratchpad aperture answers DECERR (the window is empty until the
   scratchpad split is built).
+- AMBA 5 atomics (AtomicStore, AtomicLoad, AtomicSwap, AtomicCompare; every operation, size and
+  endianness that AWATOP allows), decoded in the front end and performed in the bank's atomic
+  unit (8-byte ALU, line lock, result forwarding to the next atomic of the line); illegal
+  shapes answer SLVERR and change nothing.
+- Exclusive accesses: eight reservations per port (ID, line, size; least recently used
+  replacement), EXOKAY on success, a failed exclusive write answers OKAY and writes nothing;
+  the bank's slot table clears reservations on every write to the line.
 - Request crossbar: programmable XOR bank hash, a credited queue per (port, bank), per-bank
   arbitration by QoS, weighted round-robin and aging. Response crossbar: a half line (two
   beats) per cycle per port.
 - Five-stage bank pipeline (arbitrate, tag read, ECC check and compare, data access, respond):
   SECDED tag and data arrays behind RAM wrappers, tree pseudo-LRU, same-set hazard replay,
-  write merge buffer with forwarding, post-reset tag initialization. (The victim choice applies
-  the partition way-mask registers; no test changes them yet.)
-- MSHR file per bank (critical-word-first refills as WRAP bursts, full-line writes allocate
-  without a refill), eviction buffer per bank (dirty victims and non-allocating write-backs,
-  refills held behind a write-back of the same line, write-backs of one line kept in order),
-  memory-side manager per manager port (unique downstream IDs, error mapping, WUSER poison).
-- Register block on APB4 with a request/acknowledge clock-domain crossing, error log, error
-  and maintenance interrupts, hit/miss/eviction counters, and an error injection register
-  (ERR_INJ) that flips one or two codeword bits of the next tag or data write of a chosen bank,
-  so that correction in place and the error log are tested through the top level.
+  write merge buffer with forwarding, post-reset tag initialization. Replayed operations wait
+  in the replay queue for the event they need (MSHR, target slot, fill, write-back B, merge
+  buffer space) and keep order per line only. (The victim choice applies the partition
+  way-mask registers; no test changes them yet.)
+- MSHR file per bank: critical-word-first refills as WRAP bursts, full-line writes allocate
+  without a refill, up to four secondary targets per entry (reads answered from the MSHR line
+  buffer as the fill lands, writes merged into it and acknowledged at once). Eviction buffer
+  per bank: data slots freed at the last W beat, line addresses held in a deeper write-back
+  tracker until the B, refills held behind a write-back of the same line. Memory-side manager
+  per manager port (unique downstream IDs, error mapping, WUSER poison).
+- Stream prefetcher: ascending streams trained by demand misses of every bank, adaptive depth
+  per stream under a global line budget, page stop, MSHR reserve throttle (PF_MSHR_RESERVE),
+  PF_ISSUED, PF_USEFUL, PF_LATE and PF_DROP counters.
+- Register block on APB4 with a request/acknowledge clock-domain crossing, error log (one event
+  link per source and bank), error and maintenance interrupts, hit/miss/eviction counters, and
+  an error injection register (ERR_INJ) that flips one or two codeword bits of the next tag or
+  data write of a chosen bank, so that correction in place and the error log are tested
+  through the top level.
 
 Not built yet: see Known issues.
 
@@ -92,45 +107,51 @@ the miss bandwidth as well):
 |---|---|---|---|
 | Read-hit latency, unloaded, AR to first R | <= 9 cycles | 9 cycles | `make test` (`perf_latency`) |
 | Hit bandwidth, random line reads, 4 ports | >= 3.4 beats/cycle | 4.00 beats/cycle | `make test` (`perf_hit_bw`) |
-| Miss bandwidth, 100-cycle memory, per manager port | >= 0.9 beats/cycle | 1.000 and 0.958 (seed 1), 0.996 and 0.952 (seed 3) | `make test` (`perf_miss_bw`) |
-| Prefetch hit rate, 8 streams | >= 90% | not measured (no prefetcher) | -- |
-| Same-address AtomicLoad-add | 1 per 4 cycles | not measured (no atomic unit) | -- |
-| Timing at 500 MHz, ASAP7 | no negative slack | not run | -- |
+| Miss bandwidth, 100-cycle memory, per manager port | >= 0.9 beats/cycle | 1.000 and 0.961 (seed 1), 1.000 and 0.967 (seed 3) | `make test` (`perf_miss_bw`) |
+| Miss bandwidth with every victim dirty, per manager port | >= 0.9 beats/cycle | 0.989 and 1.000 (W 0.989 and 1.000) | `make test` (`perf_dirty_miss_bw`) |
+| Two ports hitting beside two missing: hits per port, misses per manager port | >= 0.85, >= 0.9 | 1.000 and 1.000; 0.887 and 0.867 (missed) | `make test` (`perf_mixed_bw`) |
+| Prefetch hit rate, 8 streams | >= 90% | 55.8% (missed) | `make test` (`perf_prefetch`) |
+| 64 same-address AtomicLoad-adds, first to last | <= 252 cycles | 252 (resident), 262 (first one missing: missed) | `make test` (`perf_atomic`) |
+| Timing at 500 MHz, ASAP7 | no negative slack | not run to the end yet | `make synth` |
 
-`make elab` takes about 62 s (Gateway), 8 s (Controller) and 21 s (Midpoint). `.ci/run` (`make
-lint elab test`, 72 runs: 49 top-level test-list lines and 23 unit testbench runs) took 9.3 to
-10.4 minutes on 8 cores from a clean clone in three runs, each with 72 passed and 0 failed; the
-ten-minute aim has no margin left.
+`.ci/run` (`make lint elab test`) took 9.3 to 10.4 minutes on 8 cores from a clean clone before
+the atomic, exclusive, MSHR-target and prefetcher tests were added; it has not been measured
+since.
 
 Tests that require their stimulus to have happened (`make test`): `race` requires at least 8 of
-each of the two write-back and refill races (20 to 22 and 78 to 90 seen on seed 1), and `merge`
-requires minimum counts of write-merge-buffer forwards, coalescing inserts and cleared words.
+each of the write-back and refill races and of writes landing between the first and last fill
+beat, `merge` requires minimum counts of write-merge-buffer forwards, coalescing inserts and
+cleared words, and `hammer` requires one refill per missing line with every target slot used.
 
 ## Known issues
 
+Failing tests, listed in `dv/tests/known_fail.txt` (they run and are reported as known
+failures):
+- `mshr_fill_err` (every preset): a refill answered with an error while writes were merged into
+  its MSHR: the merged bytes do not reach memory as specified (Controller), or no write merged
+  while the refill was outstanding (Gateway, Midpoint).
+- `perf_prefetch`: 55.8% of the demand reads hit, target 90%.
+- `pf_adapt`: the fast stream's depth does not grow while every stream is valid.
+- `perf_mixed_bw`: missing ports reach 0.887 and 0.867 beats per cycle per manager port beside
+  two hitting ports, target 0.9.
+- `perf_atomic`: 262 cycles when the first atomic misses, target 252 (252 on a resident line).
+
 Features of the release not built yet:
-- Secondary MSHR targets: an access to a line with an outstanding refill replays until the
-  refill has been written.
-- Atomic unit: atomics (AWATOP) are answered SLVERR and not performed (AtomicLoad, Swap and
-  Compare also return R beats with SLVERR).
-- Exclusive monitor in the front end: exclusive accesses are performed as normal accesses and
-  answered OKAY. The bank's slot table exists but no front end drives it.
-- Stream prefetcher: the banks' prefetch inputs are tied off at the top level.
 - Maintenance engine and partition control: the banks' maintenance inputs are tied off and not
   served; the scratchpad split (SP_WAYS) is not implemented, so the whole aperture is DECERR.
 - Patrol scrubber: the banks' scrub inputs are tied off and not served.
 - Uncorrectable data errors: reads of the word answer SLVERR, but a clean line is not
-  invalidated and refilled and a dirty line is not marked poisoned as the architecture says.
-- A bank reports one error event a cycle; other errors of the same cycle are not logged.
-- Coverage, formal, mutation, synthesis and layout targets are not provided yet.
+  invalidated and refilled as the architecture says.
+- Coverage, formal, mutation and layout targets are not provided yet; `make synth` exists but
+  has not been run to the end on Gateway.
 
 Weaknesses found by tests or by reasoning:
 - Miss bandwidth is measured with random line addresses only. Address patterns that put most
   misses on one bank of a manager port get less (that bank's 16 MSHRs bound it); no test
   measures such patterns.
-- The DRAM model applies write data when the W beats arrive, not at the B response, so a refill
-  that overtakes the write-back of its line would still return correct data; the race test
-  checks that ordering directly on the manager ports instead.
+- `pf_throttle` passes with a single prefetch issued in its measurement window: it shows the
+  throttle does not cost demand bandwidth, but hardly exercises prefetching beside it.
+- An access to a line locked by an atomic replays each cycle instead of waiting parked.
 - The synthesis constraints cut every path between the core and APB clocks (asynchronous clock
   groups); the data paths of the register block's handshake crossings have no maximum-delay
   constraint yet.
@@ -138,8 +159,6 @@ Weaknesses found by tests or by reasoning:
   wrappers have no reset port); its value only matters after the first read.
 - Names in the read reorder buffer (`axl_port_rob`: `nb_*`, `pb_*`, `p_*_q`) need their
   comments to be read.
-- Controller streams write-backs at about 0.55 beats/cycle (two eviction entries per bank),
-  measured by the miss-path unit test.
 - A failed assertion stops the simulator before the test prints its TEST FAILED line; the test
   runner counts the run as failed (no TEST PASSED line, non-zero exit).
 - The testbench's X checks do nothing under Verilator's two-state simulation.
