@@ -255,6 +255,19 @@ atomic_rand         random legal traffic and 35% random legal atomics (every typ
                     current value) on every port, 30% into 64 lines shared by all ports;
                     R and B backpressure, request gaps, DRAM reordering and backpressure;
                     seeds 1 and 2; read-back
+atomic_deadlock     every port in parallel. Phase 1, RREADY and BREADY held low: 32 line
+                    reads must be taken (AR handshakes) within a time-out, then atomics
+                    queue behind them; R and B released, all complete; then eight
+                    atomics with a return value first, and at least 24 reads must be
+                    taken behind them (an atomic's R counts against the 32 reads).
+                    Phase 2: one read ID (one- and four-line reads) and one atomic ID per
+                    port, AtomicStores and plain writes on IDs of their own, RREADY and
+                    BREADY low 70% of the time, up to 48 open. Phase 3: reads on IDs
+                    0-31 and atomics on IDs 32-47, all ports on the same two lines,
+                    backpressure 50%. AtomicLoad-ADD and AtomicStore-ADD of known
+                    operands on eight counters, AtomicSwap and AtomicCompare on the next
+                    line: each counter must read its initial value plus its operands;
+                    a hang fails on the watchdog; read-back
 excl                per port: exclusive write without reservation fails (OKAY, nothing
                     written); read then write succeeds (EXOKAY on both), a second write
                     without a new read fails; a plain write of another ID of the port in
@@ -363,7 +376,10 @@ DRAM model: writes performed at the B            every test; a refill that overt
 AXI protocol checkers on every port              testbench top, all tests
 32 reads and 16 writes outstanding per port      smoke (R and B held, every port must
                                                  accept 32 reads and 16 writes); the
-                                                 protocol checker's outstanding limits
+                                                 protocol checker's outstanding limits;
+                                                 atomic_deadlock (atomics' R among the 32
+                                                 reads, R and B of atomics and reads
+                                                 interleaved under backpressure)
 covergroups                                      ``axl_coverage``: request mix (kind, burst,
                                                  length bucket, size, alignment, port, QoS,
                                                  AxCACHE allocate, AxUSER hint, exclusive),

@@ -23,8 +23,8 @@ module                 function
                        gather with byte mask, line queue (two entries), atomic read job queue
                        (two entries), queue of reorder buffer slots of atomics (four entries)
 ``axl_port_wtrk``      16 write trackers, response merge, per-ID B order, B output register
-``axl_port_excl``      exclusive monitor: eight reservation slots, least recently allocated
-                       replacement, lookup of exclusive writes
+``axl_port_excl``      exclusive monitor: eight reservation slots (ID, line, size), least
+                       recently used replacement, lookup of exclusive writes
 ``axl_port_atop``      combinational: AWATOP decode, legal atomic shape, operand size, R beats
 ``axl_port_excl_rule`` combinational: AXI4 exclusive access rules, one line
 ``axl_port_issue``     per-bank credit counters, read/write arbitration of the one request
@@ -75,6 +75,15 @@ access gets DECERR and nothing is sent: reads return DECERR beats, writes take t
 and answer B DECERR. The window edges are multiples of 4 KiB, so a legal burst lies wholly on
 one side; reads decode each item, writes decode the first beat and hold the decision for the
 burst. Outside the aperture the bank comes from ``axl_bank_hash`` with ``cfg.hash_mask``.
+
+The partition controller changes ``cfg.sp_ways`` at run time (Interfaces, Maintenance engine,
+partition control and scrubber). The decode is combinational from ``cfg.sp_ways`` at every
+access, with no copy held in the front end: a read item is decoded in the cycle it is taken, a
+write burst at its first W beat, so the next access after a change sees the new window. An
+access decided before the change completes as decided; the partition controller waits for the
+accesses in flight before it reuses ways that left the window. Atomics follow the write rule:
+in the window an atomic is carried to its bank as a scratchpad access (``scratch``,
+``sp_way``), outside it in the aperture it answers DECERR.
 
 Read path
 ---------
@@ -231,18 +240,22 @@ aligned to the total, at most 16 beats) and only if it lies in one line (total u
 breaks the rules, or a 128-byte one, is performed as a normal access and answered OKAY. FIXED
 bursts answer SLVERR and atomics are never exclusive.
 
-Reservation. A slot holds (ID, line). It covers the whole 64-byte line:
-the bank's slot table records the line, and any write to the line at the bank's S2 (from any
-port, including atomics) clears it there.
+Reservation. A slot holds (ID, line, size), the size being the AxSIZE and AxLEN of the
+exclusive read. It covers the whole 64-byte line: the bank's slot table records the line, and
+any write to the line at the bank's S2 (from any port or source, including atomics,
+non-allocating write-backs and scratchpad writes) clears it there. Replacement is least
+recently used: a slot becomes the youngest when an exclusive read takes it (new or refreshed by
+the same ID).
 
 * Exclusive read: at its line request the read takes the slot of its ID if one is valid (a new
   exclusive read of an ID replaces that ID's reservation), else a free slot, else the least
-  recently allocated valid slot; the request carries ``excl`` = 1 and ``excl_slot`` and the bank
+  recently used valid slot; the request carries ``excl`` = 1 and ``excl_slot`` and the bank
   records the line at S2. Its R beats answer EXOKAY (an error answer stays an error). An
   exclusive read in the aperture outside the window answers DECERR and reserves nothing.
-* Exclusive write: at its first W beat it looks for a valid slot of its ID and line (its size
-  is not compared: AXI requires it to equal its read's, and the answer is line-granular). With
-  one, its line request carries ``excl`` = 1 and the slot, and the bank performs it with EXOKAY
+* Exclusive write: at its first W beat it looks for a valid slot of its ID, line and size (AXI
+  requires the address, size and length of an exclusive write to equal those of its exclusive
+  read; a write whose AxSIZE or AxLEN differs finds no slot and fails). With one, its line
+  request carries ``excl`` = 1 and the slot, and the bank performs it with EXOKAY
   if its table entry is still valid for the line, else drops it with OKAY (nothing written).
   Without one the front end fails it: the W beats are taken, nothing is sent, B answers OKAY in
   ID order. Either way the decision ends the ID's reservation (also when the write answers
@@ -323,10 +336,12 @@ test's expected layout (in AW order), and that no request reaches a DECERR addre
 of an exclusive write that must fail. Directed parts: AR and AW held before ``init_done``,
 9-cycle read latency, 256-beat read and write at one beat per cycle, atomics in the window,
 exclusive sequences (pass, fail at the bank after another ID's write, fail without a
-reservation, eight reservations and least recently allocated replacement, replacement by the
-same ID and end by a failed write, another size than the read's, misaligned and 128-byte
-exclusives performed as normal, a whole-line WRAP exclusive), whole aperture DECERR with no
-scratchpad way. Random part: INCR, WRAP and FIXED, sizes 1 byte to the bus width, unaligned
+reservation, eight reservations and least recently used replacement, replacement by the same
+ID and end by a failed write, a write of another size than the read's fails in the front end,
+misaligned and 128-byte exclusives performed as normal, a whole-line WRAP exclusive), a window
+of one way and of ways-1 ways set at run time (a line of every way slot of the aperture
+written, read and hit by an AtomicLoad: inside the window at its way, above it DECERR), whole
+aperture DECERR with no scratchpad way. Random part: INCR, WRAP and FIXED, sizes 1 byte to the bus width, unaligned
 starts, 1 to 256 beats, exclusives (within and outside the rules), atomics of every type with
 legal and illegal sizes, alignments, beat counts and bursts, Compare values equal and unequal to
 memory, window and DECERR areas, RREADY and BREADY backpressure, gaps on AR, AW and W. The test
