@@ -280,6 +280,15 @@ excl                per port: exclusive write without reservation fails (OKAY, n
                     one EXOKAY a round; then exclusive increment loops on every port, 10
                     wins each: values won distinct and consecutive, counter ends at the
                     count; read-back
+excl_clear          per port p, with q the next port, on fresh lines: p reads exclusively
+                    (EXOKAY), q writes the line, p's exclusive write must fail (OKAY) and
+                    the line keep q's bytes, for each kind of write: partial write hit,
+                    non-allocating write to a line that is not resident (eviction buffer
+                    write-back), whole-line write allocated without a refill, partial
+                    write while the exclusive read's refill is outstanding, AtomicStore on
+                    a resident line, AtomicLoad that fetches its line, q's successful
+                    exclusive write; control: q writes the next line and reads the line,
+                    p's write succeeds. DRAM latency 100; read-back
 atomic_poison       in every bank a dirty line gets an uncorrectable word 0 through
                     ERR_INJ; AtomicLoad, AtomicStore, AtomicSwap and AtomicCompare on that
                     word answer SLVERR on B and every R beat; ``+POISON_LINE=1`` (seed 2

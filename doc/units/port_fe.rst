@@ -73,15 +73,19 @@ L[b-1:0], ``sp_way`` = (ways-1) - (L >> (b+s)), and ``la`` the line address (its
 L's, the base being aligned). Outside the window, and with k = 0 everywhere in the aperture, the
 access gets DECERR and nothing is sent: reads return DECERR beats, writes take their W beats
 and answer B DECERR. The window edges are multiples of 4 KiB, so a legal burst lies wholly on
-one side; reads decode each item, writes decode the first beat and hold the decision for the
-burst. Outside the aperture the bank comes from ``axl_bank_hash`` with ``cfg.hash_mask``.
+one side; reads decode the burst's first item, writes its first beat, and the decision (in the
+window, DECERR, or outside the aperture) is held for the rest of the burst, while the bank and
+way of each line come from the line's own address. Outside the aperture the bank comes from
+``axl_bank_hash`` with ``cfg.hash_mask``.
 
 The partition controller changes ``cfg.sp_ways`` at run time (Interfaces, Maintenance engine,
 partition control and scrubber). The decode is combinational from ``cfg.sp_ways`` at every
-access, with no copy held in the front end: a read item is decoded in the cycle it is taken, a
-write burst at its first W beat, so the next access after a change sees the new window. An
-access decided before the change completes as decided; the partition controller waits for the
-accesses in flight before it reuses ways that left the window. Atomics follow the write rule:
+access, with no copy held in the front end beyond the burst being walked: a read burst is
+decoded when its first item is taken, a write burst at its first W beat, so the next access
+after a change sees the new window. An access decided before the change completes as decided,
+all its lines alike (a burst is never split between scratchpad lines and cached or DECERR
+lines); the partition controller waits for the accesses in flight before it reuses ways that
+left the window. Atomics follow the write rule:
 in the window an atomic is carried to its bank as a scratchpad access (``scratch``,
 ``sp_way``), outside it in the aperture it answers DECERR.
 
