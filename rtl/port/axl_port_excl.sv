@@ -1,13 +1,14 @@
 // -----------------------------------------------------------------------------------------------
 // axl_port_excl -- exclusive access monitor of the port front end.
-// Function : eight reservation slots (AXI ID, line). An exclusive read takes the slot of its
-//            ID if it has one (a new exclusive read replaces the ID's reservation), else a free
-//            slot, else the least recently allocated one; the slot number travels with its line
-//            request so the bank records the line in its slot table. An exclusive write finds
-//            the slot of its ID and line (wr_hit_o); its decision ends the ID's reservation,
-//            whether it hit or not. A slot whose exclusive write went to the bank is held (not
-//            given to another ID) until that write's completion returns, so a younger
-//            reservation cannot overwrite the bank's entry before the write is decided there.
+// Function : eight reservation slots (AXI ID, line, size: AxSIZE and AxLEN). An exclusive read
+//            takes the slot of its ID if it has one (a new exclusive read replaces the ID's
+//            reservation), else a free slot, else the least recently used one; the slot number
+//            travels with its line request so the bank records the line in its slot table. An
+//            exclusive write finds the slot of its ID, line and size (wr_hit_o); its decision
+//            ends the ID's reservation, whether it hit or not. A slot whose exclusive write went
+//            to the bank is held (not given to another ID) until that write's completion
+//            returns, so a younger reservation cannot overwrite the bank's entry before the
+//            write is decided there.
 // Latency  : slot choice and lookup are combinational on registered state; updates take effect
 //            at the next edge. When an exclusive read of an ID and that ID's exclusive write
 //            are decided in one cycle, the read's new reservation stands.
@@ -32,10 +33,14 @@ module axl_port_excl
   input  logic                      rd_alloc_i,   // the exclusive read issues with rd_slot_o
   input  logic [AXL_ID_W-1:0]       rd_id_i,
   input  logic [AXL_LA_W-1:0]       rd_la_i,
+  input  logic [AXL_SIZE_W-1:0]     rd_size_i,
+  input  logic [AXL_LEN_W-1:0]      rd_len_i,
   // exclusive write: lookup and end of the reservation
   input  logic [AXL_ID_W-1:0]       wr_id_i,
   input  logic [AXL_LA_W-1:0]       wr_la_i,
-  output logic                      wr_hit_o,     // a reservation of this ID and line
+  input  logic [AXL_SIZE_W-1:0]     wr_size_i,
+  input  logic [AXL_LEN_W-1:0]      wr_len_i,
+  output logic                      wr_hit_o,     // a reservation of this ID, line and size
   output logic [AXL_EXCL_IDX_W-1:0] wr_slot_o,
   input  logic                      wr_end_i,     // the write is decided: end the ID's slot
   input  logic                      wr_send_i,    // it hit and its line goes to the bank
@@ -47,6 +52,13 @@ module axl_port_excl
 
   localparam int unsigned Slots = AXL_EXCL_SLOTS;
   localparam int unsigned SlotW = AXL_EXCL_IDX_W;
+  // AxLEN of an exclusive access within the rules: at most 16 beats
+  localparam int unsigned ExclLenW = 4;
+
+  typedef struct packed {
+    logic [AXL_SIZE_W-1:0] size;
+    logic [ExclLenW-1:0]   len;
+  } excl_shape_t;
 
   `AXL_ELAB_CHECK(g_chk_slots, (1 << SlotW) == Slots,
                   "axl_port_excl: slot index width does not match the slot count")
@@ -56,6 +68,7 @@ module axl_port_excl
   logic [Slots-1:0]                 held_q;    // its exclusive write waits for completion
   logic [Slots-1:0][AXL_ID_W-1:0]   id_q;
   logic [Slots-1:0][AXL_LA_W-1:0]   la_q;
+  excl_shape_t [Slots-1:0]          shape_q;   // AxSIZE and AxLEN of the exclusive read
   logic [Slots-1:0][AXL_WTRK_IDX_W-1:0] trk_q;
   logic [Slots-1:0][Slots-1:0]      older_q;   // [i][j]: slot i was allocated before slot j
 
@@ -66,7 +79,7 @@ module axl_port_excl
   logic [Slots-1:0] free;       // neither reserved nor held
   logic [Slots-1:0] replace;    // reserved by another ID, not held
   logic [Slots-1:0] cand;       // the candidate set used
-  logic [Slots-1:0] oldest;     // least recently allocated candidate
+  logic [Slots-1:0] oldest;     // least recently used candidate
   logic [Slots-1:0] rd_pick;
 
   always_comb begin : read_sets
@@ -102,13 +115,19 @@ module axl_port_excl
   // ---------------------------------------------------------------------------------------------
   // Lookup of an exclusive write
   // ---------------------------------------------------------------------------------------------
-  logic [Slots-1:0] wr_match;   // reservation of the write's ID and line
+  logic [Slots-1:0] wr_match;   // reservation of the write's ID, line and size
   logic [Slots-1:0] wr_own;     // reservation of the write's ID
+  excl_shape_t      rd_shape;
+  excl_shape_t      wr_shape;
+
+  // An access with a longer AxLEN is never exclusive (the rule check), so the low bits suffice.
+  assign rd_shape = '{size: rd_size_i, len: rd_len_i[ExclLenW-1:0]};
+  assign wr_shape = '{size: wr_size_i, len: wr_len_i[ExclLenW-1:0]};
 
   always_comb begin : write_lookup
     for (int i = 0; i < Slots; i++) begin
       wr_own[i]   = valid_q[i] && (id_q[i] == wr_id_i);
-      wr_match[i] = wr_own[i] && (la_q[i] == wr_la_i);
+      wr_match[i] = wr_own[i] && (la_q[i] == wr_la_i) && (shape_q[i] == wr_shape);
     end
   end
 
@@ -185,8 +204,9 @@ module axl_port_excl
   always_ff @(posedge clk_i) begin : slot_data
     for (int i = 0; i < Slots; i++) begin
       if (alloc_vec[i]) begin
-        id_q[i]   <= rd_id_i;
-        la_q[i]   <= rd_la_i;
+        id_q[i]    <= rd_id_i;
+        la_q[i]    <= rd_la_i;
+        shape_q[i] <= rd_shape;
       end
       if (send_vec[i]) begin
         trk_q[i] <= wr_trk_i;
@@ -195,15 +215,18 @@ module axl_port_excl
   end
 
   `AXL_ASSERT(a_alloc_avail, rd_alloc_i |-> rd_avail_o, clk_i, rst_ni)
+  `AXL_ASSERT(a_rd_len_excl, rd_alloc_i |-> (rd_len_i < AXL_LEN_W'(1 << ExclLenW)), clk_i, rst_ni)
   `AXL_ASSERT(a_send_hit, wr_send_i |-> (wr_end_i && wr_hit_o), clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_own_onehot, own, clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_wr_onehot, wr_match, clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_oldest_onehot, oldest, clk_i, rst_ni)
   `AXL_ASSERT(a_wack_port, wack_valid_i |-> (wack_i.port == AXL_PORT_IDX_W'(PortIdx)), clk_i,
               rst_ni)
-  // The completion's response is the write tracker's business.
-  logic unused_wack;
-  assign unused_wack = ^wack_i.resp;
+  // The completion's response is the write tracker's business; AxLEN above the exclusive
+  // limit never reaches a lookup.
+  logic unused_bits;
+  assign unused_bits = ^{wack_i.resp, rd_len_i[AXL_LEN_W-1:ExclLenW],
+                         wr_len_i[AXL_LEN_W-1:ExclLenW]};
 
   `AXL_ASSERT_KNOWN(a_state_known, {valid_q, held_q}, clk_i, rst_ni)
 

@@ -98,6 +98,7 @@ module axl_port_fe
   logic                      item_last;
   logic                      item_atom;
   logic                      item_excl;
+  logic [AXL_LEN_W-1:0]      item_len;
   logic                      item_take;
   logic                      excl_rd_avail;
   logic [AXL_EXCL_IDX_W-1:0] excl_rd_slot;
@@ -137,6 +138,7 @@ module axl_port_fe
     .item_last_o  (item_last),
     .item_atom_o  (item_atom),
     .item_excl_o  (item_excl),
+    .item_len_o   (item_len),
     .item_slot_i  (slot_idx),
     .item_excl_slot_i(excl_rd_slot),
     .item_take_i  (item_take)
@@ -197,6 +199,8 @@ module axl_port_fe
   logic                      wr_grant;
   logic [AXL_ID_W-1:0]       excl_wr_id;
   logic [AXL_LA_W-1:0]       excl_wr_la;
+  logic [AXL_SIZE_W-1:0]     excl_wr_size;
+  logic [AXL_LEN_W-1:0]      excl_wr_len;
   logic                      excl_wr_hit;
   logic [AXL_EXCL_IDX_W-1:0] excl_wr_slot;
   logic                      excl_wr_end;
@@ -231,6 +235,8 @@ module axl_port_fe
     .atom_slot_i    (slot_idx),
     .excl_id_o      (excl_wr_id),
     .excl_la_o      (excl_wr_la),
+    .excl_size_o    (excl_wr_size),
+    .excl_len_o     (excl_wr_len),
     .excl_hit_i     (excl_wr_hit),
     .excl_slot_i    (excl_wr_slot),
     .excl_end_o     (excl_wr_end),
@@ -284,8 +290,12 @@ module axl_port_fe
     .rd_alloc_i  (rd_grant && item_excl),
     .rd_id_i     (item_id),
     .rd_la_i     (item_req.la),
+    .rd_size_i   (item_size),
+    .rd_len_i    (item_len),
     .wr_id_i     (excl_wr_id),
     .wr_la_i     (excl_wr_la),
+    .wr_size_i   (excl_wr_size),
+    .wr_len_i    (excl_wr_len),
     .wr_hit_o    (excl_wr_hit),
     .wr_slot_o   (excl_wr_slot),
     .wr_end_i    (excl_wr_end),

@@ -58,6 +58,7 @@ module axl_port_rd
   output logic                        item_last_o,    // last item of the burst (RLAST)
   output logic                        item_atom_o,    // an atomic's R: slot, no request
   output logic                        item_excl_o,    // exclusive read (needs a reservation)
+  output logic [AXL_LEN_W-1:0]        item_len_o,     // AxLEN of the burst
   input  logic [AXL_ROB_IDX_W-1:0]    item_slot_i,    // reorder buffer slot it will take
   input  logic [AXL_EXCL_IDX_W-1:0]   item_excl_slot_i, // reservation slot it will take
   input  logic                        item_take_i
@@ -193,8 +194,12 @@ module axl_port_rd
   logic [AXL_BANK_IDX_W-1:0] hash_bank;
   logic [AXL_BANK_IDX_W-1:0] sp_bank;
   logic [AXL_WAY_IDX_W-1:0]  sp_way;
-  logic                      decerr;
+  logic                      item_decerr;    // decode of the current item's address
+  logic                      item_scratch;
+  logic                      decerr;         // the burst's decision (its first item's)
   logic                      scratch;
+  logic                      burst_decerr_q;
+  logic                      burst_scratch_q;
   logic [AXL_SET_IDX_W-1:0]  hash_set;
   logic [AXL_MAX_TAG_W-1:0]  hash_tag;
 
@@ -214,11 +219,23 @@ module axl_port_rd
     .addr_i   (cur_addr),
     .sp_base_i(sp_base_i),
     .sp_ways_i(sp_ways_i),
-    .decerr_o (decerr),
-    .scratch_o(scratch),
+    .decerr_o (item_decerr),
+    .scratch_o(item_scratch),
     .sp_bank_o(sp_bank),
     .sp_way_o (sp_way)
   );
+
+  // The window decision of the first item holds for the whole burst (the window may change
+  // at run time; a burst never lies on both sides of an edge).
+  assign decerr  = walking_q ? burst_decerr_q : item_decerr;
+  assign scratch = walking_q ? burst_scratch_q : item_scratch;
+
+  always_ff @(posedge clk_i) begin : burst_decision
+    if (item_take_i && !walking_q) begin
+      burst_decerr_q  <= item_decerr;
+      burst_scratch_q <= item_scratch;
+    end
+  end
 
   always_comb begin : item_req
     item_req_o = axl_line_req(Cfg, PortIdx, head.ax, cur_addr, AXL_ARCACHE_ALLOC_BIT, scratch,
@@ -242,6 +259,7 @@ module axl_port_rd
   assign item_wmask_o  = wmask;
   assign item_nbeats_o = nbeats;
   assign item_last_o   = last;
+  assign item_len_o    = head.ax.len;
 
   // Fields of the AR payload the front end does not use.
   logic unused_ax;

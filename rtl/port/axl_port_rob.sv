@@ -88,40 +88,41 @@ module axl_port_rob
   // ---------------------------------------------------------------------------------------------
   // Slot state
   // ---------------------------------------------------------------------------------------------
-  logic [Slots-1:0]                 used_q;       // allocated
-  logic [Slots-1:0]                 started_q;    // taken by the cursor
-  logic [Slots-1:0]                 pred_valid_q;     // an earlier slot of the ID is not finished
-  logic [Slots-1:0]                 beats_done_q;      // last beat has left on R
-  logic [Slots-1:0][Halves-1:0]     half_valid_q;         // half valid
-  logic [Slots-1:0][Halves-1:0][AXL_RESP_W-1:0] half_resp_q;  // response per half
-  logic [Slots-1:0][SlotW-1:0]      pred_q;
-  logic [Slots-1:0][AXL_ID_W-1:0]   id_q;
-  logic [Slots-1:0][AXL_OFFSET_W-1:0] off_q;
-  logic [Slots-1:0][AXL_SIZE_W-1:0] size_q;
-  logic [Slots-1:0][AXL_OFFSET_W-1:0] wmask_q;
-  logic [Slots-1:0][CntW-1:0]       beats_q;
-  logic [Slots-1:0]                 has_rlast_q;      // holds the last beat of the burst
-  logic [Slots-1:0][AXL_RESP_W-1:0] err_q;        // non-OKAY: no data, beats carry this code
-  logic [Slots-1:0]                 excl_q;       // exclusive read: OKAY data beats as EXOKAY
-  logic [Ids-1:0]                   tail_valid_q;     // youngest unfinished slot of each ID
-  logic [Ids-1:0][SlotW-1:0]        tail_q;
+  logic [Slots-1:0]                             allocated_q;       // slot in use
+  logic [Slots-1:0]                             started_q;         // taken by the cursor
+  logic [Slots-1:0]                             pred_valid_q;      // predecessor not finished
+  logic [Slots-1:0]                             beats_done_q;      // last beat has left on R
+  logic [Slots-1:0][Halves-1:0]                 half_valid_q;      // half line has arrived
+  logic [Slots-1:0][Halves-1:0][AXL_RESP_W-1:0] half_resp_q;       // response of each half
+  logic [Slots-1:0][SlotW-1:0]                  pred_slot_q;       // youngest earlier slot of ID
+  logic [Slots-1:0][AXL_ID_W-1:0]               id_q;              // RID
+  logic [Slots-1:0][AXL_OFFSET_W-1:0]           first_off_q;       // offset of the first beat
+  logic [Slots-1:0][AXL_SIZE_W-1:0]             size_q;            // ARSIZE
+  logic [Slots-1:0][AXL_OFFSET_W-1:0]           wrap_mask_q;       // offset bits that step
+  logic [Slots-1:0][CntW-1:0]                   slot_beats_q;      // beats of the slot
+  logic [Slots-1:0]                             has_rlast_q;       // holds the burst's last beat
+  logic [Slots-1:0][AXL_RESP_W-1:0]             err_code_q;        // non-OKAY: no data, beats
+                                                                   // carry this code
+  logic [Slots-1:0]                             excl_q;            // exclusive: OKAY as EXOKAY
+  logic [Ids-1:0]                               youngest_valid_q;  // an ID has an unfinished slot
+  logic [Ids-1:0][SlotW-1:0]                    youngest_slot_q;   // youngest such slot
 
   // ---------------------------------------------------------------------------------------------
   // Cursor and output register
   // ---------------------------------------------------------------------------------------------
-  logic                     cursor_valid_q;
-  logic [SlotW-1:0]         cursor_slot_q;
-  off_t                     cursor_off_q;
-  logic [CntW-1:0]          cursor_left_q;
-  logic                     out_valid_q;          // a beat is held for R
-  logic                     out_from_ram_q;        // its data is at the RAM output
-  logic [WordW-1:0]         out_word_q;
-  logic [DW-1:0]            out_data_q;
-  axl_resp_e                out_resp_q;
-  logic [AXL_ID_W-1:0]      out_id_q;
-  logic                     out_rlast_q;
-  logic                     out_slot_last_q;      // last beat of its slot
-  logic [SlotW-1:0]         out_slot_q;
+  logic             cursor_valid_q;   // a slot is being handed out
+  logic [SlotW-1:0] cursor_slot_q;    // that slot
+  off_t             cursor_off_q;     // offset of its next beat
+  logic [CntW-1:0]  cursor_left_q;    // its beats still to hand out
+  logic             out_valid_q;      // a beat is held for R
+  logic             out_from_ram_q;   // its data is at the RAM output
+  logic [WordW-1:0] out_half_beat_q;  // beat index in the half read from the RAM
+  logic [DW-1:0]    out_data_q;       // its data, when not from the RAM
+  axl_resp_e        out_resp_q;
+  logic [AXL_ID_W-1:0] out_id_q;
+  logic             out_rlast_q;
+  logic             out_slot_last_q;  // last beat of its slot
+  logic [SlotW-1:0] out_slot_q;       // its slot
 
   // ---------------------------------------------------------------------------------------------
   // Slot selection: round-robin among startable slots whose first half is stored; a half that
@@ -134,17 +135,17 @@ module axl_port_rob
   logic             arb_valid;
   logic             arb_take;
   logic [SlotW-1:0] rdata_slot;              // slot of the arriving half
-  logic             direct_ok;
+  logic             take_arriving;
   logic             sel_valid;
   logic [SlotW-1:0] sel_idx;
 
   always_comb begin : start_cond
     for (int s = 0; s < Slots; s++) begin
       // With the cursor busy, a successor of the cursor's slot may be chosen to follow it.
-      startable[s] = used_q[s] && !started_q[s] &&
-                     (!pred_valid_q[s] || (cursor_valid_q && (pred_q[s] == cursor_slot_q)));
+      startable[s] = allocated_q[s] && !started_q[s] &&
+                     (!pred_valid_q[s] || (cursor_valid_q && (pred_slot_q[s] == cursor_slot_q)));
       arb_req[s]   = startable[s] &&
-                     ((err_q[s] != AXL_RESP_OKAY) || half_valid_q[s][off_q[s][HalfBit]]);
+                     ((err_code_q[s] != AXL_RESP_OKAY) || half_valid_q[s][first_off_q[s][HalfBit]]);
     end
   end
 
@@ -161,11 +162,11 @@ module axl_port_rob
   );
 
   assign rdata_slot        = rdata_i.rob_slot;
-  assign direct_ok = !cursor_valid_q && rdata_valid_i && startable[rdata_slot] &&
-                     (err_q[rdata_slot] == AXL_RESP_OKAY) &&
-                     (off_q[rdata_slot][HalfBit] == rdata_i.half);
-  assign sel_valid = direct_ok || arb_valid;
-  assign sel_idx   = direct_ok ? rdata_slot : arb_idx;
+  assign take_arriving = !cursor_valid_q && rdata_valid_i && startable[rdata_slot] &&
+                     (err_code_q[rdata_slot] == AXL_RESP_OKAY) &&
+                     (first_off_q[rdata_slot][HalfBit] == rdata_i.half);
+  assign sel_valid = take_arriving || arb_valid;
+  assign sel_idx   = take_arriving ? rdata_slot : arb_idx;
 
   // ---------------------------------------------------------------------------------------------
   // Next beat: the cursor's, or the first beat of the selected slot. The planned beat is the one
@@ -176,10 +177,10 @@ module axl_port_rob
   off_t                 next_off;
   logic [CntW-1:0]      next_left;
   logic [AXL_SIZE_W-1:0] next_size;
-  off_t                 next_wmask;
+  off_t                 next_wrap_mask;
   logic [AXL_ID_W-1:0]  next_id;
   logic                 next_has_rlast;
-  logic [AXL_RESP_W-1:0] next_err;
+  logic [AXL_RESP_W-1:0] next_err_code;
   logic                 next_arriving;         // its half is arriving now
   logic                 bypass;
   logic                 r_shown;
@@ -191,10 +192,10 @@ module axl_port_rob
   logic                 plan_from_ram;
   logic                 plan_arriving;
   logic                 plan_load;
-  logic                 consumed;       // at least one beat of the next beat's slot consumed
+  logic                 beat_taken;       // at least one beat of the next beat's slot beat_taken
   off_t                 cursor_off_d;
   logic [CntW-1:0]      cursor_left_d;
-  logic                 finish;         // the next beat's slot hands out its last beat this cycle
+  logic                 slot_finish;         // the next beat's slot hands out its last beat this cycle
   logic                 r_fire_slot_last;     // R handshake of a slot's last beat
   logic [SlotW-1:0]     r_fire_slot;
   logic [DW-1:0]        ram_beat;
@@ -204,17 +205,17 @@ module axl_port_rob
 
   assign next_valid     = cursor_valid_q || sel_valid;
   assign next_slot  = cursor_valid_q ? cursor_slot_q : sel_idx;
-  assign next_off   = cursor_valid_q ? cursor_off_q : off_q[sel_idx];
-  assign next_left  = cursor_valid_q ? cursor_left_q : beats_q[sel_idx];
+  assign next_off   = cursor_valid_q ? cursor_off_q : first_off_q[sel_idx];
+  assign next_left  = cursor_valid_q ? cursor_left_q : slot_beats_q[sel_idx];
   assign next_size  = size_q[next_slot];
-  assign next_wmask = wmask_q[next_slot];
+  assign next_wrap_mask = wrap_mask_q[next_slot];
   assign next_id    = id_q[next_slot];
   assign next_has_rlast = has_rlast_q[next_slot];
-  assign next_err   = err_q[next_slot];
+  assign next_err_code   = err_code_q[next_slot];
 
   assign next_arriving = cursor_valid_q ?
-      (rdata_valid_i && (rdata_slot == cursor_slot_q) && (next_err == AXL_RESP_OKAY) &&
-       (rdata_i.half == cursor_off_q[HalfBit])) : direct_ok;
+      (rdata_valid_i && (rdata_slot == cursor_slot_q) && (next_err_code == AXL_RESP_OKAY) &&
+       (rdata_i.half == cursor_off_q[HalfBit])) : take_arriving;
   assign bypass = !out_valid_q && next_arriving;
   assign r_shown  = out_valid_q || bypass;
   assign r_fire   = r_shown && s_rready_i;
@@ -223,7 +224,7 @@ module axl_port_rob
   always_comb begin : plan_beat
     if (bypass) begin
       plan_valid    = (next_left > CntW'(1));
-      plan_off  = step_off(next_off, next_size, next_wmask);
+      plan_off  = step_off(next_off, next_size, next_wrap_mask);
       plan_left = next_left - 1'b1;
     end else begin
       plan_valid    = next_valid;
@@ -231,12 +232,12 @@ module axl_port_rob
       plan_left = next_left;
     end
     plan_from_ram = plan_valid &&
-                    ((next_err != AXL_RESP_OKAY) || half_valid_q[next_slot][plan_off[HalfBit]]);
-    plan_arriving = plan_valid && (next_err == AXL_RESP_OKAY) && rdata_valid_i &&
+                    ((next_err_code != AXL_RESP_OKAY) || half_valid_q[next_slot][plan_off[HalfBit]]);
+    plan_arriving = plan_valid && (next_err_code == AXL_RESP_OKAY) && rdata_valid_i &&
                     (rdata_slot == next_slot) && (rdata_i.half == plan_off[HalfBit]);
     plan_load   = out_free && (plan_from_ram || plan_arriving);
     if (plan_load) begin
-      cursor_off_d  = step_off(plan_off, next_size, next_wmask);
+      cursor_off_d  = step_off(plan_off, next_size, next_wrap_mask);
       cursor_left_d = plan_left - 1'b1;
     end else begin
       cursor_off_d  = plan_off;
@@ -244,11 +245,11 @@ module axl_port_rob
     end
   end
 
-  assign consumed = bypass || plan_load;
-  assign finish   = next_valid && ((bypass && (next_left == CntW'(1))) ||
+  assign beat_taken = bypass || plan_load;
+  assign slot_finish   = next_valid && ((bypass && (next_left == CntW'(1))) ||
                              (plan_load && (plan_left == CntW'(1))));
-  assign arb_take = (!cursor_valid_q && !direct_ok && consumed) ||
-                    (cursor_valid_q && finish && arb_valid);
+  assign arb_take = (!cursor_valid_q && !take_arriving && beat_taken) ||
+                    (cursor_valid_q && slot_finish && arb_valid);
 
   // ---------------------------------------------------------------------------------------------
   // RAM: half lines written from rdata_i, one half read a cycle for the planned beat
@@ -256,7 +257,7 @@ module axl_port_rob
   logic             ram_re;
   logic [RamAW-1:0] ram_raddr;
 
-  assign ram_re    = plan_load && plan_from_ram && (next_err == AXL_RESP_OKAY);
+  assign ram_re    = plan_load && plan_from_ram && (next_err_code == AXL_RESP_OKAY);
   assign ram_raddr = {next_slot, plan_off[HalfBit]};
 
   axl_ram_1r1w #(
@@ -277,7 +278,7 @@ module axl_port_rob
   // ---------------------------------------------------------------------------------------------
   // R channel
   // ---------------------------------------------------------------------------------------------
-  assign ram_beat = beat_of(ram_rdata, out_word_q);
+  assign ram_beat = beat_of(ram_rdata, out_half_beat_q);
   assign bypass_beat = beat_of(rdata_i.data, next_off[HalfBit-1:BusBits]);
 
   always_comb begin : r_out
@@ -319,19 +320,19 @@ module axl_port_rob
     end
   end
 
-  assign out_load_data = plan_load ? !(plan_from_ram && (next_err == AXL_RESP_OKAY)) :
+  assign out_load_data = plan_load ? !(plan_from_ram && (next_err_code == AXL_RESP_OKAY)) :
                                       (r_shown && !r_fire);
 
   always_ff @(posedge clk_i) begin : out_data
     if (plan_load) begin
-      out_from_ram_q   <= plan_from_ram && (next_err == AXL_RESP_OKAY);
-      out_word_q  <= plan_off[HalfBit-1:BusBits];
+      out_from_ram_q   <= plan_from_ram && (next_err_code == AXL_RESP_OKAY);
+      out_half_beat_q  <= plan_off[HalfBit-1:BusBits];
       out_id_q    <= next_id;
       out_rlast_q <= next_has_rlast && (plan_left == CntW'(1));
       out_slot_last_q <= (plan_left == CntW'(1));
       out_slot_q  <= next_slot;
-      if (next_err != AXL_RESP_OKAY) begin
-        out_resp_q <= axl_resp_e'(next_err);
+      if (next_err_code != AXL_RESP_OKAY) begin
+        out_resp_q <= axl_resp_e'(next_err_code);
       end else if (plan_from_ram) begin
         out_resp_q <= beat_resp(half_resp_q[next_slot][plan_off[HalfBit]], excl_q[next_slot]);
       end else begin
@@ -348,7 +349,7 @@ module axl_port_rob
     end
     if (out_load_data) begin
       if (plan_load) begin
-        out_data_q <= (next_err != AXL_RESP_OKAY) ? '0 :
+        out_data_q <= (next_err_code != AXL_RESP_OKAY) ? '0 :
           beat_of(rdata_i.data, plan_off[HalfBit-1:BusBits]);
       end else begin
         out_data_q <= r_shown_data;
@@ -359,19 +360,19 @@ module axl_port_rob
   always_ff @(posedge clk_i or negedge rst_ni) begin : cur_ctrl
     if (!rst_ni) begin
       cursor_valid_q <= 1'b0;
-    end else if (finish) begin
+    end else if (slot_finish) begin
       cursor_valid_q <= cursor_valid_q && arb_valid;
-    end else if (consumed) begin
+    end else if (beat_taken) begin
       cursor_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin : cur_data
-    if (finish) begin
+    if (slot_finish) begin
       cursor_slot_q <= arb_idx;
-      cursor_off_q  <= off_q[arb_idx];
-      cursor_left_q <= beats_q[arb_idx];
-    end else if (consumed) begin
+      cursor_off_q  <= first_off_q[arb_idx];
+      cursor_left_q <= slot_beats_q[arb_idx];
+    end else if (beat_taken) begin
       cursor_slot_q <= next_slot;
       cursor_off_q  <= cursor_off_d;
       cursor_left_q <= cursor_left_d;
@@ -385,22 +386,22 @@ module axl_port_rob
   logic [SlotW-1:0] start_idx;
   logic [SlotW-1:0] alloc_idx;
   logic             alloc_pred_v;
-  logic [SlotW-1:0] alloc_tail;
+  logic [SlotW-1:0] alloc_youngest;
 
   axl_prio_enc #(
     .N(Slots)
   ) u_free_enc (
-    .req_i  (~used_q),
+    .req_i  (~allocated_q),
     .idx_o  (alloc_idx),
     .valid_o(free_avail_o)
   );
 
   assign free_idx_o = alloc_idx;
-  assign start_ev   = (!cursor_valid_q && consumed) || (cursor_valid_q && finish && arb_valid);
+  assign start_ev   = (!cursor_valid_q && beat_taken) || (cursor_valid_q && slot_finish && arb_valid);
   assign start_idx  = cursor_valid_q ? arb_idx : sel_idx;
-  assign alloc_tail = tail_q[alloc_id_i];
+  assign alloc_youngest = youngest_slot_q[alloc_id_i];
   // The predecessor is the ID's youngest slot unless it hands out its last beat now.
-  assign alloc_pred_v = tail_valid_q[alloc_id_i] && !(finish && (next_slot == alloc_tail));
+  assign alloc_pred_v = youngest_valid_q[alloc_id_i] && !(slot_finish && (next_slot == alloc_youngest));
 
   logic [Slots-1:0]      beats_done_d;
   logic [Slots-1:0][Halves-1:0] half_valid_d;
@@ -417,7 +418,7 @@ module axl_port_rob
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : slot_ctrl
     if (!rst_ni) begin
-      used_q    <= '0;
+      allocated_q    <= '0;
       started_q <= '0;
       pred_valid_q  <= '0;
       beats_done_q   <= '0;
@@ -425,7 +426,7 @@ module axl_port_rob
     end else begin
       for (int s = 0; s < Slots; s++) begin
         if (alloc_i && (alloc_idx == SlotW'(s))) begin
-          used_q[s]    <= 1'b1;
+          allocated_q[s]    <= 1'b1;
           started_q[s] <= 1'b0;
           pred_valid_q[s]  <= alloc_pred_v;
           beats_done_q[s]   <= 1'b0;
@@ -434,15 +435,15 @@ module axl_port_rob
           if (start_ev && (start_idx == SlotW'(s))) begin
             started_q[s] <= 1'b1;
           end
-          if (finish && (pred_q[s] == next_slot)) begin
+          if (slot_finish && (pred_slot_q[s] == next_slot)) begin
             pred_valid_q[s] <= 1'b0;
           end
           beats_done_q[s] <= beats_done_d[s];
           half_valid_q[s]    <= half_valid_d[s];
           // Free once the last beat has left and no half of the line is still to come.
-          if (used_q[s] && beats_done_d[s] &&
-              ((err_q[s] != AXL_RESP_OKAY) || (half_valid_d[s] == '1))) begin
-            used_q[s] <= 1'b0;
+          if (allocated_q[s] && beats_done_d[s] &&
+              ((err_code_q[s] != AXL_RESP_OKAY) || (half_valid_d[s] == '1))) begin
+            allocated_q[s] <= 1'b0;
           end
         end
       end
@@ -452,55 +453,57 @@ module axl_port_rob
   always_ff @(posedge clk_i) begin : slot_info
     if (alloc_i) begin
       id_q[alloc_idx]    <= alloc_id_i;
-      off_q[alloc_idx]   <= alloc_off_i;
+      first_off_q[alloc_idx]   <= alloc_off_i;
       size_q[alloc_idx]  <= alloc_size_i;
-      wmask_q[alloc_idx] <= alloc_wmask_i;
-      beats_q[alloc_idx]    <= alloc_nbeats_i;
+      wrap_mask_q[alloc_idx] <= alloc_wmask_i;
+      slot_beats_q[alloc_idx]    <= alloc_nbeats_i;
       has_rlast_q[alloc_idx] <= alloc_last_i;
-      err_q[alloc_idx]   <= alloc_err_i;
+      err_code_q[alloc_idx]   <= alloc_err_i;
       excl_q[alloc_idx]  <= alloc_excl_i && (alloc_err_i == AXL_RESP_OKAY);
-      pred_q[alloc_idx]  <= alloc_tail;
+      pred_slot_q[alloc_idx]  <= alloc_youngest;
     end
     if (rdata_valid_i) begin
       half_resp_q[rdata_slot][rdata_i.half] <= rdata_i.resp;
     end
   end
 
-  // The allocation is the ID's new youngest; a finishing youngest leaves the table.
-  always_ff @(posedge clk_i or negedge rst_ni) begin : tail_ctrl
+  // The allocation is the ID's new youngest; a youngest slot that hands out its last beat leaves the table.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : youngest_ctrl
     if (!rst_ni) begin
-      tail_valid_q <= '0;
+      youngest_valid_q <= '0;
     end else begin
-      if (finish && (tail_q[next_id] == next_slot)) begin
-        tail_valid_q[next_id] <= 1'b0;
+      if (slot_finish && (youngest_slot_q[next_id] == next_slot)) begin
+        youngest_valid_q[next_id] <= 1'b0;
       end
       if (alloc_i) begin
-        tail_valid_q[alloc_id_i] <= 1'b1;
+        youngest_valid_q[alloc_id_i] <= 1'b1;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin : tail_data
+  always_ff @(posedge clk_i) begin : youngest_data
     if (alloc_i) begin
-      tail_q[alloc_id_i] <= alloc_idx;
+      youngest_slot_q[alloc_id_i] <= alloc_idx;
     end
   end
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
-  `AXL_ASSERT(a_alloc_free, alloc_i |-> (free_avail_o && !used_q[alloc_idx]), clk_i, rst_ni)
+  `AXL_ASSERT(a_alloc_free, alloc_i |-> (free_avail_o && !allocated_q[alloc_idx]), clk_i, rst_ni)
   `AXL_ASSERT(a_alloc_beats, alloc_i |-> (alloc_nbeats_i != '0), clk_i, rst_ni)
   `AXL_ASSERT(a_rdata_port, rdata_valid_i |-> (rdata_i.port == AXL_PORT_IDX_W'(PortIdx)), clk_i,
               rst_ni)
-  `AXL_ASSERT(a_rdata_slot,
-              rdata_valid_i |-> (used_q[rdata_slot] && (err_q[rdata_slot] == AXL_RESP_OKAY)),
-              clk_i, rst_ni)
+  `AXL_ASSERT(
+    a_rdata_slot,
+    rdata_valid_i |-> (allocated_q[rdata_slot] && (err_code_q[rdata_slot] == AXL_RESP_OKAY)),
+    clk_i, rst_ni)
   `AXL_ASSERT(a_rdata_once, rdata_valid_i |-> !half_valid_q[rdata_slot][rdata_i.half], clk_i,
               rst_ni)
   `AXL_ASSERT(a_plan_one_src, plan_load |-> !(plan_from_ram && plan_arriving), clk_i, rst_ni)
-  `AXL_ASSERT(a_cursor_slot, cursor_valid_q |-> (used_q[cursor_slot_q] && started_q[cursor_slot_q]),
-              clk_i, rst_ni)
+  `AXL_ASSERT(a_cursor_slot,
+              cursor_valid_q |-> (allocated_q[cursor_slot_q] && started_q[cursor_slot_q]), clk_i,
+              rst_ni)
   `AXL_ASSERT_ONEHOT0(a_sel_onehot, arb_gnt, clk_i, rst_ni)
   `AXL_ASSERT(a_r_stable, (s_rvalid_o && !s_rready_i) |=> (s_rvalid_o && $stable(s_rid_o)
                           && $stable(s_rdata_o) && $stable(s_rresp_o) && $stable(s_rlast_o)),

@@ -58,6 +58,8 @@ module axl_port_wr
   // exclusive monitor: lookup at the first beat of an exclusive write
   output logic [AXL_ID_W-1:0]               excl_id_o,
   output logic [AXL_LA_W-1:0]               excl_la_o,
+  output logic [AXL_SIZE_W-1:0]             excl_size_o,
+  output logic [AXL_LEN_W-1:0]              excl_len_o,
   input  logic                              excl_hit_i,
   input  logic [AXL_EXCL_IDX_W-1:0]         excl_slot_i,
   output logic                              excl_end_o,
@@ -233,7 +235,9 @@ module axl_port_wr
   logic                      excl_fail;    // exclusive write without its reservation
   axl_resp_e                 burst_err;
   logic                      decerr;
-  logic                      scratch;
+  logic                      line_scratch;  // decode of the current line's address
+  logic                      scratch;       // the burst's decision (its first beat's)
+  logic                      scratch_q;
   logic                      lq_full;
   logic                      lq_empty;
   logic                      atom_full;
@@ -288,6 +292,7 @@ module axl_port_wr
     if (w_fire) begin
       trk_q     <= trk;
       perform_q <= perform;
+      scratch_q <= scratch;
       bleft_q   <= bleft - 1'b1;
       lleft_q   <= lleft - 1'b1;
       boff_q    <= next_off(boff, head.ax.size, wmask);
@@ -381,10 +386,15 @@ module axl_port_wr
     .sp_base_i(sp_base_i),
     .sp_ways_i(sp_ways_i),
     .decerr_o (decerr),
-    .scratch_o(scratch),
+    .scratch_o(line_scratch),
     .sp_bank_o(sp_bank),
     .sp_way_o (sp_way)
   );
+
+  // Like the DECERR answer, the window decision of the first beat holds for the whole burst:
+  // the window may change at run time, and a burst is never split between scratchpad lines and
+  // cached lines. Bank and way of each line still come from its address.
+  assign scratch = act_q ? scratch_q : line_scratch;
 
   always_comb begin : line_command
     req_now = axl_line_req(Cfg, PortIdx, head.ax, split_addr, AXL_AWCACHE_ALLOC_BIT, scratch,
@@ -517,6 +527,8 @@ module axl_port_wr
   // ---------------------------------------------------------------------------------------------
   assign excl_id_o   = head.ax.id;
   assign excl_la_o   = split_addr[AXL_PA_W-1:AXL_OFFSET_W];
+  assign excl_size_o = head.ax.size;
+  assign excl_len_o  = head.ax.len;
   assign excl_end_o  = w_fire && !act_q && head.excl;
   assign excl_send_o = excl_end_o && excl_hit_i && !decerr;
 

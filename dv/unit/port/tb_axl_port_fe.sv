@@ -15,7 +15,8 @@
 //            until init_done, read latency of 9 cycles from AR to the first R handshake, one R
 //            and one W beat per cycle on 256-beat bursts, exclusive pass and fail paths, the
 //            least recently used replacement of the eight reservations, atomics in the
-//            scratchpad window. Gateway, or Controller with +define+AXL_CONTROLLER.
+//            scratchpad window, windows of one and of ways-1 ways. Gateway, or Controller with
+//            +define+AXL_CONTROLLER.
 // Latency  : not applicable (testbench); a cycle watchdog ends a hang with TEST FAILED.
 // -----------------------------------------------------------------------------------------------
 module tb_axl_port_fe;
@@ -1316,11 +1317,20 @@ module tb_axl_port_fe;
     wait_idle(2000);
     push_wr(xline(21), 0, 3, 1, 6'd40, 1, 6'd0, 0, 2);
     wait_idle(2000);
-    // another size than the reservation's: the reservation covers the line
+    // another size or length than the read's: no reservation matches, the write fails in the
+    // front end and ends the ID's reservation
     push_rd(xline(22), 0, 3, 1, 6'd41, 1);
     wait_idle(2000);
-    push_wr(xline(22), 0, 2, 1, 6'd41, 1, 6'd0, 0, 1);
+    rq0 = req_cnt;
+    push_wr(xline(22), 0, 2, 1, 6'd41, 1, 6'd0, 0, 2);
     wait_idle(2000);
+    push_wr(xline(22), 0, 3, 1, 6'd41, 1, 6'd0, 0, 2);
+    wait_idle(2000);
+    push_rd(xline(22), 1, 2, 1, 6'd41, 1);
+    wait_idle(2000);
+    push_wr(xline(22), 0, 3, 1, 6'd41, 1, 6'd0, 0, 2);
+    wait_idle(2000);
+    if (req_cnt != rq0 + 1) fail("an exclusive write of another size than its read sent a request");
     // outside the rules (misaligned; 128 bytes): normal accesses, OKAY
     push_rd(xline(23) + 1, 0, 3, 1, 6'd42, 1);
     wait_idle(2000);
@@ -1362,6 +1372,10 @@ module tb_axl_port_fe;
     $display("TEST FAILED: watchdog after %0d cycles", Watchdog);
     $finish;
   end
+
+  int n_win_ok = 0;
+  int n_win_decerr = 0;
+  int win_sizes[2] = '{1, Ways - 1};
 
   initial begin : main
     int     t;
@@ -1463,6 +1477,34 @@ module tb_axl_port_fe;
     push_rd(SpBase, 64 / DWB - 1, BusSize, 1, 6'd5, 0);
     wait_idle(2000);
 
+    // A window of one way and of ways-1 ways (the partition controller changes cfg.sp_ways at
+    // run time): a line of every way slot of the aperture is written, read and hit by an
+    // AtomicLoad; slots at or above the window answer DECERR, the others go to their way.
+    foreach (win_sizes[w]) begin
+      cfg.sp_ways = AXL_WAY_CNT_W'(win_sizes[w]);
+      repeat (2) @(posedge clk);
+      for (int j = 0; j < Ways; j++) begin
+        longint a;
+        a = SpBase + longint'(j) * (Cap / Ways) +
+          Page * $urandom_range(int'(Cap / Ways / Page) - 1) + 64 * $urandom_range(63);
+        push_wr(a, 64 / DWB - 1, BusSize, 1, 6'd6, 0, 6'd0, 0);
+        wait_idle(2000);
+        push_rd(a, 64 / DWB - 1, BusSize, 1, 6'd6, 0);
+        wait_idle(2000);
+        push_atomic(a + 8, 0, 3, 1, 6'd7, 6'b100000, 0);
+        wait_idle(2000);
+        push_rd(a, 64 / DWB - 1, BusSize, 1, 6'd6, 0);
+        wait_idle(2000);
+        if (j < win_sizes[w]) n_win_ok++;
+        else n_win_decerr++;
+      end
+    end
+    cfg.sp_ways = AXL_WAY_CNT_W'(SpWays);
+    repeat (2) @(posedge clk);
+    $display("window sizes 1 and %0d: %0d way slots performed, %0d answered DECERR", Ways - 1,
+             n_win_ok, n_win_decerr);
+    if (n_win_ok != Ways || n_win_decerr != Ways) fail("window phase did not run every slot");
+
     excl_directed();
 
     // With no scratchpad way open the whole aperture answers DECERR.
@@ -1482,8 +1524,8 @@ module tb_axl_port_fe;
       fail("too few atomics of some outcome");
     end
     if (exp_atom_q.size() != 0) fail($sformatf("%0d atomic requests missing", exp_atom_q.size()));
-    if (n_b_exokay != 27)
-      fail($sformatf("%0d exclusive writes with EXOKAY, expected 27", n_b_exokay));
+    if (n_b_exokay != 26)
+      fail($sformatf("%0d exclusive writes with EXOKAY, expected 26", n_b_exokay));
     if (n_r_exokay < 20) fail("too few exclusive read beats with EXOKAY");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
