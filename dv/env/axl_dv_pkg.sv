@@ -84,5 +84,7 @@ package axl_dv_pkg;
   `include "axl_test_perf_prefetch.sv"
   `include "axl_test_pf_adapt.sv"
   `include "axl_test_pf_throttle.sv"
+  `include "axl_test_atomic_deadlock.sv"
+  `include "axl_test_excl_clear.sv"
 
 endpackage

@@ -769,6 +769,16 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      "atomic_deadlock": begin
+        axl_test_atomic_deadlock x;
+        x = new(env);
+        t = x;
+      end
+      "excl_clear": begin
+        axl_test_excl_clear x;
+        x = new(env);
+        t = x;
+      end
       default: begin
         $display("TEST FAILED %s: unknown test name", test_name);
         $finish;
