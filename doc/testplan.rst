@@ -255,6 +255,19 @@ atomic_rand         random legal traffic and 35% random legal atomics (every typ
                     current value) on every port, 30% into 64 lines shared by all ports;
                     R and B backpressure, request gaps, DRAM reordering and backpressure;
                     seeds 1 and 2; read-back
+atomic_deadlock     every port in parallel. Phase 1, RREADY and BREADY held low: 32 line
+                    reads must be taken (AR handshakes) within a time-out, then atomics
+                    queue behind them; R and B released, all complete; then eight
+                    atomics with a return value first, and at least 24 reads must be
+                    taken behind them (an atomic's R counts against the 32 reads).
+                    Phase 2: one read ID (one- and four-line reads) and one atomic ID per
+                    port, AtomicStores and plain writes on IDs of their own, RREADY and
+                    BREADY low 70% of the time, up to 48 open. Phase 3: reads on IDs
+                    0-31 and atomics on IDs 32-47, all ports on the same two lines,
+                    backpressure 50%. AtomicLoad-ADD and AtomicStore-ADD of known
+                    operands on eight counters, AtomicSwap and AtomicCompare on the next
+                    line: each counter must read its initial value plus its operands;
+                    a hang fails on the watchdog; read-back
 excl                per port: exclusive write without reservation fails (OKAY, nothing
                     written); read then write succeeds (EXOKAY on both), a second write
                     without a new read fails; a plain write of another ID of the port in
@@ -267,6 +280,15 @@ excl                per port: exclusive write without reservation fails (OKAY, n
                     one EXOKAY a round; then exclusive increment loops on every port, 10
                     wins each: values won distinct and consecutive, counter ends at the
                     count; read-back
+excl_clear          per port p, with q the next port, on fresh lines: p reads exclusively
+                    (EXOKAY), q writes the line, p's exclusive write must fail (OKAY) and
+                    the line keep q's bytes, for each kind of write: partial write hit,
+                    non-allocating write to a line that is not resident (eviction buffer
+                    write-back), whole-line write allocated without a refill, partial
+                    write while the exclusive read's refill is outstanding, AtomicStore on
+                    a resident line, AtomicLoad that fetches its line, q's successful
+                    exclusive write; control: q writes the next line and reads the line,
+                    p's write succeeds. DRAM latency 100; read-back
 atomic_poison       in every bank a dirty line gets an uncorrectable word 0 through
                     ERR_INJ; AtomicLoad, AtomicStore, AtomicSwap and AtomicCompare on that
                     word answer SLVERR on B and every R beat; ``+POISON_LINE=1`` (seed 2
@@ -363,7 +385,10 @@ DRAM model: writes performed at the B            every test; a refill that overt
 AXI protocol checkers on every port              testbench top, all tests
 32 reads and 16 writes outstanding per port      smoke (R and B held, every port must
                                                  accept 32 reads and 16 writes); the
-                                                 protocol checker's outstanding limits
+                                                 protocol checker's outstanding limits;
+                                                 atomic_deadlock (atomics' R among the 32
+                                                 reads, R and B of atomics and reads
+                                                 interleaved under backpressure)
 covergroups                                      ``axl_coverage``: request mix (kind, burst,
                                                  length bucket, size, alignment, port, QoS,
                                                  AxCACHE allocate, AxUSER hint, exclusive),
