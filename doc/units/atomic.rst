@@ -123,9 +123,15 @@ Misses, errors, scratchpad, exclusives
   written. While every way it may take is reserved by refills it replays; a partition without a
   cache way (its way mask minus the scratchpad ways is empty) answers SLVERR.
 * An atomic on a poisoned line answers SLVERR (ack, and read data for the returning kinds) and
-  writes nothing. An uncorrectable word anywhere in the line read in S4 makes the ack and the
-  read data SLVERR and the result is not written. A correctable word is corrected in the
-  operand and in the returned line.
+  writes nothing. An uncorrectable word anywhere in the line read in S4 (a cached line that is
+  not poisoned) writes no result and sends no answer: the atomic is retried from S4 (bank
+  chapter, ECC handling). If the line was clean it is invalidated and fetched again, and the
+  atomic is then performed on the correct data with OKAY; if it was dirty the line becomes
+  poisoned and the atomic answers SLVERR. In the scratchpad window an uncorrectable word
+  answers SLVERR and writes nothing. A correctable word is corrected in the operand and in the
+  returned line.
+* The line lock replays a write of the line in S2 with the line unlocked event as its wait:
+  it re-enters S0 the cycle after the unlock pulse, not before.
 * An uncorrectable tag answers SLVERR as for a read or write (the way is invalidated).
 * In the scratchpad window (``scratch``) the atomic is performed at ``sp_way`` of the set with no
   tag check; the set lock and line lock hold as in the cache.
@@ -135,8 +141,9 @@ Misses, errors, scratchpad, exclusives
 Known limits
 ------------
 
-* A Compare that does not match and an atomic that meets an uncorrectable word still leave the
-  line dirty when it was clean (the tag write is decided in S2).
+* A Compare that does not match still leaves the line dirty when it was clean (the tag write
+  is decided in S2). An atomic retried on an uncorrectable word of a clean line leaves it dirty
+  only until its retry invalidates it.
 * The ALU stage has not been through synthesis timing yet.
 
 Verification

@@ -132,9 +132,9 @@ S4 respond
 Operations
 ----------
 
-* Read hit: line to the read data queue, OKAY (SLVERR if poisoned or an uncorrectable word);
-  PLRU update; a tag write only to clear ``prefetched`` (first demand hit, reported to the
-  prefetcher).
+* Read hit: line to the read data queue, OKAY (SLVERR if poisoned); PLRU update; a tag write
+  only to clear ``prefetched`` (first demand hit, reported to the prefetcher). An uncorrectable
+  word found in S4 retries the read from S4 (ECC handling, below).
 * Write hit: whole words written by column in S3 (their copies in the merge buffer are cleared);
   with a partial word, the line is read in S3, merged in S4 and put in the merge buffer. Dirty
   set by a tag write if not already (a whole-line write also clears ``poisoned``). Ack at S4.
@@ -199,7 +199,8 @@ once, at the allocation).
   returns it in S4 (AtomicLoad, Swap, Compare) with the ack, and writes the result into the
   merge buffer from the ALU stage S5; the tag is written only when the line becomes dirty or
   loses ``prefetched``. A miss allocates an MSHR with no target and replays; a poisoned line
-  or an uncorrectable word answers SLVERR and writes nothing.
+  answers SLVERR and writes nothing; an uncorrectable word found in S4 retries the atomic from
+  S4 as it does a read (ECC handling).
 * Scratchpad window accesses (``scratch``): served at ``sp_way`` of the set without tag compare.
 * Exclusives: at S2 a performed exclusive read records its (port, slot) line; every performed
   write of the line (hit, allocating or non-allocating miss, scratchpad, and an atomic)
@@ -220,7 +221,11 @@ An operation in S2 replays when:
 * the line has an older entry in the replay queue, or an older replayed operation is in S1;
 * an MSHR holds the line;
 * an atomic of the same set is in S3 (set lock, replayed as a set hazard), or the operation is a
-  write of the line of an atomic in S4 (line lock): see the Atomic unit chapter;
+  write of the line of an atomic in S4 (line lock, replayed until the line unlocked event): see
+  the Atomic unit chapter;
+* the operation is a write or an atomic and an older demand read or atomic of the line that
+  checks for uncorrectable data (``ue_chk``, ECC handling) is in S3 or S4: that older access may
+  still be retried from S4, and the write must not be performed before it (one cycle);
 * a needed MSHR, eviction entry or merge buffer entry is missing;
 * it meets an MSHR of its line that cannot take it (above).
 
@@ -229,17 +234,21 @@ waits for, chosen at S2: the next cycle (set hazard, tag correction, an older bu
 the line in S3 or S4, an MSHR in allocation or FILL), an older replay of its line leaving the
 queue (order hazard), an MSHR freed, a target slot freed (FWD done or MSHR freed), the FILL of
 its line performed, an eviction data slot or tracker entry released, a merge buffer drain, or
-its line unlocked (the atomic unit's release; not driven until that unit exists). An event in
-the push cycle counts. Every entry also waits for the older entries of its line in the queue.
+its line unlocked (``lock_rel_valid`` with the line, from the atomic unit). An event in
+the push cycle counts. A read or atomic retried from S4 on an uncorrectable word (ECC handling)
+is pushed by S4 with its own age stamp and the next-cycle event, beside a push from S2 in the
+same cycle: the queue has two push ports, and the S4 entry, being older, is a predecessor of an
+S2 entry of the same line pushed with it. Every entry also waits for the older entries of its line in the queue.
 Only woken entries are offered to S0 (round-robin among them) and they go ahead of new
 requests; parked entries take no S0 slot, so hits to other lines pass them. A new request to a
 line with an older queued replay replays behind it (order hazard), so a younger access never
 overtakes an older one to the same line (ordering rules 1 and 2 of the architecture).
 
-Queue depth: 8 entries where ``num_mshr`` is at least 8 (Gateway, Midpoint), else 4
-(Controller). S0 issues a new demand request only while the queue can take it and every demand
-operation in S1 and S2, so a push always finds an entry; parked entries beyond that space make
-new demand requests wait in the input queue, not replay. The queue does not need an entry per
+Queue depth: 10 entries where ``num_mshr`` is at least 8 (Gateway, Midpoint), else 6
+(Controller). S0 issues a new demand request only while the queue can take it, every demand
+operation in S1 and S2, and every demand operation in S3 and S4 that may still be retried from
+S4 (``ue_chk``), so a push always finds an entry; parked entries beyond that space make new
+demand requests wait in the input queue, not replay. The queue does not need an entry per
 MSHR target: an access that finds no slot replays again when woken.
 
 No replay waits forever: each wait event is produced by work that does not depend on the
@@ -274,7 +283,8 @@ Response reservation
 
 Each queue keeps a reservation count: queue entries plus operations between S0 and S4 that will
 push. S0 takes a slot when it issues an operation that answers; S3 gives it back for one that
-will not (a miss, a replay, a FILL without a write target); a pop gives it back. The read data
+will not (a miss, a replay, a FILL without a write target); S4 gives back the slots of an
+operation it retries (ECC handling); a pop gives it back. The read data
 queue holds 8 lines, the ack queue 8 acks, so a push always finds room and the response links
 never stall the pipeline.
 
@@ -284,10 +294,42 @@ ECC handling
 * Tag: a correctable entry is written back corrected and the access replays (TAG_CE); an
   uncorrectable entry invalidates its way and the access gets SLVERR (TAG_UE). Scratchpad ways
   are not checked.
-* Data: a correctable word is corrected in the response; for a read hit the corrected words are
-  written back in place through the merge buffer when it has room no younger write needs
-  (DATA_CE). An uncorrectable word makes the read SLVERR and is reported (DATA_UE); a dirty
-  victim is written back with those words poisoned.
+* Data, correctable: the word is corrected in the response; for a read hit the corrected words
+  are written back in place through the merge buffer when it has room no younger write needs
+  (DATA_CE).
+* Data, uncorrectable, met by a demand read hit or an atomic hit of a cached line that is not
+  poisoned (S2 marks such an operation ``ue_chk``, with ``ue_dirty`` = the line's dirty bit in
+  that pass). S4 finds the uncorrectable word (in the array or a poisoned merge buffer word),
+  reports DATA_UE with the line address, the word and its syndrome, pushes nothing to the
+  response queues, gives back the operation's response slots, writes no atomic result, and
+  retries the operation: it goes into the replay queue with its age stamp and the flags
+  ``ue_retry`` and ``ue_dirty``. When it reaches S2 again and still hits the line (not
+  poisoned):
+
+  - clean at the first pass (``ue_dirty`` clear): the way is invalidated (tag write, valid
+    count decremented) and the operation replays once more (next cycle) without the flag; that
+    pass misses and the line is fetched from memory as for any miss, so the access is served
+    with correct data and no error response. A clean line whose only change was the atomic's
+    own dirty bit counts as clean: the result was never written.
+  - dirty at the first pass: the line is marked ``poisoned`` (tag write) and the operation is
+    answered SLVERR (read data and, for an atomic, the ack) without reading the array again, so
+    the error is counted once. From then on every read and atomic of the line answers SLVERR
+    and writes nothing, until the line is invalidated or wholly overwritten: a whole-line write
+    clears ``poisoned``; a partial or whole-word write keeps it (a partial write merged over an
+    uncorrectable word also keeps that word poisoned in the merge buffer).
+
+  A flagged operation that misses (the line was evicted meanwhile) or meets an MSHR of its line
+  is served as any other access; one that meets a hazard replays with its flags. Writes and
+  atomics of the line that reach S2 while such an access is in S3 or S4 replay for a cycle
+  (hazards above), and later ones find the retried access in the replay queue (order hazard), so
+  the retry keeps the order of the line's accesses; a younger read of the line may pass it
+  (reads do not change the line) and is itself retried if it meets the same word.
+  Reads answered from an MSHR line buffer and scratchpad accesses do not check: an
+  uncorrectable word of a scratchpad way answers SLVERR.
+* Victims: a dirty victim is written back with its uncorrectable words poisoned (WUSER on the
+  beats that carry them, DATA_UE reported with the victim's line address); a victim whose line
+  is ``poisoned`` is written back with every word poisoned, so that memory keeps the error
+  until the line is written again.
 * Error events: one link per source (``err_valid_o[AXL_ERR_SRCS]``, ``err_o``, in
   ``axl_err_src_e`` order), registered in ``axl_bank_status``, so that every event of a cycle
   reaches the error log: tag check (S3: TAG_UE, or LOST_DIRTY when the uncorrectable entry's raw
@@ -326,9 +368,11 @@ Line unlocked event
 ``lock_rel_valid`` with ``lock_rel_la`` (signals of ``axl_bank``, from ``axl_atomic_unit``):
 a one-cycle pulse with the line address in the cycle after the last cycle of an atomic's line
 lock (the atomic is in S5 and its result is written into the merge buffer at the end of that
-cycle). Every operation replayed on that line lock was pushed into the replay queue before the
-pulse, so a replay queue that waits for this event may grant the operation from the pulse cycle
-on. The set lock lasts one cycle and is a set hazard for the replay queue.
+cycle). Every write replayed on that line lock was pushed into the replay queue before the
+pulse (in the cycle the atomic was in S4) with the line unlocked event; the pulse wakes it for
+the next cycle, when the result is in the merge buffer. The set lock lasts one cycle and is a
+set hazard for the replay queue (next-cycle event), so that same-address atomics keep their one
+per four cycles.
 
 Initialization
 --------------
@@ -343,8 +387,6 @@ Not implemented yet
 
 * Maintenance operations and scrubs: ``mnt_ready_o``, ``mnt_done_o`` and ``scrub_ready_o`` stay
   low; the S0 slots exist.
-* Uncorrectable data: the clean line is not invalidated and re-fetched, and a dirty line is not
-  marked poisoned; the read gets SLVERR each time.
 
 Verification
 ------------

@@ -40,7 +40,8 @@ Writes
 
 ``wr_valid_i`` with ``wr_merge_i`` low allocates the lowest free tracker entry and the lowest
 free data slot: data, mask, line and partition are written, and a word is poisoned if
-``wr_poison_i`` marks it and at least one of its bytes is under the mask. With ``wr_merge_i``
+``wr_poison_i`` marks it and at least one of its bytes is under the mask (the bank marks the
+uncorrectable words of a dirty victim, and every word of a victim whose line is poisoned). With ``wr_merge_i``
 high the bytes under the mask replace those of tracker entry ``wr_merge_idx_i``'s data slot,
 the mask is ORed in, a word fully covered by the new write takes the new poison bit and a
 partly covered word keeps its poison (ORed with the new one). A merge is legal only into a
