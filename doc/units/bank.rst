@@ -178,11 +178,12 @@ a target added in S3):
 * read with a free target slot: recorded (``tgt_add``); its halves come by FWD operations as they
   land, critical half first; the reserved read slot is given back;
 * read without a free slot (five reads waiting): replays, waiting for a slot;
-* write with no read target waiting: merged into the line buffer under its byte mask and
-  acknowledged (OKAY, EXOKAY for an exclusive with its reservation); fill beats never overwrite
-  merged bytes and the FILL writes the line dirty;
-* write while a read target waits: replays, waiting for the FILL of the line (the earlier read
-  must not see it);
+* write: merged into the line buffer under its byte mask and acknowledged (OKAY, EXOKAY for an
+  exclusive with its reservation), also while read targets wait (architecture, decisions:
+  writes merge at the decision and are acknowledged at once); fill beats never overwrite merged
+  bytes and the FILL writes the line dirty. A read target recorded before the write returns
+  the write's bytes in a half that is forwarded after the merge (MSHR file chapter, order
+  within an entry);
 * prefetch: dropped; atomic: replays (the atomic branch of the decision).
 
 Each demand access met in an MSHR allocated by a prefetch reports ``AXL_PF_EVT_HIT_INFL`` to the
@@ -397,7 +398,8 @@ port, B after a delay): random reads, whole-line, whole-word and partial writes,
 not, and prefetches over a few sets with more lines than ways, exclusive pairs, under random
 response and memory back-pressure.
 Expected read data comes from a line model updated in issue order (exclusive reservations are
-modelled per line). It checks every half, response code and ack, and the unloaded hit latency
+modelled per line); a read may also return, byte by byte, the bytes of writes of its line issued
+while it is outstanding (a read waiting as an MSHR target sees writes merged into the MSHR). It checks every half, response code and ack, and the unloaded hit latency
 (five edges from the input queue write to the response queue write), and reports how often a
 write-back merge fell back to a new entry at S4. Gateway by default, Controller and Midpoint
 with ``+define+AXL_CONTROLLER`` / ``+define+AXL_MIDPOINT`` (``files_controller.f``,

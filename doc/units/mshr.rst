@@ -53,19 +53,21 @@ The S2 decision of an access to a line with an entry (the bank chapter, Secondar
   bank's hit latency; no slot;
 * read, otherwise, with a free slot: recorded in the lowest free slot (``tgt_add_i``);
 * read, no free slot: replays until a slot is freed;
-* write, no read target valid: its bytes are merged under its byte mask (``merge_i``,
-  ``merge_wline_i``), acknowledged OKAY (EXOKAY for an exclusive write whose reservation
-  holds, decided as for hits);
-* write while a read target is valid: replays until the FILL has written the line, then is
-  performed as a hit. A read target recorded before the write must not return the write's
-  bytes, and its FWDs may not have read the buffer yet;
+* write: its bytes are merged under its byte mask (``merge_i``, ``merge_wline_i``) and it is
+  acknowledged OKAY (EXOKAY for an exclusive write whose reservation holds, decided as for
+  hits), whether or not read targets wait (architecture, decisions: secondary writes merge at
+  the decision and are acknowledged at once);
 * prefetch: dropped; atomic: replays until the FILL.
 
 Order within an entry: a read sees every write merged before it (the merge is in the buffer
-the cycle after its S3, and a read reads the buffer in S3 of a later pass or a later FWD), and
-no write merged after it (a write waits while a read target is valid). Reads do not change
-the line, so their order among themselves does not matter. Together this is the order in which
-the accesses reached S2 (architecture, Ordering rules, rule 1).
+the cycle after its S3, and a read reads the buffer in S3 of a later pass or a later FWD).
+A read target is performed when its FWD reads a half from the buffer: a write merged after the
+read was recorded and before that FWD is seen in that half. Such a write was accepted while the
+read was outstanding, and AXI orders no read against a write in flight, so either value is
+correct for the requester; writes among themselves, and every access against a write that was
+acknowledged before it reached S2, keep the order in which they reached S2 (architecture,
+Ordering rules, rule 1). Reads do not change the line, so their order among themselves does
+not matter.
 
 Allocation
 ----------
