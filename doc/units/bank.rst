@@ -224,9 +224,11 @@ An operation in S2 replays when:
 * an atomic of the same set is in S3 (set lock, replayed as a set hazard), or the operation is a
   write of the line of an atomic in S4 (line lock, replayed until the line unlocked event): see
   the Atomic unit chapter;
-* the operation is a write or an atomic and an older demand read or atomic of the line that
-  checks for uncorrectable data (``ue_chk``, ECC handling) is in S3 or S4: that older access may
-  still be retried from S4, and the write must not be performed before it (one cycle);
+* the operation is a write and an older demand read or atomic of the line that checks for
+  uncorrectable data (``ue_chk``, ECC handling) is in S3 or S4: that older access may still be
+  retried from S4, and the write must not be performed before it (one cycle). A younger atomic
+  is not held: it reads the same uncorrectable word in its own S4 and is retried behind the
+  older access, having written nothing;
 * a needed MSHR, eviction entry or merge buffer entry is missing;
 * it meets an MSHR of its line that cannot take it (above).
 
@@ -239,7 +241,11 @@ its line unlocked (``lock_rel_valid`` with the line, from the atomic unit). An e
 the push cycle counts. A read or atomic retried from S4 on an uncorrectable word (ECC handling)
 is pushed by S4 with its own age stamp and the next-cycle event, beside a push from S2 in the
 same cycle: the queue has two push ports, and the S4 entry, being older, is a predecessor of an
-S2 entry of the same line pushed with it. Every entry also waits for the older entries of its line in the queue.
+S2 entry of the same line pushed with it. Every entry also waits for the older entries of its
+line in the queue (recorded at its push, and again when an older operation of its line is
+pushed after it), and is not offered while an older replayed atomic of its line is in S1 or
+S2: that atomic may replay again on the set lock, and the entry would only meet it and take an
+S0 slot. Same-address atomics leaving the queue then follow each other at three cycles.
 Only woken entries are offered to S0 (round-robin among them) and they go ahead of new
 requests; parked entries take no S0 slot, so hits to other lines pass them. A new request to a
 line with an older queued replay replays behind it (order hazard), so a younger access never
@@ -320,8 +326,8 @@ ECC handling
     uncorrectable word also keeps that word poisoned in the merge buffer).
 
   A flagged operation that misses (the line was evicted meanwhile) or meets an MSHR of its line
-  is served as any other access; one that meets a hazard replays with its flags. Writes and
-  atomics of the line that reach S2 while such an access is in S3 or S4 replay for a cycle
+  is served as any other access; one that meets a hazard replays with its flags. Writes of the
+  line that reach S2 while such an access is in S3 or S4 replay for a cycle
   (hazards above), and later ones find the retried access in the replay queue (order hazard), so
   the retry keeps the order of the line's accesses; a younger read of the line may pass it
   (reads do not change the line) and is itself retried if it meets the same word.

@@ -105,7 +105,7 @@ module axl_bank
   localparam int unsigned KeyW = SetW + WayW;  // data array location {set, way}
   // Replay queue: parked replays plus room for the demand operations in S1 and S2 (see the
   // bank chapter for the depth and the argument that no replay waits forever).
-  localparam int unsigned RqDepth = (Cfg.num_mshr >= 8) ? 8 : 4;
+  localparam int unsigned RqDepth = (Cfg.num_mshr >= 8) ? 10 : 6;
   localparam int unsigned RdqDepth = 8;  // read data queue, lines
   localparam int unsigned AckDepth = 8;  // ack queue
   localparam int unsigned WmbDepth = 4;  // write merge buffer entries
@@ -159,6 +159,9 @@ module axl_bank
     logic                      evt_pf_hit;
     logic                      evt_pf_late;
     logic                      at_op;       // atomic performed on the line (S3 to S5 locked)
+    logic                      ue_chk;      // read or atomic hit that S4 retries on a UE word
+    logic                      ue_dirty;    // ... and its line was dirty
+    logic                      vic_poison;  // the victim line is poisoned
   } dec_t;
 
   // S3 to S4 record
@@ -185,6 +188,10 @@ module axl_bank
     logic                      wb_merge;
     logic [AXL_WB_TRK_IDX_W-1:0] wb_idx;
     logic                      wmb_ins;
+    logic [AXL_BANK_AGE_W-1:0] age;         // demand age stamp (a retry from S4 keeps it)
+    logic                      ue_chk;      // retried if the line read has an uncorrectable word
+    logic                      ue_dirty;
+    logic                      vic_poison;  // dirty victim of a poisoned line
   } s4_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -199,6 +206,10 @@ module axl_bank
   logic                       rq_match;
   logic                       rq_push;
   axl_bank_wait_e             rq_wait;
+  axl_bank_ue_t               rq_ue;
+  logic                       rq_retry;         // S4 retries its read or atomic (UE word)
+  logic [1:0]                 rq_late;          // operations in S3 and S4 that may retry
+  logic [1:0]                 fl_at;            // replayed atomics in S1 (0) and S2 (1)
   logic                       evt_slot;
   logic                       lock_release;     // atomic unit: a locked line was released
   logic [AXL_LA_W-1:0]        lock_release_la;
@@ -346,6 +357,12 @@ module axl_bank
     .rq_push_wline_i(s2_wline_q),
     .rq_push_age_i  (s2_op_q.age),
     .rq_push_wait_i (rq_wait),
+    .rq_push_ue_i   (rq_ue),
+    .rq_retry_i     (rq_retry),
+    .rq_retry_req_i (s4_q.req),
+    .rq_retry_wline_i(s4_wline_q),
+    .rq_retry_age_i (s4_q.age),
+    .rq_retry_ue_i  ('{retry: 1'b1, dirty: s4_q.ue_dirty}),
     .rq_match_la_i  (s2_op_q.req.la),
     .rq_match_age_i (s2_op_q.age),
     .rq_match_o     (rq_match),
@@ -359,6 +376,10 @@ module axl_bank
     .evt_unlock_la_i(lock_release_la),
     .s1_kind_i      (s1_op_q.kind),
     .s2_kind_i      (s2_op_q.kind),
+    .rq_late_i      (rq_late),
+    .fl_at_i        (fl_at),
+    .fl_la_i        ({s2_op_q.req.la, s1_op_q.req.la}),
+    .fl_age_i       ({s2_op_q.age, s1_op_q.age}),
     .rd_slot_i      (rd_slot),
     .ack_slot_i     (ack_slot),
     .mop_valid_i    (mop_valid),
@@ -379,10 +400,21 @@ module axl_bank
   // A FWD in S3 may complete a read target slot; the slot count is visible the next cycle.
   assign evt_slot = fwd_done;
 
-  // Line lock release of the atomic unit (no atomic unit in this bank yet): wakes replays that
-  // wait for an unlocked line.
-  assign lock_release    = 1'b0;
-  assign lock_release_la = '0;
+  // Line lock release of the atomic unit: wakes replays that wait for an unlocked line.
+  assign lock_release    = lock_rel_valid;
+  assign lock_release_la = lock_rel_la;
+
+  // Demand operations in S3 and S4 that S4 may still retry on an uncorrectable word: S0 keeps
+  // replay queue room for them.
+  assign rq_late = 2'(s3_tag_op && s3_dec_q.ue_chk) + 2'(s4_valid_q && s4_q.ue_chk);
+
+  // A replayed atomic in S1 or S2 may replay again (set lock): the replay queue holds back the
+  // younger entries of its line until it has passed S2, so that they take no S0 slot only to
+  // meet it (same-address atomics then follow each other at the pace of the pipeline).
+  assign fl_at[0] = (s1_op_q.kind == AXL_BANK_OP_REQ) && s1_op_q.replayed
+                 && (s1_op_q.req.op == AXL_OP_ATOMIC);
+  assign fl_at[1] = (s2_op_q.kind == AXL_BANK_OP_REQ) && s2_op_q.replayed
+                 && (s2_op_q.req.op == AXL_OP_ATOMIC);
 
   assign mnt_ready_o   = 1'b0;
   assign mnt_done_o    = 1'b0;
@@ -410,6 +442,7 @@ module axl_bank
     .plru_victim_i  (plru_victim),
     .rq_push_o      (rq_push),
     .rq_wait_o      (rq_wait),
+    .rq_ue_o        (rq_ue),
     .rq_match_i     (rq_match),
     .s3_tagw_i      (s3_tagw),
     .s3_tset_i      (s3_tset),
@@ -564,6 +597,9 @@ module axl_bank
     .s4_rob_slot_i  (s4_q.rob_slot),
     .s4_wtrk_i      (s4_q.wtrk),
     .s4_evict_i     (s4_q.evict),
+    .s4_vic_poison_i(s4_q.vic_poison),
+    .s4_ue_chk_i    (s4_q.ue_chk),
+    .ue_retry_o     (rq_retry),
     .s4_victim_tag_i(s4_q.victim_tag),
     .s4_wmb_inv_i   (s4_q.wmb_inv),
     .s4_wmb_ins_i   (s4_q.wmb_ins),
@@ -766,10 +802,6 @@ module axl_bank
   // Record fields that a later stage carries, or that this level passes on, but does not read.
   logic unused_fields;
   assign unused_fields = ^{s1_op_q, s2_op_q, s4_q.kind, mrd_entry.crit_beat, mrd_entry.full_line};
-  // The line unlocked event is for the replay queue's wake-up; the replay queue retries on its
-  // own schedule for now.
-  logic unused_lock_rel;
-  assign unused_lock_rel = ^{lock_rel_valid, lock_rel_la};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

@@ -1,10 +1,11 @@
 // -----------------------------------------------------------------------------------------------
 // axl_bank_pkg -- definitions shared by the modules of the bank pipeline.
 // Function : the kind of an operation in the pipeline, the operation record that travels
-//            from S0 to S3 with it (the same in every configuration) and the event a replayed
-//            operation waits for in the replay queue. The S2 decision record
-//            and the S3 to S4 record follow the configuration: axl_bank declares them and
-//            passes them to axl_bank_s2 and axl_bank_s3 as type parameters.
+//            from S0 to S3 with it (the same in every configuration), the flags of a retry on
+//            uncorrectable data and the event a replayed operation waits for in the replay
+//            queue. The S2 decision record and the S3 to S4 record follow the configuration:
+//            axl_bank declares them and passes them to axl_bank_s2 and axl_bank_s3 as type
+//            parameters.
 // Latency  : none (definitions only).
 // Handshake: none.
 // -----------------------------------------------------------------------------------------------
@@ -24,9 +25,18 @@ package axl_bank_pkg;
     AXL_BANK_OP_DRAIN = 3'd5   // empty slot that lets the full write merge buffer drain
   } axl_bank_op_e;
 
+  // Retry of a read or atomic from S4 on an uncorrectable data word (bank chapter, ECC
+  // handling): the operation hit a cached line whose data had an uncorrectable word, and the line
+  // was dirty (poison it) or clean (invalidate it and fetch it again) at that pass.
+  typedef struct packed {
+    logic retry;
+    logic dirty;
+  } axl_bank_ue_t;
+
   typedef struct packed {
     axl_bank_op_e                kind;
     logic                        replayed;
+    axl_bank_ue_t                ue;        // retried on an uncorrectable word
     logic [AXL_BANK_AGE_W-1:0]   age;       // demand order: stamped when leaving the input queue
     logic                        rd_resv;   // holds a read data queue reservation
     logic                        ack_resv;  // holds an ack queue reservation

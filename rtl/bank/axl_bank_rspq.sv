@@ -5,7 +5,8 @@
 //            on the valid/ready read data link; an entry pops with its last half. Each queue
 //            has a reservation count (entries held by operations between S0 and S4 plus
 //            entries in the queue): S0 takes a slot at issue, S3 gives it back for an
-//            operation that will not respond (a miss, a replay), a pop gives it back. A push
+//            operation that will not respond (a miss, a replay), S4 for an operation it
+//            retries, a pop gives it back. A push
 //            therefore always finds room, and the response link never stalls the pipeline.
 // Latency  : a push is presented the cycle after it, from the queue storage.
 // Handshake: rdata and wack valid/ready toward the response crossbar, payload from registers.
@@ -23,9 +24,11 @@ module axl_bank_rspq
   // reservations
   input  logic rd_take_i,     // S0 issue of an operation with a read response
   input  logic rd_give_i,     // S3: the reserved slot is not used
+  input  logic rd_give2_i,    // S4: the operation is retried (uncorrectable data)
   output logic rd_slot_o,     // a read slot can be reserved this cycle
   input  logic ack_take_i,
   input  logic ack_give_i,
+  input  logic ack_give2_i,
   output logic ack_slot_o,
   // push from S4
   input  logic                           rd_push_i,
@@ -136,9 +139,10 @@ module axl_bank_rspq
       rd_resv_q  <= '0;
       ack_resv_q <= '0;
     end else begin
-      rd_resv_q  <= rd_resv_q + RdCntW'(rd_take_i) - RdCntW'(rd_give_i) - RdCntW'(rd_pop);
+      rd_resv_q  <= rd_resv_q + RdCntW'(rd_take_i) - RdCntW'(rd_give_i) - RdCntW'(rd_give2_i)
+                  - RdCntW'(rd_pop);
       ack_resv_q <= ack_resv_q + AckCntW'(ack_take_i) - AckCntW'(ack_give_i)
-                  - AckCntW'(ack_pop);
+                  - AckCntW'(ack_give2_i) - AckCntW'(ack_pop);
     end
   end
 

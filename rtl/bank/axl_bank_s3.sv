@@ -226,6 +226,10 @@ module axl_bank_s3
     s3_to_s4.wb_merge   = s3_dec_i.wb_merge;
     s3_to_s4.wb_idx     = s3_dec_i.wb_idx;
     s3_to_s4.wmb_ins    = s3_tag_op && s3_dec_i.wmb_ins;
+    s3_to_s4.age        = s3_op_i.age;
+    s3_to_s4.ue_chk     = s3_tag_op && s3_dec_i.ue_chk;
+    s3_to_s4.ue_dirty   = s3_dec_i.ue_dirty;
+    s3_to_s4.vic_poison = s3_dec_i.vic_poison;
     if (mshr_rd) begin
       s3_to_s4.resp = mrd_resp_i;
     end
@@ -272,7 +276,7 @@ module axl_bank_s3
 
   // Record fields that the tag and data arrays, the MSHR file and the status read beside S3.
   logic unused_fields;
-  assign unused_fields = ^{s3_op_i.replayed, s3_op_i.age, s3_op_i.tgt, s3_dec_i,
+  assign unused_fields = ^{s3_op_i.replayed, s3_op_i.ue, s3_op_i.tgt, s3_dec_i,
                            mrd_entry_i.crit_beat, mrd_entry_i.full_line, mrd_entry_i.tgt,
                            mrd_tgt_i};
 

@@ -6,9 +6,11 @@
 //            line buffer), the ack queue,
 //            the write merge buffer (partial writes, in-place corrections of read hits) or the
 //            eviction buffer (dirty victims with the line address rebuilt from tag, set and
-//            bank; non-allocating write-backs). Holds the write merge buffer, the atomic unit
-//            (line lock and the ALU stage after S4, whose result goes into the merge buffer)
-//            and the response queues with their reservation counts.
+//            bank; non-allocating write-backs). A read or atomic hit (ue_chk) whose line has an
+//            uncorrectable word answers nothing and is retried (ue_retry_o, to the replay
+//            queue). Holds the write merge buffer, the atomic unit (line lock and the ALU stage
+//            after S4, whose result goes into the merge buffer) and the response queues with
+//            their reservation counts.
 // Latency  : the S4 operation writes the queues and buffers at the end of S4; queue heads are
 //            presented from queue storage; a merge into an eviction entry is re-checked in S4.
 // Handshake: rdata and wack valid/ready from queue storage; S0 takes a response slot with
@@ -51,6 +53,9 @@ module axl_bank_s4
   input  logic [AXL_ROB_IDX_W-1:0]                   s4_rob_slot_i,
   input  logic [AXL_WTRK_IDX_W-1:0]                  s4_wtrk_i,
   input  logic                                       s4_evict_i,     // dirty victim
+  input  logic                                       s4_vic_poison_i, // ... of a poisoned line
+  input  logic                                       s4_ue_chk_i,    // retry on a UE word
+  output logic                                       ue_retry_o,     // retried: no answer
   input  logic [TagW-1:0]                            s4_victim_tag_i,
   input  logic                                       s4_wmb_inv_i,   // drop the victim's entry
   input  logic                                       s4_wmb_ins_i,   // partial write
@@ -151,6 +156,7 @@ module axl_bank_s4
   logic [KeyW-1:0]                      at_ins_key;
   logic [AXL_WORDS-1:0][AXL_WORD_W-1:0] at_ins_data;
   logic [AXL_WORDS-1:0]                 at_ins_wmask;
+  logic                                 ue_retry;
 
   assign s4_key = {s4_set_i, s4_way_i};
 
@@ -270,6 +276,12 @@ module axl_bank_s4
   // ---------------------------------------------------------------------------------------------
   // Responses
   // ---------------------------------------------------------------------------------------------
+  // A read or atomic hit of a cached line that is not poisoned is not answered when the line
+  // has an uncorrectable word: it goes back to the replay queue (the bank chapter, ECC
+  // handling), and its response slots are given back here. The atomic unit writes no result.
+  assign ue_retry   = s4_valid_i && s4_ue_chk_i && (|s4_ue);
+  assign ue_retry_o = ue_retry;
+
   // Read data: a whole line (critical half first) or one forwarded half; an uncorrectable
   // word in the line read makes the response an error.
   always_comb begin : read_response
@@ -294,18 +306,20 @@ module axl_bank_s4
     .rst_ni         (rst_ni),
     .rd_take_i      (rd_take_i),
     .rd_give_i      (rd_give_i),
+    .rd_give2_i     (ue_retry && s4_rsp_rd_i),
     .rd_slot_o      (rd_slot_o),
     .ack_take_i     (ack_take_i),
     .ack_give_i     (ack_give_i),
+    .ack_give2_i    (ue_retry && s4_rsp_ack_i),
     .ack_slot_o     (ack_slot_o),
-    .rd_push_i      (s4_valid_i && s4_rsp_rd_i),
+    .rd_push_i      (s4_valid_i && s4_rsp_rd_i && !ue_retry),
     .rd_port_i      (s4_port_i),
     .rd_rob_slot_i  (s4_rob_slot_i),
     .rd_resp_i      (s4_rd_resp),
     .rd_first_half_i(s4_rsp_half_i),
     .rd_both_i      (s4_rsp_both_i),
     .rd_data_i      (s4_rsp_mshr_i ? s4_mshr_line_i : s4_line),
-    .ack_push_i     (s4_valid_i && s4_rsp_ack_i),
+    .ack_push_i     (s4_valid_i && s4_rsp_ack_i && !ue_retry),
     .ack_i          (s4_ack),
     .rdata_valid_o  (rdata_valid_o),
     .rdata_o        (rdata_o),
@@ -336,7 +350,8 @@ module axl_bank_s4
     wb_wr_la_o     = victim_la;
     wb_wr_data_o   = s4_line;
     wb_wr_mask_o   = '1;
-    wb_wr_poison_o = s4_ue;
+    // uncorrectable words of the victim; every word of a poisoned line
+    wb_wr_poison_o = s4_ue | (s4_vic_poison_i ? '1 : '0);
     if (s4_wb_write_i) begin
       wb_wr_merge_o  = s4_wb_merge_i && wb_valid_i[s4_wb_idx_i] && !wb_issued_i[s4_wb_idx_i]
                     && (wb_la_i[s4_wb_idx_i] == s4_la_i);
@@ -367,6 +382,10 @@ module axl_bank_s4
               rst_ni)
   `AXL_ASSERT(a_atomic_no_partial, s4_at |-> !s4_wmb_ins_i && !s4_evict_i && !s4_wb_write_i, clk_i,
               rst_ni)
+  `AXL_ASSERT(
+    a_retry_hit,
+    ue_retry |-> s4_data_rd_i && !s4_rsp_mshr_i && !s4_evict_i && !s4_wmb_ins_i && !s4_wb_write_i,
+    clk_i, rst_ni)
   `AXL_ASSERT(a_rsp_link_known, s4_valid_i |-> !$isunknown({s4_rsp_rd_i, s4_rsp_ack_i}), clk_i,
               rst_ni)
 

@@ -8,11 +8,16 @@
 //            Every valid entry older than the operation in S2 is compared with its line, so that
 //            a younger access to a line with a queued replay replays behind it. Raises old_o
 //            when an entry's age stamp is about to become ambiguous (half the stamp range behind
-//            the stamp counter, less a margin), so that S0 stops stamping new requests.
+//            the stamp counter, less a margin), so that S0 stops stamping new requests. A second
+//            push port takes a read or atomic retried from S4 on uncorrectable data (next-cycle
+//            event; older than an S2 push of its line in the same cycle). An entry is not
+//            offered while an older replayed atomic of its line is in S1 or S2: that atomic may
+//            replay again, and the entry would only meet it (order hazard) and take an S0 slot.
 // Latency  : a push is offered the cycle after at the earliest; an event wakes its entries for
 //            the next cycle (an event in the push cycle counts); the match is combinational.
 // Handshake: push only when an entry is free (S0 keeps room for every demand operation in S1
-//            and S2), pop only the offered entry (head_* valid while valid_o).
+//            and S2 and every one in S3 and S4 that may be retried), pop only the offered
+//            entry (head_* valid while valid_o).
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
@@ -31,12 +36,20 @@ module axl_replay_q
   input  axl_wline_t                   push_wline_i,
   input  logic [AgeW-1:0]              push_age_i,
   input  axl_bank_wait_e               push_wait_i,
+  input  axl_bank_ue_t                 push_ue_i,
+  // push from S4: a read or atomic retried on uncorrectable data (waits for nothing)
+  input  logic                         push2_i,
+  input  axl_req_t                     push2_req_i,
+  input  axl_wline_t                   push2_wline_i,
+  input  logic [AgeW-1:0]              push2_age_i,
+  input  axl_bank_ue_t                 push2_ue_i,
   // offered entry to S0
   input  logic                         pop_i,
   output logic                         valid_o,
   output axl_req_t                     head_req_o,
   output axl_wline_t                   head_wline_o,
   output logic [AgeW-1:0]              head_age_o,
+  output axl_bank_ue_t                 head_ue_o,
   output logic [$clog2(Depth+1)-1:0]   count_o,
   // age stamp counter of S0, and the stamp-range guard
   input  logic [AgeW-1:0]              cur_age_i,
@@ -53,7 +66,11 @@ module axl_replay_q
   input  logic                         evt_wb_i,       // an eviction data slot or tracker freed
   input  logic                         evt_wmb_i,      // a merge buffer entry drained
   input  logic                         evt_unlock_i,   // line evt_unlock_la_i was unlocked
-  input  logic [AXL_LA_W-1:0]          evt_unlock_la_i
+  input  logic [AXL_LA_W-1:0]          evt_unlock_la_i,
+  // replayed atomics in S1 and S2 (index 0 and 1)
+  input  logic [1:0]                   fl_at_i,
+  input  logic [1:0][AXL_LA_W-1:0]     fl_la_i,
+  input  logic [1:0][AgeW-1:0]         fl_age_i
 );
 
   localparam int unsigned IdxW = axl_w(Depth);
@@ -78,8 +95,17 @@ module axl_replay_q
   axl_wline_t              wline_q [Depth];
   logic [AgeW-1:0]         age_q   [Depth];
   axl_bank_wait_e          wait_q  [Depth];
+  axl_bank_ue_t            ue_q    [Depth];
 
   rq_vec_t                 la_hit;
+  rq_vec_t                 la_hit2;     // older entries of the line of the S4 push
+  rq_vec_t                 la_yng2;     // younger entries of that line: they wait for it
+  rq_vec_t                 la_yng;      // younger entries of the line of the S2 push
+  rq_vec_t                 fl_hold;     // an older atomic of the entry's line is in S1 or S2
+  rq_vec_t                 push2_oh;
+  logic [IdxW-1:0]         free2_idx;
+  logic                    free2_any;
+  logic                    push2_first; // the S4 push is older than the S2 push, same line
   rq_vec_t                 wake;
   rq_vec_t                 elig;
   rq_vec_t                 gnt;
@@ -119,6 +145,42 @@ module axl_replay_q
   end
   assign match_o = |la_hit;
 
+  always_comb begin : line_match2
+    for (int e = 0; e < int'(Depth); e++) begin
+      logic [AgeW-1:0] diff;
+      diff       = push2_age_i - age_q[e];
+      la_hit2[e] = valid_q[e] && (req_q[e].la == push2_req_i.la) && (diff != '0) && !diff[AgeW-1];
+      la_yng2[e] = valid_q[e] && (req_q[e].la == push2_req_i.la) && diff[AgeW-1];
+    end
+  end
+
+  always_comb begin : line_younger
+    for (int e = 0; e < int'(Depth); e++) begin
+      logic [AgeW-1:0] diff;
+      diff      = push_age_i - age_q[e];
+      la_yng[e] = valid_q[e] && (req_q[e].la == push_req_i.la) && diff[AgeW-1];
+    end
+  end
+
+  always_comb begin : in_flight_hold
+    for (int e = 0; e < int'(Depth); e++) begin
+      fl_hold[e] = 1'b0;
+      for (int f = 0; f < 2; f++) begin
+        logic [AgeW-1:0] diff;
+        diff = age_q[e] - fl_age_i[f];
+        if (fl_at_i[f] && (fl_la_i[f] == req_q[e].la) && (diff != '0) && !diff[AgeW-1]) begin
+          fl_hold[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin : push_pair_order
+    logic [AgeW-1:0] diff;
+    diff        = push_age_i - push2_age_i;
+    push2_first = push2_i && (push2_req_i.la == push_req_i.la) && (diff != '0) && !diff[AgeW-1];
+  end
+
   // ---------------------------------------------------------------------------------------------
   // Wake-up, eligibility and the offered entry
   // ---------------------------------------------------------------------------------------------
@@ -126,7 +188,7 @@ module axl_replay_q
     for (int e = 0; e < int'(Depth); e++) begin
       wake[e] = woken(wait_q[e], req_q[e].la, evt_mshr_i, evt_slot_i, evt_fill_i, evt_fill_la_i,
                       evt_wb_i, evt_wmb_i, evt_unlock_i, evt_unlock_la_i);
-      elig[e] = valid_q[e] && ready_q[e] && (pred_q[e] == '0);
+      elig[e] = valid_q[e] && ready_q[e] && (pred_q[e] == '0) && !fl_hold[e];
     end
   end
 
@@ -159,12 +221,28 @@ module axl_replay_q
   assign head_req_o   = req_q[gnt_idx];
   assign head_wline_o = wline_q[gnt_idx];
   assign head_age_o   = age_q[gnt_idx];
+  assign head_ue_o    = ue_q[gnt_idx];
   assign count_o      = count_q;
+
+  // The S4 push takes the lowest free entry, the S2 push the lowest one left.
+  axl_prio_enc #(
+    .N(Depth)
+  ) u_free2_enc (
+    .req_i  (~valid_q),
+    .idx_o  (free2_idx),
+    .valid_o(free2_any)
+  );
+
+  always_comb begin : decode2
+    for (int e = 0; e < int'(Depth); e++) begin
+      push2_oh[e] = push2_i && (free2_idx == IdxW'(e));
+    end
+  end
 
   axl_prio_enc #(
     .N(Depth)
   ) u_free_enc (
-    .req_i  (~valid_q),
+    .req_i  (~valid_q & ~push2_oh),
     .idx_o  (free_idx),
     .valid_o(free_any)
   );
@@ -183,11 +261,17 @@ module axl_replay_q
     for (int e = 0; e < int'(Depth); e++) begin
       valid_d[e] = valid_q[e] && !pop_oh[e];
       ready_d[e] = ready_q[e] || wake[e];
-      pred_d[e]  = pred_q[e] & ~pop_oh;
+      pred_d[e]  = (pred_q[e] & ~pop_oh) | (la_yng2[e] ? push2_oh : '0)
+                 | (la_yng[e] ? push_oh : '0);
+      if (push2_oh[e]) begin
+        valid_d[e] = 1'b1;
+        ready_d[e] = 1'b1;
+        pred_d[e]  = la_hit2 & ~pop_oh;
+      end
       if (push_oh[e]) begin
         valid_d[e] = 1'b1;
         ready_d[e] = push_wake;
-        pred_d[e]  = la_hit & ~pop_oh;
+        pred_d[e]  = (la_hit & ~pop_oh) | (push2_first ? push2_oh : '0);
       end
     end
   end
@@ -202,7 +286,7 @@ module axl_replay_q
       valid_q <= valid_d;
       ready_q <= ready_d;
       pred_q  <= pred_d;
-      count_q <= count_q + CntW'(push_i) - CntW'(pop_i);
+      count_q <= count_q + CntW'(push_i) + CntW'(push2_i) - CntW'(pop_i);
     end
   end
 
@@ -213,6 +297,13 @@ module axl_replay_q
         wline_q[e] <= push_wline_i;
         age_q[e]   <= push_age_i;
         wait_q[e]  <= push_wait_i;
+        ue_q[e]    <= push_ue_i;
+      end else if (push2_oh[e]) begin
+        req_q[e]   <= push2_req_i;
+        wline_q[e] <= push2_wline_i;
+        age_q[e]   <= push2_age_i;
+        wait_q[e]  <= AXL_WAIT_NONE;
+        ue_q[e]    <= push2_ue_i;
       end
     end
   end
@@ -226,6 +317,8 @@ module axl_replay_q
   assign old_o = |old_vec;
 
   `AXL_ASSERT(a_no_push_full, push_i |-> free_any, clk_i, rst_ni)
+  `AXL_ASSERT(a_no_push2_full, push2_i |-> free2_any, clk_i, rst_ni)
+  `AXL_ASSERT(a_push2_retried, push2_i |-> push2_ue_i.retry, clk_i, rst_ni)
   `AXL_ASSERT(a_no_pop_empty, pop_i |-> valid_o, clk_i, rst_ni)
   `AXL_ASSERT(a_count_range, count_q <= CntW'(Depth), clk_i, rst_ni)
   `AXL_ASSERT(a_count_matches, $countones(valid_q) == int'(count_q), clk_i, rst_ni)
