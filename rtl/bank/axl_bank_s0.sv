@@ -5,8 +5,9 @@
 //            wake-up events, and the fixed-priority arbiter (axl_bank_s0_arb) over MSHR
 //            operations, woken replays, merge buffer drain slots, demand requests and
 //            prefetches. Builds the operation record that enters S1 and reserves its response
-//            slot. A new demand request issues only when the replay queue could take it and
-//            every demand operation in S1 and S2, and while no queued age stamp nears ambiguity.
+//            slot. A new demand request issues only when the replay queue could take it, every
+//            demand operation in S1 and S2 and every one in S3 and S4 that may be retried from
+//            S4 on uncorrectable data, and while no queued age stamp nears ambiguity.
 // Latency  : input queue written at the edge after req_valid_i; the operation record and the
 //            grants are combinational from queue heads; req_credit_o pulses from a register
 //            the cycle after the input queue pops.
@@ -35,6 +36,13 @@ module axl_bank_s0
   input  axl_wline_t                  rq_push_wline_i,
   input  logic [AXL_BANK_AGE_W-1:0]   rq_push_age_i,
   input  axl_bank_wait_e              rq_push_wait_i,
+  input  axl_bank_ue_t                rq_push_ue_i,
+  // retry from S4 of a read or atomic that met uncorrectable data
+  input  logic                        rq_retry_i,
+  input  axl_req_t                    rq_retry_req_i,
+  input  axl_wline_t                  rq_retry_wline_i,
+  input  logic [AXL_BANK_AGE_W-1:0]   rq_retry_age_i,
+  input  axl_bank_ue_t                rq_retry_ue_i,
   input  logic [AXL_LA_W-1:0]         rq_match_la_i,
   input  logic [AXL_BANK_AGE_W-1:0]   rq_match_age_i,
   output logic                        rq_match_o,
@@ -50,6 +58,11 @@ module axl_bank_s0
   // operations in S1 and S2 (replay room, drain slots)
   input  axl_bank_op_e                s1_kind_i,
   input  axl_bank_op_e                s2_kind_i,
+  input  logic [1:0]                  rq_late_i,   // operations in S3 and S4 that may retry
+  // replayed atomics in S1 and S2: queued entries of their line are not offered meanwhile
+  input  logic [1:0]                  fl_at_i,
+  input  logic [1:0][AXL_LA_W-1:0]    fl_la_i,
+  input  logic [1:0][AXL_BANK_AGE_W-1:0] fl_age_i,
   // response slots that can be reserved
   input  logic                        rd_slot_i,
   input  logic                        ack_slot_i,
@@ -101,6 +114,7 @@ module axl_bank_s0
   logic                                   rq_valid;
   logic [RqCntW-1:0]                      rq_count;
   logic [AgeW-1:0]                        rq_head_age;
+  axl_bank_ue_t                           rq_head_ue;
   logic [AgeW-1:0]                        age_q;
   logic                                   replay_room;
   logic                                   rq_old;
@@ -162,11 +176,18 @@ module axl_bank_s0
     .push_wline_i(rq_push_wline_i),
     .push_age_i  (rq_push_age_i),
     .push_wait_i (rq_push_wait_i),
+    .push_ue_i   (rq_push_ue_i),
+    .push2_i     (rq_retry_i),
+    .push2_req_i (rq_retry_req_i),
+    .push2_wline_i(rq_retry_wline_i),
+    .push2_age_i (rq_retry_age_i),
+    .push2_ue_i  (rq_retry_ue_i),
     .pop_i       (gnt_rq),
     .valid_o     (rq_valid),
     .head_req_o  (rq_head_req),
     .head_wline_o(rq_head_wline),
     .head_age_o  (rq_head_age),
+    .head_ue_o   (rq_head_ue),
     .count_o     (rq_count),
     .cur_age_i   (age_q),
     .old_o       (rq_old),
@@ -180,12 +201,17 @@ module axl_bank_s0
     .evt_wb_i       (evt_wb_i),
     .evt_wmb_i      (evt_wmb_i),
     .evt_unlock_i   (evt_unlock_i),
-    .evt_unlock_la_i(evt_unlock_la_i)
+    .evt_unlock_la_i(evt_unlock_la_i),
+    .fl_at_i        (fl_at_i),
+    .fl_la_i        (fl_la_i),
+    .fl_age_i       (fl_age_i)
   );
 
-  // A new demand request may replay at S2: the queue must hold every demand op in S1 and S2.
+  // A new demand request may replay at S2 or be retried from S4: the queue must hold every
+  // demand op in S1 and S2 and every one in S3 and S4 that may still be retried.
   assign replay_room = ((int'(rq_count) + int'(s1_kind_i == AXL_BANK_OP_REQ)
-                        + int'(s2_kind_i == AXL_BANK_OP_REQ)) < int'(RqDepth)) && !rq_old;
+                        + int'(s2_kind_i == AXL_BANK_OP_REQ) + int'(rq_late_i))
+                        < int'(RqDepth)) && !rq_old;
 
   // ---------------------------------------------------------------------------------------------
   // Arbitration
@@ -243,6 +269,7 @@ module axl_bank_s0
     end else if (gnt_rq) begin
       s0_op_o.kind     = AXL_BANK_OP_REQ;
       s0_op_o.replayed = 1'b1;
+      s0_op_o.ue       = rq_head_ue;
       s0_op_o.age      = rq_head_age;
       s0_op_o.req      = rq_head_req;
       s0_op_o.rd_resv  = need_rd(rq_head_req.op, axl_atop_type(rq_head_req.atop));
@@ -271,8 +298,9 @@ module axl_bank_s0
   // Assertions
   // ---------------------------------------------------------------------------------------------
   `AXL_ASSERT(a_iq_no_overflow, req_valid_i |-> !iq_full, clk_i, rst_ni)
-  `AXL_ASSERT(a_rq_no_overflow, rq_push_i |-> (int'(rq_count) < int'(RqDepth)) || gnt_rq, clk_i,
-              rst_ni)
+  `AXL_ASSERT(a_rq_no_overflow,
+              (int'(rq_count) + int'(rq_push_i) + int'(rq_retry_i) - int'(gnt_rq)) <= int'(RqDepth),
+              clk_i, rst_ni)
   `AXL_ASSERT(a_no_issue_before_init, !init_done_i |-> (s0_op_o.kind == AXL_BANK_OP_NONE), clk_i,
               rst_ni)
   `AXL_ASSERT_ONEHOT0(a_one_grant, {gnt_mshr_o, gnt_rq, gnt_drain, gnt_mnt_o, gnt_dem, gnt_pf,
