@@ -51,6 +51,7 @@ module axl_bank_s2
   // older replays
   output logic                                rq_push_o,
   output axl_bank_wait_e                      rq_wait_o,
+  output axl_bank_ue_t                        rq_ue_o,
   input  logic                                rq_match_i,
   // tag write of the operation in S3 (from the arrays)
   input  logic                                s3_tagw_i,
@@ -112,6 +113,8 @@ module axl_bank_s2
   logic                     set_hazard;
   logic                     order_hazard;
   logic                     line_hazard;
+  logic                     ue_hazard;    // write behind a read or atomic that may be retried
+  logic                     s2_write;     // S2 holds a demand write or atomic
   logic                     mshr_match;
   logic                     mshr_busy;
   logic [AXL_MSHR_IDX_W-1:0] mshr_idx;
@@ -126,6 +129,7 @@ module axl_bank_s2
   logic                     excl_ok;
   logic                     excl_fail;
   logic                     s2_done;
+  logic                     ue_keep;
   logic                     s3_tag_op;    // demand or prefetch with a decision
   logic                     s3_alloc;
   logic                     s3_fill;      // FILL in S3
@@ -235,6 +239,15 @@ module axl_bank_s2
     .wb_idx_o     (wb_idx)
   );
 
+  // A write must not pass an older read or atomic hit of its line that S4 may still retry on an
+  // uncorrectable word: it would be performed before that access, and a retry of a clean line
+  // would drop it. A younger atomic passes: it reads the same uncorrectable word in its S4 and
+  // is retried behind the older access, having written nothing.
+  assign s2_write  = (s2_op_q.kind == AXL_BANK_OP_REQ) && (s2_op_q.req.op == AXL_OP_WRITE);
+  assign ue_hazard = s2_write
+                  && ((s3_tag_op && s3_dec_q.ue_chk && (s3_op_q.req.la == s2_op_q.req.la))
+                      || (s4_valid_i && s4_i.ue_chk && (s4_i.req.la == s2_op_q.req.la)));
+
   // ---------------------------------------------------------------------------------------------
   // Resources left after the allocations of the older operations in S3 and S4
   // ---------------------------------------------------------------------------------------------
@@ -259,13 +272,15 @@ module axl_bank_s2
     .op_pf_i          (s2_op_q.kind == AXL_BANK_OP_PF),
     .req_i            (s2_op_q.req),
     .wmask_i          ((s2_op_q.req.op == AXL_OP_WRITE) ? s2_wline_q.mask : '0),
+    .ue_i             (s2_op_q.ue),
     .tag_cw_i         (s2_tag_q),
     .hit_vec_o        (hit_vec),
     .allowed_o        (allowed_o),
     .plru_victim_i    (plru_victim_i),
     .set_hazard_i     (set_hazard || at_set_lock_i),
     .order_hazard_i   (order_hazard),
-    .line_hazard_i    (line_hazard || at_line_lock_i),
+    .line_hazard_i    (line_hazard || ue_hazard),
+    .lock_hazard_i    (at_line_lock_i),
     .mshr_match_i     (mshr_match),
     .mshr_busy_i      (mshr_busy),
     .mshr_stat_i      (mshr_stat),
@@ -312,13 +327,18 @@ module axl_bank_s2
     .evt_miss_o       (s2_dec.evt_miss),
     .evt_pf_hit_o     (s2_dec.evt_pf_hit),
     .evt_pf_late_o    (s2_dec.evt_pf_late),
-    .at_op_o          (s2_dec.at_op)
+    .at_op_o          (s2_dec.at_op),
+    .ue_chk_o         (s2_dec.ue_chk),
+    .ue_dirty_o       (s2_dec.ue_dirty),
+    .ue_keep_o        (ue_keep),
+    .vic_poison_o     (s2_dec.vic_poison)
   );
   assign s2_dec.wb_idx   = wb_idx;
   assign s2_dec.mshr_idx = mshr_idx;
 
   assign rq_push_o = (s2_op_q.kind == AXL_BANK_OP_REQ) && s2_dec.replay;
   assign rq_wait_o = s2_dec.wait_ev;
+  assign rq_ue_o   = ue_keep ? s2_op_q.ue : '0;
 
   // Exclusive reservations, updated by the demand operation performed in S2.
   assign s2_done = (s2_op_q.kind == AXL_BANK_OP_REQ) && !s2_dec.replay;
@@ -359,7 +379,7 @@ module axl_bank_s2
   assign s3_wline_o = s3_wline_q;
   assign s3_dec_o   = s3_dec_q;
 
-  // The hazards and resource counts read only the buffer writes of the S4 record.
+  // The hazards and resource counts read only the buffer writes and the line of the S4 record.
   logic unused_fields;
   assign unused_fields = ^{s4_i};
 
