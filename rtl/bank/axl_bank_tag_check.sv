@@ -10,9 +10,10 @@
 //            answered from its line buffer or recorded as a target, write merged into it,
 //            prefetch dropped, atomic held until the FILL), non-allocating write-back, tag
 //            corrections, atomics (performed on a hit with the line locked; a miss allocates an
-//            MSHR with no target and replays). This is the bank's serialization point.
-//            Precedence: set hazard, tag UE, tag CE, order and line hazards, exclusive failure,
-//            MSHR of the line, hit or miss.
+//            MSHR with no target and replays), reads and atomics retried from S4 on an
+//            uncorrectable data word (clean line invalidated, dirty line poisoned). This is the
+//            bank's serialization point. Precedence: set hazard, tag UE, tag CE, order, line
+//            and lock hazards, exclusive failure, MSHR of the line, hit or miss.
 // Latency  : combinational (S2); the bank registers the decision into S3.
 // Handshake: none.
 // -----------------------------------------------------------------------------------------------
@@ -36,6 +37,7 @@ module axl_bank_tag_check
   input  logic                        op_pf_i,      // prefetch
   input  axl_req_t                    req_i,
   input  logic [AXL_LINE_BYTES-1:0]   wmask_i,
+  input  axl_bank_ue_t                ue_i,         // retried on an uncorrectable data word
   // tag entries of the set (registered at the end of S1)
   input  logic [Ways-1:0][CwW-1:0]    tag_cw_i,
   output logic [Ways-1:0]             hit_vec_o,     // ways that hold the line (for checks)
@@ -46,6 +48,7 @@ module axl_bank_tag_check
   input  logic                        set_hazard_i,
   input  logic                        order_hazard_i, // older replay of the line queued
   input  logic                        line_hazard_i,
+  input  logic                        lock_hazard_i,  // a write of the line of an atomic in S4
   // MSHR of the line
   input  logic                        mshr_match_i,
   input  logic                        mshr_busy_i,    // allocated or in its FILL in S3
@@ -95,7 +98,12 @@ module axl_bank_tag_check
   output logic                        evt_miss_o,
   output logic                        evt_pf_hit_o,  // first demand hit on a prefetched line
   output logic                        evt_pf_late_o, // demand access met a prefetch's MSHR
-  output logic                        at_op_o        // atomic performed (S3 to S5 line lock)
+  output logic                        at_op_o,       // atomic performed (S3 to S5 line lock)
+  // uncorrectable data: S4 retries this read or atomic hit if its line has such a word
+  output logic                        ue_chk_o,
+  output logic                        ue_dirty_o,    // the line hit is dirty
+  output logic                        ue_keep_o,     // a replay keeps the retry flags
+  output logic                        vic_poison_o   // the victim line is poisoned
 );
 
   localparam int unsigned SetBits = axl_set_bits(Cfg);
@@ -143,6 +151,7 @@ module axl_bank_tag_check
   logic                       victim_dirty;
   logic                       part_ways_any;  // the partition has a way outside the scratchpad
   logic                       at_no_way;      // atomic miss with no way free to take now
+  logic                       ue_done;        // a retry flag was acted on
   axl_line_state_t            hit_st;
   axl_line_state_t            vic_st;
   axl_line_state_t            new_st;
@@ -286,6 +295,8 @@ module axl_bank_tag_check
     evt_miss_o        = 1'b0;
     evt_pf_hit_o      = 1'b0;
     at_op_o           = 1'b0;
+    ue_chk_o          = 1'b0;
+    ue_done           = 1'b0;
     new_st            = hit_st;
     if (!(op_req_i || op_pf_i)) begin
       // not a tag-checked operation
@@ -301,6 +312,9 @@ module axl_bank_tag_check
       end else if (line_hazard_i) begin
         replay_o = 1'b1;
         wait_o   = AXL_WAIT_NONE;
+      end else if (lock_hazard_i) begin
+        replay_o = 1'b1;
+        wait_o   = AXL_WAIT_LOCK;
       end else if (((is_wr && any_partial) || is_at) && !wmb_ok_i) begin
         replay_o = 1'b1;
         wait_o   = AXL_WAIT_WMB;
@@ -347,6 +361,10 @@ module axl_bank_tag_check
     end else if (line_hazard_i) begin
       replay_o = op_req_i;
       wait_o   = AXL_WAIT_NONE;
+    end else if (lock_hazard_i) begin
+      // a write of the line of an atomic in S4: parked until the line unlocked event
+      replay_o = op_req_i;
+      wait_o   = AXL_WAIT_LOCK;
     end else if (is_wr && req_i.excl && !excl_ok_i) begin
       // exclusive write without its reservation: not performed
       excl_fail_o = 1'b1;
@@ -376,12 +394,9 @@ module axl_bank_tag_check
           replay_o = 1'b1;
           wait_o   = AXL_WAIT_SLOT;
         end
-      end else if (mshr_stat_i.rd_pend) begin
-        // a write after a read target that has not been forwarded would change what that read
-        // returns: it waits for the FILL and is then performed on the line
-        replay_o = 1'b1;
-        wait_o   = AXL_WAIT_FILL;
       end else begin
+        // a write merges into the line buffer and is acknowledged at once, also while read
+        // targets wait (a target's FWD after the merge returns the write's bytes)
         tgt_merge_o   = 1'b1;
         rsp_ack_o     = 1'b1;
         resp_o        = req_i.excl ? AXL_RESP_EXOKAY : AXL_RESP_OKAY;
@@ -390,6 +405,25 @@ module axl_bank_tag_check
     end else if (hit_any) begin
       if (op_pf_i) begin
         // prefetch of a resident line: dropped
+      end else if (ue_i.retry && !hit_st.poisoned && !ue_i.dirty) begin
+        // retried on an uncorrectable word of a clean line: invalidate the way and replay, so
+        // that the next pass fetches the line from memory (the bad data is never returned)
+        ue_done     = 1'b1;
+        replay_o    = 1'b1;
+        wait_o      = AXL_WAIT_NONE;
+        valid_dec_o = (WayW + 1)'(1);
+        tag_we_o[hit_way]     = 1'b1;
+        tag_wentry_o[hit_way] = '0;
+      end else if (ue_i.retry && !hit_st.poisoned) begin
+        // retried on an uncorrectable word of a dirty line: the line becomes poisoned and the
+        // access answers SLVERR without reading the array again (the error is counted once)
+        ue_done         = 1'b1;
+        rsp_rd_o        = is_rd || at_ret;
+        rsp_ack_o       = is_at;
+        resp_o          = AXL_RESP_SLVERR;
+        new_st.poisoned = 1'b1;
+        tag_we_o[hit_way]     = 1'b1;
+        tag_wentry_o[hit_way] = {tg[hit_way], new_st};
       end else if (is_at && hit_st.poisoned) begin
         // atomic on a poisoned line: not performed; the line goes out as a read of it would
         rsp_ack_o = 1'b1;
@@ -410,6 +444,7 @@ module axl_bank_tag_check
         rsp_rd_o          = at_ret;
         data_rd_o         = 1'b1;
         at_op_o           = 1'b1;
+        ue_chk_o          = 1'b1;
         new_st.prefetched = 1'b0;
         new_st.dirty      = 1'b1;
         tag_we_o[hit_way] = !hit_st.dirty || hit_st.prefetched;
@@ -434,6 +469,7 @@ module axl_bank_tag_check
           rsp_rd_o = 1'b1;
           resp_o   = hit_st.poisoned ? AXL_RESP_SLVERR : AXL_RESP_OKAY;
           data_rd_o = 1'b1;
+          ue_chk_o  = !hit_st.poisoned;
           tag_we_o[hit_way] = hit_st.prefetched;
         end
         tag_wentry_o[hit_way] = {tg[hit_way], new_st};
@@ -461,9 +497,10 @@ module axl_bank_tag_check
         resp_o     = AXL_RESP_SLVERR;
         evt_miss_o = 1'b1;
       end else if (!op_pf_i && (!(mshr_ok_i && (!victim_dirty || wb_ok_i)) || at_no_way)) begin
-        // (an atomic also waits while every way it may take is reserved by a refill)
+        // (an atomic also waits while every way it may take is reserved by a refill: a FILL,
+        // which frees its MSHR, releases one)
         replay_o = 1'b1;
-        wait_o   = mshr_ok_i ? AXL_WAIT_WB : AXL_WAIT_MSHR;
+        wait_o   = (mshr_ok_i && !at_no_way) ? AXL_WAIT_WB : AXL_WAIT_MSHR;
       end else begin
         alloc_o           = 1'b1;
         alloc_full_line_o = is_wr && full_line;
@@ -486,8 +523,16 @@ module axl_bank_tag_check
     end
   end
 
-  // Fields of the request, the configuration and the victim state that S2 does not read.
+  // A replay keeps the retry flags only while the line is resident and not being fetched, and
+  // they were not acted on: a line fetched again is new data.
+  assign ue_keep_o    = ue_i.retry && replay_o && hit_any && !mshr_match_i && !(|pend_vec)
+                     && !ue_done;
+  assign ue_dirty_o   = hit_st.dirty;
+  assign vic_poison_o = vic_st.poisoned;
+
+  // Fields of the request, the configuration, the victim state and the MSHR state that S2 does
+  // not read (a write merges whether or not read targets wait).
   logic unused_inputs;
-  assign unused_inputs = ^{req_i, cfg_i, vic_st};
+  assign unused_inputs = ^{req_i, cfg_i, vic_st, mshr_stat_i.rd_pend};
 
 endmodule
