@@ -4,7 +4,9 @@
 //            prefetches to a few sets, so that hits, misses, dirty evictions, same-set hazards,
 //            replays and merge buffer traffic all occur, under response backpressure. Expected
 //            read data comes from a line-level reference model updated in issue order (the bank
-//            keeps the order of accesses to one line). The memory returns fills after a random
+//            keeps the order of accesses to one line; a read that waits as an MSHR target may
+//            also return bytes of a write of its line issued while it is outstanding, which
+//            merges into the MSHR at once). The memory returns fills after a random
 //            latency in WRAP order and answers write-backs. Also measures the unloaded hit
 //            latency: five edges from the edge that writes the input queue to the edge that
 //            writes the response queue (rdata_valid_o high after it).
@@ -47,12 +49,42 @@ module tb_axl_bank;
   bit                    rd_busy [4][32];
   logic [AXL_LINE_W-1:0] rd_exp  [4][32];
   logic [1:0]            rd_got  [4][32];
+  // A read recorded as an MSHR target may also return the bytes of a write merged into the
+  // MSHR while it waits (MSHR file chapter, order within an entry): the writes performed on its
+  // line while it is outstanding are its other legal values, byte by byte.
+  logic [AXL_LA_W-1:0]   rd_la    [4][32];
+  bit                    rd_plain [4][32];
+  axl_wline_t            rd_alt   [4][32][$];
   bit                    wr_busy [4][16];
   axl_resp_e             wr_exp_resp [4][16];
   // exclusive reservations of the specification model: (port, slot) -> line
   bit                    resv_valid [4][8];
   logic [AXL_LA_W-1:0]   resv_la    [4][8];
   int issued = 0, rd_done = 0, wr_done = 0, n_rd = 0, n_wr = 0;
+
+  // A half matches when each byte is the expected one or that of a write of the line performed
+  // while the read was outstanding.
+  function automatic bit half_ok(int p, int s, int h, logic [AXL_HALF_W-1:0] d);
+    int b;
+    bit ok;
+    for (int i = 0; i < AXL_HALF_W / 8; i++) begin
+      b = h * (AXL_HALF_W / 8) + i;
+      ok = (d[8*i+:8] == rd_exp[p][s][8*b+:8]);
+      foreach (rd_alt[p][s][k]) begin
+        if (rd_alt[p][s][k].mask[b] && (rd_alt[p][s][k].data[8*b+:8] == d[8*i+:8])) ok = 1'b1;
+      end
+      if (!ok) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void note_write(logic [AXL_LA_W-1:0] la, axl_wline_t wl);
+    for (int q = 0; q < 4; q++) begin
+      for (int e = 0; e < 32; e++) begin
+        if (rd_busy[q][e] && rd_plain[q][e] && (rd_la[q][e] == la)) rd_alt[q][e].push_back(wl);
+      end
+    end
+  endfunction
 
   // Response checks
   always @(posedge clk)
@@ -74,7 +106,7 @@ module tb_axl_bank;
             $display("ERROR %0d: read resp %0d", cyc, rdata.resp);
             errors++;
           end
-          if (rdata.data != rd_exp[p][s][AXL_HALF_W*rdata.half+:AXL_HALF_W]) begin
+          if (!half_ok(p, s, rdata.half, rdata.data)) begin
             $display("ERROR %0d: read data mismatch tag %0d/%0d half %0d\n got %h\n exp %h", cyc, p,
                      s, rdata.half, rdata.data, rd_exp[p][s][AXL_HALF_W*rdata.half+:AXL_HALF_W]);
             errors++;
@@ -131,6 +163,9 @@ module tb_axl_bank;
     rd_busy[p][s] = 1'b1;
     rd_got[p][s] = '0;
     rd_exp[p][s] = model_get(la);
+    rd_la[p][s] = la;
+    rd_plain[p][s] = 1'b1;
+    rd_alt[p][s].delete();
     r = '0;
     r.op = AXL_OP_READ;
     r.la = la;
@@ -175,6 +210,7 @@ module tb_axl_bank;
       l = model_get(la);
       for (int b = 0; b < 64; b++) if (wl.mask[b]) l[8*b+:8] = wl.data[8*b+:8];
       model[la] = l;
+      note_write(la, wl);
       for (int q = 0; q < 4; q++)
       for (int e = 0; e < 8; e++)
       if (resv_valid[q][e] && resv_la[q][e] == la) resv_valid[q][e] = 1'b0;

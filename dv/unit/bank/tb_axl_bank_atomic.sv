@@ -8,7 +8,9 @@
 //            from a line model updated in issue order with the operations as the AMBA AXI
 //            specification defines them (section on atomic transactions): original data on the
 //            read link for AtomicLoad, Swap and Compare, OKAY on the ack link; a performed
-//            atomic clears the exclusive reservations of its line. Then 64 AtomicLoad-adds to
+//            atomic clears the exclusive reservations of its line; a plain read may also return
+//            bytes of writes of its line issued while it is outstanding (merged into the MSHR it
+//            waits on). Then 64 AtomicLoad-adds to
 //            one resident address from one port: every response checked, and the cycles from
 //            the first to the last ack must not exceed 63 x 4.
 // Preset: Gateway, or Controller / Midpoint with +define+AXL_CONTROLLER / +define+AXL_MIDPOINT.
@@ -47,6 +49,12 @@ module tb_axl_bank_atomic;
   bit                    rd_busy [4][32];
   logic [AXL_LINE_W-1:0] rd_exp  [4][32];
   logic [1:0]            rd_got  [4][32];
+  // A read recorded as an MSHR target may also return the bytes of a write merged into the
+  // MSHR while it waits (MSHR file chapter, order within an entry): the writes performed on its
+  // line while it is outstanding are its other legal values, byte by byte.
+  logic [AXL_LA_W-1:0]   rd_la    [4][32];
+  bit                    rd_plain [4][32];
+  axl_wline_t            rd_alt   [4][32][$];
   bit                    wr_busy [4][16];
   axl_resp_e             wr_exp_resp [4][16];
   bit                    resv_valid [4][8];
@@ -115,6 +123,30 @@ module tb_axl_bank_atomic;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
+  // A half matches when each byte is the expected one or that of a write of the line performed
+  // while the read was outstanding.
+  function automatic bit half_ok(int p, int s, int h, logic [AXL_HALF_W-1:0] d);
+    int b;
+    bit ok;
+    for (int i = 0; i < AXL_HALF_W / 8; i++) begin
+      b = h * (AXL_HALF_W / 8) + i;
+      ok = (d[8*i+:8] == rd_exp[p][s][8*b+:8]);
+      foreach (rd_alt[p][s][k]) begin
+        if (rd_alt[p][s][k].mask[b] && (rd_alt[p][s][k].data[8*b+:8] == d[8*i+:8])) ok = 1'b1;
+      end
+      if (!ok) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void note_write(logic [AXL_LA_W-1:0] la, axl_wline_t wl);
+    for (int q = 0; q < 4; q++) begin
+      for (int e = 0; e < 32; e++) begin
+        if (rd_busy[q][e] && rd_plain[q][e] && (rd_la[q][e] == la)) rd_alt[q][e].push_back(wl);
+      end
+    end
+  endfunction
+
   // Response checks
   // ---------------------------------------------------------------------------------------------
   always @(posedge clk)
@@ -136,7 +168,7 @@ module tb_axl_bank_atomic;
             $display("ERROR %0d: read resp %0d", cyc, rdata.resp);
             errors++;
           end
-          if (rdata.data != rd_exp[p][s][AXL_HALF_W*rdata.half+:AXL_HALF_W]) begin
+          if (!half_ok(p, s, rdata.half, rdata.data)) begin
             $display("ERROR %0d: read data mismatch tag %0d/%0d half %0d\n got %h\n exp %h", cyc, p,
                      s, rdata.half, rdata.data, rd_exp[p][s][AXL_HALF_W*rdata.half+:AXL_HALF_W]);
             errors++;
@@ -219,6 +251,9 @@ module tb_axl_bank_atomic;
     rd_busy[p][s] = 1'b1;
     rd_got[p][s] = '0;
     rd_exp[p][s] = model_get(la);
+    rd_la[p][s] = la;
+    rd_plain[p][s] = 1'b1;
+    rd_alt[p][s].delete();
     r = '0;
     r.op = AXL_OP_READ;
     r.la = la;
@@ -256,6 +291,7 @@ module tb_axl_bank_atomic;
       l = model_get(la);
       for (int b = 0; b < 64; b++) if (wl.mask[b]) l[8*b+:8] = wl.data[8*b+:8];
       model[la] = l;
+      note_write(la, wl);
       clear_resv(la);
     end
     r = '0;
@@ -308,6 +344,8 @@ module tb_axl_bank_atomic;
       rd_busy[p][s] = 1'b1;
       rd_got[p][s] = '0;
       rd_exp[p][s] = l;
+      rd_plain[p][s] = 1'b0;
+      rd_alt[p][s].delete();
     end
     model[la] = atomic_ref(l, wl.data, atop, off, n, match);
     n_cmp_match += int'(match);
