@@ -679,6 +679,11 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      "race_ue_victim": begin
+        axl_test_race_ue_victim x;
+        x = new(env);
+        t = x;
+      end
       "merge": begin
         axl_test_merge x;
         x = new(env);
