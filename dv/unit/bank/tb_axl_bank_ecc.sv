@@ -9,8 +9,10 @@
 //            error corrected and the access replayed (TAG_CE); an uncorrectable data error
 //            answered SLVERR (DATA_UE) until the whole line is rewritten, also after a partial
 //            write of the bad word (the word stays poisoned); an uncorrectable tag
-//            error answered SLVERR (TAG_UE) with the way invalidated; and a read hit with a
-//            correctable word followed at once by a whole-word write of that word.
+//            error answered SLVERR (TAG_UE) with the way invalidated; a read hit with a
+//            correctable word followed at once by a whole-word write of that word; and an
+//            uncorrectable word in a clean line met by a read or an AtomicLoad: the line is
+//            fetched again, the access answers OKAY with correct data, DATA_UE is reported once.
 // Preset: Gateway, or Controller / Midpoint with +define+AXL_CONTROLLER / +define+AXL_MIDPOINT.
 // Prints one TEST PASSED / TEST FAILED line; a watchdog fails a hang.
 // -----------------------------------------------------------------------------------------------
@@ -437,9 +439,59 @@ module tb_axl_bank_ecc;
     read_check(la, AXL_RESP_OKAY, "9 read after the write");
     expect_no_event("9 read after the write");
 
+    // 10. two data bits in the refill of a clean line: a read hit finds the uncorrectable word;
+    //     the line is invalidated and fetched again, the read answers OKAY with the memory data,
+    //     the error is reported once, and the next read finds the good copy
+    la = make_la(8, 1);
+    arm(0, 2, BankIdx);
+    read_check(la, AXL_RESP_OKAY, "10 read miss (the refill takes the error)");
+    expect_done(3, 6, "10 refill");
+    expect_no_event("10 read miss, answered from the MSHR");
+    read_check(la, AXL_RESP_OKAY, "10 read hit of the clean line with an uncorrectable word");
+    expect_event(AXL_ERR_DATA_UE, la, 0, "10 read hit");
+    expect_no_event("10 read hit, one event");
+    read_check(la, AXL_RESP_OKAY, "10 read of the line fetched again");
+    expect_no_event("10 read of the line fetched again");
+
+    // 11. the same with an AtomicLoad-ADD as the first hit: performed on the line fetched again,
+    //     OKAY, the original value returned; the error reported once
+    la = make_la(9, 1);
+    arm(0, 2, BankIdx);
+    read_check(la, AXL_RESP_OKAY, "11 read miss (the refill takes the error)");
+    expect_done(3, 7, "11 refill");
+    expect_no_event("11 read miss, answered from the MSHR");
+    begin
+      axl_req_t r;
+      logic [AXL_LINE_W-1:0] orig;
+      s = new_slot();
+      t = new_wtrk();
+      orig = model_get(la);
+      wl = '0;
+      wl.data[63:0] = 64'd5;
+      wl.mask = AXL_LINE_BYTES'(8'hFF);
+      r = make_req(AXL_OP_ATOMIC, la, s, t);
+      r.atop = 6'b100000;  // AtomicLoad, little endian, ADD
+      r.size = AXL_SIZE_W'(3);
+      r.offset = '0;
+      push(r, wl);
+      wait_read(s, "11 atomic data");
+      wait_ack(t, "11 atomic ack");
+      check(ack_resp[t] == AXL_RESP_OKAY, $sformatf("11 atomic ack %0d", ack_resp[t]));
+      check(rd_resp[s] == AXL_RESP_OKAY, $sformatf("11 atomic data response %0d", rd_resp[s]));
+      check(rd_line[s][63:0] == orig[63:0], $sformatf(
+            "11 atomic original %h, expected %h", rd_line[s][63:0], orig[63:0]));
+      orig[63:0] = orig[63:0] + 64'd5;
+      model[la] = orig;
+      repeat (Settle) @(negedge clk);
+    end
+    expect_event(AXL_ERR_DATA_UE, la, 0, "11 atomic");
+    expect_no_event("11 atomic, one event");
+    read_check(la, AXL_RESP_OKAY, "11 read after the atomic");
+    expect_no_event("11 read after the atomic");
+
     dn = poisoned_wb;
     check(dn == 0, "poisoned write-back");
-    expect_done(3, 5, "end");
+    expect_done(3, 7, "end");
     $display("tag injections %0d, data injections %0d", tag_done_n, data_done_n);
     if (errors == 0) $display("TEST PASSED tb_axl_bank_ecc (%s)", Preset);
     else $display("TEST FAILED tb_axl_bank_ecc (%s): %0d errors", Preset, errors);
