@@ -86,5 +86,6 @@ package axl_dv_pkg;
   `include "axl_test_pf_throttle.sv"
   `include "axl_test_atomic_deadlock.sv"
   `include "axl_test_excl_clear.sv"
+  `include "axl_test_race_ue_victim.sv"
 
 endpackage
