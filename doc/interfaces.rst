@@ -307,7 +307,16 @@ Maintenance operation (``mnt_op``), one tag access of one set, decided at S2 lik
 ``BY_WAY``       way ``way`` of set ``set``
 ``BY_PART``      the ways of set ``set`` whose valid line carries partition ``part``
 ``BY_SET``       every way of set ``set``
+``BY_TAGS``      the ways of set ``set`` whose valid line has a tag within ``tag_lo`` to
+                 ``tag_hi`` (inclusive; none when ``tag_hi`` is below ``tag_lo``): the set
+                 walk of a long address range, whose bounds the engine turns into a tag range
+                 per (bank, set), so that the bank compares tags only and needs neither the
+                 range nor the bank hash (Maintenance engine chapter)
 ================ ==========================================================================
+
+Scratchpad ways (the top ``sp_ways``) are outside every selection. ``BY_LINE`` takes ``la``;
+``BY_WAY``, ``BY_PART``, ``BY_SET`` and ``BY_TAGS`` take ``set``; fields a selection does not
+use are zero.
 
 ``kind`` CLEAN writes back a valid dirty line through the eviction buffer and leaves it valid
 and clean; INVAL drops the line (dirty data is discarded, poison is cleared); CLEAN_INV writes
@@ -318,7 +327,11 @@ write-back, the bank takes one per pass through the pipeline and replays the ope
 next. ``zero`` (``BY_WAY`` only, with INVAL): the way's data words are written zero with valid
 check bits and its tag entry invalid (the scratchpad split). ``mnt_done`` is a one-cycle pulse
 per accepted operation when it has finished in the bank: every write-back it caused holds an
-eviction tracker entry. The B of those write-backs is seen on the tracker links below.
+eviction tracker entry (``wb_trk_valid`` shows it in the cycle of the pulse). The B of those
+write-backs is seen on the tracker links below. ``mnt_ready`` is the S0 grant of the link; the
+bank keeps the operations that must wait in a maintenance replay queue of its own (Bank
+pipeline chapter, Maintenance operations), so the link takes a new operation while others
+wait.
 
 Eviction tracker status (bank to maintenance engine): ``wb_trk_valid`` (one bit per tracker
 entry, ``axl_wb_trk(Cfg)`` entries: the entry holds a write-back without its B) and
@@ -373,6 +386,39 @@ Split from ``n`` to ``k > n`` scratchpad ways: ``sp_alloc_off`` = ``k`` at once 
 window shrinks: new accesses above it answer DECERR); after the accesses in flight have left
 the banks, INVAL of ``TOP_WAYS`` from way ``W-n`` (tag entries of the returning ways), then
 ``sp_alloc_off`` = ``k``, ``done``.
+
+Engine port list (``rtl/maint``):
+
+.. code-block:: systemverilog
+
+   module axl_maint_engine #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (
+     input  logic clk_i,
+     input  logic rst_ni,
+     input  axl_reg_cfg_t                                       cfg_i,  // hash masks
+     // register block: command queue and status
+     input  logic                                               mnt_cmd_valid_i,
+     input  axl_mnt_cmd_t                                       mnt_cmd_i,
+     output logic                                               mnt_cmd_ready_o,
+     output axl_mnt_status_t                                    mnt_status_o,
+     // partition control: split commands
+     input  logic                                               split_cmd_valid_i,
+     input  axl_mnt_cmd_t                                       split_cmd_i,
+     output logic                                               split_cmd_ready_o,
+     output logic                                               split_done_o,
+     // banks: operations, completions, eviction trackers, write-back errors
+     output logic        [Cfg.num_banks-1:0]                     mnt_valid_o,
+     output axl_mnt_op_t [Cfg.num_banks-1:0]                     mnt_op_o,
+     input  logic        [Cfg.num_banks-1:0]                     mnt_ready_i,
+     input  logic        [Cfg.num_banks-1:0]                     mnt_done_i,
+     input  logic        [Cfg.num_banks-1:0][AXL_MAX_WB_TRK-1:0] wb_trk_valid_i,
+     input  logic        [Cfg.num_banks-1:0][AXL_MAX_WB_TRK-1:0] wb_trk_free_i,
+     input  logic        [Cfg.num_banks-1:0]                     wb_err_i
+   );
+
+``wb_err_i`` is the bank's write-back error event (``err_valid_o[AXL_ERR_SRC_WB]``).
+``split_cmd_ready_o`` is high in the cycle the engine starts the split command (it is idle);
+``split_done_o`` pulses when that command completes. ``mnt_cmd_ready_o`` is high while the
+queue has room; the running register command stays at the queue head until it completes.
 
 Error events
 ------------
@@ -528,6 +574,8 @@ Unit port lists
      input  axl_mnt_op_t                       mnt_op_i,
      output logic                              mnt_ready_o,
      output logic                              mnt_done_o,
+     output logic [AXL_MAX_WB_TRK-1:0]         wb_trk_valid_o,  // tracker entries to B
+     output logic [AXL_MAX_WB_TRK-1:0]         wb_trk_free_o,   // pulse: entry's B arrived
      // scrubber
      input  logic                              scrub_valid_i,
      input  axl_scrub_req_t                    scrub_i,

@@ -469,21 +469,27 @@ package axl_pkg;
     AXL_MNT_RSVD      = 2'd3
   } axl_mnt_kind_e;
 
-  typedef enum logic [1:0] {
-    AXL_MNT_BY_LINE = 2'd0,  // one line address: tag compare over the set
-    AXL_MNT_BY_WAY  = 2'd1,  // one set and way
-    AXL_MNT_BY_PART = 2'd2,  // every way of a set whose line belongs to a partition
-    AXL_MNT_BY_SET  = 2'd3   // every way of a set
+  typedef enum logic [2:0] {
+    AXL_MNT_BY_LINE = 3'd0,  // one line address: tag compare over the set
+    AXL_MNT_BY_WAY  = 3'd1,  // one set and way
+    AXL_MNT_BY_PART = 3'd2,  // every way of a set whose line belongs to a partition
+    AXL_MNT_BY_SET  = 3'd3,  // every way of a set
+    AXL_MNT_BY_TAGS = 3'd4,  // every way of a set whose tag is within [tag_lo, tag_hi]
+    AXL_MNT_SEL_RSVD5 = 3'd5,
+    AXL_MNT_SEL_RSVD6 = 3'd6,
+    AXL_MNT_SEL_RSVD7 = 3'd7
   } axl_mnt_sel_e;
 
   typedef struct packed {
     axl_mnt_kind_e              kind;
     axl_mnt_sel_e               sel;
-    logic [AXL_LA_W-1:0]        la;
-    logic [AXL_SET_IDX_W-1:0]   set;
-    logic [AXL_WAY_IDX_W-1:0]   way;
-    logic [AXL_PART_W-1:0]      part;
-    logic                       zero;   // write zero data with valid check bits (scratchpad)
+    logic [AXL_LA_W-1:0]        la;      // BY_LINE
+    logic [AXL_SET_IDX_W-1:0]   set;     // BY_WAY, BY_PART, BY_SET, BY_TAGS
+    logic [AXL_WAY_IDX_W-1:0]   way;     // BY_WAY
+    logic [AXL_PART_W-1:0]      part;    // BY_PART
+    logic [AXL_MAX_TAG_W-1:0]   tag_lo;  // BY_TAGS: lowest tag of the range in this set
+    logic [AXL_MAX_TAG_W-1:0]   tag_hi;  // BY_TAGS: highest tag (empty when below tag_lo)
+    logic                       zero;    // write zero data with valid check bits (scratchpad)
   } axl_mnt_op_t;
 
   typedef struct packed {
