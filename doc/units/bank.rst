@@ -338,11 +338,82 @@ one set a cycle (``sets_per_bank`` cycles); ``init_done_o`` then rises. The arbi
 nothing before. The pseudo-LRU bits are reset flops. ``valid_any_o`` comes from a count of valid
 lines (fills add, victims and invalidated ways subtract).
 
+Maintenance operations
+----------------------
+
+Operations of the maintenance engine (``mnt_op``, Interfaces chapter) enter S0 through
+``axl_bank_mnt`` and run through the pipeline as operations of kind ``MNT``, one tag access
+each, decided at S2 by ``axl_bank_mnt_check`` (in ``axl_bank_s2``).
+
+Source and arbitration. ``axl_bank_mnt`` offers S0 a woken entry of its maintenance replay
+queue first, else the link's operation; ``mnt_ready_o`` is the grant of a link operation. A link
+operation is offered only while the queue has room for it and for every ``MNT`` operation in S1
+and S2, so a push from S2 always finds an entry. The S0 arbiter gives maintenance a guaranteed
+share, not strict priority: when maintenance and a demand request are both eligible, they take
+turns (maintenance after a maintenance grant yields to demand once); maintenance is below MSHR
+operations, demand replays and drain slots, above prefetch and scrub. A maintenance operation
+needs no response slot. The tag read address of a ``BY_LINE`` operation is the set of ``la``,
+of the others ``set``.
+
+Scope at S2. A way is in scope when it is not a scratchpad way and: ``BY_LINE``, it holds
+``la`` (valid, tag match); ``BY_WAY``, it is way ``way``; ``BY_PART``, it is valid with
+partition ``part``; ``BY_SET``, always; ``BY_TAGS``, it is valid with a tag within ``tag_lo``
+to ``tag_hi``. A way **needs work** when it is in scope and valid and dirty (CLEAN), or valid
+(INVAL, CLEAN_INV); for ``BY_WAY`` with INVAL or CLEAN_INV (the split), the way is always
+written, whatever its state. The entries are checked by SECDED as for a demand access, with the
+same precedence: a set hazard replays (next cycle); uncorrectable entries of the set are
+invalidated and reported (TAG_UE, LOST_DIRTY) and correctable ones written back corrected
+(TAG_CE); in both cases the operation replays to act on the corrected set.
+
+Waits. The operation replays, parked until the event, when:
+
+* the scope may hold a line whose refill is outstanding: ``BY_LINE``, an MSHR holds ``la``;
+  the other selections, an MSHR holds a line of the set (the MSHR line table's set compare), or a
+  fill-pending way is in scope. Event: an MSHR freed (a FILL performed). An MSHR allocated or
+  filled in S3 is a set hazard (its tag write), retried next cycle. This covers write bytes merged
+  into a refill that will be written back by its FILL (a non-allocating or failed refill);
+* an atomic of the set is in S3 (the set lock, a set hazard), or, for the zero write, an atomic
+  is in S4 or S5 (next cycle);
+* the chosen way needs a write-back and no eviction entry is left after the operations in S3
+  and S4. Event: an eviction data slot or tracker entry released.
+
+Action, one way per pass. The lowest way that needs work is acted on:
+
+* CLEAN of a dirty way: S3 reads the line; S4 writes it to the eviction buffer as a dirty
+  victim is written (line address from tag, set and bank; newer merge buffer words forwarded;
+  uncorrectable words poisoned); the tag entry is rewritten with ``dirty`` clear (the line stays
+  valid, its merge buffer words stay and drain later).
+* CLEAN_INV of a dirty way: the same write-back, and the tag entry is written invalid (all state
+  bits clear, so ``poisoned`` too); the merge buffer entry of the location is dropped in S4
+  after the forwarding. Of a clean way: only the invalidation.
+* INVAL: the tag entry is written invalid and the merge buffer entry of the location dropped;
+  dirty data is discarded; ``poisoned`` is cleared.
+* ``zero`` (``BY_WAY`` with INVAL): in addition, S3 writes all eight words of the way zero with
+  valid check bits (a whole-word write of every column, which also clears the merge buffer words
+  of the location).
+
+If another way of the set still needs work after this one, the operation replays for the next
+pass (event: next cycle; the tag write just made is a set hazard for three cycles, so the next
+pass finds it). The valid line count drops by one per invalidated valid way. ``mnt_done_o``
+pulses, from a register, the cycle after S4 of the pass that leaves nothing to do: the
+write-back of that pass (if any) then holds its eviction tracker entry.
+
+Maintenance replay queue. Four entries (``axl_mnt_op_t`` and the event), separate from the
+demand replay queue: maintenance operations are not ordered against demand requests by age
+stamps (an access that reaches S2 before the operation is covered by the command's semantics,
+one after it is served on the new state), and they carry no write data. A woken entry is
+offered to S0 (lowest index first); the event of the push cycle counts. Every event is produced
+by work that does not depend on maintenance (refills complete, eviction entries drain by
+memory responses), so no operation waits forever.
+
+Eviction tracker status. ``wb_trk_valid_o`` is the eviction buffer's ``valid_o`` (a register);
+``wb_trk_free_o`` pulses for tracker entry ``wb_resp_i.wb`` in the cycle of its B
+(``wb_resp_valid_i``); the entry's valid bit drops at the end of that cycle.
+
 Not implemented yet
 -------------------
 
-* Maintenance operations and scrubs: ``mnt_ready_o``, ``mnt_done_o`` and ``scrub_ready_o`` stay
-  low; the S0 slots exist.
+* Scrubs: ``scrub_ready_o`` stays low; the S0 slot exists.
 * Uncorrectable data: the clean line is not invalidated and re-fetched, and a dirty line is not
   marked poisoned; the read gets SLVERR each time.
 
