@@ -42,6 +42,7 @@ rtl/bank/axl_plru.sv
 rtl/bank/axl_bank_s0_arb.sv
 rtl/bank/axl_bank_tag_check.sv
 rtl/bank/axl_bank_hazard.sv
+rtl/bank/axl_bank_mnt_check.sv
 rtl/bank/axl_replay_q.sv
 rtl/bank/axl_atomic_alu.sv
 rtl/bank/axl_atomic_unit.sv
@@ -50,6 +51,7 @@ rtl/bank/axl_wmb.sv
 rtl/bank/axl_bank_rspq.sv
 rtl/bank/axl_bank_status.sv
 rtl/bank/axl_bank_excl.sv
+rtl/bank/axl_bank_mnt.sv
 rtl/bank/axl_bank_s0.sv
 rtl/bank/axl_bank_s2.sv
 rtl/bank/axl_bank_s3.sv

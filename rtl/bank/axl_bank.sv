@@ -72,6 +72,8 @@ module axl_bank
   input  axl_mnt_op_t                       mnt_op_i,
   output logic                              mnt_ready_o,
   output logic                              mnt_done_o,
+  output logic [AXL_MAX_WB_TRK-1:0]         wb_trk_valid_o,  // eviction tracker entries to B
+  output logic [AXL_MAX_WB_TRK-1:0]         wb_trk_free_o,   // pulse: the entry's B arrived
   // scrubber
   input  logic                              scrub_valid_i,
   input  axl_scrub_req_t                    scrub_i,
@@ -207,6 +209,12 @@ module axl_bank
   logic                       gnt_mshr;
   logic                       gnt_mnt;
   logic                       gnt_scrub;
+  // maintenance source and its replay queue
+  logic                       mnt_src_valid;
+  axl_mnt_op_t                mnt_src_op;
+  logic [AXL_LA_W-1:0]        mnt_src_la;
+  logic                       mnt_push;
+  axl_bank_wait_e             mnt_wait;
   axl_bank_op_t               s0_op;
   axl_wline_t                 s0_wline;
   // S1, S2
@@ -223,7 +231,7 @@ module axl_bank
   logic [SetW-1:0]            s3_set;
   logic                       s3_tagw;
   logic [SetW-1:0]            s3_tset;
-  logic                       s3_tag_op;    // demand or prefetch with a decision
+  logic                       s3_tag_op;    // demand, prefetch or maintenance with a decision
   logic                       s3_alloc;
   logic                       fill_tag_wr;  // FILL of an allocating entry writes its tag
   logic                       fill_data_wr; // and, without a downstream error, its line
@@ -365,7 +373,9 @@ module axl_bank
     .mop_i          (mop),
     .gnt_mshr_o     (gnt_mshr),
     .wmb_full_i     (wmb_full),
-    .mnt_valid_i    (1'b0),
+    .mnt_valid_i    (mnt_src_valid),
+    .mnt_op_i       (mnt_src_op),
+    .mnt_la_i       (mnt_src_la),
     .gnt_mnt_o      (gnt_mnt),
     .scrub_valid_i  (1'b0),
     .gnt_scrub_o    (gnt_scrub),
@@ -384,9 +394,42 @@ module axl_bank
   assign lock_release    = 1'b0;
   assign lock_release_la = '0;
 
-  assign mnt_ready_o   = 1'b0;
-  assign mnt_done_o    = 1'b0;
   assign scrub_ready_o = 1'b0;
+
+  // ---------------------------------------------------------------------------------------------
+  // Maintenance: the link from the engine, the maintenance replay queue, the done pulse, and
+  // the eviction tracker status the engine's completion waits on
+  // ---------------------------------------------------------------------------------------------
+  axl_bank_mnt #(
+    .Cfg  (Cfg),
+    .Depth(4)
+  ) u_mnt (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .mnt_valid_i(mnt_valid_i),
+    .mnt_op_i   (mnt_op_i),
+    .mnt_ready_o(mnt_ready_o),
+    .mnt_done_o (mnt_done_o),
+    .src_valid_o(mnt_src_valid),
+    .src_op_o   (mnt_src_op),
+    .src_la_o   (mnt_src_la),
+    .gnt_i      (gnt_mnt),
+    .s1_mnt_i   (s1_op_q.kind == AXL_BANK_OP_MNT),
+    .s2_mnt_i   (s2_op_q.kind == AXL_BANK_OP_MNT),
+    .push_i     (mnt_push),
+    .push_op_i  (s2_op_q.mnt),
+    .push_wait_i(mnt_wait),
+    .s3_last_i  ((s3_op_q.kind == AXL_BANK_OP_MNT) && !s3_dec_q.replay),
+    .evt_mshr_i (mshr_free),
+    .evt_wb_i   (wb_release)
+  );
+
+  always_comb begin : wb_trk_status
+    wb_trk_valid_o = wb_valid;
+    for (int e = 0; e < int'(AXL_MAX_WB_TRK); e++) begin
+      wb_trk_free_o[e] = wb_resp_valid_i && (wb_resp_i.wb == AXL_WB_TRK_IDX_W'(e));
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // S1 and S2: stage registers, hazards, resources, tag check and decision; S3 registers
@@ -411,6 +454,8 @@ module axl_bank
     .rq_push_o      (rq_push),
     .rq_wait_o      (rq_wait),
     .rq_match_i     (rq_match),
+    .mnt_push_o     (mnt_push),
+    .mnt_wait_o     (mnt_wait),
     .s3_tagw_i      (s3_tagw),
     .s3_tset_i      (s3_tset),
     .s4_valid_i     (s4_valid_q),
@@ -493,7 +538,8 @@ module axl_bank
   ) u_arrays (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .tag_re_i       ((s0_op.kind == AXL_BANK_OP_REQ) || (s0_op.kind == AXL_BANK_OP_PF)),
+    .tag_re_i       ((s0_op.kind == AXL_BANK_OP_REQ) || (s0_op.kind == AXL_BANK_OP_PF)
+                     || (s0_op.kind == AXL_BANK_OP_MNT)),
     .tag_rset_i     (set_of(s0_op.req.la)),
     .tag_rcode_o    (tag_rcode),
     .plru_rd_en_i   ((s1_op_q.kind == AXL_BANK_OP_REQ) || (s1_op_q.kind == AXL_BANK_OP_PF)),
@@ -510,7 +556,8 @@ module axl_bank
     .s3_data_rd_i   (s3_dec_q.data_rd),
     .s3_data_wr_i   (s3_dec_q.data_wr),
     .s3_wword_i     (s3_dec_q.wword),
-    .s3_wdata_i     (s3_wline_q.data),
+    // a maintenance zero writes zero words (their check bits are encoded by the array)
+    .s3_wdata_i     ((s3_op_q.kind == AXL_BANK_OP_MNT) ? '0 : s3_wline_q.data),
     .s3_plru_upd_i  (s3_dec_q.plru_upd),
     .fill_tag_wr_i  (fill_tag_wr),
     .fill_data_wr_i (fill_data_wr),
@@ -760,9 +807,9 @@ module axl_bank
     .evt_pf_late_o  (evt_pf_late_o)
   );
 
-  // Maintenance and scrub operations are not served yet (their ready outputs stay low).
+  // Scrub operations are not served yet (their ready output stays low).
   logic unused_inputs;
-  assign unused_inputs = ^{mnt_valid_i, mnt_op_i, scrub_valid_i, scrub_i, gnt_mnt, gnt_scrub};
+  assign unused_inputs = ^{scrub_valid_i, scrub_i, gnt_scrub};
   // Record fields that a later stage carries, or that this level passes on, but does not read.
   logic unused_fields;
   assign unused_fields = ^{s1_op_q, s2_op_q, s4_q.kind, mrd_entry.crit_beat, mrd_entry.full_line};

@@ -21,7 +21,8 @@ module axl_bank_hazard
 #(
   parameter int unsigned NumMshr = 16,
   parameter int unsigned NumWb   = 16,  // eviction tracker entries
-  parameter int unsigned SetW    = 8
+  parameter int unsigned SetW    = 8,
+  parameter int unsigned SetLsb  = 2    // set field of a line address
 ) (
   input  logic                                clk_i,
   input  logic                                rst_ni,
@@ -65,6 +66,7 @@ module axl_bank_hazard
   output logic                                line_hazard_o,
   output logic                                mshr_match_o,   // an MSHR holds the line
   output logic                                mshr_busy_o,    // ... allocated or filled in S3
+  output logic                                mshr_set_o,     // an MSHR holds a line of the set
   output logic [AXL_MSHR_IDX_W-1:0]           mshr_idx_o,
   output axl_mshr_stat_t                      mshr_stat_o,    // its state after S3's target
   output logic                                wb_match_o,
@@ -119,6 +121,17 @@ module axl_bank_hazard
     .idx_o  (hit_idx),
     .valid_o(hit_any)
   );
+
+  // A maintenance operation on a set waits for every refill of the set (its merged write bytes
+  // may still have to be written back by the FILL).
+  always_comb begin : mshr_set_compare
+    mshr_set_o = 1'b0;
+    for (int m = 0; m < int'(NumMshr); m++) begin
+      if (mshr_valid_q[m] && (mshr_la_q[m][SetLsb+:SetW] == s2_set_i)) begin
+        mshr_set_o = 1'b1;
+      end
+    end
+  end
 
   // An entry allocated in S3 is not in the table yet, and its state is not valid until the next
   // cycle; an entry in its FILL in S3 may be freed in this cycle. Both make the access retry.

@@ -21,7 +21,8 @@ package axl_bank_pkg;
     AXL_BANK_OP_PF    = 3'd2,  // prefetch: a read with no target
     AXL_BANK_OP_FWD   = 3'd3,  // MSHR forward of one half to the read target
     AXL_BANK_OP_FILL  = 3'd4,  // MSHR fill: write the line and its state, answer, free
-    AXL_BANK_OP_DRAIN = 3'd5   // empty slot that lets the full write merge buffer drain
+    AXL_BANK_OP_DRAIN = 3'd5,  // empty slot that lets the full write merge buffer drain
+    AXL_BANK_OP_MNT   = 3'd6   // maintenance operation (req.la holds the set it reads)
   } axl_bank_op_e;
 
   typedef struct packed {
@@ -34,6 +35,7 @@ package axl_bank_pkg;
     logic [AXL_MSHR_IDX_W-1:0]   mshr;
     logic [AXL_TGT_IDX_W-1:0]    tgt;       // read target slot of a FWD
     logic                        half;
+    axl_mnt_op_t                 mnt;       // maintenance operation (kind AXL_BANK_OP_MNT)
   } axl_bank_op_t;
 
   // Event a replayed demand operation waits for before it re-enters S0.

@@ -61,6 +61,8 @@ module axl_bank_s0
   input  logic                        wmb_full_i,
   // maintenance and scrub sources (their slots)
   input  logic                        mnt_valid_i,
+  input  axl_mnt_op_t                 mnt_op_i,
+  input  logic [AXL_LA_W-1:0]         mnt_la_i,     // its tag read line address (set field)
   output logic                        gnt_mnt_o,
   input  logic                        scrub_valid_i,
   output logic                        gnt_scrub_o,
@@ -260,6 +262,10 @@ module axl_bank_s0
       s0_op_o.req  = pf_as_req;
     end else if (gnt_drain) begin
       s0_op_o.kind = AXL_BANK_OP_DRAIN;
+    end else if (gnt_mnt_o) begin
+      s0_op_o.kind   = AXL_BANK_OP_MNT;
+      s0_op_o.mnt    = mnt_op_i;
+      s0_op_o.req.la = mnt_la_i;
     end
   end
 

@@ -65,6 +65,7 @@ module axl_bank_s0_arb
   logic [GuardW-1:0] pf_wait_d;
   logic [GuardW-1:0] scrub_wait_q;
   logic [GuardW-1:0] scrub_wait_d;
+  logic              mnt_yield_q;   // maintenance was granted last cycle: demand goes first
 
   assign el_mshr = mshr_valid_i && (mshr_fill_i || rd_slot_i);
   assign el_rq   = rq_valid_i && (!rq_need_rd_i || rd_slot_i) && (!rq_need_ack_i || ack_slot_i);
@@ -89,7 +90,8 @@ module axl_bank_s0_arb
       gnt_rq_o = 1'b1;
     end else if (drain_valid_i) begin
       gnt_drain_o = 1'b1;
-    end else if (mnt_valid_i) begin
+    end else if (mnt_valid_i && !(mnt_yield_q && el_dem)) begin
+      // a guaranteed share, not strict priority: after a grant it yields once to demand
       gnt_mnt_o = 1'b1;
     end else if (pf_valid_i && pf_urgent) begin
       gnt_pf_o = 1'b1;
@@ -124,9 +126,11 @@ module axl_bank_s0_arb
     if (!rst_ni) begin
       pf_wait_q    <= '0;
       scrub_wait_q <= '0;
+      mnt_yield_q  <= 1'b0;
     end else begin
       pf_wait_q    <= pf_wait_d;
       scrub_wait_q <= scrub_wait_d;
+      mnt_yield_q  <= gnt_mnt_o;
     end
   end
 

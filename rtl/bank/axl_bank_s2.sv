@@ -52,6 +52,9 @@ module axl_bank_s2
   output logic                                rq_push_o,
   output axl_bank_wait_e                      rq_wait_o,
   input  logic                                rq_match_i,
+  // maintenance replay queue: push of the S2 maintenance operation (payload s2_op_o.mnt)
+  output logic                                mnt_push_o,
+  output axl_bank_wait_e                      mnt_wait_o,
   // tag write of the operation in S3 (from the arrays)
   input  logic                                s3_tagw_i,
   input  logic [SetW-1:0]                     s3_tset_i,
@@ -126,9 +129,14 @@ module axl_bank_s2
   logic                     excl_ok;
   logic                     excl_fail;
   logic                     s2_done;
-  logic                     s3_tag_op;    // demand or prefetch with a decision
+  logic                     s3_tag_op;    // demand, prefetch or maintenance with a decision
   logic                     s3_alloc;
   logic                     s3_fill;      // FILL in S3
+  logic                     s2_mnt;       // maintenance operation in S2
+  logic                     mshr_set;
+  logic                     mnt_own;
+  dec_t                     s2_mnt_dec;
+  axl_bank_wait_e           s2_mnt_wait;
 
   // ---------------------------------------------------------------------------------------------
   // S1 and S2 stage registers
@@ -150,7 +158,8 @@ module axl_bank_s2
     if (s1_op_q.kind == AXL_BANK_OP_REQ) begin
       s2_wline_q <= s1_wline_q;
     end
-    if ((s1_op_q.kind == AXL_BANK_OP_REQ) || (s1_op_q.kind == AXL_BANK_OP_PF)) begin
+    if ((s1_op_q.kind == AXL_BANK_OP_REQ) || (s1_op_q.kind == AXL_BANK_OP_PF)
+        || (s1_op_q.kind == AXL_BANK_OP_MNT)) begin
       s2_tag_q <= tag_rcode_i;
     end
   end
@@ -165,7 +174,8 @@ module axl_bank_s2
   assign s2_set = s2_op_q.req.la[BankBits+:SetW];
 
   // The older operations in S3 that a hazard or a resource count looks at.
-  assign s3_tag_op = (s3_op_q.kind == AXL_BANK_OP_REQ) || (s3_op_q.kind == AXL_BANK_OP_PF);
+  assign s3_tag_op = (s3_op_q.kind == AXL_BANK_OP_REQ) || (s3_op_q.kind == AXL_BANK_OP_PF)
+                  || (s3_op_q.kind == AXL_BANK_OP_MNT);
   assign s3_alloc  = s3_tag_op && s3_dec_q.alloc;
   assign s3_fill   = (s3_op_q.kind == AXL_BANK_OP_FILL);
 
@@ -192,7 +202,8 @@ module axl_bank_s2
   axl_bank_hazard #(
     .NumMshr(Cfg.num_mshr),
     .NumWb  (axl_wb_trk(Cfg)),
-    .SetW   (SetW)
+    .SetW   (SetW),
+    .SetLsb (BankBits)
   ) u_hazard (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -228,6 +239,7 @@ module axl_bank_s2
     .line_hazard_o(line_hazard),
     .mshr_match_o (mshr_match),
     .mshr_busy_o  (mshr_busy),
+    .mshr_set_o   (mshr_set),
     .mshr_idx_o   (mshr_idx),
     .mshr_stat_o  (mshr_stat),
     .wb_match_o   (wb_match),
@@ -257,6 +269,7 @@ module axl_bank_s2
     .cfg_i            (cfg_i),
     .op_req_i         (s2_op_q.kind == AXL_BANK_OP_REQ),
     .op_pf_i          (s2_op_q.kind == AXL_BANK_OP_PF),
+    .op_mnt_i         (s2_mnt),
     .req_i            (s2_op_q.req),
     .wmask_i          ((s2_op_q.req.op == AXL_OP_WRITE) ? s2_wline_q.mask : '0),
     .tag_cw_i         (s2_tag_q),
@@ -312,10 +325,38 @@ module axl_bank_s2
     .evt_miss_o       (s2_dec.evt_miss),
     .evt_pf_hit_o     (s2_dec.evt_pf_hit),
     .evt_pf_late_o    (s2_dec.evt_pf_late),
-    .at_op_o          (s2_dec.at_op)
+    .at_op_o          (s2_dec.at_op),
+    .mnt_own_o        (mnt_own)
   );
   assign s2_dec.wb_idx   = wb_idx;
   assign s2_dec.mshr_idx = mshr_idx;
+
+  // ---------------------------------------------------------------------------------------------
+  // Maintenance operations: scope, waits and action (the tag check's decision where it found a
+  // set hazard or a tag error); replays go to the maintenance replay queue
+  // ---------------------------------------------------------------------------------------------
+  assign s2_mnt = (s2_op_q.kind == AXL_BANK_OP_MNT);
+
+  axl_bank_mnt_check #(
+    .Cfg  (Cfg),
+    .dec_t(dec_t)
+  ) u_mnt_check (
+    .cfg_i      (cfg_i),
+    .op_mnt_i   (s2_mnt),
+    .mnt_i      (s2_op_q.mnt),
+    .tag_cw_i   (s2_tag_q),
+    .tc_dec_i   (s2_dec),
+    .tc_own_i   (mnt_own),
+    .mshr_line_i(mshr_match),
+    .mshr_set_i (mshr_set),
+    .at_pend_i  (at_pend_i),
+    .wb_ok_i    (wb_ok),
+    .dec_o      (s2_mnt_dec),
+    .wait_o     (s2_mnt_wait)
+  );
+
+  assign mnt_push_o = s2_mnt && s2_mnt_dec.replay;
+  assign mnt_wait_o = s2_mnt_wait;
 
   assign rq_push_o = (s2_op_q.kind == AXL_BANK_OP_REQ) && s2_dec.replay;
   assign rq_wait_o = s2_dec.wait_ev;
@@ -345,7 +386,7 @@ module axl_bank_s2
       s3_dec_q <= '0;
     end else begin
       s3_op_q  <= s2_op_q;
-      s3_dec_q <= s2_dec;
+      s3_dec_q <= s2_mnt ? s2_mnt_dec : s2_dec;
     end
   end
 

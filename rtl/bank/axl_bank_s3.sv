@@ -35,7 +35,7 @@ module axl_bank_s3
   input  axl_bank_op_t                s3_op_i,
   input  axl_wline_t                  s3_wline_i,
   input  dec_t    s3_dec_i,
-  output logic                        s3_tag_op_o,    // demand or prefetch with a decision
+  output logic                        s3_tag_op_o,    // demand, prefetch or maintenance with a decision
   output logic [SetW-1:0]             s3_set_o,
   // MSHR file read port (entry rd_idx_o, target slot s3_op_i.tgt)
   output logic [AXL_MSHR_IDX_W-1:0]   rd_idx_o,
@@ -109,7 +109,8 @@ module axl_bank_s3
   logic [AXL_LINE_W-1:0] s4_mshr_line_q;
 
   assign s3_set    = s3_op_i.req.la[BankBits+:SetW];
-  assign s3_tag_op = (s3_op_i.kind == AXL_BANK_OP_REQ) || (s3_op_i.kind == AXL_BANK_OP_PF);
+  assign s3_tag_op = (s3_op_i.kind == AXL_BANK_OP_REQ) || (s3_op_i.kind == AXL_BANK_OP_PF)
+                  || (s3_op_i.kind == AXL_BANK_OP_MNT);
 
   assign s3_tag_op_o   = s3_tag_op;
   assign s3_set_o      = s3_set;
@@ -272,7 +273,7 @@ module axl_bank_s3
 
   // Record fields that the tag and data arrays, the MSHR file and the status read beside S3.
   logic unused_fields;
-  assign unused_fields = ^{s3_op_i.replayed, s3_op_i.age, s3_op_i.tgt, s3_dec_i,
+  assign unused_fields = ^{s3_op_i.replayed, s3_op_i.age, s3_op_i.tgt, s3_op_i.mnt, s3_dec_i,
                            mrd_entry_i.crit_beat, mrd_entry_i.full_line, mrd_entry_i.tgt,
                            mrd_tgt_i};
 

@@ -34,6 +34,7 @@ module axl_bank_tag_check
   // operation in S2
   input  logic                        op_req_i,     // demand request
   input  logic                        op_pf_i,      // prefetch
+  input  logic                        op_mnt_i,     // maintenance (axl_bank_mnt_check decides)
   input  axl_req_t                    req_i,
   input  logic [AXL_LINE_BYTES-1:0]   wmask_i,
   // tag entries of the set (registered at the end of S1)
@@ -95,7 +96,8 @@ module axl_bank_tag_check
   output logic                        evt_miss_o,
   output logic                        evt_pf_hit_o,  // first demand hit on a prefetched line
   output logic                        evt_pf_late_o, // demand access met a prefetch's MSHR
-  output logic                        at_op_o        // atomic performed (S3 to S5 line lock)
+  output logic                        at_op_o,       // atomic performed (S3 to S5 line lock)
+  output logic                        mnt_own_o      // maintenance: no set hazard, no tag error
 );
 
   localparam int unsigned SetBits = axl_set_bits(Cfg);
@@ -286,12 +288,13 @@ module axl_bank_tag_check
     evt_miss_o        = 1'b0;
     evt_pf_hit_o      = 1'b0;
     at_op_o           = 1'b0;
+    mnt_own_o         = 1'b0;
     new_st            = hit_st;
-    if (!(op_req_i || op_pf_i)) begin
+    if (!(op_req_i || op_pf_i || op_mnt_i)) begin
       // not a tag-checked operation
     end else if (set_hazard_i) begin
       // the tag read missed an older write of this set: nothing decided from it
-      replay_o = op_req_i;
+      replay_o = op_req_i || op_mnt_i;
       wait_o   = AXL_WAIT_NONE;
     end else if (req_i.scratch && op_req_i) begin
       way_o = req_i.sp_way[WayW-1:0];
@@ -333,13 +336,17 @@ module axl_bank_tag_check
       end
       rsp_rd_o  = op_req_i && (is_rd || (is_at && at_ret));
       rsp_ack_o = is_wr || is_at;
-      resp_o    = AXL_RESP_SLVERR;
+      resp_o    = op_mnt_i ? AXL_RESP_OKAY : AXL_RESP_SLVERR;
+      replay_o  = op_mnt_i;
     end else if (ce_any) begin
       // correctable tag: write the corrected entries back, decide again after the replay
       tag_ce_o = 1'b1;
       tag_we_o = ce_m;
-      replay_o = op_req_i;
+      replay_o = op_req_i || op_mnt_i;
       wait_o   = AXL_WAIT_NONE;
+    end else if (op_mnt_i) begin
+      // a maintenance operation on error-free entries: decided by axl_bank_mnt_check
+      mnt_own_o = 1'b1;
     end else if (order_hazard_i) begin
       // an older access of the line waits in the replay queue: queue behind it
       replay_o = op_req_i;

@@ -260,6 +260,8 @@ module axl_l2c
   logic        [NB-1:0] mnt_ready;
   logic        [NB-1:0] mnt_done;
   logic        [NB-1:0] scrub_ready;
+  logic        [NB-1:0][AXL_MAX_WB_TRK-1:0] wb_trk_valid;
+  logic        [NB-1:0][AXL_MAX_WB_TRK-1:0] wb_trk_free;
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------------------------
@@ -439,6 +441,8 @@ module axl_l2c
       .mnt_op_i       (mnt_op[b]),
       .mnt_ready_o    (mnt_ready[b]),
       .mnt_done_o     (mnt_done[b]),
+      .wb_trk_valid_o (wb_trk_valid[b]),
+      .wb_trk_free_o  (wb_trk_free[b]),
       // scrubber
       .scrub_valid_i  (scrub_valid[b]),
       .scrub_i        (scrub_req[b]),

@@ -8,7 +8,8 @@
 // Latency  : refill after mem_fill_delay() cycles, B mem_b_delay() cycles after the last
 //            write-back beat; both functions are defined by the including testbench.
 // Handshake: the testbench drives rdata_ready, wack_ready, mem_rd_ready, mem_wr_ready (low while
-//            a write-back is being read), pf_req_valid and pf_req. Credits count req_credit.
+//            a write-back is being read), pf_req_valid and pf_req, mnt_valid and mnt_op
+//            (harness_init sets them idle). Credits count req_credit.
 // Checks   : a poisoned write-back beat is an error (errors, poisoned_wb).
 // No include guard: each testbench module includes it once.
 // -----------------------------------------------------------------------------------------------
@@ -67,8 +68,12 @@ axl_pf_req_t pf_req;
 logic pf_evt_valid;
 logic pf_pause;
 axl_pf_evt_t pf_evt;
+logic mnt_valid;
+axl_mnt_op_t mnt_op;
 logic mnt_ready;
 logic mnt_done;
+logic [AXL_MAX_WB_TRK-1:0] wb_trk_valid;
+logic [AXL_MAX_WB_TRK-1:0] wb_trk_free;
 logic scrub_ready;
 logic [AXL_ERR_SRCS-1:0] err_valid;  // one event link per source
 axl_err_evt_t [AXL_ERR_SRCS-1:0] err;
@@ -120,10 +125,12 @@ axl_bank #(
   .pf_evt_valid_o(pf_evt_valid),
   .pf_evt_o(pf_evt),
   .pf_pause_o(pf_pause),
-  .mnt_valid_i(1'b0),
-  .mnt_op_i('0),
+  .mnt_valid_i(mnt_valid),
+  .mnt_op_i(mnt_op),
   .mnt_ready_o(mnt_ready),
   .mnt_done_o(mnt_done),
+  .wb_trk_valid_o(wb_trk_valid),
+  .wb_trk_free_o(wb_trk_free),
   .scrub_valid_i(1'b0),
   .scrub_i('0),
   .scrub_ready_o(scrub_ready),
@@ -185,6 +192,8 @@ function automatic void harness_init(int unsigned pf_mshr_reserve);
   req_valid = 1'b0;
   req = '0;
   req_wline = '0;
+  mnt_valid = 1'b0;
+  mnt_op = '0;
   credits = AXL_BANK_IQ_DEPTH;
 endfunction
 

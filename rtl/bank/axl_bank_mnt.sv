@@ -1,0 +1,199 @@
+// -----------------------------------------------------------------------------------------------
+// axl_bank_mnt -- maintenance source of a bank's S0: link, maintenance replay queue, done pulse.
+// Function : offers S0 one maintenance operation: a woken entry of the maintenance replay queue
+//            (lowest index first), else the operation on the link from the engine, the latter
+//            only while the queue has room for it and for every maintenance operation in S1 and
+//            S2 (so that a push from S2 always finds an entry). Parks the operations that S2
+//            replays with the event they wait for (next cycle, an MSHR freed, an eviction slot
+//            or tracker entry released); an event in the push cycle counts. Gives the tag read
+//            address of the offered operation: the set of la (BY_LINE) or of set. Pulses
+//            mnt_done_o the cycle after S4 of an operation's last pass.
+// Latency  : an entry pushed is offered the cycle after at the earliest; mnt_done_o two edges
+//            after the last pass leaves S3.
+// Handshake: mnt link valid/ready, mnt_ready_o the S0 grant of a link operation (combinational
+//            from gnt_i); push only with room (asserted).
+// -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
+module axl_bank_mnt
+  import axl_pkg::*;
+  import axl_bank_pkg::*;
+#(
+  parameter axl_cfg_t    Cfg   = AXL_CFG_GATEWAY,
+  parameter int unsigned Depth = 4   // maintenance replay queue entries
+) (
+  input  logic                clk_i,
+  input  logic                rst_ni,
+  // link from the maintenance engine (valid/ready)
+  input  logic                mnt_valid_i,
+  input  axl_mnt_op_t         mnt_op_i,
+  output logic                mnt_ready_o,
+  output logic                mnt_done_o,
+  // offered operation to the S0 arbiter, its grant, and its tag read line address
+  output logic                src_valid_o,
+  output axl_mnt_op_t         src_op_o,
+  output logic [AXL_LA_W-1:0] src_la_o,
+  input  logic                gnt_i,
+  // maintenance operations in S1 and S2 (room)
+  input  logic                s1_mnt_i,
+  input  logic                s2_mnt_i,
+  // replay push from S2 with its event
+  input  logic                push_i,
+  input  axl_mnt_op_t         push_op_i,
+  input  axl_bank_wait_e      push_wait_i,
+  // last pass of an operation in S3 (not replayed)
+  input  logic                s3_last_i,
+  // wake-up events (one-cycle pulses)
+  input  logic                evt_mshr_i,  // an MSHR was freed
+  input  logic                evt_wb_i     // an eviction data slot or tracker entry was released
+);
+
+  localparam int unsigned IdxW = axl_w(Depth);
+  localparam int unsigned CntW = $clog2(Depth + 1);
+  localparam int unsigned BankBits = axl_bank_bits(Cfg);
+  localparam int unsigned SetW = axl_w(Cfg.sets_per_bank);
+
+  `AXL_ELAB_CHECK(g_chk_depth, Depth >= 2, "axl_bank_mnt: Depth must cover S1 and S2")
+
+  typedef logic [Depth-1:0] vec_t;
+
+  // Control (reset)
+  vec_t           valid_q;
+  vec_t           valid_d;
+  vec_t           ready_q;   // its event has happened
+  vec_t           ready_d;
+  axl_bank_wait_e wait_q [Depth];
+  logic           s4_last_q;
+  logic           done_q;
+  // Datapath (written at push)
+  axl_mnt_op_t    op_q   [Depth];
+
+  logic [CntW-1:0] count;
+  logic            room;
+  logic [IdxW-1:0] free_idx;
+  logic            free_any;
+  logic [IdxW-1:0] rdy_idx;
+  logic            rdy_any;
+  logic            pop;
+  logic            push_ready;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Reason: the function selects the set field of a line address; the other bits are not used.
+  function automatic logic [AXL_LA_W-1:0] set_la(logic [AXL_SET_IDX_W-1:0] set);
+    logic [AXL_LA_W-1:0] la;
+    la = '0;
+    la[BankBits+:SetW] = set[SetW-1:0];
+    return la;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // An event wakes the entries that wait for it; one that arrives in the push cycle counts.
+  function automatic logic woken(axl_bank_wait_e ev, logic mshr, logic wb);
+    return (ev == AXL_WAIT_NONE) || ((ev == AXL_WAIT_MSHR) && mshr) || ((ev == AXL_WAIT_WB) && wb);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Offer: a woken entry first (it is older than the link's operation)
+  // ---------------------------------------------------------------------------------------------
+  axl_popcount #(
+    .N(Depth)
+  ) u_count (
+    .vec_i  (valid_q),
+    .count_o(count)
+  );
+
+  axl_prio_enc #(
+    .N(Depth)
+  ) u_free_enc (
+    .req_i  (~valid_q),
+    .idx_o  (free_idx),
+    .valid_o(free_any)
+  );
+
+  axl_prio_enc #(
+    .N(Depth)
+  ) u_rdy_enc (
+    .req_i  (valid_q & ready_q),
+    .idx_o  (rdy_idx),
+    .valid_o(rdy_any)
+  );
+
+  assign room        = (int'(count) + int'(s1_mnt_i) + int'(s2_mnt_i)) < int'(Depth);
+  assign src_valid_o = rdy_any || (mnt_valid_i && room);
+  assign src_op_o    = rdy_any ? op_q[rdy_idx] : mnt_op_i;
+  assign src_la_o    = (src_op_o.sel == AXL_MNT_BY_LINE) ? src_op_o.la : set_la(src_op_o.set);
+  assign pop         = gnt_i && rdy_any;
+  assign mnt_ready_o = gnt_i && !rdy_any;
+
+  // ---------------------------------------------------------------------------------------------
+  // Entries: push into the lowest free entry, wake by event, free on the grant
+  // ---------------------------------------------------------------------------------------------
+  assign push_ready = woken(push_wait_i, evt_mshr_i, evt_wb_i);
+
+  always_comb begin : entry_next
+    valid_d = valid_q;
+    ready_d = ready_q;
+    for (int e = 0; e < int'(Depth); e++) begin
+      if (valid_q[e] && woken(wait_q[e], evt_mshr_i, evt_wb_i)) begin
+        ready_d[e] = 1'b1;
+      end
+    end
+    if (pop) begin
+      valid_d[rdy_idx] = 1'b0;
+      ready_d[rdy_idx] = 1'b0;
+    end
+    if (push_i) begin
+      valid_d[free_idx] = 1'b1;
+      ready_d[free_idx] = push_ready;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : entry_ctrl
+    if (!rst_ni) begin
+      valid_q <= '0;
+      ready_q <= '0;
+      for (int e = 0; e < int'(Depth); e++) begin
+        wait_q[e] <= AXL_WAIT_NONE;
+      end
+    end else begin
+      valid_q <= valid_d;
+      ready_q <= ready_d;
+      if (push_i) begin
+        wait_q[free_idx] <= push_wait_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : entry_data
+    if (push_i) begin
+      op_q[free_idx] <= push_op_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Done: the cycle after S4 of the last pass, when its write-back holds a tracker entry
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : done_regs
+    if (!rst_ni) begin
+      s4_last_q <= 1'b0;
+      done_q    <= 1'b0;
+    end else begin
+      s4_last_q <= s3_last_i;
+      done_q    <= s4_last_q;
+    end
+  end
+  assign mnt_done_o = done_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  `AXL_ASSERT(a_push_room, push_i |-> free_any, clk_i, rst_ni)
+  `AXL_ASSERT(a_gnt_offered, gnt_i |-> src_valid_o, clk_i, rst_ni)
+  `AXL_ASSERT(a_link_hold, mnt_valid_i && !mnt_ready_o |=> mnt_valid_i && $stable(mnt_op_i), clk_i,
+              rst_ni)
+  `AXL_ASSERT(
+    a_push_wait_known,
+    push_i |-> (push_wait_i == AXL_WAIT_NONE) || (push_wait_i == AXL_WAIT_MSHR) || (push_wait_i == AXL_WAIT_WB),
+    clk_i, rst_ni)
+
+endmodule
