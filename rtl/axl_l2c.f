@@ -72,4 +72,6 @@ rtl/pf/axl_prefetcher.sv
 rtl/regs/axl_regs_apb.sv
 rtl/regs/axl_regs_core.sv
 rtl/regs/axl_regs.sv
+rtl/maint/axl_maint_engine_walk.sv
+rtl/maint/axl_maint_engine.sv
 rtl/top/axl_l2c.sv
