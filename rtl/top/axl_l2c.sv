@@ -241,28 +241,27 @@ module axl_l2c
   logic [AXL_MAX_STREAMS-1:0][AXL_PF_DEPTH_W-1:0] pf_stream_depth;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Bank inputs from the maintenance engine with partition control, and the patrol scrubber.
-  // Those units drive these links once they are built; until then the valids are tied low and
-  // the payloads to zero, so the banks' S0 never selects those sources.
-  logic           [NB-1:0] mnt_valid;
-  axl_mnt_op_t    [NB-1:0] mnt_op;
+  // Bank inputs from the patrol scrubber. That unit drives these links once it is built; until
+  // then the valid is tied low and the payload to zero, so the banks' S0 never selects it.
   logic           [NB-1:0] scrub_valid;
   axl_scrub_req_t [NB-1:0] scrub_req;
 
-  assign mnt_valid    = '0;
-  assign mnt_op       = '0;
   assign scrub_valid  = '0;
   assign scrub_req    = '0;
 
-  // Bank outputs toward those units, read by them once they are built.
   // verilator lint_off UNUSEDSIGNAL
-  // Their readers (maintenance engine, scrubber) are not built yet.
-  logic        [NB-1:0] mnt_ready;
-  logic        [NB-1:0] mnt_done;
+  // Its reader (the scrubber) is not built yet.
   logic        [NB-1:0] scrub_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // banks <-> maintenance engine (see the maintenance engine section below)
+  logic        [NB-1:0]                     mnt_valid;
+  axl_mnt_op_t [NB-1:0]                     mnt_op;
+  logic        [NB-1:0]                     mnt_ready;
+  logic        [NB-1:0]                     mnt_done;
   logic        [NB-1:0][AXL_MAX_WB_TRK-1:0] wb_trk_valid;
   logic        [NB-1:0][AXL_MAX_WB_TRK-1:0] wb_trk_free;
-  // verilator lint_on UNUSEDSIGNAL
+  axl_mnt_status_t                          mnt_status;
 
   // ---------------------------------------------------------------------------------------------
   // Port front ends: the flat s_axi_* arrays are gathered into address-channel records
@@ -575,7 +574,64 @@ module axl_l2c
     unit_status.evt_inj_tag_done  = AXL_MAX_BANKS'(inj_tag_done);
     unit_status.evt_inj_data_done = AXL_MAX_BANKS'(inj_data_done);
     unit_status.pf_evt_drop    = pf_evt_drop;
+    unit_status.mnt            = mnt_status;
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Maintenance engine: register commands and split commands of partition control, walked into
+  // per-bank operations; completion from the banks' done pulses and eviction trackers
+  // ---------------------------------------------------------------------------------------------
+  logic         mnt_cmd_valid;
+  axl_mnt_cmd_t mnt_cmd;
+  logic         mnt_cmd_ready;
+  logic         split_cmd_valid;
+  axl_mnt_cmd_t split_cmd;
+  logic         split_cmd_ready;
+  logic         split_done;
+  logic [NB-1:0] mnt_wb_err;  // write-back error events of the banks
+
+  // The register block's MAINT_CMD side and partition control are connected here when they
+  // drive these links; until then no command is pushed and no split command is sent.
+  assign mnt_cmd_valid   = 1'b0;
+  assign mnt_cmd         = '0;
+  assign split_cmd_valid = 1'b0;
+  assign split_cmd       = '0;
+
+  for (genvar b = 0; b < NB; b++) begin : gen_mnt_wb_err
+    assign mnt_wb_err[b] = err_valid[b][AXL_ERR_SRC_WB];
+  end
+
+  axl_maint_engine #(
+    .Cfg(Cfg)
+  ) u_maint (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .cfg_i            (reg_cfg),
+    // register block
+    .mnt_cmd_valid_i  (mnt_cmd_valid),
+    .mnt_cmd_i        (mnt_cmd),
+    .mnt_cmd_ready_o  (mnt_cmd_ready),
+    .mnt_status_o     (mnt_status),
+    // partition control
+    .split_cmd_valid_i(split_cmd_valid),
+    .split_cmd_i      (split_cmd),
+    .split_cmd_ready_o(split_cmd_ready),
+    .split_done_o     (split_done),
+    // banks
+    .mnt_valid_o      (mnt_valid),
+    .mnt_op_o         (mnt_op),
+    .mnt_ready_i      (mnt_ready),
+    .mnt_done_i       (mnt_done),
+    .wb_trk_valid_i   (wb_trk_valid),
+    .wb_trk_free_i    (wb_trk_free),
+    .wb_err_i         (mnt_wb_err)
+  );
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the register block and partition control once they are connected.
+  logic unused_mnt_links;
+  assign unused_mnt_links = ^{mnt_cmd_ready, split_cmd_ready, split_done};
+  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------------------------
   // Register block and error log
