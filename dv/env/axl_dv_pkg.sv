@@ -84,5 +84,6 @@ package axl_dv_pkg;
   `include "axl_test_perf_prefetch.sv"
   `include "axl_test_pf_adapt.sv"
   `include "axl_test_pf_throttle.sv"
+  `include "axl_test_maint_smoke.sv"
 
 endpackage

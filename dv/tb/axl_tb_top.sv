@@ -606,6 +606,21 @@ module axl_tb_top;
     axl_test_pf_adapt::pf_depth <= u_dut.u_prefetcher.stream_depth_o;
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Maintenance command link for maint_smoke: while the register block's MAINT registers do not
+  // drive the engine's command input, that test drives it here; its status is copied back.
+  // ---------------------------------------------------------------------------------------------
+  initial begin
+    if ($test$plusargs("TEST=maint_smoke")) begin
+      force u_dut.mnt_cmd_valid = axl_test_maint_smoke::cmd_valid;
+      force u_dut.mnt_cmd = axl_test_maint_smoke::cmd;
+    end
+  end
+  always @(posedge clk) begin
+    if (u_dut.mnt_cmd_valid && u_dut.mnt_cmd_ready) axl_test_maint_smoke::cmd_taken++;
+    axl_test_maint_smoke::status <= u_dut.mnt_status;
+  end
+
   // Test selection
   initial begin
     string        test_name;
@@ -761,6 +776,11 @@ module axl_tb_top;
       end
       "pf_adapt": begin
         axl_test_pf_adapt x;
+        x = new(env);
+        t = x;
+      end
+      "maint_smoke": begin
+        axl_test_maint_smoke x;
         x = new(env);
         t = x;
       end
