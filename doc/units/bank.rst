@@ -406,6 +406,18 @@ offered to S0 (lowest index first); the event of the push cycle counts. Every ev
 by work that does not depend on maintenance (refills complete, eviction entries drain by
 memory responses), so no operation waits forever.
 
+Scrub operations. A patrol scrub (``scrub_i``, granted by the S0 scrub slot, ``scrub_ready_o``
+is the grant) runs as a maintenance operation of the internal scrub kind on its set and way.
+S2 checks every tag entry of the set as a demand access does (correctable entries written back
+corrected, uncorrectable ones invalidated, both reported); without tag errors, a valid way or a
+scratchpad way has its line read in S3 and checked in S4 like a read hit: correctable words
+corrected in place through the merge buffer and reported (DATA_CE), uncorrectable words
+reported (DATA_UE), the error's line address rebuilt from the way's tag. An invalid way has its
+tag entry checked only. A scrub never replays and never pulses ``mnt_done_o``: one that meets
+a set hazard or a tag error is dropped after the tag check's corrections, and the next pass
+checks the way's data. Not yet done: the uncorrectable-data policy of the ECC section
+(invalidate a clean line, poison a dirty one) is not applied to a scrub's line.
+
 Eviction tracker status. ``wb_trk_valid_o`` is the eviction buffer's ``valid_o`` (a register);
 ``wb_trk_free_o`` pulses for tracker entry ``wb_resp_i.wb`` in the cycle of its B
 (``wb_resp_valid_i``); the entry's valid bit drops at the end of that cycle.
@@ -413,7 +425,8 @@ Eviction tracker status. ``wb_trk_valid_o`` is the eviction buffer's ``valid_o``
 Not implemented yet
 -------------------
 
-* Scrubs: ``scrub_ready_o`` stays low; the S0 slot exists.
+* Scrubs: an uncorrectable data word found by a scrub is reported but its line is neither
+  invalidated nor poisoned (Maintenance operations, Scrub operations).
 * Uncorrectable data: the clean line is not invalidated and re-fetched, and a dirty line is not
   marked poisoned; the read gets SLVERR each time.
 

@@ -340,7 +340,9 @@ module axl_bank
   // S0: input queue, replay queue, arbitration
   // ---------------------------------------------------------------------------------------------
   axl_bank_s0 #(
-    .RqDepth(RqDepth)
+    .RqDepth(RqDepth),
+    .SetLsb (BankBits),
+    .SetW   (SetW)
   ) u_s0 (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -377,7 +379,8 @@ module axl_bank
     .mnt_op_i       (mnt_src_op),
     .mnt_la_i       (mnt_src_la),
     .gnt_mnt_o      (gnt_mnt),
-    .scrub_valid_i  (1'b0),
+    .scrub_valid_i  (scrub_valid_i),
+    .scrub_i        (scrub_i),
     .gnt_scrub_o    (gnt_scrub),
     .pf_req_valid_i (pf_req_valid_i),
     .pf_req_i       (pf_req_i),
@@ -394,7 +397,8 @@ module axl_bank
   assign lock_release    = 1'b0;
   assign lock_release_la = '0;
 
-  assign scrub_ready_o = 1'b0;
+  // A scrub is taken at its S0 grant; it never replays (a scrub that meets a hazard is dropped).
+  assign scrub_ready_o = gnt_scrub;
 
   // ---------------------------------------------------------------------------------------------
   // Maintenance: the link from the engine, the maintenance replay queue, the done pulse, and
@@ -419,7 +423,8 @@ module axl_bank
     .push_i     (mnt_push),
     .push_op_i  (s2_op_q.mnt),
     .push_wait_i(mnt_wait),
-    .s3_last_i  ((s3_op_q.kind == AXL_BANK_OP_MNT) && !s3_dec_q.replay),
+    .s3_last_i  ((s3_op_q.kind == AXL_BANK_OP_MNT) && !s3_dec_q.replay
+                 && (s3_op_q.mnt.kind != AXL_BANK_MNT_SCRUB)),
     .evt_mshr_i (mshr_free),
     .evt_wb_i   (wb_release)
   );
@@ -611,6 +616,7 @@ module axl_bank
     .s4_rob_slot_i  (s4_q.rob_slot),
     .s4_wtrk_i      (s4_q.wtrk),
     .s4_evict_i     (s4_q.evict),
+    .s4_mnt_i       (s4_q.kind == AXL_BANK_OP_MNT),
     .s4_victim_tag_i(s4_q.victim_tag),
     .s4_wmb_inv_i   (s4_q.wmb_inv),
     .s4_wmb_ins_i   (s4_q.wmb_ins),
@@ -807,9 +813,6 @@ module axl_bank
     .evt_pf_late_o  (evt_pf_late_o)
   );
 
-  // Scrub operations are not served yet (their ready output stays low).
-  logic unused_inputs;
-  assign unused_inputs = ^{scrub_valid_i, scrub_i, gnt_scrub};
   // Record fields that a later stage carries, or that this level passes on, but does not read.
   logic unused_fields;
   assign unused_fields = ^{s1_op_q, s2_op_q, s4_q.kind, mrd_entry.crit_beat, mrd_entry.full_line};

@@ -1,6 +1,8 @@
 // -----------------------------------------------------------------------------------------------
 // axl_bank_mnt_check -- stage S2 of the bank pipeline: decision of a maintenance operation.
-// Function : from the tag entries of the set (raw fields; the tag check has found no error in
+// Function : a patrol scrub (kind AXL_BANK_MNT_SCRUB) reads a valid or scratchpad way's line
+//            for S4's check and in-place correction, after the tag check of the set. Else,
+//            from the tag entries of the set (raw fields; the tag check has found no error in
 //            the non-scratchpad ways when tc_own_i is high) the ways in the operation's scope
 //            (BY_LINE, BY_WAY, BY_PART, BY_SET, BY_TAGS; never a scratchpad way) and the ways
 //            that need work (CLEAN: valid and dirty; INVAL, CLEAN_INV: valid; BY_WAY with
@@ -69,6 +71,7 @@ module axl_bank_mnt_check
   logic                       inval;      // the operation drops the lines it acts on
   logic                       way_write;  // BY_WAY invalidation: the entry is always written
   logic                       zero;
+  logic                       scrub;      // a patrol scrub of way mnt_i.way
   logic                       need_wb;
   logic                       refill_wait;
   axl_line_state_t            ch_st;
@@ -86,6 +89,7 @@ module axl_bank_mnt_check
   assign inval      = (mnt_i.kind == AXL_MNT_INVAL) || (mnt_i.kind == AXL_MNT_CLEAN_INV);
   assign way_write  = inval && (mnt_i.sel == AXL_MNT_BY_WAY);
   assign zero       = mnt_i.zero && (mnt_i.kind == AXL_MNT_INVAL) && (mnt_i.sel == AXL_MNT_BY_WAY);
+  assign scrub      = (mnt_i.kind == AXL_BANK_MNT_SCRUB);
 
   // Scope and work of every way. A fill-pending way holds the tag of the line being refilled.
   always_comb begin : way_scope
@@ -138,9 +142,15 @@ module axl_bank_mnt_check
       // not a maintenance operation
     end else if (!tc_own_i) begin
       // set hazard or tag errors: the tag check's corrections, then the set is looked at again
+      // (a scrub is not: the next pass checks the way's data)
       dec_o         = tc_dec_i;
-      dec_o.replay  = 1'b1;
+      dec_o.replay  = !scrub;
       dec_o.wait_ev = AXL_WAIT_NONE;
+    end else if (scrub) begin
+      // a valid or scratchpad way: its words are checked and corrected in S4 like a read hit
+      dec_o.way        = WayW'(mnt_i.way);
+      dec_o.data_rd    = sp_mask[mnt_i.way[WayW-1:0]] || st[mnt_i.way[WayW-1:0]].valid;
+      dec_o.victim_tag = tg[mnt_i.way[WayW-1:0]];
     end else if (refill_wait) begin
       dec_o.replay = 1'b1;
       wait_o       = AXL_WAIT_MSHR;

@@ -38,6 +38,10 @@ package axl_bank_pkg;
     axl_mnt_op_t                 mnt;       // maintenance operation (kind AXL_BANK_OP_MNT)
   } axl_bank_op_t;
 
+  // A patrol scrub travels through the pipeline as a maintenance operation of this kind (a
+  // kind the maintenance link never carries), BY_WAY of its set and way.
+  localparam axl_mnt_kind_e AXL_BANK_MNT_SCRUB = AXL_MNT_RSVD;
+
   // Event a replayed demand operation waits for before it re-enters S0.
   typedef enum logic [2:0] {
     AXL_WAIT_NONE  = 3'd0,  // next cycle: set hazard, tag correction, older buffer write

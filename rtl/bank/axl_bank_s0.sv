@@ -19,7 +19,9 @@ module axl_bank_s0
   import axl_pkg::*;
   import axl_bank_pkg::*;
 #(
-  parameter int unsigned RqDepth = 8
+  parameter int unsigned RqDepth = 8,
+  parameter int unsigned SetLsb  = 2,  // set field of a line address
+  parameter int unsigned SetW    = 8
 ) (
   input  logic                        clk_i,
   input  logic                        rst_ni,
@@ -65,6 +67,7 @@ module axl_bank_s0
   input  logic [AXL_LA_W-1:0]         mnt_la_i,     // its tag read line address (set field)
   output logic                        gnt_mnt_o,
   input  logic                        scrub_valid_i,
+  input  axl_scrub_req_t              scrub_i,
   output logic                        gnt_scrub_o,
   // prefetch requests (valid/ready)
   input  logic                        pf_req_valid_i,
@@ -82,6 +85,17 @@ module axl_bank_s0
     axl_req_t   req;
     axl_wline_t wline;
   } iq_entry_t;
+
+  // Tag read line address of a scrub: its set in the set field.
+  // verilator lint_off UNUSEDSIGNAL
+  // Reason: set indices above the configuration's sets are zero.
+  function automatic logic [AXL_LA_W-1:0] scrub_la(logic [AXL_SET_IDX_W-1:0] set);
+    logic [AXL_LA_W-1:0] la;
+    la = '0;
+    la[SetLsb+:SetW] = set[SetW-1:0];
+    return la;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // Reads and returning atomics answer on the read data link, writes and atomics on the ack link.
   function automatic logic need_rd(axl_req_op_e op, logic [AXL_ATOP_TYPE_W-1:0] atop_kind);
@@ -266,6 +280,14 @@ module axl_bank_s0
       s0_op_o.kind   = AXL_BANK_OP_MNT;
       s0_op_o.mnt    = mnt_op_i;
       s0_op_o.req.la = mnt_la_i;
+    end else if (gnt_scrub_o) begin
+      // a scrub is a maintenance operation of the scrub kind on its set and way
+      s0_op_o.kind     = AXL_BANK_OP_MNT;
+      s0_op_o.mnt.kind = AXL_BANK_MNT_SCRUB;
+      s0_op_o.mnt.sel  = AXL_MNT_BY_WAY;
+      s0_op_o.mnt.set  = scrub_i.set;
+      s0_op_o.mnt.way  = scrub_i.way;
+      s0_op_o.req.la   = scrub_la(scrub_i.set);
     end
   end
 

@@ -355,7 +355,8 @@ module axl_bank_s2
     .wait_o     (s2_mnt_wait)
   );
 
-  assign mnt_push_o = s2_mnt && s2_mnt_dec.replay;
+  // a scrub never replays: one that meets a hazard is dropped (the next pass checks the way)
+  assign mnt_push_o = s2_mnt && s2_mnt_dec.replay && (s2_op_q.mnt.kind != AXL_BANK_MNT_SCRUB);
   assign mnt_wait_o = s2_mnt_wait;
 
   assign rq_push_o = (s2_op_q.kind == AXL_BANK_OP_REQ) && s2_dec.replay;

@@ -208,8 +208,10 @@ module axl_bank_s3
     s3_to_s4.set        = s3_set;
     s3_to_s4.way        = s3_dec_i.way;
     s3_to_s4.data_rd    = s3_tag_op && s3_dec_i.data_rd;
-    s3_to_s4.read_hit   = s3_tag_op && s3_dec_i.rsp_rd && s3_dec_i.data_rd
-                       && (s3_op_i.req.op == AXL_OP_READ);
+    s3_to_s4.read_hit   = (s3_tag_op && s3_dec_i.rsp_rd && s3_dec_i.data_rd
+                           && (s3_op_i.req.op == AXL_OP_READ))
+                       || ((s3_op_i.kind == AXL_BANK_OP_MNT) && s3_dec_i.data_rd
+                           && (s3_op_i.mnt.kind == AXL_BANK_MNT_SCRUB));
     s3_to_s4.rsp_rd     = s3_rd_push;
     s3_to_s4.rsp_both   = (s3_op_i.kind != AXL_BANK_OP_FWD);
     s3_to_s4.rsp_mshr   = mshr_rd;

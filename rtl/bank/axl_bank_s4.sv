@@ -51,6 +51,7 @@ module axl_bank_s4
   input  logic [AXL_ROB_IDX_W-1:0]                   s4_rob_slot_i,
   input  logic [AXL_WTRK_IDX_W-1:0]                  s4_wtrk_i,
   input  logic                                       s4_evict_i,     // dirty victim
+  input  logic                                       s4_mnt_i,       // maintenance or scrub
   input  logic [TagW-1:0]                            s4_victim_tag_i,
   input  logic                                       s4_wmb_inv_i,   // drop the victim's entry
   input  logic                                       s4_wmb_ins_i,   // partial write
@@ -354,7 +355,8 @@ module axl_bank_s4
   // ---------------------------------------------------------------------------------------------
   assign data_ue_o = s4_valid_i && s4_data_rd_i && (|s4_ue);
   assign data_ce_o = s4_valid_i && s4_data_rd_i && (|s4_ce);
-  assign err_la_o  = s4_evict_i ? victim_la : s4_la_i;
+  // a maintenance or scrub read names its line by the way's tag, as a victim does
+  assign err_la_o  = (s4_evict_i || s4_mnt_i) ? victim_la : s4_la_i;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
