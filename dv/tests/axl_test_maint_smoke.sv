@@ -7,7 +7,8 @@
 //            a short RANGE (line walk) and a long RANGE (set walk) clean exactly their lines
 //            (dirty lines just outside the range stay out of memory); CLEAN_INV of partition 0,
 //            CLEAN by SET_WAY, INVAL of the whole cache after a clean (the final read-back then
-//            refills every line from memory); the queue takes four commands and then holds
+//            refills every line from memory); TOP_WAYS clean-and-invalidate and zero of the
+//            upper half of the ways; the queue takes four commands and then holds
 //            ready low; a CLEAN beside random traffic. Every command must complete (status done
 //            count) within a time-out. Read data is checked by the scoreboards throughout.
 // Latency  : DRAM model latency 20 cycles.
@@ -183,6 +184,26 @@ class axl_test_maint_smoke extends axl_test_base;
     end
     wait_done("clean set and ways");
     check_lines(5, 5, 1'b1, "clean set and ways");
+
+    // 6a. the top ways (the split's scope, sent here on the command link): clean and invalidate
+    // ways W/2 and up, then invalidate them with zero data; every line is then refilled from
+    // memory or still dirty in the lower ways, and a whole-cache clean puts all in memory
+    write_lines(0, nl - 1);
+    c = mk_cmd(AXL_MNT_CLEAN_INV, AXL_MNT_SCOPE_TOP_WAYS);
+    c.way = AXL_WAY_IDX_W'(WAYS / 2);
+    push_cmd(c);
+    wait_done("clean-inv top ways");
+    c = mk_cmd(AXL_MNT_INVAL, AXL_MNT_SCOPE_TOP_WAYS);
+    c.way = AXL_WAY_IDX_W'(WAYS / 2);
+    c.zero = 1'b1;
+    push_cmd(c);
+    wait_done("zero top ways");
+    for (int unsigned i = 0; i < nl; i += 7) env.send(mk_line(1'b0, int'(i % NP), 1,
+                                                              line_addr(i)));
+    env.wait_idle();
+    push_cmd(mk_cmd(AXL_MNT_CLEAN, AXL_MNT_SCOPE_ALL));
+    wait_done("clean all after top ways");
+    check_lines(0, nl - 1, 1'b1, "clean all after top ways");
 
     // 6. the queue: four commands are taken, then ready stays low until one completes
     write_lines(0, nl - 1);
