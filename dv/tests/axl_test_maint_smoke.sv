@@ -198,8 +198,7 @@ class axl_test_maint_smoke extends axl_test_base;
     c.zero = 1'b1;
     push_cmd(c);
     wait_done("zero top ways");
-    for (int unsigned i = 0; i < nl; i += 7) env.send(mk_line(1'b0, int'(i % NP), 1,
-                                                              line_addr(i)));
+    for (int unsigned i = 0; i < nl; i += 7) env.send(mk_line(1'b0, int'(i % NP), 1, line_addr(i)));
     env.wait_idle();
     push_cmd(mk_cmd(AXL_MNT_CLEAN, AXL_MNT_SCOPE_ALL));
     wait_done("clean all after top ways");
