@@ -422,6 +422,13 @@ Eviction tracker status. ``wb_trk_valid_o`` is the eviction buffer's ``valid_o``
 ``wb_trk_free_o`` pulses for tracker entry ``wb_resp_i.wb`` in the cycle of its B
 (``wb_resp_valid_i``); the entry's valid bit drops at the end of that cycle.
 
+Unit test: ``dv/unit/bank/tb_axl_bank_mnt.sv`` (same file lists and presets as the other bank
+testbenches) drives the maintenance link as the engine does: CLEAN of a set of dirty lines (all
+written back, none a second time, all still hits), INVAL of a dirty line (data discarded),
+CLEAN_INV of a tag range and of a partition (only their lines), the zero write read back
+through the scratchpad window, and 120 CLEAN and CLEAN_INV operations beside 600 random reads and
+writes, then memory compared with the line model; every operation must give one done pulse.
+
 Not implemented yet
 -------------------
 
