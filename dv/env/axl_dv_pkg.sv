@@ -87,5 +87,6 @@ package axl_dv_pkg;
   `include "axl_test_atomic_deadlock.sv"
   `include "axl_test_excl_clear.sv"
   `include "axl_test_race_ue_victim.sv"
+  `include "axl_test_maint_smoke.sv"
 
 endpackage
