@@ -169,9 +169,10 @@ Top level: ``axl_l2c``
 The localparams ``NP``, ``DW``, ``NM`` and ``MW`` name the port counts and data widths of the
 configuration. The top level instantiates two ``axl_reset_sync`` (core and APB),
 one ``axl_port_fe`` per port, ``axl_req_xbar``, ``axl_resp_xbar``, one ``axl_bank`` per bank,
-one ``axl_mem_mgr`` per manager port, ``axl_regs`` and ``axl_err_log``, and checks
-``axl_cfg_legal(Cfg)`` and ``axl_preset_known(Preset)`` at elaboration. Manager port ``m``
-serves banks ``m*BanksPerMport`` to ``(m+1)*BanksPerMport-1``.
+one ``axl_mem_mgr`` per manager port, ``axl_regs``, ``axl_err_log``, ``axl_prefetcher``,
+the maintenance engine, ``axl_part_ctrl`` with ``axl_part_ctrl_track`` and ``axl_scrubber``,
+and checks ``axl_cfg_legal(Cfg)`` and ``axl_preset_known(Preset)`` at elaboration. Manager port
+``m`` serves banks ``m*BanksPerMport`` to ``(m+1)*BanksPerMport-1``.
 
 Manager port fixed fields: ``AxBURST`` WRAP for refills (INCR for a refill that starts at beat
 0), INCR for write-backs, ``AxLEN`` = beats a line minus one, ``AxSIZE`` = log2(MW/8),
@@ -320,6 +321,14 @@ check bits and its tag entry invalid (the scratchpad split). ``mnt_done`` is a o
 per accepted operation when it has finished in the bank: every write-back it caused holds an
 eviction tracker entry. The B of those write-backs is seen on the tracker links below.
 
+Two rules protect the scratchpad. An operation never acts on a way of the open window (the top
+``cfg.sp_ways`` ways, as the bank sees ``cfg.sp_ways`` at S2): there the operation finds nothing
+to do, so no maintenance command, whatever its scope, changes scratchpad data, and the split
+commands below may name ways up to the top way. An INVAL of a way (``BY_WAY``, with or without
+``zero``) drops the write merge buffer entry of its set and way, after the older operations of
+that location in S3 and S4 have inserted theirs (a same-set hazard), so that no partial write
+merged before it drains into the way afterwards.
+
 Eviction tracker status (bank to maintenance engine): ``wb_trk_valid`` (one bit per tracker
 entry, ``axl_wb_trk(Cfg)`` entries: the entry holds a write-back without its B) and
 ``wb_trk_free`` (one-cycle pulse per entry when its B frees it). The engine completes a command
@@ -364,15 +373,47 @@ link               payload                        rule
                                                   drives, for every bank and port
 ``scrub_pass``     count                          scrubber to register block: passes over every
                                                   line of every bank completed
+``sp_pend_ways``   [AXL_MAX_WAYS-1:0] per port    front end to partition control, level from
+                                                  the front end's registers: bit ``w`` is set
+                                                  while the port holds a scratchpad line item of
+                                                  way ``w`` that it has decoded (``scratch``
+                                                  = 1) and not yet issued to the crossbar, up
+                                                  to and including its issue cycle
+``sp_busy_ways``   [AXL_MAX_WAYS-1:0]             in-flight tracker to partition control: bit
+                                                  ``w`` is set while a scratchpad access of way
+                                                  ``w`` is decoded in a front end or issued and
+                                                  not yet answered
 ================== ============================== ================================================
 
-Split from ``n`` to ``k > n`` scratchpad ways: ``sp_alloc_off`` = ``k`` at once (the ways
-``W-k .. W-n-1`` take no new allocation but still hit); ``split_cmd`` CLEAN_INV of
-``TOP_WAYS`` from way ``W-k``, then INVAL with ``zero`` of the same ways; then ``sp_ways`` =
-``k`` (the window opens), ``done``. From ``n`` to ``k < n``: ``sp_ways`` = ``k`` at once (the
-window shrinks: new accesses above it answer DECERR); after the accesses in flight have left
-the banks, INVAL of ``TOP_WAYS`` from way ``W-n`` (tag entries of the returning ways), then
-``sp_alloc_off`` = ``k``, ``done``.
+The register-side links are named ``mnt_cmd_valid``/``mnt_cmd``/``mnt_cmd_ready``,
+``split_cmd_valid``/``split_cmd``/``split_cmd_ready`` with ``split_done``, and
+``sp_req_valid``/``sp_req_ways`` at the units that drive them. ``mnt_status``, ``sp_status``
+and ``scrub_pass`` reach the register block as fields of ``axl_unit_status_t``. The register
+block takes a MAINT_CMD push only in a cycle where ``mnt_cmd_ready`` is high and then drives
+``mnt_cmd_valid`` from a register in the next cycle; since only the register block fills the
+queue, ready is still high then.
+
+Split from ``n`` to ``k > n`` scratchpad ways (``W`` ways): ``sp_alloc_off`` = ``k`` at once
+(the ways ``W-k .. W-n-1`` take no new allocation but still hit); ``split_cmd`` CLEAN_INV of
+``TOP_WAYS`` from way ``W-k``, then INVAL with ``zero`` of ``TOP_WAYS`` from way ``W-k``
+(the top ``n`` ways are the open window and the bank leaves them alone, see the bank rules
+above, so both commands act on ways ``W-k .. W-n-1`` only); then ``sp_ways`` = ``k`` (the
+window opens), ``done``. From ``n`` to ``k < n``: ``sp_ways`` = ``k`` at once (the window
+shrinks: new accesses above it answer DECERR); once no scratchpad access of ways
+``W-n .. W-k-1`` is in flight (``sp_busy_ways``), INVAL of ``TOP_WAYS`` from way ``W-n`` (the
+tag entries and merge buffer entries of the returning ways; the top ``k`` ways are left
+alone), then ``sp_alloc_off`` = ``k``, ``done``. A request equal to the current count
+completes at once with ``done``.
+
+How partition control knows that no scratchpad access is in flight: a count of idle cycles
+would not do (a write line waits in its front end for its data as long as the requester holds
+W back). A scratchpad access is in flight from the cycle its front end decodes it as
+``scratch`` until its answer reaches the front end (both halves of a read, the completion of a
+write or atomic). The front end reports the decoded part (``sp_pend_ways``); the in-flight
+tracker ``axl_part_ctrl_track`` records every issued scratchpad line request by port and
+reorder buffer slot (reads) or write tracker (writes, atomics) with its way, and clears it with
+its answer. After the window shrinks, no new access decodes to the returning ways, so their
+bits only fall; partition control waits until they are all zero.
 
 Error events
 ------------
@@ -440,7 +481,9 @@ Unit port lists
      input  logic                              rdata_valid_i,
      input  axl_rdata_t                        rdata_i,
      input  logic                              wack_valid_i,
-     input  axl_wack_t                         wack_i
+     input  axl_wack_t                         wack_i,
+     // scratchpad line items decoded and not yet issued, by way (partition control)
+     output logic [AXL_MAX_WAYS-1:0]           sp_pend_ways_o
    );
 
    module axl_req_xbar #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (
@@ -641,9 +684,62 @@ Unit port lists
      input  axl_unit_status_t status_i,
      input  axl_err_log_t     err_log_i,     // error log contents
      output logic             err_log_clear_o,
+     // maintenance command queue (valid/ready) and scratchpad split request (pulse)
+     output logic                     mnt_cmd_valid_o,
+     output axl_mnt_cmd_t             mnt_cmd_o,
+     input  logic                     mnt_cmd_ready_i,
+     output logic                     sp_req_valid_o,
+     output logic [AXL_WAY_CNT_W-1:0] sp_req_ways_o,
      // interrupts, levels from core-domain flops
      output logic irq_err_o,
      output logic irq_maint_o
+   );
+
+   module axl_part_ctrl #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (
+     input  logic clk_i,
+     input  logic rst_ni,
+     // SP_WAYS request from the register block, SP_STATUS back
+     input  logic                     sp_req_valid_i,
+     input  logic [AXL_WAY_CNT_W-1:0] sp_req_ways_i,
+     output axl_sp_status_t           sp_status_o,
+     // split commands to the maintenance engine (valid/ready), completion pulse
+     output logic                     split_cmd_valid_o,
+     output axl_mnt_cmd_t             split_cmd_o,
+     input  logic                     split_cmd_ready_i,
+     input  logic                     split_done_i,
+     // ways with a scratchpad access in flight (in-flight tracker)
+     input  logic [AXL_MAX_WAYS-1:0]  sp_busy_ways_i,
+     // override of cfg.sp_ways and cfg.sp_alloc_off for every unit (registered)
+     output logic [AXL_WAY_CNT_W-1:0] sp_ways_o,
+     output logic [AXL_WAY_CNT_W-1:0] sp_alloc_off_o
+   );
+
+   module axl_part_ctrl_track #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (
+     input  logic clk_i,
+     input  logic rst_ni,
+     // line requests leaving the front ends (the crossbar's inputs)
+     input  logic       [Cfg.num_ports-1:0]                   port_req_valid_i,
+     input  axl_req_t   [Cfg.num_ports-1:0]                   port_req_i,
+     // answers reaching the front ends (the response crossbar's outputs)
+     input  logic       [Cfg.num_ports-1:0]                   port_rdata_valid_i,
+     input  axl_rdata_t [Cfg.num_ports-1:0]                   port_rdata_i,
+     input  logic       [Cfg.num_ports-1:0]                   port_wack_valid_i,
+     input  axl_wack_t  [Cfg.num_ports-1:0]                   port_wack_i,
+     // scratchpad items decoded and not yet issued, per front end
+     input  logic       [Cfg.num_ports-1:0][AXL_MAX_WAYS-1:0] fe_sp_pend_ways_i,
+     output logic       [AXL_MAX_WAYS-1:0]                    sp_busy_ways_o
+   );
+
+   module axl_scrubber #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (
+     input  logic clk_i,
+     input  logic rst_ni,
+     input  axl_reg_cfg_t                                 cfg_i,       // scrub_interval
+     // scrub links of the banks (valid/ready; every bank gets the same set and way)
+     output logic           [Cfg.num_banks-1:0]           scrub_valid_o,
+     output axl_scrub_req_t [Cfg.num_banks-1:0]           scrub_o,
+     input  logic           [Cfg.num_banks-1:0]           scrub_ready_i,
+     // completed passes over every set and way of every bank (wraps)
+     output logic           [AXL_SCRUB_PASS_W-1:0]        pass_cnt_o
    );
 
    module axl_err_log #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (

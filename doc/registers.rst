@@ -8,12 +8,15 @@ nothing) for:
 
 * an offset that is not in the map below,
 * a write to a read-only (RO) register,
-* a write to a register marked *not yet implemented*,
 * a write to ``HASH_MASK0`` or ``HASH_MASK1`` while any configured bank holds a valid line
-  (``STATUS.VALID_ANY``).
+  (``STATUS.VALID_ANY``),
+* a write to ``MAINT_CMD`` that pushes a command (PUSH set) while the maintenance command
+  queue is full, or with the reserved kind 3: nothing is queued and the fields keep their
+  values,
+* a write to ``SP_WAYS`` while a split change runs (``SP_STATUS.BUSY``), or one that requests
+  more than ways minus one scratchpad ways (at least one way stays cache).
 
-Reads of write-only registers, of reserved bits and of registers not yet implemented return 0
-without an error. All storage is in the core clock domain; an access crosses the clock domains
+Reads of write-only registers and of reserved bits return 0 without an error. All storage is in the core clock domain; an access crosses the clock domains
 through two request/acknowledge handshake synchronizers and completes in a few cycles of each
 clock (``PREADY`` is low meanwhile).
 
@@ -23,58 +26,58 @@ RWC read, any write clears.
 Register map
 ------------
 
-=========  ==================  ======  ===========================  ===================
-offset     name                access  reset                        state
-=========  ==================  ======  ===========================  ===================
-0x000      ID                  RO      0x41584C32 ("AXL2")          implemented
-0x004      VERSION             RO      0x00010000 (1.0)             implemented
-0x008      CONFIG0             RO      configuration                implemented
-0x00C      CONFIG1             RO      configuration                implemented
-0x010      CONFIG2             RO      configuration                implemented
-0x014      STATUS              RO      from the banks               implemented
-0x018      CTRL                RW      0x00000001                   implemented
-0x020      HASH_MASK0          RW      0x84210842                   implemented
-0x024      HASH_MASK1          RW      0x10842108                   implemented
-0x028      QOS_WEIGHT          RW      0x00001111                   implemented
-0x02C      AGING_LIMIT         RW      0x00000040                   implemented
-0x030      SP_BASE_LO          RW      0x00000000                   implemented
-0x034      SP_BASE_HI          RW      0x000000FF                   implemented
-0x038      SP_WAYS             RW      0x00000000                   not yet implemented
-0x03C      SP_STATUS           RO      0x00000000                   not yet implemented
-0x040-05C  PART_WAY_MASK0..7   RW      all configured ways          implemented
-0x060      MAINT_CMD           RW      0x00000000                   not yet implemented
-0x064      MAINT_START_LO      RW      0x00000000                   not yet implemented
-0x068      MAINT_START_HI      RW      0x00000000                   not yet implemented
-0x06C      MAINT_END_LO        RW      0x00000000                   not yet implemented
-0x070      MAINT_END_HI        RW      0x00000000                   not yet implemented
-0x074      MAINT_SET_WAY       RW      0x00000000                   not yet implemented
-0x078      MAINT_STATUS        RO      0x00000000                   not yet implemented
-0x080      ERR_INJ             RW      0x00000000                   implemented
-0x084      PF_MSHR_RESERVE     RW      MSHRs per bank / 4           implemented
-0x088      SCRUB_INTERVAL      RW      0x00000000 (off)             not yet implemented
-0x100      ERR_STATUS          RO      0x00000000                   implemented
-0x104      ERR_LOC             RO      0x00000000                   implemented
-0x108      ERR_LA_LO           RO      0x00000000                   implemented
-0x10C      ERR_LA_HI           RO      0x00000000                   implemented
-0x110      ERR_SYNDROME        RO      0x00000000                   implemented
-0x114      ERR_COUNT           RO      0x00000000                   implemented
-0x118      ERR_CLEAR           WO      --                           implemented
-0x120      IRQ_STATUS          RO      0x00000000                   implemented
-0x124      IRQ_ENABLE          RW      0x00000000                   implemented
-0x128      IRQ_CLEAR           W1C     --                           implemented
-0x140      HIT_COUNT           RWC     0x00000000                   implemented
-0x144      MISS_COUNT          RWC     0x00000000                   implemented
-0x148      EVICT_COUNT         RWC     0x00000000                   implemented
-0x14C      PF_ISSUED_COUNT     RWC     0x00000000                   implemented
-0x150      PF_USEFUL_COUNT     RWC     0x00000000                   implemented
-0x154      PF_LATE_COUNT       RWC     0x00000000                   implemented
-0x158      PF_DROP_COUNT       RWC     0x00000000                   implemented
-0x180-19C  PART_HIT_COUNT0..7  RWC     0x00000000                   not yet implemented
-0x1A0-1BC  PART_MISS_COUNT0..7 RWC     0x00000000                   not yet implemented
-=========  ==================  ======  ===========================  ===================
+=========  ===================  ======  ===========================  ===================
+offset     name                 access  reset                        state
+=========  ===================  ======  ===========================  ===================
+0x000      ID                   RO      0x41584C32 ("AXL2")          implemented
+0x004      VERSION              RO      0x00010000 (1.0)             implemented
+0x008      CONFIG0              RO      configuration                implemented
+0x00C      CONFIG1              RO      configuration                implemented
+0x010      CONFIG2              RO      configuration                implemented
+0x014      STATUS               RO      from the banks               implemented
+0x018      CTRL                 RW      0x00000001                   implemented
+0x020      HASH_MASK0           RW      0x84210842                   implemented
+0x024      HASH_MASK1           RW      0x10842108                   implemented
+0x028      QOS_WEIGHT           RW      0x00001111                   implemented
+0x02C      AGING_LIMIT          RW      0x00000040                   implemented
+0x030      SP_BASE_LO           RW      0x00000000                   implemented
+0x034      SP_BASE_HI           RW      0x000000FF                   implemented
+0x038      SP_WAYS              RW      0x00000000                   implemented
+0x03C      SP_STATUS            RO      0x00000000                   implemented
+0x040-05C  PART_WAY_MASK0..7    RW      all configured ways          implemented
+0x060      MAINT_CMD            RW      0x00000000                   implemented
+0x064      MAINT_START_LO       RW      0x00000000                   implemented
+0x068      MAINT_START_HI       RW      0x00000000                   implemented
+0x06C      MAINT_END_LO         RW      0x00000000                   implemented
+0x070      MAINT_END_HI         RW      0x00000000                   implemented
+0x074      MAINT_SET_WAY        RW      0x00000000                   implemented
+0x078      MAINT_STATUS         RO      0x00000000                   implemented
+0x080      ERR_INJ              RW      0x00000000                   implemented
+0x084      PF_MSHR_RESERVE      RW      MSHRs per bank / 4           implemented
+0x088      SCRUB_INTERVAL       RW      0x00000000 (off)             implemented
+0x08C      SCRUB_PASS_COUNT     RO      0x00000000                   implemented
+0x100      ERR_STATUS           RO      0x00000000                   implemented
+0x104      ERR_LOC              RO      0x00000000                   implemented
+0x108      ERR_LA_LO            RO      0x00000000                   implemented
+0x10C      ERR_LA_HI            RO      0x00000000                   implemented
+0x110      ERR_SYNDROME         RO      0x00000000                   implemented
+0x114      ERR_COUNT            RO      0x00000000                   implemented
+0x118      ERR_CLEAR            WO      --                           implemented
+0x120      IRQ_STATUS           RO      0x00000000                   implemented
+0x124      IRQ_ENABLE           RW      0x00000000                   implemented
+0x128      IRQ_CLEAR            W1C     --                           implemented
+0x140      HIT_COUNT            RWC     0x00000000                   implemented
+0x144      MISS_COUNT           RWC     0x00000000                   implemented
+0x148      EVICT_COUNT          RWC     0x00000000                   implemented
+0x14C      PF_ISSUED_COUNT      RWC     0x00000000                   implemented
+0x150      PF_USEFUL_COUNT      RWC     0x00000000                   implemented
+0x154      PF_LATE_COUNT        RWC     0x00000000                   implemented
+0x158      PF_DROP_COUNT        RWC     0x00000000                   implemented
+0x180-19C  PART_HIT_COUNT0..7   RWC     0x00000000                   implemented
+0x1A0-1BC  PART_MISS_COUNT0..7  RWC     0x00000000                   implemented
+=========  ===================  ======  ===========================  ===================
 
-A register *not yet implemented* reads 0 and refuses writes; the configuration field it will
-drive is held at its reset value meanwhile (``sp_ways`` 0, ``scrub_interval`` 0).
+Every register of the map is implemented.
 
 Fields
 ------
@@ -130,17 +133,52 @@ PART_WAY_MASK0..7 (0x040 + 4i)
   registers exist on every configuration; partitions at or above the configured count are not
   used (their IDs fold to partition 0).
 
-SP_WAYS (0x038, not yet implemented)
-  [4:0] requested scratchpad way count (written to start a split change).
+SP_WAYS (0x038)
+  [4:0] COUNT: requested scratchpad way count. A write with PSTRB[0] starts a split change to
+  COUNT ways (partition control chapter) and reads back COUNT from then on; a write with
+  PSTRB[0] low changes nothing. Refused with PSLVERR, and nothing changes, while
+  SP_STATUS.BUSY is set or when COUNT is above ways minus one. A request equal to the open
+  count completes at once (BUSY for a cycle, IRQ_STATUS.MAINT set). The window is the first
+  COUNT x (capacity / ways) bytes of the aperture once the change has completed.
 
-SP_STATUS (0x03C, not yet implemented)
-  [4:0] open scratchpad ways; [8] split change in progress.
+SP_STATUS (0x03C)
+  [4:0] OPEN_WAYS: scratchpad ways of the open window (accesses in the aperture beyond it
+  answer DECERR). While a change from n to k runs, OPEN_WAYS is n when k > n (the window
+  opens at completion) and k when k < n (the window shrinks first). [8] BUSY: a split change
+  runs. [20:16] REQ_WAYS: the count of the last accepted SP_WAYS write.
 
-MAINT_CMD .. MAINT_STATUS (0x060-0x078, not yet implemented)
-  Maintenance command queue: MAINT_CMD [1:0] kind (clean, invalidate, clean and invalidate),
-  [3:2] selection (address range, set and way, partition, whole cache), [6:4] partition, [31]
-  push; MAINT_START_LO/HI and MAINT_END_LO/HI the physical address range; MAINT_SET_WAY [7:0]
-  set, [19:16] way; MAINT_STATUS [2:0] queued commands, [8] busy.
+MAINT_CMD (0x060)
+  [1:0] KIND: 0 clean, 1 invalidate, 2 clean and invalidate, 3 reserved. [3:2] SCOPE: 0
+  address range (MAINT_START to MAINT_END), 1 one set and way of one bank (MAINT_SET_WAY), 2
+  every line of partition PART, 3 the whole cache. [6:4] PART. [31] PUSH: reads 0. A write
+  stores KIND, SCOPE and PART (byte-strobed); when the write sets PUSH (PSTRB[3] and bit 31)
+  it also queues the command made of the fields as written in that access and the current
+  MAINT_START, MAINT_END and MAINT_SET_WAY values. Refused with PSLVERR, and nothing is stored
+  or queued, when the queue is full (MAINT_STATUS.QUEUED is 4) or KIND is 3. A command never
+  changes scratchpad data (the open window's ways are left alone). Semantics (architecture,
+  Decisions): clean puts in memory every write whose B was sent before the command was queued;
+  invalidate leaves no line of the scope valid unless it was written after the command was
+  queued (dirty data is discarded); completion means every line the command cleaned is in
+  memory.
+
+MAINT_START_LO, MAINT_START_HI, MAINT_END_LO, MAINT_END_HI (0x064-0x070)
+  Physical address range of a SCOPE 0 command, bits [31:0] (LO) and [39:32] (HI, bits [31:8]
+  reserved). START is the first byte and END the last byte; the lines holding them are
+  included. A range whose END is below START covers no line.
+
+MAINT_SET_WAY (0x074)
+  [7:0] SET, [19:16] WAY, [25:24] BANK of a SCOPE 1 command. Bits of a field at or above the
+  configuration's set, way or bank count (log2) read 0 and ignore writes.
+
+MAINT_STATUS (0x078)
+  [2:0] QUEUED: register commands in the queue, the running one included (0 to 4). [8] BUSY:
+  a command runs (a register command or a step of a split change). [9] WB_ERR: a write-back
+  of the last completed register command was answered with an error (set at that command's
+  completion, cleared when the next register command starts). [13:12] RUN_KIND and [18:16]
+  RUN_SCOPE of the running command (0 when idle; RUN_SCOPE 4 is a split step). [31:24]
+  DONE_COUNT: register commands completed since reset, wrapping. Each completion sets
+  IRQ_STATUS.MAINT. Software waits for a command by reading DONE_COUNT before the push and
+  polling until it has advanced by the number of commands pushed, or by the interrupt.
 
 ERR_INJ (0x080)
   Error injection, for test. [1:0] TAG_BITS: bits to flip (1 or 2; 0 and 3 none) in the
@@ -161,8 +199,14 @@ PF_MSHR_RESERVE (0x084)
   exceed this value, and signals the prefetcher to pause at or below it. A value at or above
   the bank's MSHR count stops prefetching into that bank.
 
-SCRUB_INTERVAL (0x088, not yet implemented)
-  [15:0] cycles between patrol scrub steps, 0 turns the scrubber off.
+SCRUB_INTERVAL (0x088)
+  [15:0] cycles between patrol scrub steps, 0 turns the scrubber off. A step checks one way of
+  one set in every bank (patrol scrubber, partition control chapter); a pass checks every way
+  of every set, scratchpad ways included, and takes ways x sets-per-bank steps. A new value
+  takes effect at the next step; the walk keeps its position while the scrubber is off.
+
+SCRUB_PASS_COUNT (0x08C)
+  [15:0] patrol scrub passes completed over every line of every bank since reset, wrapping.
 
 ERR_STATUS (0x100)
   [0] VALID: an error is logged; [1] OVERFLOW: another error arrived while one was logged (or
@@ -198,7 +242,8 @@ ERR_CLEAR (0x118)
 
 IRQ_STATUS (0x120)
   [0] ERR: set when the log counts an uncorrectable or downstream error; [1] MAINT: set when a
-  maintenance command or scratchpad split completes (no unit sets it yet). A set wins over a
+  register maintenance command (MAINT_STATUS.DONE_COUNT advances) or a scratchpad split change
+  (SP_STATUS.BUSY falls) completes. A set wins over a
   clear in the same cycle. Once the uncorrectable counter has saturated, further errors no
   longer set ERR until the log is cleared.
 
@@ -222,6 +267,9 @@ PF_ISSUED_COUNT, PF_USEFUL_COUNT, PF_LATE_COUNT, PF_DROP_COUNT (0x14C-0x158)
   PF_DROP_COUNT: bank events the prefetcher could not take (it takes one a cycle;
   ``pf_evt_drop``, a count per cycle).
 
-PART_HIT_COUNT0..7, PART_MISS_COUNT0..7 (0x180-0x1BC, not yet implemented)
-  [31:0] demand hits and misses of partition i (``evt_dem_part`` with ``evt_hit`` and
-  ``evt_miss``).
+PART_HIT_COUNT0..7, PART_MISS_COUNT0..7 (0x180 + 4i, 0x1A0 + 4i)
+  [31:0] demand hits and misses of partition i summed over the banks, wrapping: a bank's
+  ``evt_hit`` or ``evt_miss`` pulse counts in the counter of its ``evt_dem_part``. Any write
+  sets the counter to 0, whatever its data and PSTRB (events of that cycle still count). All
+  eight pairs exist on every configuration; partition IDs at or above the configured count
+  fold to partition 0, so those counters stay 0. Their sums equal HIT_COUNT and MISS_COUNT.

@@ -20,6 +20,14 @@ Structure
   (byte-strobed merge) or the side effect in that cycle, and loads the response register with
   the read data (0 for writes) and the error flag.
 
+``axl_regs_core`` instantiates two parts of the core side:
+
+* ``axl_regs_cnt``: the event counters (HIT_COUNT to PF_DROP_COUNT, PART_HIT_COUNTi,
+  PART_MISS_COUNTi) with their clear-by-write.
+* ``axl_regs_mnt``: MAINT_CMD, MAINT_START_LO/HI, MAINT_END_LO/HI, MAINT_SET_WAY, the command
+  push toward the maintenance engine (``mnt_cmd``) and the SP_WAYS request toward partition
+  control (``sp_req``), with their refusal rules.
+
 There is one access in flight at a time, as APB allows; an access takes about two synchronizer
 delays in each direction plus one core cycle (about 7 APB cycles at 100 MHz APB and 500 MHz
 core, more when the APB clock is the faster one).
@@ -29,7 +37,7 @@ Core side
 
 All configuration registers, the interrupt status and enables, the event counters and the
 error-log clear are core-domain flops with asynchronous reset; ``cfg_o`` is driven from them and
-from constants (fields of registers not yet implemented), so units read their configuration
+from constants, so units read their configuration
 without synchronizers. Quasi-static fields may change only by a register write; the hash masks
 are protected by refusing the write while any configured bank reports a valid line.
 
@@ -41,7 +49,23 @@ are protected by refusing the write while any configured bank reports a valid li
 * ``irq_err_o`` and ``irq_maint_o`` are flops loaded with status and enable of the next state,
   so they follow a status change or an enable write in the same edge.
 * Event counters: 32-bit, each cycle adds the number of configured banks pulsing the event; a
-  write loads zero plus that cycle's events.
+  write loads zero plus that cycle's events. A per-partition counter adds the configured banks
+  whose ``evt_hit`` (``evt_miss``) pulses with ``evt_dem_part`` equal to its partition.
+* Maintenance interrupt: the status bit sets in a cycle where ``status_i.mnt.done`` or
+  ``status_i.sp.done`` pulses.
+* Maintenance command push: a MAINT_CMD write with PUSH is accepted only while
+  ``mnt_cmd_ready_i`` is high in its access cycle and KIND is not 3; the command (fields as
+  written, range and set/way registers, ``zero`` 0) is loaded into an output register and
+  ``mnt_cmd_valid_o`` is high for the next cycle. The engine's queue is filled only by the
+  register block, and the next access comes several core cycles later, so ready is still high
+  then (an assertion checks it).
+* SP_WAYS: a write with PSTRB[0] is accepted while ``status_i.sp.busy`` is low and the count is
+  at most ways minus one; it gives a one-cycle ``sp_req_valid_o`` with ``sp_req_ways_o`` from a
+  register in the next cycle. Partition control raises ``busy`` in the cycle after that pulse,
+  before the next access can be performed.
+* SCRUB_INTERVAL drives ``cfg_o.scrub_interval``; SCRUB_PASS_COUNT reads
+  ``status_i.scrub_pass``. ``cfg_o.sp_ways`` and ``cfg_o.sp_alloc_off`` are driven 0: the top
+  level replaces them with partition control's registers.
 
 Error log
 ---------
@@ -61,8 +85,13 @@ Verification
 10.3 ns and of 3.1 ns against a 2.0 ns core clock, and checks against the register map typed in
 the test: reset values of every register and of ``cfg_o``; STATUS against the bank status
 inputs (absent banks ignored); byte strobes; read-back masks (scratchpad alignment, way masks,
-reserved bits); PSLVERR for unmapped offsets, read-only and not yet implemented registers and a
-hash mask write while each configured bank holds a valid line (and none for an absent bank);
+reserved bits); PSLVERR for unmapped offsets, read-only registers and a hash mask write while
+each configured bank holds a valid line (and none for an absent bank); MAINT_CMD pushes with
+the modelled queue ready and not ready and with the reserved kind (the pushed command compared
+field by field, nothing pushed when refused); SP_WAYS writes while busy, above ways minus one
+and without PSTRB[0] (request pulses compared); MAINT_STATUS, SP_STATUS and SCRUB_PASS_COUNT
+against driven status values; the maintenance interrupt from both done pulses; the
+per-partition counters against the test's own sums;
 that refused writes change nothing; the error-log view; exactly one clear pulse per ERR_CLEAR
 write of bit 0; interrupt set, mask, write-one-to-clear and re-trigger after a log clear with
 the irq outputs; the event counters against the test's own sum of random pulses, and their
