@@ -60,6 +60,9 @@ rtl/mem/axl_mem_rd_path.sv
 rtl/mem/axl_mem_wr_path.sv
 rtl/mem/axl_mem_mgr.sv
 rtl/ecc/axl_err_log.sv
+rtl/ecc/axl_scrubber.sv
+rtl/maint/axl_part_ctrl_track.sv
+rtl/maint/axl_part_ctrl.sv
 rtl/pf/axl_pf_intake.sv
 rtl/pf/axl_pf_filter.sv
 rtl/pf/axl_pf_lru.sv
@@ -68,6 +71,8 @@ rtl/pf/axl_pf_issue.sv
 rtl/pf/axl_pf_table.sv
 rtl/pf/axl_prefetcher.sv
 rtl/regs/axl_regs_apb.sv
+rtl/regs/axl_regs_cnt.sv
+rtl/regs/axl_regs_mnt.sv
 rtl/regs/axl_regs_core.sv
 rtl/regs/axl_regs.sv
 rtl/top/axl_l2c.sv

@@ -2,8 +2,9 @@
 // axl_test_regs -- APB register port (Registers chapter of the specification).
 // Function : identification (ID, VERSION), configuration (CONFIG0-2 against the preset),
 //            STATUS after bank initialization, reset values of every implemented register;
-//            PSLVERR (and no change) on unmapped offsets, writes to read-only and to
-//            not-yet-implemented registers, and a hash-mask write while lines are valid;
+//            PSLVERR (and no change) on unmapped offsets, writes to read-only registers, an
+//            SP_WAYS request above ways minus one, a MAINT_CMD push of the reserved kind, and a
+//            hash-mask write while lines are valid;
 //            read-write registers with PSTRB (QoS weights, aging limit, partition way masks,
 //            control); hash masks written while the cache is empty; the scratchpad aperture
 //            moved (DECERR at the new base, ordinary memory at the old one, checked by the
@@ -127,7 +128,7 @@ class axl_test_regs extends axl_test_base;
     rd_check(R_IRQ_ENABLE, 32'h0, '1, "IRQ_ENABLE reset");
     rd_check(R_INJ, 32'h0, '1, "ERR_INJ reset");
     rd_check(R_PF_MSHR_RESERVE, 32'(DV_CFG.num_mshr / 4), '1, "PF_MSHR_RESERVE reset");
-    rd_check(R_SCRUB_INTERVAL, 32'h0, '1, "SCRUB_INTERVAL (not yet implemented) reads 0");
+    rd_check(R_SCRUB_INTERVAL, 32'h0, '1, "SCRUB_INTERVAL reset");
     rd_check(R_HIT_COUNT, 32'h0, '1, "HIT_COUNT reset");
     rd_check(R_MISS_COUNT, 32'h0, '1, "MISS_COUNT reset");
     rd_check(R_EVICT_COUNT, 32'h0, '1, "EVICT_COUNT reset");
@@ -136,7 +137,7 @@ class axl_test_regs extends axl_test_base;
   task check_slverr();
     bit [31:0] d;
     bit        err;
-    bit [11:0] unmapped[5] = '{12'h01C, 12'h08C, 12'h12C, 12'h200, 12'hFFC};
+    bit [11:0] unmapped[5] = '{12'h01C, 12'h090, 12'h12C, 12'h200, 12'hFFC};
     foreach (unmapped[i]) begin
       env.apb.read(unmapped[i], d, err);
       check(err, $sformatf("no PSLVERR reading unmapped offset 0x%03h", unmapped[i]));
@@ -145,9 +146,11 @@ class axl_test_regs extends axl_test_base;
     wr(R_ID, 32'h0, 4'hF, 1'b1, "read-only ID");
     rd_check(R_ID, ID_MAGIC, '1, "ID after a refused write");
     wr(R_CONFIG0, 32'h0, 4'hF, 1'b1, "read-only CONFIG0");
-    wr(R_SP_WAYS, 32'h1, 4'hF, 1'b1, "SP_WAYS (not yet implemented)");
+    wr(R_SP_WAYS, 32'(DV_CFG.num_ways), 4'hF, 1'b1, "SP_WAYS above ways minus one");
     rd_check(R_SP_WAYS, 32'h0, '1, "SP_WAYS after a refused write");
-    wr(R_MAINT_CMD, 32'h8000_0000, 4'hF, 1'b1, "MAINT_CMD (not yet implemented)");
+    rd_check(R_SP_STATUS, 32'h0, '1, "SP_STATUS after a refused SP_WAYS write");
+    wr(R_MAINT_CMD, 32'h8000_0003, 4'hF, 1'b1, "MAINT_CMD push of the reserved kind");
+    rd_check(R_MAINT_CMD, 32'h0, '1, "MAINT_CMD after a refused push");
   endtask
 
   task check_rw();

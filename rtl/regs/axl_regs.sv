@@ -41,6 +41,12 @@ module axl_regs
   input  axl_unit_status_t status_i,
   input  axl_err_log_t     err_log_i,     // error log contents
   output logic             err_log_clear_o,
+  // maintenance command queue (valid/ready) and scratchpad split request (pulse)
+  output logic                     mnt_cmd_valid_o,
+  output axl_mnt_cmd_t             mnt_cmd_o,
+  input  logic                     mnt_cmd_ready_i,
+  output logic                     sp_req_valid_o,
+  output logic [AXL_WAY_CNT_W-1:0] sp_req_ways_o,
   // interrupts, levels from core-domain flops
   output logic irq_err_o,
   output logic irq_maint_o
@@ -149,6 +155,11 @@ module axl_regs
     .status_i       (status_i),
     .err_log_i      (err_log_i),
     .err_log_clear_o(err_log_clear_o),
+    .mnt_cmd_valid_o(mnt_cmd_valid_o),
+    .mnt_cmd_o      (mnt_cmd_o),
+    .mnt_cmd_ready_i(mnt_cmd_ready_i),
+    .sp_req_valid_o (sp_req_valid_o),
+    .sp_req_ways_o  (sp_req_ways_o),
     .irq_err_o      (irq_err_o),
     .irq_maint_o    (irq_maint_o)
   );

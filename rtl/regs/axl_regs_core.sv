@@ -2,17 +2,17 @@
 // axl_regs_core -- register storage, decode and read multiplexer (core clock domain).
 // Function : performs one register access per request from the APB side: address decode, error
 //            check, byte-strobed write or W1C / clear side effect, read data. Holds every
-//            configuration register (driving cfg_o), the interrupt status and enable, the
-//            hit, miss and eviction counters, and the error injection fields (cleared when the
-//            bank they select reports the injection done). The register map is the
-//            specification's (Registers chapter); registers not yet implemented read 0 and
-//            refuse writes.
+//            configuration register (driving cfg_o), the interrupt status and enable and the
+//            error injection fields (cleared when the bank they select reports the injection
+//            done); the event counters are in axl_regs_cnt, the maintenance command, range,
+//            set/way and SP_WAYS registers with the command push and the split request in
+//            axl_regs_mnt. The register map is the specification's (Registers chapter).
 // Latency  : an access is performed in the cycle the request is taken; its result is held in
 //            the response register until the response synchronizer takes it.
 // Handshake: request and response valid/ready with the synchronizers; a new request is taken
 //            only while the response register is empty. PSLVERR for an unmapped offset, a
-//            write to a read-only or not implemented register, and a hash mask write while a
-//            bank holds a valid line (the write is then dropped).
+//            write to a read-only register, a hash mask write while a bank holds a valid line,
+//            and the refusals of axl_regs_mnt (the write is then dropped).
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
@@ -44,6 +44,12 @@ module axl_regs_core
   input  axl_unit_status_t status_i,
   input  axl_err_log_t     err_log_i,
   output logic             err_log_clear_o,
+  // maintenance command queue (valid/ready) and scratchpad split request (pulse)
+  output logic                     mnt_cmd_valid_o,
+  output axl_mnt_cmd_t             mnt_cmd_o,
+  input  logic                     mnt_cmd_ready_i,
+  output logic                     sp_req_valid_o,
+  output logic [AXL_WAY_CNT_W-1:0] sp_req_ways_o,
   // interrupts (levels from flops)
   output logic irq_err_o,
   output logic irq_maint_o
@@ -56,8 +62,9 @@ module axl_regs_core
   localparam int unsigned NumWays = Cfg.num_ways;
   localparam int unsigned WordW = AXL_APB_ADDR_W - ByteOffW;  // registers are 32-bit words
   localparam int unsigned CapBits = $clog2(axl_capacity(Cfg));
-  localparam int unsigned CntW = DataW;  // event counters fill a register
-  localparam int unsigned EvtCntW = $clog2(AXL_MAX_BANKS + 1);
+  localparam int unsigned NumCnt = 7 + 2 * AXL_MAX_PARTS;  // event counters (axl_regs_cnt)
+  localparam int unsigned CntIdxW = $clog2(NumCnt);
+  localparam int unsigned CntPartFirst = 7;  // index of PART_HIT_COUNT0
   localparam int unsigned IrqW = 2;
   localparam int unsigned IrqErr = 0;
   localparam int unsigned IrqMaint = 1;
@@ -86,11 +93,17 @@ module axl_regs_core
   localparam logic [WordW-1:0] OffSpWays = WordW'(12'h038 >> ByteOffW);
   localparam logic [WordW-1:0] OffSpStatus = WordW'(12'h03C >> ByteOffW);
   localparam logic [WordW-1:0] OffPartMask = WordW'(12'h040 >> ByteOffW);  // 8 registers
-  localparam logic [WordW-1:0] OffMaintFirst = WordW'(12'h060 >> ByteOffW);  // 0x060 to 0x078
-  localparam logic [WordW-1:0] OffMaintLast = WordW'(12'h078 >> ByteOffW);
+  localparam logic [WordW-1:0] OffMaintCmd = WordW'(12'h060 >> ByteOffW);
+  localparam logic [WordW-1:0] OffMaintStartLo = WordW'(12'h064 >> ByteOffW);
+  localparam logic [WordW-1:0] OffMaintStartHi = WordW'(12'h068 >> ByteOffW);
+  localparam logic [WordW-1:0] OffMaintEndLo = WordW'(12'h06C >> ByteOffW);
+  localparam logic [WordW-1:0] OffMaintEndHi = WordW'(12'h070 >> ByteOffW);
+  localparam logic [WordW-1:0] OffMaintSetWay = WordW'(12'h074 >> ByteOffW);
+  localparam logic [WordW-1:0] OffMaintStatus = WordW'(12'h078 >> ByteOffW);
   localparam logic [WordW-1:0] OffErrInj = WordW'(12'h080 >> ByteOffW);
   localparam logic [WordW-1:0] OffPfReserve = WordW'(12'h084 >> ByteOffW);
   localparam logic [WordW-1:0] OffScrubIntvl = WordW'(12'h088 >> ByteOffW);
+  localparam logic [WordW-1:0] OffScrubPass = WordW'(12'h08C >> ByteOffW);
   localparam logic [WordW-1:0] OffErrStatus = WordW'(12'h100 >> ByteOffW);
   localparam logic [WordW-1:0] OffErrLoc = WordW'(12'h104 >> ByteOffW);
   localparam logic [WordW-1:0] OffErrLaLo = WordW'(12'h108 >> ByteOffW);
@@ -101,15 +114,12 @@ module axl_regs_core
   localparam logic [WordW-1:0] OffIrqStatus = WordW'(12'h120 >> ByteOffW);
   localparam logic [WordW-1:0] OffIrqEnable = WordW'(12'h124 >> ByteOffW);
   localparam logic [WordW-1:0] OffIrqClear = WordW'(12'h128 >> ByteOffW);
+  // HIT_COUNT to PF_DROP_COUNT, in axl_regs_cnt's index order (0x140 to 0x158)
   localparam logic [WordW-1:0] OffHitCount = WordW'(12'h140 >> ByteOffW);
-  localparam logic [WordW-1:0] OffMissCount = WordW'(12'h144 >> ByteOffW);
-  localparam logic [WordW-1:0] OffEvictCount = WordW'(12'h148 >> ByteOffW);
-  localparam logic [WordW-1:0] OffPfIssued = WordW'(12'h14C >> ByteOffW);
-  localparam logic [WordW-1:0] OffPfUseful = WordW'(12'h150 >> ByteOffW);
-  localparam logic [WordW-1:0] OffPfLate = WordW'(12'h154 >> ByteOffW);
   localparam logic [WordW-1:0] OffPfDrop = WordW'(12'h158 >> ByteOffW);
   localparam logic [WordW-1:0] OffPartCntFirst = WordW'(12'h180 >> ByteOffW);  // 0x180 to 0x1BC
   localparam logic [WordW-1:0] OffPartCntLast = WordW'(12'h1BC >> ByteOffW);
+  localparam int unsigned PartCntIdxW = $clog2(2 * AXL_MAX_PARTS);  // word bits of that range
 
   // Field positions
   localparam int unsigned CfgFieldW = 8;  // fields of CONFIG0 to CONFIG2
@@ -132,6 +142,15 @@ module axl_regs_core
   localparam int unsigned InjBankLsb = 4;  // ERR_INJ BANK [5:4]
   localparam int unsigned InjBitsW = AXL_INJ_BITS_W;
   localparam int unsigned InjFieldsByte = 0;  // byte lane of every ERR_INJ field
+  localparam int unsigned SpStCurLsb = 0;  // SP_STATUS OPEN_WAYS [4:0]
+  localparam int unsigned SpStBusy = 8;
+  localparam int unsigned SpStReqLsb = 16;  // SP_STATUS REQ_WAYS [20:16]
+  localparam int unsigned MntStQueuedLsb = 0;  // MAINT_STATUS QUEUED [2:0]
+  localparam int unsigned MntStBusy = 8;
+  localparam int unsigned MntStWbErr = 9;
+  localparam int unsigned MntStKindLsb = 12;  // RUN_KIND [13:12]
+  localparam int unsigned MntStScopeLsb = 16;  // RUN_SCOPE [18:16]
+  localparam int unsigned MntStDoneLsb = 24;  // DONE_COUNT [31:24]
 
   // Reset values
   localparam logic PfEnableRst = 1'b1;
@@ -147,12 +166,11 @@ module axl_regs_core
   `AXL_ELAB_CHECK(gen_chk_cap, CapBits <= DataW, "axl_regs_core: capacity above the address map")
 
   // Access kinds of the decoded register
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     ACC_NONE,  // unmapped: PSLVERR
     ACC_RO,    // read only: write gives PSLVERR
     ACC_RW,    // read and byte-strobed write
-    ACC_WO,    // write side effect only, reads 0
-    ACC_NYI    // not yet implemented: reads 0, write gives PSLVERR
+    ACC_WO     // write side effect only, reads 0
   } acc_e;
 
   // Decoded register
@@ -171,16 +189,11 @@ module axl_regs_core
     REG_IRQ_STATUS,
     REG_IRQ_ENABLE,
     REG_IRQ_CLEAR,
-    REG_HIT_CNT,
-    REG_MISS_CNT,
-    REG_EVICT_CNT,
     REG_ERR_INJ,
     REG_PF_RESERVE,
-    REG_PF_ISSUED,
-    REG_PF_USEFUL,
-    REG_PF_LATE,
-    REG_PF_DROP,
-    REG_NYI
+    REG_SCRUB,
+    REG_COUNTER,    // event counters (axl_regs_cnt)
+    REG_MNT         // maintenance and SP_WAYS registers (axl_regs_mnt)
   } reg_e;
 
   // -------------------------------------------------------------------------------------------
@@ -188,30 +201,17 @@ module axl_regs_core
   // -------------------------------------------------------------------------------------------
   logic                                           pf_enable_q;
   logic [AXL_MSHR_IDX_W:0]                        pf_reserve_q;
-  logic [CntW-1:0]                                pf_issued_cnt_q;
-  logic [CntW-1:0]                                pf_issued_cnt_d;
-  logic [CntW-1:0]                                pf_useful_cnt_q;
-  logic [CntW-1:0]                                pf_useful_cnt_d;
-  logic [CntW-1:0]                                pf_late_cnt_q;
-  logic [CntW-1:0]                                pf_late_cnt_d;
-  logic [CntW-1:0]                                pf_drop_cnt_q;
-  logic [CntW-1:0]                                pf_drop_cnt_d;
   logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0] hash_mask_q;
   logic [AXL_MAX_PORTS-1:0][AXL_QOS_WEIGHT_W-1:0] qos_weight_q;
   logic [AXL_AGING_W-1:0]                         aging_limit_q;
   logic [AXL_PA_W-1:0]                            sp_base_q;
   logic [AXL_MAX_PARTS-1:0][NumWays-1:0]          part_mask_q;
+  logic [AXL_SCRUB_INT_W-1:0]                     scrub_int_q;
   logic [IrqW-1:0]                                irq_status_q;
   logic [IrqW-1:0]                                irq_status_d;
   logic [IrqW-1:0]                                irq_enable_q;
   logic                                           irq_err_q;
   logic                                           irq_maint_q;
-  logic [CntW-1:0]                                hit_cnt_q;
-  logic [CntW-1:0]                                hit_cnt_d;
-  logic [CntW-1:0]                                miss_cnt_q;
-  logic [CntW-1:0]                                miss_cnt_d;
-  logic [CntW-1:0]                                evict_cnt_q;
-  logic [CntW-1:0]                                evict_cnt_d;
   logic                                           err_clear_q;
   logic                                           err_clear_dly_q;  // log shows the clear
   logic [AXL_ERR_CNT_W-1:0]                       ue_seen_q;
@@ -229,18 +229,24 @@ module axl_regs_core
   // -------------------------------------------------------------------------------------------
   // Decode
   // -------------------------------------------------------------------------------------------
-  logic [WordW-1:0]  word;
+  logic [WordW-1:0]    word;
   logic [PartIdxW-1:0] part_idx;
-  reg_e              sel;
-  acc_e              acc;
-  logic [DataW-1:0]  ro_data;     // read data of the read-only registers
-  logic [DataW-1:0]  rdata;
-  logic [DataW-1:0]  wmask;       // byte strobes as a bit mask
-  logic              access;
-  logic              slverr;
-  logic              wr_ok;
-  logic              valid_any;
+  reg_e                sel;
+  acc_e                acc;
+  logic [DataW-1:0]    ro_data;     // read data of the read-only registers
+  logic [DataW-1:0]    rdata;
+  logic [DataW-1:0]    wmask;       // byte strobes as a bit mask
+  logic                access;
+  logic                slverr;
+  logic                wr_ok;
+  logic                valid_any;
   logic [AXL_MAX_BANKS-1:0] init_done;
+  logic                in_cnt_main;  // HIT_COUNT .. PF_DROP_COUNT
+  logic                in_cnt_part;  // PART_HIT_COUNT0 .. PART_MISS_COUNT7
+  logic [CntIdxW-1:0]  cnt_idx;
+  logic [DataW-1:0]    cnt_rdata;
+  logic [DataW-1:0]    mnt_rdata;
+  logic                mnt_refuse;
 
   assign word      = req_addr_i[AXL_APB_ADDR_W-1:ByteOffW];
   assign part_idx  = word[PartIdxW-1:0];
@@ -254,23 +260,32 @@ module axl_regs_core
     end
   end
 
+  // Counter index in register order: the two counter ranges are contiguous word ranges.
+  assign in_cnt_main = (word >= OffHitCount) && (word <= OffPfDrop);
+  assign in_cnt_part = (word >= OffPartCntFirst) && (word <= OffPartCntLast);
+  assign cnt_idx     = in_cnt_main ? CntIdxW'(word - OffHitCount) :
+                                     CntIdxW'(CntPartFirst) + CntIdxW'(word[PartCntIdxW-1:0]);
+
   // Register select and access kind
   always_comb begin
     sel = REG_NONE;
     acc = ACC_NONE;
     if (word inside {OffId, OffVersion, OffConfig0, OffConfig1, OffConfig2, OffStatus,
                      OffErrStatus, OffErrLoc, OffErrLaLo, OffErrLaHi, OffErrSynd,
-                     OffErrCount, OffIrqStatus}) begin
+                     OffErrCount, OffIrqStatus, OffSpStatus, OffMaintStatus,
+                     OffScrubPass}) begin
       sel = (word == OffIrqStatus) ? REG_IRQ_STATUS : REG_RO_CONST;
       acc = ACC_RO;
     end else if ((word >= OffPartMask) && (word < OffPartMask + WordW'(AXL_MAX_PARTS))) begin
       sel = REG_PART_MASK;
       acc = ACC_RW;
-    end else if (((word >= OffMaintFirst) && (word <= OffMaintLast)) ||
-                 ((word >= OffPartCntFirst) && (word <= OffPartCntLast)) ||
-                 (word inside {OffSpWays, OffSpStatus, OffScrubIntvl})) begin
-      sel = REG_NYI;
-      acc = ACC_NYI;
+    end else if (in_cnt_main || in_cnt_part) begin
+      sel = REG_COUNTER;
+      acc = ACC_RW;
+    end else if (word inside {OffMaintCmd, OffMaintStartLo, OffMaintStartHi, OffMaintEndLo,
+                              OffMaintEndHi, OffMaintSetWay, OffSpWays}) begin
+      sel = REG_MNT;
+      acc = ACC_RW;
     end else begin
       unique case (word)
         OffCtrl: begin
@@ -317,36 +332,12 @@ module axl_regs_core
           sel = REG_IRQ_CLEAR;
           acc = ACC_WO;
         end
-        OffHitCount: begin
-          sel = REG_HIT_CNT;
-          acc = ACC_RW;
-        end
-        OffMissCount: begin
-          sel = REG_MISS_CNT;
-          acc = ACC_RW;
-        end
-        OffEvictCount: begin
-          sel = REG_EVICT_CNT;
-          acc = ACC_RW;
-        end
         OffPfReserve: begin
           sel = REG_PF_RESERVE;
           acc = ACC_RW;
         end
-        OffPfIssued: begin
-          sel = REG_PF_ISSUED;
-          acc = ACC_RW;
-        end
-        OffPfUseful: begin
-          sel = REG_PF_USEFUL;
-          acc = ACC_RW;
-        end
-        OffPfLate: begin
-          sel = REG_PF_LATE;
-          acc = ACC_RW;
-        end
-        OffPfDrop: begin
-          sel = REG_PF_DROP;
+        OffScrubIntvl: begin
+          sel = REG_SCRUB;
           acc = ACC_RW;
         end
         default: begin
@@ -362,9 +353,11 @@ module axl_regs_core
     slverr = 1'b0;
     if (acc == ACC_NONE) begin
       slverr = 1'b1;
-    end else if (req_write_i && ((acc == ACC_RO) || (acc == ACC_NYI))) begin
+    end else if (req_write_i && (acc == ACC_RO)) begin
       slverr = 1'b1;
     end else if (req_write_i && ((sel == REG_HASH0) || (sel == REG_HASH1)) && valid_any) begin
+      slverr = 1'b1;
+    end else if (req_write_i && (sel == REG_MNT) && mnt_refuse) begin
       slverr = 1'b1;
     end
   end
@@ -414,6 +407,20 @@ module axl_regs_core
         ro_data[ErrCntCe +: AXL_ERR_CNT_W] = err_log_i.ce_count;
         ro_data[ErrCntUe +: AXL_ERR_CNT_W] = err_log_i.ue_count;
       end
+      OffSpStatus: begin
+        ro_data[SpStCurLsb +: AXL_WAY_CNT_W] = status_i.sp.cur_ways;
+        ro_data[SpStBusy]                    = status_i.sp.busy;
+        ro_data[SpStReqLsb +: AXL_WAY_CNT_W] = status_i.sp.req_ways;
+      end
+      OffMaintStatus: begin
+        ro_data[MntStQueuedLsb +: AXL_MNT_QCNT_W]          = status_i.mnt.queued;
+        ro_data[MntStBusy]                                 = status_i.mnt.busy;
+        ro_data[MntStWbErr]                                = status_i.mnt.wb_err;
+        ro_data[MntStKindLsb +: $bits(axl_mnt_kind_e)]     = status_i.mnt.run_kind;
+        ro_data[MntStScopeLsb +: $bits(axl_mnt_scope_e)]   = status_i.mnt.run_scope;
+        ro_data[MntStDoneLsb +: AXL_MNT_DONE_W]            = status_i.mnt.done_cnt;
+      end
+      OffScrubPass: ro_data = DataW'(status_i.scrub_pass);
       default:      ro_data = '0;
     endcase
   end
@@ -432,20 +439,16 @@ module axl_regs_core
       REG_PART_MASK:  rdata = DataW'(part_mask_q[part_idx]);
       REG_IRQ_STATUS: rdata = DataW'(irq_status_q);
       REG_IRQ_ENABLE: rdata = DataW'(irq_enable_q);
-      REG_HIT_CNT:    rdata = hit_cnt_q;
-      REG_MISS_CNT:   rdata = miss_cnt_q;
-      REG_EVICT_CNT:  rdata = evict_cnt_q;
       REG_PF_RESERVE: rdata = DataW'(pf_reserve_q);
-      REG_PF_ISSUED:  rdata = pf_issued_cnt_q;
-      REG_PF_USEFUL:  rdata = pf_useful_cnt_q;
-      REG_PF_LATE:    rdata = pf_late_cnt_q;
-      REG_PF_DROP:    rdata = pf_drop_cnt_q;
+      REG_SCRUB:      rdata = DataW'(scrub_int_q);
+      REG_COUNTER:    rdata = cnt_rdata;
+      REG_MNT:        rdata = mnt_rdata;
       REG_ERR_INJ: begin
         rdata[InjTagLsb +: InjBitsW]        = inj_tag_q;
         rdata[InjDataLsb +: InjBitsW]       = inj_data_q;
         rdata[InjBankLsb +: AXL_BANK_IDX_W] = inj_bank_q;
       end
-      default:        rdata = '0;  // write-only, not yet implemented, unmapped
+      default:        rdata = '0;  // write-only, unmapped
     endcase
   end
 
@@ -470,6 +473,7 @@ module axl_regs_core
       aging_limit_q <= AXL_AGING_RST;
       sp_base_q     <= AXL_SP_BASE_RST & SpAlignMask;
       part_mask_q   <= {AXL_MAX_PARTS{WayMaskRst}};
+      scrub_int_q   <= '0;
     end else if (wr_ok) begin
       unique case (sel)
         REG_CTRL:      pf_enable_q    <= merged[CtrlPfEnable];
@@ -481,6 +485,7 @@ module axl_regs_core
         REG_SP_LO:     sp_base_q[DataW-1:0] <= merged & SpAlignMask[DataW-1:0];
         REG_SP_HI:     sp_base_q[AXL_PA_W-1:DataW] <= merged[AXL_PA_W-DataW-1:0];
         REG_PART_MASK: part_mask_q[part_idx] <= merged[NumWays-1:0];
+        REG_SCRUB:     scrub_int_q    <= merged[AXL_SCRUB_INT_W-1:0];
         default:       ;
       endcase
     end
@@ -541,7 +546,7 @@ module axl_regs_core
   // counter restarts from zero.
   assign ue_ref            = err_clear_dly_q ? '0 : ue_seen_q;
   assign irq_set[IrqErr]   = (err_log_i.ue_count > ue_ref);
-  assign irq_set[IrqMaint] = 1'b0;  // no unit reports maintenance completion yet
+  assign irq_set[IrqMaint] = status_i.mnt.done || status_i.sp.done;
   assign irq_clr           = (wr_ok && (sel == REG_IRQ_CLEAR)) ? req_wdata_i[IrqW-1:0] &
                                                                  wmask[IrqW-1:0] : '0;
   assign irq_status_d      = (irq_status_q & ~irq_clr) | irq_set;
@@ -574,66 +579,52 @@ module axl_regs_core
   assign err_log_clear_o = err_clear_q;
 
   // -------------------------------------------------------------------------------------------
-  // Event counters: sums over the banks, a write clears (events of that cycle still count)
+  // Event counters; a write of a counter clears it (events of that cycle still count)
   // -------------------------------------------------------------------------------------------
-  function automatic logic [EvtCntW-1:0] count_bits(logic [AXL_MAX_BANKS-1:0] v);
-    logic [EvtCntW-1:0] n;
-    n = '0;
-    for (int i = 0; i < AXL_MAX_BANKS; i++) begin
-      n = n + EvtCntW'(v[i]);
-    end
-    return n;
-  endfunction
-
-  always_comb begin
-    hit_cnt_d   = ((wr_ok && (sel == REG_HIT_CNT)) ? '0 : hit_cnt_q) +
-                  CntW'(count_bits(status_i.evt_hit & BankMask));
-    miss_cnt_d  = ((wr_ok && (sel == REG_MISS_CNT)) ? '0 : miss_cnt_q) +
-                  CntW'(count_bits(status_i.evt_miss & BankMask));
-    evict_cnt_d = ((wr_ok && (sel == REG_EVICT_CNT)) ? '0 : evict_cnt_q) +
-                  CntW'(count_bits(status_i.evt_evict & BankMask));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hit_cnt_q   <= '0;
-      miss_cnt_q  <= '0;
-      evict_cnt_q <= '0;
-    end else begin
-      hit_cnt_q   <= hit_cnt_d;
-      miss_cnt_q  <= miss_cnt_d;
-      evict_cnt_q <= evict_cnt_d;
-    end
-  end
+  axl_regs_cnt #(
+    .Cfg   (Cfg),
+    .NumCnt(NumCnt),
+    .IdxW  (CntIdxW)
+  ) u_cnt (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .status_i(status_i),
+    .idx_i   (cnt_idx),
+    .clr_i   (wr_ok && (sel == REG_COUNTER)),
+    .rdata_o (cnt_rdata)
+  );
 
   // -------------------------------------------------------------------------------------------
-  // Prefetch counters: summed over the banks (issued, useful, late) and the prefetcher's count
-  // of dropped events; a write clears (events of that cycle still count)
+  // Maintenance command, range, set/way and SP_WAYS registers; command push, split request
   // -------------------------------------------------------------------------------------------
-  always_comb begin : pf_count_next
-    pf_issued_cnt_d = ((wr_ok && (sel == REG_PF_ISSUED)) ? '0 : pf_issued_cnt_q) +
-                      CntW'(count_bits(status_i.evt_pf_issued & BankMask));
-    pf_useful_cnt_d = ((wr_ok && (sel == REG_PF_USEFUL)) ? '0 : pf_useful_cnt_q) +
-                      CntW'(count_bits(status_i.evt_pf_useful & BankMask));
-    pf_late_cnt_d   = ((wr_ok && (sel == REG_PF_LATE)) ? '0 : pf_late_cnt_q) +
-                      CntW'(count_bits(status_i.evt_pf_late & BankMask));
-    pf_drop_cnt_d   = ((wr_ok && (sel == REG_PF_DROP)) ? '0 : pf_drop_cnt_q) +
-                      CntW'(status_i.pf_evt_drop);
-  end
+  logic mnt_sel;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : pf_count_regs
-    if (!rst_ni) begin
-      pf_issued_cnt_q <= '0;
-      pf_useful_cnt_q <= '0;
-      pf_late_cnt_q   <= '0;
-      pf_drop_cnt_q   <= '0;
-    end else begin
-      pf_issued_cnt_q <= pf_issued_cnt_d;
-      pf_useful_cnt_q <= pf_useful_cnt_d;
-      pf_late_cnt_q   <= pf_late_cnt_d;
-      pf_drop_cnt_q   <= pf_drop_cnt_d;
-    end
-  end
+  assign mnt_sel = (sel == REG_MNT);
+
+  axl_regs_mnt #(
+    .Cfg(Cfg)
+  ) u_mnt (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .sel_cmd_i      (mnt_sel && (word == OffMaintCmd)),
+    .sel_start_lo_i (mnt_sel && (word == OffMaintStartLo)),
+    .sel_start_hi_i (mnt_sel && (word == OffMaintStartHi)),
+    .sel_end_lo_i   (mnt_sel && (word == OffMaintEndLo)),
+    .sel_end_hi_i   (mnt_sel && (word == OffMaintEndHi)),
+    .sel_set_way_i  (mnt_sel && (word == OffMaintSetWay)),
+    .sel_sp_ways_i  (mnt_sel && (word == OffSpWays)),
+    .wdata_i        (req_wdata_i),
+    .strb_i         (req_strb_i),
+    .wr_en_i        (wr_ok && mnt_sel),
+    .refuse_o       (mnt_refuse),
+    .rdata_o        (mnt_rdata),
+    .mnt_cmd_valid_o(mnt_cmd_valid_o),
+    .mnt_cmd_o      (mnt_cmd_o),
+    .mnt_cmd_ready_i(mnt_cmd_ready_i),
+    .sp_req_valid_o (sp_req_valid_o),
+    .sp_req_ways_o  (sp_req_ways_o),
+    .sp_busy_i      (status_i.sp.busy)
+  );
 
   // -------------------------------------------------------------------------------------------
   // Response register
@@ -668,7 +659,8 @@ module axl_regs_core
   assign rsp_slverr_o = rsp_slverr_q;
 
   // -------------------------------------------------------------------------------------------
-  // Configuration output: fields not yet programmable are driven from their reset values.
+  // Configuration output. sp_ways and sp_alloc_off are driven 0: the top level replaces them
+  // with partition control's registers.
   // -------------------------------------------------------------------------------------------
   always_comb begin
     cfg_o                 = '0;
@@ -683,25 +675,18 @@ module axl_regs_core
     cfg_o.sp_alloc_off    = '0;
     cfg_o.pf_mshr_reserve = pf_reserve_q;
     cfg_o.pf_enable       = pf_enable_q;
-    cfg_o.scrub_interval  = '0;
+    cfg_o.scrub_interval  = scrub_int_q;
     cfg_o.inj_tag_bits    = inj_tag_q;
     cfg_o.inj_data_bits   = inj_data_q;
     cfg_o.inj_bank        = inj_bank_q;
   end
 
-  // Status inputs of banks a configuration does not have are unused.
+  // Status inputs of banks a configuration does not have are unused; the event inputs are
+  // read by axl_regs_cnt.
   logic unused_status;
   assign unused_status = ^{status_i.bank_init_done, status_i.bank_valid_any,
-                           status_i.evt_hit, status_i.evt_miss, status_i.evt_evict,
                            status_i.evt_inj_tag_done, status_i.evt_inj_data_done,
-                           status_i.evt_pf_issued, status_i.evt_pf_useful, status_i.evt_pf_late,
-                           req_addr_i[ByteOffW-1:0]};
-  // Partition event inputs: their counters are not in the map yet.
-  logic unused_pf_status;
-  assign unused_pf_status = ^status_i.evt_dem_part;
-  // Maintenance, scratchpad split and scrubber status: no register reads them yet.
-  logic unused_mnt_status;
-  assign unused_mnt_status = ^{status_i.mnt, status_i.sp, status_i.scrub_pass};
+                           status_i.mnt.done, status_i.sp.done, req_addr_i[ByteOffW-1:0]};
 
   `AXL_ASSERT(a_rsp_hold, rsp_valid_q && !rsp_ready_i |=> rsp_valid_q && $stable(rsp_rdata_q),
               clk_i, rst_ni)

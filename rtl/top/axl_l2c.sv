@@ -158,8 +158,10 @@ module axl_l2c
   // ---------------------------------------------------------------------------------------------
   // Internal links
   // ---------------------------------------------------------------------------------------------
-  // register block configuration and unit status
-  axl_reg_cfg_t     reg_cfg;
+  // register block configuration (with the scratchpad split fields of partition control, see
+  // the partition control section) and unit status
+  axl_reg_cfg_t     regs_cfg;  // as the register block drives it
+  axl_reg_cfg_t     reg_cfg;   // as every unit reads it
   axl_unit_status_t unit_status;
   axl_err_log_t     err_log;
   logic             err_log_clear;
@@ -241,26 +243,26 @@ module axl_l2c
   logic [AXL_MAX_STREAMS-1:0][AXL_PF_DEPTH_W-1:0] pf_stream_depth;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Bank inputs from the maintenance engine with partition control, and the patrol scrubber.
-  // Those units drive these links once they are built; until then the valids are tied low and
-  // the payloads to zero, so the banks' S0 never selects those sources.
+  // Bank inputs from the maintenance engine. That unit drives these links once it is built;
+  // until then the valid is tied low and the payload to zero, so the banks' S0 never selects
+  // that source.
   logic           [NB-1:0] mnt_valid;
   axl_mnt_op_t    [NB-1:0] mnt_op;
-  logic           [NB-1:0] scrub_valid;
-  axl_scrub_req_t [NB-1:0] scrub_req;
 
   assign mnt_valid    = '0;
   assign mnt_op       = '0;
-  assign scrub_valid  = '0;
-  assign scrub_req    = '0;
 
-  // Bank outputs toward those units, read by them once they are built.
+  // Bank outputs toward the engine, read by it once it is built.
   // verilator lint_off UNUSEDSIGNAL
-  // Their readers (maintenance engine, scrubber) are not built yet.
+  // Their reader (maintenance engine) is not built yet.
   logic        [NB-1:0] mnt_ready;
   logic        [NB-1:0] mnt_done;
-  logic        [NB-1:0] scrub_ready;
   // verilator lint_on UNUSEDSIGNAL
+
+  // banks <-> patrol scrubber (partition control section)
+  logic           [NB-1:0] scrub_valid;
+  axl_scrub_req_t [NB-1:0] scrub_req;
+  logic           [NB-1:0] scrub_ready;
 
   // ---------------------------------------------------------------------------------------------
   // Port front ends: the flat s_axi_* arrays are gathered into address-channel records
@@ -484,6 +486,91 @@ module axl_l2c
   );
 
   // ---------------------------------------------------------------------------------------------
+  // Partition control, scratchpad in-flight tracker and patrol scrubber
+  // ---------------------------------------------------------------------------------------------
+  logic                     sp_req_valid;    // register block -> partition control
+  logic [AXL_WAY_CNT_W-1:0] sp_req_ways;
+  axl_sp_status_t           sp_status;
+  logic [AXL_WAY_CNT_W-1:0] sp_ways;         // partition control -> every unit (cfg)
+  logic [AXL_WAY_CNT_W-1:0] sp_alloc_off;
+  logic [AXL_MAX_WAYS-1:0]  sp_busy_ways;    // ways with a scratchpad access in flight
+  logic [NP-1:0][AXL_MAX_WAYS-1:0] fe_sp_pend_ways;
+  logic [AXL_SCRUB_PASS_W-1:0] scrub_pass;
+  // register block -> maintenance engine command queue
+  // verilator lint_off UNUSEDSIGNAL
+  // Their reader, the maintenance engine, is not on this branch yet; it connects them.
+  logic                     mnt_cmd_valid;
+  axl_mnt_cmd_t             mnt_cmd;
+  logic                     split_cmd_valid;
+  axl_mnt_cmd_t             split_cmd;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                     mnt_cmd_ready;
+  logic                     split_cmd_ready;
+  logic                     split_done;
+
+  // The maintenance engine drives these once it is connected. Until then a MAINT_CMD push
+  // answers PSLVERR (queue not ready) and a split change that grows the scratchpad stays in
+  // its first step (SP_STATUS.BUSY stays set).
+  assign mnt_cmd_ready   = 1'b0;
+  assign split_cmd_ready = 1'b0;
+  assign split_done      = 1'b0;
+
+  // The front ends report scratchpad line items decoded but not yet issued once they drive
+  // their sp_pend_ways output (Interfaces chapter); until then only issued requests are seen.
+  assign fe_sp_pend_ways = '0;
+
+  // Every unit reads the scratchpad split fields from partition control.
+  always_comb begin : cfg_override
+    reg_cfg              = regs_cfg;
+    reg_cfg.sp_ways      = sp_ways;
+    reg_cfg.sp_alloc_off = sp_alloc_off;
+  end
+
+  axl_part_ctrl_track #(
+    .Cfg(Cfg)
+  ) u_part_ctrl_track (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .port_req_valid_i  (port_req_valid),
+    .port_req_i        (port_req),
+    .port_rdata_valid_i(port_rdata_valid),
+    .port_rdata_i      (port_rdata),
+    .port_wack_valid_i (port_wack_valid),
+    .port_wack_i       (port_wack),
+    .fe_sp_pend_ways_i (fe_sp_pend_ways),
+    .sp_busy_ways_o    (sp_busy_ways)
+  );
+
+  axl_part_ctrl #(
+    .Cfg(Cfg)
+  ) u_part_ctrl (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .sp_req_valid_i   (sp_req_valid),
+    .sp_req_ways_i    (sp_req_ways),
+    .sp_status_o      (sp_status),
+    .split_cmd_valid_o(split_cmd_valid),
+    .split_cmd_o      (split_cmd),
+    .split_cmd_ready_i(split_cmd_ready),
+    .split_done_i     (split_done),
+    .sp_busy_ways_i   (sp_busy_ways),
+    .sp_ways_o        (sp_ways),
+    .sp_alloc_off_o   (sp_alloc_off)
+  );
+
+  axl_scrubber #(
+    .Cfg(Cfg)
+  ) u_scrubber (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .cfg_i        (reg_cfg),
+    .scrub_valid_o(scrub_valid),
+    .scrub_o      (scrub_req),
+    .scrub_ready_i(scrub_ready),
+    .pass_cnt_o   (scrub_pass)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Memory-side managers: manager port m serves banks m*BPM to (m+1)*BPM-1
   // ---------------------------------------------------------------------------------------------
   for (genvar m = 0; m < NM; m++) begin : gen_mport
@@ -571,6 +658,8 @@ module axl_l2c
     unit_status.evt_inj_tag_done  = AXL_MAX_BANKS'(inj_tag_done);
     unit_status.evt_inj_data_done = AXL_MAX_BANKS'(inj_data_done);
     unit_status.pf_evt_drop    = pf_evt_drop;
+    unit_status.sp             = sp_status;
+    unit_status.scrub_pass     = scrub_pass;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -595,10 +684,16 @@ module axl_l2c
     .pready_o       (pready_o),
     .pslverr_o      (pslverr_o),
     // configuration, status and error log
-    .cfg_o          (reg_cfg),
+    .cfg_o          (regs_cfg),
     .status_i       (unit_status),
     .err_log_i      (err_log),
     .err_log_clear_o(err_log_clear),
+    // maintenance command queue and scratchpad split request
+    .mnt_cmd_valid_o(mnt_cmd_valid),
+    .mnt_cmd_o      (mnt_cmd),
+    .mnt_cmd_ready_i(mnt_cmd_ready),
+    .sp_req_valid_o (sp_req_valid),
+    .sp_req_ways_o  (sp_req_ways),
     // interrupts
     .irq_err_o      (irq_err_o),
     .irq_maint_o    (irq_maint_o)

@@ -3,12 +3,14 @@
 // Function : an APB4 master in the APB clock domain and status / error-log drivers in the core
 //            clock domain. Two runs with unrelated clock ratios (APB 10.3 ns and 3.1 ns against
 //            a 2.0 ns core clock), each from reset: reset values of every register and of
-//            cfg_o, byte strobes, PSLVERR on unmapped offsets, read-only and not implemented
-//            registers and on a hash mask write while a bank holds a valid line, the error log
-//            view and its clear pulse, interrupt status, enable and write-one-to-clear with the
-//            irq outputs, the event and prefetch counters against a count kept by the test,
-//            PF_MSHR_RESERVE and its cfg_o field, and the error injection register (read-back,
-//            strobes, clear by the selected bank's done pulse).
+//            cfg_o, byte strobes, PSLVERR on unmapped offsets, read-only registers and on a hash
+//            mask write while a bank holds a valid line, the error log view and its clear
+//            pulse, interrupt status, enable and write-one-to-clear with the irq outputs (error
+//            and maintenance), the event, prefetch and per-partition counters against a count
+//            kept by the test, PF_MSHR_RESERVE and its cfg_o field, the error injection
+//            register, the maintenance command registers and pushes (queue ready and full,
+//            reserved kind), SP_WAYS requests (busy, range, strobes), the SP_STATUS,
+//            MAINT_STATUS and SCRUB_PASS_COUNT views and SCRUB_INTERVAL.
 //            Expected values come from the register map of the specification, typed here.
 // Latency  : every APB access must complete within a bound of APB cycles.
 // Handshake: prints one TEST PASSED / TEST FAILED line; a cycle watchdog fails on a hang.
@@ -31,6 +33,9 @@ module tb_axl_regs;
   localparam bit [11:0] AGING_LIMIT = 12'h02C, SP_BASE_LO = 12'h030, SP_BASE_HI = 12'h034;
   localparam bit [11:0] SP_WAYS = 12'h038, SP_STATUS = 12'h03C, PART_WAY_MASK0 = 12'h040;
   localparam bit [11:0] MAINT_CMD = 12'h060, MAINT_STATUS = 12'h078, ERR_INJ = 12'h080;
+  localparam bit [11:0] MAINT_START_LO = 12'h064, MAINT_START_HI = 12'h068;
+  localparam bit [11:0] MAINT_END_LO = 12'h06C, MAINT_END_HI = 12'h070;
+  localparam bit [11:0] MAINT_SET_WAY = 12'h074, SCRUB_PASS_COUNT = 12'h08C;
   localparam bit [11:0] PF_MSHR_RESERVE = 12'h084, SCRUB_INTERVAL = 12'h088;
   localparam bit [11:0] ERR_STATUS = 12'h100, ERR_LOC = 12'h104, ERR_LA_LO = 12'h108;
   localparam bit [11:0] ERR_LA_HI = 12'h10C, ERR_SYNDROME = 12'h110, ERR_COUNT = 12'h114;
@@ -39,7 +44,15 @@ module tb_axl_regs;
   localparam bit [11:0] EVICT_COUNT = 12'h148, PF_ISSUED_COUNT = 12'h14C;
   localparam bit [11:0] PF_USEFUL_COUNT = 12'h150, PF_LATE_COUNT = 12'h154;
   localparam bit [11:0] PF_DROP_COUNT = 12'h158, PART_HIT_COUNT0 = 12'h180;
-  localparam bit [11:0] PART_MISS_COUNT7 = 12'h1BC;
+  localparam bit [11:0] PART_MISS_COUNT0 = 12'h1A0, PART_MISS_COUNT7 = 12'h1BC;
+  // MAINT_SET_WAY fields: bits at or above the configuration's counts read 0
+  localparam bit [31:0] SetWayMask = 32'(((1 << $clog2(
+    Cfg.sets_per_bank
+  )) - 1)) | (32'(((1 << $clog2(
+    Cfg.num_ways
+  )) - 1)) << 16) | (32'(((1 << $clog2(
+    Cfg.num_banks
+  )) - 1)) << 24);
 
   localparam bit [31:0] WayMask = (64'd1 << Cfg.num_ways) - 1;
   localparam int CapLog2 = $clog2(longint'(Cfg.num_banks) * Cfg.sets_per_bank * Cfg.num_ways * 64);
@@ -73,6 +86,11 @@ module tb_axl_regs;
   logic             err_log_clear;
   logic             irq_err;
   logic             irq_maint;
+  logic             mnt_cmd_valid;
+  axl_mnt_cmd_t     mnt_cmd;
+  logic             mnt_cmd_ready;
+  logic             sp_req_valid;
+  logic [4:0]       sp_req_ways;
 
   axl_regs #(
     .Cfg(Cfg)
@@ -95,6 +113,11 @@ module tb_axl_regs;
     .status_i       (status),
     .err_log_i      (err_log),
     .err_log_clear_o(err_log_clear),
+    .mnt_cmd_valid_o(mnt_cmd_valid),
+    .mnt_cmd_o      (mnt_cmd),
+    .mnt_cmd_ready_i(mnt_cmd_ready),
+    .sp_req_valid_o (sp_req_valid),
+    .sp_req_ways_o  (sp_req_ways),
     .irq_err_o      (irq_err),
     .irq_maint_o    (irq_maint)
   );
@@ -180,6 +203,8 @@ module tb_axl_regs;
   longint  exp_pf_useful = 0;
   longint  exp_pf_late = 0;
   longint  exp_pf_drop = 0;
+  longint  exp_part_hit[8];
+  longint  exp_part_miss[8];
   int      clear_pulses = 0;
 
   function automatic int count_banks(logic [AXL_MAX_BANKS-1:0] v);
@@ -209,6 +234,13 @@ module tb_axl_regs;
       status.evt_evict = 4'($urandom);
       exp_hit += count_banks(status.evt_hit);
       exp_miss += count_banks(status.evt_miss);
+      // partition of each bank's hit or miss; partitions at or above the configured count
+      // never occur (the bank folds them to 0)
+      for (int b = 0; b < AXL_MAX_BANKS; b++) begin
+        status.evt_dem_part[b] = 3'($urandom_range(Cfg.num_parts - 1, 0));
+        if (b < NB && status.evt_hit[b]) exp_part_hit[status.evt_dem_part[b]]++;
+        if (b < NB && status.evt_miss[b]) exp_part_miss[status.evt_dem_part[b]]++;
+      end
       exp_evict += count_banks(status.evt_evict);
       status.evt_pf_issued = 4'($urandom);
       status.evt_pf_useful = 4'($urandom);
@@ -232,6 +264,19 @@ module tb_axl_regs;
   task automatic core_cycles(int n);
     repeat (n) @(posedge clk);
   endtask
+
+  // Maintenance command pushes and split requests seen at the register block's outputs
+  axl_mnt_cmd_t pushed[$];
+  int unsigned  sp_reqs[$];
+
+  always @(posedge clk) begin
+    if (rst_n && mnt_cmd_valid === 1'b1) begin
+      if (mnt_cmd_ready !== 1'b1) fail("mnt_cmd_valid while the queue is not ready");
+      pushed.push_back(mnt_cmd);
+    end
+    if (rst_n && sp_req_valid === 1'b1) sp_reqs.push_back(int'(sp_req_ways));
+    if (rst_n && $isunknown({mnt_cmd_valid, sp_req_valid})) fail("unknown request valid");
+  end
 
   // ---------------------------------------------------------------------------------------------
   // One run: reset, then every check
@@ -287,14 +332,22 @@ module tb_axl_regs;
     rd_check(PF_USEFUL_COUNT, 32'h0);
     rd_check(PF_LATE_COUNT, 32'h0);
     rd_check(PF_DROP_COUNT, 32'h0);
-    // not yet implemented: read 0, no error
     rd_check(SP_WAYS, 32'h0);
     rd_check(SP_STATUS, 32'h0);
     rd_check(MAINT_CMD, 32'h0);
+    rd_check(MAINT_START_LO, 32'h0);
+    rd_check(MAINT_START_HI, 32'h0);
+    rd_check(MAINT_END_LO, 32'h0);
+    rd_check(MAINT_END_HI, 32'h0);
+    rd_check(MAINT_SET_WAY, 32'h0);
     rd_check(MAINT_STATUS, 32'h0);
     rd_check(SCRUB_INTERVAL, 32'h0);
-    rd_check(PART_HIT_COUNT0, 32'h0);
-    rd_check(PART_MISS_COUNT7, 32'h0);
+    rd_check(SCRUB_PASS_COUNT, 32'h0);
+    for (int i = 0; i < 8; i++) begin
+      rd_check(PART_HIT_COUNT0 + 12'(4 * i), 32'h0);
+      rd_check(PART_MISS_COUNT0 + 12'(4 * i), 32'h0);
+    end
+    if (pushed.size() != 0 || sp_reqs.size() != 0) fail("request pulse after reset");
     rd_val(STATUS, v);
   endtask
 
@@ -383,8 +436,11 @@ module tb_axl_regs;
     // unmapped
     rd_check(12'h01C, 32'h0, 1'b1);
     wr(12'h01C, 32'h1, 4'hF, 1'b1);
-    rd_check(12'h08C, 32'h0, 1'b1);
+    rd_check(12'h07C, 32'h0, 1'b1);
     rd_check(12'h090, 32'h0, 1'b1);
+    rd_check(12'h15C, 32'h0, 1'b1);
+    rd_check(12'h17C, 32'h0, 1'b1);
+    rd_check(12'h1C0, 32'h0, 1'b1);
     rd_check(12'h11C, 32'h0, 1'b1);
     rd_check(12'h12C, 32'h0, 1'b1);
     wr(12'h200, 32'h1, 4'hF, 1'b1);
@@ -397,15 +453,13 @@ module tb_axl_regs;
     wr(ERR_STATUS, 32'h0, 4'hF, 1'b1);
     wr(ERR_COUNT, 32'h0, 4'hF, 1'b1);
     wr(IRQ_STATUS, 32'h3, 4'hF, 1'b1);
-    // not yet implemented: write refused, still reads 0
-    wr(SP_WAYS, 32'h4, 4'hF, 1'b1);
-    wr(MAINT_CMD, 32'h8000_0001, 4'hF, 1'b1);
-    wr(SCRUB_INTERVAL, 32'h10, 4'hF, 1'b1);
-    wr(PART_HIT_COUNT0, 32'h10, 4'hF, 1'b1);
-    rd_check(SP_WAYS, 32'h0);
-    rd_check(SCRUB_INTERVAL, 32'h0);
-    if (cfg.sp_ways !== '0 || cfg.scrub_interval !== '0 || cfg.inj_tag_bits !== '0)
-      fail("cfg changed by a refused write");
+    wr(SP_STATUS, 32'h1F, 4'hF, 1'b1);
+    wr(MAINT_STATUS, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    wr(SCRUB_PASS_COUNT, 32'hFFFF, 4'hF, 1'b1);
+    rd_check(SP_STATUS, 32'h0);
+    rd_check(MAINT_STATUS, 32'h0);
+    rd_check(SCRUB_PASS_COUNT, 32'h0);
+    if (cfg.sp_ways !== '0 || cfg.inj_tag_bits !== '0) fail("cfg changed by a refused write");
     // hash mask while a configured bank holds a valid line: refused and unchanged
     wr(HASH_MASK0, 32'h0000_0F0F);
     for (int b = 0; b < NB; b++) begin
@@ -649,6 +703,259 @@ module tb_axl_regs;
     if (h > 32'(exp_hit)) fail("HIT_COUNT read mid-run above the final count");
   endtask
 
+  // ---------------------------------------------------------------------------------------------
+  // Maintenance command registers: MAINT_CMD KIND [1:0], SCOPE [3:2], PART [6:4], PUSH [31];
+  // START/END LO [31:0], HI [7:0]; SET_WAY SET [7:0], WAY [19:16], BANK [25:24] masked to the
+  // configuration. A push queues {fields as written, START, END, SET_WAY}; refused (PSLVERR,
+  // nothing stored or queued) while the queue is not ready or with KIND 3.
+  // ---------------------------------------------------------------------------------------------
+  task automatic expect_push(input bit [1:0] kind, input bit [1:0] scope, input bit [2:0] part,
+                             input bit [39:0] start_pa, input bit [39:0] end_pa,
+                             input bit [31:0] set_way, input string what);
+    axl_mnt_cmd_t c;
+    core_cycles(3);
+    if (pushed.size() != 1) begin
+      fail($sformatf("%s: %0d pushes, expected 1", what, pushed.size()));
+      pushed.delete();
+      return;
+    end
+    c = pushed.pop_front();
+    if (c.kind !== axl_mnt_kind_e'(kind)) fail($sformatf("%s: kind %0d", what, c.kind));
+    if (c.scope !== axl_mnt_scope_e'({1'b0, scope}))
+      fail($sformatf("%s: scope %0d", what, c.scope));
+    if (c.part !== part) fail($sformatf("%s: part %0d", what, c.part));
+    if (c.start_pa !== start_pa) fail($sformatf("%s: start 0x%010h", what, c.start_pa));
+    if (c.end_pa !== end_pa) fail($sformatf("%s: end 0x%010h", what, c.end_pa));
+    if (c.set !== set_way[7:0] || c.way !== set_way[19:16] || c.bank !== set_way[25:24])
+      fail($sformatf("%s: set/way/bank %0d/%0d/%0d", what, c.set, c.way, c.bank));
+    if (c.zero !== 1'b0) fail($sformatf("%s: zero set", what));
+  endtask
+
+  task automatic expect_no_push(input string what);
+    core_cycles(3);
+    if (pushed.size() != 0) fail($sformatf("%s: %0d unexpected pushes", what, pushed.size()));
+    pushed.delete();
+  endtask
+
+  task automatic check_maint();
+    bit [39:0] st;
+    bit [39:0] en;
+    bit [31:0] sw;
+    mnt_cmd_ready = 1'b1;
+    // range registers: every bit of LO, HI [7:0]; strobes
+    wr(MAINT_START_LO, 32'hFFFF_FFFF);
+    wr(MAINT_START_HI, 32'hFFFF_FFFF);
+    rd_check(MAINT_START_LO, 32'hFFFF_FFFF);
+    rd_check(MAINT_START_HI, 32'h0000_00FF);
+    wr(MAINT_START_LO, 32'h1234_5640, 4'b0011);
+    rd_check(MAINT_START_LO, 32'hFFFF_5640);
+    wr(MAINT_START_LO, 32'h1234_5640);
+    wr(MAINT_START_HI, 32'h0000_00A5);
+    wr(MAINT_END_LO, 32'h8765_4321);
+    wr(MAINT_END_HI, 32'hFFFF_FF5A, 4'b0001);
+    rd_check(MAINT_END_LO, 32'h8765_4321);
+    rd_check(MAINT_END_HI, 32'h0000_005A);
+    st = {8'hA5, 32'h1234_5640};
+    en = {8'h5A, 32'h8765_4321};
+    // set, way and bank fields, masked to the configuration
+    wr(MAINT_SET_WAY, 32'hFFFF_FFFF);
+    rd_check(MAINT_SET_WAY, SetWayMask);
+    sw = 32'h0103_0025 & SetWayMask;
+    wr(MAINT_SET_WAY, 32'h0103_0025);
+    rd_check(MAINT_SET_WAY, sw);
+    // fields without PUSH: stored, nothing queued
+    wr(MAINT_CMD, 32'h7FFF_FF76);
+    rd_check(MAINT_CMD, 32'h0000_0076);
+    expect_no_push("MAINT_CMD write without PUSH");
+    // push: the fields as written with the range and set/way registers
+    wr(MAINT_CMD, 32'h8000_0025);  // clean and invalidate, scope 1, partition 2
+    rd_check(MAINT_CMD, 32'h0000_0025);
+    expect_push(2'd1, 2'd1, 3'd2, st, en, sw, "push of a set and way command");
+    wr(MAINT_CMD, 32'h8000_000E);  // clean and invalidate, whole cache
+    expect_push(2'd2, 2'd3, 3'd0, st, en, sw, "push of a whole-cache command");
+    wr(MAINT_CMD, 32'h8000_0000, 4'b1000);  // PUSH alone: the stored fields
+    expect_push(2'd2, 2'd3, 3'd0, st, en, sw, "push with byte 3 only");
+    wr(MAINT_CMD, 32'h8000_0031, 4'b0111);  // PUSH not strobed: no push, fields stored
+    rd_check(MAINT_CMD, 32'h0000_0031);
+    expect_no_push("PUSH without its strobe");
+    // reserved kind: refused, fields unchanged
+    wr(MAINT_CMD, 32'h8000_0003, 4'hF, 1'b1);
+    rd_check(MAINT_CMD, 32'h0000_0031);
+    expect_no_push("push of the reserved kind");
+    wr(MAINT_CMD, 32'h8000_0003, 4'b1000);  // stored kind 1: accepted
+    expect_push(2'd1, 2'd0, 3'd3, st, en, sw, "push of the stored fields");
+    // queue full: refused, fields unchanged
+    @(negedge clk);
+    mnt_cmd_ready = 1'b0;
+    core_cycles(2);
+    wr(MAINT_CMD, 32'h8000_0046, 4'hF, 1'b1);
+    rd_check(MAINT_CMD, 32'h0000_0031);
+    expect_no_push("push while the queue is full");
+    wr(MAINT_CMD, 32'h0000_0046);  // without PUSH it is taken
+    rd_check(MAINT_CMD, 32'h0000_0046);
+    @(negedge clk);
+    mnt_cmd_ready = 1'b1;
+    core_cycles(2);
+    wr(MAINT_CMD, 32'h8000_0000, 4'b1000);
+    expect_push(2'd2, 2'd1, 3'd4, st, en, sw, "push after the queue has room");
+    // MAINT_STATUS view: QUEUED [2:0], BUSY [8], WB_ERR [9], RUN_KIND [13:12],
+    // RUN_SCOPE [18:16], DONE_COUNT [31:24]
+    @(negedge clk);
+    status.mnt.queued    = 3'd4;
+    status.mnt.busy      = 1'b1;
+    status.mnt.wb_err    = 1'b1;
+    status.mnt.run_kind  = AXL_MNT_CLEAN_INV;
+    status.mnt.run_scope = AXL_MNT_SCOPE_TOP_WAYS;
+    status.mnt.done_cnt  = 8'hC3;
+    core_cycles(2);
+    rd_check(MAINT_STATUS, 32'hC304_2304);
+    @(negedge clk);
+    status.mnt = '0;
+    core_cycles(2);
+    rd_check(MAINT_STATUS, 32'h0);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // SP_WAYS [4:0]: a write with PSTRB[0] requests a change (one sp_req pulse with the count);
+  // refused while SP_STATUS.BUSY or above ways minus one. SP_STATUS: OPEN_WAYS [4:0],
+  // BUSY [8], REQ_WAYS [20:16] from partition control.
+  // ---------------------------------------------------------------------------------------------
+  task automatic expect_sp_req(input int unsigned k, input string what);
+    core_cycles(3);
+    if (sp_reqs.size() != 1) fail($sformatf("%s: %0d requests, expected 1", what, sp_reqs.size()));
+    else if (sp_reqs[0] != k) fail($sformatf("%s: request of %0d ways", what, sp_reqs[0]));
+    sp_reqs.delete();
+  endtask
+
+  task automatic expect_no_sp_req(input string what);
+    core_cycles(3);
+    if (sp_reqs.size() != 0) fail($sformatf("%s: %0d unexpected requests", what, sp_reqs.size()));
+    sp_reqs.delete();
+  endtask
+
+  task automatic check_sp();
+    int unsigned top;
+    top = Cfg.num_ways - 1;
+    wr(SP_WAYS, 32'hFFFF_FFE1);
+    rd_check(SP_WAYS, 32'h1);
+    expect_sp_req(1, "SP_WAYS write of 1");
+    wr(SP_WAYS, 32'(top));
+    rd_check(SP_WAYS, 32'(top));
+    expect_sp_req(top, "SP_WAYS write of ways minus one");
+    wr(SP_WAYS, 32'(top + 1), 4'hF, 1'b1);
+    wr(SP_WAYS, 32'h1F, 4'b0001, 1'b1);
+    rd_check(SP_WAYS, 32'(top));
+    expect_no_sp_req("SP_WAYS writes above ways minus one");
+    wr(SP_WAYS, 32'h0, 4'b1110);  // no PSTRB[0]: nothing changes
+    rd_check(SP_WAYS, 32'(top));
+    expect_no_sp_req("SP_WAYS write without byte 0");
+    // busy: refused, nothing changes
+    @(negedge clk);
+    status.sp.busy     = 1'b1;
+    status.sp.cur_ways = 5'(top);
+    status.sp.req_ways = 5'd1;
+    core_cycles(2);
+    wr(SP_WAYS, 32'h0, 4'hF, 1'b1);
+    wr(SP_WAYS, 32'h0, 4'b1110, 1'b1);
+    rd_check(SP_WAYS, 32'(top));
+    expect_no_sp_req("SP_WAYS writes while busy");
+    rd_check(SP_STATUS, 32'h0001_0100 | 32'(top));
+    @(negedge clk);
+    status.sp.busy = 1'b0;
+    core_cycles(2);
+    rd_check(SP_STATUS, 32'h0001_0000 | 32'(top));
+    wr(SP_WAYS, 32'h0);
+    rd_check(SP_WAYS, 32'h0);
+    expect_sp_req(0, "SP_WAYS write of 0");
+    @(negedge clk);
+    status.sp = '0;
+    core_cycles(2);
+    rd_check(SP_STATUS, 32'h0);
+    if (cfg.sp_ways !== '0 || cfg.sp_alloc_off !== '0) fail("cfg sp fields not driven 0");
+  endtask
+
+  // SCRUB_INTERVAL [15:0] drives cfg.scrub_interval; SCRUB_PASS_COUNT [15:0] from the scrubber.
+  task automatic check_scrub();
+    wr(SCRUB_INTERVAL, 32'hFFFF_FFFF);
+    rd_check(SCRUB_INTERVAL, 32'h0000_FFFF);
+    if (cfg.scrub_interval !== 16'hFFFF) fail("cfg scrub_interval after write of all ones");
+    wr(SCRUB_INTERVAL, 32'h0000_0012, 4'b0001);
+    rd_check(SCRUB_INTERVAL, 32'h0000_FF12);
+    wr(SCRUB_INTERVAL, 32'h0000_0000);
+    rd_check(SCRUB_INTERVAL, 32'h0);
+    if (cfg.scrub_interval !== 16'h0) fail("cfg scrub_interval after write of 0");
+    @(negedge clk);
+    status.scrub_pass = 16'hBEEF;
+    core_cycles(2);
+    rd_check(SCRUB_PASS_COUNT, 32'h0000_BEEF);
+    @(negedge clk);
+    status.scrub_pass = '0;
+    core_cycles(2);
+  endtask
+
+  // IRQ_STATUS.MAINT from the engine's and partition control's done pulses.
+  task automatic done_pulse(input bit split);
+    @(negedge clk);
+    if (split) status.sp.done = 1'b1;
+    else status.mnt.done = 1'b1;
+    @(negedge clk);
+    status.sp.done  = 1'b0;
+    status.mnt.done = 1'b0;
+    core_cycles(2);
+  endtask
+
+  task automatic check_maint_irq();
+    rd_check(IRQ_STATUS, 32'h0);
+    done_pulse(1'b0);
+    rd_check(IRQ_STATUS, 32'h2);
+    if (irq_maint !== 1'b0) fail("irq_maint high while disabled");
+    wr(IRQ_ENABLE, 32'h2);
+    core_cycles(2);
+    if (irq_maint !== 1'b1) fail("irq_maint low with status and enable set");
+    if (irq_err !== 1'b0) fail("irq_err high without error status");
+    wr(IRQ_CLEAR, 32'h1);
+    rd_check(IRQ_STATUS, 32'h2);
+    wr(IRQ_CLEAR, 32'h2);
+    rd_check(IRQ_STATUS, 32'h0);
+    core_cycles(2);
+    if (irq_maint !== 1'b0) fail("irq_maint high after clear");
+    done_pulse(1'b1);
+    rd_check(IRQ_STATUS, 32'h2);
+    core_cycles(2);
+    if (irq_maint !== 1'b1) fail("irq_maint low after a split done pulse");
+    wr(IRQ_CLEAR, 32'h2);
+    wr(IRQ_ENABLE, 32'h0);
+    rd_check(IRQ_STATUS, 32'h0);
+  endtask
+
+  // PART_HIT_COUNTi / PART_MISS_COUNTi against the test's own sums; any write clears.
+  task automatic check_part_counters();
+    foreach (exp_part_hit[i]) begin
+      exp_part_hit[i]  = 0;
+      exp_part_miss[i] = 0;
+    end
+    for (int i = 0; i < 8; i++) begin
+      wr(PART_HIT_COUNT0 + 12'(4 * i), 32'h0);
+      wr(PART_MISS_COUNT0 + 12'(4 * i), 32'hFFFF_FFFF, 4'b0000);
+    end
+    for (int i = 0; i < 8; i++) begin
+      rd_check(PART_HIT_COUNT0 + 12'(4 * i), 32'h0);
+      rd_check(PART_MISS_COUNT0 + 12'(4 * i), 32'h0);
+    end
+    evt_on = 1;
+    core_cycles(400);
+    evt_on = 0;
+    core_cycles(3);
+    for (int i = 0; i < 8; i++) begin
+      rd_check(PART_HIT_COUNT0 + 12'(4 * i), 32'(exp_part_hit[i]));
+      rd_check(PART_MISS_COUNT0 + 12'(4 * i), 32'(exp_part_miss[i]));
+    end
+    if (exp_part_hit[Cfg.num_parts-1] == 0) fail("no hits generated in the last partition");
+    wr(PART_HIT_COUNT0 + 12'(4 * (Cfg.num_parts - 1)), 32'h0, 4'b0100);
+    rd_check(PART_HIT_COUNT0 + 12'(4 * (Cfg.num_parts - 1)), 32'h0);
+    rd_check(PART_MISS_COUNT0 + 12'(4 * (Cfg.num_parts - 1)), 32'(exp_part_miss[Cfg.num_parts-1]));
+  endtask
+
   task automatic do_run(realtime half);
     pclk_half = half;
     psel = 1'b0;
@@ -660,6 +967,9 @@ module tb_axl_regs;
     pprot = '0;
     status = '0;
     status.bank_init_done = 4'b1111;
+    mnt_cmd_ready = 1'b1;
+    pushed.delete();
+    sp_reqs.delete();
     err_log = '0;
     evt_on = 0;
     exp_hit = 0;
@@ -686,6 +996,11 @@ module tb_axl_regs;
     check_slverr();
     check_err_log_and_irq();
     check_counters();
+    check_maint();
+    check_sp();
+    check_scrub();
+    check_maint_irq();
+    check_part_counters();
     $display("run %0d (APB period %0.1f ns, core 2.0 ns) done, %0d errors so far", run_idx,
              2.0 * half, errors);
   endtask
