@@ -90,6 +90,89 @@ void axl_l2c_pf_read_counts(const axl_l2c_t *dev, axl_l2c_pf_count_t *cnt, int c
   cnt->dropped = axl_l2c_read_count(dev, AXL_REG_PF_DROP_COUNT, clear);
 }
 
+int axl_l2c_maint_push(const axl_l2c_t *dev, const axl_l2c_maint_t *cmd)
+{
+  uint32_t st = axl_l2c_read(dev, AXL_REG_MAINT_STATUS);
+
+  if (AXL_MAINT_STATUS_QUEUED(st) >= AXL_MAINT_QUEUE_DEPTH) {
+    return -1;
+  }
+  axl_l2c_write(dev, AXL_REG_MAINT_START_LO, (uint32_t)cmd->start);
+  axl_l2c_write(dev, AXL_REG_MAINT_START_HI, (uint32_t)(cmd->start >> 32) & 0xFFu);
+  axl_l2c_write(dev, AXL_REG_MAINT_END_LO, (uint32_t)cmd->end);
+  axl_l2c_write(dev, AXL_REG_MAINT_END_HI, (uint32_t)(cmd->end >> 32) & 0xFFu);
+  axl_l2c_write(dev, AXL_REG_MAINT_SET_WAY, AXL_MAINT_SET_WAY_SET(cmd->set) |
+                AXL_MAINT_SET_WAY_WAY(cmd->way) | AXL_MAINT_SET_WAY_BANK(cmd->bank));
+  axl_l2c_write(dev, AXL_REG_MAINT_CMD, AXL_MAINT_CMD_KIND(cmd->kind) |
+                AXL_MAINT_CMD_SCOPE(cmd->scope) | AXL_MAINT_CMD_PART(cmd->part) |
+                AXL_MAINT_CMD_PUSH);
+  return 0;
+}
+
+int axl_l2c_maint_run(const axl_l2c_t *dev, const axl_l2c_maint_t *cmd, uint32_t max_polls)
+{
+  uint32_t st = axl_l2c_read(dev, AXL_REG_MAINT_STATUS);
+  /* The command completes after the ones queued before it (the running one included):
+   * DONE_COUNT (8 bits, wrapping) must advance by their number plus one. */
+  uint32_t done0 = AXL_MAINT_STATUS_DONE_COUNT(st);
+  uint32_t need  = AXL_MAINT_STATUS_QUEUED(st) + 1u;
+  uint32_t n;
+
+  if (axl_l2c_maint_push(dev, cmd) != 0) {
+    return -1;
+  }
+  for (n = 0; n < max_polls; n++) {
+    st = axl_l2c_read(dev, AXL_REG_MAINT_STATUS);
+    if (((AXL_MAINT_STATUS_DONE_COUNT(st) - done0) & 0xFFu) >= need) {
+      return ((st & AXL_MAINT_STATUS_WB_ERR) != 0u) ? 1 : 0;
+    }
+  }
+  return -2;
+}
+
+int axl_l2c_sp_set_ways(const axl_l2c_t *dev, uint32_t ways, uint32_t max_polls)
+{
+  uint32_t cfg_ways = AXL_CONFIG0_WAYS(axl_l2c_read(dev, AXL_REG_CONFIG0));
+  uint32_t st       = axl_l2c_read(dev, AXL_REG_SP_STATUS);
+  uint32_t n;
+
+  if (ways + 1u > cfg_ways || (st & AXL_SP_STATUS_BUSY) != 0u) {
+    return -1;
+  }
+  axl_l2c_write(dev, AXL_REG_SP_WAYS, ways & AXL_SP_WAYS_MASK);
+  /* BUSY is set before the next access completes; a request for the open count clears it
+   * within a cycle, so completion is BUSY low with the window at the requested size. */
+  for (n = 0; n < max_polls; n++) {
+    st = axl_l2c_read(dev, AXL_REG_SP_STATUS);
+    if ((st & AXL_SP_STATUS_BUSY) == 0u && AXL_SP_STATUS_OPEN_WAYS(st) == ways) {
+      return 0;
+    }
+  }
+  return -2;
+}
+
+uint32_t axl_l2c_sp_open_ways(const axl_l2c_t *dev)
+{
+  return AXL_SP_STATUS_OPEN_WAYS(axl_l2c_read(dev, AXL_REG_SP_STATUS));
+}
+
+void axl_l2c_set_scrub_interval(const axl_l2c_t *dev, uint32_t cycles)
+{
+  axl_l2c_write(dev, AXL_REG_SCRUB_INTERVAL, cycles & AXL_SCRUB_INTERVAL_MASK);
+}
+
+uint32_t axl_l2c_scrub_passes(const axl_l2c_t *dev)
+{
+  return axl_l2c_read(dev, AXL_REG_SCRUB_PASS_COUNT) & 0xFFFFu;
+}
+
+void axl_l2c_part_read_counts(const axl_l2c_t *dev, uint32_t part, uint32_t *hits,
+                              uint32_t *misses, int clear)
+{
+  *hits   = axl_l2c_read_count(dev, AXL_REG_PART_HIT_COUNT(part & 0x7u), clear);
+  *misses = axl_l2c_read_count(dev, AXL_REG_PART_MISS_COUNT(part & 0x7u), clear);
+}
+
 void axl_l2c_read_err_log(const axl_l2c_t *dev, axl_l2c_err_t *log)
 {
   uint32_t st  = axl_l2c_read(dev, AXL_REG_ERR_STATUS);

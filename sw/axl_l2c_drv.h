@@ -59,6 +59,47 @@ void     axl_l2c_pf_set_reserve(const axl_l2c_t *dev, uint32_t mshrs);
  * the read and the clear are lost). */
 void     axl_l2c_pf_read_counts(const axl_l2c_t *dev, axl_l2c_pf_count_t *cnt, int clear);
 
+/* Maintenance command (MAINT_* registers). start and end are byte addresses of a RANGE
+ * command (the lines holding them are included); set, way and bank those of a SET_WAY
+ * command; part that of a PART command. */
+typedef struct {
+  uint32_t kind;   /* AXL_MAINT_KIND_* */
+  uint32_t scope;  /* AXL_MAINT_SCOPE_* */
+  uint32_t part;
+  uint64_t start;
+  uint64_t end;
+  uint32_t set;
+  uint32_t way;
+  uint32_t bank;
+} axl_l2c_maint_t;
+
+/* Queues one command. Returns -1 without writing when the four-entry queue is full (the block
+ * would refuse the push), 0 otherwise. Only one software agent may push commands. */
+int      axl_l2c_maint_push(const axl_l2c_t *dev, const axl_l2c_maint_t *cmd);
+
+/* Queues one command and waits for its completion (every line it cleaned is in memory).
+ * Returns 0 on completion, 1 when a write-back of the command was answered with an error,
+ * -1 when the queue was full, -2 when max_polls status reads did not see it complete. */
+int      axl_l2c_maint_run(const axl_l2c_t *dev, const axl_l2c_maint_t *cmd,
+                           uint32_t max_polls);
+
+/* Scratchpad split: requests ways scratchpad ways (at most ways minus one) and waits until
+ * the change has completed and the window is ways x capacity / ways bytes at SP_BASE.
+ * Returns 0 when done, -1 without writing when the count is out of range or a change runs,
+ * -2 when max_polls status reads did not see it complete. */
+int      axl_l2c_sp_set_ways(const axl_l2c_t *dev, uint32_t ways, uint32_t max_polls);
+uint32_t axl_l2c_sp_open_ways(const axl_l2c_t *dev);
+
+/* Patrol scrubber: cycles between steps (0 turns it off, at most 65535) and completed passes
+ * over every line (wrapping at 16 bits). */
+void     axl_l2c_set_scrub_interval(const axl_l2c_t *dev, uint32_t cycles);
+uint32_t axl_l2c_scrub_passes(const axl_l2c_t *dev);
+
+/* Demand hits and misses of partition part (0 to 7); with clear set, zeroes both after
+ * reading them. */
+void     axl_l2c_part_read_counts(const axl_l2c_t *dev, uint32_t part, uint32_t *hits,
+                                  uint32_t *misses, int clear);
+
 void     axl_l2c_read_err_log(const axl_l2c_t *dev, axl_l2c_err_t *log);
 void     axl_l2c_clear_err_log(const axl_l2c_t *dev);
 

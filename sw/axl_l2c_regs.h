@@ -1,8 +1,7 @@
 /*
  * axl_l2c_regs.h -- register map of the Axial-L2C register block (APB4, 32-bit registers).
  *
- * Offsets are byte offsets from the block's APB base. Registers marked "not yet implemented"
- * in the Registers chapter of the specification read 0 and answer a write with PSLVERR.
+ * Offsets are byte offsets from the block's APB base (Registers chapter of the specification).
  */
 #ifndef AXL_L2C_REGS_H
 #define AXL_L2C_REGS_H
@@ -52,25 +51,55 @@
 /* ---- scratchpad ---- */
 #define AXL_REG_SP_BASE_LO      0x030u  /* address bits 31:0, bits below the capacity read 0 */
 #define AXL_REG_SP_BASE_HI      0x034u  /* address bits 39:32 */
-#define AXL_REG_SP_WAYS         0x038u  /* not yet implemented */
-#define AXL_REG_SP_STATUS       0x03Cu  /* not yet implemented */
+#define AXL_REG_SP_WAYS         0x038u  /* bits 4:0, requested scratchpad ways */
+#define AXL_REG_SP_STATUS       0x03Cu  /* read only */
+#define AXL_SP_WAYS_MASK           0x1Fu
+#define AXL_SP_STATUS_OPEN_WAYS(v) ((v) & 0x1Fu)          /* ways of the open window */
+#define AXL_SP_STATUS_BUSY         (1u << 8)              /* a split change runs */
+#define AXL_SP_STATUS_REQ_WAYS(v)  (((v) >> 16) & 0x1Fu)  /* last accepted request */
 
 /* ---- partitions ---- */
 #define AXL_REG_PART_WAY_MASK(i) (0x040u + 4u * (uint32_t)(i))  /* i = 0..7 */
 #define AXL_NUM_PART_REGS        8u
 
-/* ---- maintenance and scrubber: not yet implemented; ERR_INJ and PF_MSHR_RESERVE are ---- */
+/* ---- maintenance command queue ---- */
 #define AXL_REG_MAINT_CMD       0x060u
-#define AXL_REG_MAINT_START_LO  0x064u
-#define AXL_REG_MAINT_START_HI  0x068u
-#define AXL_REG_MAINT_END_LO    0x06Cu
-#define AXL_REG_MAINT_END_HI    0x070u
+#define AXL_REG_MAINT_START_LO  0x064u  /* first byte of a range, address bits 31:0 */
+#define AXL_REG_MAINT_START_HI  0x068u  /* address bits 39:32 */
+#define AXL_REG_MAINT_END_LO    0x06Cu  /* last byte of a range, address bits 31:0 */
+#define AXL_REG_MAINT_END_HI    0x070u  /* address bits 39:32 */
 #define AXL_REG_MAINT_SET_WAY   0x074u
-#define AXL_REG_MAINT_STATUS    0x078u
+#define AXL_REG_MAINT_STATUS    0x078u  /* read only */
+
+#define AXL_MAINT_KIND_CLEAN     0u
+#define AXL_MAINT_KIND_INVAL     1u  /* dirty data is discarded */
+#define AXL_MAINT_KIND_CLEAN_INV 2u
+#define AXL_MAINT_SCOPE_RANGE    0u  /* MAINT_START .. MAINT_END */
+#define AXL_MAINT_SCOPE_SET_WAY  1u  /* MAINT_SET_WAY */
+#define AXL_MAINT_SCOPE_PART     2u  /* every line of a partition */
+#define AXL_MAINT_SCOPE_ALL      3u  /* the whole cache */
+#define AXL_MAINT_CMD_KIND(k)    (((uint32_t)(k) & 0x3u) << 0)
+#define AXL_MAINT_CMD_SCOPE(s)   (((uint32_t)(s) & 0x3u) << 2)
+#define AXL_MAINT_CMD_PART(p)    (((uint32_t)(p) & 0x7u) << 4)
+#define AXL_MAINT_CMD_PUSH       (1u << 31)  /* queue the command; PSLVERR when the queue is full */
+#define AXL_MAINT_SET_WAY_SET(s)  (((uint32_t)(s) & 0xFFu) << 0)
+#define AXL_MAINT_SET_WAY_WAY(w)  (((uint32_t)(w) & 0xFu) << 16)
+#define AXL_MAINT_SET_WAY_BANK(b) (((uint32_t)(b) & 0x3u) << 24)
+#define AXL_MAINT_STATUS_QUEUED(v)     ((v) & 0x7u)         /* queued, running one included */
+#define AXL_MAINT_STATUS_BUSY          (1u << 8)
+#define AXL_MAINT_STATUS_WB_ERR        (1u << 9)            /* last command's write-back error */
+#define AXL_MAINT_STATUS_RUN_KIND(v)   (((v) >> 12) & 0x3u)
+#define AXL_MAINT_STATUS_RUN_SCOPE(v)  (((v) >> 16) & 0x7u) /* 4: a scratchpad split step */
+#define AXL_MAINT_STATUS_DONE_COUNT(v) (((v) >> 24) & 0xFFu)
+#define AXL_MAINT_QUEUE_DEPTH          4u
+
+/* ---- error injection, prefetcher reserve, scrubber ---- */
 #define AXL_REG_ERR_INJ         0x080u  /* error injection for test */
 #define AXL_REG_PF_MSHR_RESERVE 0x084u  /* bits 4:0, free MSHRs kept from prefetches */
 #define AXL_PF_MSHR_RESERVE_MASK 0x1Fu
-#define AXL_REG_SCRUB_INTERVAL  0x088u
+#define AXL_REG_SCRUB_INTERVAL  0x088u  /* bits 15:0, cycles between scrub steps, 0 off */
+#define AXL_SCRUB_INTERVAL_MASK 0xFFFFu
+#define AXL_REG_SCRUB_PASS_COUNT 0x08Cu /* bits 15:0, completed passes, read only */
 
 /* ---- error log (read only) ---- */
 #define AXL_REG_ERR_STATUS      0x100u
@@ -121,8 +150,8 @@
 #define AXL_REG_PF_USEFUL_COUNT 0x150u  /* first demand hits on prefetched lines */
 #define AXL_REG_PF_LATE_COUNT   0x154u  /* demand accesses that met an in-flight prefetch */
 #define AXL_REG_PF_DROP_COUNT   0x158u  /* bank events the prefetcher could not take */
-#define AXL_REG_PART_HIT_COUNT(i)  (0x180u + 4u * (uint32_t)(i))  /* not yet implemented */
-#define AXL_REG_PART_MISS_COUNT(i) (0x1A0u + 4u * (uint32_t)(i))  /* not yet implemented */
+#define AXL_REG_PART_HIT_COUNT(i)  (0x180u + 4u * (uint32_t)(i))  /* i = 0..7 */
+#define AXL_REG_PART_MISS_COUNT(i) (0x1A0u + 4u * (uint32_t)(i))
 
 /* ---- reset values ---- */
 #define AXL_RST_CTRL            0x00000001u
