@@ -200,7 +200,8 @@ PF_MSHR_RESERVE (0x084)
   the bank's MSHR count stops prefetching into that bank.
 
 SCRUB_INTERVAL (0x088)
-  [15:0] cycles between patrol scrub steps, 0 turns the scrubber off. A step checks one way of
+  [15:0] cycles between patrol scrub steps (a step follows the acceptance of the previous one
+  by at least SCRUB_INTERVAL + 1 cycles), 0 turns the scrubber off. A step checks one way of
   one set in every bank (patrol scrubber, partition control chapter); a pass checks every way
   of every set, scratchpad ways included, and takes ways x sets-per-bank steps. A new value
   takes effect at the next step; the walk keeps its position while the scrubber is off.

@@ -133,10 +133,12 @@ step waits behind demand traffic for a bounded time.
 
 * A step is one (set, way) offered to every bank at once: ``scrub_valid`` of each bank is high
   from the step's start until that bank's ``scrub_ready`` (valid and payload held until then).
-* Interval: with ``cfg.scrub_interval`` = I > 0, a step starts I cycles after the previous step
-  was accepted by every bank (or after the scrubber was turned on); a step is therefore issued
-  at most every I cycles, later when a bank is busy. I = 0 turns the scrubber off: no new step
-  starts; a step already offered is held until accepted. The walk keeps its position.
+* Interval: with ``cfg.scrub_interval`` = I > 0, a step is offered from the (I+1)-th cycle
+  after the cycle in which the last bank accepted the previous one; a scrubber that has been
+  idle for I cycles (for example when it is turned on) offers its step in the next cycle. Steps
+  therefore follow each other at least I + 1 cycles apart, later when a bank is busy. I = 0
+  turns the scrubber off: no new step starts; a step already offered is held until accepted.
+  The walk keeps its position.
 * Order: way first, then set: (set 0, way 0), (set 0, way 1) .. (set 0, way W-1), (set 1,
   way 0) .. (set S-1, way W-1), then again from (0, 0).
 * Pass count: when every bank has accepted the step (S-1, W-1) the 16-bit pass counter

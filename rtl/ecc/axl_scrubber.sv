@@ -1,14 +1,15 @@
 // -----------------------------------------------------------------------------------------------
 // axl_scrubber -- patrol scrubber: walks every way of every set of every bank.
 // Function : a step offers one (set, way) to every bank at once on its scrub link; the walk
-//            goes way first, then set, and wraps. With cfg.scrub_interval = I > 0 a step starts
-//            I cycles after the previous step was accepted by every bank; I = 0 starts no new
-//            step (a step already offered is held until accepted) and the walk keeps its
-//            position. Scratchpad ways are walked as well (the bank checks their data only).
+//            goes way first, then set, and wraps. With cfg.scrub_interval = I > 0 a step is
+//            offered from the (I+1)-th cycle after the last bank accepted the previous one;
+//            I = 0 starts no new step (a step already offered is held until accepted) and the
+//            walk keeps its position. Scratchpad ways are walked as well (the bank checks their
+//            data only).
 //            A pass counter (wrapping) counts the steps of set S-1, way W-1 accepted by every
 //            bank.
-// Latency  : the step after an accepted one starts I cycles after the edge of its last
-//            acceptance; each bank's valid falls the cycle after its ready.
+// Latency  : a step follows the acceptance of the previous one by at least I + 1 cycles;
+//            each bank's valid falls the cycle after its ready.
 // Handshake: valid/ready per bank, valid and payload from registers, held until ready.
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
