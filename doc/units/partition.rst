@@ -114,11 +114,14 @@ dropped by the INVAL of step 3.
 * Issued, not yet answered: ``axl_part_ctrl_track`` watches the line requests leaving the
   front ends and the answers reaching them. Per port it keeps a pending bit per reorder buffer
   slot and read half (set by a scratchpad read, each cleared by the read data half of that
-  slot) and a pending bit per write tracker (set by a scratchpad write or atomic, cleared by
-  that tracker's completion), each with the request's way. A slot or tracker is reused only
-  after its answer, so a set and a clear of one entry in the same cycle belong to two requests
-  and the set wins. ``sp_busy_ways`` is the OR over every pending entry of the one-hot way,
-  with every front end's ``sp_pend_ways``. Size on Gateway: 4 ports x (64 + 16) pending bits
+  slot), with the read's way; a slot is reused only after its answer, so a set and a clear of
+  one slot in the same cycle belong to two requests and the set wins. A write tracker is one
+  per write burst (or atomic) and is shared by the burst's line requests, which may complete in
+  any order: per tracker the tracker counts issued line requests without their completion and
+  holds a scratchpad flag with the way, set by a scratchpad line request of the tracker and
+  cleared when the count returns to zero (a burst lies within 4 KiB, so within one way of the
+  window). ``sp_busy_ways`` is the OR over every pending entry of the one-hot way, with every
+  front end's ``sp_pend_ways``. Size on Gateway: 4 ports x (64 + 16 x 8) pending and count bits
   and 48 way fields of 4 bits per port.
 
 The atomic of a scratchpad line is tracked by its write tracker only; its read data, where it
@@ -155,8 +158,9 @@ Assertions
 * ``axl_part_ctrl``: ``sp_alloc_off`` >= ``sp_ways`` at all times; ``split_cmd`` valid and
   payload stable until ready; no ``split_done`` outside a wait state; ``sp_req`` only while
   idle; ``done`` one cycle; the requested count below the way count.
-* ``axl_part_ctrl_track``: no scratchpad request issued on a slot or tracker that is still
-  pending; no answer of a scratchpad entry's half that already arrived.
+* ``axl_part_ctrl_track``: no scratchpad read issued on a slot that is still pending; no write
+  completion of a tracker without an issued line request; no count overflow; the scratchpad
+  lines of one tracker in one way.
 * ``axl_scrubber``: valid held with stable payload until ready; set and way within the
   configuration.
 

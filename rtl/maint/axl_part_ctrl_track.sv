@@ -1,18 +1,20 @@
 // -----------------------------------------------------------------------------------------------
 // axl_part_ctrl_track -- in-flight tracker of scratchpad accesses for partition control.
-// Function : per requester port, a pending bit per reorder buffer slot and read half and a
-//            pending bit per write tracker, each with the way of the scratchpad line request
-//            that set it. A scratchpad read (scratch = 1) sets both halves of its slot, each
-//            read data half of that slot clears its bit; a scratchpad write or atomic sets its
-//            write tracker's bit, the completion of that tracker clears it. sp_busy_ways_o is
+// Function : per requester port, a pending bit per reorder buffer slot and read half, with the
+//            way of the scratchpad read that set it: a scratchpad read (scratch = 1) sets both
+//            halves of its slot, each read data half of that slot clears its bit. Per write
+//            tracker (one per write burst or atomic, shared by the burst's line requests) a
+//            count of issued line requests without their completion, and a scratchpad flag
+//            with the way, set by a scratchpad line request of the tracker and cleared when the
+//            count returns to zero (a burst lies in one way of the window). sp_busy_ways_o is
 //            the OR over pending entries of their one-hot way, with the front ends' view of
 //            decoded but not yet issued scratchpad line items.
 // Latency  : an issued request shows in sp_busy_ways_o from the cycle after its issue; an
 //            answer removes it from the cycle after it arrives. sp_busy_ways_o is
 //            combinational from the pending registers and fe_sp_pend_ways_i.
 // Handshake: observes the credited request links and the always-accepted answer links; no
-//            back-pressure. A slot or tracker is reused only after its answer, so a set and a
-//            clear of one entry in one cycle belong to two requests and the set wins.
+//            back-pressure. A read slot is reused only after its answer, so a set and a clear
+//            of one slot in one cycle belong to two requests and the set wins.
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
@@ -45,6 +47,9 @@ module axl_part_ctrl_track
   localparam int unsigned RobSlots = AXL_ROB_SLOTS;
   localparam int unsigned WrTrk = AXL_WR_TRK;
   localparam int unsigned Halves = 2;
+  // Line requests of one write burst: a burst stays within 4 KiB, 64 lines
+  localparam int unsigned MaxBurstLines = 4096 / AXL_LINE_BYTES;
+  localparam int unsigned WrCntW = $clog2(MaxBurstLines + 1);
 
   `AXL_ELAB_CHECK(gen_chk_ports, (NumPorts >= 1) && (NumPorts <= AXL_MAX_PORTS),
                   "axl_part_ctrl_track: port count out of range")
@@ -59,52 +64,64 @@ module axl_part_ctrl_track
     logic [RobSlots-1:0][Halves-1:0]        rd_pend_q;
     logic [RobSlots-1:0][Halves-1:0]        rd_pend_d;
     logic [RobSlots-1:0][AXL_WAY_IDX_W-1:0] rd_way_q;
-    logic [WrTrk-1:0]                       wr_pend_q;
+    logic [WrTrk-1:0][WrCntW-1:0]           wr_cnt_q;   // line requests without completion
+    logic [WrTrk-1:0][WrCntW-1:0]           wr_cnt_d;
+    logic [WrTrk-1:0]                       wr_pend_q;  // the tracker has a scratchpad line
     logic [WrTrk-1:0]                       wr_pend_d;
     logic [WrTrk-1:0][AXL_WAY_IDX_W-1:0]    wr_way_q;
-    logic                                   issue_rd;
-    logic                                   issue_wr;
+    logic                                   issue_rd;   // a scratchpad read
+    logic                                   issue_wr;   // any write or atomic line request
+    logic                                   issue_sp_wr;
     logic [AXL_MAX_WAYS-1:0]                busy;
 
-    assign issue_rd = port_req_valid_i[p] && port_req_i[p].scratch &&
-                      (port_req_i[p].op == AXL_OP_READ);
-    assign issue_wr = port_req_valid_i[p] && port_req_i[p].scratch &&
-                      (port_req_i[p].op inside {AXL_OP_WRITE, AXL_OP_ATOMIC});
+    assign issue_rd    = port_req_valid_i[p] && port_req_i[p].scratch &&
+                         (port_req_i[p].op == AXL_OP_READ);
+    assign issue_wr    = port_req_valid_i[p] &&
+                         (port_req_i[p].op inside {AXL_OP_WRITE, AXL_OP_ATOMIC});
+    assign issue_sp_wr = issue_wr && port_req_i[p].scratch;
 
-    // Clear by the answer first, then set by a new request of the same entry.
-    always_comb begin : pend_next
+    // Reads: clear by the answer first, then set by a new request of the same slot.
+    always_comb begin : rd_pend_next
       rd_pend_d = rd_pend_q;
-      wr_pend_d = wr_pend_q;
       if (port_rdata_valid_i[p]) begin
         rd_pend_d[port_rdata_i[p].rob_slot][port_rdata_i[p].half] = 1'b0;
-      end
-      if (port_wack_valid_i[p]) begin
-        wr_pend_d[port_wack_i[p].wtrk] = 1'b0;
       end
       if (issue_rd) begin
         rd_pend_d[port_req_i[p].rob_slot] = '1;
       end
-      if (issue_wr) begin
-        wr_pend_d[port_req_i[p].wtrk] = 1'b1;
+    end
+
+    // Writes: every line request of a tracker counts; the scratchpad flag lasts until the
+    // tracker's last line request has its completion.
+    always_comb begin : wr_pend_next
+      for (int t = 0; t < WrTrk; t++) begin
+        logic inc;
+        logic dec;
+        inc          = issue_wr && (port_req_i[p].wtrk == AXL_WTRK_IDX_W'(t));
+        dec          = port_wack_valid_i[p] && (port_wack_i[p].wtrk == AXL_WTRK_IDX_W'(t));
+        wr_cnt_d[t]  = wr_cnt_q[t] + WrCntW'(inc) - WrCntW'(dec);
+        wr_pend_d[t] = (wr_cnt_d[t] != '0) && (wr_pend_q[t] || (issue_sp_wr && inc));
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin : pend_regs
       if (!rst_ni) begin
         rd_pend_q <= '0;
+        wr_cnt_q  <= '0;
         wr_pend_q <= '0;
       end else begin
         rd_pend_q <= rd_pend_d;
+        wr_cnt_q  <= wr_cnt_d;
         wr_pend_q <= wr_pend_d;
       end
     end
 
-    // Way of each entry, loaded with its request; read only while the entry is pending.
+    // Way of each entry, loaded with its scratchpad request; read only while it is pending.
     always_ff @(posedge clk_i) begin : way_regs
       if (issue_rd) begin
         rd_way_q[port_req_i[p].rob_slot] <= port_req_i[p].sp_way;
       end
-      if (issue_wr) begin
+      if (issue_sp_wr) begin
         wr_way_q[port_req_i[p].wtrk] <= port_req_i[p].sp_way;
       end
     end
@@ -125,17 +142,19 @@ module axl_part_ctrl_track
 
     assign port_busy[p] = busy;
 
-    // A scratchpad request takes a slot or tracker whose earlier scratchpad access has been
-    // answered; an answer half arrives once per pending half.
+    // A scratchpad read takes a slot whose earlier scratchpad read has been answered. A
+    // completion has an issued line request; a burst's scratchpad lines share one way.
     `AXL_ASSERT(a_rd_slot_free,
                 issue_rd |-> (rd_pend_q[port_req_i[p].rob_slot] == '0) ||
-                                (port_rdata_valid_i[p] &&
-                                 (port_rdata_i[p].rob_slot == port_req_i[p].rob_slot)),
+                             (port_rdata_valid_i[p] &&
+                              (port_rdata_i[p].rob_slot == port_req_i[p].rob_slot)),
                 clk_i, rst_ni)
-    `AXL_ASSERT(a_wr_trk_free,
-                issue_wr |-> !wr_pend_q[port_req_i[p].wtrk] ||
-                               (port_wack_valid_i[p] &&
-                                (port_wack_i[p].wtrk == port_req_i[p].wtrk)),
+    `AXL_ASSERT(a_wack_counted, port_wack_valid_i[p] |-> (wr_cnt_q[port_wack_i[p].wtrk] != '0),
+                clk_i, rst_ni)
+    `AXL_ASSERT(a_wr_cnt_room, issue_wr |-> (wr_cnt_q[port_req_i[p].wtrk] != '1), clk_i, rst_ni)
+    `AXL_ASSERT(a_wr_one_way,
+                issue_sp_wr && wr_pend_q[port_req_i[p].wtrk] |->
+                    (wr_way_q[port_req_i[p].wtrk] == port_req_i[p].sp_way),
                 clk_i, rst_ni)
     `AXL_ASSERT_KNOWN(a_valid_known, {
                       port_req_valid_i[p], port_rdata_valid_i[p], port_wack_valid_i[p]}, clk_i,
