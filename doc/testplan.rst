@@ -297,7 +297,84 @@ pf_throttle         PF_MSHR_RESERVE 2; random never-touched line reads on all po
                     the last, two streams on the last port: manager R beats less the
                     prefetch refill beats (PF_ISSUED_COUNT over APB) per manager port over
                     2000 cycles after warm-up; fails below 0.9, or if no prefetch was issued
+maint_cmds          background random traffic on every port (partition 0) while directed
+                    lines are written and maintained, one command at a time: clean,
+                    clean-and-invalidate and invalidate of short ranges (fewer lines than
+                    sets per bank, first and last byte inside a line); clean of a long
+                    range over the shared background range; every way of one set per bank
+                    by set and way, once per kind; partition 1 lines cleaned, invalidated,
+                    cleaned and invalidated; whole-cache clean; four cleans queued behind a
+                    long one and a fifth push refused with PSLVERR (MAINT_STATUS queued 4,
+                    busy); traffic stopped: whole-cache invalidate, then
+                    clean-and-invalidate, STATUS.VALID_ANY 0 and a hash-mask write
+                    accepted. Each command: irq_maint_o, MAINT_STATUS idle, IRQ_STATUS.MAINT
+                    set and cleared. After each clean the DRAM image of the written lines
+                    of the scope holds every write whose B preceded the push; after each
+                    invalidate the directed lines read exactly the DRAM image (discarded
+                    dirty lines counted, at least one required)
+maint_race          rounds on their own ranges (short and long, clean and
+                    clean-and-invalidate in turn): every line made dirty, then every port
+                    writes into the range without a pause while the command runs; the
+                    writers stop after the interrupt; DRAM image of the range against the
+                    writes whose B preceded the push; every line read back newest through
+                    the ports; writes with their AW handshake between the push and the
+                    interrupt counted: at least 4 a round and 64 in total
+sp_split            prefetcher off. A dirty line in every way of every set; SP_WAYS = ways/2
+                    under background traffic: a second SP_WAYS write while busy answers
+                    PSLVERR, DECERR above the window during and after the change, SP_STATUS
+                    and IRQ_STATUS.MAINT at completion; per set at most ways - ways/2 of the
+                    dirty lines still differ in the DRAM image; the window reads zero, then
+                    random reads, writes and atomics in it (model); SP_WAYS = ways/4 while
+                    the rest of the window is accessed: DECERR above, content kept; a
+                    whole-cache clean-and-invalidate leaves the window intact; ways - ways/4
+                    new lines of one set per bank all stay in the cache (the ways came
+                    back); SP_WAYS = ways and 31 refused; grow again while the open window
+                    is accessed (added ways zero, open ones kept); SP_WAYS = 0: DECERR over
+                    the aperture; no manager-port request in the aperture at any time
+scrub               SCRUB_PASS_COUNT 0 with the scrubber off, advancing with SCRUB_INTERVAL
+                    2 and stopped again at 0; ERR_INJ cases, each checked two passes after
+                    the injection with no port access in between: one data bit of a dirty
+                    line in every bank (correctable, corrected in place: one more pass
+                    counts nothing), two data bits of a clean line (uncorrectable,
+                    invalidated: refilled on the next read), two data bits of a dirty line
+                    (poisoned: SLVERR until a whole-line write), one tag bit (correctable),
+                    two tag bits of a clean line (uncorrectable, way invalidated, refilled);
+                    log kind, bank, set, line address, counts and the error interrupt
 =================== ===================================================================
+
+End-of-test image compare
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``final_clean`` set (``+FINAL_CLEAN=1``, on in the maintenance, split and scrubber tests)
+a test ends, after its read-back, with a whole-cache clean through the registers; once the
+engine is idle and no DRAM model has a request in flight, every byte of every line written
+since reset (outside the scratchpad aperture) in the DRAM model of its manager port must be
+the model's value, and no other DRAM model may hold a byte of it. The switch is off by default
+for the other tests until the maintenance engine is merged.
+
+Maintenance and scratchpad in the reference model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Written from the architecture (Decisions: Maintenance semantics; Address map; Ordering rule 6),
+the Interfaces chapter (Maintenance engine, partition control and scrubber), the Registers
+chapter and the Partition control chapter (Split sequence).
+
+* Clean queued at cycle tq (the start of the MAINT_CMD write): at completion, each memory byte
+  of a line of the scope is the value of the last write completed before tq, or of a write
+  racing with it or later (the legal values of a read with its AR at tq). The image is taken
+  and compared once every write open at that moment has completed, since a write can reach
+  memory by an eviction before its B.
+* Invalidate: from tq on, reads are held unchecked until the command has completed and the
+  model has an invalidation record for every written line of the scope (for set and way, every
+  line of that bank and set; for a partition, the lines the test gave that partition): each
+  byte may then read the memory image at the record (which only write-backs of data written
+  since tq change) or the value of any write not completed before tq. A memory byte that no
+  write and no never-written content explains is an error. A later write covers the record as
+  any write does.
+* Scratchpad window: its size over time; an access decodes against the window at its address
+  handshake. A growing window adds ways that read zero and keeps the open ones; a shrinking one
+  drops the content of the ways that return to the cache. The tests keep accesses away from
+  the ways that change while a change runs.
 
 Atomics and exclusives in the reference model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -377,9 +454,11 @@ reference model: atomics                         atomic_directed, atomic_illegal
                                                  the atomic unit is built
 reference model: exclusives                      excl (known failure until the exclusive
                                                  monitor is built)
-reference model: scratchpad mapping              err_aperture (empty window: DECERR); the
-                                                 window mapping is modelled but cannot be
-                                                 opened until the scratchpad split exists
+reference model: scratchpad mapping              err_aperture (empty window: DECERR);
+                                                 sp_split (window zero after a split, then
+                                                 written data, atomics, DECERR outside at
+                                                 every step; known failure until the split
+                                                 is built)
 data checked, never hit or miss                  scoreboard (by construction)
 race: dirty victim in the write-back buffer      race (directed, at least 8 a run, ordering
 while a new miss to the line issues              rule 4 checked on the manager ports);
@@ -408,10 +487,20 @@ ordering rules 4 and 5 (refill never overtakes a race (manager-port watch), hamm
 write-back of its line; write-backs of one line  model overlap counters), and every test
 in order)                                        through the DRAM model performing writes
                                                  at the B
-race: range clean overlapping live writes        not covered yet: cover bin present, no
-                                                 stimulus until the maintenance engine
-race: ways moved to scratchpad while dirty       not covered yet: cover bin present, no
-                                                 stimulus until the scratchpad split
+race: range clean overlapping live writes        maint_race (writes into the range between
+                                                 push and completion counted, at least 4 a
+                                                 round and 64 a run; DRAM image and newest
+                                                 data checked); known failure until the
+                                                 maintenance engine is built
+race: ways moved to scratchpad while dirty       sp_split (a dirty line in every way, split
+                                                 under traffic, per-set count of lines not in
+                                                 memory, read-back); known failure until the
+                                                 split is built
+maintenance engine: every kind and scope, queue  maint_cmds (DRAM image after each clean,
+of four, interrupt and status                    reads after each invalidate, fifth push
+                                                 PSLVERR, irq_maint_o, MAINT_STATUS); end of
+                                                 the maintenance tests: whole-cache clean and
+                                                 image compare; known failures until built
 race: uncorrectable error on a dirty victim      not covered yet: cover bin present;
 during eviction                                  injection exists (ecc), but no test
                                                  evicts the poisoned line yet
@@ -439,7 +528,9 @@ correction in place, error log, injection        every bank (corrected data, log
                                                  checked: ERR_LOC way and word, the line
                                                  address of a tag error (the
                                                  specification does not fix them); patrol
-                                                 scrubber not covered (not built)
+                                                 scrubber: scrub (errors found without an
+                                                 access within two passes, pass count;
+                                                 known failure until built)
 errors: uncorrectable data, poisoned lines       ecc with ``+ECC_UE=1`` (SLVERR on reads
                                                  of the word, log, interrupt, rewrite);
                                                  the uncorrectable handling of the

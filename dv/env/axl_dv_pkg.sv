@@ -4,7 +4,7 @@
 //            testbench controls (reset request, cycle count, interrupt levels), and every class
 //            of the environment in dependency order: utilities, AXI transaction, agents and
 //            sequences, APB agent, DRAM model, reference model, scoreboard, coverage,
-//            environment, tests.
+//            environment, maintenance register driver, tests.
 // Latency  : none (definitions only).
 // Handshake: none. Interfaces and checker modules are compiled separately.
 // -----------------------------------------------------------------------------------------------
@@ -50,6 +50,7 @@ package axl_dv_pkg;
   `include "axl_coverage.sv"
   `include "axl_scoreboard.sv"
   `include "axl_env.sv"
+  `include "axl_maint_ctl.sv"
 
   // Tests
   `include "axl_test_base.sv"
@@ -84,5 +85,10 @@ package axl_dv_pkg;
   `include "axl_test_perf_prefetch.sv"
   `include "axl_test_pf_adapt.sv"
   `include "axl_test_pf_throttle.sv"
+  `include "axl_test_maint_base.sv"
+  `include "axl_test_maint_cmds.sv"
+  `include "axl_test_maint_race.sv"
+  `include "axl_test_sp_split.sv"
+  `include "axl_test_scrub.sv"
 
 endpackage

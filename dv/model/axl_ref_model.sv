@@ -13,6 +13,11 @@
 //            Exclusives: eight reservations per port (least recently used replaced); errors are
 //            a success with a write certainly between its read and it, two racing successes, a
 //            failure with no write of the line near it, a success without a reservation.
+//            Maintenance and scratchpad: the window size over time (accesses decode against
+//            the window at their address handshake); an invalidation record per line that an
+//            invalidate may have emptied (its bytes may read the memory value or any value
+//            written since the command was queued); a hold that keeps reads and atomics that
+//            may observe an invalidation unchecked until its records are entered.
 // Latency  : none (untimed; times are cycles stamped by the agents).
 // Handshake: the scoreboard calls open_write()/close_write() around every write, apply_write()
 //            or the atomic and exclusive hooks for every completed write, legal_values() /
@@ -52,6 +57,12 @@ class axl_ref_model;
     longint    td;
   } resv_t;
 
+  // Scratchpad window size from cycle t on
+  typedef struct {
+    longint      t;
+    int unsigned ways;
+  } sp_step_t;
+
   // A downstream error range injected on the DRAM model (read side)
   typedef struct {
     bit [39:0] lo;
@@ -81,6 +92,9 @@ class axl_ref_model;
   int unsigned     num_ways;
   bit [39:0]       sp_base;
   int unsigned     sp_ways;
+  sp_step_t        sp_hist[$];            // window size changes, in time order
+  longint          maint_hold;            // reads ending at or after it wait (max: none)
+  int unsigned     n_inval_lines;         // invalidation records entered
 
   wrec_t           lines[bit [33:0]][$];  // write history per line, oldest completion first
   err_range_t      rd_err[$];
@@ -114,6 +128,9 @@ class axl_ref_model;
     rd_err.delete();
     sp_base = AXL_SP_BASE_RST;
     sp_ways = 0;
+    sp_hist.delete();
+    maint_hold = 64'h7FFF_FFFF_FFFF_FFFF;
+    n_inval_lines = 0;
     n_writes_applied = 0;
     n_tags = 0;
     maybe_wr.delete();
@@ -133,16 +150,28 @@ class axl_ref_model;
 
   // Opening k scratchpad ways zeroes them; closing drops their content.
   function void set_sp_ways(int unsigned k);
+    set_sp_ways_at(k, g_cycle);
+  endfunction
+
+  // The window holds k ways from cycle t on (accesses with their address handshake at or after
+  // t decode against it). The part a growing window adds reads zero (the split cleans,
+  // invalidates and zeroes those ways); the open part keeps its content, and a shrinking window
+  // drops the content of the ways that return to the cache (Partition control chapter, Split
+  // sequence).
+  function void set_sp_ways_at(int unsigned k, longint t);
     bit [39:0] a;
     bit [39:0] lo;
     bit [39:0] hi;
-    lo = sp_base;
+    sp_step_t  st;
+    lo = sp_base + 40'(window_bytes_of((k < sp_ways) ? k : sp_ways));
     hi = sp_base + capacity;
-    // Forget history of the whole aperture: the window content is zero when opened.
     foreach (lines[la]) begin
       a = {la, 6'd0};
       if (a >= lo && a < hi) lines.delete(la);
     end
+    st.t = t;
+    st.ways = k;
+    sp_hist.push_back(st);
     sp_ways = k;
   endfunction
 
@@ -163,7 +192,23 @@ class axl_ref_model;
   // Address decoding
   // ---------------------------------------------------------------------------------------------
   function longint unsigned window_bytes();
-    return longint'(sp_ways) * (capacity / num_ways);
+    return window_bytes_of(sp_ways);
+  endfunction
+
+  function longint unsigned window_bytes_of(int unsigned k);
+    return longint'(k) * (capacity / num_ways);
+  endfunction
+
+  // Window size (ways) for an access with its address handshake at cycle t
+  function int unsigned sp_ways_at(longint t);
+    int unsigned k;
+    k = 0;
+    foreach (sp_hist[i]) if (sp_hist[i].t <= t) k = sp_hist[i].ways;
+    return (sp_hist.size() == 0) ? sp_ways : k;
+  endfunction
+
+  function bit in_window_at(bit [39:0] a, longint t);
+    return in_aperture(a) && ((a - sp_base) < window_bytes_of(sp_ways_at(t)));
   endfunction
 
   function bit in_aperture(bit [39:0] a);
@@ -256,7 +301,7 @@ class axl_ref_model;
     if (is_atomic(t) && !atomics_enabled) return SLVERR;
     for (int b = 0; b <= int'(t.len); b++) begin
       a = beat_addr(t.addr, t.len, t.size, t.burst, b);
-      if (in_aperture(a) && !in_window(a)) return DECERR;
+      if (in_aperture(a) && !in_window_at(a, t.t_addr)) return DECERR;
     end
     return OKAY;
   endfunction
@@ -565,7 +610,7 @@ class axl_ref_model;
   // Oldest send cycle among the AtomicStores not yet entered (max if none): reads wait for them
   function longint oldest_pending_store();
     longint m;
-    m = 64'h7FFF_FFFF_FFFF_FFFF;
+    m = maint_hold;
     foreach (pend_store[i]) if (pend_store[i].t_issue < m) m = pend_store[i].t_issue;
     return m;
   endfunction
@@ -948,6 +993,101 @@ class axl_ref_model;
     bit [7:0] vals[$];
     legal_values(a, now, now, vals);
     return vals[0];
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Maintenance (architecture, Decisions: Maintenance semantics)
+  // ---------------------------------------------------------------------------------------------
+  // Clean: every write whose B was sent before the command was queued is in memory at
+  // completion: a memory byte after a clean queued at cycle tq must be one of
+  // legal_values(a, tq, now) (the last write completed before tq, or one racing or later).
+  // Invalidate: no line of the scope is valid at completion unless it was written after the
+  // command was queued; dirty data is discarded. A line of the scope that was dirty then reads
+  // the memory value; one written after the command was queued may or may not have been
+  // dropped. apply_inval() enters that as a record of the line from tq to trec (a cycle after
+  // the completion): each byte may read mem[] (the memory image at trec, which changes after
+  // the completion only by write-backs of data written since tq) or any value of a write that
+  // had not completed before tq. Returns "" or why mem[] is impossible: a memory byte that no
+  // write and no never-written content explains.
+  function string apply_inval(bit [33:0] la, longint tq, longint trec, bit [7:0] mem[64]);
+    bit [7:0]   vals[64][$];
+    bit [7:0]   v;
+    bit         seen;
+    bit         known;
+    int         n_alt;
+    wrec_t      rec;
+    bit [511:0] line_v;
+    string      why;
+    why = "";
+    if (!lines.exists(la)) return "";
+    for (int off = 0; off < AXL_LINE_BYTES; off++) begin
+      vals[off].push_back(mem[off]);
+      known = (mem[off] == init_byte({la, 6'(off)}));
+      foreach (lines[la][i]) begin
+        if (!lines[la][i].mask[off]) continue;
+        if (lines[la][i].wild) known = 1'b1;
+        if (lines[la][i].data[off] == mem[off]) known = 1'b1;
+        foreach (lines[la][i].alt[k]) if (lines[la][i].alt[k][8*off+:8] == mem[off]) known = 1'b1;
+        if (lines[la][i].b < tq || lines[la][i].aw > trec) continue;
+        v = lines[la][i].data[off];
+        seen = 1'b0;
+        foreach (vals[off][k]) if (vals[off][k] == v) seen = 1'b1;
+        if (!seen) vals[off].push_back(v);
+        foreach (lines[la][i].alt[j]) begin
+          v = lines[la][i].alt[j][8*off+:8];
+          seen = 1'b0;
+          foreach (vals[off][k]) if (vals[off][k] == v) seen = 1'b1;
+          if (!seen) vals[off].push_back(v);
+        end
+      end
+      if (!known && why == "") begin
+        why = $sformatf(
+          "memory byte %010h = %02h after an invalidate: no write of it and not %s",
+          {
+            la, 6'(off)
+          },
+          mem[off],
+          "its never-written content"
+        );
+      end
+    end
+    rec.aw = tq;
+    rec.b = trec;
+    rec.port = -1;
+    rec.id = -1;
+    rec.tag = n_tags++;
+    rec.mask = '1;
+    rec.wild = 1'b0;
+    rec.excl = 1'b0;
+    rec.rd_ta = 0;
+    rec.rd_td = 0;
+    rec.alt.delete();
+    n_alt = 0;
+    for (int off = 0; off < AXL_LINE_BYTES; off++) begin
+      rec.data[off] = vals[off][0];
+      if (vals[off].size() - 1 > n_alt) n_alt = vals[off].size() - 1;
+    end
+    // alternative k holds the (k+1)-th value of each byte, or its first where it has fewer
+    for (int k = 1; k <= n_alt; k++) begin
+      line_v = '0;
+      for (int off = 0; off < AXL_LINE_BYTES; off++) begin
+        line_v[8*off+:8] = (k < vals[off].size()) ? vals[off][k] : vals[off][0];
+      end
+      rec.alt.push_back(line_v);
+    end
+    lines[la].push_back(rec);
+    n_inval_lines++;
+    return why;
+  endfunction
+
+  // Reads (and atomic returns) that end at or after cycle t are not checked until
+  // release_hold(): an invalidate queued at t may change what they may return.
+  function void hold_from(longint t);
+    if (t < maint_hold) maint_hold = t;
+  endfunction
+
+  function void release_hold();
+    maint_hold = 64'h7FFF_FFFF_FFFF_FFFF;
   endfunction
 
   // Lines written since reset (the footprint read back at the end of a test)

@@ -769,6 +769,26 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      "maint_cmds": begin
+        axl_test_maint_cmds x;
+        x = new(env);
+        t = x;
+      end
+      "maint_race": begin
+        axl_test_maint_race x;
+        x = new(env);
+        t = x;
+      end
+      "sp_split": begin
+        axl_test_sp_split x;
+        x = new(env);
+        t = x;
+      end
+      "scrub": begin
+        axl_test_scrub x;
+        x = new(env);
+        t = x;
+      end
       default: begin
         $display("TEST FAILED %s: unknown test name", test_name);
         $finish;

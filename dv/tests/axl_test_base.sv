@@ -3,7 +3,9 @@
 // Function : seeds the random generator (+SEED), runs a cycle watchdog (+MAX_CYCLES, default
 //            per test) that prints TEST FAILED on a hang, starts the environment, waits for the
 //            design to be ready, runs body(), drains, optionally reads the written footprint
-//            back, and prints exactly one final line TEST PASSED <name> or TEST FAILED <name>:
+//            back, optionally (final_clean, +FINAL_CLEAN=0/1) cleans the whole cache through the
+//            registers and compares the DRAM image of the footprint with the reference model,
+//            and prints exactly one final line TEST PASSED <name> or TEST FAILED <name>:
 //            <reason>, then calls $finish. Also the transaction builders the tests share.
 // Latency  : none.
 // Handshake: a test overrides body() (and may set do_readback, max_cycles in its constructor).
@@ -14,6 +16,8 @@ class axl_test_base;
   int unsigned  seed;
   longint       max_cycles;
   bit           do_readback;
+  bit           final_clean;    // whole-cache clean and DRAM image compare at the end
+  axl_maint_ctl mctl;           // maintenance and scratchpad split through the registers
   int unsigned  n_checks;       // checks made by the test itself (besides the scoreboards)
   int unsigned  n_fails;
   string        fail_reason;
@@ -36,6 +40,8 @@ class axl_test_base;
     seed = 1;
     max_cycles = 200000;
     do_readback = 1'b1;
+    final_clean = 1'b0;
+    mctl = new(e);
     n_checks = 0;
     n_fails = 0;
     fail_reason = "";
@@ -65,6 +71,7 @@ class axl_test_base;
     sb_err = env.errors();
     env.report();
     if (n_fails == 0 && sb_err != 0) fail_reason = $sformatf("%0d scoreboard errors", sb_err);
+    if (fail_reason == "" && mctl.err_msg != "") fail_reason = mctl.err_msg;
     if (n_fails == 0 && sb_err == 0 && n_checks == 0 && env.reads_checked() == 0) begin
       fail_reason = "nothing was checked";
     end
@@ -106,7 +113,20 @@ class axl_test_base;
     body();
     env.wait_idle();
     if (do_readback) env.readback();
+    void'($value$plusargs("FINAL_CLEAN=%d", final_clean));
+    if (final_clean) final_image();
     finish_test();
+  endtask
+
+  // Whole-cache clean through the registers with the design idle, then the DRAM image of every
+  // line written since reset against the reference model
+  localparam longint FINAL_CLEAN_WAIT = 400000;  // cycles for the clean to complete
+
+  task final_image();
+    string why;
+    mctl.clean_all_check(FINAL_CLEAN_WAIT, why);
+    if (why != "") fail(why);
+    else n_checks++;
   endtask
 
   // ---------------------------------------------------------------------------------------------

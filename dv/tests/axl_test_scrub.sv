@@ -1,0 +1,285 @@
+// -----------------------------------------------------------------------------------------------
+// axl_test_scrub -- patrol scrubber: injected errors found and handled without any access.
+// Function : SCRUB_PASS_COUNT is 0 with the scrubber off; SCRUB_INTERVAL is set small and the
+//            pass count must advance. Cases (ERR_INJ, as the ecc test arms it), each with the
+//            log cleared before, and with no port access from the injection until the log has
+//            been checked, two whole passes after the injection:
+//            - one data bit of a dirty line, in every bank: correctable data error logged
+//              (kind, bank, set, line address, syndrome, count 1), no error interrupt; one
+//              more pass counts nothing (corrected in place); the line then reads correctly and
+//              counts nothing;
+//            - two data bits of a clean line (the refill of a read miss): uncorrectable data
+//              error logged with the error interrupt; one more pass counts nothing (the line
+//              was invalidated); the line then reads correctly (refilled from memory);
+//            - two data bits of a dirty line: uncorrectable data error logged; the line is
+//              poisoned: reads answer SLVERR until a whole-line write, then read correctly;
+//            - one tag bit (the tag write of a write hit): correctable tag error logged, one
+//              more pass counts nothing, the line reads correctly;
+//            - two tag bits of a clean line (the tag write of a clean of the dirty line):
+//              uncorrectable tag error logged, one more pass counts nothing (the way was
+//              invalidated), the line reads correctly (refilled from memory).
+//            With SCRUB_INTERVAL 0 the pass count stops. Reads are checked by the scoreboards;
+//            the test ends with the read-back and the whole-cache clean and image compare.
+// Latency  : a pass takes ways x sets-per-bank steps of at least SCRUB_INTERVAL cycles.
+// Handshake: APB through the register helpers; AXI traffic through the environment.
+// -----------------------------------------------------------------------------------------------
+class axl_test_scrub extends axl_test_ecc;
+  localparam bit [11:0] R_SCRUB_PASS = 12'h08C;  // SCRUB_PASS_COUNT
+  localparam bit [2:0] KIND_TAG_UE = 3'd3;
+  localparam int unsigned INTERVAL = 2;  // SCRUB_INTERVAL of the test
+  localparam bit [39:0] SCRUB_BASE = 40'h00_0D00_0000;
+
+  longint pass_cycles;  // lower bound of a pass in cycles
+  int     n_cases;
+
+  function new(axl_env e);
+    super.new(e);
+    name = "scrub";
+    max_cycles = 3000000;
+    final_clean = 1'b1;
+    pass_cycles = longint'(DV_CFG.num_ways) * longint'(DV_CFG.sets_per_bank) * INTERVAL;
+    n_cases = 0;
+  endfunction
+
+  task pass_count(output int unsigned n);
+    bit [31:0] d;
+    rd(R_SCRUB_PASS, d);
+    n = int'(d[15:0]);
+  endtask
+
+  // Wait until k more passes have completed (ok = 0 on time-out)
+  task wait_passes(int unsigned k, string what, output bit ok);
+    int unsigned p0;
+    int unsigned p;
+    longint      t0;
+    longint      limit;
+    pass_count(p0);
+    t0 = env.cycle();
+    limit = 4 * longint'(k + 1) * pass_cycles + 20000;
+    ok = 1'b0;
+    forever begin
+      env.wait_cycles(int'(pass_cycles / 8) + 16);
+      pass_count(p);
+      if (((p - p0) & 32'hFFFF) >= k) begin
+        ok = 1'b1;
+        break;
+      end
+      if (env.cycle() - t0 > limit) break;
+    end
+    check(ok, $sformatf(
+          "%s: SCRUB_PASS_COUNT did not advance by %0d within %0d cycles", what, k, limit));
+  endtask
+
+  // One more pass: nothing more is counted
+  task check_no_more(bit [31:0] count, string what);
+    bit ok;
+    wait_passes(1, what, ok);
+    rd_check(R_ERR_COUNT, count, '1, {what, ": ERR_COUNT after one more pass (found again)"});
+  endtask
+
+  // An uncorrectable error of kind k logged for line la of bank b, with the error interrupt;
+  // returns the count register
+  task check_ue_log(bit [2:0] k, int unsigned b, bit [33:0] la, bit with_la, string what,
+                    output bit [31:0] count);
+    rd_check(R_ERR_STATUS, ST_VALID | (32'(k) << ST_KIND_LSB), ST_VALID | ST_KIND_MASK, {
+             what, ": ERR_STATUS"});
+    rd_check(R_ERR_LOC, 32'(b) | (32'(line_set(la)) << LOC_SET_LSB), LOC_BANK_MASK | LOC_SET_MASK, {
+             what, ": ERR_LOC bank and set"});
+    if (with_la) begin
+      rd_check(R_ERR_LA_LO, la[31:0], '1, {what, ": ERR_LA_LO"});
+      rd_check(R_ERR_LA_HI, 32'(la[33:32]), 32'h3, {what, ": ERR_LA_HI"});
+    end
+    rd(R_ERR_COUNT, count);
+    check(count[31:16] >= 16'd1 && count[15:0] == 16'd0, $sformatf(
+          "%s: ERR_COUNT 0x%08h, expected uncorrectable >= 1 and correctable 0", what, count));
+    rd_check(R_IRQ_STATUS, IRQ_ERR, IRQ_ERR, {what, ": IRQ_STATUS.ERR"});
+    env.wait_cycles(4);
+    check(g_irq_err, {what, ": irq_err_o low after an enabled uncorrectable error"});
+  endtask
+
+  task irq_err_clear(string what);
+    wr(R_IRQ_CLEAR, IRQ_ERR, 4'hF, 1'b0, {what, ": IRQ_CLEAR"});
+    clear_log(what);
+  endtask
+
+  // One data bit of a dirty line
+  task data_ce(int unsigned b);
+    bit [33:0] la;
+    int        p;
+    bit        ok;
+    string     what;
+    la = next_line(b);
+    p = pick_port();
+    what = $sformatf("scrub data CE bank %0d line %09h", b, la);
+    clear_log(what);
+    arm(2'd0, 2'd1, b, what);
+    if (!inj_ok) return;
+    line_write(la, p);
+    wait_injected(INJ_DATA_MASK, what);
+    if (!inj_ok) return;
+    wait_passes(2, what, ok);
+    check_ce_log(KIND_DATA_CE, b, la, 1'b1, what);
+    check_no_more(COUNT_ONE_CE, what);
+    line_read(la, p);
+    env.wait_cycles(SETTLE);
+    rd_check(R_ERR_COUNT, COUNT_ONE_CE, '1, {what, ": ERR_COUNT after the read"});
+    n_cases++;
+  endtask
+
+  // Two data bits of a clean line: invalidated, refilled on the next read
+  task data_ue_clean(int unsigned b);
+    bit [33:0] la;
+    int        p;
+    bit        ok;
+    bit [31:0] cnt;
+    string     what;
+    la = next_line(b);
+    p = pick_port();
+    what = $sformatf("scrub data UE clean bank %0d line %09h", b, la);
+    clear_log(what);
+    arm(2'd0, 2'd2, b, what);
+    if (!inj_ok) return;
+    line_read(la, p);  // read miss: the refill writes the data words
+    wait_injected(INJ_DATA_MASK, what);
+    if (!inj_ok) return;
+    wait_passes(2, what, ok);
+    check_ue_log(KIND_DATA_UE, b, la, 1'b1, what, cnt);
+    check_no_more(cnt, what);
+    line_read(la, (p + 1) % int'(NP));
+    env.wait_cycles(SETTLE);
+    rd_check(R_ERR_COUNT, cnt, '1, {what, ": ERR_COUNT after the read"});
+    irq_err_clear(what);
+    n_cases++;
+  endtask
+
+  // Two data bits of a dirty line: poisoned until a whole-line write
+  task data_ue_dirty(int unsigned b);
+    bit [33:0] la;
+    int        p;
+    bit        ok;
+    bit [31:0] cnt;
+    string     what;
+    la = next_line(b);
+    p = pick_port();
+    what = $sformatf("scrub data UE dirty bank %0d line %09h", b, la);
+    line_write(la, p);
+    env.wait_cycles(SETTLE);
+    clear_log(what);
+    arm(2'd0, 2'd2, b, what);
+    if (!inj_ok) return;
+    env.send(mk(1'b1, p, 5, {la, 6'd0}, 0, 3, AXL_BURST_INCR));  // word 0, written whole
+    env.wait_idle();
+    wait_injected(INJ_DATA_MASK, what);
+    if (!inj_ok) return;
+    wait_passes(2, what, ok);
+    check_ue_log(KIND_DATA_UE, b, la, 1'b1, what, cnt);
+    env.model.add_dram_error({la, 6'd0}, {la, 6'd63}, SLVERR);
+    line_read(la, p);  // poisoned: SLVERR on every beat
+    line_write(la, p);
+    void'(env.model.rd_err.pop_back());
+    line_read(la, p);
+    irq_err_clear(what);
+    n_cases++;
+  endtask
+
+  // One tag bit: the tag write that sets dirty on a write hit of a clean line
+  task tag_ce(int unsigned b);
+    bit [33:0] la;
+    int        p;
+    bit        ok;
+    string     what;
+    la = next_line(b);
+    p = pick_port();
+    what = $sformatf("scrub tag CE bank %0d line %09h", b, la);
+    line_read(la, p);
+    env.wait_cycles(SETTLE);
+    clear_log(what);
+    arm(2'd1, 2'd0, b, what);
+    if (!inj_ok) return;
+    line_write(la, p);
+    wait_injected(INJ_TAG_MASK, what);
+    if (!inj_ok) return;
+    wait_passes(2, what, ok);
+    check_ce_log(KIND_TAG_CE, b, la, 1'b0, what);
+    check_no_more(COUNT_ONE_CE, what);
+    line_read(la, p);
+    env.wait_cycles(SETTLE);
+    rd_check(R_ERR_COUNT, COUNT_ONE_CE, '1, {what, ": ERR_COUNT after the read"});
+    n_cases++;
+  endtask
+
+  // Two tag bits of a clean line: the tag write of a clean of the dirty line (valid and dirty
+  // bits flipped); the way is invalidated, the line refilled on the next read
+  task tag_ue(int unsigned b);
+    bit [33:0]           la;
+    int                  p;
+    bit                  ok;
+    bit                  err;
+    bit [31:0]           cnt;
+    longint              t_busy;
+    string               what;
+    axl_maint_ctl::cmd_t c;
+    la = next_line(b);
+    p = pick_port();
+    what = $sformatf("scrub tag UE bank %0d line %09h", b, la);
+    line_write(la, p);
+    env.wait_cycles(SETTLE);
+    clear_log(what);
+    arm(2'd2, 2'd0, b, what);
+    if (!inj_ok) return;
+    c = mctl.mk_range(axl_maint_ctl::K_CLEAN, {la, 6'd0}, {la, 6'd63});
+    mctl.push(c, err);
+    check(!err, {what, ": MAINT_CMD push answered PSLVERR"});
+    mctl.wait_done(100000, ok, t_busy);
+    check(ok, {what, ": the clean did not complete"});
+    wait_injected(INJ_TAG_MASK, what);
+    if (!inj_ok) return;
+    wait_passes(2, what, ok);
+    check_ue_log(KIND_TAG_UE, b, la, 1'b0, what, cnt);
+    check_no_more(cnt, what);
+    line_read(la, p);
+    env.wait_cycles(SETTLE);
+    rd_check(R_ERR_COUNT, cnt, '1, {what, ": ERR_COUNT after the read"});
+    irq_err_clear(what);
+    n_cases++;
+  endtask
+
+  virtual task body();
+    int unsigned p0;
+    int unsigned p1;
+    bit          ok;
+    int unsigned nb;
+    set_dram(30, 1'b0, 100);
+    inj_ok = 1'b1;
+    next_port = 0;
+    cursor = SCRUB_BASE[39:6];
+    nb = DV_CFG.num_banks;
+    rd(R_HASH_MASK0, hash_mask0);
+    rd(R_HASH_MASK1, hash_mask1);
+    wr(R_IRQ_ENABLE, IRQ_ERR, 4'hF, 1'b0, "IRQ_ENABLE");
+    wr(R_CTRL, 32'h0, 4'hF, 1'b0, "CTRL (prefetcher off)");
+    rd_check(R_SCRUB_INTERVAL, 32'h0, '1, "SCRUB_INTERVAL reset value");
+    pass_count(p0);
+    env.wait_cycles(int'(pass_cycles) + 100);
+    pass_count(p1);
+    check(p0 == 0 && p1 == 0, $sformatf("SCRUB_PASS_COUNT %0d, %0d with the scrubber off", p0, p1));
+    wr(R_SCRUB_INTERVAL, INTERVAL, 4'hF, 1'b0, "SCRUB_INTERVAL");
+    rd_check(R_SCRUB_INTERVAL, INTERVAL, 32'hFFFF, "SCRUB_INTERVAL read back");
+    wait_passes(2, "scrubber on", ok);
+    for (int b = 0; b < int'(nb) && inj_ok; b++) data_ce(b);
+    if (inj_ok) data_ue_clean(0);
+    if (inj_ok) data_ue_dirty(1 % nb);
+    if (inj_ok) tag_ce(2 % nb);
+    if (inj_ok) tag_ue(3 % nb);
+    wr(R_SCRUB_INTERVAL, 32'h0, 4'hF, 1'b0, "SCRUB_INTERVAL off");
+    env.wait_cycles(INTERVAL * 8);
+    pass_count(p0);
+    env.wait_cycles(2 * int'(pass_cycles) + 100);
+    pass_count(p1);
+    check(p0 == p1, $sformatf(
+          "SCRUB_PASS_COUNT went on from %0d to %0d with the scrubber off", p0, p1));
+    check(inj_ok, "an injection was not applied; cases skipped");
+    $display("scrub: %0d cases, pass %0d cycles at least, final pass count %0d", n_cases,
+             pass_cycles, p1);
+  endtask
+endclass

@@ -1,0 +1,315 @@
+// -----------------------------------------------------------------------------------------------
+// axl_test_sp_split -- scratchpad split with dirty lines in the moved ways, under traffic
+// (required race "ways moved to scratchpad while they hold dirty lines").
+// Function : the prefetcher is off (it would allocate lines of its own). Steps:
+//            1. every way of every set of every bank is given a dirty line (whole-line writes
+//               of ways lines per set); DECERR in the aperture (empty window).
+//            2. with background traffic on every port, SP_WAYS = k1 (half the ways): a second
+//               SP_WAYS write while SP_STATUS is busy answers PSLVERR; accesses in the aperture
+//               above k1 ways answer DECERR during the change; the change ends with SP_STATUS
+//               k1 ways, not busy, IRQ_STATUS.MAINT set (and cleared).
+//            3. the lines of step 1 are in memory: per set, at most ways - k1 of them may still
+//               differ in the DRAM image (only that many cache ways are left to hold them).
+//            4. the window reads zero (first, last and random lines of every scratchpad way),
+//               then random writes and reads in it and atomics (Load-ADD, Swap, Compare, Store)
+//               are checked against the model; DECERR above it; no manager-port request in the
+//               aperture during the whole test.
+//            5. SP_WAYS = k2 < k1 while the remaining window is accessed: the window shrinks
+//               (DECERR above k2 ways), its content below k2 ways is kept; with the traffic
+//               stopped, a whole-cache clean-and-invalidate leaves the window intact, and
+//               ways - k2 new lines written to one set of each bank all stay in the cache (none
+//               is written back): the ways came back.
+//            6. SP_WAYS = ways and 31 answer PSLVERR and change nothing; SP_WAYS = k1 again
+//               while the open window is accessed: the added ways read zero, the open ones keep
+//               their content; SP_WAYS = 0: the whole aperture answers DECERR.
+//            Every access is checked by the scoreboards; the test ends with the read-back and
+//            the whole-cache clean and image compare.
+// Latency  : DRAM model latency 100 cycles.
+// Handshake: APB through axl_maint_ctl; AXI traffic through the environment.
+// -----------------------------------------------------------------------------------------------
+class axl_test_sp_split extends axl_test_maint_base;
+  localparam int unsigned FILL_TAG0 = 32'h3000;  // tags of the step-1 lines
+  localparam int unsigned BACK_TAG0 = 32'h3800;  // tags of the step-5 lines
+  localparam int unsigned N_WIN_RAND = 48;  // random accesses in the window per step
+  localparam int unsigned MAX_PRINT = 10;
+
+  longint unsigned way_bytes;
+  bit [39:0]       ap_lo;
+  bit [39:0]       ap_hi;
+  int unsigned     k1;
+  int unsigned     k2;
+  bit [33:0]       fill[$];  // step-1 lines
+  int unsigned     n_ap_mgr;  // manager-port requests seen in the aperture
+  int unsigned     n_decerr_sent;
+
+  function new(axl_env e);
+    super.new(e, "sp_split");
+    max_cycles = 3000000;
+    way_bytes = DV_CAPACITY / DV_CFG.num_ways;
+    k1 = DV_CFG.num_ways / 2;
+    k2 = k1 / 2;
+    n_ap_mgr = 0;
+    n_decerr_sent = 0;
+  endfunction
+
+  // No refill or write-back of an aperture address on any manager port
+  task watch_mport(int m);
+    forever begin
+      @(posedge env.m_vif[m].clk);
+      if (env.m_vif[m].rst_n !== 1'b1) continue;
+      if (env.m_vif[m].arvalid === 1'b1 && env.m_vif[m].arready === 1'b1 && env.model.in_aperture(
+          env.m_vif[m].araddr
+        )) begin
+        n_ap_mgr++;
+        if (n_ap_mgr <= MAX_PRINT)
+          fail($sformatf("manager port %0d: AR at %010h in the aperture", m, env.m_vif[m].araddr));
+      end
+      if (env.m_vif[m].awvalid === 1'b1 && env.m_vif[m].awready === 1'b1 && env.model.in_aperture(
+          env.m_vif[m].awaddr
+        )) begin
+        n_ap_mgr++;
+        if (n_ap_mgr <= MAX_PRINT)
+          fail($sformatf("manager port %0d: AW at %010h in the aperture", m, env.m_vif[m].awaddr));
+      end
+    end
+  endtask
+
+  // Random accesses (reads and writes) in [lo, hi) of the aperture, n per port, waited for
+  task ap_traffic(bit [39:0] lo, bit [39:0] hi, int n, bit [5:0] id0);
+    axl_axi_txn t;
+    axl_axi_txn ts[$];
+    bit [39:0]  a;
+    for (int i = 0; i < n; i++) begin
+      a = lo + 40'({$urandom, $urandom} % (hi - lo));
+      a = {a[39:12], 12'd0};
+      t = rand_txn(i % int'(NP), a, a + 40'h1000);
+      t.id = id0 + 6'(i % 4);
+      env.send_throttled(t, 16);
+      ts.push_back(t);
+    end
+    foreach (ts[i]) wait (ts[i].closed);
+  endtask
+
+  // Accesses above the window (k ways open): every one must answer DECERR (scoreboards)
+  task decerr_probe(int unsigned k, int n);
+    bit [39:0] lo;
+    if (k >= DV_CFG.num_ways) return;
+    lo = ap_lo + 40'(longint'(k) * way_bytes);
+    ap_traffic(lo, ap_hi, n, 6'd16);
+    n_decerr_sent += n;
+  endtask
+
+  // First and last line of every open way and random lines: reads (zero unless written)
+  task window_reads(int unsigned k, int n_rand);
+    axl_axi_txn ts[$];
+    axl_axi_txn t;
+    bit [39:0]  a;
+    int         i;
+    i = 0;
+    for (int w = 0; w < int'(k); w++) begin
+      a = ap_lo + 40'(longint'(w) * way_bytes);
+      ts.push_back(mk_line(1'b0, i++ % int'(NP), 20, a));
+      ts.push_back(mk_line(1'b0, i++ % int'(NP), 21, a + 40'(way_bytes) - 64));
+    end
+    for (int j = 0; j < n_rand; j++) begin
+      a = ap_lo + 40'({$urandom, $urandom} % (longint'(k) * way_bytes));
+      ts.push_back(mk_line(1'b0, i++ % int'(NP), 22, a));
+    end
+    foreach (ts[j]) env.send_throttled(ts[j], 16);
+    foreach (ts[j]) wait (ts[j].closed);
+  endtask
+
+  // Atomics of every kind on window words
+  task window_atomics(int unsigned k);
+    axl_axi_txn ts[$];
+    bit [39:0]  a;
+    bit [5:0]   atops[4] = '{6'b100000, 6'b110000, 6'b110001, 6'b010011};
+    for (int j = 0; j < 16; j++) begin
+      a = ap_lo + 40'({$urandom, $urandom} % (longint'(k) * way_bytes));
+      a = {a[39:3], 3'd0};
+      ts.push_back(axl_axi_seq_lib::make_atomic(
+                   j % int'(NP), 6'(24 + j % 4), a, 3'd2, atops[j%4], 64'($urandom), 64'(0), PDW));
+    end
+    foreach (ts[j]) env.send_throttled(ts[j], 16);
+    foreach (ts[j]) wait (ts[j].closed);
+  endtask
+
+  // Step 1: a dirty line in every way of every set
+  task fill_cache();
+    for (int bk = 0; bk < int'(DV_CFG.num_banks); bk++) begin
+      for (int s = 0; s < int'(DV_CFG.sets_per_bank); s++) begin
+        for (int w = 0; w < int'(DV_CFG.num_ways); w++) begin
+          fill.push_back(mctl.line_at(bk, s, FILL_TAG0 + w));
+        end
+      end
+    end
+    write_lines(fill, 5'd0);
+  endtask
+
+  // Step 3: per (bank, set), the step-1 lines whose DRAM image differs from their data
+  task check_moved();
+    int        dirty[int unsigned];
+    bit [7:0]  mem[64];
+    int        key;
+    int        worst;
+    int        n_over;
+    foreach (fill[i]) begin
+      mctl.dram_line(fill[i], mem);
+      key = int'(mctl.bank_of(fill[i]) * DV_CFG.sets_per_bank + mctl.set_of(fill[i]));
+      if (!dirty.exists(key)) dirty[key] = 0;
+      for (int b = 0; b < AXL_LINE_BYTES; b++) begin
+        if (mem[b] != wdata[fill[i]][8*b+:8]) begin
+          dirty[key]++;
+          break;
+        end
+      end
+    end
+    worst = 0;
+    n_over = 0;
+    foreach (dirty[k]) begin
+      if (dirty[k] > worst) worst = dirty[k];
+      if (dirty[k] > int'(DV_CFG.num_ways - k1)) begin
+        n_over++;
+        if (n_over <= MAX_PRINT) begin
+          fail($sformatf(
+               "bank %0d set %0d: %0d lines not in memory after %0d ways moved, %s %0d",
+               k / DV_CFG.sets_per_bank,
+               k % DV_CFG.sets_per_bank,
+               dirty[k],
+               k1,
+               "at most",
+               DV_CFG.num_ways - k1
+               ));
+        end
+      end
+    end
+    $display("sp_split: after the split at most %0d step-1 lines of a set not in memory", worst);
+  endtask
+
+  // Step 5: ways - k2 new lines in one set of each bank all stay in the cache
+  task check_ways_back();
+    bit [33:0] las[$];
+    bit [7:0]  mem[64];
+    int        n_back;
+    int        set;
+    n_back = 0;
+    for (int bk = 0; bk < int'(DV_CFG.num_banks); bk++) begin
+      set = $urandom_range(DV_CFG.sets_per_bank - 1, 0);
+      las.delete();
+      for (int w = 0; w < int'(DV_CFG.num_ways - k2); w++) begin
+        las.push_back(mctl.line_at(bk, set, BACK_TAG0 + w));
+      end
+      write_lines(las, 5'd0);
+      env.wait_cycles(300);
+      foreach (las[i]) begin
+        mctl.dram_line(las[i], mem);
+        for (int b = 0; b < AXL_LINE_BYTES; b++) begin
+          if (mem[b] == wdata[las[i]][8*b+:8]) begin
+            n_back++;
+            break;
+          end
+        end
+      end
+    end
+    check(n_back == 0, $sformatf(
+          "%0d of %0d new lines per set were written back with %0d ways in the scratchpad: %s",
+          n_back,
+          DV_CFG.num_ways - k2,
+          k2,
+          "the ways did not come back to the cache"
+          ));
+  endtask
+
+  task change(int unsigned k, string what);
+    bit err;
+    bit ok;
+    mctl.sp_change(k, cmd_wait, err, ok);
+    check(!err, $sformatf("%s: SP_WAYS = %0d answered PSLVERR", what, k));
+    check(ok, $sformatf("%s: SP_STATUS never showed %0d ways, not busy", what, k));
+    if (err || !ok) return;
+    wait_irq(64, ok);
+    check(ok, $sformatf("%s: no maintenance interrupt", what));
+    irq_ack(what);
+  endtask
+
+  virtual task body();
+    bit          err;
+    bit          ok;
+    bit          busy;
+    int unsigned w;
+    longint      tq;
+    axl_maint_ctl::cmd_t c;
+    ap_lo = env.model.sp_base;
+    ap_hi = env.model.sp_base + 40'(DV_CAPACITY);
+    set_backpressure(85, 85, 10);
+    set_dram(100, 1'b1, 95);
+    for (int m = 0; m < int'(NM); m++) begin
+      automatic int mm = m;
+      fork
+        watch_mport(mm);
+      join_none
+    end
+    irq_setup();
+    pf_enable(1'b0);
+    // 1
+    fill_cache();
+    decerr_probe(0, 8);
+    // 2
+    bg_start();
+    env.wait_cycles(200);
+    mctl.sp_request(k1, err, tq);
+    check(!err, $sformatf("SP_WAYS = %0d answered PSLVERR", k1));
+    mctl.sp_status(w, busy);
+    check(busy, "SP_STATUS not busy right after SP_WAYS was written with dirty ways to move");
+    if (busy) begin
+      mctl.sp_request(k2, err, tq);
+      check(err, "SP_WAYS written while SP_STATUS busy was accepted (no PSLVERR)");
+    end
+    decerr_probe(k1, 8);
+    mctl.sp_wait(k1, cmd_wait, ok);
+    check(ok, $sformatf("SP_STATUS never showed %0d ways, not busy", k1));
+    env.model.set_sp_ways_at(k1, env.cycle());
+    wait_irq(64, ok);
+    check(ok, "no maintenance interrupt after the split");
+    irq_ack("split");
+    // 3
+    check_moved();
+    // 4
+    window_reads(k1, 16);
+    decerr_probe(k1, 8);
+    ap_traffic(ap_lo, ap_lo + 40'(longint'(k1) * way_bytes), N_WIN_RAND, 6'd32);
+    window_atomics(k1);
+    window_reads(k1, 16);
+    // 5
+    fork
+      change(k2, "shrink");
+      ap_traffic(ap_lo, ap_lo + 40'(longint'(k2) * way_bytes), N_WIN_RAND, 6'd36);
+    join
+    decerr_probe(k2, 8);
+    window_reads(k2, 8);
+    bg_end();
+    ports_idle();
+    c = mctl.mk_all(axl_maint_ctl::K_CLEAN_INV);
+    run_cmd(c, ok);
+    window_reads(k2, 8);
+    check_ways_back();
+    // 6
+    wr(axl_maint_ctl::R_SP_WAYS, 32'(DV_CFG.num_ways), 4'hF, 1'b1, "SP_WAYS = ways");
+    wr(axl_maint_ctl::R_SP_WAYS, 32'd31, 4'hF, 1'b1, "SP_WAYS = 31");
+    mctl.sp_status(w, busy);
+    check(w == k2 && !busy, $sformatf(
+          "SP_STATUS %0d ways busy %0d after refused writes, expected %0d", w, busy, k2));
+    fork
+      change(k1, "grow again");
+      ap_traffic(ap_lo, ap_lo + 40'(longint'(k2) * way_bytes), N_WIN_RAND, 6'd36);
+    join
+    window_reads(k1, 16);
+    decerr_probe(k1, 8);
+    change(0, "close");
+    decerr_probe(0, 8);
+    env.wait_idle();
+    pf_enable(1'b1);
+    $display("sp_split: k1 %0d k2 %0d ways, %0d aperture accesses above the window, %0d %s", k1,
+             k2, n_decerr_sent, n_ap_mgr, "manager-port requests in the aperture");
+  endtask
+endclass
