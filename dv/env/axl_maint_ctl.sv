@@ -40,9 +40,11 @@ class axl_maint_ctl;
   localparam int unsigned SW_SET_LSB = 0;
   localparam int unsigned SW_WAY_LSB = 16;
   localparam int unsigned SW_BANK_LSB = 24;
-  // MAINT_STATUS fields: [2:0] queued commands (the running one included), [8] busy
+  // MAINT_STATUS fields: [2:0] queued commands (the running one included), [8] busy, [31:24]
+  // register commands completed (wrapping)
   localparam bit [31:0] MST_QUEUED_MASK = 32'h0000_0007;
   localparam bit [31:0] MST_BUSY = 32'h0000_0100;
+  localparam int unsigned MST_DONE_LSB = 24;
   // SP_STATUS fields: [4:0] open scratchpad ways, [8] split change in progress
   localparam bit [31:0] SPST_WAYS_MASK = 32'h0000_001F;
   localparam bit [31:0] SPST_BUSY = 32'h0000_0100;
@@ -264,6 +266,15 @@ class axl_maint_ctl;
     if (e) note_err("PSLVERR reading MAINT_STATUS");
     queued = int'(d & MST_QUEUED_MASK);
     busy = (d & MST_BUSY) != 0;
+  endtask
+
+  // MAINT_STATUS.DONE_COUNT
+  task read_done(output int unsigned done_cnt);
+    bit [31:0] d;
+    bit        e;
+    env.apb.read(R_MAINT_STATUS, d, e);
+    if (e) note_err("PSLVERR reading MAINT_STATUS");
+    done_cnt = int'(d >> MST_DONE_LSB);
   endtask
 
   // Poll MAINT_STATUS until no command is queued or running (ok = 0 after max_wait cycles);

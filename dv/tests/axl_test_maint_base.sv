@@ -175,9 +175,12 @@ class axl_test_maint_base extends axl_test_regs;
     bit          err;
     bit          busy;
     int unsigned q;
+    int unsigned d0;
+    int unsigned d1;
     string       what;
     what = mctl.cmd_str(c);
     check(!g_irq_maint, {what, ": irq_maint_o high before the push"});
+    mctl.read_done(d0);
     mctl.push(c, err);
     check(!err, {what, ": MAINT_CMD push answered PSLVERR"});
     ok = !err;
@@ -187,6 +190,9 @@ class axl_test_maint_base extends axl_test_regs;
     mctl.read_status(q, busy);
     check(q == 0 && !busy, $sformatf(
           "%s: MAINT_STATUS queued %0d busy %0d after the interrupt", what, q, busy));
+    mctl.read_done(d1);
+    check(d1 == ((d0 + 1) & 8'hFF), $sformatf(
+          "%s: MAINT_STATUS.DONE_COUNT %0d after the command, %0d before", what, d1, d0));
     if (!ok) begin
       mctl.settle();
       return;

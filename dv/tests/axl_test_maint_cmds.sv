@@ -1,26 +1,18 @@
 // -----------------------------------------------------------------------------------------------
 // axl_test_maint_cmds -- every maintenance command kind and scope beside random traffic.
-// Function : background random traffic runs on every port (partition 0) while directed lines
-//            are written and maintained, one command at a time (completion on irq_maint_o,
-//            MAINT_STATUS idle, IRQ_STATUS.MAINT set and cleared):
-//            - clean, clean-and-invalidate and invalidate of a short address range (fewer
-//              lines than sets per bank, first and last byte inside a line);
-//            - clean of a long range (more lines than sets per bank) over the shared background
-//              range and directed lines;
-//            - by set and way: every way of one set of each bank cleaned, every way of another
-//              invalidated, of a third cleaned and invalidated;
-//            - by partition: lines written with partition 1 cleaned, rewritten and
-//              invalidated, rewritten and cleaned and invalidated;
-//            - whole cache: clean under traffic; four cleans queued behind a long first one
-//              (dirty lines, slow DRAM) and a fifth push refused with PSLVERR;
-//            - with the traffic stopped: whole-cache invalidate, then clean-and-invalidate,
-//              after which STATUS.VALID_ANY is 0 and a hash-mask write is accepted.
-//            After each clean (and clean-and-invalidate) the DRAM image of the written lines of
-//            the scope must hold every write whose B came before the push; after each
-//            invalidate the directed lines read exactly the DRAM image (their dirty data was
-//            discarded, counted). Scoreboards check every access against the reference model,
-//            which enters the invalidation records; the test ends with the whole-cache clean
-//            and image compare.
+// Function : background random traffic (partition 0) on every port while directed lines are
+//            written and maintained one command at a time (irq_maint_o, MAINT_STATUS idle and
+//            DONE_COUNT one up, IRQ_STATUS.MAINT set and cleared): a clean with the interrupt
+//            masked; clean, clean-and-invalidate and invalidate of short ranges; clean of a
+//            long range over the shared background range; every way of one set per bank by
+//            set and way for each kind; partition 1 lines cleaned, invalidated, cleaned and
+//            invalidated; whole-cache clean; four cleans queued behind a long one and a fifth
+//            push refused with PSLVERR; with the traffic stopped, whole-cache invalidate and
+//            clean-and-invalidate (STATUS.VALID_ANY 0, hash-mask write accepted). After each
+//            clean the DRAM image of the scope's written lines holds every write whose B came
+//            before the push; after each invalidate the directed lines read exactly the DRAM
+//            image (discarded dirty data counted). Scoreboards check every access; the test
+//            ends with the whole-cache clean and image compare.
 // Latency  : DRAM model latency 60 cycles (400 for the queue-full step).
 // Handshake: APB through axl_maint_ctl; AXI traffic through the environment.
 // -----------------------------------------------------------------------------------------------
@@ -70,6 +62,33 @@ class axl_test_maint_cmds extends axl_test_maint_base;
     if (!ok) return;
     read_vs_dram(las, user, mctl.cmd_str(c), nd);
     n_discarded += nd;
+  endtask
+
+  // A clean with the interrupt disabled: IRQ_STATUS.MAINT sets, irq_maint_o stays low until
+  // the enable is set
+  task step_irq_masked();
+    bit [33:0]           las[$];
+    axl_maint_ctl::cmd_t c;
+    bit                  err;
+    bit                  ok;
+    longint              t_busy;
+    fresh(N_SHORT, las);
+    write_lines(las, 5'd0);
+    reg_write(R_IRQ_ENABLE, 32'h0);
+    c = mctl.mk_range(axl_maint_ctl::K_CLEAN, {las[0], 6'd0}, {las[$], 6'd0});
+    mctl.push(c, err);
+    check(!err, "clean with the interrupt masked: push answered PSLVERR");
+    mctl.wait_done(cmd_wait, ok, t_busy);
+    check(ok, "clean with the interrupt masked did not complete");
+    rd_check(R_IRQ_STATUS, axl_maint_ctl::IRQ_MAINT, axl_maint_ctl::IRQ_MAINT,
+             "IRQ_STATUS.MAINT after a completion with the enable clear");
+    env.wait_cycles(8);
+    check(!g_irq_maint, "irq_maint_o high with IRQ_ENABLE.MAINT clear");
+    reg_write(R_IRQ_ENABLE, axl_maint_ctl::IRQ_MAINT);
+    env.wait_cycles(8);
+    check(g_irq_maint, "irq_maint_o low after IRQ_ENABLE.MAINT was set with the status set");
+    irq_ack("clean with the interrupt masked");
+    if (ok) check_clean_image(c, "clean with the interrupt masked");
   endtask
 
   // Short ranges: clean, clean-and-invalidate, invalidate
@@ -203,6 +222,7 @@ class axl_test_maint_cmds extends axl_test_maint_base;
     irq_setup();
     bg_start();
     env.wait_cycles(300);
+    step_irq_masked();
     step_short();
     step_long();
     step_set_way(axl_maint_ctl::K_CLEAN);

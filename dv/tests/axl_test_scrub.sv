@@ -1,25 +1,16 @@
 // -----------------------------------------------------------------------------------------------
 // axl_test_scrub -- patrol scrubber: injected errors found and handled without any access.
-// Function : SCRUB_PASS_COUNT is 0 with the scrubber off; SCRUB_INTERVAL is set small and the
-//            pass count must advance. Cases (ERR_INJ, as the ecc test arms it), each with the
-//            log cleared before, and with no port access from the injection until the log has
-//            been checked, two whole passes after the injection:
-//            - one data bit of a dirty line, in every bank: correctable data error logged
-//              (kind, bank, set, line address, syndrome, count 1), no error interrupt; one
-//              more pass counts nothing (corrected in place); the line then reads correctly and
-//              counts nothing;
-//            - two data bits of a clean line (the refill of a read miss): uncorrectable data
-//              error logged with the error interrupt; one more pass counts nothing (the line
-//              was invalidated); the line then reads correctly (refilled from memory);
-//            - two data bits of a dirty line: uncorrectable data error logged; the line is
-//              poisoned: reads answer SLVERR until a whole-line write, then read correctly;
-//            - one tag bit (the tag write of a write hit): correctable tag error logged, one
-//              more pass counts nothing, the line reads correctly;
-//            - two tag bits of a clean line (the tag write of a clean of the dirty line):
-//              uncorrectable tag error logged, one more pass counts nothing (the way was
-//              invalidated), the line reads correctly (refilled from memory).
-//            With SCRUB_INTERVAL 0 the pass count stops. Reads are checked by the scoreboards;
-//            the test ends with the read-back and the whole-cache clean and image compare.
+// Function : SCRUB_PASS_COUNT stays 0 with the scrubber off, advances with SCRUB_INTERVAL 2 and
+//            stops again at 0. ERR_INJ cases, each with the log cleared before and no port
+//            access from the injection until the log is checked two whole passes later: one
+//            data bit of a dirty line in every bank (correctable; one more pass counts nothing:
+//            corrected in place), two data bits of a clean line (uncorrectable, error
+//            interrupt; invalidated: the next read refills it), two data bits of a dirty line
+//            (poisoned: SLVERR until a whole-line write), one tag bit of a written line
+//            (correctable), two tag bits of a clean line, made by the tag write of a clean
+//            (uncorrectable tag: the way is invalidated and refilled on the next read). Log
+//            kind, bank, set, line address, counts. Reads are checked by the scoreboards; the
+//            test ends with the read-back and the whole-cache clean and image compare.
 // Latency  : a pass takes ways x sets-per-bank steps of at least SCRUB_INTERVAL cycles.
 // Handshake: APB through the register helpers; AXI traffic through the environment.
 // -----------------------------------------------------------------------------------------------

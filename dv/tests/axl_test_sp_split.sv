@@ -1,29 +1,17 @@
 // -----------------------------------------------------------------------------------------------
-// axl_test_sp_split -- scratchpad split with dirty lines in the moved ways, under traffic
-// (required race "ways moved to scratchpad while they hold dirty lines").
-// Function : the prefetcher is off (it would allocate lines of its own). Steps:
-//            1. every way of every set of every bank is given a dirty line (whole-line writes
-//               of ways lines per set); DECERR in the aperture (empty window).
-//            2. with background traffic on every port, SP_WAYS = k1 (half the ways): a second
-//               SP_WAYS write while SP_STATUS is busy answers PSLVERR; accesses in the aperture
-//               above k1 ways answer DECERR during the change; the change ends with SP_STATUS
-//               k1 ways, not busy, IRQ_STATUS.MAINT set (and cleared).
-//            3. the lines of step 1 are in memory: per set, at most ways - k1 of them may still
-//               differ in the DRAM image (only that many cache ways are left to hold them).
-//            4. the window reads zero (first, last and random lines of every scratchpad way),
-//               then random writes and reads in it and atomics (Load-ADD, Swap, Compare, Store)
-//               are checked against the model; DECERR above it; no manager-port request in the
-//               aperture during the whole test.
-//            5. SP_WAYS = k2 < k1 while the remaining window is accessed: the window shrinks
-//               (DECERR above k2 ways), its content below k2 ways is kept; with the traffic
-//               stopped, a whole-cache clean-and-invalidate leaves the window intact, and
-//               ways - k2 new lines written to one set of each bank all stay in the cache (none
-//               is written back): the ways came back.
-//            6. SP_WAYS = ways and 31 answer PSLVERR and change nothing; SP_WAYS = k1 again
-//               while the open window is accessed: the added ways read zero, the open ones keep
-//               their content; SP_WAYS = 0: the whole aperture answers DECERR.
-//            Every access is checked by the scoreboards; the test ends with the read-back and
-//            the whole-cache clean and image compare.
+// axl_test_sp_split -- scratchpad split with dirty lines in the moved ways, under traffic.
+// Function : prefetcher off. A dirty line in every way of every set; SP_WAYS = ways/2 under
+//            background traffic (a second write while SP_STATUS busy: PSLVERR; DECERR above
+//            the window during the change; SP_STATUS and IRQ_STATUS.MAINT at completion); per
+//            set at most ways - ways/2 of those lines may still differ in the DRAM image; the
+//            window reads zero, then random reads, writes and atomics in it; SP_WAYS = ways/4
+//            while the rest of the window is accessed (DECERR above, content kept); traffic
+//            stopped, a whole-cache clean-and-invalidate leaves the window intact and ways -
+//            ways/4 new lines of one set per bank all stay in the cache (the ways came back);
+//            SP_WAYS = ways and 31 refused; grow again while the open window is accessed (the
+//            added ways read zero); SP_WAYS = 0 (DECERR over the aperture). No manager-port
+//            request in the aperture at any time. Scoreboards check every access; the test
+//            ends with the read-back and the whole-cache clean and image compare.
 // Latency  : DRAM model latency 100 cycles.
 // Handshake: APB through axl_maint_ctl; AXI traffic through the environment.
 // -----------------------------------------------------------------------------------------------
@@ -268,6 +256,11 @@ class axl_test_sp_split extends axl_test_maint_base;
     decerr_probe(k1, 8);
     mctl.sp_wait(k1, cmd_wait, ok);
     check(ok, $sformatf("SP_STATUS never showed %0d ways, not busy", k1));
+    if (!ok) begin
+      // no window to test: stop here (the test has failed)
+      bg_end();
+      return;
+    end
     env.model.set_sp_ways_at(k1, env.cycle());
     wait_irq(64, ok);
     check(ok, "no maintenance interrupt after the split");
