@@ -95,7 +95,10 @@ class axl_test_maint_race extends axl_test_maint_base;
     ports_idle();
     ov = 0;
     foreach (w_txns[i]) begin
-      if (w_txns[i].t_addr > c.tq1 && w_txns[i].t_addr < t_irq) ov++;
+      if (w_txns[i].t_addr > c.tq1 && w_txns[i].t_addr < t_irq) begin
+        ov++;
+        env.cov.sample_race(axl_coverage::RACE_CLEAN_OVER_WRITES);
+      end
     end
     n_overlap += ov;
     $display("maint_race: round %0d (%s, %0d lines): %0d writes, %0d overlapping the command", r,

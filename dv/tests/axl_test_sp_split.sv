@@ -141,16 +141,15 @@ class axl_test_sp_split extends axl_test_maint_base;
     int        key;
     int        worst;
     int        n_over;
+    bit        in_mem;
     foreach (fill[i]) begin
       mctl.dram_line(fill[i], mem);
       key = int'(mctl.bank_of(fill[i]) * DV_CFG.sets_per_bank + mctl.set_of(fill[i]));
       if (!dirty.exists(key)) dirty[key] = 0;
-      for (int b = 0; b < AXL_LINE_BYTES; b++) begin
-        if (mem[b] != wdata[fill[i]][8*b+:8]) begin
-          dirty[key]++;
-          break;
-        end
-      end
+      in_mem = 1'b1;
+      for (int b = 0; b < AXL_LINE_BYTES; b++) if (mem[b] != wdata[fill[i]][8*b+:8]) in_mem = 1'b0;
+      if (!in_mem) dirty[key]++;
+      else env.cov.sample_race(axl_coverage::RACE_SP_MOVE_DIRTY);
     end
     worst = 0;
     n_over = 0;
