@@ -214,6 +214,9 @@ class axl_test_sp_split extends axl_test_maint_base;
     check(!err, $sformatf("%s: SP_WAYS = %0d answered PSLVERR", what, k));
     check(ok, $sformatf("%s: SP_STATUS never showed %0d ways, not busy", what, k));
     if (err || !ok) return;
+    rd_check(axl_maint_ctl::R_SP_WAYS, 32'(k), 32'h1F, {what, ": SP_WAYS read back"});
+    rd_check(axl_maint_ctl::R_SP_STATUS, 32'(k) << 16, 32'h001F_0000, {what, ": SP_STATUS.REQ_WAYS"
+             });
     wait_irq(64, ok);
     check(ok, $sformatf("%s: no maintenance interrupt", what));
     irq_ack(what);
@@ -291,6 +294,7 @@ class axl_test_sp_split extends axl_test_maint_base;
     mctl.sp_status(w, busy);
     check(w == k2 && !busy, $sformatf(
           "SP_STATUS %0d ways busy %0d after refused writes, expected %0d", w, busy, k2));
+    rd_check(axl_maint_ctl::R_SP_WAYS, 32'(k2), 32'h1F, "SP_WAYS after refused writes");
     fork
       change(k1, "grow again");
       ap_traffic(ap_lo, ap_lo + 40'(longint'(k2) * way_bytes), N_WIN_RAND, 6'd36);
