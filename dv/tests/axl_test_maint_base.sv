@@ -170,8 +170,9 @@ class axl_test_maint_base extends axl_test_regs;
   endtask
 
   // One command alone: push, completion on the interrupt, MAINT_STATUS idle, interrupt
-  // acknowledged, model settled. ok = 0 when it was refused or never completed.
-  task run_cmd(ref axl_maint_ctl::cmd_t c, output bit ok);
+  // acknowledged, model settled. ok = 0 when it was refused or never completed. img: the DRAM
+  // image of the scope is taken at the interrupt and checked as after a clean.
+  task run_cmd(ref axl_maint_ctl::cmd_t c, output bit ok, input bit img = 1'b0);
     bit          err;
     bit          busy;
     int unsigned q;
@@ -187,6 +188,7 @@ class axl_test_maint_base extends axl_test_regs;
     if (err) return;
     wait_irq(cmd_wait, ok);
     check(ok, $sformatf("%s: no maintenance interrupt within %0d cycles", what, cmd_wait));
+    if (ok && img) check_clean_image(c, what);
     mctl.read_status(q, busy);
     check(q == 0 && !busy, $sformatf(
           "%s: MAINT_STATUS queued %0d busy %0d after the interrupt", what, q, busy));

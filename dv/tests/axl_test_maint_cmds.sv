@@ -51,8 +51,7 @@ class axl_test_maint_cmds extends axl_test_maint_base;
 
   task clean_and_check(axl_maint_ctl::cmd_t c);
     bit ok;
-    run_cmd(c, ok);
-    if (ok) check_clean_image(c, mctl.cmd_str(c));
+    run_cmd(c, ok, 1'b1);
   endtask
 
   task inval_and_check(axl_maint_ctl::cmd_t c, bit [33:0] las[$], bit [4:0] user);
@@ -136,6 +135,7 @@ class axl_test_maint_cmds extends axl_test_maint_base;
         run_cmd(c, ok);
         if (w == 0) first = c;
       end
+      // the image right after the last way's interrupt, against the first way's push
       // an invalidate's scope holds every line of the set; the directed ones are known
       if (kind == axl_maint_ctl::K_INVAL) begin
         read_vs_dram(las, 5'd0, $sformatf("invalidate set %0d of bank %0d", set, bk), nd);

@@ -6,11 +6,11 @@
 //            and while it does, a clean (even rounds) or clean-and-invalidate (odd rounds) of
 //            the range is pushed; short ranges (fewer lines than sets per bank: the engine walks
 //            line addresses) alternate with long ones (more: it walks sets). The writers stop a
-//            while after the completion interrupt. Then: the DRAM image of the range must hold
-//            every write whose B came before the push (or a racing or later value), and every
-//            line read through the ports returns the newest data (scoreboards). Overlaps are
-//            counted: writes into the range with their AW handshake after the push and before
-//            the interrupt; each round needs MIN_ROUND of them and the test MIN_TOTAL.
+//            while after the completion interrupt. The DRAM image of the range, taken at the
+//            interrupt, must hold every write whose B came before the push (or a racing or later
+//            value); every line read through the ports returns the newest data (scoreboards).
+//            Overlaps are counted: writes into the range with their AW handshake after the push
+//            and before the interrupt; each round needs MIN_ROUND of them and the test MIN_TOTAL.
 // Latency  : DRAM model latency 100 cycles.
 // Handshake: APB through axl_maint_ctl; AXI traffic through the environment.
 // -----------------------------------------------------------------------------------------------
@@ -88,7 +88,7 @@ class axl_test_maint_race extends axl_test_maint_base;
         r_hi, 6'd63
       }
     );
-    run_cmd(c, ok);
+    run_cmd(c, ok, 1'b1);
     env.wait_cycles(TAIL);
     w_stop = 1'b1;
     wait (w_done == int'(NP));
@@ -105,7 +105,6 @@ class axl_test_maint_race extends axl_test_maint_base;
              mctl.cmd_str(c), n, w_txns.size(), ov);
     check(ov >= MIN_ROUND, $sformatf(
           "round %0d: %0d writes overlapped the command, at least %0d required", r, ov, MIN_ROUND));
-    if (ok) check_clean_image(c, $sformatf("round %0d", r));
     // newest data through the ports (scoreboards)
     foreach (las[i]) env.send_throttled(mk_line(1'b0, i % int'(NP), 9, {las[i], 6'd0}), 16);
     ports_idle();

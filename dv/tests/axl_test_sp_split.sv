@@ -207,6 +207,10 @@ class axl_test_sp_split extends axl_test_maint_base;
           ));
   endtask
 
+  function void step(int n);
+    $display("sp_split: step %0d at cycle %0d", n, env.cycle());
+  endfunction
+
   task change(int unsigned k, string what);
     bit err;
     bit ok;
@@ -241,10 +245,10 @@ class axl_test_sp_split extends axl_test_maint_base;
     end
     irq_setup();
     pf_enable(1'b0);
-    // 1
+    step(1);
     fill_cache();
     decerr_probe(0, 8);
-    // 2
+    step(2);
     bg_start();
     env.wait_cycles(200);
     mctl.sp_request(k1, err, tq);
@@ -267,15 +271,15 @@ class axl_test_sp_split extends axl_test_maint_base;
     wait_irq(64, ok);
     check(ok, "no maintenance interrupt after the split");
     irq_ack("split");
-    // 3
+    step(3);
     check_moved();
-    // 4
+    step(4);
     window_reads(k1, 16);
     decerr_probe(k1, 8);
     ap_traffic(ap_lo, ap_lo + 40'(longint'(k1) * way_bytes), N_WIN_RAND, 6'd32);
     window_atomics(k1);
     window_reads(k1, 16);
-    // 5
+    step(5);
     fork
       change(k2, "shrink");
       ap_traffic(ap_lo, ap_lo + 40'(longint'(k2) * way_bytes), N_WIN_RAND, 6'd36);
@@ -288,7 +292,7 @@ class axl_test_sp_split extends axl_test_maint_base;
     run_cmd(c, ok);
     window_reads(k2, 8);
     check_ways_back();
-    // 6
+    step(6);
     wr(axl_maint_ctl::R_SP_WAYS, 32'(DV_CFG.num_ways), 4'hF, 1'b1, "SP_WAYS = ways");
     wr(axl_maint_ctl::R_SP_WAYS, 32'd31, 4'hF, 1'b1, "SP_WAYS = 31");
     mctl.sp_status(w, busy);
