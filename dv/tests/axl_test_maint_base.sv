@@ -181,6 +181,9 @@ class axl_test_maint_base extends axl_test_regs;
     string       what;
     what = mctl.cmd_str(c);
     check(!g_irq_maint, {what, ": irq_maint_o high before the push"});
+    mctl.read_status(q, busy);
+    check(q == 0 && !busy, $sformatf(
+          "%s: MAINT_STATUS queued %0d busy %0d before the push", what, q, busy));
     mctl.read_done(d0);
     mctl.push(c, err);
     check(!err, {what, ": MAINT_CMD push answered PSLVERR"});
@@ -202,7 +205,7 @@ class axl_test_maint_base extends axl_test_regs;
     irq_ack(what);
     mctl.settle();
     n_cmds++;
-    $display("%s: %s done, %0d cycles from the push", name, what, t_irq - c.tq0);
+    $display("%s: %s pushed at cycle %0d, done %0d cycles later", name, what, c.tq0, t_irq - c.tq0);
   endtask
 
   // DRAM image of the scope of a clean pushed at c.tq0 (design idle or not: racing writes are

@@ -6,8 +6,8 @@
 //            masked; clean, clean-and-invalidate and invalidate of short ranges; clean of a
 //            long range over the shared background range; every way of one set per bank by
 //            set and way for each kind; partition 1 lines cleaned, invalidated, cleaned and
-//            invalidated; whole-cache clean; four cleans queued behind a long one and a fifth
-//            push refused with PSLVERR; with the traffic stopped, whole-cache invalidate and
+//            invalidated; whole-cache clean; with the traffic stopped, four cleans queued behind
+//            a long one and a fifth push refused with PSLVERR, whole-cache invalidate and
 //            clean-and-invalidate (STATUS.VALID_ANY 0, hash-mask write accepted). After each
 //            clean the DRAM image of the scope's written lines holds every write whose B came
 //            before the push; after each invalidate the directed lines read exactly the DRAM
@@ -161,7 +161,8 @@ class axl_test_maint_cmds extends axl_test_maint_base;
     clean_and_check(mctl.mk_part(axl_maint_ctl::K_CLEAN_INV, PART_ID, PART_BASE, hi));
   endtask
 
-  // Four whole-cache cleans queued behind a long first one; the fifth push is refused
+  // Traffic stopped, the cache cleaned: N_QFULL dirty lines and a slow DRAM make the first of
+  // four queued whole-cache cleans long; the fifth push is refused
   task step_queue_full();
     bit [33:0]           las[$];
     axl_maint_ctl::cmd_t c;
@@ -171,6 +172,7 @@ class axl_test_maint_cmds extends axl_test_maint_base;
     int unsigned         q;
     bit                  busy;
     longint              t_busy;
+    clean_and_check(mctl.mk_all(axl_maint_ctl::K_CLEAN));
     fresh(N_QFULL, las);
     write_lines(las, 5'd0);
     set_dram(400, 1'b1, 90);
@@ -230,9 +232,9 @@ class axl_test_maint_cmds extends axl_test_maint_base;
     step_set_way(axl_maint_ctl::K_CLEAN_INV);
     step_part();
     clean_and_check(mctl.mk_all(axl_maint_ctl::K_CLEAN));
-    step_queue_full();
     bg_end();
     env.wait_idle();
+    step_queue_full();
     step_all_quiet();
     $display("maint_cmds: %0d commands completed, %0d background transactions, %0d %s", n_cmds,
              n_bg, n_discarded, "directed lines with discarded data");
