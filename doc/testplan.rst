@@ -303,12 +303,13 @@ maint_cmds          background random traffic on every port (partition 0) while 
                     sets per bank, first and last byte inside a line); clean of a long
                     range over the shared background range; every way of one set per bank
                     by set and way, once per kind; partition 1 lines cleaned, invalidated,
-                    cleaned and invalidated; whole-cache clean; four cleans queued behind a
-                    long one and a fifth push refused with PSLVERR (MAINT_STATUS queued 4,
-                    busy); traffic stopped: whole-cache invalidate, then
-                    clean-and-invalidate, STATUS.VALID_ANY 0 and a hash-mask write
-                    accepted. Each command: irq_maint_o, MAINT_STATUS idle, IRQ_STATUS.MAINT
-                    set and cleared. After each clean the DRAM image of the written lines
+                    cleaned and invalidated; whole-cache clean; traffic stopped: four cleans
+                    queued behind a long one (dirty lines, DRAM latency 400) and a fifth
+                    push refused with PSLVERR (MAINT_STATUS queued 4, busy), whole-cache
+                    invalidate, then clean-and-invalidate, STATUS.VALID_ANY 0 and a
+                    hash-mask write accepted; a clean with the interrupt masked. Each
+                    command: engine idle before the push, irq_maint_o, MAINT_STATUS idle
+                    and DONE_COUNT one up, IRQ_STATUS.MAINT set and cleared. After each clean the DRAM image of the written lines
                     of the scope holds every write whose B preceded the push; after each
                     invalidate the directed lines read exactly the DRAM image (discarded
                     dirty lines counted, at least one required)
