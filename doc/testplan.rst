@@ -297,6 +297,53 @@ pf_throttle         PF_MSHR_RESERVE 2; random never-touched line reads on all po
                     the last, two streams on the last port: manager R beats less the
                     prefetch refill beats (PF_ISSUED_COUNT over APB) per manager port over
                     2000 cycles after warm-up; fails below 0.9, or if no prefetch was issued
+stress              integrated random stress, three phases on every port at once:
+                    reads and writes (INCR, WRAP, every size, narrow, unaligned, partial
+                    strobes, random QoS, AxCACHE, AxUSER partition and hint), atomics
+                    of every type, operation, size and endianness (partition 0),
+                    exclusive pairs, ascending line streams (prefetcher on), a conflict
+                    region (few sets, more tags than ways: dirty victims met again),
+                    reads of a read-only region, the scratchpad aperture (DECERR), and
+                    fresh lines whose refills the DRAM model answers SLVERR or DECERR
+                    (reads and partial writes only, never allocated). Under traffic:
+                    partition way masks rewritten over APB, single-bit tag or data
+                    errors injected in random banks (ERR_INJ); backpressure, request
+                    gaps, DRAM latency (20 to 150), reordering and backpressure chosen
+                    per phase. Phase end, design idle: error log kind only data CE,
+                    tag CE or fill error; uncorrectable count nonzero exactly when a
+                    refill failed; IRQ_STATUS.ERR with it. Fails on a stall (no R or B
+                    for 20000 cycles with requests open) and below the required counts
+                    of victim_wb_then_miss and write_into_fill (4 each), secondary
+                    targets, fill replays, a prefetch stream, an exclusive success, a
+                    found correctable error, a failed refill, an atomic. Plusargs of
+                    features not on the design yet, written from the specification:
+                    ``+STRESS_MAINT=1`` maintenance commands under traffic (clean and
+                    clean-and-invalidate by range, set and way, partition, whole cache;
+                    invalidate of the read-only region; after a range clean every
+                    written byte of the range in the DRAM model must be legal at the
+                    command's queueing), ``+STRESS_SPLIT=1`` scratchpad splits both ways
+                    with window traffic (model: opened ways zero), ``+STRESS_SCRUB=1``
+                    the patrol scrubber; all three off in the test list; read-back
+stress_err          stress plus atomics on the DRAM error lines (the refill's error
+                    code expected) and, at random times, an uncorrectable data word:
+                    one bank kept free of random traffic and prefetches until idle, a
+                    line of a conflict set (out of random traffic) written whole, two
+                    data bits armed, one whole word written; the line then answers
+                    SLVERR on reads of the word and on an atomic, is evicted by reads of
+                    other tags of its set (uncorrectable word on a dirty victim at
+                    eviction: written back with poison), answers SLVERR again from the
+                    poisoned refill, and a whole-line write makes it good (read back
+                    after the phase). Log kind data UE allowed. ``+STRESS_POISON_LINE=1``
+                    also reads the other words (poisoned line), ``+STRESS_UE_CLEAN=1``
+                    injects into a clean line's fill and expects OKAY (refetched); both
+                    off in the test list. Requires one uncorrectable word found at an
+                    eviction
+stress_reset        stress with rst_ni asserted once under traffic in the second phase
+                    (events stopped, transactions open on every port): requester R/B
+                    and manager AR/AW/W valids low in reset; the DRAM model, the
+                    reference model and the test's state restart from reset values;
+                    the phase resumes with new error lines and way masks; later phases
+                    and the read-back correct
 =================== ===================================================================
 
 Atomics and exclusives in the reference model
@@ -367,7 +414,10 @@ AXI protocol checkers on every port              testbench top, all tests
 covergroups                                      ``axl_coverage``: request mix (kind, burst,
                                                  length bucket, size, alignment, port, QoS,
                                                  AxCACHE allocate, AxUSER hint, exclusive),
-                                                 response codes, races
+                                                 response codes, races; ``axl_cov_points``:
+                                                 every feature of the section "Feature
+                                                 cover points" below, counted in every run
+                                                 and summed into the coverage summary
 end-to-end scoreboard on every port against      all tests
 the reference model of memory
 reference model: atomics                         atomic_directed, atomic_illegal,
@@ -408,13 +458,31 @@ ordering rules 4 and 5 (refill never overtakes a race (manager-port watch), hamm
 write-back of its line; write-backs of one line  model overlap counters), and every test
 in order)                                        through the DRAM model performing writes
                                                  at the B
-race: range clean overlapping live writes        not covered yet: cover bin present, no
-                                                 stimulus until the maintenance engine
-race: ways moved to scratchpad while dirty       not covered yet: cover bin present, no
-                                                 stimulus until the scratchpad split
-race: uncorrectable error on a dirty victim      not covered yet: cover bin present;
-during eviction                                  injection exists (ecc), but no test
-                                                 evicts the poisoned line yet
+race: range clean overlapping live writes        not exercised yet: stimulus written
+                                                 (stress ``+STRESS_MAINT=1``, off: no
+                                                 maintenance engine) and cover point
+                                                 race.clean_over_writes (a write line
+                                                 request entering a bank within 16 cycles
+                                                 of a clean operation of its set), goal 8
+                                                 listed as a known failure
+race: ways moved to scratchpad while dirty       not exercised yet: stimulus written
+                                                 (stress ``+STRESS_SPLIT=1``, off: no
+                                                 scratchpad split) and cover point
+                                                 race.sp_move_dirty (a victim written into
+                                                 the eviction buffer right after a clean of
+                                                 one way while a split runs), goal listed
+                                                 as a known failure
+race: uncorrectable error on a dirty victim      stress_err (directed eviction of a line
+during eviction                                  with an injected uncorrectable word, under
+                                                 random traffic); cover point
+                                                 race.ue_dirty_victim (S4 finds an
+                                                 uncorrectable word on a dirty victim),
+                                                 required at least once by stress_err
+races: the five above, in random traffic         stress, stress_err, stress_reset on every
+                                                 preset; race.victim_wb_then_miss and
+                                                 race.write_into_fill counted in the design
+                                                 (bank S2 and request link), required by the
+                                                 stress tests and by the suite goals
 performance: read-hit latency <= 9               perf_latency
 performance: hit bandwidth >= 3.4 beats/cycle    perf_hit_bw
 performance: miss bandwidth >= 0.9 beats/cycle   perf_miss_bw (seeds 1 and 3)
@@ -448,18 +516,47 @@ errors: uncorrectable data, poisoned lines       ecc with ``+ECC_UE=1`` (SLVERR 
                                                  later feature and not covered;
                                                  two-bit tag errors (uncorrectable tag,
                                                  way invalidated, SLVERR) not covered
-reset under traffic                              reset_traffic
+reset under traffic                              reset_traffic; stress_reset (with every
+                                                 feature of the stress mix, errors and way
+                                                 masks, and the test's state restarted)
+backpressure, errors, random valid/ready and     stress family: R/B backpressure, request
+DRAM latency and reordering in one run           gaps, DRAM latency, reordering, AR/AW/W
+                                                 backpressure and R/B gaps per phase, DRAM
+                                                 read errors and single-bit injections at
+                                                 random times, way masks changed under
+                                                 traffic
 random initial state                             every run; rand_init with its own seed
 directed and random tests on fixed seeds         the test list
-coverage: 90% of RTL lines and branches,         not run yet (the coverage target comes
-test plan cover points                           once every unit runs at the top level);
-                                                 the cover points are in ``axl_coverage``
+coverage: 90% of RTL lines and branches          not run yet (the coverage target comes
+                                                 once every unit runs at the top level)
+coverage: the test plan's cover points           ``make test`` writes
+                                                 ``build/coverage/summary.txt`` (every
+                                                 point of ``axl_cov_points`` summed over the
+                                                 runs) and checks the goals of
+                                                 ``dv/tests/cover_goals.txt`` (run
+                                                 coverage/goals); goals of features not
+                                                 built are known failures
 formal: small control blocks                     not run yet (SymbiYosys on the arbiters,
                                                  FIFOs and credit counters comes with the
                                                  formal target)
 mutants: 30 one-line faults                      not run yet; the table is built with the
                                                  mutant target (the hand-planted faults of
                                                  the section below are not that table)
+lint: Verilator -Wall and slang per shipped      ``make lint`` (lint target); not a test
+configuration, waivers with reasons, Verible     of this plan
+format check
+elab: Yosys, no latch, loop, undriven or         ``make elab``; not a test of this plan
+multiply driven net
+CI aims at ten minutes                           measured on full runs of ``.ci/run``
+                                                 (README); the stress family adds nine runs,
+                                                 their cycles and seconds are printed
+make pnr, netlist test from X in Icarus,         not run yet
+make synth
+a check that cannot run fails                    runner: a run without TEST PASSED fails; a
+                                                 passing run that printed no cover points
+                                                 fails coverage/collect
+a test that has passed keeps passing; a new      known failures list
+failing test stays, with its reason              (``dv/tests/known_fail.txt``)
 ================================================ ==========================================
 
 Coverage collection
@@ -473,6 +570,60 @@ and writes. Two tests require their condition to have happened: race requires a 
 both race counts, and merge requires minimum counts from a cover block in the testbench top
 that counts, per bank, merge buffer forwards, coalescing inserts and cleared words (it probes
 the bank hierarchy for counting only and drives nothing).
+
+Feature cover points
+--------------------
+
+``dv/env/axl_cov_points.sv`` keeps one counter per cover bin, with a covergroup of the same
+bins beside it, for every feature. Port-side points come from its own passive watchers of the
+requester ports; design-side points from cover blocks of the testbench top that probe the
+design and only count; a few from the tests that know them. Every run prints every counter as
+``COVER <point> <count>`` when it ends; ``dv/run_tests.py`` sums them over the runs into
+``build/coverage/summary.txt`` (point, total, runs that hit it, goal, state) and checks the
+goals of ``dv/tests/cover_goals.txt`` (a minimum over the runs of the named tests): the run
+``coverage/goals`` fails on an unmet goal unless ``known_fail.txt`` names
+``coverage/<point>``; goals whose tests did not run in that call are "not evaluated". A passing
+run that printed no cover points fails ``coverage/collect``.
+
+======================== ==================================================================
+group                    points (where they are counted)
+======================== ==================================================================
+atomic                   type (Store, Load, Swap, Compare) x data size; operation x size x
+                         endianness (Store and Load); responses (port watcher: AW with
+                         AWATOP, its B)
+excl                     exclusive read EXOKAY and OKAY, write EXOKAY, write OKAY (failed),
+                         not exclusive by rule (wider than a line) (port watcher)
+resp, user, part         R and B response codes; AxUSER partition and hint; way-mask phase
+                         changes (port watcher, stress tests)
+replay                   operations pushed into a bank's replay queue by the event they
+                         wait for: none (set hazard), order, mshr, slot, fill, wb, wmb, lock
+                         (bank replay queue push)
+mshr                     secondary targets (reads and merged writes) an MSHR held when freed,
+                         0 to 4 (MSHR file allocation, target add and merge, free)
+pf                       stream allocations and depth raised and lowered (the prefetcher's
+                         stream table outputs)
+ecc                      kind (data CE and UE, tag CE and UE, write-back error, fill error,
+                         lost dirty line) x found by demand access, eviction or scrubber
+                         (bank S4 for data words, the bank's error links for the rest);
+                         injected errors by line state, clean or dirty (stress_err)
+maint                    commands written by kind and scope (stress ``+STRESS_MAINT=1``);
+                         operations entering a bank by kind and selection (bank link)
+split                    split changes requested and completed, both directions (stress
+                         ``+STRESS_SPLIT=1``; partition control status)
+race                     the five races of the requirements, real occurrences in the
+                         design: victim_wb_then_miss (a demand operation at S2 to a line
+                         that the eviction buffer holds), write_into_fill (a write line
+                         request entering a bank between the first and the last fill beat
+                         of its line's refill, the race test's cover block),
+                         clean_over_writes, sp_move_dirty, ue_dirty_victim (see the map)
+reset                    resets under traffic (stress_reset)
+======================== ==================================================================
+
+Which stress features are on: every feature the design has; ``+STRESS_MAINT``,
+``+STRESS_SPLIT``, ``+STRESS_SCRUB``, ``+STRESS_POISON_LINE`` and ``+STRESS_UE_CLEAN`` are off
+in the test list until the maintenance engine, the scratchpad split, the patrol scrubber and
+the uncorrectable-data handling of the architecture (poisoned line, clean line refetched) are
+built; their cover goals are known failures until then.
 
 Planted-fault checks
 --------------------

@@ -10,13 +10,14 @@ with the line "N passed, N failed". A run passes only if its log has a "TEST PAS
 still runs; if it fails it is reported as a known failure and not counted.
 Exit status: 0 if no run failed and at least one ran, else 1.
 
-Scheduling: --jobs CPU slots are shared by every step through a GNU make job server, so the C++
-compilers of all builds, the Verilator front ends and the simulation runs together never use
-more than --jobs slots, and a build's compiler uses every slot that nothing else needs. Steps
-start largest first: the top-level simulators (Gateway, Midpoint, Controller), then the unit
-testbenches by the size of their sources; a simulation run starts before a build of lower
-rank. The Verilator run-time library (identical for every simulator, as all are built with the
-same options) is compiled once and copied into each build.
+Coverage: every top-level run prints its feature cover points as "COVER <point> <count>" lines
+(the testbench's own counters, dv/env/axl_cov_points.sv) when it ends. They are summed over the
+runs into <build>/coverage/summary.txt (total, runs that hit the point, goal). A goal of
+--cover-goals (lines "<point> <minimum> <test>[,<test>...]") is checked over the runs of those
+tests in this call; the run "coverage/goals" fails when a goal is not met, unless the
+known-failure list names "coverage/<point>" (a feature not built yet). Goals whose tests did not
+run are listed as not evaluated. A passing top-level run that printed no cover points makes the
+run "coverage/collect" fail: a coverage check that cannot run fails.
 """
 import argparse
 import heapq
@@ -215,6 +216,92 @@ class Runtime:
         return True
 
 
+def coverage_results(runs, results, args, build, known):
+    """Sum the COVER lines of the top-level run logs into the coverage summary and check the
+    goals whose tests ran; adds the runs coverage/collect and coverage/<point> to runs and
+    results."""
+    totals = {}  # point -> total count
+    hits = {}  # point -> runs with a nonzero count
+    per_test = {}  # (test, point) -> count
+    top_runs = [(n, lg) for n, b, _, lg in runs if b is not None and not n.startswith("unit/")]
+    silent = []
+    for name, log in top_runs:
+        test = name.split("/")[1]
+        seen = False
+        text = pathlib.Path(log).read_text(errors="replace") if log and log.is_file() else ""
+        for line in text.splitlines():
+            words = line.split()
+            if len(words) == 3 and words[0] == "COVER" and words[2].isdigit():
+                seen = True
+                n = int(words[2])
+                totals[words[1]] = totals.get(words[1], 0) + n
+                hits[words[1]] = hits.get(words[1], 0) + (1 if n else 0)
+                per_test[(test, words[1])] = per_test.get((test, words[1]), 0) + n
+        if not seen and results.get(name, (False,))[0]:
+            silent.append(name)
+    if not top_runs:
+        return
+    goals = []
+    for row in read_lines(args.cover_goals):
+        if len(row) >= 3 and row[1].isdigit():
+            goals.append((row[0], int(row[1]), row[2].split(",")))
+    ran = {n.split("/")[1] for n, _ in top_runs}
+    goal_of = {}
+    unmet = []
+    unmet_known = []
+    for point, minimum, tests in goals:
+        mine = [t for t in tests if t in ran]
+        if not mine:
+            goal_of[point] = (minimum, tests, None)
+            continue
+        got = sum(per_test.get((t, point), 0) for t in mine)
+        goal_of[point] = (minimum, tests, got)
+        if got < minimum:
+            where = unmet_known if f"coverage/{point}" in known else unmet
+            where.append(f"{point} {got}/{minimum}")
+    evaluated = [p for p, g in goal_of.items() if g[2] is not None]
+    if evaluated:
+        runs.append(("coverage/goals", None, [], None))
+        if unmet:
+            results["coverage/goals"] = (False, f"{len(unmet)} cover goals not met: "
+                                         + ", ".join(unmet[:8]), None)
+        else:
+            results["coverage/goals"] = (True, "", None)
+        print(f"coverage: {len(evaluated) - len(unmet) - len(unmet_known)} of {len(evaluated)} "
+              f"cover goals met, {len(unmet_known)} not met and listed as known, "
+              f"{len(goal_of) - len(evaluated)} not evaluated (their tests did not run)")
+        for u in unmet_known:
+            print(f"coverage: known not met: {u}")
+    runs.append(("coverage/collect", None, [], None))
+    out = build / "coverage" / "summary.txt"
+    try:
+        out.parent.mkdir(parents=True, exist_ok=True)
+        with open(out, "w") as f:
+            f.write(f"# Feature cover points summed over {len(top_runs)} top-level runs "
+                    f"({len(top_runs) - len(silent)} printed cover points)\n")
+            f.write("# point total runs_hit goal state\n")
+            for point in sorted(set(totals) | set(goal_of)):
+                g = goal_of.get(point)
+                if g is None:
+                    goal, state = "-", "-"
+                elif g[2] is None:
+                    goal, state = f"{g[0]}({','.join(g[1])})", "not evaluated"
+                else:
+                    goal = f"{g[0]}({','.join(g[1])})"
+                    state = "met" if g[2] >= g[0] else f"NOT MET ({g[2]})"
+                f.write(f"{point} {totals.get(point, 0)} {hits.get(point, 0)} {goal} {state}\n")
+        print(f"coverage: {len(totals)} cover points from {len(top_runs) - len(silent)} runs, "
+              f"summary {out}")
+    except OSError as err:
+        results["coverage/collect"] = (False, f"cannot write {out}: {err}", None)
+        return
+    if silent:
+        results["coverage/collect"] = (False, f"{len(silent)} top-level runs printed no cover "
+                                       f"points (first: {silent[0]})", None)
+    else:
+        results["coverage/collect"] = (True, "", None)
+
+
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("--rtl-f", default="rtl/axl_l2c.f")
@@ -229,6 +316,8 @@ def main():
     ap.add_argument("--vjobs", type=int, default=4,
                     help="Verilator front-end threads and output file groups per build")
     ap.add_argument("--timeout", type=int, default=600, help="seconds per run")
+    ap.add_argument("--cover-goals", default="dv/tests/cover_goals.txt",
+                    help="cover point goals: <point> <minimum> <test>[,<test>...]")
     args = ap.parse_args()
     t_start = time.monotonic()
 
@@ -379,6 +468,8 @@ def main():
     for t in threads:
         t.join()
     js.close()
+
+    coverage_results(runs, results, args, build, known)
 
     n_pass = n_fail = n_known = 0
     for name, _, _, _ in runs:

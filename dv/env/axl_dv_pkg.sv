@@ -48,6 +48,7 @@ package axl_dv_pkg;
   // Reference model, checking and environment
   `include "axl_ref_model.sv"
   `include "axl_coverage.sv"
+  `include "axl_cov_points.sv"
   `include "axl_scoreboard.sv"
   `include "axl_env.sv"
 
@@ -84,5 +85,8 @@ package axl_dv_pkg;
   `include "axl_test_perf_prefetch.sv"
   `include "axl_test_pf_adapt.sv"
   `include "axl_test_pf_throttle.sv"
+  `include "axl_test_stress.sv"
+  `include "axl_test_stress_err.sv"
+  `include "axl_test_stress_reset.sv"
 
 endpackage

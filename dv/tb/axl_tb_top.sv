@@ -606,6 +606,173 @@ module axl_tb_top;
     axl_test_pf_adapt::pf_depth <= u_dut.u_prefetcher.stream_depth_o;
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Cover block: feature cover points (axl_cov_points), counting only. It never drives or checks
+  // anything. Per bank, from the bank's boundary and stage signals, which no port shows:
+  //   replay cause : an operation pushed into the replay queue, by the event it waits for
+  //   MSHR targets : secondary targets (reads and merged writes) an MSHR held when it was freed
+  //   ECC events   : data errors where S4 found them (demand access or dirty victim at
+  //                  eviction; an error within a few cycles of a scrub grant counts as found by
+  //                  the scrubber), the other kinds from the bank's error event links
+  //   maintenance  : operations entering the bank (S0 grant of the maintenance link)
+  //   races        : a demand operation at S2 to a line that the eviction buffer still holds
+  //                  (its dirty victim); a write line request entering the bank within
+  //                  CLEAN_NEAR cycles of a clean operation of the same set (either order); a
+  //                  victim written into the eviction buffer right after a clean operation of
+  //                  one way while a scratchpad split change runs; an uncorrectable data word
+  //                  found on a dirty victim at eviction
+  // The write-into-fill race is the race test's cover block above (beats landed 1 or more).
+  // ---------------------------------------------------------------------------------------------
+  for (genvar b = 0; b < int'(Cfg.num_banks); b++) begin : g_cov_feat
+    localparam int BankBits = int'(axl_bank_bits(Cfg));
+    localparam int SetBits = int'(axl_set_bits(Cfg));
+    int unsigned tgts[AXL_MAX_MSHR];  // secondary targets of each MSHR index
+    longint      clean_at[AXL_MAX_SETS];  // last clean operation of each set
+    longint      wr_at[AXL_MAX_SETS];  // last write line request of each set
+    longint      way_clean_at;  // last clean operation of one way during a split change
+    longint      scrub_at;  // last scrub grant
+    int          set_i;
+    bit          wb_hit;
+    always @(posedge clk) begin
+      if (rst_n !== 1'b1) begin
+        foreach (clean_at[s]) clean_at[s] = -1000;
+        foreach (wr_at[s]) wr_at[s] = -1000;
+        way_clean_at = -1000;
+        scrub_at = -1000;
+      end else begin
+        // replay causes
+        if (u_dut.gen_bank[b].u_bank.rq_push) begin
+          axl_cov_points::replay(int'(u_dut.gen_bank[b].u_bank.rq_wait));
+        end
+        // secondary targets per MSHR, binned when the MSHR is freed
+        if (u_dut.gen_bank[b].u_bank.s3_alloc) tgts[u_dut.gen_bank[b].u_bank.alloc_idx] = 0;
+        if (u_dut.gen_bank[b].u_bank.tgt_add || u_dut.gen_bank[b].u_bank.tgt_merge) begin
+          tgts[u_dut.gen_bank[b].u_bank.mrd_idx]++;
+        end
+        if (u_dut.gen_bank[b].u_bank.mshr_free) begin
+          axl_cov_points::mshr_targets(int'(tgts[u_dut.gen_bank[b].u_bank.s3_op_q.mshr]));
+        end
+        // ECC data events where S4 found them; other kinds from the error event links
+        if (u_dut.gen_bank[b].u_bank.scrub_valid_i && u_dut.gen_bank[b].u_bank.scrub_ready_o) begin
+          scrub_at = g_cycle;
+        end
+        if (u_dut.gen_bank[b].u_bank.u_s4.data_ue_o
+            || u_dut.gen_bank[b].u_bank.u_s4.data_ce_o) begin
+          axl_cov_points::err_event(u_dut.gen_bank[b].u_bank.u_s4.data_ue_o ? 1 : 0,
+                                    u_dut.gen_bank[b].u_bank.u_s4.s4_evict_i ?
+                                    axl_cov_points::FOUND_EVICTION :
+                                    (g_cycle - scrub_at <= 6) ? axl_cov_points::FOUND_SCRUB :
+                                    axl_cov_points::FOUND_ACCESS);
+        end
+        for (int s = 0; s < int'(AXL_ERR_SRCS); s++) begin
+          if (u_dut.gen_bank[b].u_bank.err_valid_o[s]
+              && u_dut.gen_bank[b].u_bank.err_o[s].kind != AXL_ERR_DATA_CE
+              && u_dut.gen_bank[b].u_bank.err_o[s].kind != AXL_ERR_DATA_UE) begin
+            axl_cov_points::err_event(int'(u_dut.gen_bank[b].u_bank.err_o[s].kind),
+                                      (g_cycle - scrub_at <= 6) ? axl_cov_points::FOUND_SCRUB :
+                                      axl_cov_points::FOUND_ACCESS);
+          end
+        end
+        // maintenance operations entering the bank
+        if (u_dut.gen_bank[b].u_bank.mnt_valid_i && u_dut.gen_bank[b].u_bank.mnt_ready_o) begin
+          axl_cov_points::mnt_op(int'(u_dut.gen_bank[b].u_bank.mnt_op_i.kind),
+                                 int'(u_dut.gen_bank[b].u_bank.mnt_op_i.sel));
+          if (u_dut.gen_bank[b].u_bank.mnt_op_i.kind != AXL_MNT_INVAL) begin
+            set_i = (u_dut.gen_bank[b].u_bank.mnt_op_i.sel == AXL_MNT_BY_LINE) ?
+                int'((u_dut.gen_bank[b].u_bank.mnt_op_i.la >> BankBits)
+                     & ((34'd1 << SetBits) - 34'd1)) :
+                int'(u_dut.gen_bank[b].u_bank.mnt_op_i.set);
+            if (g_cycle - wr_at[set_i] <= longint'(axl_cov_points::CLEAN_NEAR)) begin
+              axl_cov_points::race(axl_cov_points::CR_CLEAN_OVER_WRITES);
+            end
+            clean_at[set_i] = g_cycle;
+            if (u_dut.gen_bank[b].u_bank.mnt_op_i.sel == AXL_MNT_BY_WAY
+                && u_dut.unit_status.sp.busy) begin
+              way_clean_at = g_cycle;
+            end
+          end
+        end
+        if (u_dut.gen_bank[b].u_bank.req_valid_i
+            && u_dut.gen_bank[b].u_bank.req_i.op == AXL_OP_WRITE) begin
+          set_i = int'((u_dut.gen_bank[b].u_bank.req_i.la >> BankBits)
+                       & ((34'd1 << SetBits) - 34'd1));
+          if (g_cycle - clean_at[set_i] <= longint'(axl_cov_points::CLEAN_NEAR)) begin
+            axl_cov_points::race(axl_cov_points::CR_CLEAN_OVER_WRITES);
+          end
+          wr_at[set_i] = g_cycle;
+        end
+        if (u_dut.gen_bank[b].u_bank.wb_wr && !u_dut.gen_bank[b].u_bank.wb_wr_merge
+            && g_cycle - way_clean_at <= 8) begin
+          axl_cov_points::race(axl_cov_points::CR_SP_MOVE_DIRTY);
+        end
+        // a demand operation at S2 meets its line's dirty victim in the eviction buffer
+        if (u_dut.gen_bank[b].u_bank.s2_op_q.kind == axl_bank_pkg::AXL_BANK_OP_REQ) begin
+          wb_hit = 1'b0;
+          for (int e = 0; e < int'(AXL_MAX_WB_TRK); e++) begin
+            if (u_dut.gen_bank[b].u_bank.wb_valid[e]
+                && (u_dut.gen_bank[b].u_bank.wb_la[e]
+                    == u_dut.gen_bank[b].u_bank.s2_op_q.req.la)) begin
+              wb_hit = 1'b1;
+            end
+          end
+          if (wb_hit) axl_cov_points::race(axl_cov_points::CR_VICTIM_WB_MISS);
+        end
+        // an uncorrectable data word on a dirty victim, found at its eviction
+        if (u_dut.gen_bank[b].u_bank.u_s4.s4_valid_i && u_dut.gen_bank[b].u_bank.u_s4.s4_evict_i
+            && u_dut.gen_bank[b].u_bank.u_s4.data_ue_o) begin
+          axl_cov_points::race(axl_cov_points::CR_UE_DIRTY_VICTIM);
+        end
+      end
+    end
+  end
+
+  // Cover block: prefetch stream allocations (a stream entry becomes valid) and depth changes
+  // of the stream prefetcher's table, and completed scratchpad split changes; counting only.
+  bit [AXL_MAX_STREAMS-1:0]                     cov_pf_valid_q;
+  bit [AXL_MAX_STREAMS-1:0][AXL_PF_DEPTH_W-1:0] cov_pf_depth_q;
+  bit [AXL_WAY_CNT_W-1:0]                       cov_sp_ways_q;
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      for (int s = 0; s < int'(AXL_MAX_STREAMS); s++) begin
+        if (u_dut.u_prefetcher.stream_valid_o[s] && !cov_pf_valid_q[s]) begin
+          axl_cov_points::pf_stream(0);
+        end else if (u_dut.u_prefetcher.stream_valid_o[s] && cov_pf_valid_q[s]) begin
+          if (u_dut.u_prefetcher.stream_depth_o[s] > cov_pf_depth_q[s])
+            axl_cov_points::pf_stream(1);
+          if (u_dut.u_prefetcher.stream_depth_o[s] < cov_pf_depth_q[s])
+            axl_cov_points::pf_stream(2);
+        end
+      end
+      if (u_dut.unit_status.sp.done) begin
+        axl_cov_points::split_done(u_dut.unit_status.sp.cur_ways < cov_sp_ways_q);
+      end
+      cov_pf_valid_q <= u_dut.u_prefetcher.stream_valid_o;
+      cov_pf_depth_q <= u_dut.u_prefetcher.stream_depth_o;
+      cov_sp_ways_q  <= u_dut.unit_status.sp.cur_ways;
+    end else begin
+      cov_pf_valid_q <= '0;
+      cov_pf_depth_q <= '0;
+      cov_sp_ways_q  <= '0;
+    end
+  end
+
+  // Port watchers of the feature cover points, started from their own process so that the
+  // test's random sequence does not change with them
+  initial begin
+    #(0.05ns);
+    axl_cov_points::get().start(s_vif);
+  end
+
+  // Feature cover points printed when the simulation ends, for the coverage summary
+  final begin
+    int unsigned fill_race;
+    fill_race = 0;
+    foreach (axl_test_race::cov_wr_beat[b, k]) begin
+      if (k > 0) fill_race += axl_test_race::cov_wr_beat[b][k];
+    end
+    axl_cov_points::report(fill_race);
+  end
+
   // Test selection
   initial begin
     string        test_name;
@@ -766,6 +933,21 @@ module axl_tb_top;
       end
       "pf_throttle": begin
         axl_test_pf_throttle x;
+        x = new(env);
+        t = x;
+      end
+      "stress": begin
+        axl_test_stress x;
+        x = new(env);
+        t = x;
+      end
+      "stress_err": begin
+        axl_test_stress_err x;
+        x = new(env);
+        t = x;
+      end
+      "stress_reset": begin
+        axl_test_stress_reset x;
         x = new(env);
         t = x;
       end

@@ -1,0 +1,1040 @@
+// -----------------------------------------------------------------------------------------------
+// axl_test_stress -- integrated random stress of every feature at once, from every port.
+// Function : phases of random traffic on all ports: every burst type, size and alignment,
+//            partial strobes, random QoS, AxCACHE and AxUSER (partition, prefetch hint),
+//            atomics of every type, operation, size and endianness, exclusive pairs, line
+//            streams (prefetcher on), a conflict region (more tags than ways per set), fill
+//            chases (a write timed to land on a refill's beats), a read-only region, the
+//            scratchpad aperture, and fresh lines whose refills the DRAM model answers SLVERR
+//            or DECERR. Under traffic: way masks rewritten, single-bit tag and data errors
+//            injected (ERR_INJ); backpressure and DRAM latency, reordering and gaps per phase.
+//            Checked by the scoreboards, the protocol checkers and, with the design idle at
+//            each phase end, the error log (kinds, uncorrectable count, IRQ_STATUS.ERR).
+//            +STRESS_MAINT=1, +STRESS_SPLIT=1, +STRESS_SCRUB=1 switch on maintenance commands,
+//            scratchpad splits and the patrol scrubber, written from the specification (Registers
+//            chapter), for when those units exist. Fails on a stall and below the required
+//            counts of races and features (axl_cov_points). See the test plan.
+// Latency  : DRAM model latency 20 to 150 cycles, chosen per phase.
+// Handshake: at most 16 transactions open per port; read-back at the end.
+// -----------------------------------------------------------------------------------------------
+class axl_test_stress extends axl_test_atomic_base;
+  // Regions (byte addresses); the conflict region's lines are built from bank, set and tag
+  localparam bit [39:0] SH_BASE = 40'h00_2000_0000;  // shared by all ports
+  localparam bit [39:0] SH_SIZE = 40'h2000;
+  localparam bit [39:0] EX_BASE = 40'h00_2100_0000;  // exclusive pairs, 16 lines
+  localparam bit [39:0] EX_SIZE = 40'h400;
+  localparam bit [39:0] PR_BASE = 40'h00_2200_0000;  // private, one slice per port
+  localparam bit [39:0] PR_SIZE = 40'h4000;
+  localparam bit [39:0] PR_STEP = 40'h10_0000;
+  localparam bit [39:0] RO_BASE = 40'h00_2800_0000;  // read only (invalidate is harmless)
+  localparam bit [39:0] RO_SIZE = 40'h2000;
+  localparam bit [39:0] ST_BASE = 40'h00_3000_0000;  // ascending streams, per port
+  localparam bit [39:0] ST_STEP = 40'h100_0000;
+  localparam bit [39:0] ER_BASE = 40'h00_6000_0000;  // never-touched lines for DRAM errors
+  localparam bit [39:0] FC_BASE = 40'h00_7000_0000;  // never-touched lines for fill chases
+  localparam bit [39:0] CF_BASE = 40'h01_0000_0000;  // conflict region (tags from here)
+  localparam int unsigned CF_SETS = 2;  // sets per bank in the conflict region
+  localparam int unsigned ER_LINES = 6;  // DRAM error lines per phase
+  localparam int unsigned MAX_OUT = 16;  // open transactions per port
+  localparam int unsigned INJ_TIMEOUT = 3000;  // cycles for an armed injection to be taken
+  localparam int unsigned STALL_CYCLES = 20000;  // no response with requests open: a hang
+
+  // ERR_INJ, ERR_STATUS, IRQ and maintenance register fields (Registers chapter)
+  localparam bit [11:0] R_ERR_INJ = 12'h080;
+  localparam bit [11:0] R_ERR_STATUS = 12'h100;
+  localparam bit [11:0] R_ERR_COUNT = 12'h114;
+  localparam bit [11:0] R_ERR_CLEAR = 12'h118;
+  localparam bit [11:0] R_IRQ_STATUS = 12'h120;
+  localparam bit [11:0] R_IRQ_ENABLE = 12'h124;
+  localparam bit [11:0] R_IRQ_CLEAR = 12'h128;
+  localparam bit [11:0] R_CTRL = 12'h018;
+  localparam bit [11:0] R_SP_BASE_LO = 12'h030;
+  localparam bit [11:0] R_SP_WAYS = 12'h038;
+  localparam bit [11:0] R_SP_STATUS = 12'h03C;
+  localparam bit [11:0] R_PART_MASK0 = 12'h040;
+  localparam bit [11:0] R_MAINT_CMD = 12'h060;
+  localparam bit [11:0] R_MAINT_START_LO = 12'h064;
+  localparam bit [11:0] R_MAINT_START_HI = 12'h068;
+  localparam bit [11:0] R_MAINT_END_LO = 12'h06C;
+  localparam bit [11:0] R_MAINT_END_HI = 12'h070;
+  localparam bit [11:0] R_MAINT_SET_WAY = 12'h074;
+  localparam bit [11:0] R_MAINT_STATUS = 12'h078;
+  localparam bit [11:0] R_SCRUB_INTERVAL = 12'h088;
+  localparam bit [31:0] IRQ_ERR = 32'h1;
+  localparam bit [31:0] IRQ_MAINT = 32'h2;
+  localparam bit [31:0] MAINT_PUSH = 32'h8000_0000;
+  localparam int unsigned MAINT_TIMEOUT = 40000;
+  localparam int unsigned SPLIT_TIMEOUT = 60000;
+
+  // A range clean under traffic: DRAM bytes at its completion, checked once the phase is idle
+  typedef struct {
+    longint    t_q;
+    longint    t_c;
+    bit [39:0] addr[$];
+    bit [7:0]  val[$];
+  } clean_snap_t;
+
+  // Knobs
+  int unsigned n_phases = 3;
+  int unsigned txn_per_phase = 130;  // per port
+  int unsigned at_pct = 12;
+  int unsigned ex_pct = 5;
+  int unsigned st_pct = 4;
+  int unsigned er_pct = 5;
+  int unsigned cf_pct = 18;
+  int unsigned ro_pct = 5;
+  int unsigned fc_pct = 8;  // fill chases
+  int unsigned sp_pct = 3;  // scratchpad aperture (DECERR) and window (+STRESS_SPLIT=1)
+  bit          en_maint;
+  bit          en_split;
+  bit          en_scrub;
+  bit          en_ue;  // uncorrectable injections (stress_err)
+  bit          at_on_er;  // atomics on DRAM error lines (stress_err)
+  int unsigned min_victim_wb = 4;  // required race counts over the whole test
+  int unsigned min_write_fill = 4;
+
+  // State
+  bit [33:0]   cf_lines[$];  // conflict-region lines random traffic uses
+  bit [33:0]   cf_spare[AXL_MAX_BANKS][$];  // other tags of the conflict sets, for the tests
+  bit [33:0]   er_lines[bit [33:0]];  // DRAM error lines of the current phase
+  bit [33:0]   er_next;  // next never-touched error line
+  bit [33:0]   quarantine[bit [33:0]];  // lines random traffic must not touch
+  bit          quiet_bank[AXL_MAX_BANKS];  // random traffic keeps out of these banks
+  bit          quiet_ap;  // random traffic keeps out of the scratchpad aperture
+  bit          stop_traffic;
+  bit          stop_events;
+  bit          events_done;
+  bit          phase_busy;
+  int unsigned st_line[NP];  // next stream line of each port
+  axl_axi_txn  open_txns[$];  // sent and not closed (for the quiet windows)
+  axl_axi_txn  excl_last_wr[NP][4];  // last exclusive write of each port and exclusive ID
+  int unsigned n_fail_fills;  // manager-port refills of error lines this phase
+  int unsigned n_ce_inj;
+  int unsigned n_ue_inj;
+  int unsigned n_at_sent;
+  int unsigned n_ex_pairs;
+  int unsigned n_streams;
+  int unsigned n_er_sent;
+  int unsigned n_mask_writes;
+  int unsigned n_maint;
+  int unsigned n_split;
+  int unsigned n_chase;
+  int unsigned n_phases_run;
+  bit          ph_spread;  // this phase's DRAM idles R often: the beats of a fill spread out
+  bit [33:0]   fc_next;  // next never-touched fill-chase line
+  longint      mgr_beat[bit [33:0]];  // first refill beat of each fill-chase line (manager R)
+  bit [33:0]   mgr_id_la[NM][64];  // line of each manager read ID
+  int unsigned sp_cur;  // open scratchpad ways
+  int unsigned part_mask[AXL_MAX_PARTS];
+  bit          ue_allowed;  // error log kinds: an uncorrectable data error may be logged
+  clean_snap_t snaps[$];
+  longint      t_start;
+  bit          trace_on;  // +STRESS_TRACE=<line address>: print every access of that line
+  bit [33:0]   trace_la;
+
+  function new(axl_env e, string test_name = "stress");
+    super.new(test_name, e);
+    max_cycles = 400000;
+    do_readback = 1'b1;
+    id_range = 8;
+    max_len = 15;
+    long_pct = 4;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Address helpers
+  // ---------------------------------------------------------------------------------------------
+  // Banks a transaction touches (size-aligned container of every beat)
+  function bit [AXL_MAX_BANKS-1:0] txn_banks(axl_axi_txn t);
+    bit [AXL_MAX_BANKS-1:0] m;
+    bit [39:0]              a;
+    m = '0;
+    for (int b = 0; b <= int'(t.len); b++) begin
+      a = axl_ref_model::beat_addr(t.addr, t.len, t.size, t.burst, b) & ~((40'd1 << t.size) - 1);
+      m[bank_of(a[39:6])] = 1'b1;
+    end
+    return m;
+  endfunction
+
+  function bit txn_in_aperture(axl_axi_txn t);
+    bit [39:0] a;
+    for (int b = 0; b <= int'(t.len); b++) begin
+      a = axl_ref_model::beat_addr(t.addr, t.len, t.size, t.burst, b);
+      if (env.model.in_aperture(a)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function bit txn_quarantined(axl_axi_txn t);
+    bit [39:0] a;
+    for (int b = 0; b <= int'(t.len); b++) begin
+      a = axl_ref_model::beat_addr(t.addr, t.len, t.size, t.burst, b);
+      if (quarantine.exists(a[39:6])) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Whether random traffic may send t now
+  function bit may_send(axl_axi_txn t);
+    bit [AXL_MAX_BANKS-1:0] m;
+    if (txn_quarantined(t)) return 1'b0;
+    m = txn_banks(t);
+    for (int b = 0; b < int'(AXL_MAX_BANKS); b++) if (m[b] && quiet_bank[b]) return 1'b0;
+    if (quiet_ap && txn_in_aperture(t)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Open transactions touching bank b (closed ones are dropped)
+  function int unsigned open_in_bank(int b);
+    axl_axi_txn  keep[$];
+    int unsigned n;
+    n = 0;
+    foreach (open_txns[i]) begin
+      if (open_txns[i].closed) continue;
+      keep.push_back(open_txns[i]);
+      if (txn_banks(open_txns[i]) [b]) n++;
+    end
+    open_txns = keep;
+    return n;
+  endfunction
+
+  function int unsigned open_in_aperture();
+    int unsigned n;
+    n = 0;
+    foreach (open_txns[i]) if (!open_txns[i].closed && txn_in_aperture(open_txns[i])) n++;
+    return n;
+  endfunction
+
+  // Refills in flight in the DRAM models for lines of bank b
+  function int unsigned dram_reads_in_bank(int b);
+    int unsigned n;
+    n = 0;
+    foreach (env.dram[m]) begin
+      foreach (env.dram[m].rd_pend[i]) if (bank_of(env.dram[m].rd_pend[i].addr[39:6]) == b) n++;
+      if (env.dram[m].r_busy && bank_of(env.dram[m].r_cur.addr[39:6]) == b) n++;
+    end
+    return n;
+  endfunction
+
+  // Send through the environment once the port has room, tracked for the quiet windows.
+  // Random traffic (check = 1) is dropped when it may no longer be sent after the wait.
+  task send_t(axl_axi_txn t, bit chk = 1'b0);
+    while (env.sb[t.port].outstanding() >= MAX_OUT) @(posedge env.s_vif[0].clk);
+    if (chk && !may_send(t)) return;
+    env.send(t);
+    open_txns.push_back(t);
+    // (no fork here: a forked thread would change the random sequence of the run it traces)
+    if (trace_on && axl_ref_model::txn_touches_line(t, trace_la)) begin
+      $display("stress: trace %09h: sent %s", trace_la, t.sprint());
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Transaction generators
+  // ---------------------------------------------------------------------------------------------
+  function bit [4:0] rand_user();
+    return 5'($urandom);
+  endfunction
+
+  // Partition of an atomic: 0 or an ID at or above the configured count (folded to 0). Partition
+  // 0 always keeps way 0, which is never a scratchpad way: an atomic of a partition without a
+  // cache way answers SLVERR on a miss only, which the model cannot know (Atomic unit chapter)
+  function bit [2:0] at_part();
+    if (DV_CFG.num_parts >= AXL_MAX_PARTS || $urandom_range(1, 0) == 0) return 3'd0;
+    return 3'($urandom_range(AXL_MAX_PARTS - 1, DV_CFG.num_parts));
+  endfunction
+
+  // A random legal atomic of every type, operation, size and endianness in [lo, hi)
+  function axl_axi_txn rand_atomic(int p, bit [39:0] lo, bit [39:0] hi);
+    int        typ;
+    int        size;
+    int        n;
+    int        total;
+    bit        big;
+    bit [5:0]  atop;
+    bit [39:0] cont;
+    bit [39:0] addr;
+    bit [63:0] opd;
+    bit [63:0] cmp;
+    axl_axi_txn t;
+    typ = $urandom_range(3, 0);
+    size = $urandom_range(3, 0);
+    n = 1 << size;
+    total = (typ == 3) ? 2 * n : n;
+    big = $urandom_range(1, 0);
+    case (typ)
+      0: atop = atop_of(1, $urandom_range(7, 0), big);
+      1: atop = atop_of(2, $urandom_range(7, 0), big);
+      2: atop = ATOP_SWAP;
+      default: atop = ATOP_CMP;
+    endcase
+    if (typ >= 2) big = 1'b0;
+    cont = (lo + ({$urandom, $urandom} % (hi - lo))) & ~40'(total - 1);
+    addr = (typ == 3 && $urandom_range(1, 0)) ? cont + 40'(n) : cont;
+    opd = corner($urandom_range(9, 0), n, big);
+    if (typ == 3 && $urandom_range(1, 0)) begin
+      cmp = '0;
+      for (int i = 0; i < n; i++) cmp[8*i+:8] = env.model.final_value(addr + 40'(i), env.cycle());
+    end else begin
+      cmp = corner($urandom_range(9, 0), n, 1'b0);
+    end
+    t = mk_atomic(p, $urandom_range(id_range - 1, 0), addr, size, atop, opd, cmp);
+    t.user = {2'($urandom), at_part()};
+    return t;
+  endfunction
+
+  // A random burst inside line la of at most max_bytes bytes: INCR (aligned or not) or WRAP,
+  // every size up to the port width; a write has random data and full or partial strobes
+  function axl_axi_txn rand_in_line(int p, bit [33:0] la, bit wr, int unsigned max_bytes);
+    int unsigned size;
+    int unsigned nb;
+    int unsigned len;
+    int unsigned off;
+    int unsigned beats;
+    bit [1:0]    burst;
+    axl_axi_txn  t;
+    size = $urandom_range(max_size, 0);
+    nb = 1 << size;
+    if (nb > max_bytes) begin
+      size = $clog2(max_bytes);
+      nb = max_bytes;
+    end
+    if (nb * 2 <= max_bytes && $urandom_range(2, 0) == 0) begin
+      burst = AXL_BURST_WRAP;
+      len = 1;
+      while (nb * (2 * (len + 1)) <= max_bytes && len < 15 && $urandom_range(
+        1, 0
+      ) != 0) begin
+        len = 2 * len + 1;
+      end
+      off = $urandom_range(AXL_LINE_BYTES / nb - 1, 0) * nb;
+    end else begin
+      burst = AXL_BURST_INCR;
+      off = $urandom_range(AXL_LINE_BYTES - 1, 0);
+      if ($urandom_range(3, 0) != 0) off = off & ~(nb - 1);
+      beats = (AXL_LINE_BYTES - (off & ~(nb - 1))) / nb;
+      if (beats * nb > max_bytes) beats = max_bytes / nb;
+      if (beats == 0) beats = 1;
+      len = $urandom_range(beats - 1, 0);
+    end
+    t = mk(wr, p, $urandom_range(id_range - 1, 0), {la, 6'd0} + 40'(off), len, size, burst);
+    if (wr && $urandom_range(1, 0) != 0) fill_write(t, 1'b0);
+    t.user = rand_user();
+    return t;
+  endfunction
+
+  // A conflict-region access: whole-line write or read, partial write, narrow or WRAP read
+  function axl_axi_txn rand_cf(int p);
+    bit [33:0]  la;
+    bit [39:0]  a;
+    axl_axi_txn t;
+    int         k;
+    la = cf_lines[$urandom_range(cf_lines.size() - 1, 0)];
+    a = {la, 6'd0};
+    k = $urandom_range(5, 0);
+    case (k)
+      0, 1: t = mk_line(1'b1, p, $urandom_range(id_range - 1, 0), a);
+      2: t = mk_line(1'b0, p, $urandom_range(id_range - 1, 0), a);
+      3: t = rand_in_line(p, la, 1'b1, AXL_LINE_BYTES);
+      default: t = rand_in_line(p, la, 1'b0, AXL_LINE_BYTES);
+    endcase
+    t.user = rand_user();
+    return t;
+  endfunction
+
+  // An access to a DRAM error line: a read, a write of at most half a line, or an atomic
+  // (at_on_er: an atomic whose refill fails must answer the refill's error)
+  function axl_axi_txn rand_er(int p);
+    bit [33:0]  ls[$];
+    bit [33:0]  la;
+    bit [39:0]  a;
+    axl_axi_txn t;
+    foreach (er_lines[l]) ls.push_back(l);
+    la = ls[$urandom_range(ls.size() - 1, 0)];
+    a = {la, 6'd0};
+    case ($urandom_range(
+      3, 0
+    ))
+      0: t = mk_line(1'b0, p, $urandom_range(id_range - 1, 0), a);
+      1: t = rand_in_line(p, la, 1'b1, AXL_LINE_BYTES / 2);  // never the whole line
+      2: begin
+        if (at_on_er) t = rand_atomic(p, a, a + 40'(AXL_LINE_BYTES));
+        else t = rand_in_line(p, la, 1'b0, AXL_LINE_BYTES);
+      end
+      default: t = rand_in_line(p, la, 1'b0, AXL_LINE_BYTES);
+    endcase
+    return t;
+  endfunction
+
+  // Scratchpad aperture: the window (exact data, +STRESS_SPLIT=1) or the aperture above it
+  // (DECERR, nothing written)
+  function axl_axi_txn rand_sp(int p);
+    bit [39:0]       lo;
+    longint unsigned w;
+    w = env.model.window_bytes();
+    lo = env.model.sp_base;
+    if (en_split && w >= 4096 && $urandom_range(3, 0) != 0) begin
+      return rand_txn(p, lo, lo + 40'((w > 40'h4000) ? 40'h4000 : w));
+    end
+    return rand_txn(p, lo + 40'(w), lo + 40'(w) + 40'h1000);
+  endfunction
+
+  // Exclusive read, then exclusive write of the same ID, address and size
+  task excl_pair(int p);
+    axl_axi_txn r;
+    axl_axi_txn w;
+    int         size;
+    int         id;
+    bit [39:0]  a;
+    size = $urandom_range(max_size, 0);
+    id = 8 + $urandom_range(3, 0);
+    // a requester does not start an exclusive sequence on an ID whose exclusive write is still
+    // open: which reservation that write ends is not specified
+    if (excl_last_wr[p][id-8] != null && !excl_last_wr[p][id-8].closed) return;
+    a = (EX_BASE + ({$urandom, $urandom} % EX_SIZE)) & ~((40'd1 << size) - 1);
+    r = mk_excl(1'b0, p, id, a, size);
+    r.user = rand_user();
+    if (!may_send(r)) return;
+    send_t(r, 1'b1);
+    wait (r.closed);
+    if (trace_on && axl_ref_model::txn_touches_line(r, trace_la)) begin
+      $display("stress: trace %09h: done %s", trace_la, r.sprint());
+    end
+    env.wait_cycles($urandom_range(6, 0));
+    w = mk_excl(1'b1, p, id, a, size);
+    w.user = rand_user();
+    while (!may_send(w)) env.wait_cycles(8);
+    send_t(w);
+    excl_last_wr[p][id-8] = w;
+    n_ex_pairs++;
+  endtask
+
+  // Eight ascending whole-line reads from the port's stream region (fresh lines)
+  task stream(int p);
+    bit [39:0]  a;
+    bit [4:0]   user;
+    axl_axi_txn t;
+    user = {($urandom_range(1, 0) != 0) ? 2'd2 : 2'd0, 3'($urandom)};
+    for (int k = 0; k < 8; k++) begin
+      a = ST_BASE + 40'(p) * ST_STEP + 40'(st_line[p]) * 40'(AXL_LINE_BYTES);
+      st_line[p]++;
+      t = mk_line(1'b0, p, 12 + (k % 4), a);
+      t.user = user;
+      if (!may_send(t)) continue;
+      send_t(t, 1'b1);
+    end
+    n_streams++;
+  endtask
+
+  // Fill chase: a read miss of a never-touched line, then, at the first beat of its refill on
+  // the manager port, a write into the line from another port: the write reaches the bank while
+  // the fill is arriving and merges into the MSHR
+  task fill_chase(int p);
+    axl_axi_txn r;
+    axl_axi_txn w;
+    bit [33:0]  la;
+    int         q;
+    la = fc_next;
+    fc_next += 34'd5;  // never adjacent: no stream is trained on them
+    r = mk_line(1'b0, p, $urandom_range(id_range - 1, 0), {la, 6'd0});
+    if (!may_send(r)) return;
+    send_t(r, 1'b1);
+    q = (NP > 1) ? (p + 1 + $urandom_range(NP - 2, 0)) % NP : p;
+    n_chase++;
+    fork
+      begin
+        longint t0;
+        t0 = env.cycle();
+        while (!mgr_beat.exists(
+          la
+        ) && env.cycle() - t0 < 4000 && !stop_traffic) begin
+          env.wait_cycles(1);
+        end
+        if (mgr_beat.exists(la)) begin
+          // the port with the fewest writes waiting in its driver, so that the write reaches
+          // the bank within the few cycles the beats take; not held back by the test's limit
+          for (int k = 0; k < int'(NP); k++) begin
+            if (env.agt[k].drv.aw_q.size() + env.agt[k].drv.w_q.size() <
+                env.agt[q].drv.aw_q.size() + env.agt[q].drv.w_q.size())
+              q = k;
+          end
+          w = rand_in_line(q, la, 1'b1, AXL_LINE_BYTES / 2);
+          if (!stop_traffic && may_send(w)) begin
+            env.send(w);
+            open_txns.push_back(w);
+          end
+          mgr_beat.delete(la);
+        end
+      end
+    join_none
+  endtask
+
+  // One random transaction (or pair or stream) of port p
+  task port_step(int p);
+    int unsigned r;
+    axl_axi_txn  t;
+    int          tries;
+    r = $urandom_range(99, 0);
+    if (r < ex_pct) begin
+      excl_pair(p);
+      return;
+    end
+    r -= ex_pct;
+    if (r < st_pct) begin
+      stream(p);
+      return;
+    end
+    r -= st_pct;
+    if (r < fc_pct) begin
+      fill_chase(p);
+      return;
+    end
+    for (tries = 0; tries < 20; tries++) begin
+      r = $urandom_range(99, 0);
+      if (r < at_pct) begin
+        t = ($urandom_range(1, 0) != 0) ? rand_atomic(p, SH_BASE, SH_BASE + SH_SIZE) :
+          rand_atomic(p, PR_BASE + 40'(p) * PR_STEP, PR_BASE + 40'(p) * PR_STEP + PR_SIZE);
+        n_at_sent++;
+      end else if (r < at_pct + er_pct && er_lines.size() > 0) begin
+        t = rand_er(p);
+        n_er_sent++;
+      end else if (r < at_pct + er_pct + cf_pct) begin
+        t = rand_cf(p);
+      end else if (r < at_pct + er_pct + cf_pct + ro_pct) begin
+        t = rand_txn(p, RO_BASE, RO_BASE + RO_SIZE);
+        t.kind = axl_axi_txn::AXL_RD;
+        t.data.delete();
+        t.strb.delete();
+      end else if (r < at_pct + er_pct + cf_pct + ro_pct + sp_pct) begin
+        t = rand_sp(p);
+      end else if (r < 60) begin
+        t = rand_txn(p, SH_BASE, SH_BASE + SH_SIZE);
+      end else begin
+        t = rand_txn(p, PR_BASE + 40'(p) * PR_STEP, PR_BASE + 40'(p) * PR_STEP + PR_SIZE);
+      end
+      if (may_send(t)) break;
+      if (tries > 4) env.wait_cycles(8);
+    end
+    if (tries < 20) send_t(t, 1'b1);
+  endtask
+
+  task port_traffic(int p, int unsigned n);
+    for (int unsigned i = 0; i < n && !stop_traffic; i++) port_step(p);
+  endtask
+
+  task all_ports(int unsigned n);
+    int n_done;
+    n_done = 0;
+    for (int p = 0; p < int'(NP); p++) begin
+      automatic int pp = p;
+      fork
+        begin
+          port_traffic(pp, n);
+          n_done++;
+        end
+      join_none
+    end
+    wait (n_done == int'(NP));
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------------
+  // Random way masks for every partition; partition 0 always keeps way 0 (never a scratchpad
+  // way), so that atomics and the test's own lines allocate
+  task write_way_masks();
+    bit [31:0] m;
+    int unsigned ways;
+    ways = DV_CFG.num_ways;
+    for (int i = 0; i < int'(DV_CFG.num_parts); i++) begin
+      case ($urandom_range(
+        5, 0
+      ))
+        0: m = 32'((1 << ways) - 1);
+        1: m = (i == 0) ? 32'h1 : 32'h0;
+        default: m = 32'($urandom) & 32'((1 << ways) - 1);
+      endcase
+      if (i == 0) m = m | 32'h1;
+      reg_write(R_PART_MASK0 + 12'(4 * i), m);
+      part_mask[i] = m;
+      n_mask_writes++;
+    end
+    axl_cov_points::c_mask_change++;
+  endtask
+
+  // Choose the phase's backpressure and DRAM behaviour
+  function void phase_knobs();
+    ph_spread = ($urandom_range(2, 0) == 0) || (n_phases_run == 1);
+    n_phases_run++;
+    set_backpressure($urandom_range(100, 50), $urandom_range(100, 50), $urandom_range(30, 0));
+    foreach (env.dram[m]) begin
+      env.dram[m].latency = $urandom_range(150, 20);
+      env.dram[m].reorder = 1'b1;
+      env.dram[m].ready_pct = $urandom_range(100, 60);
+      env.dram[m].resp_gap_pct = (ph_spread) ? $urandom_range(75, 50) : $urandom_range(30, 0);
+      env.dram[m].b_delay_max = $urandom_range(40, 0);
+    end
+  endfunction
+
+  // Fresh DRAM error lines (SLVERR or DECERR on refills) for this phase
+  function void add_error_lines();
+    bit [1:0]  code;
+    bit [39:0] a;
+    // a fresh 4 KiB page, two pages beyond the last one: no prefetch of an earlier phase's
+    // stream reaches it (streams stop at page boundaries)
+    er_next = ((er_next + 34'd127) & ~34'd63) + 34'd64;
+    for (int i = 0; i < int'(ER_LINES); i++) begin
+      code = ($urandom_range(1, 0) != 0) ? 2'b10 : 2'b11;
+      a = {er_next, 6'd0};
+      er_lines[er_next] = er_next;
+      foreach (env.dram[m]) env.dram[m].add_error(a, a + 40'd63, code, 1'b1, 1'b0);
+      env.model.add_dram_error(a, a + 40'd63, code);
+      er_next += 34'd3;  // never adjacent: a burst never spans two of them
+    end
+  endfunction
+
+  // The design idle and every read checked: the error ranges end
+  function void remove_error_lines();
+    foreach (env.dram[m]) env.dram[m].clear_errors();
+    env.model.clear_dram_errors();
+    er_lines.delete();
+  endfunction
+
+  // Count refills of error lines on the manager ports (each is a failed refill)
+  task watch_fills();
+    bit [33:0] l;
+    forever begin
+      @(posedge env.m_vif[0].clk);
+      for (int m = 0; m < int'(NM); m++) begin
+        if (env.m_vif[m].rst_n === 1'b1 && env.m_vif[m].arvalid === 1'b1 &&
+            env.m_vif[m].arready === 1'b1) begin
+          l = env.m_vif[m].araddr[39:6];
+          if (er_lines.exists(l)) n_fail_fills++;
+          mgr_id_la[m][env.m_vif[m].arid] = l;
+        end
+        if (env.m_vif[m].rst_n === 1'b1 && env.m_vif[m].rvalid === 1'b1 &&
+            env.m_vif[m].rready === 1'b1) begin
+          l = mgr_id_la[m][env.m_vif[m].rid];
+          if (l >= FC_BASE[39:6] && l < fc_next && !mgr_beat.exists(l)) mgr_beat[l] = env.cycle();
+        end
+      end
+    end
+  endtask
+
+  // One single-bit injection in a random bank, tag or data (corrected: no data changes)
+  task inject_ce();
+    bit [31:0] v;
+    bit        tag;
+    int        b;
+    tag = $urandom_range(1, 0);
+    b = $urandom_range(DV_CFG.num_banks - 1, 0);
+    v = {26'd0, 2'(b), tag ? 2'd0 : 2'd1, tag ? 2'd1 : 2'd0};
+    reg_write(R_ERR_INJ, v);
+    n_ce_inj++;
+  endtask
+
+  // Wait until ERR_INJ reads 0 under mask (injection taken); ok = 0 on time-out (disarmed)
+  task wait_inj(bit [31:0] mask, output bit ok);
+    longint    t0;
+    bit [31:0] d;
+    t0 = env.cycle();
+    ok = 1'b0;
+    while (env.cycle() - t0 < longint'(INJ_TIMEOUT)) begin
+      reg_read(R_ERR_INJ, d);
+      if ((d & mask) == 0) begin
+        ok = 1'b1;
+        return;
+      end
+      env.wait_cycles(10);
+    end
+    reg_write(R_ERR_INJ, 32'h0);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Maintenance commands (+STRESS_MAINT=1; Registers chapter, MAINT_*)
+  // ---------------------------------------------------------------------------------------------
+  // Push one command; waits for queue room (PSLVERR while full) and for its completion
+  task maint_cmd(int kind, int scope, bit [39:0] lo, bit [39:0] hi, int part, int set, int way);
+    bit [31:0] d;
+    bit        err;
+    longint    t_q;
+    longint    t0;
+    bit [39:0] a;
+    clean_snap_t s;
+    reg_write(R_MAINT_START_LO, lo[31:0]);
+    reg_write(R_MAINT_START_HI, 32'(lo[39:32]));
+    reg_write(R_MAINT_END_LO, hi[31:0]);
+    reg_write(R_MAINT_END_HI, 32'(hi[39:32]));
+    reg_write(R_MAINT_SET_WAY, 32'(set & 8'hFF) | (32'(way & 4'hF) << 16));
+    t0 = env.cycle();
+    forever begin
+      t_q = env.cycle();
+      env.apb.write(R_MAINT_CMD,
+                    MAINT_PUSH | (32'(part & 7) << 4) | (32'(scope & 3) << 2) | 32'(kind & 3), 4'hF,
+                    err);
+      if (!err) break;
+      if (env.cycle() - t0 > longint'(MAINT_TIMEOUT)) begin
+        fail("MAINT_CMD push refused (PSLVERR) for the whole time-out");
+        return;
+      end
+      env.wait_cycles(50);
+    end
+    axl_cov_points::mnt_cmd(kind, scope);
+    n_maint++;
+    forever begin
+      reg_read(R_MAINT_STATUS, d);
+      if (d[2:0] == 3'd0 && !d[8]) break;
+      if (env.cycle() - t0 > longint'(MAINT_TIMEOUT)) begin
+        fail($sformatf(
+             "maintenance command kind %0d scope %0d not complete after %0d cycles",
+             kind,
+             scope,
+             MAINT_TIMEOUT
+             ));
+        return;
+      end
+      env.wait_cycles(20);
+    end
+    reg_read(R_IRQ_STATUS, d);
+    check(d[1], "IRQ_STATUS.MAINT not set after a maintenance command completed");
+    reg_write(R_IRQ_CLEAR, IRQ_MAINT);
+    // range clean: the DRAM content of every written byte of the range at completion
+    if (scope == 0 && kind != 1) begin
+      s.t_q = t_q;
+      s.t_c = env.cycle();
+      foreach (env.model.lines[la]) begin
+        a = {la, 6'd0};
+        if (a < (lo & ~40'h3F) || a > hi) continue;
+        for (int i = 0; i < int'(AXL_LINE_BYTES); i++) begin
+          s.addr.push_back(a + 40'(i));
+          s.val.push_back(env.dram[dram_of(la)].peek(a + 40'(i)));
+        end
+      end
+      snaps.push_back(s);
+    end
+  endtask
+
+  // Manager port of a line (banks in order over the manager ports)
+  function int dram_of(bit [33:0] la);
+    return int'(bank_of(la)) / (int'(DV_CFG.num_banks) / int'(NM));
+  endfunction
+
+  task maint_event();
+    bit [39:0] lo;
+    bit [39:0] hi;
+    int        kind;
+    int        pick;
+    kind = ($urandom_range(1, 0) != 0) ? 0 : 2;  // clean or clean and invalidate
+    pick = $urandom_range(5, 0);
+    case (pick)
+      0, 1: begin
+        lo = SH_BASE + 40'($urandom_range(int'(SH_SIZE) - 1, 0));
+        hi = lo + 40'($urandom_range(int'(SH_SIZE) / 2, 0));
+        maint_cmd(kind, 0, lo, hi, 0, 0, 0);
+      end
+      2: maint_cmd(kind, 1, 0, 0, 0, $urandom_range(DV_CFG.sets_per_bank - 1, 0),
+                   $urandom_range(DV_CFG.num_ways - 1, 0));
+      3: maint_cmd(kind, 2, 0, 0, $urandom_range(DV_CFG.num_parts - 1, 0), 0, 0);
+      4: maint_cmd(kind, 3, 0, 0, 0, 0, 0);
+      default: maint_cmd(1, 0, RO_BASE, RO_BASE + RO_SIZE - 1, 0, 0, 0);  // invalidate
+    endcase
+  endtask
+
+  // Every snapshot byte held a value legal for a read from queueing to completion
+  function void check_snaps();
+    bit [7:0] vals[$];
+    bit       ok;
+    int       bad;
+    foreach (snaps[i]) begin
+      bad = 0;
+      foreach (snaps[i].addr[k]) begin
+        env.model.legal_values(snaps[i].addr[k], snaps[i].t_q, snaps[i].t_c, vals);
+        if (env.model.vals_wild) continue;
+        ok = 1'b0;
+        foreach (vals[v]) if (vals[v] == snaps[i].val[k]) ok = 1'b1;
+        if (!ok && bad++ < 4) begin
+          fail($sformatf(
+               "range clean (queued %0d, done %0d): DRAM byte %010h = %02h, legal %p",
+               snaps[i].t_q,
+               snaps[i].t_c,
+               snaps[i].addr[k],
+               snaps[i].val[k],
+               vals
+               ));
+        end
+      end
+    end
+    snaps.delete();
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Scratchpad split (+STRESS_SPLIT=1; Registers chapter, SP_WAYS and SP_STATUS)
+  // ---------------------------------------------------------------------------------------------
+  task split_event();
+    int unsigned k;
+    int unsigned old;
+    bit [31:0]   d;
+    bit          err;
+    longint      t0;
+    longint unsigned wsz;
+    bit [39:0]   lo;
+    bit [39:0]   hi;
+    bit [39:0]   a;
+    old = sp_cur;
+    k = $urandom_range(DV_CFG.num_ways - 1, 0);
+    if (k == old) k = (old == 0) ? 1 : 0;
+    // no access of the aperture in flight across the change
+    quiet_ap = 1'b1;
+    t0 = env.cycle();
+    while (open_in_aperture() != 0 && env.cycle() - t0 < 20000) env.wait_cycles(8);
+    axl_cov_points::split_req(k < old);
+    env.apb.write(R_SP_WAYS, 32'(k), 4'hF, err);
+    check(!err, $sformatf("SP_WAYS write of %0d answered PSLVERR", k));
+    if (err) begin
+      quiet_ap = 1'b0;
+      return;
+    end
+    forever begin
+      reg_read(R_SP_STATUS, d);
+      if (!d[8] && d[4:0] == 5'(k)) break;
+      if (env.cycle() - t0 > longint'(SPLIT_TIMEOUT)) begin
+        fail($sformatf("scratchpad split %0d -> %0d ways not complete (SP_STATUS 0x%08h)", old, k, d
+             ));
+        quiet_ap = 1'b0;
+        return;
+      end
+      env.wait_cycles(20);
+    end
+    reg_read(R_IRQ_STATUS, d);
+    check(d[1], "IRQ_STATUS.MAINT not set after a scratchpad split change");
+    reg_write(R_IRQ_CLEAR, IRQ_MAINT);
+    // the model: ways opened are zero; ways closed keep nothing
+    wsz = DV_CAPACITY / DV_CFG.num_ways;
+    lo = env.model.sp_base + 40'(longint'(old) * wsz);
+    hi = env.model.sp_base + 40'(longint'(k) * wsz);
+    if (k > old) begin
+      foreach (env.model.lines[la]) begin
+        a = {la, 6'd0};
+        if (a >= lo && a < hi) env.model.lines.delete(la);
+      end
+    end
+    env.model.sp_ways = k;
+    sp_cur = k;
+    n_split++;
+    quiet_ap = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Events under traffic: way masks, single-bit injections, maintenance, splits
+  // ---------------------------------------------------------------------------------------------
+  virtual task one_event();
+    int unsigned r;
+    r = $urandom_range(99, 0);
+    if (en_maint && r < 25) maint_event();
+    else if (en_split && r < 40) split_event();
+    else if (r < 60) write_way_masks();
+    else inject_ce();
+  endtask
+
+  task events();
+    events_done = 1'b0;
+    while (!stop_events) begin
+      env.wait_cycles($urandom_range(1200, 300));
+      if (stop_events) break;
+      one_event();
+    end
+    events_done = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Phase start and end
+  // ---------------------------------------------------------------------------------------------
+  virtual task phase_start(int ph);
+    phase_knobs();
+    add_error_lines();
+    n_fail_fills = 0;
+    write_way_masks();
+    inject_ce();
+    if (en_scrub) reg_write(R_SCRUB_INTERVAL, 32'($urandom_range(64, 8)));
+  endtask
+
+  // Error log of an idle design: only kinds the phase could cause; uncorrectable count zero
+  // exactly when no refill failed (and no uncorrectable error was injected)
+  virtual task phase_end(int ph);
+    bit [31:0] st;
+    bit [31:0] cnt;
+    bit [31:0] irq;
+    bit [2:0]  kind;
+    reg_write(R_ERR_INJ, 32'h0);
+    if (en_scrub) reg_write(R_SCRUB_INTERVAL, 32'h0);
+    env.wait_cycles(40);
+    reg_read(R_ERR_STATUS, st);
+    reg_read(R_ERR_COUNT, cnt);
+    reg_read(R_IRQ_STATUS, irq);
+    kind = st[6:4];
+    $display(
+      "stress: phase %0d end at cycle %0d: ERR_STATUS 0x%08h ERR_COUNT 0x%08h, %0d failed refills",
+      ph, env.cycle(), st, cnt, n_fail_fills);
+    if (st[0]) begin
+      check(kind == 3'd0 || kind == 3'd2 || kind == 3'd5 || (ue_allowed && kind == 3'd1), $sformatf(
+            "phase %0d: error log kind %0d, which nothing in the phase causes", ph, kind));
+    end
+    if (!ue_allowed) begin
+      check(
+        (cnt[31:16] != 0) == (n_fail_fills != 0), $sformatf(
+        "phase %0d: uncorrectable count %0d with %0d failed refills", ph, cnt[31:16], n_fail_fills
+        ));
+    end else if (n_fail_fills != 0) begin
+      check(cnt[31:16] != 0, $sformatf(
+            "phase %0d: %0d failed refills, uncorrectable count 0", ph, n_fail_fills));
+    end
+    check(irq[0] == (cnt[31:16] != 0), $sformatf(
+          "phase %0d: IRQ_STATUS.ERR %0d with uncorrectable count %0d", ph, irq[0], cnt[31:16]));
+    reg_write(R_IRQ_CLEAR, IRQ_ERR | IRQ_MAINT);
+    reg_write(R_ERR_CLEAR, 32'h1);
+    remove_error_lines();
+    check_snaps();
+  endtask
+
+  // One phase: traffic on every port with events beside it
+  virtual task run_phase(int ph);
+    phase_start(ph);
+    stop_events = 1'b0;
+    fork
+      events();
+    join_none
+    all_ports(txn_per_phase);
+    stop_events = 1'b1;
+    wait (events_done);
+    env.wait_idle();
+    phase_end(ph);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Stall detector: with transactions open and no R or B handshake on any port for STALL_CYCLES,
+  // the test fails at once with what is open (cheaper than the watchdog, and says where)
+  // ---------------------------------------------------------------------------------------------
+  task stall_watch();
+    longint last;
+    int     open;
+    last = env.cycle();
+    forever begin
+      @(posedge env.s_vif[0].clk);
+      open = 0;
+      for (int p = 0; p < int'(NP); p++) begin
+        open += env.agt[p].mon.n_open;
+        if ((env.s_vif[p].rvalid === 1'b1 && env.s_vif[p].rready === 1'b1) ||
+            (env.s_vif[p].bvalid === 1'b1 && env.s_vif[p].bready === 1'b1))
+          last = env.cycle();
+      end
+      if (open == 0 || g_rst_req) last = env.cycle();
+      if (env.cycle() - last > longint'(STALL_CYCLES)) begin
+        $display("stress: no R or B handshake for %0d cycles with %0d transactions open",
+                 STALL_CYCLES, open);
+        foreach (open_txns[i]) begin
+          if (!open_txns[i].closed && open_txns[i].t_issue < last) begin
+            $display("stress: open since %0d: %s", open_txns[i].t_issue, open_txns[i].sprint());
+          end
+        end
+        foreach (env.dram[m])
+        $display("stress: DRAM model %0d: %0d requests in flight", m, env.dram[m].n_in_flight());
+        fail($sformatf(
+             "stall: no R or B handshake for %0d cycles, %0d transactions open", STALL_CYCLES, open
+             ));
+        finish_test();
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Setup and required counts
+  // ---------------------------------------------------------------------------------------------
+  function void build_regions();
+    int unsigned ways;
+    int unsigned tag0;
+    int unsigned set;
+    ways = DV_CFG.num_ways;
+    tag0 = int'(CF_BASE >> (6 + axl_bank_bits(DV_CFG) + axl_set_bits(DV_CFG)));
+    for (int b = 0; b < int'(DV_CFG.num_banks); b++) begin
+      for (int s = 0; s < int'(CF_SETS); s++) begin
+        set = (s * 37 + b * 5 + 3) % DV_CFG.sets_per_bank;
+        for (int k = 0; k < int'(ways) + 3; k++) cf_lines.push_back(line_at(b, set, tag0 + k));
+        for (int k = int'(ways) + 3; k < 3 * int'(ways) + 8; k++) begin
+          cf_spare[b].push_back(line_at(b, set, tag0 + k));
+        end
+      end
+    end
+    er_next = ER_BASE[39:6];
+    fc_next = FC_BASE[39:6];
+  endfunction
+
+  virtual function void required_counts();
+    int unsigned fill_race;
+    fill_race = 0;
+    foreach (axl_test_race::cov_wr_beat[b, k])
+    if (k > 0) fill_race += axl_test_race::cov_wr_beat[b][k];
+    $display("stress: races victim_wb_then_miss=%0d write_into_fill=%0d ue_dirty_victim=%0d",
+             axl_cov_points::c_race[axl_cov_points::CR_VICTIM_WB_MISS], fill_race,
+             axl_cov_points::c_race[axl_cov_points::CR_UE_DIRTY_VICTIM]);
+    check(axl_cov_points::c_race[axl_cov_points::CR_VICTIM_WB_MISS] >= min_victim_wb, $sformatf(
+          "race victim_wb_then_miss seen %0d times, required %0d",
+          axl_cov_points::c_race[axl_cov_points::CR_VICTIM_WB_MISS],
+          min_victim_wb
+          ));
+    check(fill_race >= min_write_fill, $sformatf(
+          "race write_into_fill seen %0d times, required %0d", fill_race, min_write_fill));
+    check(
+      axl_cov_points::c_mshr_tgts[1] + axl_cov_points::c_mshr_tgts[2] +
+          axl_cov_points::c_mshr_tgts[3] + axl_cov_points::c_mshr_tgts[4] > 0,
+      "no MSHR took a secondary target");
+    check(axl_cov_points::c_replay[4] > 0, "no operation replayed waiting for a fill");
+    check(axl_cov_points::c_pf_alloc > 0, "the prefetcher allocated no stream");
+    check(axl_cov_points::c_excl_wr_exokay > 0, "no exclusive write succeeded");
+    check(
+      axl_cov_points::c_err[0][0] + axl_cov_points::c_err[0][1] + axl_cov_points::c_err[0][2] +
+          axl_cov_points::c_err[2][0] + axl_cov_points::c_err[2][2] > 0,
+      "no injected correctable error was found");
+    check(axl_cov_points::c_err[5][axl_cov_points::FOUND_ACCESS] > 0, "no refill failed");
+    check(env.model.n_atomics > 0, "no atomic was performed");
+  endfunction
+
+  virtual task body();
+    int unsigned v;
+    v = 0;
+    void'($value$plusargs("STRESS_MAINT=%d", v));
+    en_maint = (v != 0);
+    v = 0;
+    void'($value$plusargs("STRESS_SPLIT=%d", v));
+    en_split = (v != 0);
+    v = 0;
+    void'($value$plusargs("STRESS_SCRUB=%d", v));
+    en_scrub = (v != 0);
+    void'($value$plusargs("STRESS_TXN=%d", txn_per_phase));
+    trace_on = $value$plusargs("STRESS_TRACE=%h", trace_la);
+    if (trace_on) $display("stress: tracing line %09h", trace_la);
+    t_start = env.cycle();
+    build_regions();
+    sp_cur = 0;
+    quiet_ap = 1'b0;
+    foreach (quiet_bank[b]) quiet_bank[b] = 1'b0;
+    fork
+      watch_fills();
+      stall_watch();
+    join_none
+    $display("stress: %0d phases of %0d transactions per port; maintenance %s, split %s, scrub %s",
+             n_phases, txn_per_phase, en_maint ? "on" : "off", en_split ? "on" : "off",
+             en_scrub ? "on" : "off");
+    reg_write(R_CTRL, 32'h1);  // prefetcher on (its reset value)
+    reg_write(R_IRQ_ENABLE, IRQ_ERR | IRQ_MAINT);
+    reg_write(R_ERR_CLEAR, 32'h1);
+    for (int ph = 0; ph < int'(n_phases); ph++) run_phase(ph);
+    $display(
+      "stress: %0d cycles; %0d atomics, %0d exclusive pairs, %0d streams, %0d DRAM error accesses",
+      env.cycle() - t_start, n_at_sent, n_ex_pairs, n_streams, n_er_sent);
+    $display("stress: %0d way-mask writes, %0d single-bit and %0d double-bit injections",
+             n_mask_writes, n_ce_inj, n_ue_inj);
+    $display("stress: %0d maintenance commands, %0d splits, %0d fill chases", n_maint, n_split,
+             n_chase);
+    required_counts();
+  endtask
+endclass
