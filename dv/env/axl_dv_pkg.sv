@@ -48,6 +48,7 @@ package axl_dv_pkg;
   // Reference model, checking and environment
   `include "axl_ref_model.sv"
   `include "axl_coverage.sv"
+  `include "axl_cov_points.sv"
   `include "axl_scoreboard.sv"
   `include "axl_env.sv"
   `include "axl_maint_ctl.sv"
@@ -94,5 +95,8 @@ package axl_dv_pkg;
   `include "axl_test_maint_race.sv"
   `include "axl_test_sp_split.sv"
   `include "axl_test_scrub.sv"
+  `include "axl_test_stress.sv"
+  `include "axl_test_stress_err.sv"
+  `include "axl_test_stress_reset.sv"
 
 endpackage
