@@ -3,7 +3,8 @@
 // slower streams (Gateway: 16 streams, 64-line budget).
 // Function : sixteen ascending whole-line read streams, four per port, each in its own
 //            never-touched region; stream 0 reads one line every 12 cycles, the fifteen others
-//            one line every 48 cycles (four times slower). Stream 0 starts first, so it takes
+//            one line every 48 cycles (four times slower), all with the stream hint (AxUSER
+//            hint 2: allocated on the first miss). Stream 0 starts first, so it takes
 //            stream table entry 0; the others start 100 cycles later. With sixteen streams of
 //            the initial depth the budget is used up, so any depth raise is taken from another
 //            stream. The stream table (axl_prefetcher's stream_valid_o and stream_depth_o,
@@ -24,6 +25,10 @@ class axl_test_pf_adapt extends axl_test_base;
   localparam int unsigned D0 = 4;  // initial depth: budget / streams
   localparam int unsigned MIN_DEPTH = 2 * D0;
   localparam int unsigned SAMPLE = 100;
+  // AxUSER {hint, partition}: the stream hint, so that each stream is allocated on its first
+  // miss. Without it fifteen interleaved slow streams push more misses between two lines of
+  // one stream than the recent-miss filter holds (8 entries), and they are never detected.
+  localparam bit [4:0] USER_STREAM = {2'd2, 3'd0};
 
   // Stream table of the prefetcher, copied by the testbench top
   static bit [15:0] pf_valid;
@@ -55,7 +60,7 @@ class axl_test_pf_adapt extends axl_test_base;
           if (ss > 0) env.wait_cycles(100 + 2 * ss);
           stream_reads(ss, ss % int'(NP), 8 * (ss / int'(NP)), base + 40'(ss) * 40'h100_0000,
                        (ss == 0) ? FAST_LINES : SLOW_LINES, (ss == 0) ? FAST_PERIOD : SLOW_PERIOD,
-                       5'd0);
+                       USER_STREAM);
           n_done++;
         end
       join_none
