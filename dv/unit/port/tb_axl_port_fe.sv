@@ -168,8 +168,12 @@ module tb_axl_port_fe;
     return (a >= SpBase) && (a < SpBase + Cap);
   endfunction
 
+  // Window size the expectations use: cfg.sp_ways, except while a burst decided under the
+  // previous window is still in flight.
+  int exp_sp_ways;
+
   function automatic bit in_window(longint a);
-    return in_aperture(a) && ((a - SpBase) < longint'(cfg.sp_ways) * (Cap / Ways));
+    return in_aperture(a) && ((a - SpBase) < longint'(exp_sp_ways) * (Cap / Ways));
   endfunction
 
   function automatic bit is_decerr(longint a);
@@ -1385,6 +1389,7 @@ module tb_axl_port_fe;
     cfg.hash_mask[1]     = AXL_HASH_MASK1_RST;
     cfg.sp_base          = SpBase[39:0];
     cfg.sp_ways          = AXL_WAY_CNT_W'(SpWays);
+    exp_sp_ways          = SpWays;
     init_done            = 1'b0;
     wvalid               = 1'b0;
     rdata_valid          = 1'b0;
@@ -1482,6 +1487,7 @@ module tb_axl_port_fe;
     // AtomicLoad; slots at or above the window answer DECERR, the others go to their way.
     foreach (win_sizes[w]) begin
       cfg.sp_ways = AXL_WAY_CNT_W'(win_sizes[w]);
+      exp_sp_ways = win_sizes[w];
       repeat (2) @(posedge clk);
       for (int j = 0; j < Ways; j++) begin
         longint a;
@@ -1500,15 +1506,47 @@ module tb_axl_port_fe;
       end
     end
     cfg.sp_ways = AXL_WAY_CNT_W'(SpWays);
+    exp_sp_ways = SpWays;
     repeat (2) @(posedge clk);
     $display("window sizes 1 and %0d: %0d way slots performed, %0d answered DECERR", Ways - 1,
              n_win_ok, n_win_decerr);
     if (n_win_ok != Ways || n_win_decerr != Ways) fail("window phase did not run every slot");
 
+    // The window shrinks under a 256-beat write and then under a 256-beat read of a page of its
+    // top way slot: each burst keeps the decision of its first line (every line performed in
+    // the window); the next access to the page answers DECERR.
+    begin
+      longint a;
+      int     tw;
+      a = SpBase + longint'(SpWays - 1) * (Cap / Ways);
+      push_wr(a, 255, BusSize, 1, 6'd8, 0, 6'd0, 0);
+      tw = txns.size() - 1;
+      while (txns[tw].t_first == 0) @(posedge clk);
+      repeat (4) @(posedge clk);
+      cfg.sp_ways = AXL_WAY_CNT_W'(SpWays - 1);
+      wait_idle(5000);
+      cfg.sp_ways = AXL_WAY_CNT_W'(SpWays);
+      repeat (2) @(posedge clk);
+      push_rd(a, 255, BusSize, 1, 6'd8, 0);
+      tw = txns.size() - 1;
+      while (txns[tw].t_hs == 0) @(posedge clk);
+      repeat (4) @(posedge clk);
+      cfg.sp_ways = AXL_WAY_CNT_W'(SpWays - 1);
+      wait_idle(5000);
+      exp_sp_ways = SpWays - 1;
+      push_rd(a + 64, 3, BusSize, 1, 6'd8, 0);
+      push_wr(a + 128, 3, BusSize, 1, 6'd8, 0, 6'd0, 0);
+      wait_idle(2000);
+      cfg.sp_ways = AXL_WAY_CNT_W'(SpWays);
+      exp_sp_ways = SpWays;
+      repeat (2) @(posedge clk);
+    end
+
     excl_directed();
 
     // With no scratchpad way open the whole aperture answers DECERR.
     cfg.sp_ways = '0;
+    exp_sp_ways = 0;
     repeat (2) @(posedge clk);
     push_rd(SpBase + 64, 3, BusSize, 1, 6'd4, 0);
     push_wr(SpBase + 128, 3, BusSize, 1, 6'd4, 0, 6'd0, 0);
