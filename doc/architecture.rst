@@ -233,8 +233,6 @@ still needs:
   in-flight prefetch is reported either.
 * **Atomic unit.** Atomics (AWATOP not zero) are answered SLVERR and not performed; AtomicLoad,
   AtomicSwap and AtomicCompare also return their R beats with SLVERR.
-* **Exclusive monitor of the front end.** Exclusive accesses are performed as normal accesses
-  and answered OKAY; the bank's reservation table exists but no front end drives it.
 * **Uncorrectable data errors.** A read of the word answers SLVERR, but a clean line is not
   invalidated and refilled, and a dirty line is not marked poisoned.
 * **Error events.** A bank reports one error event a cycle (uncorrectable before correctable);

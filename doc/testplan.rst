@@ -396,12 +396,10 @@ covergroups                                      ``axl_coverage``: request mix (
 end-to-end scoreboard on every port against      all tests
 the reference model of memory
 reference model: atomics                         atomic_directed, atomic_illegal,
-                                                 atomic_contend, atomic_rand, perf_atomic;
-                                                 unit testbench of the ALU
-                                                 (``dv/unit/atomic``); known failures until
-                                                 the atomic unit is built
-reference model: exclusives                      excl (known failure until the exclusive
-                                                 monitor is built)
+                                                 atomic_contend, atomic_rand,
+                                                 atomic_deadlock, perf_atomic; unit
+                                                 testbench of the ALU (``dv/unit/atomic``)
+reference model: exclusives                      excl, excl_clear
 reference model: scratchpad mapping              err_aperture (empty window: DECERR); the
                                                  window mapping is modelled but cannot be
                                                  opened until the scratchpad split exists
