@@ -268,6 +268,9 @@ the same ID).
   (matched by its write tracker), and is not given to another ID meanwhile, so that a younger
   reservation of the same slot cannot overwrite the bank's entry before the write is decided
   there. An exclusive read that finds every slot held waits (completions always come).
+* An exclusive access in the scratchpad window is served like any other: the read reserves
+  its line (``scratch`` and ``excl`` both set), the write carries its slot and the bank decides
+  it at S2 against its slot table.
 * An exclusive read and an exclusive write of one ID decided in the same cycle: the read's new
   reservation stands. A requester that starts the write before its read has completed may see
   it fail.
