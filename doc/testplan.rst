@@ -265,9 +265,10 @@ atomic_deadlock     every port in parallel. Phase 1, RREADY and BREADY held low:
                     BREADY low 70% of the time, up to 48 open. Phase 3: reads on IDs
                     0-31 and atomics on IDs 32-47, all ports on the same two lines,
                     backpressure 50%. AtomicLoad-ADD and AtomicStore-ADD of known
-                    operands on eight counters, AtomicSwap and AtomicCompare on the next
-                    line: each counter must read its initial value plus its operands;
-                    a hang fails on the watchdog; read-back
+                    operands on eight counters, AtomicSwap and AtomicCompare (4- and
+                    8-byte values, two transfers on a 64-bit port) on the next line:
+                    each counter must read its initial value plus its operands; a hang
+                    fails on the watchdog; read-back
 excl                per port: exclusive write without reservation fails (OKAY, nothing
                     written); read then write succeeds (EXOKAY on both), a second write
                     without a new read fails; a plain write of another ID of the port in

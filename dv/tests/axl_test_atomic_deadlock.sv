@@ -11,9 +11,10 @@
 //            Phase 3: reads on IDs 0-31, atomics on IDs 32-47, every port on the same lines,
 //            backpressure 50%. Atomics of phases 2 and 3 are AtomicLoad-ADD and AtomicStore-ADD
 //            of known operands on counters only atomics write (read by the plain reads), and
-//            AtomicSwap and AtomicCompare on other words of the same lines; each counter must
-//            end at its initial value plus the operands sent to it. The scoreboards check every
-//            response, every returned original and every read; read-back at the end.
+//            AtomicSwap and AtomicCompare (4- and 8-byte values, the latter in two transfers on
+//            a 64-bit port) on the next line; each counter must end at its initial value plus
+//            the operands sent to it. The scoreboards check every response, every returned
+//            original and every read; read-back at the end.
 // Latency  : DRAM model latency 60 cycles, reordering on.
 // Handshake: a hang is caught by the cycle watchdog.
 // -----------------------------------------------------------------------------------------------
@@ -53,7 +54,7 @@ class axl_test_atomic_deadlock extends axl_test_atomic_base;
       cnt_add[c] += opd;
       return mk_atomic(p, id, CNT_BASE + 40'(8 * c), 3, atop_of(1, 0, 0), opd);
     end
-    k = $urandom_range(3, 0);
+    k = $urandom_range(4, 0);
     if (k == 0) begin
       // AtomicSwap of 4 bytes on the Swap line
       a = SWP_BASE + 40'(4 * $urandom_range(15, 0));
@@ -63,6 +64,11 @@ class axl_test_atomic_deadlock extends axl_test_atomic_base;
       // AtomicCompare of 4-byte values (an 8-byte container of the Swap line)
       a = SWP_BASE + 40'(8 * $urandom_range(7, 0)) + 40'(4 * $urandom_range(1, 0));
       return mk_atomic(p, id, a, 2, ATOP_CMP, 64'($urandom), 64'($urandom_range(1, 0)));
+    end
+    if (k == 2) begin
+      // AtomicCompare of 8-byte values (16 bytes: two transfers on a 64-bit port)
+      a = SWP_BASE + 40'(16 * $urandom_range(3, 0)) + 40'(8 * $urandom_range(1, 0));
+      return mk_atomic(p, id, a, 3, ATOP_CMP, {$urandom, $urandom}, 64'($urandom_range(1, 0)));
     end
     cnt_add[c] += opd;
     return mk_atomic(p, id, CNT_BASE + 40'(8 * c), 3, atop_of(2, 0, 0), opd);
