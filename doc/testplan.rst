@@ -265,9 +265,10 @@ atomic_deadlock     every port in parallel. Phase 1, RREADY and BREADY held low:
                     BREADY low 70% of the time, up to 48 open. Phase 3: reads on IDs
                     0-31 and atomics on IDs 32-47, all ports on the same two lines,
                     backpressure 50%. AtomicLoad-ADD and AtomicStore-ADD of known
-                    operands on eight counters, AtomicSwap and AtomicCompare on the next
-                    line: each counter must read its initial value plus its operands;
-                    a hang fails on the watchdog; read-back
+                    operands on eight counters, AtomicSwap and AtomicCompare (4- and
+                    8-byte values, two transfers on a 64-bit port) on the next line:
+                    each counter must read its initial value plus its operands; a hang
+                    fails on the watchdog; read-back
 excl                per port: exclusive write without reservation fails (OKAY, nothing
                     written); read then write succeeds (EXOKAY on both), a second write
                     without a new read fails; a plain write of another ID of the port in
@@ -524,17 +525,14 @@ covergroups                                      ``axl_coverage``: request mix (
 end-to-end scoreboard on every port against      all tests
 the reference model of memory
 reference model: atomics                         atomic_directed, atomic_illegal,
-                                                 atomic_contend, atomic_rand, perf_atomic;
-                                                 unit testbench of the ALU
-                                                 (``dv/unit/atomic``); known failures until
-                                                 the atomic unit is built
-reference model: exclusives                      excl (known failure until the exclusive
-                                                 monitor is built)
+                                                 atomic_contend, atomic_rand,
+                                                 atomic_deadlock, perf_atomic; unit
+                                                 testbench of the ALU (``dv/unit/atomic``)
+reference model: exclusives                      excl, excl_clear
 reference model: scratchpad mapping              err_aperture (empty window: DECERR);
                                                  sp_split (window zero after a split, then
                                                  written data, atomics, DECERR outside at
-                                                 every step; known failure until the split
-                                                 is built)
+                                                 every step)
 data checked, never hit or miss                  scoreboard (by construction)
 race: dirty victim in the write-back buffer      race (directed, at least 8 a run, ordering
 while a new miss to the line issues              rule 4 checked on the manager ports);
