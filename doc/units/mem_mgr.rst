@@ -10,9 +10,9 @@ IDs
 ---
 
 ``ARID = {bank within the port [1:0], MSHR [3:0]}`` and ``AWID = {bank within the port [1:0],
-0, eviction index [2:0]}``. An MSHR has one refill out and an eviction entry one write-back, so
-no two outstanding transactions share an ID and memory may reorder and interleave freely; R and
-B are steered by ID alone.
+eviction tracker index [3:0]}``. An MSHR has one refill out and an eviction tracker entry one
+write-back, so no two outstanding transactions share an ID and memory may reorder and
+interleave freely; R and B are steered by ID alone.
 
 Read path
 ---------
@@ -46,7 +46,7 @@ W: data, ``WSTRB`` from the byte mask (a beat with no strobe is still sent), ``W
 the beat, ``WLAST`` on the last beat. One W beat a cycle and no bubble between bursts.
 
 ``m_bready_o`` is tied high. A B is registered and steered to ``wb_resp_valid_o`` of bank
-``BID[5:4]`` with ``{BID[2:0], BRESP}`` one cycle later.
+``BID[5:4]`` with ``{BID[3:0], BRESP}`` (the tracker index) one cycle later.
 
 Ordering and errors
 -------------------
