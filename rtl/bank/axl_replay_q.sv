@@ -224,28 +224,40 @@ module axl_replay_q
   assign head_ue_o    = ue_q[gnt_idx];
   assign count_o      = count_q;
 
-  // The S4 push takes the lowest free entry, the S2 push the lowest one left.
+  // The S2 push takes the lowest free entry and the S4 push the highest, so that neither index
+  // waits for the other push (S0 keeps room for both, so they differ when both push).
+  rq_vec_t          free_rev;
+  logic [IdxW-1:0]  free2_rev_idx;
+
+  axl_prio_enc #(
+    .N(Depth)
+  ) u_free_enc (
+    .req_i  (~valid_q),
+    .idx_o  (free_idx),
+    .valid_o(free_any)
+  );
+
+  always_comb begin : free_reverse
+    for (int e = 0; e < int'(Depth); e++) begin
+      free_rev[e] = !valid_q[Depth-1-e];
+    end
+  end
+
   axl_prio_enc #(
     .N(Depth)
   ) u_free2_enc (
-    .req_i  (~valid_q),
-    .idx_o  (free2_idx),
+    .req_i  (free_rev),
+    .idx_o  (free2_rev_idx),
     .valid_o(free2_any)
   );
+
+  assign free2_idx = IdxW'(Depth - 1) - free2_rev_idx;
 
   always_comb begin : decode2
     for (int e = 0; e < int'(Depth); e++) begin
       push2_oh[e] = push2_i && (free2_idx == IdxW'(e));
     end
   end
-
-  axl_prio_enc #(
-    .N(Depth)
-  ) u_free_enc (
-    .req_i  (~valid_q & ~push2_oh),
-    .idx_o  (free_idx),
-    .valid_o(free_any)
-  );
 
   always_comb begin : decode
     for (int e = 0; e < int'(Depth); e++) begin
@@ -318,6 +330,7 @@ module axl_replay_q
 
   `AXL_ASSERT(a_no_push_full, push_i |-> free_any, clk_i, rst_ni)
   `AXL_ASSERT(a_no_push2_full, push2_i |-> free2_any, clk_i, rst_ni)
+  `AXL_ASSERT(a_two_pushes_apart, push_i && push2_i |-> free_idx != free2_idx, clk_i, rst_ni)
   `AXL_ASSERT(a_push2_retried, push2_i |-> push2_ue_i.retry, clk_i, rst_ni)
   `AXL_ASSERT(a_no_pop_empty, pop_i |-> valid_o, clk_i, rst_ni)
   `AXL_ASSERT(a_count_range, count_q <= CntW'(Depth), clk_i, rst_ni)
