@@ -113,6 +113,9 @@ Operations to S0
 Each entry offers at most one operation at a time: the FWD of the lowest target slot that has
 one (its critical half once both beats of that half are in, then its other half once that half
 is in), else the FILL once every beat is in and every valid slot has had both FWDs granted. A
+beat written into the line buffer in the current cycle counts as in: the operation reads the
+buffer in its S3, at least three cycles later, so offering it from the beat's cycle saves a
+cycle of refill latency and of MSHR occupancy. A
 write primary, a prefetch or an entry without reads only offers FILL; a full-line entry offers
 it the cycle after allocation. A round-robin arbiter picks among offering entries into the
 ``op`` output register (``kind``, ``mshr``, ``tgt`` slot, ``half``), loaded when empty or

@@ -381,10 +381,12 @@ module axl_mshr_file
   mshr_vec_t              slot_any;
   logic [NumMshr-1:0][TgtW-1:0]   slot_idx;
 
+  // A beat written in this cycle counts: the operation reads the line buffer in its S3, at least
+  // three cycles after it is offered, so the beat is there by then.
   always_comb begin : slot_candidates
     for (int i = 0; i < NumMshr; i++) begin
-      half_in[i][0] = &rcvd_q[i][HalfBeats-1:0];
-      half_in[i][1] = &rcvd_q[i][Beats-1:HalfBeats];
+      half_in[i][0] = &rcvd_d[i][HalfBeats-1:0];
+      half_in[i][1] = &rcvd_d[i][Beats-1:HalfBeats];
       for (int t = 0; t < Tgts; t++) begin
         logic crit;
         logic fwd_crit;
@@ -421,7 +423,7 @@ module axl_mshr_file
       op_cand_tgt[i]  = slot_idx[i];
       op_cand_half[i] = slot_half[i][slot_idx[i]];
       op_cand[i]      = valid_q[i] && !busy_q[i]
-                     && (slot_any[i] || ((&rcvd_q[i]) && all_gnt && !fill_q[i]));
+                     && (slot_any[i] || ((&rcvd_d[i]) && all_gnt && !fill_q[i]));
     end
   end
 
