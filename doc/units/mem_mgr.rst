@@ -19,7 +19,13 @@ Read path
 
 A round-robin arbiter over the banks' ``rd_valid_i`` grants one a cycle. ``rd_ready_o`` is the
 grant while the two-entry AR queue is not full, a function of registers and of the valid inputs
-only. The queue entry holds the final ID, address, burst and user fields; its head drives AR:
+only. The queue entry holds the final ID, address, burst and user fields; its head drives AR.
+While the queue is empty the grant itself drives AR in its own cycle (the refill request
+register of the MSHR file is the flop behind it): if AR takes it, it is not queued; if not, it is
+queued and stays on AR from the head, so the payload is stable until the handshake. This saves
+the queue cycle on every refill of an idle port.
+
+AR fields:
 
 * ``ARADDR = {la, crit_beat, zero byte offset}``, ``ARLEN`` = beats a line - 1,
   ``ARSIZE`` = log2(bytes a beat);

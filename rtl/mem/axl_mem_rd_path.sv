@@ -1,13 +1,15 @@
 // -----------------------------------------------------------------------------------------------
 // axl_mem_rd_path -- read side of a memory-side manager port: refills (AR) and fill beats (R).
 // Function : round-robin among the refill requests of the banks of this port; each grant is
-//            written into a two-entry AR queue whose head drives the AXI4 AR channel: ARID =
+//            written into a two-entry AR queue whose head drives the AXI4 AR channel (an empty
+//            queue passes the grant straight to AR, and keeps it if AR is not ready): ARID =
 //            {bank within the port, MSHR}, a WRAP burst from the critical beat (INCR from beat 0),
 //            ARLEN = beats a line - 1, ARSIZE = log2(bytes a beat), ARUSER = partition. R is
 //            always accepted; each beat is registered and steered by RID[5:4] to its bank with
 //            the MSHR (RID[3:0]), the response code and RLAST.
-// Latency  : AR valid the cycle after the grant; a fill beat reaches its bank one cycle after
-//            the R handshake. One AR a cycle, one R beat a cycle.
+// Latency  : AR valid in the cycle of the grant when the AR queue is empty, else when the
+//            grant reaches the queue head; a fill beat reaches its bank one cycle after the R
+//            handshake. One AR a cycle, one R beat a cycle.
 // Handshake: rd valid/ready (ready = grant and AR queue not full, from registers and valids
 //            only); AXI4 AR valid/ready from the queue head; R always ready; fill always
 //            accepted by the MSHR file.
@@ -90,6 +92,8 @@ module axl_mem_rd_path
   logic            ar_empty;
   logic            ar_push;
   logic            ar_pop;
+  logic            ar_pass;    // the grant goes out on AR in its own cycle
+  ar_entry_t       ar_out;
   axl_mem_rd_t     gnt_rd;
   ar_entry_t       ar_in;
   ar_entry_t       ar_head;
@@ -101,13 +105,16 @@ module axl_mem_rd_path
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .req_i    (rd_valid_i),
-    .advance_i(ar_push),
+    .advance_i(ar_push || ar_pass),
     .gnt_o    (gnt),
     .gnt_idx_o(gnt_idx),
     .valid_o  (gnt_valid)
   );
 
-  assign ar_push    = gnt_valid && !ar_full;
+  // A grant is taken when the queue has room; it is queued unless the empty queue passes it to
+  // AR and AR takes it in the same cycle.
+  assign ar_pass    = ar_empty && gnt_valid && m_arready_i;
+  assign ar_push    = gnt_valid && !ar_full && !ar_pass;
   assign rd_ready_o = ar_full ? '0 : gnt;
 
   always_comb begin : ar_gnt_mux
@@ -142,18 +149,21 @@ module axl_mem_rd_path
     .count_o(unused_ar_count)
   );
 
-  assign m_arvalid_o = !ar_empty;
-  assign ar_pop      = m_arvalid_o && m_arready_i;
-  assign m_arid_o    = ar_head.id;
-  assign m_araddr_o  = ar_head.addr;
+  // AR from the queue head, or from the grant while the queue is empty: a grant that AR does not
+  // take is queued and stays on AR from the head, so the payload is stable until taken.
+  assign ar_out      = ar_empty ? ar_in : ar_head;
+  assign m_arvalid_o = !ar_empty || gnt_valid;
+  assign ar_pop      = !ar_empty && m_arready_i;
+  assign m_arid_o    = ar_out.id;
+  assign m_araddr_o  = ar_out.addr;
   assign m_arlen_o   = LineLen;
   assign m_arsize_o  = BeatSize;
-  assign m_arburst_o = ar_head.burst;
+  assign m_arburst_o = ar_out.burst;
   assign m_arlock_o  = 1'b0;
   assign m_arcache_o = MemCache;
   assign m_arprot_o  = '0;
   assign m_arqos_o   = '0;
-  assign m_aruser_o  = ar_head.user;
+  assign m_aruser_o  = ar_out.user;
 
   // ---------------------------------------------------------------------------------------------
   // R: always accepted (every MSHR with a refill out has its line buffer), one register stage,
