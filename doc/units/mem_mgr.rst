@@ -10,16 +10,22 @@ IDs
 ---
 
 ``ARID = {bank within the port [1:0], MSHR [3:0]}`` and ``AWID = {bank within the port [1:0],
-0, eviction index [2:0]}``. An MSHR has one refill out and an eviction entry one write-back, so
-no two outstanding transactions share an ID and memory may reorder and interleave freely; R and
-B are steered by ID alone.
+eviction tracker index [3:0]}``. An MSHR has one refill out and an eviction tracker entry one
+write-back, so no two outstanding transactions share an ID and memory may reorder and
+interleave freely; R and B are steered by ID alone.
 
 Read path
 ---------
 
 A round-robin arbiter over the banks' ``rd_valid_i`` grants one a cycle. ``rd_ready_o`` is the
 grant while the two-entry AR queue is not full, a function of registers and of the valid inputs
-only. The queue entry holds the final ID, address, burst and user fields; its head drives AR:
+only. The queue entry holds the final ID, address, burst and user fields; its head drives AR.
+While the queue is empty the grant itself drives AR in its own cycle (the refill request
+register of the MSHR file is the flop behind it): if AR takes it, it is not queued; if not, it is
+queued and stays on AR from the head, so the payload is stable until the handshake. This saves
+the queue cycle on every refill of an idle port.
+
+AR fields:
 
 * ``ARADDR = {la, crit_beat, zero byte offset}``, ``ARLEN`` = beats a line - 1,
   ``ARSIZE`` = log2(bytes a beat);
@@ -46,7 +52,7 @@ W: data, ``WSTRB`` from the byte mask (a beat with no strobe is still sent), ``W
 the beat, ``WLAST`` on the last beat. One W beat a cycle and no bubble between bursts.
 
 ``m_bready_o`` is tied high. A B is registered and steered to ``wb_resp_valid_o`` of bank
-``BID[5:4]`` with ``{BID[2:0], BRESP}`` one cycle later.
+``BID[5:4]`` with ``{BID[3:0], BRESP}`` (the tracker index) one cycle later.
 
 Ordering and errors
 -------------------
