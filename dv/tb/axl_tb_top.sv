@@ -620,6 +620,7 @@ module axl_tb_top;
     if (u_dut.mnt_cmd_valid && u_dut.mnt_cmd_ready) axl_test_maint_smoke::cmd_taken++;
     axl_test_maint_smoke::status <= u_dut.mnt_status;
   end
+  always @(negedge clk) axl_test_maint_smoke::cmd_ready = u_dut.mnt_cmd_ready;
 
   // Test selection
   initial begin

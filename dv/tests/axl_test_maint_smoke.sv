@@ -12,14 +12,15 @@
 //            ready low; a CLEAN beside random traffic. Every command must complete (status done
 //            count) within a time-out. Read data is checked by the scoreboards throughout.
 // Latency  : DRAM model latency 20 cycles.
-// Handshake: command pushed on the link at a falling edge, held until the testbench top counts
-//            its handshake; completion seen in the status copied every cycle.
+// Handshake: a command is pushed as a one-cycle valid while ready is high, as the register
+//            block pushes; completion seen in the status copied every cycle.
 // -----------------------------------------------------------------------------------------------
 class axl_test_maint_smoke extends axl_test_base;
   // Link to the testbench top (forced onto the engine's command input, status copied back)
   static bit              cmd_valid;
   static axl_mnt_cmd_t    cmd;
   static int              cmd_taken;
+  static bit              cmd_ready;
   static axl_mnt_status_t status;
 
   localparam int unsigned NB = DV_CFG.num_banks;
@@ -50,15 +51,18 @@ class axl_test_maint_smoke extends axl_test_base;
     return c;
   endfunction
 
-  // Push one command; returns when the engine's queue took it.
+  // Push one command as the register block does: a one-cycle valid in a cycle where the queue
+  // has room (ready), so the queue always takes it.
   task push_cmd(axl_mnt_cmd_t c);
     int taken0;
     taken0 = cmd_taken;
     @(negedge env.s_vif[0].clk);
+    while (!cmd_ready) @(negedge env.s_vif[0].clk);
     cmd = c;
     cmd_valid = 1'b1;
-    do @(negedge env.s_vif[0].clk); while (cmd_taken == taken0);
+    @(negedge env.s_vif[0].clk);
     cmd_valid = 1'b0;
+    check(cmd_taken == taken0 + 1, "command push with ready high not taken");
     n_cmds++;
   endtask
 
@@ -213,6 +217,7 @@ class axl_test_maint_smoke extends axl_test_base;
     check(status.queued == AXL_MNT_QCNT_W'(AXL_MNT_QDEPTH) || status.done_cnt != done0, $sformatf(
           "queue: %0d commands queued after four pushes", status.queued));
     check(status.busy, "queue: engine not busy with four commands queued");
+    check(!cmd_ready || status.done_cnt != done0, "queue: ready high with four commands queued");
     wait_done("four queued cleans");
     check_lines(0, nl - 1, 1'b1, "four queued cleans");
 
