@@ -28,6 +28,11 @@ The architecture's maintenance semantics, made precise for the tests:
 * **Invalidate.** At completion no line of the scope is valid, unless an access (read or write)
   performed after the command was queued brought it back; dirty data of the scope is discarded.
   A read performed after the command was queued may return the discarded data or memory's data.
+  A write to a line of the scope performed after the command was queued and before the command
+  completes races with the invalidation: it is kept if it reaches the bank after the
+  operation that acts on its line, and discarded with the line if it reaches it before (the
+  bank cannot tell when a dirty line was last written). Software that needs the writes kept
+  cleans first (CLEAN_INV) or does not write the scope while an invalidation runs.
 * **Clean and invalidate.** Both: the dirty data is first written to memory.
 * Scratchpad ways are outside every scope. Live traffic continues; an access to a line of the
   scope while the command runs is served normally.
