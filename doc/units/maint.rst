@@ -78,7 +78,9 @@ scope           operations
 ``SET_WAY``     one ``BY_WAY`` operation to bank ``bank``, set ``set``, way ``way``
 ``PART``        one ``BY_PART`` operation per (bank, set)
 ``ALL``         one ``BY_SET`` operation per (bank, set)
-``TOP_WAYS``    one ``BY_WAY`` operation per (bank, set, way) for ways ``way`` to ``ways - 1``,
+``TOP_WAYS``    one ``BY_WAY`` operation per (bank, way, set) for ways ``way`` to ``ways - 1``,
+                every set of a way before the next way, so that consecutive operations of a
+                bank are in different sets and none waits for the tag write of the one before;
                 with ``zero`` from the command (partition control only)
 =============== ================================================================================
 

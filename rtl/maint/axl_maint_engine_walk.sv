@@ -5,7 +5,7 @@
 //            and chooses the walk: RANGE with L - F below the sets of a bank walks lines (one
 //            BY_LINE a cycle to the bank the shared hash gives), a longer RANGE walks sets
 //            (BY_TAGS with the per-(bank, set) tag range), PART and ALL walk sets (BY_PART,
-//            BY_SET), TOP_WAYS walks (set, way) pairs (BY_WAY), SET_WAY is one BY_WAY. Each
+//            BY_SET), TOP_WAYS walks (way, set) pairs (BY_WAY), SET_WAY is one BY_WAY. Each
 //            bank has its own operation register and set and way counters, so banks advance
 //            independently, one operation a cycle each. done_o is high while no walk runs and
 //            every operation register is empty.
@@ -269,12 +269,13 @@ module axl_maint_engine_walk
           if (active_q[b] && free[b]) begin
             load[b] = 1'b1;
             op_d[b] = set_op(AXL_BANK_IDX_W'(b), set_q[b], way_q[b]);
-            if ((cmd_q.scope == AXL_MNT_SCOPE_TOP_WAYS) && (way_q[b] != WayW'(Ways - 1))) begin
-              way_d[b] = way_q[b] + 1'b1;
-            end else begin
-              way_d[b] = WayW'(cmd_q.way);
-              set_d[b] = set_q[b] + 1'b1;
-              if (set_q[b] == SetW'(Sets - 1)) begin
+            // TOP_WAYS walks every set for one way, then the next way: consecutive operations
+            // of a bank are in different sets, so none waits for the tag write of the one before
+            set_d[b] = set_q[b] + 1'b1;
+            if (set_q[b] == SetW'(Sets - 1)) begin
+              if ((cmd_q.scope == AXL_MNT_SCOPE_TOP_WAYS) && (way_q[b] != WayW'(Ways - 1))) begin
+                way_d[b] = way_q[b] + 1'b1;
+              end else begin
                 active_d[b] = 1'b0;
               end
             end
