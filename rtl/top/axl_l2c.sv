@@ -264,6 +264,16 @@ module axl_l2c
   axl_scrub_req_t [NB-1:0] scrub_req;
   logic           [NB-1:0] scrub_ready;
 
+  // register block and units <-> partition control, scrubber status
+  logic                     sp_req_valid;    // register block -> partition control
+  logic [AXL_WAY_CNT_W-1:0] sp_req_ways;
+  axl_sp_status_t           sp_status;
+  logic [AXL_WAY_CNT_W-1:0] sp_ways;         // partition control -> every unit (cfg)
+  logic [AXL_WAY_CNT_W-1:0] sp_alloc_off;
+  logic [AXL_MAX_WAYS-1:0]  sp_busy_ways;    // ways with a scratchpad access in flight
+  logic [NP-1:0][AXL_MAX_WAYS-1:0] fe_sp_pend_ways;
+  logic [AXL_SCRUB_PASS_W-1:0] scrub_pass;
+
   // ---------------------------------------------------------------------------------------------
   // Port front ends: the flat s_axi_* arrays are gathered into address-channel records
   // ---------------------------------------------------------------------------------------------
@@ -488,15 +498,8 @@ module axl_l2c
   // ---------------------------------------------------------------------------------------------
   // Partition control, scratchpad in-flight tracker and patrol scrubber
   // ---------------------------------------------------------------------------------------------
-  logic                     sp_req_valid;    // register block -> partition control
-  logic [AXL_WAY_CNT_W-1:0] sp_req_ways;
-  axl_sp_status_t           sp_status;
-  logic [AXL_WAY_CNT_W-1:0] sp_ways;         // partition control -> every unit (cfg)
-  logic [AXL_WAY_CNT_W-1:0] sp_alloc_off;
-  logic [AXL_MAX_WAYS-1:0]  sp_busy_ways;    // ways with a scratchpad access in flight
-  logic [NP-1:0][AXL_MAX_WAYS-1:0] fe_sp_pend_ways;
-  logic [AXL_SCRUB_PASS_W-1:0] scrub_pass;
-  // register block -> maintenance engine command queue
+  // register block and partition control <-> maintenance engine. The engine's section declares
+  // these links where it is present; they are declared here until then.
   // verilator lint_off UNUSEDSIGNAL
   // Their reader, the maintenance engine, is not on this branch yet; it connects them.
   logic                     mnt_cmd_valid;
