@@ -255,6 +255,19 @@ atomic_rand         random legal traffic and 35% random legal atomics (every typ
                     current value) on every port, 30% into 64 lines shared by all ports;
                     R and B backpressure, request gaps, DRAM reordering and backpressure;
                     seeds 1 and 2; read-back
+atomic_deadlock     every port in parallel. Phase 1, RREADY and BREADY held low: 32 line
+                    reads must be taken (AR handshakes) within a time-out, then atomics
+                    queue behind them; R and B released, all complete; then eight
+                    atomics with a return value first, and at least 24 reads must be
+                    taken behind them (an atomic's R counts against the 32 reads).
+                    Phase 2: one read ID (one- and four-line reads) and one atomic ID per
+                    port, AtomicStores and plain writes on IDs of their own, RREADY and
+                    BREADY low 70% of the time, up to 48 open. Phase 3: reads on IDs
+                    0-31 and atomics on IDs 32-47, all ports on the same two lines,
+                    backpressure 50%. AtomicLoad-ADD and AtomicStore-ADD of known
+                    operands on eight counters, AtomicSwap and AtomicCompare on the next
+                    line: each counter must read its initial value plus its operands;
+                    a hang fails on the watchdog; read-back
 excl                per port: exclusive write without reservation fails (OKAY, nothing
                     written); read then write succeeds (EXOKAY on both), a second write
                     without a new read fails; a plain write of another ID of the port in
@@ -267,6 +280,15 @@ excl                per port: exclusive write without reservation fails (OKAY, n
                     one EXOKAY a round; then exclusive increment loops on every port, 10
                     wins each: values won distinct and consecutive, counter ends at the
                     count; read-back
+excl_clear          per port p, with q the next port, on fresh lines: p reads exclusively
+                    (EXOKAY), q writes the line, p's exclusive write must fail (OKAY) and
+                    the line keep q's bytes, for each kind of write: partial write hit,
+                    non-allocating write to a line that is not resident (eviction buffer
+                    write-back), whole-line write allocated without a refill, partial
+                    write while the exclusive read's refill is outstanding, AtomicStore on
+                    a resident line, AtomicLoad that fetches its line, q's successful
+                    exclusive write; control: q writes the next line and reads the line,
+                    p's write succeeds. DRAM latency 100; read-back
 atomic_poison       in every bank a dirty line gets an uncorrectable word 0 through
                     ERR_INJ; AtomicLoad, AtomicStore, AtomicSwap and AtomicCompare on that
                     word answer SLVERR on B and every R beat; ``+POISON_LINE=1`` (seed 2
@@ -297,7 +319,132 @@ pf_throttle         PF_MSHR_RESERVE 2; random never-touched line reads on all po
                     the last, two streams on the last port: manager R beats less the
                     prefetch refill beats (PF_ISSUED_COUNT over APB) per manager port over
                     2000 cycles after warm-up; fails below 0.9, or if no prefetch was issued
+maint_cmds          background random traffic on every port (partition 0) while directed
+                    lines are written and maintained, one command at a time: clean,
+                    clean-and-invalidate and invalidate of short ranges (fewer lines than
+                    sets per bank, first and last byte inside a line); clean of a long
+                    range over the shared background range; every way of one set per bank
+                    by set and way, once per kind; partition 1 lines cleaned, invalidated,
+                    cleaned and invalidated; whole-cache clean; traffic stopped: four cleans
+                    queued behind a long one (dirty lines, DRAM latency 400) and a fifth
+                    push refused with PSLVERR (MAINT_STATUS queued 4, busy), whole-cache
+                    invalidate, then clean-and-invalidate, STATUS.VALID_ANY 0 and a
+                    hash-mask write accepted; a clean with the interrupt masked. Each
+                    command: engine idle before the push, irq_maint_o, MAINT_STATUS idle
+                    and DONE_COUNT one up, IRQ_STATUS.MAINT set and cleared. After each clean the DRAM image of the written lines
+                    of the scope holds every write whose B preceded the push; after each
+                    invalidate the directed lines read exactly the DRAM image (discarded
+                    dirty lines counted, at least one required)
+maint_race          rounds on their own ranges (short and long, clean and
+                    clean-and-invalidate in turn): every line made dirty, then every port
+                    writes into the range without a pause while the command runs; the
+                    writers stop after the interrupt; DRAM image of the range against the
+                    writes whose B preceded the push; every line read back newest through
+                    the ports; writes with their AW handshake between the push and the
+                    interrupt counted: at least 4 a round and 64 in total
+sp_split            prefetcher off. A dirty line in every way of every set; SP_WAYS = ways/2
+                    under background traffic: a second SP_WAYS write while busy answers
+                    PSLVERR, DECERR above the window during and after the change, SP_STATUS
+                    and IRQ_STATUS.MAINT at completion; per set at most ways - ways/2 of the
+                    dirty lines still differ in the DRAM image; the window reads zero, then
+                    random reads, writes and atomics in it (model); SP_WAYS = ways/4 while
+                    the rest of the window is accessed: DECERR above, content kept; a
+                    whole-cache clean-and-invalidate leaves the window intact; ways - ways/4
+                    new lines of one set per bank all stay in the cache (the ways came
+                    back); SP_WAYS = ways and 31 refused; grow again while the open window
+                    is accessed (added ways zero, open ones kept); SP_WAYS = 0: DECERR over
+                    the aperture; no manager-port request in the aperture at any time
+scrub               SCRUB_PASS_COUNT 0 with the scrubber off, advancing with SCRUB_INTERVAL
+                    2 and stopped again at 0; ERR_INJ cases, each checked two passes after
+                    the injection with no port access in between: one data bit of a dirty
+                    line in every bank (correctable, corrected in place: one more pass
+                    counts nothing), two data bits of a clean line (uncorrectable,
+                    invalidated: refilled on the next read), two data bits of a dirty line
+                    (poisoned: SLVERR until a whole-line write), one tag bit (correctable),
+                    two tag bits of a clean line (uncorrectable, way invalidated, refilled);
+                    log kind, bank, set, line address, counts and the error interrupt
+stress              integrated random stress, three phases on every port at once:
+                    reads and writes (INCR, WRAP, every size, narrow, unaligned, partial
+                    strobes, random QoS, AxCACHE, AxUSER partition and hint), atomics
+                    of every type, operation, size and endianness (partition 0),
+                    exclusive pairs, ascending line streams (prefetcher on), a conflict
+                    region (few sets, more tags than ways: dirty victims met again),
+                    reads of a read-only region, the scratchpad aperture (DECERR), and
+                    fresh lines whose refills the DRAM model answers SLVERR or DECERR
+                    (reads and partial writes only, never allocated). Under traffic:
+                    partition way masks rewritten over APB, single-bit tag or data
+                    errors injected in random banks (ERR_INJ); backpressure, request
+                    gaps, DRAM latency (20 to 150), reordering and backpressure chosen
+                    per phase. Phase end, design idle: error log kind only data CE,
+                    tag CE or fill error; uncorrectable count nonzero exactly when a
+                    refill failed; IRQ_STATUS.ERR with it. Fails on a stall (no R or B
+                    for 20000 cycles with requests open) and below the required counts
+                    of victim_wb_then_miss and write_into_fill (4 each), secondary
+                    targets, fill replays, a prefetch stream, an exclusive success, a
+                    found correctable error, a failed refill, an atomic. Plusargs of
+                    features not on the design yet, written from the specification:
+                    ``+STRESS_MAINT=1`` maintenance commands under traffic (clean and
+                    clean-and-invalidate by range, set and way, partition, whole cache;
+                    invalidate of the read-only region; after a range clean every
+                    written byte of the range in the DRAM model must be legal at the
+                    command's queueing), ``+STRESS_SPLIT=1`` scratchpad splits both ways
+                    with window traffic (model: opened ways zero), ``+STRESS_SCRUB=1``
+                    the patrol scrubber; all three off in the test list; read-back
+stress_err          stress plus atomics on the DRAM error lines (the refill's error
+                    code expected) and, at random times, an uncorrectable data word:
+                    one bank kept free of random traffic and prefetches until idle, a
+                    line of a conflict set (out of random traffic) written whole, two
+                    data bits armed, one whole word written; the line then answers
+                    SLVERR on reads of the word and on an atomic, is evicted by reads of
+                    other tags of its set (uncorrectable word on a dirty victim at
+                    eviction: written back with poison), answers SLVERR again from the
+                    poisoned refill, and a whole-line write makes it good (read back
+                    after the phase). Log kind data UE allowed. ``+STRESS_POISON_LINE=1``
+                    also reads the other words (poisoned line), ``+STRESS_UE_CLEAN=1``
+                    injects into a clean line's fill and expects OKAY (refetched); both
+                    off in the test list. Requires one uncorrectable word found at an
+                    eviction
+stress_reset        stress with rst_ni asserted once under traffic in the second phase
+                    (events stopped, transactions open on every port): requester R/B
+                    and manager AR/AW/W valids low in reset; the DRAM model, the
+                    reference model and the test's state restart from reset values;
+                    the phase resumes with new error lines and way masks; later phases
+                    and the read-back correct
 =================== ===================================================================
+
+End-of-test image compare
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``final_clean`` set (``+FINAL_CLEAN=1``, on in the maintenance, split and scrubber tests)
+a test ends, after its read-back, with a whole-cache clean through the registers; once the
+engine is idle and no DRAM model has a request in flight, every byte of every line written
+since reset (outside the scratchpad aperture) in the DRAM model of its manager port must be
+the model's value, and no other DRAM model may hold a byte of it. The switch is off by default
+for the other tests until the maintenance engine is merged.
+
+Maintenance and scratchpad in the reference model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Written from the architecture (Decisions: Maintenance semantics; Address map; Ordering rule 6),
+the Interfaces chapter (Maintenance engine, partition control and scrubber), the Registers
+chapter and the Partition control chapter (Split sequence).
+
+* Clean queued at cycle tq (the start of the MAINT_CMD write): at completion, each memory byte
+  of a line of the scope is the value of the last write completed before tq, or of a write
+  racing with it or later (the legal values of a read with its AR at tq). The image is taken
+  and compared once every write open at that moment has completed, since a write can reach
+  memory by an eviction before its B.
+* Invalidate: from tq on, reads are held unchecked until the command has completed and the
+  model has an invalidation record for every written line of the scope (for set and way, every
+  line of that bank and set; for a partition, the lines the test gave that partition): each
+  byte may then read the memory image at the record (which only write-backs of data written
+  since tq change) or the value of any write not completed before tq. A memory byte that no
+  write and no never-written content explains is an error. A later write covers the record as
+  any write does.
+* Scratchpad window: its size over time; an access decodes against the window at its address
+  handshake. A growing window adds ways that read zero and keeps the open ones; a shrinking one
+  drops the content of the ways that return to the cache. The tests keep accesses away from
+  the ways that change while a change runs.
 
 Atomics and exclusives in the reference model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -363,11 +510,17 @@ DRAM model: writes performed at the B            every test; a refill that overt
 AXI protocol checkers on every port              testbench top, all tests
 32 reads and 16 writes outstanding per port      smoke (R and B held, every port must
                                                  accept 32 reads and 16 writes); the
-                                                 protocol checker's outstanding limits
+                                                 protocol checker's outstanding limits;
+                                                 atomic_deadlock (atomics' R among the 32
+                                                 reads, R and B of atomics and reads
+                                                 interleaved under backpressure)
 covergroups                                      ``axl_coverage``: request mix (kind, burst,
                                                  length bucket, size, alignment, port, QoS,
                                                  AxCACHE allocate, AxUSER hint, exclusive),
-                                                 response codes, races
+                                                 response codes, races; ``axl_cov_points``:
+                                                 every feature of the section "Feature
+                                                 cover points" below, counted in every run
+                                                 and summed into the coverage summary
 end-to-end scoreboard on every port against      all tests
 the reference model of memory
 reference model: atomics                         atomic_directed, atomic_illegal,
@@ -377,9 +530,11 @@ reference model: atomics                         atomic_directed, atomic_illegal
                                                  the atomic unit is built
 reference model: exclusives                      excl (known failure until the exclusive
                                                  monitor is built)
-reference model: scratchpad mapping              err_aperture (empty window: DECERR); the
-                                                 window mapping is modelled but cannot be
-                                                 opened until the scratchpad split exists
+reference model: scratchpad mapping              err_aperture (empty window: DECERR);
+                                                 sp_split (window zero after a split, then
+                                                 written data, atomics, DECERR outside at
+                                                 every step; known failure until the split
+                                                 is built)
 data checked, never hit or miss                  scoreboard (by construction)
 race: dirty victim in the write-back buffer      race (directed, at least 8 a run, ordering
 while a new miss to the line issues              rule 4 checked on the manager ports);
@@ -408,13 +563,48 @@ ordering rules 4 and 5 (refill never overtakes a race (manager-port watch), hamm
 write-back of its line; write-backs of one line  model overlap counters), and every test
 in order)                                        through the DRAM model performing writes
                                                  at the B
-race: range clean overlapping live writes        not covered yet: cover bin present, no
-                                                 stimulus until the maintenance engine
-race: ways moved to scratchpad while dirty       not covered yet: cover bin present, no
-                                                 stimulus until the scratchpad split
+race: range clean overlapping live writes        maint_race (writes into the range between
+                                                 push and completion counted, at least 4 a
+                                                 round and 64 a run; DRAM image and newest
+                                                 data checked); known failure until the
+                                                 maintenance engine is built
+race: ways moved to scratchpad while dirty       sp_split (a dirty line in every way, split
+                                                 under traffic, per-set count of lines not in
+                                                 memory, read-back); known failure until the
+                                                 split is built
+maintenance engine: every kind and scope, queue  maint_cmds (DRAM image after each clean,
+of four, interrupt and status                    reads after each invalidate, fifth push
+                                                 PSLVERR, irq_maint_o, MAINT_STATUS); end of
+                                                 the maintenance tests: whole-cache clean and
+                                                 image compare; known failures until built
 race: uncorrectable error on a dirty victim      not covered yet: cover bin present;
 during eviction                                  injection exists (ecc), but no test
                                                  evicts the poisoned line yet
+race: range clean overlapping live writes        not exercised yet: stimulus written
+                                                 (stress ``+STRESS_MAINT=1``, off: no
+                                                 maintenance engine) and cover point
+                                                 race.clean_over_writes (a write line
+                                                 request entering a bank within 16 cycles
+                                                 of a clean operation of its set), goal 8
+                                                 listed as a known failure
+race: ways moved to scratchpad while dirty       not exercised yet: stimulus written
+                                                 (stress ``+STRESS_SPLIT=1``, off: no
+                                                 scratchpad split) and cover point
+                                                 race.sp_move_dirty (a victim written into
+                                                 the eviction buffer right after a clean of
+                                                 one way while a split runs), goal listed
+                                                 as a known failure
+race: uncorrectable error on a dirty victim      stress_err (directed eviction of a line
+during eviction                                  with an injected uncorrectable word, under
+                                                 random traffic); cover point
+                                                 race.ue_dirty_victim (S4 finds an
+                                                 uncorrectable word on a dirty victim),
+                                                 required at least once by stress_err
+races: the five above, in random traffic         stress, stress_err, stress_reset on every
+                                                 preset; race.victim_wb_then_miss and
+                                                 race.write_into_fill counted in the design
+                                                 (bank S2 and request link), required by the
+                                                 stress tests and by the suite goals
 performance: read-hit latency <= 9               perf_latency
 performance: hit bandwidth >= 3.4 beats/cycle    perf_hit_bw
 performance: miss bandwidth >= 0.9 beats/cycle   perf_miss_bw (seeds 1 and 3)
@@ -439,7 +629,9 @@ correction in place, error log, injection        every bank (corrected data, log
                                                  checked: ERR_LOC way and word, the line
                                                  address of a tag error (the
                                                  specification does not fix them); patrol
-                                                 scrubber not covered (not built)
+                                                 scrubber: scrub (errors found without an
+                                                 access within two passes, pass count;
+                                                 known failure until built)
 errors: uncorrectable data, poisoned lines       ecc with ``+ECC_UE=1`` (SLVERR on reads
                                                  of the word, log, interrupt, rewrite);
                                                  the uncorrectable handling of the
@@ -448,18 +640,47 @@ errors: uncorrectable data, poisoned lines       ecc with ``+ECC_UE=1`` (SLVERR 
                                                  later feature and not covered;
                                                  two-bit tag errors (uncorrectable tag,
                                                  way invalidated, SLVERR) not covered
-reset under traffic                              reset_traffic
+reset under traffic                              reset_traffic; stress_reset (with every
+                                                 feature of the stress mix, errors and way
+                                                 masks, and the test's state restarted)
+backpressure, errors, random valid/ready and     stress family: R/B backpressure, request
+DRAM latency and reordering in one run           gaps, DRAM latency, reordering, AR/AW/W
+                                                 backpressure and R/B gaps per phase, DRAM
+                                                 read errors and single-bit injections at
+                                                 random times, way masks changed under
+                                                 traffic
 random initial state                             every run; rand_init with its own seed
 directed and random tests on fixed seeds         the test list
-coverage: 90% of RTL lines and branches,         not run yet (the coverage target comes
-test plan cover points                           once every unit runs at the top level);
-                                                 the cover points are in ``axl_coverage``
+coverage: 90% of RTL lines and branches          not run yet (the coverage target comes
+                                                 once every unit runs at the top level)
+coverage: the test plan's cover points           ``make test`` writes
+                                                 ``build/coverage/summary.txt`` (every
+                                                 point of ``axl_cov_points`` summed over the
+                                                 runs) and checks the goals of
+                                                 ``dv/tests/cover_goals.txt`` (run
+                                                 coverage/goals); goals of features not
+                                                 built are known failures
 formal: small control blocks                     not run yet (SymbiYosys on the arbiters,
                                                  FIFOs and credit counters comes with the
                                                  formal target)
 mutants: 30 one-line faults                      not run yet; the table is built with the
                                                  mutant target (the hand-planted faults of
                                                  the section below are not that table)
+lint: Verilator -Wall and slang per shipped      ``make lint`` (lint target); not a test
+configuration, waivers with reasons, Verible     of this plan
+format check
+elab: Yosys, no latch, loop, undriven or         ``make elab``; not a test of this plan
+multiply driven net
+CI aims at ten minutes                           measured on full runs of ``.ci/run``
+                                                 (README); the stress family adds nine runs,
+                                                 their cycles and seconds are printed
+make pnr, netlist test from X in Icarus,         not run yet
+make synth
+a check that cannot run fails                    runner: a run without TEST PASSED fails; a
+                                                 passing run that printed no cover points
+                                                 fails coverage/collect
+a test that has passed keeps passing; a new      known failures list
+failing test stays, with its reason              (``dv/tests/known_fail.txt``)
 ================================================ ==========================================
 
 Coverage collection
@@ -473,6 +694,60 @@ and writes. Two tests require their condition to have happened: race requires a 
 both race counts, and merge requires minimum counts from a cover block in the testbench top
 that counts, per bank, merge buffer forwards, coalescing inserts and cleared words (it probes
 the bank hierarchy for counting only and drives nothing).
+
+Feature cover points
+--------------------
+
+``dv/env/axl_cov_points.sv`` keeps one counter per cover bin, with a covergroup of the same
+bins beside it, for every feature. Port-side points come from its own passive watchers of the
+requester ports; design-side points from cover blocks of the testbench top that probe the
+design and only count; a few from the tests that know them. Every run prints every counter as
+``COVER <point> <count>`` when it ends; ``dv/run_tests.py`` sums them over the runs into
+``build/coverage/summary.txt`` (point, total, runs that hit it, goal, state) and checks the
+goals of ``dv/tests/cover_goals.txt`` (a minimum over the runs of the named tests): the run
+``coverage/goals`` fails on an unmet goal unless ``known_fail.txt`` names
+``coverage/<point>``; goals whose tests did not run in that call are "not evaluated". A passing
+run that printed no cover points fails ``coverage/collect``.
+
+======================== ==================================================================
+group                    points (where they are counted)
+======================== ==================================================================
+atomic                   type (Store, Load, Swap, Compare) x data size; operation x size x
+                         endianness (Store and Load); responses (port watcher: AW with
+                         AWATOP, its B)
+excl                     exclusive read EXOKAY and OKAY, write EXOKAY, write OKAY (failed),
+                         not exclusive by rule (wider than a line) (port watcher)
+resp, user, part         R and B response codes; AxUSER partition and hint; way-mask phase
+                         changes (port watcher, stress tests)
+replay                   operations pushed into a bank's replay queue by the event they
+                         wait for: none (set hazard), order, mshr, slot, fill, wb, wmb, lock
+                         (bank replay queue push)
+mshr                     secondary targets (reads and merged writes) an MSHR held when freed,
+                         0 to 4 (MSHR file allocation, target add and merge, free)
+pf                       stream allocations and depth raised and lowered (the prefetcher's
+                         stream table outputs)
+ecc                      kind (data CE and UE, tag CE and UE, write-back error, fill error,
+                         lost dirty line) x found by demand access, eviction or scrubber
+                         (bank S4 for data words, the bank's error links for the rest);
+                         injected errors by line state, clean or dirty (stress_err)
+maint                    commands written by kind and scope (stress ``+STRESS_MAINT=1``);
+                         operations entering a bank by kind and selection (bank link)
+split                    split changes requested and completed, both directions (stress
+                         ``+STRESS_SPLIT=1``; partition control status)
+race                     the five races of the requirements, real occurrences in the
+                         design: victim_wb_then_miss (a demand operation at S2 to a line
+                         that the eviction buffer holds), write_into_fill (a write line
+                         request entering a bank between the first and the last fill beat
+                         of its line's refill, the race test's cover block),
+                         clean_over_writes, sp_move_dirty, ue_dirty_victim (see the map)
+reset                    resets under traffic (stress_reset)
+======================== ==================================================================
+
+Which stress features are on: every feature the design has; ``+STRESS_MAINT``,
+``+STRESS_SPLIT``, ``+STRESS_SCRUB``, ``+STRESS_POISON_LINE`` and ``+STRESS_UE_CLEAN`` are off
+in the test list until the maintenance engine, the scratchpad split, the patrol scrubber and
+the uncorrectable-data handling of the architecture (poisoned line, clean line refetched) are
+built; their cover goals are known failures until then.
 
 Planted-fault checks
 --------------------

@@ -72,6 +72,8 @@ module axl_bank
   input  axl_mnt_op_t                       mnt_op_i,
   output logic                              mnt_ready_o,
   output logic                              mnt_done_o,
+  output logic [AXL_MAX_WB_TRK-1:0]         wb_trk_valid_o,  // eviction tracker entries to B
+  output logic [AXL_MAX_WB_TRK-1:0]         wb_trk_free_o,   // pulse: the entry's B arrived
   // scrubber
   input  logic                              scrub_valid_i,
   input  axl_scrub_req_t                    scrub_i,
@@ -105,7 +107,7 @@ module axl_bank
   localparam int unsigned KeyW = SetW + WayW;  // data array location {set, way}
   // Replay queue: parked replays plus room for the demand operations in S1 and S2 (see the
   // bank chapter for the depth and the argument that no replay waits forever).
-  localparam int unsigned RqDepth = (Cfg.num_mshr >= 8) ? 8 : 4;
+  localparam int unsigned RqDepth = (Cfg.num_mshr >= 8) ? 10 : 6;
   localparam int unsigned RdqDepth = 8;  // read data queue, lines
   localparam int unsigned AckDepth = 8;  // ack queue
   localparam int unsigned WmbDepth = 4;  // write merge buffer entries
@@ -159,6 +161,9 @@ module axl_bank
     logic                      evt_pf_hit;
     logic                      evt_pf_late;
     logic                      at_op;       // atomic performed on the line (S3 to S5 locked)
+    logic                      ue_chk;      // read or atomic hit that S4 retries on a UE word
+    logic                      ue_dirty;    // ... and its line was dirty
+    logic                      vic_poison;  // the victim line is poisoned
   } dec_t;
 
   // S3 to S4 record
@@ -185,6 +190,10 @@ module axl_bank
     logic                      wb_merge;
     logic [AXL_WB_TRK_IDX_W-1:0] wb_idx;
     logic                      wmb_ins;
+    logic [AXL_BANK_AGE_W-1:0] age;         // demand age stamp (a retry from S4 keeps it)
+    logic                      ue_chk;      // retried if the line read has an uncorrectable word
+    logic                      ue_dirty;
+    logic                      vic_poison;  // dirty victim of a poisoned line
   } s4_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -199,6 +208,10 @@ module axl_bank
   logic                       rq_match;
   logic                       rq_push;
   axl_bank_wait_e             rq_wait;
+  axl_bank_ue_t               rq_ue;
+  logic                       rq_retry;         // S4 retries its read or atomic (UE word)
+  logic [1:0]                 rq_late;          // operations in S3 and S4 that may retry
+  logic [1:0]                 fl_at;            // replayed atomics in S1 (0) and S2 (1)
   logic                       evt_slot;
   logic                       lock_release;     // atomic unit: a locked line was released
   logic [AXL_LA_W-1:0]        lock_release_la;
@@ -207,6 +220,12 @@ module axl_bank
   logic                       gnt_mshr;
   logic                       gnt_mnt;
   logic                       gnt_scrub;
+  // maintenance source and its replay queue
+  logic                       mnt_src_valid;
+  axl_mnt_op_t                mnt_src_op;
+  logic [AXL_LA_W-1:0]        mnt_src_la;
+  logic                       mnt_push;
+  axl_bank_wait_e             mnt_wait;
   axl_bank_op_t               s0_op;
   axl_wline_t                 s0_wline;
   // S1, S2
@@ -223,7 +242,7 @@ module axl_bank
   logic [SetW-1:0]            s3_set;
   logic                       s3_tagw;
   logic [SetW-1:0]            s3_tset;
-  logic                       s3_tag_op;    // demand or prefetch with a decision
+  logic                       s3_tag_op;    // demand, prefetch or maintenance with a decision
   logic                       s3_alloc;
   logic                       fill_tag_wr;  // FILL of an allocating entry writes its tag
   logic                       fill_data_wr; // and, without a downstream error, its line
@@ -332,7 +351,9 @@ module axl_bank
   // S0: input queue, replay queue, arbitration
   // ---------------------------------------------------------------------------------------------
   axl_bank_s0 #(
-    .RqDepth(RqDepth)
+    .RqDepth(RqDepth),
+    .SetLsb (BankBits),
+    .SetW   (SetW)
   ) u_s0 (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -346,6 +367,12 @@ module axl_bank
     .rq_push_wline_i(s2_wline_q),
     .rq_push_age_i  (s2_op_q.age),
     .rq_push_wait_i (rq_wait),
+    .rq_push_ue_i   (rq_ue),
+    .rq_retry_i     (rq_retry),
+    .rq_retry_req_i (s4_q.req),
+    .rq_retry_wline_i(s4_wline_q),
+    .rq_retry_age_i (s4_q.age),
+    .rq_retry_ue_i  ('{retry: 1'b1, dirty: s4_q.ue_dirty}),
     .rq_match_la_i  (s2_op_q.req.la),
     .rq_match_age_i (s2_op_q.age),
     .rq_match_o     (rq_match),
@@ -359,15 +386,22 @@ module axl_bank
     .evt_unlock_la_i(lock_release_la),
     .s1_kind_i      (s1_op_q.kind),
     .s2_kind_i      (s2_op_q.kind),
+    .rq_late_i      (rq_late),
+    .fl_at_i        (fl_at),
+    .fl_la_i        ({s2_op_q.req.la, s1_op_q.req.la}),
+    .fl_age_i       ({s2_op_q.age, s1_op_q.age}),
     .rd_slot_i      (rd_slot),
     .ack_slot_i     (ack_slot),
     .mop_valid_i    (mop_valid),
     .mop_i          (mop),
     .gnt_mshr_o     (gnt_mshr),
     .wmb_full_i     (wmb_full),
-    .mnt_valid_i    (1'b0),
+    .mnt_valid_i    (mnt_src_valid),
+    .mnt_op_i       (mnt_src_op),
+    .mnt_la_i       (mnt_src_la),
     .gnt_mnt_o      (gnt_mnt),
-    .scrub_valid_i  (1'b0),
+    .scrub_valid_i  (scrub_valid_i),
+    .scrub_i        (scrub_i),
     .gnt_scrub_o    (gnt_scrub),
     .pf_req_valid_i (pf_req_valid_i),
     .pf_req_i       (pf_req_i),
@@ -379,14 +413,60 @@ module axl_bank
   // A FWD in S3 may complete a read target slot; the slot count is visible the next cycle.
   assign evt_slot = fwd_done;
 
-  // Line lock release of the atomic unit (no atomic unit in this bank yet): wakes replays that
-  // wait for an unlocked line.
-  assign lock_release    = 1'b0;
-  assign lock_release_la = '0;
+  // Line lock release of the atomic unit: wakes replays that wait for an unlocked line.
+  assign lock_release    = lock_rel_valid;
+  assign lock_release_la = lock_rel_la;
 
-  assign mnt_ready_o   = 1'b0;
-  assign mnt_done_o    = 1'b0;
-  assign scrub_ready_o = 1'b0;
+  // Demand operations in S3 and S4 that S4 may still retry on an uncorrectable word: S0 keeps
+  // replay queue room for them.
+  assign rq_late = 2'(s3_tag_op && s3_dec_q.ue_chk) + 2'(s4_valid_q && s4_q.ue_chk);
+
+  // A replayed atomic in S1 or S2 may replay again (set lock): the replay queue holds back the
+  // younger entries of its line until it has passed S2, so that they take no S0 slot only to
+  // meet it (same-address atomics then follow each other at the pace of the pipeline).
+  assign fl_at[0] = (s1_op_q.kind == AXL_BANK_OP_REQ) && s1_op_q.replayed
+                 && (s1_op_q.req.op == AXL_OP_ATOMIC);
+  assign fl_at[1] = (s2_op_q.kind == AXL_BANK_OP_REQ) && s2_op_q.replayed
+                 && (s2_op_q.req.op == AXL_OP_ATOMIC);
+
+  // A scrub is taken at its S0 grant; it never replays (a scrub that meets a hazard is dropped).
+  assign scrub_ready_o = gnt_scrub;
+
+  // ---------------------------------------------------------------------------------------------
+  // Maintenance: the link from the engine, the maintenance replay queue, the done pulse, and
+  // the eviction tracker status the engine's completion waits on
+  // ---------------------------------------------------------------------------------------------
+  axl_bank_mnt #(
+    .Cfg  (Cfg),
+    .Depth(4)
+  ) u_mnt (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .mnt_valid_i(mnt_valid_i),
+    .mnt_op_i   (mnt_op_i),
+    .mnt_ready_o(mnt_ready_o),
+    .mnt_done_o (mnt_done_o),
+    .src_valid_o(mnt_src_valid),
+    .src_op_o   (mnt_src_op),
+    .src_la_o   (mnt_src_la),
+    .gnt_i      (gnt_mnt),
+    .s1_mnt_i   (s1_op_q.kind == AXL_BANK_OP_MNT),
+    .s2_mnt_i   (s2_op_q.kind == AXL_BANK_OP_MNT),
+    .push_i     (mnt_push),
+    .push_op_i  (s2_op_q.mnt),
+    .push_wait_i(mnt_wait),
+    .s3_last_i  ((s3_op_q.kind == AXL_BANK_OP_MNT) && !s3_dec_q.replay
+                 && (s3_op_q.mnt.kind != AXL_BANK_MNT_SCRUB)),
+    .evt_mshr_i (mshr_free),
+    .evt_wb_i   (wb_release)
+  );
+
+  always_comb begin : wb_trk_status
+    wb_trk_valid_o = wb_valid;
+    for (int e = 0; e < int'(AXL_MAX_WB_TRK); e++) begin
+      wb_trk_free_o[e] = wb_resp_valid_i && (wb_resp_i.wb == AXL_WB_TRK_IDX_W'(e));
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // S1 and S2: stage registers, hazards, resources, tag check and decision; S3 registers
@@ -410,7 +490,10 @@ module axl_bank
     .plru_victim_i  (plru_victim),
     .rq_push_o      (rq_push),
     .rq_wait_o      (rq_wait),
+    .rq_ue_o        (rq_ue),
     .rq_match_i     (rq_match),
+    .mnt_push_o     (mnt_push),
+    .mnt_wait_o     (mnt_wait),
     .s3_tagw_i      (s3_tagw),
     .s3_tset_i      (s3_tset),
     .s4_valid_i     (s4_valid_q),
@@ -493,7 +576,8 @@ module axl_bank
   ) u_arrays (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .tag_re_i       ((s0_op.kind == AXL_BANK_OP_REQ) || (s0_op.kind == AXL_BANK_OP_PF)),
+    .tag_re_i       ((s0_op.kind == AXL_BANK_OP_REQ) || (s0_op.kind == AXL_BANK_OP_PF)
+                     || (s0_op.kind == AXL_BANK_OP_MNT)),
     .tag_rset_i     (set_of(s0_op.req.la)),
     .tag_rcode_o    (tag_rcode),
     .plru_rd_en_i   ((s1_op_q.kind == AXL_BANK_OP_REQ) || (s1_op_q.kind == AXL_BANK_OP_PF)),
@@ -510,7 +594,8 @@ module axl_bank
     .s3_data_rd_i   (s3_dec_q.data_rd),
     .s3_data_wr_i   (s3_dec_q.data_wr),
     .s3_wword_i     (s3_dec_q.wword),
-    .s3_wdata_i     (s3_wline_q.data),
+    // a maintenance zero writes zero words (their check bits are encoded by the array)
+    .s3_wdata_i     ((s3_op_q.kind == AXL_BANK_OP_MNT) ? '0 : s3_wline_q.data),
     .s3_plru_upd_i  (s3_dec_q.plru_upd),
     .fill_tag_wr_i  (fill_tag_wr),
     .fill_data_wr_i (fill_data_wr),
@@ -564,6 +649,10 @@ module axl_bank
     .s4_rob_slot_i  (s4_q.rob_slot),
     .s4_wtrk_i      (s4_q.wtrk),
     .s4_evict_i     (s4_q.evict),
+    .s4_vic_poison_i(s4_q.vic_poison),
+    .s4_ue_chk_i    (s4_q.ue_chk),
+    .ue_retry_o     (rq_retry),
+    .s4_mnt_i       (s4_q.kind == AXL_BANK_OP_MNT),
     .s4_victim_tag_i(s4_q.victim_tag),
     .s4_wmb_inv_i   (s4_q.wmb_inv),
     .s4_wmb_ins_i   (s4_q.wmb_ins),
@@ -760,16 +849,9 @@ module axl_bank
     .evt_pf_late_o  (evt_pf_late_o)
   );
 
-  // Maintenance and scrub operations are not served yet (their ready outputs stay low).
-  logic unused_inputs;
-  assign unused_inputs = ^{mnt_valid_i, mnt_op_i, scrub_valid_i, scrub_i, gnt_mnt, gnt_scrub};
   // Record fields that a later stage carries, or that this level passes on, but does not read.
   logic unused_fields;
   assign unused_fields = ^{s1_op_q, s2_op_q, s4_q.kind, mrd_entry.crit_beat, mrd_entry.full_line};
-  // The line unlocked event is for the replay queue's wake-up; the replay queue retries on its
-  // own schedule for now.
-  logic unused_lock_rel;
-  assign unused_lock_rel = ^{lock_rel_valid, lock_rel_la};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

@@ -243,36 +243,19 @@ module axl_l2c
   logic [AXL_MAX_STREAMS-1:0][AXL_PF_DEPTH_W-1:0] pf_stream_depth;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Bank inputs from the maintenance engine. That unit drives these links once it is built;
-  // until then the valid is tied low and the payload to zero, so the banks' S0 never selects
-  // that source.
-  logic           [NB-1:0] mnt_valid;
-  axl_mnt_op_t    [NB-1:0] mnt_op;
-
-  assign mnt_valid    = '0;
-  assign mnt_op       = '0;
-
-  // Bank outputs toward the engine, read by it once it is built.
-  // verilator lint_off UNUSEDSIGNAL
-  // Their reader (maintenance engine) is not built yet.
-  logic        [NB-1:0] mnt_ready;
-  logic        [NB-1:0] mnt_done;
-  // verilator lint_on UNUSEDSIGNAL
-
   // banks <-> patrol scrubber (partition control section)
   logic           [NB-1:0] scrub_valid;
   axl_scrub_req_t [NB-1:0] scrub_req;
   logic           [NB-1:0] scrub_ready;
 
-  // register block and units <-> partition control, scrubber status
-  logic                     sp_req_valid;    // register block -> partition control
-  logic [AXL_WAY_CNT_W-1:0] sp_req_ways;
-  axl_sp_status_t           sp_status;
-  logic [AXL_WAY_CNT_W-1:0] sp_ways;         // partition control -> every unit (cfg)
-  logic [AXL_WAY_CNT_W-1:0] sp_alloc_off;
-  logic [AXL_MAX_WAYS-1:0]  sp_busy_ways;    // ways with a scratchpad access in flight
-  logic [NP-1:0][AXL_MAX_WAYS-1:0] fe_sp_pend_ways;
-  logic [AXL_SCRUB_PASS_W-1:0] scrub_pass;
+  // banks <-> maintenance engine (see the maintenance engine section below)
+  logic        [NB-1:0]                     mnt_valid;
+  axl_mnt_op_t [NB-1:0]                     mnt_op;
+  logic        [NB-1:0]                     mnt_ready;
+  logic        [NB-1:0]                     mnt_done;
+  logic        [NB-1:0][AXL_MAX_WB_TRK-1:0] wb_trk_valid;
+  logic        [NB-1:0][AXL_MAX_WB_TRK-1:0] wb_trk_free;
+  axl_mnt_status_t                          mnt_status;
 
   // ---------------------------------------------------------------------------------------------
   // Port front ends: the flat s_axi_* arrays are gathered into address-channel records
@@ -451,6 +434,8 @@ module axl_l2c
       .mnt_op_i       (mnt_op[b]),
       .mnt_ready_o    (mnt_ready[b]),
       .mnt_done_o     (mnt_done[b]),
+      .wb_trk_valid_o (wb_trk_valid[b]),
+      .wb_trk_free_o  (wb_trk_free[b]),
       // scrubber
       .scrub_valid_i  (scrub_valid[b]),
       .scrub_i        (scrub_req[b]),
@@ -498,25 +483,22 @@ module axl_l2c
   // ---------------------------------------------------------------------------------------------
   // Partition control, scratchpad in-flight tracker and patrol scrubber
   // ---------------------------------------------------------------------------------------------
-  // register block and partition control <-> maintenance engine. The engine's section declares
-  // these links where it is present; they are declared here until then.
-  // verilator lint_off UNUSEDSIGNAL
-  // Their reader, the maintenance engine, is not on this branch yet; it connects them.
+  logic                     sp_req_valid;    // register block -> partition control
+  logic [AXL_WAY_CNT_W-1:0] sp_req_ways;
+  axl_sp_status_t           sp_status;
+  logic [AXL_WAY_CNT_W-1:0] sp_ways;         // partition control -> every unit (cfg)
+  logic [AXL_WAY_CNT_W-1:0] sp_alloc_off;
+  logic [AXL_MAX_WAYS-1:0]  sp_busy_ways;    // ways with a scratchpad access in flight
+  logic [NP-1:0][AXL_MAX_WAYS-1:0] fe_sp_pend_ways;
+  logic [AXL_SCRUB_PASS_W-1:0] scrub_pass;
+  // register block -> maintenance engine command queue; partition control -> split commands
   logic                     mnt_cmd_valid;
   axl_mnt_cmd_t             mnt_cmd;
+  logic                     mnt_cmd_ready;
   logic                     split_cmd_valid;
   axl_mnt_cmd_t             split_cmd;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                     mnt_cmd_ready;
   logic                     split_cmd_ready;
   logic                     split_done;
-
-  // The maintenance engine drives these once it is connected. Until then a MAINT_CMD push
-  // answers PSLVERR (queue not ready) and a split change that grows the scratchpad stays in
-  // its first step (SP_STATUS.BUSY stays set).
-  assign mnt_cmd_ready   = 1'b0;
-  assign split_cmd_ready = 1'b0;
-  assign split_done      = 1'b0;
 
   // The front ends report scratchpad line items decoded but not yet issued once they drive
   // their sp_pend_ways output (Interfaces chapter); until then only issued requests are seen.
@@ -661,9 +643,46 @@ module axl_l2c
     unit_status.evt_inj_tag_done  = AXL_MAX_BANKS'(inj_tag_done);
     unit_status.evt_inj_data_done = AXL_MAX_BANKS'(inj_data_done);
     unit_status.pf_evt_drop    = pf_evt_drop;
+    unit_status.mnt            = mnt_status;
     unit_status.sp             = sp_status;
     unit_status.scrub_pass     = scrub_pass;
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Maintenance engine: register commands and split commands of partition control, walked into
+  // per-bank operations; completion from the banks' done pulses and eviction trackers
+  // ---------------------------------------------------------------------------------------------
+  logic [NB-1:0] mnt_wb_err;  // write-back error events of the banks
+
+  for (genvar b = 0; b < NB; b++) begin : gen_mnt_wb_err
+    assign mnt_wb_err[b] = err_valid[b][AXL_ERR_SRC_WB];
+  end
+
+  axl_maint_engine #(
+    .Cfg(Cfg)
+  ) u_maint (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .cfg_i            (reg_cfg),
+    // register block
+    .mnt_cmd_valid_i  (mnt_cmd_valid),
+    .mnt_cmd_i        (mnt_cmd),
+    .mnt_cmd_ready_o  (mnt_cmd_ready),
+    .mnt_status_o     (mnt_status),
+    // partition control
+    .split_cmd_valid_i(split_cmd_valid),
+    .split_cmd_i      (split_cmd),
+    .split_cmd_ready_o(split_cmd_ready),
+    .split_done_o     (split_done),
+    // banks
+    .mnt_valid_o      (mnt_valid),
+    .mnt_op_o         (mnt_op),
+    .mnt_ready_i      (mnt_ready),
+    .mnt_done_i       (mnt_done),
+    .wb_trk_valid_i   (wb_trk_valid),
+    .wb_trk_free_i    (wb_trk_free),
+    .wb_err_i         (mnt_wb_err)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Register block and error log
