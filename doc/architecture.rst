@@ -221,13 +221,13 @@ still needs:
 * **Stream prefetcher.** Built and connected. The banks do not report HIT_INFL events yet (see
   Secondary MSHR targets), so depths never rise above D0, and they do not drive
   ``evt_pf_issued``, ``evt_pf_useful`` and ``evt_pf_late`` yet, so those counters stay 0.
-* **Maintenance engine and partition control.** Not built. The top level ties the banks'
-  maintenance inputs inactive, and the banks do not serve them yet (``mnt_ready_o`` and
-  ``mnt_done_o`` stay low). The scratchpad split is not run: ``SP_WAYS`` is not implemented, the
-  window stays empty and every access in the aperture gets DECERR. Nothing sets
-  ``IRQ_STATUS.MAINT``.
-* **Patrol scrubber.** Not built. The banks' scrub inputs are tied inactive and not served
-  (``scrub_ready_o`` stays low); ``SCRUB_INTERVAL`` is not implemented.
+* **Maintenance engine and partition control.** Built and connected. The front ends do not
+  drive ``sp_pend_ways`` yet (the top level ties it to zero), so partition control sees a
+  scratchpad access in flight only from its issue to the crossbar: a scratchpad write line
+  decoded before the window shrinks but issued after the returning ways' tags are invalidated
+  could still reach a returning way (Partition control chapter, Known limitations).
+* **Patrol scrubber.** Built and connected. A scrub that finds an uncorrectable word in a clean
+  line does not invalidate the line yet.
 * **Secondary MSHR targets.** An access to a line with an outstanding refill replays until the
   refill has been written; it never merges into the fill buffer. So no demand hit on an
   in-flight prefetch is reported either.
@@ -239,6 +239,3 @@ still needs:
   invalidated and refilled, and a dirty line is not marked poisoned.
 * **Error events.** A bank reports one error event a cycle (uncorrectable before correctable);
   other errors of the same cycle are not logged.
-* **Event counters.** The per-partition counters are not implemented.
-
-The Registers chapter marks the registers of these parts *not yet implemented*.
