@@ -301,8 +301,8 @@ maint_cmds          background random traffic on every port (partition 0) while 
                     lines are written and maintained, one command at a time: clean,
                     clean-and-invalidate and invalidate of short ranges (fewer lines than
                     sets per bank, first and last byte inside a line); clean of a long
-                    range over the shared background range; every way of one set per bank
-                    by set and way, once per kind; partition 1 lines cleaned, invalidated,
+                    range over the shared background range; every way of one set by set and
+                    way, once per kind (the bank changes with the kind); partition 1 lines cleaned, invalidated,
                     cleaned and invalidated; whole-cache clean; traffic stopped: four cleans
                     queued behind a long one (dirty lines, DRAM latency 400) and a fifth
                     push refused with PSLVERR (MAINT_STATUS queued 4, busy), whole-cache

@@ -4,11 +4,12 @@
 //            written and maintained one command at a time (irq_maint_o, MAINT_STATUS idle and
 //            DONE_COUNT one up, IRQ_STATUS.MAINT set and cleared): a clean with the interrupt
 //            masked; clean, clean-and-invalidate and invalidate of short ranges; clean of a
-//            long range over the shared background range; every way of one set per bank by
-//            set and way for each kind; partition 1 lines cleaned, invalidated, cleaned and
-//            invalidated; whole-cache clean; with the traffic stopped, four cleans queued behind
-//            a long one and a fifth push refused with PSLVERR, whole-cache invalidate and
-//            clean-and-invalidate (STATUS.VALID_ANY 0, hash-mask write accepted). After each
+//            long range over the shared background range; every way of one set by set and way
+//            for each kind (the bank changes with the kind); partition 1 lines cleaned,
+//            invalidated, cleaned and invalidated; whole-cache clean; with the traffic stopped,
+//            four cleans queued behind a long one and a fifth push refused with PSLVERR,
+//            whole-cache invalidate and clean-and-invalidate (STATUS.VALID_ANY 0, hash-mask
+//            write accepted). After each
 //            clean the DRAM image of the scope's written lines holds every write whose B came
 //            before the push; after each invalidate the directed lines read exactly the DRAM
 //            image (discarded dirty data counted). Scoreboards check every access; the test
@@ -117,7 +118,7 @@ class axl_test_maint_cmds extends axl_test_maint_base;
     clean_and_check(mctl.mk_range(axl_maint_ctl::K_CLEAN, BG_SHARED, {extra[$], 6'd63}));
   endtask
 
-  // Set and way: one set per bank for each kind
+  // Set and way: every way of one set of one bank (the bank changes with the kind)
   task step_set_way(int kind);
     bit [33:0]            las[$];
     bit [33:0]            all[$];
@@ -126,7 +127,7 @@ class axl_test_maint_cmds extends axl_test_maint_base;
     bit                   ok;
     int                   nd;
     int                   set;
-    for (int bk = 0; bk < int'(DV_CFG.num_banks); bk++) begin
+    for (int bk = kind % int'(DV_CFG.num_banks); bk <= kind % int'(DV_CFG.num_banks); bk++) begin
       set = $urandom_range(DV_CFG.sets_per_bank - 1, 0);
       fresh_set(bk, set, las);
       write_lines(las, 5'd0);

@@ -176,6 +176,7 @@ class axl_test_sp_split extends axl_test_maint_base;
   // Step 5: ways - k2 new lines in one set of each bank all stay in the cache
   task check_ways_back();
     bit [33:0] las[$];
+    bit [33:0] one[$];
     bit [7:0]  mem[64];
     int        n_back;
     int        set;
@@ -186,13 +187,20 @@ class axl_test_sp_split extends axl_test_maint_base;
       for (int w = 0; w < int'(DV_CFG.num_ways - k2); w++) begin
         las.push_back(mctl.line_at(bk, set, BACK_TAG0 + w));
       end
-      write_lines(las, 5'd0);
+      // one line at a time: each finds the ways the previous ones left
+      foreach (las[i]) begin
+        one.delete();
+        one.push_back(las[i]);
+        write_lines(one, 5'd0);
+      end
       env.wait_cycles(300);
       foreach (las[i]) begin
         mctl.dram_line(las[i], mem);
         for (int b = 0; b < AXL_LINE_BYTES; b++) begin
           if (mem[b] == wdata[las[i]][8*b+:8]) begin
             n_back++;
+            $display("sp_split: line %09h (bank %0d set %0d, %0d of %0d) was written back", las[i],
+                     bk, set, i, las.size());
             break;
           end
         end
