@@ -367,9 +367,10 @@ chapter and the Partition control chapter (Split sequence).
   memory by an eviction before its B.
 * Invalidate: from tq on, reads are held unchecked until the command has completed and the
   model has an invalidation record for every written line of the scope (for set and way, every
-  line of that bank and set; for a partition, the lines the test gave that partition): each
-  byte may then read the memory image at the record (which only write-backs of data written
-  since tq change) or the value of any write not completed before tq. A memory byte that no
+  line of that bank and set, whose earlier values stay legal too, since the way of a line is
+  not known; for a partition, the lines the test gave that partition): each byte may then read
+  the memory image at the record (which only write-backs of data written since tq change) or
+  the value of any write not completed before tq. A memory byte that no
   write and no never-written content explains is an error. A later write covers the record as
   any write does.
 * Scratchpad window: its size over time; an access decodes against the window at its address

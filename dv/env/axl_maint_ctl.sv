@@ -311,7 +311,8 @@ class axl_maint_ctl;
   endfunction
 
   // Every command pushed has completed: enter the invalidation records of the invalidates
-  // (every written line of their scope) and release the model's hold on reads.
+  // (every written line of their scope; for a set and way command every line of the set, which
+  // it may or may not have held) and release the model's hold on reads.
   function void settle();
     bit [33:0] las[$];
     bit [7:0]  mem[64];
@@ -324,7 +325,8 @@ class axl_maint_ctl;
       foreach (las[k]) begin
         if (!in_scope(open_cmds[i], las[k])) continue;
         dram_line(las[k], mem);
-        why = env.model.apply_inval(las[k], open_cmds[i].tq0, now, mem);
+        why =
+          env.model.apply_inval(las[k], open_cmds[i].tq0, now, mem, open_cmds[i].sel == S_SET_WAY);
         n_inval_records++;
         if (why != "") note_err({why, " (", cmd_str(open_cmds[i]), ")"});
       end

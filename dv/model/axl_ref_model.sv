@@ -1007,9 +1007,12 @@ class axl_ref_model;
   // dropped. apply_inval() enters that as a record of the line from tq to trec (a cycle after
   // the completion): each byte may read mem[] (the memory image at trec, which changes after
   // the completion only by write-backs of data written since tq) or any value of a write that
-  // had not completed before tq. Returns "" or why mem[] is impossible: a memory byte that no
+  // had not completed before tq. maybe: the command may not have held the line at all (a set
+  // and way command: the way of the line is not known), so the values the line could hold
+  // without it stay legal too. Returns "" or why mem[] is impossible: a memory byte that no
   // write and no never-written content explains.
-  function string apply_inval(bit [33:0] la, longint tq, longint trec, bit [7:0] mem[64]);
+  function string apply_inval(bit [33:0] la, longint tq, longint trec, bit [7:0] mem[64],
+                              bit maybe = 1'b0);
     bit [7:0]   vals[64][$];
     bit [7:0]   v;
     bit         seen;
@@ -1017,11 +1020,23 @@ class axl_ref_model;
     int         n_alt;
     wrec_t      rec;
     bit [511:0] line_v;
+    bit [7:0]   kept[$];
+    bit         any;
     string      why;
     why = "";
+    any = 1'b0;
     if (!lines.exists(la)) return "";
     for (int off = 0; off < AXL_LINE_BYTES; off++) begin
       vals[off].push_back(mem[off]);
+      if (maybe) begin
+        legal_values({la, 6'(off)}, tq, trec, kept);
+        if (vals_wild) any = 1'b1;
+        foreach (kept[k]) begin
+          seen = 1'b0;
+          foreach (vals[off][j]) if (vals[off][j] == kept[k]) seen = 1'b1;
+          if (!seen) vals[off].push_back(kept[k]);
+        end
+      end
       known = (mem[off] == init_byte({la, 6'(off)}));
       foreach (lines[la][i]) begin
         if (!lines[la][i].mask[off]) continue;
@@ -1057,7 +1072,7 @@ class axl_ref_model;
     rec.id = -1;
     rec.tag = n_tags++;
     rec.mask = '1;
-    rec.wild = 1'b0;
+    rec.wild = any;
     rec.excl = 1'b0;
     rec.rd_ta = 0;
     rec.rd_td = 0;
