@@ -319,7 +319,7 @@ maint_race          rounds on their own ranges (short and long, clean and
                     writers stop after the interrupt; DRAM image of the range against the
                     writes whose B preceded the push; every line read back newest through
                     the ports; writes with their AW handshake between the push and the
-                    interrupt counted: at least 4 a round and 64 in total
+                    interrupt counted: at least 32 a round and 512 in total
 sp_split            prefetcher off. A dirty line in every way of every set; SP_WAYS = ways/2
                     under background traffic: a second SP_WAYS write while busy answers
                     PSLVERR, DECERR above the window during and after the change, SP_STATUS
@@ -490,10 +490,9 @@ write-back of its line; write-backs of one line  model overlap counters), and ev
 in order)                                        through the DRAM model performing writes
                                                  at the B
 race: range clean overlapping live writes        maint_race (writes into the range between
-                                                 push and completion counted, at least 4 a
-                                                 round and 64 a run; DRAM image and newest
-                                                 data checked); known failure until the
-                                                 maintenance engine is built
+                                                 push and completion counted, at least 32
+                                                 a round and 512 a run; DRAM image and
+                                                 newest data checked)
 race: ways moved to scratchpad while dirty       sp_split (a dirty line in every way, split
                                                  under traffic, per-set count of lines not in
                                                  memory, read-back); known failure until the

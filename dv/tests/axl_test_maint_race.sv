@@ -17,8 +17,8 @@
 class axl_test_maint_race extends axl_test_maint_base;
   localparam bit [33:0] RACE_LA = 34'h00_0020_0000;  // ranges: line address base
   localparam int unsigned ROUNDS = 6;
-  localparam int unsigned MIN_ROUND = 4;  // overlapping writes required per round
-  localparam int unsigned MIN_TOTAL = 64;  // and over the test
+  localparam int unsigned MIN_ROUND = 32;  // overlapping writes required per round
+  localparam int unsigned MIN_TOTAL = 512;  // and over the test
   localparam int unsigned TAIL = 200;  // cycles the writers go on after the interrupt
 
   bit          w_stop;
