@@ -346,12 +346,13 @@ scrub               SCRUB_PASS_COUNT 0 with the scrubber off, advancing with SCR
 End-of-test image compare
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With ``final_clean`` set (``+FINAL_CLEAN=1``, on in the maintenance, split and scrubber tests)
-a test ends, after its read-back, with a whole-cache clean through the registers; once the
-engine is idle and no DRAM model has a request in flight, every byte of every line written
-since reset (outside the scratchpad aperture) in the DRAM model of its manager port must be
-the model's value, and no other DRAM model may hold a byte of it. The switch is off by default
-for the other tests until the maintenance engine is merged.
+Every test ends, after its read-back, with a whole-cache clean through the registers
+(``final_clean``; ``+FINAL_CLEAN=0`` turns it off); once the engine is idle and no DRAM model
+has a request in flight, every byte of every line written since reset (outside the scratchpad
+aperture) in the DRAM model of its manager port, under the hash masks the test left, must be
+the model's value, and no other DRAM model may hold a byte of it. Bytes written with poison and
+bytes in a range whose writes the DRAM model answers with an error are not compared (their
+image is not the cache's data), and a DRAM model with random errors skips the compare.
 
 Maintenance and scratchpad in the reference model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

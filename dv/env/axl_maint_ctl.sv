@@ -18,6 +18,8 @@
 class axl_maint_ctl;
   // Register offsets
   localparam bit [11:0] R_STATUS = 12'h014;
+  localparam bit [11:0] R_HASH_MASK0 = 12'h020;
+  localparam bit [11:0] R_HASH_MASK1 = 12'h024;
   localparam bit [11:0] R_SP_WAYS = 12'h038;
   localparam bit [11:0] R_SP_STATUS = 12'h03C;
   localparam bit [11:0] R_MAINT_CMD = 12'h060;
@@ -90,6 +92,7 @@ class axl_maint_ctl;
   int unsigned n_inval_records;
   longint unsigned n_img_bytes;  // DRAM image bytes compared
   int unsigned n_img_bad;        // of them not legal
+  int unsigned n_img_skipped;    // bytes whose image is not the cache's (poison, write errors)
   string       err_msg;          // first error found by settle() or an image check
 
   function new(axl_env e);
@@ -101,6 +104,7 @@ class axl_maint_ctl;
     n_inval_records = 0;
     n_img_bytes = 0;
     n_img_bad = 0;
+    n_img_skipped = 0;
     err_msg = "";
   endfunction
 
@@ -384,6 +388,10 @@ class axl_maint_ctl;
       for (int i = 0; i < AXL_LINE_BYTES; i++) begin
         a = {snap_la[k], 6'(i)};
         v = snap[k][8*i+:8];
+        if (!image_known(mport_of(snap_la[k]), a)) begin
+          n_img_skipped++;
+          continue;
+        end
         env.model.legal_values(a, tq, ts, vals);
         n_img_bytes++;
         ok = env.model.vals_wild;
@@ -402,6 +410,20 @@ class axl_maint_ctl;
       note_err($sformatf("%s: %0d DRAM image bytes not legal after %s", what, bad, cmd_str(c)));
     end
   endtask
+
+  // Whether the DRAM image of byte a (manager port m) is what the cache wrote: not a byte
+  // written with poison (its data was uncorrectable) and not in a range whose writes the DRAM
+  // model answers with an error (such a write is not performed)
+  function bit image_known(int unsigned m, bit [39:0] a);
+    if (env.dram[m].poison.exists(a)) return 1'b0;
+    foreach (env.dram[m].err_ranges[i]) begin
+      if (env.dram[m].err_ranges[i].on_write && a >= env.dram[m].err_ranges[i].lo &&
+          a <= env.dram[m].err_ranges[i].hi) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 
   // Wait until no DRAM model has a request in flight (ok = 0 after max_wait cycles)
   task wait_dram_idle(int max_wait, output bit ok);
@@ -426,6 +448,19 @@ class axl_maint_ctl;
     string  msg;
     int unsigned bad;
     why = "";
+    foreach (env.dram[m]) begin
+      if (env.dram[m].rand_err_pct != 0) begin
+        $display("final image: not compared (DRAM model %0d answers random errors)", m);
+        return;
+      end
+    end
+    // the hash masks the test left (they select the manager port of a line)
+    env.apb.read(R_HASH_MASK0, hash_mask0, err);
+    if (!err) env.apb.read(R_HASH_MASK1, hash_mask1, err);
+    if (err) begin
+      why = "final whole-cache clean: PSLVERR reading the hash masks";
+      return;
+    end
     c = mk_all(K_CLEAN);
     push(c, err);
     if (err) begin
@@ -447,8 +482,8 @@ class axl_maint_ctl;
       msg = $sformatf("final DRAM image: %0d bytes differ from the model", bad);
       why = msg;
     end
-    $display("final image: %0d bytes of %0d lines compared, %0d bad", n_img_bytes,
-             env.model.lines.size(), n_img_bad);
+    $display("final image: %0d bytes of %0d lines compared, %0d bad, %0d not the cache's",
+             n_img_bytes, env.model.lines.size(), n_img_bad, n_img_skipped);
   endtask
 
   // ---------------------------------------------------------------------------------------------

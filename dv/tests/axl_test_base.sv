@@ -3,8 +3,8 @@
 // Function : seeds the random generator (+SEED), runs a cycle watchdog (+MAX_CYCLES, default
 //            per test) that prints TEST FAILED on a hang, starts the environment, waits for the
 //            design to be ready, runs body(), drains, optionally reads the written footprint
-//            back, optionally (final_clean, +FINAL_CLEAN=0/1) cleans the whole cache through the
-//            registers and compares the DRAM image of the footprint with the reference model,
+//            back, cleans the whole cache through the registers and compares the DRAM image of
+//            the footprint with the reference model (final_clean, on unless +FINAL_CLEAN=0),
 //            and prints exactly one final line TEST PASSED <name> or TEST FAILED <name>:
 //            <reason>, then calls $finish. Also the transaction builders the tests share.
 // Latency  : none.
@@ -40,7 +40,7 @@ class axl_test_base;
     seed = 1;
     max_cycles = 200000;
     do_readback = 1'b1;
-    final_clean = 1'b0;
+    final_clean = 1'b1;
     mctl = new(e);
     n_checks = 0;
     n_fails = 0;

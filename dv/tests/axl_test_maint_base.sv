@@ -32,7 +32,6 @@ class axl_test_maint_base extends axl_test_regs;
 
   function new(axl_env e, string test_name);
     super.new(e, test_name);
-    final_clean = 1'b1;
     n_cmds = 0;
     n_bg = 0;
   endfunction

@@ -27,7 +27,6 @@ class axl_test_scrub extends axl_test_ecc;
     super.new(e);
     name = "scrub";
     max_cycles = 3000000;
-    final_clean = 1'b1;
     pass_cycles = longint'(DV_CFG.num_ways) * longint'(DV_CFG.sets_per_bank) * INTERVAL;
     n_cases = 0;
   endfunction
