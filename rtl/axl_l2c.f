@@ -42,6 +42,7 @@ rtl/bank/axl_plru.sv
 rtl/bank/axl_bank_s0_arb.sv
 rtl/bank/axl_bank_tag_check.sv
 rtl/bank/axl_bank_hazard.sv
+rtl/bank/axl_bank_mnt_check.sv
 rtl/bank/axl_replay_q.sv
 rtl/bank/axl_atomic_alu.sv
 rtl/bank/axl_atomic_unit.sv
@@ -50,6 +51,7 @@ rtl/bank/axl_wmb.sv
 rtl/bank/axl_bank_rspq.sv
 rtl/bank/axl_bank_status.sv
 rtl/bank/axl_bank_excl.sv
+rtl/bank/axl_bank_mnt.sv
 rtl/bank/axl_bank_s0.sv
 rtl/bank/axl_bank_s2.sv
 rtl/bank/axl_bank_s3.sv
@@ -60,6 +62,9 @@ rtl/mem/axl_mem_rd_path.sv
 rtl/mem/axl_mem_wr_path.sv
 rtl/mem/axl_mem_mgr.sv
 rtl/ecc/axl_err_log.sv
+rtl/ecc/axl_scrubber.sv
+rtl/maint/axl_part_ctrl_track.sv
+rtl/maint/axl_part_ctrl.sv
 rtl/pf/axl_pf_intake.sv
 rtl/pf/axl_pf_filter.sv
 rtl/pf/axl_pf_lru.sv
@@ -68,6 +73,10 @@ rtl/pf/axl_pf_issue.sv
 rtl/pf/axl_pf_table.sv
 rtl/pf/axl_prefetcher.sv
 rtl/regs/axl_regs_apb.sv
+rtl/regs/axl_regs_cnt.sv
+rtl/regs/axl_regs_mnt.sv
 rtl/regs/axl_regs_core.sv
 rtl/regs/axl_regs.sv
+rtl/maint/axl_maint_engine_walk.sv
+rtl/maint/axl_maint_engine.sv
 rtl/top/axl_l2c.sv

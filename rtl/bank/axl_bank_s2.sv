@@ -51,7 +51,11 @@ module axl_bank_s2
   // older replays
   output logic                                rq_push_o,
   output axl_bank_wait_e                      rq_wait_o,
+  output axl_bank_ue_t                        rq_ue_o,
   input  logic                                rq_match_i,
+  // maintenance replay queue: push of the S2 maintenance operation (payload s2_op_o.mnt)
+  output logic                                mnt_push_o,
+  output axl_bank_wait_e                      mnt_wait_o,
   // tag write of the operation in S3 (from the arrays)
   input  logic                                s3_tagw_i,
   input  logic [SetW-1:0]                     s3_tset_i,
@@ -112,6 +116,8 @@ module axl_bank_s2
   logic                     set_hazard;
   logic                     order_hazard;
   logic                     line_hazard;
+  logic                     ue_hazard;    // write behind a read or atomic that may be retried
+  logic                     s2_write;     // S2 holds a demand write or atomic
   logic                     mshr_match;
   logic                     mshr_busy;
   logic [AXL_MSHR_IDX_W-1:0] mshr_idx;
@@ -126,9 +132,15 @@ module axl_bank_s2
   logic                     excl_ok;
   logic                     excl_fail;
   logic                     s2_done;
-  logic                     s3_tag_op;    // demand or prefetch with a decision
+  logic                     ue_keep;
+  logic                     s3_tag_op;    // demand, prefetch or maintenance with a decision
   logic                     s3_alloc;
   logic                     s3_fill;      // FILL in S3
+  logic                     s2_mnt;       // maintenance operation in S2
+  logic                     mshr_set;
+  logic                     mnt_own;
+  dec_t                     s2_mnt_dec;
+  axl_bank_wait_e           s2_mnt_wait;
 
   // ---------------------------------------------------------------------------------------------
   // S1 and S2 stage registers
@@ -150,7 +162,8 @@ module axl_bank_s2
     if (s1_op_q.kind == AXL_BANK_OP_REQ) begin
       s2_wline_q <= s1_wline_q;
     end
-    if ((s1_op_q.kind == AXL_BANK_OP_REQ) || (s1_op_q.kind == AXL_BANK_OP_PF)) begin
+    if ((s1_op_q.kind == AXL_BANK_OP_REQ) || (s1_op_q.kind == AXL_BANK_OP_PF)
+        || (s1_op_q.kind == AXL_BANK_OP_MNT)) begin
       s2_tag_q <= tag_rcode_i;
     end
   end
@@ -165,7 +178,8 @@ module axl_bank_s2
   assign s2_set = s2_op_q.req.la[BankBits+:SetW];
 
   // The older operations in S3 that a hazard or a resource count looks at.
-  assign s3_tag_op = (s3_op_q.kind == AXL_BANK_OP_REQ) || (s3_op_q.kind == AXL_BANK_OP_PF);
+  assign s3_tag_op = (s3_op_q.kind == AXL_BANK_OP_REQ) || (s3_op_q.kind == AXL_BANK_OP_PF)
+                  || (s3_op_q.kind == AXL_BANK_OP_MNT);
   assign s3_alloc  = s3_tag_op && s3_dec_q.alloc;
   assign s3_fill   = (s3_op_q.kind == AXL_BANK_OP_FILL);
 
@@ -192,7 +206,8 @@ module axl_bank_s2
   axl_bank_hazard #(
     .NumMshr(Cfg.num_mshr),
     .NumWb  (axl_wb_trk(Cfg)),
-    .SetW   (SetW)
+    .SetW   (SetW),
+    .SetLsb (BankBits)
   ) u_hazard (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -228,12 +243,22 @@ module axl_bank_s2
     .line_hazard_o(line_hazard),
     .mshr_match_o (mshr_match),
     .mshr_busy_o  (mshr_busy),
+    .mshr_set_o   (mshr_set),
     .mshr_idx_o   (mshr_idx),
     .mshr_stat_o  (mshr_stat),
     .wb_match_o   (wb_match),
     .wb_issued_o  (wb_issued),
     .wb_idx_o     (wb_idx)
   );
+
+  // A write must not pass an older read or atomic hit of its line that S4 may still retry on an
+  // uncorrectable word: it would be performed before that access, and a retry of a clean line
+  // would drop it. A younger atomic passes: it reads the same uncorrectable word in its S4 and
+  // is retried behind the older access, having written nothing.
+  assign s2_write  = (s2_op_q.kind == AXL_BANK_OP_REQ) && (s2_op_q.req.op == AXL_OP_WRITE);
+  assign ue_hazard = s2_write
+                  && ((s3_tag_op && s3_dec_q.ue_chk && (s3_op_q.req.la == s2_op_q.req.la))
+                      || (s4_valid_i && s4_i.ue_chk && (s4_i.req.la == s2_op_q.req.la)));
 
   // ---------------------------------------------------------------------------------------------
   // Resources left after the allocations of the older operations in S3 and S4
@@ -257,15 +282,18 @@ module axl_bank_s2
     .cfg_i            (cfg_i),
     .op_req_i         (s2_op_q.kind == AXL_BANK_OP_REQ),
     .op_pf_i          (s2_op_q.kind == AXL_BANK_OP_PF),
+    .op_mnt_i         (s2_mnt),
     .req_i            (s2_op_q.req),
     .wmask_i          ((s2_op_q.req.op == AXL_OP_WRITE) ? s2_wline_q.mask : '0),
+    .ue_i             (s2_op_q.ue),
     .tag_cw_i         (s2_tag_q),
     .hit_vec_o        (hit_vec),
     .allowed_o        (allowed_o),
     .plru_victim_i    (plru_victim_i),
     .set_hazard_i     (set_hazard || at_set_lock_i),
     .order_hazard_i   (order_hazard),
-    .line_hazard_i    (line_hazard || at_line_lock_i),
+    .line_hazard_i    (line_hazard || ue_hazard),
+    .lock_hazard_i    (at_line_lock_i),
     .mshr_match_i     (mshr_match),
     .mshr_busy_i      (mshr_busy),
     .mshr_stat_i      (mshr_stat),
@@ -312,13 +340,47 @@ module axl_bank_s2
     .evt_miss_o       (s2_dec.evt_miss),
     .evt_pf_hit_o     (s2_dec.evt_pf_hit),
     .evt_pf_late_o    (s2_dec.evt_pf_late),
-    .at_op_o          (s2_dec.at_op)
+    .at_op_o          (s2_dec.at_op),
+    .ue_chk_o         (s2_dec.ue_chk),
+    .ue_dirty_o       (s2_dec.ue_dirty),
+    .ue_keep_o        (ue_keep),
+    .vic_poison_o     (s2_dec.vic_poison),
+    .mnt_own_o        (mnt_own)
   );
   assign s2_dec.wb_idx   = wb_idx;
   assign s2_dec.mshr_idx = mshr_idx;
 
+  // ---------------------------------------------------------------------------------------------
+  // Maintenance operations: scope, waits and action (the tag check's decision where it found a
+  // set hazard or a tag error); replays go to the maintenance replay queue
+  // ---------------------------------------------------------------------------------------------
+  assign s2_mnt = (s2_op_q.kind == AXL_BANK_OP_MNT);
+
+  axl_bank_mnt_check #(
+    .Cfg  (Cfg),
+    .dec_t(dec_t)
+  ) u_mnt_check (
+    .cfg_i      (cfg_i),
+    .op_mnt_i   (s2_mnt),
+    .mnt_i      (s2_op_q.mnt),
+    .tag_cw_i   (s2_tag_q),
+    .tc_dec_i   (s2_dec),
+    .tc_own_i   (mnt_own),
+    .mshr_line_i(mshr_match),
+    .mshr_set_i (mshr_set),
+    .at_pend_i  (at_pend_i),
+    .wb_ok_i    (wb_ok),
+    .dec_o      (s2_mnt_dec),
+    .wait_o     (s2_mnt_wait)
+  );
+
+  // a scrub never replays: one that meets a hazard is dropped (the next pass checks the way)
+  assign mnt_push_o = s2_mnt && s2_mnt_dec.replay && (s2_op_q.mnt.kind != AXL_BANK_MNT_SCRUB);
+  assign mnt_wait_o = s2_mnt_wait;
+
   assign rq_push_o = (s2_op_q.kind == AXL_BANK_OP_REQ) && s2_dec.replay;
   assign rq_wait_o = s2_dec.wait_ev;
+  assign rq_ue_o   = ue_keep ? s2_op_q.ue : '0;
 
   // Exclusive reservations, updated by the demand operation performed in S2.
   assign s2_done = (s2_op_q.kind == AXL_BANK_OP_REQ) && !s2_dec.replay;
@@ -345,7 +407,7 @@ module axl_bank_s2
       s3_dec_q <= '0;
     end else begin
       s3_op_q  <= s2_op_q;
-      s3_dec_q <= s2_dec;
+      s3_dec_q <= s2_mnt ? s2_mnt_dec : s2_dec;
     end
   end
 
@@ -359,7 +421,7 @@ module axl_bank_s2
   assign s3_wline_o = s3_wline_q;
   assign s3_dec_o   = s3_dec_q;
 
-  // The hazards and resource counts read only the buffer writes of the S4 record.
+  // The hazards and resource counts read only the buffer writes and the line of the S4 record.
   logic unused_fields;
   assign unused_fields = ^{s4_i};
 

@@ -158,8 +158,10 @@ module axl_l2c
   // ---------------------------------------------------------------------------------------------
   // Internal links
   // ---------------------------------------------------------------------------------------------
-  // register block configuration and unit status
-  axl_reg_cfg_t     reg_cfg;
+  // register block configuration (with the scratchpad split fields of partition control, see
+  // the partition control section) and unit status
+  axl_reg_cfg_t     regs_cfg;  // as the register block drives it
+  axl_reg_cfg_t     reg_cfg;   // as every unit reads it
   axl_unit_status_t unit_status;
   axl_err_log_t     err_log;
   logic             err_log_clear;
@@ -241,26 +243,19 @@ module axl_l2c
   logic [AXL_MAX_STREAMS-1:0][AXL_PF_DEPTH_W-1:0] pf_stream_depth;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Bank inputs from the maintenance engine with partition control, and the patrol scrubber.
-  // Those units drive these links once they are built; until then the valids are tied low and
-  // the payloads to zero, so the banks' S0 never selects those sources.
-  logic           [NB-1:0] mnt_valid;
-  axl_mnt_op_t    [NB-1:0] mnt_op;
+  // banks <-> patrol scrubber (partition control section)
   logic           [NB-1:0] scrub_valid;
   axl_scrub_req_t [NB-1:0] scrub_req;
+  logic           [NB-1:0] scrub_ready;
 
-  assign mnt_valid    = '0;
-  assign mnt_op       = '0;
-  assign scrub_valid  = '0;
-  assign scrub_req    = '0;
-
-  // Bank outputs toward those units, read by them once they are built.
-  // verilator lint_off UNUSEDSIGNAL
-  // Their readers (maintenance engine, scrubber) are not built yet.
-  logic        [NB-1:0] mnt_ready;
-  logic        [NB-1:0] mnt_done;
-  logic        [NB-1:0] scrub_ready;
-  // verilator lint_on UNUSEDSIGNAL
+  // banks <-> maintenance engine (see the maintenance engine section below)
+  logic        [NB-1:0]                     mnt_valid;
+  axl_mnt_op_t [NB-1:0]                     mnt_op;
+  logic        [NB-1:0]                     mnt_ready;
+  logic        [NB-1:0]                     mnt_done;
+  logic        [NB-1:0][AXL_MAX_WB_TRK-1:0] wb_trk_valid;
+  logic        [NB-1:0][AXL_MAX_WB_TRK-1:0] wb_trk_free;
+  axl_mnt_status_t                          mnt_status;
 
   // ---------------------------------------------------------------------------------------------
   // Port front ends: the flat s_axi_* arrays are gathered into address-channel records
@@ -439,6 +434,8 @@ module axl_l2c
       .mnt_op_i       (mnt_op[b]),
       .mnt_ready_o    (mnt_ready[b]),
       .mnt_done_o     (mnt_done[b]),
+      .wb_trk_valid_o (wb_trk_valid[b]),
+      .wb_trk_free_o  (wb_trk_free[b]),
       // scrubber
       .scrub_valid_i  (scrub_valid[b]),
       .scrub_i        (scrub_req[b]),
@@ -481,6 +478,81 @@ module axl_l2c
     .evt_drop_o    (pf_evt_drop),
     .stream_valid_o(pf_stream_valid),
     .stream_depth_o(pf_stream_depth)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Partition control, scratchpad in-flight tracker and patrol scrubber
+  // ---------------------------------------------------------------------------------------------
+  logic                     sp_req_valid;    // register block -> partition control
+  logic [AXL_WAY_CNT_W-1:0] sp_req_ways;
+  axl_sp_status_t           sp_status;
+  logic [AXL_WAY_CNT_W-1:0] sp_ways;         // partition control -> every unit (cfg)
+  logic [AXL_WAY_CNT_W-1:0] sp_alloc_off;
+  logic [AXL_MAX_WAYS-1:0]  sp_busy_ways;    // ways with a scratchpad access in flight
+  logic [NP-1:0][AXL_MAX_WAYS-1:0] fe_sp_pend_ways;
+  logic [AXL_SCRUB_PASS_W-1:0] scrub_pass;
+  // register block -> maintenance engine command queue; partition control -> split commands
+  logic                     mnt_cmd_valid;
+  axl_mnt_cmd_t             mnt_cmd;
+  logic                     mnt_cmd_ready;
+  logic                     split_cmd_valid;
+  axl_mnt_cmd_t             split_cmd;
+  logic                     split_cmd_ready;
+  logic                     split_done;
+
+  // The front ends report scratchpad line items decoded but not yet issued once they drive
+  // their sp_pend_ways output (Interfaces chapter); until then only issued requests are seen.
+  assign fe_sp_pend_ways = '0;
+
+  // Every unit reads the scratchpad split fields from partition control.
+  always_comb begin : cfg_override
+    reg_cfg              = regs_cfg;
+    reg_cfg.sp_ways      = sp_ways;
+    reg_cfg.sp_alloc_off = sp_alloc_off;
+  end
+
+  axl_part_ctrl_track #(
+    .Cfg(Cfg)
+  ) u_part_ctrl_track (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .port_req_valid_i  (port_req_valid),
+    .port_req_i        (port_req),
+    .port_rdata_valid_i(port_rdata_valid),
+    .port_rdata_i      (port_rdata),
+    .port_wack_valid_i (port_wack_valid),
+    .port_wack_i       (port_wack),
+    .fe_sp_pend_ways_i (fe_sp_pend_ways),
+    .sp_busy_ways_o    (sp_busy_ways)
+  );
+
+  axl_part_ctrl #(
+    .Cfg(Cfg)
+  ) u_part_ctrl (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .sp_req_valid_i   (sp_req_valid),
+    .sp_req_ways_i    (sp_req_ways),
+    .sp_status_o      (sp_status),
+    .split_cmd_valid_o(split_cmd_valid),
+    .split_cmd_o      (split_cmd),
+    .split_cmd_ready_i(split_cmd_ready),
+    .split_done_i     (split_done),
+    .sp_busy_ways_i   (sp_busy_ways),
+    .sp_ways_o        (sp_ways),
+    .sp_alloc_off_o   (sp_alloc_off)
+  );
+
+  axl_scrubber #(
+    .Cfg(Cfg)
+  ) u_scrubber (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .cfg_i        (reg_cfg),
+    .scrub_valid_o(scrub_valid),
+    .scrub_o      (scrub_req),
+    .scrub_ready_i(scrub_ready),
+    .pass_cnt_o   (scrub_pass)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -571,7 +643,46 @@ module axl_l2c
     unit_status.evt_inj_tag_done  = AXL_MAX_BANKS'(inj_tag_done);
     unit_status.evt_inj_data_done = AXL_MAX_BANKS'(inj_data_done);
     unit_status.pf_evt_drop    = pf_evt_drop;
+    unit_status.mnt            = mnt_status;
+    unit_status.sp             = sp_status;
+    unit_status.scrub_pass     = scrub_pass;
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Maintenance engine: register commands and split commands of partition control, walked into
+  // per-bank operations; completion from the banks' done pulses and eviction trackers
+  // ---------------------------------------------------------------------------------------------
+  logic [NB-1:0] mnt_wb_err;  // write-back error events of the banks
+
+  for (genvar b = 0; b < NB; b++) begin : gen_mnt_wb_err
+    assign mnt_wb_err[b] = err_valid[b][AXL_ERR_SRC_WB];
+  end
+
+  axl_maint_engine #(
+    .Cfg(Cfg)
+  ) u_maint (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .cfg_i            (reg_cfg),
+    // register block
+    .mnt_cmd_valid_i  (mnt_cmd_valid),
+    .mnt_cmd_i        (mnt_cmd),
+    .mnt_cmd_ready_o  (mnt_cmd_ready),
+    .mnt_status_o     (mnt_status),
+    // partition control
+    .split_cmd_valid_i(split_cmd_valid),
+    .split_cmd_i      (split_cmd),
+    .split_cmd_ready_o(split_cmd_ready),
+    .split_done_o     (split_done),
+    // banks
+    .mnt_valid_o      (mnt_valid),
+    .mnt_op_o         (mnt_op),
+    .mnt_ready_i      (mnt_ready),
+    .mnt_done_i       (mnt_done),
+    .wb_trk_valid_i   (wb_trk_valid),
+    .wb_trk_free_i    (wb_trk_free),
+    .wb_err_i         (mnt_wb_err)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Register block and error log
@@ -595,10 +706,16 @@ module axl_l2c
     .pready_o       (pready_o),
     .pslverr_o      (pslverr_o),
     // configuration, status and error log
-    .cfg_o          (reg_cfg),
+    .cfg_o          (regs_cfg),
     .status_i       (unit_status),
     .err_log_i      (err_log),
     .err_log_clear_o(err_log_clear),
+    // maintenance command queue and scratchpad split request
+    .mnt_cmd_valid_o(mnt_cmd_valid),
+    .mnt_cmd_o      (mnt_cmd),
+    .mnt_cmd_ready_i(mnt_cmd_ready),
+    .sp_req_valid_o (sp_req_valid),
+    .sp_req_ways_o  (sp_req_ways),
     // interrupts
     .irq_err_o      (irq_err_o),
     .irq_maint_o    (irq_maint_o)
