@@ -535,8 +535,9 @@ reference model: exclusives                      excl (known failure until the e
 reference model: scratchpad mapping              err_aperture (empty window: DECERR);
                                                  sp_split (window zero after a split, then
                                                  written data, atomics, DECERR outside at
-                                                 every step; known failure until the split
-                                                 is built)
+                                                 every step; known failure: data written
+                                                 into the lowest window way reads zero
+                                                 later)
 data checked, never hit or miss                  scoreboard (by construction)
 race: dirty victim in the write-back buffer      race (directed, at least 8 a run, ordering
 while a new miss to the line issues              rule 4 checked on the manager ports);
@@ -571,13 +572,13 @@ race: range clean overlapping live writes        maint_race (writes into the ran
                                                  newest data checked)
 race: ways moved to scratchpad while dirty       sp_split (a dirty line in every way, split
                                                  under traffic, per-set count of lines not in
-                                                 memory, read-back); known failure until the
-                                                 split is built
+                                                 memory, read-back); known failure (see
+                                                 scratchpad mapping)
 maintenance engine: every kind and scope, queue  maint_cmds (DRAM image after each clean,
 of four, interrupt and status                    reads after each invalidate, fifth push
                                                  PSLVERR, irq_maint_o, MAINT_STATUS); end of
-                                                 the maintenance tests: whole-cache clean and
-                                                 image compare; known failures until built
+                                                 every test: whole-cache clean and DRAM
+                                                 image compare
 race: uncorrectable error on a dirty victim      not covered yet: cover bin present;
 during eviction                                  injection exists (ecc), but no test
                                                  evicts the poisoned line yet
@@ -632,7 +633,8 @@ correction in place, error log, injection        every bank (corrected data, log
                                                  specification does not fix them); patrol
                                                  scrubber: scrub (errors found without an
                                                  access within two passes, pass count;
-                                                 known failure until built)
+                                                 known failure: a scrubbed clean line with
+                                                 an uncorrectable word is not invalidated)
 errors: uncorrectable data, poisoned lines       ecc with ``+ECC_UE=1`` (SLVERR on reads
                                                  of the word, log, interrupt, rewrite);
                                                  the uncorrectable handling of the
@@ -853,4 +855,7 @@ unit: atomic   default    axl_atomic_alu: signed compare without the sign  kille
 unit: atomic   default    axl_atomic_alu: CLR ``mem & ~opd`` ->            killed (mismatches)
                           ``~mem & opd``
 unit: atomic   default    axl_atomic_alu: SMIN/UMIN picks swapped          killed (mismatches)
+maint_race     Controller axl_maint_engine: tracker entries recorded at    killed (DRAM image at
+                          the end of the walk -> none (completion without the interrupt, round 0)
+                          waiting for the write-back B)
 ============== ========== =============================================== ====================
