@@ -536,8 +536,8 @@ reference model: scratchpad mapping              err_aperture (empty window: DEC
                                                  sp_split (window zero after a split, then
                                                  written data, atomics, DECERR outside at
                                                  every step; known failure: data written
-                                                 into the lowest window way reads zero
-                                                 later)
+                                                 into the window reads zero later on some
+                                                 lines)
 data checked, never hit or miss                  scoreboard (by construction)
 race: dirty victim in the write-back buffer      race (directed, at least 8 a run, ordering
 while a new miss to the line issues              rule 4 checked on the manager ports);
@@ -858,4 +858,7 @@ unit: atomic   default    axl_atomic_alu: SMIN/UMIN picks swapped          kille
 maint_race     Controller axl_maint_engine: tracker entries recorded at    killed (DRAM image at
                           the end of the walk -> none (completion without the interrupt, round 0)
                           waiting for the write-back B)
+maint_cmds     Controller axl_maint_engine_walk: end of the line walk     killed (DRAM image of
+                          ``line_q == last_q`` ->                         the first clean)
+                          ``line_q + 1 == last_q`` (last line skipped)
 ============== ========== =============================================== ====================
