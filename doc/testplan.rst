@@ -324,8 +324,8 @@ maint_cmds          background random traffic on every port (partition 0) while 
                     lines are written and maintained, one command at a time: clean,
                     clean-and-invalidate and invalidate of short ranges (fewer lines than
                     sets per bank, first and last byte inside a line); clean of a long
-                    range over the shared background range; every way of one set per bank
-                    by set and way, once per kind; partition 1 lines cleaned, invalidated,
+                    range over the shared background range; every way of one set by set and
+                    way, once per kind (the bank changes with the kind); partition 1 lines cleaned, invalidated,
                     cleaned and invalidated; whole-cache clean; traffic stopped: four cleans
                     queued behind a long one (dirty lines, DRAM latency 400) and a fifth
                     push refused with PSLVERR (MAINT_STATUS queued 4, busy), whole-cache
@@ -342,7 +342,7 @@ maint_race          rounds on their own ranges (short and long, clean and
                     writers stop after the interrupt; DRAM image of the range against the
                     writes whose B preceded the push; every line read back newest through
                     the ports; writes with their AW handshake between the push and the
-                    interrupt counted: at least 4 a round and 64 in total
+                    interrupt counted: at least 32 a round and 512 in total
 sp_split            prefetcher off. A dirty line in every way of every set; SP_WAYS = ways/2
                     under background traffic: a second SP_WAYS write while busy answers
                     PSLVERR, DECERR above the window during and after the change, SP_STATUS
@@ -416,12 +416,13 @@ stress_reset        stress with rst_ni asserted once under traffic in the second
 End-of-test image compare
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With ``final_clean`` set (``+FINAL_CLEAN=1``, on in the maintenance, split and scrubber tests)
-a test ends, after its read-back, with a whole-cache clean through the registers; once the
-engine is idle and no DRAM model has a request in flight, every byte of every line written
-since reset (outside the scratchpad aperture) in the DRAM model of its manager port must be
-the model's value, and no other DRAM model may hold a byte of it. The switch is off by default
-for the other tests until the maintenance engine is merged.
+Every test ends, after its read-back, with a whole-cache clean through the registers
+(``final_clean``; ``+FINAL_CLEAN=0`` turns it off); once the engine is idle and no DRAM model
+has a request in flight, every byte of every line written since reset (outside the scratchpad
+aperture) in the DRAM model of its manager port, under the hash masks the test left, must be
+the model's value, and no other DRAM model may hold a byte of it. Bytes written with poison and
+bytes in a range whose writes the DRAM model answers with an error are not compared (their
+image is not the cache's data), and a DRAM model with random errors skips the compare.
 
 Maintenance and scratchpad in the reference model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -437,9 +438,10 @@ chapter and the Partition control chapter (Split sequence).
   memory by an eviction before its B.
 * Invalidate: from tq on, reads are held unchecked until the command has completed and the
   model has an invalidation record for every written line of the scope (for set and way, every
-  line of that bank and set; for a partition, the lines the test gave that partition): each
-  byte may then read the memory image at the record (which only write-backs of data written
-  since tq change) or the value of any write not completed before tq. A memory byte that no
+  line of that bank and set, whose earlier values stay legal too, since the way of a line is
+  not known; for a partition, the lines the test gave that partition): each byte may then read
+  the memory image at the record (which only write-backs of data written since tq change) or
+  the value of any write not completed before tq. A memory byte that no
   write and no never-written content explains is an error. A later write covers the record as
   any write does.
 * Scratchpad window: its size over time; an access decodes against the window at its address
@@ -532,7 +534,9 @@ reference model: exclusives                      excl, excl_clear
 reference model: scratchpad mapping              err_aperture (empty window: DECERR);
                                                  sp_split (window zero after a split, then
                                                  written data, atomics, DECERR outside at
-                                                 every step)
+                                                 every step; known failure: data written
+                                                 into the window reads zero later on some
+                                                 lines)
 data checked, never hit or miss                  scoreboard (by construction)
 race: dirty victim in the write-back buffer      race (directed, at least 8 a run, ordering
 while a new miss to the line issues              rule 4 checked on the manager ports);
@@ -562,19 +566,18 @@ write-back of its line; write-backs of one line  model overlap counters), and ev
 in order)                                        through the DRAM model performing writes
                                                  at the B
 race: range clean overlapping live writes        maint_race (writes into the range between
-                                                 push and completion counted, at least 4 a
-                                                 round and 64 a run; DRAM image and newest
-                                                 data checked); known failure until the
-                                                 maintenance engine is built
+                                                 push and completion counted, at least 32
+                                                 a round and 512 a run; DRAM image and
+                                                 newest data checked)
 race: ways moved to scratchpad while dirty       sp_split (a dirty line in every way, split
                                                  under traffic, per-set count of lines not in
-                                                 memory, read-back); known failure until the
-                                                 split is built
+                                                 memory, read-back); known failure (see
+                                                 scratchpad mapping)
 maintenance engine: every kind and scope, queue  maint_cmds (DRAM image after each clean,
 of four, interrupt and status                    reads after each invalidate, fifth push
                                                  PSLVERR, irq_maint_o, MAINT_STATUS); end of
-                                                 the maintenance tests: whole-cache clean and
-                                                 image compare; known failures until built
+                                                 every test: whole-cache clean and DRAM
+                                                 image compare
 race: uncorrectable error on a dirty victim      not covered yet: cover bin present;
 during eviction                                  injection exists (ecc), but no test
                                                  evicts the poisoned line yet
@@ -629,7 +632,8 @@ correction in place, error log, injection        every bank (corrected data, log
                                                  specification does not fix them); patrol
                                                  scrubber: scrub (errors found without an
                                                  access within two passes, pass count;
-                                                 known failure until built)
+                                                 known failure: a scrubbed clean line with
+                                                 an uncorrectable word is not invalidated)
 errors: uncorrectable data, poisoned lines       ecc with ``+ECC_UE=1`` (SLVERR on reads
                                                  of the word, log, interrupt, rewrite);
                                                  the uncorrectable handling of the
@@ -850,4 +854,10 @@ unit: atomic   default    axl_atomic_alu: signed compare without the sign  kille
 unit: atomic   default    axl_atomic_alu: CLR ``mem & ~opd`` ->            killed (mismatches)
                           ``~mem & opd``
 unit: atomic   default    axl_atomic_alu: SMIN/UMIN picks swapped          killed (mismatches)
+maint_race     Controller axl_maint_engine: tracker entries recorded at    killed (DRAM image at
+                          the end of the walk -> none (completion without the interrupt, round 0)
+                          waiting for the write-back B)
+maint_cmds     Controller axl_maint_engine_walk: end of the line walk     killed (DRAM image of
+                          ``line_q == last_q`` ->                         the first clean)
+                          ``line_q + 1 == last_q`` (last line skipped)
 ============== ========== =============================================== ====================
