@@ -303,7 +303,11 @@ stress              integrated random stress, three phases on every port at once
                     of every type, operation, size and endianness (partition 0),
                     exclusive pairs, ascending line streams (prefetcher on), a conflict
                     region (few sets, more tags than ways: dirty victims met again),
-                    reads of a read-only region, the scratchpad aperture (DECERR), and
+                    fill chases (a read miss of a fresh line, then, at the first beat
+                    of its refill on the manager port, a write to it from the least
+                    loaded port, in phases where the DRAM model idles R 40 to 70% of
+                    the cycles so that the beats spread out), reads of a read-only
+                    region, the scratchpad aperture (DECERR), and
                     fresh lines whose refills the DRAM model answers SLVERR or DECERR
                     (reads and partial writes only, never allocated). Under traffic:
                     partition way masks rewritten over APB, single-bit tag or data
@@ -324,12 +328,14 @@ stress              integrated random stress, three phases on every port at once
                     command's queueing), ``+STRESS_SPLIT=1`` scratchpad splits both ways
                     with window traffic (model: opened ways zero), ``+STRESS_SCRUB=1``
                     the patrol scrubber; all three off in the test list; read-back
-stress_err          stress plus atomics on the DRAM error lines (the refill's error
-                    code expected) and, at random times, an uncorrectable data word:
+stress_err          stress plus, in its last phase, atomics on the DRAM error lines and
+                    on the poisoned lines (the refill's error code, or SLVERR,
+                    expected) and, at random times in every phase, an uncorrectable
+                    data word:
                     one bank kept free of random traffic and prefetches until idle, a
                     line of a conflict set (out of random traffic) written whole, two
                     data bits armed, one whole word written; the line then answers
-                    SLVERR on reads of the word and on an atomic, is evicted by reads of
+                    SLVERR on reads of the word (and on an atomic), is evicted by reads of
                     other tags of its set (uncorrectable word on a dirty victim at
                     eviction: written back with poison), answers SLVERR again from the
                     poisoned refill, and a whole-line write makes it good (read back

@@ -130,6 +130,7 @@ class axl_test_stress extends axl_test_atomic_base;
   clean_snap_t snaps[$];
   longint      t_start;
   bit          trace_on;  // +STRESS_TRACE=<line address>: print every access of that line
+  bit          trace_chase;  // +STRESS_TRACE_CHASE: print the timing of every fill chase
   bit [33:0]   trace_la;
 
   function new(axl_env e, string test_name = "stress");
@@ -462,6 +463,11 @@ class axl_test_stress extends axl_test_atomic_base;
           if (!stop_traffic && may_send(w)) begin
             env.send(w);
             open_txns.push_back(w);
+            if (trace_chase) begin
+              wait (w.closed);
+              $display("stress: chase %09h: first beat %0d, write port %0d AW %0d W %0d B %0d", la,
+                       mgr_beat[la], q, w.t_addr, w.t_first, w.t_done);
+            end
           end
           mgr_beat.delete(la);
         end
@@ -564,14 +570,14 @@ class axl_test_stress extends axl_test_atomic_base;
 
   // Choose the phase's backpressure and DRAM behaviour
   function void phase_knobs();
-    ph_spread = ($urandom_range(2, 0) == 0) || (n_phases_run == 1);
+    ph_spread = ($urandom_range(2, 0) != 0) || (n_phases_run == 1);
     n_phases_run++;
     set_backpressure($urandom_range(100, 50), $urandom_range(100, 50), $urandom_range(30, 0));
     foreach (env.dram[m]) begin
       env.dram[m].latency = $urandom_range(150, 20);
       env.dram[m].reorder = 1'b1;
       env.dram[m].ready_pct = $urandom_range(100, 60);
-      env.dram[m].resp_gap_pct = (ph_spread) ? $urandom_range(75, 50) : $urandom_range(30, 0);
+      env.dram[m].resp_gap_pct = (ph_spread) ? $urandom_range(70, 40) : $urandom_range(30, 0);
       env.dram[m].b_delay_max = $urandom_range(40, 0);
     end
   endfunction
@@ -970,12 +976,17 @@ class axl_test_stress extends axl_test_atomic_base;
 
   virtual function void required_counts();
     int unsigned fill_race;
+    int unsigned fill_early;
     fill_race = 0;
-    foreach (axl_test_race::cov_wr_beat[b, k])
-    if (k > 0) fill_race += axl_test_race::cov_wr_beat[b][k];
-    $display("stress: races victim_wb_then_miss=%0d write_into_fill=%0d ue_dirty_victim=%0d",
-             axl_cov_points::c_race[axl_cov_points::CR_VICTIM_WB_MISS], fill_race,
-             axl_cov_points::c_race[axl_cov_points::CR_UE_DIRTY_VICTIM]);
+    fill_early = 0;
+    foreach (axl_test_race::cov_wr_beat[b, k]) begin
+      if (k > 0) fill_race += axl_test_race::cov_wr_beat[b][k];
+      else fill_early += axl_test_race::cov_wr_beat[b][k];
+    end
+    $display(
+      "stress: races victim_wb_then_miss=%0d write_into_fill=%0d (early %0d) ue_dirty_victim=%0d",
+      axl_cov_points::c_race[axl_cov_points::CR_VICTIM_WB_MISS], fill_race, fill_early,
+      axl_cov_points::c_race[axl_cov_points::CR_UE_DIRTY_VICTIM]);
     check(axl_cov_points::c_race[axl_cov_points::CR_VICTIM_WB_MISS] >= min_victim_wb, $sformatf(
           "race victim_wb_then_miss seen %0d times, required %0d",
           axl_cov_points::c_race[axl_cov_points::CR_VICTIM_WB_MISS],
@@ -1012,6 +1023,7 @@ class axl_test_stress extends axl_test_atomic_base;
     void'($value$plusargs("STRESS_TXN=%d", txn_per_phase));
     trace_on = $value$plusargs("STRESS_TRACE=%h", trace_la);
     if (trace_on) $display("stress: tracing line %09h", trace_la);
+    trace_chase = $test$plusargs("STRESS_TRACE_CHASE");
     t_start = env.cycle();
     build_regions();
     sp_cur = 0;

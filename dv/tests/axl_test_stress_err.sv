@@ -113,7 +113,9 @@ class axl_test_stress_err extends axl_test_stress;
     // reads and an atomic of the word
     send_wait_t(word_read((p + 1) % NP, la, 0));
     if (poison_line) send_wait_t(mk_line(1'b0, p, 7, a));
-    send_wait_t(mk_atomic(p, 5, a, 3, atop_of(2, 0, 1'b0), 64'h1));
+    // an atomic on the poisoned word (last phase, with the atomics on error lines: once random
+    // traffic has evicted the line, the atomic's refill fails like theirs)
+    if (at_on_er) send_wait_t(mk_atomic(p, 5, a, 3, atop_of(2, 0, 1'b0), 64'h1));
     // evict it: reads of other tags of its set, more than the ways, in partition 0 with
     // every way allowed
     reg_write(R_PART_MASK0, 32'((1 << DV_CFG.num_ways) - 1));
