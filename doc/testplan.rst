@@ -304,9 +304,10 @@ stress              integrated random stress, three phases on every port at once
                     exclusive pairs, ascending line streams (prefetcher on), a conflict
                     region (few sets, more tags than ways: dirty victims met again),
                     fill chases (a read miss of a fresh line, then, at the first beat
-                    of its refill on the manager port, a write to it from the least
-                    loaded port, in phases where the DRAM model idles R 40 to 70% of
-                    the cycles so that the beats spread out), reads of a read-only
+                    of its refill on the manager port, a one-beat write to it from the
+                    port with the least write data queued, in phases where the DRAM
+                    model idles R 40 to 70% of the cycles so that the beats spread
+                    out), reads of a read-only
                     region, the scratchpad aperture (DECERR), and
                     fresh lines whose refills the DRAM model answers SLVERR or DECERR
                     (reads and partial writes only, never allocated). Under traffic:

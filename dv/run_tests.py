@@ -270,8 +270,9 @@ def coverage_results(runs, results, args, build, known):
         print(f"coverage: {len(evaluated) - len(unmet) - len(unmet_known)} of {len(evaluated)} "
               f"cover goals met, {len(unmet_known)} not met and listed as known, "
               f"{len(goal_of) - len(evaluated)} not evaluated (their tests did not run)")
-        for u in unmet_known:
-            print(f"coverage: known not met: {u}")
+        if unmet_known:
+            print(f"coverage: known not met (features not built): "
+                  + ", ".join(u.split()[0] for u in unmet_known))
     runs.append(("coverage/collect", None, [], None))
     out = build / "coverage" / "summary.txt"
     try:

@@ -223,6 +223,7 @@ class axl_test_stress extends axl_test_atomic_base;
     while (env.sb[t.port].outstanding() >= MAX_OUT) @(posedge env.s_vif[0].clk);
     if (chk && !may_send(t)) return;
     env.send(t);
+    if (open_txns.size() > 512) void'(open_in_bank(0));  // drops the closed ones
     open_txns.push_back(t);
     // (no fork here: a forked thread would change the random sequence of the run it traces)
     if (trace_on && axl_ref_model::txn_touches_line(t, trace_la)) begin
@@ -427,6 +428,15 @@ class axl_test_stress extends axl_test_atomic_base;
     n_streams++;
   endtask
 
+  // Writes a port's driver still has to put on AW and W (a burst on W counts its beats left)
+  function int chase_load(int k);
+    int n;
+    n = 4 * (env.agt[k].drv.aw_q.size() + env.agt[k].drv.w_q.size());
+    if (env.agt[k].drv.w_cur != null)
+      n += int'(env.agt[k].drv.w_cur.len) + 1 - env.agt[k].drv.w_beat;
+    return n;
+  endfunction
+
   // Fill chase: a read miss of a never-touched line, then, at the first beat of its refill on
   // the manager port, a write into the line from another port: the write reaches the bank while
   // the fill is arriving and merges into the MSHR
@@ -455,11 +465,26 @@ class axl_test_stress extends axl_test_atomic_base;
           // the port with the fewest writes waiting in its driver, so that the write reaches
           // the bank within the few cycles the beats take; not held back by the test's limit
           for (int k = 0; k < int'(NP); k++) begin
-            if (env.agt[k].drv.aw_q.size() + env.agt[k].drv.w_q.size() <
-                env.agt[q].drv.aw_q.size() + env.agt[q].drv.w_q.size())
-              q = k;
+            if (chase_load(k) < chase_load(q)) q = k;
           end
-          w = rand_in_line(q, la, 1'b1, AXL_LINE_BYTES / 2);
+          // one beat: its data completes in the cycle after its AW
+          w = mk(
+            1'b1,
+            q,
+            $urandom_range(
+              id_range - 1, 0
+            ),
+            {la, 6'd0} + 40'($urandom_range(
+              AXL_LINE_BYTES / 8 - 1, 0
+            ) * 8),
+            0,
+            $urandom_range(
+              3, 0
+            ),
+            AXL_BURST_INCR
+          );
+          if ($urandom_range(1, 0) != 0) fill_write(w, 1'b0);
+          w.user = rand_user();
           if (!stop_traffic && may_send(w)) begin
             env.send(w);
             open_txns.push_back(w);
@@ -1007,6 +1032,27 @@ class axl_test_stress extends axl_test_atomic_base;
       "no injected correctable error was found");
     check(axl_cov_points::c_err[5][axl_cov_points::FOUND_ACCESS] > 0, "no refill failed");
     check(env.model.n_atomics > 0, "no atomic was performed");
+    // the races of the units behind the plusargs, once they are switched on
+    if (en_maint) begin
+      check(axl_cov_points::c_race[axl_cov_points::CR_CLEAN_OVER_WRITES] >= min_victim_wb,
+            $sformatf(
+            "race clean_over_writes seen %0d times, required %0d",
+            axl_cov_points::c_race[axl_cov_points::CR_CLEAN_OVER_WRITES],
+            min_victim_wb
+            ));
+    end
+    if (en_split) begin
+      check(axl_cov_points::c_race[axl_cov_points::CR_SP_MOVE_DIRTY] > 0,
+            "no dirty line was written back by a scratchpad split");
+      check(axl_cov_points::c_split_done[0] > 0 && axl_cov_points::c_split_done[1] > 0,
+            "scratchpad split changes not completed in both directions");
+    end
+    if (en_scrub) begin
+      check(
+        axl_cov_points::c_err[0][axl_cov_points::FOUND_SCRUB] +
+            axl_cov_points::c_err[2][axl_cov_points::FOUND_SCRUB] > 0,
+        "the patrol scrubber found no injected error");
+    end
   endfunction
 
   virtual task body();
