@@ -370,7 +370,12 @@ stress              integrated random stress, three phases on every port at once
                     of every type, operation, size and endianness (partition 0),
                     exclusive pairs, ascending line streams (prefetcher on), a conflict
                     region (few sets, more tags than ways: dirty victims met again),
-                    reads of a read-only region, the scratchpad aperture (DECERR), and
+                    fill chases (a read miss of a fresh line, then, at the first beat
+                    of its refill on the manager port, a one-beat write to it from the
+                    port with the least write data queued, in phases where the DRAM
+                    model idles R 40 to 70% of the cycles so that the beats spread
+                    out), reads of a read-only
+                    region, the scratchpad aperture (DECERR), and
                     fresh lines whose refills the DRAM model answers SLVERR or DECERR
                     (reads and partial writes only, never allocated). Under traffic:
                     partition way masks rewritten over APB, single-bit tag or data
@@ -391,12 +396,14 @@ stress              integrated random stress, three phases on every port at once
                     command's queueing), ``+STRESS_SPLIT=1`` scratchpad splits both ways
                     with window traffic (model: opened ways zero), ``+STRESS_SCRUB=1``
                     the patrol scrubber; all three off in the test list; read-back
-stress_err          stress plus atomics on the DRAM error lines (the refill's error
-                    code expected) and, at random times, an uncorrectable data word:
+stress_err          stress plus, in its last phase, atomics on the DRAM error lines and
+                    on the poisoned lines (the refill's error code, or SLVERR,
+                    expected) and, at random times in every phase, an uncorrectable
+                    data word:
                     one bank kept free of random traffic and prefetches until idle, a
                     line of a conflict set (out of random traffic) written whole, two
                     data bits armed, one whole word written; the line then answers
-                    SLVERR on reads of the word and on an atomic, is evicted by reads of
+                    SLVERR on reads of the word (and on an atomic), is evicted by reads of
                     other tags of its set (uncorrectable word on a dirty victim at
                     eviction: written back with poison), answers SLVERR again from the
                     poisoned refill, and a whole-line write makes it good (read back
@@ -744,6 +751,28 @@ race                     the five races of the requirements, real occurrences in
                          clean_over_writes, sp_move_dirty, ue_dirty_victim (see the map)
 reset                    resets under traffic (stress_reset)
 ======================== ==================================================================
+
+Stress tests measured (seed 1 of the test list; simulated cycles from the design's first
+ready to the end of the read-back; wall seconds of the run on this machine while it was
+shared, load 12 to 20 on 8 cores, so an idle machine takes less):
+
+============ ====================== ====================== ======================
+preset       stress                 stress_err             stress_reset
+============ ====================== ====================== ======================
+Controller   22 971 cycles, 4 s     21 384 cycles, 4 s     24 351 cycles, 2 s
+Midpoint     13 503 cycles, 5 s     stall at about 32 000  16 047 cycles, 5 s
+                                    cycles, 9 s
+Gateway      9 404 cycles, 12 s     stall at about 29 000  13 339 cycles, 13 s
+                                    cycles, 27 s
+============ ====================== ====================== ======================
+
+The nine runs use the three top-level simulators every other test uses (no build of their
+own). stress_err is a known failure: in its last phase an atomic whose refill fails (a DRAM
+error line, or a poisoned line that random traffic has evicted) is never answered, and the run
+ends on the stall detector 20 000 cycles later (controller seed 1 passes; seed 2 stalls too).
+Races seen at seed 1 (victim_wb_then_miss and write_into_fill, counted in the design): stress
+17 and 6 on Controller, 50 and 42 on Midpoint, 54 and 94 on Gateway; stress_err found 4, 2 and
+1 uncorrectable words on dirty victims at eviction before its last phase.
 
 Which stress features are on: every feature the design has; ``+STRESS_MAINT``,
 ``+STRESS_SPLIT``, ``+STRESS_SCRUB``, ``+STRESS_POISON_LINE`` and ``+STRESS_UE_CLEAN`` are off
