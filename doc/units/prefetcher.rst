@@ -114,7 +114,14 @@ Bank side
 
 The bank reports MISS on a demand miss, HIT_PF on the first demand hit of a line filled by a
 prefetch, and HIT_INFL when a demand access meets an MSHR allocated by a prefetch. Prefetched
-lines allocate into the partition given in the request.
+lines allocate into the partition given in the request. A prefetch that S2 drops is lost (the
+stream has moved past it), so the bank's S0 holds a prefetch request while an older operation
+in S1 to S3 could give it a set hazard at S2 (Bank chapter, S0); the request waits at the head
+of the bank's queue. Without the hold, streams that walk the same sets of a bank (regions a
+large power of two apart) lose many prefetches to set hazards. A prefetch that finds no MSHR
+above the reserve is still dropped: holding it instead was measured to lower the prefetch
+hit rate, since the held line is then often reached by its demand first while it blocks the
+lines behind it.
 
 Registers
 ~~~~~~~~~
@@ -161,8 +168,12 @@ The bank of the next line is the page part of the hash XOR the hash of the 6 lin
 The hash is linear, so the page part (computed once per event in the match stage) is stored per
 stream and only a hash over 4 or 5 bits is evaluated per stream per cycle. When the hash masks
 change the stored page hashes are stale, so the prefetcher invalidates every stream (and issues
-nothing that cycle). The register block allows a mask write only while no line is valid; software
-should also clear ``CTRL.PF_ENABLE`` first, so that no prefetch is queued across the change.
+nothing that cycle). ``cfg_i.pf_enable`` and ``cfg_i.hash_mask`` are registered on entry, so
+that neither reaches the issue choice or the stream table from the register block in the same
+cycle: an enable change takes effect one cycle later, and a mask change invalidates the streams
+the cycle after it (the issue and page hashes then use the new masks). The register block
+allows a mask write only while no line is valid; software should also clear ``CTRL.PF_ENABLE``
+first, so that no prefetch is queued across the change.
 
 Pipeline
 ~~~~~~~~
