@@ -8,7 +8,8 @@
 //            still train but nothing is issued. A change of the bank hash masks invalidates
 //            every stream, since each stream keeps the bank hash of its page.
 // Latency  : event to table update 3 cycles (intake register, match register, update); a
-//            prefetch reaches a bank the cycle after it is chosen.
+//            prefetch reaches a bank the cycle after it is chosen. CTRL.PF_ENABLE and the hash
+//            masks take effect one cycle after they change (registered here).
 // Handshake: events are pulses, never back-pressured (dropped when several arrive in a cycle,
 //            counted on evt_drop_o); requests valid/ready, valid and payload held until ready.
 // -----------------------------------------------------------------------------------------------
@@ -50,7 +51,8 @@ module axl_prefetcher
   logic                                           ev_valid;
   axl_pf_evt_t                                    ev;
   logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0] hash_mask_q;
-  logic                                           hash_changed;
+  logic                                           hash_changed_q;
+  logic                                           pf_enable_q;
   logic [NS-1:0]                                  grant;
   logic [NS-1:0]                                  st_valid;
   logic [NS-1:0][AXL_LA_W-1:0]                    st_last;
@@ -77,18 +79,23 @@ module axl_prefetcher
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Hash mask change: the streams' page hashes are stale, so every stream is invalidated. The
-  // masks change only while the cache holds no line (register block rule).
+  // Configuration, registered: the enable and the hash masks reach the issue choice and the
+  // stream table from flops of this unit, not from the register block across the top level.
+  // A hash mask change: the streams' page hashes are stale, so every stream is invalidated the
+  // cycle the new masks are in hash_mask_q, and nothing is issued that cycle. The masks change
+  // only while the cache holds no line (register block rule).
   // ---------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin : hash_reg
+  always_ff @(posedge clk_i or negedge rst_ni) begin : cfg_regs
     if (!rst_ni) begin
-      hash_mask_q <= {AXL_HASH_MASK1_RST, AXL_HASH_MASK0_RST};
+      hash_mask_q    <= {AXL_HASH_MASK1_RST, AXL_HASH_MASK0_RST};
+      hash_changed_q <= 1'b0;
+      pf_enable_q    <= 1'b0;
     end else begin
-      hash_mask_q <= cfg_i.hash_mask;
+      hash_mask_q    <= cfg_i.hash_mask;
+      hash_changed_q <= (cfg_i.hash_mask != hash_mask_q);
+      pf_enable_q    <= cfg_i.pf_enable;
     end
   end
-
-  assign hash_changed = (hash_mask_q != cfg_i.hash_mask);
 
   // ---------------------------------------------------------------------------------------------
   // Stream table and issue
@@ -99,8 +106,8 @@ module axl_prefetcher
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     // configuration
-    .hash_mask_i(cfg_i.hash_mask),
-    .flush_i    (hash_changed),
+    .hash_mask_i(hash_mask_q),
+    .flush_i    (hash_changed_q),
     // taken event
     .ev_valid_i (ev_valid),
     .ev_i       (ev),
@@ -121,8 +128,8 @@ module axl_prefetcher
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     // configuration
-    .pf_enable_i(cfg_i.pf_enable && !hash_changed),
-    .hash_mask_i(cfg_i.hash_mask),
+    .pf_enable_i(pf_enable_q && !hash_changed_q),
+    .hash_mask_i(hash_mask_q),
     // stream state
     .valid_i    (st_valid),
     .last_i     (st_last),
