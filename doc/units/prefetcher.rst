@@ -234,7 +234,17 @@ Match stage: one 34-bit subtract and a zero test per stream (about 1.4 ns), in p
 Update stage: a 7-bit compare per stream, a 16-way lowest-index pick and the depth, ahead and
 total updates (7-bit adds, multiplexers); the LRU picks and the allocation depth come from
 registers in parallel. Issue: a 7-bit add, a 4- or 5-bit hash, a queue-room multiplexer and a
-16-way round-robin pick, then the request multiplexer into the queue.
+16-way round-robin pick, then the request multiplexer into the queue. No path starts at a
+configuration input: the enable and the hash masks are registered on entry.
+
+Measured: ``axl_prefetcher`` synthesized alone in the Gateway configuration (16 streams, four
+banks) by the synthesis flow (``make synth SYN_TOP=axl_prefetcher``), timed at the slow corner
+before placement with the unit constraints (30% of the period outside each boundary): about
+19,700 cells; worst setup path 1.39 ns of the 2.0 ns period (slack 0.60 ns), from a stream's
+ahead count through the issue choice into a bank queue's data register; the stream table's
+update paths end within 1.35 ns. Before the configuration inputs were registered the worst
+path ran from the hash mask input through the issue choice (1.84 ns with the input's 0.6 ns).
+Not yet timed after placement, where wire delays lower these margins.
 
 Assertions
 ~~~~~~~~~~
@@ -249,3 +259,21 @@ Verification
 The unit testbench with its independent model and the top-level prefetch hit-rate and
 adaptive-depth tests are written from this specification by someone other than the designer
 (Test plan chapter).
+
+Measured (Gateway, ``perf_prefetch`` seed 1: eight ascending streams, two per port, one line
+every 24 cycles each, four 4 KiB pages per stream, 100-cycle memory, default
+``PF_MSHR_RESERVE`` of 4): 1169 of 2016 reads after each stream's first four lines hit (58.0%,
+target 90%), 307 late, 540 misses. The figure is not met (known failure). What bounds it:
+
+* Prefetches stop at page ends, so each stream's first demand in a new page misses and its
+  next lines are issued only then; lines up to about five ahead are late by construction.
+* The eight streams run in step and cross pages together; each then needs its whole window
+  in flight at once, while the MSHRs above the reserve (12 a bank, each busy about 116 cycles
+  from allocation to FILL) are nearly all in use: each bank has all 12 busy in about a quarter
+  of the cycles. A stream rebuilds its window only as MSHRs free, about 3 cycles a line faster
+  than its demand, so 20 to 30 reads in a row after each crossing are late.
+* Measured on the same run with the reserve forced lower: 67.9% with 2, 73.2% with 0.
+
+Before the bank's S0 held prefetches that would meet a set hazard, the figure was 55.8%: the
+eight regions are 16 MiB apart, so the streams walk the same sets of a bank and S2 dropped
+about a fifth of the prefetches. Holding prefetches also while MSHRs are short gave 50.6%.
