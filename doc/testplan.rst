@@ -69,7 +69,12 @@ rand_mixed          random legal traffic on every port (INCR/WRAP, narrow, unali
                     partial strobes, up to 64 beats, random QoS, AxCACHE, AxUSER, IDs 0-7),
                     30% into a range shared by all ports (cross-port races on bytes),
                     RREADY/BREADY low 40% of the time, DRAM reordering and backpressure;
-                    read-back
+                    read-back. ``+PF_STREAM_PCT=n`` (seed 3 on every preset, n = 30):
+                    n% of the transactions instead continue an ascending whole-line
+                    stream per port (80% reads, random AxUSER hints and partitions) with
+                    CTRL.PF_ENABLE at its reset value 1; fails if PF_ISSUED_COUNT is 0
+                    at the end; ``+PF_ENABLE=0`` clears the enable and fails on any
+                    prefetch issued
 thrash              footprint four times the capacity of the sets it uses (two set
                     indices, 4 x ways x banks lines each): misses, dirty evictions and
                     write-backs dominate; each port owns its lines so data is exact;
@@ -289,7 +294,9 @@ perf_prefetch       eight ascending streams, two per port, each in its own never
                     from 21 to 99, misses above; prints the figure per stream and the
                     prefetch counters; fails below 90% in total
 pf_adapt            sixteen streams (the budget is used up), stream 0 one line every 12
-                    cycles, the others every 48: the stream table outputs of the
+                    cycles, the others every 48, all with the stream hint (fifteen
+                    interleaved slow streams are not detected by the 8-entry recent-miss
+                    filter from their misses alone): the stream table outputs of the
                     prefetcher, copied by the testbench top, sampled every 100 cycles;
                     fails unless entry 0 reaches twice the initial depth with all streams
                     valid, the growth taken from the other fifteen
