@@ -68,6 +68,7 @@ module axl_bank_s0
   input  logic                        pf_req_valid_i,
   input  axl_pf_req_t                 pf_req_i,
   output logic                        pf_req_ready_o,
+  input  logic                        pf_hold_i,  // S2 would drop the prefetch: not now
   // operation into S1
   output axl_bank_op_t                s0_op_o,
   output axl_wline_t                  s0_wline_o
@@ -208,7 +209,7 @@ module axl_bank_s0
     .dem_valid_i   (!iq_empty),
     .dem_need_rd_i (need_rd(iq_head.req.op, axl_atop_type(iq_head.req.atop))),
     .dem_need_ack_i(need_ack(iq_head.req.op)),
-    .pf_valid_i    (pf_req_valid_i),
+    .pf_valid_i    (pf_req_valid_i && !pf_hold_i),
     .scrub_valid_i (scrub_valid_i),
     .gnt_mshr_o    (gnt_mshr_o),
     .gnt_rq_o      (gnt_rq),
