@@ -114,7 +114,14 @@ Bank side
 
 The bank reports MISS on a demand miss, HIT_PF on the first demand hit of a line filled by a
 prefetch, and HIT_INFL when a demand access meets an MSHR allocated by a prefetch. Prefetched
-lines allocate into the partition given in the request.
+lines allocate into the partition given in the request. A prefetch that S2 drops is lost (the
+stream has moved past it), so the bank's S0 holds a prefetch request while an older operation
+in S1 to S3 could give it a set hazard at S2 (Bank chapter, S0); the request waits at the head
+of the bank's queue. Without the hold, streams that walk the same sets of a bank (regions a
+large power of two apart) lose many prefetches to set hazards. A prefetch that finds no MSHR
+above the reserve is still dropped: holding it instead was measured to lower the prefetch
+hit rate, since the held line is then often reached by its demand first while it blocks the
+lines behind it.
 
 Registers
 ~~~~~~~~~
@@ -161,8 +168,12 @@ The bank of the next line is the page part of the hash XOR the hash of the 6 lin
 The hash is linear, so the page part (computed once per event in the match stage) is stored per
 stream and only a hash over 4 or 5 bits is evaluated per stream per cycle. When the hash masks
 change the stored page hashes are stale, so the prefetcher invalidates every stream (and issues
-nothing that cycle). The register block allows a mask write only while no line is valid; software
-should also clear ``CTRL.PF_ENABLE`` first, so that no prefetch is queued across the change.
+nothing that cycle). ``cfg_i.pf_enable`` and ``cfg_i.hash_mask`` are registered on entry, so
+that neither reaches the issue choice or the stream table from the register block in the same
+cycle: an enable change takes effect one cycle later, and a mask change invalidates the streams
+the cycle after it (the issue and page hashes then use the new masks). The register block
+allows a mask write only while no line is valid; software should also clear ``CTRL.PF_ENABLE``
+first, so that no prefetch is queued across the change.
 
 Pipeline
 ~~~~~~~~
@@ -223,7 +234,17 @@ Match stage: one 34-bit subtract and a zero test per stream (about 1.4 ns), in p
 Update stage: a 7-bit compare per stream, a 16-way lowest-index pick and the depth, ahead and
 total updates (7-bit adds, multiplexers); the LRU picks and the allocation depth come from
 registers in parallel. Issue: a 7-bit add, a 4- or 5-bit hash, a queue-room multiplexer and a
-16-way round-robin pick, then the request multiplexer into the queue.
+16-way round-robin pick, then the request multiplexer into the queue. No path starts at a
+configuration input: the enable and the hash masks are registered on entry.
+
+Measured: ``axl_prefetcher`` synthesized alone in the Gateway configuration (16 streams, four
+banks) by the synthesis flow (``make synth SYN_TOP=axl_prefetcher``), timed at the slow corner
+before placement with the unit constraints (30% of the period outside each boundary): about
+19,700 cells; worst setup path 1.39 ns of the 2.0 ns period (slack 0.60 ns), from a stream's
+ahead count through the issue choice into a bank queue's data register; the stream table's
+update paths end within 1.35 ns. Before the configuration inputs were registered the worst
+path ran from the hash mask input through the issue choice (1.84 ns with the input's 0.6 ns).
+Not yet timed after placement, where wire delays lower these margins.
 
 Assertions
 ~~~~~~~~~~
@@ -238,3 +259,21 @@ Verification
 The unit testbench with its independent model and the top-level prefetch hit-rate and
 adaptive-depth tests are written from this specification by someone other than the designer
 (Test plan chapter).
+
+Measured (Gateway, ``perf_prefetch`` seed 1: eight ascending streams, two per port, one line
+every 24 cycles each, four 4 KiB pages per stream, 100-cycle memory, default
+``PF_MSHR_RESERVE`` of 4): 1169 of 2016 reads after each stream's first four lines hit (58.0%,
+target 90%), 307 late, 540 misses. The figure is not met (known failure). What bounds it:
+
+* Prefetches stop at page ends, so each stream's first demand in a new page misses and its
+  next lines are issued only then; lines up to about five ahead are late by construction.
+* The eight streams run in step and cross pages together; each then needs its whole window
+  in flight at once, while the MSHRs above the reserve (12 a bank, each busy about 116 cycles
+  from allocation to FILL) are nearly all in use: each bank has all 12 busy in about a quarter
+  of the cycles. A stream rebuilds its window only as MSHRs free, about 3 cycles a line faster
+  than its demand, so 20 to 30 reads in a row after each crossing are late.
+* Measured on the same run with the reserve forced lower: 67.9% with 2, 73.2% with 0.
+
+Before the bank's S0 held prefetches that would meet a set hazard, the figure was 55.8%: the
+eight regions are 16 MiB apart, so the streams walk the same sets of a bank and S2 dropped
+about a fifth of the prefetches. Holding prefetches also while MSHRs are short gave 50.6%.
