@@ -107,9 +107,10 @@ clean:
 
 # ------------------------------------------------------------------------------------------------
 # synth (not part of CI): the stock OpenROAD flow's synthesis step (Yosys, slang front end,
-# ASAP7, RAM wrappers on the platform macros) on SYN_PRESET, then OpenSTA at the slow corner
-# with syn/axl_l2c.sdc. Prints the worst slack per path group, the worst paths, the cell and
-# macro counts; fails when the flow fails or a report is missing or cannot be parsed.
+# ASAP7, RAM wrappers on the platform macros) on SYN_PRESET, then the flow's buffer removal and
+# electrical repair and OpenSTA (in OpenROAD) at the slow corner with syn/axl_l2c.sdc. Prints
+# the worst slack per path group, the worst paths, the cell and macro counts; fails when the
+# flow fails or a report is missing or cannot be parsed.
 # ------------------------------------------------------------------------------------------------
 # SYN_TOP names a unit instead (unit by unit: the unit's default configuration, Gateway, and
 # syn/axl_unit.sdc).
@@ -125,22 +126,34 @@ SYN_FLOW    = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directo
                 AXL_PRESET=$(SYN_PRESET) AXL_TOP=$(SYN_TOP) WORK_HOME=$(SYN_WORK) \
                 NUM_CORES=$(SYN_CORES)
 
-.PHONY: synth
+# synth-timing repeats only the timing run and the summary on the netlist of the last synthesis
+# (after a change of the constraints or of syn/sta.tcl).
+.PHONY: synth synth-timing
 synth:
 	@mkdir -p $(SYN_WORK)
-	@command -v yosys > /dev/null && command -v sta > /dev/null && [ -f $(FLOW_HOME)/Makefile ] || \
-	  { echo "synth: FAILED, yosys, sta or the flow in $(FLOW_HOME) not found"; exit 1; }
+	@command -v yosys > /dev/null && command -v openroad > /dev/null && \
+	  [ -f $(FLOW_HOME)/Makefile ] || \
+	  { echo "synth: FAILED, yosys, openroad or the flow in $(FLOW_HOME) not found"; exit 1; }
 	$(SYN_FLOW) synth > $(SYN_WORK)/flow.log 2>&1 || \
 	  { tail -30 $(SYN_WORK)/flow.log; echo "synth: FAILED, flow log $(SYN_WORK)/flow.log"; exit 1; }
-	@vars=$$($(SYN_FLOW) print-RESULTS_DIR print-REPORTS_DIR print-WC_LIB_FILES); \
+	@$(MAKE) --no-print-directory synth-timing
+
+synth-timing:
+	@command -v openroad > /dev/null && [ -f $(FLOW_HOME)/Makefile ] || \
+	  { echo "synth: FAILED, openroad or the flow in $(FLOW_HOME) not found"; exit 1; }
+	@vars=$$($(SYN_FLOW) print-RESULTS_DIR print-REPORTS_DIR print-WC_LIB_FILES \
+	         print-DONT_USE_CELLS); \
 	res=$$(echo "$$vars" | sed -n 's/^RESULTS_DIR: //p'); \
 	rep=$$(echo "$$vars" | sed -n 's/^REPORTS_DIR: //p'); \
 	libs=$$(echo "$$vars" | sed -n 's/^WC_LIB_FILES: //p'); \
-	[ -n "$$res" ] && [ -n "$$rep" ] && [ -n "$$libs" ] || \
+	dont=$$(echo "$$vars" | sed -n 's/^DONT_USE_CELLS: //p'); \
+	[ -n "$$res" ] && [ -n "$$rep" ] && [ -n "$$libs" ] && [ -n "$$dont" ] || \
 	  { echo "synth: FAILED, flow settings not readable"; exit 1; }; \
-	AXL_LIBS="$$libs" AXL_NETLIST=$$res/1_2_yosys.v AXL_SDC=$(SYN_SDC) AXL_TOP=$(SYN_TOP) \
+	[ -f $$res/1_synth.odb ] || { echo "synth: FAILED, no netlist $$res/1_synth.odb"; exit 1; }; \
+	rm -f $(SYN_WORK)/sta_summary.txt $(SYN_WORK)/sta_paths.txt; \
+	AXL_LIBS="$$libs" AXL_ODB=$$res/1_synth.odb AXL_DONT_USE="$$dont" AXL_SDC=$(SYN_SDC) \
 	AXL_REPORT=$(SYN_WORK)/sta_summary.txt AXL_PATHS=$(SYN_WORK)/sta_paths.txt \
-	  sta -no_init -exit syn/sta.tcl > $(SYN_WORK)/sta.log 2>&1 || \
+	  openroad -no_init -exit syn/sta.tcl > $(SYN_WORK)/sta.log 2>&1 || \
 	  { tail -30 $(SYN_WORK)/sta.log; echo "synth: FAILED, timing log $(SYN_WORK)/sta.log"; \
 	    exit 1; }; \
 	python3 syn/synth_report.py --sta $(SYN_WORK)/sta_summary.txt --stat $$rep/synth_stat.txt \

@@ -1,19 +1,27 @@
-# Static timing of the synthesized axl_l2c netlist with OpenSTA, slow corner, before placement.
-#   sta -no_init -exit syn/sta.tcl
-# Environment: AXL_LIBS (Liberty files of the corner, standard cells and macros), AXL_NETLIST,
-# AXL_TOP (its top module), AXL_SDC, AXL_REPORT (summary report written here, read by
-# syn/synth_report.py) and AXL_PATHS (full reports of the worst paths, for reading by hand).
-# Clocks are ideal and nets have no wire load until placement. Reset nets are unbuffered until
-# placement, so recovery and removal checks (asynchronous reset pins) are not timed here: only
-# data pins are.
+# Static timing of the synthesized axl_l2c netlist at the slow corner, before placement, with
+# the OpenSTA engine of OpenROAD.
+#   openroad -no_init -exit syn/sta.tcl
+# Environment: AXL_LIBS (Liberty files of the corner, standard cells and macros), AXL_ODB (the
+# flow's synthesis database, netlist with the platform LEF), AXL_DONT_USE (the flow's cells not
+# to use), AXL_SDC, AXL_REPORT (summary report written here, read by syn/synth_report.py) and
+# AXL_PATHS (full reports of the worst paths, for reading by hand).
+# The synthesized netlist carries the buffer chains of the technology mapper (a chain of
+# buffers of ten loads each on a net of many loads) and leaves nets into macro pins unbuffered;
+# timed as it is, those nets, not the logic, set the slack. The flow removes those buffers in
+# its floorplan step and repairs slew, capacitance and fanout before and after placement; the
+# same two commands run here before timing (no gate is resized for timing). Clocks are ideal
+# and nets have no wire load until placement. Reset nets are not buffered until placement, so
+# recovery and removal checks (asynchronous reset pins) are not timed here: only data pins are.
 
 foreach lib $env(AXL_LIBS) {
   read_liberty $lib
 }
-read_verilog $env(AXL_NETLIST)
-link_design $env(AXL_TOP)
+read_db $env(AXL_ODB)
 read_sdc $env(AXL_SDC)
+set_dont_use $env(AXL_DONT_USE)
 set sta_recovery_removal_checks_enabled 0
+remove_buffers
+repair_design -pre_placement
 
 set rpt [open $env(AXL_REPORT) w]
 set worst_count 20
@@ -88,12 +96,13 @@ foreach {from to} $clock_pairs {
 
 # Constraint completeness: unclocked registers, unconstrained endpoints, loops
 puts $rpt "#SECTION checks"
-set unconstrained 0
-foreach pin [sta::endpoints] {
-  if {![sta::is_constrained $pin]} {
-    incr unconstrained
-  }
+# (check_setup warns "There is/are N unconstrained endpoint(s)." and prints nothing when there
+# are none)
+with_output_to_variable setup_check {
+  check_setup -unconstrained_endpoints
 }
+set unconstrained 0
+regexp {There (?:is|are) ([0-9]+) unconstrained endpoint} $setup_check -> unconstrained
 puts $rpt "unconstrained_endpoints $unconstrained"
 
 # Cell and macro counts of the netlist

@@ -131,7 +131,8 @@ def main():
         checks = {row[0]: row[1:] for row in sec["checks"]}
         if "unconstrained_endpoints" not in checks:
             raise ReportError("checks: unconstrained_endpoints missing")
-        print(f"Unconstrained endpoints: {int(number(checks['unconstrained_endpoints'][0], 'count'))}")
+        unconstrained = int(number(checks["unconstrained_endpoints"][0], "count"))
+        print(f"Unconstrained endpoints: {unconstrained}")
 
         cells = {row[0]: row[1:] for row in sec["cells"] if row[0] in ("cells", "macros")}
         if "cells" not in cells or "macros" not in cells:
