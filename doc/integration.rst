@@ -117,14 +117,17 @@ Constraints
   - false paths to the first flop of each synchronizer (register ``sync_q[0]`` of ``axl_sync``),
     which samples the other domain by design;
   - a maximum delay on the data paths of the register block's two handshake crossings (register
-    ``data_q`` of ``axl_cdc_hs`` into the other domain): one destination period, 2.0 ns for
+    ``data_q`` of ``axl_cdc_hs``, which the synthesized netlist names after the net it drives,
+    ``dst_data_o``, into the other domain): one destination period, 2.0 ns for
     the APB request into the core domain and 10 ns for the response into the APB domain. The
     word is held from before ``req`` is seen until ``ack`` returns, and the destination uses it
     no earlier than two destination edges after ``req`` reaches the first synchronizer stage,
     so one destination period bounds the skew with margin.
 
   Any other path between the domains stays timed as a synchronous path and appears in the
-  timing report as a crossing outside the common cells; the ``make synth`` summary counts them.
+  timing report as a crossing outside the common cells; the ``make synth`` summary counts them
+  and gives the worst slack of the crossing paths (the timer reports the maximum-delay paths in
+  the path group of their endpoint's clock).
 
 Synthesis and timing (make synth)
 ---------------------------------
@@ -133,16 +136,23 @@ Synthesis and timing (make synth)
 ``syn/config.mk``) on the Gateway preset (``SYN_PRESET`` selects another) with ``SYNTHESIS``
 and ``AXL_ASAP7`` defined, so that the RAM wrappers above 4,096 bits map onto the ASAP7 fakeram
 and fakeregfile macros, which the flow takes from the platform's LEF and Liberty files. It
-then runs OpenSTA (``syn/sta.tcl``) on the netlist at the slow corner with
-``syn/axl_l2c.sdc`` and prints, through ``syn/synth_report.py``, the worst setup slack of each
-path group, the number of violating endpoints, the 20 worst paths with their start and end
-points, the paths between the clock domains and the cell and macro counts. It fails when the
-flow or the timing run fails or a report section is missing or cannot be parsed; timing
-violations are printed, not turned into a failure. The work folder is ``build/synth/<preset>``
-(``sta_paths.txt`` there has the full worst paths). ``make synth SYN_TOP=<unit>`` synthesizes
-one unit on its own instead (for example ``axl_req_xbar``), with the unit's default
-configuration (Gateway) and ``syn/axl_unit.sdc``, which gives the unit's ports the same 30%
-boundary budget on the core clock.
+then times the netlist at the slow corner with ``syn/axl_l2c.sdc`` (``syn/sta.tcl``, run by
+OpenROAD, whose timer is OpenSTA) and prints, through ``syn/synth_report.py``, the worst setup
+slack of each path group, the number of violating endpoints, the 20 worst paths with their
+start and end points, the paths between the clock domains and the cell and macro counts. It
+fails when the flow or the timing run fails or a report section is missing or cannot be
+parsed; timing violations are printed, not turned into a failure. The work folder is
+``build/synth/<preset>`` (``sta_paths.txt`` there has the full worst paths). ``make synth
+SYN_TOP=<unit>`` synthesizes one unit on its own instead (for example ``axl_req_xbar``), with
+the unit's default configuration (Gateway) and ``syn/axl_unit.sdc``, which gives the unit's
+ports the same 30% boundary budget on the core clock. ``make synth-timing`` (with the same
+variables) repeats only the timing run on the last netlist.
+
+Before timing, the netlist gets the two steps the flow itself applies before placement: the
+technology mapper's buffers are removed (it builds chains of buffers of ten loads each on nets
+of many loads, and leaves nets into macro pins unbuffered, so that those nets rather than the
+logic would set the slack), and slew, capacitance and fanout are repaired by buffering
+(``remove_buffers``, ``repair_design -pre_placement``). No gate is resized for timing.
 
 Before placement the clocks are ideal, the nets have no wire load and the reset nets are not
 buffered, so only data pins are timed: recovery and removal checks of the asynchronous reset

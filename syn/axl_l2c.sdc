@@ -53,11 +53,13 @@ set_false_path -to $sync_first_d
 # destination uses it no earlier than two destination edges after req reaches the first
 # synchronizer stage, so the path from data_q into the destination domain must settle within
 # one destination period. The bound holds the crossing's skew without a synchronizer on each
-# bit; the paths are not otherwise timed (the clocks are asynchronous).
-set cdc_req_data [get_cells -hierarchical {*u_cdc_req*data_q*}]
-set cdc_rsp_data [get_cells -hierarchical {*u_cdc_rsp*data_q*}]
+# bit; the paths are not otherwise timed (the clocks are asynchronous). The synthesis flow names
+# a register after the net it drives, so data_q appears as dst_data_o: the patterns match the
+# data registers of the two instances under either name.
+set cdc_req_data [get_cells -hierarchical {*u_cdc_req*data*}]
+set cdc_rsp_data [get_cells -hierarchical {*u_cdc_rsp*data*}]
 if {[llength $cdc_req_data] == 0 || [llength $cdc_rsp_data] == 0} {
-  error "axl_l2c.sdc: handshake data registers of the register block (data_q) not found"
+  error "axl_l2c.sdc: handshake data registers of the register block (data_q, dst_data_o) not found"
 }
 set_max_delay $clk_period -from $cdc_req_data -to [get_clocks clk]
 set_max_delay $apb_period  -from $cdc_rsp_data -to [get_clocks pclk]

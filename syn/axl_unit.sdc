@@ -43,8 +43,11 @@ if {$has_pclk} {
   # bounded by one destination period.
   set_clock_groups -asynchronous -allow_paths -group [get_clocks clk] -group [get_clocks pclk]
   set_false_path -to [get_pins -hierarchical {*sync_q?0?*/D}]
-  set_max_delay $clk_period -from [get_cells -hierarchical {*u_cdc_req*data_q*}] \
-    -to [get_clocks clk]
-  set_max_delay $apb_period -from [get_cells -hierarchical {*u_cdc_rsp*data_q*}] \
-    -to [get_clocks pclk]
+  set cdc_req_data [get_cells -hierarchical {*u_cdc_req*data*}]
+  set cdc_rsp_data [get_cells -hierarchical {*u_cdc_rsp*data*}]
+  if {[llength $cdc_req_data] == 0 || [llength $cdc_rsp_data] == 0} {
+    error "axl_unit.sdc: handshake data registers (data_q, dst_data_o) not found"
+  }
+  set_max_delay $clk_period -from $cdc_req_data -to [get_clocks clk]
+  set_max_delay $apb_period -from $cdc_rsp_data -to [get_clocks pclk]
 }

@@ -59,8 +59,15 @@ foreach group [sta::path_group_names] {
 
 # The worst setup paths over all groups, one per endpoint
 puts $rpt "#SECTION worst_paths"
+# (find_timing_paths takes the count per path group: the union is sorted and cut to the count)
+proc path_slack_cmp {a b} {
+  set sa [get_property $a slack]
+  set sb [get_property $b slack]
+  return [expr {$sa < $sb ? -1 : ($sa > $sb ? 1 : 0)}]
+}
 set paths [find_timing_paths -path_delay max -group_path_count $worst_count \
              -endpoint_path_count 1 -sort_by_slack]
+set paths [lrange [lsort -command path_slack_cmp $paths] 0 [expr {$worst_count - 1}]]
 set rank 0
 foreach path $paths {
   incr rank
@@ -76,6 +83,12 @@ foreach path $paths {
 # Paths between the two clock domains: only the handshake data paths (maximum-delay
 # constraints) may appear; anything else is a crossing outside the common cells.
 puts $rpt "#SECTION crossings"
+# The handshake data registers, selected as in the constraints (the flow names a register after
+# the net it drives: data_q drives dst_data_o)
+set cdc_data [dict create]
+foreach cell [get_cells -quiet -hierarchical {*u_cdc_req*data* *u_cdc_rsp*data*}] {
+  dict set cdc_data [get_full_name $cell] 1
+}
 set clock_pairs {}
 if {[llength [get_clocks -quiet pclk]] > 0} {
   set clock_pairs {clk pclk pclk clk}
@@ -85,13 +98,20 @@ foreach {from to} $clock_pairs {
                -group_path_count 100000 -endpoint_path_count 1]
   set timed 0
   set other 0
+  set worst "none"
   foreach path $paths {
     incr timed
-    if {[get_property $path path_group] ne "path delay"} {
+    set slack [get_property $path slack]
+    if {$worst eq "none" || $slack < $worst} {
+      set worst $slack
+    }
+    set start_cell [get_cells -quiet -of_objects [get_property $path startpoint]]
+    if {$start_cell eq "" || ![dict exists $cdc_data [get_full_name $start_cell]]} {
       incr other
     }
   }
-  puts $rpt "$from $to $timed $other"
+  # (the maximum-delay paths are reported in the group of their endpoint's clock)
+  puts $rpt "$from $to $timed $other [expr {$worst eq "none" ? "none" : [fmt_ps $worst]}]"
 }
 
 # Constraint completeness: unclocked registers, unconstrained endpoints, loops

@@ -121,12 +121,18 @@ def main():
             print(f"  {int(number(rank, 'rank')):>2} {number(slack, 'slack'):>8.1f} "
                   f"{sclk}/{eclk}  {start} -> {end}")
 
-        print("Paths between the clock domains (timed, outside the max-delay constraints):")
+        print("Paths between the clock domains (timed, outside the max-delay constraints, "
+              "worst slack ps):")
         for row in sec["crossings"]:
-            if len(row) != 4:
+            if len(row) != 5:
                 raise ReportError(f"crossings: bad line {row}")
-            print(f"  {row[0]} -> {row[1]}: {int(number(row[2], 'count'))} timed, "
-                  f"{int(number(row[3], 'count'))} outside the handshake constraints")
+            timed = int(number(row[2], "count"))
+            worst = "none" if row[4] == "none" else f"{number(row[4], 'slack'):.1f}"
+            if timed and worst == "none":
+                raise ReportError(f"crossings: {row[0]} -> {row[1]} timed without a slack")
+            print(f"  {row[0]} -> {row[1]}: {timed} timed, "
+                  f"{int(number(row[3], 'count'))} outside the handshake constraints, "
+                  f"worst slack {worst}")
 
         checks = {row[0]: row[1:] for row in sec["checks"]}
         if "unconstrained_endpoints" not in checks:
