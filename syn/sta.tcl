@@ -144,6 +144,10 @@ close $rpt
 # Full reports of the worst paths for reading by hand
 report_checks -path_delay max -group_path_count $worst_count -endpoint_path_count 1 \
   -sort_by_slack -fields {fanout cap slew input_pins} -digits 1 > $env(AXL_PATHS)
+# The violating endpoints, one line each (start and end of a family of paths are read from
+# the full reports above and from these names)
+report_checks -path_delay max -group_path_count 5000 -endpoint_path_count 1 -slack_max 0 \
+  -format end -digits 1 >> $env(AXL_PATHS)
 report_check_types -max_slew -max_capacitance -max_fanout -violators >> $env(AXL_PATHS)
 check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -loops \
   >> $env(AXL_PATHS)
