@@ -89,6 +89,50 @@ left the window. Atomics follow the write rule:
 in the window an atomic is carried to its bank as a scratchpad access (``scratch``,
 ``sp_way``), outside it in the aperture it answers DECERR.
 
+Scratchpad items pending issue
+------------------------------
+
+``sp_pend_ways_o`` (Interfaces, Maintenance engine, partition control and scrubber) tells
+partition control which scratchpad ways the port holds decided but not yet issued line items
+of. Bit ``w`` is set while the front end holds a line item that was decoded in the window
+(``scratch`` = 1) with ``sp_way`` = ``w``, up to and including the cycle its line request
+leaves on ``req_valid_o``; the in-flight tracker sees the request from the next cycle, so the
+two views overlap and leave no gap. A bit that is set while the window changes is never
+cleared by the change: the window decision of an access is held until its last line issues.
+
+Where a decoded scratchpad item can wait, and the register that covers it:
+
+* AR job queue: not decoded. A read burst is decoded when its first item is taken, and that
+  item issues in the same cycle (the item is taken only with its request granted), so the
+  job queue holds no decided item and the first item needs no pending bit.
+* Read burst being walked: after the first item of a burst of several lines issues in the
+  window, its later lines are scratchpad lines of the same way (a burst lies within 4 KiB and
+  a way of the window spans at least 4 KiB). A per-way register of the read side is loaded at
+  that take with the one-hot way and cleared at the take of the burst's last item; it covers
+  every later line up to and including the last line's issue cycle. Bursts answered with an
+  error (FIXED, DECERR) and the items of atomics (no request) never set it.
+* AW job queue: not decoded. A write burst is decoded at its first W beat.
+* Write burst being walked, and the open gather line: at the first W beat of a burst of
+  several beats that is performed in the window (not an error answer, not a failed exclusive
+  write), a per-way register of the write side is loaded with the one-hot way of the burst
+  (from the first beat's address); it is cleared at the burst's last W beat. It covers the line
+  being gathered and every line whose beats have not arrived, however long W is held back.
+* Write line queue (two entries, complete lines waiting for a credit, or an atomic waiting for
+  its reorder buffer slot): a count per way of queued scratchpad lines, incremented at the push
+  of a line with ``scratch`` and decremented when the queue head of that way issues; the
+  output bit of a way is registered from the next count being non-zero. The line of the
+  burst's last beat enters the queue at the same edge as the burst register clears, so the
+  bit stays set.
+* ``axl_port_issue`` holds no request: the read item and the line queue head go straight to
+  ``req_valid_o``.
+
+``sp_pend_ways_o`` is the OR of these three registered per-way vectors (read burst, write
+burst, line queue). A single-beat write or a single-line read sets no burst register: the
+write line enters the line queue at its decode edge, the read issues in its decode cycle.
+The mapping of a burst to one way relies on a way of the window spanning at least 4 KiB
+(capacity / ways >= 4096), which ``axl_port_fe`` checks at elaboration; every shipped
+configuration meets it.
+
 Read path
 ---------
 
@@ -321,8 +365,9 @@ in one beat, an exclusive read in one line and only with a reservation slot, one
 lookups and replacement choice, room in the atomic queues before a push, read data only for an
 allocated data slot and each half once, completions only for a tracker with lines outstanding,
 one source per planned beat, cursor slot allocated and started, one-hot arbiter grants, read and
-write grants exclusive, a request only with a credit of its bank, bank index in range, no
-unknown value on any valid or on a payload while valid. The common cells carry their own FIFO
+write grants exclusive, a request only with a credit of its bank, bank index in range, a
+scratchpad line request only with its way's bit of ``sp_pend_ways_o`` set or in the cycle it
+is decoded, no unknown value on any valid or on a payload while valid. The common cells carry their own FIFO
 and credit assertions.
 
 Verification
@@ -354,3 +399,10 @@ legal and illegal sizes, alignments, beat counts and bursts, Compare values equa
 memory, window and DECERR areas, RREADY and BREADY backpressure, gaps on AR, AW and W. The test
 requires minimum counts of performed, illegal and DECERR atomics, checked atomic R values and
 EXOKAY answers.
+Pending scratchpad items: the test keeps its own count per way of the scratchpad line items
+the port must hold, from the bursts it sent and the line requests it has seen (a read burst in
+the window of n lines holds n-1 lines after its first request; a performed write burst in the
+window holds its lines from its first W beat to each line's request), and checks every cycle
+that ``sp_pend_ways_o`` has every way with a held item set (the output one cycle behind the
+model's update at most), and that no bit is set for a way the model holds nothing of for two
+cycles in a row.
