@@ -69,11 +69,17 @@ module axl_port_fe
   input  logic                              rdata_valid_i,
   input  axl_rdata_t                        rdata_i,
   input  logic                              wack_valid_i,
-  input  axl_wack_t                         wack_i
+  input  axl_wack_t                         wack_i,
+  // scratchpad line items decoded and not yet issued, by way (partition control)
+  output logic [AXL_MAX_WAYS-1:0]           sp_pend_ways_o
 );
 
   `AXL_ELAB_CHECK(g_chk_cfg, axl_cfg_legal(Cfg), "axl_port_fe: illegal configuration")
   `AXL_ELAB_CHECK(g_chk_port, PortIdx < Cfg.num_ports, "axl_port_fe: PortIdx out of range")
+  // A burst (at most 4 KiB, never across a 4 KiB boundary) must lie in one way of the window:
+  // the window decision is held per burst and sp_pend_ways_o holds one way per burst.
+  `AXL_ELAB_CHECK(g_chk_way_span, axl_capacity(Cfg) >= 64'(Cfg.num_ways) * 64'd4096,
+                  "axl_port_fe: a scratchpad way must span at least 4 KiB")
 
   // ---------------------------------------------------------------------------------------------
   // Read side
@@ -106,6 +112,7 @@ module axl_port_fe
   logic [AXL_ROB_IDX_W-1:0]  slot_idx;
   logic                      rd_want;
   logic                      rd_grant;
+  logic [AXL_MAX_WAYS-1:0]   rd_sp_pend;   // later lines of the read burst being walked
 
   axl_port_rd #(
     .Cfg    (Cfg),
@@ -141,7 +148,8 @@ module axl_port_fe
     .item_len_o   (item_len),
     .item_slot_i  (slot_idx),
     .item_excl_slot_i(excl_rd_slot),
-    .item_take_i  (item_take)
+    .item_take_i  (item_take),
+    .sp_pend_ways_o(rd_sp_pend)
   );
 
   // An item with an error code takes a slot without a request; so does a performed atomic's
@@ -205,6 +213,7 @@ module axl_port_fe
   logic [AXL_EXCL_IDX_W-1:0] excl_wr_slot;
   logic                      excl_wr_end;
   logic                      excl_wr_send;
+  logic [AXL_MAX_WAYS-1:0]   wr_sp_pend;   // write burst being walked and line queue
 
   axl_port_wr #(
     .Cfg    (Cfg),
@@ -253,7 +262,8 @@ module axl_port_fe
     .line_bank_o    (line_bank),
     .line_req_o     (line_req),
     .line_wline_o   (line_wline),
-    .line_take_i    (wr_grant)
+    .line_take_i    (wr_grant),
+    .sp_pend_ways_o (wr_sp_pend)
   );
 
   axl_port_wtrk #(
@@ -328,6 +338,11 @@ module axl_port_fe
     .req_wline_o (req_wline_o),
     .req_credit_i(req_credit_i)
   );
+
+  // ---------------------------------------------------------------------------------------------
+  // Scratchpad line items held, for partition control: an OR of registered per-way vectors
+  // ---------------------------------------------------------------------------------------------
+  assign sp_pend_ways_o = rd_sp_pend | wr_sp_pend;
 
   `AXL_ASSERT(a_take_slot, item_take |-> slot_avail, clk_i, rst_ni)
   `AXL_ASSERT(a_atom_no_request, atom_slot_push |-> !rd_grant, clk_i, rst_ni)

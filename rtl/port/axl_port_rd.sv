@@ -61,7 +61,9 @@ module axl_port_rd
   output logic [AXL_LEN_W-1:0]        item_len_o,     // AxLEN of the burst
   input  logic [AXL_ROB_IDX_W-1:0]    item_slot_i,    // reorder buffer slot it will take
   input  logic [AXL_EXCL_IDX_W-1:0]   item_excl_slot_i, // reservation slot it will take
-  input  logic                        item_take_i
+  input  logic                        item_take_i,
+  // later lines of the burst being walked that are scratchpad lines, by way (registered)
+  output logic [AXL_MAX_WAYS-1:0]     sp_pend_ways_o
 );
 
   localparam int unsigned BusSize = $clog2(Cfg.port_data_w / 8);  // AxSIZE of a full beat
@@ -237,6 +239,30 @@ module axl_port_rd
     end
   end
 
+  // Scratchpad lines held: the first item of a burst issues in the cycle it is decoded (it is
+  // taken only with its request granted); from then on the burst's later lines are held, all in
+  // the first line's way, until the last item is taken and issues. The register covers them up
+  // to and including that issue cycle; the in-flight tracker sees each issued line from the
+  // cycle after. Error answers and atomic items carry no request.
+  logic                    item_request;
+  logic [AXL_MAX_WAYS-1:0] sp_pend_q;
+
+  assign item_request = (head.err == AXL_RESP_OKAY) && !head.atom && !decerr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : sp_pend_reg
+    if (!rst_ni) begin
+      sp_pend_q <= '0;
+    end else if (item_take_i) begin
+      if (last) begin
+        sp_pend_q <= '0;
+      end else if (!walking_q && item_request && item_scratch) begin
+        sp_pend_q <= AXL_MAX_WAYS'(1) << sp_way;
+      end
+    end
+  end
+
+  assign sp_pend_ways_o = sp_pend_q;
+
   always_comb begin : item_req
     item_req_o = axl_line_req(Cfg, PortIdx, head.ax, cur_addr, AXL_ARCACHE_ALLOC_BIT, scratch,
                               sp_way);
@@ -274,6 +300,11 @@ module axl_port_rd
   `AXL_ASSERT(a_atom_one_beat, atom_data_item |-> (item_last_o && (item_nbeats_o == 7'd1)), clk_i,
               rst_ni)
   `AXL_ASSERT(a_size_legal, item_valid_o |-> (item_size_o <= AXL_SIZE_W'(BusSize)), clk_i, rst_ni)
+  // A later scratchpad line of a burst is covered by the pending register, in its own way.
+  `AXL_ASSERT(a_sp_pend_walk,
+              (item_take_i && walking_q && item_request && scratch) |-> sp_pend_q[sp_way], clk_i,
+              rst_ni)
+  `AXL_ASSERT(a_sp_pend_onehot, $onehot0(sp_pend_q), clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_arready_known, s_arready_o, clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_item_known, item_valid_o, clk_i, rst_ni)
 

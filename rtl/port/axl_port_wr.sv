@@ -78,7 +78,9 @@ module axl_port_wr
   output logic [AXL_BANK_IDX_W-1:0]         line_bank_o,
   output axl_req_t                          line_req_o,
   output axl_wline_t                        line_wline_o,
-  input  logic                              line_take_i
+  input  logic                              line_take_i,
+  // scratchpad lines decoded and not yet issued, by way (registered)
+  output logic [AXL_MAX_WAYS-1:0]           sp_pend_ways_o
 );
 
   localparam int unsigned DW = Cfg.port_data_w;
@@ -444,6 +446,62 @@ module axl_port_wr
   );
 
   // ---------------------------------------------------------------------------------------------
+  // Scratchpad lines held: the burst being walked and the line queue
+  // ---------------------------------------------------------------------------------------------
+  // A performed burst in the window is decided at its first beat; from then until its last
+  // beat its open line and its lines still to come are held, all in the first beat's way (a
+  // burst lies within 4 KiB, a way of the window spans at least that). Complete lines wait in
+  // the line queue up to and including their issue cycle; a per-way count of them covers that
+  // part. The last beat's line enters the queue at the edge the burst register clears.
+  localparam int unsigned LqCntW = $clog2(LineDepth + 1);
+
+  logic [AXL_MAX_WAYS-1:0]             burst_pend_q;
+  logic [AXL_MAX_WAYS-1:0][LqCntW-1:0] lq_sp_cnt_q;  // scratchpad lines in the queue, per way
+  logic [AXL_MAX_WAYS-1:0][LqCntW-1:0] lq_sp_cnt_d;
+  logic [AXL_MAX_WAYS-1:0]             lq_pend_q;
+  logic [AXL_MAX_WAYS-1:0]             lq_pend_d;
+  logic                                lq_sp_push;
+  logic                                lq_sp_pop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : burst_pend_reg
+    if (!rst_ni) begin
+      burst_pend_q <= '0;
+    end else if (w_fire) begin
+      if (burst_end) begin
+        burst_pend_q <= '0;
+      end else if (!act_q && perform && scratch) begin
+        burst_pend_q <= AXL_MAX_WAYS'(1) << sp_way;
+      end
+    end
+  end
+
+  assign lq_sp_push = lq_push && lq_in.req.scratch;
+  assign lq_sp_pop  = line_take_i && lq_head.req.scratch;
+
+  always_comb begin : lq_sp_count
+    for (int w = 0; w < AXL_MAX_WAYS; w++) begin
+      logic inc;
+      logic dec;
+      inc            = lq_sp_push && (lq_in.req.sp_way == AXL_WAY_IDX_W'(w));
+      dec            = lq_sp_pop && (lq_head.req.sp_way == AXL_WAY_IDX_W'(w));
+      lq_sp_cnt_d[w] = lq_sp_cnt_q[w] + LqCntW'(inc) - LqCntW'(dec);
+      lq_pend_d[w]   = (lq_sp_cnt_d[w] != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : lq_pend_regs
+    if (!rst_ni) begin
+      lq_sp_cnt_q <= '0;
+      lq_pend_q   <= '0;
+    end else begin
+      lq_sp_cnt_q <= lq_sp_cnt_d;
+      lq_pend_q   <= lq_pend_d;
+    end
+  end
+
+  assign sp_pend_ways_o = burst_pend_q | lq_pend_q;
+
+  // ---------------------------------------------------------------------------------------------
   // Reorder buffer slots of performed atomics that return data, in AW order
   // ---------------------------------------------------------------------------------------------
   logic                           sq_full;
@@ -561,6 +619,15 @@ module axl_port_wr
     rst_ni)
   `AXL_ASSERT(a_slot_push_room, atom_slot_valid_i |-> !sq_full, clk_i, rst_ni)
   `AXL_ASSERT(a_atom_push_room, atom_push |-> !atom_full, clk_i, rst_ni)
+  // A scratchpad line leaves the queue with its way's bit set; the open burst is covered.
+  `AXL_ASSERT(a_sp_pend_issue, lq_sp_pop |-> lq_pend_q[lq_head.req.sp_way], clk_i, rst_ni)
+  `AXL_ASSERT(a_sp_pend_count,
+              (lq_sp_push || lq_sp_pop) |-> (lq_sp_cnt_q[lq_in.req.sp_way] <= LqCntW'(LineDepth)),
+              clk_i, rst_ni)
+  `AXL_ASSERT(a_sp_pend_line,
+              (w_fire && act_q && perform_q && scratch_q && !burst_end) |-> (burst_pend_q != '0),
+              clk_i, rst_ni)
+  `AXL_ASSERT(a_sp_pend_onehot, $onehot0(burst_pend_q), clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_ready_known, {s_awready_o, s_wready_o}, clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_line_known, line_valid_o, clk_i, rst_ni)
 

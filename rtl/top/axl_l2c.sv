@@ -197,6 +197,8 @@ module axl_l2c
   axl_rdata_t [NP-1:0] port_rdata;
   logic       [NP-1:0] port_wack_valid;
   axl_wack_t  [NP-1:0] port_wack;
+  // scratchpad line items decoded and not yet issued, per port and way (partition control)
+  logic [NP-1:0][AXL_MAX_WAYS-1:0] fe_sp_pend_ways;
 
   // banks <-> memory-side managers
   logic          [NB-1:0]                     mem_rd_valid;
@@ -334,7 +336,8 @@ module axl_l2c
       .rdata_valid_i(port_rdata_valid[p]),
       .rdata_i      (port_rdata[p]),
       .wack_valid_i (port_wack_valid[p]),
-      .wack_i       (port_wack[p])
+      .wack_i       (port_wack[p]),
+      .sp_pend_ways_o(fe_sp_pend_ways[p])
     );
   end
 
@@ -489,7 +492,6 @@ module axl_l2c
   logic [AXL_WAY_CNT_W-1:0] sp_ways;         // partition control -> every unit (cfg)
   logic [AXL_WAY_CNT_W-1:0] sp_alloc_off;
   logic [AXL_MAX_WAYS-1:0]  sp_busy_ways;    // ways with a scratchpad access in flight
-  logic [NP-1:0][AXL_MAX_WAYS-1:0] fe_sp_pend_ways;
   logic [AXL_SCRUB_PASS_W-1:0] scrub_pass;
   // register block -> maintenance engine command queue; partition control -> split commands
   logic                     mnt_cmd_valid;
@@ -499,10 +501,6 @@ module axl_l2c
   axl_mnt_cmd_t             split_cmd;
   logic                     split_cmd_ready;
   logic                     split_done;
-
-  // The front ends report scratchpad line items decoded but not yet issued once they drive
-  // their sp_pend_ways output (Interfaces chapter); until then only issued requests are seen.
-  assign fe_sp_pend_ways = '0;
 
   // Every unit reads the scratchpad split fields from partition control.
   always_comb begin : cfg_override
