@@ -327,8 +327,13 @@ module axl_bank_tag_check
         rsp_rd_o  = at_ret;
         data_rd_o = 1'b1;
         at_op_o   = 1'b1;
+      end else if (is_wr && req_i.excl && !excl_ok_i) begin
+        // exclusive write without its reservation: not performed, like a cached one
+        excl_fail_o = 1'b1;
+        rsp_ack_o   = 1'b1;
       end else if (is_wr) begin
         rsp_ack_o = 1'b1;
+        resp_o    = req_i.excl ? AXL_RESP_EXOKAY : AXL_RESP_OKAY;
         data_rd_o = any_partial;
         wmb_ins_o = any_partial;
         data_wr_o = !any_partial;
