@@ -290,6 +290,16 @@ excl_clear          per port p, with q the next port, on fresh lines: p reads ex
                     a resident line, AtomicLoad that fetches its line, q's successful
                     exclusive write; control: q writes the next line and reads the line,
                     p's write succeeds. DRAM latency 100; read-back
+excl_window         the scratchpad window opened through SP_WAYS (ways/2); per port on its
+                    own window lines: exclusive write without a reservation fails (OKAY,
+                    not written); exclusive read (EXOKAY) then write succeeds (EXOKAY,
+                    written), the same write again fails; a plain write of another ID of
+                    the port in between makes it fail and its data is not written; a write
+                    to another line in between does not. Across ports: another port's
+                    plain write or AtomicStore in between makes it fail. Contention on one
+                    window word: 8 rounds, every port reads exclusively then all write at
+                    once: exactly one EXOKAY a round, the word ends at its start value plus
+                    8. Window closed at the end. DRAM latency 40; read-back
 atomic_poison       in every bank a dirty line gets an uncorrectable word 0 through
                     ERR_INJ; AtomicLoad, AtomicStore, AtomicSwap and AtomicCompare on that
                     word answer SLVERR on B and every R beat; ``+POISON_LINE=1`` (seed 2
@@ -528,7 +538,7 @@ reference model: atomics                         atomic_directed, atomic_illegal
                                                  atomic_contend, atomic_rand,
                                                  atomic_deadlock, perf_atomic; unit
                                                  testbench of the ALU (``dv/unit/atomic``)
-reference model: exclusives                      excl, excl_clear
+reference model: exclusives                      excl, excl_clear, excl_window
 reference model: scratchpad mapping              err_aperture (empty window: DECERR);
                                                  sp_split (window zero after a split, then
                                                  written data, atomics, DECERR outside at

@@ -403,6 +403,7 @@ Pending scratchpad items: the test keeps its own count per way of the scratchpad
 the port must hold, from the bursts it sent and the line requests it has seen (a read burst in
 the window of n lines holds n-1 lines after its first request; a performed write burst in the
 window holds its lines from its first W beat to each line's request), and checks every cycle
-that ``sp_pend_ways_o`` has every way with a held item set (the output one cycle behind the
-model's update at most), and that no bit is set for a way the model holds nothing of for two
-cycles in a row.
+that ``sp_pend_ways_o`` has the bit of every way with a held item set (the issue cycle
+included), that no bit is set for a way the model held nothing of in this cycle and the one
+before, and that no bit beyond the configured ways is set. It requires a minimum number of
+cycles with held read and held write items, and nothing held at the end.

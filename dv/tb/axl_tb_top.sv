@@ -981,6 +981,11 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      "excl_window": begin
+        axl_test_excl_window x;
+        x = new(env);
+        t = x;
+      end
       "sp_split": begin
         axl_test_sp_split x;
         x = new(env);

@@ -15,8 +15,8 @@
 //            until init_done, read latency of 9 cycles from AR to the first R handshake, one R
 //            and one W beat per cycle on 256-beat bursts, exclusive pass and fail paths, the
 //            least recently used replacement of the eight reservations, atomics in the
-//            scratchpad window, windows of one and of ways-1 ways. Gateway, or Controller with
-//            +define+AXL_CONTROLLER.
+//            scratchpad window, windows of one and of ways-1 ways, sp_pend_ways_o against the
+//            test's count of held scratchpad items. Gateway, or Controller (AXL_CONTROLLER).
 // Latency  : not applicable (testbench); a cycle watchdog ends a hang with TEST FAILED.
 // -----------------------------------------------------------------------------------------------
 module tb_axl_port_fe;
@@ -93,6 +93,7 @@ module tb_axl_port_fe;
   axl_rdata_t           rdat;
   logic                 wack_valid;
   axl_wack_t            wack;
+  logic [AXL_MAX_WAYS-1:0] sp_pend;
 
   axl_port_fe #(
     .Cfg    (Cfg),
@@ -131,7 +132,8 @@ module tb_axl_port_fe;
     .rdata_valid_i(rdata_valid),
     .rdata_i      (rdat),
     .wack_valid_i (wack_valid),
-    .wack_i       (wack)
+    .wack_i       (wack),
+    .sp_pend_ways_o(sp_pend)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -233,6 +235,8 @@ module tb_axl_port_fe;
     longint    t_first;    // first R or W beat
     longint    t_last;     // last R or W beat
     longint    t_done;     // B handshake
+    int        sp_items;   // line items sent to the scratchpad window (0: none)
+    int        sp_way;     // their way
   } txn_t;
 
   txn_t txns[$];
@@ -254,6 +258,35 @@ module tb_axl_port_fe;
     a     = aligned + n * bytes;
     if (a >= lower + wrap) a -= wrap;
     return a;
+  endfunction
+
+  // Line items of a burst: runs of consecutive beats in one line (a large WRAP visits the line
+  // of an unaligned start address twice).
+  function automatic int line_items(int t);
+    int     n;
+    longint prev;
+    n    = 0;
+    prev = -1;
+    for (int b = 0; b <= txns[t].len; b++) begin
+      longint l;
+      l = beat_addr(t, b) >> 6;
+      if (b == 0 || l != prev) n++;
+      prev = l;
+    end
+    return n;
+  endfunction
+
+  // Way of a window address: way slots are taken from the top way down.
+  function automatic int window_way(longint a);
+    return Ways - 1 - int'(((a - SpBase) >> 6) >> (BB + SB));
+  endfunction
+
+  // Scratchpad line items a transaction sends (a burst decided in the window).
+  function automatic void set_sp_items(int t, bit sent);
+    if (sent && in_window(txns[t].addr)) begin
+      txns[t].sp_items = line_items(t);
+      txns[t].sp_way   = window_way(txns[t].addr);
+    end
   endfunction
 
   // Active byte lanes of a beat: from its address to the end of its size-aligned chunk.
@@ -457,6 +490,8 @@ module tb_axl_port_fe;
     x.excl_rd = lock && excl_legal(addr, len, size, burst) && !is_decerr(addr);
     if (x.excl_rd) excl_rd_lines[addr>>6] = 1;
     t = add_txn(x);
+    set_sp_items(t, burst != 0);
+    if (txns[t].sp_items > 0) sp_rd_q.push_back(t);
     ar_q.push_back(t);
   endfunction
 
@@ -489,6 +524,9 @@ module tb_axl_port_fe;
     end else begin
       excl_mode = 0;
     end
+    // Sent to the bank: performed, or an exclusive write with its reservation that the bank
+    // decides (mode 3); a failure in the front end (mode 2) sends nothing.
+    set_sp_items(t, !x.atomic && (burst != 0) && (excl_mode != 2));
     any_bad = 0;
     for (int n = 0; n <= len; n++) begin
       wbeat_t   wb;
@@ -515,6 +553,7 @@ module tb_axl_port_fe;
     else if (any_bad) txns[t].exp_b = 2'b10;
     else txns[t].exp_b = 2'b00;
     aw_q.push_back(t);
+    w_all_q.push_back(t);
   endfunction
 
   // An atomic. The outbound data fills the size-aligned container of each beat; cmp_hit makes a
@@ -572,6 +611,7 @@ module tb_axl_port_fe;
     else if (is_decerr(addr)) resp = 2'b11;
     else if (bad_line(addr >> 6)) resp = 2'b10;
     else resp = 2'b00;
+    set_sp_items(t, legal);
     if (legal && !is_decerr(addr)) begin
       // Request layout: operand at its address, a Compare's swap value at address XOR size.
       e.la   = addr >> 6;
@@ -603,6 +643,7 @@ module tb_axl_port_fe;
     txns[t].atom_r = resp;
     if (atom_returns(atop)) txns[t].rbeats = atom_rbeats(atop, len);
     aw_q.push_back(t);
+    w_all_q.push_back(t);
   endfunction
 
   function automatic void drive_ax(ref axl_ax_t ax, input int t);
@@ -918,6 +959,83 @@ module tb_axl_port_fe;
       end
     end
   endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Scratchpad line items held by the port (the specification's sp_pend_ways): a read burst in
+  // the window holds its later lines from its first line request to each line's request; a
+  // write burst (or atomic) sent to the window holds all its lines from its first W beat to
+  // each line's request. Bit w of sp_pend_ways_o must be set in every cycle the model holds an
+  // item of way w (the issue cycle included), and may stay set at most one cycle after.
+  // ---------------------------------------------------------------------------------------------
+  int     sp_rd_q[$];            // window reads in AR order whose first request has not come
+  int     sp_rd_cur = -1;        // window read being walked (later lines held)
+  int     sp_rd_left = 0;
+  int     sp_hold[Ways];         // items held per way
+  int     sp_hold_prev[Ways];
+  int     w_all_q[$];            // every write in AW order (W beats follow it)
+  int     w_beats_left = 0;
+  longint n_sp_rd_cyc = 0;       // cycles with a held read item (the check ran)
+  longint n_sp_wr_cyc = 0;
+  bit     sp_rd_hold = 0;
+  int     sp_wr_held = 0;
+
+  always @(posedge clk) begin : sp_pend_model
+    if (rst_n) begin
+      // Checks of this cycle, against the items held during it.
+      for (int w = 0; w < AXL_MAX_WAYS; w++) begin
+        if (w >= Ways) begin
+          if (sp_pend[w]) fail($sformatf("sp_pend_ways bit %0d set beyond the ways", w));
+        end else begin
+          if (sp_hold[w] > 0 && !sp_pend[w])
+            fail($sformatf("sp_pend_ways bit %0d low with %0d items held", w, sp_hold[w]));
+          if (sp_pend[w] && sp_hold[w] == 0 && sp_hold_prev[w] == 0)
+            fail($sformatf("sp_pend_ways bit %0d set with no item held", w));
+        end
+      end
+      if (sp_rd_hold) n_sp_rd_cyc++;
+      if (sp_wr_held > 0) n_sp_wr_cyc++;
+      for (int w = 0; w < Ways; w++) sp_hold_prev[w] = sp_hold[w];
+      // First W beat of a write burst: its window lines are held.
+      if (wvalid && wready) begin
+        if (w_beats_left == 0) begin
+          int t;
+          t            = w_all_q.pop_front();
+          w_beats_left = txns[t].len + 1;
+          if (txns[t].sp_items > 0) begin
+            sp_hold[txns[t].sp_way] += txns[t].sp_items;
+            sp_wr_held += txns[t].sp_items;
+          end
+        end
+        w_beats_left--;
+      end
+      // Line requests release their item.
+      if (req_valid && req.scratch) begin
+        if (req.op == AXL_OP_READ) begin
+          if (sp_rd_left == 0) begin
+            // the first line of the next window read: its later lines are held from now
+            if (sp_rd_q.size() == 0 || (txns[sp_rd_q[0]].addr >> 6) != longint'(req.la)) begin
+              fail($sformatf("scratchpad read of line %h is not the next window read", req.la));
+            end else begin
+              sp_rd_cur  = sp_rd_q.pop_front();
+              sp_rd_left = txns[sp_rd_cur].sp_items - 1;
+              sp_hold[txns[sp_rd_cur].sp_way] += sp_rd_left;
+            end
+          end else begin
+            sp_rd_left--;
+            sp_hold[txns[sp_rd_cur].sp_way]--;
+          end
+          sp_rd_hold = (sp_rd_left > 0);
+        end else begin
+          if (int'(req.sp_way) >= Ways || sp_hold[req.sp_way] == 0) begin
+            fail($sformatf("scratchpad write of line %h with no item held", req.la));
+          end else begin
+            sp_hold[req.sp_way]--;
+            sp_wr_held--;
+          end
+        end
+      end
+    end
+  end
 
   // Exclusive slot table of the bank (port 0): an exclusive read records its slot's line, any
   // performed write clears the entries of its line, an exclusive write needs its slot's entry.
@@ -1565,6 +1683,10 @@ module tb_axl_port_fe;
     if (n_b_exokay != 26)
       fail($sformatf("%0d exclusive writes with EXOKAY, expected 26", n_b_exokay));
     if (n_r_exokay < 20) fail("too few exclusive read beats with EXOKAY");
+    $display("scratchpad items held: %0d cycles by reads, %0d by writes", n_sp_rd_cyc, n_sp_wr_cyc);
+    if (n_sp_rd_cyc < 100 || n_sp_wr_cyc < 1000) fail("too few cycles with scratchpad items held");
+    if (sp_rd_q.size() != 0 || sp_rd_left != 0 || sp_wr_held != 0)
+      fail("scratchpad items still held at the end");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
