@@ -423,4 +423,8 @@ once into the lowest written way or column, that a correctable data
 error is corrected in the response, reported and corrected in place, that a correctable tag
 error is corrected and the access replayed, that an uncorrectable data error answers SLVERR
 until the whole line is rewritten, that an uncorrectable tag error answers SLVERR with the way
-invalidated, and a read hit correcting a word followed at once by a whole-word write of it.
+invalidated, a read hit correcting a word followed at once by a whole-word write of it, and that
+an uncorrectable word in a clean line (injected into its refill) met by a read hit or an
+AtomicLoad is fetched again and answered OKAY with correct data, reported once. The top-level
+test race_ue_victim evicts a dirty line with an uncorrectable word and checks the poison in the
+DRAM model, the error log and SLVERR on a later read.
