@@ -426,7 +426,11 @@ Waits. The operation replays, parked until the event, when:
 * an atomic of the set is in S3 (the set lock, a set hazard), or, for the zero write, an atomic
   is in S4 or S5 (next cycle);
 * the chosen way needs a write-back and no eviction entry is left after the operations in S3
-  and S4. Event: an eviction data slot or tracker entry released.
+  and S4. Event: an eviction data slot or tracker entry released. While an operation waits for
+  this (and for three cycles after it leaves the queue, its way through S1 and S2), demand and
+  prefetch operations leave the last eviction entry to it: demand replays win S0 over
+  maintenance, so without this a clean beside a stream of dirty misses would advance only on
+  entries that demand leaves.
 
 Action, one way per pass. The lowest way that needs work is acted on:
 

@@ -225,6 +225,7 @@ module axl_bank
   axl_mnt_op_t                mnt_src_op;
   logic [AXL_LA_W-1:0]        mnt_src_la;
   logic                       mnt_push;
+  logic                       mnt_wb_wait;
   axl_bank_wait_e             mnt_wait;
   axl_bank_op_t               s0_op;
   axl_wline_t                 s0_wline;
@@ -446,6 +447,7 @@ module axl_bank
     .mnt_op_i   (mnt_op_i),
     .mnt_ready_o(mnt_ready_o),
     .mnt_done_o (mnt_done_o),
+    .wb_wait_o  (mnt_wb_wait),
     .src_valid_o(mnt_src_valid),
     .src_op_o   (mnt_src_op),
     .src_la_o   (mnt_src_la),
@@ -494,6 +496,7 @@ module axl_bank
     .rq_match_i     (rq_match),
     .mnt_push_o     (mnt_push),
     .mnt_wait_o     (mnt_wait),
+    .mnt_wb_wait_i  (mnt_wb_wait),
     .s3_tagw_i      (s3_tagw),
     .s3_tset_i      (s3_tset),
     .s4_valid_i     (s4_valid_q),

@@ -29,6 +29,8 @@ module axl_bank_mnt
   input  axl_mnt_op_t         mnt_op_i,
   output logic                mnt_ready_o,
   output logic                mnt_done_o,
+  // an entry waits for an eviction entry (demand then leaves the last one to maintenance)
+  output logic                wb_wait_o,
   // offered operation to the S0 arbiter, its grant, and its tag read line address
   output logic                src_valid_o,
   output axl_mnt_op_t         src_op_o,
@@ -76,6 +78,8 @@ module axl_bank_mnt
   logic            rdy_any;
   logic            pop;
   logic            push_ready;
+  logic            wb_wait_now;
+  logic [2:0]      wb_wait_q;
 
   // verilator lint_off UNUSEDSIGNAL
   // Reason: the function selects the set field of a line address; the other bits are not used.
@@ -129,6 +133,26 @@ module axl_bank_mnt
   // Entries: push into the lowest free entry, wake by event, free on the grant
   // ---------------------------------------------------------------------------------------------
   assign push_ready = woken(push_wait_i, evt_mshr_i, evt_wb_i);
+
+  // Held for three cycles after the waiting entry leaves, while it travels S1 and S2 to use the
+  // entry that woke it.
+  always_comb begin : wb_wait
+    wb_wait_now = 1'b0;
+    for (int e = 0; e < int'(Depth); e++) begin
+      if (valid_q[e] && (wait_q[e] == AXL_WAIT_WB)) begin
+        wb_wait_now = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : wb_wait_hold
+    if (!rst_ni) begin
+      wb_wait_q <= '0;
+    end else begin
+      wb_wait_q <= {wb_wait_q[1:0], wb_wait_now};
+    end
+  end
+  assign wb_wait_o = wb_wait_now || (|wb_wait_q);
 
   always_comb begin : entry_next
     valid_d = valid_q;

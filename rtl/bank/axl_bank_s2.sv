@@ -56,6 +56,8 @@ module axl_bank_s2
   // maintenance replay queue: push of the S2 maintenance operation (payload s2_op_o.mnt)
   output logic                                mnt_push_o,
   output axl_bank_wait_e                      mnt_wait_o,
+  input  logic                                mnt_wb_wait_i,  // a maintenance op waits for an
+                                                              // eviction entry: demand leaves it
   // tag write of the operation in S3 (from the arrays)
   input  logic                                s3_tagw_i,
   input  logic [SetW-1:0]                     s3_tset_i,
@@ -128,6 +130,8 @@ module axl_bank_s2
   logic                     mshr_ok;
   logic                     pf_mshr_ok;
   logic                     wb_ok;
+  logic                     wb_ok_dem;    // for demand and prefetch (one left to maintenance)
+  int                       wb_left;
   logic                     wmb_ok;
   logic                     excl_ok;
   logic                     excl_fail;
@@ -265,10 +269,15 @@ module axl_bank_s2
   // ---------------------------------------------------------------------------------------------
   assign mshr_ok    = int'(mshr_free_cnt_i) > int'(s3_alloc);
   assign pf_mshr_ok = (int'(mshr_free_cnt_i) - int'(s3_alloc)) > int'(cfg_i.pf_mshr_reserve);
-  assign wb_ok      = (int'(wb_free_cnt_i)
-                       - int'(s3_tag_op && (s3_dec_q.evict || s3_dec_q.wb_write))
-                       - int'(s3_fill_wb_i)
-                       - int'(s4_valid_i && (s4_i.evict || s4_i.wb_write))) >= 1;
+  assign wb_left    = int'(wb_free_cnt_i)
+                    - int'(s3_tag_op && (s3_dec_q.evict || s3_dec_q.wb_write))
+                    - int'(s3_fill_wb_i)
+                    - int'(s4_valid_i && (s4_i.evict || s4_i.wb_write));
+  assign wb_ok      = wb_left >= 1;
+  // While a maintenance operation waits for an eviction entry, demand leaves the last one to it:
+  // otherwise demand replays, which win S0 over maintenance, take every entry that frees and a
+  // clean under a stream of dirty misses advances only at what they leave.
+  assign wb_ok_dem  = wb_left >= (1 + int'(mnt_wb_wait_i));
   assign wmb_ok     = (int'(wmb_free_i) - int'(s3_tag_op && s3_dec_q.wmb_ins)
                        - int'(s4_valid_i && s4_i.wmb_ins) - int'(s3_tag_op && s3_dec_q.at_op)
                        - int'(at_pend_i)) >= 1;
@@ -302,7 +311,7 @@ module axl_bank_s2
     .excl_ok_i        (excl_ok),
     .mshr_ok_i        (mshr_ok),
     .pf_mshr_ok_i     (pf_mshr_ok),
-    .wb_ok_i          (wb_ok),
+    .wb_ok_i          (wb_ok_dem),
     .wmb_ok_i         (wmb_ok),
     .replay_o         (s2_dec.replay),
     .wait_o           (s2_dec.wait_ev),
