@@ -169,7 +169,12 @@ Verification
 ------------
 
 Top-level maintenance tests are written from this chapter and the registers chapter (Test
-plan). ``maint_smoke`` brings the engine up at the top level: it drives the command link
-directly (the register block's MAINT registers are built separately), writes lines, cleans and
-invalidates ranges, a set and way, a partition and the whole cache, and checks memory and read
-data against the reference model.
+plan): ``maint_cmds`` (every kind and scope beside traffic, through the MAINT registers),
+``maint_race`` (range cleans overlapping live writes), ``sp_split`` (the split commands).
+``maint_smoke`` is the engine's bring-up test: the testbench drives the engine's command link
+itself, one-cycle pushes while ``mnt_cmd_ready`` is high as the register block pushes; it writes
+lines and checks, against the reference model and the DRAM image, a whole-cache clean, short
+and long ranges with dirty lines just outside them, partition 0, set and way, the top ways with
+zero, four queued commands with ready low, a clean beside random traffic and a whole-cache
+invalidate before the read-back. The bank side has its own unit test (Bank pipeline chapter,
+Maintenance operations).
