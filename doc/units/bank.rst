@@ -99,8 +99,8 @@ S0 arbitrate
   room in the replay queue for itself and every demand operation in S1 and S2, and no queued
   replay whose age stamp nears ambiguity (below). A prefetch is held (not eligible, its
   request stays at the head of the prefetch queue) while an older operation could give it a
-  set hazard at S2, where it would be dropped: a demand or prefetch of the same set, or a FILL
-  (its line is read only in S3), in S1, S2 or S3 (registered stage records only).
+  set hazard at S2, where it would be dropped: a demand or prefetch of the same set in S1 or
+  S2, a FILL in S1 or S2 (its line is read only in S3), or a tag write of the same set in S3.
   Nothing issues before the initialization walk
   is done. Demand requests get a 12-bit age stamp when they leave the input queue. Only a woken
   replay (its event has happened) is offered; parked ones do not take S0 slots.
