@@ -713,12 +713,13 @@ module axl_bank
   assign pf_pause_o = int'(mshr_free_cnt) <= int'(cfg_i.pf_mshr_reserve);
 
   // Prefetch hold: S2 drops a prefetch that meets a set hazard, and the prefetcher does not issue
-  // that line again. So S0 holds the prefetch while an older operation in S1, S2 or S3 may
-  // write tags of its set by the time it reaches S2: a demand or prefetch of the same set, or a
-  // FILL (its line is read only in S3). Only registered stage records are compared, so the
-  // hold adds set compares to S0 and nothing from S3's decision. (A prefetch that finds no
-  // MSHR above the reserve is still dropped at S2: holding it was measured to lower the
-  // prefetch hit rate.)
+  // that line again. So S0 holds the prefetch while an older operation could give it one by
+  // the time it reaches S2: an operation in S1 or S2 that may write the tags of its set (a
+  // demand or prefetch of the same set; a FILL, whose line is not known before S3), or a tag
+  // write of the same set in S3. The S3 term is S3's own tag write, not its kind: holding on
+  // every FILL in S3 as well was measured to lower the prefetch hit rate. (A prefetch that
+  // finds no MSHR above the reserve is still dropped at S2: holding it was measured to lower
+  // the prefetch hit rate too.)
   function automatic logic pf_set_busy(axl_bank_op_e kind, logic [AXL_LA_W-1:0] la,
                                        logic [SetW-1:0] set);
     return (((kind == AXL_BANK_OP_REQ) || (kind == AXL_BANK_OP_PF)) && (set_of(la) == set)) ||
@@ -730,7 +731,7 @@ module axl_bank
   assign pf_set  = set_of(pf_req_i.la);
   assign pf_hold = pf_set_busy(s1_op_q.kind, s1_op_q.req.la, pf_set)
                    || pf_set_busy(s2_op_q.kind, s2_op_q.req.la, pf_set)
-                   || pf_set_busy(s3_op_q.kind, s3_op_q.req.la, pf_set);
+                   || (s3_tagw && (s3_tset == pf_set));
 
   // ---------------------------------------------------------------------------------------------
   // Status: valid line count, error events, prefetcher and counter events
