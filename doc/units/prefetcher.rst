@@ -276,4 +276,5 @@ target 90%), 307 late, 540 misses. The figure is not met (known failure). What b
 
 Before the bank's S0 held prefetches that would meet a set hazard, the figure was 55.8%: the
 eight regions are 16 MiB apart, so the streams walk the same sets of a bank and S2 dropped
-about a fifth of the prefetches. Holding prefetches also while MSHRs are short gave 50.6%.
+about a fifth of the prefetches. Holding prefetches also while MSHRs are short gave 50.6%;
+holding on every FILL in S3 (instead of on S3's own tag write) gave 52.8%.
