@@ -606,25 +606,31 @@ module axl_mshr_file
   // ---------------------------------------------------------------------------------------------
   // Entry read port (combinational)
   // ---------------------------------------------------------------------------------------------
+  // An AND-OR selection by the decoded index (s3_oh), so that the depth is that of an OR tree: a
+  // chain of overriding assignments per entry would put NumMshr multiplexers in a row on the
+  // path from the S3 index through the FILL decision into the tag and data array writes.
+  logic [AXL_RESP_W-1:0] rd_resp_or;
+
   always_comb begin : read_port
-    rd_entry_o  = entry_q[0];
-    rd_tgt_o    = tgt_q[0][rd_tgt_idx_i[TgtW-1:0]];
-    rd_data_o   = line_q[0];
-    rd_merged_o = merged_q[0];
-    rd_resp_o   = axl_resp_e'(resp_q[0]);
-    rd_pend_o   = |tv_q[0];
-    rd_met_o    = met_q[0];
-    for (int i = 1; i < NumMshr; i++) begin
-      if (rd_idx_i == AXL_MSHR_IDX_W'(i)) begin
-        rd_entry_o  = entry_q[i];
-        rd_tgt_o    = tgt_q[i][rd_tgt_idx_i[TgtW-1:0]];
-        rd_data_o   = line_q[i];
-        rd_merged_o = merged_q[i];
-        rd_resp_o   = axl_resp_e'(resp_q[i]);
-        rd_pend_o   = |tv_q[i];
-        rd_met_o    = met_q[i];
-      end
+    rd_entry_o  = '0;
+    rd_tgt_o    = '0;
+    rd_data_o   = '0;
+    rd_merged_o = '0;
+    rd_resp_or  = '0;
+    rd_pend_o   = 1'b0;
+    rd_met_o    = 1'b0;
+    for (int i = 0; i < NumMshr; i++) begin
+      rd_entry_o  = axl_mshr_alloc_t'(rd_entry_o | ({$bits(axl_mshr_alloc_t){s3_oh[i]}} &
+                                                    entry_q[i]));
+      rd_tgt_o    = axl_mshr_tgt_t'(rd_tgt_o | ({$bits(axl_mshr_tgt_t){s3_oh[i]}} &
+                                                tgt_q[i][rd_tgt_idx_i[TgtW-1:0]]));
+      rd_data_o   = rd_data_o | ({AXL_LINE_W{s3_oh[i]}} & line_q[i]);
+      rd_merged_o = rd_merged_o | ({AXL_LINE_BYTES{s3_oh[i]}} & merged_q[i]);
+      rd_resp_or  = rd_resp_or | ({AXL_RESP_W{s3_oh[i]}} & resp_q[i]);
+      rd_pend_o   = rd_pend_o | (s3_oh[i] && (|tv_q[i]));
+      rd_met_o    = rd_met_o | (s3_oh[i] && met_q[i]);
     end
+    rd_resp_o = axl_resp_e'(rd_resp_or);
   end
 
   // ---------------------------------------------------------------------------------------------
