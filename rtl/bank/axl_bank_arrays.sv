@@ -126,23 +126,34 @@ module axl_bank_arrays
   // ---------------------------------------------------------------------------------------------
   // Tag array: the initialization walk, then a FILL, then the S3 operation
   // ---------------------------------------------------------------------------------------------
-  always_comb begin : tag_write
-    tag_we     = 1'b0;
-    tag_wway   = '0;
-    tag_wset   = s3_set_i;
-    tag_wentry = s3_tag_wentry_i;
+  // The entry and set are selected by the kind of the S3 operation (a FILL is never a tag-checked
+  // operation), not by the FILL's late decision to write (fill_tag_wr_i, which waits for the
+  // MSHR entry read and the retry checks): that decision only enables the write, so the SECDED
+  // encoders start from the MSHR record at once.
+  always_comb begin : tag_write_data
     if (init_we_i) begin
-      tag_we     = 1'b1;
-      tag_wway   = '1;
       tag_wset   = init_set_i;
       tag_wentry = '0;
-    end else if (fill_tag_wr_i) begin
-      tag_we               = 1'b1;
-      tag_wway[fill_way_i] = 1'b1;
-      tag_wset             = fill_set_i;
+    end else if (s3_tag_op_i) begin
+      tag_wset   = s3_set_i;
+      tag_wentry = s3_tag_wentry_i;
+    end else begin
+      tag_wset = fill_set_i;
       for (int w = 0; w < int'(Ways); w++) begin
         tag_wentry[w] = fill_wentry_i;
       end
+    end
+  end
+
+  always_comb begin : tag_write_enable
+    tag_we   = 1'b0;
+    tag_wway = '0;
+    if (init_we_i) begin
+      tag_we   = 1'b1;
+      tag_wway = '1;
+    end else if (fill_tag_wr_i) begin
+      tag_we               = 1'b1;
+      tag_wway[fill_way_i] = 1'b1;
     end else if (s3_tag_op_i && (|s3_tag_we_i)) begin
       tag_we   = 1'b1;
       tag_wway = s3_tag_we_i;
