@@ -153,16 +153,15 @@ module axl_evict_buf
   assign do_alloc = wr_valid_i && !wr_merge_i && any_trk && any_slot;
   assign do_merge = wr_valid_i && wr_merge_i;
 
+  // AND-OR selections by decoded indices, here and at the W beat read port: a chain of
+  // overriding assignments per entry would put one multiplexer per entry in a row on the
+  // combinational read path from wb_rd_idx_i to the W data, strobes and poison.
   always_comb begin : slot_of_mux
-    merge_slot = slot_q[0];
-    last_slot  = slot_q[0];
-    for (int i = 1; i < NumTrk; i++) begin
-      if (wr_merge_idx_i == AXL_WB_TRK_IDX_W'(i)) begin
-        merge_slot = slot_q[i];
-      end
-      if (wb_rd_idx_i == AXL_WB_TRK_IDX_W'(i)) begin
-        last_slot = slot_q[i];
-      end
+    merge_slot = '0;
+    last_slot  = '0;
+    for (int i = 0; i < NumTrk; i++) begin
+      merge_slot = merge_slot | ({SlotW{wr_merge_idx_i == AXL_WB_TRK_IDX_W'(i)}} & slot_q[i]);
+      last_slot  = last_slot | ({SlotW{wb_rd_idx_i == AXL_WB_TRK_IDX_W'(i)}} & slot_q[i]);
     end
   end
 
@@ -385,28 +384,28 @@ module axl_evict_buf
   logic [AXL_WORDS-1:0]      rd_poison;
 
   always_comb begin : wb_rd_entry_mux
-    rd_line   = data_q[0];
-    rd_mask   = mask_q[0];
-    rd_poison = poison_q[0];
-    for (int k = 1; k < NumWb; k++) begin
-      if (last_slot == SlotW'(k)) begin
-        rd_line   = data_q[k];
-        rd_mask   = mask_q[k];
-        rd_poison = poison_q[k];
-      end
+    rd_line   = '0;
+    rd_mask   = '0;
+    rd_poison = '0;
+    for (int k = 0; k < NumWb; k++) begin
+      rd_line   = rd_line | ({AXL_LINE_W{last_slot == SlotW'(k)}} & data_q[k]);
+      rd_mask   = rd_mask | ({AXL_LINE_BYTES{last_slot == SlotW'(k)}} & mask_q[k]);
+      rd_poison = rd_poison | ({AXL_WORDS{last_slot == SlotW'(k)}} & poison_q[k]);
     end
   end
 
+  logic [Beats-1:0] rd_beat_oh;
+
   always_comb begin : wb_rd_beat_mux
-    wb_rd_data_o   = rd_line[MemDataW-1:0];
-    wb_rd_strb_o   = rd_mask[MemStrbW-1:0];
-    wb_rd_poison_o = |rd_poison[WordsPerBeat-1:0];
-    for (int k = 1; k < Beats; k++) begin
-      if (wb_rd_beat_i == AXL_BEAT_IDX_W'(k)) begin
-        wb_rd_data_o   = rd_line[MemDataW*k +: MemDataW];
-        wb_rd_strb_o   = rd_mask[MemStrbW*k +: MemStrbW];
-        wb_rd_poison_o = |rd_poison[WordsPerBeat*k +: WordsPerBeat];
-      end
+    wb_rd_data_o   = '0;
+    wb_rd_strb_o   = '0;
+    wb_rd_poison_o = 1'b0;
+    for (int k = 0; k < Beats; k++) begin
+      rd_beat_oh[k]  = (wb_rd_beat_i == AXL_BEAT_IDX_W'(k));
+      wb_rd_data_o   = wb_rd_data_o | ({MemDataW{rd_beat_oh[k]}} & rd_line[MemDataW*k+:MemDataW]);
+      wb_rd_strb_o   = wb_rd_strb_o | ({MemStrbW{rd_beat_oh[k]}} & rd_mask[MemStrbW*k+:MemStrbW]);
+      wb_rd_poison_o = wb_rd_poison_o ||
+                       (rd_beat_oh[k] && (|rd_poison[WordsPerBeat*k+:WordsPerBeat]));
     end
   end
 
