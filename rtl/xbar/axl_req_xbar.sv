@@ -180,13 +180,13 @@ module axl_req_xbar
       .count_o(iq_credit_count)
     );
 
-    // AND-OR selection of the granted head (the grant is one-hot)
+    // AND-OR selection of the granted head (the grant is one-hot). Written with masks, not as a
+    // conditional per port, which would chain one multiplexer per port between the grant and
+    // the bank's request.
     always_comb begin
       sel_entry = '0;
       for (int p = 0; p < NumPorts; p++) begin
-        if (gnt[p]) begin
-          sel_entry = sel_entry | voq_head[p][b];
-        end
+        sel_entry = voq_entry_t'(sel_entry | ({$bits(voq_entry_t) {gnt[p]}} & voq_head[p][b]));
       end
     end
 
