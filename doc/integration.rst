@@ -160,3 +160,88 @@ pins are left to layout. The synthesis settings raise the flow's limit on inferr
 arrays (``SYNTH_MEMORY_MAX_BITS``) from 4,096 to 8,192 bits, as the bank's read-response queue
 (eight entries of 523 bits, flops by design) is just above the default. ``make synth`` is not
 part of CI (``make lint elab test``).
+
+Synthesis results
+-----------------
+
+What was run: ``make synth SYN_TOP=<unit> SYN_CORES=2`` for each unit of Gateway, one at a time
+(the unit's default configuration is Gateway; constraints ``syn/axl_unit.sdc``), slow corner,
+before placement, with the timing step described above. Slack is in picoseconds against the
+2,000 ps core period (10,000 ps for the APB clock); cells are the Yosys count after technology
+mapping (the timed netlist differs by the buffers the repair removes and adds). A unit's
+boundary paths get 70% of the period (the neighbour is given 30% on each side), so a path that
+runs combinationally from an input to an output of a unit has 40% (800 ps) for its logic; the
+technology mapper does not see these boundary delays (it maps against the bare period), so such
+paths get no more mapping effort than any other.
+
+First attempt (the units as merged, with the bank's MSHR secondary targets and atomic unit):
+
+=================  =========  ==============================  ===========  ======================
+unit               cells      macros                          worst slack  violating endpoints
+=================  =========  ==============================  ===========  ======================
+``axl_bank``       268,077    32 fakeram7_2048x39,            -193.6       not counted (see below)
+                              20 fakeregfile_128x64
+``axl_port_fe``    36,406     4 fakeregfile_64x64             -228.6       467
+``axl_req_xbar``   216,981    none                            -40.3        1,125
+``axl_resp_xbar``  6,047      none                            +513.3       0
+``axl_mem_mgr``    3,517      none                            +723.5       0
+``axl_regs``       4,087      none                            clk +918.7,  0
+                                                              pclk +3836.5
+``axl_prefetcher`` 20,600     none                            +118.4       0
+=================  =========  ==============================  ===========  ======================
+
+Worst paths of the first attempt:
+
+* ``axl_bank``: ``wb_rd_idx_i`` to ``wb_rd_strb_o`` and ``wb_rd_data_o`` (the eviction
+  buffer's combinational W beat read port, input to output), -193.6 ps; total negative slack
+  -513 ns (that run reported the worst path and the total only, not the endpoint count). Timed without the repair step, the bank's worst path was -3,019.9 ps on 1,912
+  endpoints: the S3 operation kind (``u_s2.s3_op_o``) through the FILL decision into the tag
+  array write data (fakeregfile ``wdata_in``), with a 391 fF unbuffered net into 80 macro pins
+  on it. Both run through priority chains of one multiplexer per entry: the MSHR file's entry
+  read port (16 entries) and the eviction buffer's tracker, slot and beat selections.
+* ``axl_port_fe``: ``rdata_i`` (reorder buffer slot of the arriving half) to ``s_rlast_o``,
+  ``s_rid_o`` and ``s_rdata_o``: the reorder buffer's bypass onto R, input to output.
+* ``axl_req_xbar``: ``cfg_i`` (the aging limit) to ``bank_req_wline_o``: aging compare, grant
+  and the wide entry selection, input to output.
+* ``axl_resp_xbar``: ``bank_wack_valid_i`` to ``bank_wack_ready_o`` (grant, input to output).
+* ``axl_mem_mgr``: ``rd_valid_i`` to ``rd_ready_o`` (grant, input to output).
+* ``axl_regs``: ``status_i`` event inputs to the event counters (core clock); ``psel_i`` to
+  ``prdata_o`` (APB clock). Every path between the clocks starts at a handshake data register
+  (33 core to APB, 512 APB to core, none outside the constraints); worst slack of the
+  maximum-delay paths +6,873.8 ps into the APB domain and +1,373.5 ps into the core domain.
+* ``axl_prefetcher``: ``cfg_i`` (the bank hash masks) through the bank hash of the prefetch
+  line to the tail registers of the per-bank prefetch queues in ``u_issue``.
+
+Fixes (each in the RTL, none by a constraint or the clock; cycle behaviour unchanged):
+
+* MSHR file entry read port: an AND-OR selection by the decoded index instead of a chain of
+  one multiplexer per entry (S3 index through the FILL decision into the tag and data writes).
+* Bank arrays: the tag write entry and set are selected by the kind of the S3 operation; the
+  FILL's late decision (entry read, retry checks) only enables the write, so the SECDED
+  encoders no longer wait for it.
+* Eviction buffer W beat read port: tracker slot, entry and beat selected AND-OR instead of
+  three chains of one multiplexer per entry.
+* Read reorder buffer: the R fields of a bypassed beat are selected by the cursor's slot or
+  the arriving half's slot, not through the slot decision (``direct_ok``); an assertion checks
+  that they are the next beat's.
+* Request crossbar: the granted queue head selected with AND-OR masks instead of one
+  conditional per port.
+
+Second attempt (after the fixes):
+
+=================  =========  ===========  ===================  ==============================
+unit               cells      worst slack  violating endpoints  worst path
+=================  =========  ===========  ===================  ==============================
+``axl_evict_buf``  25,491     +183.5       0                    ``wb_rd_idx_i`` to
+                                                                ``wb_rd_data_o``
+=================  =========  ===========  ===================  ==============================
+
+The eviction buffer was synthesized on its own (``SYN_TOP=axl_evict_buf``) for the bank's
+worst path of the first attempt: the bank's ``wb_rd_*`` ports are the eviction buffer's, under
+the same boundary budget, and the path went from -193.6 ps to +183.5 ps.
+
+Not run, and why: the bank was not synthesized again after its fixes (a bank synthesis took 35
+minutes and its timing run 37 minutes on the shared machine; the second run was stopped to
+leave room for the measurements above), so its figures are those of the first attempt and the
+S3 tag write path is not re-measured. The whole Gateway (``make synth``) had not finished its
+technology mapping by the end of this work, so no whole-design figure is given.
