@@ -277,20 +277,8 @@ module axl_port_rob
   // ---------------------------------------------------------------------------------------------
   // R channel
   // ---------------------------------------------------------------------------------------------
-  // A bypassed beat belongs to the cursor's slot, or with the cursor idle to the slot of the
-  // arriving half (a bypass then implies direct_ok, so sel_idx is that slot). Its fields are
-  // selected by that slot directly rather than through sel_idx, which waits for the direct_ok
-  // decision: this keeps the slot decision out of the data and field paths from rdata_i to R.
-  logic [SlotW-1:0] byp_slot;
-  off_t             byp_off;
-  logic [CntW-1:0]  byp_left;
-
-  assign byp_slot = cursor_valid_q ? cursor_slot_q : rdata_slot;
-  assign byp_off  = cursor_valid_q ? cursor_off_q : off_q[rdata_slot];
-  assign byp_left = cursor_valid_q ? cursor_left_q : beats_q[rdata_slot];
-
   assign ram_beat = beat_of(ram_rdata, out_word_q);
-  assign bypass_beat = beat_of(rdata_i.data, byp_off[HalfBit-1:BusBits]);
+  assign bypass_beat = beat_of(rdata_i.data, next_off[HalfBit-1:BusBits]);
 
   always_comb begin : r_out
     if (out_valid_q) begin
@@ -300,9 +288,9 @@ module axl_port_rob
       s_rlast_o  = out_rlast_q;
     end else begin
       r_shown_data = bypass_beat;
-      s_rid_o    = id_q[byp_slot];
-      s_rresp_o  = beat_resp(rdata_i.resp, excl_q[byp_slot]);
-      s_rlast_o  = has_rlast_q[byp_slot] && (byp_left == CntW'(1));
+      s_rid_o    = next_id;
+      s_rresp_o  = beat_resp(rdata_i.resp, excl_q[next_slot]);
+      s_rlast_o  = next_has_rlast && (next_left == CntW'(1));
     end
     // Nothing but zeros leaves while R is idle.
     if (!r_shown) begin
@@ -502,11 +490,6 @@ module axl_port_rob
   // Assertions
   // ---------------------------------------------------------------------------------------------
   `AXL_ASSERT(a_alloc_free, alloc_i |-> (free_avail_o && !used_q[alloc_idx]), clk_i, rst_ni)
-  // The fields of a bypassed beat, selected without the slot decision, are the next beat's.
-  `AXL_ASSERT(
-    a_bypass_fields,
-    bypass |-> ((byp_slot == next_slot) && (byp_off == next_off) && (byp_left == next_left)),
-    clk_i, rst_ni)
   `AXL_ASSERT(a_alloc_beats, alloc_i |-> (alloc_nbeats_i != '0), clk_i, rst_ni)
   `AXL_ASSERT(a_rdata_port, rdata_valid_i |-> (rdata_i.port == AXL_PORT_IDX_W'(PortIdx)), clk_i,
               rst_ni)
