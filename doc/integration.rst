@@ -221,9 +221,6 @@ Fixes (each in the RTL, none by a constraint or the clock; cycle behaviour uncha
   encoders no longer wait for it.
 * Eviction buffer W beat read port: tracker slot, entry and beat selected AND-OR instead of
   three chains of one multiplexer per entry.
-* Read reorder buffer: the R fields of a bypassed beat are selected by the cursor's slot or
-  the arriving half's slot, not through the slot decision (``direct_ok``); an assertion checks
-  that they are the next beat's.
 * Request crossbar: the granted queue head selected with AND-OR masks instead of one
   conditional per port.
 
@@ -234,7 +231,17 @@ unit               cells      worst slack  violating endpoints  worst path
 =================  =========  ===========  ===================  ==============================
 ``axl_evict_buf``  25,491     +183.5       0                    ``wb_rd_idx_i`` to
                                                                 ``wb_rd_data_o``
+``axl_port_fe``    37,956     -258.2       468                  ``rdata_i`` (slot) to
+                                                                ``s_rlast_o``, ``s_rdata_o``
 =================  =========  ===========  ===================  ==============================
+
+The front end's second attempt tried a change of the reorder buffer (the R fields of a
+bypassed beat selected by the cursor's or the arriving half's slot instead of through the slot
+decision ``direct_ok``): the path did not get shorter (-258.2 ps against -228.6 ps), so the
+change was taken back and the first attempt's figure stands for the RTL as it is. The
+remaining depth is the arriving half's slot selecting 32-entry slot state (startable, offset,
+beat count, last flag), the bypass decision and the R output gating, all between an input and
+an output of the unit.
 
 The eviction buffer was synthesized on its own (``SYN_TOP=axl_evict_buf``) for the bank's
 worst path of the first attempt: the bank's ``wb_rd_*`` ports are the eviction buffer's, under
@@ -245,3 +252,15 @@ minutes and its timing run 37 minutes on the shared machine; the second run was 
 leave room for the measurements above), so its figures are those of the first attempt and the
 S3 tag write path is not re-measured. The whole Gateway (``make synth``) had not finished its
 technology mapping by the end of this work, so no whole-design figure is given.
+
+Remaining violations (best figure measured for each):
+
+* ``axl_port_fe``: reorder buffer bypass onto R, ``rdata_i`` slot to ``s_rlast_o``,
+  ``s_rid_o`` and ``s_rdata_o``: -228.6 ps, 467 endpoints (first attempt).
+* ``axl_req_xbar``: aging limit (``cfg_i``) through the aging compare and the grant into
+  ``bank_req_wline_o``: -40.3 ps, 1,125 endpoints (first attempt; the AND-OR selection fix is
+  in the RTL but was not synthesized again).
+* ``axl_bank``: -193.6 ps (first attempt, eviction buffer W beat read port, since measured at
+  +183.5 ps in the eviction buffer alone); the bank as a whole was not timed again after its
+  three fixes, so other bank paths of the first attempt (total negative slack -513 ns) may
+  remain.
