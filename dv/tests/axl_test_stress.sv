@@ -21,8 +21,8 @@ class axl_test_stress extends axl_test_atomic_base;
   // Regions (byte addresses); the conflict region's lines are built from bank, set and tag
   localparam bit [39:0] SH_BASE = 40'h00_2000_0000;  // shared by all ports
   localparam bit [39:0] SH_SIZE = 40'h2000;
-  localparam bit [39:0] EX_BASE = 40'h00_2100_0000;  // exclusive pairs, 16 lines
-  localparam bit [39:0] EX_SIZE = 40'h400;
+  localparam bit [39:0] EX_BASE = 40'h00_2100_0000;  // exclusive pairs, 8 lines
+  localparam bit [39:0] EX_SIZE = 40'h200;
   localparam bit [39:0] PR_BASE = 40'h00_2200_0000;  // private, one slice per port
   localparam bit [39:0] PR_SIZE = 40'h4000;
   localparam bit [39:0] PR_STEP = 40'h10_0000;
@@ -79,6 +79,7 @@ class axl_test_stress extends axl_test_atomic_base;
   int unsigned txn_per_phase = 130;  // per port
   int unsigned at_pct = 12;
   int unsigned ex_pct = 5;
+  int unsigned exw_pct = 6;  // plain writes and atomics into the exclusive lines
   int unsigned st_pct = 4;
   int unsigned er_pct = 5;
   int unsigned cf_pct = 18;
@@ -108,11 +109,13 @@ class axl_test_stress extends axl_test_atomic_base;
   int unsigned st_line[NP];  // next stream line of each port
   axl_axi_txn  open_txns[$];  // sent and not closed (for the quiet windows)
   axl_axi_txn  excl_last_wr[NP][4];  // last exclusive write of each port and exclusive ID
+  bit [33:0]   ex_live[int];  // line of each port's exclusive pair between its read and write
   int unsigned n_fail_fills;  // manager-port refills of error lines this phase
   int unsigned n_ce_inj;
   int unsigned n_ue_inj;
   int unsigned n_at_sent;
   int unsigned n_ex_pairs;
+  int unsigned n_ex_interfere;  // exclusive pairs with another port's write in their gap
   int unsigned n_streams;
   int unsigned n_er_sent;
   int unsigned n_mask_writes;
@@ -381,10 +384,20 @@ class axl_test_stress extends axl_test_atomic_base;
     return rand_txn(p, lo + 40'(w), lo + 40'(w) + 40'h1000);
   endfunction
 
+  // Line of a plain write into the exclusive region: most often one another port holds a
+  // reservation of right now (between its exclusive read and write)
+  function bit [33:0] ex_target(int p);
+    bit [33:0] ls[$];
+    foreach (ex_live[q]) if (q != p) ls.push_back(ex_live[q]);
+    if (ls.size() > 0 && $urandom_range(3, 0) != 0) return ls[$urandom_range(ls.size()-1, 0)];
+    return EX_BASE[39:6] + 34'($urandom_range(int'(EX_SIZE) / 64 - 1, 0));
+  endfunction
+
   // Exclusive read, then exclusive write of the same ID, address and size
   task excl_pair(int p);
     axl_axi_txn r;
     axl_axi_txn w;
+    axl_axi_txn x;
     int         size;
     int         id;
     bit [39:0]  a;
@@ -402,7 +415,27 @@ class axl_test_stress extends axl_test_atomic_base;
     if (trace_on && axl_ref_model::txn_touches_line(r, trace_la)) begin
       $display("stress: trace %09h: done %s", trace_la, r.sprint());
     end
-    env.wait_cycles($urandom_range(6, 0));
+    // usually at once; sometimes after a long gap, in which other ports' writes to the line
+    // must make the exclusive write fail
+    ex_live[p] = a[39:6];
+    if ($urandom_range(2, 0) == 0) begin
+      // sometimes another port writes the line (plain write or atomic) and completes in the
+      // gap: the exclusive write must then fail
+      if ($urandom_range(1, 0) != 0) begin
+        x = ($urandom_range(2, 0) == 0) ?
+          rand_atomic((p + 1) % NP, {a[39:6], 6'd0}, {a[39:6], 6'd0} + 40'(AXL_LINE_BYTES)) :
+          rand_in_line((p + 1) % NP, a[39:6], 1'b1, AXL_LINE_BYTES);
+        if (may_send(x)) begin
+          send_t(x);
+          wait (x.closed);
+          n_ex_interfere++;
+        end
+      end
+      env.wait_cycles($urandom_range(300, 40));
+    end else begin
+      env.wait_cycles($urandom_range(6, 0));
+    end
+    ex_live.delete(p);
     w = mk_excl(1'b1, p, id, a, size);
     w.user = rand_user();
     while (!may_send(w)) env.wait_cycles(8);
@@ -522,7 +555,16 @@ class axl_test_stress extends axl_test_atomic_base;
     end
     for (tries = 0; tries < 20; tries++) begin
       r = $urandom_range(99, 0);
-      if (r < at_pct) begin
+      if (r < exw_pct) begin
+        // a plain write or an atomic on a line other ports hold reservations of: it must make
+        // their exclusive writes fail
+        if ($urandom_range(2, 0) == 0) begin
+          t = rand_atomic(p, EX_BASE, EX_BASE + EX_SIZE);
+          n_at_sent++;
+        end else begin
+          t = rand_in_line(p, ex_target(p), 1'b1, AXL_LINE_BYTES);
+        end
+      end else if (r < at_pct) begin
         t = ($urandom_range(1, 0) != 0) ? rand_atomic(p, SH_BASE, SH_BASE + SH_SIZE) :
           rand_atomic(p, PR_BASE + 40'(p) * PR_STEP, PR_BASE + 40'(p) * PR_STEP + PR_SIZE);
         n_at_sent++;
@@ -1093,6 +1135,8 @@ class axl_test_stress extends axl_test_atomic_base;
              n_mask_writes, n_ce_inj, n_ue_inj);
     $display("stress: %0d maintenance commands, %0d splits, %0d fill chases", n_maint, n_split,
              n_chase);
+    $display("stress: %0d exclusive pairs with another port's write between read and write",
+             n_ex_interfere);
     required_counts();
   endtask
 endclass
