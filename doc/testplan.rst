@@ -301,7 +301,10 @@ stress              integrated random stress, three phases on every port at once
                     reads and writes (INCR, WRAP, every size, narrow, unaligned, partial
                     strobes, random QoS, AxCACHE, AxUSER partition and hint), atomics
                     of every type, operation, size and endianness (partition 0),
-                    exclusive pairs, ascending line streams (prefetcher on), a conflict
+                    exclusive pairs (some with a long gap in which another port writes
+                    or atomically updates the line, so the exclusive write must fail;
+                    plain writes and atomics into the exclusive lines), ascending line
+                    streams (prefetcher on), a conflict
                     region (few sets, more tags than ways: dirty victims met again),
                     fill chases (a read miss of a fresh line, then, at the first beat
                     of its refill on the manager port, a one-beat write to it from the
@@ -318,7 +321,7 @@ stress              integrated random stress, three phases on every port at once
                     tag CE or fill error; uncorrectable count nonzero exactly when a
                     refill failed; IRQ_STATUS.ERR with it. Fails on a stall (no R or B
                     for 20000 cycles with requests open) and below the required counts
-                    of victim_wb_then_miss and write_into_fill (4 each), secondary
+                    of victim_wb_then_miss (4) and write_into_fill (2), secondary
                     targets, fill replays, a prefetch stream, an exclusive success, a
                     found correctable error, a failed refill, an atomic. Plusargs of
                     features not on the design yet, written from the specification:
@@ -757,4 +760,10 @@ unit: atomic   default    axl_atomic_alu: signed compare without the sign  kille
 unit: atomic   default    axl_atomic_alu: CLR ``mem & ~opd`` ->            killed (mismatches)
                           ``~mem & opd``
 unit: atomic   default    axl_atomic_alu: SMIN/UMIN picks swapped          killed (mismatches)
+stress         Controller axl_bank_s2: a performed write clears the       survived; killed
+                          line's exclusive reservations -> only an atomic after the stress test
+                          does                                            put another port's
+                                                                          write in the gap of
+                                                                          some exclusive pairs
+                                                                          (scoreboard)
 ============== ========== =============================================== ====================

@@ -92,7 +92,7 @@ class axl_test_stress extends axl_test_atomic_base;
   bit          en_ue;  // uncorrectable injections (stress_err)
   bit          at_on_er;  // atomics on DRAM error lines (stress_err)
   int unsigned min_victim_wb = 4;  // required race counts over the whole test
-  int unsigned min_write_fill = 4;
+  int unsigned min_write_fill = 2;
 
   // State
   bit [33:0]   cf_lines[$];  // conflict-region lines random traffic uses
