@@ -629,27 +629,29 @@ race                     the five races of the requirements, real occurrences in
 reset                    resets under traffic (stress_reset)
 ======================== ==================================================================
 
-Stress tests measured (seed 1 of the test list; simulated cycles from the design's first
-ready to the end of the read-back; wall seconds of the run on this machine while it was
+Stress tests measured (seed 1 of the test list; simulated core cycles of the whole run, from
+time zero to the end of the read-back; wall seconds of the run on this machine while it was
 shared, load 12 to 20 on 8 cores, so an idle machine takes less):
 
 ============ ====================== ====================== ======================
 preset       stress                 stress_err             stress_reset
 ============ ====================== ====================== ======================
-Controller   22 971 cycles, 4 s     21 384 cycles, 4 s     24 351 cycles, 2 s
-Midpoint     13 503 cycles, 5 s     stall at about 32 000  16 047 cycles, 5 s
-                                    cycles, 9 s
-Gateway      9 404 cycles, 12 s     stall at about 29 000  13 339 cycles, 13 s
-                                    cycles, 27 s
+Controller   26 500 cycles, 6 s     stall, 39 000 cycles,  28 000 cycles, 4 s
+                                    8 s
+Midpoint     15 000 cycles, 3 s     stall, 31 500 cycles,  16 500 cycles, 3 s
+                                    6 s
+Gateway      12 000 cycles, 4 s     stall, 49 500 cycles,  14 500 cycles, 6 s
+                                    21 s
 ============ ====================== ====================== ======================
 
 The nine runs use the three top-level simulators every other test uses (no build of their
 own). stress_err is a known failure: in its last phase an atomic whose refill fails (a DRAM
 error line, or a poisoned line that random traffic has evicted) is never answered, and the run
-ends on the stall detector 20 000 cycles later (controller seed 1 passes; seed 2 stalls too).
-Races seen at seed 1 (victim_wb_then_miss and write_into_fill, counted in the design): stress
-17 and 6 on Controller, 50 and 42 on Midpoint, 54 and 94 on Gateway; stress_err found 4, 2 and
-1 uncorrectable words on dirty victims at eviction before its last phase.
+ends on the stall detector 20 000 cycles later (on Gateway first on the quiet-window time-out
+of an injection, whose bank never empties). Races seen by stress at seed 1
+(victim_wb_then_miss and write_into_fill, counted in the design): 11 and 4 on Controller, 89
+and 47 on Midpoint, 45 and 132 on Gateway; stress_err found 3, 2 and 1 uncorrectable words on
+dirty victims at eviction before its last phase.
 
 Which stress features are on: every feature the design has; ``+STRESS_MAINT``,
 ``+STRESS_SPLIT``, ``+STRESS_SCRUB``, ``+STRESS_POISON_LINE`` and ``+STRESS_UE_CLEAN`` are off
