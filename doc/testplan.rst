@@ -69,7 +69,12 @@ rand_mixed          random legal traffic on every port (INCR/WRAP, narrow, unali
                     partial strobes, up to 64 beats, random QoS, AxCACHE, AxUSER, IDs 0-7),
                     30% into a range shared by all ports (cross-port races on bytes),
                     RREADY/BREADY low 40% of the time, DRAM reordering and backpressure;
-                    read-back
+                    read-back. ``+PF_STREAM_PCT=n`` (seed 3 on every preset, n = 30):
+                    n% of the transactions instead continue an ascending whole-line
+                    stream per port (80% reads, random AxUSER hints and partitions) with
+                    CTRL.PF_ENABLE at its reset value 1; fails if PF_ISSUED_COUNT is 0
+                    at the end; ``+PF_ENABLE=0`` clears the enable and fails on any
+                    prefetch issued
 thrash              footprint four times the capacity of the sets it uses (two set
                     indices, 4 x ways x banks lines each): misses, dirty evictions and
                     write-backs dominate; each port owns its lines so data is exact;
@@ -265,9 +270,10 @@ atomic_deadlock     every port in parallel. Phase 1, RREADY and BREADY held low:
                     BREADY low 70% of the time, up to 48 open. Phase 3: reads on IDs
                     0-31 and atomics on IDs 32-47, all ports on the same two lines,
                     backpressure 50%. AtomicLoad-ADD and AtomicStore-ADD of known
-                    operands on eight counters, AtomicSwap and AtomicCompare on the next
-                    line: each counter must read its initial value plus its operands;
-                    a hang fails on the watchdog; read-back
+                    operands on eight counters, AtomicSwap and AtomicCompare (4- and
+                    8-byte values, two transfers on a 64-bit port) on the next line:
+                    each counter must read its initial value plus its operands; a hang
+                    fails on the watchdog; read-back
 excl                per port: exclusive write without reservation fails (OKAY, nothing
                     written); read then write succeeds (EXOKAY on both), a second write
                     without a new read fails; a plain write of another ID of the port in
@@ -289,6 +295,16 @@ excl_clear          per port p, with q the next port, on fresh lines: p reads ex
                     a resident line, AtomicLoad that fetches its line, q's successful
                     exclusive write; control: q writes the next line and reads the line,
                     p's write succeeds. DRAM latency 100; read-back
+excl_window         the scratchpad window opened through SP_WAYS (ways/2); per port on its
+                    own window lines: exclusive write without a reservation fails (OKAY,
+                    not written); exclusive read (EXOKAY) then write succeeds (EXOKAY,
+                    written), the same write again fails; a plain write of another ID of
+                    the port in between makes it fail and its data is not written; a write
+                    to another line in between does not. Across ports: another port's
+                    plain write or AtomicStore in between makes it fail. Contention on one
+                    window word: 8 rounds, every port reads exclusively then all write at
+                    once: exactly one EXOKAY a round, the word ends at its start value plus
+                    8. Window closed at the end. DRAM latency 40; read-back
 atomic_poison       in every bank a dirty line gets an uncorrectable word 0 through
                     ERR_INJ; AtomicLoad, AtomicStore, AtomicSwap and AtomicCompare on that
                     word answer SLVERR on B and every R beat; ``+POISON_LINE=1`` (seed 2
@@ -311,7 +327,9 @@ perf_prefetch       eight ascending streams, two per port, each in its own never
                     from 21 to 99, misses above; prints the figure per stream and the
                     prefetch counters; fails below 90% in total
 pf_adapt            sixteen streams (the budget is used up), stream 0 one line every 12
-                    cycles, the others every 48: the stream table outputs of the
+                    cycles, the others every 48, all with the stream hint (fifteen
+                    interleaved slow streams are not detected by the 8-entry recent-miss
+                    filter from their misses alone): the stream table outputs of the
                     prefetcher, copied by the testbench top, sampled every 100 cycles;
                     fails unless entry 0 reaches twice the initial depth with all streams
                     valid, the growth taken from the other fifteen
@@ -323,8 +341,8 @@ maint_cmds          background random traffic on every port (partition 0) while 
                     lines are written and maintained, one command at a time: clean,
                     clean-and-invalidate and invalidate of short ranges (fewer lines than
                     sets per bank, first and last byte inside a line); clean of a long
-                    range over the shared background range; every way of one set per bank
-                    by set and way, once per kind; partition 1 lines cleaned, invalidated,
+                    range over the shared background range; every way of one set by set and
+                    way, once per kind (the bank changes with the kind); partition 1 lines cleaned, invalidated,
                     cleaned and invalidated; whole-cache clean; traffic stopped: four cleans
                     queued behind a long one (dirty lines, DRAM latency 400) and a fifth
                     push refused with PSLVERR (MAINT_STATUS queued 4, busy), whole-cache
@@ -341,7 +359,7 @@ maint_race          rounds on their own ranges (short and long, clean and
                     writers stop after the interrupt; DRAM image of the range against the
                     writes whose B preceded the push; every line read back newest through
                     the ports; writes with their AW handshake between the push and the
-                    interrupt counted: at least 4 a round and 64 in total
+                    interrupt counted: at least 32 a round and 512 in total
 sp_split            prefetcher off. A dirty line in every way of every set; SP_WAYS = ways/2
                     under background traffic: a second SP_WAYS write while busy answers
                     PSLVERR, DECERR above the window during and after the change, SP_STATUS
@@ -369,7 +387,12 @@ stress              integrated random stress, three phases on every port at once
                     of every type, operation, size and endianness (partition 0),
                     exclusive pairs, ascending line streams (prefetcher on), a conflict
                     region (few sets, more tags than ways: dirty victims met again),
-                    reads of a read-only region, the scratchpad aperture (DECERR), and
+                    fill chases (a read miss of a fresh line, then, at the first beat
+                    of its refill on the manager port, a one-beat write to it from the
+                    port with the least write data queued, in phases where the DRAM
+                    model idles R 40 to 70% of the cycles so that the beats spread
+                    out), reads of a read-only
+                    region, the scratchpad aperture (DECERR), and
                     fresh lines whose refills the DRAM model answers SLVERR or DECERR
                     (reads and partial writes only, never allocated). Under traffic:
                     partition way masks rewritten over APB, single-bit tag or data
@@ -390,12 +413,14 @@ stress              integrated random stress, three phases on every port at once
                     command's queueing), ``+STRESS_SPLIT=1`` scratchpad splits both ways
                     with window traffic (model: opened ways zero), ``+STRESS_SCRUB=1``
                     the patrol scrubber; all three off in the test list; read-back
-stress_err          stress plus atomics on the DRAM error lines (the refill's error
-                    code expected) and, at random times, an uncorrectable data word:
+stress_err          stress plus, in its last phase, atomics on the DRAM error lines and
+                    on the poisoned lines (the refill's error code, or SLVERR,
+                    expected) and, at random times in every phase, an uncorrectable
+                    data word:
                     one bank kept free of random traffic and prefetches until idle, a
                     line of a conflict set (out of random traffic) written whole, two
                     data bits armed, one whole word written; the line then answers
-                    SLVERR on reads of the word and on an atomic, is evicted by reads of
+                    SLVERR on reads of the word (and on an atomic), is evicted by reads of
                     other tags of its set (uncorrectable word on a dirty victim at
                     eviction: written back with poison), answers SLVERR again from the
                     poisoned refill, and a whole-line write makes it good (read back
@@ -415,12 +440,13 @@ stress_reset        stress with rst_ni asserted once under traffic in the second
 End-of-test image compare
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With ``final_clean`` set (``+FINAL_CLEAN=1``, on in the maintenance, split and scrubber tests)
-a test ends, after its read-back, with a whole-cache clean through the registers; once the
-engine is idle and no DRAM model has a request in flight, every byte of every line written
-since reset (outside the scratchpad aperture) in the DRAM model of its manager port must be
-the model's value, and no other DRAM model may hold a byte of it. The switch is off by default
-for the other tests until the maintenance engine is merged.
+Every test ends, after its read-back, with a whole-cache clean through the registers
+(``final_clean``; ``+FINAL_CLEAN=0`` turns it off); once the engine is idle and no DRAM model
+has a request in flight, every byte of every line written since reset (outside the scratchpad
+aperture) in the DRAM model of its manager port, under the hash masks the test left, must be
+the model's value, and no other DRAM model may hold a byte of it. Bytes written with poison and
+bytes in a range whose writes the DRAM model answers with an error are not compared (their
+image is not the cache's data), and a DRAM model with random errors skips the compare.
 
 Maintenance and scratchpad in the reference model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -436,9 +462,10 @@ chapter and the Partition control chapter (Split sequence).
   memory by an eviction before its B.
 * Invalidate: from tq on, reads are held unchecked until the command has completed and the
   model has an invalidation record for every written line of the scope (for set and way, every
-  line of that bank and set; for a partition, the lines the test gave that partition): each
-  byte may then read the memory image at the record (which only write-backs of data written
-  since tq change) or the value of any write not completed before tq. A memory byte that no
+  line of that bank and set, whose earlier values stay legal too, since the way of a line is
+  not known; for a partition, the lines the test gave that partition): each byte may then read
+  the memory image at the record (which only write-backs of data written since tq change) or
+  the value of any write not completed before tq. A memory byte that no
   write and no never-written content explains is an error. A later write covers the record as
   any write does.
 * Scratchpad window: its size over time; an access decodes against the window at its address
@@ -524,17 +551,16 @@ covergroups                                      ``axl_coverage``: request mix (
 end-to-end scoreboard on every port against      all tests
 the reference model of memory
 reference model: atomics                         atomic_directed, atomic_illegal,
-                                                 atomic_contend, atomic_rand, perf_atomic;
-                                                 unit testbench of the ALU
-                                                 (``dv/unit/atomic``); known failures until
-                                                 the atomic unit is built
-reference model: exclusives                      excl (known failure until the exclusive
-                                                 monitor is built)
+                                                 atomic_contend, atomic_rand,
+                                                 atomic_deadlock, perf_atomic; unit
+                                                 testbench of the ALU (``dv/unit/atomic``)
+reference model: exclusives                      excl, excl_clear, excl_window
 reference model: scratchpad mapping              err_aperture (empty window: DECERR);
                                                  sp_split (window zero after a split, then
                                                  written data, atomics, DECERR outside at
-                                                 every step; known failure until the split
-                                                 is built)
+                                                 every step; known failure: data written
+                                                 into the window reads zero later on some
+                                                 lines)
 data checked, never hit or miss                  scoreboard (by construction)
 race: dirty victim in the write-back buffer      race (directed, at least 8 a run, ordering
 while a new miss to the line issues              rule 4 checked on the manager ports);
@@ -564,19 +590,18 @@ write-back of its line; write-backs of one line  model overlap counters), and ev
 in order)                                        through the DRAM model performing writes
                                                  at the B
 race: range clean overlapping live writes        maint_race (writes into the range between
-                                                 push and completion counted, at least 4 a
-                                                 round and 64 a run; DRAM image and newest
-                                                 data checked); known failure until the
-                                                 maintenance engine is built
+                                                 push and completion counted, at least 32
+                                                 a round and 512 a run; DRAM image and
+                                                 newest data checked)
 race: ways moved to scratchpad while dirty       sp_split (a dirty line in every way, split
                                                  under traffic, per-set count of lines not in
-                                                 memory, read-back); known failure until the
-                                                 split is built
+                                                 memory, read-back); known failure (see
+                                                 scratchpad mapping)
 maintenance engine: every kind and scope, queue  maint_cmds (DRAM image after each clean,
 of four, interrupt and status                    reads after each invalidate, fifth push
                                                  PSLVERR, irq_maint_o, MAINT_STATUS); end of
-                                                 the maintenance tests: whole-cache clean and
-                                                 image compare; known failures until built
+                                                 every test: whole-cache clean and DRAM
+                                                 image compare
 race: uncorrectable error on a dirty victim      not covered yet: cover bin present;
 during eviction                                  injection exists (ecc), but no test
                                                  evicts the poisoned line yet
@@ -631,7 +656,8 @@ correction in place, error log, injection        every bank (corrected data, log
                                                  specification does not fix them); patrol
                                                  scrubber: scrub (errors found without an
                                                  access within two passes, pass count;
-                                                 known failure until built)
+                                                 known failure: a scrubbed clean line with
+                                                 an uncorrectable word is not invalidated)
 errors: uncorrectable data, poisoned lines       ecc with ``+ECC_UE=1`` (SLVERR on reads
                                                  of the word, log, interrupt, rewrite);
                                                  the uncorrectable handling of the
@@ -743,6 +769,28 @@ race                     the five races of the requirements, real occurrences in
 reset                    resets under traffic (stress_reset)
 ======================== ==================================================================
 
+Stress tests measured (seed 1 of the test list; simulated cycles from the design's first
+ready to the end of the read-back; wall seconds of the run on this machine while it was
+shared, load 12 to 20 on 8 cores, so an idle machine takes less):
+
+============ ====================== ====================== ======================
+preset       stress                 stress_err             stress_reset
+============ ====================== ====================== ======================
+Controller   22 971 cycles, 4 s     21 384 cycles, 4 s     24 351 cycles, 2 s
+Midpoint     13 503 cycles, 5 s     stall at about 32 000  16 047 cycles, 5 s
+                                    cycles, 9 s
+Gateway      9 404 cycles, 12 s     stall at about 29 000  13 339 cycles, 13 s
+                                    cycles, 27 s
+============ ====================== ====================== ======================
+
+The nine runs use the three top-level simulators every other test uses (no build of their
+own). stress_err is a known failure: in its last phase an atomic whose refill fails (a DRAM
+error line, or a poisoned line that random traffic has evicted) is never answered, and the run
+ends on the stall detector 20 000 cycles later (controller seed 1 passes; seed 2 stalls too).
+Races seen at seed 1 (victim_wb_then_miss and write_into_fill, counted in the design): stress
+17 and 6 on Controller, 50 and 42 on Midpoint, 54 and 94 on Gateway; stress_err found 4, 2 and
+1 uncorrectable words on dirty victims at eviction before its last phase.
+
 Which stress features are on: every feature the design has; ``+STRESS_MAINT``,
 ``+STRESS_SPLIT``, ``+STRESS_SCRUB``, ``+STRESS_POISON_LINE`` and ``+STRESS_UE_CLEAN`` are off
 in the test list until the maintenance engine, the scratchpad split, the patrol scrubber and
@@ -852,4 +900,10 @@ unit: atomic   default    axl_atomic_alu: signed compare without the sign  kille
 unit: atomic   default    axl_atomic_alu: CLR ``mem & ~opd`` ->            killed (mismatches)
                           ``~mem & opd``
 unit: atomic   default    axl_atomic_alu: SMIN/UMIN picks swapped          killed (mismatches)
+maint_race     Controller axl_maint_engine: tracker entries recorded at    killed (DRAM image at
+                          the end of the walk -> none (completion without the interrupt, round 0)
+                          waiting for the write-back B)
+maint_cmds     Controller axl_maint_engine_walk: end of the line walk     killed (DRAM image of
+                          ``line_q == last_q`` ->                         the first clean)
+                          ``line_q + 1 == last_q`` (last line skipped)
 ============== ========== =============================================== ====================

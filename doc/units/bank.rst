@@ -97,7 +97,11 @@ S0 arbitrate
   response slot can be reserved: a read data queue entry for reads, returning atomics and FWD;
   an ack queue entry for writes and atomics; a FILL needs none. A new demand request also needs
   room in the replay queue for itself and every demand operation in S1 and S2, and no queued
-  replay whose age stamp nears ambiguity (below). Nothing issues before the initialization walk
+  replay whose age stamp nears ambiguity (below). A prefetch is held (not eligible, its
+  request stays at the head of the prefetch queue) while an older operation could give it a
+  set hazard at S2, where it would be dropped: a demand or prefetch of the same set, or a FILL
+  (its line is read only in S3), in S1, S2 or S3 (registered stage records only).
+  Nothing issues before the initialization walk
   is done. Demand requests get a 12-bit age stamp when they leave the input queue. Only a woken
   replay (its event has happened) is offered; parked ones do not take S0 slots.
 
@@ -514,4 +518,8 @@ once into the lowest written way or column, that a correctable data
 error is corrected in the response, reported and corrected in place, that a correctable tag
 error is corrected and the access replayed, that an uncorrectable data error answers SLVERR
 until the whole line is rewritten, that an uncorrectable tag error answers SLVERR with the way
-invalidated, and a read hit correcting a word followed at once by a whole-word write of it.
+invalidated, a read hit correcting a word followed at once by a whole-word write of it, and that
+an uncorrectable word in a clean line (injected into its refill) met by a read hit or an
+AtomicLoad is fetched again and answered OKAY with correct data, reported once. The top-level
+test race_ue_victim evicts a dirty line with an uncorrectable word and checks the poison in the
+DRAM model, the error log and SLVERR on a later read.

@@ -620,6 +620,7 @@ module axl_tb_top;
     if (u_dut.mnt_cmd_valid && u_dut.mnt_cmd_ready) axl_test_maint_smoke::cmd_taken++;
     axl_test_maint_smoke::status <= u_dut.mnt_status;
   end
+  always @(negedge clk) axl_test_maint_smoke::cmd_ready = u_dut.mnt_cmd_ready;
 
   // ---------------------------------------------------------------------------------------------
   // Cover block: feature cover points (axl_cov_points), counting only. It never drives or checks
@@ -978,6 +979,11 @@ module axl_tb_top;
       end
       "maint_race": begin
         axl_test_maint_race x;
+        x = new(env);
+        t = x;
+      end
+      "excl_window": begin
+        axl_test_excl_window x;
         x = new(env);
         t = x;
       end

@@ -130,6 +130,7 @@ class axl_test_stress extends axl_test_atomic_base;
   clean_snap_t snaps[$];
   longint      t_start;
   bit          trace_on;  // +STRESS_TRACE=<line address>: print every access of that line
+  bit          trace_chase;  // +STRESS_TRACE_CHASE: print the timing of every fill chase
   bit [33:0]   trace_la;
 
   function new(axl_env e, string test_name = "stress");
@@ -222,6 +223,7 @@ class axl_test_stress extends axl_test_atomic_base;
     while (env.sb[t.port].outstanding() >= MAX_OUT) @(posedge env.s_vif[0].clk);
     if (chk && !may_send(t)) return;
     env.send(t);
+    if (open_txns.size() > 512) void'(open_in_bank(0));  // drops the closed ones
     open_txns.push_back(t);
     // (no fork here: a forked thread would change the random sequence of the run it traces)
     if (trace_on && axl_ref_model::txn_touches_line(t, trace_la)) begin
@@ -426,6 +428,15 @@ class axl_test_stress extends axl_test_atomic_base;
     n_streams++;
   endtask
 
+  // Writes a port's driver still has to put on AW and W (a burst on W counts its beats left)
+  function int chase_load(int k);
+    int n;
+    n = 4 * (env.agt[k].drv.aw_q.size() + env.agt[k].drv.w_q.size());
+    if (env.agt[k].drv.w_cur != null)
+      n += int'(env.agt[k].drv.w_cur.len) + 1 - env.agt[k].drv.w_beat;
+    return n;
+  endfunction
+
   // Fill chase: a read miss of a never-touched line, then, at the first beat of its refill on
   // the manager port, a write into the line from another port: the write reaches the bank while
   // the fill is arriving and merges into the MSHR
@@ -454,14 +465,34 @@ class axl_test_stress extends axl_test_atomic_base;
           // the port with the fewest writes waiting in its driver, so that the write reaches
           // the bank within the few cycles the beats take; not held back by the test's limit
           for (int k = 0; k < int'(NP); k++) begin
-            if (env.agt[k].drv.aw_q.size() + env.agt[k].drv.w_q.size() <
-                env.agt[q].drv.aw_q.size() + env.agt[q].drv.w_q.size())
-              q = k;
+            if (chase_load(k) < chase_load(q)) q = k;
           end
-          w = rand_in_line(q, la, 1'b1, AXL_LINE_BYTES / 2);
+          // one beat: its data completes in the cycle after its AW
+          w = mk(
+            1'b1,
+            q,
+            $urandom_range(
+              id_range - 1, 0
+            ),
+            {la, 6'd0} + 40'($urandom_range(
+              AXL_LINE_BYTES / 8 - 1, 0
+            ) * 8),
+            0,
+            $urandom_range(
+              3, 0
+            ),
+            AXL_BURST_INCR
+          );
+          if ($urandom_range(1, 0) != 0) fill_write(w, 1'b0);
+          w.user = rand_user();
           if (!stop_traffic && may_send(w)) begin
             env.send(w);
             open_txns.push_back(w);
+            if (trace_chase) begin
+              wait (w.closed);
+              $display("stress: chase %09h: first beat %0d, write port %0d AW %0d W %0d B %0d", la,
+                       mgr_beat[la], q, w.t_addr, w.t_first, w.t_done);
+            end
           end
           mgr_beat.delete(la);
         end
@@ -564,14 +595,14 @@ class axl_test_stress extends axl_test_atomic_base;
 
   // Choose the phase's backpressure and DRAM behaviour
   function void phase_knobs();
-    ph_spread = ($urandom_range(2, 0) == 0) || (n_phases_run == 1);
+    ph_spread = ($urandom_range(2, 0) != 0) || (n_phases_run == 1);
     n_phases_run++;
     set_backpressure($urandom_range(100, 50), $urandom_range(100, 50), $urandom_range(30, 0));
     foreach (env.dram[m]) begin
       env.dram[m].latency = $urandom_range(150, 20);
       env.dram[m].reorder = 1'b1;
       env.dram[m].ready_pct = $urandom_range(100, 60);
-      env.dram[m].resp_gap_pct = (ph_spread) ? $urandom_range(75, 50) : $urandom_range(30, 0);
+      env.dram[m].resp_gap_pct = (ph_spread) ? $urandom_range(70, 40) : $urandom_range(30, 0);
       env.dram[m].b_delay_max = $urandom_range(40, 0);
     end
   endfunction
@@ -970,12 +1001,17 @@ class axl_test_stress extends axl_test_atomic_base;
 
   virtual function void required_counts();
     int unsigned fill_race;
+    int unsigned fill_early;
     fill_race = 0;
-    foreach (axl_test_race::cov_wr_beat[b, k])
-    if (k > 0) fill_race += axl_test_race::cov_wr_beat[b][k];
-    $display("stress: races victim_wb_then_miss=%0d write_into_fill=%0d ue_dirty_victim=%0d",
-             axl_cov_points::c_race[axl_cov_points::CR_VICTIM_WB_MISS], fill_race,
-             axl_cov_points::c_race[axl_cov_points::CR_UE_DIRTY_VICTIM]);
+    fill_early = 0;
+    foreach (axl_test_race::cov_wr_beat[b, k]) begin
+      if (k > 0) fill_race += axl_test_race::cov_wr_beat[b][k];
+      else fill_early += axl_test_race::cov_wr_beat[b][k];
+    end
+    $display(
+      "stress: races victim_wb_then_miss=%0d write_into_fill=%0d (early %0d) ue_dirty_victim=%0d",
+      axl_cov_points::c_race[axl_cov_points::CR_VICTIM_WB_MISS], fill_race, fill_early,
+      axl_cov_points::c_race[axl_cov_points::CR_UE_DIRTY_VICTIM]);
     check(axl_cov_points::c_race[axl_cov_points::CR_VICTIM_WB_MISS] >= min_victim_wb, $sformatf(
           "race victim_wb_then_miss seen %0d times, required %0d",
           axl_cov_points::c_race[axl_cov_points::CR_VICTIM_WB_MISS],
@@ -996,6 +1032,27 @@ class axl_test_stress extends axl_test_atomic_base;
       "no injected correctable error was found");
     check(axl_cov_points::c_err[5][axl_cov_points::FOUND_ACCESS] > 0, "no refill failed");
     check(env.model.n_atomics > 0, "no atomic was performed");
+    // the races of the units behind the plusargs, once they are switched on
+    if (en_maint) begin
+      check(axl_cov_points::c_race[axl_cov_points::CR_CLEAN_OVER_WRITES] >= min_victim_wb,
+            $sformatf(
+            "race clean_over_writes seen %0d times, required %0d",
+            axl_cov_points::c_race[axl_cov_points::CR_CLEAN_OVER_WRITES],
+            min_victim_wb
+            ));
+    end
+    if (en_split) begin
+      check(axl_cov_points::c_race[axl_cov_points::CR_SP_MOVE_DIRTY] > 0,
+            "no dirty line was written back by a scratchpad split");
+      check(axl_cov_points::c_split_done[0] > 0 && axl_cov_points::c_split_done[1] > 0,
+            "scratchpad split changes not completed in both directions");
+    end
+    if (en_scrub) begin
+      check(
+        axl_cov_points::c_err[0][axl_cov_points::FOUND_SCRUB] +
+            axl_cov_points::c_err[2][axl_cov_points::FOUND_SCRUB] > 0,
+        "the patrol scrubber found no injected error");
+    end
   endfunction
 
   virtual task body();
@@ -1012,6 +1069,7 @@ class axl_test_stress extends axl_test_atomic_base;
     void'($value$plusargs("STRESS_TXN=%d", txn_per_phase));
     trace_on = $value$plusargs("STRESS_TRACE=%h", trace_la);
     if (trace_on) $display("stress: tracing line %09h", trace_la);
+    trace_chase = $test$plusargs("STRESS_TRACE_CHASE");
     t_start = env.cycle();
     build_regions();
     sp_cur = 0;
