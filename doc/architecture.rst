@@ -221,11 +221,7 @@ still needs:
 * **Stream prefetcher.** Built and connected. The banks do not report HIT_INFL events yet (see
   Secondary MSHR targets), so depths never rise above D0, and they do not drive
   ``evt_pf_issued``, ``evt_pf_useful`` and ``evt_pf_late`` yet, so those counters stay 0.
-* **Maintenance engine and partition control.** Built and connected. The front ends do not
-  drive ``sp_pend_ways`` yet (the top level ties it to zero), so partition control sees a
-  scratchpad access in flight only from its issue to the crossbar: a scratchpad write line
-  decoded before the window shrinks but issued after the returning ways' tags are invalidated
-  could still reach a returning way (Partition control chapter, Known limitations).
+* **Maintenance engine and partition control.** Built and connected.
 * **Patrol scrubber.** Built and connected. A scrub that finds an uncorrectable word in a clean
   line does not invalidate the line yet.
 * **Secondary MSHR targets.** An access to a line with an outstanding refill replays until the

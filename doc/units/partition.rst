@@ -172,17 +172,3 @@ The register unit test checks the SP_WAYS and MAINT_CMD access rules against mod
 moving ways under traffic, window contents after each change, DECERR beyond the window) and of
 the scrubber (injected errors found without any access within one pass, the pass count) are
 written from this chapter by the verification engineer and are listed in the test plan.
-
-Known limitations
------------------
-
-* The front ends' ``sp_pend_ways`` is part of the front end's port list; until the front end
-  drives it the top level ties it to zero, and a scratchpad write line whose first beat was
-  decoded before a shrink but whose line request issues after the in-flight tracker has
-  cleared could still reach a returning way after its tag entries were invalidated.
-* A write burst of the window that is being gathered while the window shrinks: the front end
-  decides at the burst's first beat whether the burst is performed, but decodes ``scratch`` and
-  the way for each line when the line's first beat arrives. A line of such a burst whose first
-  beat arrives after the shrink and lies beyond the new window is then issued as an ordinary
-  cached write of an aperture address instead of being dropped with the burst's DECERR. The
-  front end should hold the window decision of a burst with its perform decision.
