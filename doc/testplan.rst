@@ -365,11 +365,12 @@ sp_split            prefetcher off. A dirty line in every way of every set; SP_W
                     PSLVERR, DECERR above the window during and after the change, SP_STATUS
                     and IRQ_STATUS.MAINT at completion; per set at most ways - ways/2 of the
                     dirty lines still differ in the DRAM image; the window reads zero, then
-                    random reads, writes and atomics in it (model); SP_WAYS = ways/4 while
-                    the rest of the window is accessed: DECERR above, content kept; a
-                    whole-cache clean-and-invalidate leaves the window intact; ways - ways/4
-                    new lines of one set per bank all stay in the cache (the ways came
-                    back); SP_WAYS = ways and 31 refused; grow again while the open window
+                    directed whole-line and 8-byte writes read back, then random reads,
+                    writes and atomics in it (model); SP_WAYS = ways/4 while the rest of
+                    the window is accessed: DECERR above, content kept; a whole-cache
+                    clean-and-invalidate leaves the window intact; ways - ways/4 new lines
+                    of one set per bank, written one at a time, all stay in the cache (the
+                    ways came back); SP_WAYS = ways and 31 refused; grow again while the open window
                     is accessed (added ways zero, open ones kept); SP_WAYS = 0: DECERR over
                     the aperture; no manager-port request in the aperture at any time
 scrub               SCRUB_PASS_COUNT 0 with the scrubber off, advancing with SCRUB_INTERVAL
@@ -558,9 +559,9 @@ reference model: exclusives                      excl, excl_clear, excl_window
 reference model: scratchpad mapping              err_aperture (empty window: DECERR);
                                                  sp_split (window zero after a split, then
                                                  written data, atomics, DECERR outside at
-                                                 every step; known failure: data written
-                                                 into the window reads zero later on some
-                                                 lines)
+                                                 every step; known failure: window data
+                                                 read back right after a write later reads
+                                                 other data or zero on some lines)
 data checked, never hit or miss                  scoreboard (by construction)
 race: dirty victim in the write-back buffer      race (directed, at least 8 a run, ordering
 while a new miss to the line issues              rule 4 checked on the manager ports);

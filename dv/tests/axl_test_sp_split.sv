@@ -4,7 +4,8 @@
 //            background traffic (a second write while SP_STATUS busy: PSLVERR; DECERR above
 //            the window during the change; SP_STATUS and IRQ_STATUS.MAINT at completion); per
 //            set at most ways - ways/2 of those lines may still differ in the DRAM image; the
-//            window reads zero, then random reads, writes and atomics in it; SP_WAYS = ways/4
+//            window reads zero, then directed line and word writes read back, then random
+//            reads, writes and atomics in it; SP_WAYS = ways/4
 //            while the rest of the window is accessed (DECERR above, content kept); traffic
 //            stopped, a whole-cache clean-and-invalidate leaves the window intact and ways -
 //            ways/4 new lines of one set per bank all stay in the cache (the ways came back);
@@ -102,6 +103,30 @@ class axl_test_sp_split extends axl_test_maint_base;
     for (int j = 0; j < n_rand; j++) begin
       a = ap_lo + 40'({$urandom, $urandom} % (longint'(k) * way_bytes));
       ts.push_back(mk_line(1'b0, i++ % int'(NP), 22, a));
+    end
+    foreach (ts[j]) env.send_throttled(ts[j], 16);
+    foreach (ts[j]) wait (ts[j].closed);
+  endtask
+
+  // Per open way: whole-line writes of its first and last line and an 8-byte write into its
+  // second line, then reads of the three (directed, before the random accesses)
+  task window_lines(int unsigned k);
+    axl_axi_txn ts[$];
+    bit [39:0]  a;
+    for (int w = 0; w < int'(k); w++) begin
+      a = ap_lo + 40'(longint'(w) * way_bytes);
+      ts.push_back(mk_line(1'b1, w % int'(NP), 40, a));
+      ts.push_back(mk_line(1'b1, w % int'(NP), 41, a + 40'(way_bytes) - 64));
+      ts.push_back(mk(1'b1, w % int'(NP), 42, a + 64 + 8, 0, 3, AXL_BURST_INCR));
+    end
+    foreach (ts[j]) env.send_throttled(ts[j], 16);
+    foreach (ts[j]) wait (ts[j].closed);
+    ts.delete();
+    for (int w = 0; w < int'(k); w++) begin
+      a = ap_lo + 40'(longint'(w) * way_bytes);
+      ts.push_back(mk_line(1'b0, w % int'(NP), 43, a));
+      ts.push_back(mk_line(1'b0, w % int'(NP), 43, a + 40'(way_bytes) - 64));
+      ts.push_back(mk_line(1'b0, w % int'(NP), 43, a + 64));
     end
     foreach (ts[j]) env.send_throttled(ts[j], 16);
     foreach (ts[j]) wait (ts[j].closed);
@@ -283,6 +308,7 @@ class axl_test_sp_split extends axl_test_maint_base;
     check_moved();
     step(4);
     window_reads(k1, 16);
+    window_lines(k1);
     decerr_probe(k1, 8);
     ap_traffic(ap_lo, ap_lo + 40'(longint'(k1) * way_bytes), N_WIN_RAND, 6'd32);
     window_atomics(k1);
