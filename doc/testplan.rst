@@ -470,8 +470,9 @@ chapter and the Partition control chapter (Split sequence).
   write and no never-written content explains is an error. A later write covers the record as
   any write does.
 * Scratchpad window: its size over time; an access decodes against the window at its address
-  handshake. A growing window adds ways that read zero and keeps the open ones; a shrinking one
-  drops the content of the ways that return to the cache. The tests keep accesses away from
+  handshake, and so do the never-written bytes a read returns (zero in the window). A growing
+  window adds ways that read zero (a zero record for each of their lines written before) and
+  keeps the open ones; a shrinking one answers DECERR above it. The tests keep accesses away from
   the ways that change while a change runs.
 
 Atomics and exclusives in the reference model

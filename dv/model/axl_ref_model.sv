@@ -155,19 +155,38 @@ class axl_ref_model;
 
   // The window holds k ways from cycle t on (accesses with their address handshake at or after
   // t decode against it). The part a growing window adds reads zero (the split cleans,
-  // invalidates and zeroes those ways); the open part keeps its content, and a shrinking window
-  // drops the content of the ways that return to the cache (Partition control chapter, Split
-  // sequence).
+  // invalidates and zeroes those ways): a zero record at t for each of its lines with a write
+  // history (never-written ones read zero from the decode at their read time); the open part
+  // keeps its content. A shrinking window answers DECERR above it; what the returned ways held
+  // is never read again, as a later growth enters zero records (Partition control chapter,
+  // Split sequence).
   function void set_sp_ways_at(int unsigned k, longint t);
     bit [39:0] a;
     bit [39:0] lo;
     bit [39:0] hi;
     sp_step_t  st;
-    lo = sp_base + 40'(window_bytes_of((k < sp_ways) ? k : sp_ways));
-    hi = sp_base + capacity;
-    foreach (lines[la]) begin
-      a = {la, 6'd0};
-      if (a >= lo && a < hi) lines.delete(la);
+    wrec_t     rec;
+    if (k > sp_ways) begin
+      lo = sp_base + 40'(window_bytes_of(sp_ways));
+      hi = sp_base + 40'(window_bytes_of(k));
+      rec.aw = t;
+      rec.b = t;
+      rec.port = -1;
+      rec.id = -1;
+      rec.mask = '1;
+      rec.wild = 1'b0;
+      rec.excl = 1'b0;
+      rec.rd_ta = 0;
+      rec.rd_td = 0;
+      rec.alt.delete();
+      foreach (rec.data[i]) rec.data[i] = 8'h00;
+      foreach (lines[la]) begin
+        a = {la, 6'd0};
+        if (a >= lo && a < hi) begin
+          rec.tag = n_tags++;
+          lines[la].push_back(rec);
+        end
+      end
     end
     st.t = t;
     st.ways = k;
@@ -222,6 +241,12 @@ class axl_ref_model;
   // Content of a byte never written since reset
   function bit [7:0] init_byte(bit [39:0] a);
     if (in_window(a)) return 8'h00;
+    return axl_dv_init_byte(a);
+  endfunction
+
+  // The same for an access with its address handshake at cycle t (the window of that time)
+  function bit [7:0] init_byte_at(bit [39:0] a, longint t);
+    if (in_window_at(a, t)) return 8'h00;
     return axl_dv_init_byte(a);
   endfunction
 
@@ -938,7 +963,7 @@ class axl_ref_model;
     la = a[39:6];
     off = int'(a[5:0]);
     if (!lines.exists(la)) begin
-      vals.push_back(init_byte(a));
+      vals.push_back(init_byte_at(a, ta));
       return;
     end
     n = lines[la].size();
@@ -962,7 +987,7 @@ class axl_ref_model;
       if (self_port >= 0 && lines[la][i].port == self_port && lines[la][i].aw > ta) continue;
       if (i == last || (lines[la][i].aw <= td && lines[la][i].b >= lo)) cand.push_back(i);
     end
-    if (last < 0 && !own_before) vals.push_back(init_byte(a));
+    if (last < 0 && !own_before) vals.push_back(init_byte_at(a, ta));
     foreach (cand[c]) begin
       keep = 1'b1;
       for (int j = 0; j < n; j++) begin
