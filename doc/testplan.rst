@@ -368,7 +368,8 @@ sp_split            prefetcher off. A dirty line in every way of every set; SP_W
                     directed whole-line and 8-byte writes read back, then random reads,
                     writes and atomics in it (model); SP_WAYS = ways/4 while the rest of
                     the window is accessed: DECERR above, content kept; a whole-cache
-                    clean-and-invalidate leaves the window intact; ways - ways/4 new lines
+                    clean-and-invalidate leaves no valid line (STATUS.VALID_ANY) and the
+                    window intact; ways - ways/4 new lines
                     of one set per bank, written one at a time, all stay in the cache (the
                     ways came back); SP_WAYS = ways and 31 refused; grow again while the open window
                     is accessed (added ways zero, open ones kept); SP_WAYS = 0: DECERR over
@@ -560,9 +561,7 @@ reference model: exclusives                      excl, excl_clear, excl_window
 reference model: scratchpad mapping              err_aperture (empty window: DECERR);
                                                  sp_split (window zero after a split, then
                                                  written data, atomics, DECERR outside at
-                                                 every step; known failure: window data
-                                                 read back right after a write later reads
-                                                 other data or zero on some lines)
+                                                 every step)
 data checked, never hit or miss                  scoreboard (by construction)
 race: dirty victim in the write-back buffer      race (directed, at least 8 a run, ordering
 while a new miss to the line issues              rule 4 checked on the manager ports);
@@ -597,8 +596,8 @@ race: range clean overlapping live writes        maint_race (writes into the ran
                                                  newest data checked)
 race: ways moved to scratchpad while dirty       sp_split (a dirty line in every way, split
                                                  under traffic, per-set count of lines not in
-                                                 memory, read-back); known failure (see
-                                                 scratchpad mapping)
+                                                 memory, read-back); known failure: the ways
+                                                 given back do not all take lines
 maintenance engine: every kind and scope, queue  maint_cmds (DRAM image after each clean,
 of four, interrupt and status                    reads after each invalidate, fifth push
                                                  PSLVERR, irq_maint_o, MAINT_STATUS); end of

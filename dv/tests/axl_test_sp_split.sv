@@ -7,8 +7,9 @@
 //            window reads zero, then directed line and word writes read back, then random
 //            reads, writes and atomics in it; SP_WAYS = ways/4
 //            while the rest of the window is accessed (DECERR above, content kept); traffic
-//            stopped, a whole-cache clean-and-invalidate leaves the window intact and ways -
-//            ways/4 new lines of one set per bank all stay in the cache (the ways came back);
+//            stopped, a whole-cache clean-and-invalidate (STATUS.VALID_ANY 0 after it) leaves
+//            the window intact and ways - ways/4 new lines of one set per bank, written one at
+//            a time, all stay in the cache (the ways came back);
 //            SP_WAYS = ways and 31 refused; grow again while the open window is accessed (the
 //            added ways read zero); SP_WAYS = 0 (DECERR over the aperture). No manager-port
 //            request in the aperture at any time. Scoreboards check every access; the test
@@ -324,6 +325,8 @@ class axl_test_sp_split extends axl_test_maint_base;
     ports_idle();
     c = mctl.mk_all(axl_maint_ctl::K_CLEAN_INV);
     run_cmd(c, ok);
+    rd_check(R_STATUS, 32'h0, axl_maint_ctl::ST_VALID_ANY,
+             "STATUS.VALID_ANY after a whole-cache clean-and-invalidate with the traffic stopped");
     window_reads(k2, 8);
     check_ways_back();
     step(6);
