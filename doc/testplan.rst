@@ -365,11 +365,13 @@ sp_split            prefetcher off. A dirty line in every way of every set; SP_W
                     PSLVERR, DECERR above the window during and after the change, SP_STATUS
                     and IRQ_STATUS.MAINT at completion; per set at most ways - ways/2 of the
                     dirty lines still differ in the DRAM image; the window reads zero, then
-                    random reads, writes and atomics in it (model); SP_WAYS = ways/4 while
-                    the rest of the window is accessed: DECERR above, content kept; a
-                    whole-cache clean-and-invalidate leaves the window intact; ways - ways/4
-                    new lines of one set per bank all stay in the cache (the ways came
-                    back); SP_WAYS = ways and 31 refused; grow again while the open window
+                    directed whole-line and 8-byte writes read back, then random reads,
+                    writes and atomics in it (model); SP_WAYS = ways/4 while the rest of
+                    the window is accessed: DECERR above, content kept; a whole-cache
+                    clean-and-invalidate leaves no valid line (STATUS.VALID_ANY) and the
+                    window intact; ways - ways/4 new lines
+                    of one set per bank, written one at a time, all stay in the cache (the
+                    ways came back); SP_WAYS = ways and 31 refused; grow again while the open window
                     is accessed (added ways zero, open ones kept); SP_WAYS = 0: DECERR over
                     the aperture; no manager-port request in the aperture at any time
 scrub               SCRUB_PASS_COUNT 0 with the scrubber off, advancing with SCRUB_INTERVAL
@@ -472,8 +474,9 @@ chapter and the Partition control chapter (Split sequence).
   write and no never-written content explains is an error. A later write covers the record as
   any write does.
 * Scratchpad window: its size over time; an access decodes against the window at its address
-  handshake. A growing window adds ways that read zero and keeps the open ones; a shrinking one
-  drops the content of the ways that return to the cache. The tests keep accesses away from
+  handshake, and so do the never-written bytes a read returns (zero in the window). A growing
+  window adds ways that read zero (a zero record for each of their lines written before) and
+  keeps the open ones; a shrinking one answers DECERR above it. The tests keep accesses away from
   the ways that change while a change runs.
 
 Atomics and exclusives in the reference model
@@ -561,9 +564,7 @@ reference model: exclusives                      excl, excl_clear, excl_window
 reference model: scratchpad mapping              err_aperture (empty window: DECERR);
                                                  sp_split (window zero after a split, then
                                                  written data, atomics, DECERR outside at
-                                                 every step; known failure: data written
-                                                 into the window reads zero later on some
-                                                 lines)
+                                                 every step)
 data checked, never hit or miss                  scoreboard (by construction)
 race: dirty victim in the write-back buffer      race (directed, at least 8 a run, ordering
 while a new miss to the line issues              rule 4 checked on the manager ports);
@@ -598,8 +599,8 @@ race: range clean overlapping live writes        maint_race (writes into the ran
                                                  newest data checked)
 race: ways moved to scratchpad while dirty       sp_split (a dirty line in every way, split
                                                  under traffic, per-set count of lines not in
-                                                 memory, read-back); known failure (see
-                                                 scratchpad mapping)
+                                                 memory, read-back); known failure: the ways
+                                                 given back do not all take lines
 maintenance engine: every kind and scope, queue  maint_cmds (DRAM image after each clean,
 of four, interrupt and status                    reads after each invalidate, fifth push
                                                  PSLVERR, irq_maint_o, MAINT_STATUS); end of
