@@ -1577,6 +1577,22 @@ module tb_axl_port_fe;
     $display("random phase done at cycle %0d, %0d line requests, %0d R beats", cyc, req_cnt,
              r_beats_seen);
 
+    // Window writes with W held back: the port holds their lines (sp_pend_ways_o) for as long
+    // as the requester withholds the data. Three lines each, in the first page of the first
+    // two way slots of the window.
+    wvalid_pct = 20;
+    for (int i = 0; i < 32; i++) begin
+      longint a;
+      a = SpBase + (i % 2) * (Cap / Ways) + 64 * $urandom_range(60) + $urandom_range(DWB - 1);
+      push_wr(a, 3 * 64 / DWB - 2, BusSize, 1, 6'(i % 4), 0, 6'd0, 0);
+    end
+    wait_idle(Watchdog);
+    wvalid_pct = 85;
+    for (longint a = SpBase + Cap / Ways; a < SpBase + Cap / Ways + Page; a += 256 * DWB) begin
+      push_rd(a, 255, BusSize, 1, 6'($urandom_range(15)), 0);
+    end
+    wait_idle(Watchdog);
+
     // Read back every written page (ordinary and window) through the port.
     rready_pct = 90;
     for (int p = 0; p < wr_page; p++) pg.push_back(WBase + Page * p);
