@@ -405,5 +405,7 @@ the window of n lines holds n-1 lines after its first request; a performed write
 window holds its lines from its first W beat to each line's request), and checks every cycle
 that ``sp_pend_ways_o`` has the bit of every way with a held item set (the issue cycle
 included), that no bit is set for a way the model held nothing of in this cycle and the one
-before, and that no bit beyond the configured ways is set. It requires a minimum number of
+before, and that no bit beyond the configured ways is set. Besides the random traffic, a
+directed part writes three-line bursts into two way slots of the window with W valid in one
+cycle of five, so that write lines are held for long. The test requires a minimum number of
 cycles with held read and held write items, and nothing held at the end.
