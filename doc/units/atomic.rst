@@ -122,6 +122,21 @@ Misses, errors, scratchpad, exclusives
   never a secondary target: an atomic that meets an MSHR of its line replays until the fill is
   written. While every way it may take is reserved by refills it replays; a partition without a
   cache way (its way mask minus the scratchpad ways is empty) answers SLVERR.
+* A refill that fails downstream (SLVERR or DECERR on any beat, MSHR chapter, Refill errors)
+  does not allocate the line, so the atomic waiting for it would miss again and fetch the line
+  again for as long as memory keeps failing it (a DRAM error range, or a line written back
+  poisoned). Instead the failed FILL wakes the atomic with the refill error: every atomic of
+  the line in the demand replay queue at the FILL's S3 (parked for the FILL or waiting for
+  another event), and one pushed into it in that cycle, takes the flag ``fill_err`` with the
+  refill's response (``fill_resp``). At its next pass that meets no hazard (set, tag, order,
+  line or lock hazards replay it with the flag kept), S2 answers the atomic with that response,
+  SLVERR or DECERR: the ack and, for AtomicLoad, Swap and Compare, the read data (contents
+  undefined). Nothing is written, no MSHR is allocated, no tag is written and the exclusive
+  reservations of the line stay (the atomic is not performed). The flag is acted on whatever
+  the line's state at that pass, so an atomic is fetched at most once per pass through the
+  replay queue's FILL wait, and no fetch loop is possible. An atomic in S0 or S1 during the
+  failed FILL's S3 (not in the queue) finds the line missing and fetches it once more; it is
+  then parked for that refill, which the refill latency keeps well after the next pass.
 * An atomic on a poisoned line answers SLVERR (ack, and read data for the returning kinds) and
   writes nothing. An uncorrectable word anywhere in the line read in S4 (a cached line that is
   not poisoned) writes no result and sends no answer: the atomic is retried from S4 (bank

@@ -203,8 +203,9 @@ once, at the allocation).
 * Atomics (Atomic unit chapter): a hit on a valid, not poisoned line reads the line in S3,
   returns it in S4 (AtomicLoad, Swap, Compare) with the ack, and writes the result into the
   merge buffer from the ALU stage S5; the tag is written only when the line becomes dirty or
-  loses ``prefetched``. A miss allocates an MSHR with no target and replays; a poisoned line
-  answers SLVERR and writes nothing; an uncorrectable word found in S4 retries the atomic from
+  loses ``prefetched``. A miss allocates an MSHR with no target and replays; a refill of it
+  that fails downstream wakes it with the refill's error, which it answers at its next pass
+  without writing; a poisoned line answers SLVERR and writes nothing; an uncorrectable word found in S4 retries the atomic from
   S4 as it does a read (ECC handling).
 * Scratchpad window accesses (``scratch``): served at ``sp_way`` of the set without tag compare.
 * Exclusives: at S2 a performed exclusive read records its (port, slot) line; every performed

@@ -145,7 +145,11 @@ A downstream SLVERR or DECERR on any beat of the refill (``resp``):
   memory as a partial write-back: S3 of the FILL sends the line buffer with the merged mask as
   its byte mask to the eviction buffer (WSTRB from the mask, so only merged bytes are written),
   in a new entry; the FILL is retried until an entry is left;
-* the error is reported to the error log (``AXL_ERR_FILL`` with the line address).
+* the error is reported to the error log (``AXL_ERR_FILL`` with the line address);
+* an atomic that allocated the entry (no target) or waits for its FILL is answered with the
+  refill's response, not performed: the performed FILL's event (``evt_fill``, with the error
+  and the response) flags the atomics of the line in the replay queue (Atomic unit chapter,
+  Misses, errors, scratchpad, exclusives), so none of them fetches the line again.
 
 The same write-back is made for an entry allocated without a way (``allocate`` clear: a read
 that may not allocate) when writes merged into it: the line is not kept, so memory takes the
