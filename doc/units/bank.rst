@@ -471,8 +471,25 @@ corrected in place through the merge buffer and reported (DATA_CE), uncorrectabl
 reported (DATA_UE), the error's line address rebuilt from the way's tag. An invalid way has its
 tag entry checked only. A scrub never replays and never pulses ``mnt_done_o``: one that meets
 a set hazard or a tag error is dropped after the tag check's corrections, and the next pass
-checks the way's data. Not yet done: the uncorrectable-data policy of the ECC section
-(invalidate a clean line, poison a dirty one) is not applied to a scrub's line.
+checks the way's data.
+
+An uncorrectable word found by the scrub of a valid cached way (not a scratchpad way) applies
+the uncorrectable-data policy of the ECC section to its line in a second pass, since the word
+is known only in S4 and the tag is written from S2. S4 arms the scrub follow-up register of
+the maintenance source (line address rebuilt from the way's tag, and the way); S0 offers it
+ahead of the maintenance replay queue and the engine's link, as a scrub of kind ``BY_LINE``
+on that line and way. Its S2 acts on the way only when it still holds the line, valid and not
+poisoned: a clean line is invalidated (tag entry written invalid, merge buffer entry of the
+location dropped in S4, valid count decremented), so the next access fetches it again; a dirty
+line is marked ``poisoned`` (tag write), so reads and atomics answer SLVERR and its write-back
+poisons every word. It reads no data and reports nothing (S4 of the scrub reported DATA_UE). A
+follow-up that meets a set hazard or a tag error takes the tag check's corrections and is armed
+again. Ordering: a demand write whose set is being scrubbed in S3 or S4 replays for a cycle
+(it could overwrite the bad word after the scrub read it), and a demand write or performed
+atomic of the line decided in S2, or a FILL of the line, while the follow-up is armed drops it
+(the line was changed: the next patrol pass checks it again); so the follow-up never acts on
+data newer than what the scrub read. One follow-up is armed at a time: an uncorrectable word
+found by another scrub while one is armed is reported only, and the next pass finds it.
 
 Eviction tracker status. ``wb_trk_valid_o`` is the eviction buffer's ``valid_o`` (a register);
 ``wb_trk_free_o`` pulses for tracker entry ``wb_resp_i.wb`` in the cycle of its B
@@ -488,8 +505,8 @@ writes, then memory compared with the line model; every operation must give one 
 Not implemented yet
 -------------------
 
-* Scrubs: an uncorrectable data word found by a scrub is reported but its line is neither
-  invalidated nor poisoned (Maintenance operations, Scrub operations).
+* Scrubs: an uncorrectable word found by a scrub while another scrub's follow-up is armed is
+  reported but its line is left as it is until the next patrol pass (Scrub operations).
 
 Verification
 ------------
