@@ -73,6 +73,7 @@ package axl_dv_pkg;
   `include "axl_test_perf_miss_bw.sv"
   `include "axl_test_atomic_base.sv"
   `include "axl_test_atomic_directed.sv"
+  `include "axl_test_atomic_fill_err.sv"
   `include "axl_test_atomic_illegal.sv"
   `include "axl_test_atomic_contend.sv"
   `include "axl_test_atomic_rand.sv"

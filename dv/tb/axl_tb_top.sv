@@ -892,6 +892,11 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      "atomic_fill_err": begin
+        axl_test_atomic_fill_err x;
+        x = new(env);
+        t = x;
+      end
       "atomic_illegal": begin
         axl_test_atomic_illegal x;
         x = new(env);

@@ -164,6 +164,7 @@ module axl_bank
     logic                      ue_chk;      // read or atomic hit that S4 retries on a UE word
     logic                      ue_dirty;    // ... and its line was dirty
     logic                      vic_poison;  // the victim line is poisoned
+    logic                      scrub_line;  // scrub of a valid cached way (follow-up on a UE)
   } dec_t;
 
   // S3 to S4 record
@@ -194,6 +195,7 @@ module axl_bank
     logic                      ue_chk;      // retried if the line read has an uncorrectable word
     logic                      ue_dirty;
     logic                      vic_poison;  // dirty victim of a poisoned line
+    logic                      scrub_fix;   // scrub of a valid cached way: a UE arms the follow-up
   } s4_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -209,6 +211,7 @@ module axl_bank
   logic                       rq_push;
   axl_bank_wait_e             rq_wait;
   axl_bank_ue_t               rq_ue;
+  axl_bank_ue_t               rq_retry_ue;      // flags of a retry from S4
   logic                       rq_retry;         // S4 retries its read or atomic (UE word)
   logic [1:0]                 rq_late;          // operations in S3 and S4 that may retry
   logic [1:0]                 fl_at;            // replayed atomics in S1 (0) and S2 (1)
@@ -225,6 +228,11 @@ module axl_bank
   axl_mnt_op_t                mnt_src_op;
   logic [AXL_LA_W-1:0]        mnt_src_la;
   logic                       mnt_push;
+  logic                       fix_arm;        // scrub follow-up: armed by S4
+  logic                       fix_s2;         // ... in S2
+  logic                       fix_rearm;      // ... replayed in S2
+  logic                       fix_ok;         // ... its line unchanged since the scrub
+  logic                       line_wr;        // demand write or atomic of the S2 line decided
   axl_bank_wait_e             mnt_wait;
   axl_bank_op_t               s0_op;
   axl_wline_t                 s0_wline;
@@ -373,7 +381,7 @@ module axl_bank
     .rq_retry_req_i (s4_q.req),
     .rq_retry_wline_i(s4_wline_q),
     .rq_retry_age_i (s4_q.age),
-    .rq_retry_ue_i  ('{retry: 1'b1, dirty: s4_q.ue_dirty}),
+    .rq_retry_ue_i  (rq_retry_ue),
     .rq_match_la_i  (s2_op_q.req.la),
     .rq_match_age_i (s2_op_q.age),
     .rq_match_o     (rq_match),
@@ -381,6 +389,8 @@ module axl_bank
     .evt_slot_i     (evt_slot),
     .evt_fill_i     (mshr_free),
     .evt_fill_la_i  (mrd_entry.la),
+    .evt_fill_err_i (fill_err),
+    .evt_fill_resp_i(mrd_resp),
     .evt_wb_i       (wb_release),
     .evt_wmb_i      (wmb_drain),
     .evt_unlock_i   (lock_release),
@@ -423,6 +433,9 @@ module axl_bank
   // replay queue room for them.
   assign rq_late = 2'(s3_tag_op && s3_dec_q.ue_chk) + 2'(s4_valid_q && s4_q.ue_chk);
 
+  // A retry from S4 hit its line, so it carries no refill error.
+  assign rq_retry_ue = '{retry: 1'b1, dirty: s4_q.ue_dirty, fill_err: 1'b0, fill_resp: AXL_RESP_OKAY};
+
   // A replayed atomic in S1 or S2 may replay again (set lock): the replay queue holds back the
   // younger entries of its line until it has passed S2, so that they take no S0 slot only to
   // meet it (same-address atomics then follow each other at the pace of the pipeline).
@@ -460,8 +473,21 @@ module axl_bank
     .s3_last_i  ((s3_op_q.kind == AXL_BANK_OP_MNT) && !s3_dec_q.replay
                  && (s3_op_q.mnt.kind != AXL_BANK_MNT_SCRUB)),
     .evt_mshr_i (mshr_free),
-    .evt_wb_i   (wb_release)
+    .evt_wb_i   (wb_release),
+    .fix_arm_i     (fix_arm),
+    .fix_arm_la_i  (s4_err_la),
+    .fix_arm_way_i (AXL_WAY_IDX_W'(s4_q.way)),
+    .fix_s2_i      (fix_s2),
+    .fix_rearm_i   (fix_rearm),
+    .line_wr_i     (line_wr),
+    .line_wr_la_i  (s2_op_q.req.la),
+    .fill_i        (mshr_free),
+    .fill_la_i     (mrd_entry.la),
+    .fix_ok_o      (fix_ok)
   );
+
+  // An uncorrectable word found by the scrub of a valid cached way arms its line's follow-up.
+  assign fix_arm = s4_valid_q && s4_q.scrub_fix && s4_data_ue;
 
   always_comb begin : wb_trk_status
     wb_trk_valid_o = wb_valid;
@@ -496,6 +522,10 @@ module axl_bank
     .rq_match_i     (rq_match),
     .mnt_push_o     (mnt_push),
     .mnt_wait_o     (mnt_wait),
+    .fix_s2_o       (fix_s2),
+    .fix_rearm_o    (fix_rearm),
+    .fix_ok_i       (fix_ok),
+    .line_wr_o      (line_wr),
     .s3_tagw_i      (s3_tagw),
     .s3_tset_i      (s3_tset),
     .s4_valid_i     (s4_valid_q),

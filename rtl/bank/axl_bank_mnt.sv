@@ -7,7 +7,9 @@
 //            replays with the event they wait for (next cycle, an MSHR freed, an eviction slot
 //            or tracker entry released); an event in the push cycle counts. Gives the tag read
 //            address of the offered operation: the set of la (BY_LINE) or of set. Pulses
-//            mnt_done_o the cycle after S4 of an operation's last pass.
+//            mnt_done_o the cycle after S4 of an operation's last pass. Holds the scrub
+//            follow-up (a line with an uncorrectable word found by a scrub), offered first,
+//            until its S2; a write or FILL of its line drops it (fix_ok_o low in its S2).
 // Latency  : an entry pushed is offered the cycle after at the earliest; mnt_done_o two edges
 //            after the last pass leaves S3.
 // Handshake: mnt link valid/ready, mnt_ready_o the S0 grant of a link operation (combinational
@@ -45,7 +47,19 @@ module axl_bank_mnt
   input  logic                s3_last_i,
   // wake-up events (one-cycle pulses)
   input  logic                evt_mshr_i,  // an MSHR was freed
-  input  logic                evt_wb_i     // an eviction data slot or tracker entry was released
+  input  logic                evt_wb_i,    // an eviction data slot or tracker entry was released
+  // scrub follow-up: armed by S4 of a scrub, re-armed by its S2 after a hazard, dropped by a
+  // change of the line
+  input  logic                fix_arm_i,
+  input  logic [AXL_LA_W-1:0] fix_arm_la_i,
+  input  logic [AXL_WAY_IDX_W-1:0] fix_arm_way_i,
+  input  logic                fix_s2_i,     // the follow-up is in S2 ...
+  input  logic                fix_rearm_i,  // ... and replays (set hazard or tag error)
+  input  logic                line_wr_i,    // a demand write or atomic of line_wr_la_i (S2)
+  input  logic [AXL_LA_W-1:0] line_wr_la_i,
+  input  logic                fill_i,       // a FILL of fill_la_i was performed (S3)
+  input  logic [AXL_LA_W-1:0] fill_la_i,
+  output logic                fix_ok_o      // the follow-up in S2 may act on its line
 );
 
   localparam int unsigned IdxW = axl_w(Depth);
@@ -76,6 +90,19 @@ module axl_bank_mnt
   logic            rdy_any;
   logic            pop;
   logic            push_ready;
+  // Scrub follow-up: armed (offered to S0) or issued (S0 to S2), and dropped by a line change
+  logic                     fix_armed_q;
+  logic                     fix_armed_d;
+  logic                     fix_issued_q;
+  logic                     fix_issued_d;
+  logic                     fix_drop_q;
+  logic                     fix_drop_d;
+  logic [AXL_LA_W-1:0]      fix_la_q;
+  logic [AXL_WAY_IDX_W-1:0] fix_way_q;
+  logic                     fix_load;
+  logic                     fix_hit;      // a change of the follow-up's line this cycle
+  logic                     fix_pop;
+  axl_mnt_op_t              fix_op;
 
   // verilator lint_off UNUSEDSIGNAL
   // Reason: the function selects the set field of a line address; the other bits are not used.
@@ -118,12 +145,76 @@ module axl_bank_mnt
     .valid_o(rdy_any)
   );
 
+  // The follow-up is a scrub of kind BY_LINE of its line and way. It never enters the replay
+  // queue (S2 re-arms it), so it needs no room there.
+  always_comb begin : fix_operation
+    fix_op      = '0;
+    fix_op.kind = AXL_BANK_MNT_SCRUB;
+    fix_op.sel  = AXL_MNT_BY_LINE;
+    fix_op.la   = fix_la_q;
+    fix_op.way  = fix_way_q;
+  end
+
   assign room        = (int'(count) + int'(s1_mnt_i) + int'(s2_mnt_i)) < int'(Depth);
-  assign src_valid_o = rdy_any || (mnt_valid_i && room);
-  assign src_op_o    = rdy_any ? op_q[rdy_idx] : mnt_op_i;
+  assign src_valid_o = fix_armed_q || rdy_any || (mnt_valid_i && room);
+  assign src_op_o    = fix_armed_q ? fix_op : (rdy_any ? op_q[rdy_idx] : mnt_op_i);
   assign src_la_o    = (src_op_o.sel == AXL_MNT_BY_LINE) ? src_op_o.la : set_la(src_op_o.set);
-  assign pop         = gnt_i && rdy_any;
-  assign mnt_ready_o = gnt_i && !rdy_any;
+  assign fix_pop     = gnt_i && fix_armed_q;
+  assign pop         = gnt_i && !fix_armed_q && rdy_any;
+  assign mnt_ready_o = gnt_i && !fix_armed_q && !rdy_any;
+
+  // ---------------------------------------------------------------------------------------------
+  // Scrub follow-up register: one line at a time; a write, atomic or FILL of the line from the
+  // scrub's S4 to the follow-up's S2 drops it (the line is no longer what the scrub read; S2
+  // replays a write of a set whose scrub is in S3 or S4)
+  // ---------------------------------------------------------------------------------------------
+  assign fix_hit  = (fix_armed_q || fix_issued_q)
+                 && ((line_wr_i && (line_wr_la_i == fix_la_q)) || (fill_i && (fill_la_i == fix_la_q)));
+  assign fix_load = fix_arm_i && !fix_armed_q && !fix_issued_q;
+  assign fix_ok_o = fix_issued_q && !fix_drop_q;
+
+  always_comb begin : fix_next
+    fix_armed_d  = fix_armed_q;
+    fix_issued_d = fix_issued_q;
+    fix_drop_d   = fix_drop_q || fix_hit;
+    if (fix_pop) begin
+      fix_armed_d  = 1'b0;
+      fix_issued_d = 1'b1;
+    end
+    if (fix_s2_i) begin
+      fix_issued_d = 1'b0;
+      fix_armed_d  = fix_rearm_i && !fix_drop_d;
+    end
+    if (fix_armed_d && fix_drop_d) begin
+      fix_armed_d = 1'b0;
+    end
+    if (!fix_armed_d && !fix_issued_d) begin
+      fix_drop_d = 1'b0;
+    end
+    if (fix_load) begin
+      fix_armed_d = 1'b1;
+      fix_drop_d  = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : fix_ctrl
+    if (!rst_ni) begin
+      fix_armed_q  <= 1'b0;
+      fix_issued_q <= 1'b0;
+      fix_drop_q   <= 1'b0;
+    end else begin
+      fix_armed_q  <= fix_armed_d;
+      fix_issued_q <= fix_issued_d;
+      fix_drop_q   <= fix_drop_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : fix_data
+    if (fix_load) begin
+      fix_la_q  <= fix_arm_la_i;
+      fix_way_q <= fix_arm_way_i;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Entries: push into the lowest free entry, wake by event, free on the grant
@@ -188,6 +279,9 @@ module axl_bank_mnt
   // Assertions
   // ---------------------------------------------------------------------------------------------
   `AXL_ASSERT(a_push_room, push_i |-> free_any, clk_i, rst_ni)
+  `AXL_ASSERT(a_fix_one, !(fix_armed_q && fix_issued_q), clk_i, rst_ni)
+  `AXL_ASSERT(a_fix_s2_issued, fix_s2_i |-> fix_issued_q, clk_i, rst_ni)
+  `AXL_ASSERT(a_fix_no_push, push_i |-> push_op_i.kind != AXL_BANK_MNT_SCRUB, clk_i, rst_ni)
   `AXL_ASSERT(a_gnt_offered, gnt_i |-> src_valid_o, clk_i, rst_ni)
   `AXL_ASSERT(a_link_hold, mnt_valid_i && !mnt_ready_o |=> mnt_valid_i && $stable(mnt_op_i), clk_i,
               rst_ni)

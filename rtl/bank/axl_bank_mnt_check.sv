@@ -1,7 +1,8 @@
 // -----------------------------------------------------------------------------------------------
 // axl_bank_mnt_check -- stage S2 of the bank pipeline: decision of a maintenance operation.
 // Function : a patrol scrub (kind AXL_BANK_MNT_SCRUB) reads a valid or scratchpad way's line
-//            for S4's check and in-place correction, after the tag check of the set. Else,
+//            for S4's check and in-place correction, after the tag check of the set; its
+//            follow-up (BY_LINE) invalidates a clean or poisons a dirty line still there. Else,
 //            from the tag entries of the set (raw fields; the tag check has found no error in
 //            the non-scratchpad ways when tc_own_i is high) the ways in the operation's scope
 //            (BY_LINE, BY_WAY, BY_PART, BY_SET, BY_TAGS; never a scratchpad way) and the ways
@@ -45,6 +46,7 @@ module axl_bank_mnt_check
   input  logic                     mshr_set_i,   // an MSHR holds a line of the set
   input  logic [1:0]               at_pend_i,    // atomics in S4 and S5
   input  logic                     wb_ok_i,      // an eviction entry is left
+  input  logic                     fix_ok_i,     // a scrub follow-up's line was not changed
   // decision
   output dec_t                     dec_o,
   output axl_bank_wait_e           wait_o
@@ -72,6 +74,10 @@ module axl_bank_mnt_check
   logic                       way_write;  // BY_WAY invalidation: the entry is always written
   logic                       zero;
   logic                       scrub;      // a patrol scrub of way mnt_i.way
+  logic                       scrub_fix;  // the follow-up of a scrub that found uncorrectable data
+  logic                       fix_here;   // ... and the way still holds its line, not poisoned
+  logic [WayW-1:0]            sway;
+  axl_line_state_t            fix_st;
   logic                       need_wb;
   logic                       refill_wait;
   axl_line_state_t            ch_st;
@@ -90,6 +96,15 @@ module axl_bank_mnt_check
   assign way_write  = inval && (mnt_i.sel == AXL_MNT_BY_WAY);
   assign zero       = mnt_i.zero && (mnt_i.kind == AXL_MNT_INVAL) && (mnt_i.sel == AXL_MNT_BY_WAY);
   assign scrub      = (mnt_i.kind == AXL_BANK_MNT_SCRUB);
+  assign scrub_fix  = scrub && (mnt_i.sel == AXL_MNT_BY_LINE);
+  assign sway       = mnt_i.way[WayW-1:0];
+  assign fix_here   = fix_ok_i && !sp_mask[sway] && st[sway].valid && !st[sway].poisoned
+                   && (tg[sway] == la_tag);
+
+  always_comb begin : poison_state
+    fix_st          = st[sway];
+    fix_st.poisoned = 1'b1;
+  end
 
   // Scope and work of every way. A fill-pending way holds the tag of the line being refilled.
   always_comb begin : way_scope
@@ -142,15 +157,32 @@ module axl_bank_mnt_check
       // not a maintenance operation
     end else if (!tc_own_i) begin
       // set hazard or tag errors: the tag check's corrections, then the set is looked at again
-      // (a scrub is not: the next pass checks the way's data)
+      // (a scrub is not: the next pass checks the way's data; its follow-up is armed again)
       dec_o         = tc_dec_i;
-      dec_o.replay  = !scrub;
+      dec_o.replay  = !scrub || scrub_fix;
       dec_o.wait_ev = AXL_WAIT_NONE;
+    end else if (scrub_fix) begin
+      // uncorrectable data found by the scrub: a clean line is invalidated (fetched again on
+      // its next access), a dirty one poisoned; nothing if the line changed or left the way
+      dec_o.way        = sway;
+      dec_o.victim_tag = tg[sway];
+      if (fix_here) begin
+        dec_o.tag_we = Ways'(1) << sway;
+        if (st[sway].dirty) begin
+          dec_o.tag_wentry[sway] = {tg[sway], fix_st};
+        end else begin
+          dec_o.tag_wentry[sway] = '0;
+          dec_o.wmb_inv          = 1'b1;
+          dec_o.valid_dec        = (WayW + 1)'(1);
+        end
+      end
     end else if (scrub) begin
-      // a valid or scratchpad way: its words are checked and corrected in S4 like a read hit
-      dec_o.way        = WayW'(mnt_i.way);
-      dec_o.data_rd    = sp_mask[mnt_i.way[WayW-1:0]] || st[mnt_i.way[WayW-1:0]].valid;
-      dec_o.victim_tag = tg[mnt_i.way[WayW-1:0]];
+      // a valid or scratchpad way: its words are checked and corrected in S4 like a read hit;
+      // an uncorrectable word of a valid cached way arms the follow-up
+      dec_o.way        = sway;
+      dec_o.data_rd    = sp_mask[sway] || st[sway].valid;
+      dec_o.victim_tag = tg[sway];
+      dec_o.scrub_line = !sp_mask[sway] && st[sway].valid;
     end else if (refill_wait) begin
       dec_o.replay = 1'b1;
       wait_o       = AXL_WAIT_MSHR;

@@ -26,12 +26,17 @@ package axl_bank_pkg;
     AXL_BANK_OP_MNT   = 3'd6   // maintenance operation (req.la holds the set it reads)
   } axl_bank_op_e;
 
-  // Retry of a read or atomic from S4 on an uncorrectable data word (bank chapter, ECC
-  // handling): the operation hit a cached line whose data had an uncorrectable word, and the line
-  // was dirty (poison it) or clean (invalidate it and fetch it again) at that pass.
+  // Flags a replayed demand operation carries into its next pass. Retry of a read or atomic
+  // from S4 on an uncorrectable data word (bank chapter, ECC handling): the operation hit a
+  // cached line whose data had an uncorrectable word, and the line was dirty (poison it) or
+  // clean (invalidate it and fetch it again) at that pass. Refill error of an atomic (atomic
+  // unit chapter): the FILL of its line failed downstream, so the next pass answers fill_resp
+  // instead of fetching the line again.
   typedef struct packed {
-    logic retry;
-    logic dirty;
+    logic      retry;
+    logic      dirty;
+    logic      fill_err;
+    axl_resp_e fill_resp;
   } axl_bank_ue_t;
 
   typedef struct packed {

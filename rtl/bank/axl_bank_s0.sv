@@ -53,6 +53,8 @@ module axl_bank_s0
   input  logic                        evt_slot_i,
   input  logic                        evt_fill_i,
   input  logic [AXL_LA_W-1:0]         evt_fill_la_i,
+  input  logic                        evt_fill_err_i,   // that FILL's refill failed
+  input  axl_resp_e                   evt_fill_resp_i,
   input  logic                        evt_wb_i,
   input  logic                        evt_wmb_i,
   input  logic                        evt_unlock_i,
@@ -215,6 +217,8 @@ module axl_bank_s0
     .evt_slot_i     (evt_slot_i),
     .evt_fill_i     (evt_fill_i),
     .evt_fill_la_i  (evt_fill_la_i),
+    .evt_fill_err_i (evt_fill_err_i),
+    .evt_fill_resp_i(evt_fill_resp_i),
     .evt_wb_i       (evt_wb_i),
     .evt_wmb_i      (evt_wmb_i),
     .evt_unlock_i   (evt_unlock_i),

@@ -56,6 +56,12 @@ module axl_bank_s2
   // maintenance replay queue: push of the S2 maintenance operation (payload s2_op_o.mnt)
   output logic                                mnt_push_o,
   output axl_bank_wait_e                      mnt_wait_o,
+  // scrub follow-up: in S2, replayed (armed again); whether its line is unchanged; a demand
+  // write or performed atomic of the S2 line (drops a follow-up of that line)
+  output logic                                fix_s2_o,
+  output logic                                fix_rearm_o,
+  input  logic                                fix_ok_i,
+  output logic                                line_wr_o,
   // tag write of the operation in S3 (from the arrays)
   input  logic                                s3_tagw_i,
   input  logic [SetW-1:0]                     s3_tset_i,
@@ -117,6 +123,7 @@ module axl_bank_s2
   logic                     order_hazard;
   logic                     line_hazard;
   logic                     ue_hazard;    // write behind a read or atomic that may be retried
+  logic                     scrub_hazard; // write of a set whose scrub is in S3 or S4
   logic                     s2_write;     // S2 holds a demand write or atomic
   logic                     mshr_match;
   logic                     mshr_busy;
@@ -260,6 +267,12 @@ module axl_bank_s2
                   && ((s3_tag_op && s3_dec_q.ue_chk && (s3_op_q.req.la == s2_op_q.req.la))
                       || (s4_valid_i && s4_i.ue_chk && (s4_i.req.la == s2_op_q.req.la)));
 
+  // A write must not change a set whose valid line a scrub in S3 or S4 has read: an
+  // uncorrectable word found there arms the scrub follow-up, which must not act on newer data.
+  assign scrub_hazard = s2_write
+                     && ((s3_tag_op && s3_dec_q.scrub_line && (s3_op_q.mnt.set[SetW-1:0] == s2_set))
+                         || (s4_valid_i && s4_i.scrub_fix && (s4_i.set == s2_set)));
+
   // ---------------------------------------------------------------------------------------------
   // Resources left after the allocations of the older operations in S3 and S4
   // ---------------------------------------------------------------------------------------------
@@ -292,7 +305,7 @@ module axl_bank_s2
     .plru_victim_i    (plru_victim_i),
     .set_hazard_i     (set_hazard || at_set_lock_i),
     .order_hazard_i   (order_hazard),
-    .line_hazard_i    (line_hazard || ue_hazard),
+    .line_hazard_i    (line_hazard || ue_hazard || scrub_hazard),
     .lock_hazard_i    (at_line_lock_i),
     .mshr_match_i     (mshr_match),
     .mshr_busy_i      (mshr_busy),
@@ -348,6 +361,7 @@ module axl_bank_s2
     .mnt_own_o        (mnt_own)
   );
   assign s2_dec.wb_idx   = wb_idx;
+  assign s2_dec.scrub_line = 1'b0;
   assign s2_dec.mshr_idx = mshr_idx;
 
   // ---------------------------------------------------------------------------------------------
@@ -370,6 +384,7 @@ module axl_bank_s2
     .mshr_set_i (mshr_set),
     .at_pend_i  (at_pend_i),
     .wb_ok_i    (wb_ok),
+    .fix_ok_i   (fix_ok_i),
     .dec_o      (s2_mnt_dec),
     .wait_o     (s2_mnt_wait)
   );
@@ -377,13 +392,24 @@ module axl_bank_s2
   // a scrub never replays: one that meets a hazard is dropped (the next pass checks the way)
   assign mnt_push_o = s2_mnt && s2_mnt_dec.replay && (s2_op_q.mnt.kind != AXL_BANK_MNT_SCRUB);
   assign mnt_wait_o = s2_mnt_wait;
+  // the scrub follow-up is armed again instead
+  assign fix_s2_o    = s2_mnt && (s2_op_q.mnt.kind == AXL_BANK_MNT_SCRUB)
+                    && (s2_op_q.mnt.sel == AXL_MNT_BY_LINE);
+  assign fix_rearm_o = fix_s2_o && s2_mnt_dec.replay;
 
   assign rq_push_o = (s2_op_q.kind == AXL_BANK_OP_REQ) && s2_dec.replay;
   assign rq_wait_o = s2_dec.wait_ev;
-  assign rq_ue_o   = ue_keep ? s2_op_q.ue : '0;
+  // The retry flags are kept only as the tag check says; the refill error flag of an atomic is
+  // kept on every replay (only a hazard replays such an atomic, which then answers the error).
+  always_comb begin : replay_flags
+    rq_ue_o           = ue_keep ? s2_op_q.ue : '0;
+    rq_ue_o.fill_err  = s2_op_q.ue.fill_err;
+    rq_ue_o.fill_resp = s2_op_q.ue.fill_resp;
+  end
 
   // Exclusive reservations, updated by the demand operation performed in S2.
   assign s2_done = (s2_op_q.kind == AXL_BANK_OP_REQ) && !s2_dec.replay;
+  assign line_wr_o = s2_done && ((s2_op_q.req.op == AXL_OP_WRITE) || s2_dec.at_op);
 
   axl_bank_excl #(
     .NumPorts(Cfg.num_ports)

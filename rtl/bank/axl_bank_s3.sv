@@ -233,6 +233,7 @@ module axl_bank_s3
     s3_to_s4.ue_chk     = s3_tag_op && s3_dec_i.ue_chk;
     s3_to_s4.ue_dirty   = s3_dec_i.ue_dirty;
     s3_to_s4.vic_poison = s3_dec_i.vic_poison;
+    s3_to_s4.scrub_fix  = (s3_op_i.kind == AXL_BANK_OP_MNT) && s3_dec_i.scrub_line;
     if (mshr_rd) begin
       s3_to_s4.resp = mrd_resp_i;
     end

@@ -11,7 +11,8 @@
 //            prefetch dropped, atomic held until the FILL), non-allocating write-back, tag
 //            corrections, atomics (performed on a hit with the line locked; a miss allocates an
 //            MSHR with no target and replays), reads and atomics retried from S4 on an
-//            uncorrectable data word (clean line invalidated, dirty line poisoned). This is the
+//            uncorrectable data word (clean line invalidated, dirty line poisoned), atomics
+//            woken by a failed refill (answered its error). This is the
 //            bank's serialization point. Precedence: set hazard, tag UE, tag CE, order, line
 //            and lock hazards, exclusive failure, MSHR of the line, hit or miss.
 // Latency  : combinational (S2); the bank registers the decision into S3.
@@ -377,6 +378,12 @@ module axl_bank_tag_check
       // a write of the line of an atomic in S4: parked until the line unlocked event
       replay_o = op_req_i;
       wait_o   = AXL_WAIT_LOCK;
+    end else if (is_at && ue_i.fill_err) begin
+      // atomic whose line's refill failed downstream: answered with the refill's response and
+      // not performed, whatever the line's state now (fetching it again could fail forever)
+      rsp_ack_o = 1'b1;
+      rsp_rd_o  = at_ret;
+      resp_o    = ue_i.fill_resp;
     end else if (is_wr && req_i.excl && !excl_ok_i) begin
       // exclusive write without its reservation: not performed
       excl_fail_o = 1'b1;

@@ -1,18 +1,17 @@
 // -----------------------------------------------------------------------------------------------
 // axl_replay_q -- replay queue of the bank pipeline, with wake-up.
-// Function : Depth entries of demand requests (command, write data, age stamp) that met a hazard
-//            or a resource shortage in S2, each parked until the event it waits for (an MSHR
-//            freed, a target slot freed, the FILL of its line, an eviction entry released, a
-//            merge buffer drain, its line unlocked, or none) and until every older entry of its
-//            line has left. Parked entries do not re-enter S0; ready ones are offered round-robin.
-//            Every valid entry older than the operation in S2 is compared with its line, so that
-//            a younger access to a line with a queued replay replays behind it. Raises old_o
-//            when an entry's age stamp is about to become ambiguous (half the stamp range behind
-//            the stamp counter, less a margin), so that S0 stops stamping new requests. A second
-//            push port takes a read or atomic retried from S4 on uncorrectable data (next-cycle
+// Function : Depth entries of demand requests (command, write data, age stamp, flags) that met a
+//            hazard or a resource shortage in S2, each parked until its event (an MSHR freed,
+//            a target slot freed, the FILL of its line, an eviction entry released, a merge
+//            buffer drain, its line unlocked, or none) and until every older entry of its line
+//            has left; ready ones are offered round-robin. Valid entries older than the S2
+//            operation are compared with its line (a younger access replays behind them).
+//            old_o stops S0 stamping while an entry's age stamp nears ambiguity. A second push
+//            port takes a read or atomic retried from S4 on uncorrectable data (next-cycle
 //            event; older than an S2 push of its line in the same cycle). An entry is not
-//            offered while an older replayed atomic of its line is in S1 or S2: that atomic may
-//            replay again, and the entry would only meet it (order hazard) and take an S0 slot.
+//            offered while an older replayed atomic of its line is in S1 or S2 (it would only
+//            meet it). A FILL that failed downstream flags the queued atomics of its line (and
+//            one pushed in that cycle) with its response: they answer it, not fetch again.
 // Latency  : a push is offered the cycle after at the earliest; an event wakes its entries for
 //            the next cycle (an event in the push cycle counts); the match is combinational.
 // Handshake: push only when an entry is free (S0 keeps room for every demand operation in S1
@@ -63,6 +62,8 @@ module axl_replay_q
   input  logic                         evt_slot_i,     // a read target slot was freed
   input  logic                         evt_fill_i,     // a FILL wrote line evt_fill_la_i
   input  logic [AXL_LA_W-1:0]          evt_fill_la_i,
+  input  logic                         evt_fill_err_i, // that FILL's refill failed downstream
+  input  axl_resp_e                    evt_fill_resp_i,
   input  logic                         evt_wb_i,       // an eviction data slot or tracker freed
   input  logic                         evt_wmb_i,      // a merge buffer entry drained
   input  logic                         evt_unlock_i,   // line evt_unlock_la_i was unlocked
@@ -117,6 +118,9 @@ module axl_replay_q
   logic [IdxW-1:0]         free_idx;
   logic                    free_any;
   logic                    push_wake;
+  rq_vec_t                 fill_mark;   // a queued atomic whose line's refill failed
+  logic                    push_mark;   // the S2 push is such an atomic
+  axl_bank_ue_t            push_ue;
 
   // Event of a wait kind for a line.
   function automatic logic woken(axl_bank_wait_e w, logic [AXL_LA_W-1:0] la, logic mshr, logic slot,
@@ -204,6 +208,26 @@ module axl_replay_q
     evt_unlock_i,
     evt_unlock_la_i
   );
+
+  // A failed FILL of a line flags the atomics of that line: the line is not allocated, so each
+  // of them would otherwise miss and fetch it again for as long as memory fails the refill.
+  always_comb begin : fill_error_mark
+    for (int e = 0; e < int'(Depth); e++) begin
+      fill_mark[e] = evt_fill_i && evt_fill_err_i && valid_q[e]
+                  && (req_q[e].op == AXL_OP_ATOMIC) && (req_q[e].la == evt_fill_la_i);
+    end
+  end
+
+  assign push_mark = evt_fill_i && evt_fill_err_i && (push_req_i.op == AXL_OP_ATOMIC)
+                  && (push_req_i.la == evt_fill_la_i);
+
+  always_comb begin : push_flags
+    push_ue = push_ue_i;
+    if (push_mark) begin
+      push_ue.fill_err  = 1'b1;
+      push_ue.fill_resp = evt_fill_resp_i;
+    end
+  end
 
   axl_rr_arb #(
     .N(Depth)
@@ -309,13 +333,16 @@ module axl_replay_q
         wline_q[e] <= push_wline_i;
         age_q[e]   <= push_age_i;
         wait_q[e]  <= push_wait_i;
-        ue_q[e]    <= push_ue_i;
+        ue_q[e]    <= push_ue;
       end else if (push2_oh[e]) begin
         req_q[e]   <= push2_req_i;
         wline_q[e] <= push2_wline_i;
         age_q[e]   <= push2_age_i;
         wait_q[e]  <= AXL_WAIT_NONE;
         ue_q[e]    <= push2_ue_i;
+      end else if (fill_mark[e]) begin
+        ue_q[e].fill_err  <= 1'b1;
+        ue_q[e].fill_resp <= evt_fill_resp_i;
       end
     end
   end
@@ -331,7 +358,11 @@ module axl_replay_q
   `AXL_ASSERT(a_no_push_full, push_i |-> free_any, clk_i, rst_ni)
   `AXL_ASSERT(a_no_push2_full, push2_i |-> free2_any, clk_i, rst_ni)
   `AXL_ASSERT(a_two_pushes_apart, push_i && push2_i |-> free_idx != free2_idx, clk_i, rst_ni)
-  `AXL_ASSERT(a_push2_retried, push2_i |-> push2_ue_i.retry, clk_i, rst_ni)
+  `AXL_ASSERT(a_push2_retried, push2_i |-> push2_ue_i.retry && !push2_ue_i.fill_err, clk_i, rst_ni)
+  `AXL_ASSERT(
+    a_fill_err_resp,
+    evt_fill_i && evt_fill_err_i |-> (evt_fill_resp_i == AXL_RESP_SLVERR) || (evt_fill_resp_i == AXL_RESP_DECERR),
+    clk_i, rst_ni)
   `AXL_ASSERT(a_no_pop_empty, pop_i |-> valid_o, clk_i, rst_ni)
   `AXL_ASSERT(a_count_range, count_q <= CntW'(Depth), clk_i, rst_ni)
   `AXL_ASSERT(a_count_matches, $countones(valid_q) == int'(count_q), clk_i, rst_ni)
