@@ -203,8 +203,9 @@ once, at the allocation).
 * Atomics (Atomic unit chapter): a hit on a valid, not poisoned line reads the line in S3,
   returns it in S4 (AtomicLoad, Swap, Compare) with the ack, and writes the result into the
   merge buffer from the ALU stage S5; the tag is written only when the line becomes dirty or
-  loses ``prefetched``. A miss allocates an MSHR with no target and replays; a poisoned line
-  answers SLVERR and writes nothing; an uncorrectable word found in S4 retries the atomic from
+  loses ``prefetched``. A miss allocates an MSHR with no target and replays; a refill of it
+  that fails downstream wakes it with the refill's error, which it answers at its next pass
+  without writing; a poisoned line answers SLVERR and writes nothing; an uncorrectable word found in S4 retries the atomic from
   S4 as it does a read (ECC handling).
 * Scratchpad window accesses (``scratch``): served at ``sp_way`` of the set without tag compare.
 * Exclusives: at S2 a performed exclusive read records its (port, slot) line; every performed
@@ -474,8 +475,25 @@ corrected in place through the merge buffer and reported (DATA_CE), uncorrectabl
 reported (DATA_UE), the error's line address rebuilt from the way's tag. An invalid way has its
 tag entry checked only. A scrub never replays and never pulses ``mnt_done_o``: one that meets
 a set hazard or a tag error is dropped after the tag check's corrections, and the next pass
-checks the way's data. Not yet done: the uncorrectable-data policy of the ECC section
-(invalidate a clean line, poison a dirty one) is not applied to a scrub's line.
+checks the way's data.
+
+An uncorrectable word found by the scrub of a valid cached way (not a scratchpad way) applies
+the uncorrectable-data policy of the ECC section to its line in a second pass, since the word
+is known only in S4 and the tag is written from S2. S4 arms the scrub follow-up register of
+the maintenance source (line address rebuilt from the way's tag, and the way); S0 offers it
+ahead of the maintenance replay queue and the engine's link, as a scrub of kind ``BY_LINE``
+on that line and way. Its S2 acts on the way only when it still holds the line, valid and not
+poisoned: a clean line is invalidated (tag entry written invalid, merge buffer entry of the
+location dropped in S4, valid count decremented), so the next access fetches it again; a dirty
+line is marked ``poisoned`` (tag write), so reads and atomics answer SLVERR and its write-back
+poisons every word. It reads no data and reports nothing (S4 of the scrub reported DATA_UE). A
+follow-up that meets a set hazard or a tag error takes the tag check's corrections and is armed
+again. Ordering: a demand write whose set is being scrubbed in S3 or S4 replays for a cycle
+(it could overwrite the bad word after the scrub read it), and a demand write or performed
+atomic of the line decided in S2, or a FILL of the line, while the follow-up is armed drops it
+(the line was changed: the next patrol pass checks it again); so the follow-up never acts on
+data newer than what the scrub read. One follow-up is armed at a time: an uncorrectable word
+found by another scrub while one is armed is reported only, and the next pass finds it.
 
 Eviction tracker status. ``wb_trk_valid_o`` is the eviction buffer's ``valid_o`` (a register);
 ``wb_trk_free_o`` pulses for tracker entry ``wb_resp_i.wb`` in the cycle of its B
@@ -491,8 +509,8 @@ writes, then memory compared with the line model; every operation must give one 
 Not implemented yet
 -------------------
 
-* Scrubs: an uncorrectable data word found by a scrub is reported but its line is neither
-  invalidated nor poisoned (Maintenance operations, Scrub operations).
+* Scrubs: an uncorrectable word found by a scrub while another scrub's follow-up is armed is
+  reported but its line is left as it is until the next patrol pass (Scrub operations).
 
 Verification
 ------------
