@@ -148,9 +148,12 @@ on a write-back are logged and raise the error interrupt. WUSER carries a poison
 allocates ascending streams with adaptive depths under the global line budget and issues one
 prefetch a cycle into a two-entry queue per bank (Stream prefetcher chapter).
 
-**Maintenance engine, partition control, scrubber.** Specified in the requirements; their links
-to the banks are fixed in the Interfaces chapter. They are not built yet (section
-"Implementation status").
+**Maintenance engine, partition control, scrubber.** The maintenance engine
+(``axl_maint_engine``) queues four register commands and walks each into per-bank operations,
+one a cycle per bank beside live traffic; partition control (``axl_part_ctrl``) runs the
+scratchpad split through the engine's split command port; the patrol scrubber
+(``axl_scrubber``) offers one set and way a step to every bank (Maintenance engine and
+Partition control chapters).
 
 **ECC and error log.** SECDED over each 64-bit data word and each tag entry. Correctable errors
 are corrected in the returned data and written back in place. An uncorrectable data error in a
@@ -215,21 +218,7 @@ Latency and throughput budget (Gateway)
 Implementation status
 ---------------------
 
-The RTL implements this architecture except for the following parts, which the first release
-still needs:
-
-* **Stream prefetcher.** Built and connected. The banks do not report HIT_INFL events yet (see
-  Secondary MSHR targets), so depths never rise above D0, and they do not drive
-  ``evt_pf_issued``, ``evt_pf_useful`` and ``evt_pf_late`` yet, so those counters stay 0.
-* **Maintenance engine and partition control.** Built and connected.
-* **Patrol scrubber.** Built and connected. A scrub that finds an uncorrectable word in a clean
-  line does not invalidate the line yet.
-* **Secondary MSHR targets.** An access to a line with an outstanding refill replays until the
-  refill has been written; it never merges into the fill buffer. So no demand hit on an
-  in-flight prefetch is reported either.
-* **Atomic unit.** Atomics (AWATOP not zero) are answered SLVERR and not performed; AtomicLoad,
-  AtomicSwap and AtomicCompare also return their R beats with SLVERR.
-* **Uncorrectable data errors.** A read of the word answers SLVERR, but a clean line is not
-  invalidated and refilled, and a dirty line is not marked poisoned.
-* **Error events.** A bank reports one error event a cycle (uncorrectable before correctable);
-  other errors of the same cycle are not logged.
+Every unit of this architecture is built and connected at the top level. What is measured
+short of a specification figure, and what fails its test, is listed in the README's known
+issues and in ``dv/tests/known_fail.txt``; the unit chapters say what each unit does not do
+yet.
