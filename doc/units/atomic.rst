@@ -170,3 +170,10 @@ writes, exclusive pairs and prefetches over two sets with more lines than ways, 
 and memory back-pressure; expected values from a line model with the operations as the AXI
 specification defines them, written apart from the ALU (value extraction, sign extension,
 arithmetic on integers); then the 64-atomic same-address throughput check above.
+
+The top-level test ``atomic_fill_err`` (three presets) sends an atomic of every type and
+operation to lines whose refill the DRAM model answers SLVERR or DECERR, each followed by a read
+of the line and an atomic of a good line with the same ID, then atomics of every port at once to
+one such line; it checks BRESP and RRESP against the reference model and the injected error,
+that no error line is written to memory, that each error line is fetched at most twice per
+atomic sent to it, and that everything completes within the watchdog.
