@@ -303,7 +303,9 @@ stress              integrated random stress, three phases on every port at once
                     of every type, operation, size and endianness (partition 0),
                     exclusive pairs (some with a long gap in which another port writes
                     or atomically updates the line, so the exclusive write must fail;
-                    plain writes and atomics into the exclusive lines), ascending line
+                    plain writes and atomics into the exclusive lines, every beat with
+                    at least one strobe: the model counts a write that writes no byte
+                    as no write of the line, the bank as one), ascending line
                     streams (prefetcher on), a conflict
                     region (few sets, more tags than ways: dirty victims met again),
                     fill chases (a read miss of a fresh line, then, at the first beat

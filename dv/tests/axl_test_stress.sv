@@ -384,6 +384,20 @@ class axl_test_stress extends axl_test_atomic_base;
     return rand_txn(p, lo + 40'(w), lo + 40'(w) + 40'h1000);
   endfunction
 
+  // Every beat of a write writes at least one byte. (A beat with no strobe still makes a write
+  // of its line at the bank, which clears the line's reservations; the reference model takes a
+  // write that writes no byte as no write of the line, so such writes stay out of the
+  // exclusive lines.)
+  function void ensure_strobes(axl_axi_txn t);
+    bit [39:0] a;
+    bit [15:0] lanes;
+    for (int b = 0; b <= int'(t.len); b++) begin
+      a = axl_ref_model::beat_addr(t.addr, t.len, t.size, t.burst, b);
+      lanes = axl_ref_model::beat_lanes(a, t.size, PBYTES);
+      if ((t.strb[b] & lanes) == '0) t.strb[b] = lanes;
+    end
+  endfunction
+
   // Line of a plain write into the exclusive region: most often one another port holds a
   // reservation of right now (between its exclusive read and write)
   function bit [33:0] ex_target(int p);
@@ -425,6 +439,7 @@ class axl_test_stress extends axl_test_atomic_base;
         x = ($urandom_range(2, 0) == 0) ?
           rand_atomic((p + 1) % NP, {a[39:6], 6'd0}, {a[39:6], 6'd0} + 40'(AXL_LINE_BYTES)) :
           rand_in_line((p + 1) % NP, a[39:6], 1'b1, AXL_LINE_BYTES);
+        if (!x.is_atomic()) ensure_strobes(x);
         if (may_send(x)) begin
           send_t(x);
           wait (x.closed);
@@ -563,6 +578,7 @@ class axl_test_stress extends axl_test_atomic_base;
           n_at_sent++;
         end else begin
           t = rand_in_line(p, ex_target(p), 1'b1, AXL_LINE_BYTES);
+          ensure_strobes(t);
         end
       end else if (r < at_pct) begin
         t = ($urandom_range(1, 0) != 0) ? rand_atomic(p, SH_BASE, SH_BASE + SH_SIZE) :
