@@ -14,10 +14,11 @@ Coverage: every top-level run prints its feature cover points as "COVER <point> 
 (the testbench's own counters, dv/env/axl_cov_points.sv) when it ends. They are summed over the
 runs into <build>/coverage/summary.txt (total, runs that hit the point, goal). A goal of
 --cover-goals (lines "<point> <minimum> <test>[,<test>...]") is checked over the runs of those
-tests in this call; the run "coverage/goals" fails when a goal is not met, unless the
-known-failure list names "coverage/<point>" (a feature not built yet). Goals whose tests did not
-run are listed as not evaluated. A passing top-level run that printed no cover points makes the
-run "coverage/collect" fail: a coverage check that cannot run fails.
+tests in this call, when every test it names ran; the run "coverage/goals" fails when a goal is
+not met, unless the known-failure list names "coverage/<point>" (a feature not built yet).
+Goals whose tests did not all run (a partial test list) are listed as not evaluated. A passing
+top-level run that printed no cover points makes the run "coverage/collect" fail: a coverage
+check that cannot run fails.
 """
 import argparse
 import heapq
@@ -251,7 +252,8 @@ def coverage_results(runs, results, args, build, known):
     unmet_known = []
     for point, minimum, tests in goals:
         mine = [t for t in tests if t in ran]
-        if not mine:
+        if len(mine) != len(tests):
+            # a subset of the test list: the goal needs every test it names
             goal_of[point] = (minimum, tests, None)
             continue
         got = sum(per_test.get((t, point), 0) for t in mine)
@@ -269,7 +271,7 @@ def coverage_results(runs, results, args, build, known):
             results["coverage/goals"] = (True, "", None)
         print(f"coverage: {len(evaluated) - len(unmet) - len(unmet_known)} of {len(evaluated)} "
               f"cover goals met, {len(unmet_known)} not met and listed as known, "
-              f"{len(goal_of) - len(evaluated)} not evaluated (their tests did not run)")
+              f"{len(goal_of) - len(evaluated)} not evaluated (not all their tests ran)")
         if unmet_known:
             print(f"coverage: known not met (features not built): "
                   + ", ".join(u.split()[0] for u in unmet_known))
