@@ -592,10 +592,11 @@ requester ports; design-side points from cover blocks of the testbench top that 
 design and only count; a few from the tests that know them. Every run prints every counter as
 ``COVER <point> <count>`` when it ends; ``dv/run_tests.py`` sums them over the runs into
 ``build/coverage/summary.txt`` (point, total, runs that hit it, goal, state) and checks the
-goals of ``dv/tests/cover_goals.txt`` (a minimum over the runs of the named tests): the run
-``coverage/goals`` fails on an unmet goal unless ``known_fail.txt`` names
-``coverage/<point>``; goals whose tests did not run in that call are "not evaluated". A passing
-run that printed no cover points fails ``coverage/collect``.
+goals of ``dv/tests/cover_goals.txt`` (a minimum over the runs of the named tests, checked
+when every named test ran in that call, as in ``make test``): the run ``coverage/goals`` fails
+on an unmet goal unless ``known_fail.txt`` names ``coverage/<point>``; goals of a partial test
+list are "not evaluated". A passing run that printed no cover points fails
+``coverage/collect``.
 
 ======================== ==================================================================
 group                    points (where they are counted)
