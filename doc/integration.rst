@@ -250,8 +250,12 @@ the same boundary budget, and the path went from -193.6 ps to +183.5 ps.
 Not run, and why: the bank was not synthesized again after its fixes (a bank synthesis took 35
 minutes and its timing run 37 minutes on the shared machine; the second run was stopped to
 leave room for the measurements above), so its figures are those of the first attempt and the
-S3 tag write path is not re-measured. The whole Gateway (``make synth``) had not finished its
-technology mapping by the end of this work, so no whole-design figure is given.
+S3 tag write path is not re-measured. The whole Gateway (``make synth``) was stopped during
+its technology mapping (still mapping after more than two hours on the shared machine), so no
+whole-design figure is given and the summary has not been checked on whole-design reports.
+
+The fixes change no cycle: with them, ``perf_latency`` measures 9 cycles (target 9 or fewer)
+and ``perf_hit_bw`` 4.000 beats per cycle (target 3.40 or more) on Gateway.
 
 Remaining violations (best figure measured for each):
 
