@@ -233,7 +233,14 @@ unit               cells      worst slack  violating endpoints  worst path
                                                                 ``wb_rd_data_o``
 ``axl_port_fe``    37,956     -258.2       468                  ``rdata_i`` (slot) to
                                                                 ``s_rlast_o``, ``s_rdata_o``
+``axl_req_xbar``   217,768    -14.2        1,099                queue read pointer (register)
+                                                                to ``bank_req_wline_o``
 =================  =========  ===========  ===================  ==============================
+
+The request crossbar's second attempt went from -40.3 ps to -14.2 ps: the aging-limit path
+is no longer the worst; the worst path now starts at a queue's read pointer, reads the head's
+QoS, finds the highest QoS, grants and selects the head into the bank's request (register to
+output of the unit).
 
 The front end's second attempt tried a change of the reorder buffer (the R fields of a
 bypassed beat selected by the cursor's or the arriving half's slot instead of through the slot
@@ -261,9 +268,8 @@ Remaining violations (best figure measured for each):
 
 * ``axl_port_fe``: reorder buffer bypass onto R, ``rdata_i`` slot to ``s_rlast_o``,
   ``s_rid_o`` and ``s_rdata_o``: -228.6 ps, 467 endpoints (first attempt).
-* ``axl_req_xbar``: aging limit (``cfg_i``) through the aging compare and the grant into
-  ``bank_req_wline_o``: -40.3 ps, 1,125 endpoints (first attempt; the AND-OR selection fix is
-  in the RTL but was not synthesized again).
+* ``axl_req_xbar``: queue head through the QoS compare, the grant and the head selection into
+  ``bank_req_wline_o`` (register to output): -14.2 ps, 1,099 endpoints (second attempt).
 * ``axl_bank``: -193.6 ps (first attempt, eviction buffer W beat read port, since measured at
   +183.5 ps in the eviction buffer alone); the bank as a whole was not timed again after its
   three fixes, so other bank paths of the first attempt (total negative slack -513 ns) may
