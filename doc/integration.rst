@@ -176,25 +176,26 @@ paths get no more mapping effort than any other.
 
 First attempt (the units as merged, with the bank's MSHR secondary targets and atomic unit):
 
-=================  =========  ==============================  ===========  ======================
-unit               cells      macros                          worst slack  violating endpoints
-=================  =========  ==============================  ===========  ======================
-``axl_bank``       268,077    32 fakeram7_2048x39,            -193.6       not counted (see below)
-                              20 fakeregfile_128x64
-``axl_port_fe``    36,406     4 fakeregfile_64x64             -228.6       467
-``axl_req_xbar``   216,981    none                            -40.3        1,125
-``axl_resp_xbar``  6,047      none                            +513.3       0
-``axl_mem_mgr``    3,517      none                            +723.5       0
-``axl_regs``       4,087      none                            clk +918.7,  0
-                                                              pclk +3836.5
-``axl_prefetcher`` 20,600     none                            +118.4       0
-=================  =========  ==============================  ===========  ======================
+====================  =========  =========================  =============  ===================
+unit                  cells      macros                     worst slack    violating endpoints
+====================  =========  =========================  =============  ===================
+``axl_bank``          268,077    32 fakeram7_2048x39,       -193.6         not counted (below)
+                                 20 fakeregfile_128x64
+``axl_port_fe``       36,406     4 fakeregfile_64x64        -228.6         467
+``axl_req_xbar``      216,981    none                       -40.3          1,125
+``axl_resp_xbar``     6,047      none                       +513.3         0
+``axl_mem_mgr``       3,517      none                       +723.5         0
+``axl_regs``          4,087      none                       clk +918.7,    0
+                                                            pclk +3836.5
+``axl_prefetcher``    20,600     none                       +118.4         0
+====================  =========  =========================  =============  ===================
 
 Worst paths of the first attempt:
 
 * ``axl_bank``: ``wb_rd_idx_i`` to ``wb_rd_strb_o`` and ``wb_rd_data_o`` (the eviction
   buffer's combinational W beat read port, input to output), -193.6 ps; total negative slack
-  -513 ns (that run reported the worst path and the total only, not the endpoint count). Timed without the repair step, the bank's worst path was -3,019.9 ps on 1,912
+  -513 ns (that run reported the worst path and the total only, not the endpoint count).
+  Timed without the repair step, the bank's worst path was -3,019.9 ps on 1,912
   endpoints: the S3 operation kind (``u_s2.s3_op_o``) through the FILL decision into the tag
   array write data (fakeregfile ``wdata_in``), with a 391 fF unbuffered net into 80 macro pins
   on it. Both run through priority chains of one multiplexer per entry: the MSHR file's entry
@@ -224,18 +225,19 @@ Fixes (each in the RTL, none by a constraint or the clock; cycle behaviour uncha
 * Request crossbar: the granted queue head selected with AND-OR masks instead of one
   conditional per port.
 
-Second attempt (after the fixes):
+Second attempt (after the fixes; the front end with the reorder buffer change that was then
+taken back, below):
 
-=================  =========  ===========  ===================  ==============================
-unit               cells      worst slack  violating endpoints  worst path
-=================  =========  ===========  ===================  ==============================
-``axl_evict_buf``  25,491     +183.5       0                    ``wb_rd_idx_i`` to
-                                                                ``wb_rd_data_o``
-``axl_port_fe``    37,956     -258.2       468                  ``rdata_i`` (slot) to
-                                                                ``s_rlast_o``, ``s_rdata_o``
-``axl_req_xbar``   217,768    -14.2        1,099                queue read pointer (register)
-                                                                to ``bank_req_wline_o``
-=================  =========  ===========  ===================  ==============================
+====================  =========  ===========  ===================  ==============================
+unit                  cells      worst slack  violating endpoints  worst path
+====================  =========  ===========  ===================  ==============================
+``axl_evict_buf``     25,491     +183.5       0                    ``wb_rd_idx_i`` to
+                                                                   ``wb_rd_data_o``
+``axl_port_fe``       37,956     -258.2       468                  ``rdata_i`` (slot) to
+                                                                   ``s_rlast_o``, ``s_rdata_o``
+``axl_req_xbar``      217,768    -14.2        1,099                queue read pointer (register)
+                                                                   to ``bank_req_wline_o``
+====================  =========  ===========  ===================  ==============================
 
 The request crossbar's second attempt went from -40.3 ps to -14.2 ps: the aging-limit path
 is no longer the worst; the worst path now starts at a queue's read pointer, reads the head's
