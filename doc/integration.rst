@@ -237,7 +237,14 @@ unit                  cells      worst slack  violating endpoints  worst path
                                                                    ``s_rlast_o``, ``s_rdata_o``
 ``axl_req_xbar``      217,768    -14.2        1,099                queue read pointer (register)
                                                                    to ``bank_req_wline_o``
+``axl_mshr_file``     87,813     +437.3       0                    ``rd_idx_i`` to ``rd_data_o``,
+                                                                   ``rd_merged_o``
 ====================  =========  ===========  ===================  ==============================
+
+The MSHR file was synthesized on its own (``SYN_TOP=axl_mshr_file``) after its read port fix:
+its S3 entry read port, from ``rd_idx_i`` to the entry outputs, has +437.3 ps under the unit
+budget (800 ps of logic input to output); its consumers (the FILL decision and the tag array
+write) are in the bank and were not re-timed.
 
 The request crossbar's second attempt went from -40.3 ps to -14.2 ps: the aging-limit path
 is no longer the worst; the worst path now starts at a queue's read pointer, reads the head's
