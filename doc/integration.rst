@@ -176,25 +176,26 @@ paths get no more mapping effort than any other.
 
 First attempt (the units as merged, with the bank's MSHR secondary targets and atomic unit):
 
-=================  =========  ==============================  ===========  ======================
-unit               cells      macros                          worst slack  violating endpoints
-=================  =========  ==============================  ===========  ======================
-``axl_bank``       268,077    32 fakeram7_2048x39,            -193.6       not counted (see below)
-                              20 fakeregfile_128x64
-``axl_port_fe``    36,406     4 fakeregfile_64x64             -228.6       467
-``axl_req_xbar``   216,981    none                            -40.3        1,125
-``axl_resp_xbar``  6,047      none                            +513.3       0
-``axl_mem_mgr``    3,517      none                            +723.5       0
-``axl_regs``       4,087      none                            clk +918.7,  0
-                                                              pclk +3836.5
-``axl_prefetcher`` 20,600     none                            +118.4       0
-=================  =========  ==============================  ===========  ======================
+====================  =========  =========================  =============  ===================
+unit                  cells      macros                     worst slack    violating endpoints
+====================  =========  =========================  =============  ===================
+``axl_bank``          268,077    32 fakeram7_2048x39,       -193.6         not counted (below)
+                                 20 fakeregfile_128x64
+``axl_port_fe``       36,406     4 fakeregfile_64x64        -228.6         467
+``axl_req_xbar``      216,981    none                       -40.3          1,125
+``axl_resp_xbar``     6,047      none                       +513.3         0
+``axl_mem_mgr``       3,517      none                       +723.5         0
+``axl_regs``          4,087      none                       clk +918.7,    0
+                                                            pclk +3836.5
+``axl_prefetcher``    20,600     none                       +118.4         0
+====================  =========  =========================  =============  ===================
 
 Worst paths of the first attempt:
 
 * ``axl_bank``: ``wb_rd_idx_i`` to ``wb_rd_strb_o`` and ``wb_rd_data_o`` (the eviction
   buffer's combinational W beat read port, input to output), -193.6 ps; total negative slack
-  -513 ns (that run reported the worst path and the total only, not the endpoint count). Timed without the repair step, the bank's worst path was -3,019.9 ps on 1,912
+  -513 ns (that run reported the worst path and the total only, not the endpoint count).
+  Timed without the repair step, the bank's worst path was -3,019.9 ps on 1,912
   endpoints: the S3 operation kind (``u_s2.s3_op_o``) through the FILL decision into the tag
   array write data (fakeregfile ``wdata_in``), with a 391 fF unbuffered net into 80 macro pins
   on it. Both run through priority chains of one multiplexer per entry: the MSHR file's entry
@@ -224,16 +225,31 @@ Fixes (each in the RTL, none by a constraint or the clock; cycle behaviour uncha
 * Request crossbar: the granted queue head selected with AND-OR masks instead of one
   conditional per port.
 
-Second attempt (after the fixes):
+Second attempt (after the fixes; the front end with the reorder buffer change that was then
+taken back, below):
 
-=================  =========  ===========  ===================  ==============================
-unit               cells      worst slack  violating endpoints  worst path
-=================  =========  ===========  ===================  ==============================
-``axl_evict_buf``  25,491     +183.5       0                    ``wb_rd_idx_i`` to
-                                                                ``wb_rd_data_o``
-``axl_port_fe``    37,956     -258.2       468                  ``rdata_i`` (slot) to
-                                                                ``s_rlast_o``, ``s_rdata_o``
-=================  =========  ===========  ===================  ==============================
+====================  =========  ===========  ===================  ==============================
+unit                  cells      worst slack  violating endpoints  worst path
+====================  =========  ===========  ===================  ==============================
+``axl_evict_buf``     25,491     +183.5       0                    ``wb_rd_idx_i`` to
+                                                                   ``wb_rd_data_o``
+``axl_port_fe``       37,956     -258.2       468                  ``rdata_i`` (slot) to
+                                                                   ``s_rlast_o``, ``s_rdata_o``
+``axl_req_xbar``      217,768    -14.2        1,099                queue read pointer (register)
+                                                                   to ``bank_req_wline_o``
+``axl_mshr_file``     87,813     +437.3       0                    ``rd_idx_i`` to ``rd_data_o``,
+                                                                   ``rd_merged_o``
+====================  =========  ===========  ===================  ==============================
+
+The MSHR file was synthesized on its own (``SYN_TOP=axl_mshr_file``) after its read port fix:
+its S3 entry read port, from ``rd_idx_i`` to the entry outputs, has +437.3 ps under the unit
+budget (800 ps of logic input to output); its consumers (the FILL decision and the tag array
+write) are in the bank and were not re-timed.
+
+The request crossbar's second attempt went from -40.3 ps to -14.2 ps: the aging-limit path
+is no longer the worst; the worst path now starts at a queue's read pointer, reads the head's
+QoS, finds the highest QoS, grants and selects the head into the bank's request (register to
+output of the unit).
 
 The front end's second attempt tried a change of the reorder buffer (the R fields of a
 bypassed beat selected by the cursor's or the arriving half's slot instead of through the slot
@@ -250,16 +266,19 @@ the same boundary budget, and the path went from -193.6 ps to +183.5 ps.
 Not run, and why: the bank was not synthesized again after its fixes (a bank synthesis took 35
 minutes and its timing run 37 minutes on the shared machine; the second run was stopped to
 leave room for the measurements above), so its figures are those of the first attempt and the
-S3 tag write path is not re-measured. The whole Gateway (``make synth``) had not finished its
-technology mapping by the end of this work, so no whole-design figure is given.
+S3 tag write path is not re-measured. The whole Gateway (``make synth``) was stopped during
+its technology mapping (still mapping after more than two hours on the shared machine), so no
+whole-design figure is given and the summary has not been checked on whole-design reports.
+
+The fixes change no cycle: with them, ``perf_latency`` measures 9 cycles (target 9 or fewer)
+and ``perf_hit_bw`` 4.000 beats per cycle (target 3.40 or more) on Gateway.
 
 Remaining violations (best figure measured for each):
 
 * ``axl_port_fe``: reorder buffer bypass onto R, ``rdata_i`` slot to ``s_rlast_o``,
   ``s_rid_o`` and ``s_rdata_o``: -228.6 ps, 467 endpoints (first attempt).
-* ``axl_req_xbar``: aging limit (``cfg_i``) through the aging compare and the grant into
-  ``bank_req_wline_o``: -40.3 ps, 1,125 endpoints (first attempt; the AND-OR selection fix is
-  in the RTL but was not synthesized again).
+* ``axl_req_xbar``: queue head through the QoS compare, the grant and the head selection into
+  ``bank_req_wline_o`` (register to output): -14.2 ps, 1,099 endpoints (second attempt).
 * ``axl_bank``: -193.6 ps (first attempt, eviction buffer W beat read port, since measured at
   +183.5 ps in the eviction buffer alone); the bank as a whole was not timed again after its
   three fixes, so other bank paths of the first attempt (total negative slack -513 ns) may
