@@ -22,7 +22,8 @@ set apb_io  [expr {0.3 * $apb_period}]
 set core_in {}
 foreach port [all_inputs] {
   set name [get_name $port]
-  if {![regexp {^(clk|pclk|psel|penable|pwrite|paddr|pwdata|pstrb|pprot|presetn)_i(\[[0-9]+\])?$} $name]} {
+  set apb_in {^(clk|pclk|psel|penable|pwrite|paddr|pwdata|pstrb|pprot|presetn)_i(\[[0-9]+\])?$}
+  if {![regexp $apb_in $name]} {
     lappend core_in $port
   }
 }

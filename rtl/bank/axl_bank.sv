@@ -435,7 +435,12 @@ module axl_bank
   assign rq_late = 2'(s3_tag_op && s3_dec_q.ue_chk) + 2'(s4_valid_q && s4_q.ue_chk);
 
   // A retry from S4 hit its line, so it carries no refill error.
-  assign rq_retry_ue = '{retry: 1'b1, dirty: s4_q.ue_dirty, fill_err: 1'b0, fill_resp: AXL_RESP_OKAY};
+  assign rq_retry_ue = '{
+      retry: 1'b1,
+      dirty: s4_q.ue_dirty,
+      fill_err: 1'b0,
+      fill_resp: AXL_RESP_OKAY
+  };
 
   // A replayed atomic in S1 or S2 may replay again (set lock): the replay queue holds back the
   // younger entries of its line until it has passed S2, so that they take no S0 slot only to

@@ -173,7 +173,8 @@ module axl_bank_mnt
   // replays a write of a set whose scrub is in S3 or S4)
   // ---------------------------------------------------------------------------------------------
   assign fix_hit  = (fix_armed_q || fix_issued_q)
-                 && ((line_wr_i && (line_wr_la_i == fix_la_q)) || (fill_i && (fill_la_i == fix_la_q)));
+                 && ((line_wr_i && (line_wr_la_i == fix_la_q))
+                     || (fill_i && (fill_la_i == fix_la_q)));
   assign fix_load = fix_arm_i && !fix_armed_q && !fix_issued_q;
   assign fix_ok_o = fix_issued_q && !fix_drop_q;
 
@@ -309,9 +310,10 @@ module axl_bank_mnt
   `AXL_ASSERT(a_gnt_offered, gnt_i |-> src_valid_o, clk_i, rst_ni)
   `AXL_ASSERT(a_link_hold, mnt_valid_i && !mnt_ready_o |=> mnt_valid_i && $stable(mnt_op_i), clk_i,
               rst_ni)
-  `AXL_ASSERT(
-    a_push_wait_known,
-    push_i |-> (push_wait_i == AXL_WAIT_NONE) || (push_wait_i == AXL_WAIT_MSHR) || (push_wait_i == AXL_WAIT_WB),
-    clk_i, rst_ni)
+  // the wake-up events a maintenance operation can wait for
+  logic push_wait_known;
+  assign push_wait_known = (push_wait_i == AXL_WAIT_NONE) || (push_wait_i == AXL_WAIT_MSHR)
+                        || (push_wait_i == AXL_WAIT_WB);
+  `AXL_ASSERT(a_push_wait_known, push_i |-> push_wait_known, clk_i, rst_ni)
 
 endmodule

@@ -35,7 +35,7 @@ module axl_bank_s3
   input  axl_bank_op_t                s3_op_i,
   input  axl_wline_t                  s3_wline_i,
   input  dec_t    s3_dec_i,
-  output logic                        s3_tag_op_o,    // demand, prefetch or maintenance with a decision
+  output logic                        s3_tag_op_o,    // demand, prefetch or maintenance decided
   output logic [SetW-1:0]             s3_set_o,
   // MSHR file read port (entry rd_idx_o, target slot s3_op_i.tgt)
   output logic [AXL_MSHR_IDX_W-1:0]   rd_idx_o,

@@ -359,10 +359,11 @@ module axl_replay_q
   `AXL_ASSERT(a_no_push2_full, push2_i |-> free2_any, clk_i, rst_ni)
   `AXL_ASSERT(a_two_pushes_apart, push_i && push2_i |-> free_idx != free2_idx, clk_i, rst_ni)
   `AXL_ASSERT(a_push2_retried, push2_i |-> push2_ue_i.retry && !push2_ue_i.fill_err, clk_i, rst_ni)
-  `AXL_ASSERT(
-    a_fill_err_resp,
-    evt_fill_i && evt_fill_err_i |-> (evt_fill_resp_i == AXL_RESP_SLVERR) || (evt_fill_resp_i == AXL_RESP_DECERR),
-    clk_i, rst_ni)
+  // a failed refill carries an error response
+  logic fill_resp_err;
+  assign fill_resp_err = (evt_fill_resp_i == AXL_RESP_SLVERR)
+                      || (evt_fill_resp_i == AXL_RESP_DECERR);
+  `AXL_ASSERT(a_fill_err_resp, evt_fill_i && evt_fill_err_i |-> fill_resp_err, clk_i, rst_ni)
   `AXL_ASSERT(a_no_pop_empty, pop_i |-> valid_o, clk_i, rst_ni)
   `AXL_ASSERT(a_count_range, count_q <= CntW'(Depth), clk_i, rst_ni)
   `AXL_ASSERT(a_count_matches, $countones(valid_q) == int'(count_q), clk_i, rst_ni)

@@ -195,7 +195,7 @@ module axl_port_rob
   logic                 beat_taken;       // at least one beat of the next beat's slot beat_taken
   off_t                 cursor_off_d;
   logic [CntW-1:0]      cursor_left_d;
-  logic                 slot_finish;         // the next beat's slot hands out its last beat this cycle
+  logic                 slot_finish;         // the next beat's slot hands out its last beat now
   logic                 r_fire_slot_last;     // R handshake of a slot's last beat
   logic [SlotW-1:0]     r_fire_slot;
   logic [DW-1:0]        ram_beat;
@@ -232,7 +232,8 @@ module axl_port_rob
       plan_left = next_left;
     end
     plan_from_ram = plan_valid &&
-                    ((next_err_code != AXL_RESP_OKAY) || half_valid_q[next_slot][plan_off[HalfBit]]);
+                    ((next_err_code != AXL_RESP_OKAY)
+                     || half_valid_q[next_slot][plan_off[HalfBit]]);
     plan_arriving = plan_valid && (next_err_code == AXL_RESP_OKAY) && rdata_valid_i &&
                     (rdata_slot == next_slot) && (rdata_i.half == plan_off[HalfBit]);
     plan_load   = out_free && (plan_from_ram || plan_arriving);
@@ -397,11 +398,13 @@ module axl_port_rob
   );
 
   assign free_idx_o = alloc_idx;
-  assign start_ev   = (!cursor_valid_q && beat_taken) || (cursor_valid_q && slot_finish && arb_valid);
+  assign start_ev   = (!cursor_valid_q && beat_taken)
+                   || (cursor_valid_q && slot_finish && arb_valid);
   assign start_idx  = cursor_valid_q ? arb_idx : sel_idx;
   assign alloc_youngest = youngest_slot_q[alloc_id_i];
   // The predecessor is the ID's youngest slot unless it hands out its last beat now.
-  assign alloc_pred_v = youngest_valid_q[alloc_id_i] && !(slot_finish && (next_slot == alloc_youngest));
+  assign alloc_pred_v = youngest_valid_q[alloc_id_i]
+                     && !(slot_finish && (next_slot == alloc_youngest));
 
   logic [Slots-1:0]      beats_done_d;
   logic [Slots-1:0][Halves-1:0] half_valid_d;
@@ -467,7 +470,8 @@ module axl_port_rob
     end
   end
 
-  // The allocation is the ID's new youngest; a youngest slot that hands out its last beat leaves the table.
+  // The allocation is the ID's new youngest; a youngest slot that hands out its last beat leaves
+  // the table.
   always_ff @(posedge clk_i or negedge rst_ni) begin : youngest_ctrl
     if (!rst_ni) begin
       youngest_valid_q <= '0;
