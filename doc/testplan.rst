@@ -599,8 +599,7 @@ race: range clean overlapping live writes        maint_race (writes into the ran
                                                  newest data checked)
 race: ways moved to scratchpad while dirty       sp_split (a dirty line in every way, split
                                                  under traffic, per-set count of lines not in
-                                                 memory, read-back); known failure: the ways
-                                                 given back do not all take lines
+                                                 memory, read-back)
 maintenance engine: every kind and scope, queue  maint_cmds (DRAM image after each clean,
 of four, interrupt and status                    reads after each invalidate, fifth push
                                                  PSLVERR, irq_maint_o, MAINT_STATUS); end of

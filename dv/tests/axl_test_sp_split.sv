@@ -203,6 +203,7 @@ class axl_test_sp_split extends axl_test_maint_base;
   task check_ways_back();
     bit [33:0] las[$];
     bit [33:0] one[$];
+    bit        in_mem;
     bit [7:0]  mem[64];
     int        n_back;
     int        set;
@@ -220,15 +221,15 @@ class axl_test_sp_split extends axl_test_maint_base;
         write_lines(one, 5'd0);
       end
       env.wait_cycles(300);
+      // written back: the whole line in memory equals the data written
       foreach (las[i]) begin
         mctl.dram_line(las[i], mem);
-        for (int b = 0; b < AXL_LINE_BYTES; b++) begin
-          if (mem[b] == wdata[las[i]][8*b+:8]) begin
-            n_back++;
-            $display("sp_split: line %09h (bank %0d set %0d, %0d of %0d) was written back", las[i],
-                     bk, set, i, las.size());
-            break;
-          end
+        in_mem = 1'b1;
+        for (int b = 0; b < AXL_LINE_BYTES; b++) if (mem[b] != wdata[las[i]][8*b+:8]) in_mem = 1'b0;
+        if (in_mem) begin
+          n_back++;
+          $display("sp_split: line %09h (bank %0d set %0d, %0d of %0d) was written back", las[i],
+                   bk, set, i, las.size());
         end
       end
     end
