@@ -658,9 +658,7 @@ correction in place, error log, injection        every bank (corrected data, log
                                                  address of a tag error (the
                                                  specification does not fix them); patrol
                                                  scrubber: scrub (errors found without an
-                                                 access within two passes, pass count;
-                                                 known failure: a scrubbed clean line with
-                                                 an uncorrectable word is not invalidated)
+                                                 access within two passes, pass count)
 errors: uncorrectable data, poisoned lines       ecc with ``+ECC_UE=1`` (SLVERR on reads
                                                  of the word, log, interrupt, rewrite);
                                                  the uncorrectable handling of the
