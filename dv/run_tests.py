@@ -15,7 +15,7 @@ Coverage: every top-level run prints its feature cover points as "COVER <point> 
 runs into <build>/coverage/summary.txt (total, runs that hit the point, goal). A goal of
 --cover-goals (lines "<point> <minimum> <test>[,<test>...]") is checked over the runs of those
 tests in this call, when every test it names ran; the run "coverage/goals" fails when a goal is
-not met, unless the known-failure list names "coverage/<point>" (a feature not built yet).
+not met, unless the known-failure list names "coverage/<point>" (with its reason).
 Goals whose tests did not all run (a partial test list) are listed as not evaluated. A passing
 top-level run that printed no cover points makes the run "coverage/collect" fail: a coverage
 check that cannot run fails.
@@ -273,7 +273,7 @@ def coverage_results(runs, results, args, build, known):
               f"cover goals met, {len(unmet_known)} not met and listed as known, "
               f"{len(goal_of) - len(evaluated)} not evaluated (not all their tests ran)")
         if unmet_known:
-            print(f"coverage: known not met (features not built): "
+            print(f"coverage: not met, listed as known: "
                   + ", ".join(u.split()[0] for u in unmet_known))
     runs.append(("coverage/collect", None, [], None))
     out = build / "coverage" / "summary.txt"

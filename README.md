@@ -14,9 +14,15 @@ interrupts. One RTL source serves every configuration through a preset parameter
   |  per port   |                   | VOQ, QoS WRR |   |  per bank  |   | per manager |
   | split, ROB, |   half lines,     +--------------+   | S0..S4,    |   |    port     |
   | W gather,   |<--write acks------| axl_resp_xbar|<--| MSHR file, |   +-------------+
-  | trackers    |   (2 beats/cycle) +--------------+   | evict buf  |
-  +-------------+                                      +------------+
-        ^                 configuration / status             |  error events
+  | atomics,    |   (2 beats/cycle) +--------------+   | evict buf, |
+  | excl monitor|                                      | atomic unit|
+  +-------------+      +----------------+  prefetches  |            |
+        ^              | axl_prefetcher |<-- events ---|            |
+        |              +----------------+  operations  |            |
+        |   +-------------+  +------------------+----->|            |
+        |   |axl_part_ctrl|->| axl_maint_engine |      |            |<-- axl_scrubber
+        |   +-------------+  +------------------+      +------------+
+        |          ^  configuration / status / commands      |  error events
         |          +---------------------------------+       v
   APB4 (pclk) ---->| axl_regs (CDC)  <--  axl_err_log |<------+
                    +---------------------------------+---> irq_err_o, irq_maint_o
@@ -29,12 +35,12 @@ What the top level contains and the tests exercise (`make test`):
 - AXI4 subordinate ports with 6-bit IDs: INCR and WRAP bursts up to 256 beats, narrow and
   unaligned transfers, 32 reads and 16 writes outstanding, R and B in order within an ID and
   reordered across IDs, a 32-line read reorder buffer, write data gathered per line. FIXED
-  bursts answer SLVERR; the scratchpad aperture answers DECERR (the window is empty until the
-  scratchpad split is built).
+  bursts answer SLVERR; the scratchpad aperture outside the open window answers DECERR.
 - AMBA 5 atomics (AtomicStore, AtomicLoad, AtomicSwap, AtomicCompare; every operation, size and
   endianness that AWATOP allows), decoded in the front end and performed in the bank's atomic
-  unit (8-byte ALU, line lock, result forwarding to the next atomic of the line); illegal
-  shapes answer SLVERR and change nothing.
+  unit (8-byte ALU, line lock, result forwarded to the next atomic of the line), also in the
+  scratchpad window; illegal shapes answer SLVERR and change nothing; an atomic whose line
+  cannot be fetched answers the refill's error.
 - Exclusive accesses: eight reservations per port (ID, line, size; least recently used
   replacement), EXOKAY on success, a failed exclusive write answers OKAY and writes nothing;
   the bank's slot table clears reservations on every write to the line.
@@ -42,27 +48,33 @@ What the top level contains and the tests exercise (`make test`):
   arbitration by QoS, weighted round-robin and aging. Response crossbar: a half line (two
   beats) per cycle per port.
 - Five-stage bank pipeline (arbitrate, tag read, ECC check and compare, data access, respond):
-  SECDED tag and data arrays behind RAM wrappers, tree pseudo-LRU, same-set hazard replay,
-  write merge buffer with forwarding, post-reset tag initialization. Replayed operations wait
-  in the replay queue for the event they need (MSHR, target slot, fill, write-back B, merge
-  buffer space) and keep order per line only. (The victim choice applies the partition
-  way-mask registers; no test changes them yet.)
+  SECDED tag and data arrays behind RAM wrappers, tree pseudo-LRU within per-partition way
+  masks, same-set hazard replay, write merge buffer with forwarding, post-reset tag
+  initialization. Replayed operations wait in the replay queue for the event they need (MSHR,
+  target slot, fill, write-back B, merge buffer space, line unlock) and keep order per line.
 - MSHR file per bank: critical-word-first refills as WRAP bursts, full-line writes allocate
   without a refill, up to four secondary targets per entry (reads answered from the MSHR line
-  buffer as the fill lands, writes merged into it and acknowledged at once). Eviction buffer
-  per bank: data slots freed at the last W beat, line addresses held in a deeper write-back
-  tracker until the B, refills held behind a write-back of the same line. Memory-side manager
-  per manager port (unique downstream IDs, error mapping, WUSER poison).
+  buffer as the fill lands, writes merged into it and acknowledged at once; a failed refill
+  answers its reads with the error and writes the merged bytes back with strobes). Eviction
+  buffer per bank: data slots freed at the last W beat, line addresses held in a deeper
+  write-back tracker until the B. Memory-side manager per manager port (unique downstream IDs,
+  error mapping, WUSER poison).
+- ECC: SECDED on every 64-bit data word and tag entry with correction in place; an
+  uncorrectable word in a clean line is refetched, in a dirty line it poisons the line (SLVERR
+  until invalidated or wholly rewritten; written back with WUSER poison); error log with one
+  event link per source and bank, separate saturating counters, overflow flag; error injection
+  (ERR_INJ); patrol scrubber (SCRUB_INTERVAL, SCRUB_PASS_COUNT).
 - Stream prefetcher: ascending streams trained by demand misses of every bank, adaptive depth
   per stream under a global line budget, page stop, MSHR reserve throttle (PF_MSHR_RESERVE),
   PF_ISSUED, PF_USEFUL, PF_LATE and PF_DROP counters.
-- Register block on APB4 with a request/acknowledge clock-domain crossing, error log (one event
-  link per source and bank), error and maintenance interrupts, hit/miss/eviction counters, and
-  an error injection register (ERR_INJ) that flips one or two codeword bits of the next tag or
-  data write of a chosen bank, so that correction in place and the error log are tested
-  through the top level.
-
-Not built yet: see Known issues.
+- Maintenance engine: four-command queue (MAINT_* registers; PSLVERR when full): clean,
+  invalidate, clean-and-invalidate by address range, set and way, partition or whole cache,
+  beside live traffic; completion after every write-back has its B; maintenance interrupt.
+- Partition control: scratchpad split at run time (SP_WAYS, SP_STATUS): ways leave the cache
+  through clean-and-invalidate and zeroing, the window opens; shrinking waits for accesses in
+  flight and returns the ways; per-partition hit and miss counters.
+- Register block on APB4 with a request/acknowledge clock-domain crossing, every register of
+  the map implemented, error and maintenance interrupts.
 
 ## Configurations
 
@@ -87,11 +99,15 @@ make elab     # Yosys: no latch, combinational loop, undriven or multiply driven
 make test     # top-level tests (dv/tests/testlist.txt) and unit testbenches (dv/unit)
 make lint elab test    # the test command; what CI runs (.ci/run)
 make format   # rewrite the sources in the checked Verible format
+make synth    # not in CI: OpenROAD flow synthesis on ASAP7 and OpenSTA at the slow corner
+              # (SYN_TOP=<unit> for one unit; SYN_PRESET, SYN_CORES)
 ```
 
 `make test` builds one simulator per preset into `build/sim/<preset>/`, writes one log per run
 to `build/logs/`, prints one result line per run and ends with `N passed, N failed`. Tests
-listed in `dv/tests/known_fail.txt` still run and are reported as known failures.
+listed in `dv/tests/known_fail.txt` still run and are reported as known failures. The feature
+cover points every run prints are summed into `build/coverage/summary.txt` and checked against
+`dv/tests/cover_goals.txt` (run `coverage/goals`).
 Variables: `PRESETS`, `JOBS` (parallel runs), `VJOBS` (C++ build jobs per simulator),
 `TIMEOUT` (seconds per run).
 
