@@ -51,7 +51,7 @@ module                      function
 ``axl_bank`` itself holds the instances of its sub-units and their hookups (initialization
 walk, S0, ``axl_bank_s2``, which carries the operation from S1 into S3, the arrays,
 ``axl_bank_s3``, S4, the MSHR file, the eviction buffer and the status), the prefetch pause
-compare, the tie-offs of the maintenance and scrub links, and the assertions on MSHR and
+compare, the maintenance link (``axl_bank_mnt``), and the assertions on MSHR and
 eviction entry allocation. ``axl_bank_s2`` asserts that at most one valid way of a set
 holds the line of a demand or prefetch operation (the hit vector of the tag compare is one-hot
 or zero).

@@ -123,58 +123,83 @@ the miss bandwidth as well):
 |---|---|---|---|
 | Read-hit latency, unloaded, AR to first R | <= 9 cycles | 9 cycles | `make test` (`perf_latency`) |
 | Hit bandwidth, random line reads, 4 ports | >= 3.4 beats/cycle | 4.00 beats/cycle | `make test` (`perf_hit_bw`) |
-| Miss bandwidth, 100-cycle memory, per manager port | >= 0.9 beats/cycle | 1.000 and 0.961 (seed 1), 1.000 and 0.967 (seed 3) | `make test` (`perf_miss_bw`) |
-| Miss bandwidth with every victim dirty, per manager port | >= 0.9 beats/cycle | 0.989 and 1.000 (W 0.989 and 1.000) | `make test` (`perf_dirty_miss_bw`) |
-| Two ports hitting beside two missing: hits per port, misses per manager port | >= 0.85, >= 0.9 | 1.000 and 1.000; 0.887 and 0.867 (missed) | `make test` (`perf_mixed_bw`) |
-| Prefetch hit rate, 8 streams | >= 90% | 55.8% (missed) | `make test` (`perf_prefetch`) |
-| 64 same-address AtomicLoad-adds, first to last | <= 252 cycles | 252 (resident), 262 (first one missing: missed) | `make test` (`perf_atomic`) |
-| Timing at 500 MHz, ASAP7 | no negative slack | not run to the end yet | `make synth` |
+| Miss bandwidth, 100-cycle memory, per manager port | >= 0.9 beats/cycle | 1.000 and 0.975 (seed 1), 0.997 and 0.957 (seed 3) | `make test` (`perf_miss_bw`) |
+| Miss bandwidth, every victim dirty, per manager port | >= 0.9 beats/cycle | 0.993 and 0.999 (W beats 0.993 and 1.000) | `make test` (`perf_dirty_miss_bw`) |
+| Two ports hitting beside two missing: per hitting port; per manager port | >= 0.85; >= 0.9 | 1.000 and 1.000; 0.899 and 0.875 (missed) | `make test` (`perf_mixed_bw`) |
+| Prefetch: demand reads hitting after each stream's first 4 lines, 8 streams | >= 90% | 60.3% (missed; 335 of 2016 late, 466 misses) | `make test` (`perf_prefetch`) |
+| Demand miss bandwidth with prefetching, reserve 2 | >= 0.9 beats/cycle | 0.993 | `make test` (`pf_throttle`) |
+| 64 same-address AtomicLoad-adds, first to last completion | <= 252 cycles (one per 4) | 191 (resident line), 192 (first one missing) | `make test` (`perf_atomic`) |
+| Timing at 500 MHz, ASAP7, slow corner, before placement | no negative slack | unit by unit, see below | `make synth SYN_TOP=<unit>` |
 
-`.ci/run` (`make lint elab test`) took 9.3 to 10.4 minutes on 8 cores from a clean clone before
-the atomic, exclusive, MSHR-target and prefetcher tests were added; it has not been measured
-since.
+Synthesis (`make synth SYN_TOP=<unit> SYN_CORES=2`, Gateway configuration, unit constraints
+`syn/axl_unit.sdc` with 30% of the period budgeted on each side of a unit, worst setup slack in
+ps against the 2,000 ps period): `axl_resp_xbar` +513.3, `axl_mem_mgr` +723.5, `axl_regs` +918.7
+(APB clock +3,836.5; handshake crossings under maximum-delay constraints), `axl_prefetcher`
++118.4 (before its inputs were registered; 0.60 ns slack after), `axl_mshr_file` +437.3 and
+`axl_evict_buf` +183.5 (each on its own after its fix), `axl_req_xbar` -14.2 (second attempt),
+`axl_port_fe` -228.6, `axl_bank` -193.6 (first attempt, before the MSHR file and eviction buffer
+fixes; not run again). The whole Gateway was not synthesized to the end: its technology mapping
+was still running after more than two hours on this shared machine and was stopped. Details in
+the Integration chapter, section "Synthesis results".
 
-Tests that require their stimulus to have happened (`make test`): `race` requires at least 8 of
-each of the write-back and refill races and of writes landing between the first and last fill
-beat, `merge` requires minimum counts of write-merge-buffer forwards, coalescing inserts and
-cleared words, and `hammer` requires one refill per missing line with every target slot used.
+`.ci/run` (`make lint elab test`: 174 runs, 139 top-level test-list lines, 33 unit testbench
+runs and the two coverage checks) took 11 minutes 14 seconds on 8 cores from a clean clone: 166
+passed, 0 failed, 8 known failures. The ten-minute aim is missed; no test was dropped for it.
+
+Tests that require their stimulus to have happened (`make test`): `race`, `maint_race`,
+`merge`, `hammer`, `stress` and the feature cover goals (`dv/tests/cover_goals.txt`, summed into
+`build/coverage/summary.txt`) fail when the counted events fall below their minimums.
 
 ## Known issues
 
 Failing tests, listed in `dv/tests/known_fail.txt` (they run and are reported as known
 failures):
-- `mshr_fill_err` (every preset): a refill answered with an error while writes were merged into
-  its MSHR: the merged bytes do not reach memory as specified (Controller), or no write merged
-  while the refill was outstanding (Gateway, Midpoint).
-- `perf_prefetch`: 55.8% of the demand reads hit, target 90%.
-- `pf_adapt`: the fast stream's depth does not grow while every stream is valid.
-- `perf_mixed_bw`: missing ports reach 0.887 and 0.867 beats per cycle per manager port beside
-  two hitting ports, target 0.9.
-- `perf_atomic`: 262 cycles when the first atomic misses, target 252 (252 on a resident line).
+- `perf_prefetch`: 60.3% of the demand reads hit, target 90%. Prefetches stop at 4 KiB page
+  ends; after each crossing the eight streams, crossing together, rebuild their windows with too
+  few MSHRs above PF_MSHR_RESERVE. Two attempts made; closing the gap needs a decision on
+  prefetching across pages or on the reserve.
+- `perf_mixed_bw`: the missing ports reach 0.899 and 0.875 beats per cycle per manager port
+  beside two hitting ports, target 0.9: each missing port's 32 read trackers bound it at the
+  end-to-end miss latency. Two attempts made.
+- `stress` seed 2 (`+STRESS_MAINT=1 +STRESS_SCRUB=1`, every preset): the test's own minimum of
+  4 clean-over-writes races is not reached (0 to 2); its data checks pass.
+- `stress` seed 3 (`+STRESS_SPLIT=1`, every preset): the test's scratchpad split changes do
+  not complete in both directions within the test.
+- Six cover goals of the stress family (listed there as `coverage/...`).
 
-Features of the release not built yet:
-- Maintenance engine and partition control: the banks' maintenance inputs are tied off and not
-  served; the scratchpad split (SP_WAYS) is not implemented, so the whole aperture is DECERR.
-- Patrol scrubber: the banks' scrub inputs are tied off and not served.
-- Uncorrectable data errors: reads of the word answer SLVERR, but a clean line is not
-  invalidated and refilled as the architecture says.
-- Coverage, formal, mutation and layout targets are not provided yet; `make synth` exists but
-  has not been run to the end on Gateway.
+Timing: `axl_port_fe` -228.6 ps (reorder buffer bypass onto R, input to output of the unit),
+`axl_req_xbar` -14.2 ps (queue read pointer through QoS compare, grant and head selection to
+`bank_req_wline_o`), `axl_bank` -193.6 ps at its first attempt and not re-timed after its
+fixes; the whole Gateway has not been synthesized to the end. Two attempts were made on the
+front end and the crossbar.
+
+Targets not provided yet: the coverage (line and branch), formal and mutant targets that CI
+adds once every unit runs at the top level, and `make pnr`.
 
 Weaknesses found by tests or by reasoning:
+- Only one scrub follow-up is armed at a time per bank: a second uncorrectable word found by a
+  scrub meanwhile is logged, and its line is handled on the next pass.
+- A secondary write merges into the MSHR line buffer at once even while read targets of the
+  entry wait; a read recorded before the write can then return the write's bytes in a half
+  forwarded after the merge (allowed by AXI, as the two are not ordered; looser than ordering
+  rule 1 read literally).
+- A cleaned line's write-back carries the maintenance operation's partition in AWUSER, not the
+  line's own; an error found by a scrub of a scratchpad way is logged with no meaningful line
+  address; the R data of an atomic answered with a refill error is undefined.
+- An exclusive read of a poisoned line still records its reservation.
+- The prefetcher's eight-entry recent-miss filter cannot detect more than about eight
+  interleaved streams from misses alone (Gateway has 16 streams); the intake drops events when
+  several banks report in one cycle (171 in `perf_prefetch`); `pf_adapt` shows the depth
+  growing but mostly from the free budget; `pf_throttle` measured no prefetch inside its
+  window (220 over the run).
+- The top-level `maint_smoke` test drives the engine's command input by force instead of
+  through the MAINT registers (`maint_cmds` uses the registers).
+- The front end's elaboration check requires a scratchpad way of at least 4 KiB, stricter than
+  the configuration legality function.
 - Miss bandwidth is measured with random line addresses only. Address patterns that put most
-  misses on one bank of a manager port get less (that bank's 16 MSHRs bound it); no test
-  measures such patterns.
-- `pf_throttle` passes with a single prefetch issued in its measurement window: it shows the
-  throttle does not cost demand bandwidth, but hardly exercises prefetching beside it.
-- An access to a line locked by an atomic replays each cycle instead of waiting parked.
-- The synthesis constraints cut every path between the core and APB clocks (asynchronous clock
-  groups); the data paths of the register block's handshake crossings have no maximum-delay
-  constraint yet.
+  misses on one bank of a manager port get less (that bank's 16 MSHRs bound it).
 - In the RAM wrappers' ASAP7 macro path a read-valid flop (`rd_fresh_q`) has no reset (the
   wrappers have no reset port); its value only matters after the first read.
-- Names in the read reorder buffer (`axl_port_rob`: `nb_*`, `pb_*`, `p_*_q`) need their
-  comments to be read.
 - A failed assertion stops the simulator before the test prints its TEST FAILED line; the test
   runner counts the run as failed (no TEST PASSED line, non-zero exit).
 - The testbench's X checks do nothing under Verilator's two-state simulation.
