@@ -535,8 +535,8 @@ DRAM model: error injection                      err_dram (read errors), mshr_fi
                                                  (refill errors with writes merged into the
                                                  MSHR), err_log (write-back and fill errors
                                                  in the error log and interrupt); poison:
-                                                 not covered yet (no test evicts a line
-                                                 with an uncorrectable word)
+                                                 race_ue_victim, stress_err (WUSER poison
+                                                 recorded on the evicted line's beats)
 DRAM model: writes performed at the B            every test; a refill that overtakes the
                                                  write-back of its line returns stale data
                                                  (hammer, race, thrash, rand_mixed), and
@@ -607,23 +607,21 @@ of four, interrupt and status                    reads after each invalidate, fi
                                                  PSLVERR, irq_maint_o, MAINT_STATUS); end of
                                                  every test: whole-cache clean and DRAM
                                                  image compare
-race: uncorrectable error on a dirty victim      not covered yet: cover bin present;
-during eviction                                  injection exists (ecc), but no test
-                                                 evicts the poisoned line yet
-race: range clean overlapping live writes        not exercised yet: stimulus written
-                                                 (stress ``+STRESS_MAINT=1``, off: no
-                                                 maintenance engine) and cover point
-                                                 race.clean_over_writes (a write line
+race: uncorrectable error on a dirty victim      race_ue_victim (DRAM poison on the word's
+during eviction                                  beat, error log, SLVERR after, OKAY after a
+                                                 whole-line rewrite)
+race: range clean overlapping live writes, in    stress seed 2 (``+STRESS_MAINT=1``), cover
+random traffic                                   point race.clean_over_writes (a write line
                                                  request entering a bank within 16 cycles
-                                                 of a clean operation of its set), goal 8
-                                                 listed as a known failure
-race: ways moved to scratchpad while dirty       not exercised yet: stimulus written
-                                                 (stress ``+STRESS_SPLIT=1``, off: no
-                                                 scratchpad split) and cover point
-                                                 race.sp_move_dirty (a victim written into
-                                                 the eviction buffer right after a clean of
-                                                 one way while a split runs), goal listed
-                                                 as a known failure
+                                                 of a clean operation of its set); the
+                                                 stress test's minimum of 4 is not reached
+                                                 (known failure)
+race: ways moved to scratchpad while dirty, in   stress seed 3 (``+STRESS_SPLIT=1``), cover
+random traffic                                   point race.sp_move_dirty (a victim written
+                                                 into the eviction buffer right after a
+                                                 clean of one way while a split runs); the
+                                                 split changes do not complete in both
+                                                 directions (known failure)
 race: uncorrectable error on a dirty victim      stress_err (directed eviction of a line
 during eviction                                  with an injected uncorrectable word, under
                                                  random traffic); cover point
@@ -648,8 +646,8 @@ performance: prefetch, 90% hits after four       perf_prefetch
 lines of eight streams
 stream prefetcher: adaptive depth under the      pf_adapt; unit testbench tb_axl_prefetcher
 budget, throttle on MSHR shortage                (below); pf_throttle
-performance: 64 AtomicLoad-adds, one per four    perf_atomic (known failure until the
-cycles                                           atomic unit is built)
+performance: 64 AtomicLoad-adds, one per four    perf_atomic
+cycles
 errors: FIXED, aperture, downstream              err_fixed, err_aperture, err_dram
 ECC: SECDED on data words and tag entries,       ecc: one-bit data and tag errors in
 correction in place, error log, injection        every bank (corrected data, log kind,
@@ -687,8 +685,8 @@ coverage: the test plan's cover points           ``make test`` writes
                                                  point of ``axl_cov_points`` summed over the
                                                  runs) and checks the goals of
                                                  ``dv/tests/cover_goals.txt`` (run
-                                                 coverage/goals); goals of features not
-                                                 built are known failures
+                                                 coverage/goals); goals not met are listed
+                                                 in the known failures with their reasons
 formal: small control blocks                     not run yet (SymbiYosys on the arbiters,
                                                  FIFOs and credit counters comes with the
                                                  formal target)
@@ -789,19 +787,18 @@ Gateway      12 000 cycles, 4 s     stall, 49 500 cycles,  14 500 cycles, 6 s
 ============ ====================== ====================== ======================
 
 The nine runs use the three top-level simulators every other test uses (no build of their
-own). stress_err is a known failure: in its last phase an atomic whose refill fails (a DRAM
-error line, or a poisoned line that random traffic has evicted) is never answered, and the run
-ends on the stall detector 20 000 cycles later (on Gateway first on the quiet-window time-out
-of an injection, whose bank never empties). Races seen by stress at seed 1
+own). The stress_err figures above were measured before the bank answered an atomic whose
+refill fails with the refill's error; stress_err now passes on every preset (seeds 1 to 3).
+Races seen by stress at seed 1
 (victim_wb_then_miss and write_into_fill, counted in the design): 11 and 4 on Controller, 89
 and 47 on Midpoint, 45 and 132 on Gateway; stress_err found 3, 2 and 1 uncorrectable words on
 dirty victims at eviction before its last phase.
 
-Which stress features are on: every feature the design has; ``+STRESS_MAINT``,
-``+STRESS_SPLIT``, ``+STRESS_SCRUB``, ``+STRESS_POISON_LINE`` and ``+STRESS_UE_CLEAN`` are off
-in the test list until the maintenance engine, the scratchpad split, the patrol scrubber and
-the uncorrectable-data handling of the architecture (poisoned line, clean line refetched) are
-built; their cover goals are known failures until then.
+Which stress features are on: seed 1 runs every feature but maintenance, splits and scrubbing;
+seed 2 adds ``+STRESS_MAINT=1 +STRESS_SCRUB=1``, seed 3 ``+STRESS_SPLIT=1``, and stress_err seed
+3 ``+STRESS_UE_CLEAN=1 +STRESS_POISON_LINE=1`` (test list). stress seeds 2 and 3 are known
+failures (their race minimum, their split changes); the cover goals they do not reach are
+listed in the known failures.
 
 Planted-fault checks
 --------------------
