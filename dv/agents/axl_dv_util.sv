@@ -5,6 +5,9 @@
 //            axl_dv_beat_addr: AXI address of a beat of a FIXED, INCR or WRAP burst.
 //            axl_dv_lanes    : byte lanes of a beat on a data bus of a given width.
 //            axl_dv_skew     : the drive skew after a sampling clock edge.
+//            axl_dv_line_bank, axl_dv_line_set, axl_dv_line_at: the address map of the
+//            specification (Address map; Registers chapter, HASH_MASK0 and HASH_MASK1): bank and
+//            set of a line address under given hash masks, line address of (bank, set, tag).
 // Timing   : testbench components sample at the rising edge and drive axl_dv_skew after it, so
 //            the design always sees stable inputs at its next edge.
 // -----------------------------------------------------------------------------------------------
@@ -82,3 +85,36 @@ endfunction
 task automatic axl_dv_skew();
   #100ps;
 endtask
+
+// Bank of a line address: its low bank_bits bits XOR the parities of the masked bits above them.
+function automatic int unsigned axl_dv_line_bank(bit [33:0] la, int unsigned bank_bits,
+                                                 bit [31:0] mask0, bit [31:0] mask1);
+  bit [31:0] upper;
+  bit [ 1:0] h;
+  if (bank_bits == 0) return 0;
+  upper = 32'(la >> bank_bits);  // LA[bank_bits+31:bank_bits], bits above 33 are zero
+  h[0]  = ^(mask0 & upper);
+  h[1]  = ^(mask1 & upper);
+  return int'((la ^ 34'(h)) & ((34'd1 << bank_bits) - 34'd1));
+endfunction
+
+// Set of a line address within its bank
+function automatic int unsigned axl_dv_line_set(bit [33:0] la, int unsigned bank_bits,
+                                                int unsigned set_bits);
+  return int'((la >> bank_bits) & ((34'd1 << set_bits) - 34'd1));
+endfunction
+
+// Line address of tag `tag` in set `set` of bank `bk`: LA[33:bank_bits] = {tag, set}
+function automatic bit [33:0] axl_dv_line_at(int unsigned bk, int unsigned set, int unsigned tag,
+                                             int unsigned bank_bits, int unsigned set_bits,
+                                             bit [31:0] mask0, bit [31:0] mask1);
+  bit [33:0] upper;
+  bit [31:0] u;
+  bit [ 1:0] h;
+  upper = (34'(tag) << set_bits) | 34'(set);
+  if (bank_bits == 0) return upper;
+  u    = upper[31:0];
+  h[0] = ^(mask0 & u);
+  h[1] = ^(mask1 & u);
+  return (upper << bank_bits) | ((34'(bk) ^ 34'(h)) & ((34'd1 << bank_bits) - 34'd1));
+endfunction

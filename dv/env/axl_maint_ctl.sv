@@ -117,33 +117,16 @@ class axl_maint_ctl;
   // Address map (architecture, Address map) under the hash masks the test set
   // ---------------------------------------------------------------------------------------------
   function int unsigned bank_of(bit [33:0] la);
-    int unsigned b;
-    bit [31:0]   u;
-    bit [1:0]    h;
-    b = axl_bank_bits(DV_CFG);
-    if (b == 0) return 0;
-    u = 32'(la >> b);
-    h[0] = ^(hash_mask0 & u);
-    h[1] = ^(hash_mask1 & u);
-    return int'((la ^ 34'(h)) & ((34'd1 << b) - 34'd1));
+    return axl_dv_line_bank(la, axl_bank_bits(DV_CFG), hash_mask0, hash_mask1);
   endfunction
 
   function int unsigned set_of(bit [33:0] la);
-    return int'((la >> axl_bank_bits(DV_CFG)) & ((34'd1 << axl_set_bits(DV_CFG)) - 34'd1));
+    return axl_dv_line_set(la, axl_bank_bits(DV_CFG), axl_set_bits(DV_CFG));
   endfunction
 
   function bit [33:0] line_at(int unsigned bk, int unsigned set, int unsigned tag);
-    int unsigned b;
-    bit [33:0]   upper;
-    bit [31:0]   u;
-    bit [1:0]    h;
-    b = axl_bank_bits(DV_CFG);
-    upper = (34'(tag) << axl_set_bits(DV_CFG)) | 34'(set);
-    if (b == 0) return upper;
-    u = upper[31:0];
-    h[0] = ^(hash_mask0 & u);
-    h[1] = ^(hash_mask1 & u);
-    return (upper << b) | ((34'(bk) ^ 34'(h)) & ((34'd1 << b) - 34'd1));
+    return axl_dv_line_at(bk, set, tag, axl_bank_bits(DV_CFG), axl_set_bits(DV_CFG), hash_mask0,
+                          hash_mask1);
   endfunction
 
   // Manager port of a line: banks are assigned to manager ports in order

@@ -68,19 +68,11 @@ class axl_test_ecc extends axl_test_regs;
   // Address decoding of the specification (Address map): bank hash and set index
   // ---------------------------------------------------------------------------------------------
   function int unsigned line_bank(bit [33:0] la);
-    int unsigned b;
-    bit [31:0]   upper;
-    bit [1:0]    h;
-    b = axl_bank_bits(DV_CFG);
-    if (b == 0) return 0;
-    upper = 32'(la >> b);  // LA[b+31:b], bits above 33 are zero
-    h[0] = ^(hash_mask0 & upper);
-    h[1] = ^(hash_mask1 & upper);
-    return (int'(la[1:0]) ^ int'(h)) & ((1 << b) - 1);
+    return axl_dv_line_bank(la, axl_bank_bits(DV_CFG), hash_mask0, hash_mask1);
   endfunction
 
   function int unsigned line_set(bit [33:0] la);
-    return int'((la >> axl_bank_bits(DV_CFG)) & 34'(DV_CFG.sets_per_bank - 1));
+    return axl_dv_line_set(la, axl_bank_bits(DV_CFG), axl_set_bits(DV_CFG));
   endfunction
 
   // Next never-used line of bank b
