@@ -240,6 +240,41 @@ class axl_test_base;
       mk(wr, port, id, {addr[39:6], 6'd0}, AXL_LINE_BYTES / PBYTES - 1, max_size, AXL_BURST_INCR);
   endfunction
 
+  // A random ID of the eight the directed tests use
+  function int rand_id();
+    return $urandom_range(7, 0);
+  endfunction
+
+  // A read of line la: whole line INCR, WRAP from a random beat, or one narrow word
+  function axl_axi_txn mk_rand_read(int port, bit [33:0] la);
+    int unsigned beats;
+    int unsigned k;
+    int unsigned sel;
+    beats = AXL_LINE_BYTES / PBYTES;
+    sel = $urandom_range(2, 0);
+    case (sel)
+      0: return mk_line(1'b0, port, rand_id(), {la, 6'd0});
+      1: begin
+        k = $urandom_range(beats - 1, 0);
+        return mk(
+          1'b0, port, rand_id(), {la, 6'd0} + 40'(k * PBYTES), beats - 1, max_size, AXL_BURST_WRAP
+        );
+      end
+      default: begin
+        k = $urandom_range(7, 0);
+        return mk(1'b0, port, rand_id(), {la, 6'd0} + 40'(8 * k), 0, 3, AXL_BURST_INCR);
+      end
+    endcase
+  endfunction
+
+  // ARs of line l on all manager ports since the DRAM models' counters were cleared
+  function int unsigned ars_of(bit [33:0] l);
+    int unsigned n;
+    n = 0;
+    foreach (env.dram[m]) if (env.dram[m].ar_per_line.exists(l)) n += env.dram[m].ar_per_line[l];
+    return n;
+  endfunction
+
   // Run n random transactions on port p inside [lo, hi) with at most max_out open
   task rand_traffic(int p, bit [39:0] lo, bit [39:0] hi, int n, int max_out);
     for (int i = 0; i < n; i++) env.send_throttled(rand_txn(p, lo, hi), max_out);

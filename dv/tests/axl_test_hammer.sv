@@ -36,40 +36,6 @@ class axl_test_hammer extends axl_test_base;
     max_cycles = 300000;
   endfunction
 
-  function int rand_id();
-    return $urandom_range(7, 0);
-  endfunction
-
-  // ARs of line l on all manager ports since the counters were cleared
-  function int unsigned ars_of(bit [33:0] l);
-    int unsigned n;
-    n = 0;
-    foreach (env.dram[m]) if (env.dram[m].ar_per_line.exists(l)) n += env.dram[m].ar_per_line[l];
-    return n;
-  endfunction
-
-  // A read of line la: whole line INCR, WRAP from a random beat, or one narrow word
-  function axl_axi_txn mk_read(int port, bit [33:0] la);
-    int unsigned beats;
-    int unsigned k;
-    beats = AXL_LINE_BYTES / PBYTES;
-    case ($urandom_range(
-      2, 0
-    ))
-      0: return mk_line(1'b0, port, rand_id(), {la, 6'd0});
-      1: begin
-        k = $urandom_range(beats - 1, 0);
-        return mk(
-          1'b0, port, rand_id(), {la, 6'd0} + 40'(k * PBYTES), beats - 1, max_size, AXL_BURST_WRAP
-        );
-      end
-      default: begin
-        k = $urandom_range(7, 0);
-        return mk(1'b0, port, rand_id(), {la, 6'd0} + 40'(8 * k), 0, 3, AXL_BURST_INCR);
-      end
-    endcase
-  endfunction
-
   // A partial write of line la by port p, only to the 8-byte words w with w % NP == p, so that
   // ports never write the same byte (exact data): one word with random strobes, or a whole
   // line burst with strobes on some bytes of those words
@@ -130,11 +96,11 @@ class axl_test_hammer extends axl_test_base;
     for (int k = 0; k < int'(per_port); k++) begin
       for (int p = 0; p < int'(NP); p++) begin
         if (with_writes && k % 2 == 1) ts.push_back(mk_own_write(p, x));
-        else ts.push_back(mk_read(p, x));
+        else ts.push_back(mk_rand_read(p, x));
       end
     end
     // a read after the writes of every port
-    if (with_writes) for (int p = 0; p < int'(NP); p++) ts.push_back(mk_read(p, x));
+    if (with_writes) for (int p = 0; p < int'(NP); p++) ts.push_back(mk_rand_read(p, x));
     foreach (ts[i]) env.send(ts[i]);
     if (ts.size() > n_targets_max) n_targets_max = ts.size();
     wait_closed(ts);
@@ -195,7 +161,7 @@ class axl_test_hammer extends axl_test_base;
     for (int i = 0; i < int'(n_hot_per_port); i++) begin
       la = hot[$urandom_range(hot.size() - 1, 0)];
       r = $urandom_range(99, 0);
-      if (r < 40) t = mk_read(p, la);
+      if (r < 40) t = mk_rand_read(p, la);
       else if (r < 75) t = mk_own_write(p, la);
       else if (r < 85) t = mk_line(1'b1, p, rand_id(), {la, 6'd0});
       else begin

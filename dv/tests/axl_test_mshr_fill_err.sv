@@ -31,41 +31,9 @@ class axl_test_mshr_fill_err extends axl_test_base;
     max_cycles = 200000;
   endfunction
 
-  function int rand_id();
-    return $urandom_range(7, 0);
-  endfunction
-
-  function int unsigned ars_of(bit [33:0] l);
-    int unsigned n;
-    n = 0;
-    foreach (env.dram[m]) if (env.dram[m].ar_per_line.exists(l)) n += env.dram[m].ar_per_line[l];
-    return n;
-  endfunction
-
   // Manager port that serves line la: banks are assigned to manager ports in order
   function int unsigned mport_of(bit [33:0] la);
     return bank_of(la) / (DV_CFG.num_banks / DV_CFG.num_mports);
-  endfunction
-
-  function axl_axi_txn mk_read(int port, bit [33:0] la);
-    int unsigned beats;
-    int unsigned k;
-    beats = AXL_LINE_BYTES / PBYTES;
-    case ($urandom_range(
-      2, 0
-    ))
-      0: return mk_line(1'b0, port, rand_id(), {la, 6'd0});
-      1: begin
-        k = $urandom_range(beats - 1, 0);
-        return mk(
-          1'b0, port, rand_id(), {la, 6'd0} + 40'(k * PBYTES), beats - 1, max_size, AXL_BURST_WRAP
-        );
-      end
-      default: begin
-        k = $urandom_range(7, 0);
-        return mk(1'b0, port, rand_id(), {la, 6'd0} + 40'(8 * k), 0, 3, AXL_BURST_INCR);
-      end
-    endcase
   endfunction
 
   // A partial write by port p to some bytes of the 8-byte words w with w % NP == p (never the
@@ -126,7 +94,7 @@ class axl_test_mshr_fill_err extends axl_test_base;
       t = mk_own_write(p, x);
       wrs.push_back(t);
     end else begin
-      t = mk_read(p, x);
+      t = mk_rand_read(p, x);
     end
     env.send(t);
     ts.push_back(t);
@@ -146,10 +114,10 @@ class axl_test_mshr_fill_err extends axl_test_base;
       ts.push_back(t);
       wrs.push_back(t);
     end
-    t = mk_read((p + 1) % int'(NP), x);
+    t = mk_rand_read((p + 1) % int'(NP), x);
     env.send(t);
     ts.push_back(t);
-    t = mk_read(p, x);
+    t = mk_rand_read(p, x);
     env.send(t);
     ts.push_back(t);
     wait_closed(ts);
@@ -159,7 +127,7 @@ class axl_test_mshr_fill_err extends axl_test_base;
     t = mk_own_write(p, x);
     env.send(t);
     ts.push_back(t);
-    t = mk_read((p + 1) % int'(NP), x);
+    t = mk_rand_read((p + 1) % int'(NP), x);
     env.send(t);
     ts.push_back(t);
     wait_closed(ts);

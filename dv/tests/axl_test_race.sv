@@ -181,10 +181,6 @@ class axl_test_race extends axl_test_base;
     return (p + 1 + $urandom_range(NP - 2, 0)) % int'(NP);
   endfunction
 
-  function int rand_id();
-    return $urandom_range(7, 0);
-  endfunction
-
   // Whole-line burst with strobes on a random subset of the bytes of the 8-byte words of one
   // parity (at least one byte), so that two ports' partial writes never share a byte
   function axl_axi_txn mk_part_burst(int port, bit [33:0] la, int parity);
@@ -224,28 +220,6 @@ class axl_test_race extends axl_test_base;
   function axl_axi_txn mk_part(int port, bit [33:0] la, int parity);
     if ($urandom_range(1, 0) == 0) return mk_part_burst(port, la, parity);
     return mk_part_word(port, la, parity);
-  endfunction
-
-  // A read of line la: whole line INCR, WRAP from a random beat, or one narrow word
-  function axl_axi_txn mk_read(int port, bit [33:0] la);
-    int unsigned beats;
-    int unsigned k;
-    int unsigned sel;
-    beats = AXL_LINE_BYTES / PBYTES;
-    sel = $urandom_range(2, 0);
-    case (sel)
-      0: return mk_line(1'b0, port, rand_id(), {la, 6'd0});
-      1: begin
-        k = $urandom_range(beats - 1, 0);
-        return mk(
-          1'b0, port, rand_id(), {la, 6'd0} + 40'(k * PBYTES), beats - 1, max_size, AXL_BURST_WRAP
-        );
-      end
-      default: begin
-        k = $urandom_range(7, 0);
-        return mk(1'b0, port, rand_id(), {la, 6'd0} + 40'(8 * k), 0, 3, AXL_BURST_INCR);
-      end
-    endcase
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -292,7 +266,7 @@ class axl_test_race extends axl_test_base;
     //    or, once the write-back AW is out, any access from port q
     kind = $urandom_range(9, 0);
     if (kind < 3) begin
-      re = mk_read(p, a);
+      re = mk_rand_read(p, a);
     end else begin
       waited = 0;
       while (!wb_started(
@@ -301,14 +275,14 @@ class axl_test_race extends axl_test_base;
         @(posedge env.s_vif[0].clk);
         waited++;
       end
-      if (kind < 6) re = mk_read(q, a);
+      if (kind < 6) re = mk_rand_read(q, a);
       else if (kind < 9) re = mk_part(q, a, $urandom_range(1, 0));
       else re = mk_line(1'b1, q, rand_id(), {a, 6'd0});
     end
     refill = (kind < 9);  // a whole-line write allocates without a refill
     put(re, ts);
     // a second access of A from another port, queued behind the first in the bank
-    if ($urandom_range(1, 0) == 0) put(mk_read(other_port(re.port), a), ts);
+    if ($urandom_range(1, 0) == 0) put(mk_rand_read(other_port(re.port), a), ts);
     wait_closed(ts);
     // 5. Did the race happen: A written back, re-access accepted before the B, refill after it
     if (n_of(wb_aw_t, a) > n_aw0) begin
@@ -370,7 +344,7 @@ class axl_test_race extends axl_test_base;
     pp = $urandom_range(1, 0);  // word parity of port p's partial writes (q: the other one)
     n_ar0 = n_of(rf_ar_t, x);
     // the read miss (primary)
-    put(mk_read(p, x), ts);
+    put(mk_rand_read(p, x), ts);
     waited = 0;
     while (!rf_started(
       x, n_ar0
@@ -409,8 +383,8 @@ class axl_test_race extends axl_test_base;
       end
     endcase
     foreach (wrs[i]) put(wrs[i], ts);
-    if (rd_after || $urandom_range(1, 0) == 0) put(mk_read(q, x), ts);
-    if (rd_after) put(mk_read(p, x), ts);
+    if (rd_after || $urandom_range(1, 0) == 0) put(mk_rand_read(q, x), ts);
+    if (rd_after) put(mk_rand_read(p, x), ts);
     wait_closed(ts);
     n_fill_writes += wrs.size();
     // Did the race happen: write accepted after the refill AR, its data complete (last W) early
@@ -466,7 +440,7 @@ class axl_test_race extends axl_test_base;
     q = other_port(p);
     pp = $urandom_range(1, 0);
     n_ar0 = n_of(rf_ar_t, x);
-    put(mk_read(p, x), ts);
+    put(mk_rand_read(p, x), ts);
     waited = 0;
     while (!rf_started(
       x, n_ar0
@@ -489,8 +463,8 @@ class axl_test_race extends axl_test_base;
       put(mk_part_word(p, x, pp), ts);
       put(mk_part_word(q, x, 1 - pp), ts);
     end
-    put(mk_read(q, x), ts);
-    put(mk_read(p, x), ts);
+    put(mk_rand_read(q, x), ts);
+    put(mk_rand_read(p, x), ts);
     n_beat_writes += 2 * BEAT_WRITES;
     wait_closed(ts);
   endtask
