@@ -143,8 +143,8 @@ was still running after more than two hours on this shared machine and was stopp
 the Integration chapter, section "Synthesis results".
 
 `.ci/run` (`make lint elab test`: 174 runs, 139 top-level test-list lines, 33 unit testbench
-runs and the two coverage checks) took 11 minutes 14 seconds and 11 minutes 59 seconds on 8
-cores from a clean clone in two runs, each with 166 passed, 0 failed and 8 known failures. The
+runs and the two coverage checks) took 10 minutes 29 seconds to 11 minutes 59 seconds on 8
+cores from a clean clone in three runs, each with 166 passed, 0 failed and 8 known failures. The
 ten-minute aim is missed; no test was dropped for it.
 
 Tests that require their stimulus to have happened (`make test`): `race`, `maint_race`,
