@@ -986,13 +986,13 @@ Common cells (rtl/common)
    );
    module axl_ram_sp #(parameter int unsigned Width = 72, parameter int unsigned Depth = 4096,
                        parameter int unsigned ColW = Width) (
-     input  logic clk_i, input logic en_i, input logic we_i,
+     input  logic clk_i, input logic rst_ni, input logic en_i, input logic we_i,
      input  logic [Width/ColW-1:0] be_i, input logic [$clog2(Depth)-1:0] addr_i,
      input  logic [Width-1:0] wdata_i, output logic [Width-1:0] rdata_o
    );  // read data one cycle after en_i && !we_i, held until the next read
    module axl_ram_1r1w #(parameter int unsigned Width = 64, parameter int unsigned Depth = 256,
                          parameter int unsigned ColW = Width) (
-     input  logic clk_i,
+     input  logic clk_i, input logic rst_ni,
      input  logic re_i, input logic [$clog2(Depth)-1:0] raddr_i, output logic [Width-1:0] rdata_o,
      input  logic we_i, input logic [Width/ColW-1:0] wbe_i, input logic [$clog2(Depth)-1:0] waddr_i,
      input  logic [Width-1:0] wdata_i

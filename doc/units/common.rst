@@ -118,7 +118,10 @@ Synchronous RAMs of ``Depth`` words of ``Width`` bits with one write enable per 
 ``ColW`` bits (``Width`` a multiple of ``ColW`` and ``Depth`` at least 2, checked at
 elaboration; ``Depth`` need not be a power of two, an assertion checks the addresses). Contents
 are not reset and nothing initializes them; simulation starts them from random values
-(``--x-initial unique``), so a unit that needs defined contents writes them itself.
+(``--x-initial unique``), so a unit that needs defined contents writes them itself. The
+active-low ``rst_ni`` resets the wrappers' only control state: the read-valid flop of the
+macro path, which tells whether the macro outputs carry this cycle's read or the hold register
+must supply the word (the behavioral array has no control state and leaves ``rst_ni`` unused).
 
 ``axl_ram_sp``
   One port. ``en_i && we_i`` writes the columns selected by ``be_i``; ``en_i && !we_i`` reads.

@@ -169,6 +169,7 @@ module axl_bank_arrays
     .CwW (CwW)
   ) u_tags (
     .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
     .re_i    (tag_re_i),
     .raddr_i (tag_rset_i),
     .rcode_o (tag_rcode_o),
@@ -283,6 +284,7 @@ module axl_bank_arrays
     .Depth(Sets * Ways)
   ) u_data (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .en_i   (da_en),
     .we_i   (da_we),
     .wword_i(da_wword),

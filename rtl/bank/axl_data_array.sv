@@ -15,6 +15,7 @@ module axl_data_array
   parameter int unsigned Depth = 4096  // sets x ways
 ) (
   input  logic                                 clk_i,
+  input  logic                                 rst_ni,
   // access (S3)
   input  logic                                 en_i,
   input  logic                                 we_i,
@@ -49,6 +50,7 @@ module axl_data_array
       .ColW (AXL_CW_W)
     ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .en_i   (col_en),
       .we_i   (we_i),
       .be_i   (1'b1),

@@ -20,6 +20,7 @@ module axl_tag_array
   parameter int unsigned CwW  = EntW + axl_secded_check_w(EntW)
 ) (
   input  logic                           clk_i,
+  input  logic                           rst_ni,
   // read port (address from S0)
   input  logic                           re_i,
   input  logic [axl_w(Sets)-1:0]         raddr_i,
@@ -52,6 +53,7 @@ module axl_tag_array
     .ColW (CwW)
   ) u_ram (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .re_i   (re_i),
     .raddr_i(raddr_i),
     .rdata_o(rcode_o),

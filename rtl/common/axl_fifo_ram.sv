@@ -169,6 +169,7 @@ module axl_fifo_ram #(
     .ColW (Width)
   ) u_ram (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .re_i   (ram_rd),
     .raddr_i(ram_rptr_q),
     .rdata_o(ram_rdata),

@@ -3,8 +3,9 @@
 //                 enable per column of ColW bits.
 // Function : we_i writes the columns selected by wbe_i at waddr_i; re_i reads raddr_i. A read
 //            of the address written in the same cycle returns the old data (read before
-//            write). Contents are not reset. Behavioral array by default; with AXL_ASAP7 an
-//            array of more than 4,096 bits is tiled onto the ASAP7 fakeregfile macros (the
+//            write). Contents are not reset; rst_ni resets only the read-valid flop of the
+//            macro path. Behavioral array by default; with AXL_ASAP7 an array of more than
+//            4,096 bits is tiled onto the ASAP7 fakeregfile macros (the
 //            cheapest by area): the word is cut into slices of the macro width and the column
 //            enables drive the macros' bit write mask, so columns may share a macro; depth
 //            beyond one macro is split into banks by the upper address bits. Smaller arrays
@@ -22,6 +23,7 @@ module axl_ram_1r1w
   parameter int unsigned ColW  = Width
 ) (
   input  logic                     clk_i,
+  input  logic                     rst_ni,  // resets the read-valid tracking only
   // read port
   input  logic                     re_i,
   input  logic [$clog2(Depth)-1:0] raddr_i,
@@ -38,6 +40,12 @@ module axl_ram_1r1w
   `AXL_ELAB_CHECK(g_chk_col, (ColW >= 1) && ((Width % ColW) == 0),
                   "axl_ram_1r1w: Width must be a multiple of ColW")
   `AXL_ELAB_CHECK(g_chk_depth, Depth >= 2, "axl_ram_1r1w: Depth must be at least 2")
+
+`ifndef AXL_ASAP7
+  // The behavioral array has no control state to reset.
+  logic unused_rst;
+  assign unused_rst = rst_ni;
+`endif
 
 `ifdef AXL_ASAP7
   localparam int unsigned AddrW = $clog2(Depth);
@@ -166,8 +174,15 @@ module axl_ram_1r1w
     assign wd_pad = PadW'(wdata_i);
     assign wm_pad = PadW'(wmask);
 
-    always_ff @(posedge clk_i) begin : read_track
-      rd_fresh_q <= re_i;
+    always_ff @(posedge clk_i or negedge rst_ni) begin : read_track
+      if (!rst_ni) begin
+        rd_fresh_q <= 1'b0;
+      end else begin
+        rd_fresh_q <= re_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin : read_bank
       if (re_i) begin
         rd_bank_q <= rbank;
       end

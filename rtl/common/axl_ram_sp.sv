@@ -2,8 +2,9 @@
 // axl_ram_sp -- single-port synchronous RAM wrapper, Depth words of Width bits, write enable per
 //               column of ColW bits.
 // Function : en_i && we_i writes the columns selected by be_i at addr_i; en_i && !we_i reads.
-//            Contents are not reset. Behavioral array by default; with AXL_ASAP7 defined an
-//            array of more than 4,096 bits is tiled onto the ASAP7 single-port fakeram macros
+//            Contents are not reset; rst_ni resets only the read-valid flop of the macro path.
+//            Behavioral array by default; with AXL_ASAP7 defined an array of more than 4,096
+//            bits is tiled onto the ASAP7 single-port fakeram macros
 //            (the cheapest macro by area for the column width and depth): each column maps to
 //            its own macros, as the macros have no write mask, and depth beyond one macro is
 //            split into banks selected by the upper address bits. Smaller arrays stay as flops.
@@ -21,6 +22,7 @@ module axl_ram_sp
   parameter int unsigned ColW  = Width
 ) (
   input  logic                     clk_i,
+  input  logic                     rst_ni,  // resets the read-valid tracking only
   // access
   input  logic                     en_i,
   input  logic                     we_i,
@@ -35,6 +37,12 @@ module axl_ram_sp
   `AXL_ELAB_CHECK(g_chk_col, (ColW >= 1) && ((Width % ColW) == 0),
                   "axl_ram_sp: Width must be a multiple of ColW")
   `AXL_ELAB_CHECK(g_chk_depth, Depth >= 2, "axl_ram_sp: Depth must be at least 2")
+
+`ifndef AXL_ASAP7
+  // The behavioral array has no control state to reset.
+  logic unused_rst;
+  assign unused_rst = rst_ni;
+`endif
 
 `ifdef AXL_ASAP7
   localparam int unsigned AddrW = $clog2(Depth);
@@ -151,8 +159,15 @@ module axl_ram_sp
       assign mac_addr = MacAW'(addr_i);
     end
 
-    always_ff @(posedge clk_i) begin : read_track
-      rd_fresh_q <= en_i && !we_i;
+    always_ff @(posedge clk_i or negedge rst_ni) begin : read_track
+      if (!rst_ni) begin
+        rd_fresh_q <= 1'b0;
+      end else begin
+        rd_fresh_q <= en_i && !we_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin : read_bank
       if (en_i && !we_i) begin
         rd_bank_q <= bank_sel;
       end

@@ -267,6 +267,7 @@ module axl_port_rob
     .ColW (AXL_HALF_W)
   ) u_ram (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .re_i   (ram_re),
     .raddr_i(ram_raddr),
     .rdata_o(ram_rdata),

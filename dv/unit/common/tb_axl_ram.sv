@@ -22,6 +22,7 @@ module tb_axl_ram;
   localparam int unsigned Watchdog = 40000;
 
   logic clk;
+  logic rst_ni;
   int   errors;
   int   done;
   longint unsigned cycle;
@@ -29,6 +30,11 @@ module tb_axl_ram;
   initial begin : clock
     clk = 1'b0;
     forever #1ns clk = ~clk;
+  end
+
+  initial begin : reset
+    rst_ni = 1'b0;
+    #5ns rst_ni = 1'b1;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -61,6 +67,7 @@ module tb_axl_ram;
       .ColW (CW)
     ) u_dut (
       .clk_i  (clk),
+      .rst_ni (rst_ni),
       .en_i   (en),
       .we_i   (we),
       .be_i   (be),
@@ -83,6 +90,7 @@ module tb_axl_ram;
       be = '0;
       addr = '0;
       wdata = '0;
+      wait (rst_ni === 1'b1);
       have_read = 1'b0;
       expect_q = '0;
       @(negedge clk);
@@ -148,6 +156,7 @@ module tb_axl_ram;
       .ColW (CW)
     ) u_dut (
       .clk_i  (clk),
+      .rst_ni (rst_ni),
       .re_i   (re),
       .raddr_i(raddr),
       .rdata_o(rdata),
@@ -173,6 +182,7 @@ module tb_axl_ram;
       raddr = '0;
       waddr = '0;
       wdata = '0;
+      wait (rst_ni === 1'b1);
       have_read = 1'b0;
       expect_q = '0;
       same_addr = 0;

@@ -199,8 +199,6 @@ Weaknesses found by tests or by reasoning:
   the configuration legality function.
 - Miss bandwidth is measured with random line addresses only. Address patterns that put most
   misses on one bank of a manager port get less (that bank's 16 MSHRs bound it).
-- In the RAM wrappers' ASAP7 macro path a read-valid flop (`rd_fresh_q`) has no reset (the
-  wrappers have no reset port); its value only matters after the first read.
 - A failed assertion stops the simulator before the test prints its TEST FAILED line; the test
   runner counts the run as failed (no TEST PASSED line, non-zero exit).
 - The testbench's X checks do nothing under Verilator's two-state simulation.
