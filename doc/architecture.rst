@@ -179,7 +179,9 @@ Ordering rules
 Exclusive accesses are decided at the bank's S2, the serialization point: the front end's
 reservation slot travels with the request, the bank keeps a valid bit per (port, slot) for the
 reserved line, any write to the line at S2 clears matching entries, and an exclusive write
-succeeds (EXOKAY) only if its entry is still valid.
+succeeds (EXOKAY) only if its entry is still valid. An exclusive read that S2 answers with an
+error (SLVERR: a poisoned line or an uncorrectable tag) takes no reservation: it clears its
+(port, slot) entry, so the exclusive write that follows it fails (OKAY, nothing written).
 
 Flow control and deadlock freedom
 ---------------------------------

@@ -299,7 +299,11 @@ the same ID).
   exclusive read of an ID replaces that ID's reservation), else a free slot, else the least
   recently used valid slot; the request carries ``excl`` = 1 and ``excl_slot`` and the bank
   records the line at S2. Its R beats answer EXOKAY (an error answer stays an error). An
-  exclusive read in the aperture outside the window answers DECERR and reserves nothing.
+  exclusive read in the aperture outside the window answers DECERR and reserves nothing. An
+  exclusive read that the bank answers SLVERR at S2 (a poisoned line, an uncorrectable tag, or
+  an uncorrectable word of a dirty line found in S4, whose retry answers at S2) records no
+  reservation: the bank clears its slot's entry, and the exclusive write of the ID that
+  follows fails there (OKAY, nothing written) although the front end's slot still matches.
 * Exclusive write: at its first W beat it looks for a valid slot of its ID, line and size (AXI
   requires the address, size and length of an exclusive write to equal those of its exclusive
   read; a write whose AxSIZE or AxLEN differs finds no slot and fails). With one, its line

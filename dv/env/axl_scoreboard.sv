@@ -222,6 +222,7 @@ class axl_scoreboard;
       exok = t.lock && (t.resp.size() > 0);
       foreach (t.resp[i]) if (t.resp[i] != 2'b01) exok = 1'b0;
       if (exok) model.excl_read_done(t);
+      else if (t.lock && (t.resp.size() > 0) && t.resp[0] == 2'b10) model.excl_read_err(t);
       pending.push_back(t);
     end
   endfunction

@@ -775,6 +775,30 @@ class axl_ref_model;
     resv[t.port].push_back(r);
   endfunction
 
+  // An exclusive read the monitor serves answered with an error (SLVERR of a poisoned line or
+  // an uncorrectable tag) takes no reservation (architecture, Exclusive accesses): the ID's
+  // reservation of the line ends, so an exclusive write of it after this read must fail; the
+  // ID's reservations of other lines become weak, as after any exclusive read of the ID.
+  function void excl_read_err(axl_axi_txn t);
+    resv_t keep[$];
+    resv_t keep_weak[$];
+    if (!excl_enabled || !excl_served(t)) return;
+    if (!resv_weak.exists(t.port)) resv_weak[t.port] = {};
+    if (resv.exists(t.port)) begin
+      foreach (resv[t.port][i]) begin
+        if (resv[t.port][i].id != t.id) keep.push_back(resv[t.port][i]);
+        else if (resv[t.port][i].la != t.addr[39:6]) resv_weak[t.port].push_back(resv[t.port][i]);
+      end
+      resv[t.port] = keep;
+    end
+    foreach (resv_weak[t.port][i]) begin
+      if (resv_weak[t.port][i].id != t.id || resv_weak[t.port][i].la != t.addr[39:6]) begin
+        keep_weak.push_back(resv_weak[t.port][i]);
+      end
+    end
+    resv_weak[t.port] = keep_weak;
+  endfunction
+
   // Reservation of (port, ID, line) taken before cycle t (index, or -1), among the live ones
   // (is_weak = 0) or the weak ones
   function int find_resv(int port, bit [5:0] id, bit [33:0] la, longint t_before, bit is_weak);

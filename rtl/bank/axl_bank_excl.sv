@@ -1,10 +1,12 @@
 // -----------------------------------------------------------------------------------------------
 // axl_bank_excl -- exclusive access slot table of a bank.
 // Function : one entry per (port, reservation slot): a valid bit and the line. At S2, the
-//            serialization point, a performed exclusive read records its slot's line; any
-//            performed write to a line clears every entry of that line; an exclusive write
-//            succeeds only if its slot's entry is valid and holds its line. Deciding at S2 means
-//            two racing exclusive writes to one line cannot both succeed.
+//            serialization point, a performed exclusive read records its slot's line, and one
+//            answered with an error (poisoned line, uncorrectable tag) clears its slot's entry
+//            instead, so that the exclusive write after it fails; any performed write to a line
+//            clears every entry of that line; an exclusive write succeeds only if its slot's
+//            entry is valid and holds its line. Deciding at S2 means two racing exclusive writes
+//            to one line cannot both succeed.
 // Latency  : check combinational on the registered table; updates at the clock edge, so the
 //            next operation in S2 sees them.
 // Handshake: none.
@@ -25,6 +27,7 @@ module axl_bank_excl
   output logic                      ok_o,
   // updates by the operation performed in S2
   input  logic                      set_i,     // exclusive read: record (port_i, slot_i, la_i)
+  input  logic                      set_err_i, // ... answered with an error: clear that entry
   input  logic                      clr_i      // write: clear every entry of la_i
 );
 
@@ -51,7 +54,7 @@ module axl_bank_excl
       valid_d = valid_q & ~la_hit;
     end
     if (set_i && (sel < Entries)) begin
-      valid_d[sel] = 1'b1;
+      valid_d[sel] = !set_err_i;
     end
   end
 
@@ -64,7 +67,7 @@ module axl_bank_excl
   end
 
   always_ff @(posedge clk_i) begin : la_regs
-    if (set_i && (sel < Entries)) begin
+    if (set_i && !set_err_i && (sel < Entries)) begin
       la_q[sel] <= la_i;
     end
   end

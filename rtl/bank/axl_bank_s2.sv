@@ -429,7 +429,8 @@ module axl_bank_s2
     .slot_i(s2_op_q.req.excl_slot),
     .la_i  (s2_op_q.req.la),
     .ok_o  (excl_ok),
-    .set_i (s2_done && (s2_op_q.req.op == AXL_OP_READ) && s2_op_q.req.excl && !s2_dec.tag_ue),
+    .set_i (s2_done && (s2_op_q.req.op == AXL_OP_READ) && s2_op_q.req.excl),
+    .set_err_i(axl_resp_is_err(s2_dec.resp)),
     .clr_i (s2_done && (((s2_op_q.req.op == AXL_OP_WRITE) && !excl_fail) || s2_dec.at_op))
   );
 
