@@ -130,8 +130,9 @@ Misses, errors, scratchpad, exclusives
   another event), and one pushed into it in that cycle, takes the flag ``fill_err`` with the
   refill's response (``fill_resp``). At its next pass that meets no hazard (set, tag, order,
   line or lock hazards replay it with the flag kept), S2 answers the atomic with that response,
-  SLVERR or DECERR: the ack and, for AtomicLoad, Swap and Compare, the read data (contents
-  undefined). Nothing is written, no MSHR is allocated, no tag is written and the exclusive
+  SLVERR or DECERR: the ack and, for AtomicLoad, Swap and Compare, the read data, which is
+  zero (every byte of every R beat: the line is not read, and S4 sends zeros for a response
+  without a line read). Nothing is written, no MSHR is allocated, no tag is written and the exclusive
   reservations of the line stay (the atomic is not performed). The flag is acted on whatever
   the line's state at that pass, so an atomic is fetched at most once per pass through the
   replay queue's FILL wait, and no fetch loop is possible. An atomic in S0 or S1 during the
@@ -175,5 +176,6 @@ The top-level test ``atomic_fill_err`` (three presets) sends an atomic of every 
 operation to lines whose refill the DRAM model answers SLVERR or DECERR, each followed by a read
 of the line and an atomic of a good line with the same ID, then atomics of every port at once to
 one such line; it checks BRESP and RRESP against the reference model and the injected error,
-that no error line is written to memory, that each error line is fetched at most twice per
+that the R data of every such atomic with a return value is zero, that no error line is
+written to memory, that each error line is fetched at most twice per
 atomic sent to it, and that everything completes within the watchdog.

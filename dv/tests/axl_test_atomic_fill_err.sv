@@ -8,7 +8,8 @@
 //            line and by an atomic of a good line with the same ID; then every port sends
 //            atomics to one shared error line at once. Checks: BRESP and every R beat's RRESP of
 //            each atomic equal the refill's error (from the model and from the injected range),
-//            the atomics of good lines answer OKAY with the model's original value, no write
+//            the R data of every one with a return value is zero (Atomic unit chapter), the
+//            atomics of good lines answer OKAY with the model's original value, no write
 //            reaches an error line in memory, each error line is fetched at most twice per
 //            atomic sent to it (no refetch loop), and every access completes (watchdog).
 // Latency  : DRAM model latency 30 cycles.
@@ -51,6 +52,12 @@ class axl_test_atomic_fill_err extends axl_test_atomic_base;
     if (env.model.atomic_has_rdata(t)) begin
       check(t.atomic_rdata_resp == resp, $sformatf(
             "%s: RRESP %0d, expected %0d", what, t.atomic_rdata_resp, resp));
+      // the R data of an atomic answered with its refill's error is zero (Atomic unit chapter)
+      check(t.atomic_rdata.size() > 0, $sformatf("%s: no R data", what));
+      foreach (t.atomic_rdata[b]) begin
+        check(t.atomic_rdata[b] == '0, $sformatf(
+              "%s: R data %032h on beat %0d, expected zero", what, t.atomic_rdata[b], b));
+      end
     end
   endfunction
 

@@ -319,7 +319,9 @@ module axl_bank_s4
     .rd_resp_i      (s4_rd_resp),
     .rd_first_half_i(s4_rsp_half_i),
     .rd_both_i      (s4_rsp_both_i),
-    .rd_data_i      (s4_rsp_mshr_i ? s4_mshr_line_i : s4_line),
+    // a response without a line read (an atomic answered with its refill's error, an
+    // uncorrectable tag) carries zero data
+    .rd_data_i      (s4_rsp_mshr_i ? s4_mshr_line_i : (s4_data_rd_i ? s4_line : '0)),
     .ack_push_i     (s4_valid_i && s4_rsp_ack_i && !ue_retry),
     .ack_i          (s4_ack),
     .rdata_valid_o  (rdata_valid_o),
