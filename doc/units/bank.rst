@@ -208,7 +208,8 @@ once, at the allocation).
   without writing; a poisoned line answers SLVERR and writes nothing; an uncorrectable word found in S4 retries the atomic from
   S4 as it does a read (ECC handling).
 * Scratchpad window accesses (``scratch``): served at ``sp_way`` of the set without tag compare.
-* Exclusives: at S2 a performed exclusive read records its (port, slot) line; every performed
+* Exclusives: at S2 a performed exclusive read records its (port, slot) line, and one answered
+  SLVERR (poisoned line, uncorrectable tag) clears that entry instead; every performed
   write of the line (hit, allocating or non-allocating miss, scratchpad, and an atomic)
   clears every entry of its line; an exclusive write without a valid matching entry is dropped
   with OKAY, with one it is performed and acked EXOKAY (a miss is written back without
@@ -472,17 +473,21 @@ S2 checks every tag entry of the set as a demand access does (correctable entrie
 corrected, uncorrectable ones invalidated, both reported); without tag errors, a valid way or a
 scratchpad way has its line read in S3 and checked in S4 like a read hit: correctable words
 corrected in place through the merge buffer and reported (DATA_CE), uncorrectable words
-reported (DATA_UE), the error's line address rebuilt from the way's tag. An invalid way has its
+reported (DATA_UE), the error's line address rebuilt from the way's tag (for a scratchpad way
+the error log replaces it with the word's window address, Partition control chapter). An
+invalid way has its
 tag entry checked only. A scrub never replays and never pulses ``mnt_done_o``: one that meets
 a set hazard or a tag error is dropped after the tag check's corrections, and the next pass
 checks the way's data.
 
 An uncorrectable word found by the scrub of a valid cached way (not a scratchpad way) applies
 the uncorrectable-data policy of the ECC section to its line in a second pass, since the word
-is known only in S4 and the tag is written from S2. S4 arms the scrub follow-up register of
-the maintenance source (line address rebuilt from the way's tag, and the way); S0 offers it
-ahead of the maintenance replay queue and the engine's link, as a scrub of kind ``BY_LINE``
-on that line and way. Its S2 acts on the way only when it still holds the line, valid and not
+is known only in S4 and the tag is written from S2. S4 puts the line (address rebuilt from the
+way's tag) and the way into a free entry of the scrub follow-up queue of the maintenance source
+(two entries, ``FixDepth`` of ``axl_bank_mnt``); S0 offers the lowest armed entry ahead of the
+maintenance replay queue and the engine's link, as a scrub of kind ``BY_LINE`` on that line and
+way, one entry at a time from its S0 grant to its S2 (so the S2 outcome always belongs to the
+entry in flight). Its S2 acts on the way only when it still holds the line, valid and not
 poisoned: a clean line is invalidated (tag entry written invalid, merge buffer entry of the
 location dropped in S4, valid count decremented), so the next access fetches it again; a dirty
 line is marked ``poisoned`` (tag write), so reads and atomics answer SLVERR and its write-back
@@ -492,8 +497,12 @@ again. Ordering: a demand write whose set is being scrubbed in S3 or S4 replays 
 (it could overwrite the bad word after the scrub read it), and a demand write or performed
 atomic of the line decided in S2, or a FILL of the line, while the follow-up is armed drops it
 (the line was changed: the next patrol pass checks it again); so the follow-up never acts on
-data newer than what the scrub read. One follow-up is armed at a time: an uncorrectable word
-found by another scrub while one is armed is reported only, and the next pass finds it.
+data newer than what the scrub read. A second uncorrectable line found in the same pass, while
+the first one's follow-up still waits or runs (scrub steps can be three cycles apart), takes the
+second entry and is handled in that pass; only with both entries in use is a further one
+reported without its follow-up, and the next pass finds it again.
+A maintenance clean (CLEAN or CLEAN_INV) of a poisoned line writes every word back poisoned,
+as the eviction of a poisoned victim does.
 
 Eviction tracker status. ``wb_trk_valid_o`` is the eviction buffer's ``valid_o`` (a register);
 ``wb_trk_free_o`` pulses for tracker entry ``wb_resp_i.wb`` in the cycle of its B
@@ -505,12 +514,6 @@ written back, none a second time, all still hits), INVAL of a dirty line (data d
 CLEAN_INV of a tag range and of a partition (only their lines), the zero write read back
 through the scratchpad window, and 120 CLEAN and CLEAN_INV operations beside 600 random reads and
 writes, then memory compared with the line model; every operation must give one done pulse.
-
-Not implemented yet
--------------------
-
-* Scrubs: an uncorrectable word found by a scrub while another scrub's follow-up is armed is
-  reported but its line is left as it is until the next patrol pass (Scrub operations).
 
 Verification
 ------------

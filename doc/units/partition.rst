@@ -26,6 +26,18 @@ The register block drives both fields as zero; partition control overrides them 
 level for every unit from its own registers, so that the two change only as the split sequence
 below orders. At rest ``sp_alloc_off`` = ``sp_ways``.
 
+Smallest way. Every way spans at least 4 KiB (capacity / ways >= 4,096 bytes): the
+configuration legality function ``axl_cfg_legal`` rejects any configuration with smaller ways,
+and every unit that checks the configuration at elaboration uses that one function. Reason: the
+window grows and shrinks by whole ways, so its upper edge lies on a way boundary, and the front
+end decides window membership (DECERR or a scratchpad access, and the one way that
+``sp_pend_ways`` and the in-flight tracker hold for a write burst) once per burst from its first
+beat. A burst never crosses a 4 KiB boundary; with ways of a multiple of 4 KiB no window edge
+falls inside a 4 KiB page, so a burst lies wholly inside one way of the window or wholly
+outside it. The shipped presets have ways of 64 KiB (Gateway), 4 KiB (Controller) and 16 KiB
+(Midpoint). The unit test ``dv/unit/common/tb_axl_cfg_legal.sv`` checks the verdicts around the
+limit.
+
 Split sequence
 --------------
 
@@ -151,6 +163,18 @@ step waits behind demand traffic for a bounded time.
 What a step does in the bank is the scrub operation of the Interfaces chapter: correctable
 errors are corrected in place, uncorrectable data by the bank's policy, and every error found
 is reported to the error log.
+
+* Uncorrectable data in a cached line is handled in the pass that finds it: the bank queues
+  the line's follow-up (invalidate a clean line, poison a dirty one) in a queue of two entries
+  per bank (Bank chapter, Scrub operations), so a second uncorrectable line found while the
+  first one's follow-up waits or runs is handled too. Only a third one found while both entries
+  are in use is reported without its follow-up and handled on the next pass.
+* An error in a scratchpad way is logged with the window address of its line: ERR_LA is the
+  scratchpad base plus the offset that the scratchpad mapping (architecture, Address map) gives
+  the word's bank, set and way, divided by 64 (the word is ERR_LOC.WORD). The error log
+  rebuilds it from the event's bank, set and way for every data error in an open scratchpad way
+  (a scrub of such a way has no line address); a demand access in the window gets the same
+  address, its own.
 
 Assertions
 ----------

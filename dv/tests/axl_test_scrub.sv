@@ -8,9 +8,12 @@
 //            interrupt; invalidated: the next read refills it), two data bits of a dirty line
 //            (poisoned: SLVERR until a whole-line write), one tag bit of a written line
 //            (correctable), two tag bits of a clean line, made by the tag write of a clean
-//            (uncorrectable tag: the way is invalidated and refilled on the next read). Log
-//            kind, bank, set, line address, counts. Reads are checked by the scoreboards; the
-//            test ends with the read-back and the whole-cache clean and image compare.
+//            (uncorrectable tag: the way is invalidated and refilled on the next read); two
+//            uncorrectable lines (clean, dirty) in neighbouring ways of one set, both handled
+//            in the pass that finds them; one data bit in an open scratchpad way, logged with
+//            its window line address. Log kind, bank, set, line address, counts. Reads are
+//            checked by the scoreboards; the test ends with the read-back and the whole-cache
+//            clean and image compare.
 // Latency  : a pass takes ways x sets-per-bank steps of at least SCRUB_INTERVAL cycles.
 // Handshake: APB through the register helpers; AXI traffic through the environment.
 // -----------------------------------------------------------------------------------------------
@@ -198,6 +201,164 @@ class axl_test_scrub extends axl_test_ecc;
     n_cases++;
   endtask
 
+  // Scrubber stopped or started at the test's interval
+  task scrub_run(bit on, string what);
+    wr(R_SCRUB_INTERVAL, on ? INTERVAL : 32'h0, 4'hF, 1'b0, {what, ": SCRUB_INTERVAL"});
+  endtask
+
+  // Poll ERR_COUNT until it holds n uncorrectable errors (ok = 0 after two passes)
+  task wait_ue_count(int unsigned n, string what, output bit ok, output bit [31:0] d);
+    longint t0;
+    t0 = env.cycle();
+    ok = 1'b0;
+    forever begin
+      rd(R_ERR_COUNT, d);
+      if (int'(d[31:16]) >= int'(n)) begin
+        ok = 1'b1;
+        break;
+      end
+      if (env.cycle() - t0 > 2 * pass_cycles + 20000) break;
+      env.wait_cycles(8);
+    end
+    check(ok, $sformatf(
+          "%s: ERR_COUNT 0x%08h, %0d uncorrectable errors not found within two passes", what, d, n
+          ));
+  endtask
+
+  // Two uncorrectable lines of one set (the only valid lines there, in neighbouring ways, so
+  // the scrub finds the second while the first one's follow-up runs): a clean one and a dirty
+  // one. Both must be handled in the pass that finds them (Partition control chapter, patrol
+  // scrubber): the clean line invalidated (its next read is a miss that logs nothing) and the
+  // dirty line poisoned (a clean then writes every word back with poison, not only the
+  // uncorrectable one).
+  task ue_pair(int unsigned b);
+    bit [33:0]           la_c;
+    bit [33:0]           la_d;
+    int                  p;
+    bit                  ok;
+    bit                  err;
+    bit [31:0]           cnt;
+    bit [31:0]           cnt2;
+    longint              t_busy;
+    int unsigned         n_pois;
+    bit [39:0]           a;
+    string               what;
+    axl_maint_ctl::cmd_t c;
+    la_c = line_at(b, 40, 32'h7100);
+    la_d = line_at(b, 40, 32'h7101);
+    used.push_back(la_c);
+    used.push_back(la_d);
+    p = pick_port();
+    what = $sformatf("scrub UE pair bank %0d lines %09h (clean), %09h (dirty)", b, la_c, la_d);
+    // no scrub between the injections: both lines are found in one pass
+    scrub_run(1'b0, what);
+    arm(2'd0, 2'd2, b, what);
+    if (!inj_ok) return;
+    line_read(la_c, p);  // read miss: the refill writes the data words
+    wait_injected(INJ_DATA_MASK, what);
+    if (!inj_ok) return;
+    line_write(la_d, p);  // resident and dirty
+    env.wait_cycles(SETTLE);
+    arm(2'd0, 2'd2, b, what);
+    if (!inj_ok) return;
+    env.send(mk(1'b1, p, 5, {la_d, 6'd0}, 0, 3, AXL_BURST_INCR));  // word 0, written whole
+    env.wait_idle();
+    wait_injected(INJ_DATA_MASK, what);
+    if (!inj_ok) return;
+    clear_log(what);
+    scrub_run(1'b1, what);
+    wait_ue_count(2, what, ok, cnt);
+    scrub_run(1'b0, what);
+    if (!ok) return;
+    env.wait_cycles(SETTLE);
+    rd(R_ERR_COUNT, cnt);
+    // the clean line was invalidated in the pass: its read refills it and finds no error
+    line_read(la_c, (p + 1) % int'(NP));
+    env.wait_cycles(SETTLE);
+    rd(R_ERR_COUNT, cnt2);
+    check(cnt2 == cnt, $sformatf(
+          "%s: ERR_COUNT 0x%08h after the read of the clean line, 0x%08h before (not invalidated)",
+          what,
+          cnt2,
+          cnt
+          ));
+    // the dirty line was poisoned in the pass: a clean writes every word back with poison
+    env.model.add_dram_error({la_d, 6'd0}, {la_d, 6'd63}, SLVERR);
+    c = mctl.mk_range(axl_maint_ctl::K_CLEAN, {la_d, 6'd0}, {la_d, 6'd63});
+    mctl.push(c, err);
+    check(!err, {what, ": MAINT_CMD push answered PSLVERR"});
+    mctl.wait_done(100000, ok, t_busy);
+    check(ok, {what, ": the clean did not complete"});
+    n_pois = 0;
+    for (int i = 0; i < 64; i++) begin
+      a = {la_d, 6'(i)};
+      foreach (env.dram[m]) if (env.dram[m].poison.exists(a)) n_pois++;
+    end
+    check(n_pois == 64, $sformatf(
+          "%s: %0d of 64 bytes of the dirty line written back poisoned (not poisoned in the pass)",
+          what,
+          n_pois
+          ));
+    line_read(la_d, p);  // poisoned: SLVERR on every beat
+    line_write(la_d, p);
+    void'(env.model.rd_err.pop_back());
+    line_read(la_d, p);
+    irq_err_clear(what);
+    scrub_run(1'b1, what);
+    n_cases++;
+  endtask
+
+  // One data bit in a word of an open scratchpad way: the scrub logs it with the window address
+  // of its line, computed here from the specification's mapping (architecture, Address map: an
+  // offset o of the window maps, with L = o >> 6, to bank L[b-1:0], set L[b+s-1:b] and way
+  // (ways-1) - (L >> (b+s))).
+  task sp_ce();
+    int unsigned b;
+    int unsigned set;
+    int unsigned way;
+    int unsigned bb;
+    int unsigned sb;
+    bit [39:0]   a;
+    bit [33:0]   la;
+    bit [31:0]   d;
+    bit          err;
+    bit          ok;
+    longint      l;
+    string       what;
+    b = DV_CFG.num_banks - 1;
+    set = 5;
+    way = DV_CFG.num_ways - 2;  // the lower of two scratchpad ways
+    bb = axl_bank_bits(DV_CFG);
+    sb = axl_set_bits(DV_CFG);
+    l = (longint'(DV_CFG.num_ways - 1 - way) << (bb + sb)) | (longint'(set) << bb) | longint'(b);
+    a = env.model.sp_base + 40'(l * 64) + 40'd24;  // word 3 of the line
+    la = a[39:6];
+    what = $sformatf("scrub scratchpad CE bank %0d set %0d way %0d window line %09h", b, set, way,
+                     la);
+    mctl.sp_change(2, 200000, err, ok);
+    check(!err && ok, {what, ": SP_WAYS = 2 did not complete"});
+    if (err || !ok) return;
+    clear_log(what);
+    arm(2'd0, 2'd1, b, what);
+    if (!inj_ok) return;
+    env.send(mk(1'b1, pick_port(), 5, a, 0, 3, AXL_BURST_INCR));  // the word, written whole
+    env.wait_idle();
+    wait_injected(INJ_DATA_MASK, what);
+    if (!inj_ok) return;
+    wait_passes(2, what, ok);
+    check_ce_log(KIND_DATA_CE, b, la, 1'b1, what);
+    rd(R_ERR_LOC, d);
+    check(d[19:16] == 4'(way) && d[26:24] == 3'd3, $sformatf(
+          "%s: ERR_LOC 0x%08h, expected way %0d word 3", what, d, way));
+    env.send(mk(1'b0, pick_port(), 6, a, 0, 3, AXL_BURST_INCR));  // corrected in place
+    env.wait_idle();
+    env.wait_cycles(SETTLE);
+    rd_check(R_ERR_COUNT, COUNT_ONE_CE, '1, {what, ": ERR_COUNT after the read"});
+    mctl.sp_change(0, 200000, err, ok);
+    check(!err && ok, {what, ": SP_WAYS = 0 did not complete"});
+    n_cases++;
+  endtask
+
   // Two tag bits of a clean line: the tag write of a clean of the dirty line (valid and dirty
   // bits flipped); the way is invalidated, the line refilled on the next read
   task tag_ue(int unsigned b);
@@ -261,6 +422,8 @@ class axl_test_scrub extends axl_test_ecc;
     if (inj_ok) data_ue_dirty(1 % nb);
     if (inj_ok) tag_ce(2 % nb);
     if (inj_ok) tag_ue(3 % nb);
+    if (inj_ok) ue_pair(nb - 1);
+    if (inj_ok) sp_ce();
     wr(R_SCRUB_INTERVAL, 32'h0, 4'hF, 1'b0, "SCRUB_INTERVAL off");
     env.wait_cycles(INTERVAL * 8);
     pass_count(p0);

@@ -7,9 +7,10 @@
 //            replays with the event they wait for (next cycle, an MSHR freed, an eviction slot
 //            or tracker entry released); an event in the push cycle counts. Gives the tag read
 //            address of the offered operation: the set of la (BY_LINE) or of set. Pulses
-//            mnt_done_o the cycle after S4 of an operation's last pass. Holds the scrub
-//            follow-up (a line with an uncorrectable word found by a scrub), offered first,
-//            until its S2; a write or FILL of its line drops it (fix_ok_o low in its S2).
+//            mnt_done_o the cycle after S4 of an operation's last pass. Queues the scrub
+//            follow-ups (lines with an uncorrectable word found by a scrub, FixDepth entries),
+//            offered first, one at a time from S0 to S2; a write or FILL of its line drops an
+//            entry (fix_ok_o low in its S2).
 // Latency  : an entry pushed is offered the cycle after at the earliest; mnt_done_o two edges
 //            after the last pass leaves S3.
 // Handshake: mnt link valid/ready, mnt_ready_o the S0 grant of a link operation (combinational
@@ -22,7 +23,8 @@ module axl_bank_mnt
   import axl_bank_pkg::*;
 #(
   parameter axl_cfg_t    Cfg   = AXL_CFG_GATEWAY,
-  parameter int unsigned Depth = 4   // maintenance replay queue entries
+  parameter int unsigned Depth    = 4,  // maintenance replay queue entries
+  parameter int unsigned FixDepth = 2   // scrub follow-up entries
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
@@ -69,7 +71,11 @@ module axl_bank_mnt
   localparam int unsigned BankBits = axl_bank_bits(Cfg);
   localparam int unsigned SetW = axl_w(Cfg.sets_per_bank);
 
+  localparam int unsigned FixIdxW = axl_w(FixDepth);
+
   `AXL_ELAB_CHECK(g_chk_depth, Depth >= 2, "axl_bank_mnt: Depth must cover S1 and S2")
+  `AXL_ELAB_CHECK(g_chk_fix_depth, FixDepth >= 2,
+                  "axl_bank_mnt: FixDepth below the specification's two follow-ups a bank")
 
   typedef logic [Depth-1:0] vec_t;
 
@@ -94,17 +100,28 @@ module axl_bank_mnt
   logic            push_ready;
   logic            wb_wait_now;
   logic [2:0]      wb_wait_q;
-  // Scrub follow-up: armed (offered to S0) or issued (S0 to S2), and dropped by a line change
-  logic                     fix_armed_q;
-  logic                     fix_armed_d;
+  // Scrub follow-ups: an entry is armed (waits for S0) or issued (S0 to S2, one entry at a
+  // time), and dropped by a change of its line
+  typedef logic [FixDepth-1:0] fix_vec_t;
+  fix_vec_t                 fix_armed_q;
+  fix_vec_t                 fix_armed_d;
+  fix_vec_t                 fix_drop_q;
+  fix_vec_t                 fix_drop_d;
+  fix_vec_t                 fix_used;     // armed or issued
+  fix_vec_t                 fix_used_d;
+  fix_vec_t                 fix_hit;      // a change of the entry's line this cycle
   logic                     fix_issued_q;
   logic                     fix_issued_d;
-  logic                     fix_drop_q;
-  logic                     fix_drop_d;
-  logic [AXL_LA_W-1:0]      fix_la_q;
-  logic [AXL_WAY_IDX_W-1:0] fix_way_q;
+  logic [FixIdxW-1:0]       fix_cur_q;    // the issued entry
+  logic [FixIdxW-1:0]       fix_cur_d;
+  logic [AXL_LA_W-1:0]      fix_la_q  [FixDepth];
+  logic [AXL_WAY_IDX_W-1:0] fix_way_q [FixDepth];
+  logic [FixIdxW-1:0]       fix_sel;      // lowest armed entry
+  logic                     fix_sel_any;
+  logic [FixIdxW-1:0]       fix_free;     // lowest unused entry
+  logic                     fix_free_any;
+  logic                     fix_offer;
   logic                     fix_load;
-  logic                     fix_hit;      // a change of the follow-up's line this cycle
   logic                     fix_pop;
   axl_mnt_op_t              fix_op;
 
@@ -149,75 +166,113 @@ module axl_bank_mnt
     .valid_o(rdy_any)
   );
 
-  // The follow-up is a scrub of kind BY_LINE of its line and way. It never enters the replay
+  // A follow-up is a scrub of kind BY_LINE of its line and way. It never enters the replay
   // queue (S2 re-arms it), so it needs no room there.
   always_comb begin : fix_operation
     fix_op      = '0;
     fix_op.kind = AXL_BANK_MNT_SCRUB;
     fix_op.sel  = AXL_MNT_BY_LINE;
-    fix_op.la   = fix_la_q;
-    fix_op.way  = fix_way_q;
+    fix_op.la   = fix_la_q[fix_sel];
+    fix_op.way  = fix_way_q[fix_sel];
   end
 
   assign room        = (int'(count) + int'(s1_mnt_i) + int'(s2_mnt_i)) < int'(Depth);
-  assign src_valid_o = fix_armed_q || rdy_any || (mnt_valid_i && room);
-  assign src_op_o    = fix_armed_q ? fix_op : (rdy_any ? op_q[rdy_idx] : mnt_op_i);
+  assign src_valid_o = fix_offer || rdy_any || (mnt_valid_i && room);
+  assign src_op_o    = fix_offer ? fix_op : (rdy_any ? op_q[rdy_idx] : mnt_op_i);
   assign src_la_o    = (src_op_o.sel == AXL_MNT_BY_LINE) ? src_op_o.la : set_la(src_op_o.set);
-  assign fix_pop     = gnt_i && fix_armed_q;
-  assign pop         = gnt_i && !fix_armed_q && rdy_any;
-  assign mnt_ready_o = gnt_i && !fix_armed_q && !rdy_any;
+  assign fix_pop     = gnt_i && fix_offer;
+  assign pop         = gnt_i && !fix_offer && rdy_any;
+  assign mnt_ready_o = gnt_i && !fix_offer && !rdy_any;
 
   // ---------------------------------------------------------------------------------------------
-  // Scrub follow-up register: one line at a time; a write, atomic or FILL of the line from the
-  // scrub's S4 to the follow-up's S2 drops it (the line is no longer what the scrub read; S2
-  // replays a write of a set whose scrub is in S3 or S4)
+  // Scrub follow-up queue. An uncorrectable word found by a scrub takes a free entry, so a
+  // second one found in the same pass is handled in that pass (with every entry used it is
+  // reported only). One entry is offered at a time and only while none is between S0 and S2,
+  // so fix_s2_i always belongs to the issued entry. A write, atomic or FILL of an entry's line
+  // from the scrub's S4 to the follow-up's S2 drops it (the line is no longer what the scrub
+  // read; S2 replays a write of a set whose scrub is in S3 or S4).
   // ---------------------------------------------------------------------------------------------
-  assign fix_hit  = (fix_armed_q || fix_issued_q)
-                 && ((line_wr_i && (line_wr_la_i == fix_la_q))
-                     || (fill_i && (fill_la_i == fix_la_q)));
-  assign fix_load = fix_arm_i && !fix_armed_q && !fix_issued_q;
-  assign fix_ok_o = fix_issued_q && !fix_drop_q;
+  always_comb begin : fix_entries
+    for (int e = 0; e < int'(FixDepth); e++) begin
+      fix_used[e] = fix_armed_q[e] || (fix_issued_q && (fix_cur_q == FixIdxW'(e)));
+      fix_hit[e]  = fix_used[e]
+                 && ((line_wr_i && (line_wr_la_i == fix_la_q[e]))
+                     || (fill_i && (fill_la_i == fix_la_q[e])));
+    end
+  end
 
-  always_comb begin : fix_next
-    fix_armed_d  = fix_armed_q;
+  axl_prio_enc #(
+    .N(FixDepth)
+  ) u_fix_sel_enc (
+    .req_i  (fix_armed_q),
+    .idx_o  (fix_sel),
+    .valid_o(fix_sel_any)
+  );
+
+  axl_prio_enc #(
+    .N(FixDepth)
+  ) u_fix_free_enc (
+    .req_i  (~fix_used),
+    .idx_o  (fix_free),
+    .valid_o(fix_free_any)
+  );
+
+  assign fix_offer = fix_sel_any && !fix_issued_q;
+  assign fix_load  = fix_arm_i && fix_free_any;
+  assign fix_ok_o  = fix_issued_q && !fix_drop_q[fix_cur_q];
+
+  always_comb begin : fix_issue_next
     fix_issued_d = fix_issued_q;
-    fix_drop_d   = fix_drop_q || fix_hit;
+    fix_cur_d    = fix_cur_q;
     if (fix_pop) begin
-      fix_armed_d  = 1'b0;
       fix_issued_d = 1'b1;
+      fix_cur_d    = fix_sel;
     end
     if (fix_s2_i) begin
       fix_issued_d = 1'b0;
-      fix_armed_d  = fix_rearm_i && !fix_drop_d;
     end
-    if (fix_armed_d && fix_drop_d) begin
-      fix_armed_d = 1'b0;
+  end
+
+  always_comb begin : fix_entry_next
+    fix_armed_d = fix_armed_q;
+    fix_drop_d  = fix_drop_q | fix_hit;
+    if (fix_pop) begin
+      fix_armed_d[fix_sel] = 1'b0;
     end
-    if (!fix_armed_d && !fix_issued_d) begin
-      fix_drop_d = 1'b0;
+    if (fix_s2_i) begin
+      fix_armed_d[fix_cur_q] = fix_rearm_i && !fix_drop_d[fix_cur_q];
     end
+    fix_armed_d = fix_armed_d & ~fix_drop_d;
+    for (int e = 0; e < int'(FixDepth); e++) begin
+      fix_used_d[e] = fix_armed_d[e] || (fix_issued_d && (fix_cur_d == FixIdxW'(e)));
+    end
+    fix_drop_d = fix_drop_d & fix_used_d;
     if (fix_load) begin
-      fix_armed_d = 1'b1;
-      fix_drop_d  = 1'b0;
+      fix_armed_d[fix_free] = 1'b1;
+      fix_drop_d[fix_free]  = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : fix_ctrl
     if (!rst_ni) begin
-      fix_armed_q  <= 1'b0;
+      fix_armed_q  <= '0;
+      fix_drop_q   <= '0;
       fix_issued_q <= 1'b0;
-      fix_drop_q   <= 1'b0;
+      fix_cur_q    <= '0;
     end else begin
       fix_armed_q  <= fix_armed_d;
-      fix_issued_q <= fix_issued_d;
       fix_drop_q   <= fix_drop_d;
+      fix_issued_q <= fix_issued_d;
+      fix_cur_q    <= fix_cur_d;
     end
   end
 
   always_ff @(posedge clk_i) begin : fix_data
-    if (fix_load) begin
-      fix_la_q  <= fix_arm_la_i;
-      fix_way_q <= fix_arm_way_i;
+    for (int e = 0; e < int'(FixDepth); e++) begin
+      if (fix_load && (fix_free == FixIdxW'(e))) begin
+        fix_la_q[e]  <= fix_arm_la_i;
+        fix_way_q[e] <= fix_arm_way_i;
+      end
     end
   end
 
@@ -304,8 +359,9 @@ module axl_bank_mnt
   // Assertions
   // ---------------------------------------------------------------------------------------------
   `AXL_ASSERT(a_push_room, push_i |-> free_any, clk_i, rst_ni)
-  `AXL_ASSERT(a_fix_one, !(fix_armed_q && fix_issued_q), clk_i, rst_ni)
+  `AXL_ASSERT(a_fix_cur_not_armed, fix_issued_q |-> !fix_armed_q[fix_cur_q], clk_i, rst_ni)
   `AXL_ASSERT(a_fix_s2_issued, fix_s2_i |-> fix_issued_q, clk_i, rst_ni)
+  `AXL_ASSERT(a_fix_pop_one, fix_pop |-> !fix_issued_q && !fix_s2_i, clk_i, rst_ni)
   `AXL_ASSERT(a_fix_no_push, push_i |-> push_op_i.kind != AXL_BANK_MNT_SCRUB, clk_i, rst_ni)
   `AXL_ASSERT(a_gnt_offered, gnt_i |-> src_valid_o, clk_i, rst_ni)
   `AXL_ASSERT(a_link_hold, mnt_valid_i && !mnt_ready_o |=> mnt_valid_i && $stable(mnt_op_i), clk_i,

@@ -199,6 +199,8 @@ module axl_bank_mnt_check
       dec_o.data_rd    = need_wb;
       dec_o.evict      = need_wb;
       dec_o.victim_tag = tg[chosen];
+      // a poisoned line is written back with every word poisoned, as a poisoned victim is
+      dec_o.vic_poison = need_wb && ch_st.poisoned;
       dec_o.tag_we     = chosen_oh;
       if (inval) begin
         dec_o.tag_wentry[chosen] = '0;

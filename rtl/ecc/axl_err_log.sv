@@ -8,7 +8,9 @@
 //            uncorrectable event replaces a held correctable one, once. Among events of one
 //            cycle the uncorrectable ones go first, then the lowest bank, then the lowest
 //            source. The overflow flag sets for an event that arrives while an error is held,
-//            and for the other events of the cycle that logs the first one.
+//            and for the other events of the cycle that logs the first one. A data error in an
+//            open scratchpad way (a scrub of the way knows no line address) is logged with the
+//            window line address that the scratchpad mapping gives its bank, set and way.
 // Latency  : one edge from event to log_o.
 // Handshake: events are always accepted. clear_i (pulse) empties the log and zeroes the
 //            counters; events of the same cycle are recorded after the clear.
@@ -26,6 +28,7 @@ module axl_err_log
 ) (
   input  logic clk_i,
   input  logic rst_ni,
+  input  axl_reg_cfg_t                                       cfg_i,  // sp_base, sp_ways
   // error events, one link per bank and source (axl_err_src_e)
   input  logic         [Cfg.num_banks-1:0][AXL_ERR_SRCS-1:0] err_valid_i,
   input  axl_err_evt_t [Cfg.num_banks-1:0][AXL_ERR_SRCS-1:0] err_i,
@@ -41,9 +44,19 @@ module axl_err_log
   localparam int unsigned EvtCntW = $clog2(AXL_MAX_BANKS * AXL_ERR_SRCS + 1);
   localparam int unsigned EvtIdxW = axl_w(NumEvt);
   localparam logic [CntW-1:0] CntMax = '1;
+  // Scratchpad mapping (architecture, Address map): window line L = {(ways-1) - way, set, bank}
+  localparam int unsigned BankBits = axl_bank_bits(Cfg);
+  localparam int unsigned SetBits = axl_set_bits(Cfg);
+  localparam int unsigned WayBits = $clog2(Cfg.num_ways);
+  localparam logic [AXL_LA_W-1:0] BankMask = AXL_LA_W'((64'd1 << BankBits) - 1);
+  localparam logic [AXL_LA_W-1:0] SetMask = AXL_LA_W'((64'd1 << SetBits) - 1);
+  localparam logic [AXL_LA_W-1:0] WayMask = AXL_LA_W'((64'd1 << WayBits) - 1);
+  localparam logic [AXL_LA_W-1:0] WinMask = AXL_LA_W'((64'd1 << (WayBits + SetBits + BankBits)) - 1);
 
   `AXL_ELAB_CHECK(gen_chk_banks, (NumBanks >= 1) && (NumBanks <= AXL_MAX_BANKS),
                   "axl_err_log: bank count out of range")
+  `AXL_ELAB_CHECK(gen_chk_ways, (1 << WayBits) == Cfg.num_ways,
+                  "axl_err_log: the scratchpad mapping needs a power-of-two way count")
 
   // Log registers
   logic              valid_q;
@@ -73,6 +86,9 @@ module axl_err_log
   logic [EvtIdxW-1:0]        ce_idx;
   logic                      ce_any;
   axl_err_evt_t              pick_evt;
+  axl_err_evt_t              log_evt;     // pick_evt with a scratchpad word's window address
+  logic                      pick_sp;     // pick_evt is a data error of an open scratchpad way
+  logic [AXL_LA_W-1:0]       pick_sp_la;
 
   // Log state as seen by this cycle's events: empty after a clear.
   logic               base_valid;
@@ -144,7 +160,23 @@ module axl_err_log
     .valid_o(ce_any)
   );
 
-  assign pick_evt   = ue_any ? evt[ue_idx] : evt[ce_idx];
+  assign pick_evt = ue_any ? evt[ue_idx] : evt[ce_idx];
+
+  // The open scratchpad ways are the top sp_ways ways; the aperture base is aligned to the
+  // capacity, so the window line address is the base's upper bits with the mapping's fields.
+  always_comb begin : window_address
+    pick_sp    = ((pick_evt.kind == AXL_ERR_DATA_CE) || (pick_evt.kind == AXL_ERR_DATA_UE))
+              && ((int'(pick_evt.way) + int'(cfg_i.sp_ways)) >= int'(Cfg.num_ways));
+    pick_sp_la = (cfg_i.sp_base[AXL_OFFSET_W+:AXL_LA_W] & ~WinMask)
+               | ((AXL_LA_W'(~pick_evt.way) & WayMask) << (SetBits + BankBits))
+               | ((AXL_LA_W'(pick_evt.set) & SetMask) << BankBits)
+               | (AXL_LA_W'(pick_evt.bank) & BankMask);
+    log_evt    = pick_evt;
+    if (pick_sp) begin
+      log_evt.la = pick_sp_la;
+    end
+  end
+
   assign all_events = ce_events + ue_events;
   assign any_event  = ue_any || ce_any;
 
@@ -192,7 +224,7 @@ module axl_err_log
   // The captured event is datapath: loaded only when an error is logged.
   always_ff @(posedge clk_i) begin : first_reg
     if (first_en) begin
-      first_q <= pick_evt;
+      first_q <= log_evt;
     end
   end
 
@@ -204,6 +236,10 @@ module axl_err_log
     log_o.ue_count = ue_count_q;
     log_o.overflow = overflow_q;
   end
+
+  // Only the scratchpad fields of the configuration are read.
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i};
 
   `AXL_ASSERT_KNOWN(a_err_valid_known, err_valid_i, clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_clear_known, clear_i, clk_i, rst_ni)

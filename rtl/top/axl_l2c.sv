@@ -724,6 +724,7 @@ module axl_l2c
   ) u_err_log (
     .clk_i      (clk_i),
     .rst_ni     (rst_n),
+    .cfg_i      (reg_cfg),
     .err_valid_i(err_valid),
     .err_i      (err_evt),
     .clear_i    (err_log_clear),
