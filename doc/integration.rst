@@ -75,6 +75,7 @@ memory controller may return R and B in any order across IDs. Refills are WRAP b
 at the critical beat (INCR when that is beat 0) and write-backs INCR bursts, both of one line
 (``AxLEN`` = beats a line minus one, ``AxSIZE`` = log2(MW/8)); ``AxCACHE`` = 4'b0011, ``AxPROT``
 = 0, ``AxLOCK`` = 0, ``AxQOS`` = 0, ``AxUSER`` = partition ID, ``WUSER`` = poison bit of the beat.
+``AWUSER`` is the partition of what caused the write-back (see Requester-port user bits).
 The memory controller must accept ``AxUSER`` and ``WUSER`` or leave them unconnected, and must
 return SLVERR for reads of data written with ``WUSER`` set if poison is to be kept in memory.
 
@@ -84,6 +85,14 @@ Requester-port user bits
 ``AxUSER`` = {prefetch hint [1:0], partition ID [2:0]}. Hint 0 is the default, 1 means no
 prefetch, 2 marks a stream, 3 acts as 0. Partition IDs at or above the configured count use
 partition 0.
+
+On the manager ports a write-back carries in ``AWUSER`` the partition of the request or
+maintenance operation that caused it, not the partition the line was written with: the eviction
+of a victim by a miss carries the missing request's partition; a clean by maintenance carries
+the command's partition (MAINT_CMD.PART, as written, for every scope); an L1 write-back that
+misses without allocating carries its request's partition. A memory controller that accounts
+bandwidth per partition therefore charges a write-back to the partition whose access or command
+made it.
 
 File list
 ---------

@@ -119,7 +119,7 @@ Top level: ``axl_l2c``
      output logic [NM-1:0][AXL_CACHE_W-1:0]    m_axi_awcache_o,
      output logic [NM-1:0][AXL_PROT_W-1:0]     m_axi_awprot_o,
      output logic [NM-1:0][AXL_QOS_W-1:0]      m_axi_awqos_o,
-     output logic [NM-1:0][AXL_MEM_USER_W-1:0] m_axi_awuser_o,  // partition
+     output logic [NM-1:0][AXL_MEM_USER_W-1:0] m_axi_awuser_o,  // partition of the cause
      output logic [NM-1:0]                     m_axi_wvalid_o,
      input  logic [NM-1:0]                     m_axi_wready_i,
      output logic [NM-1:0][MW-1:0]             m_axi_wdata_o,
@@ -178,7 +178,14 @@ Manager port fixed fields: ``AxBURST`` WRAP for refills (INCR for a refill that 
 0), INCR for write-backs, ``AxLEN`` = beats a line minus one, ``AxSIZE`` = log2(MW/8),
 ``AxCACHE`` = 4'b0011, ``AxPROT`` = 3'b000, ``AxLOCK`` = 0, ``AxQOS`` = 0,
 ``AxID`` = {bank within the port [1:0], MSHR index [3:0]} on AR and {bank within the port
-[1:0], eviction tracker index [3:0]} on AW.
+[1:0], eviction tracker index [3:0]} on AW. ``ARUSER`` is the partition of the request that
+allocated the MSHR. ``AWUSER`` is the partition of the request or maintenance operation that
+caused the write-back: for the eviction of a victim by a miss, the missing request's partition
+(not the partition the victim was written with); for a clean by maintenance (CLEAN or
+CLEAN_INV), the command's partition (MAINT_CMD.PART as written, for every scope; 0 for the
+commands of a scratchpad split); for a write that misses without allocating (an L1 write-back
+of a line the cache does not keep), its request's partition; for the merged write bytes of a
+refill that failed or had no way, the partition of the request that allocated the MSHR.
 
 Bank hash and address split: ``axl_bank_hash``, ``axl_line_addr`` (rtl/xbar)
 ----------------------------------------------------------------------------
@@ -316,8 +323,9 @@ Maintenance operation (``mnt_op``), one tag access of one set, decided at S2 lik
 ================ ==========================================================================
 
 Scratchpad ways (the top ``sp_ways``) are outside every selection. ``BY_LINE`` takes ``la``;
-``BY_WAY``, ``BY_PART``, ``BY_SET`` and ``BY_TAGS`` take ``set``; fields a selection does not
-use are zero.
+``BY_WAY``, ``BY_PART``, ``BY_SET`` and ``BY_TAGS`` take ``set``; ``part`` is the command's
+partition for every selection (the scope of ``BY_PART``, and for all of them the ``AWUSER`` of
+the write-backs the operation causes); fields a selection does not use are zero.
 
 ``kind`` CLEAN writes back a valid dirty line through the eviction buffer and leaves it valid
 and clean; INVAL drops the line (dirty data is discarded, poison is cleared); CLEAN_INV writes

@@ -12,6 +12,12 @@ out at miss time, lines cleaned by maintenance, write-backs from requesters of l
 does not keep (possibly partial), and the merged write bytes of a refill that failed or had no
 way. The port list is that of the Interfaces chapter (Bank-internal links, Eviction buffer).
 
+The partition of an entry (its ``AWUSER``) is that of the request or maintenance operation that
+caused the write-back (Interfaces chapter, manager port fixed fields): the missing request's
+for a victim, the command's PART for a line cleaned by maintenance, the request's for a write
+that does not allocate, the MSHR's for merged bytes of a refill that is not kept. A write-back
+merged into an entry that still holds its line keeps the entry's partition.
+
 Why the split: a write-back's data is needed only until its W beats have left, a few cycles
 after its AW, but the line must stay visible to new misses (ordering rule 4: a refill never
 overtakes a write-back of its line) and to new write-backs (rule 5) until the B returns, a

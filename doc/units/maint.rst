@@ -84,7 +84,10 @@ scope           operations
                 with ``zero`` from the command (partition control only)
 =============== ================================================================================
 
-Reserved scope encodings complete at once with nothing walked.
+Reserved scope encodings complete at once with nothing walked. Every operation carries the
+command's partition in ``part`` (MAINT_CMD.PART; 0 for a split command): the scope of a
+``BY_PART`` operation, and for every operation the partition (``AWUSER``) of the write-backs it
+causes.
 
 Tag range of a set walk. With ``b`` bank bits and ``s`` set bits a line address is
 ``LA = {tag, set, bb}`` with ``bb = bank XOR h({tag, set})`` (architecture, Address map). The

@@ -42,7 +42,8 @@ Write path
 
 A round-robin arbiter over ``wr_valid_i`` feeds a two-entry AW queue (``wr_ready_o`` = grant
 while not full). AW: ``AWADDR = {la, 6'b0}``, INCR, ``AWLEN`` = beats a line - 1, ``AWSIZE`` =
-log2(bytes a beat), ``AWCACHE`` = 4'b0011, ``AWUSER`` = partition.
+log2(bytes a beat), ``AWCACHE`` = 4'b0011, ``AWUSER`` = the entry's partition (that of the
+request or maintenance operation that caused the write-back, Interfaces chapter).
 
 Each AW handshake pushes {bank, index} into a four-entry W burst queue; AW waits while that queue
 is full (it only drains, so AWVALID never drops). W bursts therefore leave in AW order and never

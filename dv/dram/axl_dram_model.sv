@@ -12,9 +12,9 @@
 //            B. Errors: add_error() ranges (SLVERR or DECERR on R beats and/or B), rand_err_pct
 //            per burst; a write answered with an error is not performed. Poison: bytes written
 //            with WUSER=1 are marked (a clean write clears them); a read beat covering a marked
-//            byte returns SLVERR. Counters of beats, ARs and AWs per line, overlaps of requests
-//            to one line, and the busy window; read bandwidth = rd_beats / (rd_last_cycle -
-//            rd_first_cycle + 1).
+//            byte returns SLVERR. Counters of beats, ARs and AWs (with AWUSER) per line,
+//            overlaps of requests to one line, and the busy window; read bandwidth = rd_beats /
+//            (rd_last_cycle - rd_first_cycle + 1).
 // Timing   : samples at the rising edge of clk, drives axl_dv_skew after it.
 // Handshakes: AXI4 subordinate.
 // -----------------------------------------------------------------------------------------------
@@ -87,6 +87,7 @@ class axl_dram_model #(
   // per line address (address bits 39:6) of the first byte of a burst
   int unsigned ar_per_line[bit [33:0]];  // AR handshakes
   int unsigned aw_per_line[bit [33:0]];  // AW handshakes
+  bit [2:0]    aw_user[bit [33:0]][$];    // AWUSER (partition) of each AW handshake
   // Requests to a line that overlap others to it (AR handshake to last R beat for a read, AW
   // handshake to B handshake for a write). AXI orders none of these across IDs.
   int unsigned n_rd_over_wr;   // AR of a line while a write of it has no B
@@ -132,6 +133,7 @@ class axl_dram_model #(
     rd_last_cycle = -1;
     ar_per_line.delete();
     aw_per_line.delete();
+    aw_user.delete();
     n_rd_over_wr = 0;
     n_wr_over_wr = 0;
     n_wr_over_rd = 0;
@@ -296,6 +298,7 @@ class axl_dram_model #(
     n_aw++;
     if (!aw_per_line.exists(l)) aw_per_line[l] = 0;
     aw_per_line[l]++;
+    aw_user[l].push_back(vif.awuser);
     if (writes_open(l) > 0) n_wr_over_wr++;
     if (reads_open(l) > 0) n_wr_over_rd++;
     wr_open[l] = writes_open(l) + 1;

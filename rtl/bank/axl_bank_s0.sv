@@ -312,6 +312,8 @@ module axl_bank_s0
       s0_op_o.kind   = AXL_BANK_OP_MNT;
       s0_op_o.mnt    = mnt_op_i;
       s0_op_o.req.la = mnt_la_i;
+      // the partition of the operation's write-backs (AWUSER)
+      s0_op_o.req.part = mnt_op_i.part;
     end else if (gnt_scrub_o) begin
       // a scrub is a maintenance operation of the scrub kind on its set and way
       s0_op_o.kind     = AXL_BANK_OP_MNT;

@@ -179,10 +179,11 @@ module axl_maint_engine_walk
     op      = '0;
     op.kind = cmd_q.kind;
     op.set  = AXL_SET_IDX_W'(x);
+    // the command's partition: the AWUSER of the write-backs the operation causes
+    op.part = cmd_q.part;
     unique case (cmd_q.scope)
       AXL_MNT_SCOPE_PART: begin
-        op.sel  = AXL_MNT_BY_PART;
-        op.part = cmd_q.part;
+        op.sel = AXL_MNT_BY_PART;
       end
       AXL_MNT_SCOPE_TOP_WAYS: begin
         op.sel  = AXL_MNT_BY_WAY;
@@ -255,6 +256,7 @@ module axl_maint_engine_walk
             op_d[b].kind = cmd_q.kind;
             op_d[b].sel  = AXL_MNT_BY_LINE;
             op_d[b].la   = line_q;
+            op_d[b].part = cmd_q.part;
           end
         end
         if (|load) begin
@@ -294,6 +296,7 @@ module axl_maint_engine_walk
             op_d[b].sel  = AXL_MNT_BY_WAY;
             op_d[b].set  = cmd_q.set;
             op_d[b].way  = cmd_q.way;
+            op_d[b].part = cmd_q.part;
             state_d      = WALK_IDLE;
           end
         end
