@@ -273,6 +273,12 @@ arrays of ``tb_axl_fifo`` and ``tb_axl_ram`` onto the macro models):
   read; for the 1R1W RAM one access in eight reads the word written in the same cycle and must
   see the old word.
 
+``tb_axl_cfg_legal``
+  The configuration legality function of the package (``axl_cfg_legal``): the three presets
+  legal; the smallest way of 4 KiB at the limit (Partition control chapter, Way partitioning:
+  16 KiB with 4 ways and 64 KiB with 16 ways legal, 16 KiB with 8 or 16 ways and 32 KiB with 16
+  ways not); three banks, 32 ways, 8 KiB and 2 MiB not. Verdicts typed from the specification.
+
 ``axl_rr_arb``, ``axl_credit_cnt``, ``axl_skid``, the encoders, ``axl_sync`` and
 ``axl_reset_sync`` have no testbench of their own; they are covered by their assertions in the
 unit and top-level tests, and are candidates for the formal proofs of the small control blocks.

@@ -232,6 +232,12 @@ package axl_pkg;
     return c.num_banks / c.num_mports;
   endfunction
 
+  // Smallest way (capacity / ways): the scratchpad window grows and shrinks by whole ways, and
+  // the front end decides window membership once per burst, which never crosses a 4 KiB
+  // boundary; ways of a multiple of 4 KiB keep every window edge on such a boundary
+  // (Partition control chapter, Way partitioning).
+  localparam longint unsigned AXL_WAY_MIN_BYTES = 4096;
+
   // Legal-parameter check used by the top level's elaboration assertion (architecture,
   // Parameters and configurations).
   function automatic bit axl_cfg_legal(axl_cfg_t c);
@@ -242,6 +248,7 @@ package axl_pkg;
     ok &= (c.sets_per_bank >= 2) && (c.sets_per_bank <= AXL_MAX_SETS);
     ok &= ((c.sets_per_bank & (c.sets_per_bank - 1)) == 0);
     ok &= (axl_capacity(c) >= 64'd16384) && (axl_capacity(c) <= 64'd1048576);
+    ok &= (axl_capacity(c) >= 64'(c.num_ways) * AXL_WAY_MIN_BYTES);
     ok &= (c.num_ports >= 1) && (c.num_ports <= AXL_MAX_PORTS);
     ok &= (c.port_data_w == 64) || (c.port_data_w == 128);
     ok &= (c.mem_data_w == 64) || (c.mem_data_w == 128);

@@ -74,12 +74,11 @@ module axl_port_fe
   output logic [AXL_MAX_WAYS-1:0]           sp_pend_ways_o
 );
 
+  // A burst (at most 4 KiB, never across a 4 KiB boundary) lies in one way of the window: the
+  // window decision is held per burst and sp_pend_ways_o holds one way per burst. The legality
+  // function holds the rule (every way spans at least AXL_WAY_MIN_BYTES).
   `AXL_ELAB_CHECK(g_chk_cfg, axl_cfg_legal(Cfg), "axl_port_fe: illegal configuration")
   `AXL_ELAB_CHECK(g_chk_port, PortIdx < Cfg.num_ports, "axl_port_fe: PortIdx out of range")
-  // A burst (at most 4 KiB, never across a 4 KiB boundary) must lie in one way of the window:
-  // the window decision is held per burst and sp_pend_ways_o holds one way per burst.
-  `AXL_ELAB_CHECK(g_chk_way_span, axl_capacity(Cfg) >= 64'(Cfg.num_ways) * 64'd4096,
-                  "axl_port_fe: a scratchpad way must span at least 4 KiB")
 
   // ---------------------------------------------------------------------------------------------
   // Read side
