@@ -305,6 +305,17 @@ excl_window         the scratchpad window opened through SP_WAYS (ways/2); per p
                     window word: 8 rounds, every port reads exclusively then all write at
                     once: exactly one EXOKAY a round, the word ends at its start value plus
                     8. Window closed at the end. DRAM latency 40; read-back
+excl_poison         in every bank a dirty line gets an uncorrectable word 0 through
+                    ERR_INJ; an exclusive line read meets it (SLVERR on every beat, the
+                    line poisoned) and the exclusive write of the same ID and shape must
+                    fail (OKAY; the line still answers SLVERR: not written); again from
+                    another port on the poisoned line; after a whole-line write an
+                    exclusive pair succeeds. The model takes no reservation from an
+                    exclusive read answered SLVERR
+wb_user             AWUSER of write-backs recorded by the DRAM models, per bank: eviction
+                    of a dirty line (partition OWN) by a read miss of partition CAUSE, a
+                    maintenance clean with PART = CAUSE, a non-allocating whole-line
+                    write of CAUSE; every write-back carries CAUSE
 atomic_poison       in every bank a dirty line gets an uncorrectable word 0 through
                     ERR_INJ; AtomicLoad, AtomicStore, AtomicSwap and AtomicCompare on that
                     word answer SLVERR on B and every R beat; ``+POISON_LINE=1`` (seed 2
@@ -382,7 +393,13 @@ scrub               SCRUB_PASS_COUNT 0 with the scrubber off, advancing with SCR
                     invalidated: refilled on the next read), two data bits of a dirty line
                     (poisoned: SLVERR until a whole-line write), one tag bit (correctable),
                     two tag bits of a clean line (uncorrectable, way invalidated, refilled);
-                    log kind, bank, set, line address, counts and the error interrupt
+                    two uncorrectable lines, clean and dirty, in neighbouring ways of one
+                    set, injected with the scrubber stopped: both handled in the pass that
+                    finds them (the clean one's read logs nothing more, the dirty one's
+                    clean writes all 64 bytes back poisoned); one data bit in a word of an
+                    open scratchpad way: ERR_LA is the window line address that the
+                    specification's mapping gives its bank, set and way, ERR_LOC way and
+                    word; log kind, bank, set, line address, counts and the error interrupt
 stress              integrated random stress, three phases on every port at once:
                     reads and writes (INCR, WRAP, every size, narrow, unaligned, partial
                     strobes, random QoS, AxCACHE, AxUSER partition and hint), atomics

@@ -97,6 +97,8 @@ package axl_dv_pkg;
   `include "axl_test_sp_split.sv"
   `include "axl_test_excl_window.sv"
   `include "axl_test_scrub.sv"
+  `include "axl_test_excl_poison.sv"
+  `include "axl_test_wb_user.sv"
   `include "axl_test_stress.sv"
   `include "axl_test_stress_err.sv"
   `include "axl_test_stress_reset.sv"

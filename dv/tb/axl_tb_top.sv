@@ -927,6 +927,16 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      "excl_poison": begin
+        axl_test_excl_poison x;
+        x = new(env);
+        t = x;
+      end
+      "wb_user": begin
+        axl_test_wb_user x;
+        x = new(env);
+        t = x;
+      end
       "hammer": begin
         axl_test_hammer x;
         x = new(env);

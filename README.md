@@ -43,7 +43,8 @@ What the top level contains and the tests exercise (`make test`):
   cannot be fetched answers the refill's error.
 - Exclusive accesses: eight reservations per port (ID, line, size; least recently used
   replacement), EXOKAY on success, a failed exclusive write answers OKAY and writes nothing;
-  the bank's slot table clears reservations on every write to the line.
+  the bank's slot table clears reservations on every write to the line; an exclusive read
+  answered SLVERR (poisoned line, uncorrectable tag) takes no reservation.
 - Request crossbar: programmable XOR bank hash, a credited queue per (port, bank), per-bank
   arbitration by QoS, weighted round-robin and aging. Response crossbar: a half line (two
   beats) per cycle per port.
@@ -57,13 +58,16 @@ What the top level contains and the tests exercise (`make test`):
   buffer as the fill lands, writes merged into it and acknowledged at once; a failed refill
   answers its reads with the error and writes the merged bytes back with strobes). Eviction
   buffer per bank: data slots freed at the last W beat, line addresses held in a deeper
-  write-back tracker until the B. Memory-side manager per manager port (unique downstream IDs,
-  error mapping, WUSER poison).
+  write-back tracker until the B; a write-back's AWUSER is the partition of the request or
+  maintenance command that caused it. Memory-side manager per manager port (unique downstream
+  IDs, error mapping, WUSER poison).
 - ECC: SECDED on every 64-bit data word and tag entry with correction in place; an
   uncorrectable word in a clean line is refetched, in a dirty line it poisons the line (SLVERR
   until invalidated or wholly rewritten; written back with WUSER poison); error log with one
   event link per source and bank, separate saturating counters, overflow flag; error injection
-  (ERR_INJ); patrol scrubber (SCRUB_INTERVAL, SCRUB_PASS_COUNT).
+  (ERR_INJ); patrol scrubber (SCRUB_INTERVAL, SCRUB_PASS_COUNT) with a two-entry follow-up
+  queue per bank (a second uncorrectable line found in a pass is handled in that pass too);
+  errors in scratchpad ways logged at their window address.
 - Stream prefetcher: ascending streams trained by demand misses of every bank, adaptive depth
   per stream under a global line budget, page stop, MSHR reserve throttle (PF_MSHR_RESERVE),
   PF_ISSUED, PF_USEFUL, PF_LATE and PF_DROP counters.
@@ -178,16 +182,13 @@ Targets not provided yet: the coverage (line and branch), formal and mutant targ
 adds once every unit runs at the top level, and `make pnr`.
 
 Weaknesses found by tests or by reasoning:
-- Only one scrub follow-up is armed at a time per bank: a second uncorrectable word found by a
-  scrub meanwhile is logged, and its line is handled on the next pass.
 - A secondary write merges into the MSHR line buffer at once even while read targets of the
   entry wait; a read recorded before the write can then return the write's bytes in a half
   forwarded after the merge (allowed by AXI, as the two are not ordered; looser than ordering
   rule 1 read literally).
-- A cleaned line's write-back carries the maintenance operation's partition in AWUSER, not the
-  line's own; an error found by a scrub of a scratchpad way is logged with no meaningful line
-  address; the R data of an atomic answered with a refill error is undefined.
-- An exclusive read of a poisoned line still records its reservation.
+- An exclusive read that misses and whose refill fails (SLVERR or DECERR) still records its
+  reservation at S2 (the error is known only at the FILL), so the exclusive write after it may
+  succeed.
 - The prefetcher's eight-entry recent-miss filter cannot detect more than about eight
   interleaved streams from misses alone (Gateway has 16 streams); the intake drops events when
   several banks report in one cycle (171 in `perf_prefetch`); `pf_adapt` shows the depth
@@ -195,8 +196,6 @@ Weaknesses found by tests or by reasoning:
   window (220 over the run).
 - The top-level `maint_smoke` test drives the engine's command input by force instead of
   through the MAINT registers (`maint_cmds` uses the registers).
-- The front end's elaboration check requires a scratchpad way of at least 4 KiB, stricter than
-  the configuration legality function.
 - Miss bandwidth is measured with random line addresses only. Address patterns that put most
   misses on one bank of a manager port get less (that bank's 16 MSHRs bound it).
 - A failed assertion stops the simulator before the test prints its TEST FAILED line; the test
