@@ -35,8 +35,11 @@ end decides window membership (DECERR or a scratchpad access, and the one way th
 beat. A burst never crosses a 4 KiB boundary; with ways of a multiple of 4 KiB no window edge
 falls inside a 4 KiB page, so a burst lies wholly inside one way of the window or wholly
 outside it. The shipped presets have ways of 64 KiB (Gateway), 4 KiB (Controller) and 16 KiB
-(Midpoint). The unit test ``dv/unit/common/tb_axl_cfg_legal.sv`` checks the verdicts around the
-limit.
+(Midpoint). The tag field width of the link structures (``AXL_MAX_TAG_W``, 28 bits) gives the
+same bound, since 34 - log2(banks x sets) <= 28 holds exactly when a way (banks x sets x 64
+bytes) spans at least 4 KiB; the legality function states the scratchpad rule on its own, so
+that a wider tag field would not lift it. The unit test ``dv/unit/common/tb_axl_cfg_legal.sv``
+checks the verdicts around the limit.
 
 Split sequence
 --------------

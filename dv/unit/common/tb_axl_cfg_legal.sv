@@ -6,7 +6,8 @@
 //            (4 KiB ways) and 64 KiB with 16 ways are legal, 16 KiB with 16 or 8 ways and 32 KiB
 //            with 16 ways are not; and a few other limits of the architecture (Parameters and
 //            configurations): three banks, 32 ways, 8 KiB, 2 MiB. Expected verdicts are typed
-//            from the specification, never taken from the function.
+//            from the specification, never taken from the function. (The tag field limit gives
+//            the same way bound, so these verdicts held before the rule was written out.)
 // Result   : TEST PASSED tb_axl_cfg_legal / TEST FAILED tb_axl_cfg_legal: reason.
 // -----------------------------------------------------------------------------------------------
 module tb_axl_cfg_legal
