@@ -79,4 +79,6 @@ rtl/regs/axl_regs_core.sv
 rtl/regs/axl_regs.sv
 rtl/maint/axl_maint_engine_walk.sv
 rtl/maint/axl_maint_engine.sv
+rtl/top/axl_l2c_ports.sv
+rtl/top/axl_l2c_mports.sv
 rtl/top/axl_l2c.sv

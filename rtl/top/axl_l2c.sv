@@ -126,7 +126,6 @@ module axl_l2c
 );
 
   localparam int unsigned NB = Cfg.num_banks;
-  localparam int unsigned BPM = axl_banks_per_mport(Cfg);
 
   // ---------------------------------------------------------------------------------------------
   // Elaboration checks
@@ -197,8 +196,8 @@ module axl_l2c
   axl_rdata_t [NP-1:0] port_rdata;
   logic       [NP-1:0] port_wack_valid;
   axl_wack_t  [NP-1:0] port_wack;
-  // scratchpad line items decoded and not yet issued, per port and way (partition control)
-  logic [NP-1:0][AXL_MAX_WAYS-1:0] fe_sp_pend_ways;
+  // ways with a scratchpad access decoded or in flight (front ends -> partition control)
+  logic [AXL_MAX_WAYS-1:0] sp_busy_ways;
 
   // banks <-> memory-side managers
   logic          [NB-1:0]                     mem_rd_valid;
@@ -260,86 +259,71 @@ module axl_l2c
   axl_mnt_status_t                          mnt_status;
 
   // ---------------------------------------------------------------------------------------------
-  // Port front ends: the flat s_axi_* arrays are gathered into address-channel records
+  // Port front ends and the scratchpad in-flight tracker
   // ---------------------------------------------------------------------------------------------
-  for (genvar p = 0; p < NP; p++) begin : gen_port
-    axl_ax_t aw;
-    axl_ax_t ar;
-
-    assign aw = '{
-      id:    s_axi_awid_i[p],
-      addr:  s_axi_awaddr_i[p],
-      len:   s_axi_awlen_i[p],
-      size:  s_axi_awsize_i[p],
-      burst: axl_burst_e'(s_axi_awburst_i[p]),
-      lock:  s_axi_awlock_i[p],
-      cache: s_axi_awcache_i[p],
-      prot:  s_axi_awprot_i[p],
-      qos:   s_axi_awqos_i[p],
-      user:  s_axi_awuser_i[p],
-      atop:  s_axi_awatop_i[p]
-    };
-
-    // AR carries no atomic operation
-    assign ar = '{
-      id:    s_axi_arid_i[p],
-      addr:  s_axi_araddr_i[p],
-      len:   s_axi_arlen_i[p],
-      size:  s_axi_arsize_i[p],
-      burst: axl_burst_e'(s_axi_arburst_i[p]),
-      lock:  s_axi_arlock_i[p],
-      cache: s_axi_arcache_i[p],
-      prot:  s_axi_arprot_i[p],
-      qos:   s_axi_arqos_i[p],
-      user:  s_axi_aruser_i[p],
-      atop:  '0
-    };
-
-    axl_port_fe #(
-      .Cfg    (Cfg),
-      .PortIdx(p)
-    ) u_port_fe (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      // AXI4 subordinate port
-      .s_awvalid_i  (s_axi_awvalid_i[p]),
-      .s_awready_o  (s_axi_awready_o[p]),
-      .s_aw_i       (aw),
-      .s_wvalid_i   (s_axi_wvalid_i[p]),
-      .s_wready_o   (s_axi_wready_o[p]),
-      .s_wdata_i    (s_axi_wdata_i[p]),
-      .s_wstrb_i    (s_axi_wstrb_i[p]),
-      .s_wlast_i    (s_axi_wlast_i[p]),
-      .s_bvalid_o   (s_axi_bvalid_o[p]),
-      .s_bready_i   (s_axi_bready_i[p]),
-      .s_bid_o      (s_axi_bid_o[p]),
-      .s_bresp_o    (s_axi_bresp_o[p]),
-      .s_arvalid_i  (s_axi_arvalid_i[p]),
-      .s_arready_o  (s_axi_arready_o[p]),
-      .s_ar_i       (ar),
-      .s_rvalid_o   (s_axi_rvalid_o[p]),
-      .s_rready_i   (s_axi_rready_i[p]),
-      .s_rid_o      (s_axi_rid_o[p]),
-      .s_rdata_o    (s_axi_rdata_o[p]),
-      .s_rresp_o    (s_axi_rresp_o[p]),
-      .s_rlast_o    (s_axi_rlast_o[p]),
-      // configuration and status
-      .cfg_i        (reg_cfg),
-      .init_done_i  (init_done),
-      // line requests to the request crossbar
-      .req_valid_o  (port_req_valid[p]),
-      .req_bank_o   (port_req_bank[p]),
-      .req_o        (port_req[p]),
-      .req_wline_o  (port_req_wline[p]),
-      .req_credit_i (port_req_credit[p]),
-      // read data and completions from the response crossbar
-      .rdata_valid_i(port_rdata_valid[p]),
-      .rdata_i      (port_rdata[p]),
-      .wack_valid_i (port_wack_valid[p]),
-      .wack_i       (port_wack[p]),
-      .sp_pend_ways_o(fe_sp_pend_ways[p])
-    );
-  end
+  axl_l2c_ports #(
+    .Cfg(Cfg)
+  ) u_ports (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    // AXI4 subordinate ports
+    .s_axi_awvalid_i (s_axi_awvalid_i),
+    .s_axi_awready_o (s_axi_awready_o),
+    .s_axi_awid_i    (s_axi_awid_i),
+    .s_axi_awaddr_i  (s_axi_awaddr_i),
+    .s_axi_awlen_i   (s_axi_awlen_i),
+    .s_axi_awsize_i  (s_axi_awsize_i),
+    .s_axi_awburst_i (s_axi_awburst_i),
+    .s_axi_awlock_i  (s_axi_awlock_i),
+    .s_axi_awcache_i (s_axi_awcache_i),
+    .s_axi_awprot_i  (s_axi_awprot_i),
+    .s_axi_awqos_i   (s_axi_awqos_i),
+    .s_axi_awuser_i  (s_axi_awuser_i),
+    .s_axi_awatop_i  (s_axi_awatop_i),
+    .s_axi_wvalid_i  (s_axi_wvalid_i),
+    .s_axi_wready_o  (s_axi_wready_o),
+    .s_axi_wdata_i   (s_axi_wdata_i),
+    .s_axi_wstrb_i   (s_axi_wstrb_i),
+    .s_axi_wlast_i   (s_axi_wlast_i),
+    .s_axi_bvalid_o  (s_axi_bvalid_o),
+    .s_axi_bready_i  (s_axi_bready_i),
+    .s_axi_bid_o     (s_axi_bid_o),
+    .s_axi_bresp_o   (s_axi_bresp_o),
+    .s_axi_arvalid_i (s_axi_arvalid_i),
+    .s_axi_arready_o (s_axi_arready_o),
+    .s_axi_arid_i    (s_axi_arid_i),
+    .s_axi_araddr_i  (s_axi_araddr_i),
+    .s_axi_arlen_i   (s_axi_arlen_i),
+    .s_axi_arsize_i  (s_axi_arsize_i),
+    .s_axi_arburst_i (s_axi_arburst_i),
+    .s_axi_arlock_i  (s_axi_arlock_i),
+    .s_axi_arcache_i (s_axi_arcache_i),
+    .s_axi_arprot_i  (s_axi_arprot_i),
+    .s_axi_arqos_i   (s_axi_arqos_i),
+    .s_axi_aruser_i  (s_axi_aruser_i),
+    .s_axi_rvalid_o  (s_axi_rvalid_o),
+    .s_axi_rready_i  (s_axi_rready_i),
+    .s_axi_rid_o     (s_axi_rid_o),
+    .s_axi_rdata_o   (s_axi_rdata_o),
+    .s_axi_rresp_o   (s_axi_rresp_o),
+    .s_axi_rlast_o   (s_axi_rlast_o),
+    // configuration and status
+    .cfg_i          (reg_cfg),
+    .init_done_i    (init_done),
+    // line requests to the request crossbar
+    .req_valid_o    (port_req_valid),
+    .req_bank_o     (port_req_bank),
+    .req_o          (port_req),
+    .req_wline_o    (port_req_wline),
+    .req_credit_i   (port_req_credit),
+    // read data and completions from the response crossbar
+    .rdata_valid_i  (port_rdata_valid),
+    .rdata_i        (port_rdata),
+    .wack_valid_i   (port_wack_valid),
+    .wack_i         (port_wack),
+    // partition control
+    .sp_busy_ways_o (sp_busy_ways)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Request and response crossbars
@@ -491,7 +475,6 @@ module axl_l2c
   axl_sp_status_t           sp_status;
   logic [AXL_WAY_CNT_W-1:0] sp_ways;         // partition control -> every unit (cfg)
   logic [AXL_WAY_CNT_W-1:0] sp_alloc_off;
-  logic [AXL_MAX_WAYS-1:0]  sp_busy_ways;    // ways with a scratchpad access in flight
   logic [AXL_SCRUB_PASS_W-1:0] scrub_pass;
   // register block -> maintenance engine command queue; partition control -> split commands
   logic                     mnt_cmd_valid;
@@ -508,21 +491,6 @@ module axl_l2c
     reg_cfg.sp_ways      = sp_ways;
     reg_cfg.sp_alloc_off = sp_alloc_off;
   end
-
-  axl_part_ctrl_track #(
-    .Cfg(Cfg)
-  ) u_part_ctrl_track (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .port_req_valid_i  (port_req_valid),
-    .port_req_i        (port_req),
-    .port_rdata_valid_i(port_rdata_valid),
-    .port_rdata_i      (port_rdata),
-    .port_wack_valid_i (port_wack_valid),
-    .port_wack_i       (port_wack),
-    .fe_sp_pend_ways_i (fe_sp_pend_ways),
-    .sp_busy_ways_o    (sp_busy_ways)
-  );
 
   axl_part_ctrl #(
     .Cfg(Cfg)
@@ -554,76 +522,74 @@ module axl_l2c
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Memory-side managers: manager port m serves banks m*BPM to (m+1)*BPM-1
+  // Memory-side managers, one per manager port
   // ---------------------------------------------------------------------------------------------
-  for (genvar m = 0; m < NM; m++) begin : gen_mport
-    axl_mem_mgr #(
-      .Cfg     (Cfg),
-      .MportIdx(m)
-    ) u_mem_mgr (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      // banks served by this manager port
-      .rd_valid_i     (mem_rd_valid[m*BPM+:BPM]),
-      .rd_i           (mem_rd[m*BPM+:BPM]),
-      .rd_ready_o     (mem_rd_ready[m*BPM+:BPM]),
-      .fill_valid_o   (fill_valid[m*BPM+:BPM]),
-      .fill_hdr_o     (fill_hdr[m*BPM+:BPM]),
-      .fill_data_o    (fill_data[m*BPM+:BPM]),
-      .wr_valid_i     (mem_wr_valid[m*BPM+:BPM]),
-      .wr_i           (mem_wr[m*BPM+:BPM]),
-      .wr_ready_o     (mem_wr_ready[m*BPM+:BPM]),
-      .wb_rd_idx_o    (wb_rd_idx[m*BPM+:BPM]),
-      .wb_rd_beat_o   (wb_rd_beat[m*BPM+:BPM]),
-      .wb_rd_last_o   (wb_rd_last[m*BPM+:BPM]),
-      .wb_rd_data_i   (wb_rd_data[m*BPM+:BPM]),
-      .wb_rd_strb_i   (wb_rd_strb[m*BPM+:BPM]),
-      .wb_rd_poison_i (wb_rd_poison[m*BPM+:BPM]),
-      .wb_resp_valid_o(wb_resp_valid[m*BPM+:BPM]),
-      .wb_resp_o      (wb_resp[m*BPM+:BPM]),
-      // AXI4 manager port
-      .m_awvalid_o    (m_axi_awvalid_o[m]),
-      .m_awready_i    (m_axi_awready_i[m]),
-      .m_awid_o       (m_axi_awid_o[m]),
-      .m_awaddr_o     (m_axi_awaddr_o[m]),
-      .m_awlen_o      (m_axi_awlen_o[m]),
-      .m_awsize_o     (m_axi_awsize_o[m]),
-      .m_awburst_o    (m_axi_awburst_o[m]),
-      .m_awlock_o     (m_axi_awlock_o[m]),
-      .m_awcache_o    (m_axi_awcache_o[m]),
-      .m_awprot_o     (m_axi_awprot_o[m]),
-      .m_awqos_o      (m_axi_awqos_o[m]),
-      .m_awuser_o     (m_axi_awuser_o[m]),
-      .m_wvalid_o     (m_axi_wvalid_o[m]),
-      .m_wready_i     (m_axi_wready_i[m]),
-      .m_wdata_o      (m_axi_wdata_o[m]),
-      .m_wstrb_o      (m_axi_wstrb_o[m]),
-      .m_wlast_o      (m_axi_wlast_o[m]),
-      .m_wuser_o      (m_axi_wuser_o[m]),
-      .m_bvalid_i     (m_axi_bvalid_i[m]),
-      .m_bready_o     (m_axi_bready_o[m]),
-      .m_bid_i        (m_axi_bid_i[m]),
-      .m_bresp_i      (axl_resp_e'(m_axi_bresp_i[m])),
-      .m_arvalid_o    (m_axi_arvalid_o[m]),
-      .m_arready_i    (m_axi_arready_i[m]),
-      .m_arid_o       (m_axi_arid_o[m]),
-      .m_araddr_o     (m_axi_araddr_o[m]),
-      .m_arlen_o      (m_axi_arlen_o[m]),
-      .m_arsize_o     (m_axi_arsize_o[m]),
-      .m_arburst_o    (m_axi_arburst_o[m]),
-      .m_arlock_o     (m_axi_arlock_o[m]),
-      .m_arcache_o    (m_axi_arcache_o[m]),
-      .m_arprot_o     (m_axi_arprot_o[m]),
-      .m_arqos_o      (m_axi_arqos_o[m]),
-      .m_aruser_o     (m_axi_aruser_o[m]),
-      .m_rvalid_i     (m_axi_rvalid_i[m]),
-      .m_rready_o     (m_axi_rready_o[m]),
-      .m_rid_i        (m_axi_rid_i[m]),
-      .m_rdata_i      (m_axi_rdata_i[m]),
-      .m_rresp_i      (axl_resp_e'(m_axi_rresp_i[m])),
-      .m_rlast_i      (m_axi_rlast_i[m])
-    );
-  end
+  axl_l2c_mports #(
+    .Cfg(Cfg)
+  ) u_mports (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    // banks: refills and fill beats
+    .mem_rd_valid_i (mem_rd_valid),
+    .mem_rd_i       (mem_rd),
+    .mem_rd_ready_o (mem_rd_ready),
+    .fill_valid_o   (fill_valid),
+    .fill_hdr_o     (fill_hdr),
+    .fill_data_o    (fill_data),
+    // banks: write-backs, W beat reads of the eviction buffers, B responses
+    .mem_wr_valid_i (mem_wr_valid),
+    .mem_wr_i       (mem_wr),
+    .mem_wr_ready_o (mem_wr_ready),
+    .wb_rd_idx_o    (wb_rd_idx),
+    .wb_rd_beat_o   (wb_rd_beat),
+    .wb_rd_last_o   (wb_rd_last),
+    .wb_rd_data_i   (wb_rd_data),
+    .wb_rd_strb_i   (wb_rd_strb),
+    .wb_rd_poison_i (wb_rd_poison),
+    .wb_resp_valid_o(wb_resp_valid),
+    .wb_resp_o      (wb_resp),
+    // AXI4 manager ports
+    .m_axi_awvalid_o (m_axi_awvalid_o),
+    .m_axi_awready_i (m_axi_awready_i),
+    .m_axi_awid_o    (m_axi_awid_o),
+    .m_axi_awaddr_o  (m_axi_awaddr_o),
+    .m_axi_awlen_o   (m_axi_awlen_o),
+    .m_axi_awsize_o  (m_axi_awsize_o),
+    .m_axi_awburst_o (m_axi_awburst_o),
+    .m_axi_awlock_o  (m_axi_awlock_o),
+    .m_axi_awcache_o (m_axi_awcache_o),
+    .m_axi_awprot_o  (m_axi_awprot_o),
+    .m_axi_awqos_o   (m_axi_awqos_o),
+    .m_axi_awuser_o  (m_axi_awuser_o),
+    .m_axi_wvalid_o  (m_axi_wvalid_o),
+    .m_axi_wready_i  (m_axi_wready_i),
+    .m_axi_wdata_o   (m_axi_wdata_o),
+    .m_axi_wstrb_o   (m_axi_wstrb_o),
+    .m_axi_wlast_o   (m_axi_wlast_o),
+    .m_axi_wuser_o   (m_axi_wuser_o),
+    .m_axi_bvalid_i  (m_axi_bvalid_i),
+    .m_axi_bready_o  (m_axi_bready_o),
+    .m_axi_bid_i     (m_axi_bid_i),
+    .m_axi_bresp_i   (m_axi_bresp_i),
+    .m_axi_arvalid_o (m_axi_arvalid_o),
+    .m_axi_arready_i (m_axi_arready_i),
+    .m_axi_arid_o    (m_axi_arid_o),
+    .m_axi_araddr_o  (m_axi_araddr_o),
+    .m_axi_arlen_o   (m_axi_arlen_o),
+    .m_axi_arsize_o  (m_axi_arsize_o),
+    .m_axi_arburst_o (m_axi_arburst_o),
+    .m_axi_arlock_o  (m_axi_arlock_o),
+    .m_axi_arcache_o (m_axi_arcache_o),
+    .m_axi_arprot_o  (m_axi_arprot_o),
+    .m_axi_arqos_o   (m_axi_arqos_o),
+    .m_axi_aruser_o  (m_axi_aruser_o),
+    .m_axi_rvalid_i  (m_axi_rvalid_i),
+    .m_axi_rready_o  (m_axi_rready_o),
+    .m_axi_rid_i     (m_axi_rid_i),
+    .m_axi_rdata_i   (m_axi_rdata_i),
+    .m_axi_rresp_i   (m_axi_rresp_i),
+    .m_axi_rlast_i   (m_axi_rlast_i)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Status to the register block; bits of banks a configuration does not have read zero
