@@ -1,7 +1,7 @@
 # Axial-L2C build targets (GNU make), run from the repository root.
 #   make lint    Verilator -Wall and slang on each preset, Verible format check, file list check
 #   make elab    Yosys reads the whole design per preset: no latch, loop, undriven or multiply
-#                driven net
+#                driven net; every output port of axl_l2c driven straight from a flop
 #   make test    top-level tests of dv/tests/testlist.txt and every unit testbench of dv/unit
 #   make all     lint elab test
 #   make format  rewrite the sources in the Verible format that `make lint` checks
@@ -23,9 +23,12 @@ TIMEOUT    ?= 600
 VLT           := lint/verilator.vlt
 VERIBLE_FLAGS := lint/verible.flags
 ELAB_SCRIPT   := syn/elab.ys
+OUTS_SCRIPT   := syn/elab_outputs.ys
 ELAB_CMDS      = read_slang -D SYNTHESIS -G Preset="$(1)" -f $(RTL_F) --top $(TOP); \
                  hierarchy -check -top $(TOP); script $(ELAB_SCRIPT); \
                  write_rtlil $(BUILD)/elab/$(1).il
+OUTS_CMDS      = read_rtlil $(BUILD)/elab/$(1).il; script $(OUTS_SCRIPT); \
+                 write_rtlil $(BUILD)/elab/$(1)_outputs.il
 # A module-level connection to a constant with x bits is an undriven net (see ELAB_SCRIPT).
 UNDRIVEN_RE   := ^  connect .*[0-9]+'[01xz]*x
 # Behavioral models of the ASAP7 macros: used only with AXL_ASAP7 (layout flow, netlist test).
@@ -91,8 +94,24 @@ elab-%:
 	  echo "elab $*: FAILED, $$undriven undriven nets (connected to x) in $(BUILD)/elab/$*.il"; \
 	  exit 1; \
 	fi; \
+	yosys -q -l $(BUILD)/elab/$*_outputs.log -p '$(call OUTS_CMDS,$*)' > /dev/null || \
+	  { comb=$$(sed -nE 's|^axl_l2c/([A-Za-z0-9_]+)$$|\1|p' $(BUILD)/elab/$*_outputs.log | sort -u); \
+	    [ -n "$$comb" ] || { tail -5 $(BUILD)/elab/$*_outputs.log; \
+	      echo "elab $*: FAILED, registered-output check did not run"; exit 1; }; \
+	    echo "elab $*: FAILED, outputs driven through combinational logic:" $$comb; exit 1; }; \
+	outs=$$(grep -oE '^  wire (.* )?output [0-9]+ \\[A-Za-z0-9_]+$$' $(BUILD)/elab/$*_outputs.il | \
+	        sed 's/.*\\//'); \
+	ins=$$(grep -oE '^  wire (.* )?input [0-9]+ \\[A-Za-z0-9_]+$$' $(BUILD)/elab/$*_outputs.il | \
+	       sed 's/.*\\//' | paste -sd'|'); \
+	[ -n "$$outs" ] && [ -n "$$ins" ] || \
+	  { echo "elab $*: FAILED, no ports found in $(BUILD)/elab/$*_outputs.il"; exit 1; }; \
+	wired=$$(for o in $$outs; do \
+	  grep -qE "^  connect .*\\\\$$o( |\\[).*\\\\($$ins)( |\\[|$$)" \
+	    $(BUILD)/elab/$*_outputs.il && echo $$o; done || true); \
+	[ -z "$$wired" ] || { echo "elab $*: FAILED, outputs wired to inputs:" $$wired; exit 1; }; \
 	t1=$$(date +%s%N); \
-	echo "elab $*: passed in $$(( (t1 - t0) / 1000000 )) ms (log $(BUILD)/elab/$*.log)"
+	echo "elab $*: passed in $$(( (t1 - t0) / 1000000 )) ms, $$(echo $$outs | wc -w) output" \
+	  "ports registered (log $(BUILD)/elab/$*.log)"
 
 # ------------------------------------------------------------------------------------------------
 # test

@@ -168,11 +168,32 @@ Top level: ``axl_l2c``
 
 The localparams ``NP``, ``DW``, ``NM`` and ``MW`` name the port counts and data widths of the
 configuration. The top level instantiates two ``axl_reset_sync`` (core and APB),
-one ``axl_port_fe`` per port, ``axl_req_xbar``, ``axl_resp_xbar``, one ``axl_bank`` per bank,
-one ``axl_mem_mgr`` per manager port, ``axl_regs``, ``axl_err_log``, ``axl_prefetcher``,
-the maintenance engine, ``axl_part_ctrl`` with ``axl_part_ctrl_track`` and ``axl_scrubber``,
-and checks ``axl_cfg_legal(Cfg)`` and ``axl_preset_known(Preset)`` at elaboration. Manager port
+``axl_l2c_ports`` (one ``axl_port_fe`` per port and the scratchpad in-flight tracker
+``axl_part_ctrl_track``), ``axl_req_xbar``, ``axl_resp_xbar``, one ``axl_bank`` per bank,
+``axl_l2c_mports`` (one ``axl_mem_mgr`` per manager port), ``axl_regs``, ``axl_err_log``,
+``axl_prefetcher``, the maintenance engine, ``axl_part_ctrl`` and ``axl_scrubber``, and checks
+``axl_cfg_legal(Cfg)`` and ``axl_preset_known(Preset)`` at elaboration. Manager port
 ``m`` serves banks ``m*BanksPerMport`` to ``(m+1)*BanksPerMport-1``.
+
+Registered outputs. Every output port of ``axl_l2c`` is driven straight from a flop (or is a
+constant): no gate, multiplexer or memory read port lies between the flop and the port, so an
+integrator's input delay budget on these signals is the whole period less the flop's
+clock-to-output. The flops are:
+
+* subordinate ports: ``AWREADY``, ``WREADY`` and ``ARREADY`` from the front end's input buffers
+  (``axl_port_inbuf``; low until every bank has finished its tag walk), ``RVALID`` and the R
+  payload from the reorder buffer's R output register, ``BVALID`` and the B payload from the write
+  trackers' B register;
+* manager ports: ``AxVALID`` and the AR, AW and W payloads from the memory-side manager's skid
+  buffers, ``RREADY`` and ``BREADY`` from registers that are low in reset and high after it; the
+  fixed fields (``AxLEN``, ``AxSIZE``, ``AxCACHE``, ...) are constants;
+* APB port: ``PREADY``, ``PRDATA`` and ``PSLVERR`` from the output registers of
+  ``axl_regs_apb`` (APB clock);
+* interrupts: the interrupt flops of the register block (core clock).
+
+``make elab`` checks this on every preset: after the elaboration checks it hides the internal
+names of the flattened design, lists every output port with a driving cell other than a flop,
+and every output port wired to an input, and fails if there is one.
 
 Manager port fixed fields: ``AxBURST`` WRAP for refills (INCR for a refill that starts at beat
 0), INCR for write-backs, ``AxLEN`` = beats a line minus one, ``AxSIZE`` = log2(MW/8),
@@ -239,20 +260,25 @@ from its queue heads and credit counters (the arbitration cycle); the bank's inp
 register of that cycle.
 
 Timing of the unloaded read hit (edge 0 is the AR handshake, which loads the front end's AR
-register): edge 1 line request written into the (port, bank) queue; edge 2 arbiter winner
-written into the bank input queue; edge 3 S0 winner into S1 (tag array address captured);
-edge 4 tag entries registered (S1); edge 5 S2 result registered; edge 6 data array output
-(S3); edge 7 S4 result written into the bank response queue; edge 8 response crossbar output
-register (written into the reorder buffer, and bypassed to R); edge 9 first R beat handshake
-with RREADY high. No stage may be added on this path.
+job queue through its empty input buffer): edge 1 line request written into the (port, bank)
+queue; edge 2 arbiter winner written into the bank input queue; edge 3 S0 winner into S1 (tag
+array address captured); edge 4 tag entries registered (S1); edge 5 S2 result registered;
+edge 6 data array output (S3); edge 7 S4 result written into the bank response queue; edge 8
+the front end's R register (the response crossbar passes the queue head through its arbiter in
+cycle 8 and the reorder buffer steers the beat into its R output register; the half is also written
+into the reorder buffer); edge 9 first R beat handshake with RREADY high. No stage may be added
+on this path.
 
 Bank to response crossbar to port front end
 -------------------------------------------
 
 Read data (``axl_rdata_t``, valid/ready from bank to crossbar, always accepted by the port):
 a bank presents one half line of the head of its response queue; the crossbar's per-port
-round-robin arbiter grants one bank per port per cycle and registers the half into the port's
-output register (``rdata_valid``/``rdata`` to the front end, one half per cycle). A bank sends
+round-robin arbiter grants one bank per port per cycle and passes the half to the port in the
+same cycle (``rdata_valid``/``rdata`` to the front end, one half per cycle, combinational from
+the banks' response queue registers and the arbiters' state); the front end registers it. The
+crossbar has no read data register: its cycle of the latency budget is the front end's R
+register. A bank sends
 the critical half of a line first. A response may carry one half only (critical-word-first
 forwarding of a fill). Every read line request is answered by exactly two half transfers, one
 per half, in either order (critical half first): the front end frees a reorder buffer slot only

@@ -4,7 +4,10 @@ Memory-side manager (``axl_mem_mgr``)
 One per AXI4 manager port. Manager port ``m`` serves banks ``m*BanksPerMport`` to
 ``(m+1)*BanksPerMport-1`` (two on Gateway, one on Controller). The unit is split into a read
 path (``axl_mem_rd_path``: AR and R) and a write path (``axl_mem_wr_path``: AW, W and B); the
-top module only connects them. The port list is that of the Interfaces chapter.
+top module only connects them. The port list is that of the Interfaces chapter. Every output of
+the AXI4 manager port comes from a flop: AR, AW and W valid and payload from the output
+registers of two-entry skid buffers (``axl_skid``), RREADY and BREADY from registers (the fixed
+fields, such as ``AxLEN`` and ``AxCACHE``, are constants).
 
 IDs
 ---
@@ -18,12 +21,12 @@ Read path
 ---------
 
 A round-robin arbiter over the banks' ``rd_valid_i`` grants one a cycle. ``rd_ready_o`` is the
-grant while the two-entry AR queue is not full, a function of registers and of the valid inputs
-only. The queue entry holds the final ID, address, burst and user fields; its head drives AR.
-While the queue is empty the grant itself drives AR in its own cycle (the refill request
-register of the MSHR file is the flop behind it): if AR takes it, it is not queued; if not, it is
-queued and stays on AR from the head, so the payload is stable until the handshake. This saves
-the queue cycle on every refill of an idle port.
+grant while the two-entry AR skid buffer is ready (a register), a function of registers and of
+the valid inputs only. The skid buffer entry holds the final ID, address, burst and user
+fields; its output register drives AR, so ARVALID is high the cycle after the grant and the
+payload is stable until the handshake. The grant no longer drives AR in its own cycle: that
+would put the arbiter and the ID and address assembly between a flop and the port. The cost is
+one cycle on every refill (grant to ARVALID), against one AR a cycle of throughput unchanged.
 
 AR fields:
 
@@ -32,7 +35,8 @@ AR fields:
 * ``ARBURST`` = WRAP, or INCR when the critical beat is beat 0 (the same beat order);
 * ``ARCACHE`` = 4'b0011, ``ARPROT``, ``ARQOS``, ``ARLOCK`` = 0, ``ARUSER`` = partition.
 
-``m_rready_o`` is tied high: every MSHR with a refill out has its line buffer. An R beat is
+``m_rready_o`` comes from a register that is low in reset and high from the first cycle after
+it: every MSHR with a refill out has its line buffer. An R beat is
 registered with its RID and steered to ``fill_valid_o`` of bank ``RID[5:4]`` with
 ``fill_hdr_o = {RID[3:0], RRESP, RLAST}`` and the data, one cycle after the handshake. One AR
 and one R beat a cycle.
@@ -40,18 +44,21 @@ and one R beat a cycle.
 Write path
 ----------
 
-A round-robin arbiter over ``wr_valid_i`` feeds a two-entry AW queue (``wr_ready_o`` = grant
-while not full). AW: ``AWADDR = {la, 6'b0}``, INCR, ``AWLEN`` = beats a line - 1, ``AWSIZE`` =
+A round-robin arbiter over ``wr_valid_i`` feeds a two-entry AW skid buffer whose output
+register drives AW (``wr_ready_o`` = grant while the skid buffer is ready and the W burst queue
+has room, below). AW: ``AWADDR = {la, 6'b0}``, INCR, ``AWLEN`` = beats a line - 1, ``AWSIZE`` =
 log2(bytes a beat), ``AWCACHE`` = 4'b0011, ``AWUSER`` = partition.
 
-Each AW handshake pushes {bank, index} into a four-entry W burst queue; AW waits while that queue
-is full (it only drains, so AWVALID never drops). W bursts therefore leave in AW order and never
+Each AW handshake pushes {bank, index} into a four-entry W burst queue. An AW enters the skid
+buffer only while the W burst queue has room for it and for every AW already in the skid buffer
+(a count of those is kept), so AWVALID, registered and never dropped, never waits for W and the
+queue never overflows. W bursts therefore leave in AW order and never
 ahead of their AW. The W engine reads the head burst's beats through the bank's ``wb_rd`` port
-(``wb_rd_idx_o``, ``wb_rd_beat_o``), one a cycle, into a two-entry W beat queue whose head drives
+(``wb_rd_idx_o``, ``wb_rd_beat_o``), one a cycle, into a two-entry W skid buffer whose output register drives
 W: data, ``WSTRB`` from the byte mask (a beat with no strobe is still sent), ``WUSER`` = poison of
 the beat, ``WLAST`` on the last beat. One W beat a cycle and no bubble between bursts.
 
-``m_bready_o`` is tied high. A B is registered and steered to ``wb_resp_valid_o`` of bank
+``m_bready_o`` comes from a register, high from the first cycle after reset. A B is registered and steered to ``wb_resp_valid_o`` of bank
 ``BID[5:4]`` with ``{BID[3:0], BRESP}`` (the tracker index) one cycle later.
 
 Ordering and errors

@@ -13,11 +13,13 @@ Structure
 ====================== =========================================================================
 module                 function
 ====================== =========================================================================
+``axl_port_inbuf``     AR, AW and W input buffers: one-entry flop FIFO, ready from a register
+                       (low until ``init_done_i``), pass-through while empty
 ``axl_port_rd``        AR job queue (two entries), FIXED and exclusive decode, walk of the head
                        burst one line item a cycle, bank hash or scratchpad mapping, request
                        fields
 ``axl_port_rob``       32 reorder buffer slots over one ``axl_ram_1r1w`` (64 half lines of 256
-                       bits), per-ID order, beat cursor, R output with bypass, EXOKAY of
+                       bits), per-ID order, beat cursor, R output register, bypass, EXOKAY of
                        exclusive reads
 ``axl_port_wr``        AW job queue (two entries), atomic and exclusive decode, W walk, per-line
                        gather with byte mask, line queue (two entries), atomic read job queue
@@ -141,14 +143,23 @@ Pipeline, unloaded read hit (edges after the AR handshake, edge 0):
 ==== ============================================================================================
 edge event
 ==== ============================================================================================
-0    AR handshake: the burst is written into the AR job queue
+0    AR handshake: the AR input buffer is empty, so the burst passes straight through it and is
+     written into the AR job queue
 1    the queue head gives the first line item combinationally; with a free slot and a credit
      of its bank the request is on ``req_valid_o`` in cycle 1 and written into the request
      crossbar queue at edge 1; the slot is allocated at the same edge
-8    the response crossbar output register holds the first half (``rdata_valid_i``); the ROB
-     shows the beat on R in the same cycle (bypass around the RAM)
-9    first R handshake (with RREADY high); further beats at one per cycle
+8    in cycle 8 the bank's response queue presents the first half and the response crossbar
+     passes it to ``rdata_valid_i`` in the same cycle; the ROB steers the beat (bypass around
+     the RAM) into the R output register, which takes it at edge 8
+9    RVALID from that register: first R handshake at edge 9 (with RREADY high); further beats
+     at one per cycle
 ==== ============================================================================================
+
+The response crossbar's cycle and the R output cycle of the latency budget (architecture,
+Latency and throughput budget) are one edge: the crossbar no longer registers read data, and
+the front end's R register is the register of that cycle. Every AXI output of the front end
+comes from a flop: AR, AW and W ready from the input buffers, R from the R output register, B
+from the write trackers' output register.
 
 The unit test measures 9 cycles from AR to the first R handshake and four beats in four
 consecutive cycles.
@@ -179,8 +190,8 @@ the successor of that slot, so consecutive lines of a burst follow without a bub
 
 Each cycle the next beat comes from one of three sources:
 
-* bypass: the output register is empty and the beat's half is arriving on ``rdata_i`` now: R
-  shows the beat from ``rdata_i`` in the same cycle;
+* bypass: the output register is empty and the beat's half is arriving on ``rdata_i`` now: the
+  beat goes from ``rdata_i`` to the R output register in the same cycle (on R in the next);
 * RAM: the beat's half is stored; its RAM read is planned one cycle ahead (the read address is
   issued while the previous beat is on R), so stored beats flow at one per cycle;
 * register: the beat's half is arriving now but the R output is busy this cycle, or the beat
@@ -188,9 +199,20 @@ Each cycle the next beat comes from one of three sources:
   in the same cycle): the beat is taken from ``rdata_i`` into the output register.
 
 Up to two beats of the cursor's slot are consumed a cycle (a bypassed beat and the planned
-one). A beat that is shown but not accepted (RREADY low) moves into the output register, so
-RVALID and the payload stay stable until the handshake. Error beats carry zero data and the
-slot's code; data beats carry the response of their half.
+one). The beat chosen each cycle is offered to the R output register: RVALID and the R payload
+come straight from it, and it takes the offered beat when it is empty or its own beat leaves
+(RREADY high). A beat that is offered but not taken moves into the reorder buffer's output
+register and is offered again. With RREADY high beats flow at one per cycle. Error beats
+carry zero data and the slot's code; data beats carry the response of their half. After the
+last beat the R payload keeps its last value (RVALID low).
+
+Input buffers. AR, AW and W each pass through an ``axl_port_inbuf`` of one entry: a flop
+whose ready is a register, computed from the fill level after the current cycle (high when the
+entry will be empty), and low until ``init_done_i``. While the buffer is empty a transfer
+passes straight to the read or write side in its own cycle, so the buffers add no cycle; when
+the read or write side holds its ready low, one transfer waits in the buffer, and AXI ready is
+low until the cycle after it has left (one cycle more than a combinational ready would cost).
+One entry, not two, keeps the front end within its cell budget.
 
 Write path
 ----------

@@ -9,8 +9,11 @@ Structure
 
 * ``axl_regs_apb`` (APB clock domain): in the setup phase it loads a request register
   {write, address, write data, strobes} (strobes zero on reads) and raises the request valid;
-  the access phase waits until the response comes back, then drives ``PREADY`` high for one
-  cycle with ``PRDATA`` and ``PSLVERR``. ``PREADY`` is low in every other cycle.
+  the access phase waits until the response comes back, takes it into the output registers
+  and drives ``PREADY`` high for the next cycle with ``PRDATA`` and ``PSLVERR`` (zero in every
+  other cycle). ``PREADY``, ``PRDATA`` and ``PSLVERR`` come straight from those registers, so
+  no APB output is combinational from an input or from the response synchronizer; this costs
+  one APB cycle an access.
 * ``axl_cdc_hs`` (request, APB to core) and ``axl_cdc_hs`` (response, core to APB): four-phase
   request/acknowledge synchronizers from the common cells. The request register stays stable
   from the setup phase to the end of the transfer, so each crossing word comes from flops of
@@ -29,8 +32,8 @@ Structure
   control (``sp_req``), with their refusal rules.
 
 There is one access in flight at a time, as APB allows; an access takes about two synchronizer
-delays in each direction plus one core cycle (about 7 APB cycles at 100 MHz APB and 500 MHz
-core, more when the APB clock is the faster one).
+delays in each direction plus one core cycle and the APB output register (about 8 APB cycles
+at 100 MHz APB and 500 MHz core, more when the APB clock is the faster one).
 
 Core side
 ---------

@@ -11,9 +11,10 @@
 //            by the MSHR file, which issues the refill only after that write-back's B.
 // Latency  : AR and AW valid the cycle after a bank's request is granted; R and B reach the bank
 //            one cycle after their handshake; one AR, one R beat and one W beat a cycle.
-// Handshake: rd and wr valid/ready from the banks; AXI4 AR, AW and W valid/ready from queue
-//            heads; R and B always accepted (m_rready_o and m_bready_o high), as are fill beats
-//            and write-back responses in the banks.
+// Handshake: rd and wr valid/ready from the banks; every AXI4 output from a flop: AR, AW and W
+//            valid and payload from skid buffers' output registers, R and B always accepted
+//            (m_rready_o and m_bready_o from registers, high from the first cycle after reset),
+//            as are fill beats and write-back responses in the banks.
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 

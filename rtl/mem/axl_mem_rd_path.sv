@@ -1,18 +1,18 @@
 // -----------------------------------------------------------------------------------------------
 // axl_mem_rd_path -- read side of a memory-side manager port: refills (AR) and fill beats (R).
 // Function : round-robin among the refill requests of the banks of this port; each grant is
-//            written into a two-entry AR queue whose head drives the AXI4 AR channel (an empty
-//            queue passes the grant straight to AR, and keeps it if AR is not ready): ARID =
+//            written into a two-entry skid buffer whose output register drives the AXI4 AR
+//            channel: ARID =
 //            {bank within the port, MSHR}, a WRAP burst from the critical beat (INCR from beat 0),
 //            ARLEN = beats a line - 1, ARSIZE = log2(bytes a beat), ARUSER = partition. R is
 //            always accepted; each beat is registered and steered by RID[5:4] to its bank with
 //            the MSHR (RID[3:0]), the response code and RLAST.
-// Latency  : AR valid in the cycle of the grant when the AR queue is empty, else when the
-//            grant reaches the queue head; a fill beat reaches its bank one cycle after the R
-//            handshake. One AR a cycle, one R beat a cycle.
-// Handshake: rd valid/ready (ready = grant and AR queue not full, from registers and valids
-//            only); AXI4 AR valid/ready from the queue head; R always ready; fill always
-//            accepted by the MSHR file.
+// Latency  : AR valid the cycle after the grant; a fill beat reaches its bank one cycle after
+//            the R handshake. One AR a cycle, one R beat a cycle.
+// Handshake: rd valid/ready (ready = grant and skid buffer ready, from registers and valids
+//            only); AXI4 AR valid and payload from the skid buffer's output register; RREADY
+//            from a register, high from the first cycle after reset; fill always accepted by
+//            the MSHR file.
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
@@ -66,7 +66,6 @@ module axl_mem_rd_path
   localparam logic [AXL_LEN_W-1:0] LineLen = AXL_LEN_W'(Beats - 1);
   localparam logic [AXL_SIZE_W-1:0] BeatSize = AXL_SIZE_W'(BeatOffW);
   localparam logic [AXL_CACHE_W-1:0] MemCache = 4'b0011;  // normal, bufferable
-  localparam int unsigned ArDepth = 2;
 
   `AXL_ELAB_CHECK(g_chk_bpm, (Bpm >= 1) && (Bpm <= AXL_MAX_BANKS),
                   "axl_mem_rd_path: 1 to 4 banks a manager port")
@@ -88,16 +87,11 @@ module axl_mem_rd_path
   logic [Bpm-1:0]  gnt;
   logic [BankW-1:0] gnt_idx;
   logic            gnt_valid;
-  logic            ar_full;
-  logic            ar_empty;
-  logic            ar_push;
-  logic            ar_pop;
-  logic            ar_pass;    // the grant goes out on AR in its own cycle
+  logic            ar_in_ready;  // the skid buffer takes a grant (registered)
+  logic            ar_take;      // a grant enters the skid buffer
   ar_entry_t       ar_out;
   axl_mem_rd_t     gnt_rd;
   ar_entry_t       ar_in;
-  ar_entry_t       ar_head;
-  logic [$clog2(ArDepth+1)-1:0] unused_ar_count;
 
   axl_rr_arb #(
     .N(Bpm)
@@ -105,17 +99,14 @@ module axl_mem_rd_path
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .req_i    (rd_valid_i),
-    .advance_i(ar_push || ar_pass),
+    .advance_i(ar_take),
     .gnt_o    (gnt),
     .gnt_idx_o(gnt_idx),
     .valid_o  (gnt_valid)
   );
 
-  // A grant is taken when the queue has room; it is queued unless the empty queue passes it to
-  // AR and AR takes it in the same cycle.
-  assign ar_pass    = ar_empty && gnt_valid && m_arready_i;
-  assign ar_push    = gnt_valid && !ar_full && !ar_pass;
-  assign rd_ready_o = ar_full ? '0 : gnt;
+  assign ar_take    = gnt_valid && ar_in_ready;
+  assign rd_ready_o = ar_in_ready ? gnt : '0;
 
   always_comb begin : ar_gnt_mux
     gnt_rd = rd_i[0];
@@ -134,26 +125,20 @@ module axl_mem_rd_path
     ar_in.user  = gnt_rd.part;
   end
 
-  axl_fifo #(
-    .T    (ar_entry_t),
-    .Depth(ArDepth)
-  ) u_ar_q (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .push_i (ar_push),
-    .data_i (ar_in),
-    .full_o (ar_full),
-    .pop_i  (ar_pop),
-    .data_o (ar_head),
-    .empty_o(ar_empty),
-    .count_o(unused_ar_count)
+  // AR valid and payload come from the skid buffer's output register and stay until taken.
+  axl_skid #(
+    .T(ar_entry_t)
+  ) u_ar_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (gnt_valid),
+    .in_ready_o (ar_in_ready),
+    .in_data_i  (ar_in),
+    .out_valid_o(m_arvalid_o),
+    .out_ready_i(m_arready_i),
+    .out_data_o (ar_out)
   );
 
-  // AR from the queue head, or from the grant while the queue is empty: a grant that AR does not
-  // take is queued and stays on AR from the head, so the payload is stable until taken.
-  assign ar_out      = ar_empty ? ar_in : ar_head;
-  assign m_arvalid_o = !ar_empty || gnt_valid;
-  assign ar_pop      = !ar_empty && m_arready_i;
   assign m_arid_o    = ar_out.id;
   assign m_araddr_o  = ar_out.addr;
   assign m_arlen_o   = LineLen;
@@ -173,19 +158,24 @@ module axl_mem_rd_path
   logic [AXL_BANK_IDX_W-1:0] r_bank_q;
   axl_fill_hdr_t             r_hdr_q;
   logic [Cfg.mem_data_w-1:0] r_data_q;
+  logic                      rready_q;   // low in reset, then high for good
+  logic                      r_hs;
 
-  assign m_rready_o = 1'b1;
+  assign m_rready_o = rready_q;
+  assign r_hs       = m_rvalid_i && rready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : r_ctrl_reg
     if (!rst_ni) begin
+      rready_q  <= 1'b0;
       r_valid_q <= 1'b0;
     end else begin
-      r_valid_q <= m_rvalid_i;
+      rready_q  <= 1'b1;
+      r_valid_q <= r_hs;
     end
   end
 
   always_ff @(posedge clk_i) begin : r_data_reg
-    if (m_rvalid_i) begin
+    if (r_hs) begin
       r_bank_q      <= m_rid_i[BankLo +: AXL_BANK_IDX_W];
       r_hdr_q.mshr  <= m_rid_i[MshrLo +: AXL_MSHR_IDX_W];
       r_hdr_q.resp  <= axl_resp_e'(m_rresp_i);
@@ -209,8 +199,8 @@ module axl_mem_rd_path
   `AXL_ASSERT_ONEHOT0(a_gnt_onehot, gnt, clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_ready_onehot, rd_ready_o, clk_i, rst_ni)
   `AXL_ASSERT(a_ready_valid, (rd_ready_o & ~rd_valid_i) == '0, clk_i, rst_ni)
-  `AXL_ASSERT(a_rid_bank, m_rvalid_i |-> (m_rid_i[BankLo+:AXL_BANK_IDX_W] < AXL_BANK_IDX_W'(Bpm)),
-              clk_i, rst_ni)
+  `AXL_ASSERT(a_rid_bank, r_hs |-> (m_rid_i[BankLo+:AXL_BANK_IDX_W] < AXL_BANK_IDX_W'(Bpm)), clk_i,
+              rst_ni)
   `AXL_ASSERT(a_ar_stable, m_arvalid_o && !m_arready_i |=> m_arvalid_o && $stable(m_arid_o)
                            && $stable(m_araddr_o) && $stable(m_arburst_o) && $stable(m_aruser_o),
               clk_i, rst_ni)

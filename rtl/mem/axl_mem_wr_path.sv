@@ -1,18 +1,21 @@
 // -----------------------------------------------------------------------------------------------
 // axl_mem_wr_path -- write side of a memory-side manager port: write-backs (AW, W) and B.
 // Function : round-robin among the write-back requests of the banks of this port into a
-//            two-entry AW queue; its head drives AW: AWID = {bank within the port, eviction
-//            tracker index}, INCR of a whole line from {la, 6'b0}, AWUSER = partition. Each AW
-//            handshake queues its burst for W; W bursts leave in AW order, never ahead of their
-//            AW. The W engine reads the head burst's beats from its bank's eviction buffer, one
-//            a cycle, into a two-entry W queue (WSTRB = byte mask, zero strobes sent too; WUSER
-//            = poison of the beat; WLAST on the last), and tells the bank when it reads the last
-//            one (its data slot is free). B is always accepted, registered and steered by
-//            BID[5:4] to its bank with the tracker index and the response code.
+//            two-entry skid buffer whose output register drives AW: AWID = {bank within the
+//            port, eviction tracker index}, INCR of a whole line from {la, 6'b0}, AWUSER =
+//            partition. Each AW handshake queues its burst for W; W bursts leave in AW order,
+//            never ahead of their AW. The W engine reads the head burst's beats from its bank's
+//            eviction buffer, one a cycle, into a two-entry W skid buffer (WSTRB = byte mask,
+//            zero strobes sent too; WUSER = poison of the beat; WLAST on the last), and tells
+//            the bank when it reads the last one (its data slot is free). B is always accepted,
+//            registered and steered by BID[5:4] to its bank with the tracker index and the
+//            response code.
 // Latency  : AW valid the cycle after the grant; first W beat one cycle after the AW
 //            handshake; B reaches its bank one cycle after the handshake.
-// Handshake: wr valid/ready (ready = grant and AW queue not full); AXI4 AW and W valid/ready
-//            from queue heads; B always ready; wb_resp always accepted by the bank.
+// Handshake: wr valid/ready (ready = grant, skid buffer ready and room in the W burst queue for
+//            every AW not yet handed over); AXI4 AW and W valid and payload from the skid
+//            buffers' output registers; BREADY from a register, high from the first cycle after
+//            reset; wb_resp always accepted by the bank.
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
@@ -78,9 +81,8 @@ module axl_mem_wr_path
   localparam logic [AXL_SIZE_W-1:0] BeatSize = AXL_SIZE_W'(BeatOffW);
   localparam logic [AXL_CACHE_W-1:0] MemCache = 4'b0011;  // normal, bufferable
   localparam logic [AXL_BEAT_IDX_W-1:0] LastBeat = AXL_BEAT_IDX_W'(Beats - 1);
-  localparam int unsigned AwDepth = 2;
+  localparam int unsigned AwDepth = 2;  // AW skid buffer entries
   localparam int unsigned WqDepth = 4;  // AW handshakes ahead of the W engine
-  localparam int unsigned WoutDepth = 2;
 
   `AXL_ELAB_CHECK(g_chk_bpm, (Bpm >= 1) && (Bpm <= AXL_MAX_BANKS),
                   "axl_mem_wr_path: 1 to 4 banks a manager port")
@@ -107,13 +109,13 @@ module axl_mem_wr_path
   } w_beat_t;
 
   // ---------------------------------------------------------------------------------------------
-  // AW: round-robin among banks into the AW queue
+  // AW: round-robin among banks into the AW skid buffer
   // ---------------------------------------------------------------------------------------------
   logic [Bpm-1:0]   gnt;
   logic [BankW-1:0] gnt_idx;
   logic             gnt_valid;
-  logic             aw_full;
-  logic             aw_empty;
+  logic             aw_in_ready;   // the AW skid buffer takes an entry (registered)
+  logic             aw_room;       // the W burst queue has room for one more AW
   logic             aw_push;
   logic             aw_hs;
   axl_mem_wr_t      gnt_wr;
@@ -123,9 +125,9 @@ module axl_mem_wr_path
   logic             wq_empty;
   logic             wq_pop;
   w_burst_t         wq_head;
-  logic [$clog2(AwDepth+1)-1:0]   unused_aw_count;
-  logic [$clog2(WqDepth+1)-1:0]   unused_wq_count;
-  logic [$clog2(WoutDepth+1)-1:0] unused_wout_count;
+  logic [$clog2(WqDepth+1)-1:0] wq_count;
+  logic [$clog2(AwDepth+1)-1:0] aw_held_q;  // AWs in the skid buffer
+  logic [$clog2(AwDepth+1)-1:0] aw_held_d;
 
   axl_rr_arb #(
     .N(Bpm)
@@ -139,8 +141,29 @@ module axl_mem_wr_path
     .valid_o  (gnt_valid)
   );
 
-  assign aw_push    = gnt_valid && !aw_full;
-  assign wr_ready_o = aw_full ? '0 : gnt;
+  // Each AW handshake queues its burst for W. An AW enters the skid buffer only while the W
+  // burst queue has room for it and for every AW already held, so AWVALID, once high, never
+  // waits for W and the queue never overflows.
+  assign aw_room    = (32'(wq_count) + 32'(aw_held_q)) < WqDepth;
+  assign aw_push    = gnt_valid && aw_in_ready && aw_room;
+  assign wr_ready_o = (aw_in_ready && aw_room) ? gnt : '0;
+
+  always_comb begin : aw_held_next
+    aw_held_d = aw_held_q;
+    if (aw_push && !aw_hs) begin
+      aw_held_d = aw_held_q + 1'b1;
+    end else if (aw_hs && !aw_push) begin
+      aw_held_d = aw_held_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : aw_held_reg
+    if (!rst_ni) begin
+      aw_held_q <= '0;
+    end else begin
+      aw_held_q <= aw_held_d;
+    end
+  end
 
   always_comb begin : aw_gnt_mux
     gnt_wr = wr_i[0];
@@ -158,23 +181,19 @@ module axl_mem_wr_path
     aw_in.part = gnt_wr.part;
   end
 
-  axl_fifo #(
-    .T    (aw_entry_t),
-    .Depth(AwDepth)
-  ) u_aw_q (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .push_i (aw_push),
-    .data_i (aw_in),
-    .full_o (aw_full),
-    .pop_i  (aw_hs),
-    .data_o (aw_head),
-    .empty_o(aw_empty),
-    .count_o(unused_aw_count)
+  axl_skid #(
+    .T(aw_entry_t)
+  ) u_aw_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (gnt_valid && aw_room),
+    .in_ready_o (aw_in_ready),
+    .in_data_i  (aw_in),
+    .out_valid_o(m_awvalid_o),
+    .out_ready_i(m_awready_i),
+    .out_data_o (aw_head)
   );
 
-  // AW waits while the W burst queue is full; that only drains, so AWVALID never drops.
-  assign m_awvalid_o = !aw_empty && !wq_full;
   assign aw_hs       = m_awvalid_o && m_awready_i;
   assign m_awid_o    = {aw_head.bank, aw_head.wb};
   assign m_awaddr_o  = {aw_head.la, AXL_OFFSET_W'(0)};
@@ -188,15 +207,13 @@ module axl_mem_wr_path
   assign m_awuser_o  = aw_head.part;
 
   // ---------------------------------------------------------------------------------------------
-  // W: bursts in AW order; beats read from the eviction buffer into the W queue
+  // W: bursts in AW order; beats read from the eviction buffer into the W skid buffer
   // ---------------------------------------------------------------------------------------------
   w_burst_t                  wq_in;
   logic [AXL_BEAT_IDX_W-1:0] beat_q;
   logic [AXL_BEAT_IDX_W-1:0] beat_d;
-  logic                      wout_full;
-  logic                      wout_empty;
+  logic                      wout_ready;  // the W skid buffer takes a beat (registered)
   logic                      wout_push;
-  logic                      wout_pop;
   w_beat_t                   wout_in;
   w_beat_t                   wout_head;
 
@@ -215,10 +232,10 @@ module axl_mem_wr_path
     .pop_i  (wq_pop),
     .data_o (wq_head),
     .empty_o(wq_empty),
-    .count_o(unused_wq_count)
+    .count_o(wq_count)
   );
 
-  assign wout_push = !wq_empty && !wout_full;
+  assign wout_push = !wq_empty && wout_ready;
   assign wq_pop    = wout_push && (beat_q == LastBeat);
 
   always_comb begin : beat_next
@@ -237,7 +254,7 @@ module axl_mem_wr_path
   end
 
   // Every bank's read port gets the head burst's index; only the head's bank is used. Reading
-  // the last beat into the W queue releases the entry's data slot in that bank.
+  // the last beat into the W skid buffer releases the entry's data slot in that bank.
   always_comb begin : wb_rd_drive
     for (int b = 0; b < Bpm; b++) begin
       wb_rd_idx_o[b]  = wq_empty ? '0 : wq_head.wb;
@@ -260,23 +277,19 @@ module axl_mem_wr_path
     wout_in.last = (beat_q == LastBeat);
   end
 
-  axl_fifo #(
-    .T    (w_beat_t),
-    .Depth(WoutDepth)
-  ) u_w_beat_q (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .push_i (wout_push),
-    .data_i (wout_in),
-    .full_o (wout_full),
-    .pop_i  (wout_pop),
-    .data_o (wout_head),
-    .empty_o(wout_empty),
-    .count_o(unused_wout_count)
+  axl_skid #(
+    .T(w_beat_t)
+  ) u_w_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (!wq_empty),
+    .in_ready_o (wout_ready),
+    .in_data_i  (wout_in),
+    .out_valid_o(m_wvalid_o),
+    .out_ready_i(m_wready_i),
+    .out_data_o (wout_head)
   );
 
-  assign m_wvalid_o = !wout_empty;
-  assign wout_pop   = m_wvalid_o && m_wready_i;
   assign m_wdata_o  = wout_head.data;
   assign m_wstrb_o  = wout_head.strb;
   assign m_wlast_o  = wout_head.last;
@@ -288,19 +301,24 @@ module axl_mem_wr_path
   logic                      b_valid_q;
   logic [AXL_BANK_IDX_W-1:0] b_bank_q;
   axl_wb_resp_t              b_resp_q;
+  logic                      bready_q;   // low in reset, then high for good
+  logic                      b_hs;
 
-  assign m_bready_o = 1'b1;
+  assign m_bready_o = bready_q;
+  assign b_hs       = m_bvalid_i && bready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : b_ctrl_reg
     if (!rst_ni) begin
+      bready_q  <= 1'b0;
       b_valid_q <= 1'b0;
     end else begin
-      b_valid_q <= m_bvalid_i;
+      bready_q  <= 1'b1;
+      b_valid_q <= b_hs;
     end
   end
 
   always_ff @(posedge clk_i) begin : b_data_reg
-    if (m_bvalid_i) begin
+    if (b_hs) begin
       b_bank_q      <= m_bid_i[BankLo +: AXL_BANK_IDX_W];
       b_resp_q.wb   <= m_bid_i[WbLo +: AXL_WB_TRK_IDX_W];
       b_resp_q.resp <= axl_resp_e'(m_bresp_i);
@@ -321,8 +339,8 @@ module axl_mem_wr_path
   `AXL_ASSERT_ONEHOT0(a_gnt_onehot, gnt, clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_ready_onehot, wr_ready_o, clk_i, rst_ni)
   `AXL_ASSERT(a_ready_valid, (wr_ready_o & ~wr_valid_i) == '0, clk_i, rst_ni)
-  `AXL_ASSERT(a_bid_bank, m_bvalid_i |-> (m_bid_i[BankLo+:AXL_BANK_IDX_W] < AXL_BANK_IDX_W'(Bpm)),
-              clk_i, rst_ni)
+  `AXL_ASSERT(a_bid_bank, b_hs |-> (m_bid_i[BankLo+:AXL_BANK_IDX_W] < AXL_BANK_IDX_W'(Bpm)), clk_i,
+              rst_ni)
   `AXL_ASSERT(a_aw_stable, m_awvalid_o && !m_awready_i |=> m_awvalid_o && $stable(m_awid_o)
                            && $stable(m_awaddr_o) && $stable(m_awuser_o), clk_i, rst_ni)
   `AXL_ASSERT(a_w_stable, m_wvalid_o && !m_wready_i |=> $stable(m_wdata_o) && $stable(m_wstrb_o)
@@ -333,6 +351,7 @@ module axl_mem_wr_path
                 clk_i, rst_ni)
   end
   `AXL_ASSERT(a_wq_room, aw_hs |-> !wq_full, clk_i, rst_ni)
+  `AXL_ASSERT(a_aw_held, 32'(aw_held_q) <= AwDepth, clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_ctrl_known, {wr_valid_i, m_awready_i, m_wready_i, m_bvalid_i}, clk_i, rst_ni)
 `endif
 

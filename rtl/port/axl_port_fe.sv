@@ -10,15 +10,15 @@
 //            its reservation is answered OKAY without access. FIXED bursts and illegal atomics
 //            are answered with SLVERR and accesses outside the scratchpad window of the
 //            aperture with DECERR, without access.
-// Latency  : the AR handshake (edge 0) loads the read job queue; the first line request is on
-//            req_valid_o in the next cycle. Read data arriving on rdata_i for the beat that is
-//            next on R, with R idle, is on R in the same cycle.
-// Handshake: AXI4 valid/ready on AR, AW, W, R, B; AR and AW held until init_done_i. Line
-//            requests are credited per bank (AXL_VOQ_DEPTH each); rdata_i and wack_i are always
-//            accepted (slots and trackers are reserved before a request issues).
-// Sub-units: axl_port_rd (AR, split), axl_port_rob (slots, R), axl_port_wr (AW, W gather,
-//            atomics), axl_port_wtrk (trackers, B), axl_port_excl (reservations),
-//            axl_port_issue (credits, read/write arbitration).
+// Latency  : AR handshake (edge 0) to the first line request on req_valid_o: one cycle. Read
+//            data on rdata_i for the beat next on R, with R idle, is on R in the next cycle.
+// Handshake: AXI4 valid/ready, every output from a flop: AR, AW, W ready from axl_port_inbuf
+//            (low until init_done_i), R from the reorder buffer's output register, B from the
+//            trackers'. Line requests credited per bank (AXL_VOQ_DEPTH each); rdata_i, wack_i
+//            always accepted (slots and trackers are reserved before a request issues).
+// Sub-units: axl_port_inbuf (AR, AW, W), axl_port_rd (AR, split), axl_port_rob (slots, R),
+//            axl_port_wr (AW, W gather, atomics), axl_port_wtrk (trackers, B), axl_port_excl
+//            (reservations), axl_port_issue (credits, read/write arbitration).
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
@@ -82,6 +82,71 @@ module axl_port_fe
                   "axl_port_fe: a scratchpad way must span at least 4 KiB")
 
   // ---------------------------------------------------------------------------------------------
+  // AXI input buffers: AR, AW and W ready from a flop; a transfer passes straight through while
+  // its buffer is empty, so the buffers add no cycle
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [Cfg.port_data_w-1:0]   data;
+    logic [Cfg.port_data_w/8-1:0] strb;
+    logic                         last;
+  } w_beat_t;
+
+  logic    ar_valid;   // AR, AW and W as the read and write sides see them
+  logic    ar_ready;
+  axl_ax_t ar;
+  logic    aw_valid;
+  logic    aw_ready;
+  axl_ax_t aw;
+  logic    w_valid;
+  logic    w_ready;
+  w_beat_t w_in;
+  w_beat_t w;
+
+  axl_port_inbuf #(
+    .T(axl_ax_t)
+  ) u_ar_buf (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .init_done_i(init_done_i),
+    .in_valid_i (s_arvalid_i),
+    .in_ready_o (s_arready_o),
+    .in_data_i  (s_ar_i),
+    .out_valid_o(ar_valid),
+    .out_ready_i(ar_ready),
+    .out_data_o (ar)
+  );
+
+  axl_port_inbuf #(
+    .T(axl_ax_t)
+  ) u_aw_buf (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .init_done_i(init_done_i),
+    .in_valid_i (s_awvalid_i),
+    .in_ready_o (s_awready_o),
+    .in_data_i  (s_aw_i),
+    .out_valid_o(aw_valid),
+    .out_ready_i(aw_ready),
+    .out_data_o (aw)
+  );
+
+  assign w_in = '{data: s_wdata_i, strb: s_wstrb_i, last: s_wlast_i};
+
+  axl_port_inbuf #(
+    .T(w_beat_t)
+  ) u_w_buf (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .init_done_i(init_done_i),
+    .in_valid_i (s_wvalid_i),
+    .in_ready_o (s_wready_o),
+    .in_data_i  (w_in),
+    .out_valid_o(w_valid),
+    .out_ready_i(w_ready),
+    .out_data_o (w)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Read side
   // ---------------------------------------------------------------------------------------------
   logic                      atom_valid;
@@ -120,9 +185,9 @@ module axl_port_fe
   ) u_rd (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .s_arvalid_i  (s_arvalid_i),
-    .s_arready_o  (s_arready_o),
-    .s_ar_i       (s_ar_i),
+    .s_arvalid_i  (ar_valid),
+    .s_arready_o  (ar_ready),
+    .s_ar_i       (ar),
     .atom_valid_i (atom_valid),
     .atom_id_i    (atom_id),
     .atom_len_i   (atom_len),
@@ -221,14 +286,14 @@ module axl_port_fe
   ) u_wr (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .s_awvalid_i    (s_awvalid_i),
-    .s_awready_o    (s_awready_o),
-    .s_aw_i         (s_aw_i),
-    .s_wvalid_i     (s_wvalid_i),
-    .s_wready_o     (s_wready_o),
-    .s_wdata_i      (s_wdata_i),
-    .s_wstrb_i      (s_wstrb_i),
-    .s_wlast_i      (s_wlast_i),
+    .s_awvalid_i    (aw_valid),
+    .s_awready_o    (aw_ready),
+    .s_aw_i         (aw),
+    .s_wvalid_i     (w_valid),
+    .s_wready_o     (w_ready),
+    .s_wdata_i      (w.data),
+    .s_wstrb_i      (w.strb),
+    .s_wlast_i      (w.last),
     .hash_mask_i    (cfg_i.hash_mask),
     .sp_base_i      (cfg_i.sp_base),
     .sp_ways_i      (cfg_i.sp_ways),

@@ -7,12 +7,14 @@
 //            kept by a predecessor link per slot (the youngest earlier slot of the same ID); a
 //            slot may start once its predecessor has handed out its last beat. A cursor walks
 //            the started slot beat by beat; each beat comes from the RAM (read planned a cycle
-//            ahead), from the half arriving on rdata_i (bypass, same cycle), or from a register.
+//            ahead), from the half arriving on rdata_i (bypass, same cycle), or from a register,
+//            and enters the R output register, which drives R.
 //            A slot is freed when its last beat has left on R and both halves have arrived.
-// Latency  : a half arriving for the beat that is next on R, with R idle, is shown on R in the
-//            same cycle; later beats follow at one per cycle.
-// Handshake: R valid/ready; valid and payload are held until ready (a stalled beat moves into
-//            the output register). rdata_i is always accepted.
+// Latency  : a half arriving for the beat that is next on R, with R idle, is on R in the next
+//            cycle (the R output register); later beats follow at one per cycle.
+// Handshake: R valid/ready: RVALID and the payload come from the R output register, which
+//            takes the next beat when it is empty or RREADY is high; a beat it cannot take
+//            moves into the reorder buffer's output register. rdata_i is always accepted.
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
@@ -181,6 +183,9 @@ module axl_port_rob
   logic [AXL_ID_W-1:0]  next_id;
   logic                 next_has_rlast;
   logic [AXL_RESP_W-1:0] next_err_code;
+  logic [Halves-1:0]    next_half_valid;
+  logic [Halves-1:0][AXL_RESP_W-1:0] next_half_resp;
+  logic                 next_excl;
   logic                 next_arriving;         // its half is arriving now
   logic                 bypass;
   logic                 r_shown;
@@ -202,23 +207,44 @@ module axl_port_rob
   logic [AXL_HALF_W-1:0] ram_rdata;
   logic [DW-1:0]        bypass_beat;
   logic [DW-1:0]        r_shown_data;
+  logic                 r_ready;              // the R output register takes a beat
+  logic [AXL_ID_W-1:0]  r_shown_id;
+  axl_resp_e            r_shown_resp;
+  logic                 r_shown_last;
 
   assign next_valid     = cursor_valid_q || sel_valid;
   assign next_slot  = cursor_valid_q ? cursor_slot_q : sel_idx;
-  assign next_off   = cursor_valid_q ? cursor_off_q : first_off_q[sel_idx];
-  assign next_left  = cursor_valid_q ? cursor_left_q : slot_beats_q[sel_idx];
-  assign next_size  = size_q[next_slot];
-  assign next_wrap_mask = wrap_mask_q[next_slot];
-  assign next_id    = id_q[next_slot];
-  assign next_has_rlast = has_rlast_q[next_slot];
-  assign next_err_code   = err_code_q[next_slot];
+  // The slot fields of the next beat are read for each candidate slot in parallel (the
+  // cursor's, the arriving half's, the arbiter's) and chosen last: the arriving half's slot
+  // decision (take_arriving) is the late signal of this path, so it only drives the final
+  // two-way selection and never the 32-entry reads.
+  assign next_off = cursor_valid_q ? cursor_off_q :
+                    take_arriving ? first_off_q[rdata_slot] : first_off_q[arb_idx];
+  assign next_left = cursor_valid_q ? cursor_left_q :
+                     take_arriving ? slot_beats_q[rdata_slot] : slot_beats_q[arb_idx];
+  assign next_size = cursor_valid_q ? size_q[cursor_slot_q] :
+                     take_arriving ? size_q[rdata_slot] : size_q[arb_idx];
+  assign next_wrap_mask = cursor_valid_q ? wrap_mask_q[cursor_slot_q] :
+                          take_arriving ? wrap_mask_q[rdata_slot] : wrap_mask_q[arb_idx];
+  assign next_id = cursor_valid_q ? id_q[cursor_slot_q] :
+                   take_arriving ? id_q[rdata_slot] : id_q[arb_idx];
+  assign next_has_rlast = cursor_valid_q ? has_rlast_q[cursor_slot_q] :
+                          take_arriving ? has_rlast_q[rdata_slot] : has_rlast_q[arb_idx];
+  assign next_err_code = cursor_valid_q ? err_code_q[cursor_slot_q] :
+                         take_arriving ? err_code_q[rdata_slot] : err_code_q[arb_idx];
+  assign next_half_valid = cursor_valid_q ? half_valid_q[cursor_slot_q] :
+                           take_arriving ? half_valid_q[rdata_slot] : half_valid_q[arb_idx];
+  assign next_half_resp = cursor_valid_q ? half_resp_q[cursor_slot_q] :
+                          take_arriving ? half_resp_q[rdata_slot] : half_resp_q[arb_idx];
+  assign next_excl = cursor_valid_q ? excl_q[cursor_slot_q] :
+                     take_arriving ? excl_q[rdata_slot] : excl_q[arb_idx];
 
   assign next_arriving = cursor_valid_q ?
       (rdata_valid_i && (rdata_slot == cursor_slot_q) && (next_err_code == AXL_RESP_OKAY) &&
        (rdata_i.half == cursor_off_q[HalfBit])) : take_arriving;
   assign bypass = !out_valid_q && next_arriving;
   assign r_shown  = out_valid_q || bypass;
-  assign r_fire   = r_shown && s_rready_i;
+  assign r_fire   = r_shown && r_ready;
   assign out_free = !r_shown || r_fire;
 
   always_comb begin : plan_beat
@@ -233,7 +259,7 @@ module axl_port_rob
     end
     plan_from_ram = plan_valid &&
                     ((next_err_code != AXL_RESP_OKAY)
-                     || half_valid_q[next_slot][plan_off[HalfBit]]);
+                     || next_half_valid[plan_off[HalfBit]]);
     plan_arriving = plan_valid && (next_err_code == AXL_RESP_OKAY) && rdata_valid_i &&
                     (rdata_slot == next_slot) && (rdata_i.half == plan_off[HalfBit]);
     plan_load   = out_free && (plan_from_ram || plan_arriving);
@@ -286,28 +312,60 @@ module axl_port_rob
   always_comb begin : r_out
     if (out_valid_q) begin
       r_shown_data = out_from_ram_q ? ram_beat : out_data_q;
-      s_rid_o    = out_id_q;
-      s_rresp_o  = out_resp_q;
-      s_rlast_o  = out_rlast_q;
+      r_shown_id   = out_id_q;
+      r_shown_resp = out_resp_q;
+      r_shown_last = out_rlast_q;
     end else begin
       r_shown_data = bypass_beat;
-      s_rid_o    = next_id;
-      s_rresp_o  = beat_resp(rdata_i.resp, excl_q[next_slot]);
-      s_rlast_o  = next_has_rlast && (next_left == CntW'(1));
+      r_shown_id   = next_id;
+      r_shown_resp = beat_resp(rdata_i.resp, next_excl);
+      r_shown_last = next_has_rlast && (next_left == CntW'(1));
     end
-    // Nothing but zeros leaves while R is idle.
-    if (!r_shown) begin
-      r_shown_data = '0;
-      s_rid_o    = '0;
-      s_rresp_o  = AXL_RESP_OKAY;
-      s_rlast_o  = 1'b0;
+  end
+  assign r_fire_slot_last = r_fire && (out_valid_q ? out_slot_last_q : (next_left == CntW'(1)));
+  assign r_fire_slot  = out_valid_q ? out_slot_q : next_slot;
+
+  // ---------------------------------------------------------------------------------------------
+  // R output register: RVALID and the payload come straight from it. It takes a beat when it is
+  // empty or its beat leaves this cycle, so beats flow at one per cycle with RREADY high; a beat
+  // that it cannot take stays in the reorder buffer's output register.
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [AXL_ID_W-1:0] id;
+    logic [DW-1:0]       data;
+    axl_resp_e           resp;
+    logic                last;
+  } r_beat_t;
+
+  r_beat_t r_in;
+  r_beat_t r_q;
+  logic    r_valid_q;
+
+  assign r_in    = '{id: r_shown_id, data: r_shown_data, resp: r_shown_resp, last: r_shown_last};
+  assign r_ready = !r_valid_q || s_rready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : r_valid_reg
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+    end else if (r_ready) begin
+      r_valid_q <= r_shown;
     end
   end
 
-  assign s_rvalid_o = r_shown;
-  assign s_rdata_o  = r_shown_data;
-  assign r_fire_slot_last = r_fire && (out_valid_q ? out_slot_last_q : (next_left == CntW'(1)));
-  assign r_fire_slot  = out_valid_q ? out_slot_q : next_slot;
+  // Reset so that the payload is known before the first beat; it changes only with a beat.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : r_data_reg
+    if (!rst_ni) begin
+      r_q <= '{id: '0, data: '0, resp: AXL_RESP_OKAY, last: 1'b0};
+    end else if (r_fire) begin
+      r_q <= r_in;
+    end
+  end
+
+  assign s_rvalid_o = r_valid_q;
+  assign s_rid_o    = r_q.id;
+  assign s_rdata_o  = r_q.data;
+  assign s_rresp_o  = r_q.resp;
+  assign s_rlast_o  = r_q.last;
 
   // ---------------------------------------------------------------------------------------------
   // Output register and cursor registers
@@ -336,16 +394,16 @@ module axl_port_rob
       if (next_err_code != AXL_RESP_OKAY) begin
         out_resp_q <= axl_resp_e'(next_err_code);
       end else if (plan_from_ram) begin
-        out_resp_q <= beat_resp(half_resp_q[next_slot][plan_off[HalfBit]], excl_q[next_slot]);
+        out_resp_q <= beat_resp(next_half_resp[plan_off[HalfBit]], next_excl);
       end else begin
-        out_resp_q <= beat_resp(rdata_i.resp, excl_q[next_slot]);
+        out_resp_q <= beat_resp(rdata_i.resp, next_excl);
       end
     end else if (r_shown && !r_fire) begin
       // Stalled: keep the shown beat in the register.
       out_from_ram_q   <= 1'b0;
-      out_id_q    <= s_rid_o;
-      out_rlast_q <= s_rlast_o;
-      out_resp_q  <= s_rresp_o;
+      out_id_q    <= r_shown_id;
+      out_rlast_q <= r_shown_last;
+      out_resp_q  <= r_shown_resp;
       out_slot_last_q <= out_valid_q ? out_slot_last_q : (next_left == CntW'(1));
       out_slot_q  <= r_fire_slot;
     end
@@ -513,6 +571,8 @@ module axl_port_rob
   `AXL_ASSERT(a_r_stable, (s_rvalid_o && !s_rready_i) |=> (s_rvalid_o && $stable(s_rid_o)
                           && $stable(s_rdata_o) && $stable(s_rresp_o) && $stable(s_rlast_o)),
               clk_i, rst_ni)
+  // A beat offered to the R output register and not taken is offered again, unchanged.
+  `AXL_ASSERT(a_beat_stable, (r_shown && !r_ready) |=> (r_shown && $stable(r_in)), clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_rvalid_known, s_rvalid_o, clk_i, rst_ni)
   `AXL_ASSERT(a_r_known, s_rvalid_o |-> !$isunknown({s_rid_o, s_rdata_o, s_rresp_o, s_rlast_o}),
               clk_i, rst_ni)

@@ -208,16 +208,21 @@ module axl_port_wtrk
     end
   end
 
-  always_ff @(posedge clk_i) begin : b_data
-    if (b_load) begin
+  // B's payload drives the port straight from these registers (reset, so that it is known
+  // before the first response); it changes only with a new response.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : b_data
+    if (!rst_ni) begin
+      b_id_q   <= '0;
+      b_resp_q <= AXL_RESP_OKAY;
+    end else if (b_load) begin
       b_id_q   <= id_q[b_idx];
       b_resp_q <= b_resp_n;
     end
   end
 
   assign s_bvalid_o = b_v_q;
-  assign s_bid_o    = b_v_q ? b_id_q : '0;
-  assign s_bresp_o  = b_v_q ? b_resp_q : AXL_RESP_OKAY;
+  assign s_bid_o    = b_id_q;
+  assign s_bresp_o  = b_resp_q;
 
   `AXL_ASSERT(a_alloc_free, alloc_i |-> (free_avail_o && !used_q[alloc_idx]), clk_i, rst_ni)
   `AXL_ASSERT(a_event_used,

@@ -2,9 +2,12 @@
 // axl_regs_apb -- APB4 protocol side of the register block (APB clock domain only).
 // Function : captures the request of an APB transfer (write, address, write data, strobes) in
 //            its setup phase, hands it to the request synchronizer, and completes the access
-//            phase when the result (read data, error) comes back from the core domain.
+//            phase when the result (read data, error) comes back from the core domain. PREADY,
+//            PRDATA and PSLVERR come from registers: the response is taken into them at its
+//            arrival and shown in the next APB cycle.
 // Latency  : PREADY is low for the round trip through the two handshake synchronizers and one
-//            core-clock cycle of register access; then high for one cycle.
+//            core-clock cycle of register access, plus one APB cycle into the output registers;
+//            then high for one cycle.
 // Handshake: APB4 towards the bus. Request and response sides are valid/ready towards the
 //            synchronizers; the request register is stable from the setup phase until the
 //            response, so the data crossing comes from flops of this domain.
@@ -57,10 +60,17 @@ module axl_regs_apb
   logic [AXL_APB_DATA_W-1:0] req_wdata_q;
   logic [AXL_APB_STRB_W-1:0] req_strb_q;
   logic                      done;          // the access phase completes this cycle
+  logic                      rsp_take;      // the response arrives and is registered
+  logic                      pready_q;
+  logic [AXL_APB_DATA_W-1:0] prdata_q;
+  logic                      pslverr_q;
 
   assign setup  = psel_i && !penable_i;
   assign access = psel_i && penable_i;
-  assign done   = access && busy_q && rsp_valid_i;
+  // The response is taken during the access phase (APB holds it until PREADY) and shown from
+  // the output registers in the next cycle, which completes the transfer.
+  assign rsp_take = access && busy_q && rsp_valid_i && !pready_q;
+  assign done     = pready_q;
 
   // Request valid: raised by the setup phase, dropped once the synchronizer takes it.
   always_comb begin
@@ -108,16 +118,31 @@ module axl_regs_apb
   assign req_wdata_o = req_wdata_q;
   assign req_strb_o  = req_strb_q;
 
-  // Completion: the response is consumed in the cycle PREADY is high.
-  assign rsp_ready_o = done;
-  assign pready_o    = done;
-  assign prdata_o    = done ? rsp_rdata_i : '0;
-  assign pslverr_o   = done && rsp_slverr_i;
+  // Completion: the response is consumed in the cycle it is registered; PREADY is high for the
+  // next cycle only, with the read data and error (zero outside that cycle).
+  assign rsp_ready_o = rsp_take;
+
+  always_ff @(posedge pclk_i or negedge presetn_i) begin : out_regs
+    if (!presetn_i) begin
+      pready_q  <= 1'b0;
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+    end else begin
+      pready_q  <= rsp_take;
+      prdata_q  <= rsp_take ? rsp_rdata_i : '0;
+      pslverr_q <= rsp_take && rsp_slverr_i;
+    end
+  end
+
+  assign pready_o  = pready_q;
+  assign prdata_o  = prdata_q;
+  assign pslverr_o = pslverr_q;
 
   logic unused_pprot;
   assign unused_pprot = ^pprot_i;
 
   `AXL_ASSERT(a_no_rsp_when_idle, rsp_valid_i |-> busy_q, pclk_i, presetn_i)
+  `AXL_ASSERT(a_ready_in_access, pready_o |-> access, pclk_i, presetn_i)
   `AXL_ASSERT(a_req_stable, req_valid_q && !req_ready_i |=> req_valid_q && $stable(req_addr_q),
               pclk_i, presetn_i)
   `AXL_ASSERT(a_apb_addr_stable, access && !pready_o |=> $stable(paddr_i) && $stable(pwrite_i),

@@ -4,9 +4,13 @@
 // Function : per port and per link (read data, write completion) a round-robin arbiter over
 //            the banks whose presented item is addressed to this port (payload field port).
 //            A bank's item names exactly one port, so at most one port grants a bank and the
-//            bank's ready is the OR of the grants. The winner is registered into the port's
-//            output register.
-// Latency  : one edge from the bank's presented head to the port output register.
+//            bank's ready is the OR of the grants. A read data winner goes to its port in the
+//            same cycle; a write completion winner is registered into the port's output
+//            register.
+// Latency  : read data: none, the granted bank's head (a response queue register) is on the
+//            port output in its own cycle, and the front end registers it on R (the hit path's
+//            response-crossbar cycle and R cycle are that one edge). Write completions: one
+//            edge from the bank's presented head to the port output register.
 // Handshake: bank side valid/ready, ready combinational from the valids (a grant); port side
 //            always accepted: the output valid is high for one cycle per transfer, one half
 //            line and one completion per port per cycle.
@@ -31,7 +35,8 @@ module axl_resp_xbar
   input  logic       [Cfg.num_banks-1:0] bank_wack_valid_i,
   input  axl_wack_t  [Cfg.num_banks-1:0] bank_wack_i,
   output logic       [Cfg.num_banks-1:0] bank_wack_ready_o,
-  // to the port front ends (registered, always accepted)
+  // to the port front ends (read data in the cycle of the grant, completions registered; always
+  // accepted)
   output logic       [Cfg.num_ports-1:0] port_rdata_valid_o,
   output axl_rdata_t [Cfg.num_ports-1:0] port_rdata_o,
   output logic       [Cfg.num_ports-1:0] port_wack_valid_o,
@@ -51,10 +56,8 @@ module axl_resp_xbar
   logic [NumPorts-1:0][NumBanks-1:0] rd_gnt;
   logic [NumPorts-1:0][NumBanks-1:0] wk_gnt;
 
-  // Output registers
-  logic       [NumPorts-1:0] rd_valid_q;
+  // Read data winners (to the ports in the same cycle) and completion output registers
   logic       [NumPorts-1:0] rd_valid_d;
-  axl_rdata_t [NumPorts-1:0] rd_data_q;
   axl_rdata_t [NumPorts-1:0] rd_data_d;
   logic       [NumPorts-1:0] wk_valid_q;
   logic       [NumPorts-1:0] wk_valid_d;
@@ -138,25 +141,17 @@ module axl_resp_xbar
   end
 
   // -------------------------------------------------------------------------------------------
-  // Output registers: valids reset, payloads loaded only with a transfer
+  // Completion output registers: valids reset, payloads loaded only with a transfer
   // -------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_valid_q <= '0;
       wk_valid_q <= '0;
     end else begin
-      rd_valid_q <= rd_valid_d;
       wk_valid_q <= wk_valid_d;
     end
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_out_data
-    always_ff @(posedge clk_i) begin
-      if (rd_valid_d[p]) begin
-        rd_data_q[p] <= rd_data_d[p];
-      end
-    end
-
     always_ff @(posedge clk_i) begin
       if (wk_valid_d[p]) begin
         wk_data_q[p] <= wk_data_d[p];
@@ -164,8 +159,8 @@ module axl_resp_xbar
     end
   end
 
-  assign port_rdata_valid_o = rd_valid_q;
-  assign port_rdata_o       = rd_data_q;
+  assign port_rdata_valid_o = rd_valid_d;
+  assign port_rdata_o       = rd_data_d;
   assign port_wack_valid_o  = wk_valid_q;
   assign port_wack_o        = wk_data_q;
 

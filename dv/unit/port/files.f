@@ -5,6 +5,7 @@ rtl/common/axl_onehot_enc.sv
 rtl/common/axl_prio_enc.sv
 rtl/common/axl_rr_arb.sv
 rtl/common/axl_fifo.sv
+rtl/common/axl_skid.sv
 rtl/common/axl_credit_cnt.sv
 rtl/common/axl_ram_1r1w.sv
 rtl/xbar/axl_bank_hash.sv
@@ -13,6 +14,7 @@ rtl/port/axl_port_apdec.sv
 rtl/port/axl_port_atop.sv
 rtl/port/axl_port_excl_rule.sv
 rtl/port/axl_port_excl.sv
+rtl/port/axl_port_inbuf.sv
 rtl/port/axl_port_rd.sv
 rtl/port/axl_port_rob.sv
 rtl/port/axl_port_wr.sv

@@ -995,8 +995,10 @@ module tb_axl_port_fe;
       if (sp_rd_hold) n_sp_rd_cyc++;
       if (sp_wr_held > 0) n_sp_wr_cyc++;
       for (int w = 0; w < Ways; w++) sp_hold_prev[w] = sp_hold[w];
-      // First W beat of a write burst: its window lines are held.
-      if (wvalid && wready) begin
+      // First W beat of a write burst: its window lines are held from the cycle the write side
+      // takes it (decodes it). The front end's W input buffer may hold up to two beats before
+      // that; an undecoded beat holds no scratchpad decision, like an AW in the job queue.
+      if (dut.w_valid && dut.w_ready) begin
         if (w_beats_left == 0) begin
           int t;
           t            = w_all_q.pop_front();
@@ -1101,7 +1103,9 @@ module tb_axl_port_fe;
               r.d.resp     = bad_line(longint'(e.req.la)) ? AXL_RESP_SLVERR : AXL_RESP_OKAY;
               for (int i = 0; i < 32; i++) r.d.data[8*i+:8] = bank_rd(base + 32 * h + i);
               if (fast_mode) begin
-                r.t = e.t_in + 7 + ((h == int'(e.req.offset[5])) ? 0 : 1);
+                // Request crossbar queue, bank input queue, S0 to S4 and the bank's response
+                // queue; the response crossbar passes read data in the cycle of its grant.
+                r.t = e.t_in + 6 + ((h == int'(e.req.offset[5])) ? 0 : 1);
               end else begin
                 r.t = cyc + $urandom_range(dly_max);
               end
