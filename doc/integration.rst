@@ -273,10 +273,65 @@ whole-design figure is given and the summary has not been checked on whole-desig
 The fixes change no cycle: with them, ``perf_latency`` measures 9 cycles (target 9 or fewer)
 and ``perf_hit_bw`` 4.000 beats per cycle (target 3.40 or more) on Gateway.
 
+Third attempt (registered outputs): every output of the block's AXI, APB and interrupt ports
+now comes from a flop, and the read-hit path was re-timed. The cycle of the hit path that pays
+for the R output register is the response crossbar's read data register: the crossbar now
+passes the granted bank's response queue head (a register) to the port in the same cycle, and
+the front end's R output register is the register of that cycle, so the unloaded read hit stays
+at 9 cycles (``perf_latency``). The reorder buffer reads the slot fields of the next beat for
+each of its three candidate slots (cursor, arriving half, arbiter) in parallel and selects last,
+so the arriving half's slot decision no longer drives the 32-entry reads. Each unit was run with
+``make synth SYN_TOP=<unit> SYN_CORES=2`` as above:
+
+====================  =========  =========================  ===========  ============================
+unit                  cells      worst slack                violating    worst path
+                                                            endpoints
+====================  =========  =========================  ===========  ============================
+``axl_port_fe``       42,050     +34.6                      0            ``cfg_i`` (hash masks) to
+                                                                         ``req_bank_o``
+``axl_resp_xbar``     3,437      +408.3                     0            ``bank_rdata_i`` to
+                                                                         ``port_rdata_o``
+``axl_mem_mgr``       3,343      +699.1                     0            ``wr_valid_i`` to
+                                                                         ``wr_ready_o``
+``axl_regs``          9,077      clk +627.9, pclk +6783.2   0            ``status_i`` to the event
+                                                                         counters
+====================  =========  =========================  ===========  ============================
+
+* ``axl_port_fe``: the front end as it stood before this attempt, synthesized again with the
+  same flow for comparison, measured -151.5 ps (``rdata_i`` slot bits to ``s_rlast_o`` and
+  ``s_rdata_o``, the bypass onto R, 393 endpoints) and 37,281 cells. A first run of this
+  attempt, with a two-entry skid buffer on R, two-entry input buffers and the slot fields read
+  through the slot decision, measured -60.8 ps (``rdata_i`` slot bits through the slot decision
+  into the predecessor flags ``u_rob.pred_valid_q``, 317 endpoints) and 41,698 cells; the
+  parallel slot reads, a one-entry R output register and one-entry input buffers gave the figure
+  in the table. Its worst path is now the bank hash of the current item (input to output, logic
+  this attempt did not change); the worst reorder buffer path has at least +40.5 ps. The cell
+  count is over the front end's budget of 40,000 cells (architecture, Decisions for release
+  1.0): the three parallel 32-entry reads of ten slot fields, the R output register and the
+  AR, AW and W input buffers together add 4,769 cells to the 37,281.
+* ``axl_resp_xbar``: read data is now combinational from the banks' response queue heads to the
+  ports (the unit's read data registers are gone: 3,437 cells against 6,047); the path is the
+  per-port arbiter and the AND-OR selection, input to output, under the 800 ps budget of such
+  paths.
+* ``axl_mem_mgr``: AR, AW and W leave from skid buffers (the grant no longer drives AR in its
+  own cycle); the worst path is the write-back grant, input to output.
+* ``axl_regs``: PREADY, PRDATA and PSLVERR come from registers of the APB domain; the
+  ``psel_i`` to ``prdata_o`` path of the first attempt is gone. Paths between the clocks: 33
+  core to APB and 1,249 APB to core, all starting at handshake data registers and inside the
+  constraints, worst slack +9,837.9 ps into the APB domain and +1,107.9 ps into the core
+  domain. The cell count against the first attempt (4,087) includes the registers and event
+  counters added to the block since then.
+
+Not run in this attempt: ``axl_bank``, ``axl_req_xbar`` and ``axl_prefetcher`` (not changed by
+it), and the whole Gateway. The read data path from a bank's response queue through the
+response crossbar into the front end's R output register is one cycle of the whole design that
+the unit runs time in two parts (the crossbar's input-to-output budget and the front end's
+input budget); it was not timed as one path.
+
 Remaining violations (best figure measured for each):
 
-* ``axl_port_fe``: reorder buffer bypass onto R, ``rdata_i`` slot to ``s_rlast_o``,
-  ``s_rid_o`` and ``s_rdata_o``: -228.6 ps, 467 endpoints (first attempt).
+* ``axl_port_fe``: no violation (+34.6 ps), but 42,050 cells against the budget of 40,000
+  (third attempt).
 * ``axl_req_xbar``: queue head through the QoS compare, the grant and the head selection into
   ``bank_req_wline_o`` (register to output): -14.2 ps, 1,099 endpoints (second attempt).
 * ``axl_bank``: -193.6 ps (first attempt, eviction buffer W beat read port, since measured at
