@@ -585,7 +585,8 @@ Unit port lists
      input  logic       [Cfg.num_banks-1:0] bank_wack_valid_i,
      input  axl_wack_t  [Cfg.num_banks-1:0] bank_wack_i,
      output logic       [Cfg.num_banks-1:0] bank_wack_ready_o,
-     // to the port front ends (registered, always accepted)
+     // to the port front ends (read data in the grant cycle, completions registered; always
+     // accepted)
      output logic       [Cfg.num_ports-1:0] port_rdata_valid_o,
      output axl_rdata_t [Cfg.num_ports-1:0] port_rdata_o,
      output logic       [Cfg.num_ports-1:0] port_wack_valid_o,
