@@ -28,6 +28,7 @@ rtl/port/axl_port_rob.sv
 rtl/port/axl_port_atop.sv
 rtl/port/axl_port_excl_rule.sv
 rtl/port/axl_port_excl.sv
+rtl/port/axl_port_inbuf.sv
 rtl/port/axl_port_rd.sv
 rtl/port/axl_port_wtrk.sv
 rtl/port/axl_port_wr.sv
@@ -79,4 +80,6 @@ rtl/regs/axl_regs_core.sv
 rtl/regs/axl_regs.sv
 rtl/maint/axl_maint_engine_walk.sv
 rtl/maint/axl_maint_engine.sv
+rtl/top/axl_l2c_ports.sv
+rtl/top/axl_l2c_mports.sv
 rtl/top/axl_l2c.sv
