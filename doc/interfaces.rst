@@ -212,20 +212,33 @@ map): the front end computes their bank, set and way directly and sets ``scratch
 Port front end to request crossbar (credited)
 ---------------------------------------------
 
-One line request per cycle per port. Command and write data share one queue entry per
-(port, bank) in the request crossbar; ``AXL_VOQ_DEPTH`` entries per queue, so the front end
-holds ``AXL_VOQ_DEPTH`` credits per bank. A write (or atomic) request issues only when all of
-its line's data has been gathered; reads carry ``wline`` with a zero mask.
+One line request per cycle per port: a command only. ``AXL_VOQ_DEPTH`` entries per (port, bank)
+queue in the request crossbar, so the front end holds ``AXL_VOQ_DEPTH`` credits per bank. A
+write (or atomic) request issues only when all of its line's data has been gathered and written
+into the port's write line buffer (``AXL_WLB_SLOTS`` slots, one line and its byte mask each);
+``req.wslot`` names the slot. Reads carry ``wslot`` zero. The request crossbar reads the slot
+through the buffer's read port after it has granted the command to its bank; the read frees the
+slot.
 
 ================== ======================== ==============================================
 signal             type                     meaning
 ================== ======================== ==============================================
 ``req_valid``      logic                    one request this cycle (takes a credit of bank)
 ``req_bank``       [AXL_BANK_IDX_W-1:0]     destination bank
-``req``            ``axl_req_t``            command
-``req_wline``      ``axl_wline_t``          write data and byte mask of the line
+``req``            ``axl_req_t``            command; ``wslot`` for a write or atomic
 ``req_credit``     [NumBanks-1:0]           crossbar to port: one credit of that bank back
+``wlb_rd_valid``   logic                    crossbar to port: read slot ``wlb_rd_slot``
+``wlb_rd_slot``    [AXL_WLB_IDX_W-1:0]      slot read; it is free from the next cycle on
+``wlb_rdata``      ``axl_wline_t``          port to crossbar: the slot's line and byte mask,
+                                            the cycle after ``wlb_rd_valid`` (RAM output)
 ================== ======================== ==============================================
+
+Timing: ``wlb_rd_valid`` and ``wlb_rd_slot`` come from crossbar registers and drive the RAM read
+port directly; ``wlb_rdata`` is the RAM's output register, so the data path crosses the link
+without logic on the front end side. The crossbar asserts ``wlb_rd_valid`` at most once per
+slot per write command, and only for a slot named by a command it has received. The front end
+writes a slot's line at least one cycle before it issues the command, so a read never meets the
+write of its own slot.
 
 Request crossbar to bank (credited)
 -----------------------------------
@@ -238,13 +251,35 @@ cycles wins regardless). The bank registers it in its demand input queue of
 from its queue heads and credit counters (the arbitration cycle); the bank's input queue is the
 register of that cycle.
 
+Write data travels on its own link. Each bank has ``AXL_LAND_SLOTS`` landing slots; the
+crossbar holds a free mask of them per bank (the slots are its credits) and grants a write or
+atomic only with a free slot, which it writes into ``req.land``. The line follows on the
+write-data link exactly two cycles after the command (``bank_req_valid`` in cycle G, the line
+in cycle G+2), so it is in the landing buffer before the command can reach S2 (S0 in G+1 at the
+earliest, S2 in G+3): the bank never waits for write data. The bank returns the slot on
+``land_free`` when the operation has no further use of its line (see Bank-internal links).
+
+================== ======================== ==============================================
+signal             type                     meaning
+================== ======================== ==============================================
+``req_valid``      logic                    one request this cycle (takes a credit)
+``req``            ``axl_req_t``            command; ``land`` for a write or atomic
+``req_credit``     logic                    bank to crossbar: one input queue credit back
+``wdata_valid``    logic                    a line for landing slot ``wdata_land``
+``wdata_land``     [AXL_LAND_IDX_W-1:0]     landing slot of the line
+``wdata``          ``axl_wline_t``          line data and byte mask (from the port's
+                                            write line buffer, through a multiplexer)
+``land_free``      logic                    bank to crossbar (register): slot freed
+``land_free_idx``  [AXL_LAND_IDX_W-1:0]     the freed slot
+================== ======================== ==============================================
+
 Timing of the unloaded read hit (edge 0 is the AR handshake, which loads the front end's AR
 register): edge 1 line request written into the (port, bank) queue; edge 2 arbiter winner
 written into the bank input queue; edge 3 S0 winner into S1 (tag array address captured);
 edge 4 tag entries registered (S1); edge 5 S2 result registered; edge 6 data array output
 (S3); edge 7 S4 result written into the bank response queue; edge 8 response crossbar output
 register (written into the reorder buffer, and bypassed to R); edge 9 first R beat handshake
-with RREADY high. No stage may be added on this path.
+with RREADY high. No stage may be added on this path; the write-data path is beside it.
 
 Bank to response crossbar to port front end
 -------------------------------------------
@@ -521,8 +556,11 @@ Unit port lists
      output logic                              req_valid_o,
      output logic [AXL_BANK_IDX_W-1:0]         req_bank_o,
      output axl_req_t                          req_o,
-     output axl_wline_t                        req_wline_o,
      input  logic [Cfg.num_banks-1:0]          req_credit_i,
+     // write line buffer read port (request crossbar's write-data path)
+     input  logic                              wlb_rd_valid_i,
+     input  logic [AXL_WLB_IDX_W-1:0]          wlb_rd_slot_i,
+     output axl_wline_t                        wlb_rdata_o,    // the cycle after the read
      // read data and completions from the response crossbar (always accepted)
      input  logic                              rdata_valid_i,
      input  axl_rdata_t                        rdata_i,
@@ -540,13 +578,21 @@ Unit port lists
      input  logic       [Cfg.num_ports-1:0]                     port_req_valid_i,
      input  logic       [Cfg.num_ports-1:0][AXL_BANK_IDX_W-1:0] port_req_bank_i,
      input  axl_req_t   [Cfg.num_ports-1:0]                     port_req_i,
-     input  axl_wline_t [Cfg.num_ports-1:0]                     port_req_wline_i,
      output logic       [Cfg.num_ports-1:0][Cfg.num_banks-1:0]  port_req_credit_o,
+     // write line buffer read ports of the front ends
+     output logic       [Cfg.num_ports-1:0]                     port_wlb_rd_valid_o,
+     output logic       [Cfg.num_ports-1:0][AXL_WLB_IDX_W-1:0]  port_wlb_rd_slot_o,
+     input  axl_wline_t [Cfg.num_ports-1:0]                     port_wlb_rdata_i,
      // to the banks
      output logic       [Cfg.num_banks-1:0]                     bank_req_valid_o,
      output axl_req_t   [Cfg.num_banks-1:0]                     bank_req_o,
-     output axl_wline_t [Cfg.num_banks-1:0]                     bank_req_wline_o,
-     input  logic       [Cfg.num_banks-1:0]                     bank_req_credit_i
+     input  logic       [Cfg.num_banks-1:0]                     bank_req_credit_i,
+     // write-data link: line two cycles after its command; landing slots freed by the banks
+     output logic       [Cfg.num_banks-1:0]                     bank_wdata_valid_o,
+     output logic       [Cfg.num_banks-1:0][AXL_LAND_IDX_W-1:0] bank_wdata_land_o,
+     output axl_wline_t [Cfg.num_banks-1:0]                     bank_wdata_o,
+     input  logic       [Cfg.num_banks-1:0]                     bank_land_free_i,
+     input  logic       [Cfg.num_banks-1:0][AXL_LAND_IDX_W-1:0] bank_land_free_idx_i
    );
 
    module axl_resp_xbar #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (
@@ -578,8 +624,13 @@ Unit port lists
      // demand requests from the request crossbar (credited)
      input  logic                              req_valid_i,
      input  axl_req_t                          req_i,
-     input  axl_wline_t                        req_wline_i,
      output logic                              req_credit_o,
+     // write-data link from the request crossbar (landing buffer) and slot frees
+     input  logic                              wdata_valid_i,
+     input  logic [AXL_LAND_IDX_W-1:0]         wdata_land_i,
+     input  axl_wline_t                        wdata_i,
+     output logic                              land_free_o,
+     output logic [AXL_LAND_IDX_W-1:0]         land_free_idx_o,
      // responses to the response crossbar (valid/ready)
      output logic                              rdata_valid_o,
      output axl_rdata_t                        rdata_o,
@@ -804,6 +855,46 @@ Bank-internal links
 
 The bank pipeline (``axl_bank``) instantiates ``axl_mshr_file`` and ``axl_evict_buf``; these
 two are written and tested against the port lists below.
+
+Landing buffer
+~~~~~~~~~~~~~~
+
+``axl_bank_land`` holds the lines of the bank's demand writes and atomics from the write-data
+link until their operation is done with them: the data in a 1R1W RAM (through
+``axl_ram_1r1w``), the byte masks and a valid bit per slot in flops.
+
+.. code-block:: systemverilog
+
+   module axl_bank_land (
+     input  logic clk_i,
+     input  logic rst_ni,
+     // write-data link from the request crossbar
+     input  logic                        wr_valid_i,
+     input  logic [AXL_LAND_IDX_W-1:0]   wr_slot_i,
+     input  axl_wline_t                  wr_line_i,
+     // S2: byte mask of the S2 operation's slot, and the data read for S3
+     input  logic                        s2_valid_i,     // S2 holds a write or atomic
+     input  logic [AXL_LAND_IDX_W-1:0]   s2_slot_i,
+     output logic [AXL_LINE_BYTES-1:0]   s2_mask_o,
+     // S3: the line of the S3 operation (data read in S2, mask of its slot)
+     input  logic [AXL_LAND_IDX_W-1:0]   s3_slot_i,
+     output axl_wline_t                  s3_line_o,
+     // free: the operation is done with its line (S4)
+     input  logic                        free_i,
+     input  logic [AXL_LAND_IDX_W-1:0]   free_slot_i,
+     output logic                        land_free_o,    // register, to the crossbar
+     output logic [AXL_LAND_IDX_W-1:0]   land_free_idx_o
+   );
+
+The command carries only the slot (``req.land``) through the input queue, the replay queue and
+S1 to S4. S2 reads the slot's byte mask from the flops (tag check of a write) and starts the
+RAM read; S3 gets the line (data array write, MSHR allocation or merge) and registers it into
+the S4 line register, which S4 uses (partial-word merge, atomic operand, non-allocating
+write-back). The slot is freed in S4 by an operation that S2 did not replay and S4 does not
+retry: a replayed or retried operation reads its line again on its next pass, so its slot stays
+held while it waits in the replay queue. No replay waits for an event that needs a landing
+slot (each waits for an MSHR, a refill, a B, a merge buffer drain, an unlock or older replays
+of its line), so held slots cannot block their own release.
 
 MSHR file
 ~~~~~~~~~

@@ -98,6 +98,16 @@ package axl_pkg;
   // port park misses for a bank whose MSHRs are all busy and keep issuing to the other banks.
   localparam int unsigned AXL_VOQ_DEPTH = 4;
   localparam int unsigned AXL_BANK_IQ_DEPTH = 2;  // bank demand input queue, credits to xbar
+  // Write data is stored once: a gathered line waits in its port's write line buffer (one slot
+  // per line, freed when the request crossbar reads it for its bank) and then in its bank's
+  // landing buffer (one slot per write in the bank, credited to the crossbar). The buffer has
+  // a slot for every write tracker, so 16 single-line writes can be outstanding per port.
+  localparam int unsigned AXL_WLB_SLOTS = 16;  // write line buffer slots per port
+  localparam int unsigned AXL_WLB_IDX_W = 4;
+  localparam int unsigned AXL_LAND_SLOTS = 4;  // landing buffer slots per bank
+  localparam int unsigned AXL_LAND_IDX_W = 2;
+  // Cycles from a write command on the crossbar-to-bank link to its line on the write-data link
+  localparam int unsigned AXL_WDATA_LAG = 2;
 
   // Reset values
   localparam logic [AXL_HASH_MASK_W-1:0] AXL_HASH_MASK0_RST = 32'h8421_0842;
@@ -347,7 +357,14 @@ package axl_pkg;
     logic [AXL_EXCL_IDX_W-1:0]   excl_slot;  // reservation slot of the port
     logic                        scratch;    // scratchpad window access (set, way are direct)
     logic [AXL_WAY_IDX_W-1:0]    sp_way;     // scratchpad way (scratch == 1)
+    logic [AXL_WLB_IDX_W-1:0]    wslot;      // write line buffer slot of the port (write, atomic)
+    logic [AXL_LAND_IDX_W-1:0]   land;       // landing slot of the bank (set by the crossbar)
   } axl_req_t;
+
+  // Writes and atomics carry a line (data and byte mask) on the write-data path.
+  function automatic logic axl_op_has_line(axl_req_op_e op);
+    return (op == AXL_OP_WRITE) || (op == AXL_OP_ATOMIC);
+  endfunction
 
   // Line request for one line of a burst, with the fields that reads and writes share: line
   // address and first byte from addr, requester port, size, QoS, partition from AxUSER (IDs at
@@ -374,7 +391,8 @@ package axl_pkg;
     return r;
   endfunction
 
-  // Write data of a line request: carried in the same queue entry as its command.
+  // Write data of a line request: held in the port's write line buffer, moved to the bank's
+  // landing buffer on the write-data path.
   typedef struct packed {
     logic [AXL_LINE_W-1:0]     data;
     logic [AXL_LINE_BYTES-1:0] mask;  // byte enables; all ones is a full-line write
