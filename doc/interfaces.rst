@@ -263,7 +263,8 @@ earliest, S2 in G+3): the bank never waits for write data. The bank returns the 
 signal             type                     meaning
 ================== ======================== ==============================================
 ``req_valid``      logic                    one request this cycle (takes a credit)
-``req``            ``axl_req_t``            command; ``land`` for a write or atomic
+``req``            ``axl_req_t``            command; ``land`` for a write or atomic (zero
+                                            for a read), ``wslot`` zero
 ``req_credit``     logic                    bank to crossbar: one input queue credit back
 ``wdata_valid``    logic                    a line for landing slot ``wdata_land``
 ``wdata_land``     [AXL_LAND_IDX_W-1:0]     landing slot of the line

@@ -19,6 +19,7 @@ rtl/common/axl_reset_sync.sv
 rtl/common/axl_cdc_hs.sv
 rtl/xbar/axl_bank_hash.sv
 rtl/xbar/axl_line_addr.sv
+rtl/xbar/axl_req_xbar_wdata.sv
 rtl/xbar/axl_req_xbar.sv
 rtl/xbar/axl_resp_xbar.sv
 rtl/port/axl_port_apdec.sv
@@ -30,6 +31,7 @@ rtl/port/axl_port_excl_rule.sv
 rtl/port/axl_port_excl.sv
 rtl/port/axl_port_rd.sv
 rtl/port/axl_port_wtrk.sv
+rtl/port/axl_port_wlb.sv
 rtl/port/axl_port_wr.sv
 rtl/port/axl_port_fe.sv
 rtl/bank/axl_bank_pkg.sv
@@ -52,6 +54,7 @@ rtl/bank/axl_bank_rspq.sv
 rtl/bank/axl_bank_status.sv
 rtl/bank/axl_bank_excl.sv
 rtl/bank/axl_bank_mnt.sv
+rtl/bank/axl_bank_land.sv
 rtl/bank/axl_bank_s0.sv
 rtl/bank/axl_bank_s2.sv
 rtl/bank/axl_bank_s3.sv

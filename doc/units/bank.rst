@@ -30,6 +30,7 @@ module                      function
                             response slots given back, S3 to S4 record and S4 registers
 ``axl_replay_q``            replay queue: parked replays with wake-up events, age-ordered
                             line match
+``axl_bank_land``           landing buffer: the lines of demand writes and atomics, by slot
 ``axl_data_array``          eight 72-bit single-port word columns, address {set, way}
 ``axl_bank_s4``             S4: correction, merge, write merge buffer, response queues, victim
                             line address, eviction buffer write with the merge re-check
@@ -86,6 +87,40 @@ S3 drives the data RAM in cycle 5-6; S4 corrects in cycle 6-7 and writes the rea
 edge 7; the head is presented in cycle 7-8 and the response crossbar registers it at edge 8.
 ``req_credit_o`` pulses from a register the cycle after the input queue pops.
 
+Landing buffer
+--------------
+
+Write data is stored once: a write's line reaches the bank on the crossbar's write-data link
+and waits in ``axl_bank_land`` (``AXL_LAND_SLOTS``, sixteen slots: 512 data bits each in an
+``axl_ram_1r1w``, on RAM macros on ASAP7, byte masks and a valid bit per slot in flops). Seven
+slots would let the bank take a write every cycle (a slot is held from the grant to S4 and its
+free pulse); the rest cover writes waiting in the replay queue. The command carries only the
+slot (``req.land``) through the input queue, the replay queue and S1 to S4; no pipeline
+register or queue holds a line for it, except the S4 line register, which S4 needs for the
+MSHR line buffer data as well.
+
+* Arrival. The crossbar grants a write only with a free slot of the bank (the slots are its
+  credits) and sends the line two cycles after the command. The command enters S0 one cycle
+  after it was sent at the earliest and S2 two cycles later, so the line is in the buffer before
+  any stage reads it: S0 never waits for write data, and a write in the input queue holds back
+  nothing behind it.
+* Reads. S2 reads the slot's byte mask from the flops (the tag check of a write needs it:
+  full-line writes, word masks) and starts the RAM read; S3 receives the line (data array word
+  write, MSHR allocation or secondary merge, and the S4 line register for the partial-word
+  merge, the atomic operand and a non-allocating write-back in S4). An operation without a line
+  sees zeros.
+* Free. An operation that S2 did not replay marks ``land_rel`` in its S3 to S4 record; S4 frees
+  the slot unless it retries the operation on an uncorrectable word, and the free is returned to
+  the crossbar as a registered pulse (a slot is held six cycles unloaded, from the grant to S4,
+  plus the pulse). A replayed or retried write or atomic keeps its slot while it waits in the
+  replay queue and reads its line again on its next pass.
+* Deadlock. A held slot never blocks its own release. A replaying write or atomic waits for an
+  MSHR, a target slot, a refill, an eviction entry, a merge buffer drain, an unlock or older
+  replays of its line (below); none of these needs a new write to enter the bank. Writes that
+  find no landing slot wait in the crossbar's queues, not in the bank, so reads and MSHR
+  operations keep flowing; a demand read behind such a write in the same (port, bank) queue is
+  younger and is not awaited by any replay.
+
 Stages
 ------
 
@@ -101,7 +136,8 @@ S0 arbitrate
   request stays at the head of the prefetch queue) while an older operation could give it a
   set hazard at S2, where it would be dropped: a demand or prefetch of the same set in S1 or
   S2, a FILL in S1 or S2 (its line is read only in S3), or a tag write of the same set in S3.
-  Nothing issues before the initialization walk
+  A write or atomic at the input queue head issues like a read: its line is in the
+  landing buffer before the write reaches S2. Nothing issues before the initialization walk
   is done. Demand requests get a 12-bit age stamp when they leave the input queue. Only a woken
   replay (its event has happened) is offered; parked ones do not take S0 slots.
 

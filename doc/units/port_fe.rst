@@ -199,12 +199,29 @@ AW bursts enter a two-entry job queue (held until ``init_done_i``). The W walk t
 burst's beats one per cycle: the first beat allocates a write tracker (``axl_port_wtrk``); each
 beat's active lanes (from its address and size: a narrow or unaligned beat uses only part of the
 bus word) under WSTRB are merged byte by byte into the line being gathered, and set its byte
-mask. The line is complete at its last beat by the burst's beat count (the last beat of the
-line, or of the burst; WLAST is checked against the count by an assertion). A complete line,
-data outside the mask zeroed, moves with its command into a two-entry line queue; so the open
-gather line and the queued lines give three buffers and W runs at one beat per cycle while the
-lines issue. A write line request issues only from the line queue, that is with all its data.
-W ready needs the burst's AW, a tracker for a new burst and room in the line queue.
+mask. The line is gathered in flops (the RAM behind the buffer has no useful write mask). It is
+complete at its last beat by the burst's beat count (the last beat of the line, or of the burst;
+WLAST is checked against the count by an assertion).
+
+Write line buffer (``axl_port_wlb``). Every line is stored once, in one of ``AXL_WLB_SLOTS``
+(16) slots of an ``axl_ram_1r1w`` one line wide (512 data bits and the 64-bit byte mask, 9,216
+bits, so a macro array on ASAP7). At a line's last beat the lowest free slot is taken (a
+priority encoder over a free mask) and the line's command, with the slot in ``req.wslot``,
+enters the line queue; in the next cycle the whole line, data outside the mask zeroed, is
+written into the slot from the gather flops (they hold it for that cycle: a first beat of the
+next line overwrites them only at its end). The command can issue in that cycle at the
+earliest and the crossbar reads the slot at least two cycles after the issue, so a read never
+meets the write of its slot. The request crossbar reads a slot (``wlb_rd_valid_i``,
+``wlb_rd_slot_i`` from its registers) after it has granted the command to its bank; the line is
+on ``wlb_rdata_o`` (the RAM output) in the next cycle, and the slot is free from then on.
+
+The line queue holds commands only, ``AXL_WLB_SLOTS`` deep: every queued command holds a slot,
+so the queue is never full while a slot is free, and W ready needs the burst's AW, a tracker for
+a new burst and a free slot (for an atomic's first beat also room in the atomic read job queue).
+With one slot per write tracker, 16 single-line writes can be outstanding; a slot is held from a
+line's last beat until its bank's landing buffer has taken it, which under load is the queueing
+in the line queue and the crossbar. A write line request issues only from the line queue, that
+is with all its data stored.
 
 Write trackers. 16, one per burst in flight. A tracker counts its lines queued minus the
 completions received (``wack_i.wtrk``), notes the burst's last beat, and merges the responses:
@@ -247,8 +264,8 @@ Specification, atomic transactions). ``axl_port_atop`` decodes it at the AW queu
 
 A legal atomic is one line request: ``op`` = ``AXL_OP_ATOMIC``, ``atop`` = AWATOP, ``size`` =
 log2 of the operand (half the outbound size for Compare), ``offset`` = AWADDR[5:0], ``wtrk``,
-and for Load, Swap and Compare ``rob_slot``; ``wline`` holds the outbound bytes at their line
-lanes and its mask exactly those bytes. The bank answers one completion (the B response) and,
+and for Load, Swap and Compare ``rob_slot``; its buffer slot holds the outbound bytes at their
+line lanes and a mask of exactly those bytes. The bank answers one completion (the B response) and,
 for Load, Swap and Compare, both halves of the line with the original data to ``rob_slot``; the
 front end returns the bus word that holds the operand (its bytes at the lanes of AWADDR) on R.
 In the scratchpad window an atomic carries ``scratch`` and ``sp_way`` and is performed by the

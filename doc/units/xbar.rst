@@ -28,20 +28,71 @@ Structure
 ~~~~~~~~~
 
 * One ``axl_fifo`` of ``AXL_VOQ_DEPTH`` (4) entries per (port, bank), holding the command
-  (``axl_req_t``) and its write line (``axl_wline_t``) together. A request presented by a port
-  in cycle t is written at edge t+1 and can be chosen in cycle t+1.
+  (``axl_req_t``) only: a write's line stays in its port's write line buffer, named by
+  ``req.wslot``. A request presented by a port in cycle t is written at edge t+1 and can be
+  chosen in cycle t+1.
 * Per bank one ``axl_wrr_arb`` over the port queue heads: an aged head first (waited more than
   ``cfg.aging_limit`` cycles since it became the head, lowest port among aged heads), else the
   highest ``qos`` among the heads, weighted round-robin among equal QoS with
   ``cfg.qos_weight`` (a port keeps the grant for up to its weight of grants in a row; weight 0
   acts as 1).
+* ``cfg.qos_weight`` and ``cfg.aging_limit`` are registered in the crossbar (a register write
+  takes effect one cycle later), so the register block's outputs are not on the grant path.
+  The queues store neither the port (known from the queue) nor the landing slot (set at the
+  grant); the bank's command gets both at the output.
 * Per bank one ``axl_credit_cnt`` of ``AXL_BANK_IQ_DEPTH`` (2) credits for the bank's demand
-  input queue.
-* The bank's request (valid, command, write line) is an AND-OR selection of the granted head,
+  input queue, and a free mask of the bank's ``AXL_LAND_SLOTS`` (16) landing slots.
+* The bank's request (valid, command) is an AND-OR selection of the granted head,
   combinational in the arbitration cycle; the bank registers it. This is the request crossbar's
-  one edge of the read-hit budget (edge 2 after the AR handshake).
+  one edge of the read-hit budget (edge 2 after the AR handshake). A write's command carries
+  the lowest free landing slot of its bank in ``req.land``.
 * ``port_req_credit_o[p][b]`` is a flop loaded with the pop of queue (p, b): a one-cycle credit
   pulse the cycle after the entry left.
+* ``axl_req_xbar_wdata``: the write-data path (below).
+
+Write-data path
+~~~~~~~~~~~~~~~
+
+A write or atomic granted to bank b in cycle G has its line moved from its port's write line
+buffer to the bank's landing buffer in two registered steps:
+
+* G: the grant. The bank's arbiter sees a write head only while the bank has a free landing
+  slot and the head's port's buffer read port belongs to bank b this cycle, so the grant needs
+  no second stage: every write granted has its landing slot and its buffer read port.
+* G+1: per port one register pair (``port_wlb_rd_valid_o``, ``port_wlb_rd_slot_o``) drives the
+  port's RAM read port with the command's ``wslot``; the read frees the slot in the front end.
+  Per bank a register holds the port index and the landing slot.
+* G+2: the port's RAM output is selected for the bank by the registered port index and sent on
+  ``bank_wdata_o`` with ``bank_wdata_valid_o`` and ``bank_wdata_land_o``: ``AXL_WDATA_LAG``
+  (2) cycles after the command, before the command can reach the bank's S2.
+
+Read port conflicts. A port's buffer has one read port, so at most one bank may take a line of
+a port in a cycle. Each port has an owner register naming the one bank whose arbiter may grant
+the port's write heads. Each cycle the owner moves to the next bank after the current one (in
+bank order, wrapping) that has a write head of the port not granted in this cycle; if there is
+none, it stays. The register is computed beside the arbitration from the queue heads and this
+cycle's grants; the arbiters see only a mask from a register, so the grant path grows by one
+AND term.
+
+Throughput argument. A port's W channel delivers at most one beat per cycle, so its write
+lines arrive at most one per ``AXL_LINE_W / port_data_w`` cycles: a quarter line per cycle on
+Gateway's 128-bit ports, an eighth on Controller's 64-bit ports. The buffer read port moves up
+to one line per cycle. With writes of one port waiting for k banks, the owner visits each of
+them at least once every k cycles and never stays on a bank whose write was just granted while
+another waits, so the port's lines leave at up to one per cycle when its banks have input queue
+credits and landing slots; a bank whose head does not win its arbitration loses that port at
+most one cycle before the owner moves on. Per bank the landing slots bound writes in flight:
+a slot is held from the grant to the operation's S4 (six cycles unloaded plus the free
+register), so seven slots carry a write per cycle per bank; the sixteen slots leave room for
+writes that wait in the replay queue holding theirs. The unit testbench measures at least half a line per cycle from one port writing
+to two banks and to four banks at once; the top-level ``perf_write_bw`` test measures the
+specification's 3.4 W beats per cycle from four ports.
+
+Landing slot credits. The crossbar takes the lowest free slot of a bank at the grant (a
+priority encoder over the free mask register) and sets it free again at the edge after the
+bank's ``bank_land_free_i`` pulse (itself from a bank register), so a slot comes back into use
+the cycle after the bank frees it. A write never enters a bank without a slot, and the bank
+never waits for a line: the line reaches the landing buffer before its command can reach S2.
 
 Credit loops and throughput
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -58,8 +109,8 @@ bank whose MSHRs are all busy admits no new miss and its queues fill. With two e
 ports spend most cycles blocked behind such a bank while the other bank of the same manager
 port runs short of misses, which costs that manager port its 0.9 beats per cycle under random
 line misses (the miss-bandwidth test of the Test plan chapter). Four entries let each port park
-four misses per bank and keep issuing to the others. The cost is two more entries of command
-and write line in each of the ports x banks queues.
+four misses per bank and keep issuing to the others. The cost is two more command entries in
+each of the ports x banks queues.
 
 The port side has the same loop: the front end must treat a ``req_credit`` pulse as usable in
 the cycle it arrives (count or pulse). A counter that made a returned credit usable only one
@@ -116,5 +167,19 @@ else a head of the highest QoS. Phases: one port streaming to one bank (300 requ
 cycles), every port to its own bank, weighted round-robin shares (weights 1 to 4, shares within
 four grants of the ideal), strict QoS with aging (low-QoS ports still served), 20 000 cycles of
 random traffic with random weights, aging limits and bank back-pressure, then a drain that
-checks every credit is back. Run for Gateway, Controller and Midpoint with ``-GPreset``. The
-response crossbar and the hash are exercised at the top level only.
+checks every credit is back. Its commands are reads: the write-data path gates write heads.
+Run for Gateway, Controller and Midpoint with ``-GPreset``.
+
+``dv/unit/xbar/tb_axl_req_xbar_wdata.sv`` tests the write-data path against its own model of
+the Interfaces chapter: port models with a write line buffer whose slots are reused as soon as
+they are read, bank models with input queue credits and landing slots held for a set number of
+cycles. Every cycle it checks that a granted write names a landing slot the bank does not hold,
+that its port's buffer is read in the next cycle at the command's slot (a second read of a
+port in one cycle is an error: two banks pulling one port), that the line reaches the bank two
+cycles after the command with its landing slot and the data the port model stored, and that no
+other read or line transfer happens. Phases: one port's writes for two banks and for four banks
+at once (at least half a line per cycle delivered, and cycles with writes of one port waiting
+for two or more banks must occur), all ports to random banks with reads and atomics mixed in,
+landing slots held 5 to 60 cycles with slow input queues, reset under traffic and traffic
+after it, and drains that check every command, line and slot is accounted for. Gateway only.
+The response crossbar and the hash are exercised at the top level only.

@@ -882,6 +882,11 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      "perf_write_bw": begin
+        axl_test_perf_write_bw x;
+        x = new(env);
+        t = x;
+      end
       "perf_miss_bw": begin
         axl_test_perf_miss_bw x;
         x = new(env);

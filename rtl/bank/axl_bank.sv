@@ -33,8 +33,13 @@ module axl_bank
   // demand requests from the request crossbar (credited)
   input  logic                              req_valid_i,
   input  axl_req_t                          req_i,
-  input  axl_wline_t                        req_wline_i,
   output logic                              req_credit_o,
+  // write-data link from the request crossbar (landing buffer) and landing slots freed
+  input  logic                              wdata_valid_i,
+  input  logic [AXL_LAND_IDX_W-1:0]         wdata_land_i,
+  input  axl_wline_t                        wdata_i,
+  output logic                              land_free_o,
+  output logic [AXL_LAND_IDX_W-1:0]         land_free_idx_o,
   // responses to the response crossbar (valid/ready)
   output logic                              rdata_valid_o,
   output axl_rdata_t                        rdata_o,
@@ -196,6 +201,7 @@ module axl_bank
     logic                      ue_dirty;
     logic                      vic_poison;  // dirty victim of a poisoned line
     logic                      scrub_fix;   // scrub of a valid cached way: a UE arms the follow-up
+    logic                      land_rel;    // frees its landing slot unless S4 retries it
   } s4_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -236,17 +242,16 @@ module axl_bank
   logic                       line_wr;        // demand write or atomic of the S2 line decided
   axl_bank_wait_e             mnt_wait;
   axl_bank_op_t               s0_op;
-  axl_wline_t                 s0_wline;
   // S1, S2
   axl_bank_op_t               s1_op_q;
   axl_bank_op_t               s2_op_q;
-  axl_wline_t                 s2_wline_q;
+  logic [AXL_LINE_BYTES-1:0]  s2_wmask;     // byte mask of the S2 write (landing buffer)
   logic [Ways-1:0][CwW-1:0]   tag_rcode;
   logic [Ways-1:0]            allowed;
   logic [WayW-1:0]            plru_victim;
   // S3
   axl_bank_op_t               s3_op_q;
-  axl_wline_t                 s3_wline_q;
+  axl_wline_t                 s3_wline_q;   // line of the S3 write (landing buffer)
   dec_t                       s3_dec_q;
   logic [SetW-1:0]            s3_set;
   logic                       s3_tagw;
@@ -370,17 +375,14 @@ module axl_bank
     .init_done_i    (init_done),
     .req_valid_i    (req_valid_i),
     .req_i          (req_i),
-    .req_wline_i    (req_wline_i),
     .req_credit_o   (req_credit_o),
     .rq_push_i      (rq_push),
     .rq_push_req_i  (s2_op_q.req),
-    .rq_push_wline_i(s2_wline_q),
     .rq_push_age_i  (s2_op_q.age),
     .rq_push_wait_i (rq_wait),
     .rq_push_ue_i   (rq_ue),
     .rq_retry_i     (rq_retry),
     .rq_retry_req_i (s4_q.req),
-    .rq_retry_wline_i(s4_wline_q),
     .rq_retry_age_i (s4_q.age),
     .rq_retry_ue_i  (rq_retry_ue),
     .rq_match_la_i  (s2_op_q.req.la),
@@ -419,8 +421,7 @@ module axl_bank
     .pf_req_i       (pf_req_i),
     .pf_req_ready_o (pf_req_ready_o),
     .pf_hold_i      (pf_hold),
-    .s0_op_o        (s0_op),
-    .s0_wline_o     (s0_wline)
+    .s0_op_o        (s0_op)
   );
 
   // A FWD in S3 may complete a read target slot; the slot count is visible the next cycle.
@@ -516,10 +517,9 @@ module axl_bank
     .rst_ni         (rst_ni),
     .cfg_i          (cfg_i),
     .s0_op_i        (s0_op),
-    .s0_wline_i     (s0_wline),
     .s1_op_o        (s1_op_q),
     .s2_op_o        (s2_op_q),
-    .s2_wline_o     (s2_wline_q),
+    .s2_wmask_i     (s2_wmask),
     .tag_rcode_i    (tag_rcode),
     .allowed_o      (allowed),
     .plru_victim_i  (plru_victim),
@@ -552,8 +552,38 @@ module axl_bank
     .at_line_lock_i (at_line_lock),
     .at_pend_i      (at_pend),
     .s3_op_o        (s3_op_q),
-    .s3_wline_o     (s3_wline_q),
     .s3_dec_o       (s3_dec_q)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Landing buffer: lines of demand writes and atomics, read by slot in S2 (mask) and S3 (line)
+  // ---------------------------------------------------------------------------------------------
+  logic s2_has_line;
+  logic s3_has_line;
+  logic land_free;
+
+  assign s2_has_line = (s2_op_q.kind == AXL_BANK_OP_REQ) && axl_op_has_line(s2_op_q.req.op);
+  assign s3_has_line = (s3_op_q.kind == AXL_BANK_OP_REQ) && axl_op_has_line(s3_op_q.req.op);
+  // The slot is freed when the operation leaves S4 without a retry: a replayed or retried one
+  // reads its line again on its next pass.
+  assign land_free   = s4_valid_q && s4_q.land_rel && !rq_retry;
+
+  axl_bank_land u_land (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .wr_valid_i     (wdata_valid_i),
+    .wr_slot_i      (wdata_land_i),
+    .wr_line_i      (wdata_i),
+    .s2_valid_i     (s2_has_line),
+    .s2_slot_i      (s2_op_q.req.land),
+    .s2_mask_o      (s2_wmask),
+    .s3_valid_i     (s3_has_line),
+    .s3_slot_i      (s3_op_q.req.land),
+    .s3_line_o      (s3_wline_q),
+    .free_i         (land_free),
+    .free_slot_i    (s4_q.req.land),
+    .land_free_o    (land_free_o),
+    .land_free_idx_o(land_free_idx_o)
   );
 
   // ---------------------------------------------------------------------------------------------

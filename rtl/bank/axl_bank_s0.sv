@@ -29,20 +29,17 @@ module axl_bank_s0
   input  logic                        init_done_i,
   // demand requests from the request crossbar (credited)
   input  logic                        req_valid_i,
-  input  axl_req_t                    req_i,
-  input  axl_wline_t                  req_wline_i,
+  input  axl_req_t                    req_i,         // a write's line: landing slot req_i.land
   output logic                        req_credit_o,
   // replays from S2, and the line match of the S2 operation against older replays
   input  logic                        rq_push_i,
   input  axl_req_t                    rq_push_req_i,
-  input  axl_wline_t                  rq_push_wline_i,
   input  logic [AXL_BANK_AGE_W-1:0]   rq_push_age_i,
   input  axl_bank_wait_e              rq_push_wait_i,
   input  axl_bank_ue_t                rq_push_ue_i,
   // retry from S4 of a read or atomic that met uncorrectable data
   input  logic                        rq_retry_i,
   input  axl_req_t                    rq_retry_req_i,
-  input  axl_wline_t                  rq_retry_wline_i,
   input  logic [AXL_BANK_AGE_W-1:0]   rq_retry_age_i,
   input  axl_bank_ue_t                rq_retry_ue_i,
   input  logic [AXL_LA_W-1:0]         rq_match_la_i,
@@ -90,17 +87,16 @@ module axl_bank_s0
   output logic                        pf_req_ready_o,
   input  logic                        pf_hold_i,  // S2 would drop the prefetch: not now
   // operation into S1
-  output axl_bank_op_t                s0_op_o,
-  output axl_wline_t                  s0_wline_o
+  output axl_bank_op_t                s0_op_o
 );
 
   localparam int unsigned RqCntW = $clog2(RqDepth + 1);
   localparam int unsigned AgeW = AXL_BANK_AGE_W;
 
-  typedef struct packed {
-    axl_req_t   req;
-    axl_wline_t wline;
-  } iq_entry_t;
+  // A write's line is in the landing buffer before the write can reach S2 (it follows its
+  // command by a fixed two cycles), so the queue holds the command only and S0 never waits for
+  // write data.
+  typedef struct packed {axl_req_t req;} iq_entry_t;
 
   // Tag read line address of a scrub: its set in the set field.
   // verilator lint_off UNUSEDSIGNAL
@@ -129,7 +125,6 @@ module axl_bank_s0
   logic [$clog2(AXL_BANK_IQ_DEPTH+1)-1:0] iq_count;
   logic                                   credit_q;
   axl_req_t                               rq_head_req;
-  axl_wline_t                             rq_head_wline;
   logic                                   rq_valid;
   logic [RqCntW-1:0]                      rq_count;
   logic [AgeW-1:0]                        rq_head_age;
@@ -146,7 +141,7 @@ module axl_bank_s0
   // ---------------------------------------------------------------------------------------------
   // Demand input queue and its credit return
   // ---------------------------------------------------------------------------------------------
-  assign iq_in = '{req: req_i, wline: req_wline_i};
+  assign iq_in = '{req: req_i};
 
   axl_fifo #(
     .T    (iq_entry_t),
@@ -192,19 +187,16 @@ module axl_bank_s0
     .rst_ni      (rst_ni),
     .push_i      (rq_push_i),
     .push_req_i  (rq_push_req_i),
-    .push_wline_i(rq_push_wline_i),
     .push_age_i  (rq_push_age_i),
     .push_wait_i (rq_push_wait_i),
     .push_ue_i   (rq_push_ue_i),
     .push2_i     (rq_retry_i),
     .push2_req_i (rq_retry_req_i),
-    .push2_wline_i(rq_retry_wline_i),
     .push2_age_i (rq_retry_age_i),
     .push2_ue_i  (rq_retry_ue_i),
     .pop_i       (gnt_rq),
     .valid_o     (rq_valid),
     .head_req_o  (rq_head_req),
-    .head_wline_o(rq_head_wline),
     .head_age_o  (rq_head_age),
     .head_ue_o   (rq_head_ue),
     .count_o     (rq_count),
@@ -279,8 +271,7 @@ module axl_bank_s0
 
   // Operation record of the granted source, with the response slot it reserves.
   always_comb begin : s0_select
-    s0_op_o    = '0;
-    s0_wline_o = '0;
+    s0_op_o = '0;
     if (gnt_mshr_o) begin
       s0_op_o.kind     = (mop_i.kind == AXL_MOP_FILL) ? AXL_BANK_OP_FILL : AXL_BANK_OP_FWD;
       s0_op_o.mshr     = mop_i.mshr;
@@ -295,14 +286,12 @@ module axl_bank_s0
       s0_op_o.req      = rq_head_req;
       s0_op_o.rd_resv  = need_rd(rq_head_req.op, axl_atop_type(rq_head_req.atop));
       s0_op_o.ack_resv = need_ack(rq_head_req.op);
-      s0_wline_o       = rq_head_wline;
     end else if (gnt_dem) begin
       s0_op_o.kind     = AXL_BANK_OP_REQ;
       s0_op_o.req      = iq_head.req;
       s0_op_o.age      = age_q;
       s0_op_o.rd_resv  = need_rd(iq_head.req.op, axl_atop_type(iq_head.req.atop));
       s0_op_o.ack_resv = need_ack(iq_head.req.op);
-      s0_wline_o       = iq_head.wline;
     end else if (gnt_pf) begin
       s0_op_o.kind = AXL_BANK_OP_PF;
       s0_op_o.req  = pf_as_req;

@@ -1,7 +1,7 @@
 // -----------------------------------------------------------------------------------------------
 // axl_bank_s2 -- stage S2 of the bank pipeline: hazards, resources and the decision.
-// Function : carries the operation from S0 through S1 into S2 with its write data and the tag
-//            entries read in S1; finds the hazards of the S2 operation (axl_bank_hazard) and the
+// Function : carries the operation from S0 through S1 into S2 with the tag entries read in S1
+//            (a write's byte mask comes from its landing slot); finds the hazards of the S2 operation (axl_bank_hazard) and the
 //            MSHRs, eviction entries and merge buffer entries left after the older operations
 //            in S3 and S4; checks and compares the tags and decides (axl_bank_tag_check); keeps
 //            the exclusive reservations (axl_bank_excl); pushes a replaying demand operation to
@@ -10,7 +10,7 @@
 // Latency  : S1 and S2 operation records registered at the edges after S0 and S1; the decision
 //            is combinational in S2 and registered into S3 at the next edge (s3_op_o, s3_dec_o).
 //            The tag writes of S3 are delayed here by one and two cycles for the set hazard.
-// Handshake: none; the replay push (rq_push_o, payload s2_op_o and s2_wline_o) is taken by S0,
+// Handshake: none; the replay push (rq_push_o, payload s2_op_o) is taken by S0,
 //            which keeps room for every demand operation in S1 and S2.
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
@@ -38,11 +38,11 @@ module axl_bank_s2
   input  axl_reg_cfg_t                        cfg_i,
   // operation granted by S0 (enters S1)
   input  axl_bank_op_t                        s0_op_i,
-  input  axl_wline_t                          s0_wline_i,
   // operations in S1 and S2 (S0 replay room, tag array and PLRU reads)
   output axl_bank_op_t                        s1_op_o,
   output axl_bank_op_t                        s2_op_o,
-  output axl_wline_t                          s2_wline_o,
+  // byte mask of the S2 operation's line (landing buffer, by s2_op_o.req.land)
+  input  logic [AXL_LINE_BYTES-1:0]           s2_wmask_i,
   // tag entries of the set read in S1, and the pseudo-LRU victim over allowed_o
   input  logic [Ways-1:0][CwW-1:0]            tag_rcode_i,
   output logic [Ways-1:0]                     allowed_o,
@@ -91,7 +91,6 @@ module axl_bank_s2
   input  logic [1:0]                          at_pend_i,
   // operation and decision in S3
   output axl_bank_op_t                        s3_op_o,
-  output axl_wline_t                          s3_wline_o,
   output dec_t            s3_dec_o
 );
 
@@ -105,12 +104,9 @@ module axl_bank_s2
 
 
   axl_bank_op_t             s1_op_q;
-  axl_wline_t               s1_wline_q;
   axl_bank_op_t             s2_op_q;
-  axl_wline_t               s2_wline_q;
   logic [Ways-1:0][CwW-1:0] s2_tag_q;
   axl_bank_op_t             s3_op_q;
-  axl_wline_t               s3_wline_q;
   dec_t                     s3_dec_q;
   logic                     s4_tagw_q;
   logic [SetW-1:0]          s4_tset_q;
@@ -167,12 +163,6 @@ module axl_bank_s2
   end
 
   always_ff @(posedge clk_i) begin : s12_data
-    if (s0_op_i.kind == AXL_BANK_OP_REQ) begin
-      s1_wline_q <= s0_wline_i;
-    end
-    if (s1_op_q.kind == AXL_BANK_OP_REQ) begin
-      s2_wline_q <= s1_wline_q;
-    end
     if ((s1_op_q.kind == AXL_BANK_OP_REQ) || (s1_op_q.kind == AXL_BANK_OP_PF)
         || (s1_op_q.kind == AXL_BANK_OP_MNT)) begin
       s2_tag_q <= tag_rcode_i;
@@ -181,7 +171,6 @@ module axl_bank_s2
 
   assign s1_op_o    = s1_op_q;
   assign s2_op_o    = s2_op_q;
-  assign s2_wline_o = s2_wline_q;
 
   // ---------------------------------------------------------------------------------------------
   // Hazards
@@ -306,7 +295,7 @@ module axl_bank_s2
     .op_pf_i          (s2_op_q.kind == AXL_BANK_OP_PF),
     .op_mnt_i         (s2_mnt),
     .req_i            (s2_op_q.req),
-    .wmask_i          ((s2_op_q.req.op == AXL_OP_WRITE) ? s2_wline_q.mask : '0),
+    .wmask_i          ((s2_op_q.req.op == AXL_OP_WRITE) ? s2_wmask_i : '0),
     .ue_i             (s2_op_q.ue),
     .tag_cw_i         (s2_tag_q),
     .hit_vec_o        (hit_vec),
@@ -446,14 +435,7 @@ module axl_bank_s2
     end
   end
 
-  always_ff @(posedge clk_i) begin : s3_data
-    if (s2_op_q.kind == AXL_BANK_OP_REQ) begin
-      s3_wline_q <= s2_wline_q;
-    end
-  end
-
   assign s3_op_o    = s3_op_q;
-  assign s3_wline_o = s3_wline_q;
   assign s3_dec_o   = s3_dec_q;
 
   // The hazards and resource counts read only the buffer writes and the line of the S4 record.

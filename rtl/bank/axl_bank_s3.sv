@@ -234,6 +234,10 @@ module axl_bank_s3
     s3_to_s4.ue_dirty   = s3_dec_i.ue_dirty;
     s3_to_s4.vic_poison = s3_dec_i.vic_poison;
     s3_to_s4.scrub_fix  = (s3_op_i.kind == AXL_BANK_OP_MNT) && s3_dec_i.scrub_line;
+    // A write or atomic that S2 did not replay is done with its landing slot after S4 (unless
+    // S4 retries it): its line is in the S4 line register from here on.
+    s3_to_s4.land_rel   = (s3_op_i.kind == AXL_BANK_OP_REQ) && axl_op_has_line(s3_op_i.req.op)
+                       && !s3_dec_i.replay;
     if (mshr_rd) begin
       s3_to_s4.resp = mrd_resp_i;
     end

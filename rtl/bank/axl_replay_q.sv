@@ -1,6 +1,6 @@
 // -----------------------------------------------------------------------------------------------
 // axl_replay_q -- replay queue of the bank pipeline, with wake-up.
-// Function : Depth entries of demand requests (command, write data, age stamp, flags) that met a
+// Function : Depth entries of demand requests (command, age stamp, flags) that met a
 //            hazard or a resource shortage in S2, each parked until its event (an MSHR freed,
 //            a target slot freed, the FILL of its line, an eviction entry released, a merge
 //            buffer drain, its line unlocked, or none) and until every older entry of its line
@@ -32,21 +32,18 @@ module axl_replay_q
   // push from S2
   input  logic                         push_i,
   input  axl_req_t                     push_req_i,
-  input  axl_wline_t                   push_wline_i,
   input  logic [AgeW-1:0]              push_age_i,
   input  axl_bank_wait_e               push_wait_i,
   input  axl_bank_ue_t                 push_ue_i,
   // push from S4: a read or atomic retried on uncorrectable data (waits for nothing)
   input  logic                         push2_i,
   input  axl_req_t                     push2_req_i,
-  input  axl_wline_t                   push2_wline_i,
   input  logic [AgeW-1:0]              push2_age_i,
   input  axl_bank_ue_t                 push2_ue_i,
   // offered entry to S0
   input  logic                         pop_i,
   output logic                         valid_o,
   output axl_req_t                     head_req_o,
-  output axl_wline_t                   head_wline_o,
   output logic [AgeW-1:0]              head_age_o,
   output axl_bank_ue_t                 head_ue_o,
   output logic [$clog2(Depth+1)-1:0]   count_o,
@@ -91,9 +88,9 @@ module axl_replay_q
   rq_vec_t [Depth-1:0]     pred_q;      // older entries of the same line still queued
   rq_vec_t [Depth-1:0]     pred_d;
   logic [CntW-1:0]         count_q;
-  // Datapath (written at push)
+  // Datapath (written at push). A write's line stays in its landing slot (req.land), which
+  // stays held while the entry waits.
   axl_req_t                req_q   [Depth];
-  axl_wline_t              wline_q [Depth];
   logic [AgeW-1:0]         age_q   [Depth];
   axl_bank_wait_e          wait_q  [Depth];
   axl_bank_ue_t            ue_q    [Depth];
@@ -243,7 +240,6 @@ module axl_replay_q
 
   assign valid_o      = gnt_valid;
   assign head_req_o   = req_q[gnt_idx];
-  assign head_wline_o = wline_q[gnt_idx];
   assign head_age_o   = age_q[gnt_idx];
   assign head_ue_o    = ue_q[gnt_idx];
   assign count_o      = count_q;
@@ -330,13 +326,11 @@ module axl_replay_q
     for (int e = 0; e < int'(Depth); e++) begin
       if (push_oh[e]) begin
         req_q[e]   <= push_req_i;
-        wline_q[e] <= push_wline_i;
         age_q[e]   <= push_age_i;
         wait_q[e]  <= push_wait_i;
         ue_q[e]    <= push_ue;
       end else if (push2_oh[e]) begin
         req_q[e]   <= push2_req_i;
-        wline_q[e] <= push2_wline_i;
         age_q[e]   <= push2_age_i;
         wait_q[e]  <= AXL_WAIT_NONE;
         ue_q[e]    <= push2_ue_i;

@@ -104,8 +104,11 @@ package axl_pkg;
   // a slot for every write tracker, so 16 single-line writes can be outstanding per port.
   localparam int unsigned AXL_WLB_SLOTS = 16;  // write line buffer slots per port
   localparam int unsigned AXL_WLB_IDX_W = 4;
-  localparam int unsigned AXL_LAND_SLOTS = 4;  // landing buffer slots per bank
-  localparam int unsigned AXL_LAND_IDX_W = 2;
+  // A slot is held from the grant to S4 and its free pulse (seven cycles unloaded), so a bank
+  // needs seven to take a write every cycle; replays hold slots longer. Sixteen lines of 512
+  // bits go onto RAM macros, fewer would stay flops.
+  localparam int unsigned AXL_LAND_SLOTS = 16;  // landing buffer slots per bank
+  localparam int unsigned AXL_LAND_IDX_W = 4;
   // Cycles from a write command on the crossbar-to-bank link to its line on the write-data link
   localparam int unsigned AXL_WDATA_LAG = 2;
 

@@ -63,8 +63,11 @@ module axl_port_fe
   output logic                              req_valid_o,
   output logic [AXL_BANK_IDX_W-1:0]         req_bank_o,
   output axl_req_t                          req_o,
-  output axl_wline_t                        req_wline_o,
   input  logic [Cfg.num_banks-1:0]          req_credit_i,
+  // write line buffer read port (request crossbar's write-data path)
+  input  logic                              wlb_rd_valid_i,
+  input  logic [AXL_WLB_IDX_W-1:0]          wlb_rd_slot_i,
+  output axl_wline_t                        wlb_rdata_o,     // the cycle after the read
   // read data and completions from the response crossbar (always accepted)
   input  logic                              rdata_valid_i,
   input  axl_rdata_t                        rdata_i,
@@ -203,7 +206,6 @@ module axl_port_fe
   logic                      line_valid;
   logic [AXL_BANK_IDX_W-1:0] line_bank;
   axl_req_t                  line_req;
-  axl_wline_t                line_wline;
   logic                      wr_grant;
   logic [AXL_ID_W-1:0]       excl_wr_id;
   logic [AXL_LA_W-1:0]       excl_wr_la;
@@ -261,7 +263,9 @@ module axl_port_fe
     .line_valid_o   (line_valid),
     .line_bank_o    (line_bank),
     .line_req_o     (line_req),
-    .line_wline_o   (line_wline),
+    .wlb_rd_valid_i (wlb_rd_valid_i),
+    .wlb_rd_slot_i  (wlb_rd_slot_i),
+    .wlb_rdata_o    (wlb_rdata_o),
     .line_take_i    (wr_grant),
     .sp_pend_ways_o (wr_sp_pend)
   );
@@ -330,12 +334,10 @@ module axl_port_fe
     .wr_want_i   (line_valid),
     .wr_bank_i   (line_bank),
     .wr_req_i    (line_req),
-    .wr_wline_i  (line_wline),
     .wr_grant_o  (wr_grant),
     .req_valid_o (req_valid_o),
     .req_bank_o  (req_bank_o),
     .req_o       (req_o),
-    .req_wline_o (req_wline_o),
     .req_credit_i(req_credit_i)
   );
 

@@ -23,22 +23,20 @@ module axl_port_issue
 ) (
   input  logic                        clk_i,
   input  logic                        rst_ni,
-  // read line request (wline is empty for reads)
+  // read line request
   input  logic                        rd_want_i,
   input  logic [AXL_BANK_IDX_W-1:0]   rd_bank_i,
   input  axl_req_t                    rd_req_i,
   output logic                        rd_grant_o,
-  // write line request
+  // write line request (its line waits in the write line buffer, named by wr_req_i.wslot)
   input  logic                        wr_want_i,
   input  logic [AXL_BANK_IDX_W-1:0]   wr_bank_i,
   input  axl_req_t                    wr_req_i,
-  input  axl_wline_t                  wr_wline_i,
   output logic                        wr_grant_o,
   // line requests to the request crossbar (credited per bank)
   output logic                        req_valid_o,
   output logic [AXL_BANK_IDX_W-1:0]   req_bank_o,
   output axl_req_t                    req_o,
-  output axl_wline_t                  req_wline_o,
   input  logic [Cfg.num_banks-1:0]    req_credit_i
 );
 
@@ -92,7 +90,6 @@ module axl_port_issue
   assign req_valid_o = rd_grant_o || wr_grant_o;
   assign req_bank_o  = req_valid_o ? (rd_grant_o ? rd_bank_i : wr_bank_i) : '0;
   assign req_o       = req_valid_o ? (rd_grant_o ? rd_req_i : wr_req_i) : '0;
-  assign req_wline_o = wr_grant_o ? wr_wline_i : '0;
 
   // The counts are checked inside the counters; the arbiter needs only avail.
   logic unused_count;
@@ -103,7 +100,6 @@ module axl_port_issue
   `AXL_ASSERT(a_wr_bank, wr_want_i |-> (int'(wr_bank_i) < int'(Banks)), clk_i, rst_ni)
   `AXL_ASSERT(a_credit_spent, req_valid_o |-> avail_all[req_bank_o], clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_req_valid_known, req_valid_o, clk_i, rst_ni)
-  `AXL_ASSERT(a_req_known, req_valid_o |-> !$isunknown({req_bank_o, req_o, req_wline_o}), clk_i,
-              rst_ni)
+  `AXL_ASSERT(a_req_known, req_valid_o |-> !$isunknown({req_bank_o, req_o}), clk_i, rst_ni)
 
 endmodule

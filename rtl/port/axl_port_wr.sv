@@ -4,18 +4,19 @@
 //            at the queue input), takes W beats of the head job one per cycle and gathers them
 //            per line with their byte mask (narrow and unaligned beats use only their active
 //            lanes under WSTRB; an atomic takes every byte of its outbound data). A complete
-//            line moves with its command into a two-entry line queue, so a line request issues
-//            only with all its data. Jobs with an error code (FIXED, illegal atomic: SLVERR;
+//            line takes a slot of the write line buffer (axl_port_wlb), is written there from
+//            the gather registers in the next cycle, and its command (with the slot) enters the
+//            line queue, so a line request issues only with all its data stored. Jobs with an error code (FIXED, illegal atomic: SLVERR;
 //            outside the scratchpad window: DECERR) and exclusive writes without a reservation
 //            (OKAY) only consume their W beats. At its first beat an atomic that returns data
 //            queues its read job for the read side; a performed one then waits, at the line
 //            queue head, for the reorder buffer slot the read side gives it.
 //            The write trackers (axl_port_wtrk) count lines and answer B.
 // Latency  : a W beat is gathered in the cycle of its handshake; a completed line is at the
-//            line queue head the next cycle.
+//            line queue head, and written into its buffer slot, the next cycle.
 // Handshake: AW and W valid/ready. AW ready is low until init_done_i. W ready needs the AW of
-//            its burst, a write tracker and room in the line queue (and for an atomic's first
-//            beat room in the atomic read job queue).
+//            its burst, a write tracker and a free buffer slot (and for an atomic's first beat
+//            room in the atomic read job queue). wlb_rd_* is the crossbar's buffer read port.
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
@@ -77,8 +78,11 @@ module axl_port_wr
   output logic                              line_valid_o,
   output logic [AXL_BANK_IDX_W-1:0]         line_bank_o,
   output axl_req_t                          line_req_o,
-  output axl_wline_t                        line_wline_o,
   input  logic                              line_take_i,
+  // write line buffer read port (request crossbar)
+  input  logic                              wlb_rd_valid_i,
+  input  logic [AXL_WLB_IDX_W-1:0]          wlb_rd_slot_i,
+  output axl_wline_t                        wlb_rdata_o,
   // scratchpad lines decoded and not yet issued, by way (registered)
   output logic [AXL_MAX_WAYS-1:0]           sp_pend_ways_o
 );
@@ -92,7 +96,9 @@ module axl_port_wr
   // Slots given to performed atomics that have not issued: at most the atomics in the line
   // queue and the open line, each one line.
   localparam int unsigned SlotDepth = 4;
-  localparam int unsigned LineDepth = 2;
+  // Every queued command holds a buffer slot, so with as many entries as slots the queue is
+  // never full while a slot is free: W waits only for a slot.
+  localparam int unsigned LineDepth = AXL_WLB_SLOTS;
   localparam int unsigned CntW = AXL_OFFSET_W + 1;
 
   `AXL_ELAB_CHECK(g_chk_port, PortIdx < Cfg.num_ports, "axl_port_wr: PortIdx out of range")
@@ -113,7 +119,6 @@ module axl_port_wr
   typedef struct packed {
     logic [AXL_BANK_IDX_W-1:0] bank;
     axl_req_t                  req;
-    axl_wline_t                wline;
   } wr_line_t;
 
   typedef struct packed {
@@ -244,6 +249,10 @@ module axl_port_wr
   logic                      lq_empty;
   logic                      atom_full;
   logic [AXL_WTRK_IDX_W-1:0] trk;
+  logic                      wlb_avail;     // a write line buffer slot is free
+  logic [AXL_WLB_IDX_W-1:0]  wlb_slot;      // the slot a line completed now takes
+  logic                      wlb_wr_q;      // write the gathered line into its slot
+  logic [AXL_WLB_IDX_W-1:0]  wlb_wr_slot_q;
 
   assign line_start = !act_q || !open_q;
   assign split_addr = act_q ? next_line_q : head.ax.addr;
@@ -276,7 +285,7 @@ module axl_port_wr
   assign trk       = act_q ? trk_q : trk_free_idx_i;
 
   assign s_wready_o = !job_empty && (act_q || (trk_avail_i && !(head.returns && atom_full))) &&
-                      !lq_full;
+                      !lq_full && wlb_avail;
   assign w_fire     = s_wvalid_i && s_wready_o;
   assign job_pop    = w_fire && burst_end;
 
@@ -316,7 +325,7 @@ module axl_port_wr
   logic [AXL_LINE_BYTES-1:0] beat_mask;
   logic [AXL_LINE_W-1:0]     data_n;
   logic [AXL_LINE_BYTES-1:0] mask_n;
-  logic [AXL_LINE_W-1:0]     data_out;
+  axl_wline_t                wlb_line;     // the gathered line, unwritten bytes zero
   axl_req_t                  req_now;
   axl_req_t                  line_req;
   logic [AXL_BANK_IDX_W-1:0] bank_now;
@@ -355,9 +364,6 @@ module axl_port_wr
       end
     end
     mask_n = mask_n | beat_mask;
-    for (int i = 0; i < AXL_LINE_BYTES; i++) begin
-      data_out[8*i+:8] = mask_n[i] ? data_n[8*i+:8] : 8'h00;
-    end
   end
 
   always_ff @(posedge clk_i) begin : gather_regs
@@ -426,9 +432,52 @@ module axl_port_wr
   logic [$clog2(LineDepth+1)-1:0] lq_count;
 
   assign lq_push = w_fire && perform && line_end;
-  assign lq_in   = '{bank: line_start ? bank_now : g_bank_q,
-                     req: line_req,
-                     wline: '{data: data_out, mask: mask_n}};
+
+  always_comb begin : line_entry
+    lq_in           = '{bank: line_start ? bank_now : g_bank_q, req: line_req};
+    lq_in.req.wslot = wlb_slot;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Write line buffer: the line is written from the gather registers the cycle after its last
+  // beat (they hold the complete line then; a first beat of the next line only overwrites them
+  // at the end of that cycle). Its command issues in that cycle at the earliest, and the
+  // crossbar reads the slot only after it has queued and granted the command.
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : wlb_wr_ctrl
+    if (!rst_ni) begin
+      wlb_wr_q <= 1'b0;
+    end else begin
+      wlb_wr_q <= lq_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : wlb_wr_data
+    if (lq_push) begin
+      wlb_wr_slot_q <= wlb_slot;
+    end
+  end
+
+  always_comb begin : wlb_line_zero
+    wlb_line.mask = g_mask_q;
+    for (int i = 0; i < AXL_LINE_BYTES; i++) begin
+      wlb_line.data[8*i+:8] = g_mask_q[i] ? g_data_q[8*i+:8] : 8'h00;
+    end
+  end
+
+  axl_port_wlb u_wlb (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .avail_o     (wlb_avail),
+    .alloc_i     (lq_push),
+    .alloc_slot_o(wlb_slot),
+    .wr_i        (wlb_wr_q),
+    .wr_slot_i   (wlb_wr_slot_q),
+    .wr_line_i   (wlb_line),
+    .rd_valid_i  (wlb_rd_valid_i),
+    .rd_slot_i   (wlb_rd_slot_i),
+    .rdata_o     (wlb_rdata_o)
+  );
 
   axl_fifo #(
     .T    (wr_line_t),
@@ -541,7 +590,6 @@ module axl_port_wr
   // An atomic that returns data issues only with its slot, so its read data has a place.
   assign line_valid_o = !lq_empty && (!lq_needs_slot || !sq_empty);
   assign line_bank_o  = lq_head.bank;
-  assign line_wline_o = lq_head.wline;
 
   // ---------------------------------------------------------------------------------------------
   // Atomic read jobs: queued at the atomic's first W beat, when its answer is known
@@ -611,6 +659,7 @@ module axl_port_wr
   `AXL_ASSERT(a_wlast_count, w_fire |-> (s_wlast_i == burst_end), clk_i, rst_ni)
   `AXL_ASSERT(a_burst_end_line, (w_fire && burst_end) |-> line_end, clk_i, rst_ni)
   `AXL_ASSERT(a_take_valid, line_take_i |-> line_valid_o, clk_i, rst_ni)
+  `AXL_ASSERT(a_lq_room, lq_push |-> !lq_full, clk_i, rst_ni)
   `AXL_ASSERT(a_size_legal, (w_fire && perform) |-> (head.ax.size <= AXL_SIZE_W'(BusBits)), clk_i,
               rst_ni)
   `AXL_ASSERT(

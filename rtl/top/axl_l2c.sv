@@ -175,14 +175,20 @@ module axl_l2c
   logic       [NP-1:0]                     port_req_valid;
   logic       [NP-1:0][AXL_BANK_IDX_W-1:0] port_req_bank;
   axl_req_t   [NP-1:0]                     port_req;
-  axl_wline_t [NP-1:0]                     port_req_wline;
   logic       [NP-1:0][NB-1:0]             port_req_credit;
+  logic       [NP-1:0]                     port_wlb_rd_valid;
+  logic       [NP-1:0][AXL_WLB_IDX_W-1:0]  port_wlb_rd_slot;
+  axl_wline_t [NP-1:0]                     port_wlb_rdata;
 
   // request crossbar -> banks
   logic       [NB-1:0] bank_req_valid;
   axl_req_t   [NB-1:0] bank_req;
-  axl_wline_t [NB-1:0] bank_req_wline;
   logic       [NB-1:0] bank_req_credit;
+  logic       [NB-1:0]                     bank_wdata_valid;
+  logic       [NB-1:0][AXL_LAND_IDX_W-1:0] bank_wdata_land;
+  axl_wline_t [NB-1:0]                     bank_wdata;
+  logic       [NB-1:0]                     bank_land_free;
+  logic       [NB-1:0][AXL_LAND_IDX_W-1:0] bank_land_free_idx;
 
   // banks -> response crossbar
   logic       [NB-1:0] bank_rdata_valid;
@@ -330,8 +336,10 @@ module axl_l2c
       .req_valid_o  (port_req_valid[p]),
       .req_bank_o   (port_req_bank[p]),
       .req_o        (port_req[p]),
-      .req_wline_o  (port_req_wline[p]),
       .req_credit_i (port_req_credit[p]),
+      .wlb_rd_valid_i(port_wlb_rd_valid[p]),
+      .wlb_rd_slot_i(port_wlb_rd_slot[p]),
+      .wlb_rdata_o  (port_wlb_rdata[p]),
       // read data and completions from the response crossbar
       .rdata_valid_i(port_rdata_valid[p]),
       .rdata_i      (port_rdata[p]),
@@ -354,13 +362,19 @@ module axl_l2c
     .port_req_valid_i (port_req_valid),
     .port_req_bank_i  (port_req_bank),
     .port_req_i       (port_req),
-    .port_req_wline_i (port_req_wline),
     .port_req_credit_o(port_req_credit),
+    .port_wlb_rd_valid_o(port_wlb_rd_valid),
+    .port_wlb_rd_slot_o(port_wlb_rd_slot),
+    .port_wlb_rdata_i (port_wlb_rdata),
     // to the banks
     .bank_req_valid_o (bank_req_valid),
     .bank_req_o       (bank_req),
-    .bank_req_wline_o (bank_req_wline),
-    .bank_req_credit_i(bank_req_credit)
+    .bank_req_credit_i(bank_req_credit),
+    .bank_wdata_valid_o(bank_wdata_valid),
+    .bank_wdata_land_o(bank_wdata_land),
+    .bank_wdata_o     (bank_wdata),
+    .bank_land_free_i (bank_land_free),
+    .bank_land_free_idx_i(bank_land_free_idx)
   );
 
   axl_resp_xbar #(
@@ -398,8 +412,12 @@ module axl_l2c
       // demand requests from the request crossbar
       .req_valid_i    (bank_req_valid[b]),
       .req_i          (bank_req[b]),
-      .req_wline_i    (bank_req_wline[b]),
       .req_credit_o   (bank_req_credit[b]),
+      .wdata_valid_i  (bank_wdata_valid[b]),
+      .wdata_land_i   (bank_wdata_land[b]),
+      .wdata_i        (bank_wdata[b]),
+      .land_free_o    (bank_land_free[b]),
+      .land_free_idx_o(bank_land_free_idx[b]),
       // responses to the response crossbar
       .rdata_valid_o  (bank_rdata_valid[b]),
       .rdata_o        (bank_rdata[b]),

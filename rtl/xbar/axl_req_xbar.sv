@@ -1,18 +1,20 @@
 // -----------------------------------------------------------------------------------------------
 // axl_req_xbar -- request crossbar: port front ends to banks, one virtual output queue per
 //                 (port, bank), one weighted round-robin arbiter per bank.
-// Function : a line request (command and its write line) is written at the edge after the port
-//            presents it into the queue of its (port, bank); a busy bank never blocks a port's
-//            requests to other banks. Per bank, the arbiter picks among the queue heads: an
-//            aged head first, then the highest QoS, then weighted round-robin (cfg_i weights).
+// Function : a line request (a command; a write names its port's buffer slot) is written into
+//            the queue of its (port, bank); a busy bank never blocks a port's requests to other
+//            banks. Per bank, the arbiter picks among the heads: an aged head first, then the
+//            highest QoS, then weighted round-robin. A write head competes only while its bank
+//            has a free landing slot and its port's buffer read port belongs to that bank (one
+//            owner per port, rotated among the banks with write heads of the port); its line
+//            follows on the write-data path (axl_req_xbar_wdata).
 // Latency  : one edge port to queue; the winner is presented to the bank combinationally from
-//            the queue heads in the next cycle (the arbitration cycle) and the bank registers
-//            it. A head may issue the cycle after it was written.
-// Handshake: credited on both sides. A port holds AXL_VOQ_DEPTH credits per bank and gets one
-//            back as a one-cycle pulse from a register when its entry leaves the queue. The
-//            crossbar holds AXL_BANK_IQ_DEPTH credits per bank input queue; a credit returned
-//            by a bank is usable in the cycle it arrives, so a depth of two sustains one request
-//            per cycle per bank and per port.
+//            the heads in the next cycle and the bank registers it; a write's line two cycles
+//            after its command.
+// Handshake: credited on both sides. A port holds AXL_VOQ_DEPTH credits per bank, returned as
+//            register pulses when its entries leave. The crossbar holds AXL_BANK_IQ_DEPTH
+//            credits per bank input queue (a returned one usable in the cycle it arrives) and
+//            the bank's landing slots as credits with an index.
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
@@ -33,13 +35,21 @@ module axl_req_xbar
   input  logic       [Cfg.num_ports-1:0]                     port_req_valid_i,
   input  logic       [Cfg.num_ports-1:0][AXL_BANK_IDX_W-1:0] port_req_bank_i,
   input  axl_req_t   [Cfg.num_ports-1:0]                     port_req_i,
-  input  axl_wline_t [Cfg.num_ports-1:0]                     port_req_wline_i,
   output logic       [Cfg.num_ports-1:0][Cfg.num_banks-1:0]  port_req_credit_o,
+  // write line buffer read ports of the front ends
+  output logic       [Cfg.num_ports-1:0]                     port_wlb_rd_valid_o,
+  output logic       [Cfg.num_ports-1:0][AXL_WLB_IDX_W-1:0]  port_wlb_rd_slot_o,
+  input  axl_wline_t [Cfg.num_ports-1:0]                     port_wlb_rdata_i,
   // to the banks (credited)
   output logic       [Cfg.num_banks-1:0]                     bank_req_valid_o,
   output axl_req_t   [Cfg.num_banks-1:0]                     bank_req_o,
-  output axl_wline_t [Cfg.num_banks-1:0]                     bank_req_wline_o,
-  input  logic       [Cfg.num_banks-1:0]                     bank_req_credit_i
+  input  logic       [Cfg.num_banks-1:0]                     bank_req_credit_i,
+  // write-data links to the banks, and the landing slots they free
+  output logic       [Cfg.num_banks-1:0]                     bank_wdata_valid_o,
+  output logic       [Cfg.num_banks-1:0][AXL_LAND_IDX_W-1:0] bank_wdata_land_o,
+  output axl_wline_t [Cfg.num_banks-1:0]                     bank_wdata_o,
+  input  logic       [Cfg.num_banks-1:0]                     bank_land_free_i,
+  input  logic       [Cfg.num_banks-1:0][AXL_LAND_IDX_W-1:0] bank_land_free_idx_i
 );
 
   localparam int unsigned NumPorts = Cfg.num_ports;
@@ -47,6 +57,8 @@ module axl_req_xbar
   localparam int unsigned VoqCntW = $clog2(AXL_VOQ_DEPTH + 1);
   localparam int unsigned IqCntW = $clog2(AXL_BANK_IQ_DEPTH + 1);
   localparam int unsigned PortIdxW = axl_w(NumPorts);
+  localparam int unsigned BankIdxW = axl_w(NumBanks);
+  localparam int unsigned LandSlots = AXL_LAND_SLOTS;
 
   `AXL_ELAB_CHECK(gen_chk_ports, (NumPorts >= 1) && (NumPorts <= AXL_MAX_PORTS),
                   "axl_req_xbar: port count out of range")
@@ -55,11 +67,8 @@ module axl_req_xbar
   `AXL_ELAB_CHECK(gen_chk_depth, (AXL_VOQ_DEPTH >= 2) && (AXL_BANK_IQ_DEPTH >= 2),
                   "axl_req_xbar: queues below two entries cannot sustain one request a cycle")
 
-  // One queue entry: the command and its write line travel together.
-  typedef struct packed {
-    axl_req_t   req;
-    axl_wline_t wline;
-  } voq_entry_t;
+  // One queue entry: the command (a write's line stays in its port's buffer).
+  typedef struct packed {axl_req_t req;} voq_entry_t;
 
   // Queue state, indexed [port][bank]
   logic       [NumPorts-1:0][NumBanks-1:0] voq_push;
@@ -68,6 +77,34 @@ module axl_req_xbar
   logic       [NumPorts-1:0][NumBanks-1:0] voq_empty;
   voq_entry_t [NumPorts-1:0][NumBanks-1:0] voq_head;
   voq_entry_t [NumPorts-1:0]               port_entry;
+  logic       [NumPorts-1:0][NumBanks-1:0] wr_head;     // the head carries a line
+  logic       [NumPorts-1:0][NumBanks-1:0] wr_taken;    // ... and its bank grants it now
+  // Buffer read port owner of each port: the one bank that may grant a write of the port
+  logic       [NumPorts-1:0][BankIdxW-1:0] owner_q;
+  logic       [NumPorts-1:0][BankIdxW-1:0] owner_d;
+  // Landing slots of each bank that hold no line (the crossbar's credits, with their index)
+  logic       [NumBanks-1:0][LandSlots-1:0] land_free_q;
+  logic       [NumBanks-1:0][LandSlots-1:0] land_free_d;
+  logic       [NumBanks-1:0]                land_avail;
+  logic       [NumBanks-1:0][AXL_LAND_IDX_W-1:0] land_idx;
+  logic       [NumBanks-1:0]                issue_wr;
+  logic       [NumBanks-1:0][PortIdxW-1:0]  issue_port;
+  logic       [NumBanks-1:0][AXL_WLB_IDX_W-1:0] issue_wslot;
+
+  // QoS weights and aging limit, registered: the configuration is quasi-static, and a copy here
+  // keeps the register block's output path out of the grant to the bank.
+  logic [AXL_MAX_PORTS-1:0][AXL_QOS_WEIGHT_W-1:0] qos_weight_q;
+  logic [AXL_AGING_W-1:0]                         aging_limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : cfg_regs
+    if (!rst_ni) begin
+      qos_weight_q  <= {AXL_MAX_PORTS{AXL_QOS_WEIGHT_RST}};
+      aging_limit_q <= AXL_AGING_RST;
+    end else begin
+      qos_weight_q  <= cfg_i.qos_weight;
+      aging_limit_q <= cfg_i.aging_limit;
+    end
+  end
 
   // Credit returns to the ports, one register per queue
   logic [NumPorts-1:0][NumBanks-1:0] port_credit_q;
@@ -77,8 +114,13 @@ module axl_req_xbar
   // Virtual output queues
   // -------------------------------------------------------------------------------------------
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port
-    assign port_entry[p].req   = port_req_i[p];
-    assign port_entry[p].wline = port_req_wline_i[p];
+    // The queue of (p, b) knows its port, and the landing slot is set at the grant: neither is
+    // stored (constant fields, removed by synthesis).
+    always_comb begin : queue_entry
+      port_entry[p].req      = port_req_i[p];
+      port_entry[p].req.port = '0;
+      port_entry[p].req.land = '0;
+    end
 
     for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
       logic [VoqCntW-1:0] voq_count;
@@ -110,6 +152,8 @@ module axl_req_xbar
       `AXL_ASSERT(a_voq_no_overflow, voq_push[p][b] |-> !voq_full[p][b], clk_i, rst_ni)
       `AXL_ASSERT(a_voq_no_underflow, voq_pop[p][b] |-> !voq_empty[p][b], clk_i, rst_ni)
       `AXL_ASSERT(a_voq_count_range, voq_count <= VoqCntW'(AXL_VOQ_DEPTH), clk_i, rst_ni)
+
+      assign wr_head[p][b] = !voq_empty[p][b] && axl_op_has_line(voq_head[p][b].req.op);
     end
 
     if (NumBanks > 1) begin : gen_chk_bank_idx
@@ -136,12 +180,22 @@ module axl_req_xbar
     logic                               iq_take;
     logic                               iq_give;
     voq_entry_t                         sel_entry;
+    logic [NumPorts-1:0]                wr_col;     // write heads of the ports to this bank
 
     always_comb begin
       for (int p = 0; p < NumPorts; p++) begin
-        head_valid[p]  = !voq_empty[p][b];
+        wr_col[p] = wr_head[p][b];
+      end
+    end
+
+    // A write head competes only with a landing slot of the bank and the read port of its
+    // port's buffer, so a grant always has both.
+    always_comb begin
+      for (int p = 0; p < NumPorts; p++) begin
+        head_valid[p]  = !voq_empty[p][b] && (!wr_head[p][b]
+                         || (land_avail[b] && (owner_q[p] == BankIdxW'(b))));
         head_qos[p]    = voq_head[p][b].req.qos;
-        head_weight[p] = cfg_i.qos_weight[p];
+        head_weight[p] = qos_weight_q[p];
       end
     end
 
@@ -153,7 +207,7 @@ module axl_req_xbar
       .req_i        (head_valid),
       .qos_i        (head_qos),
       .weight_i     (head_weight),
-      .aging_limit_i(cfg_i.aging_limit),
+      .aging_limit_i(aging_limit_q),
       .advance_i    (issue),
       .gnt_o        (gnt),
       .gnt_idx_o    (gnt_idx),
@@ -196,9 +250,24 @@ module axl_req_xbar
       end
     end
 
+    assign issue_wr[b] = issue && ((gnt & wr_col) != '0);
+    for (genvar p = 0; p < NumPorts; p++) begin : gen_taken
+      assign wr_taken[p][b] = issue && gnt[p] && wr_col[p];
+    end
+    assign issue_port[b]  = gnt_idx;
+    assign issue_wslot[b] = sel_entry.req.wslot;
+
+    // The bank does not use the buffer slot (the line comes on the write-data link).
+    always_comb begin : bank_command
+      bank_req_o[b]       = sel_entry.req;
+      bank_req_o[b].port  = AXL_PORT_IDX_W'(gnt_idx);
+      bank_req_o[b].wslot = '0;
+      if ((gnt & wr_col) != '0) begin
+        bank_req_o[b].land = land_idx[b];
+      end
+    end
+
     assign bank_req_valid_o[b] = issue;
-    assign bank_req_o[b]       = sel_entry.req;
-    assign bank_req_wline_o[b] = sel_entry.wline;
 
     `AXL_ASSERT_ONEHOT0(a_gnt_onehot, gnt, clk_i, rst_ni)
     `AXL_ASSERT(a_gnt_to_requester, (gnt & ~head_valid) == '0, clk_i, rst_ni)
@@ -210,6 +279,95 @@ module axl_req_xbar
                 bank_req_credit_i[b] |-> (iq_credit_count < IqCntW'(AXL_BANK_IQ_DEPTH)), clk_i,
                 rst_ni)
   end
+
+  // -------------------------------------------------------------------------------------------
+  // Buffer read port owners. Each cycle a port's owner moves to the next bank, after the
+  // current one, that has a write head of the port not granted in this cycle (it stays when
+  // there is none), so among k banks with writes of one port each gets the read port every k
+  // cycles at least, and a port with writes for two or more banks can deliver a line a cycle.
+  // Only the grant of this cycle is added after the arbitration, into the owner register.
+  // -------------------------------------------------------------------------------------------
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_owner
+    if (NumBanks == 1) begin : gen_one_bank
+      assign owner_d[p] = '0;
+      logic unused_taken;
+      assign unused_taken = ^wr_taken[p];
+    end else begin : gen_rotate
+      always_comb begin : owner_next
+        owner_d[p] = owner_q[p];
+        for (int k = NumBanks; k >= 1; k--) begin
+          logic [BankIdxW-1:0] cand;
+          cand = BankIdxW'(owner_q[p] + BankIdxW'(k));
+          if (wr_head[p][cand] && !wr_taken[p][cand]) begin
+            owner_d[p] = cand;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : owner_regs
+    if (!rst_ni) begin
+      owner_q <= '0;
+    end else begin
+      owner_q <= owner_d;
+    end
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Landing slots: the lowest free one goes with a write the bank grants; the bank frees it
+  // with a registered pulse, usable from the next cycle.
+  // -------------------------------------------------------------------------------------------
+  for (genvar b = 0; b < NumBanks; b++) begin : gen_land
+    logic [LandSlots-1:0] take_oh;
+    logic [LandSlots-1:0] give_oh;
+
+    axl_prio_enc #(
+      .N(LandSlots)
+    ) u_land_enc (
+      .req_i  (land_free_q[b]),
+      .idx_o  (land_idx[b]),
+      .valid_o(land_avail[b])
+    );
+
+    always_comb begin : land_next
+      for (int s = 0; s < int'(LandSlots); s++) begin
+        take_oh[s] = issue_wr[b] && (land_idx[b] == AXL_LAND_IDX_W'(s));
+        give_oh[s] = bank_land_free_i[b] && (bank_land_free_idx_i[b] == AXL_LAND_IDX_W'(s));
+      end
+      land_free_d[b] = (land_free_q[b] & ~take_oh) | give_oh;
+    end
+
+    `AXL_ASSERT(a_land_take_free, issue_wr[b] |-> land_avail[b], clk_i, rst_ni)
+    `AXL_ASSERT(a_land_give_held, bank_land_free_i[b] |-> !land_free_q[b][bank_land_free_idx_i[b]],
+                clk_i, rst_ni)
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : land_regs
+    if (!rst_ni) begin
+      land_free_q <= '1;
+    end else begin
+      land_free_q <= land_free_d;
+    end
+  end
+
+  axl_req_xbar_wdata #(
+    .NumPorts(NumPorts),
+    .NumBanks(NumBanks)
+  ) u_wdata (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .issue_wr_i         (issue_wr),
+    .issue_port_i       (issue_port),
+    .issue_wslot_i      (issue_wslot),
+    .issue_land_i       (land_idx),
+    .port_wlb_rd_valid_o(port_wlb_rd_valid_o),
+    .port_wlb_rd_slot_o (port_wlb_rd_slot_o),
+    .port_wlb_rdata_i   (port_wlb_rdata_i),
+    .bank_wdata_valid_o (bank_wdata_valid_o),
+    .bank_wdata_land_o  (bank_wdata_land_o),
+    .bank_wdata_o       (bank_wdata_o)
+  );
 
   // -------------------------------------------------------------------------------------------
   // Credit returns: one register per queue, pulsed the cycle after the pop

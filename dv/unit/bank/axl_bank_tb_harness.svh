@@ -9,7 +9,9 @@
 //            write-back beat; both functions are defined by the including testbench.
 // Handshake: the testbench drives rdata_ready, wack_ready, mem_rd_ready, mem_wr_ready (low while
 //            a write-back is being read), pf_req_valid and pf_req, mnt_valid and mnt_op
-//            (harness_init sets them idle). Credits count req_credit.
+//            (harness_init sets them idle). Credits count req_credit. The harness plays the
+//            crossbar's landing slot role: a write or atomic goes to the bank with a free slot
+//            (land_ok) and its line on the write-data link in the command's cycle.
 // Checks   : a poisoned write-back beat is an error (errors, poisoned_wb).
 // No include guard: each testbench module includes it once.
 // -----------------------------------------------------------------------------------------------
@@ -39,6 +41,26 @@ logic req_valid;
 axl_req_t req;
 axl_wline_t req_wline;
 logic req_credit;
+// Landing slots: the harness's copy of the crossbar's free mask
+logic [AXL_LAND_SLOTS-1:0] land_free_mask;
+logic [AXL_LAND_IDX_W-1:0] land_pick;
+logic land_free;
+logic [AXL_LAND_IDX_W-1:0] land_free_idx;
+axl_req_t req_to_bank;
+
+always_comb begin
+  land_pick = '0;
+  for (int s = AXL_LAND_SLOTS - 1; s >= 0; s--)
+  if (land_free_mask[s]) land_pick = s[AXL_LAND_IDX_W-1:0];
+  req_to_bank = req;
+  if (axl_op_has_line(req.op)) req_to_bank.land = land_pick;
+end
+
+// A request may be sent when it needs no line or a landing slot is free.
+function automatic bit land_ok(axl_req_op_e op);
+  return !axl_op_has_line(op) || (land_free_mask != '0);
+endfunction
+
 logic rdata_valid;
 logic rdata_ready;
 axl_rdata_t rdata;
@@ -93,9 +115,13 @@ axl_bank #(
   .init_done_o(init_done),
   .valid_any_o(valid_any),
   .req_valid_i(req_valid),
-  .req_i(req),
-  .req_wline_i(req_wline),
+  .req_i(req_to_bank),
   .req_credit_o(req_credit),
+  .wdata_valid_i(req_valid && axl_op_has_line(req.op)),
+  .wdata_land_i(land_pick),
+  .wdata_i(req_wline),
+  .land_free_o(land_free),
+  .land_free_idx_o(land_free_idx),
   .rdata_valid_o(rdata_valid),
   .rdata_o(rdata),
   .rdata_ready_i(rdata_ready),
@@ -149,6 +175,31 @@ axl_bank #(
 logic [AXL_LINE_W-1:0] mem   [logic [AXL_LA_W-1:0]];
 logic [AXL_LINE_W-1:0] model [logic [AXL_LA_W-1:0]];
 int errors = 0;
+
+// Landing slot mask: taken by a sent line, given back by the bank
+always @(posedge clk or negedge rst_n) begin
+  if (!rst_n) begin
+    land_free_mask <= '1;
+  end else begin
+    logic [AXL_LAND_SLOTS-1:0] m;
+    m = land_free_mask;
+    if (req_valid && axl_op_has_line(req.op)) begin
+      if (!m[land_pick]) begin
+        $display("ERROR: harness sent a line without a landing slot");
+        errors++;
+      end
+      m[land_pick] = 1'b0;
+    end
+    if (land_free) begin
+      if (m[land_free_idx]) begin
+        $display("ERROR: bank freed a landing slot it did not hold");
+        errors++;
+      end
+      m[land_free_idx] = 1'b1;
+    end
+    land_free_mask <= m;
+  end
+end
 longint cyc = 0;
 int credits;
 

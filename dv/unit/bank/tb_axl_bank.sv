@@ -144,7 +144,7 @@ module tb_axl_bank;
   // Inputs are driven at the falling edge, so the bank samples them cleanly at the next rise.
   task automatic send(axl_req_t r, axl_wline_t wl);
     @(negedge clk);
-    while (credits == 0) @(negedge clk);
+    while (credits == 0 || !land_ok(r.op)) @(negedge clk);
     credits--;
     req = r;
     req_wline = wl;

@@ -211,7 +211,7 @@ module tb_axl_bank_atomic;
   // ---------------------------------------------------------------------------------------------
   task automatic send(axl_req_t r, axl_wline_t wl);
     @(negedge clk);
-    while (credits == 0) @(negedge clk);
+    while (credits == 0 || !land_ok(r.op)) @(negedge clk);
     credits--;
     req = r;
     req_wline = wl;

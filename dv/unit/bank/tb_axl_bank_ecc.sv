@@ -171,7 +171,7 @@ module tb_axl_bank_ecc;
 
   // Drive one request for one cycle from the falling edge (credits permitting).
   task automatic push(axl_req_t r, axl_wline_t wl);
-    while (credits == 0) @(negedge clk);
+    while (credits == 0 || !land_ok(r.op)) @(negedge clk);
     credits--;
     req = r;
     req_wline = wl;

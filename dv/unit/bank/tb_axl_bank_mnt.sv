@@ -90,7 +90,7 @@ module tb_axl_bank_mnt;
   endfunction
 
   task automatic push(axl_req_t r, axl_wline_t wl);
-    while (credits == 0) @(negedge clk);
+    while (credits == 0 || !land_ok(r.op)) @(negedge clk);
     credits--;
     req = r;
     req_wline = wl;

@@ -15,6 +15,7 @@ rtl/port/axl_port_excl_rule.sv
 rtl/port/axl_port_excl.sv
 rtl/port/axl_port_rd.sv
 rtl/port/axl_port_rob.sv
+rtl/port/axl_port_wlb.sv
 rtl/port/axl_port_wr.sv
 rtl/port/axl_port_wtrk.sv
 rtl/port/axl_port_issue.sv

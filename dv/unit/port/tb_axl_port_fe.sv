@@ -87,8 +87,17 @@ module tb_axl_port_fe;
   logic                 req_valid;
   logic [AXL_BANK_IDX_W-1:0] req_bank;
   axl_req_t             req;
-  axl_wline_t           req_wline;
   logic [NB-1:0]        req_credit;
+  // write line buffer read port, driven as the crossbar does: a read the cycle after the
+  // command arrived, the line the cycle after the read
+  logic                 wlb_rd_valid;
+  logic [AXL_WLB_IDX_W-1:0] wlb_rd_slot;
+  axl_wline_t           wlb_rdata;
+  longint               wl_seq = 0;       // sequence number of the line being read
+  bit                   wl_cap = 0;       // the line of wl_cap_seq is at wlb_rdata now
+  longint               wl_cap_seq;
+  int                   wl_cap_slot;
+  bit                   wlb_busy[AXL_WLB_SLOTS];  // slot named by a command, not read yet
   logic                 rdata_valid;
   axl_rdata_t           rdat;
   logic                 wack_valid;
@@ -127,8 +136,10 @@ module tb_axl_port_fe;
     .req_valid_o  (req_valid),
     .req_bank_o   (req_bank),
     .req_o        (req),
-    .req_wline_o  (req_wline),
     .req_credit_i (req_credit),
+    .wlb_rd_valid_i(wlb_rd_valid),
+    .wlb_rd_slot_i(wlb_rd_slot),
+    .wlb_rdata_o  (wlb_rdata),
     .rdata_valid_i(rdata_valid),
     .rdata_i      (rdat),
     .wack_valid_i (wack_valid),
@@ -864,6 +875,8 @@ module tb_axl_port_fe;
   typedef struct {
     axl_req_t   req;
     axl_wline_t wline;
+    bit         wl_ok;    // a read needs none; a write's line has been read from the buffer
+    longint     seq;
     longint     t_in;
   } voq_t;
 
@@ -1051,9 +1064,29 @@ module tb_axl_port_fe;
       req_credit  <= '0;
       rdata_valid <= 1'b0;
       wack_valid  <= 1'b0;
+      wlb_rd_valid <= 1'b0;
+      wl_cap = 0;
+      foreach (wlb_busy[i]) wlb_busy[i] = 0;
     end else begin
       logic [NB-1:0] credit_n;
       credit_n = '0;
+      // The line read in the previous cycle is at the buffer's output now.
+      if (wl_cap) begin
+        wlb_busy[wl_cap_slot] = 0;
+        for (int b = 0; b < NB; b++) begin
+          foreach (voq[b][i]) begin
+            if (voq[b][i].seq == wl_cap_seq && !voq[b][i].wl_ok) begin
+              voq[b][i].wline = wlb_rdata;
+              voq[b][i].wl_ok = 1;
+              if (voq[b][i].req.op == AXL_OP_ATOMIC) check_atomic(voq[b][i].req, wlb_rdata);
+            end
+          end
+        end
+      end
+      wl_cap = (wlb_rd_valid === 1'b1);
+      wl_cap_seq = wl_seq;
+      wl_cap_slot = int'(wlb_rd_slot);
+      wlb_rd_valid <= 1'b0;
       // Receive
       if (req_valid) begin
         voq_t e;
@@ -1064,22 +1097,31 @@ module tb_axl_port_fe;
           if (slot_busy[req.rob_slot]) fail($sformatf("slot %0d reused in flight", req.rob_slot));
           slot_busy[req.rob_slot] = 1;
         end
+        e.wl_ok = 1;
+        e.wline = '0;
         if (req.op == AXL_OP_READ) begin
-          if (req_wline.mask != '0) fail("read with a write mask");
-        end else if (req.op == AXL_OP_ATOMIC) begin
-          check_atomic(req, req_wline);
-        end else if (req.op != AXL_OP_WRITE) begin
+          if (req.wslot != '0) fail("read with a write line buffer slot");
+        end else if (req.op == AXL_OP_ATOMIC || req.op == AXL_OP_WRITE) begin
+          // Read the line through the buffer's read port in the next cycle, as the crossbar
+          // does after a grant; a slot is named by one command at a time.
+          if (wlb_busy[req.wslot]) fail($sformatf("buffer slot %0d named twice", req.wslot));
+          wlb_busy[req.wslot] = 1;
+          wlb_rd_valid <= 1'b1;
+          wlb_rd_slot  <= req.wslot;
+          wl_seq++;
+          e.wl_ok = 0;
+        end else begin
           fail("unexpected request op");
         end
+        e.seq   = wl_seq;
         e.req   = req;
-        e.wline = req_wline;
         e.t_in  = cyc;
         voq[req_bank].push_back(e);
         if (voq[req_bank].size() > AXL_VOQ_DEPTH) fail("request without a credit");
       end
       // Service: pop queue heads, perform, schedule responses
       for (int b = 0; b < NB; b++) begin
-        if (voq[b].size() > 0 && voq[b][0].t_in < cyc && (fast_mode || $urandom_range(
+        if (voq[b].size() > 0 && voq[b][0].t_in < cyc && voq[b][0].wl_ok && (fast_mode || $urandom_range(
             99
           ) < pop_pct)) begin
           voq_t   e;

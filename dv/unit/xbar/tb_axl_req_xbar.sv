@@ -33,6 +33,7 @@ module tb_axl_req_xbar;
   logic rst_n = 1'b0;
   axl_reg_cfg_t                         cfg;
   axl_reg_cfg_t                         cfg_next;  // phase settings, applied at a cycle start
+  axl_reg_cfg_t                         cfg_used;  // the settings the crossbar uses this cycle
   logic       [NP-1:0]                  port_req_valid;
   logic       [NP-1:0][AXL_BANK_IDX_W-1:0] port_req_bank;
   axl_req_t   [NP-1:0]                  port_req;
@@ -40,7 +41,7 @@ module tb_axl_req_xbar;
   logic       [NP-1:0][NB-1:0]          port_req_credit;
   logic       [NB-1:0]                  bank_req_valid;
   axl_req_t   [NB-1:0]                  bank_req;
-  axl_wline_t [NB-1:0]                  bank_req_wline;
+  logic       [NB-1:0]                  bank_wdata_valid;  // reads only: never set
   logic       [NB-1:0]                  bank_req_credit;
 
   always #1.0 clk = ~clk;  // 2.0 ns core clock
@@ -54,12 +55,18 @@ module tb_axl_req_xbar;
     .port_req_valid_i (port_req_valid),
     .port_req_bank_i  (port_req_bank),
     .port_req_i       (port_req),
-    .port_req_wline_i (port_req_wline),
     .port_req_credit_o(port_req_credit),
     .bank_req_valid_o (bank_req_valid),
     .bank_req_o       (bank_req),
-    .bank_req_wline_o (bank_req_wline),
-    .bank_req_credit_i(bank_req_credit)
+    .bank_req_credit_i(bank_req_credit),
+    .port_wlb_rd_valid_o(),
+    .port_wlb_rd_slot_o (),
+    .port_wlb_rdata_i   (port_req_wline),
+    .bank_wdata_valid_o (bank_wdata_valid),
+    .bank_wdata_land_o  (),
+    .bank_wdata_o       (),
+    .bank_land_free_i   ('0),
+    .bank_land_free_idx_i('0)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -107,6 +114,9 @@ module tb_axl_req_xbar;
     axl_req_t r;
     r = $bits(axl_req_t)'({$urandom, $urandom, $urandom});
     r.port = AXL_PORT_IDX_W'(p);
+    // The command path is tested with reads; writes wait for a landing slot and their port's
+    // buffer read port, which tb_axl_req_xbar_wdata covers.
+    r.op   = AXL_OP_READ;
     r.qos  = qos_random ? AXL_QOS_W'($urandom_range(0, 3)) : AXL_QOS_W'(qos_fixed[p]);
     return r;
   endfunction
@@ -137,7 +147,9 @@ module tb_axl_req_xbar;
     #0.2;
     cyc++;
 
-    // Configuration changes take effect at a cycle boundary.
+    // Configuration changes take effect at a cycle boundary; the crossbar registers the QoS
+    // weights and the aging limit, so it arbitrates with the values of the cycle before.
+    cfg_used = cfg;
     cfg = cfg_next;
 
     // Bank credit pulses: registered, from the pops of the previous cycle.
@@ -193,7 +205,7 @@ module tb_axl_req_xbar;
           any_elig = 1;
           if (int'(voq_model[p][b][0].req.qos) > max_qos)
             max_qos = int'(voq_model[p][b][0].req.qos);
-          if (cyc - head_since(p, b) > longint'(cfg.aging_limit)) any_aged = 1;
+          if (cyc - head_since(p, b) > longint'(cfg_used.aging_limit)) any_aged = 1;
         end
       end
       expect_issue = any_elig && (bank_occ[b] < IqDepth);
@@ -206,6 +218,7 @@ module tb_axl_req_xbar;
              bank_occ[b]
              ));
       end
+      if (bank_wdata_valid[b] !== 1'b0) fail($sformatf("bank %0d: write data for reads", b));
       if (bank_req_valid[b] === 1'b1) begin
         int g;
         g = int'(bank_req[b].port);
@@ -214,11 +227,14 @@ module tb_axl_req_xbar;
         end else begin
           item_t exp_item;
           exp_item = voq_model[g][b][0];
-          if (bank_req[b] !== exp_item.req || bank_req_wline[b] !== exp_item.wline) begin
+          // Interfaces: a read reaches the bank with wslot and land zero
+          exp_item.req.wslot = '0;
+          exp_item.req.land  = '0;
+          if (bank_req[b] !== exp_item.req) begin
             fail($sformatf("bank %0d port %0d: payload differs from the oldest request", b, g));
           end
           if (any_aged) begin
-            if (!(cyc - head_since(g, b) > longint'(cfg.aging_limit))) begin
+            if (!(cyc - head_since(g, b) > longint'(cfg_used.aging_limit))) begin
               fail($sformatf("bank %0d: an aged head waits but port %0d won", b, g));
             end else begin
               n_aged_wins++;
@@ -304,6 +320,7 @@ module tb_axl_req_xbar;
     for (int p = 0; p < AXL_MAX_PORTS; p++) cfg_next.qos_weight[p] = AXL_QOS_WEIGHT_RST;
     cfg_next.aging_limit = AXL_AGING_RST;
     cfg = cfg_next;
+    cfg_used = cfg_next;
     port_req_valid  = '0;
     port_req_bank   = '0;
     port_req        = '0;
