@@ -877,7 +877,8 @@ link until their operation is done with them: the data in a 1R1W RAM (through
      input  logic                        s2_valid_i,     // S2 holds a write or atomic
      input  logic [AXL_LAND_IDX_W-1:0]   s2_slot_i,
      output logic [AXL_LINE_BYTES-1:0]   s2_mask_o,
-     // S3: the line of the S3 operation (data read in S2, mask of its slot)
+     // S3: the line of the S3 operation (data read in S2, mask of its slot; zero without one)
+     input  logic                        s3_valid_i,     // S3 holds a write or atomic
      input  logic [AXL_LAND_IDX_W-1:0]   s3_slot_i,
      output axl_wline_t                  s3_line_o,
      // free: the operation is done with its line (S4)
