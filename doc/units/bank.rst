@@ -555,7 +555,11 @@ Verification
 with a behavioural memory (random refill latency, WRAP beats, write-back data read through the
 port, B after a delay): random reads, whole-line, whole-word and partial writes, allocating or
 not, and prefetches over a few sets with more lines than ways, exclusive pairs, under random
-response and memory back-pressure.
+response and memory back-pressure. The shared harness of the bank testbenches
+(``axl_bank_tb_harness.svh``) plays the request crossbar's part of the write-data link: it
+sends a write or atomic only with a free landing slot of its own copy of the free mask, puts
+the line on the link in the command's cycle, and checks that the bank frees only slots it
+holds.
 Expected read data comes from a line model updated in issue order (exclusive reservations are
 modelled per line); a read may also return, byte by byte, the bytes of writes of its line issued
 while it is outstanding (a read waiting as an MSHR target sees writes merged into the MSHR). It checks every half, response code and ack, and the unloaded hit latency

@@ -394,7 +394,10 @@ Verification
 point, 64-bit data, one bank, two partitions) drives the port with directed and random bursts
 and answers line requests with a behavioural bank: per-bank queues bounded by the credits,
 random service, and read halves and completions after random delays in random order across
-requests (both halves of a line in either order). The bank model performs atomics with the
+requests (both halves of a line in either order). It reads a write's line through the write line
+buffer's read port the cycle after the command arrives, as the request crossbar does, checks
+that no slot is named by two commands at once and that reads carry no slot, and performs the
+write with the line it read. The bank model performs atomics with the
 test's own ALU (written from the AXI operation definitions) and keeps an exclusive slot table as
 the architecture describes the bank's. Expected data and responses come from the test's own byte
 memory, updated from the AXI write rules, its own atomic legality rules and ALU, and its own

@@ -27,10 +27,13 @@ Request crossbar
 Structure
 ~~~~~~~~~
 
-* One ``axl_fifo`` of ``AXL_VOQ_DEPTH`` (4) entries per (port, bank), holding the command
-  (``axl_req_t``) only: a write's line stays in its port's write line buffer, named by
-  ``req.wslot``. A request presented by a port in cycle t is written at edge t+1 and can be
-  chosen in cycle t+1.
+* One queue of ``AXL_VOQ_DEPTH`` (4) entries per (port, bank) (``axl_req_xbar_voq``), holding
+  the command (``axl_req_t``) only: a write's line stays in its port's write line buffer, named
+  by ``req.wslot``. The head entry sits in its own register in front of an ``axl_fifo`` of three,
+  so the arbitration and the bank's command start at a flop rather than at the FIFO's read
+  multiplexer (the head, through the QoS compare and the grant to the bank's command, is the
+  crossbar's longest path). A request presented by a port in cycle t is written at edge t+1 and
+  can be chosen in cycle t+1.
 * Per bank one ``axl_wrr_arb`` over the port queue heads: an aged head first (waited more than
   ``cfg.aging_limit`` cycles since it became the head, lowest port among aged heads), else the
   highest ``qos`` among the heads, weighted round-robin among equal QoS with
