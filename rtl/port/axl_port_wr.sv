@@ -2,16 +2,15 @@
 // axl_port_wr -- write address and data side of the port front end.
 // Function : queues AW bursts as write jobs (FIXED, illegal atomics and exclusive shape decoded
 //            at the queue input), takes W beats of the head job one per cycle and gathers them
-//            per line with their byte mask (narrow and unaligned beats use only their active
+//            per line with their byte mask in flops (narrow and unaligned beats use their active
 //            lanes under WSTRB; an atomic takes every byte of its outbound data). A complete
-//            line takes a slot of the write line buffer (axl_port_wlb), is written there from
-//            the gather registers in the next cycle, and its command (with the slot) enters the
-//            line queue, so a line request issues only with all its data stored. Jobs with an error code (FIXED, illegal atomic: SLVERR;
-//            outside the scratchpad window: DECERR) and exclusive writes without a reservation
-//            (OKAY) only consume their W beats. At its first beat an atomic that returns data
-//            queues its read job for the read side; a performed one then waits, at the line
-//            queue head, for the reorder buffer slot the read side gives it.
-//            The write trackers (axl_port_wtrk) count lines and answer B.
+//            line takes a write line buffer slot (axl_port_wlb) and is written there the next
+//            cycle; its command, with the slot, enters the line queue, so a line request issues
+//            only with its data stored. Jobs with an error code (FIXED, illegal atomic: SLVERR;
+//            outside the window: DECERR) and exclusive writes without a reservation (OKAY) only
+//            consume their W beats. An atomic that returns data queues its read job at its first
+//            beat and waits, at the line queue head, for the reorder buffer slot the read side
+//            gives it. The write trackers (axl_port_wtrk) count lines and answer B.
 // Latency  : a W beat is gathered in the cycle of its handshake; a completed line is at the
 //            line queue head, and written into its buffer slot, the next cycle.
 // Handshake: AW and W valid/ready. AW ready is low until init_done_i. W ready needs the AW of
