@@ -19,6 +19,7 @@ rtl/common/axl_reset_sync.sv
 rtl/common/axl_cdc_hs.sv
 rtl/xbar/axl_bank_hash.sv
 rtl/xbar/axl_line_addr.sv
+rtl/xbar/axl_req_xbar_voq.sv
 rtl/xbar/axl_req_xbar_wdata.sv
 rtl/xbar/axl_req_xbar.sv
 rtl/xbar/axl_resp_xbar.sv

@@ -2,9 +2,9 @@
 // axl_req_xbar -- request crossbar: port front ends to banks, one virtual output queue per
 //                 (port, bank), one weighted round-robin arbiter per bank.
 // Function : a line request (a command; a write names its port's buffer slot) is written into
-//            the queue of its (port, bank); a busy bank never blocks a port's requests to other
-//            banks. Per bank, the arbiter picks among the heads: an aged head first, then the
-//            highest QoS, then weighted round-robin. A write head competes only while its bank
+//            the queue of its (port, bank) (axl_req_xbar_voq, head in a register); a busy bank
+//            never blocks a port's other banks. Per bank, the arbiter picks an aged head, else
+//            the highest QoS, then weighted round-robin. A write head competes only while its bank
 //            has a free landing slot and its port's buffer read port belongs to that bank (one
 //            owner per port, rotated among the banks with write heads of the port); its line
 //            follows on the write-data path (axl_req_xbar_wdata).
@@ -132,17 +132,16 @@ module axl_req_xbar
         assign voq_push[p][b] = port_req_valid_i[p] && (port_req_bank_i[p] == AXL_BANK_IDX_W'(b));
       end
 
-      axl_fifo #(
-        .T    (voq_entry_t),
+      axl_req_xbar_voq #(
         .Depth(AXL_VOQ_DEPTH)
       ) u_voq (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .push_i (voq_push[p][b]),
-        .data_i (port_entry[p]),
+        .data_i (port_entry[p].req),
         .full_o (voq_full[p][b]),
         .pop_i  (voq_pop[p][b]),
-        .data_o (voq_head[p][b]),
+        .data_o (voq_head[p][b].req),
         .empty_o(voq_empty[p][b]),
         .count_o(voq_count)
       );

@@ -6,6 +6,7 @@ rtl/common/axl_fifo.sv
 rtl/common/axl_credit_cnt.sv
 rtl/common/axl_wrr_arb.sv
 rtl/common/axl_prio_enc.sv
+rtl/xbar/axl_req_xbar_voq.sv
 rtl/xbar/axl_req_xbar_wdata.sv
 rtl/xbar/axl_req_xbar.sv
 dv/unit/xbar/tb_axl_req_xbar.sv
