@@ -69,8 +69,11 @@ module axl_l2c_ports
   output logic       [NP-1:0]                     req_valid_o,
   output logic       [NP-1:0][AXL_BANK_IDX_W-1:0] req_bank_o,
   output axl_req_t   [NP-1:0]                     req_o,
-  output axl_wline_t [NP-1:0]                     req_wline_o,
   input  logic       [NP-1:0][NB-1:0]             req_credit_i,
+  // write line buffer read ports of the front ends (request crossbar's write-data path)
+  input  logic       [NP-1:0]                     wlb_rd_valid_i,
+  input  logic       [NP-1:0][AXL_WLB_IDX_W-1:0]  wlb_rd_slot_i,
+  output axl_wline_t [NP-1:0]                     wlb_rdata_o,
   // read data and completions from the response crossbar
   input  logic       [NP-1:0] rdata_valid_i,
   input  axl_rdata_t [NP-1:0] rdata_i,
@@ -153,8 +156,10 @@ module axl_l2c_ports
       .req_valid_o  (req_valid_o[p]),
       .req_bank_o   (req_bank_o[p]),
       .req_o        (req_o[p]),
-      .req_wline_o  (req_wline_o[p]),
       .req_credit_i (req_credit_i[p]),
+      .wlb_rd_valid_i(wlb_rd_valid_i[p]),
+      .wlb_rd_slot_i(wlb_rd_slot_i[p]),
+      .wlb_rdata_o  (wlb_rdata_o[p]),
       // read data and completions from the response crossbar
       .rdata_valid_i(rdata_valid_i[p]),
       .rdata_i      (rdata_i[p]),
