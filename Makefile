@@ -112,8 +112,8 @@ clean:
 # the worst slack per path group, the worst paths, the cell and macro counts; fails when the
 # flow fails or a report is missing or cannot be parsed.
 # ------------------------------------------------------------------------------------------------
-# SYN_TOP names a unit instead (unit by unit: the unit's default configuration, Gateway, and
-# syn/axl_unit.sdc).
+# SYN_TOP names a unit instead (unit by unit: the unit with the configuration of SYN_PRESET,
+# Gateway by default, and syn/axl_unit.sdc).
 FLOW_HOME  ?= /opt/orfs/flow
 SYN_PRESET ?= gateway
 SYN_TOP    ?= $(TOP)
@@ -159,3 +159,148 @@ synth-timing:
 	python3 syn/synth_report.py --sta $(SYN_WORK)/sta_summary.txt --stat $$rep/synth_stat.txt \
 	  --paths $(SYN_WORK)/sta_paths.txt; \
 	echo "synth $(SYN_TOP) $(SYN_PRESET): reports in $(SYN_WORK) (sta_paths.txt: full worst paths)"
+
+# ------------------------------------------------------------------------------------------------
+# pnr (not part of CI): the stock OpenROAD flow from synthesis to the final report on ASAP7, on
+# PNR_PRESET (the smallest shipped configuration, Controller), with syn/config.mk. The whole top
+# level is synthesized first; if it has no more than PNR_MAX_CELLS cells (the specification's
+# limit) it is laid out whole with syn/axl_l2c.sdc, otherwise each unit of PNR_UNITS is
+# synthesized and laid out on its own with the preset's configuration and syn/axl_unit.sdc (a
+# unit instantiated more than once, as the front end per port, is laid out once).
+# syn/pnr_report.py then reads the flow's reports of every layout and prints the figures; it
+# fails on an unrouted net, a router DRC violation, negative setup or hold slack, a missing
+# report or a line it cannot parse. make gls follows on the synthesized top level.
+# ------------------------------------------------------------------------------------------------
+PNR_PRESET    ?= controller
+PNR_CORES     ?= $(SYN_CORES)
+PNR_MAX_CELLS ?= 40000
+# The units of the top level, smallest first
+PNR_UNITS     ?= axl_resp_xbar axl_mem_mgr axl_err_log axl_part_ctrl_track axl_part_ctrl \
+                 axl_scrubber axl_regs axl_maint_engine axl_prefetcher axl_req_xbar axl_port_fe \
+                 axl_bank
+PNR_WORK       = $(abspath $(BUILD))/pnr/$(PNR_PRESET)
+# The flow's own make for one layout ($(1): top module, $(2): preset), as SYN_FLOW
+FLOW_RUN       = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory \
+                   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+                   AXL_PRESET=$(2) AXL_TOP=$(1) WORK_HOME=$(abspath $(BUILD))/pnr/$(2)/$(1) \
+                   NUM_CORES=$(PNR_CORES)
+PNR_FLOW       = $(call FLOW_RUN,$(1),$(PNR_PRESET))
+# "name reports-dir log-dir" of one layout, from the flow's own settings
+PNR_DIRS       = $(call PNR_FLOW,$(1)) print-REPORTS_DIR print-LOG_DIR | \
+                   sed -n 's/^REPORTS_DIR: //p; s/^LOG_DIR: //p' | paste -sd ' '
+
+.PHONY: pnr pnr-report
+pnr:
+	@command -v yosys > /dev/null && command -v openroad > /dev/null && \
+	  [ -f $(FLOW_HOME)/Makefile ] || \
+	  { echo "pnr: FAILED, yosys, openroad or the flow in $(FLOW_HOME) not found"; exit 1; }
+	@mkdir -p $(PNR_WORK)/$(TOP)
+	@echo "pnr: synthesizing $(TOP) ($(PNR_PRESET)), log $(PNR_WORK)/$(TOP)/flow_synth.log"
+	@$(call PNR_FLOW,$(TOP)) synth > $(PNR_WORK)/$(TOP)/flow_synth.log 2>&1 || \
+	  { tail -30 $(PNR_WORK)/$(TOP)/flow_synth.log; echo "pnr: FAILED, synthesis of $(TOP)"; \
+	    exit 1; }
+	@rep=$$($(call PNR_FLOW,$(TOP)) print-REPORTS_DIR | sed -n 's/^REPORTS_DIR: //p'); \
+	cells=$$(python3 syn/pnr_report.py --cells $$rep/synth_stat.txt) || \
+	  { echo "pnr: FAILED, no cell count in $$rep/synth_stat.txt"; exit 1; }; \
+	if [ "$$cells" -le $(PNR_MAX_CELLS) ]; then tops="$(TOP)"; \
+	  echo "pnr: $(TOP) has $$cells cells (limit $(PNR_MAX_CELLS)): laid out whole"; \
+	else tops="$(PNR_UNITS)"; \
+	  echo "pnr: $(TOP) has $$cells cells (limit $(PNR_MAX_CELLS)): laid out unit by unit"; \
+	fi; \
+	echo "$$tops" > $(PNR_WORK)/layouts.txt; \
+	for t in $$tops; do \
+	  mkdir -p $(PNR_WORK)/$$t; \
+	  echo "pnr: layout of $$t, log $(PNR_WORK)/$$t/flow.log ($$(date -u +%H:%M:%S) UTC)"; \
+	  /usr/bin/time -f "pnr: $$t: %e s, peak memory %M KiB" -a -o $(PNR_WORK)/times.txt \
+	    $(MAKE) --no-print-directory pnr-one PNR_ONE=$$t > $(PNR_WORK)/$$t/flow.log 2>&1 || \
+	    { tail -30 $(PNR_WORK)/$$t/flow.log; echo "pnr: FAILED, flow on $$t"; exit 1; }; \
+	  tail -1 $(PNR_WORK)/times.txt; \
+	done
+	@$(MAKE) --no-print-directory pnr-report
+	@$(MAKE) --no-print-directory gls GLS_PRESET=$(PNR_PRESET)
+
+# One layout (PNR_ONE), synthesis to the final report
+.PHONY: pnr-one
+pnr-one:
+	$(call PNR_FLOW,$(PNR_ONE)) finish
+
+# The figures of the last make pnr, again (reads the reports only)
+pnr-report:
+	@[ -f $(PNR_WORK)/layouts.txt ] || { echo "pnr: FAILED, no layout list (run make pnr)"; exit 1; }
+	@args=""; for t in $$(cat $(PNR_WORK)/layouts.txt); do \
+	  dirs=$$($(call PNR_DIRS,$$t)); \
+	  [ -n "$$dirs" ] || { echo "pnr: FAILED, flow settings of $$t not readable"; exit 1; }; \
+	  args="$$args --layout $$t $$dirs"; \
+	done; \
+	python3 syn/pnr_report.py $$args
+
+# ------------------------------------------------------------------------------------------------
+# gls (not part of CI; make pnr runs it): the synthesized netlist of GLS_PRESET (the flow's
+# synthesis of the top level in the make pnr work folder, run here if it is missing), with the
+# standard cells modelled by Yosys from their Liberty functions (generated into the build
+# folder) and the RAM macros by rtl/common/asap7:
+#   1. the top-level testbench (Verilator) runs GLS_TEST on it, data checked by the scoreboard;
+#   2. Icarus, four-state, from X: dv/gls/axl_gls_xcheck.sv checks that every control output
+#      is known through and after reset.
+# ------------------------------------------------------------------------------------------------
+GLS_PRESET   ?= $(PNR_PRESET)
+GLS_TEST     ?= smoke
+GLS_SEED     ?= 1
+GLS_TIMEOUT  ?= 7200
+GLS_WORK      = $(abspath $(BUILD))/gls/$(GLS_PRESET)
+# Requester and manager ports of the preset, for the X check's port widths
+GLS_PORTS_gateway    := 4 2
+GLS_PORTS_controller := 2 1
+GLS_PORTS_midpoint   := 3 1
+GLS_SYNTH     = $(call FLOW_RUN,$(TOP),$(GLS_PRESET))
+
+.PHONY: gls
+gls:
+	@command -v yosys > /dev/null && command -v verilator > /dev/null && \
+	  command -v iverilog > /dev/null && command -v vvp > /dev/null || \
+	  { echo "gls: FAILED, yosys, verilator or iverilog not found"; exit 1; }
+	@[ -n "$(GLS_PORTS_$(GLS_PRESET))" ] || \
+	  { echo "gls: FAILED, unknown preset $(GLS_PRESET)"; exit 1; }
+	@mkdir -p $(GLS_WORK) $(abspath $(BUILD))/pnr/$(GLS_PRESET)/$(TOP)
+	@$(GLS_SYNTH) synth > $(GLS_WORK)/flow_synth.log 2>&1 || \
+	  { tail -30 $(GLS_WORK)/flow_synth.log; echo "gls: FAILED, synthesis of $(GLS_PRESET)"; \
+	    exit 1; }
+	@vars=$$($(GLS_SYNTH) print-RESULTS_DIR print-WC_NLDM_LIB_FILES); \
+	res=$$(echo "$$vars" | sed -n 's/^RESULTS_DIR: //p'); \
+	libs=$$(echo "$$vars" | sed -n 's/^WC_NLDM_LIB_FILES: //p'); \
+	[ -f "$$res/1_2_yosys.v" ] && [ -n "$$libs" ] || \
+	  { echo "gls: FAILED, no netlist $$res/1_2_yosys.v or no cell libraries"; exit 1; }; \
+	n=$$(grep -c '^module $(TOP)(' $$res/1_2_yosys.v || true); \
+	[ "$$n" -eq 1 ] || { echo "gls: FAILED, $$res/1_2_yosys.v has $$n modules $(TOP)"; exit 1; }; \
+	sed 's/^module $(TOP)(/module $(TOP)_netlist(/' $$res/1_2_yosys.v > $(GLS_WORK)/netlist.v; \
+	echo "gls: netlist $$res/1_2_yosys.v, $$(grep -c '_ASAP7_75t_R ' $$res/1_2_yosys.v) cells"; \
+	yosys -q -l $(GLS_WORK)/cells.log \
+	  -p "read_liberty -ignore_miss_func $$libs; write_verilog -noattr $(GLS_WORK)/cells.v" || \
+	  { echo "gls: FAILED, cell models (log $(GLS_WORK)/cells.log)"; exit 1; }
+	@{ echo "+define+AXL_NETLIST"; echo "+incdir+rtl/common"; \
+	  grep -E '_pkg\.sv$$' $(RTL_F); echo "$(GLS_WORK)/cells.v"; \
+	  ls $(MACRO_MODELS)/*.sv; echo "$(GLS_WORK)/netlist.v"; echo "dv/gls/axl_l2c.sv"; \
+	} > $(GLS_WORK)/netlist.f
+	@echo "$(GLS_PRESET) $(GLS_TEST) $(GLS_SEED)" > $(GLS_WORK)/tests.txt
+	@mkdir -p $(GLS_WORK)/no_units
+	@echo "gls: $(GLS_TEST) on the netlist (Verilator), log folder $(GLS_WORK)/sim/logs"
+	@python3 dv/run_tests.py --rtl-f $(GLS_WORK)/netlist.f --dv-f $(DV_F) \
+	  --testlist $(GLS_WORK)/tests.txt --known-fail /dev/null --unit-dir $(GLS_WORK)/no_units \
+	  --build $(GLS_WORK)/sim --presets $(GLS_PRESET) --jobs $(JOBS) --vjobs $(VJOBS) \
+	  --timeout $(GLS_TIMEOUT) || { echo "gls: FAILED, $(GLS_TEST) on the netlist"; exit 1; }
+	@echo "gls: reset X check on the netlist (Icarus), log $(GLS_WORK)/xcheck.log"
+	@set -- $(GLS_PORTS_$(GLS_PRESET)); \
+	iverilog -g2012 -o $(GLS_WORK)/xcheck.vvp -s axl_gls_xcheck \
+	  -Paxl_gls_xcheck.NumPorts=$$1 -Paxl_gls_xcheck.NumMports=$$2 \
+	  $(GLS_WORK)/cells.v $(MACRO_MODELS)/*.sv $(GLS_WORK)/netlist.v dv/gls/axl_gls_xcheck.sv \
+	  > $(GLS_WORK)/xcheck_build.log 2>&1 || \
+	  { tail -20 $(GLS_WORK)/xcheck_build.log; echo "gls: FAILED, Icarus build"; exit 1; }; \
+	if grep -E 'expects [0-9]+ bits|[Uu]nknown module|[Uu]nable to bind' \
+	     $(GLS_WORK)/xcheck_build.log; then \
+	  echo "gls: FAILED, port widths or modules of the netlist do not match the X check"; exit 1; \
+	fi; \
+	vvp -n $(GLS_WORK)/xcheck.vvp > $(GLS_WORK)/xcheck.log 2>&1 || true; \
+	grep '^xcheck:' $(GLS_WORK)/xcheck.log || true; \
+	grep -q '^TEST PASSED' $(GLS_WORK)/xcheck.log && ! grep -q '^TEST FAILED' $(GLS_WORK)/xcheck.log \
+	  || { tail -5 $(GLS_WORK)/xcheck.log; echo "gls: FAILED, reset X check"; exit 1; }
+	@echo "gls: passed ($(GLS_TEST) and the reset X check on the $(GLS_PRESET) netlist)"

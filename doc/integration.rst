@@ -109,7 +109,9 @@ Constraints
   controller, APB bridge) 30% of the cycle for its clock-to-output and wire before an input, or
   its wire, logic and setup after an output, and leaves the cache 70% (1.4 ns at 500 MHz) for
   its logic between the port and its first or last register. An integrator whose interconnect
-  has a different split changes the two figures at the top of the file.
+  has a different split changes the two figures at the top of the file. The file counts the
+  ports it has given a delay and stops the timing run if any port other than the two clocks
+  has none (a port added to the top level without a constraint).
 * ``test_en_i`` held low by case analysis (functional mode).
 * The two clocks in asynchronous clock groups, declared with ``-allow_paths`` so that the
   exceptions below stay in force (without it the clock groups would override them), and:
@@ -144,8 +146,9 @@ fails when the flow or the timing run fails or a report section is missing or ca
 parsed; timing violations are printed, not turned into a failure. The work folder is
 ``build/synth/<preset>`` (``sta_paths.txt`` there has the full worst paths). ``make synth
 SYN_TOP=<unit>`` synthesizes one unit on its own instead (for example ``axl_req_xbar``), with
-the unit's default configuration (Gateway) and ``syn/axl_unit.sdc``, which gives the unit's
-ports the same 30% boundary budget on the core clock. ``make synth-timing`` (with the same
+the configuration of ``SYN_PRESET`` (Gateway by default; the unit's ``Cfg`` parameter is set to
+the package constant of the preset, its index parameters stay 0) and ``syn/axl_unit.sdc``,
+which gives the unit's ports the same 30% boundary budget on the core clock. ``make synth-timing`` (with the same
 variables) repeats only the timing run on the last netlist.
 
 Before timing, the netlist gets the two steps the flow itself applies before placement: the
@@ -283,3 +286,70 @@ Remaining violations (best figure measured for each):
   +183.5 ps in the eviction buffer alone); the bank as a whole was not timed again after its
   three fixes, so other bank paths of the first attempt (total negative slack -513 ns) may
   remain.
+
+Layout (make pnr)
+-----------------
+
+``make pnr`` takes the smallest shipped configuration, Controller (``PNR_PRESET``), through
+the stock OpenROAD flow on ASAP7, from synthesis to the final report, with the flow's own
+scripts and ``syn/config.mk``; it is not part of CI. Steps:
+
+1. The flow synthesizes the whole top level (``build/pnr/controller/axl_l2c``).
+2. If the synthesized netlist has no more than 40,000 cells (the specification's limit,
+   ``PNR_MAX_CELLS``), the top level is laid out whole with ``syn/axl_l2c.sdc``. Otherwise each
+   unit of ``PNR_UNITS`` (every unit the top level instantiates) is synthesized and laid out on
+   its own, with the preset's configuration (``Cfg`` set to the package constant of the preset)
+   and ``syn/axl_unit.sdc``; a unit instantiated more than once (the front end, once per port)
+   is laid out once, with index 0. The glue logic of the top level itself (reset
+   synchronizers, wiring) is then not laid out.
+3. ``syn/pnr_report.py`` reads the flow's reports of each layout (the metrics of the final
+   report and of the detailed router, the router's log and violation list, and the final
+   timing report) and prints the figures below; it fails on a router DRC violation, an unrouted
+   net, negative setup or hold slack, or a report, section or figure that is missing or does
+   not parse. Any failing flow step fails ``make pnr``. ``make pnr-report`` prints the figures
+   of the last run again.
+4. ``make gls`` (below) on the synthesized top level.
+
+Flow settings (``syn/config.mk``): slang front end, ``-noabc`` for Yosys's own synthesis
+script (the flow's ABC mapping still runs), the slow corner (WC) for synthesis and placement
+and both corners (``CORNERS = WC BC``, NLDM Liberty, the RAM macros' Liberty in each) for
+timing, so the repair steps after placement, clock tree and global routing see setup at the
+slow corner and hold at the fast one; 40% core utilization, placement density 0.60, RAM macros
+placed by the flow's macro placer with a halo of 2 um on each side (``MACRO_PLACE_HALO``).
+Constraints: the core clock at 2.0 ns, the APB clock at 10 ns, and input and output delays on
+every port (``Constraints`` above; the unit constraints give a unit's ports the same 30%
+budget). The report's setup and hold figures are the worst over both corners; the flow's
+timing report gives the corner of each worst path, so a pass covers setup at the slow corner
+and hold at the fast one.
+
+Variables: ``PNR_PRESET``, ``PNR_CORES`` (flow threads), ``PNR_UNITS``, ``PNR_MAX_CELLS``.
+The work folders are ``build/pnr/<preset>/<top or unit>``; each layout's flow log is
+``flow.log`` there, and ``build/pnr/<preset>/times.txt`` has the run time and peak memory of
+each layout.
+
+Netlist test (make gls)
+-----------------------
+
+``make gls`` (run by ``make pnr``, or on its own; ``GLS_PRESET``, default Controller) takes the
+flow's synthesized netlist of the whole top level (it runs the flow's synthesis step first if
+the netlist is missing) and:
+
+* models the standard cells from their Liberty functions: Yosys's ``read_liberty`` (without
+  ``-lib``) reads the slow-corner standard cell libraries and writes behavioural Verilog of
+  every cell into the build folder (a cell without a function, such as the clock gates, has no
+  model, so a netlist that uses one fails to build); the RAM macros use the behavioural models
+  of ``rtl/common/asap7``. No netlist or generated model is kept in the repository.
+* builds the top-level testbench (Verilator, two-state, random initial state) with the netlist
+  in place of the RTL (``AXL_NETLIST``: ``dv/gls/axl_l2c.sv`` gives the netlist the top level's
+  parameters and packed ports; the testbench's probe and cover blocks, which reach into the RTL
+  hierarchy, are left out) and runs ``GLS_TEST`` (``smoke``, the main-path read and write test
+  of the test plan) with its data checked by the scoreboard against the reference model.
+* runs ``dv/gls/axl_gls_xcheck.sv`` in Icarus Verilog (four-state): every flop starts at X,
+  the inputs are held idle, both resets are asserted at time zero and released after 20 core
+  cycles, and from 4 cycles after the assertion to 2,000 cycles after the release every control
+  output is sampled at each falling core clock edge: ``s_axi_awready_o``, ``s_axi_wready_o``,
+  ``s_axi_bvalid_o``, ``s_axi_arready_o``, ``s_axi_rvalid_o``, ``s_axi_rlast_o`` (every
+  requester port), ``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_wlast_o``,
+  ``m_axi_bready_o``, ``m_axi_arvalid_o``, ``m_axi_rready_o`` (every manager port),
+  ``pready_o``, ``pslverr_o``, ``irq_err_o`` and ``irq_maint_o``. The check prints each output
+  and fails on any X or Z bit.

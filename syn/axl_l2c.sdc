@@ -29,6 +29,15 @@ set core_out [get_ports {s_axi_*_o m_axi_*_o irq_err_o irq_maint_o}]
 set_input_delay  $core_io -clock clk $core_in
 set_output_delay $core_io -clock clk $core_out
 
+# Every port but the two clocks has a delay: a port that none of the patterns above matches
+# (a port added to the top level) stops the run instead of going untimed.
+set delayed_in  [expr {[llength $apb_in] + [llength $core_in]}]
+set delayed_out [expr {[llength $apb_out] + [llength $core_out]}]
+if {$delayed_in != [llength [all_inputs]] - 2 || $delayed_out != [llength [all_outputs]]} {
+  error "axl_l2c.sdc: $delayed_in of [llength [all_inputs]] inputs (two clocks) and\
+    $delayed_out of [llength [all_outputs]] outputs have a delay"
+}
+
 # Functional mode: test_en_i (clock gates open, reset synchronizers bypassed) is held low.
 set_case_analysis 0 [get_ports test_en_i]
 

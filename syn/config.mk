@@ -1,20 +1,20 @@
 # OpenROAD flow settings for axl_l2c on ASAP7 (stock flow scripts):
 #   make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=<repository>/syn/config.mk AXL_PRESET=<preset>
 # AXL_PRESET selects the shipped configuration (the top-level Preset parameter): gateway for
-# the synthesis and timing check (make synth), controller for layout. Not run by the CI targets.
+# the synthesis and timing check (make synth), controller for layout (make pnr). Not run by
+# the CI targets.
 AXL_ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 AXL_PRESET ?= controller
-# AXL_TOP selects a unit instead of the top level (unit by unit, with the unit's default
-# configuration, which is Gateway, and the unit constraints syn/axl_unit.sdc).
+# AXL_TOP selects a unit instead of the top level (unit by unit, with the unit constraints
+# syn/axl_unit.sdc). The unit gets the preset's configuration through its Cfg parameter (the
+# package constant AXL_CFG_<PRESET>); index parameters (port, bank, manager port) keep their
+# default 0, so a unit instantiated once per port or bank is synthesized once.
 AXL_TOP    ?= axl_l2c
+AXL_CFG    := axl_pkg::AXL_CFG_$(shell echo '$(AXL_PRESET)' | tr a-z A-Z)
 
 export PLATFORM        = asap7
 export DESIGN_NAME     = $(AXL_TOP)
-ifeq ($(AXL_TOP),axl_l2c)
-export DESIGN_NICKNAME = axl_l2c_$(AXL_PRESET)
-else
-export DESIGN_NICKNAME = $(AXL_TOP)
-endif
+export DESIGN_NICKNAME = $(AXL_TOP)_$(AXL_PRESET)
 
 # Design sources: the file list of the design (include and define lines removed)
 export VERILOG_FILES        = $(addprefix $(AXL_ROOT)/, \
@@ -27,6 +27,7 @@ ifeq ($(AXL_TOP),axl_l2c)
 export VERILOG_TOP_PARAMS   = Preset {"$(AXL_PRESET)"}
 export SDC_FILE             = $(AXL_ROOT)/syn/axl_l2c.sdc
 else
+export VERILOG_TOP_PARAMS   = Cfg $(AXL_CFG)
 export SDC_FILE             = $(AXL_ROOT)/syn/axl_unit.sdc
 endif
 

@@ -514,6 +514,9 @@ module axl_tb_top;
     .pslverr(apb_if.pslverr)
   );
 
+  // With AXL_NETLIST (the netlist test of make gls) u_dut is the synthesized netlist, whose
+  // hierarchy the probe and cover blocks below cannot reach: they are left out there.
+`ifndef AXL_NETLIST
   // ---------------------------------------------------------------------------------------------
   // Cover block: counting only. It never drives or checks anything. Write merge buffer events
   // of every bank are not visible on any port, so they are counted here from the bank's S4
@@ -771,6 +774,7 @@ module axl_tb_top;
       cov_sp_ways_q  <= '0;
     end
   end
+`endif  // AXL_NETLIST
 
   // Port watchers of the feature cover points, started from their own process so that the
   // test's random sequence does not change with them

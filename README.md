@@ -101,6 +101,10 @@ make lint elab test    # the test command; what CI runs (.ci/run)
 make format   # rewrite the sources in the checked Verible format
 make synth    # not in CI: OpenROAD flow synthesis on ASAP7 and OpenSTA at the slow corner
               # (SYN_TOP=<unit> for one unit; SYN_PRESET, SYN_CORES)
+make pnr      # not in CI: OpenROAD flow layout of Controller on ASAP7 (whole up to 40,000
+              # cells, else unit by unit), sign-off figures, then make gls (PNR_CORES)
+make gls      # not in CI: Controller's synthesized netlist runs smoke (Verilator) and the
+              # four-state reset X check (Icarus); needs Icarus Verilog 13 too
 ```
 
 `make test` builds one simulator per preset into `build/sim/<preset>/`, writes one log per run
@@ -175,7 +179,7 @@ fixes; the whole Gateway has not been synthesized to the end. Two attempts were 
 front end and the crossbar.
 
 Targets not provided yet: the coverage (line and branch), formal and mutant targets that CI
-adds once every unit runs at the top level, and `make pnr`.
+adds once every unit runs at the top level.
 
 Weaknesses found by tests or by reasoning:
 - Only one scrub follow-up is armed at a time per bank: a second uncorrectable word found by a
