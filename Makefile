@@ -239,9 +239,9 @@ pnr-report:
 # synthesis of the top level in the make pnr work folder, run here if it is missing), with the
 # standard cells modelled by Yosys from their Liberty functions (generated into the build
 # folder) and the RAM macros by rtl/common/asap7:
-#   1. the top-level testbench (Verilator) runs GLS_TEST on it, data checked by the scoreboard;
-#   2. Icarus, four-state, from X: dv/gls/axl_gls_xcheck.sv checks that every control output
-#      is known through and after reset.
+#   1. Icarus, four-state, from X: dv/gls/axl_gls_xcheck.sv checks that every control output
+#      is known through and after reset;
+#   2. the top-level testbench (Verilator) runs GLS_TEST on it, data checked by the scoreboard.
 # ------------------------------------------------------------------------------------------------
 GLS_PRESET   ?= $(PNR_PRESET)
 GLS_TEST     ?= smoke
@@ -277,17 +277,6 @@ gls:
 	yosys -q -l $(GLS_WORK)/cells.log \
 	  -p "read_liberty -ignore_miss_func $$libs; write_verilog -noattr $(GLS_WORK)/cells.v" || \
 	  { echo "gls: FAILED, cell models (log $(GLS_WORK)/cells.log)"; exit 1; }
-	@{ echo "+define+AXL_NETLIST"; echo "+incdir+rtl/common"; \
-	  grep -E '_pkg\.sv$$' $(RTL_F); echo "$(GLS_WORK)/cells.v"; \
-	  ls $(MACRO_MODELS)/*.sv; echo "$(GLS_WORK)/netlist.v"; echo "dv/gls/axl_l2c.sv"; \
-	} > $(GLS_WORK)/netlist.f
-	@echo "$(GLS_PRESET) $(GLS_TEST) $(GLS_SEED)" > $(GLS_WORK)/tests.txt
-	@mkdir -p $(GLS_WORK)/no_units
-	@echo "gls: $(GLS_TEST) on the netlist (Verilator), log folder $(GLS_WORK)/sim/logs"
-	@python3 dv/run_tests.py --rtl-f $(GLS_WORK)/netlist.f --dv-f $(DV_F) \
-	  --testlist $(GLS_WORK)/tests.txt --known-fail /dev/null --unit-dir $(GLS_WORK)/no_units \
-	  --build $(GLS_WORK)/sim --presets $(GLS_PRESET) --jobs $(JOBS) --vjobs $(VJOBS) \
-	  --timeout $(GLS_TIMEOUT) || { echo "gls: FAILED, $(GLS_TEST) on the netlist"; exit 1; }
 	@echo "gls: reset X check on the netlist (Icarus), log $(GLS_WORK)/xcheck.log"
 	@set -- $(GLS_PORTS_$(GLS_PRESET)); \
 	iverilog -g2012 -o $(GLS_WORK)/xcheck.vvp -s axl_gls_xcheck \
@@ -303,4 +292,15 @@ gls:
 	grep '^xcheck:' $(GLS_WORK)/xcheck.log || true; \
 	grep -q '^TEST PASSED' $(GLS_WORK)/xcheck.log && ! grep -q '^TEST FAILED' $(GLS_WORK)/xcheck.log \
 	  || { tail -5 $(GLS_WORK)/xcheck.log; echo "gls: FAILED, reset X check"; exit 1; }
+	@{ echo "+define+AXL_NETLIST"; echo "+incdir+rtl/common"; \
+	  grep -E '_pkg\.sv$$' $(RTL_F); echo "$(GLS_WORK)/cells.v"; \
+	  ls $(MACRO_MODELS)/*.sv; echo "$(GLS_WORK)/netlist.v"; echo "dv/gls/axl_l2c.sv"; \
+	} > $(GLS_WORK)/netlist.f
+	@echo "$(GLS_PRESET) $(GLS_TEST) $(GLS_SEED)" > $(GLS_WORK)/tests.txt
+	@mkdir -p $(GLS_WORK)/no_units
+	@echo "gls: $(GLS_TEST) on the netlist (Verilator), log folder $(GLS_WORK)/sim/logs"
+	@python3 dv/run_tests.py --rtl-f $(GLS_WORK)/netlist.f --dv-f $(DV_F) \
+	  --testlist $(GLS_WORK)/tests.txt --known-fail /dev/null --unit-dir $(GLS_WORK)/no_units \
+	  --build $(GLS_WORK)/sim --presets $(GLS_PRESET) --jobs $(JOBS) --vjobs $(VJOBS) \
+	  --timeout $(GLS_TIMEOUT) || { echo "gls: FAILED, $(GLS_TEST) on the netlist"; exit 1; }
 	@echo "gls: passed ($(GLS_TEST) and the reset X check on the $(GLS_PRESET) netlist)"

@@ -78,28 +78,42 @@ def report_section(text, title, path):
 
 
 def worst_path(text, title, path):
-    """(slack, start point, end point, corner) of the one path of a report_checks section."""
+    """(slack, start point, end point, corner) of the worst path of a report_checks section
+    (the section holds the worst path of each path group)."""
     body = report_section(text, title, path)
-    start = end = corner = slack = None
+    paths = []
     for line in body:
         m = re.match(r"\s*Startpoint:\s+(\S+)", line)
-        if m and start is None:
-            start = m.group(1)
+        if m:
+            paths.append(dict(start=m.group(1), end=None, corner="-", slack=None))
+            continue
+        if not paths:
+            continue
         m = re.match(r"\s*Endpoint:\s+(\S+)", line)
-        if m and end is None:
-            end = m.group(1)
+        if m and paths[-1]["end"] is None:
+            paths[-1]["end"] = m.group(1)
         m = re.match(r"\s*Corner:\s+(\S+)", line)
-        if m and corner is None:
-            corner = m.group(1)
+        if m:
+            paths[-1]["corner"] = m.group(1)
         m = re.match(r"\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)", line)
-        if m and slack is None:
-            slack = float(m.group(1))
-    if start is None and end is None and slack is None:
-        # no constrained path of this kind at all
+        if m and paths[-1]["slack"] is None:
+            paths[-1]["slack"] = float(m.group(1))
+    if not paths:
         raise ReportError(f"{path}: section '{title}' has no path")
-    if None in (start, end, slack):
-        raise ReportError(f"{path}: section '{title}': start point, end point or slack not found")
-    return slack, start, end, corner or "-"
+    for p in paths:
+        if p["end"] is None or p["slack"] is None:
+            raise ReportError(f"{path}: section '{title}': a path without end point or slack")
+    worst = min(paths, key=lambda p: p["slack"])
+    return worst["slack"], worst["start"], worst["end"], worst["corner"]
+
+
+def report_count(text, title, pattern, path):
+    """The number of a one-line section of the final report ('<what> count N')."""
+    for line in report_section(text, title, path):
+        m = re.match(pattern, line.strip())
+        if m:
+            return int(m.group(1))
+    raise ReportError(f"{path}: section '{title}' has no count")
 
 
 def router_violations(log_path, drc_path):
@@ -131,8 +145,13 @@ def layout(name, rep, log):
     setup = worst_path(text, "finish report_checks -path_delay max", rep / "6_finish.rpt")
     hold = worst_path(text, "finish report_checks -path_delay min", rep / "6_finish.rpt")
     unrouted = re.findall(r"(\d+) unrouted net", read_text(log / "5_2_route.log"))
+    counts = {}
+    for what in ("setup", "hold", "max slew", "max fanout", "max cap"):
+        title = f"finish {what.replace(' ', '_')}_violation_count"
+        counts[what] = report_count(text, title, rf"{what} violation count (\d+)$",
+                                    rep / "6_finish.rpt")
     fig = dict(name=name, fin=fin, drt=drt, drc_log=drc_log, drc_listed=drc_listed,
-               setup=setup, hold=hold)
+               setup=setup, hold=hold, counts=counts)
     failed = []
     drc = max(int(drt["detailedroute__route__drc_errors"]), drc_log, drc_listed)
     if drc:
@@ -145,6 +164,8 @@ def layout(name, rep, log):
         failed.append(f"hold slack {fin['finish__timing__hold__ws']:.1f} ps")
     if setup[0] < 0 or hold[0] < 0:
         failed.append("negative slack on the worst reported path")
+    if counts["setup"] or counts["hold"]:
+        failed.append(f"{counts['setup']} setup and {counts['hold']} hold violating endpoints")
     return fig, failed
 
 
@@ -180,6 +201,10 @@ def main():
                 print(f"  worst {kind} slack {fin[f'finish__timing__{key}__ws']:.1f} ps (total "
                       f"negative {fin[f'finish__timing__{key}__tns']:.1f} ps); worst path at "
                       f"corner {path[3]}: {path[0]:.1f} ps, {path[1]} -> {path[2]}")
+            c = fig["counts"]
+            print(f"  violating endpoints: setup {c['setup']}, hold {c['hold']}; electrical "
+                  f"violations: slew {c['max slew']}, capacitance {c['max cap']}, fanout "
+                  f"{c['max fanout']}")
             state = "PASSED" if not failed else "FAILED: " + "; ".join(failed)
             print(f"  {state}")
             all_failed += [f"{name}: {f}" for f in failed]
