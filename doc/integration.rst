@@ -148,8 +148,8 @@ parsed; timing violations are printed, not turned into a failure. The work folde
 SYN_TOP=<unit>`` synthesizes one unit on its own instead (for example ``axl_req_xbar``), with
 the configuration of ``SYN_PRESET`` (Gateway by default; the unit's ``Cfg`` parameter is set to
 the package constant of the preset, its index parameters stay 0) and ``syn/axl_unit.sdc``,
-which gives the unit's ports the same 30% boundary budget on the core clock. ``make synth-timing`` (with the same
-variables) repeats only the timing run on the last netlist.
+which gives the unit's ports the same 30% boundary budget on the core clock. ``make
+synth-timing`` (with the same variables) repeats only the timing run on the last netlist.
 
 Before timing, the netlist gets the two steps the flow itself applies before placement: the
 technology mapper's buffers are removed (it builds chains of buffers of ten loads each on nets
@@ -339,13 +339,14 @@ the netlist is missing) and:
   every cell into the build folder (a cell without a function, such as the clock gates, has no
   model, so a netlist that uses one fails to build); the RAM macros use the behavioural models
   of ``rtl/common/asap7``. No netlist or generated model is kept in the repository.
-* builds the top-level testbench (Verilator, two-state, random initial state) with the netlist
+* runs ``dv/gls/axl_gls_xcheck.sv`` first (below), then builds the top-level testbench
+  (Verilator, two-state, random initial state) with the netlist
   in place of the RTL (``AXL_NETLIST``: ``dv/gls/axl_l2c.sv`` gives the netlist the top level's
   parameters and packed ports; the testbench's probe and cover blocks, which reach into the RTL
   hierarchy, are left out) and runs ``GLS_TEST`` (``smoke``, the main-path read and write test
   of the test plan) with its data checked by the scoreboard against the reference model.
-* runs ``dv/gls/axl_gls_xcheck.sv`` in Icarus Verilog (four-state): every flop starts at X,
-  the inputs are held idle, both resets are asserted at time zero and released after 20 core
+* the X check, ``dv/gls/axl_gls_xcheck.sv`` in Icarus Verilog (four-state): every flop starts
+  at X, the inputs are held idle, both resets are asserted at time zero and released after 20 core
   cycles, and from 4 cycles after the assertion to 2,000 cycles after the release every control
   output is sampled at each falling core clock edge: ``s_axi_awready_o``, ``s_axi_wready_o``,
   ``s_axi_bvalid_o``, ``s_axi_arready_o``, ``s_axi_rvalid_o``, ``s_axi_rlast_o`` (every
@@ -353,3 +354,32 @@ the netlist is missing) and:
   ``m_axi_bready_o``, ``m_axi_arvalid_o``, ``m_axi_rready_o`` (every manager port),
   ``pready_o``, ``pslverr_o``, ``irq_err_o`` and ``irq_maint_o``. The check prints each output
   and fails on any X or Z bit.
+
+Layout results
+--------------
+
+What was run (Controller, on the tree of this revision, on the shared machine; ``PNR_CORES=2``):
+
+* The flow's synthesis of the whole top level: 273,484 cells (44,190 of them flops), cell
+  area 48,321 um2 of which about 10,780 um2 are RAM macros (24 ``fakeram7_256x32``, 8,256 um2;
+  11 ``fakeregfile_64x64``, 2,520 um2); above the 40,000-cell limit, so ``make pnr`` lays
+  Controller out unit by unit. The technology mapping took 63 minutes.
+* The bank on its own (``axl_bank`` with the Controller configuration): 153,027 cells (22,728
+  flops), 24 ``fakeram7_256x32`` and 3 ``fakeregfile_64x64`` macros, cell area 29,674 um2. At
+  about 0.3 GB per 1,000 cells in the flow on ASAP7 its layout needs more memory than the
+  machine has (24 GB, shared), so it was not laid out.
+* Unit layouts, one at a time (figures printed by ``make pnr-report``):
+
+====================  ======  =========  =====  ==========  ========  =====  ========  ========
+unit                  cells   area um2   util.  nets        DRC       setup  hold      time,
+                                                routed      viol.     WNS    WNS       memory
+====================  ======  =========  =====  ==========  ========  =====  ========  ========
+``axl_resp_xbar``     2,848   390.3      48.4%  2,840       0         +616.9 +51.1     64 min,
+                                                                                       1.7 GB
+====================  ======  =========  =====  ==========  ========  =====  ========  ========
+
+Slack is in picoseconds, the worst over both corners: for ``axl_resp_xbar`` the worst setup
+path is at the slow corner (``bank_rdata_i`` to ``bank_rdata_ready_o``, input to output of the
+unit) and the worst hold path at the fast corner (a register of ``port_rdata_o`` to itself);
+no violating endpoint, no slew, capacitance or fanout violation, no router DRC violation, every
+net routed.
