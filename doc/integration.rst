@@ -376,10 +376,37 @@ unit                  cells   area um2   util.  nets        DRC       setup  hol
 ====================  ======  =========  =====  ==========  ========  =====  ========  ========
 ``axl_resp_xbar``     2,848   390.3      48.4%  2,840       0         +616.9 +51.1     64 min,
                                                                                        1.7 GB
+``axl_mem_mgr``       2,711   345.9      46.2%  2,686       0         +609.9 +49.5     63 min,
+                                                                                       1.6 GB
 ====================  ======  =========  =====  ==========  ========  =====  ========  ========
 
 Slack is in picoseconds, the worst over both corners: for ``axl_resp_xbar`` the worst setup
 path is at the slow corner (``bank_rdata_i`` to ``bank_rdata_ready_o``, input to output of the
 unit) and the worst hold path at the fast corner (a register of ``port_rdata_o`` to itself);
-no violating endpoint, no slew, capacitance or fanout violation, no router DRC violation, every
-net routed.
+for ``axl_mem_mgr`` the worst setup path is ``rd_i`` to ``m_arburst_o`` (input to output, slow
+corner) and the worst hold path a register of the AR queue to itself (fast corner). Neither
+layout has a violating endpoint, a slew, capacitance or fanout violation or a router DRC
+violation, and every net is routed. The memory-side manager was laid out before the WLAST fix
+below (one AND gate on an output).
+
+Netlist test results (``make gls``, Controller, the netlist of the synthesis above):
+
+* X check (Icarus): 13 of the 14 output groups were known from 4 cycles after the reset
+  assertion to 2,000 cycles after the release; ``m_axi_wlast_o`` was X throughout, during reset
+  and after it. Cause: the memory-side manager drove WLAST straight from the head of its W beat
+  queue, whose storage is not reset. Fixed in the RTL (``axl_mem_wr_path``: WLAST is gated by
+  WVALID, which is known and low while the queue is empty; WLAST is only sampled with WVALID).
+  The netlist has not been synthesized again since the fix (the synthesis took over an hour),
+  so the X check has not been rerun on the fixed RTL. The Icarus build of the 273,449-cell
+  netlist took 34 minutes and 2.7 GB, the 2,040 simulated cycles 5 minutes.
+* ``smoke`` on the netlist (Verilator): not run; ``make gls`` stops at the failed X check, and
+  a build of the testbench with the whole netlist did not fit in the time and memory left on
+  the shared machine.
+
+Not run, and why: the layouts of every unit but the response crossbar and the memory-side
+manager (about an hour each for a few thousand cells on the shared machine, one at a time),
+and the bank's layout (above); ``make pnr`` as one command on this tree (its steps were run one
+by one: the top-level synthesis by ``make synth SYN_PRESET=controller``, whose results the
+layout work folder reused, and each unit by ``make pnr-one PNR_ONE=<unit>``); the whole
+Controller's timing before placement.
+

@@ -279,7 +279,9 @@ module axl_mem_wr_path
   assign wout_pop   = m_wvalid_o && m_wready_i;
   assign m_wdata_o  = wout_head.data;
   assign m_wstrb_o  = wout_head.strb;
-  assign m_wlast_o  = wout_head.last;
+  // The beat queue's storage is not reset: WLAST is gated by WVALID so that the control output
+  // is known while the queue is empty, from reset on (WLAST is only sampled with WVALID).
+  assign m_wlast_o  = m_wvalid_o && wout_head.last;
   assign m_wuser_o  = wout_head.poison;
 
   // ---------------------------------------------------------------------------------------------
