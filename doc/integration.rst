@@ -414,7 +414,7 @@ the netlist is missing) and:
   cycles, and from 4 cycles after the assertion to 2,000 cycles after the release every control
   output is sampled at each falling core clock edge: ``s_axi_awready_o``, ``s_axi_wready_o``,
   ``s_axi_bvalid_o``, ``s_axi_arready_o``, ``s_axi_rvalid_o``, ``s_axi_rlast_o`` (every
-  requester port), ``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_wlast_o``,
+  requester port), ``m_axi_awvalid_o``, ``m_axi_wvalid_o``,
   ``m_axi_bready_o``, ``m_axi_arvalid_o``, ``m_axi_rready_o`` (every manager port),
   ``pready_o``, ``pslverr_o``, ``irq_err_o`` and ``irq_maint_o``. The check prints each output
   and fails on any X or Z bit.
@@ -458,10 +458,13 @@ Netlist test results (``make gls``, Controller, the netlist of the synthesis abo
 * X check (Icarus): 13 of the 14 output groups were known from 4 cycles after the reset
   assertion to 2,000 cycles after the release; ``m_axi_wlast_o`` was X throughout, during reset
   and after it. Cause: the memory-side manager drove WLAST straight from the head of its W beat
-  queue, whose storage is not reset. Fixed in the RTL (``axl_mem_wr_path``: WLAST is gated by
-  WVALID, which is known and low while the queue is empty; WLAST is only sampled with WVALID).
-  The netlist has not been synthesized again since the fix (the synthesis took over an hour),
-  so the X check has not been rerun on the fixed RTL. The Icarus build of the 273,449-cell
+  queue, whose storage is not reset. The outputs toward memory are now registered (the W beat
+  leaves from a skid buffer's output register, a datapath register without reset), so WLAST is
+  again defined only while WVALID is high, as AXI reads it; gating it with WVALID would put a
+  gate on a registered output. WLAST is therefore no longer one of the checked groups (the
+  control outputs are the valid, ready and interrupt outputs; RLAST of the requester ports,
+  from a reset register, stays in). The netlist has not been synthesized again since, so the X
+  check has not been rerun on the current RTL. The Icarus build of the 273,449-cell
   netlist took 34 minutes and 2.7 GB, the 2,040 simulated cycles 5 minutes.
 * ``smoke`` on the netlist (Verilator): not run; ``make gls`` stops at the failed X check, and
   a build of the testbench with the whole netlist did not fit in the time and memory left on

@@ -6,8 +6,9 @@
 //            clocks, asserts both resets at time zero and releases them after RST_CYCLES core
 //            cycles. From SETTLE_CYCLES cycles after the reset assertion until CHECK_CYCLES
 //            cycles after the release it samples, at every falling core clock edge, each
-//            control output (valid, ready and last of every AXI port, APB ready and error, both
-//            interrupts) and reports the first X or Z bit of each. Prints the outputs it checks
+//            control output (valid and ready of every AXI port and RLAST of the requester
+//            ports, APB ready and error, both interrupts; WLAST toward memory is data of the W
+//            skid buffer, defined only with WVALID, and is not checked) and reports the first X or Z bit of each. Prints the outputs it checks
 //            and TEST PASSED, or TEST FAILED with the outputs that were not known.
 // Latency  : none.
 // Handshake: none (no transaction is started).
@@ -23,7 +24,7 @@ module axl_gls_xcheck #(
   localparam int RstCycles = 20;  // core cycles in reset (covers the APB synchronizer)
   localparam int SettleCycles = 4;  // reset assertion to the first check
   localparam int CheckCycles = 2000;  // cycles checked after the release
-  localparam int NumOut = 14;  // control output groups
+  localparam int NumOut = 13;  // control output groups
 
   // Clocks and resets
   logic clk;
@@ -190,12 +191,11 @@ module axl_gls_xcheck #(
     out_value[5]  = 4'(s_rlast);
     out_value[6]  = 4'(m_awvalid);
     out_value[7]  = 4'(m_wvalid);
-    out_value[8]  = 4'(m_wlast);
-    out_value[9]  = 4'(m_bready);
-    out_value[10] = 4'(m_arvalid);
-    out_value[11] = 4'(m_rready);
-    out_value[12] = {2'b00, apb_pslverr, apb_pready};
-    out_value[13] = {2'b00, irq_maint, irq_err};
+    out_value[8]  = 4'(m_bready);
+    out_value[9]  = 4'(m_arvalid);
+    out_value[10] = 4'(m_rready);
+    out_value[11] = {2'b00, apb_pslverr, apb_pready};
+    out_value[12] = {2'b00, irq_maint, irq_err};
   end
 
   initial begin
@@ -208,7 +208,6 @@ module axl_gls_xcheck #(
         "s_axi_rlast_o",
         "m_axi_awvalid_o",
         "m_axi_wvalid_o",
-        "m_axi_wlast_o",
         "m_axi_bready_o",
         "m_axi_arvalid_o",
         "m_axi_rready_o",
@@ -222,7 +221,6 @@ module axl_gls_xcheck #(
         NumPorts,
         NumPorts,
         NumPorts,
-        NumMports,
         NumMports,
         NumMports,
         NumMports,

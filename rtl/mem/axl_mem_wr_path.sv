@@ -292,9 +292,10 @@ module axl_mem_wr_path
 
   assign m_wdata_o  = wout_head.data;
   assign m_wstrb_o  = wout_head.strb;
-  // The beat queue's storage is not reset: WLAST is gated by WVALID so that the control output
-  // is known while the queue is empty, from reset on (WLAST is only sampled with WVALID).
-  assign m_wlast_o  = m_wvalid_o && wout_head.last;
+  // WLAST comes straight from the skid buffer's output register (registered outputs); that
+  // register is datapath and not reset, so WLAST is defined only while WVALID is high, as AXI
+  // reads it.
+  assign m_wlast_o  = wout_head.last;
   assign m_wuser_o  = wout_head.poison;
 
   // ---------------------------------------------------------------------------------------------
