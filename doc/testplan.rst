@@ -19,7 +19,11 @@ classes:
   backpressure, error injection by address range, poison capture);
 * the APB agent;
 * AXI protocol checkers (concurrent assertions) on every requester and manager port and an APB
-  checker, instantiated in the testbench top;
+  checker, instantiated in the testbench top; their X assertions, like every X check of the
+  testbench and the RTL's ``AXL_ASSERT_KNOWN``, cannot fire under Verilator, which simulates
+  two states (every bit 0 or 1, random at start): the four-state check is the netlist test of
+  the layout flow (``make pnr``: the synthesized netlist, started from X in Icarus, leaves reset
+  with every control output known);
 * the transaction-level reference model (``dv/model/axl_ref_model.sv``), written from the
   specification: byte memory of the 40-bit address space, AXI burst addressing (INCR, WRAP,
   FIXED, narrow, unaligned, strobes), response codes, scratchpad aperture and window;
@@ -360,6 +364,30 @@ maint_race          rounds on their own ranges (short and long, clean and
                     writes whose B preceded the push; every line read back newest through
                     the ports; writes with their AW handshake between the push and the
                     interrupt counted: at least 32 a round and 512 in total
+maint_smoke         the MAINT registers through the APB agent, one command at a time on
+                    written lines: whole-cache clean (every line in the DRAM image), short
+                    range clean (line walk, from inside the first line to inside the last;
+                    the lines around it stay out of memory), long range clean-and-invalidate
+                    (set walk), partition 0 clean-and-invalidate, clean by set and way of
+                    every way of one set (pushes refused while the queue is full repeated),
+                    the split's clean, invalidate and zero of the top half of the ways
+                    (SP_WAYS = ways/2, then 0), four queued cleans and a fifth push refused
+                    with PSLVERR (MAINT_STATUS.QUEUED 4, BUSY), a clean beside random
+                    traffic, whole-cache invalidate before the read-back; each command:
+                    MAINT_STATUS empty and idle, DONE_COUNT advanced, WB_ERR clear
+sp_shrink           liveness of the scratchpad-to-cache change: window of ways - 1 ways,
+                    every line of its footprint written; per round every port reads and
+                    writes the part that stays, the part that leaves and a cached region
+                    without a pause, with R, B and W backpressure, while SP_WAYS is written
+                    with each smaller count in turn (0 among them); the change must
+                    complete (SP_STATUS, IRQ_STATUS.MAINT) within 4 x sets per bank x ways
+                    + 4,000 cycles of the write; responses from the model: DECERR for an
+                    access of the leaving part with its address handshake after the write,
+                    a window access for one decoded before it, either for one whose decode
+                    may fall on both sides (the same for the whole burst); requires DECERR
+                    after the shrink, window accesses in flight across it, remaining-window
+                    answers during the change; the window is grown back with the ports idle
+                    between rounds (returned ways read zero)
 sp_split            prefetcher off. A dirty line in every way of every set; SP_WAYS = ways/2
                     under background traffic: a second SP_WAYS write while busy answers
                     PSLVERR, DECERR above the window during and after the change, SP_STATUS
@@ -411,15 +439,30 @@ stress              integrated random stress, three phases on every port at once
                     for 20000 cycles with requests open) and below the required counts
                     of victim_wb_then_miss (4) and write_into_fill (2), secondary
                     targets, fill replays, a prefetch stream, an exclusive success, a
-                    found correctable error, a failed refill, an atomic. Plusargs of
-                    features not on the design yet, written from the specification:
+                    found correctable error, a failed refill, an atomic. Hot-line events:
+                    one port sends atomics of a line 4 to 10 cycles apart; with each,
+                    every other port sends a one-beat read of another set of the line's
+                    bank and a one-beat write of the line (every second round the write
+                    alone, 0 to 3 cycles later): a write of the line two cycles behind
+                    an atomic meets its line lock in S4 (replay.lock).
+                    Phases repeat until the run has covered 50,000 cycles per bank
+                    (200,000 on Gateway, 100,000 on Midpoint, 50,000 on Controller;
+                    ``+STRESS_CYCLES``), at least three. Plusargs:
                     ``+STRESS_MAINT=1`` maintenance commands under traffic (clean and
                     clean-and-invalidate by range, set and way, partition, whole cache;
-                    invalidate of the read-only region; after a range clean every
-                    written byte of the range in the DRAM model must be legal at the
-                    command's queueing), ``+STRESS_SPLIT=1`` scratchpad splits both ways
-                    with window traffic (model: opened ways zero), ``+STRESS_SCRUB=1``
-                    the patrol scrubber; all three off in the test list; read-back
+                    range cleans aimed at shared lines being written, with writes into
+                    the range from random ports, in ascending line order and again, from
+                    the start of the MAINT_CMD write until the command completes (at
+                    most 96); invalidate
+                    of the read-only region, of a partition and of the whole cache,
+                    entered in the model by the maintenance driver; after a range clean
+                    every written byte of the range in the DRAM model must be legal at
+                    the command's queueing; at least 4 clean_over_writes races),
+                    ``+STRESS_SPLIT=1`` scratchpad splits both ways with window traffic
+                    (model: opened ways zero; both directions completed, a dirty line
+                    written back by a split), ``+STRESS_SCRUB=1`` the patrol scrubber;
+                    seed 2 of the test list runs maintenance and scrubber, seed 3 the
+                    splits; read-back
 stress_err          stress plus, in its last phase, atomics on the DRAM error lines and
                     on the poisoned lines (the refill's error code, or SLVERR,
                     expected) and, at random times in every phase, an uncorrectable
@@ -431,11 +474,22 @@ stress_err          stress plus, in its last phase, atomics on the DRAM error li
                     other tags of its set (uncorrectable word on a dirty victim at
                     eviction: written back with poison), answers SLVERR again from the
                     poisoned refill, and a whole-line write makes it good (read back
-                    after the phase). Log kind data UE allowed. ``+STRESS_POISON_LINE=1``
+                    after the phase). Once a run, from its second phase, the dirty line's
+                    uncorrectable word is left to the patrol scrubber (on, interval 1,
+                    for two passes with the bank quiet) before the reads. Two tag bits:
+                    in a quiet bank a line of a conflict set is read (clean), two tag
+                    bits armed and the line written whole (the tag write that sets
+                    dirty; ``+STRESS_TAG_UE=1``, seed 4 of the test list); the next read
+                    of the line answers SLVERR, the uncorrectable
+                    count rises, the DRAM image must be the clean line (the written data
+                    lost, reference model) and the next read returns it. Log kinds data
+                    UE and, in a phase with a tag case, tag UE allowed. Atomics on the
+                    DRAM error lines in phases 2, 4, ... ``+STRESS_POISON_LINE=1``
                     also reads the other words (poisoned line), ``+STRESS_UE_CLEAN=1``
                     injects into a clean line's fill and expects OKAY (refetched); both
-                    off in the test list. Requires one uncorrectable word found at an
-                    eviction
+                    on in seed 3 of the test list. Requires one uncorrectable word found
+                    at an eviction, one found by the scrubber, and one uncorrectable tag
+                    met by an access
 stress_reset        stress with rst_ni asserted once under traffic in the second phase
                     (events stopped, transactions open on every port): requester R/B
                     and manager AR/AW/W valids low in reset; the DRAM model, the
@@ -479,7 +533,18 @@ chapter and the Partition control chapter (Split sequence).
   handshake, and so do the never-written bytes a read returns (zero in the window). A growing
   window adds ways that read zero (a zero record for each of their lines written before) and
   keeps the open ones; a shrinking one answers DECERR above it. The tests keep accesses away from
-  the ways that change while a change runs.
+  the ways that change while a change runs, except sp_shrink: there the window shrinks at an
+  unknown cycle of the SP_WAYS write, and an access of the leaving part whose decode (between its
+  address handshake and its first R beat or last W beat) may fall on either side may be a window
+  access or DECERR, the same for its whole burst; one surely decoded before is a window access,
+  one with its address handshake after the write DECERR.
+* Uncorrectable tag entry (architecture, ECC, scrubber, error log; Registers chapter,
+  ERR_STATUS): the test keeps every other access out of the set and tells the model the line
+  and the cycle from which its entry is uncorrectable; the next access of the line answers
+  SLVERR (a write or atomic is not performed), the way is invalidated, and the line's data
+  written since it was last clean is lost: the model enters the DRAM image of the line as its
+  content, which must be the line's value when it was last clean (the model's legal values at
+  that cycle), and later reads return it.
 
 Atomics and exclusives in the reference model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -566,7 +631,15 @@ reference model: exclusives                      excl, excl_clear, excl_window
 reference model: scratchpad mapping              err_aperture (empty window: DECERR);
                                                  sp_split (window zero after a split, then
                                                  written data, atomics, DECERR outside at
-                                                 every step)
+                                                 every step); sp_shrink (DECERR from the
+                                                 shrink on, accesses decoded before it
+                                                 served)
+scratchpad split at run time with a drain step   sp_split, excl_window; sp_shrink (each
+                                                 scratchpad-to-cache change completes
+                                                 within its bound under continuous traffic
+                                                 to the aperture, accesses in flight
+                                                 drain); stress seed 3 (``+STRESS_SPLIT=1``,
+                                                 both directions under random traffic)
 data checked, never hit or miss                  scoreboard (by construction)
 race: dirty victim in the write-back buffer      race (directed, at least 8 a run, ordering
 while a new miss to the line issues              rule 4 checked on the manager ports);
@@ -604,7 +677,11 @@ race: ways moved to scratchpad while dirty       sp_split (a dirty line in every
                                                  memory, read-back)
 maintenance engine: every kind and scope, queue  maint_cmds (DRAM image after each clean,
 of four, interrupt and status                    reads after each invalidate, fifth push
-                                                 PSLVERR, irq_maint_o, MAINT_STATUS); end of
+                                                 PSLVERR, irq_maint_o, MAINT_STATUS);
+                                                 maint_smoke (the same registers, lines in
+                                                 memory after each clean); stress seed 2
+                                                 (every kind and scope under random
+                                                 traffic); end of
                                                  every test: whole-cache clean and DRAM
                                                  image compare
 race: uncorrectable error on a dirty victim      race_ue_victim (DRAM poison on the word's
@@ -613,15 +690,15 @@ during eviction                                  beat, error log, SLVERR after, 
 race: range clean overlapping live writes, in    stress seed 2 (``+STRESS_MAINT=1``), cover
 random traffic                                   point race.clean_over_writes (a write line
                                                  request entering a bank within 16 cycles
-                                                 of a clean operation of its set); the
-                                                 stress test's minimum of 4 is not reached
-                                                 (known failure)
+                                                 of a clean operation of its set); range
+                                                 cleans aimed at shared lines being written,
+                                                 writes into the range while each runs;
+                                                 at least 4 a run required
 race: ways moved to scratchpad while dirty, in   stress seed 3 (``+STRESS_SPLIT=1``), cover
 random traffic                                   point race.sp_move_dirty (a victim written
                                                  into the eviction buffer right after a
-                                                 clean of one way while a split runs); the
-                                                 split changes do not complete in both
-                                                 directions (known failure)
+                                                 clean of one way while a split runs);
+                                                 changes in both directions required
 race: uncorrectable error on a dirty victim      stress_err (directed eviction of a line
 during eviction                                  with an injected uncorrectable word, under
                                                  random traffic); cover point
@@ -665,8 +742,12 @@ errors: uncorrectable data, poisoned lines       ecc with ``+ECC_UE=1`` (SLVERR 
                                                  architecture (clean line invalidated and
                                                  re-fetched, dirty line poisoned) is a
                                                  later feature and not covered;
-                                                 two-bit tag errors (uncorrectable tag,
-                                                 way invalidated, SLVERR) not covered
+                                                 two-bit tag errors: stress_err (SLVERR to
+                                                 the access that meets the entry, way
+                                                 invalidated, the dirty data lost: the
+                                                 DRAM image is the clean line, later reads
+                                                 return it; reference model); scrub
+                                                 (two tag bits of a clean line)
 reset under traffic                              reset_traffic; stress_reset (with every
                                                  feature of the stress mix, errors and way
                                                  masks, and the test's state restarted)
@@ -701,7 +782,14 @@ multiply driven net
 CI aims at ten minutes                           measured on full runs of ``.ci/run``
                                                  (README); the stress family adds nine runs,
                                                  their cycles and seconds are printed
-make pnr, netlist test from X in Icarus,         not run yet
+make pnr, netlist test from X in Icarus,         not run by ``make test``; the four-state
+                                                 check of the design is that netlist test
+                                                 (started from X, every control output
+                                                 known after reset). The testbench's X
+                                                 checks (the protocol checkers' X
+                                                 assertions, rand_init's known-output
+                                                 check, ``AXL_ASSERT_KNOWN``) cannot fire
+                                                 in Verilator's two-state simulation
 make synth
 a check that cannot run fails                    runner: a run without TEST PASSED fails; a
                                                  passing run that printed no cover points

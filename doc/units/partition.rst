@@ -172,3 +172,22 @@ The register unit test checks the SP_WAYS and MAINT_CMD access rules against mod
 moving ways under traffic, window contents after each change, DECERR beyond the window) and of
 the scrubber (injected errors found without any access within one pass, the pass count) are
 written from this chapter by the verification engineer and are listed in the test plan.
+
+``sp_shrink`` checks the liveness of a scratchpad-to-cache change: the window of ways - 1 ways
+is shrunk to each smaller count in turn while every port keeps reading and writing both the
+part that stays and the part that leaves (R, B and W backpressure keep accesses in flight), and
+the change must complete within 4 x sets per bank x ways + 4,000 cycles of the SP_WAYS write
+(the drain of the accesses in flight and one invalidate operation per set and way at the
+maintenance share of S0). The reference model decides every response: an access of the leaving
+part whose address handshake follows the register write answers DECERR and writes nothing; one
+decoded before the write (its first R beat or last W beat before it) is served from its way; one
+whose decode (a read at its first item, a write at its first W beat, step 1 above) may fall on
+either side of the shrink may be either, the same for its whole burst. The test requires DECERR
+answers after the shrink, window accesses of the leaving part in flight across it, and
+remaining-window answers while the change runs.
+
+The split's cover points count a change by its direction: the open count before the change
+(``sp_status.cur_ways`` in the cycle before ``busy`` rises, since a shrink lowers it in that
+cycle) against the count at the ``done`` pulse. The count of the cycle just before the pulse
+cannot tell the directions apart: a growth raises ``sp_ways`` two cycles before the pulse and a
+shrink lowers it at its start, so both equal the count at the pulse.

@@ -4,7 +4,9 @@
 //            access phase; penable only with psel; address, direction, write data, strobes and
 //            protection stable from setup to the end of the access phase; the access phase
 //            holds until pready; after a completed transfer penable falls; PSTRB low on reads;
-//            no X on psel, penable, pready, and on the control payload while selected.
+//            no X on psel, penable, pready, and on the control payload while selected (these
+//            cannot fire in Verilator's two-state simulation; the four-state check of the
+//            design is the netlist test of the layout flow, make pnr).
 // Reporting: every failure increments err_cnt[check] and err_total and calls $error (or only
 //            prints, with 'quiet' set, for tests that plant violations on purpose).
 // Ports    : named like the signals of axl_apb_if, so a bind into the interface may use .*.

@@ -11,8 +11,11 @@
 //            and each B only after the last W beat of its own write (W bursts follow AW order);
 //            atomics with a return value (AWATOP) expect R beats with the AWID. IS_MANAGER_SIDE
 //            adds: one outstanding request per ID and channel, no atomics, no exclusives. The
-//            order of data within an ID is checked by the scoreboard. The X checks only fire in
-//            a four-state simulator.
+//            order of data within an ID is checked by the scoreboard. The X checks cannot fire
+//            in Verilator's two-state simulation (every bit is 0 or 1 there); the four-state
+//            check of the design is the netlist test of the layout flow (make pnr: the
+//            synthesized netlist, started from X in Icarus, leaves reset with every control
+//            output known).
 // Reporting: every failure increments err_cnt[check] and err_total and calls $error (or only
 //            prints, with 'quiet' set, for tests that plant violations on purpose).
 // Ports    : named like the signals of axl_axi_if, so a bind into the interface may use .*.

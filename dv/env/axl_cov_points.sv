@@ -40,7 +40,7 @@ class axl_cov_points;
   localparam int unsigned N_TGT_BINS = AXL_MSHR_TGTS;  // 0 to 4 secondary targets
   localparam int unsigned N_ERR_KINDS = 8;  // axl_err_kind_e
   localparam int unsigned N_MNT_KINDS = 4;
-  localparam int unsigned N_MNT_SELS = 4;
+  localparam int unsigned N_MNT_SELS = 5;  // axl_mnt_sel_e: line, way, partition, set, tags
   localparam int unsigned N_MNT_SCOPES = 8;
   localparam int unsigned CLEAN_NEAR = 16;  // cycles: "near" for the clean-over-writes race
 
@@ -166,7 +166,11 @@ class axl_cov_points;
   covergroup cg_mnt with function sample (int kind, int sel_or_scope, bit is_cmd);
     cp_kind: coverpoint kind {bins clean = {0}; bins inval = {1}; bins clean_inv = {2};}
     cp_sel: coverpoint sel_or_scope iff (!is_cmd) {
-      bins by_line = {0}; bins by_way = {1}; bins by_part = {2}; bins by_set = {3};
+      bins by_line = {0};
+      bins by_way = {1};
+      bins by_part = {2};
+      bins by_set = {3};
+      bins by_tags = {4};
     }
     cp_scope: coverpoint sel_or_scope iff (is_cmd) {
       bins range = {0}; bins set_way = {1}; bins part = {2}; bins all = {3};
@@ -390,7 +394,7 @@ class axl_cov_points;
                                "lost_dirty", "rsvd"};
     string fn[FOUND_NUM] = '{"access", "eviction", "scrub"};
     string mk[N_MNT_KINDS] = '{"clean", "inval", "clean_inv", "rsvd"};
-    string ms[N_MNT_SELS] = '{"by_line", "by_way", "by_part", "by_set"};
+    string ms[N_MNT_SELS] = '{"by_line", "by_way", "by_part", "by_set", "by_tags"};
     string mc[N_MNT_SCOPES] = '{"range", "set_way", "part", "all", "top_ways", "r5", "r6", "r7"};
     string cr[CR_NUM] = '{"victim_wb_then_miss", "write_into_fill", "clean_over_writes",
                           "sp_move_dirty", "ue_dirty_victim"};

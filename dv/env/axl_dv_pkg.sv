@@ -95,6 +95,7 @@ package axl_dv_pkg;
   `include "axl_test_maint_cmds.sv"
   `include "axl_test_maint_race.sv"
   `include "axl_test_sp_split.sv"
+  `include "axl_test_sp_shrink.sv"
   `include "axl_test_excl_window.sv"
   `include "axl_test_scrub.sv"
   `include "axl_test_stress.sv"

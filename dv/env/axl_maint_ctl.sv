@@ -79,6 +79,7 @@ class axl_maint_ctl;
     int        part;  // PART
     bit [39:0] p_lo;
     bit [39:0] p_hi;
+    bit        any_line;  // PART: which written lines the partition holds is not known
     longint    tq0;   // cycle before the MAINT_CMD write
     longint    tq1;   // cycle after it
   } cmd_t;
@@ -189,6 +190,7 @@ class axl_maint_ctl;
     c.part = 0;
     c.p_lo = '0;
     c.p_hi = '0;
+    c.any_line = 1'b0;
     c.tq0 = 0;
     c.tq1 = 0;
     return c;
@@ -298,8 +300,9 @@ class axl_maint_ctl;
   endfunction
 
   // Every command pushed has completed: enter the invalidation records of the invalidates
-  // (every written line of their scope; for a set and way command every line of the set, which
-  // it may or may not have held) and release the model's hold on reads.
+  // (every written line of their scope; for a set and way command every line of the set, and
+  // for a partition command whose lines are not known every line, which it may or may not have
+  // held) and release the model's hold on reads.
   function void settle();
     bit [33:0] las[$];
     bit [7:0]  mem[64];
@@ -312,8 +315,8 @@ class axl_maint_ctl;
       foreach (las[k]) begin
         if (!in_scope(open_cmds[i], las[k])) continue;
         dram_line(las[k], mem);
-        why =
-          env.model.apply_inval(las[k], open_cmds[i].tq0, now, mem, open_cmds[i].sel == S_SET_WAY);
+        why = env.model.apply_inval(las[k], open_cmds[i].tq0, now, mem,
+                                    open_cmds[i].sel == S_SET_WAY || open_cmds[i].any_line);
         n_inval_records++;
         if (why != "") note_err({why, " (", cmd_str(open_cmds[i]), ")"});
       end

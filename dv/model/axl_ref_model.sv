@@ -18,6 +18,9 @@
 //            invalidate may have emptied (its bytes may read the memory value or any value
 //            written since the command was queued); a hold that keeps reads and atomics that
 //            may observe an invalidation unchecked until its records are entered.
+//            Uncorrectable tag entries a test injected: the access of the line that meets the
+//            entry answers SLVERR (a write or atomic is not performed); the way is invalidated,
+//            so the line's dirty data is lost and it reads the memory image from then on.
 // Latency  : none (untimed; times are cycles stamped by the agents).
 // Handshake: the scoreboard calls open_write()/close_write() around every write, apply_write()
 //            or the atomic and exclusive hooks for every completed write, legal_values() /
@@ -57,11 +60,22 @@ class axl_ref_model;
     longint    td;
   } resv_t;
 
-  // Scratchpad window size from cycle t on
+  // Scratchpad window size from cycle t on. A shrink requested by a register write takes
+  // effect at one cycle of [t, t_hi] (t_hi = t: known exactly); from is the size before.
   typedef struct {
     longint      t;
+    longint      t_hi;
     int unsigned ways;
+    int unsigned from;
   } sp_step_t;
+
+  // An uncorrectable tag entry of the way holding line la: accesses of the line with their
+  // address handshake in [lo, hi] meet it (the test keeps every other access out of its set)
+  typedef struct {
+    bit [33:0] la;
+    longint    lo;
+    longint    hi;
+  } tag_ue_t;
 
   // A downstream error range injected on the DRAM model (read side)
   typedef struct {
@@ -98,6 +112,8 @@ class axl_ref_model;
 
   wrec_t           lines[bit [33:0]][$];  // write history per line, oldest completion first
   err_range_t      rd_err[$];
+  tag_ue_t         tag_ue[$];             // injected uncorrectable tag entries
+  int unsigned     n_tag_ue_lost;         // lines whose dirty data an uncorrectable tag lost
   int unsigned     n_writes_applied;
   int              n_tags;                // serial number of the next history record
   maybe_t          maybe_wr[bit [33:0]][$];
@@ -118,6 +134,7 @@ class axl_ref_model;
     n_excl_ok = 0;
     n_excl_fail = 0;
     n_wild = 0;
+    n_tag_ue_lost = 0;
     reset();
   endfunction
 
@@ -126,6 +143,7 @@ class axl_ref_model;
   function void reset();
     lines.delete();
     rd_err.delete();
+    tag_ue.delete();
     sp_base = AXL_SP_BASE_RST;
     sp_ways = 0;
     sp_hist.delete();
@@ -189,9 +207,45 @@ class axl_ref_model;
       end
     end
     st.t = t;
+    st.t_hi = t;
     st.ways = k;
+    st.from = sp_ways;
     sp_hist.push_back(st);
     sp_ways = k;
+  endfunction
+
+  // A shrink to k ways whose register write runs from t_lo to t_hi: the window shrinks at one
+  // cycle of that interval, unknown to the test (Partition control chapter, Split sequence:
+  // the window shrinks in the cycle after the request). An access of the part leaving the
+  // window is decided by the window at its decode, which lies between its address handshake
+  // and its first R beat (read) or last W beat (write, atomic; the front end decodes a write at
+  // its first W beat): one decoded surely before the shrink is a window access, one with its
+  // address handshake at or after t_hi answers DECERR, and one whose decode may fall on either
+  // side may be either, the same for its whole burst (shrink_undecided()).
+  // Called before the write starts (t_hi open), and sp_shrink_known() when it has ended.
+  function void set_sp_shrink(int unsigned k, longint t_lo);
+    set_sp_ways_at(k, t_lo);
+    sp_hist[sp_hist.size()-1].t_hi = 64'h7FFF_FFFF_FFFF_FFFF;
+  endfunction
+
+  function void sp_shrink_known(longint t_hi);
+    sp_hist[sp_hist.size()-1].t_hi = t_hi;
+  endfunction
+
+  // Whether the window at the decode of t, for byte a, depends on when a shrink took effect
+  function bit shrink_undecided(axl_axi_txn t, bit [39:0] a);
+    longint off;
+    if (!in_aperture(a)) return 1'b0;
+    off = longint'(a - sp_base);
+    foreach (sp_hist[i]) begin
+      if (sp_hist[i].t_hi == sp_hist[i].t || sp_hist[i].ways >= sp_hist[i].from) continue;
+      if (off < longint'(window_bytes_of(sp_hist[i].ways))) continue;
+      if (off >= longint'(window_bytes_of(sp_hist[i].from))) continue;
+      // decode between t_addr and the later of t_addr and t_first (W may lead AW)
+      if ((t.t_first >= sp_hist[i].t || t.t_addr >= sp_hist[i].t) && t.t_addr < sp_hist[i].t_hi)
+        return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function void add_dram_error(bit [39:0] lo, bit [39:0] hi, bit [1:0] resp);
@@ -267,6 +321,86 @@ class axl_ref_model;
     return r;
   endfunction
 
+  // Whether an access with its address handshake at t meets an uncorrectable tag entry of the
+  // line holding a (SLVERR; the tag check precedes every data and downstream error)
+  function bit meets_tag_ue(bit [39:0] a, longint t);
+    foreach (tag_ue[i]) begin
+      if (tag_ue[i].la == a[39:6] && t >= tag_ue[i].lo && t <= tag_ue[i].hi) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Whether any beat of t meets an uncorrectable tag entry
+  function bit txn_meets_tag_ue(axl_axi_txn t);
+    for (int b = 0; b <= int'(t.len); b++) begin
+      if (meets_tag_ue(beat_addr(t.addr, t.len, t.size, t.burst, b), t.t_addr)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Uncorrectable tag entries (architecture, ECC, scrubber, error log; Registers chapter,
+  // ERR_STATUS): an uncorrectable tag error gives SLVERR to the access that met it and
+  // invalidates the way; the entry's line, dirty or not, is gone from the cache, and its data
+  // since the last write-back with it (the memory image keeps what was written back before).
+  // ---------------------------------------------------------------------------------------------
+  // The way of line la holds an uncorrectable tag entry from cycle t on: the next access of the
+  // line meets it (the test sends it, with every other access of the set kept out)
+  function void tag_ue_open(bit [33:0] la, longint t);
+    tag_ue_t e;
+    e.la = la;
+    e.lo = t;
+    e.hi = 64'h7FFF_FFFF_FFFF_FFFF;
+    tag_ue.push_back(e);
+  endfunction
+
+  // The access that met the entry has completed by cycle t: later accesses of the line find it
+  // invalid and read memory, whose image of the line is mem[]. The line was last clean (its
+  // memory image equal to its content) at cycle t_clean and only the writes since then were
+  // lost: every byte of mem[] must be a value the line could hold at t_clean. Returns "" or why
+  // mem[] is not that.
+  function string tag_ue_close(bit [33:0] la, longint t, longint t_clean, bit [7:0] mem[64]);
+    wrec_t    rec;
+    bit       ok;
+    bit [7:0] vals[$];
+    string    why;
+    why = "";
+    foreach (tag_ue[i]) begin
+      if (tag_ue[i].la == la && tag_ue[i].hi > t) tag_ue[i].hi = t;
+    end
+    for (int off = 0; off < AXL_LINE_BYTES && why == ""; off++) begin
+      legal_values({la, 6'(off)}, t_clean, t_clean, vals);
+      ok = vals_wild;
+      foreach (vals[k]) if (vals[k] == mem[off]) ok = 1'b1;
+      if (!ok) begin
+        why = $sformatf(
+          "memory byte %010h = %02h after an uncorrectable tag, legal (the clean line) %p",
+          {
+            la, 6'(off)
+          },
+          mem[off],
+          vals
+        );
+      end
+    end
+    rec.aw = t;
+    rec.b = t;
+    rec.port = -1;
+    rec.id = -1;
+    rec.tag = n_tags++;
+    rec.mask = '1;
+    rec.wild = 1'b0;
+    rec.excl = 1'b0;
+    rec.rd_ta = 0;
+    rec.rd_td = 0;
+    rec.alt.delete();
+    foreach (rec.data[i]) rec.data[i] = mem[i];
+    if (!lines.exists(la)) lines[la] = {};
+    lines[la].push_back(rec);
+    n_tag_ue_lost++;
+    return why;
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // AXI burst addressing (AMBA AXI: INCR, WRAP, FIXED; narrow and unaligned transfers)
   // ---------------------------------------------------------------------------------------------
@@ -326,6 +460,11 @@ class axl_ref_model;
     if (is_atomic(t) && !atomics_enabled) return SLVERR;
     for (int b = 0; b <= int'(t.len); b++) begin
       a = beat_addr(t.addr, t.len, t.size, t.burst, b);
+      // decided either way by the design: the burst's first response says which
+      if (shrink_undecided(t, a)) begin
+        if (t.resp.size() > 0 && (t.resp[0] == OKAY || t.resp[0] == DECERR)) return t.resp[0];
+        return DECERR;
+      end
       if (in_aperture(a) && !in_window_at(a, t.t_addr)) return DECERR;
     end
     return OKAY;
@@ -336,6 +475,7 @@ class axl_ref_model;
     bit [1:0] r;
     r = burst_resp(t, dw_bytes);
     if (r != OKAY) return r;
+    if (meets_tag_ue(beat_addr(t.addr, t.len, t.size, t.burst, beat), t.t_addr)) return SLVERR;
     r = line_dram_resp(beat_addr(t.addr, t.len, t.size, t.burst, beat));
     if (r != OKAY) return r;
     if (t.lock && excl_enabled) return excl_read_resp(t);
@@ -348,6 +488,7 @@ class axl_ref_model;
     bit [1:0] r;
     r = burst_resp(t, dw_bytes);
     if (r != OKAY) return r;
+    if (txn_meets_tag_ue(t)) return SLVERR;
     if (is_atomic(t)) return atomic_resp(t, dw_bytes);
     return OKAY;
   endfunction
@@ -355,6 +496,7 @@ class axl_ref_model;
   // Whether a normal write changes memory (its bytes enter the history)
   function bit write_performed(axl_axi_txn t, int dw_bytes);
     if (burst_resp(t, dw_bytes) != OKAY) return 1'b0;
+    if (txn_meets_tag_ue(t)) return 1'b0;
     if (is_atomic(t)) return 1'b0;  // atomics enter the history through their own hooks
     return 1'b1;
   endfunction
@@ -676,6 +818,9 @@ class axl_ref_model;
       if (!force_all) begin
         foreach (open_wr[k]) if (open_wr[k].t_issue <= t.t_done + longint'(MARGIN)) ready = 1'b0;
       end
+      // a store that may have met a running invalidate waits for its records: its original
+      // value may be the memory image the invalidate leaves
+      if (t.t_done + longint'(MARGIN) >= maint_hold) ready = 1'b0;
       if (!ready) begin
         keep.push_back(t);
         continue;

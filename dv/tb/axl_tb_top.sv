@@ -607,22 +607,6 @@ module axl_tb_top;
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Maintenance command link for maint_smoke: while the register block's MAINT registers do not
-  // drive the engine's command input, that test drives it here; its status is copied back.
-  // ---------------------------------------------------------------------------------------------
-  initial begin
-    if ($test$plusargs("TEST=maint_smoke")) begin
-      force u_dut.mnt_cmd_valid = axl_test_maint_smoke::cmd_valid;
-      force u_dut.mnt_cmd = axl_test_maint_smoke::cmd;
-    end
-  end
-  always @(posedge clk) begin
-    if (u_dut.mnt_cmd_valid && u_dut.mnt_cmd_ready) axl_test_maint_smoke::cmd_taken++;
-    axl_test_maint_smoke::status <= u_dut.mnt_status;
-  end
-  always @(negedge clk) axl_test_maint_smoke::cmd_ready = u_dut.mnt_cmd_ready;
-
-  // ---------------------------------------------------------------------------------------------
   // Cover block: feature cover points (axl_cov_points), counting only. It never drives or checks
   // anything. Per bank, from the bank's boundary and stage signals, which no port shows:
   //   replay cause : an operation pushed into the replay queue, by the event it waits for
@@ -747,6 +731,8 @@ module axl_tb_top;
   bit [AXL_MAX_STREAMS-1:0]                     cov_pf_valid_q;
   bit [AXL_MAX_STREAMS-1:0][AXL_PF_DEPTH_W-1:0] cov_pf_depth_q;
   bit [AXL_WAY_CNT_W-1:0]                       cov_sp_ways_q;
+  bit [AXL_WAY_CNT_W-1:0]                       cov_sp_from_q;  // open count before a change
+  bit                                           cov_sp_busy_q;
   always @(posedge clk) begin
     if (rst_n === 1'b1) begin
       for (int s = 0; s < int'(AXL_MAX_STREAMS); s++) begin
@@ -759,16 +745,22 @@ module axl_tb_top;
             axl_cov_points::pf_stream(2);
         end
       end
-      if (u_dut.unit_status.sp.done) begin
-        axl_cov_points::split_done(u_dut.unit_status.sp.cur_ways < cov_sp_ways_q);
+      // direction: the open count before the change started (a shrink lowers it in the cycle
+      // busy rises, a growth at its end) against the count at the done pulse
+      if (u_dut.unit_status.sp.busy && !cov_sp_busy_q) cov_sp_from_q <= cov_sp_ways_q;
+      if (u_dut.unit_status.sp.done && u_dut.unit_status.sp.cur_ways != cov_sp_from_q) begin
+        axl_cov_points::split_done(u_dut.unit_status.sp.cur_ways < cov_sp_from_q);
       end
       cov_pf_valid_q <= u_dut.u_prefetcher.stream_valid_o;
       cov_pf_depth_q <= u_dut.u_prefetcher.stream_depth_o;
       cov_sp_ways_q  <= u_dut.unit_status.sp.cur_ways;
+      cov_sp_busy_q  <= u_dut.unit_status.sp.busy;
     end else begin
       cov_pf_valid_q <= '0;
       cov_pf_depth_q <= '0;
       cov_sp_ways_q  <= '0;
+      cov_sp_busy_q  <= 1'b0;
+      cov_sp_from_q  <= '0;
     end
   end
 
@@ -994,6 +986,11 @@ module axl_tb_top;
       end
       "sp_split": begin
         axl_test_sp_split x;
+        x = new(env);
+        t = x;
+      end
+      "sp_shrink": begin
+        axl_test_sp_shrink x;
         x = new(env);
         t = x;
       end

@@ -4,7 +4,8 @@
 //            its own seed. Before any request is sent, for 64 cycles after bank initialization:
 //            no RVALID or BVALID on a requester port and no ARVALID, AWVALID or WVALID on a
 //            manager port (control state left out of reset would show here), and the handshake
-//            outputs known (that part only fires in a four-state simulator). Then the random
+//            outputs known (that part cannot fire in Verilator's two-state simulation; the
+//            four-state check is the netlist test of make pnr, started from X). Then the random
 //            mixed traffic with a write-heavy mix and the final read-back; stale random tag
 //            contents would show as wrong read data.
 // Latency  : DRAM model latency 40 cycles.

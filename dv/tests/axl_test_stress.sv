@@ -12,8 +12,15 @@
 //            each phase end, the error log (kinds, uncorrectable count, IRQ_STATUS.ERR).
 //            +STRESS_MAINT=1, +STRESS_SPLIT=1, +STRESS_SCRUB=1 switch on maintenance commands,
 //            scratchpad splits and the patrol scrubber, written from the specification (Registers
-//            chapter), for when those units exist. Fails on a stall and below the required
-//            counts of races and features (axl_cov_points). See the test plan.
+//            chapter). Maintenance aims range cleans at lines it writes from the ports while the
+//            command runs, and adds invalidates of a partition and of the whole cache (entered in
+//            the reference model through axl_maint_ctl). Hot-line events: one port sends
+//            atomics of a line while the others send one-beat writes of it, with reads of other
+//            sets of its bank between (a write meets the line lock of an atomic in S4). Phases
+//            repeat until the run has covered its cycle target: 50,000 cycles per bank (200,000
+//            on Gateway), +STRESS_CYCLES=<n> to change it, at least three phases. Fails on a
+//            stall and below the required counts of races and features (axl_cov_points). See
+//            the test plan.
 // Latency  : DRAM model latency 20 to 150 cycles, chosen per phase.
 // Handshake: at most 16 transactions open per port; read-back at the end.
 // -----------------------------------------------------------------------------------------------
@@ -64,6 +71,10 @@ class axl_test_stress extends axl_test_atomic_base;
   localparam bit [31:0] IRQ_MAINT = 32'h2;
   localparam bit [31:0] MAINT_PUSH = 32'h8000_0000;
   localparam int unsigned MAINT_TIMEOUT = 40000;
+  localparam longint CYCLES_PER_BANK = 50000;  // cycle target of a run per bank
+  localparam int unsigned AIM_WRITES = 96;  // at most, writes into a range clean's lines
+  localparam int unsigned HOT_OPS = 24;  // operations (or write pairs) per port of a hot line
+  localparam int unsigned HT_TAG0 = 32'h5000;  // tags of the hot-line region's lines
   localparam int unsigned SPLIT_TIMEOUT = 60000;
 
   // A range clean under traffic: DRAM bytes at its completion, checked once the phase is idle
@@ -75,7 +86,8 @@ class axl_test_stress extends axl_test_atomic_base;
   } clean_snap_t;
 
   // Knobs
-  int unsigned n_phases = 3;
+  int unsigned n_phases = 3;  // at least
+  longint      min_cycles;  // cycle target of the run
   int unsigned txn_per_phase = 130;  // per port
   int unsigned at_pct = 12;
   int unsigned ex_pct = 5;
@@ -122,6 +134,9 @@ class axl_test_stress extends axl_test_atomic_base;
   int unsigned n_maint;
   int unsigned n_split;
   int unsigned n_chase;
+  int unsigned n_aim_writes;  // writes sent into the range of a running range clean
+  int unsigned n_hot;  // hot-line events
+  int unsigned n_inval_big;  // invalidates of a partition or of the whole cache
   int unsigned n_phases_run;
   bit          ph_spread;  // this phase's DRAM idles R often: the beats of a fill spread out
   bit [33:0]   fc_next;  // next never-touched fill-chase line
@@ -132,13 +147,17 @@ class axl_test_stress extends axl_test_atomic_base;
   bit          ue_allowed;  // error log kinds: an uncorrectable data error may be logged
   clean_snap_t snaps[$];
   longint      t_start;
+  bit          aim_writes;  // the range clean being pushed gets writes into its lines
   bit          trace_on;  // +STRESS_TRACE=<line address>: print every access of that line
   bit          trace_chase;  // +STRESS_TRACE_CHASE: print the timing of every fill chase
   bit [33:0]   trace_la;
 
   function new(axl_env e, string test_name = "stress");
     super.new(test_name, e);
-    max_cycles = 400000;
+    min_cycles = CYCLES_PER_BANK * longint'(DV_CFG.num_banks);
+    void'($value$plusargs("STRESS_CYCLES=%d", min_cycles));
+    // the last phase may run past the target; then the read-back and the final clean
+    max_cycles = 2 * min_cycles + 400000;
     do_readback = 1'b1;
     id_range = 8;
     max_len = 15;
@@ -425,6 +444,7 @@ class axl_test_stress extends axl_test_atomic_base;
     r.user = rand_user();
     if (!may_send(r)) return;
     send_t(r, 1'b1);
+    if (r.t_issue == 0) return;  // dropped: its bank became quiet while the port was full
     wait (r.closed);
     if (trace_on && axl_ref_model::txn_touches_line(r, trace_la)) begin
       $display("stress: trace %09h: done %s", trace_la, r.sprint());
@@ -756,6 +776,11 @@ class axl_test_stress extends axl_test_atomic_base;
     reg_write(R_MAINT_END_HI, 32'(hi[39:32]));
     reg_write(R_MAINT_SET_WAY, 32'(set & 8'hFF) | (32'(way & 4'hF) << 16));
     t0 = env.cycle();
+    if (scope == 0 && kind != 1 && aim_writes) begin
+      fork
+        overlap_writes(lo, hi);
+      join_none
+    end
     forever begin
       t_q = env.cycle();
       env.apb.write(R_MAINT_CMD,
@@ -808,19 +833,102 @@ class axl_test_stress extends axl_test_atomic_base;
     return int'(bank_of(la)) / (int'(DV_CFG.num_banks) / int'(NM));
   endfunction
 
+  // Writes from random ports into the lines of [lo, hi] (inside the shared region), in
+  // ascending line order as the clean walks them and again from the first, from the start of
+  // the MAINT_CMD write until the command has completed (aim_writes falls): the clean's
+  // operations meet write line requests of their sets before and after them
+  task overlap_writes(bit [39:0] lo, bit [39:0] hi);
+    bit [33:0]   la;
+    int unsigned nl;
+    axl_axi_txn  t;
+    int          q;
+    nl = int'(hi[39:6] - lo[39:6]) + 1;
+    for (int k = 0; aim_writes && k < int'(AIM_WRITES) && !stop_traffic; k++) begin
+      la = lo[39:6] + 34'(k % int'(nl));
+      if ({la, 6'd0} >= SH_BASE + SH_SIZE) la = SH_BASE[39:6];
+      // the port with the fewest writes waiting in its driver, not held back by the test's
+      // limit of open transactions, so that the write reaches its bank within a few cycles
+      q = $urandom_range(NP - 1, 0);
+      for (int p = 0; p < int'(NP); p++) if (chase_load(p) < chase_load(q)) q = p;
+      t = rand_in_line(q, la, 1'b1, AXL_LINE_BYTES);
+      if (may_send(t)) begin
+        env.send(t);
+        open_txns.push_back(t);
+        n_aim_writes++;
+      end
+      env.wait_cycles($urandom_range(6, 2));
+    end
+  endtask
+
+  // An open write of the shared region (its first line), or a random line of the region
+  function bit [39:0] aim_start();
+    bit [39:0] c[$];
+    foreach (open_txns[i]) begin
+      if (!open_txns[i].closed && open_txns[i].kind == axl_axi_txn::AXL_WR &&
+          open_txns[i].addr >= SH_BASE && open_txns[i].addr < SH_BASE + SH_SIZE) begin
+        c.push_back(open_txns[i].addr);
+      end
+    end
+    if (c.size() > 0 && $urandom_range(3, 0) != 0) return c[$urandom_range(c.size()-1, 0)];
+    return SH_BASE + 40'($urandom_range(int'(SH_SIZE) - 1, 0));
+  endfunction
+
+  // Invalidate of a partition or of the whole cache through the maintenance driver, which
+  // enters it in the reference model: a partition invalidate may empty any written line (the
+  // partition a line was allocated with is not known to the test), a whole-cache one every
+  // line; dirty data is discarded
+  task inval_big(bit whole);
+    axl_maint_ctl::cmd_t c;
+    bit                  err;
+    bit                  ok;
+    longint              t_busy;
+    longint              t0;
+    bit [31:0]           d;
+    if (whole) begin
+      c = mctl.mk_all(axl_maint_ctl::K_INVAL);
+    end else begin
+      c = mctl.mk_part(axl_maint_ctl::K_INVAL, $urandom_range(DV_CFG.num_parts - 1, 0), 40'd0,
+                       '1);
+      c.any_line = 1'b1;
+    end
+    t0 = env.cycle();
+    forever begin
+      mctl.push(c, err);
+      if (!err) break;
+      if (env.cycle() - t0 > longint'(MAINT_TIMEOUT)) begin
+        fail("MAINT_CMD push refused (PSLVERR) for the whole time-out");
+        return;
+      end
+      env.wait_cycles(50);
+    end
+    axl_cov_points::mnt_cmd(axl_maint_ctl::K_INVAL, c.sel);
+    n_maint++;
+    n_inval_big++;
+    mctl.wait_done(MAINT_TIMEOUT, ok, t_busy);
+    check(ok, $sformatf("%s not complete after %0d cycles", mctl.cmd_str(c), MAINT_TIMEOUT));
+    reg_read(R_IRQ_STATUS, d);
+    check(d[1], "IRQ_STATUS.MAINT not set after a maintenance command completed");
+    reg_write(R_IRQ_CLEAR, IRQ_MAINT);
+  endtask
+
   task maint_event();
     bit [39:0] lo;
     bit [39:0] hi;
     int        kind;
     int        pick;
     kind = ($urandom_range(1, 0) != 0) ? 0 : 2;  // clean or clean and invalidate
-    pick = $urandom_range(5, 0);
+    pick = $urandom_range(9, 0);
     case (pick)
-      0, 1: begin
-        lo = SH_BASE + 40'($urandom_range(int'(SH_SIZE) - 1, 0));
-        hi = lo + 40'($urandom_range(int'(SH_SIZE) / 2, 0));
+      0, 1, 7: begin
+        lo = aim_start();
+        hi = lo + 40'($urandom_range(int'(SH_SIZE) / 4, 0));
+        if (hi >= SH_BASE + SH_SIZE) hi = SH_BASE + SH_SIZE - 1;
+        aim_writes = 1'b1;
         maint_cmd(kind, 0, lo, hi, 0, 0, 0);
+        aim_writes = 1'b0;
       end
+      6: inval_big(1'b0);
+      8: inval_big(1'b1);
       2: maint_cmd(kind, 1, 0, 0, 0, $urandom_range(DV_CFG.sets_per_bank - 1, 0),
                    $urandom_range(DV_CFG.num_ways - 1, 0));
       3: maint_cmd(kind, 2, 0, 0, $urandom_range(DV_CFG.num_parts - 1, 0), 0, 0);
@@ -916,12 +1024,78 @@ class axl_test_stress extends axl_test_atomic_base;
   // ---------------------------------------------------------------------------------------------
   // Events under traffic: way masks, single-bit injections, maintenance, splits
   // ---------------------------------------------------------------------------------------------
+  // Hot line: one port sends atomics of a line L, 4 to 10 cycles apart; with each, every other
+  // port sends a one-beat read of another set of L's bank and a one-beat write of L (in every
+  // second round the write alone, 0 to 3 cycles later). When the bank takes the atomic, then
+  // the read or nothing, then the write, the write reaches S2 two cycles after the atomic,
+  // meets its line lock in S4 and waits for the unlock. Sent around the test's limit of open
+  // transactions (the ports' own limits hold them back).
+  task hot_line_event();
+    int         b;
+    int         s0;
+    int         pa;
+    bit [33:0]  la;
+    bit [33:0]  lx;
+    axl_axi_txn t;
+    b = $urandom_range(DV_CFG.num_banks - 1, 0);
+    s0 = $urandom_range(DV_CFG.sets_per_bank - 1, 0);
+    la = line_at(b, s0, HT_TAG0 + $urandom_range(3, 0));
+    pa = $urandom_range(NP - 1, 0);
+    for (int k = 0; k < int'(HOT_OPS) && !stop_traffic; k++) begin
+      t = rand_atomic(pa, {la, 6'd0}, {la, 6'd0} + 40'(AXL_LINE_BYTES));
+      n_at_sent++;
+      hot_send(t);
+      if (k % 2 == 1) env.wait_cycles($urandom_range(3, 0));
+      for (int p = 0; p < int'(NP); p++) begin
+        if (p == pa) continue;
+        if (k % 2 == 0) begin
+          lx = line_at(b, (s0 + 1 + $urandom_range(6, 0)) % DV_CFG.sets_per_bank,
+                       HT_TAG0 + $urandom_range(3, 0));
+          t = mk(1'b0, p, $urandom_range(id_range - 1, 0), {lx, 6'd0}, 0, 3, AXL_BURST_INCR);
+          t.user = rand_user();
+          hot_send(t);
+        end
+        hot_send(hot_write(p, la));
+      end
+      env.wait_cycles($urandom_range(10, 4));
+    end
+    n_hot++;
+  endtask
+
+  task hot_send(axl_axi_txn t);
+    if (!may_send(t)) return;
+    env.send(t);
+    open_txns.push_back(t);
+  endtask
+
+  // A one-beat write of 8 bytes into line la
+  function axl_axi_txn hot_write(int p, bit [33:0] la);
+    axl_axi_txn t;
+    t = mk(
+      1'b1,
+      p,
+      $urandom_range(
+        id_range - 1, 0
+      ),
+      {la, 6'd0} + 40'($urandom_range(
+        AXL_LINE_BYTES / 8 - 1, 0
+      ) * 8),
+      0,
+      3,
+      AXL_BURST_INCR
+    );
+    fill_write(t, 1'b0);
+    t.user = rand_user();
+    return t;
+  endfunction
+
   virtual task one_event();
     int unsigned r;
     r = $urandom_range(99, 0);
-    if (en_maint && r < 25) maint_event();
+    if (en_maint && r < 35) maint_event();
     else if (en_split && r < 40) split_event();
     else if (r < 60) write_way_masks();
+    else if (r < 70) hot_line_event();
     else inject_ce();
   endtask
 
@@ -947,6 +1121,11 @@ class axl_test_stress extends axl_test_atomic_base;
     if (en_scrub) reg_write(R_SCRUB_INTERVAL, 32'($urandom_range(64, 8)));
   endtask
 
+  // Error log kinds the phase may cause: data and tag CE, fill error, data UE where injected
+  virtual function bit kind_allowed(bit [2:0] kind);
+    return kind == 3'd0 || kind == 3'd2 || kind == 3'd5 || (ue_allowed && kind == 3'd1);
+  endfunction
+
   // Error log of an idle design: only kinds the phase could cause; uncorrectable count zero
   // exactly when no refill failed (and no uncorrectable error was injected)
   virtual task phase_end(int ph);
@@ -965,7 +1144,7 @@ class axl_test_stress extends axl_test_atomic_base;
       "stress: phase %0d end at cycle %0d: ERR_STATUS 0x%08h ERR_COUNT 0x%08h, %0d failed refills",
       ph, env.cycle(), st, cnt, n_fail_fills);
     if (st[0]) begin
-      check(kind == 3'd0 || kind == 3'd2 || kind == 3'd5 || (ue_allowed && kind == 3'd1), $sformatf(
+      check(kind_allowed(kind), $sformatf(
             "phase %0d: error log kind %0d, which nothing in the phase causes", ph, kind));
     end
     if (!ue_allowed) begin
@@ -1137,16 +1316,22 @@ class axl_test_stress extends axl_test_atomic_base;
       watch_fills();
       stall_watch();
     join_none
-    $display("stress: %0d phases of %0d transactions per port; maintenance %s, split %s, scrub %s",
-             n_phases, txn_per_phase, en_maint ? "on" : "off", en_split ? "on" : "off",
-             en_scrub ? "on" : "off");
+    $display(
+      "stress: phases of %0d transactions per port until %0d cycles; maintenance %s, split %s, %s",
+      txn_per_phase, min_cycles, en_maint ? "on" : "off", en_split ? "on" : "off",
+      en_scrub ? "scrub on" : "scrub off");
     reg_write(R_CTRL, 32'h1);  // prefetcher on (its reset value)
     reg_write(R_IRQ_ENABLE, IRQ_ERR | IRQ_MAINT);
     reg_write(R_ERR_CLEAR, 32'h1);
-    for (int ph = 0; ph < int'(n_phases); ph++) run_phase(ph);
+    for (int ph = 0; ph < int'(n_phases) || env.cycle() - t_start < min_cycles; ph++) begin
+      run_phase(ph);
+    end
     $display(
-      "stress: %0d cycles; %0d atomics, %0d exclusive pairs, %0d streams, %0d DRAM error accesses",
-      env.cycle() - t_start, n_at_sent, n_ex_pairs, n_streams, n_er_sent);
+      "stress: %0d cycles in %0d phases (target %0d); %0d atomics, %0d exclusive pairs, %0d %s",
+      env.cycle() - t_start, n_phases_run, min_cycles, n_at_sent, n_ex_pairs, n_streams,
+      $sformatf("streams, %0d DRAM error accesses", n_er_sent));
+    $display("stress: %0d hot-line events, %0d writes aimed at range cleans, %0d %s", n_hot,
+             n_aim_writes, n_inval_big, "partition or whole-cache invalidates");
     $display("stress: %0d way-mask writes, %0d single-bit and %0d double-bit injections",
              n_mask_writes, n_ce_inj, n_ue_inj);
     $display("stress: %0d maintenance commands, %0d splits, %0d fill chases", n_maint, n_split,

@@ -11,18 +11,31 @@
 //            written back with poison); the refill of the poisoned memory answers SLVERR; a
 //            whole-line write makes it good (read back after the phase). +STRESS_POISON_LINE=1
 //            also reads the other words; +STRESS_UE_CLEAN=1 injects into a clean line's fill
-//            and expects OKAY (refetched): features not on the design yet. Requires an
-//            injection and an uncorrectable word found on a dirty victim at eviction.
+//            and expects OKAY (refetched). Once a run (from its second phase) the dirty line's
+//            uncorrectable word is left to the patrol scrubber (on for two passes, the line
+//            untouched) before the reads. +STRESS_TAG_UE=1, two tag bits: the line read
+//            (clean), two tag bits armed, the line written whole (the tag write that sets
+//            dirty); the next read of the line answers SLVERR and the way is invalidated: the
+//            write's data is lost, the memory image is the clean line's (reference model),
+//            later reads return it. Requires injections, an uncorrectable word found on a dirty
+//            victim at eviction, one found by the scrubber and (+STRESS_TAG_UE=1) an
+//            uncorrectable tag met by an access.
 // Latency  : quiet windows of a few hundred cycles in one bank at a time.
 // Handshake: as axl_test_stress.
 // -----------------------------------------------------------------------------------------------
 class axl_test_stress_err extends axl_test_stress;
   localparam int unsigned QUIET_TIMEOUT = 20000;
   localparam int unsigned SETTLE = 40;  // cycles for a fill, a merge buffer drain
+  localparam bit [11:0] R_SCRUB_PASS = 12'h08C;
+  localparam int unsigned SCRUB_STEP_MAX = 40;  // cycles a scrub step may take under traffic
 
   bit          poison_line;
   bit          ue_clean;
   int unsigned n_evicted;
+  int unsigned n_tag_ue;  // uncorrectable tag entries met by an access
+  int unsigned n_scrub_ue;  // uncorrectable words left to the scrubber
+  bit          tag_ue_phase;  // this phase met an uncorrectable tag (log kind 3 allowed)
+  bit          tag_ue;  // +STRESS_TAG_UE=1: two-bit tag cases
   int unsigned spare_next[AXL_MAX_BANKS];
 
   function new(axl_env e, string test_name = "stress_err");
@@ -31,11 +44,15 @@ class axl_test_stress_err extends axl_test_stress;
     ue_allowed = 1'b1;
   endfunction
 
-  // Next unused tag of a conflict set of bank b (never touched by random traffic)
+  // Next tag of a conflict set of bank b (never touched by random traffic) that no case of this
+  // phase holds (the list wraps within a long phase); the last one tried if all are held
   function bit [33:0] spare_line(int b);
     bit [33:0] la;
-    la = cf_spare[b][spare_next[b]%cf_spare[b].size()];
-    spare_next[b]++;
+    for (int i = 0; i < cf_spare[b].size(); i++) begin
+      la = cf_spare[b][spare_next[b]%cf_spare[b].size()];
+      spare_next[b]++;
+      if (!quarantine.exists(la)) break;
+    end
     return la;
   endfunction
 
@@ -77,8 +94,33 @@ class axl_test_stress_err extends axl_test_stress;
     return t;
   endfunction
 
-  // Uncorrectable word 0 of a dirty line of bank b
-  task ue_dirty_case();
+  // Run the patrol scrubber until two passes have completed (every line checked at least once
+  // after the call), then turn it off; ok = 0 on time-out
+  task scrub_two_passes(output bit ok);
+    bit [31:0] d;
+    bit [15:0] p0;
+    longint    t0;
+    longint    limit;
+    reg_read(R_SCRUB_PASS, d);
+    p0 = d[15:0];
+    reg_write(R_SCRUB_INTERVAL, 32'd1);
+    limit = 2 * longint'(DV_CFG.num_ways) * longint'(DV_CFG.sets_per_bank) * SCRUB_STEP_MAX;
+    t0 = env.cycle();
+    ok = 1'b0;
+    while (env.cycle() - t0 < limit) begin
+      env.wait_cycles(64);
+      reg_read(R_SCRUB_PASS, d);
+      if (16'(d[15:0] - p0) >= 16'd2) begin
+        ok = 1'b1;
+        break;
+      end
+    end
+    reg_write(R_SCRUB_INTERVAL, 32'd0);
+    check(ok, $sformatf("the patrol scrubber did not complete two passes in %0d cycles", limit));
+  endtask
+
+  // Uncorrectable word 0 of a dirty line of bank b (by_scrub: found first by the scrubber)
+  task ue_dirty_case(bit by_scrub = 1'b0);
     int         b;
     int         p;
     bit [33:0]  la;
@@ -101,6 +143,12 @@ class axl_test_stress_err extends axl_test_stress;
     t = mk(1'b1, p, 6, a, 0, 3, AXL_BURST_INCR);  // word 0, whole: a data array write
     send_wait_t(t);
     wait_inj(32'h0000_000C, ok);
+    if (ok) env.model.add_dram_error(a, a + 40'd63, 2'b10);  // poisoned: SLVERR until rewritten
+    if (ok && by_scrub) begin
+      // the line stays untouched (its bank kept quiet) while the scrubber checks every line
+      scrub_two_passes(ok);
+      n_scrub_ue++;
+    end
     quiet_end(b);
     if (!ok) begin
       fail($sformatf("double-bit injection in bank %0d not taken by the write of line %09h", b, la
@@ -109,7 +157,6 @@ class axl_test_stress_err extends axl_test_stress;
     end
     n_ue_inj++;
     axl_cov_points::injected(1'b1, 1'b0, 1'b1);
-    env.model.add_dram_error(a, a + 40'd63, 2'b10);  // poisoned: SLVERR until rewritten
     // reads and an atomic of the word
     send_wait_t(word_read((p + 1) % NP, la, 0));
     if (poison_line) send_wait_t(mk_line(1'b0, p, 7, a));
@@ -132,6 +179,65 @@ class axl_test_stress_err extends axl_test_stress;
     // good again after a whole-line write (not read before the phase ends: the model keeps the
     // read-error range until the design is idle)
     send_wait_t(mk_line(1'b1, p, 6, a));
+  endtask
+
+  // Two tag bits on the tag write that makes a clean line dirty: the next access of the line
+  // meets an uncorrectable entry (SLVERR, way invalidated) and the written data is lost
+  task tag_ue_case();
+    int         b;
+    int         p;
+    bit [33:0]  la;
+    bit [39:0]  a;
+    bit         ok;
+    longint     t_clean;
+    bit [31:0]  c0;
+    bit [31:0]  c1;
+    bit [7:0]   mem[64];
+    string      why;
+    b = $urandom_range(DV_CFG.num_banks - 1, 0);
+    p = $urandom_range(NP - 1, 0);
+    la = spare_line(b);
+    a = {la, 6'd0};
+    quarantine[la] = la;
+    quiet_start(b, ok);
+    if (!ok) begin
+      quiet_end(b);
+      return;
+    end
+    send_wait_t(mk_line(1'b0, p, 7, a));  // miss: the fill makes the line resident and clean
+    env.wait_cycles(SETTLE);
+    t_clean = env.cycle();
+    reg_write(R_ERR_INJ, {26'd0, 2'(b), 2'd0, 2'd2});
+    send_wait_t(mk_line(1'b1, p, 6, a));  // whole-line write hit: the tag write sets dirty
+    wait_inj(32'h0000_0003, ok);
+    if (!ok) begin
+      quiet_end(b);
+      fail($sformatf("two-bit tag injection in bank %0d not taken by the write of line %09h", b, la
+           ));
+      return;
+    end
+    n_ue_inj++;
+    axl_cov_points::injected(1'b1, 1'b1, 1'b1);
+    tag_ue_phase = 1'b1;
+    reg_read(R_ERR_COUNT, c0);
+    env.model.tag_ue_open(la, env.cycle());
+    send_wait_t(mk_line(1'b0, (p + 1) % NP, 7, a));  // meets the entry: SLVERR
+    env.wait_cycles(SETTLE);
+    reg_read(R_ERR_COUNT, c1);
+    check(c1[31:16] > c0[31:16], $sformatf(
+          "uncorrectable tag of line %09h in bank %0d not counted (ERR_COUNT 0x%08h, 0x%08h)",
+          la,
+          b,
+          c0,
+          c1
+          ));
+    mctl.dram_line(la, mem);
+    why = env.model.tag_ue_close(la, env.cycle(), t_clean, mem);
+    check(why == "", why);
+    // the way is invalid: a refill of the memory image, OKAY
+    send_wait_t(mk_line(1'b0, p, 7, a));
+    quiet_end(b);
+    n_tag_ue++;
   endtask
 
   // Uncorrectable word in a clean line (its fill): served again from memory (+STRESS_UE_CLEAN)
@@ -163,19 +269,27 @@ class axl_test_stress_err extends axl_test_stress;
     int unsigned r;
     r = $urandom_range(99, 0);
     if (r < 35) begin
-      if (ue_clean && $urandom_range(1, 0) != 0) ue_clean_case();
+      if (n_scrub_ue == 0 && n_phases_run >= 2) ue_dirty_case(1'b1);
+      else if (ue_clean && $urandom_range(1, 0) != 0) ue_clean_case();
+      else if (tag_ue && $urandom_range(2, 0) == 0) tag_ue_case();
       else ue_dirty_case();
     end else begin
       super.one_event();
     end
   endtask
 
-  // Atomics on the DRAM error lines in the last phase only, after the uncorrectable cases of
-  // the earlier phases
+  // Atomics on the DRAM error lines in every second phase from the third on, after the
+  // uncorrectable cases of the phases without them
   virtual task phase_start(int ph);
-    at_on_er = (ph == int'(n_phases) - 1);
+    at_on_er = (ph >= 2) && (ph % 2 == 0);
+    tag_ue_phase = 1'b0;
     super.phase_start(ph);
   endtask
+
+  // Log kinds of this phase: an uncorrectable tag once one was met
+  virtual function bit kind_allowed(bit [2:0] kind);
+    return super.kind_allowed(kind) || (tag_ue_phase && kind == 3'd3);
+  endfunction
 
   virtual task phase_end(int ph);
     super.phase_end(ph);
@@ -187,6 +301,11 @@ class axl_test_stress_err extends axl_test_stress;
     check(n_ue_inj > 0, "no uncorrectable error was injected");
     check(axl_cov_points::c_race[axl_cov_points::CR_UE_DIRTY_VICTIM] > 0,
           "no uncorrectable word was found on a dirty victim at eviction");
+    $display("stress_err: %0d uncorrectable tags met, %0d words left to the scrubber", n_tag_ue,
+             n_scrub_ue);
+    if (tag_ue) check(n_tag_ue > 0, "no uncorrectable tag entry was met by an access");
+    check(axl_cov_points::c_err[1][axl_cov_points::FOUND_SCRUB] > 0,
+          "the patrol scrubber found no uncorrectable word");
   endfunction
 
   virtual task body();
@@ -197,8 +316,13 @@ class axl_test_stress_err extends axl_test_stress;
     v = 0;
     void'($value$plusargs("STRESS_UE_CLEAN=%d", v));
     ue_clean = (v != 0);
+    v = 0;
+    void'($value$plusargs("STRESS_TAG_UE=%d", v));
+    tag_ue = (v != 0);
     foreach (spare_next[b]) spare_next[b] = 0;
     n_evicted = 0;
+    n_tag_ue = 0;
+    n_scrub_ue = 0;
     super.body();
   endtask
 endclass
