@@ -859,34 +859,82 @@ race                     the five races of the requirements, real occurrences in
 reset                    resets under traffic (stress_reset)
 ======================== ==================================================================
 
-Stress tests measured (seed 1 of the test list; simulated core cycles of the whole run, from
-time zero to the end of the read-back; wall seconds of the run on this machine while it was
-shared, load 12 to 20 on 8 cores, so an idle machine takes less):
+Runs that reach the goals (``dv/tests/cover_goals.txt``; test and seed of the test list, with
+the presets G, M, C where the count was nonzero; counted in a ``make test`` run of the stress
+family, sp_shrink, maint_smoke, sp_split, scrub, ecc, maint_cmds, excl_window and err_aperture
+on the three presets; goals named by other tests were not re-run there):
 
-============ ====================== ====================== ======================
-preset       stress                 stress_err             stress_reset
-============ ====================== ====================== ======================
-Controller   26 500 cycles, 6 s     stall, 39 000 cycles,  28 000 cycles, 4 s
-                                    8 s
-Midpoint     15 000 cycles, 3 s     stall, 31 500 cycles,  16 500 cycles, 3 s
-                                    6 s
-Gateway      12 000 cycles, 4 s     stall, 49 500 cycles,  14 500 cycles, 6 s
-                                    21 s
-============ ====================== ====================== ======================
+======================== ==================================================================
+goals                    reached by
+======================== ==================================================================
+atomic (every type,      stress 1, 2, 3, stress_err 1 to 3, stress_reset 1 (C, M, G);
+operation, size,         resp.slverr and resp.decerr: stress_err 1 to 3 (the atomics on the
+endianness, response)    DRAM error lines of phases 2, 4, ...)
+excl (EXOKAY read and    stress 1, 2, 3, stress_err, stress_reset (every preset);
+write, failed write)     excl.not_exclusive_by_rule: excl 1
+resp (R and B codes)     stress 1 (every code but B SLVERR), stress_err 1 (all eight);
+                         B SLVERR also err_fixed 1
+user, part               stress 1, 2, 3, stress_err, stress_reset (every partition and hint,
+                         way-mask changes)
+replay none, order,      stress 1 and every other stress run (C, M, G); wmb: stress 1 (M),
+mshr, fill, wb, wmb      stress_reset 1 (C, M); slot: hammer 1
+replay lock              not reached (known failure: the hot-line events of every stress run
+                         do not produce it)
+mshr secondary 0 to 4    stress 1, 2, 3, stress_err 1 (C, M, G)
+pf                       stress 1 and every other stress run
+ecc CE by access         ecc 1 and 2, stress 1, stress_err 1 to 3
+ecc data UE by access,   stress_err 1 to 3 (poisoned lines, evictions), ecc 2
+by eviction
+ecc data UE by scrubber  stress_err 1 to 3 (the word left to the scrubber once a run)
+ecc data and tag CE by   stress 2 (M: scrubber on)
+scrubber
+ecc tag UE by access     stress_err 4 (``+STRESS_TAG_UE=1``; on Controller and Midpoint the
+                         run stops at the bank's valid-count assertion, a known failure, and
+                         prints no cover points)
+ecc fill error           stress 1 and every other stress run
+ecc write-back error     err_log 1
+injected UE by line      stress_err 1 to 3 (dirty), stress_err 3 (clean, ``+STRESS_UE_CLEAN``)
+state
+maint commands and       stress 2 (every kind and scope; invalidate by partition and whole
+operations               cache: by_part and by_set operations), stress 3 (the split's by_way
+                         operations)
+split both directions    stress 3 (C, M, G)
+race victim_wb, fill     stress 1 and every other stress run (hundreds a run)
+race clean_over_writes   stress 2 (at least 4 a run) and stress 3 (the split's way cleans)
+race sp_move_dirty       stress 3
+race ue_dirty_victim     stress_err 1 to 3
+reset under traffic      stress_reset 1
+======================== ==================================================================
 
-The nine runs use the three top-level simulators every other test uses (no build of their
-own). The stress_err figures above were measured before the bank answered an atomic whose
-refill fails with the refill's error; stress_err now passes on every preset (seeds 1 to 3).
-Races seen by stress at seed 1
-(victim_wb_then_miss and write_into_fill, counted in the design): 11 and 4 on Controller, 89
-and 47 on Midpoint, 45 and 132 on Gateway; stress_err found 3, 2 and 1 uncorrectable words on
-dirty victims at eviction before its last phase.
+Stress length. Every stress run repeats phases until it has covered its cycle target: 50,000
+cycles per bank, 200,000 on Gateway, 100,000 on Midpoint (two banks) and 50,000 on Controller
+(one bank), the scale of the smaller presets following their bank count; every data check,
+race counter and the end-of-test DRAM image compare stay on. Measured by ``make test`` (the
+stress lines of the test list; simulated core cycles from the start of the test's traffic, CPU
+seconds of the run on one core as Verilator reports them; the machine was shared, load 30 to
+50 on 8 cores, so wall time was three to four times the CPU time):
+
+============ =============== ======================= =====================================
+preset       configuration   cycles                  CPU seconds (one core)
+============ =============== ======================= =====================================
+Gateway      stress 1        200,953 (77 phases)     93
+Gateway      stress 2        201,334 (60 phases)     95
+Gateway      stress 3        203,142 (40 phases)     84
+Gateway      stress_err 1    201,169 (69 phases)     90
+Gateway      stress_reset 1  201,695 (74 phases)     95
+============ =============== ======================= =====================================
+
+The 24 stress lines (8 per preset) together take about 1,100 CPU seconds, about 2.5 minutes of
+a suite run at 8 jobs beyond the few thousand cycles they covered before; one Gateway stress run
+(about 95 s) is the longest single run. Further seeds of every stress configuration are in
+``dv/tests/testlist_long.txt`` (same format, 36 runs, about 1,700 CPU seconds); the coverage
+target runs that list, ``make test`` does not.
 
 Which stress features are on: seed 1 runs every feature but maintenance, splits and scrubbing;
-seed 2 adds ``+STRESS_MAINT=1 +STRESS_SCRUB=1``, seed 3 ``+STRESS_SPLIT=1``, and stress_err seed
-3 ``+STRESS_UE_CLEAN=1 +STRESS_POISON_LINE=1`` (test list). stress seeds 2 and 3 are known
-failures (their race minimum, their split changes); the cover goals they do not reach are
-listed in the known failures.
+seed 2 adds ``+STRESS_MAINT=1 +STRESS_SCRUB=1``, seed 3 ``+STRESS_SPLIT=1``; stress_err seed
+3 ``+STRESS_UE_CLEAN=1 +STRESS_POISON_LINE=1`` and seed 4 ``+STRESS_TAG_UE=1`` (test list).
+stress_err seed 4 is a known failure on Controller and Midpoint (the bank's valid-line count
+after an uncorrectable tag entry, see the known failures).
 
 Planted-fault checks
 --------------------
