@@ -914,27 +914,37 @@ stress lines of the test list; simulated core cycles from the start of the test'
 seconds of the run on one core as Verilator reports them; the machine was shared, load 30 to
 50 on 8 cores, so wall time was three to four times the CPU time):
 
-============ =============== ======================= =====================================
-preset       configuration   cycles                  CPU seconds (one core)
-============ =============== ======================= =====================================
-Gateway      stress 1        200,953 (77 phases)     93
-Gateway      stress 2        201,334 (60 phases)     95
-Gateway      stress 3        203,142 (40 phases)     84
-Gateway      stress_err 1    201,169 (69 phases)     90
-Gateway      stress_reset 1  201,695 (74 phases)     95
-============ =============== ======================= =====================================
+============ ====================== ==================== ========================
+preset       configuration          cycles (phases)      CPU seconds (one core)
+============ ====================== ==================== ========================
+Gateway      stress 1               202,884 (74)         83
+Gateway      stress 2 (maint.)      201,597 (59)         80
+Gateway      stress 3 (split)       204,234 (41)         71
+Gateway      stress_err 1           200,438 (67)         80
+Gateway      stress_err 2           202,153 (65)         74
+Gateway      stress_err 4 (tag UE)  201,720 (67)         72
+Gateway      stress_reset 1         202,338 (73)         77
+Midpoint     stress 1, 2, 3         100,095 to 103,092   20 to 25
+Midpoint     stress_err 1, 2, 3     100,970 to 102,247   20 to 22
+Midpoint     stress_reset 1         100,960 (29)         23
+Controller   every configuration    50,940 to 54,494     5 to 7
+============ ====================== ==================== ========================
 
-The 24 stress lines (8 per preset) together take about 1,100 CPU seconds, about 2.5 minutes of
-a suite run at 8 jobs beyond the few thousand cycles they covered before; one Gateway stress run
-(about 95 s) is the longest single run. Further seeds of every stress configuration are in
-``dv/tests/testlist_long.txt`` (same format, 36 runs, about 1,700 CPU seconds); the coverage
-target runs that list, ``make test`` does not.
+The 24 stress lines (8 per preset) together take about 860 CPU seconds (Gateway about 620,
+Midpoint 180, Controller 50), under 2 minutes of a suite run at 8 jobs; one Gateway stress run
+(70 to 85 s) is the longest single run. stress_err seed 3 on Gateway was not measured in that
+run. Further seeds of every stress configuration are in ``dv/tests/testlist_long.txt``
+(same format, 36 runs, about 1,300 CPU seconds, not run here); the coverage target runs that
+list, ``make test`` does not.
 
 Which stress features are on: seed 1 runs every feature but maintenance, splits and scrubbing;
 seed 2 adds ``+STRESS_MAINT=1 +STRESS_SCRUB=1``, seed 3 ``+STRESS_SPLIT=1``; stress_err seed
 3 ``+STRESS_UE_CLEAN=1 +STRESS_POISON_LINE=1`` and seed 4 ``+STRESS_TAG_UE=1`` (test list).
 stress_err seed 4 is a known failure on Controller and Midpoint (the bank's valid-line count
-after an uncorrectable tag entry, see the known failures).
+after an uncorrectable tag entry, see the known failures); on Gateway it meets 14 uncorrectable
+tag entries and passes. stress seed 2 is a known failure on Gateway and Midpoint (the reference
+model enters the records of an invalidate of a partition or of the whole cache before the
+AtomicStores that raced it) and on Controller (its scrubber requirement).
 
 Planted-fault checks
 --------------------
