@@ -922,6 +922,7 @@ Gateway      stress 2 (maint.)      201,597 (59)         80
 Gateway      stress 3 (split)       204,234 (41)         71
 Gateway      stress_err 1           200,438 (67)         80
 Gateway      stress_err 2           202,153 (65)         74
+Gateway      stress_err 3           200,783 (66)         73
 Gateway      stress_err 4 (tag UE)  201,720 (67)         72
 Gateway      stress_reset 1         202,338 (73)         77
 Midpoint     stress 1, 2, 3         100,095 to 103,092   20 to 25
@@ -932,8 +933,7 @@ Controller   every configuration    50,940 to 54,494     5 to 7
 
 The 24 stress lines (8 per preset) together take about 860 CPU seconds (Gateway about 620,
 Midpoint 180, Controller 50), under 2 minutes of a suite run at 8 jobs; one Gateway stress run
-(70 to 85 s) is the longest single run. stress_err seed 3 on Gateway was not measured in that
-run. Further seeds of every stress configuration are in ``dv/tests/testlist_long.txt``
+(70 to 85 s) is the longest single run. Further seeds of every stress configuration are in ``dv/tests/testlist_long.txt``
 (same format, 36 runs, about 1,300 CPU seconds, not run here); the coverage target runs that
 list, ``make test`` does not.
 
