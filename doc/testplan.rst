@@ -19,7 +19,11 @@ classes:
   backpressure, error injection by address range, poison capture);
 * the APB agent;
 * AXI protocol checkers (concurrent assertions) on every requester and manager port and an APB
-  checker, instantiated in the testbench top;
+  checker, instantiated in the testbench top; their X assertions, like every X check of the
+  testbench and the RTL's ``AXL_ASSERT_KNOWN``, cannot fire under Verilator, which simulates
+  two states (every bit 0 or 1, random at start): the four-state check is the netlist test of
+  the layout flow (``make pnr``: the synthesized netlist, started from X in Icarus, leaves reset
+  with every control output known);
 * the transaction-level reference model (``dv/model/axl_ref_model.sv``), written from the
   specification: byte memory of the 40-bit address space, AXI burst addressing (INCR, WRAP,
   FIXED, narrow, unaligned, strobes), response codes, scratchpad aperture and window;
@@ -371,6 +375,30 @@ maint_race          rounds on their own ranges (short and long, clean and
                     writes whose B preceded the push; every line read back newest through
                     the ports; writes with their AW handshake between the push and the
                     interrupt counted: at least 32 a round and 512 in total
+maint_smoke         the MAINT registers through the APB agent, one command at a time on
+                    written lines: whole-cache clean (every line in the DRAM image), short
+                    range clean (line walk, from inside the first line to inside the last;
+                    the lines around it stay out of memory), long range clean-and-invalidate
+                    (set walk), partition 0 clean-and-invalidate, clean by set and way of
+                    every way of one set (pushes refused while the queue is full repeated),
+                    the split's clean, invalidate and zero of the top half of the ways
+                    (SP_WAYS = ways/2, then 0), four queued cleans and a fifth push refused
+                    with PSLVERR (MAINT_STATUS.QUEUED 4, BUSY), a clean beside random
+                    traffic, whole-cache invalidate before the read-back; each command:
+                    MAINT_STATUS empty and idle, DONE_COUNT advanced, WB_ERR clear
+sp_shrink           liveness of the scratchpad-to-cache change: window of ways - 1 ways,
+                    every line of its footprint written; per round every port reads and
+                    writes the part that stays, the part that leaves and a cached region
+                    without a pause, with R, B and W backpressure, while SP_WAYS is written
+                    with each smaller count in turn (0 among them); the change must
+                    complete (SP_STATUS, IRQ_STATUS.MAINT) within 4 x sets per bank x ways
+                    + 4,000 cycles of the write; responses from the model: DECERR for an
+                    access of the leaving part with its address handshake after the write,
+                    a window access for one decoded before it, either for one whose decode
+                    may fall on both sides (the same for the whole burst); requires DECERR
+                    after the shrink, window accesses in flight across it, remaining-window
+                    answers during the change; the window is grown back with the ports idle
+                    between rounds (returned ways read zero)
 sp_split            prefetcher off. A dirty line in every way of every set; SP_WAYS = ways/2
                     under background traffic: a second SP_WAYS write while busy answers
                     PSLVERR, DECERR above the window during and after the change, SP_STATUS
@@ -428,15 +456,30 @@ stress              integrated random stress, three phases on every port at once
                     for 20000 cycles with requests open) and below the required counts
                     of victim_wb_then_miss (4) and write_into_fill (2), secondary
                     targets, fill replays, a prefetch stream, an exclusive success, a
-                    found correctable error, a failed refill, an atomic. Plusargs of
-                    features not on the design yet, written from the specification:
+                    found correctable error, a failed refill, an atomic. Hot-line events:
+                    one port sends atomics of a line 4 to 10 cycles apart; with each,
+                    every other port sends a one-beat read of another set of the line's
+                    bank and a one-beat write of the line (every second round the write
+                    alone, 0 to 3 cycles later): a write of the line two cycles behind
+                    an atomic meets its line lock in S4 (replay.lock).
+                    Phases repeat until the run has covered 50,000 cycles per bank
+                    (200,000 on Gateway, 100,000 on Midpoint, 50,000 on Controller;
+                    ``+STRESS_CYCLES``), at least three. Plusargs:
                     ``+STRESS_MAINT=1`` maintenance commands under traffic (clean and
                     clean-and-invalidate by range, set and way, partition, whole cache;
-                    invalidate of the read-only region; after a range clean every
-                    written byte of the range in the DRAM model must be legal at the
-                    command's queueing), ``+STRESS_SPLIT=1`` scratchpad splits both ways
-                    with window traffic (model: opened ways zero), ``+STRESS_SCRUB=1``
-                    the patrol scrubber; all three off in the test list; read-back
+                    range cleans aimed at shared lines being written, with writes into
+                    the range from random ports, in ascending line order and again, from
+                    the start of the MAINT_CMD write until the command completes (at
+                    most 96); invalidate
+                    of the read-only region, of a partition and of the whole cache,
+                    entered in the model by the maintenance driver; after a range clean
+                    every written byte of the range in the DRAM model must be legal at
+                    the command's queueing; at least 4 clean_over_writes races),
+                    ``+STRESS_SPLIT=1`` scratchpad splits both ways with window traffic
+                    (model: opened ways zero; both directions completed, a dirty line
+                    written back by a split), ``+STRESS_SCRUB=1`` the patrol scrubber;
+                    seed 2 of the test list runs maintenance and scrubber, seed 3 the
+                    splits; read-back
 stress_err          stress plus, in its last phase, atomics on the DRAM error lines and
                     on the poisoned lines (the refill's error code, or SLVERR,
                     expected) and, at random times in every phase, an uncorrectable
@@ -448,11 +491,22 @@ stress_err          stress plus, in its last phase, atomics on the DRAM error li
                     other tags of its set (uncorrectable word on a dirty victim at
                     eviction: written back with poison), answers SLVERR again from the
                     poisoned refill, and a whole-line write makes it good (read back
-                    after the phase). Log kind data UE allowed. ``+STRESS_POISON_LINE=1``
+                    after the phase). Once a run, from its second phase, the dirty line's
+                    uncorrectable word is left to the patrol scrubber (on, interval 1,
+                    for two passes with the bank quiet) before the reads. Two tag bits:
+                    in a quiet bank a line of a conflict set is read (clean), two tag
+                    bits armed and the line written whole (the tag write that sets
+                    dirty; ``+STRESS_TAG_UE=1``, seed 4 of the test list); the next read
+                    of the line answers SLVERR, the uncorrectable
+                    count rises, the DRAM image must be the clean line (the written data
+                    lost, reference model) and the next read returns it. Log kinds data
+                    UE and, in a phase with a tag case, tag UE allowed. Atomics on the
+                    DRAM error lines in phases 2, 4, ... ``+STRESS_POISON_LINE=1``
                     also reads the other words (poisoned line), ``+STRESS_UE_CLEAN=1``
                     injects into a clean line's fill and expects OKAY (refetched); both
-                    off in the test list. Requires one uncorrectable word found at an
-                    eviction
+                    on in seed 3 of the test list. Requires one uncorrectable word found
+                    at an eviction, one found by the scrubber, and one uncorrectable tag
+                    met by an access
 stress_reset        stress with rst_ni asserted once under traffic in the second phase
                     (events stopped, transactions open on every port): requester R/B
                     and manager AR/AW/W valids low in reset; the DRAM model, the
@@ -496,7 +550,18 @@ chapter and the Partition control chapter (Split sequence).
   handshake, and so do the never-written bytes a read returns (zero in the window). A growing
   window adds ways that read zero (a zero record for each of their lines written before) and
   keeps the open ones; a shrinking one answers DECERR above it. The tests keep accesses away from
-  the ways that change while a change runs.
+  the ways that change while a change runs, except sp_shrink: there the window shrinks at an
+  unknown cycle of the SP_WAYS write, and an access of the leaving part whose decode (between its
+  address handshake and its first R beat or last W beat) may fall on either side may be a window
+  access or DECERR, the same for its whole burst; one surely decoded before is a window access,
+  one with its address handshake after the write DECERR.
+* Uncorrectable tag entry (architecture, ECC, scrubber, error log; Registers chapter,
+  ERR_STATUS): the test keeps every other access out of the set and tells the model the line
+  and the cycle from which its entry is uncorrectable; the next access of the line answers
+  SLVERR (a write or atomic is not performed), the way is invalidated, and the line's data
+  written since it was last clean is lost: the model enters the DRAM image of the line as its
+  content, which must be the line's value when it was last clean (the model's legal values at
+  that cycle), and later reads return it.
 
 Atomics and exclusives in the reference model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -583,7 +648,15 @@ reference model: exclusives                      excl, excl_clear, excl_window
 reference model: scratchpad mapping              err_aperture (empty window: DECERR);
                                                  sp_split (window zero after a split, then
                                                  written data, atomics, DECERR outside at
-                                                 every step)
+                                                 every step); sp_shrink (DECERR from the
+                                                 shrink on, accesses decoded before it
+                                                 served)
+scratchpad split at run time with a drain step   sp_split, excl_window; sp_shrink (each
+                                                 scratchpad-to-cache change completes
+                                                 within its bound under continuous traffic
+                                                 to the aperture, accesses in flight
+                                                 drain); stress seed 3 (``+STRESS_SPLIT=1``,
+                                                 both directions under random traffic)
 data checked, never hit or miss                  scoreboard (by construction)
 race: dirty victim in the write-back buffer      race (directed, at least 8 a run, ordering
 while a new miss to the line issues              rule 4 checked on the manager ports);
@@ -621,7 +694,11 @@ race: ways moved to scratchpad while dirty       sp_split (a dirty line in every
                                                  memory, read-back)
 maintenance engine: every kind and scope, queue  maint_cmds (DRAM image after each clean,
 of four, interrupt and status                    reads after each invalidate, fifth push
-                                                 PSLVERR, irq_maint_o, MAINT_STATUS); end of
+                                                 PSLVERR, irq_maint_o, MAINT_STATUS);
+                                                 maint_smoke (the same registers, lines in
+                                                 memory after each clean); stress seed 2
+                                                 (every kind and scope under random
+                                                 traffic); end of
                                                  every test: whole-cache clean and DRAM
                                                  image compare
 race: uncorrectable error on a dirty victim      race_ue_victim (DRAM poison on the word's
@@ -630,15 +707,15 @@ during eviction                                  beat, error log, SLVERR after, 
 race: range clean overlapping live writes, in    stress seed 2 (``+STRESS_MAINT=1``), cover
 random traffic                                   point race.clean_over_writes (a write line
                                                  request entering a bank within 16 cycles
-                                                 of a clean operation of its set); the
-                                                 stress test's minimum of 4 is not reached
-                                                 (known failure)
+                                                 of a clean operation of its set); range
+                                                 cleans aimed at shared lines being written,
+                                                 writes into the range while each runs;
+                                                 at least 4 a run required
 race: ways moved to scratchpad while dirty, in   stress seed 3 (``+STRESS_SPLIT=1``), cover
 random traffic                                   point race.sp_move_dirty (a victim written
                                                  into the eviction buffer right after a
-                                                 clean of one way while a split runs); the
-                                                 split changes do not complete in both
-                                                 directions (known failure)
+                                                 clean of one way while a split runs);
+                                                 changes in both directions required
 race: uncorrectable error on a dirty victim      stress_err (directed eviction of a line
 during eviction                                  with an injected uncorrectable word, under
                                                  random traffic); cover point
@@ -682,8 +759,12 @@ errors: uncorrectable data, poisoned lines       ecc with ``+ECC_UE=1`` (SLVERR 
                                                  architecture (clean line invalidated and
                                                  re-fetched, dirty line poisoned) is a
                                                  later feature and not covered;
-                                                 two-bit tag errors (uncorrectable tag,
-                                                 way invalidated, SLVERR) not covered
+                                                 two-bit tag errors: stress_err (SLVERR to
+                                                 the access that meets the entry, way
+                                                 invalidated, the dirty data lost: the
+                                                 DRAM image is the clean line, later reads
+                                                 return it; reference model); scrub
+                                                 (two tag bits of a clean line)
 reset under traffic                              reset_traffic; stress_reset (with every
                                                  feature of the stress mix, errors and way
                                                  masks, and the test's state restarted)
@@ -718,7 +799,14 @@ multiply driven net
 CI aims at ten minutes                           measured on full runs of ``.ci/run``
                                                  (README); the stress family adds nine runs,
                                                  their cycles and seconds are printed
-make pnr, netlist test from X in Icarus,         not run yet
+make pnr, netlist test from X in Icarus,         not run by ``make test``; the four-state
+                                                 check of the design is that netlist test
+                                                 (started from X, every control output
+                                                 known after reset). The testbench's X
+                                                 checks (the protocol checkers' X
+                                                 assertions, rand_init's known-output
+                                                 check, ``AXL_ASSERT_KNOWN``) cannot fire
+                                                 in Verilator's two-state simulation
 make synth
 a check that cannot run fails                    runner: a run without TEST PASSED fails; a
                                                  passing run that printed no cover points
@@ -788,34 +876,92 @@ race                     the five races of the requirements, real occurrences in
 reset                    resets under traffic (stress_reset)
 ======================== ==================================================================
 
-Stress tests measured (seed 1 of the test list; simulated core cycles of the whole run, from
-time zero to the end of the read-back; wall seconds of the run on this machine while it was
-shared, load 12 to 20 on 8 cores, so an idle machine takes less):
+Runs that reach the goals (``dv/tests/cover_goals.txt``; test and seed of the test list, with
+the presets G, M, C where the count was nonzero; counted in a ``make test`` run of the stress
+family, sp_shrink, maint_smoke, sp_split, scrub, ecc, maint_cmds, excl_window and err_aperture
+on the three presets; goals named by other tests were not re-run there):
 
-============ ====================== ====================== ======================
-preset       stress                 stress_err             stress_reset
-============ ====================== ====================== ======================
-Controller   26 500 cycles, 6 s     stall, 39 000 cycles,  28 000 cycles, 4 s
-                                    8 s
-Midpoint     15 000 cycles, 3 s     stall, 31 500 cycles,  16 500 cycles, 3 s
-                                    6 s
-Gateway      12 000 cycles, 4 s     stall, 49 500 cycles,  14 500 cycles, 6 s
-                                    21 s
-============ ====================== ====================== ======================
+======================== ==================================================================
+goals                    reached by
+======================== ==================================================================
+atomic (every type,      stress 1, 2, 3, stress_err 1 to 3, stress_reset 1 (C, M, G);
+operation, size,         resp.slverr and resp.decerr: stress_err 1 to 3 (the atomics on the
+endianness, response)    DRAM error lines of phases 2, 4, ...)
+excl (EXOKAY read and    stress 1, 2, 3, stress_err, stress_reset (every preset);
+write, failed write)     excl.not_exclusive_by_rule: excl 1
+resp (R and B codes)     stress 1 (every code but B SLVERR), stress_err 1 (all eight);
+                         B SLVERR also err_fixed 1
+user, part               stress 1, 2, 3, stress_err, stress_reset (every partition and hint,
+                         way-mask changes)
+replay none, order,      stress 1 and every other stress run (C, M, G); wmb: stress 1 (M),
+mshr, fill, wb, wmb      stress_reset 1 (C, M); slot: hammer 1
+replay lock              not reached (known failure: the hot-line events of every stress run
+                         do not produce it)
+mshr secondary 0 to 4    stress 1, 2, 3, stress_err 1 (C, M, G)
+pf                       stress 1 and every other stress run
+ecc CE by access         ecc 1 and 2, stress 1, stress_err 1 to 3
+ecc data UE by access,   stress_err 1 to 3 (poisoned lines, evictions), ecc 2
+by eviction
+ecc data UE by scrubber  stress_err 1 to 3 (the word left to the scrubber once a run)
+ecc data and tag CE by   stress 2 (M: scrubber on)
+scrubber
+ecc tag UE by access     stress_err 4 (``+STRESS_TAG_UE=1``; on Controller and Midpoint the
+                         run stops at the bank's valid-count assertion, a known failure, and
+                         prints no cover points)
+ecc fill error           stress 1 and every other stress run
+ecc write-back error     err_log 1
+injected UE by line      stress_err 1 to 3 (dirty), stress_err 3 (clean, ``+STRESS_UE_CLEAN``)
+state
+maint commands and       stress 2 (every kind and scope; invalidate by partition and whole
+operations               cache: by_part and by_set operations), stress 3 (the split's by_way
+                         operations)
+split both directions    stress 3 (C, M, G)
+race victim_wb, fill     stress 1 and every other stress run (hundreds a run)
+race clean_over_writes   stress 2 (at least 4 a run) and stress 3 (the split's way cleans)
+race sp_move_dirty       stress 3
+race ue_dirty_victim     stress_err 1 to 3
+reset under traffic      stress_reset 1
+======================== ==================================================================
 
-The nine runs use the three top-level simulators every other test uses (no build of their
-own). The stress_err figures above were measured before the bank answered an atomic whose
-refill fails with the refill's error; stress_err now passes on every preset (seeds 1 to 3).
-Races seen by stress at seed 1
-(victim_wb_then_miss and write_into_fill, counted in the design): 11 and 4 on Controller, 89
-and 47 on Midpoint, 45 and 132 on Gateway; stress_err found 3, 2 and 1 uncorrectable words on
-dirty victims at eviction before its last phase.
+Stress length. Every stress run repeats phases until it has covered its cycle target: 50,000
+cycles per bank, 200,000 on Gateway, 100,000 on Midpoint (two banks) and 50,000 on Controller
+(one bank), the scale of the smaller presets following their bank count; every data check,
+race counter and the end-of-test DRAM image compare stay on. Measured by ``make test`` (the
+stress lines of the test list; simulated core cycles from the start of the test's traffic, CPU
+seconds of the run on one core as Verilator reports them; the machine was shared, load 30 to
+50 on 8 cores, so wall time was three to four times the CPU time):
+
+============ ====================== ==================== ========================
+preset       configuration          cycles (phases)      CPU seconds (one core)
+============ ====================== ==================== ========================
+Gateway      stress 1               202,884 (74)         83
+Gateway      stress 2 (maint.)      201,597 (59)         80
+Gateway      stress 3 (split)       204,234 (41)         71
+Gateway      stress_err 1           200,438 (67)         80
+Gateway      stress_err 2           202,153 (65)         74
+Gateway      stress_err 3           200,783 (66)         73
+Gateway      stress_err 4 (tag UE)  201,720 (67)         72
+Gateway      stress_reset 1         202,338 (73)         77
+Midpoint     stress 1, 2, 3         100,095 to 103,092   20 to 25
+Midpoint     stress_err 1, 2, 3     100,970 to 102,247   20 to 22
+Midpoint     stress_reset 1         100,960 (29)         23
+Controller   every configuration    50,940 to 54,494     5 to 7
+============ ====================== ==================== ========================
+
+The 24 stress lines (8 per preset) together take about 860 CPU seconds (Gateway about 620,
+Midpoint 180, Controller 50), under 2 minutes of a suite run at 8 jobs; one Gateway stress run
+(70 to 85 s) is the longest single run. Further seeds of every stress configuration are in ``dv/tests/testlist_long.txt``
+(same format, 36 runs, about 1,300 CPU seconds, not run here); the coverage target runs that
+list, ``make test`` does not.
 
 Which stress features are on: seed 1 runs every feature but maintenance, splits and scrubbing;
-seed 2 adds ``+STRESS_MAINT=1 +STRESS_SCRUB=1``, seed 3 ``+STRESS_SPLIT=1``, and stress_err seed
-3 ``+STRESS_UE_CLEAN=1 +STRESS_POISON_LINE=1`` (test list). stress seeds 2 and 3 are known
-failures (their race minimum, their split changes); the cover goals they do not reach are
-listed in the known failures.
+seed 2 adds ``+STRESS_MAINT=1 +STRESS_SCRUB=1``, seed 3 ``+STRESS_SPLIT=1``; stress_err seed
+3 ``+STRESS_UE_CLEAN=1 +STRESS_POISON_LINE=1`` and seed 4 ``+STRESS_TAG_UE=1`` (test list).
+stress_err seed 4 is a known failure on Controller and Midpoint (the bank's valid-line count
+after an uncorrectable tag entry, see the known failures); on Gateway it meets 14 uncorrectable
+tag entries and passes. stress seed 2 is a known failure on Gateway and Midpoint (the reference
+model enters the records of an invalidate of a partition or of the whole cache before the
+AtomicStores that raced it) and on Controller (its scrubber requirement).
 
 Planted-fault checks
 --------------------
