@@ -3,6 +3,9 @@
 #   make elab    Yosys reads the whole design per preset: no latch, loop, undriven or multiply
 #                driven net
 #   make test    top-level tests of dv/tests/testlist.txt and every unit testbench of dv/unit
+#   make coverage  line and branch coverage of the RTL over make test and the longer stress seeds
+#   make formal  SymbiYosys proofs of the common control blocks (dv/formal)
+#   make mutants one-line RTL faults of dv/mutants/mutants.txt, each run against its test
 #   make all     lint elab test
 #   make format  rewrite the sources in the Verible format that `make lint` checks
 SHELL       := /bin/bash
@@ -19,6 +22,11 @@ BUILD      ?= build
 JOBS       ?= $(shell nproc)
 VJOBS      ?= 4
 TIMEOUT    ?= 600
+# 1: make test builds its simulators with line and branch coverage (make coverage reuses them)
+COVERAGE   ?= 1
+TESTLIST_LONG ?= dv/tests/testlist_long.txt
+TEST_ARGS   = --rtl-f $(RTL_F) --dv-f $(DV_F) --known-fail $(KNOWN_FAIL) --build $(BUILD) \
+              --presets "$(PRESETS)" --jobs $(JOBS) --vjobs $(VJOBS) --timeout $(TIMEOUT)
 
 VLT           := lint/verilator.vlt
 VERIBLE_FLAGS := lint/verible.flags
@@ -34,7 +42,7 @@ FORMAT_FILES   = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test clean format check-filelist lint-format
+.PHONY: all lint elab test coverage formal mutants clean format check-filelist lint-format
 all: lint elab test
 
 # ------------------------------------------------------------------------------------------------
@@ -98,12 +106,37 @@ elab-%:
 # test
 # ------------------------------------------------------------------------------------------------
 test:
-	python3 dv/run_tests.py --rtl-f $(RTL_F) --dv-f $(DV_F) --testlist $(TESTLIST) \
-	  --known-fail $(KNOWN_FAIL) --unit-dir $(UNIT_DIR) --build $(BUILD) \
-	  --presets "$(PRESETS)" --jobs $(JOBS) --vjobs $(VJOBS) --timeout $(TIMEOUT)
+	python3 dv/run_tests.py $(TEST_ARGS) --testlist $(TESTLIST) --unit-dir $(UNIT_DIR) \
+	  $(if $(filter 1,$(COVERAGE)),--code-coverage)
 
 clean:
-	rm -rf $(BUILD)/sim $(BUILD)/unit $(BUILD)/logs $(BUILD)/elab
+	rm -rf $(BUILD)/sim $(BUILD)/unit $(BUILD)/logs $(BUILD)/elab $(BUILD)/coverage \
+	  $(BUILD)/formal $(BUILD)/mutants
+
+# ------------------------------------------------------------------------------------------------
+# coverage: Verilator line and branch coverage of rtl/ over every run of make test (all presets,
+# every unit testbench) and the longer stress seeds of TESTLIST_LONG, merged by verilator_coverage
+# and tabulated per unit (rtl/ folder) against 90% of lines and branches, with the exclusions of
+# dv/coverage/exclusions.txt; the cover goals are checked over both lists. Runs of make test are
+# taken from its logs and data files (--reuse); from a clean tree make test runs first.
+# ------------------------------------------------------------------------------------------------
+COV_DIR := $(BUILD)/coverage
+
+coverage: test
+	python3 dv/run_tests.py $(TEST_ARGS) --testlist $(TESTLIST) --testlist $(TESTLIST_LONG) \
+	  --unit-dir $(UNIT_DIR) --code-coverage --reuse
+	@command -v verilator_coverage > /dev/null || \
+	  { echo "coverage: FAILED, verilator_coverage not found"; exit 1; }
+	@dats=$$(awk '!/^#/ {print $$2}' $(COV_DIR)/runs.txt); \
+	missing=$$(for d in $$dats; do [ -f "$$d" ] || echo "$$d"; done); \
+	[ -n "$$dats" ] && [ -z "$$missing" ] || \
+	  { echo "coverage: FAILED, coverage data missing:" $$missing; exit 1; }; \
+	rm -rf $(COV_DIR)/annotated; \
+	verilator_coverage --write $(COV_DIR)/merged.dat --write-info $(COV_DIR)/merged.info \
+	  --annotate $(COV_DIR)/annotated $$dats > $(COV_DIR)/merge.log 2>&1 || \
+	  { tail -20 $(COV_DIR)/merge.log; echo "coverage: FAILED, merge failed"; exit 1; }
+	python3 dv/coverage/report.py --merged $(COV_DIR)/merged.dat --runs $(COV_DIR)/runs.txt \
+	  --exclusions dv/coverage/exclusions.txt --out $(COV_DIR)/report.txt
 
 # ------------------------------------------------------------------------------------------------
 # synth (not part of CI): the stock OpenROAD flow's synthesis step (Yosys, slang front end,
@@ -159,3 +192,33 @@ synth-timing:
 	python3 syn/synth_report.py --sta $(SYN_WORK)/sta_summary.txt --stat $$rep/synth_stat.txt \
 	  --paths $(SYN_WORK)/sta_paths.txt; \
 	echo "synth $(SYN_TOP) $(SYN_PRESET): reports in $(SYN_WORK) (sta_paths.txt: full worst paths)"
+
+# ------------------------------------------------------------------------------------------------
+# formal: SymbiYosys k-induction proofs of the common control cells, one task per harness of
+# dv/formal (dv/formal/axl_common.sby). Every task must end with status PASS; FAIL, UNKNOWN (an
+# undecided induction), ERROR (a missing solver or tool), a time-out or a missing status fails.
+# ------------------------------------------------------------------------------------------------
+FORMAL_SBY := dv/formal/axl_common.sby
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_TASKS = $(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/p}' $(FORMAL_SBY))
+
+formal:
+	@for tool in sby yosys yosys-smtbmc yices-smt2; do \
+	  command -v $$tool > /dev/null || { echo "formal: FAILED, $$tool not found"; exit 1; }; \
+	done
+	@rm -rf $(FORMAL_DIR); mkdir -p $(FORMAL_DIR)
+	@t0=$$(date +%s); \
+	timeout 1200 sby -f -j $(JOBS) --prefix $(FORMAL_DIR)/axl_common $(FORMAL_SBY) \
+	  > $(FORMAL_DIR)/sby.log 2>&1 || true; \
+	bad=0; n=0; \
+	for t in $(FORMAL_TASKS); do \
+	  n=$$((n + 1)); \
+	  st=$$(cat $(FORMAL_DIR)/axl_common_$$t/status 2>/dev/null | awk '{print $$1}'); \
+	  d=$$(sed -n "s/^$$t: depth //p" $(FORMAL_SBY)); \
+	  if [ "$$st" = "PASS" ]; then echo "formal $$t: proved (k-induction, depth $$d)"; \
+	  else echo "formal $$t: FAILED (status '$${st:-none}', log $(FORMAL_DIR)/axl_common_$$t)"; \
+	    bad=1; fi; \
+	done; \
+	[ $$n -gt 0 ] || { echo "formal: FAILED, no task in $(FORMAL_SBY)"; exit 1; }; \
+	[ $$bad -eq 0 ] || { echo "formal: FAILED (log $(FORMAL_DIR)/sby.log)"; exit 1; }; \
+	echo "formal: $$n proofs passed in $$(( $$(date +%s) - t0 )) s"

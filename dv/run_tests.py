@@ -19,6 +19,13 @@ not met, unless the known-failure list names "coverage/<point>" (with its reason
 Goals whose tests did not all run (a partial test list) are listed as not evaluated. A passing
 top-level run that printed no cover points makes the run "coverage/collect" fail: a coverage
 check that cannot run fails.
+
+Code coverage (--code-coverage): every simulator is built with Verilator line coverage (which
+counts every branch arm of if, case and ?: as a point) and the covergroups (user coverage), and
+every run writes <build>/coverage/dat/<run>.dat; <build>/coverage/runs.txt lists the runs of
+the call with their data files. --testlist may be given more than once. --reuse takes a run
+from an earlier call instead of running it again when its log ends with the exit status line,
+is newer than its simulator and, with code coverage, its data file exists.
 """
 import argparse
 import heapq
@@ -37,6 +44,8 @@ import time
 # script through the job server instead of Verilator's --build).
 SIM_FLAGS = ["--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Werror-USERERROR",
              "--x-initial", "unique", "--x-assign", "unique", "-O1"]
+# Line coverage (block and branch points) and the covergroups, with --code-coverage
+COV_FLAGS = ["--coverage-line", "--coverage-user"]
 TB_TOP = "axl_tb_top"
 # Verilator run-time library objects that every simulator links
 RUNTIME_OBJS = ["verilated", "verilated_covergroup", "verilated_timing", "verilated_random",
@@ -137,7 +146,22 @@ def run_logged(cmd, log, timeout=None, env=None, append=False, cwd=None):
         except OSError as err:
             f.write(f"cannot run {cmd[0]}: {err}\n")
             rc = 127
+        f.write(f"# exit status {rc}\n")
     return rc, time.monotonic() - start
+
+
+def earlier_result(log, binary, dat):
+    """Exit status of a finished earlier run that may be reused, else None."""
+    log = pathlib.Path(log)
+    if not log.is_file() or not binary.is_file() or log.stat().st_mtime < binary.stat().st_mtime:
+        return None
+    if dat is not None and not dat.is_file():
+        return None
+    lines = log.read_text(errors="replace").splitlines()
+    if not lines or not lines[-1].startswith("# exit status "):
+        return None
+    word = lines[-1].split()[-1]
+    return int(word) if word.lstrip("-").isdigit() else None
 
 
 def verdict(rc, log, timeout):
@@ -187,9 +211,12 @@ class Runtime:
         self.dir.mkdir(parents=True, exist_ok=True)
         src = self.dir / "axl_vlt_runtime.sv"
         # A delay, so that the model is built with timing support like every simulator
-        src.write_text("// Minimal model: compiles the Verilator run-time library once.\n"
-                       "module axl_vlt_runtime;\n  initial begin\n    #1 $finish;\n  end\n"
-                       "endmodule\n")
+        text = ("// Minimal model: compiles the Verilator run-time library once.\n"
+                "module axl_vlt_runtime;\n  initial begin\n    #1 $finish;\n  end\n"
+                "endmodule\n")
+        # Unchanged source: Verilator and make keep the objects of an earlier call
+        if not src.is_file() or src.read_text() != text:
+            src.write_text(text)
         prefix = "Vaxl_vlt_runtime"
         rc, _ = run_logged(["verilator"] + SIM_FLAGS + ["-j", "1", str(src), "--top-module",
                             "axl_vlt_runtime", "--Mdir", str(self.dir), "--prefix", prefix],
@@ -208,6 +235,10 @@ class Runtime:
         if self.signature is None or model_signature(mdir, prefix) != self.signature:
             return False
         for obj in RUNTIME_OBJS:
+            dst = mdir / (obj + ".o")
+            src = self.dir / (obj + ".o")
+            if dst.is_file() and dst.stat().st_mtime >= src.stat().st_mtime:
+                continue  # copied by an earlier call: relinking would date the simulator
             for ext in (".o", ".d"):
                 src = self.dir / (obj + ext)
                 if src.is_file():
@@ -309,7 +340,8 @@ def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("--rtl-f", default="rtl/axl_l2c.f")
     ap.add_argument("--dv-f", default="dv/dv.f")
-    ap.add_argument("--testlist", default="dv/tests/testlist.txt")
+    ap.add_argument("--testlist", action="append",
+                    help="test list (more than once: all of them); default dv/tests/testlist.txt")
     ap.add_argument("--known-fail", default="dv/tests/known_fail.txt")
     ap.add_argument("--unit-dir", default="dv/unit")
     ap.add_argument("--build", default="build")
@@ -321,7 +353,15 @@ def main():
     ap.add_argument("--timeout", type=int, default=600, help="seconds per run")
     ap.add_argument("--cover-goals", default="dv/tests/cover_goals.txt",
                     help="cover point goals: <point> <minimum> <test>[,<test>...]")
+    ap.add_argument("--code-coverage", action="store_true",
+                    help="build with line and user coverage; every run writes a data file")
+    ap.add_argument("--reuse", action="store_true",
+                    help="take finished runs of an earlier call instead of running them again")
     args = ap.parse_args()
+    if not args.testlist:
+        args.testlist = ["dv/tests/testlist.txt"]
+    if args.code_coverage:
+        SIM_FLAGS.extend(COV_FLAGS)
     t_start = time.monotonic()
 
     for tool in ("verilator", "make"):
@@ -342,7 +382,8 @@ def main():
     runs = []  # (run name, build name, arguments, log)
     results = {}  # run name -> (passed, reason, log)
     top_bytes = list_bytes([args.rtl_f, args.dv_f])
-    for row in read_lines(args.testlist):
+    rows = [row for tl in args.testlist for row in read_lines(tl)]
+    for row in rows:
         if len(row) < 3:
             name = " ".join(row)
             runs.append((name, None, [], None))
@@ -350,6 +391,10 @@ def main():
             continue
         preset, test, seed, plusargs = row[0], row[1], row[2], row[3:]
         name = f"{preset}/{test}/{seed}"
+        if any(r[0] == name for r in runs):
+            runs.append((name + "#dup", None, [], None))
+            results[name + "#dup"] = (False, f"{name} is listed twice", None)
+            continue
         if preset not in presets:
             runs.append((name, None, [], None))
             results[name] = (False, f"preset '{preset}' is not one of {presets}", None)
@@ -398,6 +443,8 @@ def main():
     print_lock = threading.Lock()
     timing = {}  # build name -> (front-end seconds, compile seconds)
     run_secs = {}  # run name -> seconds
+    dat_files = {}  # run name -> coverage data file (--code-coverage)
+    reused = set()  # runs taken from an earlier call (--reuse)
     threads = []
 
     def say(text):
@@ -408,7 +455,20 @@ def main():
         token = js.acquire(priority)
         try:
             binary = builds[bname]["mdir"] / builds[bname]["prefix"]
-            rc, secs = run_logged([str(binary)] + run_args, log, args.timeout)
+            dat = None
+            if args.code_coverage:
+                dat = build / "coverage" / "dat" / (name.replace("/", "__") + ".dat")
+                dat_files[name] = dat
+            rc = earlier_result(log, binary, dat) if args.reuse else None
+            if rc is not None:
+                secs = 0.0
+                reused.add(name)
+            else:
+                if dat is not None:
+                    dat.parent.mkdir(parents=True, exist_ok=True)
+                    dat.unlink(missing_ok=True)
+                    run_args = run_args + [f"+verilator+coverage+file+{dat}"]
+                rc, secs = run_logged([str(binary)] + run_args, log, args.timeout)
         finally:
             js.release(token)
         ok, why = verdict(rc, log, args.timeout)
@@ -473,6 +533,19 @@ def main():
     js.close()
 
     coverage_results(runs, results, args, build, known)
+    if args.code_coverage:
+        # The run list of this call for the code coverage report: run, data file, verdict
+        out = build / "coverage" / "runs.txt"
+        out.parent.mkdir(parents=True, exist_ok=True)
+        with open(out, "w") as f:
+            f.write("# run data_file verdict (dv/run_tests.py --code-coverage)\n")
+            for name, bname, _, _ in runs:
+                if bname is None:
+                    continue
+                ok = results.get(name, (False,))[0]
+                f.write(f"{name} {dat_files.get(name, '-')} {'passed' if ok else 'failed'}\n")
+        if reused:
+            print(f"{len(reused)} runs taken from an earlier call (--reuse)")
 
     n_pass = n_fail = n_known = 0
     for name, _, _, _ in runs:

@@ -118,6 +118,11 @@ module axl_cdc_hs #(
   `AXL_ASSERT(a_src_data_stable, req_q |=> (src_xfer || $stable(data_q)), src_clk_i, src_rst_ni)
   `AXL_ASSERT(a_dst_hold, dst_valid_o && !dst_ready_i |=> dst_valid_o && $stable(dst_data_o),
               dst_clk_i, dst_rst_ni)
+  // One word in flight: after a source transfer the source takes no other word until the
+  // handshake completes; after a destination transfer the word is not presented again.
+  `AXL_ASSERT(a_src_one, src_xfer |=> !src_ready_o, src_clk_i, src_rst_ni)
+  `AXL_ASSERT(a_dst_once, dst_xfer |=> !dst_valid_o, dst_clk_i, dst_rst_ni)
+  `AXL_ASSERT(a_src_hold, req_q && !ack_src |=> req_q, src_clk_i, src_rst_ni)
   `AXL_ASSERT_KNOWN(a_src_known, src_valid_i, src_clk_i, src_rst_ni)
   `AXL_ASSERT_KNOWN(a_dst_known, dst_ready_i, dst_clk_i, dst_rst_ni)
 

@@ -56,6 +56,12 @@ module axl_credit_cnt #(
   if (((1 << CntW) - 1) > Max) begin : g_count_range
     `AXL_ASSERT(a_count_range, count_q <= MaxCnt, clk_i, rst_ni)
   end
+  `AXL_ASSERT(a_avail, avail_o == (count_q != '0), clk_i, rst_ni)
+  // Balance: each take spends one credit and each give returns one, so the count is always Max
+  // minus the credits outstanding.
+  `AXL_ASSERT(a_count_take, take_i && !give_i |=> count_q == $past(count_q) - 1'b1, clk_i, rst_ni)
+  `AXL_ASSERT(a_count_give, give_i && !take_i |=> count_q == $past(count_q) + 1'b1, clk_i, rst_ni)
+  `AXL_ASSERT(a_count_keep, take_i == give_i |=> count_q == $past(count_q), clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_ctrl_known, {take_i, give_i}, clk_i, rst_ni)
 
 endmodule

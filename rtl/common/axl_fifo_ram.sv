@@ -188,6 +188,15 @@ module axl_fifo_ram #(
   `AXL_ASSERT(a_empty_consistent, empty_o == (count_q == '0), clk_i, rst_ni)
   `AXL_ASSERT(a_stage_range, (stage_cnt_q + StageW'(rd_pend_q)) <= StageFull, clk_i, rst_ni)
   `AXL_ASSERT(a_ram_implies_stage, (ram_cnt_q != '0) |-> (stage_cnt_q != '0), clk_i, rst_ni)
+  `AXL_ASSERT(a_flags, (full_o == (count_q == FullCnt)) && (empty_o == (count_q == '0)), clk_i,
+              rst_ni)
+  // count_o is accepted pushes minus accepted pops: each moves it by one.
+  `AXL_ASSERT(a_count_push, push_ok && !pop_ok |=> count_q == $past(count_q) + 1'b1, clk_i, rst_ni)
+  `AXL_ASSERT(a_count_pop, pop_ok && !push_ok |=> count_q == $past(count_q) - 1'b1, clk_i, rst_ni)
+  `AXL_ASSERT(a_count_keep, push_ok == pop_ok |=> count_q == $past(count_q), clk_i, rst_ni)
+  // Order: the head changes only with a pop, and a push into an empty FIFO is the next head.
+  `AXL_ASSERT(a_head_held, !empty_o && !pop_i |=> data_o == $past(data_o), clk_i, rst_ni)
+  `AXL_ASSERT(a_head_first, push_ok && empty_o |=> data_o == $past(data_i), clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_ctrl_known, {push_i, pop_i}, clk_i, rst_ni)
 
 endmodule

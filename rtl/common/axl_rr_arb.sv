@@ -73,6 +73,28 @@ module axl_rr_arb
   `AXL_ASSERT_ONEHOT0(a_gnt_onehot, gnt_o, clk_i, rst_ni)
   `AXL_ASSERT(a_gnt_to_req, (gnt_o & ~req_i) == '0, clk_i, rst_ni)
   `AXL_ASSERT(a_gnt_if_req, valid_o == (gnt_o != '0), clk_i, rst_ni)
+  `AXL_ASSERT(a_gnt_idx, !valid_o || gnt_o[gnt_idx_o], clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_ctrl_known, {req_i, advance_i}, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // No starvation: while a requester requests, fewer than N grants are taken by the others
+  // before its own (each taken grant moves the mask past the winner, towards the waiter).
+  // The counters exist for the assertion only.
+  localparam int unsigned WaitW = axl_w(N + 1);
+  localparam logic [WaitW-1:0] WaitLimit = WaitW'(N);
+  logic [N-1:0][WaitW-1:0] waited_q;
+  for (genvar i = 0; i < N; i++) begin : g_waited
+    always_ff @(posedge clk_i or negedge rst_ni) begin : waited_reg
+      if (!rst_ni) begin
+        waited_q[i] <= '0;
+      end else if (!req_i[i] || (advance_i && gnt_o[i])) begin
+        waited_q[i] <= '0;
+      end else if (advance_i && valid_o) begin
+        waited_q[i] <= waited_q[i] + 1'b1;
+      end
+    end
+    `AXL_ASSERT(a_no_starve, waited_q[i] < WaitLimit, clk_i, rst_ni)
+  end
+`endif
 
 endmodule

@@ -80,5 +80,28 @@ module axl_skid #(
   `AXL_ASSERT(a_out_stable, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o),
               clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_ctrl_known, {in_valid_i, out_ready_i}, clk_i, rst_ni)
+  // Order: the skid register only holds a word behind the output register's.
+  `AXL_ASSERT(a_skid_behind, skid_valid_q |-> out_valid_q, clk_i, rst_ni)
+  // A transfer into an idle or draining output is the next output word.
+  `AXL_ASSERT(a_in_to_out, in_xfer && out_free |=> out_valid_o && out_data_o == $past(in_data_i),
+              clk_i, rst_ni)
+  // A parked word is the next output word after the current one drains.
+  `AXL_ASSERT(a_skid_next, skid_valid_q && out_ready_i |=> out_valid_o && out_data_o == $past
+                           (skid_data_q), clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // No loss, no duplicate: words held = transfers in minus transfers out (counter of the
+  // assertion's own), and never more than two.
+  logic [1:0] chk_held_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : chk_held_reg
+    if (!rst_ni) begin
+      chk_held_q <= '0;
+    end else begin
+      chk_held_q <= chk_held_q + 2'(in_xfer) - 2'(out_valid_o && out_ready_i);
+    end
+  end
+  `AXL_ASSERT(a_held, chk_held_q == 2'(out_valid_q) + 2'(skid_valid_q), clk_i, rst_ni)
+  `AXL_ASSERT(a_ready_room, in_ready_o == (chk_held_q != 2'd2), clk_i, rst_ni)
+`endif
 
 endmodule

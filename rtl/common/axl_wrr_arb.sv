@@ -148,6 +148,75 @@ module axl_wrr_arb
   `AXL_ASSERT_ONEHOT0(a_gnt_onehot, gnt_o, clk_i, rst_ni)
   `AXL_ASSERT(a_gnt_to_req, (gnt_o & ~req_i) == '0, clk_i, rst_ni)
   `AXL_ASSERT(a_gnt_if_req, valid_o == (gnt_o != '0), clk_i, rst_ni)
+  `AXL_ASSERT(a_gnt_idx, !valid_o || gnt_o[gnt_idx_o], clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_ctrl_known, {req_i, advance_i}, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // The arbitration rules, checked against counters of the assertions' own: wait cycles per
+  // requester, and the last requester granted without aging with its taken grants in a row.
+  logic [N-1:0][AgeW-1:0] chk_wait_q;
+  logic                   chk_last_vld_q;
+  logic [IdxW-1:0]        chk_last_q;
+  logic [WeightW-1:0]     chk_run_q;
+  logic [N-1:0]           chk_aged;
+  logic [AXL_QOS_W-1:0]   chk_top_qos;
+  logic [WeightW-1:0]     chk_last_wt;
+  logic                   chk_keep;
+  logic [N-1:0]           chk_elig;
+  logic                   chk_rival;  // a requester other than the last winner competes
+
+  always_comb begin : chk_terms
+    chk_top_qos = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      chk_aged[i] = req_i[i] && (chk_wait_q[i] > AgeW'(aging_limit_i));
+      if (req_i[i] && (qos_i[i] > chk_top_qos)) begin
+        chk_top_qos = qos_i[i];
+      end
+    end
+    for (int unsigned i = 0; i < N; i++) begin
+      chk_elig[i] = req_i[i] && (qos_i[i] == chk_top_qos);
+    end
+    chk_rival   = (chk_elig & ~(N'(1) << chk_last_q)) != '0;
+    chk_last_wt = (weight_i[chk_last_q] == '0) ? WeightW'(1) : weight_i[chk_last_q];
+    chk_keep    = chk_last_vld_q && req_i[chk_last_q] && (qos_i[chk_last_q] == chk_top_qos) &&
+                  (chk_run_q < chk_last_wt);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : chk_regs
+    if (!rst_ni) begin
+      chk_wait_q     <= '0;
+      chk_last_vld_q <= 1'b0;
+      chk_last_q     <= '0;
+      chk_run_q      <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N; i++) begin
+        if (!req_i[i] || (advance_i && gnt_o[i])) begin
+          chk_wait_q[i] <= '0;
+        end else if (chk_wait_q[i] != AgeSat) begin
+          chk_wait_q[i] <= chk_wait_q[i] + 1'b1;
+        end
+      end
+      if (advance_i && valid_o && (chk_aged == '0)) begin
+        chk_last_vld_q <= 1'b1;
+        chk_last_q     <= gnt_idx_o;
+        chk_run_q      <= chk_keep ? chk_run_q + 1'b1 : WeightW'(1);
+      end
+    end
+  end
+
+  // Aging first (lowest aged index), then the highest QoS, then the weighted round-robin: the
+  // last winner keeps the grant for up to its weight of grants in a row, and wins again beside
+  // another competing requester only while its run is under its weight.
+  `AXL_ASSERT(a_aged_first, (chk_aged != '0) |-> (gnt_o == (chk_aged & (~chk_aged + 1'b1))), clk_i,
+              rst_ni)
+  `AXL_ASSERT(a_qos_top, valid_o && (chk_aged == '0) |-> (qos_i[gnt_idx_o] == chk_top_qos), clk_i,
+              rst_ni)
+  `AXL_ASSERT(a_keep_last, (chk_aged == '0) && chk_keep |-> (gnt_idx_o == chk_last_q), clk_i,
+              rst_ni)
+  `AXL_ASSERT(
+    a_run_weight,
+    (chk_aged == '0) && chk_last_vld_q && chk_rival && (gnt_idx_o == chk_last_q) |-> (chk_run_q < chk_last_wt),
+    clk_i, rst_ni)
+`endif
 
 endmodule

@@ -1,0 +1,160 @@
+// -----------------------------------------------------------------------------------------------
+// axl_wrr_arb_fv -- formal harness of axl_wrr_arb (SymbiYosys, make formal).
+// Function : free requests, QoS levels, aging limit and advances; weights fixed after reset
+//            (configuration); the first cycle is in reset. Immediate assertions, from the
+//            specification's rules: grant one-hot, only to a requester, present whenever there
+//            is a request, index of the grant; a requester that has waited more than the aging
+//            limit, lowest index first, wins; otherwise the grant has the highest QoS among the
+//            requests; the last round-robin winner keeps the grant while it competes for up to
+//            its weight (0 counts as 1) of taken grants in a row and never more; otherwise the
+//            next competing requester above it wins (wrapping; before the first round-robin
+//            grant any requester of the highest QoS may win). With FV_LIVE (every grant taken,
+//            a fixed limit of at least N - 1): no requester waits more than limit + N cycles.
+//            The harness's wait counters and round-robin state equal the arbiter's (whitebox
+//            invariants that make the proof inductive).
+// Latency  : not applicable (proof harness, not synthesized).
+// -----------------------------------------------------------------------------------------------
+module axl_wrr_arb_fv
+  import axl_pkg::*;
+(
+  input logic                                clk_i,
+  input logic                                rst_ni,
+  input logic [2:0]                          req_i,
+  input logic [2:0][AXL_QOS_W-1:0]           qos_i,
+  input logic [2:0][AXL_QOS_WEIGHT_W-1:0]    weight_i,
+  input logic [AXL_AGING_W-1:0]              aging_limit_i,
+  input logic                                advance_i
+);
+
+  localparam int unsigned N = 3;
+  localparam int unsigned IdxW = axl_w(N);
+  localparam int unsigned AgeW = AXL_AGING_W + 1;
+  localparam int unsigned WeightW = AXL_QOS_WEIGHT_W;
+
+  logic [N-1:0]    gnt;
+  logic [IdxW-1:0] gnt_idx;
+  logic            valid;
+
+  axl_wrr_arb #(
+    .N(N)
+  ) u_dut (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .req_i        (req_i),
+    .qos_i        (qos_i),
+    .weight_i     (weight_i),
+    .aging_limit_i(aging_limit_i),
+    .advance_i    (advance_i),
+    .gnt_o        (gnt),
+    .gnt_idx_o    (gnt_idx),
+    .valid_o      (valid)
+  );
+
+  logic init_q = 1'b0;
+  always_ff @(posedge clk_i) init_q <= 1'b1;
+
+  logic [N-1:0][WeightW-1:0] weight_q;
+  logic [AXL_AGING_W-1:0]    limit_q;
+  always_ff @(posedge clk_i) begin
+    weight_q <= weight_i;
+    limit_q  <= aging_limit_i;
+  end
+
+  always_comb begin
+    if (!init_q) assume (!rst_ni);
+    if (init_q) assume (weight_i == weight_q);
+`ifdef FV_LIVE
+    assume (advance_i == valid);
+    assume (aging_limit_i >= AXL_AGING_W'(N - 1));
+    if (init_q) assume (aging_limit_i == limit_q);
+`endif
+  end
+
+  // Cycles each request has waited without a taken grant (saturating)
+  logic [N-1:0][AgeW-1:0] wait_q;
+  // Round-robin state: last requester granted without aging and its grants in a row
+  logic                   last_vld_q;
+  logic [IdxW-1:0]        last_q;
+  logic [WeightW-1:0]     run_q;
+
+  // Reference decisions
+  logic [N-1:0]           aged;
+  logic [AXL_QOS_W-1:0]   top_qos;
+  logic [N-1:0]           elig;
+  logic [WeightW-1:0]     last_wt;
+  logic                   keep;
+  logic [IdxW-1:0]        next_idx;
+  logic                   next_found;
+
+  always_comb begin
+    top_qos = '0;
+    for (int i = 0; i < N; i++) begin
+      aged[i] = req_i[i] && (wait_q[i] > AgeW'(aging_limit_i));
+      if (req_i[i] && qos_i[i] > top_qos) top_qos = qos_i[i];
+    end
+    for (int i = 0; i < N; i++) elig[i] = req_i[i] && (qos_i[i] == top_qos);
+    last_wt = (weight_i[last_q] == '0) ? WeightW'(1) : weight_i[last_q];
+    keep    = last_vld_q && elig[last_q] && (run_q < last_wt);
+    // next competing requester above the last winner, wrapping (above N - 1 before any grant)
+    next_idx   = '0;
+    next_found = 1'b0;
+    for (int k = N; k >= 1; k--) begin
+      if (elig[(int'(last_vld_q?last_q : IdxW'(N-1))+k)%N]) begin
+        next_idx   = IdxW'((int'(last_vld_q ? last_q : IdxW'(N - 1)) + k) % N);
+        next_found = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q     <= '0;
+      last_vld_q <= 1'b0;
+      last_q     <= '0;
+      run_q      <= '0;
+    end else begin
+      for (int i = 0; i < N; i++) begin
+        if (!req_i[i] || (advance_i && gnt[i])) wait_q[i] <= '0;
+        else if (wait_q[i] != '1) wait_q[i] <= wait_q[i] + 1'b1;
+      end
+      if (advance_i && valid && aged == '0) begin
+        last_vld_q <= 1'b1;
+        last_q     <= gnt_idx;
+        run_q      <= keep ? run_q + 1'b1 : WeightW'(1);
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert ((gnt & (gnt - 1'b1)) == '0);
+      assert ((gnt & ~req_i) == '0);
+      assert (valid == (req_i != '0));
+      assert (valid == (gnt != '0));
+      assert (!valid || gnt[gnt_idx]);
+      if (aged != '0) begin
+        assert (gnt == (aged & (~aged + 1'b1)));
+      end else if (valid) begin
+        assert (qos_i[gnt_idx] == top_qos);
+        // before the first round-robin grant the specification fixes no pointer
+        if (keep)
+          assert (gnt_idx == last_q);
+          else if (last_vld_q) assert (next_found && gnt_idx == next_idx);
+      end
+      if (aged == '0 && last_vld_q && (elig & ~(N'(1) << last_q)) != '0 && gnt_idx == last_q)
+        assert (run_q < last_wt);
+      // invariant: a run is between one and the weight
+      if (last_vld_q) assert (run_q >= WeightW'(1) && run_q <= last_wt);
+`ifdef FV_LIVE
+      for (int i = 0; i < N; i++) assert (wait_q[i] <= AgeW'(aging_limit_i) + AgeW'(N));
+`endif
+      // invariants: the harness's state is the arbiter's
+      for (int i = 0; i < N; i++) assert (wait_q[i] == u_dut.age_q[i]);
+      assert (last_q < IdxW'(N));
+      if (last_vld_q)
+        assert (u_dut.last_q == last_q && u_dut.used_q == run_q);
+        else assert (u_dut.last_q == IdxW'(N - 1) && u_dut.used_q == '0);
+    end
+  end
+
+endmodule
