@@ -117,12 +117,13 @@ clean:
 # coverage: Verilator line and branch coverage of rtl/ over every run of make test (all presets,
 # every unit testbench) and the longer stress seeds of TESTLIST_LONG, merged by verilator_coverage
 # and tabulated per unit (rtl/ folder) against 90% of lines and branches, with the exclusions of
-# dv/coverage/exclusions.txt; the cover goals are checked over both lists. Runs of make test are
-# taken from its logs and data files (--reuse); from a clean tree make test runs first.
+# dv/coverage/exclusions.txt; the cover goals are checked over both lists. The runs of an earlier
+# make test (COVERAGE=1, the default) are taken from its logs and data files (--reuse); from a
+# clean tree this target runs the test list itself. Run it after make test, not beside it.
 # ------------------------------------------------------------------------------------------------
 COV_DIR := $(BUILD)/coverage
 
-coverage: test
+coverage:
 	python3 dv/run_tests.py $(TEST_ARGS) --testlist $(TESTLIST) --testlist $(TESTLIST_LONG) \
 	  --unit-dir $(UNIT_DIR) --code-coverage --reuse
 	@command -v verilator_coverage > /dev/null || \
@@ -222,3 +223,15 @@ formal:
 	[ $$n -gt 0 ] || { echo "formal: FAILED, no task in $(FORMAL_SBY)"; exit 1; }; \
 	[ $$bad -eq 0 ] || { echo "formal: FAILED (log $(FORMAL_DIR)/sby.log)"; exit 1; }; \
 	echo "formal: $$n proofs passed in $$(( $$(date +%s) - t0 )) s"
+
+# ------------------------------------------------------------------------------------------------
+# mutants: the one-line RTL faults of dv/mutants/mutants.txt, each applied to a copy of rtl/ and
+# dv/ under build/mutants/<id> and run against its test (dv/mutants/run_mutants.py); fails when
+# a fault expected to be killed survives, builds with an error or times out, or when an old text
+# is missing or not unique. MUTANT_JOBS faults run at the same time.
+# ------------------------------------------------------------------------------------------------
+MUTANT_JOBS ?= $(JOBS)
+
+mutants:
+	python3 dv/mutants/run_mutants.py --list dv/mutants/mutants.txt --build $(BUILD)/mutants \
+	  --jobs $(MUTANT_JOBS) --vjobs $(VJOBS) --timeout $(TIMEOUT)

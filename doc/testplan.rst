@@ -567,6 +567,83 @@ reference model: scratchpad mapping              err_aperture (empty window: DEC
                                                  sp_split (window zero after a split, then
                                                  written data, atomics, DECERR outside at
                                                  every step)
+interfaces: up to four AXI4 subordinate ports,   smoke (every size, INCR and WRAP lengths,
+INCR and WRAP bursts                             unaligned, 256 beats), rand_mixed; unit
+                                                 testbench of the port front end
+                                                 (dv/unit/port)
+interfaces: exclusive accesses, eight            excl, excl_clear, excl_window; cover
+reservations per port                            points excl.*
+interfaces: AtomicStore, AtomicLoad, AtomicSwap, atomic_directed, atomic_rand,
+AtomicCompare                                    atomic_illegal, atomic_contend,
+                                                 atomic_poison, atomic_fill_err; cover
+                                                 points atomic.*
+interfaces: 6-bit IDs, responses in order within protocol checkers and scoreboards on every
+an ID, reordered across IDs                      port (all tests); rand_mixed (IDs 0-7),
+                                                 err_fixed (same-ID error responses behind
+                                                 misses)
+interfaces: SLVERR on uncorrectable data, DECERR ecc (+ECC_UE=1), race_ue_victim,
+outside the scratchpad window                    stress_err; err_aperture, sp_split
+interfaces: one or two AXI4 manager ports toward every test on every preset (Gateway two
+the DRAM model                                   ports, Controller and Midpoint one);
+                                                 perf_miss_bw per manager port
+interfaces: AxUSER partition ID and prefetch     rand_mixed (random AxUSER), stress (way
+hint                                             masks per partition); cover points user.*,
+                                                 part.*
+interfaces: APB4 register port in its own clock  regs, err_log (irq_err_o), maint_cmds
+domain, level interrupts                         (irq_maint_o); unit testbenches of the
+                                                 register block (dv/unit/regs) and of the
+                                                 handshake crossing (tb_axl_cdc_hs, formal
+                                                 proof axl_cdc_hs)
+port front end: burst split into line requests,  smoke, rand_mixed, err_fixed; unit
+per-ID ordering, 32-entry read reorder buffer,   testbench dv/unit/port
+write data buffering
+request crossbar: programmable XOR hash, credit- regs (hash masks, weights), perf_hit_bw;
+based weighted round-robin with QoS              unit testbench dv/unit/xbar; unit tests
+                                                 tb_axl_wrr_arb, tb_axl_credit_cnt; formal
+                                                 proofs axl_wrr_arb, axl_credit_cnt
+bank pipeline: five stages, same-set hazard      merge, hammer, race, thrash, rand_mixed;
+replay, merge buffer forwarding, arbitration of  unit testbenches dv/unit/bank; cover
+fills, write-backs and requests                  points replay.*
+MSHR file: 16 entries per bank, four secondary   hammer, race, mshr_fill_err, perf_miss_bw;
+targets, critical word first, full-line write    unit testbench dv/unit/miss; cover points
+without a fill                                   mshr.*
+replacement and partition control: tree pseudo-  thrash, stress (way masks changed under
+LRU within per-partition way masks, scratchpad   traffic), sp_split, stress seed 3; cover
+move with drain                                  points split.*
+eviction and write-back buffer: eight victims    race, thrash, hammer, perf_dirty_miss_bw;
+per bank, address match against new misses,      cover point race.victim_wb_then_miss
+write-backs of lines not held
+stream prefetcher: ascending streams from demand pf_adapt, pf_throttle, perf_prefetch,
+misses, adaptive depth under a global budget,    rand_mixed seed 3; unit testbench
+throttle on MSHR shortage                        dv/unit/pf; cover points pf.*
+atomic unit per bank: 8-byte ALU, line locked    atomic_contend, perf_atomic, atomic_rand;
+during read-modify-write                         unit testbenches tb_axl_atomic_alu and
+                                                 tb_axl_bank_atomic; cover point
+                                                 replay.lock
+memory-side manager: downstream IDs, write-back  race, hammer (ordering rules 4 and 5),
+before refill of the same line, error mapping    err_dram, mshr_fill_err, err_log; unit
+                                                 testbench dv/unit/miss
+maintenance engine: every kind and scope, four-  maint_cmds, maint_race, maint_smoke,
+command queue, beside live traffic, completion   stress seed 2; unit testbench
+interrupt                                        tb_axl_bank_mnt; cover points maint.*
+ECC and scrubber: SECDED on data and tags, in-   ecc, scrub, err_log, race_ue_victim,
+place correction, patrol scrubber, error log,    stress_err; unit tests tb_axl_secded,
+poisoned lines                                   tb_axl_bank_ecc; cover points ecc.*
+register block: APB4 with clock-domain crossing, regs, err_log, ecc, maint_cmds; unit
+partition masks, hash control, error log,        testbench dv/unit/regs
+interrupts
+configurations: Gateway and Controller, third    the test list runs every functional test
+point (two banks, eight ways, three ports)       on all three presets; regs checks
+                                                 CONFIG0-2 against the preset
+elaboration-time assertions reject illegal       make lint and make elab elaborate the
+parameter combinations                           shipped presets; the checks themselves
+                                                 (AXL_ELAB_CHECK) are not exercised with an
+                                                 illegal set by any test
+clocks: 500 MHz cache clock, 100 MHz APB clock   testbench core clock 500 MHz, APB clock
+(ASAP7)                                          about 97 MHz, unrelated to the core; timing
+                                                 by make synth (not a test of this plan)
+house style and coding standard                  make lint (Verilator -Wall, slang,
+                                                 Verible); not a test of this plan
 data checked, never hit or miss                  scoreboard (by construction)
 race: dirty victim in the write-back buffer      race (directed, at least 8 a run, ordering
 while a new miss to the line issues              rule 4 checked on the manager ports);
@@ -678,29 +755,36 @@ DRAM latency and reordering in one run           gaps, DRAM latency, reordering,
                                                  traffic
 random initial state                             every run; rand_init with its own seed
 directed and random tests on fixed seeds         the test list
-coverage: 90% of RTL lines and branches          not run yet (the coverage target comes
-                                                 once every unit runs at the top level)
-coverage: the test plan's cover points           ``make test`` writes
-                                                 ``build/coverage/summary.txt`` (every
-                                                 point of ``axl_cov_points`` summed over the
-                                                 runs) and checks the goals of
-                                                 ``dv/tests/cover_goals.txt`` (run
+coverage: 90% of RTL lines and branches, every   make coverage: Verilator line and branch
+exclusion with a reason                          coverage of rtl/ merged over make test and
+                                                 dv/tests/testlist_long.txt, per unit and
+                                                 in total (section "Coverage collection");
+                                                 exclusions in dv/coverage/exclusions.txt
+coverage: the test plan's cover points           make test and make coverage write
+                                                 build/coverage/summary.txt (every point of
+                                                 axl_cov_points summed over the runs) and
+                                                 check the goals of
+                                                 dv/tests/cover_goals.txt (run
                                                  coverage/goals); goals not met are listed
                                                  in the known failures with their reasons
-formal: small control blocks                     not run yet (SymbiYosys on the arbiters,
-                                                 FIFOs and credit counters comes with the
-                                                 formal target)
-mutants: 30 one-line faults                      not run yet; the table is built with the
-                                                 mutant target (the hand-planted faults of
-                                                 the section below are not that table)
+formal: SymbiYosys proofs of small control       make formal: k-induction proofs of
+blocks, each property also concurrent SVA run in axl_rr_arb, axl_wrr_arb, axl_fifo,
+Verilator                                        axl_fifo_ram, axl_credit_cnt, axl_skid,
+                                                 axl_cdc_hs (Common cells chapter, section
+                                                 "Formal proofs"); the same properties as
+                                                 assertions of the cells, run by the unit
+                                                 testbenches of dv/unit/common and every
+                                                 test
+mutants: 30 one-line faults drawn with shuf,     make mutants (dv/mutants/mutants.txt;
+half in control logic, each run in the smallest  section "Planted-fault checks", table of
+configuration that has the line                  drawn faults)
 lint: Verilator -Wall and slang per shipped      ``make lint`` (lint target); not a test
 configuration, waivers with reasons, Verible     of this plan
 format check
 elab: Yosys, no latch, loop, undriven or         ``make elab``; not a test of this plan
 multiply driven net
-CI aims at ten minutes                           measured on full runs of ``.ci/run``
-                                                 (README); the stress family adds nine runs,
-                                                 their cycles and seconds are printed
+CI aims at ten minutes, then half an hour with   measured on full runs of .ci/run (README,
+coverage, formal and mutants                     section "Build and test")
 make pnr, netlist test from X in Icarus,         not run yet
 make synth
 a check that cannot run fails                    runner: a run without TEST PASSED fails; a
@@ -889,8 +973,10 @@ unit: dv self  default    axl_axi_checker: read limit 32 -> 33            killed
 unit: dv self  default    axl_dram_model: W strobes ignored               killed (loopback)
 unit: atomic   default    axl_atomic_alu: ``mem_ar + opd_ar`` ->          killed (mismatches)
                           ``mem_ar | opd_ar``
-unit: atomic   default    axl_atomic_alu: big-endian byte reversal -> none killed (mismatches)
-unit: atomic   default    axl_atomic_alu: sign bit lane ``- 1`` -> ``- 2`` killed (mismatches)
+unit: atomic   default    axl_atomic_alu: big-endian byte reversal ->      killed (mismatches)
+                          none
+unit: atomic   default    axl_atomic_alu: sign bit lane ``- 1`` ->         killed (mismatches)
+                          ``- 2``
 unit: atomic   default    axl_atomic_alu: ``mem_cmp < opd_cmp`` -> ``>``   killed (mismatches)
 unit: atomic   default    axl_atomic_alu: Compare equality on the first    killed (mismatches)
                           byte only
@@ -903,15 +989,15 @@ unit: atomic   default    axl_atomic_alu: signed compare without the sign  kille
 unit: atomic   default    axl_atomic_alu: CLR ``mem & ~opd`` ->            killed (mismatches)
                           ``~mem & opd``
 unit: atomic   default    axl_atomic_alu: SMIN/UMIN picks swapped          killed (mismatches)
-maint_race     Controller axl_maint_engine: tracker entries recorded at    killed (DRAM image at
-                          the end of the walk -> none (completion without the interrupt, round 0)
-                          waiting for the write-back B)
+maint_race     Controller axl_maint_engine: no tracker entries recorded   killed (DRAM image at
+                          at the end of the walk, so completion does      the interrupt of the
+                          not wait for the write-back B                   first round)
 maint_cmds     Controller axl_maint_engine_walk: end of the line walk     killed (DRAM image of
                           ``line_q == last_q`` ->                         the first clean)
                           ``line_q + 1 == last_q`` (last line skipped)
 stress         Controller axl_bank_s2: a performed write clears the       survived; killed
-                          line's exclusive reservations -> only an atomic after the stress test
-                          does                                            put another port's
+                          line's exclusive reservations -> only an        after the stress test
+                          atomic does                                     put another port's
                                                                           write in the gap of
                                                                           some exclusive pairs
                                                                           (scoreboard)

@@ -357,6 +357,8 @@ def main():
                     help="build with line and user coverage; every run writes a data file")
     ap.add_argument("--reuse", action="store_true",
                     help="take finished runs of an earlier call instead of running them again")
+    ap.add_argument("--only", action="append", default=[],
+                    help="run only the named unit testbench runs (unit/<folder>/<tb>[_<v>])")
     args = ap.parse_args()
     if not args.testlist:
         args.testlist = ["dv/tests/testlist.txt"]
@@ -425,6 +427,8 @@ def main():
         for tb in sorted(udir.glob("tb_*.sv")):
             for suffix, extra, vlists in variants:
                 name = f"unit/{udir.name}/{tb.stem}{suffix}"
+                if args.only and name not in args.only:
+                    continue
                 mdir = build / "unit" / udir.name / (tb.stem + suffix)
                 cmd = (["verilator"] + SIM_FLAGS + ["-j", str(args.vjobs), "-Irtl/common"]
                        + extra + (["-f", str(flist)] if flist.is_file() else [])

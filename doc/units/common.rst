@@ -98,8 +98,8 @@ The decoder recomputes the Hamming bits and the overall parity.
 syndrome                                    ce_o   ue_o   data_o
 ==========================================  =====  =====  ===============================
 zero                                        0      0      as stored
-parity error, Hamming part names a position 1      0      data bit at that position flipped
-                                                          (none if it names a check bit)
+parity error, Hamming part names a          1      0      data bit at that position flipped
+position                                                  (none if it names a check bit)
 parity error, Hamming part above the last   0      1      as stored (three or more errors)
 position in use
 no parity error, Hamming part nonzero       0      1      as stored (two errors)
@@ -273,6 +273,95 @@ arrays of ``tb_axl_fifo`` and ``tb_axl_ram`` onto the macro models):
   read; for the 1R1W RAM one access in eight reads the word written in the same cycle and must
   see the old word.
 
-``axl_rr_arb``, ``axl_credit_cnt``, ``axl_skid``, the encoders, ``axl_sync`` and
-``axl_reset_sync`` have no testbench of their own; they are covered by their assertions in the
-unit and top-level tests, and are candidates for the formal proofs of the small control blocks.
+``tb_axl_rr_arb``
+  ``N`` = 5. 20,000 cycles of random requests (sparse, dense, and held until granted) and random
+  advances; every cycle the grant is compared with the test's round-robin model (first
+  requester after the last taken grant), index and valid checked, and no requester may see
+  ``N`` grants of others while it waits; every requester must be granted at least 100 times.
+
+``tb_axl_credit_cnt``
+  ``Max`` 1, 3 and 6. Random sends while a credit is available and returns of credits by a
+  receiver model (phases towards a full and towards an empty receiver, take and give in one
+  cycle): every cycle the count equals ``Max`` minus the receiver's entries, ``avail_o`` is
+  the count above zero; each counter reaches zero and ``Max`` at least ten times.
+
+``tb_axl_skid``
+  16-bit words, 20,000 cycles of random input valid and output ready (fast consumer, slow
+  consumer, both every cycle): each output word is the oldest word of a queue model, a stalled
+  output holds, ``in_ready_o`` is high while fewer than two words are held, every word comes
+  out, and a run of at least 500 cycles at full rate occurs.
+
+Each of these testbenches runs with the cells' concurrent assertions on (below), as do the unit
+and top-level tests of every unit that uses the cells. The encoders, ``axl_sync`` and
+``axl_reset_sync`` have no testbench of their own; they are covered by their assertions and by
+the tests of the units that use them.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the harnesses of ``dv/formal`` (one task each in
+``dv/formal/axl_common.sby``, solver Yices through ``yosys-smtbmc``). Each harness instantiates
+one cell with small parameters, leaves every input free except for the cell's handshake rules
+where the specification states them, starts in reset, and states the properties below as
+immediate assertions (Yosys takes immediate or single-expression assertions only). Data
+ordering is shown with sequence numbers as data: the cells never look at the data they carry,
+so numbering the words is enough to show that any data arrives once and in order. Each proof
+is by k-induction (mode ``prove``): the base case covers every trace of the stated depth from
+reset, the induction step every trace of that depth that satisfies all assertions. To make
+the properties inductive, the harnesses also assert invariants over the cells' registers
+(named in each harness); they are proved with the properties. A failure, an undecided
+induction, a time-out or a missing solver fails the target. Measured: eight proofs in about
+7 s (``make formal``).
+
+================== ======================= ===== ==================================================
+harness            configuration           depth properties proved
+================== ======================= ===== ==================================================
+``axl_rr_arb``     ``N`` = 4               4     grant one-hot, only to a requester, present with
+                                                 any request, index of the grant; no starvation:
+                                                 fewer than ``N`` taken grants of others while a
+                                                 request waits
+``axl_wrr_arb``    ``N`` = 3, weights      6     grant one-hot, only to a requester, present,
+                   fixed after reset             index; the lowest requester that waited more
+                                                 than the aging limit wins; else a requester of
+                                                 the highest QoS; the last round-robin winner keeps
+                                                 the grant while under its weight, wins again
+                                                 beside a competitor only under its weight, else
+                                                 the next competing requester above it wins
+``axl_wrr_arb``    as above, every grant   6     no request waits more than the aging limit plus
+(live)             taken, fixed limit            ``N`` cycles (the starvation bound that aging
+                   of at least ``N - 1``         gives)
+``axl_fifo``       ``Depth`` = 3, 4-bit    4     count within 0 to ``Depth``, full and empty from
+                   words, illegal                the count (no overflow, no underflow), count =
+                   operations allowed            accepted pushes - accepted pops, the head is the
+                                                 oldest word not popped (order, no loss, no
+                                                 duplicate)
+``axl_fifo_ram``   ``Depth`` = 4, 4-bit    6     as ``axl_fifo``, through the RAM ring, the read
+                   words, flop RAM               in flight and the output stage
+``axl_credit_cnt`` ``Max`` = 5, take       4     count never above ``Max`` and never wrapped below
+                   only with a credit,           zero, ``avail_o`` = count above zero, each take
+                   give only for one             and give moves the count by one, count = ``Max``
+                   outstanding                   minus (takes minus gives)
+``axl_skid``       4-bit words             4     each output word is the next in order (no loss,
+                                                 no duplicate), at most two words held, stalled
+                                                 output held, ``in_ready_o`` high while fewer
+                                                 than two are held
+``axl_cdc_hs``     4-bit words, two free   12    each destination word is the next in order (no
+                   clocks (multiclock),          loss, no duplicate), at most one word in flight,
+                   resets together               source word stable from capture to acknowledge,
+                                                 destination valid and data held until taken
+================== ======================= ===== ==================================================
+
+The same properties are concurrent assertions in the cells, through the assertion macros, and
+run in Verilator in every simulation that contains the cell: ``a_gnt_onehot``,
+``a_gnt_to_req``, ``a_gnt_if_req``, ``a_gnt_idx``, ``a_no_starve`` (``axl_rr_arb``, with a
+wait counter of the assertion's own); ``a_aged_first``, ``a_qos_top``, ``a_keep_last``,
+``a_run_weight`` (``axl_wrr_arb``, with wait and run counters of the assertions' own);
+``a_no_push_full``, ``a_no_pop_empty``, ``a_count_range``, ``a_flags``, ``a_count_push``,
+``a_count_pop``, ``a_count_keep``, ``a_head_held``, ``a_head_first`` (both FIFOs);
+``a_no_take_empty``, ``a_no_give_full``, ``a_count_range``, ``a_avail``, ``a_count_take``,
+``a_count_give``, ``a_count_keep`` (``axl_credit_cnt``); ``a_out_stable``, ``a_skid_behind``,
+``a_in_to_out``, ``a_skid_next``, ``a_held``, ``a_ready_room`` (``axl_skid``);
+``a_src_data_stable``, ``a_dst_hold``, ``a_src_one``, ``a_dst_once``, ``a_src_hold``
+(``axl_cdc_hs``). The assertion-only counters sit under ``ifndef SYNTHESIS``. The live bound of
+the weighted arbiter is proved only in the harness (it needs every grant taken, which the
+crossbar does not guarantee); in simulation the unit testbench measures the aging promotion.

@@ -1,0 +1,153 @@
+#!/usr/bin/env python3
+"""Run the one-line RTL faults of dv/mutants/mutants.txt (make mutants).
+
+Each fault is applied to a copy of rtl/ and dv/ under <build>/<id>/ (never to the product): its
+old text must occur exactly once in its file, else the target fails. The copy's simulator is
+built by dv/run_tests.py and runs the fault's test (a top-level test-list line, or one unit
+testbench run), with no known failures. A run that fails (TEST FAILED, a failed assertion or the
+testbench's cycle watchdog) kills the fault; a pass is a survivor; a build error or a wall-clock
+time-out is no kill. The target fails when a fault expected to be killed is not, when a waived
+fault is killed (the waiver is stale), when more than two are waived, or when the list does not
+hold 30 faults, half of them in control logic. Writes <build>/report.txt.
+"""
+import argparse
+import concurrent.futures
+import pathlib
+import shutil
+import subprocess
+import sys
+import time
+import os
+
+MAX_WAIVED = 2
+COUNT = 30
+
+
+def read_list(path):
+    rows, errors = [], []
+    for num, line in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        f = [x.strip() for x in line.split(" | ")]
+        if len(f) != 7 or f[1] not in ("control", "data") or not all(f):
+            errors.append(f"{path}:{num}: needs 7 fields (id | class | file | old | new | test "
+                          "| verdict)")
+            continue
+        rows.append(dict(id=f[0], cls=f[1], file=f[2], old=f[3], new=f[4], test=f[5].split(),
+                         verdict=f[6]))
+    return rows, errors
+
+
+def run_one(m, build, timeout, vjobs):
+    """(outcome, detail, seconds): outcome killed, survived, build error, time-out or error."""
+    t0 = time.monotonic()
+    work = build / m["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(folder, work / folder)
+    src = work / m["file"]
+    src.write_text(src.read_text().replace(m["old"], m["new"], 1))
+    (work / "known_fail.txt").write_text("# none: every failure of the fault's test counts\n")
+    cmd = [sys.executable, "dv/run_tests.py", "--build", "build", "--known-fail",
+           "known_fail.txt", "--jobs", "1", "--vjobs", str(vjobs), "--timeout", str(timeout)]
+    if m["test"][0] == "unit":
+        folder, run = m["test"][1], m["test"][2]
+        (work / "units").mkdir()
+        (work / "units" / folder).symlink_to(pathlib.Path("..") / "dv" / "unit" / folder)
+        (work / "tests.txt").write_text("# unit testbench only\n")
+        cmd += ["--presets", "controller", "--testlist", "tests.txt", "--unit-dir", "units",
+                "--only", f"unit/{folder}/{run}"]
+        name = f"unit/{folder}/{run}"
+    else:
+        preset, test, seed = m["test"][:3]
+        (work / "tests.txt").write_text(" ".join(m["test"]) + "\n")
+        (work / "units").mkdir()
+        cmd += ["--presets", preset, "--testlist", "tests.txt", "--unit-dir", "units"]
+        name = f"{preset}/{test}/{seed}"
+    with open(work / "run.log", "w") as log:
+        rc = subprocess.run(cmd, cwd=work, stdout=log, stderr=subprocess.STDOUT).returncode
+    text = (work / "run.log").read_text(errors="replace").splitlines()
+    line = next((l for l in text if l.split()[:1] in (["PASSED"], ["FAILED"])
+                 and l.split()[1:2] == [name]), None)
+    secs = time.monotonic() - t0
+    if line is None:
+        return "error", f"no result line (exit {rc}, log {work / 'run.log'})", secs
+    if line.startswith("PASSED"):
+        return "survived", "test passed", secs
+    reason = line.split(":", 1)[1].strip() if ":" in line else line
+    if "build failed" in reason:
+        return "build error", reason, secs
+    if "no result within" in reason:
+        return "time-out", reason, secs
+    return "killed", reason, secs
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    ap.add_argument("--list", default="dv/mutants/mutants.txt")
+    ap.add_argument("--build", default="build/mutants")
+    ap.add_argument("--jobs", type=int, default=4, help="faults run at the same time")
+    ap.add_argument("--vjobs", type=int, default=2)
+    ap.add_argument("--timeout", type=int, default=600, help="seconds per simulation")
+    ap.add_argument("--ids", nargs="*", help="run only these faults")
+    args = ap.parse_args()
+    rows, errors = read_list(args.list)
+    if len(rows) != COUNT or sum(r["cls"] == "control" for r in rows) * 2 != COUNT:
+        errors.append(f"{len(rows)} faults, {sum(r['cls'] == 'control' for r in rows)} in control "
+                      f"logic: {COUNT} needed, half in control logic")
+    waived = [r for r in rows if r["verdict"].startswith("waived:")]
+    if len(waived) > MAX_WAIVED:
+        errors.append(f"{len(waived)} waived, at most {MAX_WAIVED}")
+    for r in rows:
+        p = pathlib.Path(r["file"])
+        n = p.read_text().count(r["old"]) if p.is_file() else 0
+        if n != 1:
+            errors.append(f"{r['id']}: old text found {n} times in {r['file']}: {r['old']}")
+        if r["verdict"] != "kill" and not r["verdict"].startswith("waived:"):
+            errors.append(f"{r['id']}: verdict must be 'kill' or 'waived: <reason>'")
+    todo = [r for r in rows if not args.ids or r["id"] in args.ids]
+    if errors:
+        for e in errors:
+            print(f"mutants: ERROR {e}")
+        print("mutants: FAILED (the list cannot run)")
+        return 1
+    build = pathlib.Path(args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    if shutil.which("ccache"):
+        # The copies differ in one module: the C++ of every other module is compiled once.
+        os.environ.update(OBJCACHE="ccache", CCACHE_DIR=str(build / "ccache"),
+                          CCACHE_BASEDIR=str(build), CCACHE_NOHASHDIR="1",
+                          CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,"
+                                            "include_file_ctime")
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as ex:
+        futs = {ex.submit(run_one, r, build, args.timeout, args.vjobs): r for r in todo}
+        for fut in concurrent.futures.as_completed(futs):
+            r = futs[fut]
+            results[r["id"]] = fut.result()
+            print(f"mutant {r['id']} {results[r['id']][0]} ({results[r['id']][2]:.0f} s): "
+                  f"{results[r['id']][1][:100]}", flush=True)
+    bad = []
+    out = ["# id class file test outcome detail"]
+    for r in todo:
+        outcome, detail, secs = results[r["id"]]
+        want_kill = r["verdict"] == "kill"
+        ok = (outcome == "killed") if want_kill else (outcome == "survived")
+        if not ok:
+            bad.append(f"{r['id']} {outcome}" + ("" if want_kill else " (waived)"))
+        out.append(f"{r['id']} {r['cls']} {r['file']} {' '.join(r['test'])} {outcome} "
+                   f"{detail[:120]}")
+    (build / "report.txt").write_text("\n".join(out) + "\n")
+    killed = sum(results[r["id"]][0] == "killed" for r in todo)
+    print(f"mutants: {killed} of {len(todo)} killed, {len(waived)} waived; report "
+          f"{build / 'report.txt'}")
+    if bad:
+        print("mutants: FAILED: " + ", ".join(bad))
+        return 1
+    print("mutants: passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
