@@ -797,6 +797,28 @@ failing test stays, with its reason              (``dv/tests/known_fail.txt``)
 Coverage collection
 -------------------
 
+Code coverage (``make coverage``). ``make test`` builds every simulator (top level and unit
+testbenches) with Verilator line coverage (``--coverage-line``: one point per statement block
+and one per branch arm of every ``if``, ``case`` and ``?:``) and the covergroups
+(``--coverage-user``), and every run writes its own data file (``build/coverage/dat``).
+``make coverage`` then runs the longer stress seeds of ``dv/tests/testlist_long.txt`` with the
+same simulators, takes the runs of ``make test`` from their logs and data files (from a clean
+tree it runs the test list itself), merges every data file with ``verilator_coverage``
+(``build/coverage/merged.dat``, ``merged.info``, annotated sources in
+``build/coverage/annotated``) and ``dv/coverage/report.py`` tabulates the RTL per unit (folder of
+``rtl/``) and in total: a line counts when a statement block covering it ran in any instance
+of any run, a branch arm (Verilator's branch points) when it was taken in any instance. The
+testbenches are not counted; neither are the behavioral models of the ASAP7 macros
+(``rtl/common/asap7``), which stand in for the technology macros. The target is 90% of lines
+and 90% of branches, per unit and in total; a unit under it fails the target with its figures.
+Exclusions sit in ``dv/coverage/exclusions.txt``, one source line each with its reason
+(unreachable in every shipped configuration, assertion-only code, or a defensive default
+proved unreachable); an exclusion whose line is missing or not unique fails the target. A
+missing data file, a line of the merged data that cannot be parsed or a failed merge fails it
+too. The report (``build/coverage/report.txt``) names every run merged and lists every point
+not hit. The cover goals of ``dv/tests/cover_goals.txt`` are checked in the same call over both
+test lists (run ``coverage/goals``).
+
 Verilator builds covergroups with ``--coverage-user``; ``get_coverage()`` returns 0 there, so
 no test asserts on covergroup coverage: it is read from the coverage data file. Each test
 prints the number of race events it saw (``coverage: races seen``, counted by

@@ -817,6 +817,16 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      "mgr_fields": begin
+        axl_test_mgr_fields x;
+        x = new(env);
+        t = x;
+      end
+      "pf_counters": begin
+        axl_test_pf_counters x;
+        x = new(env);
+        t = x;
+      end
       "reset_traffic": begin
         axl_test_reset_traffic x;
         x = new(env);
