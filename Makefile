@@ -228,10 +228,10 @@ formal:
 # mutants: the one-line RTL faults of dv/mutants/mutants.txt, each applied to a copy of rtl/ and
 # dv/ under build/mutants/<id> and run against its test (dv/mutants/run_mutants.py); fails when
 # a fault expected to be killed survives, builds with an error or times out, or when an old text
-# is missing or not unique. MUTANT_JOBS faults run at the same time.
+# is missing or not unique. MUTANT_JOBS faults run at the same time, each on two CPU slots.
 # ------------------------------------------------------------------------------------------------
-MUTANT_JOBS ?= $(JOBS)
+MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))
 
 mutants:
 	python3 dv/mutants/run_mutants.py --list dv/mutants/mutants.txt --build $(BUILD)/mutants \
-	  --jobs $(MUTANT_JOBS) --vjobs $(VJOBS) --timeout $(TIMEOUT)
+	  --jobs $(MUTANT_JOBS) --vjobs 2 --timeout $(TIMEOUT)

@@ -50,7 +50,7 @@ def run_one(m, build, timeout, vjobs):
     src.write_text(src.read_text().replace(m["old"], m["new"], 1))
     (work / "known_fail.txt").write_text("# none: every failure of the fault's test counts\n")
     cmd = [sys.executable, "dv/run_tests.py", "--build", "build", "--known-fail",
-           "known_fail.txt", "--jobs", "1", "--vjobs", str(vjobs), "--timeout", str(timeout)]
+           "known_fail.txt", "--jobs", str(vjobs), "--vjobs", str(vjobs), "--timeout", str(timeout)]
     if m["test"][0] == "unit":
         folder, run = m["test"][1], m["test"][2]
         (work / "units").mkdir()
@@ -121,13 +121,23 @@ def main():
                           CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,"
                                             "include_file_ctime")
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as ex:
-        futs = {ex.submit(run_one, r, build, args.timeout, args.vjobs): r for r in todo}
-        for fut in concurrent.futures.as_completed(futs):
-            r = futs[fut]
-            results[r["id"]] = fut.result()
-            print(f"mutant {r['id']} {results[r['id']][0]} ({results[r['id']][2]:.0f} s): "
-                  f"{results[r['id']][1][:100]}", flush=True)
+    # First one fault per simulator (preset or unit testbench run), then the rest: the later
+    # builds find the unchanged modules' objects in the compiler cache.
+    seen = set()
+    first = []
+    for r in todo:
+        key = r["test"][0] if r["test"][0] != "unit" else " ".join(r["test"][:3])
+        if key not in seen:
+            seen.add(key)
+            first.append(r)
+    for batch in (first, [r for r in todo if r not in first]):
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as ex:
+            futs = {ex.submit(run_one, r, build, args.timeout, args.vjobs): r for r in batch}
+            for fut in concurrent.futures.as_completed(futs):
+                r = futs[fut]
+                results[r["id"]] = fut.result()
+                print(f"mutant {r['id']} {results[r['id']][0]} ({results[r['id']][2]:.0f} s): "
+                      f"{results[r['id']][1][:100]}", flush=True)
     bad = []
     out = ["# id class file test outcome detail"]
     for r in todo:

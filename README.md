@@ -90,26 +90,37 @@ Elaboration checks reject illegal parameter combinations and unknown preset name
 
 ## Build and test
 
-Tools on `PATH`: Verilator 5.052, slang, Yosys with `read_slang`, Verible, GNU make, Python 3
-and a C++ compiler.
+Tools on `PATH`: Verilator 5.052 (with `verilator_coverage`), slang, Yosys with `read_slang`,
+SymbiYosys (`sby`, `yosys-smtbmc`) with the Yices solver, Verible, GNU make, Python 3, a C++
+compiler and ccache.
 
 ```
-make lint     # Verilator -Wall and slang per preset, Verible format check, file list check
-make elab     # Yosys: no latch, combinational loop, undriven or multiply driven net, per preset
-make test     # top-level tests (dv/tests/testlist.txt) and unit testbenches (dv/unit)
-make lint elab test    # the test command; what CI runs (.ci/run)
-make format   # rewrite the sources in the checked Verible format
-make synth    # not in CI: OpenROAD flow synthesis on ASAP7 and OpenSTA at the slow corner
-              # (SYN_TOP=<unit> for one unit; SYN_PRESET, SYN_CORES)
+make lint      # Verilator -Wall and slang per preset, Verible format check, file list check
+make elab      # Yosys: no latch, combinational loop, undriven or multiply driven net, per preset
+make test      # top-level tests (dv/tests/testlist.txt) and unit testbenches (dv/unit), built
+               # with line and branch coverage (COVERAGE=0: without)
+make coverage  # after make test: adds the longer stress seeds (dv/tests/testlist_long.txt),
+               # merges the coverage of every run, table per unit against 90% lines and branches
+make formal    # SymbiYosys k-induction proofs of the common control cells (dv/formal)
+make mutants   # the 30 one-line RTL faults of dv/mutants/mutants.txt, each run on a copy
+.ci/run        # CI: installs what it needs, then the six targets above
+make format    # rewrite the sources in the checked Verible format
+make synth     # not in CI: OpenROAD flow synthesis on ASAP7 and OpenSTA at the slow corner
+               # (SYN_TOP=<unit> for one unit; SYN_PRESET, SYN_CORES)
 ```
 
 `make test` builds one simulator per preset into `build/sim/<preset>/`, writes one log per run
-to `build/logs/`, prints one result line per run and ends with `N passed, N failed`. Tests
-listed in `dv/tests/known_fail.txt` still run and are reported as known failures. The feature
-cover points every run prints are summed into `build/coverage/summary.txt` and checked against
-`dv/tests/cover_goals.txt` (run `coverage/goals`).
+to `build/logs/` and one coverage data file per run to `build/coverage/dat/`, prints one result
+line per run and ends with `N passed, N failed`. Tests listed in `dv/tests/known_fail.txt`
+still run and are reported as known failures. The feature cover points every run prints are
+summed into `build/coverage/summary.txt` and checked against `dv/tests/cover_goals.txt` (run
+`coverage/goals`). `make coverage` writes `build/coverage/report.txt` (table per unit, the runs
+merged, every point not hit) and `build/coverage/annotated/`; `make formal` writes
+`build/formal/`; `make mutants` writes `build/mutants/report.txt`.
 Variables: `PRESETS`, `JOBS` (parallel runs), `VJOBS` (C++ build jobs per simulator),
-`TIMEOUT` (seconds per run).
+`TIMEOUT` (seconds per run), `COVERAGE`, `MUTANT_JOBS` (faults at the same time).
+
+CI_TIMES_PLACEHOLDER
 
 Documentation: `doc/index.rst` (architecture, interfaces, registers, integration, units, test
 plan).
