@@ -47,8 +47,12 @@ def parse_dat(path):
         key = (f, int(keys["l"]), int(keys.get("n", 0)), keys.get("o", ""), kind)
         points[key] = points.get(key, 0) + int(count)
         if kind == "line":
-            lo, _, hi = keys.get("S", keys["l"]).partition("-")
-            spans[key] = (int(lo), int(hi or lo))
+            # S: the source lines of the block, "a", "a-b" or a comma-separated list of them
+            lines = set()
+            for part in keys.get("S", keys["l"]).split(","):
+                lo, _, hi = part.partition("-")
+                lines.update(range(int(lo), int(hi or lo) + 1))
+            spans[key] = spans.get(key, set()) | lines
     return points, spans
 
 
@@ -96,7 +100,7 @@ def main():
             errors.append(f"run {r[0]}: coverage data file missing ({' '.join(r[1:2])})")
     try:
         points, spans = parse_dat(args.merged)
-    except (OSError, ValueError, KeyError) as err:
+    except (OSError, ValueError, KeyError) as err:  # an unparsed line fails the target
         print(f"coverage: FAILED, {err}")
         return 1
     if not points:
@@ -115,8 +119,7 @@ def main():
             used.add((f, l))
             continue
         if kind == "line":
-            lo, hi = spans[key]
-            for n in range(lo, hi + 1):
+            for n in spans[key]:
                 line_hit[(f, n)] = max(line_hit.get((f, n), 0), count)
         else:
             branch[key] = count
