@@ -909,6 +909,272 @@ listed in the known failures.
 Planted-fault checks
 --------------------
 
+Drawn one-line faults (``make mutants``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Thirty one-line faults of the RTL, each a deliberate test bug applied to a copy of ``rtl/`` and
+``dv/`` under ``build/mutants/<id>`` (never to the product) and run against the test named in
+the table, in the smallest shipped configuration that has the line (Controller), or against the
+unit testbench that holds the line's module (its Controller variant where there is one). A kill
+is a TEST FAILED line, a failed concurrent assertion or the testbench's cycle watchdog; a build
+error or a wall-clock time-out is no kill and fails the target, as does a fault whose old text is
+missing or not unique in its file (faults are located by file and exact text, never by line
+number). A survivor gets a new or stronger test, or an equivalence proof by eqy; at most two may
+be waived, each with its reason in the table. The list that the target reads is
+``dv/mutants/mutants.txt`` (the same data).
+
+The lines were drawn once, on the tree of the first table, by ``dv/mutants/draw.sh`` with seed
+20261219::
+
+  find rtl -name '*.sv' -not -path 'rtl/pkg/*' -not -path 'rtl/common/asap7/*' | sort \
+    | xargs grep -nE '(<=|[^=!<>]=[^=]|\bif \(|\?)' \
+    | grep -vE '^[^:]+:[0-9]+:\s*(//|`|localparam|parameter|input|output|logic|typedef|\.|for )' \
+    | grep -vE 'begin : g_|unused' \
+    | shuf --random-source=<(yes 20261219)
+
+that is, every line of the units' RTL (without the package constants and the macro models) that
+holds an assignment, a condition or a selection, less comments, declarations, port connections,
+loop headers, generate conditions and lint sinks: 3,477 candidate lines. They were taken in drawn
+order with three rules: at most two lines of one file (so that the faults spread over the
+units), an old text unique in its file, and the first 15 lines of control logic (state,
+handshakes, counters, arbitration, hazard and decision logic) and the first 15 of data logic.
+The whole drawn order, with what became of each line up to the last one taken (draw 67), is kept
+as the generator notes of this table in ``dv/mutants/drawn.txt``; when a line disappears in a
+redesign, the next drawn line of the same class that passes the rules replaces it. The new text
+of each line is the fault chosen for it.
+
+.. list-table:: Drawn one-line faults: deliberate test bugs of ``make mutants``
+   :header-rows: 1
+   :widths: 5 8 22 22 22 14 17
+
+   * - id
+     - class
+     - file and line (at the draw)
+     - old text
+     - new text
+     - test and configuration
+     - result
+   * - m01
+     - data
+     - ``rtl/pf/axl_pf_table.sv`` line 159 (draw 1)
+     - ``up_diff_q   <= m_diff;``
+     - ``up_diff_q   <= '0;``
+     - unit testbench tb_axl_prefetcher_controller
+     - not run in this revision (see below)
+   * - m02
+     - control
+     - ``rtl/bank/axl_bank_tag_check.sv`` line 240 (draw 2)
+     - ``assign hit_st   = st[hit_way];``
+     - ``assign hit_st   = st[victim];``
+     - unit testbench tb_axl_bank_controller
+     - not run in this revision (see below)
+   * - m03
+     - control
+     - ``rtl/xbar/axl_resp_xbar.sv`` line 72 (draw 3)
+     - ``rd_req[b] = bank_rdata_valid_i[b] &&``
+     - ``rd_req[b] = 1'b1 &&``
+     - rand_mixed seed 1, Controller
+     - not run in this revision (see below)
+   * - m04
+     - data
+     - ``rtl/bank/axl_bank_tag_check.sv`` line 242 (draw 4)
+     - ``assign err_way_o  = ue_any ? ue_way : ce_way;``
+     - ``assign err_way_o  = ce_way;``
+     - unit testbench tb_axl_bank_ecc_controller
+     - not run in this revision (see below)
+   * - m05
+     - data
+     - ``rtl/bank/axl_bank_status.sv`` line 149 (draw 6)
+     - ``evt_pf_useful_q <= dem_i && dem_pf_hit_i;``
+     - ``evt_pf_useful_q <= dem_i;``
+     - pf_counters seed 1, Controller
+     - not run in this revision (see below)
+   * - m06
+     - control
+     - ``rtl/pf/axl_pf_table.sv`` line 249 (draw 7)
+     - ``alloc_depth = alloc_steal ? OneC : ((alloc_free < D0C) ? alloc_free : D0C);``
+     - ``alloc_depth = alloc_steal ? OneC : D0C;``
+     - unit testbench tb_axl_prefetcher_controller
+     - not run in this revision (see below)
+   * - m07
+     - control
+     - ``rtl/xbar/axl_resp_xbar.sv`` line 170 (draw 9)
+     - ``assign port_wack_o        = wk_data_q;``
+     - ``assign port_wack_o        = '0;``
+     - rand_mixed seed 1, Controller
+     - not run in this revision (see below)
+   * - m08
+     - control
+     - ``rtl/maint/axl_part_ctrl_track.sv`` line 109 (draw 11)
+     - ``rd_pend_q <= '0;``
+     - ``rd_pend_q <= '1;``
+     - sp_split seed 1, Controller
+     - not run in this revision (see below)
+   * - m09
+     - data
+     - ``rtl/bank/axl_bank_status.sv`` line 162 (draw 12)
+     - ``dem_miss_i ? AXL_PF_EVT_MISS : AXL_PF_EVT_HIT_PF;``
+     - ``dem_miss_i ? AXL_PF_EVT_HIT_PF : AXL_PF_EVT_MISS;``
+     - pf_counters seed 1, Controller
+     - not run in this revision (see below)
+   * - m10
+     - control
+     - ``rtl/bank/axl_atomic_unit.sv`` line 99 (draw 15)
+     - ``if (!rst_ni) begin``
+     - ``if (rst_ni) begin``
+     - atomic_directed seed 1, Controller
+     - not run in this revision (see below)
+   * - m11
+     - control
+     - ``rtl/bank/axl_evict_buf.sv`` line 269 (draw 16)
+     - ``wait_q <= wait_d;``
+     - ``wait_q <= '0;``
+     - thrash seed 1, Controller
+     - not run in this revision (see below)
+   * - m12
+     - data
+     - ``rtl/mem/axl_mem_rd_path.sv`` line 131 (draw 17)
+     - ``ar_in.id    = {AXL_BANK_IDX_W'(gnt_idx), gnt_rd.mshr};``
+     - ``ar_in.id    = {AXL_BANK_IDX_W'(gnt_idx), ~gnt_rd.mshr};``
+     - rand_mixed seed 1, Controller
+     - not run in this revision (see below)
+   * - m13
+     - control
+     - ``rtl/bank/axl_atomic_unit.sv`` line 170 (draw 21)
+     - ``ins_o       = s5_perform_q && alu_write;``
+     - ``ins_o       = alu_write;``
+     - atomic_rand seed 1, Controller
+     - not run in this revision (see below)
+   * - m14
+     - data
+     - ``rtl/bank/axl_evict_buf.sv`` line 286 (draw 22)
+     - ``mem_wr_o      = '0;``
+     - ``mem_wr_o      = '1;``
+     - thrash seed 1, Controller
+     - not run in this revision (see below)
+   * - m15
+     - data
+     - ``rtl/mem/axl_mem_rd_path.sv`` line 191 (draw 23)
+     - ``r_hdr_q.resp  <= axl_resp_e'(m_rresp_i);``
+     - ``r_hdr_q.resp  <= AXL_RESP_OKAY;``
+     - err_dram seed 1, Controller
+     - not run in this revision (see below)
+   * - m16
+     - control
+     - ``rtl/port/axl_port_apdec.sv`` line 46 (draw 25)
+     - ``assign scratch_o     = in_aperture && (AXL_WAY_CNT_W'(way_from_base) < sp_ways_i);``
+     - ``assign scratch_o     = in_aperture && (AXL_WAY_CNT_W'(way_from_base) <= sp_ways_i);``
+     - err_aperture seed 1, Controller
+     - not run in this revision (see below)
+   * - m17
+     - data
+     - ``rtl/bank/axl_bank_arrays.sv`` line 141 (draw 27)
+     - ``tag_wset = fill_set_i;``
+     - ``tag_wset = '0;``
+     - smoke seed 1, Controller
+     - not run in this revision (see below)
+   * - m18
+     - data
+     - ``rtl/mem/axl_mem_wr_path.sv`` line 186 (draw 29)
+     - ``assign m_awprot_o  = '0;``
+     - ``assign m_awprot_o  = '1;``
+     - mgr_fields seed 1, Controller
+     - not run in this revision (see below)
+   * - m19
+     - control
+     - ``rtl/port/axl_port_atop.sv`` line 87 (draw 31)
+     - ``assign total_aligned = ((low_addr & total_mask) == '0);``
+     - ``assign total_aligned = 1'b1;``
+     - atomic_illegal seed 1, Controller
+     - not run in this revision (see below)
+   * - m20
+     - control
+     - ``rtl/mem/axl_mem_wr_path.sv`` line 278 (draw 35)
+     - ``assign m_wvalid_o = !wout_empty;``
+     - ``assign m_wvalid_o = 1'b1;``
+     - thrash seed 1, Controller
+     - not run in this revision (see below)
+   * - m21
+     - control
+     - ``rtl/port/axl_port_excl.sv`` line 163 (draw 37)
+     - ``valid_d = valid_d & ~wr_own;``
+     - ``valid_d = valid_d;``
+     - excl seed 1, Controller
+     - not run in this revision (see below)
+   * - m22
+     - control
+     - ``rtl/pf/axl_pf_filter.sv`` line 54 (draw 41)
+     - ``wr_ptr_q          <= (wr_ptr_q == LastPtr) ? '0 : wr_ptr_q + 1'b1;``
+     - ``wr_ptr_q          <= wr_ptr_q;``
+     - unit testbench tb_axl_prefetcher_controller
+     - not run in this revision (see below)
+   * - m23
+     - data
+     - ``rtl/bank/axl_atomic_alu.sv`` line 80 (draw 42)
+     - ``assign is_arith = (axl_atop_type(atop_i) == AXL_ATOP_STORE)``
+     - ``assign is_arith = (axl_atop_type(atop_i) == AXL_ATOP_SWAP)``
+     - unit testbench tb_axl_atomic_alu
+     - killed: tb_axl_atomic_alu: 25200 mismatches
+   * - m24
+     - data
+     - ``rtl/port/axl_port_excl_rule.sv`` line 41 (draw 43)
+     - ``AXL_LEN_W'(1):  beats_log2 = BeatsLog2W'(1);``
+     - ``AXL_LEN_W'(1):  beats_log2 = BeatsLog2W'(0);``
+     - excl seed 1, Controller
+     - not run in this revision (see below)
+   * - m25
+     - control
+     - ``rtl/bank/axl_bank_hazard.sv`` line 98 (draw 45)
+     - ``mshr_valid_q[m] <= 1'b1;``
+     - ``mshr_valid_q[m] <= 1'b0;``
+     - hammer seed 1, Controller
+     - not run in this revision (see below)
+   * - m26
+     - data
+     - ``rtl/pf/axl_pf_issue.sv`` line 118 (draw 47)
+     - ``push_req      = '0;``
+     - ``push_req      = '1;``
+     - unit testbench tb_axl_prefetcher_controller
+     - not run in this revision (see below)
+   * - m27
+     - data
+     - ``rtl/bank/axl_atomic_alu.sv`` line 90 (draw 48)
+     - ``opd_mask[8*b+:8] = {8{opd_bytes[b]}};``
+     - ``opd_mask[8*b+:8] = {8{1'b1}};``
+     - unit testbench tb_axl_atomic_alu
+     - not run in this revision (see below)
+   * - m28
+     - control
+     - ``rtl/bank/axl_bank_arrays.sv`` line 274 (draw 39)
+     - ``data_injected_q <= data_inj || (data_injected_q && (inj_data_bits_i != '0));``
+     - ``data_injected_q <= data_inj;``
+     - ecc seed 1, Controller
+     - not run in this revision (see below)
+   * - m29
+     - data
+     - ``rtl/pf/axl_pf_queue.sv`` line 86 (draw 59)
+     - ``assign data_o  = head_q;``
+     - ``assign data_o  = tail_q;``
+     - unit testbench tb_axl_prefetcher_controller
+     - not run in this revision (see below)
+   * - m30
+     - data
+     - ``rtl/port/axl_port_rob.sv`` line 75 (draw 67)
+     - ``inc  = (off & ~(step - 1'b1)) + step;``
+     - ``inc  = off + step;``
+     - smoke seed 1, Controller
+     - not run in this revision (see below)
+
+Runs of this revision: the list checks of the target pass (30 faults, 15 in control logic,
+every old text unique in its file). Only m23 has been run so far: the build machine was
+overloaded while the target was built (load 45 to 60 on 8 cores, memory swapping; a Controller
+simulator took more than 45 minutes to compile), and the other 29 faults have not been run
+yet. ``make mutants`` runs them and writes ``build/mutants/report.txt``; the results column is
+to be completed from it. No fault is waived.
+
+Hand-planted faults
+~~~~~~~~~~~~~~~~~~~
+
 Every test was shown once to be able to fail: a deliberate test bug, a one-line change of the
 RTL (or, for the DV self-test, of the DV component it checks), was applied to a copy of the
 repository, never to the product, and only that test was built and run on seed 1. A kill is a

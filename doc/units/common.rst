@@ -310,8 +310,9 @@ is by k-induction (mode ``prove``): the base case covers every trace of the stat
 reset, the induction step every trace of that depth that satisfies all assertions. To make
 the properties inductive, the harnesses also assert invariants over the cells' registers
 (named in each harness); they are proved with the properties. A failure, an undecided
-induction, a time-out or a missing solver fails the target. Measured: eight proofs in about
-7 s (``make formal``).
+induction, a time-out or a missing solver fails the target. Measured (``make formal``): all
+eight proved, in 7 s on a lightly loaded machine and 58 s within a CI run on the shared
+machine.
 
 ================== ======================= ===== ==================================================
 harness            configuration           depth properties proved
