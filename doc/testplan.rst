@@ -819,6 +819,33 @@ too. The report (``build/coverage/report.txt``) names every run merged and lists
 not hit. The cover goals of ``dv/tests/cover_goals.txt`` are checked in the same call over both
 test lists (run ``coverage/goals``).
 
+Measured so far (partial; not a ``make coverage`` result): the data files of the first 53 runs
+of a CI run of this revision, merged by ``verilator_coverage`` and tabulated by
+``dv/coverage/report.py`` (12 Controller and 34 Midpoint top-level runs and 7 bank unit
+testbench runs; no Gateway run, no other unit testbench, no longer stress seed, no exclusion).
+The full target had not finished when these figures were taken.
+
+========= =============== ======== ================ ========
+unit      lines           line %   branches         branch %
+========= =============== ======== ================ ========
+bank      966 / 1011      95.5     381 / 394        96.7
+common    89 / 123        72.4     74 / 82          90.2
+ecc       49 / 49         100.0    25 / 32          78.1
+maint     162 / 168       96.4     111 / 118        94.1
+mem       43 / 43         100.0    30 / 30          100.0
+pf        124 / 124       100.0    79 / 80          98.8
+port      225 / 225       100.0    233 / 234        99.6
+regs      264 / 277       95.3     64 / 70          91.4
+top       20 / 20         100.0    0 / 0            --
+xbar      49 / 49         100.0    12 / 12          100.0
+total     1991 / 2089     95.3     1009 / 1052      95.9
+========= =============== ======== ================ ========
+
+Under the target in this partial merge: common lines (the SECDED encoder and decoder functions
+and the one-hot encoder, whose unit testbenches were not yet merged) and ecc branches (the
+patrol scrubber, whose scrub test had not yet run). No exclusion has been written:
+``dv/coverage/exclusions.txt`` holds only its header.
+
 Verilator builds covergroups with ``--coverage-user``; ``get_coverage()`` returns 0 there, so
 no test asserts on covergroup coverage: it is read from the coverage data file. Each test
 prints the number of race events it saw (``coverage: races seen``, counted by
@@ -987,7 +1014,7 @@ of each line is the fault chosen for it.
      - ``rtl/bank/axl_bank_status.sv`` line 149 (draw 6)
      - ``evt_pf_useful_q <= dem_i && dem_pf_hit_i;``
      - ``evt_pf_useful_q <= dem_i;``
-     - pf_counters seed 1, Controller
+     - pf_counters seed 1, Midpoint
      - not run in this revision (see below)
    * - m06
      - control
@@ -1015,7 +1042,7 @@ of each line is the fault chosen for it.
      - ``rtl/bank/axl_bank_status.sv`` line 162 (draw 12)
      - ``dem_miss_i ? AXL_PF_EVT_MISS : AXL_PF_EVT_HIT_PF;``
      - ``dem_miss_i ? AXL_PF_EVT_HIT_PF : AXL_PF_EVT_MISS;``
-     - pf_counters seed 1, Controller
+     - pf_counters seed 1, Midpoint
      - not run in this revision (see below)
    * - m10
      - control
@@ -1170,7 +1197,8 @@ every old text unique in its file). Only m23 has been run so far: the build mach
 overloaded while the target was built (load 45 to 60 on 8 cores, memory swapping; a Controller
 simulator took more than 45 minutes to compile), and the other 29 faults have not been run
 yet. ``make mutants`` runs them and writes ``build/mutants/report.txt``; the results column is
-to be completed from it. No fault is waived.
+to be completed from it. No fault is waived. m05 and m09 run pf_counters on Midpoint: its
+Controller run is a known failure, so it cannot tell a fault from the design.
 
 Hand-planted faults
 ~~~~~~~~~~~~~~~~~~~

@@ -120,7 +120,14 @@ merged, every point not hit) and `build/coverage/annotated/`; `make formal` writ
 Variables: `PRESETS`, `JOBS` (parallel runs), `VJOBS` (C++ build jobs per simulator),
 `TIMEOUT` (seconds per run), `COVERAGE`, `MUTANT_JOBS` (faults at the same time).
 
-CI_TIMES_PLACEHOLDER
+CI times, measured on a clean clone of this branch with `.ci/run` on the 8-core machine while
+it was heavily shared (load 40 to 60, memory swapping): `make lint`, `make elab` (129 s, 303 s
+and 953 s for Controller, Midpoint and Gateway) and `make formal` (58 s; 7 s on a lightly
+loaded machine) passed; `make test`, built with coverage, was still running after 85 minutes
+(61 runs finished, no unexpected failure among them), so `make coverage` and `make mutants` had
+not started. The half-hour aim of the six targets is therefore not yet measured, nor is the
+slowdown of the coverage build (its measurement was stopped to free memory); on the lighter load
+of the earlier measurements `make lint elab test` took 10.5 to 12 minutes without coverage.
 
 Documentation: `doc/index.rst` (architecture, interfaces, registers, integration, units, test
 plan).
@@ -185,8 +192,19 @@ Timing: `axl_port_fe` -228.6 ps (reorder buffer bypass onto R, input to output o
 fixes; the whole Gateway has not been synthesized to the end. Two attempts were made on the
 front end and the crossbar.
 
-Targets not provided yet: the coverage (line and branch), formal and mutant targets that CI
-adds once every unit runs at the top level, and `make pnr`.
+Coverage, formal and mutant targets (`make coverage`, `make formal`, `make mutants`):
+- `make formal`: eight k-induction proofs pass (Common cells chapter, section "Formal proofs").
+- `make coverage` has not yet run to the end. A partial merge of the first 53 runs of a CI run
+  (Controller and Midpoint tests, bank unit testbenches; test plan, section "Coverage
+  collection") gives 95.3% of lines and 95.9% of branches in total, with `common` lines at 72.4%
+  and `ecc` branches at 78.1%, under the 90% target; no exclusion is written.
+- `make mutants`: the list of 30 drawn faults passes its checks; only m23 has been run
+  (killed). The other 29 have not been run yet (test plan, section "Planted-fault checks").
+- `pf_counters` on Controller (new test): PF_USEFUL_COUNT 0 and PF_ISSUED_COUNT 3 after two
+  ascending streams, where Midpoint gives 105 of 129; listed as a known failure, not analysed.
+- The CI half-hour aim is not yet measured (section "Build and test").
+
+Target not provided yet: `make pnr`.
 
 Weaknesses found by tests or by reasoning:
 - Only one scrub follow-up is armed at a time per bank: a second uncorrectable word found by a
