@@ -123,9 +123,9 @@ Variables: `PRESETS`, `JOBS` (parallel runs), `VJOBS` (C++ build jobs per simula
 CI times, measured on a clean clone of this branch with `.ci/run` on the 8-core machine while
 it was heavily shared (load 40 to 60, memory swapping): `make lint`, `make elab` (129 s, 303 s
 and 953 s for Controller, Midpoint and Gateway) and `make formal` (58 s; 7 s on a lightly
-loaded machine) passed; `make test`, built with coverage, was still running after 85 minutes
-(61 runs finished, no unexpected failure among them), so `make coverage` and `make mutants` had
-not started. The half-hour aim of the six targets is therefore not yet measured, nor is the
+loaded machine) passed; `make test`, built with coverage, was still running after 100 minutes
+(150 runs finished on all three presets, among them `mgr_fields` and `pf_counters`, with no
+failure but the known ones), so `make coverage` and `make mutants` had not started. The half-hour aim of the six targets is therefore not yet measured, nor is the
 slowdown of the coverage build (its measurement was stopped to free memory); on the lighter load
 of the earlier measurements `make lint elab test` took 10.5 to 12 minutes without coverage.
 
