@@ -657,6 +657,83 @@ scratchpad split at run time with a drain step   sp_split, excl_window; sp_shrin
                                                  to the aperture, accesses in flight
                                                  drain); stress seed 3 (``+STRESS_SPLIT=1``,
                                                  both directions under random traffic)
+interfaces: up to four AXI4 subordinate ports,   smoke (every size, INCR and WRAP lengths,
+INCR and WRAP bursts                             unaligned, 256 beats), rand_mixed; unit
+                                                 testbench of the port front end
+                                                 (dv/unit/port)
+interfaces: exclusive accesses, eight            excl, excl_clear, excl_window; cover
+reservations per port                            points excl.*
+interfaces: AtomicStore, AtomicLoad, AtomicSwap, atomic_directed, atomic_rand,
+AtomicCompare                                    atomic_illegal, atomic_contend,
+                                                 atomic_poison, atomic_fill_err; cover
+                                                 points atomic.*
+interfaces: 6-bit IDs, responses in order within protocol checkers and scoreboards on every
+an ID, reordered across IDs                      port (all tests); rand_mixed (IDs 0-7),
+                                                 err_fixed (same-ID error responses behind
+                                                 misses)
+interfaces: SLVERR on uncorrectable data, DECERR ecc (+ECC_UE=1), race_ue_victim,
+outside the scratchpad window                    stress_err; err_aperture, sp_split
+interfaces: one or two AXI4 manager ports toward every test on every preset (Gateway two
+the DRAM model                                   ports, Controller and Midpoint one);
+                                                 perf_miss_bw per manager port
+interfaces: AxUSER partition ID and prefetch     rand_mixed (random AxUSER), stress (way
+hint                                             masks per partition); cover points user.*,
+                                                 part.*
+interfaces: APB4 register port in its own clock  regs, err_log (irq_err_o), maint_cmds
+domain, level interrupts                         (irq_maint_o); unit testbenches of the
+                                                 register block (dv/unit/regs) and of the
+                                                 handshake crossing (tb_axl_cdc_hs, formal
+                                                 proof axl_cdc_hs)
+port front end: burst split into line requests,  smoke, rand_mixed, err_fixed; unit
+per-ID ordering, 32-entry read reorder buffer,   testbench dv/unit/port
+write data buffering
+request crossbar: programmable XOR hash, credit- regs (hash masks, weights), perf_hit_bw;
+based weighted round-robin with QoS              unit testbench dv/unit/xbar; unit tests
+                                                 tb_axl_wrr_arb, tb_axl_credit_cnt; formal
+                                                 proofs axl_wrr_arb, axl_credit_cnt
+bank pipeline: five stages, same-set hazard      merge, hammer, race, thrash, rand_mixed;
+replay, merge buffer forwarding, arbitration of  unit testbenches dv/unit/bank; cover
+fills, write-backs and requests                  points replay.*
+MSHR file: 16 entries per bank, four secondary   hammer, race, mshr_fill_err, perf_miss_bw;
+targets, critical word first, full-line write    unit testbench dv/unit/miss; cover points
+without a fill                                   mshr.*
+replacement and partition control: tree pseudo-  thrash, stress (way masks changed under
+LRU within per-partition way masks, scratchpad   traffic), sp_split, stress seed 3; cover
+move with drain                                  points split.*
+eviction and write-back buffer: eight victims    race, thrash, hammer, perf_dirty_miss_bw;
+per bank, address match against new misses,      cover point race.victim_wb_then_miss
+write-backs of lines not held
+stream prefetcher: ascending streams from demand pf_adapt, pf_throttle, perf_prefetch,
+misses, adaptive depth under a global budget,    rand_mixed seed 3; unit testbench
+throttle on MSHR shortage                        dv/unit/pf; cover points pf.*
+atomic unit per bank: 8-byte ALU, line locked    atomic_contend, perf_atomic, atomic_rand;
+during read-modify-write                         unit testbenches tb_axl_atomic_alu and
+                                                 tb_axl_bank_atomic; cover point
+                                                 replay.lock
+memory-side manager: downstream IDs, write-back  race, hammer (ordering rules 4 and 5),
+before refill of the same line, error mapping    err_dram, mshr_fill_err, err_log; unit
+                                                 testbench dv/unit/miss
+maintenance engine: every kind and scope, four-  maint_cmds, maint_race, maint_smoke,
+command queue, beside live traffic, completion   stress seed 2; unit testbench
+interrupt                                        tb_axl_bank_mnt; cover points maint.*
+ECC and scrubber: SECDED on data and tags, in-   ecc, scrub, err_log, race_ue_victim,
+place correction, patrol scrubber, error log,    stress_err; unit tests tb_axl_secded,
+poisoned lines                                   tb_axl_bank_ecc; cover points ecc.*
+register block: APB4 with clock-domain crossing, regs, err_log, ecc, maint_cmds; unit
+partition masks, hash control, error log,        testbench dv/unit/regs
+interrupts
+configurations: Gateway and Controller, third    the test list runs every functional test
+point (two banks, eight ways, three ports)       on all three presets; regs checks
+                                                 CONFIG0-2 against the preset
+elaboration-time assertions reject illegal       make lint and make elab elaborate the
+parameter combinations                           shipped presets; the checks themselves
+                                                 (AXL_ELAB_CHECK) are not exercised with an
+                                                 illegal set by any test
+clocks: 500 MHz cache clock, 100 MHz APB clock   testbench core clock 500 MHz, APB clock
+(ASAP7)                                          about 97 MHz, unrelated to the core; timing
+                                                 by make synth (not a test of this plan)
+house style and coding standard                  make lint (Verilator -Wall, slang,
+                                                 Verible); not a test of this plan
 data checked, never hit or miss                  scoreboard (by construction)
 race: dirty victim in the write-back buffer      race (directed, at least 8 a run, ordering
 while a new miss to the line issues              rule 4 checked on the manager ports);
@@ -776,29 +853,38 @@ DRAM latency and reordering in one run           gaps, DRAM latency, reordering,
                                                  traffic
 random initial state                             every run; rand_init with its own seed
 directed and random tests on fixed seeds         the test list
-coverage: 90% of RTL lines and branches          not run yet (the coverage target comes
-                                                 once every unit runs at the top level)
-coverage: the test plan's cover points           ``make test`` writes
-                                                 ``build/coverage/summary.txt`` (every
-                                                 point of ``axl_cov_points`` summed over the
-                                                 runs) and checks the goals of
-                                                 ``dv/tests/cover_goals.txt`` (run
+coverage: 90% of RTL lines and branches, every   make coverage: Verilator line and branch
+exclusion with a reason                          coverage of rtl/ merged over make test and
+                                                 dv/tests/testlist_long.txt, per unit and
+                                                 in total (section "Coverage collection");
+                                                 exclusions in dv/coverage/exclusions.txt
+coverage: the test plan's cover points           make test and make coverage write
+                                                 build/coverage/summary.txt (every point of
+                                                 axl_cov_points summed over the runs) and
+                                                 check the goals of
+                                                 dv/tests/cover_goals.txt (run
                                                  coverage/goals); goals not met are listed
                                                  in the known failures with their reasons
-formal: small control blocks                     not run yet (SymbiYosys on the arbiters,
-                                                 FIFOs and credit counters comes with the
-                                                 formal target)
-mutants: 30 one-line faults                      not run yet; the table is built with the
-                                                 mutant target (the hand-planted faults of
-                                                 the section below are not that table)
+formal: SymbiYosys proofs of small control       make formal: k-induction proofs of
+blocks, each property also concurrent SVA run in axl_rr_arb, axl_wrr_arb, axl_fifo,
+Verilator                                        axl_fifo_ram, axl_credit_cnt, axl_skid,
+                                                 axl_cdc_hs (Common cells chapter, section
+                                                 "Formal proofs"); the same properties as
+                                                 assertions of the cells, run by the unit
+                                                 testbenches of dv/unit/common and every
+                                                 test
+mutants: 30 one-line faults drawn with shuf,     make mutants (dv/mutants/mutants.txt;
+half in control logic, each run in the smallest  section "Planted-fault checks", table of
+configuration that has the line                  drawn faults)
 lint: Verilator -Wall and slang per shipped      ``make lint`` (lint target); not a test
 configuration, waivers with reasons, Verible     of this plan
 format check
 elab: Yosys, no latch, loop, undriven or         ``make elab``; not a test of this plan
 multiply driven net
-CI aims at ten minutes                           measured on full runs of ``.ci/run``
-                                                 (README); the stress family adds nine runs,
-                                                 their cycles and seconds are printed
+CI aims at ten minutes, then half an hour with   measured on full runs of ``.ci/run``
+coverage, formal and mutants                     (README, section "Build and test"); the
+                                                 stress family's cycles and seconds are
+                                                 printed
 make pnr, netlist test from X in Icarus,         not run by ``make test``; the four-state
                                                  check of the design is that netlist test
                                                  (started from X, every control output
@@ -817,6 +903,55 @@ failing test stays, with its reason              (``dv/tests/known_fail.txt``)
 
 Coverage collection
 -------------------
+
+Code coverage (``make coverage``). ``make test`` builds every simulator (top level and unit
+testbenches) with Verilator line coverage (``--coverage-line``: one point per statement block
+and one per branch arm of every ``if``, ``case`` and ``?:``) and the covergroups
+(``--coverage-user``), and every run writes its own data file (``build/coverage/dat``).
+``make coverage`` then runs the longer stress seeds of ``dv/tests/testlist_long.txt`` with the
+same simulators, takes the runs of ``make test`` from their logs and data files (from a clean
+tree it runs the test list itself), merges every data file with ``verilator_coverage``
+(``build/coverage/merged.dat``, ``merged.info``, annotated sources in
+``build/coverage/annotated``) and ``dv/coverage/report.py`` tabulates the RTL per unit (folder of
+``rtl/``) and in total: a line counts when a statement block covering it ran in any instance
+of any run, a branch arm (Verilator's branch points) when it was taken in any instance. The
+testbenches are not counted; neither are the behavioral models of the ASAP7 macros
+(``rtl/common/asap7``), which stand in for the technology macros. The target is 90% of lines
+and 90% of branches, per unit and in total; a unit under it fails the target with its figures.
+Exclusions sit in ``dv/coverage/exclusions.txt``, one source line each with its reason
+(unreachable in every shipped configuration, assertion-only code, or a defensive default
+proved unreachable); an exclusion whose line is missing or not unique fails the target. A
+missing data file, a line of the merged data that cannot be parsed or a failed merge fails it
+too. The report (``build/coverage/report.txt``) names every run merged and lists every point
+not hit. The cover goals of ``dv/tests/cover_goals.txt`` are checked in the same call over both
+test lists (run ``coverage/goals``).
+
+Measured so far (partial; not a ``make coverage`` result): the data files of the first 53 runs
+of a CI run of this revision, merged by ``verilator_coverage`` and tabulated by
+``dv/coverage/report.py`` (12 Controller and 34 Midpoint top-level runs and 7 bank unit
+testbench runs; no Gateway run, no other unit testbench, no longer stress seed, no exclusion).
+The full target had not finished when these figures were taken.
+
+========= =============== ======== ================ ========
+unit      lines           line %   branches         branch %
+========= =============== ======== ================ ========
+bank      966 / 1011      95.5     381 / 394        96.7
+common    89 / 123        72.4     74 / 82          90.2
+ecc       49 / 49         100.0    25 / 32          78.1
+maint     162 / 168       96.4     111 / 118        94.1
+mem       43 / 43         100.0    30 / 30          100.0
+pf        124 / 124       100.0    79 / 80          98.8
+port      225 / 225       100.0    233 / 234        99.6
+regs      264 / 277       95.3     64 / 70          91.4
+top       20 / 20         100.0    0 / 0            --
+xbar      49 / 49         100.0    12 / 12          100.0
+total     1991 / 2089     95.3     1009 / 1052      95.9
+========= =============== ======== ================ ========
+
+Under the target in this partial merge: common lines (the SECDED encoder and decoder functions
+and the one-hot encoder, whose unit testbenches were not yet merged) and ecc branches (the
+patrol scrubber, whose scrub test had not yet run). No exclusion has been written:
+``dv/coverage/exclusions.txt`` holds only its header.
 
 Verilator builds covergroups with ``--coverage-user``; ``get_coverage()`` returns 0 there, so
 no test asserts on covergroup coverage: it is read from the coverage data file. Each test
@@ -966,6 +1101,273 @@ AtomicStores that raced it) and on Controller (its scrubber requirement).
 Planted-fault checks
 --------------------
 
+Drawn one-line faults (``make mutants``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Thirty one-line faults of the RTL, each a deliberate test bug applied to a copy of ``rtl/`` and
+``dv/`` under ``build/mutants/<id>`` (never to the product) and run against the test named in
+the table, in the smallest shipped configuration that has the line (Controller), or against the
+unit testbench that holds the line's module (its Controller variant where there is one). A kill
+is a TEST FAILED line, a failed concurrent assertion or the testbench's cycle watchdog; a build
+error or a wall-clock time-out is no kill and fails the target, as does a fault whose old text is
+missing or not unique in its file (faults are located by file and exact text, never by line
+number). A survivor gets a new or stronger test, or an equivalence proof by eqy; at most two may
+be waived, each with its reason in the table. The list that the target reads is
+``dv/mutants/mutants.txt`` (the same data).
+
+The lines were drawn once, on the tree of the first table, by ``dv/mutants/draw.sh`` with seed
+20261219::
+
+  find rtl -name '*.sv' -not -path 'rtl/pkg/*' -not -path 'rtl/common/asap7/*' | sort \
+    | xargs grep -nE '(<=|[^=!<>]=[^=]|\bif \(|\?)' \
+    | grep -vE '^[^:]+:[0-9]+:\s*(//|`|localparam|parameter|input|output|logic|typedef|\.|for )' \
+    | grep -vE 'begin : g_|unused' \
+    | shuf --random-source=<(yes 20261219)
+
+that is, every line of the units' RTL (without the package constants and the macro models) that
+holds an assignment, a condition or a selection, less comments, declarations, port connections,
+loop headers, generate conditions and lint sinks: 3,477 candidate lines. They were taken in drawn
+order with three rules: at most two lines of one file (so that the faults spread over the
+units), an old text unique in its file, and the first 15 lines of control logic (state,
+handshakes, counters, arbitration, hazard and decision logic) and the first 15 of data logic.
+The whole drawn order, with what became of each line up to the last one taken (draw 67), is kept
+as the generator notes of this table in ``dv/mutants/drawn.txt``; when a line disappears in a
+redesign, the next drawn line of the same class that passes the rules replaces it. The new text
+of each line is the fault chosen for it.
+
+.. list-table:: Drawn one-line faults: deliberate test bugs of ``make mutants``
+   :header-rows: 1
+   :widths: 5 8 22 22 22 14 17
+
+   * - id
+     - class
+     - file and line (at the draw)
+     - old text
+     - new text
+     - test and configuration
+     - result
+   * - m01
+     - data
+     - ``rtl/pf/axl_pf_table.sv`` line 159 (draw 1)
+     - ``up_diff_q   <= m_diff;``
+     - ``up_diff_q   <= '0;``
+     - unit testbench tb_axl_prefetcher_controller
+     - not run in this revision (see below)
+   * - m02
+     - control
+     - ``rtl/bank/axl_bank_tag_check.sv`` line 240 (draw 2)
+     - ``assign hit_st   = st[hit_way];``
+     - ``assign hit_st   = st[victim];``
+     - unit testbench tb_axl_bank_controller
+     - not run in this revision (see below)
+   * - m03
+     - control
+     - ``rtl/xbar/axl_resp_xbar.sv`` line 72 (draw 3)
+     - ``rd_req[b] = bank_rdata_valid_i[b] &&``
+     - ``rd_req[b] = 1'b1 &&``
+     - rand_mixed seed 1, Controller
+     - not run in this revision (see below)
+   * - m04
+     - data
+     - ``rtl/bank/axl_bank_tag_check.sv`` line 242 (draw 4)
+     - ``assign err_way_o  = ue_any ? ue_way : ce_way;``
+     - ``assign err_way_o  = ce_way;``
+     - unit testbench tb_axl_bank_ecc_controller
+     - not run in this revision (see below)
+   * - m05
+     - data
+     - ``rtl/bank/axl_bank_status.sv`` line 149 (draw 6)
+     - ``evt_pf_useful_q <= dem_i && dem_pf_hit_i;``
+     - ``evt_pf_useful_q <= dem_i;``
+     - pf_counters seed 1, Midpoint
+     - not run in this revision (see below)
+   * - m06
+     - control
+     - ``rtl/pf/axl_pf_table.sv`` line 249 (draw 7)
+     - ``alloc_depth = alloc_steal ? OneC : ((alloc_free < D0C) ? alloc_free : D0C);``
+     - ``alloc_depth = alloc_steal ? OneC : D0C;``
+     - unit testbench tb_axl_prefetcher_controller
+     - not run in this revision (see below)
+   * - m07
+     - control
+     - ``rtl/xbar/axl_resp_xbar.sv`` line 170 (draw 9)
+     - ``assign port_wack_o        = wk_data_q;``
+     - ``assign port_wack_o        = '0;``
+     - rand_mixed seed 1, Controller
+     - not run in this revision (see below)
+   * - m08
+     - control
+     - ``rtl/maint/axl_part_ctrl_track.sv`` line 109 (draw 11)
+     - ``rd_pend_q <= '0;``
+     - ``rd_pend_q <= '1;``
+     - sp_split seed 1, Controller
+     - not run in this revision (see below)
+   * - m09
+     - data
+     - ``rtl/bank/axl_bank_status.sv`` line 162 (draw 12)
+     - ``dem_miss_i ? AXL_PF_EVT_MISS : AXL_PF_EVT_HIT_PF;``
+     - ``dem_miss_i ? AXL_PF_EVT_HIT_PF : AXL_PF_EVT_MISS;``
+     - pf_counters seed 1, Midpoint
+     - not run in this revision (see below)
+   * - m10
+     - control
+     - ``rtl/bank/axl_atomic_unit.sv`` line 99 (draw 15)
+     - ``if (!rst_ni) begin``
+     - ``if (rst_ni) begin``
+     - atomic_directed seed 1, Controller
+     - not run in this revision (see below)
+   * - m11
+     - control
+     - ``rtl/bank/axl_evict_buf.sv`` line 269 (draw 16)
+     - ``wait_q <= wait_d;``
+     - ``wait_q <= '0;``
+     - thrash seed 1, Controller
+     - not run in this revision (see below)
+   * - m12
+     - data
+     - ``rtl/mem/axl_mem_rd_path.sv`` line 131 (draw 17)
+     - ``ar_in.id    = {AXL_BANK_IDX_W'(gnt_idx), gnt_rd.mshr};``
+     - ``ar_in.id    = {AXL_BANK_IDX_W'(gnt_idx), ~gnt_rd.mshr};``
+     - rand_mixed seed 1, Controller
+     - not run in this revision (see below)
+   * - m13
+     - control
+     - ``rtl/bank/axl_atomic_unit.sv`` line 170 (draw 21)
+     - ``ins_o       = s5_perform_q && alu_write;``
+     - ``ins_o       = alu_write;``
+     - atomic_rand seed 1, Controller
+     - not run in this revision (see below)
+   * - m14
+     - data
+     - ``rtl/bank/axl_evict_buf.sv`` line 286 (draw 22)
+     - ``mem_wr_o      = '0;``
+     - ``mem_wr_o      = '1;``
+     - thrash seed 1, Controller
+     - not run in this revision (see below)
+   * - m15
+     - data
+     - ``rtl/mem/axl_mem_rd_path.sv`` line 191 (draw 23)
+     - ``r_hdr_q.resp  <= axl_resp_e'(m_rresp_i);``
+     - ``r_hdr_q.resp  <= AXL_RESP_OKAY;``
+     - err_dram seed 1, Controller
+     - not run in this revision (see below)
+   * - m16
+     - control
+     - ``rtl/port/axl_port_apdec.sv`` line 46 (draw 25)
+     - ``assign scratch_o     = in_aperture && (AXL_WAY_CNT_W'(way_from_base) < sp_ways_i);``
+     - ``assign scratch_o     = in_aperture && (AXL_WAY_CNT_W'(way_from_base) <= sp_ways_i);``
+     - err_aperture seed 1, Controller
+     - not run in this revision (see below)
+   * - m17
+     - data
+     - ``rtl/bank/axl_bank_arrays.sv`` line 141 (draw 27)
+     - ``tag_wset = fill_set_i;``
+     - ``tag_wset = '0;``
+     - smoke seed 1, Controller
+     - not run in this revision (see below)
+   * - m18
+     - data
+     - ``rtl/mem/axl_mem_wr_path.sv`` line 186 (draw 29)
+     - ``assign m_awprot_o  = '0;``
+     - ``assign m_awprot_o  = '1;``
+     - mgr_fields seed 1, Controller
+     - not run in this revision (see below)
+   * - m19
+     - control
+     - ``rtl/port/axl_port_atop.sv`` line 87 (draw 31)
+     - ``assign total_aligned = ((low_addr & total_mask) == '0);``
+     - ``assign total_aligned = 1'b1;``
+     - atomic_illegal seed 1, Controller
+     - not run in this revision (see below)
+   * - m20
+     - control
+     - ``rtl/mem/axl_mem_wr_path.sv`` line 278 (draw 35)
+     - ``assign m_wvalid_o = !wout_empty;``
+     - ``assign m_wvalid_o = 1'b1;``
+     - thrash seed 1, Controller
+     - not run in this revision (see below)
+   * - m21
+     - control
+     - ``rtl/port/axl_port_excl.sv`` line 163 (draw 37)
+     - ``valid_d = valid_d & ~wr_own;``
+     - ``valid_d = valid_d;``
+     - excl seed 1, Controller
+     - not run in this revision (see below)
+   * - m22
+     - control
+     - ``rtl/pf/axl_pf_filter.sv`` line 54 (draw 41)
+     - ``wr_ptr_q          <= (wr_ptr_q == LastPtr) ? '0 : wr_ptr_q + 1'b1;``
+     - ``wr_ptr_q          <= wr_ptr_q;``
+     - unit testbench tb_axl_prefetcher_controller
+     - not run in this revision (see below)
+   * - m23
+     - data
+     - ``rtl/bank/axl_atomic_alu.sv`` line 80 (draw 42)
+     - ``assign is_arith = (axl_atop_type(atop_i) == AXL_ATOP_STORE)``
+     - ``assign is_arith = (axl_atop_type(atop_i) == AXL_ATOP_SWAP)``
+     - unit testbench tb_axl_atomic_alu
+     - killed: tb_axl_atomic_alu: 25200 mismatches
+   * - m24
+     - data
+     - ``rtl/port/axl_port_excl_rule.sv`` line 41 (draw 43)
+     - ``AXL_LEN_W'(1):  beats_log2 = BeatsLog2W'(1);``
+     - ``AXL_LEN_W'(1):  beats_log2 = BeatsLog2W'(0);``
+     - excl seed 1, Controller
+     - not run in this revision (see below)
+   * - m25
+     - control
+     - ``rtl/bank/axl_bank_hazard.sv`` line 98 (draw 45)
+     - ``mshr_valid_q[m] <= 1'b1;``
+     - ``mshr_valid_q[m] <= 1'b0;``
+     - hammer seed 1, Controller
+     - not run in this revision (see below)
+   * - m26
+     - data
+     - ``rtl/pf/axl_pf_issue.sv`` line 118 (draw 47)
+     - ``push_req      = '0;``
+     - ``push_req      = '1;``
+     - unit testbench tb_axl_prefetcher_controller
+     - not run in this revision (see below)
+   * - m27
+     - data
+     - ``rtl/bank/axl_atomic_alu.sv`` line 90 (draw 48)
+     - ``opd_mask[8*b+:8] = {8{opd_bytes[b]}};``
+     - ``opd_mask[8*b+:8] = {8{1'b1}};``
+     - unit testbench tb_axl_atomic_alu
+     - not run in this revision (see below)
+   * - m28
+     - control
+     - ``rtl/bank/axl_bank_arrays.sv`` line 274 (draw 39)
+     - ``data_injected_q <= data_inj || (data_injected_q && (inj_data_bits_i != '0));``
+     - ``data_injected_q <= data_inj;``
+     - ecc seed 1, Controller
+     - not run in this revision (see below)
+   * - m29
+     - data
+     - ``rtl/pf/axl_pf_queue.sv`` line 86 (draw 59)
+     - ``assign data_o  = head_q;``
+     - ``assign data_o  = tail_q;``
+     - unit testbench tb_axl_prefetcher_controller
+     - not run in this revision (see below)
+   * - m30
+     - data
+     - ``rtl/port/axl_port_rob.sv`` line 75 (draw 67)
+     - ``inc  = (off & ~(step - 1'b1)) + step;``
+     - ``inc  = off + step;``
+     - smoke seed 1, Controller
+     - not run in this revision (see below)
+
+Runs of this revision: the list checks of the target pass (30 faults, 15 in control logic,
+every old text unique in its file). Only m23 has been run so far: the build machine was
+overloaded while the target was built (load 45 to 60 on 8 cores, memory swapping; a Controller
+simulator took more than 45 minutes to compile), and the other 29 faults have not been run
+yet. ``make mutants`` runs them and writes ``build/mutants/report.txt``; the results column is
+to be completed from it. No fault is waived. m05 and m09 run pf_counters on Midpoint: its
+Controller run is a known failure, so it cannot tell a fault from the design.
+
+Hand-planted faults
+~~~~~~~~~~~~~~~~~~~
+
 Every test was shown once to be able to fail: a deliberate test bug, a one-line change of the
 RTL (or, for the DV self-test, of the DV component it checks), was applied to a copy of the
 repository, never to the product, and only that test was built and run on seed 1. A kill is a
@@ -1052,8 +1454,10 @@ unit: dv self  default    axl_axi_checker: read limit 32 -> 33            killed
 unit: dv self  default    axl_dram_model: W strobes ignored               killed (loopback)
 unit: atomic   default    axl_atomic_alu: ``mem_ar + opd_ar`` ->          killed (mismatches)
                           ``mem_ar | opd_ar``
-unit: atomic   default    axl_atomic_alu: big-endian byte reversal -> none killed (mismatches)
-unit: atomic   default    axl_atomic_alu: sign bit lane ``- 1`` -> ``- 2`` killed (mismatches)
+unit: atomic   default    axl_atomic_alu: big-endian byte reversal ->      killed (mismatches)
+                          none
+unit: atomic   default    axl_atomic_alu: sign bit lane ``- 1`` ->         killed (mismatches)
+                          ``- 2``
 unit: atomic   default    axl_atomic_alu: ``mem_cmp < opd_cmp`` -> ``>``   killed (mismatches)
 unit: atomic   default    axl_atomic_alu: Compare equality on the first    killed (mismatches)
                           byte only
@@ -1066,15 +1470,15 @@ unit: atomic   default    axl_atomic_alu: signed compare without the sign  kille
 unit: atomic   default    axl_atomic_alu: CLR ``mem & ~opd`` ->            killed (mismatches)
                           ``~mem & opd``
 unit: atomic   default    axl_atomic_alu: SMIN/UMIN picks swapped          killed (mismatches)
-maint_race     Controller axl_maint_engine: tracker entries recorded at    killed (DRAM image at
-                          the end of the walk -> none (completion without the interrupt, round 0)
-                          waiting for the write-back B)
+maint_race     Controller axl_maint_engine: no tracker entries recorded   killed (DRAM image at
+                          at the end of the walk, so completion does      the interrupt of the
+                          not wait for the write-back B                   first round)
 maint_cmds     Controller axl_maint_engine_walk: end of the line walk     killed (DRAM image of
                           ``line_q == last_q`` ->                         the first clean)
                           ``line_q + 1 == last_q`` (last line skipped)
 stress         Controller axl_bank_s2: a performed write clears the       survived; killed
-                          line's exclusive reservations -> only an atomic after the stress test
-                          does                                            put another port's
+                          line's exclusive reservations -> only an        after the stress test
+                          atomic does                                     put another port's
                                                                           write in the gap of
                                                                           some exclusive pairs
                                                                           (scoreboard)

@@ -94,30 +94,48 @@ Elaboration checks reject illegal parameter combinations and unknown preset name
 
 ## Build and test
 
-Tools on `PATH`: Verilator 5.052, slang, Yosys with `read_slang`, Verible, GNU make, Python 3
-and a C++ compiler.
+Tools on `PATH`: Verilator 5.052 (with `verilator_coverage`), slang, Yosys with `read_slang`,
+SymbiYosys (`sby`, `yosys-smtbmc`) with the Yices solver, Verible, GNU make, Python 3, a C++
+compiler and ccache.
 
 ```
-make lint     # Verilator -Wall and slang per preset, Verible format check, file list check
-make elab     # Yosys: no latch, combinational loop, undriven or multiply driven net, per preset
-make test     # top-level tests (dv/tests/testlist.txt) and unit testbenches (dv/unit)
-make lint elab test    # the test command; what CI runs (.ci/run)
-make format   # rewrite the sources in the checked Verible format
-make synth    # not in CI: OpenROAD flow synthesis on ASAP7 and OpenSTA at the slow corner
-              # (SYN_TOP=<unit> for one unit; SYN_PRESET, SYN_CORES)
-make pnr      # not in CI: OpenROAD flow layout of Controller on ASAP7 (whole up to 40,000
-              # cells, else unit by unit), sign-off figures, then make gls (PNR_CORES)
-make gls      # not in CI: Controller's synthesized netlist runs smoke (Verilator) and the
-              # four-state reset X check (Icarus); needs Icarus Verilog 13 too
+make lint      # Verilator -Wall and slang per preset, Verible format check, file list check
+make elab      # Yosys: no latch, combinational loop, undriven or multiply driven net, per preset
+make test      # top-level tests (dv/tests/testlist.txt) and unit testbenches (dv/unit), built
+               # with line and branch coverage (COVERAGE=0: without)
+make coverage  # after make test: adds the longer stress seeds (dv/tests/testlist_long.txt),
+               # merges the coverage of every run, table per unit against 90% lines and branches
+make formal    # SymbiYosys k-induction proofs of the common control cells (dv/formal)
+make mutants   # the 30 one-line RTL faults of dv/mutants/mutants.txt, each run on a copy
+.ci/run        # CI: installs what it needs, then the six targets above
+make format    # rewrite the sources in the checked Verible format
+make synth     # not in CI: OpenROAD flow synthesis on ASAP7 and OpenSTA at the slow corner
+               # (SYN_TOP=<unit> for one unit; SYN_PRESET, SYN_CORES)
+make pnr       # not in CI: OpenROAD flow layout of Controller on ASAP7 (whole up to 40,000
+               # cells, else unit by unit), sign-off figures, then make gls (PNR_CORES)
+make gls       # not in CI: Controller's synthesized netlist runs smoke (Verilator) and the
+               # four-state reset X check (Icarus); needs Icarus Verilog 13 too
 ```
 
 `make test` builds one simulator per preset into `build/sim/<preset>/`, writes one log per run
-to `build/logs/`, prints one result line per run and ends with `N passed, N failed`. Tests
-listed in `dv/tests/known_fail.txt` still run and are reported as known failures. The feature
-cover points every run prints are summed into `build/coverage/summary.txt` and checked against
-`dv/tests/cover_goals.txt` (run `coverage/goals`).
+to `build/logs/` and one coverage data file per run to `build/coverage/dat/`, prints one result
+line per run and ends with `N passed, N failed`. Tests listed in `dv/tests/known_fail.txt`
+still run and are reported as known failures. The feature cover points every run prints are
+summed into `build/coverage/summary.txt` and checked against `dv/tests/cover_goals.txt` (run
+`coverage/goals`). `make coverage` writes `build/coverage/report.txt` (table per unit, the runs
+merged, every point not hit) and `build/coverage/annotated/`; `make formal` writes
+`build/formal/`; `make mutants` writes `build/mutants/report.txt`.
 Variables: `PRESETS`, `JOBS` (parallel runs), `VJOBS` (C++ build jobs per simulator),
-`TIMEOUT` (seconds per run).
+`TIMEOUT` (seconds per run), `COVERAGE`, `MUTANT_JOBS` (faults at the same time).
+
+CI times, measured on a clean clone of this branch with `.ci/run` on the 8-core machine while
+it was heavily shared (load 40 to 60, memory swapping): `make lint`, `make elab` (129 s, 303 s
+and 953 s for Controller, Midpoint and Gateway) and `make formal` (58 s; 7 s on a lightly
+loaded machine) passed; `make test`, built with coverage, was still running after 100 minutes
+(150 runs finished on all three presets, among them `mgr_fields` and `pf_counters`, with no
+failure but the known ones), so `make coverage` and `make mutants` had not started. The half-hour aim of the six targets is therefore not yet measured, nor is the
+slowdown of the coverage build (its measurement was stopped to free memory); on the lighter load
+of the earlier measurements `make lint elab test` took 10.5 to 12 minutes without coverage.
 
 Documentation: `doc/index.rst` (architecture, interfaces, registers, integration, units, test
 plan).
@@ -182,8 +200,17 @@ Timing: `axl_port_fe` -228.6 ps (reorder buffer bypass onto R, input to output o
 fixes; the whole Gateway has not been synthesized to the end. Two attempts were made on the
 front end and the crossbar.
 
-Targets not provided yet: the coverage (line and branch), formal and mutant targets that CI
-adds once every unit runs at the top level.
+Coverage, formal and mutant targets (`make coverage`, `make formal`, `make mutants`):
+- `make formal`: eight k-induction proofs pass (Common cells chapter, section "Formal proofs").
+- `make coverage` has not yet run to the end. A partial merge of the first 53 runs of a CI run
+  (Controller and Midpoint tests, bank unit testbenches; test plan, section "Coverage
+  collection") gives 95.3% of lines and 95.9% of branches in total, with `common` lines at 72.4%
+  and `ecc` branches at 78.1%, under the 90% target; no exclusion is written.
+- `make mutants`: the list of 30 drawn faults passes its checks; only m23 has been run
+  (killed). The other 29 have not been run yet (test plan, section "Planted-fault checks").
+- `pf_counters` on Controller (new test): PF_USEFUL_COUNT 0 and PF_ISSUED_COUNT 3 after two
+  ascending streams, where Midpoint gives 105 of 129; listed as a known failure, not analysed.
+- The CI half-hour aim is not yet measured (section "Build and test").
 
 Weaknesses found by tests or by reasoning:
 - A secondary write merges into the MSHR line buffer at once even while read targets of the
