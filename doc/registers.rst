@@ -56,6 +56,7 @@ offset     name                 access  reset                        state
 0x084      PF_MSHR_RESERVE      RW      MSHRs per bank / 4           implemented
 0x088      SCRUB_INTERVAL       RW      0x00000000 (off)             implemented
 0x08C      SCRUB_PASS_COUNT     RO      0x00000000                   implemented
+0x094      PF_BOUNDARY          RW      0x00000000 (4 KiB)           implemented
 0x100      ERR_STATUS           RO      0x00000000                   implemented
 0x104      ERR_LOC              RO      0x00000000                   implemented
 0x108      ERR_LA_LO            RO      0x00000000                   implemented
@@ -73,6 +74,7 @@ offset     name                 access  reset                        state
 0x150      PF_USEFUL_COUNT      RWC     0x00000000                   implemented
 0x154      PF_LATE_COUNT        RWC     0x00000000                   implemented
 0x158      PF_DROP_COUNT        RWC     0x00000000                   implemented
+0x160      PF_ERR_COUNT         RWC     0x00000000                   implemented
 0x180-19C  PART_HIT_COUNT0..7   RWC     0x00000000                   implemented
 0x1A0-1BC  PART_MISS_COUNT0..7  RWC     0x00000000                   implemented
 =========  ===================  ======  ===========================  ===================
@@ -209,6 +211,16 @@ SCRUB_INTERVAL (0x088)
 SCRUB_PASS_COUNT (0x08C)
   [15:0] patrol scrub passes completed over every line of every bank since reset, wrapping.
 
+PF_BOUNDARY (0x094)
+  [3:0] stop boundary of the prefetch streams: 4 KiB << value, 0 (4 KiB, reset) to 9 (2 MiB).
+  A write that would set a value above 9 is refused with PSLVERR and changes nothing. A stream
+  issues prefetches only within the naturally aligned block of this size that holds its
+  newest demand line; when the demand moves into the next block the stream goes on there
+  with the same depth (page continuation, Stream prefetcher chapter). A stream whose newest
+  demand carried AxUSER hint 3 (``AXL_HINT_CROSS``) is not stopped by it; every stream still
+  waits at a 2 MiB boundary for its demand. A new value takes effect one cycle after the
+  write; it may be changed at any time.
+
 ERR_STATUS (0x100)
   [0] VALID: an error is logged; [1] OVERFLOW: another error arrived while one was logged (or
   with it, in the cycle that logged it); [6:4] KIND: 0 correctable data, 1 uncorrectable data,
@@ -265,8 +277,16 @@ PF_ISSUED_COUNT, PF_USEFUL_COUNT, PF_LATE_COUNT, PF_DROP_COUNT (0x14C-0x158)
   MSHR (``axl_unit_status_t.evt_pf_issued``, from the banks). PF_USEFUL_COUNT: first demand
   hits on prefetched lines (``evt_pf_useful``, from the banks). PF_LATE_COUNT: demand accesses
   that met an in-flight prefetch (``evt_pf_late``, from the banks).
-  PF_DROP_COUNT: bank events the prefetcher could not take (it takes one a cycle;
-  ``pf_evt_drop``, a count per cycle).
+  PF_DROP_COUNT: bank events the prefetcher dropped because that bank's event queue (four
+  entries; the prefetcher takes one event a cycle) was full (``pf_evt_drop``, a count per
+  cycle).
+
+PF_ERR_COUNT (0x160)
+  [31:0] prefetch refills that failed downstream (SLVERR or DECERR) and that no demand access
+  met, summed over the banks, wrapping (``evt_pf_err``); any write sets it to 0. Such a refill
+  is dropped silently: the line is not allocated, the error log does not record it and
+  IRQ_STATUS.ERR is not set. A refill error of a prefetch that a demand access met is logged
+  as a fill error (ERR_STATUS.KIND 5) like any other.
 
 PART_HIT_COUNT0..7, PART_MISS_COUNT0..7 (0x180 + 4i, 0x1A0 + 4i)
   [31:0] demand hits and misses of partition i summed over the banks, wrapping: a bank's

@@ -321,22 +321,30 @@ perf_atomic         Gateway, port 0: 64 AtomicLoad-ADDs to one address, IDs 0-15
                     initial value plus the operands accepted before it
 perf_prefetch       eight ascending streams, two per port, each in its own never-touched
                     region from a page boundary, one whole-line read every 24 cycles for
-                    256 lines (four pages), DRAM latency 100: reads after each stream's
+                    256 lines (four pages), DRAM latency 100, stop boundary at reset
+                    (4 KiB), AxUSER hint +PF_HINT (seed 1: hint 0; seed 2: +PF_HINT=3,
+                    the streams may cross the boundary): reads after each stream's
                     first four lines are hits when AR to first R takes at most 20 cycles
                     (9 unloaded plus 11 for queueing; a miss needs the DRAM's 100), late
-                    from 21 to 99, misses above; prints the figure per stream and the
-                    prefetch counters; fails below 90% in total
+                    from 21 to 99, misses above; prints the figure per stream with a trace
+                    of every read, and the prefetch counters; fails below 90% in total
 pf_adapt            sixteen streams (the budget is used up), stream 0 one line every 12
-                    cycles, the others every 48, all with the stream hint (fifteen
-                    interleaved slow streams are not detected by the 8-entry recent-miss
-                    filter from their misses alone): the stream table outputs of the
-                    prefetcher, copied by the testbench top, sampled every 100 cycles;
-                    fails unless entry 0 reaches twice the initial depth with all streams
-                    valid, the growth taken from the other fifteen
-pf_throttle         PF_MSHR_RESERVE 2; random never-touched line reads on all ports but
-                    the last, two streams on the last port: manager R beats less the
-                    prefetch refill beats (PF_ISSUED_COUNT over APB) per manager port over
-                    2000 cycles after warm-up; fails below 0.9, or if no prefetch was issued
+                    cycles, the others every 48, all with the stream hint: the stream
+                    table outputs of the prefetcher, copied by the testbench top, compared
+                    cycle by cycle; fails unless at least D0 cycles move a line of depth
+                    from another stream to entry 0 while the depths sum to the whole
+                    budget before and after, entry 0 reaches twice the initial depth with
+                    all streams valid with the growth taken from the other fifteen, and
+                    the depths never exceed the budget
+pf_throttle         PF_MSHR_RESERVE at reset; random never-touched line reads on all ports
+                    but the last, two streams on the last port running past the end of
+                    the random reads: manager R beats less the prefetch refill beats
+                    (PF_ISSUED_COUNT over APB) per manager port over 2000 cycles inside
+                    the random phase, fails below 0.9; each bank's free MSHR count and
+                    prefetch MSHR allocations observed every cycle from warm-up to the end
+                    of the streams, fails if a prefetch allocates with the free count at
+                    or below the reserve, if no prefetch was seen waiting then, or if
+                    none allocated within 1000 cycles after such a wait
 maint_cmds          background random traffic on every port (partition 0) while directed
                     lines are written and maintained, one command at a time: clean,
                     clean-and-invalidate and invalidate of short ranges (fewer lines than

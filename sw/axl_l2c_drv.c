@@ -72,6 +72,19 @@ void axl_l2c_pf_set_reserve(const axl_l2c_t *dev, uint32_t mshrs)
   axl_l2c_write(dev, AXL_REG_PF_MSHR_RESERVE, mshrs & AXL_PF_MSHR_RESERVE_MASK);
 }
 
+int axl_l2c_pf_set_boundary(const axl_l2c_t *dev, uint32_t bytes)
+{
+  uint32_t v;
+
+  for (v = 0u; v <= AXL_PF_BOUNDARY_MAX; v++) {
+    if (AXL_PF_BOUNDARY_BYTES(v) == bytes) {
+      axl_l2c_write(dev, AXL_REG_PF_BOUNDARY, v);
+      return 0;
+    }
+  }
+  return -1;
+}
+
 static uint32_t axl_l2c_read_count(const axl_l2c_t *dev, uint32_t offset, int clear)
 {
   uint32_t v = axl_l2c_read(dev, offset);
@@ -88,6 +101,7 @@ void axl_l2c_pf_read_counts(const axl_l2c_t *dev, axl_l2c_pf_count_t *cnt, int c
   cnt->useful  = axl_l2c_read_count(dev, AXL_REG_PF_USEFUL_COUNT, clear);
   cnt->late    = axl_l2c_read_count(dev, AXL_REG_PF_LATE_COUNT, clear);
   cnt->dropped = axl_l2c_read_count(dev, AXL_REG_PF_DROP_COUNT, clear);
+  cnt->errors  = axl_l2c_read_count(dev, AXL_REG_PF_ERR_COUNT, clear);
 }
 
 int axl_l2c_maint_push(const axl_l2c_t *dev, const axl_l2c_maint_t *cmd)

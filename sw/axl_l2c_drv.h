@@ -45,17 +45,23 @@ int      axl_l2c_set_hash_masks(const axl_l2c_t *dev, uint32_t mask0, uint32_t m
 void     axl_l2c_set_qos_weight(const axl_l2c_t *dev, uint32_t port, uint32_t weight);
 void     axl_l2c_set_aging_limit(const axl_l2c_t *dev, uint32_t cycles);
 
-/* Stream prefetcher: enable (CTRL.PF_ENABLE), MSHR reserve per bank, event counters. */
+/* Stream prefetcher: enable (CTRL.PF_ENABLE), MSHR reserve per bank, stop boundary, event
+ * counters. */
 typedef struct {
   uint32_t issued;  /* prefetches that allocated an MSHR */
   uint32_t useful;  /* first demand hits on prefetched lines */
   uint32_t late;    /* demand accesses that met an in-flight prefetch */
-  uint32_t dropped; /* bank events the prefetcher could not take */
+  uint32_t dropped; /* bank events dropped at a full event queue */
+  uint32_t errors;  /* prefetch refills that failed downstream (dropped silently) */
 } axl_l2c_pf_count_t;
 
 void     axl_l2c_pf_enable(const axl_l2c_t *dev, int enable);
 void     axl_l2c_pf_set_reserve(const axl_l2c_t *dev, uint32_t mshrs);
-/* Reads the four counters; with clear set, zeroes each one after reading it (events between
+/* Stop boundary of the streams in bytes: a power of two from 4 KiB to 2 MiB. Returns -1
+ * without writing for any other value. Streams whose demand carries AXL_HINT_CROSS are not
+ * stopped by it. */
+int      axl_l2c_pf_set_boundary(const axl_l2c_t *dev, uint32_t bytes);
+/* Reads the five counters; with clear set, zeroes each one after reading it (events between
  * the read and the clear are lost). */
 void     axl_l2c_pf_read_counts(const axl_l2c_t *dev, axl_l2c_pf_count_t *cnt, int clear);
 

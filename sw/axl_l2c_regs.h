@@ -100,6 +100,10 @@
 #define AXL_REG_SCRUB_INTERVAL  0x088u  /* bits 15:0, cycles between scrub steps, 0 off */
 #define AXL_SCRUB_INTERVAL_MASK 0xFFFFu
 #define AXL_REG_SCRUB_PASS_COUNT 0x08Cu /* bits 15:0, completed passes, read only */
+#define AXL_REG_PF_BOUNDARY     0x094u  /* bits 3:0, stop boundary 4 KiB << value (0 to 9) */
+#define AXL_PF_BOUNDARY_MASK    0xFu
+#define AXL_PF_BOUNDARY_MAX     9u      /* 2 MiB; a larger value is refused (PSLVERR) */
+#define AXL_PF_BOUNDARY_BYTES(v) (4096u << (v))
 
 /* ---- error log (read only) ---- */
 #define AXL_REG_ERR_STATUS      0x100u
@@ -142,6 +146,13 @@
 #define AXL_IRQ_ERR             (1u << 0)
 #define AXL_IRQ_MAINT           (1u << 1)
 
+/* ---- AxUSER of a request: {hint[1:0], partition[2:0]} ---- */
+#define AXL_USER(hint, part)    ((((uint32_t)(hint) & 0x3u) << 3) | ((uint32_t)(part) & 0x7u))
+#define AXL_HINT_DEFAULT        0u  /* demand misses may start a stream */
+#define AXL_HINT_NOPF           1u  /* never seen by the prefetcher */
+#define AXL_HINT_STREAM         2u  /* a miss starts a stream at once */
+#define AXL_HINT_CROSS          3u  /* as the default; the stream may cross PF_BOUNDARY */
+
 /* ---- event counters (any write clears, whatever its data and strobes) ---- */
 #define AXL_REG_HIT_COUNT       0x140u
 #define AXL_REG_MISS_COUNT      0x144u
@@ -149,7 +160,8 @@
 #define AXL_REG_PF_ISSUED_COUNT 0x14Cu  /* prefetches that allocated an MSHR */
 #define AXL_REG_PF_USEFUL_COUNT 0x150u  /* first demand hits on prefetched lines */
 #define AXL_REG_PF_LATE_COUNT   0x154u  /* demand accesses that met an in-flight prefetch */
-#define AXL_REG_PF_DROP_COUNT   0x158u  /* bank events the prefetcher could not take */
+#define AXL_REG_PF_DROP_COUNT   0x158u  /* bank events dropped at a full event queue */
+#define AXL_REG_PF_ERR_COUNT    0x160u  /* prefetch refills that failed downstream, dropped */
 #define AXL_REG_PART_HIT_COUNT(i)  (0x180u + 4u * (uint32_t)(i))  /* i = 0..7 */
 #define AXL_REG_PART_MISS_COUNT(i) (0x1A0u + 4u * (uint32_t)(i))
 
@@ -160,5 +172,6 @@
 #define AXL_RST_QOS_WEIGHT      0x00001111u
 #define AXL_RST_AGING_LIMIT     0x00000040u
 #define AXL_RST_SP_BASE_HI      0x000000FFu
+#define AXL_RST_PF_BOUNDARY     0x00000000u  /* 4 KiB */
 
 #endif /* AXL_L2C_REGS_H */

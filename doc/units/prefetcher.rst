@@ -3,15 +3,19 @@ Stream prefetcher (``axl_prefetcher``)
 
 One central unit. It detects ascending streams from the demand misses of every bank, gives each
 stream an adaptive depth under a global line budget, and sends prefetches to the banks' S0
-through a small queue per bank. Prefetches throttle when a bank's MSHRs run short.
+through a small queue per bank. Prefetches throttle when a bank's MSHRs run short, stop at a
+programmable boundary (4 KiB to 2 MiB), and continue into the next region when the demand
+does.
 
 Requirements: "Stream prefetcher: a central unit that detects ascending streams from demand
 misses across all banks. Each stream has an adaptive depth: a demand hit on a line still in
 flight raises that stream's depth, taken from the least recently hit stream, under a global line
 budget. Prefetches throttle when MSHRs run short." Performance: with eight concurrent ascending
 streams, at least 90% of demand reads hit after each stream's first four lines (measured as the
-Architecture chapter's decision "Prefetch figure" describes). AxUSER = ``{hint[1:0],
-partition[2:0]}``; hint 0 default, 1 no prefetch, 2 stream, 3 as 0.
+Architecture chapter's decision "Prefetch figure" describes, at the default boundary with hint
+0, and once more with hint 3). AxUSER = ``{hint[1:0], partition[2:0]}``; hint 0 default, 1 no
+prefetch, 2 stream (a miss allocates at once), 3 as 0 and the stream may cross the stop
+boundary (``AXL_HINT_CROSS``).
 
 Specification
 -------------
@@ -24,8 +28,8 @@ Module and ports
    module axl_prefetcher import axl_pkg::*; #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (
      input  logic                                   clk_i,
      input  logic                                   rst_ni,
-     input  axl_reg_cfg_t                           cfg_i,        // pf_enable, hash_mask
-     // events from the banks (valid pulses, never back-pressured; may be dropped)
+     input  axl_reg_cfg_t                           cfg_i,  // pf_enable, pf_boundary, hash_mask
+     // events from the banks (valid pulses, never back-pressured; dropped at a full queue)
      input  logic        [Cfg.num_banks-1:0]        evt_valid_i,
      input  axl_pf_evt_t [Cfg.num_banks-1:0]        evt_i,
      // prefetch requests to the banks' S0 (valid/ready; valid and payload held until ready)
@@ -40,31 +44,44 @@ Module and ports
    );
 
 ``axl_pkg`` fixes ``AXL_MAX_STREAMS`` = 16, ``AXL_PF_DEPTH_W`` = 7 (a depth or line count, 0 to
-64), ``AXL_PF_MAX_DEPTH`` = 32, ``AXL_PF_FILTER_DEPTH`` = 8 and ``AXL_PF_QUEUE_DEPTH`` = 2.
+64), ``AXL_PF_MAX_DEPTH`` = 32, ``AXL_PF_EVQ_DEPTH`` = 4 (event queue entries per bank),
+``AXL_PF_QUEUE_DEPTH`` = 2 (request queue entries per bank), ``AXL_PF_FILTER_TAG_W`` = 20,
+``AXL_PF_BOUND_MAX`` = 9 and ``AXL_PF_REGION_W`` = 15 (2 MiB of lines);
+``axl_pf_filter_depth(Cfg)`` = max(8, 2 x ``Cfg.num_streams``) (32 on Gateway, 8 on Controller
+and Midpoint).
 Entries of ``stream_valid_o`` and ``stream_depth_o`` at or above ``Cfg.num_streams`` read 0; both
 are registered state, for coverage, tests and a future status register. ``evt_drop_o`` is the
-number of events the intake drops in the same cycle (a popcount of the valid events, not
+number of events the intake drops in the same cycle (events whose bank's queue is full, not
 registered).
 
 Definitions
 ~~~~~~~~~~~
 
-* LA: the 34-bit line address. page(LA) = LA[33:6] (4 KiB pages of 64 lines).
-* Stream s: valid, page, last (the line of its newest demand access), next (the next line it
-  will prefetch), depth d (1 to ``AXL_PF_MAX_DEPTH`` = 32 lines), part (partition of the demand
-  that allocated it), and a recency order for "least recently hit".
+* LA: the 34-bit line address. With k = ``PF_BOUNDARY`` (0 to 9, stop boundary 4 KiB << k),
+  region(LA) = LA >> (6 + k); region2M(LA) = LA >> 15 (2 MiB). The stop region of a stream is
+  region(last), or region2M(last) when the stream may cross (below).
+* Stream s: valid, last (the line of its newest demand access), next (the next line it will
+  prefetch), depth d (1 to ``AXL_PF_MAX_DEPTH`` = 32 lines), part (partition of the demand
+  that allocated it), cross (the newest event that allocated or trained it carried hint 3),
+  and a recency order for "least recently hit".
 * Budget B = ``Cfg.pf_budget``; D0 = B / ``Cfg.num_streams`` (a constant: 4 on all three
   presets). Invariant: the sum of the depths of valid streams is at most B (an assertion checks
   it). pool = B - sum.
-* Recent-miss filter: the last 8 demand-miss line addresses (FIFO), excluding hint 1.
+* Recent-miss filter: the last F = ``axl_pf_filter_depth(Cfg)`` demand misses (FIFO),
+  excluding hint 1; each entry holds fold(line + 1), where fold(x) = x[19:0] XOR x[33:20]
+  (``axl_pf_fold``). "L - 1 missed recently" means fold(L) equals an entry. Two lines with the
+  same fold are rare; a false match only allocates a stream.
 
 Event intake
 ~~~~~~~~~~~~
 
-* At most one bank event is taken a cycle: a round-robin choice among the valid
-  ``evt_valid_i``; the others of that cycle are dropped and counted on ``evt_drop_o`` (their
-  number). Events are taken into a registered stage, so the match below runs on registered
-  inputs.
+* Each bank's events enter that bank's event queue of 4 entries. Each cycle the head of one
+  non-empty queue is taken, round-robin over the banks (the bank after the one taken last
+  first, bank 0 first after reset), into a registered stage, so the match below runs on
+  registered inputs. An event that finds its queue full (4 entries before this cycle's take)
+  is dropped and counted on ``evt_drop_o``; no event is dropped while its queue has room.
+  The stream table takes one event a cycle, as many as the banks can send on average; the
+  queues absorb the cycles in which several banks report at once.
 * Events with hint ``AXL_HINT_NOPF`` are ignored (taken, no effect). With ``pf_enable`` = 0
   events still train the streams, but no request is issued, and queued requests are discarded
   (see Queues for the one a bank is already shown).
@@ -78,16 +95,17 @@ Event semantics
 MISS(L) (demand miss), HIT_PF(L) (first demand hit on a prefetched line), HIT_INFL(L) (demand
 access met an in-flight prefetch):
 
-1. If L is in the window of some stream s (the lowest index if several): s.last = L; if
-   page(L) differs from s.page then s.page = page(L) (the stream follows the demand into the
-   next page); s.next = max(s.next, L + 1); s becomes the most recently hit stream. If the event
+1. If L is in the window of some stream s (the lowest index if several): s.last = L (when L is
+   past the stream's stop region, the stream follows the demand into the next region: page
+   continuation, below); s.cross = (hint = 3); s.next = max(s.next, L + 1); s becomes the most
+   recently hit stream. If the event
    is HIT_INFL, s.d increases by one (up to ``AXL_PF_MAX_DEPTH``): from the pool if pool > 0,
    else taken from the least recently hit other valid stream whose depth exceeds 1 (its depth
    decreases by one); if there is none, no change.
 2. Else if the event is MISS and ((L - 1) is in the recent-miss filter or the hint is
    ``AXL_HINT_STREAM``): a stream is allocated: an invalid entry (lowest index) if any, else the
    least recently hit stream is replaced (its depth returns to the pool first). New stream:
-   page = page(L), last = L, next = L + 1, part = the event's partition, most recently hit,
+   last = L, next = L + 1, part = the event's partition, cross = (hint = 3), most recently hit,
    d = min(D0, pool); if that is 0, d = 1 taken from the least recently hit stream whose depth
    exceeds 1 (one always exists, since B >= the stream count).
 3. Else nothing (HIT_PF and HIT_INFL outside every window change nothing).
@@ -98,16 +116,30 @@ streams are detected.
 Issue
 ~~~~~
 
-* Stream s wants to issue when s.valid, s.next <= s.last + s.d and page(s.next) = s.page
-  (prefetches stop at the 4 KiB boundary; the stream continues only when its demand crosses).
-  At most one prefetch is issued a cycle, round-robin over the streams that want to issue, and
-  only if ``pf_enable`` is set and the target bank's queue has room; the request is
-  ``axl_pf_req_t'{la: s.next, part: s.part}`` to bank hash(s.next) (``axl_bank_hash`` with
-  ``cfg_i.hash_mask``); then s.next increments.
+* Stream s wants to issue when s.valid, s.next <= s.last + s.d and s.next is in the stream's
+  stop region: region(s.next) = region(s.last), or, with s.cross, region2M(s.next) =
+  region2M(s.last). Prefetches stop at the stop boundary (``PF_BOUNDARY``, 4 KiB at reset); a
+  stream whose demand carries hint 3 is not stopped by it, but like every stream it waits at a
+  2 MiB boundary (the largest the register allows) for its demand to cross, since the bank
+  hash of its region is kept per 2 MiB region.
+* Each bank chooses, round-robin, one of the streams whose next line is in that bank and
+  that want to issue; it issues only if ``pf_enable`` is set, the bank's queue has room and
+  the bank is not paused. So up to one prefetch per bank is issued a cycle, and each stream
+  issues at most one. The request is ``axl_pf_req_t'{la: s.next, part: s.part}`` to bank
+  hash(s.next) (``axl_bank_hash`` with ``cfg_i.hash_mask``); then s.next increments.
+* Page continuation: a stream that stopped at the end of its stop region keeps its entry and
+  its depth. A demand event on one of the first lines of the next region (within the window:
+  L <= s.last + s.d + 1) trains it like any other: last moves into the new region and the
+  stream issues from L + 1 on at once, the cycle after the update.
 * Per-bank prefetch queue of 2 entries toward the bank (valid/ready). A bank with ``pause_i``
   high is given no new requests (its queue holds); ``pf_pause`` is the throttle: the bank
   allocates an MSHR for a prefetch only while its free MSHRs exceed ``PF_MSHR_RESERVE``.
 * A prefetch of a resident line or of a line with an MSHR is dropped by the bank (no event).
+* A prefetch whose refill fails downstream (SLVERR or DECERR) and that no demand access met is
+  dropped silently: the line is not allocated, nothing is logged and no interrupt is raised;
+  the bank pulses ``evt_pf_err_o`` and ``PF_ERR_COUNT`` counts it. A refill error of a
+  prefetch that a demand access met is an ordinary refill error (logged, answered to the
+  demand with the error).
 
 Bank side
 ~~~~~~~~~
@@ -126,11 +158,14 @@ lines behind it.
 Registers
 ~~~~~~~~~
 
-``CTRL.PF_ENABLE`` (reset 1), ``PF_MSHR_RESERVE`` (0x084, [4:0], reset MSHRs per bank / 4), and
-the counters ``PF_ISSUED_COUNT`` (0x14C), ``PF_USEFUL_COUNT`` (0x150), ``PF_LATE_COUNT`` (0x154)
-and ``PF_DROP_COUNT`` (0x158), each cleared by a write and summed over the banks; they count the
-``axl_unit_status_t`` pulses ``evt_pf_issued``, ``evt_pf_useful`` and ``evt_pf_late`` of the banks
-and the prefetcher's ``pf_evt_drop`` (Registers chapter).
+``CTRL.PF_ENABLE`` (reset 1), ``PF_MSHR_RESERVE`` (0x084, [4:0], reset MSHRs per bank / 4),
+``PF_BOUNDARY`` (0x094, [3:0], stop boundary 4 KiB << value, reset 0, values above 9 refused),
+and the counters ``PF_ISSUED_COUNT`` (0x14C), ``PF_USEFUL_COUNT`` (0x150), ``PF_LATE_COUNT``
+(0x154), ``PF_DROP_COUNT`` (0x158) and ``PF_ERR_COUNT`` (0x160), each cleared by a write and
+summed over the banks; they count the ``axl_unit_status_t`` pulses ``evt_pf_issued``,
+``evt_pf_useful``, ``evt_pf_late`` and ``evt_pf_err`` of the banks and the prefetcher's
+``pf_evt_drop`` (Registers chapter). The register block keeps PF_MSHR_RESERVE and PF_BOUNDARY
+in ``axl_regs_pf``.
 
 Microarchitecture
 -----------------
@@ -140,11 +175,13 @@ Submodules under ``rtl/pf``:
 ================= ================================================================================
 module            function
 ================= ================================================================================
-``axl_pf_intake`` round-robin choice of one event a cycle, drop count, intake register
+``axl_pf_intake`` event queue per bank (``axl_fifo``, 4 entries), round-robin take of one
+                  event a cycle, drop count, intake register
 ``axl_pf_table``  stream table: match stage, update stage, depth budget
-``axl_pf_filter`` recent-miss filter, 8 entries
+``axl_pf_filter`` recent-miss filter, ``axl_pf_filter_depth(Cfg)`` folded entries
 ``axl_pf_lru``    least-recently-hit order (age matrix) and its three picks
-``axl_pf_issue``  issue choice, bank of each stream's next line, pause register, queues
+``axl_pf_issue``  stop test and bank of each stream's next line, a round-robin choice per
+                  bank, pause register, queues
 ``axl_pf_queue``  two-entry request queue toward one bank
 ================= ================================================================================
 

@@ -606,6 +606,16 @@ module axl_tb_top;
     axl_test_pf_adapt::pf_depth <= u_dut.u_prefetcher.stream_depth_o;
   end
 
+  // For the throttle test: each bank's free MSHR count and prefetch MSHR allocations (S3), in
+  // the same cycle; it drives nothing.
+  for (genvar b = 0; b < int'(Cfg.num_banks); b++) begin : g_pf_throttle
+    always @(posedge clk) begin
+      axl_test_pf_throttle::free_cnt[b] <= int'(u_dut.gen_bank[b].u_bank.mshr_free_cnt);
+      axl_test_pf_throttle::pf_alloc[b] <= u_dut.gen_bank[b].u_bank.pf_issued;
+      axl_test_pf_throttle::pf_wait[b] <= u_dut.gen_bank[b].u_bank.pf_req_valid_i;
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
   // Maintenance command link for maint_smoke: while the register block's MAINT registers do not
   // drive the engine's command input, that test drives it here; its status is copied back.

@@ -13,8 +13,11 @@
 //            cannot pass as a hit, and a late prefetch (its refill already in flight) can pass
 //            only when its data was at most about 11 cycles from landing. Reads above HIT_MAX
 //            and below MISS_MIN are reported as late, the others as misses. The figure is
-//            printed per stream and in total and fails below 90% in total. The prefetch and
-//            demand counters (HIT_COUNT, MISS_COUNT, PF_*) are read over APB and printed.
+//            printed per stream and in total and fails below 90% in total, with each stream's
+//            reads in order as a trace (h hit, l late, m miss). The prefetch and demand counters
+//            (HIT_COUNT, MISS_COUNT, PF_*) are read over APB and printed. The reads carry AxUSER
+//            hint +PF_HINT (default 0; hint 3 lets the streams prefetch across the 4 KiB stop
+//            boundary, which stays at its reset value).
 // Latency  : DRAM model latency 100 cycles.
 // Handshake: data checked by the scoreboards as usual.
 // -----------------------------------------------------------------------------------------------
@@ -33,6 +36,7 @@ class axl_test_perf_prefetch extends axl_test_base;
   localparam bit [11:0] R_PF_LATE = 12'h154;
   localparam bit [11:0] R_PF_DROP = 12'h158;
   bit [39:0] base = 40'h03_0000_0000;
+  int unsigned hint = 0;
 
   function new(axl_env e);
     super.new("perf_prefetch", e);
@@ -59,6 +63,11 @@ class axl_test_perf_prefetch extends axl_test_base;
     bit [31:0] c_drop;
     real       rate;
     string     msg;
+    string     trace;
+    bit [4:0]  user;
+    void'($value$plusargs("PF_HINT=%d", hint));
+    check(hint <= 3, $sformatf("+PF_HINT=%0d is not a hint", hint));
+    user = {2'(hint), 3'd0};
     set_backpressure(100, 100, 0);
     set_dram(100, 1'b0, 100);
     n_done = 0;
@@ -69,7 +78,7 @@ class axl_test_perf_prefetch extends axl_test_base;
           // stream s on port s % NP, IDs 0-7 or 8-15; streams start 3 cycles apart
           env.wait_cycles(3 * ss);
           stream_reads(ss, ss % int'(NP), 8 * ((ss / int'(NP)) % 2), base + 40'(ss) * 40'h100_0000,
-                       N_LINES, PERIOD, 5'd0);
+                       N_LINES, PERIOD, user);
           n_done++;
         end
       join_none
@@ -85,18 +94,23 @@ class axl_test_perf_prefetch extends axl_test_base;
       hit[s] = 0;
       late[s] = 0;
       miss[s] = 0;
+      trace = "";
       foreach (stream_txn[s][k]) begin
         if (k < int'(SKIP)) continue;
         lat = read_latency(stream_txn[s][k]);
         if (lat <= longint'(HIT_MAX)) begin
           hit[s]++;
+          trace = {trace, "h"};
           if (lat > worst_hit) worst_hit = lat;
         end else if (lat < longint'(MISS_MIN)) begin
           late[s]++;
+          trace = {trace, "l"};
         end else begin
           miss[s]++;
+          trace = {trace, "m"};
         end
       end
+      $display("PERF perf_prefetch: stream %0d trace (line %0d on): %s", s, SKIP, trace);
       tot_hit += hit[s];
       tot_late += late[s];
       tot_miss += miss[s];
@@ -137,6 +151,7 @@ class axl_test_perf_prefetch extends axl_test_base;
     $display("PERF perf_prefetch: %s; %0d late, %0d misses; hit: <= %0d cycles %s%0d, %s%0.0f%%)",
              msg, tot_late, tot_miss, HIT_MAX, "AR to first R, slowest hit ", worst_hit,
              "(target >= ", 100.0 * TARGET);
+    $display("PERF perf_prefetch: AxUSER hint %0d, stop boundary 4 KiB", hint);
     check(tot == int'(N_STREAMS * (N_LINES - SKIP)), $sformatf("%0d reads measured", tot));
     check(rate >= TARGET, $sformatf(
           "prefetch hit rate %0.1f%% below %0.0f%%", 100.0 * rate, 100.0 * TARGET));

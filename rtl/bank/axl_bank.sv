@@ -87,6 +87,7 @@ module axl_bank
   output logic                              evt_pf_issued_o,  // a prefetch allocated an MSHR
   output logic                              evt_pf_useful_o,  // first demand hit, prefetched
   output logic                              evt_pf_late_o,    // demand met a prefetch's MSHR
+  output logic                              evt_pf_err_o,     // prefetch refill failed, dropped
   // error injection (cfg_i.inj_*): pulse when the armed flip was applied
   output logic                              inj_tag_done_o,
   output logic                              inj_data_done_o
@@ -318,6 +319,7 @@ module axl_bank
   logic                       pf_issued;
   logic                       pf_hold;      // S0 holds the prefetch request (see below)
   logic                       pf_late;
+  logic                       pf_fill_err;  // refill error of a prefetch no demand met
   logic                       wb_room;
   // eviction buffer
   logic [AXL_WB_IDX_W:0]      wb_free_cnt;
@@ -844,9 +846,7 @@ module axl_bank
   // the time it reaches S2: an operation in S1 or S2 that may write the tags of its set (a
   // demand or prefetch of the same set; a FILL, whose line is not known before S3), or a tag
   // write of the same set in S3. The S3 term is S3's own tag write, not its kind: holding on
-  // every FILL in S3 as well was measured to lower the prefetch hit rate. (A prefetch that
-  // finds no MSHR above the reserve is still dropped at S2: holding it was measured to lower
-  // the prefetch hit rate too.)
+  // every FILL in S3 as well was measured to lower the prefetch hit rate.
   function automatic logic pf_set_busy(axl_bank_op_e kind, logic [AXL_LA_W-1:0] la,
                                        logic [SetW-1:0] set);
     return (((kind == AXL_BANK_OP_REQ) || (kind == AXL_BANK_OP_PF)) && (set_of(la) == set)) ||
@@ -855,10 +855,26 @@ module axl_bank
 
   logic [SetW-1:0] pf_set;
 
+  // S2 also drops a prefetch that finds no MSHR above the reserve. S0 holds the prefetch while
+  // the free MSHRs, less one for each older operation that may still take one (an allocation
+  // in S3, a demand access or prefetch in S1 or S2), are at or below the reserve.
+  localparam int unsigned ClaimW = AXL_MSHR_IDX_W + 3;
+
+  logic [ClaimW-1:0] pf_mshr_claim;
+  logic              pf_mshr_short;
+  logic              s1_may_alloc;
+  logic              s2_may_alloc;
+
+  assign s1_may_alloc  = (s1_op_q.kind == AXL_BANK_OP_REQ) || (s1_op_q.kind == AXL_BANK_OP_PF);
+  assign s2_may_alloc  = (s2_op_q.kind == AXL_BANK_OP_REQ) || (s2_op_q.kind == AXL_BANK_OP_PF);
+  assign pf_mshr_claim = ClaimW'(cfg_i.pf_mshr_reserve) + ClaimW'(s3_alloc) + ClaimW'(s1_may_alloc)
+                         + ClaimW'(s2_may_alloc);
+  assign pf_mshr_short = (ClaimW'(mshr_free_cnt) <= pf_mshr_claim);
+
   assign pf_set  = set_of(pf_req_i.la);
   assign pf_hold = pf_set_busy(s1_op_q.kind, s1_op_q.req.la, pf_set)
                    || pf_set_busy(s2_op_q.kind, s2_op_q.req.la, pf_set)
-                   || (s3_tagw && (s3_tset == pf_set));
+                   || (s3_tagw && (s3_tset == pf_set)) || pf_mshr_short;
 
   // ---------------------------------------------------------------------------------------------
   // Status: valid line count, error events, prefetcher and counter events
@@ -888,7 +904,7 @@ module axl_bank
     .data_synd_i    (s4_err_synd),
     .wb_err_i       (wb_err_valid),
     .wb_err_la_i    (wb_err_la),
-    .fill_err_i     (fill_err),
+    .fill_err_i     (fill_err && !pf_fill_err),
     .fill_err_la_i  (mrd_entry.la),
     .err_valid_o    (err_valid_o),
     .err_o          (err_o),
@@ -909,6 +925,22 @@ module axl_bank
     .evt_pf_useful_o(evt_pf_useful_o),
     .evt_pf_late_o  (evt_pf_late_o)
   );
+
+  // A refill error of a prefetch that no demand access met is dropped silently: no requester
+  // waits for the line, so it is not logged; it is only counted (PF_ERR_COUNT).
+  logic pf_err_q;
+
+  assign pf_fill_err = fill_err && mrd_entry.prefetch && !mrd_met;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : pf_err_reg
+    if (!rst_ni) begin
+      pf_err_q <= 1'b0;
+    end else begin
+      pf_err_q <= pf_fill_err;
+    end
+  end
+
+  assign evt_pf_err_o = pf_err_q;
 
   // Record fields that a later stage carries, or that this level passes on, but does not read.
   logic unused_fields;

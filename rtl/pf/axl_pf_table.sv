@@ -1,7 +1,8 @@
 // -----------------------------------------------------------------------------------------------
 // axl_pf_table -- stream table of the stream prefetcher: window match, training, depth budget.
 // Function : per stream: valid, last demand line, ahead (next line to prefetch minus last),
-//            depth, partition, bank hash of the page of last, and a least-recently-hit order.
+//            depth, partition, may-cross flag (hint 3), bank hash of the 2 MiB region of last,
+//            and a least-recently-hit order.
 //            Match stage: the event line minus every stream's last line, in parallel, and the
 //            recent-miss filter test, registered. Update stage: window test against the
 //            registered depths, lowest matching stream trained (or a stream allocated), depth
@@ -11,7 +12,7 @@
 //            and the filter test counts the older event's push.
 // Latency  : an event from the intake is matched the cycle it arrives and updates the table the
 //            cycle after; the next event, one cycle behind, sees that update.
-// Handshake: none; one event a cycle. grant_i (one-hot) advances that stream's next line.
+// Handshake: none; one event a cycle. grant_i advances each granted stream's next line by one.
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
@@ -29,7 +30,7 @@ module axl_pf_table
   // taken event (registered by the intake)
   input  logic                                           ev_valid_i,
   input  axl_pf_evt_t                                    ev_i,
-  // stream issued this cycle (one-hot or zero)
+  // streams issued this cycle (each at most once)
   input  logic [NS-1:0]                                  grant_i,
   // stream state (registered)
   output logic [NS-1:0]                                  valid_o,
@@ -37,7 +38,8 @@ module axl_pf_table
   output logic [NS-1:0][AXL_PF_DEPTH_W-1:0]              ahead_o,
   output logic [NS-1:0][AXL_PF_DEPTH_W-1:0]              depth_o,
   output logic [NS-1:0][AXL_BANK_IDX_W-1:0]              phash_o,
-  output logic [NS-1:0][AXL_PART_W-1:0]                  part_o
+  output logic [NS-1:0][AXL_PART_W-1:0]                  part_o,
+  output logic [NS-1:0]                                  cross_o
 );
 
   localparam int unsigned DepthW = AXL_PF_DEPTH_W;
@@ -48,7 +50,9 @@ module axl_pf_table
   localparam logic [DepthW-1:0] D0C = DepthW'(D0);
   localparam logic [DepthW-1:0] MaxDepthC = DepthW'(AXL_PF_MAX_DEPTH);
   localparam logic [DepthW-1:0] OneC = DepthW'(1);
-  localparam int unsigned PageW = AXL_PAGE_LINES_W;
+  localparam int unsigned RegionW = AXL_PF_REGION_W;
+  localparam int unsigned FiltDepth = axl_pf_filter_depth(Cfg);
+  localparam int unsigned TagW = AXL_PF_FILTER_TAG_W;
 
   `AXL_ELAB_CHECK(gen_chk_streams, (NS >= 1) && (NS <= AXL_MAX_STREAMS),
                   "axl_pf_table: more streams than AXL_MAX_STREAMS")
@@ -71,6 +75,7 @@ module axl_pf_table
   logic [NS-1:0][AXL_PF_DEPTH_W-1:0] depth_d;
   logic [NS-1:0][AXL_BANK_IDX_W-1:0] phash_q;
   logic [NS-1:0][AXL_PART_W-1:0]     part_q;
+  logic [NS-1:0]                     cross_q;   // the stream may cross the stop boundary
   logic [DepthW-1:0]                 sum_q;     // sum of the depths of valid streams
   logic [DepthW-1:0]                 sum_d;
 
@@ -96,6 +101,8 @@ module axl_pf_table
   logic                      m_push;     // the update stage pushes a miss this cycle
   logic                      m_filt_raw;
   logic                      m_filt;
+  logic [TagW-1:0]           m_tag;      // fold of the event's line
+  logic [TagW-1:0]           m_push_tag; // fold of the older event's line plus one
   logic [AXL_BANK_IDX_W-1:0] m_phash;
 
   // Distance from a stream's last line to L, kept when it is 1 to 127 lines.
@@ -114,29 +121,34 @@ module axl_pf_table
     m_diff_b = DiffW'(ev_i.la - up_ev_q.la);
   end
 
-  axl_pf_filter u_filter (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
+  assign m_tag      = axl_pf_fold(ev_i.la);
+  assign m_push_tag = axl_pf_fold(up_ev_q.la + 1'b1);
+
+  axl_pf_filter #(
+    .Depth(FiltDepth)
+  ) u_filter (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
     // push from the update stage
-    .push_i   (m_push),
-    .push_la_i(up_ev_q.la),
+    .push_i    (m_push),
+    .push_tag_i(m_push_tag),
     // test of the event in the match stage
-    .la_i     (ev_i.la),
-    .hit_o    (m_filt_raw)
+    .tag_i     (m_tag),
+    .hit_o     (m_filt_raw)
   );
 
   assign m_push = up_valid_q && (up_ev_q.kind == AXL_PF_EVT_MISS);
-  // The line pushed this cycle is the older event's: L - 1 equals it when the distance is one.
-  assign m_filt = m_filt_raw || (m_push && m_near_b && (m_diff_b == DiffW'(1)));
+  // The entry pushed this cycle is the older event's: compared here, as the filter would.
+  assign m_filt = m_filt_raw || (m_push && (m_push_tag == m_tag));
 
-  // Bank hash of the event's page (line-in-page bits zero)
+  // Bank hash of the event's 2 MiB region (line-in-region bits zero)
   logic [AXL_SET_IDX_W-1:0] unused_set;
   logic [AXL_MAX_TAG_W-1:0] unused_tag;
 
   axl_bank_hash #(
     .Cfg(Cfg)
   ) u_page_hash (
-    .la_i       ({ev_i.la[AXL_LA_W-1:PageW], PageW'(0)}),
+    .la_i       ({ev_i.la[AXL_LA_W-1:RegionW], RegionW'(0)}),
     .hash_mask_i(hash_mask_i),
     .bank_o     (m_phash),
     .set_o      (unused_set),
@@ -336,6 +348,9 @@ module axl_pf_table
       if (alloc && alloc_sel[s]) begin
         part_q[s] <= up_ev_q.part;
       end
+      if (wrote_d[s]) begin
+        cross_q[s] <= (up_ev_q.hint == AXL_HINT_CROSS);
+      end
       if (wrote_d[s] || grant_i[s]) begin
         ahead_q[s] <= ahead_d[s];
       end
@@ -348,6 +363,7 @@ module axl_pf_table
   assign depth_o = depth_q;
   assign phash_o = phash_q;
   assign part_o  = part_q;
+  assign cross_o = cross_q;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -373,7 +389,6 @@ module axl_pf_table
                 rst_ni)
   end
   `AXL_ASSERT_ONEHOT0(a_hit_onehot, hit, clk_i, rst_ni)
-  `AXL_ASSERT_ONEHOT0(a_grant_onehot, grant_i, clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_raise_donor_onehot, raise_donor, clk_i, rst_ni)
   `AXL_ASSERT(a_raise_donor_other, (raise_donor & hit) == '0, clk_i, rst_ni)
   `AXL_ASSERT(a_raise_balanced, raise && !raise_pool |-> $onehot(raise_donor), clk_i, rst_ni)

@@ -1,17 +1,20 @@
 // -----------------------------------------------------------------------------------------------
 // axl_prefetcher -- central stream prefetcher.
-// Function : takes one bank event a cycle (demand miss, first demand hit on a prefetched line,
-//            demand hit on an in-flight prefetch), trains or allocates ascending streams with
-//            adaptive depths under the global line budget, and issues at most one prefetch a
-//            cycle, round-robin over the streams, into a two-entry queue per bank. A bank that
-//            signals pause is given no new requests. With prefetching disabled the streams
-//            still train but nothing is issued. A change of the bank hash masks invalidates
-//            every stream, since each stream keeps the bank hash of its page.
-// Latency  : event to table update 3 cycles (intake register, match register, update); a
-//            prefetch reaches a bank the cycle after it is chosen. CTRL.PF_ENABLE and the hash
-//            masks take effect one cycle after they change (registered here).
-// Handshake: events are pulses, never back-pressured (dropped when several arrive in a cycle,
-//            counted on evt_drop_o); requests valid/ready, valid and payload held until ready.
+// Function : queues the banks' events (demand miss, first demand hit on a prefetched line,
+//            demand hit on an in-flight prefetch) per bank and takes one a cycle; trains or
+//            allocates ascending streams with adaptive depths under the global line budget;
+//            issues up to one prefetch per bank a cycle (round-robin over the streams whose next
+//            line is in that bank) into a two-entry queue per bank. Streams stop at PF_BOUNDARY
+//            unless their demand carries hint 3. A paused bank is given no new requests. With
+//            prefetching disabled the streams still train but nothing is issued. A change of the
+//            bank hash masks invalidates every stream (each keeps its region's hash).
+// Latency  : event to table update 4 cycles at the least (event queue, intake register, match
+//            register, update); a prefetch reaches a bank the cycle after it is chosen.
+//            CTRL.PF_ENABLE, PF_BOUNDARY and the hash masks take effect one cycle after they
+//            change (registered here).
+// Handshake: events are pulses, never back-pressured (dropped only when the bank's event queue
+//            is full, counted on evt_drop_o); requests valid/ready, valid and payload held until
+//            ready.
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
@@ -22,8 +25,8 @@ module axl_prefetcher
 ) (
   input  logic clk_i,
   input  logic rst_ni,
-  input  axl_reg_cfg_t cfg_i,  // pf_enable, hash_mask
-  // events from the banks (valid pulses, never back-pressured; may be dropped)
+  input  axl_reg_cfg_t cfg_i,  // pf_enable, pf_boundary, hash_mask
+  // events from the banks (valid pulses, never back-pressured; dropped when a queue is full)
   input  logic        [Cfg.num_banks-1:0] evt_valid_i,
   input  axl_pf_evt_t [Cfg.num_banks-1:0] evt_i,
   // prefetch requests to the banks' S0 (valid/ready; valid and payload held until ready)
@@ -53,6 +56,7 @@ module axl_prefetcher
   logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0] hash_mask_q;
   logic                                           hash_changed_q;
   logic                                           pf_enable_q;
+  logic [AXL_PF_BOUND_W-1:0]                      boundary_q;
   logic [NS-1:0]                                  grant;
   logic [NS-1:0]                                  st_valid;
   logic [NS-1:0][AXL_LA_W-1:0]                    st_last;
@@ -60,6 +64,7 @@ module axl_prefetcher
   logic [NS-1:0][AXL_PF_DEPTH_W-1:0]              st_depth;
   logic [NS-1:0][AXL_BANK_IDX_W-1:0]              st_phash;
   logic [NS-1:0][AXL_PART_W-1:0]                  st_part;
+  logic [NS-1:0]                                  st_cross;
 
   // ---------------------------------------------------------------------------------------------
   // Event intake
@@ -90,10 +95,14 @@ module axl_prefetcher
       hash_mask_q    <= {AXL_HASH_MASK1_RST, AXL_HASH_MASK0_RST};
       hash_changed_q <= 1'b0;
       pf_enable_q    <= 1'b0;
+      boundary_q     <= '0;
     end else begin
       hash_mask_q    <= cfg_i.hash_mask;
       hash_changed_q <= (cfg_i.hash_mask != hash_mask_q);
       pf_enable_q    <= cfg_i.pf_enable;
+      // the register block refuses values above the largest boundary; clamped here as well
+      boundary_q     <= (cfg_i.pf_boundary > AXL_PF_BOUND_W'(AXL_PF_BOUND_MAX)) ?
+                        AXL_PF_BOUND_W'(AXL_PF_BOUND_MAX) : cfg_i.pf_boundary;
     end
   end
 
@@ -119,7 +128,8 @@ module axl_prefetcher
     .ahead_o    (st_ahead),
     .depth_o    (st_depth),
     .phash_o    (st_phash),
-    .part_o     (st_part)
+    .part_o     (st_part),
+    .cross_o    (st_cross)
   );
 
   axl_pf_issue #(
@@ -129,6 +139,7 @@ module axl_prefetcher
     .rst_ni     (rst_ni),
     // configuration
     .pf_enable_i(pf_enable_q && !hash_changed_q),
+    .boundary_i (boundary_q),
     .hash_mask_i(hash_mask_q),
     // stream state
     .valid_i    (st_valid),
@@ -137,6 +148,7 @@ module axl_prefetcher
     .depth_i    (st_depth),
     .phash_i    (st_phash),
     .part_i     (st_part),
+    .cross_i    (st_cross),
     // stream that issues
     .grant_o    (grant),
     // prefetch requests to the banks
@@ -158,7 +170,7 @@ module axl_prefetcher
     end
   end
 
-  // Configuration fields other than the enable and the hash masks are not used here.
+  // Configuration fields other than the enable, the boundary and the hash masks are not used.
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.qos_weight, cfg_i.aging_limit, cfg_i.part_way_mask, cfg_i.sp_base,
                         cfg_i.sp_ways, cfg_i.pf_mshr_reserve, cfg_i.scrub_interval,
@@ -170,8 +182,9 @@ module axl_prefetcher
                 req_valid_o[b] && !req_ready_i[b] |=> req_valid_o[b] && $stable(req_o[b]), clk_i,
                 rst_ni)
   end
-  `AXL_ASSERT_ONEHOT0(a_one_issue, grant, clk_i, rst_ni)
+  `AXL_ASSERT(a_issue_per_bank, $countones(grant) <= NB, clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_req_valid_known, req_valid_o, clk_i, rst_ni)
-  `AXL_ASSERT_KNOWN(a_cfg_known, {cfg_i.pf_enable, cfg_i.hash_mask}, clk_i, rst_ni)
+  `AXL_ASSERT_KNOWN(a_cfg_known, {cfg_i.pf_enable, cfg_i.pf_boundary, cfg_i.hash_mask}, clk_i,
+                    rst_ni)
 
 endmodule

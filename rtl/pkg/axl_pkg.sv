@@ -89,9 +89,15 @@ package axl_pkg;
   localparam int unsigned AXL_PF_DEPTH_W = 7;  // a stream's depth or a line count, 0 to 64
   localparam int unsigned AXL_PF_MAX_DEPTH = 32;  // deepest a stream may prefetch, lines
   localparam int unsigned AXL_PF_MAX_BUDGET = 64;  // line budget over all streams, at most
-  localparam int unsigned AXL_PF_FILTER_DEPTH = 8;  // recent-miss filter entries
+  localparam int unsigned AXL_PF_FILTER_MIN = 8;  // recent-miss filter entries, at least
+  localparam int unsigned AXL_PF_FILTER_TAG_W = 20;  // bits of a filter entry (folded line)
   localparam int unsigned AXL_PF_QUEUE_DEPTH = 2;  // prefetch queue entries toward each bank
+  localparam int unsigned AXL_PF_EVQ_DEPTH = 4;  // event queue entries from each bank
   localparam int unsigned AXL_PAGE_LINES_W = 6;  // line index within a 4 KiB page (64 lines)
+  // Stop boundary (PF_BOUNDARY): 4 KiB << field, field 0 to AXL_PF_BOUND_MAX (2 MiB)
+  localparam int unsigned AXL_PF_BOUND_W = 4;  // PF_BOUNDARY field width
+  localparam int unsigned AXL_PF_BOUND_MAX = 9;  // largest field value: 2 MiB
+  localparam int unsigned AXL_PF_REGION_W = AXL_PAGE_LINES_W + AXL_PF_BOUND_MAX;  // 15: 2 MiB
 
   // Request crossbar and response queue depths (designer's choice, fixed for all points)
   // Per (port, bank) queue, credits per port. Two would sustain one request a cycle; four let a
@@ -228,6 +234,16 @@ package axl_pkg;
     return (2 * c.num_wb > AXL_MAX_WB_TRK) ? AXL_MAX_WB_TRK : 2 * c.num_wb;
   endfunction
 
+  // Recent-miss filter entries of the stream prefetcher: twice the streams, at least 8
+  function automatic int unsigned axl_pf_filter_depth(axl_cfg_t c);
+    return (2 * c.num_streams > AXL_PF_FILTER_MIN) ? 2 * c.num_streams : AXL_PF_FILTER_MIN;
+  endfunction
+
+  // Recent-miss filter entry of a line: its low AXL_PF_FILTER_TAG_W bits XOR the bits above
+  function automatic logic [AXL_PF_FILTER_TAG_W-1:0] axl_pf_fold(logic [AXL_LA_W-1:0] la);
+    return la[AXL_PF_FILTER_TAG_W-1:0] ^ AXL_PF_FILTER_TAG_W'(la[AXL_LA_W-1:AXL_PF_FILTER_TAG_W]);
+  endfunction
+
   function automatic int unsigned axl_banks_per_mport(axl_cfg_t c);
     return c.num_banks / c.num_mports;
   endfunction
@@ -302,7 +318,7 @@ package axl_pkg;
     AXL_HINT_DEFAULT = 2'd0,
     AXL_HINT_NOPF    = 2'd1,
     AXL_HINT_STREAM  = 2'd2,
-    AXL_HINT_RSVD    = 2'd3
+    AXL_HINT_CROSS   = 2'd3   // as the default, and the stream may cross the stop boundary
   } axl_hint_e;
 
   // Address channel payload of a subordinate port (AR or AW; atop is zero on AR)
@@ -656,6 +672,7 @@ package axl_pkg;
                                                                       // allocation (>= sp_ways)
     logic [AXL_MSHR_IDX_W:0]                           pf_mshr_reserve;
     logic                                              pf_enable;
+    logic [AXL_PF_BOUND_W-1:0]                         pf_boundary;   // stop: 4 KiB << field
     logic [AXL_SCRUB_INT_W-1:0]                        scrub_interval; // 0: scrubber off
     logic [AXL_INJ_BITS_W-1:0]                         inj_tag_bits;  // 1 or 2: inject once
     logic [AXL_INJ_BITS_W-1:0]                         inj_data_bits;
@@ -675,6 +692,7 @@ package axl_pkg;
     logic [AXL_MAX_BANKS-1:0] evt_pf_useful;   // first demand hit on a prefetched line (pulse)
     logic [AXL_MAX_BANKS-1:0] evt_pf_late;     // demand met an in-flight prefetch (pulse)
     logic [AXL_BANK_IDX_W:0]  pf_evt_drop;     // prefetcher events dropped this cycle (count)
+    logic [AXL_MAX_BANKS-1:0] evt_pf_err;      // a prefetch refill failed downstream (pulse)
     logic [AXL_MAX_BANKS-1:0][AXL_PART_W-1:0] evt_dem_part;  // partition of evt_hit/evt_miss
     axl_mnt_status_t          mnt;             // maintenance engine
     axl_sp_status_t           sp;              // partition control (scratchpad split)

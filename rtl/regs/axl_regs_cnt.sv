@@ -1,11 +1,11 @@
 // -----------------------------------------------------------------------------------------------
 // axl_regs_cnt -- event counters of the register block (core clock domain).
 // Function : 32-bit wrapping counters in register order: HIT, MISS, EVICT, PF_ISSUED,
-//            PF_USEFUL, PF_LATE, PF_DROP (0x140-0x158, index 0-6), PART_HIT0..7 (0x180-0x19C,
-//            index 7-14), PART_MISS0..7 (0x1A0-0x1BC, index 15-22). Each cycle a counter adds
-//            the configured banks pulsing its event (PF_DROP adds the prefetcher's count; a
-//            partition counter the banks whose hit or miss carries its partition). A write of
-//            the selected counter loads zero plus that cycle's events.
+//            PF_USEFUL, PF_LATE, PF_DROP (0x140-0x158, index 0-6), PF_ERR (0x160, index 7),
+//            PART_HIT0..7 (0x180-0x19C, index 8-15), PART_MISS0..7 (0x1A0-0x1BC, index 16-23).
+//            Each cycle a counter adds the configured banks pulsing its event (PF_DROP adds the
+//            prefetcher's count; a partition counter the banks whose hit or miss carries its
+//            partition). A write of the selected counter loads zero plus that cycle's events.
 // Latency  : events and clears take effect at the next edge; rdata_o is combinational from
 //            the counters and idx_i.
 // Handshake: none; clr_i is a one-cycle strobe for the counter idx_i.
@@ -20,7 +20,7 @@ module axl_regs_cnt
   import axl_pkg::*;
 #(
   parameter axl_cfg_t    Cfg    = AXL_CFG_GATEWAY,
-  parameter int unsigned NumCnt = 23,  // counters in register order (see header)
+  parameter int unsigned NumCnt = 24,  // counters in register order (see header)
   parameter int unsigned IdxW   = 5
 ) (
   input  logic clk_i,
@@ -46,8 +46,9 @@ module axl_regs_cnt
   localparam int unsigned CntPfUseful = 4;
   localparam int unsigned CntPfLate = 5;
   localparam int unsigned CntPfDrop = 6;
-  localparam int unsigned CntPartHit = 7;  // 7 + partition
-  localparam int unsigned CntPartMiss = CntPartHit + NumParts;  // 15 + partition
+  localparam int unsigned CntPfErr = 7;
+  localparam int unsigned CntPartHit = 8;  // 8 + partition
+  localparam int unsigned CntPartMiss = CntPartHit + NumParts;  // 16 + partition
 
   `AXL_ELAB_CHECK(gen_chk_num, NumCnt == CntPartMiss + NumParts,
                   "axl_regs_cnt: counter count does not match the register map")
@@ -83,6 +84,7 @@ module axl_regs_cnt
     inc[CntPfUseful] = count_bits(status_i.evt_pf_useful & BankMask);
     inc[CntPfLate]   = count_bits(status_i.evt_pf_late & BankMask);
     inc[CntPfDrop]   = EvtCntW'(status_i.pf_evt_drop);
+    inc[CntPfErr]    = count_bits(status_i.evt_pf_err & BankMask);
     for (int p = 0; p < NumParts; p++) begin
       logic [AXL_MAX_BANKS-1:0] in_part;
       for (int b = 0; b < AXL_MAX_BANKS; b++) begin

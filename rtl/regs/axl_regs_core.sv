@@ -4,15 +4,16 @@
 //            check, byte-strobed write or W1C / clear side effect, read data. Holds every
 //            configuration register (driving cfg_o), the interrupt status and enable and the
 //            error injection fields (cleared when the bank they select reports the injection
-//            done); the event counters are in axl_regs_cnt, the maintenance command, range,
-//            set/way and SP_WAYS registers with the command push and the split request in
-//            axl_regs_mnt. The register map is the specification's (Registers chapter).
+//            done); the event counters are in axl_regs_cnt, the prefetcher's PF_MSHR_RESERVE and
+//            PF_BOUNDARY in axl_regs_pf, the maintenance command, range, set/way and SP_WAYS
+//            registers with the command push and the split request in axl_regs_mnt. The
+//            register map is the specification's (Registers chapter).
 // Latency  : an access is performed in the cycle the request is taken; its result is held in
 //            the response register until the response synchronizer takes it.
 // Handshake: request and response valid/ready with the synchronizers; a new request is taken
 //            only while the response register is empty. PSLVERR for an unmapped offset, a
 //            write to a read-only register, a hash mask write while a bank holds a valid line,
-//            and the refusals of axl_regs_mnt (the write is then dropped).
+//            and the refusals of axl_regs_mnt and axl_regs_pf (the write is then dropped).
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
@@ -62,9 +63,10 @@ module axl_regs_core
   localparam int unsigned NumWays = Cfg.num_ways;
   localparam int unsigned WordW = AXL_APB_ADDR_W - ByteOffW;  // registers are 32-bit words
   localparam int unsigned CapBits = $clog2(axl_capacity(Cfg));
-  localparam int unsigned NumCnt = 7 + 2 * AXL_MAX_PARTS;  // event counters (axl_regs_cnt)
+  localparam int unsigned NumCnt = 8 + 2 * AXL_MAX_PARTS;  // event counters (axl_regs_cnt)
   localparam int unsigned CntIdxW = $clog2(NumCnt);
-  localparam int unsigned CntPartFirst = 7;  // index of PART_HIT_COUNT0
+  localparam int unsigned CntPfErr = 7;  // index of PF_ERR_COUNT
+  localparam int unsigned CntPartFirst = 8;  // index of PART_HIT_COUNT0
   localparam int unsigned IrqW = 2;
   localparam int unsigned IrqErr = 0;
   localparam int unsigned IrqMaint = 1;
@@ -104,6 +106,7 @@ module axl_regs_core
   localparam logic [WordW-1:0] OffPfReserve = WordW'(12'h084 >> ByteOffW);
   localparam logic [WordW-1:0] OffScrubIntvl = WordW'(12'h088 >> ByteOffW);
   localparam logic [WordW-1:0] OffScrubPass = WordW'(12'h08C >> ByteOffW);
+  localparam logic [WordW-1:0] OffPfBoundary = WordW'(12'h094 >> ByteOffW);
   localparam logic [WordW-1:0] OffErrStatus = WordW'(12'h100 >> ByteOffW);
   localparam logic [WordW-1:0] OffErrLoc = WordW'(12'h104 >> ByteOffW);
   localparam logic [WordW-1:0] OffErrLaLo = WordW'(12'h108 >> ByteOffW);
@@ -114,9 +117,11 @@ module axl_regs_core
   localparam logic [WordW-1:0] OffIrqStatus = WordW'(12'h120 >> ByteOffW);
   localparam logic [WordW-1:0] OffIrqEnable = WordW'(12'h124 >> ByteOffW);
   localparam logic [WordW-1:0] OffIrqClear = WordW'(12'h128 >> ByteOffW);
-  // HIT_COUNT to PF_DROP_COUNT, in axl_regs_cnt's index order (0x140 to 0x158)
+  // HIT_COUNT to PF_DROP_COUNT, in axl_regs_cnt's index order (0x140 to 0x158), and
+  // PF_ERR_COUNT (0x160) after them
   localparam logic [WordW-1:0] OffHitCount = WordW'(12'h140 >> ByteOffW);
   localparam logic [WordW-1:0] OffPfDrop = WordW'(12'h158 >> ByteOffW);
+  localparam logic [WordW-1:0] OffPfErr = WordW'(12'h160 >> ByteOffW);
   localparam logic [WordW-1:0] OffPartCntFirst = WordW'(12'h180 >> ByteOffW);  // 0x180 to 0x1BC
   localparam logic [WordW-1:0] OffPartCntLast = WordW'(12'h1BC >> ByteOffW);
   localparam int unsigned PartCntIdxW = $clog2(2 * AXL_MAX_PARTS);  // word bits of that range
@@ -156,7 +161,6 @@ module axl_regs_core
   localparam logic PfEnableRst = 1'b1;
   localparam logic [NumWays-1:0] WayMaskRst = '1;
   localparam logic [AXL_PA_W-1:0] SpAlignMask = ~((AXL_PA_W'(1) << CapBits) - AXL_PA_W'(1));
-  localparam logic [AXL_MSHR_IDX_W:0] PfReserveRst = (AXL_MSHR_IDX_W + 1)'(Cfg.num_mshr / 4);
   localparam logic [AXL_MAX_BANKS-1:0] BankMask = AXL_MAX_BANKS'((1 << NumBanks) - 1);
 
   `AXL_ELAB_CHECK(gen_chk_ways, (NumWays >= 1) && (NumWays <= AXL_MAX_WAYS),
@@ -190,7 +194,7 @@ module axl_regs_core
     REG_IRQ_ENABLE,
     REG_IRQ_CLEAR,
     REG_ERR_INJ,
-    REG_PF_RESERVE,
+    REG_PF,         // PF_MSHR_RESERVE and PF_BOUNDARY (axl_regs_pf)
     REG_SCRUB,
     REG_COUNTER,    // event counters (axl_regs_cnt)
     REG_MNT         // maintenance and SP_WAYS registers (axl_regs_mnt)
@@ -200,7 +204,6 @@ module axl_regs_core
   // Registers
   // -------------------------------------------------------------------------------------------
   logic                                           pf_enable_q;
-  logic [AXL_MSHR_IDX_W:0]                        pf_reserve_q;
   logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0] hash_mask_q;
   logic [AXL_MAX_PORTS-1:0][AXL_QOS_WEIGHT_W-1:0] qos_weight_q;
   logic [AXL_AGING_W-1:0]                         aging_limit_q;
@@ -242,11 +245,14 @@ module axl_regs_core
   logic                valid_any;
   logic [AXL_MAX_BANKS-1:0] init_done;
   logic                in_cnt_main;  // HIT_COUNT .. PF_DROP_COUNT
+  logic                in_cnt_err;   // PF_ERR_COUNT
   logic                in_cnt_part;  // PART_HIT_COUNT0 .. PART_MISS_COUNT7
   logic [CntIdxW-1:0]  cnt_idx;
   logic [DataW-1:0]    cnt_rdata;
   logic [DataW-1:0]    mnt_rdata;
   logic                mnt_refuse;
+  logic [DataW-1:0]    pf_rdata;
+  logic                pf_refuse;
 
   assign word      = req_addr_i[AXL_APB_ADDR_W-1:ByteOffW];
   assign part_idx  = word[PartIdxW-1:0];
@@ -262,8 +268,10 @@ module axl_regs_core
 
   // Counter index in register order: the two counter ranges are contiguous word ranges.
   assign in_cnt_main = (word >= OffHitCount) && (word <= OffPfDrop);
+  assign in_cnt_err  = (word == OffPfErr);
   assign in_cnt_part = (word >= OffPartCntFirst) && (word <= OffPartCntLast);
   assign cnt_idx     = in_cnt_main ? CntIdxW'(word - OffHitCount) :
+                       in_cnt_err  ? CntIdxW'(CntPfErr) :
                                      CntIdxW'(CntPartFirst) + CntIdxW'(word[PartCntIdxW-1:0]);
 
   // Register select and access kind
@@ -279,7 +287,7 @@ module axl_regs_core
     end else if ((word >= OffPartMask) && (word < OffPartMask + WordW'(AXL_MAX_PARTS))) begin
       sel = REG_PART_MASK;
       acc = ACC_RW;
-    end else if (in_cnt_main || in_cnt_part) begin
+    end else if (in_cnt_main || in_cnt_err || in_cnt_part) begin
       sel = REG_COUNTER;
       acc = ACC_RW;
     end else if (word inside {OffMaintCmd, OffMaintStartLo, OffMaintStartHi, OffMaintEndLo,
@@ -332,8 +340,8 @@ module axl_regs_core
           sel = REG_IRQ_CLEAR;
           acc = ACC_WO;
         end
-        OffPfReserve: begin
-          sel = REG_PF_RESERVE;
+        OffPfReserve, OffPfBoundary: begin
+          sel = REG_PF;
           acc = ACC_RW;
         end
         OffScrubIntvl: begin
@@ -358,6 +366,8 @@ module axl_regs_core
     end else if (req_write_i && ((sel == REG_HASH0) || (sel == REG_HASH1)) && valid_any) begin
       slverr = 1'b1;
     end else if (req_write_i && (sel == REG_MNT) && mnt_refuse) begin
+      slverr = 1'b1;
+    end else if (req_write_i && (sel == REG_PF) && pf_refuse) begin
       slverr = 1'b1;
     end
   end
@@ -439,7 +449,7 @@ module axl_regs_core
       REG_PART_MASK:  rdata = DataW'(part_mask_q[part_idx]);
       REG_IRQ_STATUS: rdata = DataW'(irq_status_q);
       REG_IRQ_ENABLE: rdata = DataW'(irq_enable_q);
-      REG_PF_RESERVE: rdata = DataW'(pf_reserve_q);
+      REG_PF:         rdata = pf_rdata;
       REG_SCRUB:      rdata = DataW'(scrub_int_q);
       REG_COUNTER:    rdata = cnt_rdata;
       REG_MNT:        rdata = mnt_rdata;
@@ -467,7 +477,6 @@ module axl_regs_core
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pf_enable_q   <= PfEnableRst;
-      pf_reserve_q  <= PfReserveRst;
       hash_mask_q   <= {AXL_HASH_MASK1_RST, AXL_HASH_MASK0_RST};
       qos_weight_q  <= {AXL_MAX_PORTS{AXL_QOS_WEIGHT_RST}};
       aging_limit_q <= AXL_AGING_RST;
@@ -477,7 +486,6 @@ module axl_regs_core
     end else if (wr_ok) begin
       unique case (sel)
         REG_CTRL:      pf_enable_q    <= merged[CtrlPfEnable];
-        REG_PF_RESERVE: pf_reserve_q  <= merged[AXL_MSHR_IDX_W:0];
         REG_HASH0:     hash_mask_q[0] <= merged;
         REG_HASH1:     hash_mask_q[1] <= merged;
         REG_QOS:       qos_weight_q   <= merged[AXL_MAX_PORTS*AXL_QOS_WEIGHT_W-1:0];
@@ -627,6 +635,31 @@ module axl_regs_core
   );
 
   // -------------------------------------------------------------------------------------------
+  // Prefetcher registers: PF_MSHR_RESERVE, PF_BOUNDARY
+  // -------------------------------------------------------------------------------------------
+  logic                      pf_sel;
+  logic [AXL_MSHR_IDX_W:0]   pf_reserve;
+  logic [AXL_PF_BOUND_W-1:0] pf_boundary;
+
+  assign pf_sel = (sel == REG_PF);
+
+  axl_regs_pf #(
+    .Cfg(Cfg)
+  ) u_pf (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .sel_reserve_i (pf_sel && (word == OffPfReserve)),
+    .sel_boundary_i(pf_sel && (word == OffPfBoundary)),
+    .wdata_i       (req_wdata_i),
+    .strb_i        (req_strb_i),
+    .wr_en_i       (wr_ok && pf_sel),
+    .refuse_o      (pf_refuse),
+    .rdata_o       (pf_rdata),
+    .pf_reserve_o  (pf_reserve),
+    .pf_boundary_o (pf_boundary)
+  );
+
+  // -------------------------------------------------------------------------------------------
   // Response register
   // -------------------------------------------------------------------------------------------
   always_comb begin
@@ -673,8 +706,9 @@ module axl_regs_core
     cfg_o.sp_base         = sp_base_q;
     cfg_o.sp_ways         = '0;
     cfg_o.sp_alloc_off    = '0;
-    cfg_o.pf_mshr_reserve = pf_reserve_q;
+    cfg_o.pf_mshr_reserve = pf_reserve;
     cfg_o.pf_enable       = pf_enable_q;
+    cfg_o.pf_boundary     = pf_boundary;
     cfg_o.scrub_interval  = scrub_int_q;
     cfg_o.inj_tag_bits    = inj_tag_q;
     cfg_o.inj_data_bits   = inj_data_q;

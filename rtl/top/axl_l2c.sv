@@ -228,6 +228,7 @@ module axl_l2c
   logic         [NB-1:0] evt_pf_issued;  // prefetch MSHR allocated, first use, met in flight
   logic         [NB-1:0] evt_pf_useful;
   logic         [NB-1:0] evt_pf_late;
+  logic         [NB-1:0] evt_pf_err;     // prefetch refill failed downstream (dropped)
   logic         [NB-1:0] inj_tag_done;   // error injection applied (pulses)
   logic         [NB-1:0] inj_data_done;
 
@@ -452,6 +453,7 @@ module axl_l2c
       .evt_pf_issued_o(evt_pf_issued[b]),
       .evt_pf_useful_o(evt_pf_useful[b]),
       .evt_pf_late_o  (evt_pf_late[b]),
+      .evt_pf_err_o   (evt_pf_err[b]),
       // error injection done
       .inj_tag_done_o (inj_tag_done[b]),
       .inj_data_done_o(inj_data_done[b])
@@ -638,6 +640,7 @@ module axl_l2c
     unit_status.evt_pf_issued  = AXL_MAX_BANKS'(evt_pf_issued);
     unit_status.evt_pf_useful  = AXL_MAX_BANKS'(evt_pf_useful);
     unit_status.evt_pf_late    = AXL_MAX_BANKS'(evt_pf_late);
+    unit_status.evt_pf_err     = AXL_MAX_BANKS'(evt_pf_err);
     unit_status.evt_inj_tag_done  = AXL_MAX_BANKS'(inj_tag_done);
     unit_status.evt_inj_data_done = AXL_MAX_BANKS'(inj_data_done);
     unit_status.pf_evt_drop    = pf_evt_drop;

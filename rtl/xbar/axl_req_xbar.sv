@@ -231,7 +231,7 @@ module axl_req_xbar
   assign unused_cfg = ^{cfg_i.hash_mask, cfg_i.part_way_mask, cfg_i.sp_base, cfg_i.sp_ways,
                         cfg_i.pf_mshr_reserve, cfg_i.pf_enable, cfg_i.scrub_interval,
                         cfg_i.inj_tag_bits, cfg_i.inj_data_bits, cfg_i.inj_bank,
-                        cfg_i.sp_alloc_off};
+                        cfg_i.sp_alloc_off, cfg_i.pf_boundary};
   // A one-bank point does not look at the bank index.
   logic unused_bank_idx;
   assign unused_bank_idx = ^port_req_bank_i;

@@ -1,22 +1,31 @@
 // -----------------------------------------------------------------------------------------------
 // axl_pf_model -- transaction-level reference model of the stream prefetcher (unit testbench).
-// Function : the stream table of the specification (Stream prefetcher chapter): recent-miss
-//            filter of 8 lines, window match (lowest index), stream follow into the next page,
-//            depth raise on HIT_INFL from the pool or from the least recently hit other stream,
-//            allocation into the lowest invalid entry or over the least recently hit stream with
-//            d = min(D0, pool) or one line taken from the least recently hit stream, the line
-//            budget, and the issue rule (next <= last + d, same 4 KiB page). issue_all() lists
-//            every request the streams issue until none wants to or each is stopped at a bank
-//            that takes no more; the bank comes from the address map's XOR hash, written here
-//            from its definition. Counters record which rules were exercised.
-// Latency  : untimed: one call per event taken; the testbench compares after the unit settles.
+// Function : the stream prefetcher of the specification (Stream prefetcher chapter): the
+//            event queues (one per bank, four entries, one event taken a cycle round-robin, an
+//            event dropped only when its queue is full), the recent-miss filter (twice the
+//            streams, at least 8, entries folded to 20 bits), window match (lowest index),
+//            stream follow into the next region, depth raise on HIT_INFL from the pool or from
+//            the least recently hit other stream, allocation into the lowest invalid entry or
+//            over the least recently hit stream with d = min(D0, pool) or one line taken from
+//            the least recently hit stream, the line budget, and the issue rule (next <= last +
+//            d, in the stop region of last: 4 KiB << boundary, or 2 MiB for a stream whose
+//            latest demand carried hint 3). issue_all() lists every request the streams issue
+//            until none wants to or each is stopped at a bank that takes no more; the bank comes
+//            from the address map's XOR hash, written here from its definition. Counters record
+//            which rules were exercised.
+// Latency  : intake_step() is one clock edge of the event queues; event_in() and issue_all()
+//            are untimed; the testbench compares after the unit settles.
 // Handshake: none (called by the testbench).
 // -----------------------------------------------------------------------------------------------
 class axl_pf_model;
   localparam int MaxStreams = 16;  // AXL_MAX_STREAMS of the specification
   localparam int MaxDepth = 32;  // AXL_PF_MAX_DEPTH of the specification
-  localparam int FilterLen = 8;  // recent-miss filter entries
-  localparam int LinesPerPage = 64;  // 4 KiB of 64-byte lines
+  localparam int FilterMin = 8;  // recent-miss filter entries, at least
+  localparam int FoldW = 20;  // bits of a filter entry
+  localparam int PageW = 6;  // 4 KiB of 64-byte lines
+  localparam int RegionW = 15;  // 2 MiB of 64-byte lines: the largest stop boundary
+  localparam int EvqDepth = 4;  // event queue entries per bank
+  localparam int MaxBanks = 4;
 
   // Event kinds and hints (encodings of the package, repeated here as plain numbers)
   localparam int EvtMiss = 0;
@@ -24,6 +33,14 @@ class axl_pf_model;
   localparam int EvtHitInfl = 2;
   localparam int HintNopf = 1;
   localparam int HintStream = 2;
+  localparam int HintCross = 3;
+
+  typedef struct {
+    int     kind;
+    longint la;
+    int     part;
+    int     hint;
+  } evt_t;
 
   typedef struct {
     longint la;
@@ -36,11 +53,19 @@ class axl_pf_model;
   int unsigned budget;
   int unsigned d0;
   int unsigned bank_bits;
+  int unsigned num_banks;
+  int unsigned filter_len;
+  int unsigned boundary;  // PF_BOUNDARY field: stop regions of 4 KiB << boundary
   bit [31:0]   hash_mask[2];
+
+  // Event queues
+  evt_t        evq[MaxBanks][$];
+  int          rr_last;  // bank taken last (-1 after reset: bank 0 first)
+  longint      n_drop;  // events dropped since the last reset
 
   // Stream table
   bit          valid[MaxStreams];
-  longint      page[MaxStreams];
+  bit          may_cross[MaxStreams];  // latest demand of the stream carried hint 3
   longint      last[MaxStreams];
   longint      next[MaxStreams];
   int          depth[MaxStreams];
@@ -67,6 +92,10 @@ class axl_pf_model;
   int unsigned n_raise_none;
   int unsigned n_raise_max;
   int unsigned n_page_stop;
+  int unsigned n_cross_stop;  // a hint 3 stream stopped at a 2 MiB boundary
+  int unsigned n_cross_pass;  // a hint 3 stream issued past its stop boundary
+  int unsigned n_evq_full;  // events dropped because their queue was full
+  int unsigned n_evq_wait;  // events that waited behind another in the queues
   int unsigned n_issued;
   int unsigned n_model_errors;
 
@@ -75,6 +104,9 @@ class axl_pf_model;
     budget = line_budget;
     d0 = line_budget / streams;
     bank_bits = (banks == 4) ? 2 : ((banks == 2) ? 1 : 0);
+    num_banks = banks;
+    filter_len = (2 * streams > FilterMin) ? 2 * streams : FilterMin;
+    boundary = 0;
     hash_mask[0] = 32'h8421_0842;
     hash_mask[1] = 32'h1084_2108;
     reset();
@@ -84,13 +116,16 @@ class axl_pf_model;
     for (int s = 0; s < MaxStreams; s++) begin
       valid[s] = 1'b0;
       depth[s] = 0;
-      page[s] = 0;
       last[s] = 0;
       next[s] = 0;
       part[s] = 0;
       stamp[s] = 0;
       life[s] = -1;
+      may_cross[s] = 1'b0;
     end
+    for (int b = 0; b < MaxBanks; b++) evq[b].delete();
+    rr_last = -1;
+    n_drop = 0;
     n_lives = 0;
     issued.delete();
     stamp_now = 0;
@@ -111,8 +146,16 @@ class axl_pf_model;
     return bk;
   endfunction
 
-  static function longint page_of(longint la);
-    return la >> 6;
+  // Stop region of a line for a stream (cross: may cross the stop boundary, not 2 MiB)
+  function longint region_of(longint la, bit cr);
+    return cr ? (la >> RegionW) : (la >> (PageW + int'(boundary)));
+  endfunction
+
+  // Filter entry of a line: its low 20 bits XOR the bits above
+  static function bit [FoldW-1:0] fold(longint la);
+    bit [33:0] l;
+    l = 34'(la);
+    return l[FoldW-1:0] ^ FoldW'(l[33:FoldW]);
   endfunction
 
   function int sum_depth();
@@ -152,8 +195,9 @@ class axl_pf_model;
     return valid[s] && (last[s] < la) && (la <= last[s] + longint'(depth[s]) + 1);
   endfunction
 
+  // Line la is in the filter: an entry holds the fold of la + 1 (entries store line plus one)
   function bit in_filter(longint la);
-    foreach (filter[i]) if (filter[i] == la) return 1'b1;
+    foreach (filter[i]) if (fold(filter[i] + 1) == fold(la + 1)) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -178,7 +222,7 @@ class axl_pf_model;
     n_raise_steal++;
   endfunction
 
-  function void allocate(longint la, int pt);
+  function void allocate(longint la, int pt, bit cr);
     int e;
     int d;
     int v;
@@ -212,8 +256,8 @@ class axl_pf_model;
     valid[e] = 1'b1;
     life[e] = n_lives;
     n_lives++;
-    page[e] = page_of(la);
     last[e] = la;
+    may_cross[e] = cr;
     next[e] = la + 1;
     part[e] = pt;
     depth[e] = d;
@@ -221,6 +265,44 @@ class axl_pf_model;
   endfunction
 
   // One event taken by the unit
+  // One clock edge of the event queues: the head of one non-empty queue is taken (round-robin,
+  // the bank after the one taken last first) and applied; then each event of the cycle enters
+  // its bank's queue, or is dropped when the queue was full before the take.
+  function int intake_step(bit valid[MaxBanks], evt_t ev[MaxBanks]);
+    bit   full[MaxBanks];
+    int   b;
+    evt_t e;
+    int   ndrop;
+    ndrop = 0;
+    for (int i = 0; i < MaxBanks; i++) full[i] = (evq[i].size() >= EvqDepth);
+    for (int i = 1; i <= int'(num_banks); i++) begin
+      b = (rr_last + i + int'(num_banks)) % int'(num_banks);
+      if (evq[b].size() > 0) begin
+        e = evq[b].pop_front();
+        rr_last = b;
+        event_in(e.kind, e.la, e.part, e.hint);
+        break;
+      end
+    end
+    for (int i = 0; i < int'(num_banks); i++) begin
+      if (!valid[i]) continue;
+      if (full[i]) begin
+        ndrop++;
+        n_evq_full++;
+      end else begin
+        if (evq[i].size() > 0) n_evq_wait++;
+        evq[i].push_back(ev[i]);
+      end
+    end
+    n_drop += longint'(ndrop);
+    return ndrop;
+  endfunction
+
+  function bit evq_empty();
+    for (int i = 0; i < MaxBanks; i++) if (evq[i].size() > 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
   function void event_in(int kind, longint la, int pt, int hint);
     int s;
     n_events++;
@@ -237,22 +319,20 @@ class axl_pf_model;
     end
     if (s >= 0) begin
       n_window++;
+      if (region_of(la, hint == HintCross) != region_of(last[s], hint == HintCross)) n_follow++;
       last[s] = la;
-      if (page_of(la) != page[s]) begin
-        page[s] = page_of(la);
-        n_follow++;
-      end
+      may_cross[s] = (hint == HintCross);
       if (next[s] < la + 1) next[s] = la + 1;
       touch(s);
       if (kind == EvtHitInfl) raise(s);
     end else if (kind == EvtMiss && (in_filter(la - 1) || hint == HintStream)) begin
       if (in_filter(la - 1)) n_alloc_filter++;
       else n_alloc_hint++;
-      allocate(la, pt);
+      allocate(la, pt, hint == HintCross);
     end
     if (kind == EvtMiss) begin
       filter.push_back(la);
-      if (filter.size() > FilterLen) void'(filter.pop_front());
+      if (filter.size() > int'(filter_len)) void'(filter.pop_front());
     end
     if (sum_depth() > int'(budget)) begin
       n_model_errors++;
@@ -260,16 +340,21 @@ class axl_pf_model;
     end
   endfunction
 
-  // Highest line stream s may have issued now: last + d, not past the end of its page
+  // Highest line stream s may have issued now: last + d, not past the end of its stop region
   function longint bound(int s);
     longint b;
+    int     w;
     b = last[s] + longint'(depth[s]);
-    if (page_of(b) != page[s]) b = (page[s] << 6) + LinesPerPage - 1;
+    w = may_cross[s] ? RegionW : PageW + int'(boundary);
+    if (region_of(b, may_cross[s]) != region_of(last[s], may_cross[s])) begin
+      b = ((region_of(last[s], may_cross[s]) + 1) << w) - 1;
+    end
     return b;
   endfunction
 
   function bit wants(int s);
-    return valid[s] && (next[s] <= last[s] + longint'(depth[s])) && (page_of(next[s]) == page[s]);
+    return valid[s] && (next[s] <= last[s] + longint'(depth[s])) &&
+      (region_of(next[s], may_cross[s]) == region_of(last[s], may_cross[s]));
   endfunction
 
   // Every request the streams issue from now until none wants to issue, appended to issued.
@@ -303,12 +388,18 @@ class axl_pf_model;
         r.part = part[s];
         r.bank = b;
         issued.push_back(r);
+        if (may_cross[s] && region_of(next[s], 1'b0) != region_of(last[s], 1'b0)) n_cross_pass++;
         cap[b]--;
         next[s]++;
         n_issued++;
       end
-      if (valid[s] && next[s] <= last[s] + longint'(depth[s]) && page_of(next[s]) != page[s]) begin
-        n_page_stop++;
+      if (valid[s] && next[s] <= last[s] + longint'(depth[s]) && region_of(
+          next[s], may_cross[s]
+        ) != region_of(
+          last[s], may_cross[s]
+        )) begin
+        if (may_cross[s]) n_cross_stop++;
+        else n_page_stop++;
       end
     end
   endfunction
@@ -321,5 +412,8 @@ class axl_pf_model;
              "none ", n_raise_none);
     $display("%s model: raise at max %0d, page stops %0d, requests issued %0d", tag, n_raise_max,
              n_page_stop, n_issued);
+    $display("%s model: hint 3 past the boundary %0d, stopped at 2 MiB %0d; %s %0d, %s %0d", tag,
+             n_cross_pass, n_cross_stop, "events queued behind others", n_evq_wait,
+             "dropped at a full queue", n_evq_full);
   endfunction
 endclass

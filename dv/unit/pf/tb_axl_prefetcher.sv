@@ -6,12 +6,14 @@
 //            requests (line, partition, bank from the XOR hash) must equal the model's;
 //            stream_valid_o / stream_depth_o must follow the model's stream table cycle by cycle
 //            at one constant latency (measured on the first event); evt_drop_o must count the
-//            events not taken. Directed: allocation by filter and hint, NOPF, 4 KiB stop and
-//            follow, depth raise and steal, replacement, round-robin intake, round-robin issue,
-//            pause, discard on pf_enable = 0 (a request already shown to a bank may complete).
-//            Random: walker streams with noise, duplicated events, random ready, pause,
-//            pf_enable and hash masks; back-to-back bursts checked by bounds; reset under
-//            traffic. Gateway, or +define+AXL_CONTROLLER / +define+AXL_MIDPOINT.
+//            events the model's event queues drop. Directed: allocation by filter and hint,
+//            NOPF, filter depth, 4 KiB stop and follow, stop boundary and hint 3, page
+//            continuation (same entry, same depth, issue at once), depth raise and steal,
+//            replacement, intake with every bank sending each cycle, round-robin issue, pause,
+//            discard on pf_enable = 0 (a request already shown to a bank may complete).
+//            Random: walker streams with noise, events from several banks at once, random
+//            ready, pause, pf_enable, boundary and hash masks; back-to-back bursts checked by
+//            bounds; reset under traffic. Gateway, or +define+AXL_CONTROLLER / AXL_MIDPOINT.
 // Latency  : not applicable (testbench); a cycle watchdog ends a hang with TEST FAILED.
 // -----------------------------------------------------------------------------------------------
 `include "axl_pf_model.sv"
@@ -105,13 +107,14 @@ module tb_axl_prefetcher;
   longint drops_total;  // events dropped over the whole run (expected)
   bit issued_since_reset[longint];  // lines handshaked since the last reset
   bit model_on;  // lockstep comparison of the stream table
+  bit burst_on;  // the monitor records the streams' ranges after each event (burst check)
   int lat = -1;  // cycles from an event's edge to its effect on stream_valid_o/stream_depth_o
   bit cal_pending;
   longint cal_edge;
   longint mcyc;  // monitor edges since the reset release
   bit [NB-1:0] blocked;  // ready held low by the test
   bit rand_ready;
-  bit one_per_cycle;  // check: at most one request handshake a cycle
+  int hs_per_cycle[longint];  // request handshakes in each cycle that had some
   bit [3:0] en_hist;  // pf_enable at the last four edges
   bit [NB-1:0] hold_v;
   axl_pf_req_t hold_p[NB];
@@ -173,8 +176,27 @@ module tb_axl_prefetcher;
         hold_p[b] = req[b];
       end
       en_hist = {en_hist[2:0], cfg.pf_enable};
-      if (one_per_cycle && n_hs > 1) fail($sformatf("%0d request handshakes in one cycle", n_hs));
+      if (n_hs > 0) hs_per_cycle[cyc] = n_hs;
       drops_obs += longint'(evt_drop);
+      // the model's event queues take this edge's events (after the take of this edge)
+      begin
+        bit v[4];
+        axl_pf_model::evt_t e[4];
+        int nd;
+        for (int b = 0; b < 4; b++) begin
+          v[b] = (b < NB) ? evt_valid[b] : 1'b0;
+          e[b].kind = (b < NB) ? int'(evt[b].kind) : 0;
+          e[b].la = (b < NB) ? longint'(evt[b].la) : 0;
+          e[b].part = (b < NB) ? int'(evt[b].part) : 0;
+          e[b].hint = (b < NB) ? int'(evt[b].hint) : 0;
+        end
+        nd = model.intake_step(v, e);
+        drops_exp += longint'(nd);
+        drops_total += longint'(nd);
+        if (burst_on) lives_update();
+        // calibration: the edge at which the model took the first event
+        if (cal_pending && cal_edge < 0 && model.valid[0]) cal_edge = mcyc;
+      end
       // budget invariant and unused entries
       sum = 0;
       for (int s = 0; s < MaxStreams; s++) begin
@@ -195,7 +217,7 @@ module tb_axl_prefetcher;
         snap_valid[idx][s] = (s < NS) ? model.valid[s] : 1'b0;
         snap_depth[idx][s] = (s < NS && model.valid[s]) ? model.depth[s] : 0;
       end
-      if (cal_pending && stream_valid != '0) begin
+      if (cal_pending && cal_edge >= 0 && stream_valid != '0) begin
         cal_pending = 1'b0;
         if (lat < 0) begin
           lat = int'(mcyc - cal_edge);
@@ -238,22 +260,27 @@ module tb_axl_prefetcher;
   // ---------------------------------------------------------------------------------------------
   // Stimulus helpers (called at a falling edge; return at a falling edge)
   // ---------------------------------------------------------------------------------------------
+  // The model takes the driven events at the next rising edge (monitor).
   task automatic drive_evt(int kind, longint la, int pt, int hint, bit [NB-1:0] mask);
-    int n;
-    n = 0;
     for (int b = 0; b < NB; b++) begin
       evt_valid[b] = mask[b];
       evt[b].kind = axl_pf_evt_e'(kind);
       evt[b].la = AXL_LA_W'(la);
       evt[b].part = AXL_PART_W'(pt);
       evt[b].hint = axl_hint_e'(hint);
-      n += int'(mask[b]);
     end
-    if (n > 0) begin
-      drops_exp += longint'(n - 1);
-      drops_total += longint'(n - 1);
-      model.event_in(kind, la, pt, hint);
+  endtask
+
+  // Wait until the model's event queues are empty, then for the unit's table pipeline
+  task automatic drain();
+    int n;
+    n = 0;
+    while (!model.evq_empty() && n < 100) begin
+      @(negedge clk);
+      n++;
     end
+    if (!model.evq_empty()) fail("the model's event queues did not drain");
+    cycles(4);
   endtask
 
   task automatic idle_evt();
@@ -331,12 +358,25 @@ module tb_axl_prefetcher;
     end
   endfunction
 
-  // One event on the banks of mask, then settle and compare everything
+  // One event on the banks of mask, then settle and compare everything. The unit takes the
+  // copies of an event from several banks in successive cycles and may issue between them,
+  // which the untimed model cannot order: every bank is paused while they are taken.
   task automatic ev_mask(int kind, longint la, int pt, int hint, bit [NB-1:0] mask, string what);
     int cap[4];
+    bit [NB-1:0] p;
+    bit multi;
+    multi = !$onehot0(mask);
+    p = pause;
+    if (multi) begin
+      pause = '1;
+      cycles(2);
+    end
     drive_evt(kind, la, pt, hint, mask);
     @(negedge clk);
     idle_evt();
+    drain();
+    pause = p;
+    if (multi) cycles(2);
     room(cap);
     model_issue(cap);
     settle();
@@ -378,7 +418,7 @@ module tb_axl_prefetcher;
 
   task automatic calibrate(longint la);
     cal_pending = 1'b1;
-    cal_edge = mcyc;
+    cal_edge = -1;
     ev(0, la, 1, 2, "first allocation");
     if (cal_pending) begin
       fail("no stream became valid after a MISS with the stream hint");
@@ -422,14 +462,18 @@ module tb_axl_prefetcher;
     a = pg(3300) + 40;
     ev(KMiss, a, 5, HRsvd, "hint 3 miss");
     ev(KMiss, a + 1, 5, HRsvd, "hint 3 miss after miss");
-    // filter depth: eight other misses push the line out
+    // filter depth (twice the streams, at least 8): as many other misses push the line out
     a = pg(3400) + 1;
     ev(KMiss, a, 6, HDef, "miss to be aged out");
-    for (int i = 0; i < 8; i++) ev(KMiss, pg(3500 + 7 * i) + 9, 0, HDef, "filler");
+    for (int i = 0; i < int'(model.filter_len); i++) begin
+      ev(KMiss, pg(3500 + 7 * i) + 9, 0, HDef, "filler");
+    end
     ev(KMiss, a + 1, 6, HDef, "miss after the filter forgot");
-    ev(KMiss, pg(3600) + 3, 7, HDef, "filter miss");
-    for (int i = 0; i < 7; i++) ev(KMiss, pg(3700 + 7 * i) + 9, 0, HDef, "filler");
-    ev(KMiss, pg(3600) + 4, 7, HDef, "miss with the line seventh newest");
+    ev(KMiss, pg(3800) + 3, 7, HDef, "filter miss");
+    for (int i = 0; i < int'(model.filter_len) - 1; i++) begin
+      ev(KMiss, pg(3900 + 7 * i) + 9, 0, HDef, "filler");
+    end
+    ev(KMiss, pg(3800) + 4, 7, HDef, "miss with the line oldest in the filter");
   endtask
 
   task automatic directed_page();
@@ -445,6 +489,95 @@ module tb_axl_prefetcher;
     ev(KMiss, a, 2, HStream, "second stream near a page end");
     ev(KMiss, a + 3, 2, HDef, "miss two lines into the next page");
     ev(KHitPf, a + 10, 2, HDef, "demand beyond the window");
+  endtask
+
+  // Change the stop boundary at a settled point; streams stopped at the old one may go on
+  task automatic set_boundary(int v, string what);
+    int cap[4];
+    cfg.pf_boundary = AXL_PF_BOUND_W'(v);
+    model.boundary = v;
+    cycles(4);
+    room(cap);
+    model_issue(cap);
+    settle();
+    compare_reqs(what);
+  endtask
+
+  // Stop boundary, hint 3, page continuation
+  task automatic directed_boundary();
+    longint a;
+    int s0;
+    int d0;
+    bit seen;
+    section = "stop boundary and hint 3";
+    // hint 3: a stream allocated by the filter near a 4 KiB end issues across it
+    a = pg(50000) + 57;
+    ev(KMiss, a, 1, HRsvd, "hint 3 miss");
+    ev(KMiss, a + 1, 1, HRsvd, "hint 3 stream near a page end");
+    for (int i = 2; i < 6; i++) ev(KHitInfl, a + i, 1, HRsvd, "hint 3 raise across the page end");
+    // a default-hint demand of the same stream takes the permission away again
+    ev(KHitPf, a + 6, 1, HDef, "hint 0 demand of a hint 3 stream");
+    // a hint 3 stream stops at a 2 MiB boundary
+    a = (longint'(3) << 15) - 4;
+    ev(KMiss, a, 2, HRsvd, "hint 3 miss near 2 MiB");
+    ev(KMiss, a + 1, 2, HRsvd, "hint 3 stream near a 2 MiB end");
+    ev(KHitInfl, a + 2, 2, HRsvd, "hint 3 raise at a 2 MiB end");
+    ev(KHitPf, a + 4, 2, HRsvd, "hint 3 demand across 2 MiB");
+    // larger boundaries: hint 0 streams cross 4 KiB ends inside the region, stop at its end
+    set_boundary(2, "boundary 16 KiB");
+    a = pg(50100) + 60;
+    ev(KMiss, a, 3, HStream, "stream at a 4 KiB end inside 16 KiB");
+    ev(KHitInfl, a + 1, 3, HDef, "raise inside 16 KiB");
+    a = pg(50200 + 3) + 61;  // pages 50200 to 50203 are one 16 KiB region
+    ev(KMiss, a, 4, HStream, "stream at a 16 KiB end");
+    ev(KHitInfl, a + 1, 4, HDef, "raise at a 16 KiB end");
+    set_boundary(9, "boundary 2 MiB");
+    a = (longint'(5) << 15) - 3;
+    ev(KMiss, a, 5, HStream, "stream at a 2 MiB end");
+    ev(KHitInfl, a + 1, 5, HDef, "raise at a 2 MiB end");
+    set_boundary(0, "boundary 4 KiB");
+    // continuation: a stream stopped at its page end goes on in the same entry with the same
+    // depth when a demand lands on the first line of the next page, and issues at once
+    section = "page continuation";
+    a = pg(50300) + 56;
+    ev(KMiss, a, 6, HStream, "stream before a page end");
+    ev(KHitInfl, a + 1, 6, HDef, "raise before a page end");
+    ev(KHitInfl, a + 2, 6, HDef, "raise before a page end");
+    for (int i = 3; i < 8; i++) ev(KHitPf, a + i, 6, HDef, "demand up to the page end");
+    s0 = -1;
+    for (int i = 0; i < NS; i++) if (model.valid[i] && model.last[i] == a + 7) s0 = i;
+    if (s0 < 0) begin
+      fail("continuation: no stream at the page end (testbench)");
+      return;
+    end
+    d0 = int'(stream_depth[s0]);
+    drive_evt(KMiss, pg(50301), 6, HDef, NB'(1));
+    @(negedge clk);
+    idle_evt();
+    seen = 1'b0;
+    for (int c = 0; c < 12 && !seen; c++) begin
+      foreach (obs_q[i]) if (obs_q[i].la == pg(50301) + 1) seen = 1'b1;
+      @(negedge clk);
+    end
+    if (!seen) fail("continuation: no prefetch of the next page within 12 cycles of its demand");
+    drain();
+    if (!stream_valid[s0] || int'(stream_depth[s0]) != d0 || model.last[s0] != pg(50301)) begin
+      fail($sformatf(
+           "continuation: entry %0d valid %0d depth %0d (was %0d), model last %h",
+           s0,
+           stream_valid[s0],
+           stream_depth[s0],
+           d0,
+           model.last[s0]
+           ));
+    end
+    begin
+      int cap[4];
+      room(cap);
+      model_issue(cap);
+    end
+    settle();
+    compare_reqs("continuation into the next page");
   endtask
 
   // Depth raise to the maximum and beyond, stealing, allocation with an empty pool,
@@ -478,107 +611,90 @@ module tb_axl_prefetcher;
     for (int s = 0; s < 4; s++) ev(KMiss, pg(7900 + s) + 7, 1, HStream, "replace");
   endtask
 
-  // Round-robin intake: every bank sends a distinct stream-hinted miss in each of NB cycles;
-  // one is taken a cycle, one from each bank over the NB cycles, the rest dropped
+  // Intake: every bank sends a distinct stream-hinted miss in each of NCyc cycles, with every
+  // bank paused so that nothing issues in between. While a bank's queue has room no event is
+  // dropped; once it is full, the drops are those of the model's queues. Afterwards the queued
+  // events drain into the stream table (compared cycle by cycle) and the streams issue as the
+  // model says.
   task automatic directed_intake();
-    longint l;
-    longint p;
-    int c;
-    int b;
-    int seen_c[4];
-    int seen_b[4];
-    int n_pages;
-    longint pages[$];
+    localparam int QDepthEv = 4;  // event queue entries per bank (specification)
+    localparam int NCyc = 3 * QDepthEv;
+    int cap[4];
+    longint d0;
     section = "event intake";
     if (NB == 1) return;
-    model_on = 1'b0;
-    for (c = 0; c < NB; c++) begin
-      for (b = 0; b < NB; b++) begin
+    pause = '1;
+    cycles(2);
+    d0 = drops_obs;
+    for (int c = 0; c < NCyc; c++) begin
+      for (int b = 0; b < NB; b++) begin
         evt_valid[b] = 1'b1;
         evt[b].kind = AXL_PF_EVT_MISS;
         evt[b].la = AXL_LA_W'(pg(1000 * (c * NB + b + 1)) + 5);
         evt[b].part = AXL_PART_W'(b);
         evt[b].hint = AXL_HINT_STREAM;
       end
-      drops_exp += longint'(NB - 1);
-      drops_total += longint'(NB - 1);
       @(negedge clk);
-    end
-    idle_evt();
-    settle();
-    compare_drops("simultaneous events");
-    if (stream_valid != MaxStreams'((1 << NB) - 1)) begin
-      fail($sformatf("streams valid %b after %0d taken events", stream_valid, NB));
-    end
-    for (int s = 0; s < NB; s++) begin
-      if (int'(stream_depth[s]) != D0) fail($sformatf("stream %0d depth %0d", s, stream_depth[s]));
-    end
-    for (int i = 0; i < 4; i++) begin
-      seen_c[i] = 0;
-      seen_b[i] = 0;
-    end
-    foreach (obs_q[i]) begin
-      p = (obs_q[i].la >> 6) / 1000 - 1;
-      c = int'(p) / NB;
-      b = int'(p) % NB;
-      l = pg(1000 * (p + 1)) + 5;
-      if (p < 0 || c >= NB || obs_q[i].la <= l || obs_q[i].la > l + D0 || obs_q[i].part != b) begin
-        fail($sformatf("intake: request %s from no taken event", req_str(obs_q[i])));
-      end else if (obs_q[i].la == l + 1) begin
-        seen_c[c]++;
-        seen_b[b]++;
+      // cycle c's events were offered at the edge just passed: the queues had room for them
+      // in the first QDepthEv cycles
+      if (c < QDepthEv && drops_obs != d0) begin
+        fail($sformatf("intake: %0d events dropped in cycle %0d, queues had room", drops_obs - d0, c
+             ));
       end
     end
-    if (obs_q.size() != NB * D0)
-      fail($sformatf("intake: %0d requests, expected %0d", obs_q.size(), NB * D0));
-    for (int i = 0; i < NB; i++) begin
-      if (seen_c[i] != 1) fail($sformatf("intake: %0d events taken in cycle %0d", seen_c[i], i));
-      if (seen_b[i] != 1)
-        fail($sformatf("intake: %0d events taken from bank %0d over %0d cycles", seen_b[i], i, NB));
-    end
-    obs_q.delete();
-    exp_q.delete();
+    idle_evt();
+    drain();
+    if (drops_obs == d0) fail("intake: no event dropped with every queue full");
+    compare_drops("every bank sending each cycle");
+    pause = '0;
+    cycles(2);
+    room(cap);
+    model_issue(cap);
+    settle();
+    compare_reqs("issue after the intake burst");
   endtask
 
-  // Round-robin issue over streams: all streams trained with pf_enable low, then enabled
+  // Issue: all streams trained with pf_enable low, then enabled. Each bank takes up to one
+  // request a cycle, chosen round-robin among the streams whose next line is in that bank: so
+  // with several banks more than one request issues in some cycle, and the whole set issues
+  // within the cycles its busiest bank needs plus the round-robin wait of one round.
   task automatic directed_issue_rr();
-    int cnt[MaxStreams];
-    int s;
-    int mx;
-    int mn;
-    axl_pf_model::req_t order[$];
+    int per_bank[4];
+    int busiest;
+    longint t0;
+    longint t_last;
+    int multi;
     section = "issue round-robin";
     set_ctrl(1'b0, '0, "disable");
     for (int i = 0; i < NS; i++) ev(KMiss, pg(20000 + 10 * i) + 3, i % 8, HStream, "train");
-    one_per_cycle = 1'b1;
     cfg.pf_enable = 1'b1;
-    cycles(2);
+    t0 = cyc;
     begin
       int cap[4];
       room(cap);
       model_issue(cap);
     end
-    settle();
-    one_per_cycle = 1'b0;
-    order = obs_q;
-    compare_reqs("issue after enable");
-    for (int i = 0; i < MaxStreams; i++) cnt[i] = 0;
-    foreach (order[i]) begin
-      s = int'(((order[i].la >> 6) - 20000) / 10);
-      if (s < 0 || s >= NS) continue;
-      cnt[s]++;
-      mx = 0;
-      mn = 1 << 30;
-      for (int k = 0; k < NS; k++) begin
-        if (cnt[k] > mx) mx = cnt[k];
-        if (cnt[k] < mn) mn = cnt[k];
-      end
-      if (mx - mn > 1) begin
-        fail($sformatf(
-             "issue not round-robin: after %0d requests counts differ by %0d", i + 1, mx - mn));
-        break;
-      end
+    for (int b = 0; b < 4; b++) per_bank[b] = 0;
+    foreach (exp_q[i]) per_bank[exp_q[i].bank]++;
+    busiest = 0;
+    for (int b = 0; b < 4; b++) if (per_bank[b] > busiest) busiest = per_bank[b];
+    t_last = t0;
+    multi = 0;
+    while (obs_q.size() < exp_q.size() && cyc < t0 + 4000) begin
+      @(posedge clk);
+      #0;
+      if (obs_q.size() > 0) t_last = cyc;
     end
+    settle();
+    compare_reqs("issue after enable");
+    // handshakes per cycle are counted by the monitor
+    foreach (hs_per_cycle[c]) if (c >= t0 && hs_per_cycle[c] > 1) multi++;
+    if (NB > 1 && multi == 0) fail("issue: never more than one request in a cycle");
+    if (t_last - t0 > longint'(busiest + NS + 8)) begin
+      fail($sformatf(
+           "issue: the requests took %0d cycles, busiest bank %0d of them", t_last - t0, busiest));
+    end
+    hs_per_cycle.delete();
   endtask
 
   // Pause: a paused bank is given no new request; the stream stops at its first line there
@@ -739,8 +855,12 @@ module tb_axl_prefetcher;
       if ($urandom_range(99, 0) < 3 || (!cfg.pf_enable && $urandom_range(99, 0) < 15)) begin
         set_ctrl(!cfg.pf_enable, pause, "pf_enable change");
       end
+      if ($urandom_range(99, 0) < 2) begin
+        set_boundary(($urandom_range(3, 0) == 0) ? 9 : $urandom_range(3, 0), "boundary change");
+      end
     end
     set_ctrl(1'b1, '0, "end of random part");
+    set_boundary(0, "end of random part");
     rand_ready = 1'b0;
   endtask
 
@@ -779,11 +899,11 @@ module tb_axl_prefetcher;
     life_hi.delete();
     life_part.delete();
     rand_ready = 1'b1;
+    burst_on = 1'b1;
     for (int i = 0; i < n; i++) begin
       if ($urandom_range(99, 0) < 80) begin
         gen_event(kind, la, pt, hint);
         drive_evt(kind, la, pt, hint, rand_mask());
-        lives_update();
       end else begin
         idle_evt();
       end
@@ -802,7 +922,8 @@ module tb_axl_prefetcher;
     end
     idle_evt();
     pause = '0;
-    cycles(4);
+    drain();
+    burst_on = 1'b0;
     settle();
     rand_ready = 1'b0;
     compare_drops(what);
@@ -863,13 +984,14 @@ module tb_axl_prefetcher;
     cfg.hash_mask[1] = AXL_HASH_MASK_W'(32'h1084_2108);
     cfg.pf_enable = 1'b1;
     cfg.pf_mshr_reserve = '0;
+    cfg.pf_boundary = '0;
     evt_valid = '0;
     evt = '0;
     pause = '0;
     blocked = '0;
     rand_ready = 1'b0;
-    one_per_cycle = 1'b0;
     model_on = 1'b0;
+    burst_on = 1'b0;
     lockstep_errors = 0;
     drops_total = 0;
     cycles(2);
@@ -878,6 +1000,7 @@ module tb_axl_prefetcher;
     model_on = 1'b1;
     directed_alloc();
     directed_page();
+    directed_boundary();
     do_reset("depth");
     directed_depth();
     do_reset("intake");
@@ -927,8 +1050,11 @@ module tb_axl_prefetcher;
     need(model.n_raise_steal, 5, "depth raise taken from another stream");
     need(model.n_raise_max + model.n_raise_none, 1, "depth raise refused");
     need(model.n_page_stop, 5, "issue stopped at a page end");
+    need(model.n_cross_pass, 3, "hint 3 stream issuing past its stop boundary");
+    need(model.n_cross_stop, 1, "hint 3 stream stopped at a 2 MiB boundary");
+    if (NB > 1) need(model.n_evq_wait, 20, "events waiting behind others in the event queues");
+    if (NB > 1) need(model.n_evq_full, 5, "events dropped at a full event queue");
     need(model.n_issued, 500, "requests");
-    if (NB > 1) need(int'(drops_total), 20, "dropped events");
     if (model.n_model_errors != 0) fail("model errors");
     $display("lockstep mismatches: %0d", lockstep_errors);
     if (errors == 0) $display("TEST PASSED tb_axl_prefetcher (%s)", Preset);
