@@ -201,6 +201,13 @@ PF_MSHR_RESERVE (0x084)
   exceed this value, and signals the prefetcher to pause at or below it. A value at or above
   the bank's MSHR count stops prefetching into that bank.
 
+  The reset value stays MSHRs per bank / 4. Measured on Gateway (``make test``,
+  ``perf_prefetch`` with ``+PF_RESERVE``; ``pf_throttle``): the prefetch figure is 61.4% (hint
+  0) and 81.7% (hint 3) at 4, 71.8% and 91.8% at 2, 73.8% and 85.1% at 1, 76.1% and 96.1% at
+  0; the target of 90% with hint 0 is reached at no value, so no value reaches both figures.
+  ``pf_throttle`` measures 0.951 demand beats per cycle per manager port at 4; it was not run
+  at the lower values with this prefetcher.
+
 SCRUB_INTERVAL (0x088)
   [15:0] cycles between patrol scrub steps (a step follows the acceptance of the previous one
   by at least SCRUB_INTERVAL + 1 cycles), 0 turns the scrubber off. A step checks one way of
@@ -277,7 +284,7 @@ PF_ISSUED_COUNT, PF_USEFUL_COUNT, PF_LATE_COUNT, PF_DROP_COUNT (0x14C-0x158)
   MSHR (``axl_unit_status_t.evt_pf_issued``, from the banks). PF_USEFUL_COUNT: first demand
   hits on prefetched lines (``evt_pf_useful``, from the banks). PF_LATE_COUNT: demand accesses
   that met an in-flight prefetch (``evt_pf_late``, from the banks).
-  PF_DROP_COUNT: bank events the prefetcher dropped because that bank's event queue (four
+  PF_DROP_COUNT: bank events the prefetcher dropped because that bank's event queue (two
   entries; the prefetcher takes one event a cycle) was full (``pf_evt_drop``, a count per
   cycle).
 

@@ -44,8 +44,8 @@ Module and ports
    );
 
 ``axl_pkg`` fixes ``AXL_MAX_STREAMS`` = 16, ``AXL_PF_DEPTH_W`` = 7 (a depth or line count, 0 to
-64), ``AXL_PF_MAX_DEPTH`` = 32, ``AXL_PF_EVQ_DEPTH`` = 4 (event queue entries per bank),
-``AXL_PF_QUEUE_DEPTH`` = 2 (request queue entries per bank), ``AXL_PF_FILTER_TAG_W`` = 20,
+64), ``AXL_PF_MAX_DEPTH`` = 32, ``AXL_PF_EVQ_DEPTH`` = 2 (event queue entries per bank),
+``AXL_PF_QUEUE_DEPTH`` = 2 (request queue entries per bank), ``AXL_PF_FILTER_TAG_W`` = 16,
 ``AXL_PF_BOUND_MAX`` = 9 and ``AXL_PF_REGION_W`` = 15 (2 MiB of lines);
 ``axl_pf_filter_depth(Cfg)`` = max(8, 2 x ``Cfg.num_streams``) (32 on Gateway, 8 on Controller
 and Midpoint).
@@ -68,17 +68,17 @@ Definitions
   presets). Invariant: the sum of the depths of valid streams is at most B (an assertion checks
   it). pool = B - sum.
 * Recent-miss filter: the last F = ``axl_pf_filter_depth(Cfg)`` demand misses (FIFO),
-  excluding hint 1; each entry holds fold(line + 1), where fold(x) = x[19:0] XOR x[33:20]
+  excluding hint 1; each entry holds fold(line + 1), where fold(x) = x[15:0] XOR x[31:16] XOR x[33:32]
   (``axl_pf_fold``). "L - 1 missed recently" means fold(L) equals an entry. Two lines with the
   same fold are rare; a false match only allocates a stream.
 
 Event intake
 ~~~~~~~~~~~~
 
-* Each bank's events enter that bank's event queue of 4 entries. Each cycle the head of one
+* Each bank's events enter that bank's event queue of 2 entries. Each cycle the head of one
   non-empty queue is taken, round-robin over the banks (the bank after the one taken last
   first, bank 0 first after reset), into a registered stage, so the match below runs on
-  registered inputs. An event that finds its queue full (4 entries before this cycle's take)
+  registered inputs. An event that finds its queue full (2 entries before this cycle's take)
   is dropped and counted on ``evt_drop_o``; no event is dropped while its queue has room.
   The stream table takes one event a cycle, as many as the banks can send on average; the
   queues absorb the cycles in which several banks report at once.
@@ -175,7 +175,7 @@ Submodules under ``rtl/pf``:
 ================= ================================================================================
 module            function
 ================= ================================================================================
-``axl_pf_intake`` event queue per bank (``axl_fifo``, 4 entries), round-robin take of one
+``axl_pf_intake`` event queue per bank (``axl_fifo``, 2 entries), round-robin take of one
                   event a cycle, drop count, intake register
 ``axl_pf_table``  stream table: match stage, update stage, depth budget
 ``axl_pf_filter`` recent-miss filter, ``axl_pf_filter_depth(Cfg)`` folded entries
@@ -188,29 +188,33 @@ module            function
 Stream state
 ~~~~~~~~~~~~
 
-Each stream keeps ``last`` (34 bits), ``ahead`` = next - last, its depth, its partition and the
-bank hash of its page. Because a stream only prefetches within the page of its last line,
-page(s) = page(last) always, and next = last + ahead with 1 <= ahead <= d + 1 (at most
-``AXL_PF_MAX_DEPTH`` + 1; a donor's ahead may exceed its reduced depth by one until its demand
-moves on). Storing ahead instead of next keeps every issue and training calculation a few bits
-wide:
+Each stream keeps ``last`` (34 bits), ``ahead`` = next - last, its depth, its partition, its
+cross flag and the bank hash of the 2 MiB region of last. A stream only prefetches within the
+stop region of its last line, which lies inside the 2 MiB region of last (boundaries are at most
+2 MiB), and next = last + ahead with 1 <= ahead <= d + 1 (at most ``AXL_PF_MAX_DEPTH`` + 1; a
+donor's ahead may exceed its reduced depth by one until its demand moves on). Storing ahead
+instead of next keeps every issue and training calculation narrow:
 
-* wants to issue: ahead <= d and last[5:0] + ahead < 64 (a 7-bit add);
-* the issued line: {last[33:6], last[5:0] + ahead} (no carry into the page);
+* off = last[14:0] + ahead (16 bits: the line's offset in the 2 MiB region, with carry);
+* wants to issue: ahead <= d, no carry out of bit 14, and, unless the stream may cross, no
+  change of off's bits at and above 6 + ``PF_BOUNDARY`` against last[14:0] (a mask of the
+  registered boundary value);
+* the issued line: {last[33:15], off[14:0]};
 * training by L: ahead becomes max(ahead + issued - (L - last), 1), where issued is 1 if the
   stream issues in the same cycle, so a same-cycle issue and training merge without a lost
   update.
 
-The bank of the next line is the page part of the hash XOR the hash of the 6 line-in-page bits.
-The hash is linear, so the page part (computed once per event in the match stage) is stored per
-stream and only a hash over 4 or 5 bits is evaluated per stream per cycle. When the hash masks
-change the stored page hashes are stale, so the prefetcher invalidates every stream (and issues
-nothing that cycle). ``cfg_i.pf_enable`` and ``cfg_i.hash_mask`` are registered on entry, so
-that neither reaches the issue choice or the stream table from the register block in the same
-cycle: an enable change takes effect one cycle later, and a mask change invalidates the streams
-the cycle after it (the issue and page hashes then use the new masks). The register block
-allows a mask write only while no line is valid; software should also clear ``CTRL.PF_ENABLE``
-first, so that no prefetch is queued across the change.
+The bank of the next line is the 2 MiB-region part of the hash XOR the hash of the 15 offset
+bits. The hash is linear, so the region part (computed once per event in the match stage) is
+stored per stream and a hash over 13 or 14 bits is evaluated per stream per cycle. When the
+hash masks change the stored region hashes are stale, so the prefetcher invalidates every
+stream (and issues nothing that cycle). ``cfg_i.pf_enable``, ``cfg_i.pf_boundary`` and
+``cfg_i.hash_mask`` are registered on entry, so that none reaches the issue choice or the stream
+table from the register block in the same cycle: an enable or boundary change takes effect one
+cycle later, and a mask change invalidates the streams the cycle after it (the issue and region
+hashes then use the new masks). The register block allows a mask write only while no line is
+valid; software should also clear ``CTRL.PF_ENABLE`` first, so that no prefetch is queued
+across the change.
 
 Pipeline
 ~~~~~~~~
@@ -218,10 +222,12 @@ Pipeline
 =========== ===========================================================================
 cycle       work
 =========== ===========================================================================
-intake      round-robin choice among the banks' events; event and drop count registered
+queue       the bank's event enters its event queue (or is dropped, counted, when full)
+intake      round-robin take of one queue head; event registered
 match       L - last for every stream in parallel (34-bit subtracts), kept as "distance
             1 to 127" and its low 7 bits; the same against the line of the event now in
-            the update stage (bypass); recent-miss filter test; page hash of L; registered
+            the update stage (bypass); recent-miss filter test (folds); hash of the 2 MiB
+            region of L; registered
 update      window test (distance <= d + 1) against the registered depths, lowest match,
             training or allocation, depth raise or steal, running depth total, LRU touch,
             filter push; the stream written is remembered for the next event's bypass
@@ -233,7 +239,7 @@ of at most one stream (the trained or allocated one); for that stream the next u
 bypass distance (against the older event's line) instead of the stored one. Depths, validity,
 the LRU order and the pool are read from registers in the update stage itself, so they are
 always current. For the filter, the entry that the older event's push overwrites is left out of
-the test and the older event's line is tested by the bypass distance (distance 1). The table
+the test and the older event's entry, fold(line + 1), is compared with fold(L) directly. The table
 therefore behaves exactly as if the events were applied one at a time, at one event a cycle.
 
 Least recently hit
@@ -267,27 +273,31 @@ bounds that). ``pause_i`` is registered before the issue choice.
 Timing
 ~~~~~~
 
-Match stage: one 34-bit subtract and a zero test per stream (about 1.4 ns), in parallel.
-Update stage: a 7-bit compare per stream, a 16-way lowest-index pick and the depth, ahead and
-total updates (7-bit adds, multiplexers); the LRU picks and the allocation depth come from
-registers in parallel. Issue: a 7-bit add, a 4- or 5-bit hash, a queue-room multiplexer and a
-16-way round-robin pick, then the request multiplexer into the queue. No path starts at a
-configuration input: the enable and the hash masks are registered on entry.
+Match stage: one 34-bit subtract and a zero test per stream (about 1.4 ns), in parallel, and the
+filter's fold compares. Update stage: a 7-bit compare per stream, a 16-way lowest-index pick and
+the depth, ahead and total updates (7-bit adds, multiplexers); the LRU picks and the allocation
+depth come from registers in parallel. Issue: a 16-bit offset add and the boundary mask test, a
+13- or 14-bit hash, a queue-room multiplexer and a 16-way round-robin pick per bank, then the
+request multiplexer into each bank's queue. No path starts at a configuration input: the
+enable, the boundary and the hash masks are registered on entry.
 
-Measured: ``axl_prefetcher`` synthesized alone in the Gateway configuration (16 streams, four
-banks) by the synthesis flow (``make synth SYN_TOP=axl_prefetcher``), timed at the slow corner
-before placement with the unit constraints (30% of the period outside each boundary): about
-19,700 cells; worst setup path 1.39 ns of the 2.0 ns period (slack 0.60 ns), from a stream's
-ahead count through the issue choice into a bank queue's data register; the stream table's
-update paths end within 1.35 ns. Before the configuration inputs were registered the worst
-path ran from the hash mask input through the issue choice (1.84 ns with the input's 0.6 ns).
+Measured (``make synth SYN_TOP=axl_prefetcher SYN_CORES=2``, Gateway, slow corner before
+placement, unit constraints with 30% of the period outside each boundary): 28,413 cells after
+mapping (budget 25,000: missed), worst setup slack +134 ps of the 2,000 ps period, from a
+stream's ahead count through the issue choice back into the ahead count. With four-entry event
+queues and 20-bit filter entries the unit had 31,143 cells (slack +215 ps); the two-entry queues
+and 16-bit entries took 2,700 off. The one-choice-per-bank issue is the largest part of the
+rest: the same unit with a single round-robin choice (one prefetch a cycle) synthesizes to about
+4,300 generic gates in the issue stage against 7,900 (Yosys generic mapping), which would bring
+the unit to about 24,000 cells; it was not measured through the flow nor in the prefetch figure.
 Not yet timed after placement, where wire delays lower these margins.
 
 Assertions
 ~~~~~~~~~~
 
-Request valid and payload held until ready, one issue a cycle, issue only when enabled, wanted
-and open, budget invariant, depth and ahead ranges, one-hot hit, grant, donor and allocation
+Request valid and payload held until ready, one issue per bank a cycle and a stream chosen by
+at most one bank, issue only when enabled, wanted and open, boundary in range, event pushed
+only with queue room, budget invariant, depth and ahead ranges, one-hot hit, grant, donor and allocation
 selects, round-robin grants one-hot (``axl_rr_arb``), queue push only with room.
 
 Verification
@@ -297,21 +307,36 @@ The unit testbench with its independent model and the top-level prefetch hit-rat
 adaptive-depth tests are written from this specification by someone other than the designer
 (Test plan chapter).
 
-Measured (Gateway, ``perf_prefetch`` seed 1: eight ascending streams, two per port, one line
-every 24 cycles each, four 4 KiB pages per stream, 100-cycle memory, default
-``PF_MSHR_RESERVE`` of 4): 1169 of 2016 reads after each stream's first four lines hit (58.0%,
-target 90%), 307 late, 540 misses. The figure is not met (known failure). What bounds it:
+Measured (Gateway, ``make test``, ``perf_prefetch``: eight ascending streams, two per port, one
+line every 24 cycles each, four 4 KiB pages per stream, 100-cycle memory, reset
+``PF_MSHR_RESERVE`` of 4 and ``PF_BOUNDARY`` of 4 KiB): with hint 0 (seed 1) 1238 of 2016 reads
+after each stream's first four lines hit (61.4%, target 90%), 287 late, 491 misses, no event
+dropped; with hint 3 (seed 2, ``+PF_HINT=3``) 1647 (81.7%), 231 late, 138 misses. Both miss the
+figure (known failures). With ``+PF_RESERVE`` on the same runs: hint 0 76.1% (reserve 0), 73.8%
+(1), 71.8% (2); hint 3 96.1% (0), 85.1% (1), 91.8% (2). What bounds it:
 
-* Prefetches stop at page ends, so each stream's first demand in a new page misses and its
-  next lines are issued only then; lines up to about five ahead are late by construction.
-* The eight streams run in step and cross pages together; each then needs its whole window
-  in flight at once, while the MSHRs above the reserve (12 a bank, each busy about 116 cycles
-  from allocation to FILL) are nearly all in use: each bank has all 12 busy in about a quarter
-  of the cycles. A stream rebuilds its window only as MSHRs free, about 3 cycles a line faster
-  than its demand, so 20 to 30 reads in a row after each crossing are late.
-* Measured on the same run with the reserve forced lower: 67.9% with 2, 73.2% with 0.
+* The eight streams start within 21 cycles of each other and cross every page end together.
+  After a crossing (or the start) a stream's lines L to about L + 9 are all requested within
+  about 100 cycles, and none returns before about 116 cycles (the time an MSHR is busy from
+  allocation to FILL): about ten lines a stream in flight, 80 in all, against 64 MSHRs, 48 of
+  them above the reset reserve. The prefetches of the later lines wait for MSHRs (or are
+  dropped at S2 when the pause comes too late) and are late or missed; the trace of each
+  stream (printed by the test) shows the losses in the first 20 lines and after each crossing.
+* With hint 0 each crossing also costs the first line of the new page (a miss) and about four
+  late lines by construction: the next lines are issued only when the demand lands there.
+* The figures move by several points between runs that differ only in queue timing (hint 3 at
+  the reset reserve gave 92.5% with four-entry event queues and 20-bit filter entries): the
+  streams compete for the same MSHRs at the same moments.
 
-Before the bank's S0 held prefetches that would meet a set hazard, the figure was 55.8%: the
-eight regions are 16 MiB apart, so the streams walk the same sets of a bank and S2 dropped
-about a fifth of the prefetches. Holding prefetches also while MSHRs are short gave 50.6%;
-holding on every FILL in S3 (instead of on S3's own tag write) gave 52.8%.
+Holding prefetches at S0 while the bank's free MSHRs (less those S3 and the prefetches in S1
+and S2 are about to take) are at or below the reserve, instead of dropping them at S2, gave
+55.9% and 80.5% (hint 0 and hint 3) at the reset reserve, 76.4% and 95.6% at reserve 0, 75.7%
+and 96.3% at reserve 1: not kept. Before this work (one event taken a cycle, eight-entry filter,
+one prefetch a cycle) the figure was 60.3%, with 171 events dropped.
+
+``pf_adapt`` (Gateway): 18 cycles moved a line of depth from another stream to the fast stream
+with all sixteen streams valid and no free budget; the fast stream reached depth 32.
+``pf_throttle`` (Gateway, reset reserve 4): demand miss bandwidth 0.951 beats per cycle per
+manager port; 12,786 bank cycles at or below the reserve, no prefetch allocation in them, 107
+of them with a prefetch waiting at the bank, 328 prefetch allocations above the reserve (206
+within 1000 cycles after such a wait).

@@ -17,7 +17,8 @@
 //            reads in order as a trace (h hit, l late, m miss). The prefetch and demand counters
 //            (HIT_COUNT, MISS_COUNT, PF_*) are read over APB and printed. The reads carry AxUSER
 //            hint +PF_HINT (default 0; hint 3 lets the streams prefetch across the 4 KiB stop
-//            boundary, which stays at its reset value).
+//            boundary, which stays at its reset value). PF_MSHR_RESERVE keeps its reset value
+//            unless +PF_RESERVE=<n> sets it (for measurements beside the figure).
 // Latency  : DRAM model latency 100 cycles.
 // Handshake: data checked by the scoreboards as usual.
 // -----------------------------------------------------------------------------------------------
@@ -37,6 +38,8 @@ class axl_test_perf_prefetch extends axl_test_base;
   localparam bit [11:0] R_PF_DROP = 12'h158;
   bit [39:0] base = 40'h03_0000_0000;
   int unsigned hint = 0;
+  int unsigned reserve = 0;
+  localparam bit [11:0] R_PF_RESERVE = 12'h084;
 
   function new(axl_env e);
     super.new("perf_prefetch", e);
@@ -64,8 +67,11 @@ class axl_test_perf_prefetch extends axl_test_base;
     real       rate;
     string     msg;
     string     trace;
+    bit [31:0] rd;
     bit [4:0]  user;
     void'($value$plusargs("PF_HINT=%d", hint));
+    if ($value$plusargs("PF_RESERVE=%d", reserve)) reg_write(R_PF_RESERVE, reserve);
+    reg_read(R_PF_RESERVE, rd);
     check(hint <= 3, $sformatf("+PF_HINT=%0d is not a hint", hint));
     user = {2'(hint), 3'd0};
     set_backpressure(100, 100, 0);
@@ -151,7 +157,8 @@ class axl_test_perf_prefetch extends axl_test_base;
     $display("PERF perf_prefetch: %s; %0d late, %0d misses; hit: <= %0d cycles %s%0d, %s%0.0f%%)",
              msg, tot_late, tot_miss, HIT_MAX, "AR to first R, slowest hit ", worst_hit,
              "(target >= ", 100.0 * TARGET);
-    $display("PERF perf_prefetch: AxUSER hint %0d, stop boundary 4 KiB", hint);
+    $display("PERF perf_prefetch: AxUSER hint %0d, stop boundary 4 KiB, PF_MSHR_RESERVE %0d", hint,
+             rd);
     check(tot == int'(N_STREAMS * (N_LINES - SKIP)), $sformatf("%0d reads measured", tot));
     check(rate >= TARGET, $sformatf(
           "prefetch hit rate %0.1f%% below %0.0f%%", 100.0 * rate, 100.0 * TARGET));

@@ -846,7 +846,9 @@ module axl_bank
   // the time it reaches S2: an operation in S1 or S2 that may write the tags of its set (a
   // demand or prefetch of the same set; a FILL, whose line is not known before S3), or a tag
   // write of the same set in S3. The S3 term is S3's own tag write, not its kind: holding on
-  // every FILL in S3 as well was measured to lower the prefetch hit rate.
+  // every FILL in S3 as well was measured to lower the prefetch hit rate. (A prefetch that
+  // finds no MSHR above the reserve is still dropped at S2: holding it was measured to lower
+  // the prefetch hit rate at the reset reserve too.)
   function automatic logic pf_set_busy(axl_bank_op_e kind, logic [AXL_LA_W-1:0] la,
                                        logic [SetW-1:0] set);
     return (((kind == AXL_BANK_OP_REQ) || (kind == AXL_BANK_OP_PF)) && (set_of(la) == set)) ||
@@ -855,26 +857,10 @@ module axl_bank
 
   logic [SetW-1:0] pf_set;
 
-  // S2 also drops a prefetch that finds no MSHR above the reserve. S0 holds the prefetch while
-  // the free MSHRs, less one for each older operation that may still take one (an allocation
-  // in S3, a demand access or prefetch in S1 or S2), are at or below the reserve.
-  localparam int unsigned ClaimW = AXL_MSHR_IDX_W + 3;
-
-  logic [ClaimW-1:0] pf_mshr_claim;
-  logic              pf_mshr_short;
-  logic              s1_may_alloc;
-  logic              s2_may_alloc;
-
-  assign s1_may_alloc  = (s1_op_q.kind == AXL_BANK_OP_REQ) || (s1_op_q.kind == AXL_BANK_OP_PF);
-  assign s2_may_alloc  = (s2_op_q.kind == AXL_BANK_OP_REQ) || (s2_op_q.kind == AXL_BANK_OP_PF);
-  assign pf_mshr_claim = ClaimW'(cfg_i.pf_mshr_reserve) + ClaimW'(s3_alloc) + ClaimW'(s1_may_alloc)
-                         + ClaimW'(s2_may_alloc);
-  assign pf_mshr_short = (ClaimW'(mshr_free_cnt) <= pf_mshr_claim);
-
   assign pf_set  = set_of(pf_req_i.la);
   assign pf_hold = pf_set_busy(s1_op_q.kind, s1_op_q.req.la, pf_set)
                    || pf_set_busy(s2_op_q.kind, s2_op_q.req.la, pf_set)
-                   || (s3_tagw && (s3_tset == pf_set)) || pf_mshr_short;
+                   || (s3_tagw && (s3_tset == pf_set));
 
   // ---------------------------------------------------------------------------------------------
   // Status: valid line count, error events, prefetcher and counter events

@@ -90,9 +90,9 @@ package axl_pkg;
   localparam int unsigned AXL_PF_MAX_DEPTH = 32;  // deepest a stream may prefetch, lines
   localparam int unsigned AXL_PF_MAX_BUDGET = 64;  // line budget over all streams, at most
   localparam int unsigned AXL_PF_FILTER_MIN = 8;  // recent-miss filter entries, at least
-  localparam int unsigned AXL_PF_FILTER_TAG_W = 20;  // bits of a filter entry (folded line)
+  localparam int unsigned AXL_PF_FILTER_TAG_W = 16;  // bits of a filter entry (folded line)
   localparam int unsigned AXL_PF_QUEUE_DEPTH = 2;  // prefetch queue entries toward each bank
-  localparam int unsigned AXL_PF_EVQ_DEPTH = 4;  // event queue entries from each bank
+  localparam int unsigned AXL_PF_EVQ_DEPTH = 2;  // event queue entries from each bank
   localparam int unsigned AXL_PAGE_LINES_W = 6;  // line index within a 4 KiB page (64 lines)
   // Stop boundary (PF_BOUNDARY): 4 KiB << field, field 0 to AXL_PF_BOUND_MAX (2 MiB)
   localparam int unsigned AXL_PF_BOUND_W = 4;  // PF_BOUNDARY field width
@@ -239,9 +239,15 @@ package axl_pkg;
     return (2 * c.num_streams > AXL_PF_FILTER_MIN) ? 2 * c.num_streams : AXL_PF_FILTER_MIN;
   endfunction
 
-  // Recent-miss filter entry of a line: its low AXL_PF_FILTER_TAG_W bits XOR the bits above
+  // Recent-miss filter entry of a line: the XOR of its AXL_PF_FILTER_TAG_W-bit pieces (the
+  // last one zero-extended)
   function automatic logic [AXL_PF_FILTER_TAG_W-1:0] axl_pf_fold(logic [AXL_LA_W-1:0] la);
-    return la[AXL_PF_FILTER_TAG_W-1:0] ^ AXL_PF_FILTER_TAG_W'(la[AXL_LA_W-1:AXL_PF_FILTER_TAG_W]);
+    logic [AXL_PF_FILTER_TAG_W-1:0] f;
+    f = '0;
+    for (int i = 0; i < AXL_LA_W; i++) begin
+      f[i%AXL_PF_FILTER_TAG_W] = f[i%AXL_PF_FILTER_TAG_W] ^ la[i];
+    end
+    return f;
   endfunction
 
   function automatic int unsigned axl_banks_per_mport(axl_cfg_t c);

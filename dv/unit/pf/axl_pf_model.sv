@@ -1,9 +1,9 @@
 // -----------------------------------------------------------------------------------------------
 // axl_pf_model -- transaction-level reference model of the stream prefetcher (unit testbench).
 // Function : the stream prefetcher of the specification (Stream prefetcher chapter): the
-//            event queues (one per bank, four entries, one event taken a cycle round-robin, an
+//            event queues (one per bank, two entries, one event taken a cycle round-robin, an
 //            event dropped only when its queue is full), the recent-miss filter (twice the
-//            streams, at least 8, entries folded to 20 bits), window match (lowest index),
+//            streams, at least 8, entries folded to 16 bits), window match (lowest index),
 //            stream follow into the next region, depth raise on HIT_INFL from the pool or from
 //            the least recently hit other stream, allocation into the lowest invalid entry or
 //            over the least recently hit stream with d = min(D0, pool) or one line taken from
@@ -21,10 +21,10 @@ class axl_pf_model;
   localparam int MaxStreams = 16;  // AXL_MAX_STREAMS of the specification
   localparam int MaxDepth = 32;  // AXL_PF_MAX_DEPTH of the specification
   localparam int FilterMin = 8;  // recent-miss filter entries, at least
-  localparam int FoldW = 20;  // bits of a filter entry
+  localparam int FoldW = 16;  // bits of a filter entry
   localparam int PageW = 6;  // 4 KiB of 64-byte lines
   localparam int RegionW = 15;  // 2 MiB of 64-byte lines: the largest stop boundary
-  localparam int EvqDepth = 4;  // event queue entries per bank
+  localparam int EvqDepth = 2;  // event queue entries per bank
   localparam int MaxBanks = 4;
 
   // Event kinds and hints (encodings of the package, repeated here as plain numbers)
@@ -151,11 +151,11 @@ class axl_pf_model;
     return cr ? (la >> RegionW) : (la >> (PageW + int'(boundary)));
   endfunction
 
-  // Filter entry of a line: its low 20 bits XOR the bits above
+  // Filter entry of a line: the XOR of its 16-bit pieces (bits 15:0, 31:16 and 33:32)
   static function bit [FoldW-1:0] fold(longint la);
     bit [33:0] l;
     l = 34'(la);
-    return l[FoldW-1:0] ^ FoldW'(l[33:FoldW]);
+    return l[15:0] ^ l[31:16] ^ FoldW'(l[33:32]);
   endfunction
 
   function int sum_depth();

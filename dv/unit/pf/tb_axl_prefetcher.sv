@@ -617,7 +617,7 @@ module tb_axl_prefetcher;
   // events drain into the stream table (compared cycle by cycle) and the streams issue as the
   // model says.
   task automatic directed_intake();
-    localparam int QDepthEv = 4;  // event queue entries per bank (specification)
+    localparam int QDepthEv = 2;  // event queue entries per bank (specification)
     localparam int NCyc = 3 * QDepthEv;
     int cap[4];
     longint d0;

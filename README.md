@@ -64,9 +64,11 @@ What the top level contains and the tests exercise (`make test`):
   until invalidated or wholly rewritten; written back with WUSER poison); error log with one
   event link per source and bank, separate saturating counters, overflow flag; error injection
   (ERR_INJ); patrol scrubber (SCRUB_INTERVAL, SCRUB_PASS_COUNT).
-- Stream prefetcher: ascending streams trained by demand misses of every bank, adaptive depth
-  per stream under a global line budget, page stop, MSHR reserve throttle (PF_MSHR_RESERVE),
-  PF_ISSUED, PF_USEFUL, PF_LATE and PF_DROP counters.
+- Stream prefetcher: ascending streams trained by demand misses of every bank (an event queue
+  per bank, a 32-entry recent-miss filter on Gateway), adaptive depth per stream under a global
+  line budget, stop boundary (PF_BOUNDARY, 4 KiB to 2 MiB; AxUSER hint 3 crosses it) with
+  continuation into the next region, MSHR reserve throttle (PF_MSHR_RESERVE), PF_ISSUED,
+  PF_USEFUL, PF_LATE, PF_DROP and PF_ERR counters.
 - Maintenance engine: four-command queue (MAINT_* registers; PSLVERR when full): clean,
   invalidate, clean-and-invalidate by address range, set and way, partition or whole cache,
   beside live traffic; completion after every write-back has its B; maintenance interrupt.
@@ -126,8 +128,9 @@ the miss bandwidth as well):
 | Miss bandwidth, 100-cycle memory, per manager port | >= 0.9 beats/cycle | 1.000 and 0.975 (seed 1), 0.997 and 0.957 (seed 3) | `make test` (`perf_miss_bw`) |
 | Miss bandwidth, every victim dirty, per manager port | >= 0.9 beats/cycle | 0.993 and 0.999 (W beats 0.993 and 1.000) | `make test` (`perf_dirty_miss_bw`) |
 | Two ports hitting beside two missing: per hitting port; per manager port | >= 0.85; >= 0.9 | 1.000 and 1.000; 0.899 and 0.875 (missed) | `make test` (`perf_mixed_bw`) |
-| Prefetch: demand reads hitting after each stream's first 4 lines, 8 streams | >= 90% | 60.3% (missed; 335 of 2016 late, 466 misses) | `make test` (`perf_prefetch`) |
-| Demand miss bandwidth with prefetching, reserve 2 | >= 0.9 beats/cycle | 0.993 | `make test` (`pf_throttle`) |
+| Prefetch: demand reads hitting after each stream's first 4 lines, 8 streams, 4 KiB boundary, hint 0 | >= 90% | 61.4% (missed; 287 of 2016 late, 491 misses) | `make test` (`perf_prefetch` seed 1) |
+| The same with AxUSER hint 3 (streams cross the boundary) | >= 90% | 81.7% (missed at the reset reserve of 4; 96.1% with reserve 0) | `make test` (`perf_prefetch` seed 2, `+PF_HINT=3`) |
+| Demand miss bandwidth with prefetching, reset reserve | >= 0.9 beats/cycle | 0.951 | `make test` (`pf_throttle`) |
 | 64 same-address AtomicLoad-adds, first to last completion | <= 252 cycles (one per 4) | 191 (resident line), 192 (first one missing) | `make test` (`perf_atomic`) |
 | Timing at 500 MHz, ASAP7, slow corner, before placement | no negative slack | unit by unit, see below | `make synth SYN_TOP=<unit>` |
 
@@ -135,7 +138,7 @@ Synthesis (`make synth SYN_TOP=<unit> SYN_CORES=2`, Gateway configuration, unit 
 `syn/axl_unit.sdc` with 30% of the period budgeted on each side of a unit, worst setup slack in
 ps against the 2,000 ps period): `axl_resp_xbar` +513.3, `axl_mem_mgr` +723.5, `axl_regs` +918.7
 (APB clock +3,836.5; handshake crossings under maximum-delay constraints), `axl_prefetcher`
-+118.4 (before its inputs were registered; 0.60 ns slack after), `axl_mshr_file` +437.3 and
++134.0 (28,413 cells), `axl_mshr_file` +437.3 and
 `axl_evict_buf` +183.5 (each on its own after its fix), `axl_req_xbar` -14.2 (second attempt),
 `axl_port_fe` -228.6, `axl_bank` -193.6 (first attempt, before the MSHR file and eviction buffer
 fixes; not run again). The whole Gateway was not synthesized to the end: its technology mapping
@@ -155,10 +158,12 @@ Tests that require their stimulus to have happened (`make test`): `race`, `maint
 
 Failing tests, listed in `dv/tests/known_fail.txt` (they run and are reported as known
 failures):
-- `perf_prefetch`: 60.3% of the demand reads hit, target 90%. Prefetches stop at 4 KiB page
-  ends; after each crossing the eight streams, crossing together, rebuild their windows with too
-  few MSHRs above PF_MSHR_RESERVE. Two attempts made; closing the gap needs a decision on
-  prefetching across pages or on the reserve.
+- `perf_prefetch`: 61.4% of the demand reads hit at the 4 KiB boundary with hint 0, 81.7% with
+  hint 3, target 90%. The eight streams start and cross page ends together; each then needs
+  about ten lines in flight at once, 80 against 64 MSHRs (48 above the reset reserve of 4).
+  With the reserve at 0: 76.1% and 96.1%. Two attempts made (event queues, larger filter, one
+  prefetch per bank a cycle; S0 holding prefetches while MSHRs are short: 55.9% and 80.5% at the
+  reset reserve, 76.4% and 95.6% at reserve 0, so not kept).
 - `perf_mixed_bw`: the missing ports reach 0.899 and 0.875 beats per cycle per manager port
   beside two hitting ports, target 0.9: each missing port's 32 read trackers bound it at the
   end-to-end miss latency. Two attempts made.
@@ -188,11 +193,8 @@ Weaknesses found by tests or by reasoning:
   line's own; an error found by a scrub of a scratchpad way is logged with no meaningful line
   address; the R data of an atomic answered with a refill error is undefined.
 - An exclusive read of a poisoned line still records its reservation.
-- The prefetcher's eight-entry recent-miss filter cannot detect more than about eight
-  interleaved streams from misses alone (Gateway has 16 streams); the intake drops events when
-  several banks report in one cycle (171 in `perf_prefetch`); `pf_adapt` shows the depth
-  growing but mostly from the free budget; `pf_throttle` measured no prefetch inside its
-  window (220 over the run).
+- `axl_prefetcher` synthesizes to 28,413 cells on Gateway (budget 25,000; slack +134 ps): the
+  one-prefetch-per-bank issue costs about 4,000 of them (estimate from generic mapping).
 - The top-level `maint_smoke` test drives the engine's command input by force instead of
   through the MAINT registers (`maint_cmds` uses the registers).
 - The front end's elaboration check requires a scratchpad way of at least 4 KiB, stricter than
