@@ -802,8 +802,9 @@ Unit port lists
 Bank-internal links
 -------------------
 
-The bank pipeline (``axl_bank``) instantiates ``axl_mshr_file`` and ``axl_evict_buf``; these
-two are written and tested against the port lists below.
+The bank pipeline (``axl_bank``) instantiates ``axl_bank_miss`` (S3's MSHR side,
+``axl_bank_s3``, with ``axl_mshr_file`` and ``axl_evict_buf``); the MSHR file and the eviction
+buffer are written and tested against the port lists below.
 
 MSHR file
 ~~~~~~~~~
@@ -838,16 +839,25 @@ MSHR file
      input  logic                        fill_valid_i,
      input  axl_fill_hdr_t               fill_hdr_i,
      input  logic [Cfg.mem_data_w-1:0]   fill_data_i,
+     // fill bypass: the critical half of a primary read, to the read data queue (valid/ready)
+     output logic                        byp_valid_o,
+     output axl_rdata_t                  byp_o,
+     output logic [AXL_MSHR_IDX_W-1:0]   byp_mshr_o,     // its entry
+     input  logic                        byp_ready_i,
      // operation requests to S0 (valid/ready)
      output logic                        op_valid_o,
      output axl_mshr_op_t                op_o,
      input  logic                        op_ready_i,
-     // entry read port for S3 of a FWD, FILL or secondary access (combinational)
+     // line buffer read in S2 (data in S3): a FWD or FILL's entry, else the S2 line's entry
+     input  logic                        pre_op_i,
+     input  logic [AXL_MSHR_IDX_W-1:0]   pre_idx_i,
+     input  logic [AXL_LA_W-1:0]         pre_la_i,
+     // entry read port for S3 of a FWD, FILL or secondary access (combinational but rd_data_o)
      input  logic [AXL_MSHR_IDX_W-1:0]   rd_idx_i,
      input  logic [AXL_TGT_IDX_W-1:0]    rd_tgt_idx_i,   // target slot of a FWD
      output axl_mshr_alloc_t             rd_entry_o,     // what was allocated
      output axl_mshr_tgt_t               rd_tgt_o,       // the target slot's record
-     output logic [AXL_LINE_W-1:0]       rd_data_o,      // line buffer: fill and merged bytes
+     output logic [AXL_LINE_W-1:0]       rd_data_o,      // line buffer read in S2, merged
      output logic [AXL_LINE_BYTES-1:0]   rd_merged_o,    // bytes written by write targets
      output axl_resp_e                   rd_resp_o,      // worst fill response so far
      output logic                        rd_pend_o,      // a read target is still valid
@@ -869,16 +879,19 @@ write covers the line), ``crit_beat`` (manager beat of ``offset``), and the prim
 (critical half). ``axl_mshr_op_t``: ``kind`` (FWD: send one half of the line buffer to a read
 target; FILL: write the line into the arrays and free, or be retried), ``mshr``, ``tgt`` (read
 target slot, ``AXL_TGT_IDX_W`` bits, of ``AXL_MSHR_TGTS`` = 5), ``half``.
-``axl_mshr_stat_t``: ``half_in`` (both beats of each half in), ``slots_free``, ``rd_pend``,
-``prefetch``.
+``axl_mshr_stat_t``: ``half_in`` (both beats of each half in by the previous cycle),
+``slots_free``, ``rd_pend``, ``prefetch``. ``rd_data_o`` is the line buffer word of the entry
+read in S2 the cycle before (``pre_*``), with a merge into it in that cycle applied; the rest
+of the read port follows ``rd_idx_i`` in the same cycle.
 
 Sequencing of an entry: allocate (a read primary takes target slot 0); if no eviction tracker
 entry with the same line is valid (``wb_valid`` and ``wb_la`` compared at allocation, the match
 mask cleared as entries free at their B), request the refill, WRAP from ``crit_beat``; count
 fill beats into the line buffer, never over merged bytes, keep the worst ``resp``; take
-secondary read targets and write merges from S3; for every read target request FWD of a half
-as soon as all its beats are in (the critical half first); after the last beat and every FWD
-granted, request FILL; free when S3 of the FILL performs it, request FILL again when S3 retries
+secondary read targets and write merges from S3; send the critical half of the primary read
+through the fill bypass when it can (the MSHR chapter, Fill bypass), else, as for every other
+read target, request FWD of a half as soon as all its beats are in (the critical half first);
+after the last beat and every FWD granted (a bypassed half counts), request FILL; free when S3 of the FILL performs it, request FILL again when S3 retries
 it. A ``full_line`` entry requests FILL at once. A prefetch entry requests only FILL (and FWDs of
 secondary reads).
 
@@ -909,7 +922,9 @@ Eviction buffer
      output axl_mem_wr_t                 mem_wr_o,
      input  logic                        mem_wr_ready_i,
      input  logic [AXL_WB_TRK_IDX_W-1:0] wb_rd_idx_i,
-     input  logic [AXL_BEAT_IDX_W-1:0]   wb_rd_beat_i,
+     input  logic [AXL_BEAT_IDX_W-1:0]   wb_rd_beat_i,   // beats of issued entries, in issue
+                                                         // order, the first two cycles or more
+                                                         // after the mem_wr handshake
      input  logic                        wb_rd_last_i,   // last beat read: data slot frees
      output logic [Cfg.mem_data_w-1:0]   wb_rd_data_o,
      output logic [Cfg.mem_data_w/8-1:0] wb_rd_strb_o,

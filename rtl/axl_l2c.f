@@ -34,6 +34,7 @@ rtl/port/axl_port_wr.sv
 rtl/port/axl_port_fe.sv
 rtl/bank/axl_bank_pkg.sv
 rtl/bank/axl_mshr_file.sv
+rtl/bank/axl_bank_miss.sv
 rtl/bank/axl_evict_buf.sv
 rtl/bank/axl_bank_init.sv
 rtl/bank/axl_tag_array.sv

@@ -26,8 +26,12 @@ module                      function
 ``axl_bank_tag_check``      S2: tag SECDED check, compare, victim, decision (in ``axl_bank_s2``)
 ``axl_bank_hazard``         S2: set and line hazards, MSHR line table, eviction entry match
                             (in ``axl_bank_s2``)
+``axl_bank_miss``           miss handling: ``axl_bank_s3``, the MSHR file and the eviction
+                            buffer, the eviction-entry room of a FILL, the tracker status, the
+                            prefetch pause
 ``axl_bank_s3``             S3: FILL tag and line write, MSHR allocation record and free,
-                            response slots given back, S3 to S4 record and S4 registers
+                            response slots given back, S3 to S4 record and S4 registers (in
+                            ``axl_bank_miss``)
 ``axl_replay_q``            replay queue: parked replays with wake-up events, age-ordered
                             line match
 ``axl_data_array``          eight 72-bit single-port word columns, address {set, way}
@@ -38,21 +42,22 @@ module                      function
                             S4 (in ``axl_bank_s4``; its own chapter)
 ``axl_atomic_alu``          8-byte atomic ALU (in ``axl_atomic_unit``)
 ``axl_wmb``                 write merge buffer
-``axl_bank_rspq``           read data queue (line entries) and ack queue, with reservations
+``axl_bank_rspq``           read data queue (line entries: head register and 1R1W RAM) and
+                            ack queue, with reservations; takes the fill bypass
 ``axl_bank_init``           tag initialization walk after reset
 ``axl_bank_status``         valid line count, error events (one link per source),
                             prefetcher and counter events
 ``axl_bank_excl``           exclusive access slot table (ports x 8 reservations, in
                             ``axl_bank_s2``)
-``axl_mshr_file``           MSHR file (its own chapter)
-``axl_evict_buf``           eviction buffer (its own chapter)
+``axl_mshr_file``           MSHR file (its own chapter; in ``axl_bank_miss``)
+``axl_evict_buf``           eviction buffer (its own chapter; in ``axl_bank_miss``)
 ==========================  ====================================================================
 
 ``axl_bank`` itself holds the instances of its sub-units and their hookups (initialization
 walk, S0, ``axl_bank_s2``, which carries the operation from S1 into S3, the arrays,
-``axl_bank_s3``, S4, the MSHR file, the eviction buffer and the status), the prefetch pause
-compare, the maintenance link (``axl_bank_mnt``), and the assertions on MSHR and
-eviction entry allocation. ``axl_bank_s2`` asserts that at most one valid way of a set
+``axl_bank_miss``, S4 and the status) and the maintenance link (``axl_bank_mnt``);
+``axl_bank_miss`` holds the assertions on MSHR and eviction entry allocation and checks that
+the MSHR line buffer word in S3 is the one of the S3 operation's entry. ``axl_bank_s2`` asserts that at most one valid way of a set
 holds the line of a demand or prefetch operation (the hit vector of the tag compare is one-hot
 or zero).
 
@@ -122,7 +127,8 @@ S3 data access
   without partial words, FILL); writes tag state (per-way enables); allocates the MSHR
   (``alloc_valid_i``, with the victim way and the primary target) and records its line in the
   hazard unit's MSHR line table; frees the MSHR of a FILL (``free_valid_i``) the cycle the fill
-  writes; reads FWD and FILL data through the MSHR file's read port; gives back response slots
+  writes; takes FWD and FILL data from the MSHR file's read port (the line buffer RAMs are read
+  in S2 for the operation in S2, so the word is there in S3); gives back response slots
   of operations that will not respond. When the operation leaves the data array idle, the
   lowest write merge buffer entry drains into it.
 
@@ -517,7 +523,8 @@ Verification
 
 ``dv/unit/bank/tb_axl_bank.sv`` (file list ``dv/unit/bank/files.f``) drives the bank alone
 with a behavioural memory (random refill latency, WRAP beats, write-back data read through the
-port, B after a delay): random reads, whole-line, whole-word and partial writes, allocating or
+port from two cycles after the handshake on, as the memory-side manager reads it, B after a
+delay): random reads, whole-line, whole-word and partial writes, allocating or
 not, and prefetches over a few sets with more lines than ways, exclusive pairs, under random
 response and memory back-pressure.
 Expected read data comes from a line model updated in issue order (exclusive reservations are

@@ -29,7 +29,13 @@ Entry contents
 
 Tracker entry: ``valid``, ``issued``, ``held`` (owns a data slot), ``wait`` (a mask over the
 other tracker entries; control, reset), ``la``, ``part``, ``slot`` (its data slot; datapath).
-Data slot: ``used`` (control, reset), data, mask, poison (datapath). ``valid_o``, ``la_o`` and
+Data slot: ``used`` (control, reset), data, mask, poison (datapath). Data and mask are one
+word a slot of a one-read one-write RAM behind the common wrapper (8 x 576 bits on Gateway,
+above the 4,096 bits that may stay flops; flops on Controller), a column of nine bits per
+byte: the data byte and its mask bit. An allocation writes every column (mask bit from the
+write's mask); a merge writes only the columns of its bytes, with the mask bit set, so the
+stored mask is the OR of the masks without a read-modify-write. The poison bits (a word stays
+poisoned unless a merge covers it completely) are flops. ``valid_o``, ``la_o`` and
 ``issued_o`` are the tracker registers, bits above the tracker depth zero. ``free_cnt_o`` is the
 smaller of the free data slots and the free tracker entries (both registers): the number of new
 write-backs that fit. ``release_o`` pulses when a data slot or a tracker entry frees (the
@@ -101,10 +107,19 @@ no issued entry.
 W beat read port
 ----------------
 
-``wb_rd_idx_i`` (a tracker index) and ``wb_rd_beat_i`` select combinationally, through the
-entry's data slot, the data of beat ``k`` (bytes ``k*bytes_per_beat`` up), its strobes from the
-byte mask (an all-zero strobe is sent as it is) and the poison of the beat: any poisoned word in
-it. The manager reads one beat a cycle and raises ``wb_rd_last_i`` in the cycle it reads the
+The manager reads the W beats of a bank's write-backs in the order they were issued (its AW
+and W queues keep the order of the ``mem_wr`` handshakes), and the first beat of an entry no
+earlier than two cycles after its handshake. So the buffer reads the RAM ahead: an issue queue
+holds the data slots of the issued entries whose last beat is not yet read, in issue order, and
+the RAM reads every cycle the slot that is at its head after the cycle's last-beat pop. The
+word is at the RAM output when the manager reads that entry: the next entry's first beat comes
+the cycle after the previous entry's last beat at the earliest, and an entry that reaches an
+empty queue is read two cycles after its handshake, so a merge in the cycle of the handshake
+is in it. ``wb_rd_idx_i`` (a tracker index) and ``wb_rd_beat_i`` then select, combinationally
+from the RAM output, the data of beat ``k`` (bytes ``k*bytes_per_beat`` up) and its strobes
+from the stored mask (an all-zero strobe is sent as it is), and through the entry's slot the
+poison of the beat: any poisoned word in it. An assertion checks at every last beat that the
+entry read is the queue head and that the RAM word is that slot's. The manager reads one beat a cycle and raises ``wb_rd_last_i`` in the cycle it reads the
 last beat into its W queue; the data slot is free from the next cycle (the entry is issued, so
 nothing merges into it any more), the tracker entry stays until the B.
 
@@ -126,7 +141,8 @@ entry of the same line that holds its data; last-beat release only of an issued 
 holds its data; B only for an issued entry that has released its data; free data slot count
 equal to the unused slots; the queue head is valid and unissued; no two issued entries of one line and no
 offer of a line that has an issued entry; order queue never overflows; free count in range;
-request payload stable while not taken; at most one allocation.
+request payload stable while not taken; at most one allocation; the issue queue never
+overflows nor pops empty, and the last beat read is that of its head from the RAM word.
 
 Verification
 ------------

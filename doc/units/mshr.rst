@@ -18,9 +18,10 @@ field             width                     meaning
 ``tgt``           5 x ``axl_mshr_tgt_t``    read target slots: port, reorder slot, half
 ``tv``            5                         read target slot valid
 ``tg``, ``td``    5 x 2                     FWD of each half granted (S0), read (S3)
-``line``          512                       line buffer: merged write bytes and fill beats
+``fill line``     512 (1R1W RAM)            line buffer, fill beats (a column per beat)
+``write line``    512 (1R1W RAM)            line buffer, merged write bytes (a column per byte)
 ``merged``        64                        bytes written by the primary and secondary writes
-``rcvd``          beats a line              manager beats written into ``line``
+``rcvd``          beats a line              manager beats written into the fill line
 ``ptr``           log2(beats a line)        line position of the next fill beat
 ``resp``          2                         worst fill response so far
 ``wait``          ``AXL_MAX_WB_TRK``        eviction tracker entries the refill waits for
@@ -31,10 +32,18 @@ field             width                     meaning
 ``busy``          1                         an operation of this entry is in the op register
 ================= ========================= ================================================
 
-The line buffer, merged mask, target records and allocation record are datapath registers
-written with enables and read only while the entry (or slot) is valid; the control fields are
-reset. They are flops, not a RAM, because the read port is combinational and each fill beat
-writes a quarter or an eighth of one entry.
+The merged mask, target records and allocation record are datapath registers written with
+enables and read only while the entry (or slot) is valid; the control fields are reset. The line
+buffer (16 x 512 bits on Gateway, above the 4,096 bits that may stay flops) is two one-read
+one-write RAMs behind the common wrapper, one word an entry: the fill line, written by fill
+beats (a column per manager beat), and the write line, written by the allocation of a write
+primary and by merges (a column per byte, under the write's byte mask). The RAMs need no
+read-modify-write and no write mask beyond their columns: the two writers have their own
+RAM, so a fill beat and a merge in one cycle do not compete for a write port, and the merged
+mask, kept in flops, selects per byte on read (merged byte from the write line, else the fill
+line). So fill beats never overwrite merged bytes, and a merge in the cycle of a fill beat of
+the same bytes wins (the beat is older data), as before. On Controller (4 entries) the
+wrapper keeps both as flops.
 
 Targets
 -------
@@ -49,7 +58,8 @@ slot is free.
 The S2 decision of an access to a line with an entry (the bank chapter, Secondary accesses):
 
 * read, both halves of the line in the buffer: answered in its own pass from the buffer (S3
-  reads it through the read port, S4 sends the whole line, critical half first), within the
+  takes the word read in S2 through the read port, S4 sends the whole line, critical half
+  first), within the
   bank's hit latency; no slot;
 * read, otherwise, with a free slot: recorded in the lowest free slot (``tgt_add_i``);
 * read, no free slot: replays until a slot is freed;
@@ -60,7 +70,9 @@ The S2 decision of an access to a line with an entry (the bank chapter, Secondar
 * prefetch: dropped; atomic: replays until the FILL.
 
 Order within an entry: a read sees every write merged before it (the merge is in the buffer
-the cycle after its S3, and a read reads the buffer in S3 of a later pass or a later FWD).
+the cycle after its S3, and a read reads the buffer in S2 of a later pass or a later FWD; a
+merge in S3 in the cycle of that S2 read is held one cycle and applied on top of the read
+data, so the read sees it too).
 A read target is performed when its FWD reads a half from the buffer: a write merged after the
 read was recorded and before that FWD is seen in that half. Such a write was accepted while the
 read was outstanding, and AXI orders no read against a write in flight, so either value is
@@ -75,7 +87,8 @@ Allocation
 ``alloc_idx_o`` is the lowest free entry, from ``valid`` only (a priority encoder), so it is
 stable through the cycle. An allocation writes the record, sets the merged mask to
 ``alloc_wline_i.mask`` for a write primary (zero otherwise) and copies the bytes under it into
-the line buffer; a read primary takes target slot 0. A full-line entry starts with every beat
+the write line (under the mask); a read primary takes target slot 0. The bank's S3 does one
+operation a cycle: an allocation never comes with a merge (assertion). A full-line entry starts with every beat
 marked received. ``free_cnt_o`` is a register, decremented by an allocation and incremented by
 a free. A write primary is acknowledged at its own S4, as a secondary write is.
 
@@ -102,10 +115,10 @@ Fill beats and merges
 
 Fill beats arrive in WRAP order, one a cycle, always accepted. The beat of entry ``m``
 (``fill_hdr_i.mshr``) goes to line position ``ptr``, which starts at ``crit_beat`` and
-increments in log2(beats) bits, so it wraps like the burst without a modulo. Only bytes with a
-clear merged bit are written: fill data never overwrites merged write bytes. A merge in the
-cycle of a fill beat of the same bytes wins (the beat is older data). The response kept is the
-first SLVERR or DECERR of the line, else OKAY.
+increments in log2(beats) bits, so it wraps like the burst without a modulo. The beat is
+written into its column of the fill line; the merged mask decides on read which bytes come
+from the write line, so fill data never shows over merged write bytes. The response kept is
+the first SLVERR or DECERR of the line, else OKAY.
 
 Operations to S0
 ----------------
@@ -114,7 +127,7 @@ Each entry offers at most one operation at a time: the FWD of the lowest target 
 one (its critical half once both beats of that half are in, then its other half once that half
 is in), else the FILL once every beat is in and every valid slot has had both FWDs granted. A
 beat written into the line buffer in the current cycle counts as in: the operation reads the
-buffer in its S3, at least three cycles later, so offering it from the beat's cycle saves a
+buffer in its S2, at least three cycles later, so offering it from the beat's cycle saves a
 cycle of refill latency and of MSHR occupancy. A
 write primary, a prefetch or an entry without reads only offers FILL; a full-line entry offers
 it the cycle after allocation. A round-robin arbiter picks among offering entries into the
@@ -132,6 +145,33 @@ its new targets are forwarded. A performed FILL frees the entry; it may be alloc
 next cycle. Every access to the line that reached S2 before the FILL's S3 has been recorded,
 merged or answered; one in S2 during the FILL's S3 replays (the entry is busy) and finds the
 line written by the FILL.
+
+Fill bypass
+-----------
+
+The critical half of a primary read goes from the fill beats straight to the bank's read data
+queue, not through a FWD and a pass of S0 to S4 (architecture, decisions for release 1.0:
+fill bypass). The first beat of a refill claims the one staging register of the file if it is
+free, the entry's slot 0 holds a read whose critical half has no FWD granted, and no byte of
+that half is merged. The beats of the half are kept there as they land (in WRAP order the half
+is complete after its second beat when the critical beat is the first of its half, else after
+the last beat of the line). The beat that completes the half moves it, with the worst response
+so far, into the bypass output register (``byp_valid_o``, ``byp_o``: port, reorder slot, half,
+response, 256 data bits) if that register is free and the half still has no merged byte. In
+that cycle the entry marks the half granted and read and offers no FWD for it; the target's
+other half follows as an ordinary FWD, and the FILL waits for that as before. When the
+register is busy or a write merged into the half meanwhile, the staging register is dropped
+and the half is forwarded by a FWD as before; a second refill's critical half that finds the
+staging register busy is forwarded too. A write merged after the claim is newer than the read,
+so the read need not see it (the Targets section). The bank's read data queue takes the
+bypass in a cycle without a read response of S4 and while a slot is free; while the bypass
+waits, S0 may not take the last free slot, so it is not starved. The response order within an
+ID is the port's reorder buffer's business, as for every read response.
+
+Latency: the half is presented to the read data queue the cycle after its last beat and is at
+the queue head the cycle after that, against six cycles through FWD (operation register, S0 to
+S4). Refill errors: the bypass carries the response of the beats so far, as a FWD of the half
+would; every later read answer carries the worst response.
 
 Refill errors
 -------------
@@ -167,26 +207,35 @@ allocation pulses prefetch issued.
 State for S2
 ------------
 
-``stat_o`` gives per entry, from registers: ``half_in`` (all beats of each half received),
-``slots_free``, ``rd_pend`` and ``prefetch``. The bank's hazard unit selects the entry of the
+``stat_o`` gives per entry, from registers: ``half_in`` (all beats of each half received by
+the end of the previous cycle: a read that S2 answers from the buffer reads it in that same
+S2 cycle, before a beat of the cycle is written), ``slots_free``, ``rd_pend`` and
+``prefetch``. The bank's hazard unit selects the entry of the
 line and corrects ``slots_free`` and ``rd_pend`` for a target added in S3 in that cycle.
 
 Read port
 ---------
 
-``rd_idx_i`` selects an entry combinationally, ``rd_tgt_idx_i`` a target slot:
-``rd_entry_o``, ``rd_tgt_o``, ``rd_data_o`` (line buffer), ``rd_merged_o``, ``rd_resp_o``,
-``rd_pend_o`` and ``rd_met_o``. S3 of a FWD uses the half it forwards and the slot's target;
-S3 of a FILL the whole line; S3 of a read answered from the buffer the whole line.
+The line buffer is read in S2: ``pre_op_i`` (a FWD or FILL in S2) with ``pre_idx_i`` (its
+entry) selects that entry, else the valid entry whose line is ``pre_la_i`` (a secondary read
+that S2 may answer from the buffer; a compare over the entries' lines). Both RAMs are read
+every cycle; ``rd_data_o`` in S3 is the word read in S2, merged per byte: the bytes of a merge
+into that entry in the S2 cycle (held one cycle), else the write line where merged, else the
+fill line. ``rd_idx_i`` selects in S3, combinationally, ``rd_entry_o``, ``rd_merged_o``,
+``rd_resp_o``, ``rd_pend_o``, ``rd_met_o`` and, with ``rd_tgt_idx_i``, ``rd_tgt_o``; it is the
+entry read in S2 whenever S3 uses ``rd_data_o`` (an assertion in the bank checks this for FWD
+and FILL). S3 of a FWD uses the half it forwards and the slot's target; S3 of a FILL the whole
+line; S3 of a read answered from the buffer the whole line.
 
 Throughput and timing
 ---------------------
 
 A refill request the cycle after allocation; fill beats one a cycle per bank; one operation
 request a cycle per bank; all 16 entries can have a refill in flight. The longest paths are the
-16-to-1 read mux of 512 bits (read port), the round-robin over 16 candidates (each a priority
-pick over five slots) into the output registers, and in S2 the line compare over 16 entries
-followed by the 16-to-1 state select.
+round-robin over 16 candidates (each a priority pick over five slots) into the output
+registers, in S2 the line compare over 16 entries followed by the 16-to-1 state select (and,
+beside it, the compare that gives the RAM read address), and in S3 the RAM outputs through the
+byte merge into the data array's write data.
 
 Assertions
 ----------
@@ -195,8 +244,9 @@ No allocation while full; no fill beat for an entry that is free, has no refill 
 complete; RLAST on exactly the beat that completes the line; free only after FILL was granted
 and with no valid target; a retry never with a free; a target only into a free slot; at most
 one S3 operation (target, merge, FWD done, free, retry) a cycle; free count within range and
-equal to the number of free entries; at most one busy entry and one allocation; grants only to
-candidates; request and operation payload stable while not taken.
+equal to the number of free entries; at most one busy entry and one allocation; no allocation
+with a merge; at most one entry of the S2 line; grants only to candidates; request and
+operation payload stable while not taken.
 
 Verification
 ------------

@@ -69,6 +69,7 @@ package axl_dv_pkg;
   `include "axl_test_race.sv"
   `include "axl_test_merge.sv"
   `include "axl_test_perf_latency.sv"
+  `include "axl_test_perf_miss_latency.sv"
   `include "axl_test_perf_hit_bw.sv"
   `include "axl_test_perf_miss_bw.sv"
   `include "axl_test_atomic_base.sv"

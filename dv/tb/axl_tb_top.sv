@@ -661,9 +661,12 @@ module axl_tb_top;
           axl_cov_points::replay(int'(u_dut.gen_bank[b].u_bank.rq_wait));
         end
         // secondary targets per MSHR, binned when the MSHR is freed
-        if (u_dut.gen_bank[b].u_bank.s3_alloc) tgts[u_dut.gen_bank[b].u_bank.alloc_idx] = 0;
-        if (u_dut.gen_bank[b].u_bank.tgt_add || u_dut.gen_bank[b].u_bank.tgt_merge) begin
-          tgts[u_dut.gen_bank[b].u_bank.mrd_idx]++;
+        if (u_dut.gen_bank[b].u_bank.u_miss.alloc_valid) begin
+          tgts[u_dut.gen_bank[b].u_bank.alloc_idx] = 0;
+        end
+        if (u_dut.gen_bank[b].u_bank.u_miss.tgt_add || u_dut.gen_bank[b].u_bank.u_miss.tgt_merge)
+        begin
+          tgts[u_dut.gen_bank[b].u_bank.u_miss.mrd_idx]++;
         end
         if (u_dut.gen_bank[b].u_bank.mshr_free) begin
           axl_cov_points::mshr_targets(int'(tgts[u_dut.gen_bank[b].u_bank.s3_op_q.mshr]));
@@ -874,6 +877,11 @@ module axl_tb_top;
       end
       "perf_latency": begin
         axl_test_perf_latency x;
+        x = new(env);
+        t = x;
+      end
+      "perf_miss_latency": begin
+        axl_test_perf_miss_latency x;
         x = new(env);
         t = x;
       end

@@ -252,7 +252,6 @@ module axl_bank
   logic                       s3_tagw;
   logic [SetW-1:0]            s3_tset;
   logic                       s3_tag_op;    // demand, prefetch or maintenance with a decision
-  logic                       s3_alloc;
   logic                       fill_tag_wr;  // FILL of an allocating entry writes its tag
   logic                       fill_data_wr; // and, without a downstream error, its line
   logic [SetW-1:0]            fill_set;
@@ -291,35 +290,24 @@ module axl_bank
   logic                       wmb_drain;
   logic [WmbCntW-1:0]         wmb_free;
   logic                       wmb_full;
-  // MSHR file
+  // miss handling (MSHR file, eviction buffer)
+  logic                       byp_valid;    // fill bypass to the read data queue
+  axl_rdata_t                 byp;
+  logic                       byp_ready;
+  logic [AXL_LINE_W-1:0]      fill_data;
+  logic [AXL_LA_W-1:0]        fill_la;
+  axl_resp_e                  fill_resp;
   logic [AXL_MSHR_IDX_W:0]    mshr_free_cnt;
-  axl_mshr_alloc_t            alloc;
-  axl_wline_t                 alloc_wline;
   logic [AXL_MSHR_IDX_W-1:0]  alloc_idx;
   logic                       mop_valid;
   axl_mshr_op_t               mop;
-  axl_mshr_alloc_t            mrd_entry;
-  logic [AXL_LINE_W-1:0]      mrd_data;
-  logic [AXL_LINE_BYTES-1:0]  mrd_merged;
-  axl_resp_e                  mrd_resp;
   logic                       mshr_free;
-  logic                       fill_retry;
   logic                       fill_wb;
-  logic [AXL_MSHR_IDX_W-1:0]  mrd_idx;
-  axl_mshr_tgt_t              mrd_tgt;
-  logic                       mrd_pend;
-  logic                       mrd_met;
   axl_mshr_stat_t [AXL_MAX_MSHR-1:0] mshr_stat;
-  logic                       tgt_add;
-  axl_mshr_tgt_t              tgt_rec;
-  logic                       tgt_merge;
-  logic                       tgt_met;
   logic                       fwd_done;
   logic                       pf_issued;
   logic                       pf_hold;      // S0 holds the prefetch request (see below)
   logic                       pf_late;
-  logic                       wb_room;
-  // eviction buffer
   logic [AXL_WB_IDX_W:0]      wb_free_cnt;
   logic [AXL_MAX_WB_TRK-1:0]  wb_valid;
   logic [AXL_MAX_WB_TRK-1:0][AXL_LA_W-1:0] wb_la;
@@ -389,9 +377,9 @@ module axl_bank
     .evt_mshr_i     (mshr_free),
     .evt_slot_i     (evt_slot),
     .evt_fill_i     (mshr_free),
-    .evt_fill_la_i  (mrd_entry.la),
+    .evt_fill_la_i  (fill_la),
     .evt_fill_err_i (fill_err),
-    .evt_fill_resp_i(mrd_resp),
+    .evt_fill_resp_i(fill_resp),
     .evt_wb_i       (wb_release),
     .evt_wmb_i      (wmb_drain),
     .evt_unlock_i   (lock_release),
@@ -489,19 +477,12 @@ module axl_bank
     .line_wr_i     (line_wr),
     .line_wr_la_i  (s2_op_q.req.la),
     .fill_i        (mshr_free),
-    .fill_la_i     (mrd_entry.la),
+    .fill_la_i     (fill_la),
     .fix_ok_o      (fix_ok)
   );
 
   // An uncorrectable word found by the scrub of a valid cached way arms its line's follow-up.
   assign fix_arm = s4_valid_q && s4_q.scrub_fix && s4_data_ue;
-
-  always_comb begin : wb_trk_status
-    wb_trk_valid_o = wb_valid;
-    for (int e = 0; e < int'(AXL_MAX_WB_TRK); e++) begin
-      wb_trk_free_o[e] = wb_resp_valid_i && (wb_resp_i.wb == AXL_WB_TRK_IDX_W'(e));
-    end
-  end
 
   // ---------------------------------------------------------------------------------------------
   // S1 and S2: stage registers, hazards, resources, tag check and decision; S3 registers
@@ -557,58 +538,91 @@ module axl_bank
   );
 
   // ---------------------------------------------------------------------------------------------
-  // S3: FILL write, MSHR allocation and free, response slots given back, S4 record
+  // S3 and miss handling: FILL write, MSHR allocation and free, response slots given back, S4
+  // record; MSHR file and eviction buffer
   // ---------------------------------------------------------------------------------------------
-  axl_bank_s3 #(
+  axl_bank_miss #(
     .Cfg  (Cfg),
     .dec_t(dec_t),
     .s4_t (s4_t)
-  ) u_s3 (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .s3_op_i       (s3_op_q),
-    .s3_wline_i    (s3_wline_q),
-    .s3_dec_i      (s3_dec_q),
-    .s3_tag_op_o   (s3_tag_op),
-    .s3_set_o      (s3_set),
-    .rd_idx_o      (mrd_idx),
-    .mrd_entry_i   (mrd_entry),
-    .mrd_tgt_i     (mrd_tgt),
-    .mrd_data_i    (mrd_data),
-    .mrd_merged_i  (mrd_merged),
-    .mrd_resp_i    (mrd_resp),
-    .mrd_pend_i    (mrd_pend),
-    .mrd_met_i     (mrd_met),
-    .wb_room_i     (wb_room),
-    .fill_tag_wr_o (fill_tag_wr),
-    .fill_data_wr_o(fill_data_wr),
-    .fill_set_o    (fill_set),
-    .fill_way_o    (fill_way),
-    .fill_wentry_o (fill_wentry),
-    .fill_err_o    (fill_err),
-    .alloc_valid_o (s3_alloc),
-    .alloc_o       (alloc),
-    .alloc_wline_o (alloc_wline),
-    .free_valid_o  (mshr_free),
-    .fill_retry_o  (fill_retry),
-    .fill_wb_o     (fill_wb),
-    .tgt_add_o     (tgt_add),
-    .tgt_o         (tgt_rec),
-    .merge_o       (tgt_merge),
-    .met_o         (tgt_met),
-    .fwd_done_o    (fwd_done),
-    .pf_issued_o   (pf_issued),
-    .pf_late_o     (pf_late),
-    .rd_give_o     (rd_give),
-    .ack_give_o    (ack_give),
-    .s4_valid_o    (s4_valid_q),
-    .s4_o          (s4_q),
-    .s4_wline_o    (s4_wline_q),
-    .s4_mshr_line_o(s4_mshr_line_q)
+  ) u_miss (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .pf_reserve_i   (cfg_i.pf_mshr_reserve),
+    .s2_kind_i      (s2_op_q.kind),
+    .s2_mshr_i      (s2_op_q.mshr),
+    .s2_la_i        (s2_op_q.req.la),
+    .s3_op_i        (s3_op_q),
+    .s3_wline_i     (s3_wline_q),
+    .s3_dec_i       (s3_dec_q),
+    .s3_tag_op_o    (s3_tag_op),
+    .s3_set_o       (s3_set),
+    .fill_tag_wr_o  (fill_tag_wr),
+    .fill_data_wr_o (fill_data_wr),
+    .fill_set_o     (fill_set),
+    .fill_way_o     (fill_way),
+    .fill_wentry_o  (fill_wentry),
+    .fill_data_o    (fill_data),
+    .fill_err_o     (fill_err),
+    .fill_la_o      (fill_la),
+    .fill_resp_o    (fill_resp),
+    .mshr_free_cnt_o(mshr_free_cnt),
+    .alloc_idx_o    (alloc_idx),
+    .mshr_stat_o    (mshr_stat),
+    .mshr_free_o    (mshr_free),
+    .fill_wb_o      (fill_wb),
+    .fwd_done_o     (fwd_done),
+    .pf_issued_o    (pf_issued),
+    .pf_late_o      (pf_late),
+    .pf_pause_o     (pf_pause_o),
+    .rd_give_o      (rd_give),
+    .ack_give_o     (ack_give),
+    .s4_valid_o     (s4_valid_q),
+    .s4_o           (s4_q),
+    .s4_wline_o     (s4_wline_q),
+    .s4_mshr_line_o (s4_mshr_line_q),
+    .byp_valid_o    (byp_valid),
+    .byp_o          (byp),
+    .byp_ready_i    (byp_ready),
+    .mop_valid_o    (mop_valid),
+    .mop_o          (mop),
+    .mop_ready_i    (gnt_mshr),
+    .wb_free_cnt_o  (wb_free_cnt),
+    .wb_valid_o     (wb_valid),
+    .wb_la_o        (wb_la),
+    .wb_issued_o    (wb_issued_vec),
+    .wb_release_o   (wb_release),
+    .wb_wr_i        (wb_wr),
+    .wb_wr_merge_i  (wb_wr_merge),
+    .wb_wr_idx_i    (wb_wr_idx),
+    .wb_wr_la_i     (wb_wr_la),
+    .wb_wr_part_i   (wb_wr_part),
+    .wb_wr_data_i   (wb_wr_data),
+    .wb_wr_mask_i   (wb_wr_mask),
+    .wb_wr_poison_i (wb_wr_poison),
+    .wb_err_valid_o (wb_err_valid),
+    .wb_err_la_o    (wb_err_la),
+    .wb_trk_free_o  (wb_trk_free_o),
+    .mem_rd_valid_o (mem_rd_valid_o),
+    .mem_rd_o       (mem_rd_o),
+    .mem_rd_ready_i (mem_rd_ready_i),
+    .fill_valid_i   (fill_valid_i),
+    .fill_hdr_i     (fill_hdr_i),
+    .fill_data_i    (fill_data_i),
+    .mem_wr_valid_o (mem_wr_valid_o),
+    .mem_wr_o       (mem_wr_o),
+    .mem_wr_ready_i (mem_wr_ready_i),
+    .wb_rd_idx_i    (wb_rd_idx_i),
+    .wb_rd_beat_i   (wb_rd_beat_i),
+    .wb_rd_last_i   (wb_rd_last_i),
+    .wb_rd_data_o   (wb_rd_data_o),
+    .wb_rd_strb_o   (wb_rd_strb_o),
+    .wb_rd_poison_o (wb_rd_poison_o),
+    .wb_resp_valid_i(wb_resp_valid_i),
+    .wb_resp_i      (wb_resp_i)
   );
 
-  // An eviction entry is left for the merged bytes of a FILL in S3 after the operation in S4.
-  assign wb_room = (int'(wb_free_cnt) - int'(s4_valid_q && (s4_q.evict || s4_q.wb_write))) >= 1;
+  assign wb_trk_valid_o = wb_valid;
 
   // Tag array (read in S0 and S1), data array and replacement state with their S3 ports.
   axl_bank_arrays #(
@@ -642,7 +656,7 @@ module axl_bank
     .fill_set_i     (fill_set),
     .fill_way_i     (fill_way),
     .fill_wentry_i  (fill_wentry),
-    .fill_data_i    (mrd_data),
+    .fill_data_i    (fill_data),
     .drain_valid_i  (wmb_drain_valid),
     .drain_key_i    (wmb_drain_key),
     .drain_data_i   (wmb_drain_data),
@@ -730,6 +744,9 @@ module axl_bank
     .rd_take_i      (s0_op.rd_resv),
     .rd_give_i      (rd_give),
     .rd_slot_o      (rd_slot),
+    .byp_valid_i    (byp_valid),
+    .byp_i          (byp),
+    .byp_ready_o    (byp_ready),
     .ack_take_i     (s0_op.ack_resv),
     .ack_give_i     (ack_give),
     .ack_slot_o     (ack_slot),
@@ -756,88 +773,6 @@ module axl_bank
     .err_synd_o     (s4_err_synd),
     .err_la_o       (s4_err_la)
   );
-
-  // ---------------------------------------------------------------------------------------------
-  // MSHR file and eviction buffer
-  // ---------------------------------------------------------------------------------------------
-  axl_mshr_file #(
-    .Cfg(Cfg)
-  ) u_mshr (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .free_cnt_o    (mshr_free_cnt),
-    .alloc_valid_i (s3_alloc),
-    .alloc_i       (alloc),
-    .alloc_wline_i (alloc_wline),
-    .alloc_idx_o   (alloc_idx),
-    .wb_valid_i    (wb_valid),
-    .wb_la_i       (wb_la),
-    .stat_o        (mshr_stat),
-    .tgt_add_i     (tgt_add),
-    .tgt_i         (tgt_rec),
-    .merge_i       (tgt_merge),
-    .merge_wline_i (s3_wline_q),
-    .met_i         (tgt_met),
-    .mem_rd_valid_o(mem_rd_valid_o),
-    .mem_rd_o      (mem_rd_o),
-    .mem_rd_ready_i(mem_rd_ready_i),
-    .fill_valid_i  (fill_valid_i),
-    .fill_hdr_i    (fill_hdr_i),
-    .fill_data_i   (fill_data_i),
-    .op_valid_o    (mop_valid),
-    .op_o          (mop),
-    .op_ready_i    (gnt_mshr),
-    .rd_idx_i      (mrd_idx),
-    .rd_tgt_idx_i  (s3_op_q.tgt),
-    .rd_entry_o    (mrd_entry),
-    .rd_tgt_o      (mrd_tgt),
-    .rd_data_o     (mrd_data),
-    .rd_merged_o   (mrd_merged),
-    .rd_resp_o     (mrd_resp),
-    .rd_pend_o     (mrd_pend),
-    .rd_met_o      (mrd_met),
-    .fwd_done_i    (fwd_done),
-    .fwd_tgt_i     (s3_op_q.tgt),
-    .fwd_half_i    (s3_op_q.half),
-    .free_valid_i  (mshr_free),
-    .fill_retry_i  (fill_retry),
-    .free_idx_i    (s3_op_q.mshr)
-  );
-
-  axl_evict_buf #(
-    .Cfg(Cfg)
-  ) u_evict (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .free_cnt_o     (wb_free_cnt),
-    .valid_o        (wb_valid),
-    .la_o           (wb_la),
-    .issued_o       (wb_issued_vec),
-    .release_o      (wb_release),
-    .wr_valid_i     (wb_wr),
-    .wr_merge_i     (wb_wr_merge),
-    .wr_merge_idx_i (wb_wr_idx),
-    .wr_la_i        (wb_wr_la),
-    .wr_part_i      (wb_wr_part),
-    .wr_data_i      (wb_wr_data),
-    .wr_mask_i      (wb_wr_mask),
-    .wr_poison_i    (wb_wr_poison),
-    .mem_wr_valid_o (mem_wr_valid_o),
-    .mem_wr_o       (mem_wr_o),
-    .mem_wr_ready_i (mem_wr_ready_i),
-    .wb_rd_idx_i    (wb_rd_idx_i),
-    .wb_rd_beat_i   (wb_rd_beat_i),
-    .wb_rd_last_i   (wb_rd_last_i),
-    .wb_rd_data_o   (wb_rd_data_o),
-    .wb_rd_strb_o   (wb_rd_strb_o),
-    .wb_rd_poison_o (wb_rd_poison_o),
-    .wb_resp_valid_i(wb_resp_valid_i),
-    .wb_resp_i      (wb_resp_i),
-    .wb_err_valid_o (wb_err_valid),
-    .wb_err_la_o    (wb_err_la)
-  );
-
-  assign pf_pause_o = int'(mshr_free_cnt) <= int'(cfg_i.pf_mshr_reserve);
 
   // Prefetch hold: S2 drops a prefetch that meets a set hazard, and the prefetcher does not issue
   // that line again. So S0 holds the prefetch while an older operation could give it one by
@@ -889,7 +824,7 @@ module axl_bank
     .wb_err_i       (wb_err_valid),
     .wb_err_la_i    (wb_err_la),
     .fill_err_i     (fill_err),
-    .fill_err_la_i  (mrd_entry.la),
+    .fill_err_la_i  (fill_la),
     .err_valid_o    (err_valid_o),
     .err_o          (err_o),
     .dem_i          (s3_op_q.kind == AXL_BANK_OP_REQ),
@@ -912,17 +847,11 @@ module axl_bank
 
   // Record fields that a later stage carries, or that this level passes on, but does not read.
   logic unused_fields;
-  assign unused_fields = ^{s1_op_q, s2_op_q, s4_q.kind, mrd_entry.crit_beat, mrd_entry.full_line};
+  assign unused_fields = ^{s1_op_q, s2_op_q, s4_q.kind};
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
-  `AXL_ASSERT(a_mshr_alloc_free, s3_alloc |-> mshr_free_cnt != '0, clk_i, rst_ni)
-  `AXL_ASSERT(a_wb_alloc_free, wb_wr && !wb_wr_merge |-> wb_free_cnt != '0, clk_i, rst_ni)
   `AXL_ASSERT(a_tag_write_after_init, s3_tagw |-> init_done, clk_i, rst_ni)
-  `AXL_ASSERT(a_fill_frees_used,
-              mshr_free |-> mshr_free_cnt != (AXL_MSHR_IDX_W + 1)'(Cfg.num_mshr), clk_i, rst_ni)
-  `AXL_ASSERT(a_mshr_op_stable, mop_valid && !gnt_mshr |=> mop_valid, clk_i, rst_ni)
-  `AXL_ASSERT(a_fill_wb_room, mshr_free && fill_wb |-> wb_room, clk_i, rst_ni)
 
 endmodule

@@ -8,8 +8,16 @@
 //            operation that will not respond (a miss, a replay), S4 for an operation it
 //            retries, a pop gives it back. A push
 //            therefore always finds room, and the response link never stalls the pipeline.
+//            The fill bypass (one half of a refill, not reserved at S0) is pushed in a cycle
+//            without an S4 push when a slot is free; while it waits, S0 may not take the last
+//            free slot, so it is never starved.
+//            The read queue keeps its head in a register and the entries behind it in a 1R1W
+//            RAM: a push into an empty queue (or one whose head pops in that cycle while the RAM
+//            is empty) goes to the head register, any other push to the RAM; when the head pops
+//            the RAM's oldest entry is read and presented from the RAM output.
 // Latency  : a push is presented the cycle after it, from the queue storage.
-// Handshake: rdata and wack valid/ready toward the response crossbar, payload from registers.
+// Handshake: rdata and wack valid/ready toward the response crossbar, payload from registers
+//            (the head register or the RAM's output register).
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
@@ -32,12 +40,18 @@ module axl_bank_rspq
   output logic ack_slot_o,
   // push from S4
   input  logic                           rd_push_i,
+  input  logic                           rd_busy_i,        // S4 holds a read response (pushed
+                                                           // unless retried)
   input  logic      [AXL_PORT_IDX_W-1:0] rd_port_i,
   input  logic      [AXL_ROB_IDX_W-1:0]  rd_rob_slot_i,
   input  axl_resp_e                      rd_resp_i,
   input  logic                           rd_first_half_i,  // half sent first
   input  logic                           rd_both_i,        // 1: whole line, 0: only the first half
   input  logic      [AXL_LINE_W-1:0]     rd_data_i,
+  // fill bypass: one half of a read line, taken in a cycle without an S4 push (valid/ready)
+  input  logic                           byp_valid_i,
+  input  axl_rdata_t                     byp_i,
+  output logic                           byp_ready_o,
   input  logic                           ack_push_i,
   input  axl_wack_t                      ack_i,
   // response links
@@ -61,9 +75,23 @@ module axl_bank_rspq
   localparam int unsigned RdCntW = $clog2(RdDepth + 1);
   localparam int unsigned AckCntW = $clog2(AckDepth + 1);
 
+  localparam int unsigned RamDepth = RdDepth;  // at most RdDepth - 1 wait behind the head
+  localparam int unsigned RamAw = $clog2(RamDepth);
+  localparam int unsigned EntW = $bits(rd_entry_t);
+
   rd_entry_t            rd_in;
   rd_entry_t            rd_head;
-  logic                 rd_empty;
+  rd_entry_t            hd_q;        // head register (a push into an empty queue)
+  logic                 hd_valid_q;
+  logic                 hd_ram_q;    // the head is the RAM's output word
+  rd_entry_t            ram_rdata;
+  logic [RamAw-1:0]     ram_wr_q;
+  logic [RamAw-1:0]     ram_rd_q;
+  logic [RdCntW-1:0]    ram_cnt_q;   // entries in the RAM
+  logic                 hd_free;     // no head after this cycle's pop
+  logic                 ram_load;    // the RAM's oldest entry becomes the head
+  logic                 hd_load;     // the push becomes the head
+  logic                 ram_push;
   logic                 rd_full;
   logic                 rd_pop;
   logic                 second_q;   // the head's first half has been sent
@@ -76,6 +104,8 @@ module axl_bank_rspq
   logic [AckCntW-1:0]   ack_count;
   logic [AckCntW-1:0]   ack_resv_q;
 
+  `AXL_ELAB_CHECK(g_chk_depth, RdDepth >= 2, "axl_bank_rspq: RdDepth must be at least 2")
+
   assign rd_in = '{
       port: rd_port_i,
       rob_slot: rd_rob_slot_i,
@@ -85,23 +115,84 @@ module axl_bank_rspq
       data: rd_data_i
     };
 
-  axl_fifo #(
-    .T    (rd_entry_t),
-    .Depth(RdDepth)
-  ) u_rd_fifo (
+  // S4's push first; the bypass in a cycle without one, into a free slot (S0 keeps the last
+  // slot free for it while it waits, see rd_slot_o, so a take in this cycle leaves room).
+  logic      byp_push;
+  logic      q_push;
+  rd_entry_t q_in;
+
+  // The bypass yields to every S4 operation with a read response, retried or not, so that the
+  // choice does not wait for S4's data check.
+  assign byp_push    = byp_valid_i && !rd_busy_i && (rd_resv_q < RdCntW'(RdDepth));
+  assign byp_ready_o = byp_push;
+  assign q_push      = rd_push_i || byp_push;
+  assign q_in        = rd_busy_i ? rd_in : '{
+      port: byp_i.port,
+      rob_slot: byp_i.rob_slot,
+      resp: byp_i.resp,
+      first_half: byp_i.half,
+      both: 1'b0,
+      data: {byp_i.data, byp_i.data}
+    };
+
+  assign hd_free  = !hd_valid_q || rd_pop;
+  assign ram_load = hd_free && (ram_cnt_q != '0);
+  assign hd_load  = hd_free && (ram_cnt_q == '0) && q_push;
+  assign ram_push = q_push && !hd_load;
+
+  function automatic logic [RamAw-1:0] ram_inc(logic [RamAw-1:0] ptr);
+    return (ptr == RamAw'(RamDepth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  axl_ram_1r1w #(
+    .Width(EntW),
+    .Depth(RamDepth)
+  ) u_rd_ram (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .push_i (rd_push_i),
-    .data_i (rd_in),
-    .full_o (rd_full),
-    .pop_i  (rd_pop),
-    .data_o (rd_head),
-    .empty_o(rd_empty),
-    .count_o(rd_count)
+    .re_i   (ram_load),
+    .raddr_i(ram_rd_q),
+    .rdata_o(ram_rdata),
+    .we_i   (ram_push),
+    .wbe_i  (1'b1),
+    .waddr_i(ram_wr_q),
+    .wdata_i(q_in)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin : rd_ctrl
+    if (!rst_ni) begin
+      hd_valid_q <= 1'b0;
+      hd_ram_q   <= 1'b0;
+      ram_wr_q   <= '0;
+      ram_rd_q   <= '0;
+      ram_cnt_q  <= '0;
+    end else begin
+      if (hd_free) begin
+        hd_valid_q <= ram_load || hd_load;
+        hd_ram_q   <= ram_load;
+      end
+      if (ram_push) begin
+        ram_wr_q <= ram_inc(ram_wr_q);
+      end
+      if (ram_load) begin
+        ram_rd_q <= ram_inc(ram_rd_q);
+      end
+      ram_cnt_q <= ram_cnt_q + RdCntW'(ram_push) - RdCntW'(ram_load);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : hd_reg
+    if (hd_load) begin
+      hd_q <= q_in;
+    end
+  end
+
+  assign rd_head  = hd_ram_q ? ram_rdata : hd_q;
+  assign rd_count = ram_cnt_q + RdCntW'(hd_valid_q);
+  assign rd_full  = (rd_count == RdCntW'(RdDepth));
+
   assign cur_half      = rd_head.first_half ^ second_q;
-  assign rdata_valid_o = !rd_empty;
+  assign rdata_valid_o = hd_valid_q;
   assign rdata_o       = '{port: rd_head.port, rob_slot: rd_head.rob_slot, half: cur_half,
                            resp: rd_head.resp,
                            data: rd_head.data[AXL_HALF_W*cur_half +: AXL_HALF_W]};
@@ -139,19 +230,22 @@ module axl_bank_rspq
       rd_resv_q  <= '0;
       ack_resv_q <= '0;
     end else begin
-      rd_resv_q  <= rd_resv_q + RdCntW'(rd_take_i) - RdCntW'(rd_give_i) - RdCntW'(rd_give2_i)
-                  - RdCntW'(rd_pop);
+      rd_resv_q  <= rd_resv_q + RdCntW'(rd_take_i) + RdCntW'(byp_push) - RdCntW'(rd_give_i)
+                  - RdCntW'(rd_give2_i) - RdCntW'(rd_pop);
       ack_resv_q <= ack_resv_q + AckCntW'(ack_take_i) - AckCntW'(ack_give_i)
                   - AckCntW'(ack_give2_i) - AckCntW'(ack_pop);
     end
   end
 
-  assign rd_slot_o  = (rd_resv_q < RdCntW'(RdDepth));
+  assign rd_slot_o  = (rd_resv_q + RdCntW'(byp_valid_i)) < RdCntW'(RdDepth);
   assign ack_slot_o = (ack_resv_q < AckCntW'(AckDepth));
 
   `AXL_ASSERT(a_rd_take_slot, rd_take_i |-> rd_slot_o, clk_i, rst_ni)
   `AXL_ASSERT(a_ack_take_slot, ack_take_i |-> ack_slot_o, clk_i, rst_ni)
-  `AXL_ASSERT(a_rd_push_room, rd_push_i |-> !rd_full, clk_i, rst_ni)
+  `AXL_ASSERT(a_rd_push_room, q_push |-> !rd_full, clk_i, rst_ni)
+  `AXL_ASSERT(a_rd_push_busy, rd_push_i |-> rd_busy_i, clk_i, rst_ni)
+  `AXL_ASSERT(a_rd_ram_room, ram_push |-> ram_cnt_q < RdCntW'(RamDepth), clk_i, rst_ni)
+  `AXL_ASSERT(a_rd_ram_behind_head, ram_cnt_q != '0 |-> hd_valid_q, clk_i, rst_ni)
   `AXL_ASSERT(a_ack_push_room, ack_push_i |-> !ack_full, clk_i, rst_ni)
   `AXL_ASSERT(a_rd_resv_cover, rd_resv_q >= rd_count, clk_i, rst_ni)
   `AXL_ASSERT(a_ack_resv_cover, ack_resv_q >= ack_count, clk_i, rst_ni)

@@ -3,7 +3,7 @@
 // Function : corrects the eight words read in S3 (axl_bank_merge), forwards newer write merge
 //            buffer words of the location, merges the bytes of a partial write, and writes the
 //            result to the read data queue (a whole line, or one half or the whole of an MSHR
-//            line buffer), the ack queue,
+//            line buffer; the MSHR file's fill bypass takes a cycle without a push), the ack queue,
 //            the write merge buffer (partial writes, in-place corrections of read hits) or the
 //            eviction buffer (dirty victims with the line address rebuilt from tag, set and
 //            bank; non-allocating write-backs). A read or atomic hit (ue_chk) whose line has an
@@ -98,6 +98,10 @@ module axl_bank_s4
   input  logic                                       rd_take_i,
   input  logic                                       rd_give_i,
   output logic                                       rd_slot_o,
+  // fill bypass from the MSHR file: one half of a read line, beside S4's pushes (valid/ready)
+  input  logic                                       byp_valid_i,
+  input  axl_rdata_t                                 byp_i,
+  output logic                                       byp_ready_o,
   input  logic                                       ack_take_i,
   input  logic                                       ack_give_i,
   output logic                                       ack_slot_o,
@@ -309,11 +313,15 @@ module axl_bank_s4
     .rd_give_i      (rd_give_i),
     .rd_give2_i     (ue_retry && s4_rsp_rd_i),
     .rd_slot_o      (rd_slot_o),
+    .byp_valid_i    (byp_valid_i),
+    .byp_i          (byp_i),
+    .byp_ready_o    (byp_ready_o),
     .ack_take_i     (ack_take_i),
     .ack_give_i     (ack_give_i),
     .ack_give2_i    (ue_retry && s4_rsp_ack_i),
     .ack_slot_o     (ack_slot_o),
     .rd_push_i      (s4_valid_i && s4_rsp_rd_i && !ue_retry),
+    .rd_busy_i      (s4_valid_i && s4_rsp_rd_i),
     .rd_port_i      (s4_port_i),
     .rd_rob_slot_i  (s4_rob_slot_i),
     .rd_resp_i      (s4_rd_resp),

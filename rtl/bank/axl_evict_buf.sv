@@ -8,12 +8,17 @@
 //            handshake marks an entry issued (no more merges); the manager reading its last W
 //            beat releases the data slot; its B response frees the tracker entry. An entry is
 //            not offered while an older entry of its line is still in the tracker, so two
-//            write-backs of one line are never outstanding together. The manager reads W beats
-//            through a combinational (tracker index, beat) port.
+//            write-backs of one line are never outstanding together. Data and byte mask sit in a
+//            1R1W RAM (a column per byte: data and mask bit), poison bits in flops. The manager
+//            reads W beats through a (tracker index, beat) port: the RAM word of the oldest
+//            issued entry whose last beat is not yet read is read ahead, so the port is
+//            combinational from that word.
 // Latency  : an allocated entry is offered the cycle after the write, or the cycle after the
 //            B of the last older entry of its line; valid_o, la_o, issued_o and free_cnt_o are
 //            registers; a data slot frees the cycle after its last beat is read, a tracker
-//            entry the cycle after its B; wb_err_valid_o follows an error B by one cycle.
+//            entry the cycle after its B; wb_err_valid_o follows an error B by one cycle. The
+//            manager reads the beats of issued entries in issue order, the first beat no earlier
+//            than two cycles after the mem_wr handshake (checked by an assertion).
 // Handshake: mem_wr valid/ready from the order queue head registers; wr_valid_i, wb_rd_last_i
 //            and wb_resp_valid_i one-cycle pulses (always accepted). The bank reserves a slot
 //            and a tracker entry before it writes a new entry, and merges only when unissued.
@@ -109,8 +114,6 @@ module axl_evict_buf
   logic [NumTrk-1:0][AXL_LA_W-1:0]      la_q;
   logic [NumTrk-1:0][AXL_PART_W-1:0]    part_q;
   logic [NumTrk-1:0][SlotW-1:0]         slot_q;      // data slot of the entry
-  logic [NumWb-1:0][AXL_LINE_W-1:0]     data_q;
-  logic [NumWb-1:0][AXL_LINE_BYTES-1:0] mask_q;
   logic [NumWb-1:0][AXL_WORDS-1:0]      poison_q;
   logic [AXL_LA_W-1:0]                  err_la_q;
 
@@ -196,23 +199,55 @@ module axl_evict_buf
   end
 
   // A merged word stays poisoned unless the new write covers it completely with good data.
-  always_ff @(posedge clk_i) begin : data_regs
+  always_ff @(posedge clk_i) begin : poison_regs
     for (int k = 0; k < NumWb; k++) begin
       if (slot_alloc_oh[k]) begin
-        data_q[k]   <= wr_data_i;
-        mask_q[k]   <= wr_mask_i;
         poison_q[k] <= wr_poison_i & word_touched;
       end else if (slot_merge_oh[k]) begin
-        for (int b = 0; b < AXL_LINE_BYTES; b++) begin
-          if (wr_mask_i[b]) begin
-            data_q[k][8*b+:8] <= wr_data_i[8*b+:8];
-          end
-        end
-        mask_q[k]   <= mask_q[k] | wr_mask_i;
         poison_q[k] <= (poison_q[k] & ~word_full) | (wr_poison_i & word_touched);
       end
     end
   end
+
+  // Data slots: a column per byte holds the byte and its mask bit. An allocation writes every
+  // column (mask bit from the write's mask); a merge writes only the columns of its bytes, with
+  // the mask bit set, so the stored mask is the OR of the masks without a read.
+  localparam int unsigned ColW = 9;  // data byte and mask bit
+  localparam int unsigned RamDepth = (NumWb >= 2) ? NumWb : 2;
+  localparam int unsigned RamAw = $clog2(RamDepth);
+
+  logic                                 ram_we;
+  logic [AXL_LINE_BYTES-1:0]            ram_wbe;
+  logic [SlotW-1:0]                     ram_widx;
+  logic [AXL_LINE_BYTES-1:0][ColW-1:0]  ram_wdata;
+  logic [AXL_LINE_BYTES-1:0][ColW-1:0]  ram_rdata;
+  logic [SlotW-1:0]                     ram_ridx;
+
+  assign ram_we   = do_alloc || do_merge;
+  assign ram_wbe  = do_alloc ? '1 : wr_mask_i;
+  assign ram_widx = do_alloc ? free_slot : merge_slot;
+
+  always_comb begin : ram_wdata_build
+    for (int b = 0; b < AXL_LINE_BYTES; b++) begin
+      ram_wdata[b] = {wr_mask_i[b], wr_data_i[8*b+:8]};
+    end
+  end
+
+  axl_ram_1r1w #(
+    .Width(AXL_LINE_BYTES * ColW),
+    .Depth(RamDepth),
+    .ColW (ColW)
+  ) u_data_ram (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .re_i   (1'b1),
+    .raddr_i(RamAw'(ram_ridx)),
+    .rdata_o(ram_rdata),
+    .we_i   (ram_we),
+    .wbe_i  (ram_wbe),
+    .waddr_i(RamAw'(ram_widx)),
+    .wdata_i(ram_wdata)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Allocation order queue: write-back requests leave in the order the entries were allocated
@@ -281,6 +316,64 @@ module axl_evict_buf
 
   assign mem_wr_valid_o = !ord_empty && !head_wait;
   assign wr_hs          = mem_wr_valid_o && mem_wr_ready_i;
+
+  // ---------------------------------------------------------------------------------------------
+  // Issue queue: data slots of issued entries whose last W beat is not yet read, in issue order,
+  // which is the order the manager reads them. The RAM reads the slot of the entry at the head
+  // after this cycle's last beat, so its word is ready when the manager reads that entry: the
+  // next entry's first beat is read no earlier than the cycle after the last beat of the one
+  // before, and an entry that reaches an empty queue is read two cycles after its handshake.
+  // A slot's data no longer changes once its entry is issued (merges go to unissued entries).
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned IssW = axl_w(NumWb);
+  localparam int unsigned IssCntW = $clog2(NumWb + 1);
+
+  logic [NumWb-1:0][SlotW-1:0] iss_slot_q;
+  logic [IssW-1:0]             iss_rd_q;
+  logic [IssW-1:0]             iss_wr_q;
+  logic [IssCntW-1:0]          iss_cnt_q;
+  logic [IssW-1:0]             iss_rd_next;
+  logic [SlotW-1:0]            head_slot;
+  logic [SlotW-1:0]            iss_push_slot;
+
+  function automatic logic [IssW-1:0] iss_inc(logic [IssW-1:0] ptr);
+    return (ptr == IssW'(NumWb - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign iss_rd_next = iss_inc(iss_rd_q);
+
+  always_comb begin : iss_push_slot_mux
+    iss_push_slot = '0;
+    for (int i = 0; i < NumTrk; i++) begin
+      iss_push_slot = iss_push_slot | ({SlotW{ord_head == TrkW'(i)}} & slot_q[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : iss_ctrl
+    if (!rst_ni) begin
+      iss_rd_q  <= '0;
+      iss_wr_q  <= '0;
+      iss_cnt_q <= '0;
+    end else begin
+      if (wr_hs) begin
+        iss_wr_q <= iss_inc(iss_wr_q);
+      end
+      if (wb_rd_last_i) begin
+        iss_rd_q <= iss_rd_next;
+      end
+      iss_cnt_q <= iss_cnt_q + IssCntW'(wr_hs) - IssCntW'(wb_rd_last_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : iss_regs
+    if (wr_hs) begin
+      iss_slot_q[iss_wr_q] <= iss_push_slot;
+    end
+  end
+
+  assign head_slot = iss_slot_q[iss_rd_q];
+  assign ram_ridx  = (wb_rd_last_i && (iss_cnt_q >= IssCntW'(2))) ? iss_slot_q[iss_rd_next]
+                                                                  : head_slot;
 
   always_comb begin : wr_payload
     mem_wr_o      = '0;
@@ -384,12 +477,12 @@ module axl_evict_buf
   logic [AXL_WORDS-1:0]      rd_poison;
 
   always_comb begin : wb_rd_entry_mux
-    rd_line   = '0;
-    rd_mask   = '0;
+    for (int b = 0; b < AXL_LINE_BYTES; b++) begin
+      rd_line[8*b+:8] = ram_rdata[b][7:0];
+      rd_mask[b]      = ram_rdata[b][8];
+    end
     rd_poison = '0;
     for (int k = 0; k < NumWb; k++) begin
-      rd_line   = rd_line | ({AXL_LINE_W{last_slot == SlotW'(k)}} & data_q[k]);
-      rd_mask   = rd_mask | ({AXL_LINE_BYTES{last_slot == SlotW'(k)}} & mask_q[k]);
       rd_poison = rd_poison | ({AXL_WORDS{last_slot == SlotW'(k)}} & poison_q[k]);
     end
   end
@@ -462,7 +555,17 @@ module axl_evict_buf
     end
   end
 
+  logic [SlotW-1:0] ram_ridx_q;  // slot of the RAM word at the read port
+
+  always_ff @(posedge clk_i) begin : ram_ridx_reg
+    ram_ridx_q <= ram_ridx;
+  end
+
   `AXL_ASSERT(a_alloc_not_full, (wr_valid_i && !wr_merge_i) |-> any_trk && any_slot, clk_i, rst_ni)
+  `AXL_ASSERT(a_iss_nonempty, wb_rd_last_i |-> iss_cnt_q != '0, clk_i, rst_ni)
+  `AXL_ASSERT(a_iss_room, wr_hs |-> iss_cnt_q < IssCntW'(NumWb), clk_i, rst_ni)
+  `AXL_ASSERT(a_rd_head, wb_rd_last_i |-> (last_slot == head_slot) && (ram_ridx_q == head_slot),
+              clk_i, rst_ni)
   `AXL_ASSERT(a_merge_unissued, do_merge |-> merge_ok, clk_i, rst_ni)
   `AXL_ASSERT(a_resp_issued, wb_resp_valid_i |-> resp_ok, clk_i, rst_ni)
   `AXL_ASSERT(a_last_held, wb_rd_last_i |-> last_ok, clk_i, rst_ni)

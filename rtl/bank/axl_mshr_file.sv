@@ -1,16 +1,18 @@
 // -----------------------------------------------------------------------------------------------
 // axl_mshr_file -- miss status holding registers of one bank.
 // Function : Cfg.num_mshr entries, one outstanding line miss each: the allocation record (line,
-//            victim way, primary target), AXL_MSHR_TGTS read target slots (the primary read and
-//            secondary reads), a line buffer with a byte mask of merged write bytes (primary and
-//            secondary writes), a received bit per manager beat and the worst fill response. An
-//            entry requests its refill (held while an eviction tracker entry of the line is
-//            valid), writes fill beats in WRAP order without overwriting merged bytes, asks S0
-//            for a FWD of each half of every read target (critical half first) once that half
-//            is in, then for FILL; S3 of the FILL frees it, or retries it while a target waits.
+//            victim way, primary target), AXL_MSHR_TGTS read target slots, a line buffer (fill
+//            beats and merged write bytes in two 1R1W RAMs, the byte mask of merged bytes in
+//            flops, merged on read), a received bit per manager beat and the worst fill
+//            response. An entry requests its refill (held while an eviction tracker entry of
+//            the line is valid), takes fill beats in WRAP order, asks S0 for a FWD of each half
+//            of every read target (critical half first) once that half is in, then for FILL;
+//            S3 of the FILL frees it, or retries it while a target waits.
 // Latency  : refill request valid the cycle after allocation when no older request waits; a
 //            fill beat, a merge or a target is in the entry the cycle after; an operation
-//            request is valid the cycle after its condition holds. Read port combinational.
+//            request is valid the cycle after its condition holds. Line buffer: read in S2
+//            (pre_*), data at rd_data_o in S3 with the merge of the S2 cycle applied; the rest
+//            of the read port is combinational on rd_idx_i (S3).
 // Handshake: mem_rd and op are valid/ready from output registers (payload stable until ready);
 //            fill beats always accepted; allocation, target, merge, FWD done, free and retry are
 //            one-cycle pulses from S3, at most one operation a cycle.
@@ -54,16 +56,25 @@ module axl_mshr_file
   input  logic                                fill_valid_i,
   input  axl_fill_hdr_t                       fill_hdr_i,
   input  logic [Cfg.mem_data_w-1:0]           fill_data_i,
+  // fill bypass: the critical half of a primary read, to the response queue (valid/ready)
+  output logic                                byp_valid_o,
+  output axl_rdata_t                          byp_o,
+  output logic [AXL_MSHR_IDX_W-1:0]           byp_mshr_o,     // its entry
+  input  logic                                byp_ready_i,
   // operation requests to S0 (valid/ready)
   output logic                                op_valid_o,
   output axl_mshr_op_t                        op_o,
   input  logic                                op_ready_i,
+  // line buffer read in S2 (data in S3): the entry of a FWD or FILL, else the entry of the line
+  input  logic                                pre_op_i,       // a FWD or FILL is in S2
+  input  logic [AXL_MSHR_IDX_W-1:0]           pre_idx_i,      // ... of this entry
+  input  logic [AXL_LA_W-1:0]                 pre_la_i,       // line of the S2 operation
   // entry read port for S3 of a FWD, a FILL or a secondary access (combinational)
   input  logic [AXL_MSHR_IDX_W-1:0]           rd_idx_i,
   input  logic [AXL_TGT_IDX_W-1:0]            rd_tgt_idx_i,   // target slot of a FWD
   output axl_mshr_alloc_t                     rd_entry_o,
   output axl_mshr_tgt_t                       rd_tgt_o,
-  output logic [AXL_LINE_W-1:0]               rd_data_o,
+  output logic [AXL_LINE_W-1:0]               rd_data_o,      // entry read in S2
   output logic [AXL_LINE_BYTES-1:0]           rd_merged_o,
   output axl_resp_e                           rd_resp_o,
   output logic                                rd_pend_o,      // a read target is still valid
@@ -83,7 +94,6 @@ module axl_mshr_file
   localparam int unsigned BeatW = axl_w(Beats);
   localparam int unsigned Halves = 2;  // half lines, forwarded separately
   localparam int unsigned HalfBeats = Beats / Halves;
-  localparam int unsigned BeatBytes = Cfg.mem_data_w / 8;
   localparam int unsigned ArbW = axl_w(NumMshr);
   localparam int unsigned Tgts = AXL_MSHR_TGTS;
   localparam int unsigned TgtW = axl_w(Tgts);
@@ -136,7 +146,6 @@ module axl_mshr_file
   // Datapath (written with enables, read only while the entry is valid)
   axl_mshr_alloc_t [NumMshr-1:0]          entry_q;
   axl_mshr_tgt_t [NumMshr-1:0][Tgts-1:0]  tgt_q;      // read targets: port, slot, half
-  logic [NumMshr-1:0][AXL_LINE_W-1:0]     line_q;
   logic [NumMshr-1:0][AXL_LINE_BYTES-1:0] merged_q;
 
   // ---------------------------------------------------------------------------------------------
@@ -322,8 +331,143 @@ module axl_mshr_file
     end
   end
 
-  // A write merged in the cycle of a fill beat of the same bytes wins: the beat is older data.
-  always_ff @(posedge clk_i) begin : line_regs
+  // ---------------------------------------------------------------------------------------------
+  // Fill bypass: the halves of a primary read go from the fill beats straight to the response
+  // queue, not through FWDs, the critical half first. The first beat of a half claims the
+  // staging register if it is free and the entry's primary read target (slot 0) still waits
+  // for that half, with no merged byte in it, and the half is the critical one or the critical
+  // one was already sent; the beats of that half are kept there as they land. The beat that
+  // completes the half moves it, with the worst response so far, into the bypass output
+  // register if that is free and the half still has no merged byte; the entry then marks the
+  // half granted and read (no FWD is offered for it; the FILL waits for both halves as for
+  // FWDs). Otherwise the staging register is dropped and the half is forwarded by a FWD. A
+  // write merged after the claim is newer than the read.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned HalfBytes = AXL_LINE_BYTES / Halves;
+  localparam int unsigned HalfIdxW = axl_w(HalfBeats);
+
+  logic                                     stg_valid_q;
+  logic                                     stg_valid_d;
+  logic [ArbW-1:0]                          stg_mshr_q;
+  logic                                     stg_half_q;
+  logic [HalfBeats-1:0]                     stg_have_q;
+  logic [HalfBeats-1:0]                     stg_have_d;
+  logic [HalfBeats-1:0][Cfg.mem_data_w-1:0] stg_data_q;
+  logic                                     byp_valid_q;
+  axl_rdata_t                               byp_q;
+  logic [AXL_MSHR_IDX_W-1:0]                byp_mshr_q;
+  logic [ArbW-1:0]                          f_idx;      // entry of the fill beat
+  logic [BeatW-1:0]                         f_pos;      // its line position
+  logic                                     f_half;     // its half
+  logic                                     f_half_new; // first beat of that half
+  logic                                     f_tv;       // the entry's slot 0 holds a read
+  logic [Halves-1:0]                        f_tg;       // ... its FWDs granted
+  logic [Halves-1:0]                        f_merged;   // merged bytes in each half
+  axl_mshr_tgt_t                            f_tgt;
+  logic [AXL_RESP_W-1:0]                    f_resp;     // worst response with this beat
+  logic                                     stg_claim;
+  logic                                     stg_here;   // the beat belongs to the staged half
+  logic                                     stg_done;   // ... and completes it
+  logic                                     byp_take;
+  mshr_vec_t                                byp_claim;
+  logic [HalfBeats-1:0][Cfg.mem_data_w-1:0] byp_half;
+
+  assign f_idx = ArbW'(fill_hdr_i.mshr);
+
+  // A read target's record has no write tracker or kind to use here.
+  logic unused_f_tgt;
+  assign unused_f_tgt = ^{f_tgt.kind, f_tgt.wtrk};
+
+  always_comb begin : byp_fill_entry
+    f_pos      = '0;
+    f_half_new = 1'b0;
+    f_tgt      = '0;
+    f_tv       = 1'b0;
+    f_tg       = '0;
+    f_merged   = '0;
+    f_resp     = '0;
+    for (int i = 0; i < NumMshr; i++) begin
+      if (fill_oh[i]) begin
+        f_pos      = ptr_q[i];
+        f_half_new = ptr_q[i][BeatW-1] ? (rcvd_q[i][Beats-1:HalfBeats] == '0)
+                                       : (rcvd_q[i][HalfBeats-1:0] == '0);
+        f_tgt      = tgt_q[i][0];
+        f_tv       = tv_q[i][0];
+        f_tg       = tg_q[i][0];
+        for (int h = 0; h < Halves; h++) begin
+          f_merged[h] = |merged_q[i][HalfBytes*h+:HalfBytes];
+        end
+        f_resp = resp_d[i];
+      end
+    end
+    f_half = f_pos[BeatW-1];
+  end
+
+  assign stg_claim = fill_valid_i && !stg_valid_q && f_half_new && f_tv && !f_tg[f_half]
+                  && !f_merged[f_half] && ((f_half == f_tgt.half) || f_tg[f_tgt.half]);
+  assign stg_here  = stg_claim
+                  || (stg_valid_q && fill_valid_i && (f_idx == stg_mshr_q)
+                      && (f_half == stg_half_q));
+
+  always_comb begin : stg_next
+    stg_have_d = stg_claim ? '0 : stg_have_q;
+    if (stg_here) begin
+      stg_have_d[f_pos[HalfIdxW-1:0]] = 1'b1;
+    end
+  end
+
+  // The staged half's entry is the beat's entry in the completing cycle.
+  assign stg_done    = stg_here && (&stg_have_d);
+  assign byp_take    = stg_done && !byp_valid_q && f_tv && !f_tg[f_half] && !f_merged[f_half];
+  assign stg_valid_d = (stg_valid_q || stg_claim) && !stg_done;
+
+  always_comb begin : byp_claim_decode
+    for (int i = 0; i < NumMshr; i++) begin
+      byp_claim[i] = byp_take && (f_idx == ArbW'(i));
+    end
+  end
+
+  always_comb begin : byp_half_build
+    for (int k = 0; k < HalfBeats; k++) begin
+      byp_half[k] = (f_pos[HalfIdxW-1:0] == HalfIdxW'(k)) ? fill_data_i : stg_data_q[k];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : byp_ctrl
+    if (!rst_ni) begin
+      stg_valid_q <= 1'b0;
+      stg_have_q  <= '0;
+      byp_valid_q <= 1'b0;
+    end else begin
+      stg_valid_q <= stg_valid_d;
+      stg_have_q  <= stg_have_d;
+      byp_valid_q <= byp_take || (byp_valid_q && !byp_ready_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : byp_regs
+    if (stg_claim) begin
+      stg_mshr_q <= f_idx;
+      stg_half_q <= f_half;
+    end
+    if (stg_here) begin
+      stg_data_q[f_pos[HalfIdxW-1:0]] <= fill_data_i;
+    end
+    if (byp_take) begin
+      byp_q.port     <= f_tgt.port;
+      byp_q.rob_slot <= f_tgt.rob_slot;
+      byp_q.half     <= f_half;
+      byp_q.resp     <= axl_resp_e'(f_resp);
+      byp_q.data     <= byp_half;
+      byp_mshr_q     <= AXL_MSHR_IDX_W'(f_idx);
+    end
+  end
+
+  assign byp_valid_o = byp_valid_q;
+  assign byp_o       = byp_q;
+  assign byp_mshr_o  = byp_mshr_q;
+
+  always_ff @(posedge clk_i) begin : entry_regs
     for (int i = 0; i < NumMshr; i++) begin
       if (alloc_oh[i]) begin
         entry_q[i]  <= alloc_i;
@@ -331,15 +475,127 @@ module axl_mshr_file
       end else if (merge_i && s3_oh[i]) begin
         merged_q[i] <= merged_q[i] | merge_wline_i.mask;
       end
-      for (int b = 0; b < AXL_LINE_BYTES; b++) begin
-        if (alloc_oh[i] && alloc_is_write && alloc_wline_i.mask[b]) begin
-          line_q[i][8*b+:8] <= alloc_wline_i.data[8*b+:8];
-        end else if (merge_i && s3_oh[i] && merge_wline_i.mask[b]) begin
-          line_q[i][8*b+:8] <= merge_wline_i.data[8*b+:8];
-        end else if (fill_oh[i] && (ptr_q[i] == BeatW'(b / BeatBytes)) && !merged_q[i][b]) begin
-          line_q[i][8*b+:8] <= fill_data_i[8*(b%BeatBytes)+:8];
-        end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Line buffer: fill beats in one RAM (a column per manager beat), merged write bytes in another
+  // (a column per byte), merged on read by the byte mask, so fill beats never overwrite merged
+  // bytes and a write merged in the cycle of a fill beat of the same bytes wins. Both RAMs are
+  // read in S2 for the operation's S3. A merge in S3 to the entry read in the same cycle is not
+  // in the read data (the RAM returns the old word): its bytes are held one cycle and applied
+  // on top. A fill beat written in the S2 cycle is not needed: FWD and FILL are offered only
+  // after their beats are in, and S2 answers a secondary read from the line buffer only on the
+  // received bits of the previous cycle (stat_o).
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned RamAw = $clog2(NumMshr);
+
+  mshr_vec_t                 pre_hit;
+  logic [ArbW-1:0]           pre_hit_idx;
+  logic                      pre_hit_any;
+  logic [AXL_MSHR_IDX_W-1:0] pre_idx;
+
+  logic [AXL_LINE_W-1:0]     fill_wdata;
+  logic [Beats-1:0]          fill_wbe;
+  logic [ArbW-1:0]           fill_widx;
+  logic                      wr_we;
+  logic [AXL_LINE_BYTES-1:0] wr_wbe;
+  logic [ArbW-1:0]           wr_widx;
+  logic [AXL_LINE_W-1:0]     wr_wdata;
+  logic [AXL_LINE_W-1:0]     fill_rdata;
+  logic [AXL_LINE_W-1:0]     wr_rdata;
+  logic                      ovl_hit;
+  logic                      ovl_valid_q;
+  logic [AXL_LINE_BYTES-1:0] ovl_mask_q;
+  logic [AXL_LINE_W-1:0]     ovl_data_q;
+
+  // Entry read in S2: that of a FWD or FILL, else the valid entry of the S2 operation's line (a
+  // secondary read that S2 may answer from the line buffer).
+  always_comb begin : pre_compare
+    for (int i = 0; i < NumMshr; i++) begin
+      pre_hit[i] = valid_q[i] && (entry_q[i].la == pre_la_i);
+    end
+  end
+
+  axl_prio_enc #(
+    .N(NumMshr)
+  ) u_pre_enc (
+    .req_i  (pre_hit),
+    .idx_o  (pre_hit_idx),
+    .valid_o(pre_hit_any)
+  );
+
+  assign pre_idx = pre_op_i ? pre_idx_i : AXL_MSHR_IDX_W'(pre_hit_idx);
+
+  // Without a match the read is of no use (nothing in S3 takes its data).
+  logic unused_pre_hit_any;
+  assign unused_pre_hit_any = pre_hit_any;
+
+  always_comb begin : fill_write
+    fill_widx = ArbW'(fill_hdr_i.mshr);
+    fill_wbe  = '0;
+    for (int i = 0; i < NumMshr; i++) begin
+      if (fill_oh[i]) begin
+        fill_wbe = Beats'(1) << ptr_q[i];
       end
+    end
+    for (int k = 0; k < Beats; k++) begin
+      fill_wdata[k*Cfg.mem_data_w+:Cfg.mem_data_w] = fill_data_i;
+    end
+  end
+
+  // Allocation (a write primary) and merge are both S3 operations: at most one a cycle.
+  assign wr_we    = (alloc_valid_i && any_free && alloc_is_write) || merge_i;
+  assign wr_wbe   = merge_i ? merge_wline_i.mask : alloc_wline_i.mask;
+  assign wr_widx  = merge_i ? ArbW'(rd_idx_i) : free_idx;
+  assign wr_wdata = merge_i ? merge_wline_i.data : alloc_wline_i.data;
+
+  axl_ram_1r1w #(
+    .Width(AXL_LINE_W),
+    .Depth(NumMshr),
+    .ColW (Cfg.mem_data_w)
+  ) u_fill_ram (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .re_i   (1'b1),
+    .raddr_i(RamAw'(pre_idx)),
+    .rdata_o(fill_rdata),
+    .we_i   (fill_valid_i),
+    .wbe_i  (fill_wbe),
+    .waddr_i(RamAw'(fill_widx)),
+    .wdata_i(fill_wdata)
+  );
+
+  axl_ram_1r1w #(
+    .Width(AXL_LINE_W),
+    .Depth(NumMshr),
+    .ColW (8)
+  ) u_wr_ram (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .re_i   (1'b1),
+    .raddr_i(RamAw'(pre_idx)),
+    .rdata_o(wr_rdata),
+    .we_i   (wr_we),
+    .wbe_i  (wr_wbe),
+    .waddr_i(RamAw'(wr_widx)),
+    .wdata_i(wr_wdata)
+  );
+
+  assign ovl_hit = merge_i && (rd_idx_i == pre_idx);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : ovl_ctrl
+    if (!rst_ni) begin
+      ovl_valid_q <= 1'b0;
+    end else begin
+      ovl_valid_q <= ovl_hit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : ovl_regs
+    if (ovl_hit) begin
+      ovl_mask_q <= merge_wline_i.mask;
+      ovl_data_q <= merge_wline_i.data;
     end
   end
 
@@ -392,8 +648,10 @@ module axl_mshr_file
         logic fwd_crit;
         logic fwd_other;
         crit      = tgt_q[i][t].half;
-        fwd_crit  = !tg_q[i][t][crit] && half_in[i][crit];
-        fwd_other = tg_q[i][t][crit] && !tg_q[i][t][!crit] && half_in[i][!crit];
+        // the half the bypass takes in this cycle is not offered
+        fwd_crit  = !tg_q[i][t][crit] && half_in[i][crit] && !(byp_claim[i] && (t == 0));
+        fwd_other = tg_q[i][t][crit] && !tg_q[i][t][!crit] && half_in[i][!crit]
+                 && !(byp_claim[i] && (t == 0));
         slot_fwd[i][t]  = tv_q[i][t] && (fwd_crit || fwd_other);
         slot_half[i][t] = fwd_crit ? crit : !crit;
       end
@@ -489,6 +747,11 @@ module axl_mshr_file
       if (fwd_done_i && done_oh[i]) begin
         td_d[i][fwd_tgt_i[TgtW-1:0]][fwd_half_i] = 1'b1;
       end
+      // the bypass took a half of the primary read
+      if (byp_claim[i]) begin
+        tg_d[i][0][f_half] = 1'b1;
+        td_d[i][0][f_half] = 1'b1;
+      end
       for (int t = 0; t < Tgts; t++) begin
         // a slot is free once both of its halves were read in S3
         if (&td_d[i][t]) begin
@@ -517,6 +780,17 @@ module axl_mshr_file
     end
   end
 
+  // The halves received as of the previous cycle: a read that S2 answers from the line buffer
+  // reads it in that cycle, before a beat of the same cycle is written.
+  logic [NumMshr-1:0][Halves-1:0] half_in_q;
+
+  always_comb begin : half_in_prev
+    for (int i = 0; i < NumMshr; i++) begin
+      half_in_q[i][0] = &rcvd_q[i][HalfBeats-1:0];
+      half_in_q[i][1] = &rcvd_q[i][Beats-1:HalfBeats];
+    end
+  end
+
   // State for S2, zero above num_mshr.
   logic [NumMshr-1:0][axl_log2(Tgts+1)-1:0] slots_free;
 
@@ -532,7 +806,7 @@ module axl_mshr_file
   always_comb begin : stat_out
     stat_o = '0;
     for (int i = 0; i < NumMshr; i++) begin
-      stat_o[i].half_in    = half_in[i];
+      stat_o[i].half_in    = half_in_q[i];
       stat_o[i].slots_free = AXL_TGT_IDX_W'(slots_free[i]);
       stat_o[i].rd_pend    = |tv_q[i];
       stat_o[i].prefetch   = entry_q[i].prefetch;
@@ -616,7 +890,6 @@ module axl_mshr_file
   always_comb begin : read_port
     rd_entry_o  = '0;
     rd_tgt_o    = '0;
-    rd_data_o   = '0;
     rd_merged_o = '0;
     rd_resp_or  = '0;
     rd_pend_o   = 1'b0;
@@ -626,13 +899,26 @@ module axl_mshr_file
                                                     entry_q[i]));
       rd_tgt_o    = axl_mshr_tgt_t'(rd_tgt_o | ({$bits(axl_mshr_tgt_t){s3_oh[i]}} &
                                                 tgt_q[i][rd_tgt_idx_i[TgtW-1:0]]));
-      rd_data_o   = rd_data_o | ({AXL_LINE_W{s3_oh[i]}} & line_q[i]);
       rd_merged_o = rd_merged_o | ({AXL_LINE_BYTES{s3_oh[i]}} & merged_q[i]);
       rd_resp_or  = rd_resp_or | ({AXL_RESP_W{s3_oh[i]}} & resp_q[i]);
       rd_pend_o   = rd_pend_o | (s3_oh[i] && (|tv_q[i]));
       rd_met_o    = rd_met_o | (s3_oh[i] && met_q[i]);
     end
     rd_resp_o = axl_resp_e'(rd_resp_or);
+  end
+
+  // Line buffer data of the entry read in S2: the merge of that cycle, else merged bytes, else
+  // fill bytes (rd_merged_o is the mask of the S3 entry, which is the entry read in S2).
+  always_comb begin : read_merge
+    for (int b = 0; b < AXL_LINE_BYTES; b++) begin
+      if (ovl_valid_q && ovl_mask_q[b]) begin
+        rd_data_o[8*b+:8] = ovl_data_q[8*b+:8];
+      end else if (rd_merged_o[b]) begin
+        rd_data_o[8*b+:8] = wr_rdata[8*b+:8];
+      end else begin
+        rd_data_o[8*b+:8] = fill_rdata[8*b+:8];
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -671,6 +957,12 @@ module axl_mshr_file
   end
 
   `AXL_ASSERT(a_alloc_not_full, alloc_valid_i |-> any_free, clk_i, rst_ni)
+  `AXL_ASSERT_ONEHOT0(a_pre_line_unique, pre_hit, clk_i, rst_ni)
+  `AXL_ASSERT(a_alloc_no_merge, alloc_valid_i |-> !merge_i, clk_i, rst_ni)
+  `AXL_ASSERT(a_byp_stable, byp_valid_o && !byp_ready_i |=> byp_valid_o && $stable(byp_o), clk_i,
+              rst_ni)
+  `AXL_ASSERT(a_byp_staged_live, stg_valid_q |-> valid_q[stg_mshr_q] && tv_q[stg_mshr_q][0], clk_i,
+              rst_ni)
   `AXL_ASSERT(a_fill_idle_mshr, fill_valid_i |-> fill_ok, clk_i, rst_ni)
   `AXL_ASSERT(a_fill_last, fill_valid_i |-> fill_last_ok, clk_i, rst_ni)
   `AXL_ASSERT(a_free_after_fill, free_valid_i |-> free_ok, clk_i, rst_ni)

@@ -222,6 +222,7 @@ typedef struct {
 } b_job_t;
 b_job_t bq[$];
 int wb_beat = -1;
+bit wb_gap = 1'b0;  // the cycle after the handshake: the manager reads the first beat after it
 axl_mem_wr_t wb_cur;
 int poisoned_wb = 0;
 
@@ -258,8 +259,11 @@ always @(posedge clk) begin
         void'(fills.pop_front());
       end
     end
-    // write-back data beats, read through the combinational port
-    if (wb_beat >= 0) begin
+    // write-back data beats, read through the combinational port; as the memory-side manager,
+    // the first beat no earlier than two cycles after the handshake
+    if (wb_gap) begin
+      wb_gap = 1'b0;
+    end else if (wb_beat >= 0) begin
       logic [AXL_LINE_W-1:0] l;
       l = mem_get(wb_cur.la);
       for (int i = 0; i < int'(MW / 8); i++) begin
@@ -282,6 +286,7 @@ always @(posedge clk) begin
     end else if (mem_wr_valid && mem_wr_ready) begin
       wb_cur  = mem_wr;
       wb_beat = 0;
+      wb_gap  = 1'b1;
     end
     if (bq.size() > 0 && bq[0].t <= cyc) begin
       wb_resp_valid <= 1'b1;

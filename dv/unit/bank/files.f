@@ -14,6 +14,7 @@ rtl/common/axl_ram_1r1w.sv
 rtl/xbar/axl_line_addr.sv
 rtl/bank/axl_bank_pkg.sv
 rtl/bank/axl_mshr_file.sv
+rtl/bank/axl_bank_miss.sv
 rtl/bank/axl_evict_buf.sv
 rtl/bank/axl_bank_init.sv
 rtl/bank/axl_tag_array.sv

@@ -5,6 +5,7 @@ rtl/common/axl_prio_enc.sv
 rtl/common/axl_popcount.sv
 rtl/common/axl_rr_arb.sv
 rtl/common/axl_fifo.sv
+rtl/common/axl_ram_1r1w.sv
 rtl/bank/axl_mshr_file.sv
 rtl/bank/axl_evict_buf.sv
 rtl/mem/axl_mem_rd_path.sv

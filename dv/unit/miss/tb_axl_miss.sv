@@ -83,6 +83,9 @@ module tb_axl_miss;
   axl_mshr_op_t              op [Bpm];
   logic                      op_ready [Bpm];
   logic [AXL_MSHR_IDX_W-1:0] rdp_idx [Bpm];
+  logic                      pre_op [Bpm];   // S2 of a FWD or FILL: line buffer read
+  logic [AXL_MSHR_IDX_W-1:0] pre_idx [Bpm];
+  logic [AXL_LA_W-1:0]       pre_la [Bpm];
   axl_mshr_alloc_t           rdp_entry [Bpm];
   logic [AXL_LINE_W-1:0]     rdp_data [Bpm];
   logic [AXL_LINE_BYTES-1:0] rdp_merged [Bpm];
@@ -103,6 +106,10 @@ module tb_axl_miss;
   logic [AXL_TGT_IDX_W-1:0]  fwd_tgt [Bpm];
   logic                      fwd_half [Bpm];
   logic                      fill_retry [Bpm];
+  logic                      byp_valid [Bpm];   // fill bypass of a primary read's critical half
+  axl_rdata_t                byp [Bpm];
+  logic [AXL_MSHR_IDX_W-1:0] byp_mshr [Bpm];
+  logic                      byp_ready [Bpm];
 
   // testbench (bank) <-> eviction buffer
   logic [AXL_WB_IDX_W:0]               e_free_cnt [Bpm];
@@ -168,9 +175,16 @@ module tb_axl_miss;
       .fill_valid_i  (fill_valid[b]),
       .fill_hdr_i    (fill_hdr[b]),
       .fill_data_i   (fill_data[b]),
+      .byp_valid_o   (byp_valid[b]),
+      .byp_o         (byp[b]),
+      .byp_mshr_o    (byp_mshr[b]),
+      .byp_ready_i   (byp_ready[b]),
       .op_valid_o    (op_valid[b]),
       .op_o          (op[b]),
       .op_ready_i    (op_ready[b]),
+      .pre_op_i      (pre_op[b]),
+      .pre_idx_i     (pre_idx[b]),
+      .pre_la_i      (pre_la[b]),
       .rd_idx_i      (rdp_idx[b]),
       .rd_tgt_idx_i  (rdp_tgt_idx[b]),
       .rd_entry_o    (rdp_entry[b]),
@@ -320,6 +334,7 @@ module tb_axl_miss;
   longint        mm_tadd [Bpm][16][8];  // cycle the target was recorded
   longint        op_first [Bpm];         // first cycle the presented operation was valid
   bit            op_seen_q [Bpm];        // an operation was presented and not taken
+  bit            byp_seen_q [Bpm];       // a bypass half was presented and not taken
 
   // eviction tracker entries (with their data while held)
   bit          em_live [Bpm][16];
@@ -392,6 +407,7 @@ module tb_axl_miss;
   int          p_sec;               // percent of cycles with a secondary access
 
   // statistics
+  int n_byp;  // critical halves sent by the fill bypass
   int n_alloc, n_fill, n_fwd, n_ar, n_rbeat, n_ev_alloc, n_ev_merge, n_aw, n_wbeat;
   int n_b, n_b_err, n_fill_err, n_wait_hit, n_poison_beats;
   int n_same_line;  // entries allocated while an issued entry of their line waited for B
@@ -591,7 +607,8 @@ module tb_axl_miss;
     int              tries;
     bit              found;
     cur_alloc_kind[b] = -1;
-    if (allocs_left[b] == 0 || !pct(p_alloc)) return;
+    // S3 performs one operation a cycle: an allocation never comes with a merge.
+    if (allocs_left[b] == 0 || !pct(p_alloc) || merge[b]) return;
     idx = -1;
     for (int i = NM - 1; i >= 0; i--) if (!mm_live[b][i]) idx = i;
     if (idx < 0) return;
@@ -774,8 +791,19 @@ module tb_axl_miss;
       free_valid[b]     = 1'b0;
       free_idx[b]       = '0;
       op_ready[b]       = pct(p_op_ready);
+      byp_ready[b]      = pct(p_op_ready);
       rdp_idx[b]        = AXL_MSHR_IDX_W'($urandom);
       rdp_tgt_idx[b]    = AXL_TGT_IDX_W'($urandom);
+      // The line buffer is read in S2, the cycle before the operation's S3.
+      pre_op[b]         = 1'b0;
+      pre_idx[b]        = AXL_MSHR_IDX_W'($urandom);
+      pre_la[b]         = AXL_LA_W'({$urandom, $urandom});
+      for (int k = 0; k < 2 && k < s3_due[b].size(); k++) begin
+        if (s3_due[b][k] == int'(cyc) + 1) begin
+          pre_op[b]  = 1'b1;
+          pre_idx[b] = AXL_MSHR_IDX_W'(s3_mshr[b][k]);
+        end
+      end
       tgt_add[b]        = 1'b0;
       tgt_rec[b]        = '0;
       merge[b]          = 1'b0;
@@ -1126,6 +1154,48 @@ module tb_axl_miss;
       void'(s3_half[b].pop_front());
       void'(s3_tgt[b].pop_front());
     end
+    // Fill bypass: a half of the primary read (slot 0), the critical one or, once that was
+    // sent, the other, presented the cycle after the beat that completed it; it counts as that
+    // half's FWD, granted and read. Bytes merged after the bypass took the half may or may not
+    // be in it (the write is newer).
+    if (byp_valid[b] && !byp_seen_q[b]) begin
+      int i;
+      int h;
+      i = int'(byp_mshr[b]);
+      h = int'(byp[b].half);
+      if (i >= NM || !mm_live[b][i] || !mm_tv[b][i][0] || mm_tg[b][i][0][h]) begin
+        fail($sformatf("bank %0d bypass for MSHR %0d without a waiting primary read", b, i));
+      end else begin
+        if ((h != int'(mm_tgt[b][i][0].half) && !mm_tg[b][i][0][mm_tgt[b][i][0].half]) ||
+            byp[b].port != mm_tgt[b][i][0].port || byp[b].rob_slot != mm_tgt[b][i][0].rob_slot)
+          fail($sformatf("bank %0d MSHR %0d bypass target record or half", b, i));
+        for (int k = 0; k < 32; k++) begin
+          if (!mm_mask[b][i][32*h+k] && byp[b].data[8*k+:8] != mm_line[b][i][256*h+8*k+:8])
+            fail($sformatf(
+                 "bank %0d MSHR %0d bypass half %0d byte %0d data %h, expected %h",
+                 b,
+                 i,
+                 h,
+                 k,
+                 byp[b].data[8*k+:8],
+                 mm_line[b][i][256*h+8*k+:8]
+                 ));
+        end
+        if (byp[b].resp != mm_resp[b][i])
+          fail($sformatf(
+               "bank %0d MSHR %0d bypass resp %0d, expected %0d", b, i, byp[b].resp, mm_resp[b][i]
+               ));
+        mm_tg[b][i][0][h] = 1'b1;
+        mm_td[b][i][0][h] = 1'b1;
+        if (mm_td[b][i][0] == 2'b11) begin
+          mm_tv[b][i][0] = 1'b0;
+          mm_tg[b][i][0] = '0;
+          mm_td[b][i][0] = '0;
+        end
+        n_byp++;
+      end
+    end
+    byp_seen_q[b] = byp_valid[b] && !byp_ready[b];
     // operation handshake: sequencing against the entry's kind and its beats
     if (op_valid[b] && !op_seen_q[b]) op_first[b] = cyc;
     op_seen_q[b] = op_valid[b] && !op_ready[b];
@@ -1406,6 +1476,7 @@ module tb_axl_miss;
         em_held[b][i]   = 1'b0;
       end
       op_seen_q[b]      = 1'b0;
+      byp_seen_q[b]     = 1'b0;
       op_first[b]       = 0;
       cur_sec[b]        = 0;
       cur_fill_wb[b]    = 1'b0;
@@ -1488,6 +1559,7 @@ module tb_axl_miss;
 
     $display("allocations %0d, fills %0d (%0d with error), FWDs %0d, ARs %0d, R beats %0d",
              n_alloc, n_fill, n_fill_err, n_fwd, n_ar, n_rbeat);
+    $display("critical halves sent by the fill bypass: %0d", n_byp);
     $display("evictions %0d, merges %0d, AWs %0d, W beats %0d (%0d poisoned), Bs %0d (%0d error)",
              n_ev_alloc, n_ev_merge, n_aw, n_wbeat, n_poison_beats, n_b, n_b_err);
     $display("refills that waited for a write-back: %0d", n_wait_hit);
@@ -1502,6 +1574,7 @@ module tb_axl_miss;
     $display("data slots released before B %0d; tracker entries live at most %0d (%0d data slots)",
              n_rel, max_trk_live, NW);
     if (n_alloc != n_fill) fail("not every allocation was filled");
+    if (n_byp == 0) fail("the fill bypass was never used");
     if (n_fill_err == 0 || n_b_err == 0 || n_wait_hit == 0 || n_poison_beats == 0 ||
         n_same_line == 0)
       fail("a required case was not exercised");
