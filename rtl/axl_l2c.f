@@ -33,6 +33,9 @@ rtl/port/axl_port_wtrk.sv
 rtl/port/axl_port_wr.sv
 rtl/port/axl_port_fe.sv
 rtl/bank/axl_bank_pkg.sv
+rtl/bank/axl_mshr_line.sv
+rtl/bank/axl_mshr_byp.sv
+rtl/bank/axl_mshr_refill.sv
 rtl/bank/axl_mshr_file.sv
 rtl/bank/axl_bank_miss.sv
 rtl/bank/axl_evict_buf.sv

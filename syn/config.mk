@@ -50,10 +50,3 @@ export ADDITIONAL_LIBS = $(foreach m,$(AXL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
-
-# Flop arrays: the flow refuses an inferred memory above SYNTH_MEMORY_MAX_BITS (default 4,096),
-# meant to catch RAMs that should be macros. RAM wrappers above 4,096 bits already map to
-# macros. The bank's replay queue keeps the write line of each replayed operation in flops
-# (10 entries of 576 bits, read by any entry at its wake-up), above the default, so the limit is
-# raised to the next power of two above it.
-export SYNTH_MEMORY_MAX_BITS = 8192

@@ -50,6 +50,12 @@ module                      function
 ``axl_bank_excl``           exclusive access slot table (ports x 8 reservations, in
                             ``axl_bank_s2``)
 ``axl_mshr_file``           MSHR file (its own chapter; in ``axl_bank_miss``)
+``axl_mshr_line``           MSHR line buffer: fill line and write line RAMs, merge on read (in
+                            ``axl_mshr_file``)
+``axl_mshr_refill``         MSHR refill requests: wait masks, round-robin, request register (in
+                            ``axl_mshr_file``)
+``axl_mshr_byp``            fill bypass: staging and output registers of a half line (in
+                            ``axl_mshr_file``)
 ``axl_evict_buf``           eviction buffer (its own chapter; in ``axl_bank_miss``)
 ==========================  ====================================================================
 
@@ -511,6 +517,48 @@ written back, none a second time, all still hits), INVAL of a dirty line (data d
 CLEAN_INV of a tag range and of a partition (only their lines), the zero write read back
 through the scratchpad window, and 120 CLEAN and CLEAN_INV operations beside 600 random reads and
 writes, then memory compared with the line model; every operation must give one done pulse.
+
+Miss latency and the fill bypass
+--------------------------------
+
+The refill of a read miss answers its primary read without a pass through S0 to S4: the MSHR
+file's fill bypass (the MSHR chapter, Fill bypass) sends each half of the primary read, the
+critical half first, to the read data queue the cycle after the beat that completes it, and
+the queue takes it in a cycle without a read response of S4 (``axl_bank_rspq``: the bypass has
+no S0 reservation; while it waits, S0 may not take the last free slot). Halves the bypass
+cannot take (its registers busy, merged bytes in the half, the critical beat not first in its
+half) and every secondary read target are answered by FWD operations as before. Ordering
+within an ID is the port's reorder buffer's; refill errors answer every read target with the
+error (the bypass carries the response of the beats so far, as a FWD would), and bytes merged
+by writes still go to memory as a partial write-back at the FILL.
+
+Unloaded read miss on Gateway, AR handshake to the first R beat (``make test``, test
+``perf_miss_latency``: 100-cycle DRAM model, one-beat reads at each of the four beat offsets of
+a line on every port, 32 reads), specification figure: the memory latency plus 20 cycles:
+
+=============================================  ========  =========================================
+part (edges after the AR handshake)            cycles    where
+=============================================  ========  =========================================
+port front end                                 1         line request to the crossbar
+request crossbar                               1         bank input queue written (edge 2)
+bank S0 to S3                                  4         MSHR allocated in S3, refill request
+                                                         register loaded with it (edge 6)
+memory-side manager (AR)                       1         empty AR queue: grant to AR (edge 7)
+memory                                         100       DRAM model latency, AR to first R beat
+fill to response (bypass)                      @@BYP@@
+response crossbar and R                        2         crossbar register, reorder buffer to R
+=============================================  ========  =========================================
+
+Measured (``perf_miss_latency``, which splits each read at the memory-side AR handshake and
+the first memory R beat): before the memory AR 7 cycles on every read, matching the first
+four rows; from the first memory R beat to the first R beat @@POST@@. Total @@TOTAL@@ (target
+at most 120). Through FWD operations, as the refill answered its primary read before the
+bypass, the same test measured 117 cycles mean and 118 worst (10 mean, 11 worst after the first
+memory R beat): the FWD costs the operation register, S0 to S4 and the read data queue, about
+four cycles more than the bypass. The block's registered outputs (m_axi AR, W and R, B in the
+port front end) are built beside this and not in the tree measured here; each register on the
+AR or R path adds a cycle to these figures.
+
 
 Not implemented yet
 -------------------

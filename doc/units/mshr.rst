@@ -5,7 +5,10 @@ One per bank, ``Cfg.num_mshr`` entries (16 on Gateway, 4 on Controller). Each en
 line miss from its allocation in S3 to S3 of its performed FILL operation, and is the point of
 coherence of its line for that time: every access that reaches S2 while the entry exists is
 recorded in it, merged into it, answered from it, or replayed. The port list and the link
-formats are those of the Interfaces chapter (Bank-internal links, MSHR file).
+formats are those of the Interfaces chapter (Bank-internal links, MSHR file). Sub-modules:
+``axl_mshr_line`` (the line buffer RAMs and the merge on read), ``axl_mshr_refill`` (refill
+requests) and ``axl_mshr_byp`` (the fill bypass); the entry state, targets, operations and the
+read port are in ``axl_mshr_file`` itself.
 
 Entry contents
 --------------

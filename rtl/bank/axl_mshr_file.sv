@@ -117,12 +117,6 @@ module axl_mshr_file
   // Control (reset)
   mshr_vec_t                              valid_q;
   mshr_vec_t                              valid_d;
-  mshr_vec_t                              rd_req_q;   // refill still to be requested
-  mshr_vec_t                              rd_req_d;
-  mshr_vec_t                              rd_sent_q;  // refill handed to the output register
-  mshr_vec_t                              rd_sent_d;
-  logic [NumMshr-1:0][AXL_MAX_WB_TRK-1:0] wait_q;    // tracker entries the refill waits for
-  logic [NumMshr-1:0][AXL_MAX_WB_TRK-1:0] wait_d;
   logic [NumMshr-1:0][Beats-1:0]          rcvd_q;     // manager beats in the line buffer
   logic [NumMshr-1:0][Beats-1:0]          rcvd_d;
   logic [NumMshr-1:0][BeatW-1:0]          ptr_q;      // line position of the next fill beat
@@ -155,8 +149,6 @@ module axl_mshr_file
   logic                  any_free;
   mshr_vec_t             alloc_oh;
   mshr_vec_t             free_oh;
-  logic [AXL_MAX_WB_TRK-1:0] alloc_wb_match;
-  logic                  alloc_needs_rd;
   logic                  alloc_is_write;
   logic                  alloc_is_read;
   mshr_vec_t             s3_oh;      // entry of the secondary access in S3
@@ -174,7 +166,6 @@ module axl_mshr_file
   );
 
   assign alloc_idx_o    = AXL_MSHR_IDX_W'(free_idx);
-  assign alloc_needs_rd = !alloc_i.full_line;
   assign alloc_is_write = (alloc_i.tgt.kind == AXL_TGT_WRITE);
   assign alloc_is_read  = (alloc_i.tgt.kind == AXL_TGT_READ);
 
@@ -205,99 +196,29 @@ module axl_mshr_file
     .valid_o(add_any)
   );
 
-  always_comb begin : alloc_wb_compare
-    for (int j = 0; j < AXL_MAX_WB_TRK; j++) begin
-      alloc_wb_match[j] = wb_valid_i[j] && (wb_la_i[j] == alloc_i.la);
-    end
-  end
-
   // ---------------------------------------------------------------------------------------------
-  // Refill requests: round-robin over entries whose wait mask is clear; a new allocation goes
-  // straight into the output register when nothing older is waiting for it.
+  // Refill requests (axl_mshr_refill): round-robin over entries whose eviction wait mask is
+  // clear; a new allocation goes straight into the output register when nothing older waits.
   // ---------------------------------------------------------------------------------------------
-  logic                   rd_valid_q;
-  logic                   rd_valid_d;
-  axl_mem_rd_t            rd_q;
-  axl_mem_rd_t            rd_d;
-  mshr_vec_t              rd_cand;
-  mshr_vec_t              rd_gnt;
-  logic [ArbW-1:0]        rd_gnt_idx;
-  logic                   rd_gnt_valid;
-  logic                   rd_load;
-  logic                   rd_take_entry;
-  logic                   rd_take_alloc;
-  axl_mshr_alloc_t        rd_gnt_entry;
+  mshr_vec_t rd_sent;
 
-  always_comb begin : rd_candidates
-    for (int i = 0; i < NumMshr; i++) begin
-      rd_cand[i] = valid_q[i] && rd_req_q[i] && (wait_q[i] == '0);
-    end
-  end
-
-  axl_rr_arb #(
-    .N(NumMshr)
-  ) u_rd_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (rd_cand),
-    .advance_i(rd_take_entry),
-    .gnt_o    (rd_gnt),
-    .gnt_idx_o(rd_gnt_idx),
-    .valid_o  (rd_gnt_valid)
+  axl_mshr_refill #(
+    .NumMshr(NumMshr)
+  ) u_refill (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .valid_i       (valid_q),
+    .entry_i       (entry_q),
+    .alloc_oh_i    (alloc_oh),
+    .alloc_i       (alloc_i),
+    .alloc_idx_i   (alloc_idx_o),
+    .wb_valid_i    (wb_valid_i),
+    .wb_la_i       (wb_la_i),
+    .mem_rd_valid_o(mem_rd_valid_o),
+    .mem_rd_o      (mem_rd_o),
+    .mem_rd_ready_i(mem_rd_ready_i),
+    .sent_o        (rd_sent)
   );
-
-  assign rd_load       = !rd_valid_q || mem_rd_ready_i;
-  assign rd_take_entry = rd_load && rd_gnt_valid;
-  assign rd_take_alloc = rd_load && !rd_gnt_valid && alloc_valid_i && alloc_needs_rd &&
-                         (alloc_wb_match == '0);
-  assign rd_valid_d    = rd_take_entry || rd_take_alloc || (rd_valid_q && !mem_rd_ready_i);
-
-  always_comb begin : rd_gnt_mux
-    rd_gnt_entry = entry_q[0];
-    for (int i = 0; i < NumMshr; i++) begin
-      if (rd_gnt[i]) begin
-        rd_gnt_entry = entry_q[i];
-      end
-    end
-  end
-
-  always_comb begin : rd_payload
-    rd_d = rd_q;
-    if (rd_take_entry) begin
-      rd_d.mshr      = AXL_MSHR_IDX_W'(rd_gnt_idx);
-      rd_d.la        = rd_gnt_entry.la;
-      rd_d.crit_beat = rd_gnt_entry.crit_beat;
-      rd_d.part      = rd_gnt_entry.part;
-    end else if (rd_take_alloc) begin
-      rd_d.mshr      = alloc_idx_o;
-      rd_d.la        = alloc_i.la;
-      rd_d.crit_beat = alloc_i.crit_beat;
-      rd_d.part      = alloc_i.part;
-    end
-  end
-
-  // Only the line, critical beat and partition of the granted entry go to the manager.
-  logic unused_rd_gnt_entry;
-  assign unused_rd_gnt_entry = ^{rd_gnt_entry.way, rd_gnt_entry.allocate, rd_gnt_entry.prefetch,
-                                 rd_gnt_entry.full_line, rd_gnt_entry.tgt};
-
-
-  assign mem_rd_valid_o = rd_valid_q;
-  assign mem_rd_o       = rd_q;
-
-  always_comb begin : rd_state_next
-    for (int i = 0; i < NumMshr; i++) begin
-      rd_req_d[i]  = rd_req_q[i] && !(rd_take_entry && rd_gnt[i]);
-      rd_sent_d[i] = rd_sent_q[i] || (rd_take_entry && rd_gnt[i]);
-      // An eviction entry that is no longer valid has had its B response.
-      wait_d[i]    = wait_q[i] & wb_valid_i;
-      if (alloc_oh[i]) begin
-        rd_req_d[i]  = alloc_needs_rd && !rd_take_alloc;
-        rd_sent_d[i] = rd_take_alloc;
-        wait_d[i]    = alloc_wb_match;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------------------------
   // Fill beats: beat position = (crit_beat + beats received) within the line, kept as a pointer
@@ -332,51 +253,23 @@ module axl_mshr_file
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Fill bypass: the halves of a primary read go from the fill beats straight to the response
-  // queue, not through FWDs, the critical half first. The first beat of a half claims the
-  // staging register if it is free and the entry's primary read target (slot 0) still waits
-  // for that half, with no merged byte in it, and the half is the critical one or the critical
-  // one was already sent; the beats of that half are kept there as they land. The beat that
-  // completes the half moves it, with the worst response so far, into the bypass output
-  // register if that is free and the half still has no merged byte; the entry then marks the
-  // half granted and read (no FWD is offered for it; the FILL waits for both halves as for
-  // FWDs). Otherwise the staging register is dropped and the half is forwarded by a FWD. A
-  // write merged after the claim is newer than the read.
+  // Fill bypass (axl_mshr_byp): the halves of a primary read go from the fill beats to the read
+  // data queue, the critical half first, when no merged byte is in them; the entry then marks
+  // the half granted and read and offers no FWD for it (the FILL waits for both halves as for
+  // FWDs). A half the bypass cannot take is sent by a FWD.
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned HalfBytes = AXL_LINE_BYTES / Halves;
-  localparam int unsigned HalfIdxW = axl_w(HalfBeats);
 
-  logic                                     stg_valid_q;
-  logic                                     stg_valid_d;
-  logic [ArbW-1:0]                          stg_mshr_q;
-  logic                                     stg_half_q;
-  logic [HalfBeats-1:0]                     stg_have_q;
-  logic [HalfBeats-1:0]                     stg_have_d;
-  logic [HalfBeats-1:0][Cfg.mem_data_w-1:0] stg_data_q;
-  logic                                     byp_valid_q;
-  axl_rdata_t                               byp_q;
-  logic [AXL_MSHR_IDX_W-1:0]                byp_mshr_q;
-  logic [ArbW-1:0]                          f_idx;      // entry of the fill beat
-  logic [BeatW-1:0]                         f_pos;      // its line position
-  logic                                     f_half;     // its half
-  logic                                     f_half_new; // first beat of that half
-  logic                                     f_tv;       // the entry's slot 0 holds a read
-  logic [Halves-1:0]                        f_tg;       // ... its FWDs granted
-  logic [Halves-1:0]                        f_merged;   // merged bytes in each half
-  axl_mshr_tgt_t                            f_tgt;
-  logic [AXL_RESP_W-1:0]                    f_resp;     // worst response with this beat
-  logic                                     stg_claim;
-  logic                                     stg_here;   // the beat belongs to the staged half
-  logic                                     stg_done;   // ... and completes it
-  logic                                     byp_take;
-  mshr_vec_t                                byp_claim;
-  logic [HalfBeats-1:0][Cfg.mem_data_w-1:0] byp_half;
-
-  assign f_idx = ArbW'(fill_hdr_i.mshr);
-
-  // A read target's record has no write tracker or kind to use here.
-  logic unused_f_tgt;
-  assign unused_f_tgt = ^{f_tgt.kind, f_tgt.wtrk};
+  logic [BeatW-1:0]  f_pos;       // line position of the fill beat
+  logic              f_half_new;  // first beat of its half
+  logic              f_tv;        // the beat's entry has a read in slot 0
+  logic [Halves-1:0] f_tg;        // ... its halves granted
+  logic [Halves-1:0] f_merged;    // merged bytes in each half of the entry
+  axl_mshr_tgt_t     f_tgt;
+  logic [AXL_RESP_W-1:0] f_resp;  // worst response with this beat
+  logic              byp_take;
+  logic              byp_half;
+  mshr_vec_t         byp_claim;
 
   always_comb begin : byp_fill_entry
     f_pos      = '0;
@@ -400,72 +293,37 @@ module axl_mshr_file
         f_resp = resp_d[i];
       end
     end
-    f_half = f_pos[BeatW-1];
   end
 
-  assign stg_claim = fill_valid_i && !stg_valid_q && f_half_new && f_tv && !f_tg[f_half]
-                  && !f_merged[f_half] && ((f_half == f_tgt.half) || f_tg[f_tgt.half]);
-  assign stg_here  = stg_claim
-                  || (stg_valid_q && fill_valid_i && (f_idx == stg_mshr_q)
-                      && (f_half == stg_half_q));
-
-  always_comb begin : stg_next
-    stg_have_d = stg_claim ? '0 : stg_have_q;
-    if (stg_here) begin
-      stg_have_d[f_pos[HalfIdxW-1:0]] = 1'b1;
-    end
-  end
-
-  // The staged half's entry is the beat's entry in the completing cycle.
-  assign stg_done    = stg_here && (&stg_have_d);
-  assign byp_take    = stg_done && !byp_valid_q && f_tv && !f_tg[f_half] && !f_merged[f_half];
-  assign stg_valid_d = (stg_valid_q || stg_claim) && !stg_done;
+  axl_mshr_byp #(
+    .MemDataW(Cfg.mem_data_w)
+  ) u_byp (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .fill_valid_i  (fill_valid_i),
+    .fill_idx_i    (fill_hdr_i.mshr),
+    .fill_pos_i    (f_pos),
+    .fill_data_i   (fill_data_i),
+    .ent_half_new_i(f_half_new),
+    .ent_tv_i      (f_tv),
+    .ent_tg_i      (f_tg),
+    .ent_merged_i  (f_merged),
+    .ent_tgt_i     (f_tgt),
+    .ent_resp_i    (axl_resp_e'(f_resp)),
+    .take_o        (byp_take),
+    .take_half_o   (byp_half),
+    .byp_valid_o   (byp_valid_o),
+    .byp_o         (byp_o),
+    .byp_mshr_o    (byp_mshr_o),
+    .byp_ready_i   (byp_ready_i)
+  );
 
   always_comb begin : byp_claim_decode
     for (int i = 0; i < NumMshr; i++) begin
-      byp_claim[i] = byp_take && (f_idx == ArbW'(i));
+      byp_claim[i] = byp_take && fill_oh[i];
     end
   end
 
-  always_comb begin : byp_half_build
-    for (int k = 0; k < HalfBeats; k++) begin
-      byp_half[k] = (f_pos[HalfIdxW-1:0] == HalfIdxW'(k)) ? fill_data_i : stg_data_q[k];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : byp_ctrl
-    if (!rst_ni) begin
-      stg_valid_q <= 1'b0;
-      stg_have_q  <= '0;
-      byp_valid_q <= 1'b0;
-    end else begin
-      stg_valid_q <= stg_valid_d;
-      stg_have_q  <= stg_have_d;
-      byp_valid_q <= byp_take || (byp_valid_q && !byp_ready_i);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : byp_regs
-    if (stg_claim) begin
-      stg_mshr_q <= f_idx;
-      stg_half_q <= f_half;
-    end
-    if (stg_here) begin
-      stg_data_q[f_pos[HalfIdxW-1:0]] <= fill_data_i;
-    end
-    if (byp_take) begin
-      byp_q.port     <= f_tgt.port;
-      byp_q.rob_slot <= f_tgt.rob_slot;
-      byp_q.half     <= f_half;
-      byp_q.resp     <= axl_resp_e'(f_resp);
-      byp_q.data     <= byp_half;
-      byp_mshr_q     <= AXL_MSHR_IDX_W'(f_idx);
-    end
-  end
-
-  assign byp_valid_o = byp_valid_q;
-  assign byp_o       = byp_q;
-  assign byp_mshr_o  = byp_mshr_q;
 
   always_ff @(posedge clk_i) begin : entry_regs
     for (int i = 0; i < NumMshr; i++) begin
@@ -479,14 +337,12 @@ module axl_mshr_file
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Line buffer: fill beats in one RAM (a column per manager beat), merged write bytes in another
-  // (a column per byte), merged on read by the byte mask, so fill beats never overwrite merged
-  // bytes and a write merged in the cycle of a fill beat of the same bytes wins. Both RAMs are
-  // read in S2 for the operation's S3. A merge in S3 to the entry read in the same cycle is not
-  // in the read data (the RAM returns the old word): its bytes are held one cycle and applied
-  // on top. A fill beat written in the S2 cycle is not needed: FWD and FILL are offered only
-  // after their beats are in, and S2 answers a secondary read from the line buffer only on the
-  // received bits of the previous cycle (stat_o).
+  // Line buffer (axl_mshr_line): fill beats and merged write bytes in two RAMs, merged on read by
+  // the byte mask, so fill beats never overwrite merged bytes and a write merged in the cycle of
+  // a fill beat of the same bytes wins. Both RAMs are read in S2 for the operation's S3; a merge
+  // in S3 to the entry read in the same cycle is applied on top. A fill beat written in the S2
+  // cycle is not needed: FWD and FILL are offered only after their beats are in, and S2 answers
+  // a secondary read from the line buffer only on the received bits of the previous cycle.
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned RamAw = $clog2(NumMshr);
 
@@ -494,20 +350,7 @@ module axl_mshr_file
   logic [ArbW-1:0]           pre_hit_idx;
   logic                      pre_hit_any;
   logic [AXL_MSHR_IDX_W-1:0] pre_idx;
-
-  logic [AXL_LINE_W-1:0]     fill_wdata;
-  logic [Beats-1:0]          fill_wbe;
-  logic [ArbW-1:0]           fill_widx;
   logic                      wr_we;
-  logic [AXL_LINE_BYTES-1:0] wr_wbe;
-  logic [ArbW-1:0]           wr_widx;
-  logic [AXL_LINE_W-1:0]     wr_wdata;
-  logic [AXL_LINE_W-1:0]     fill_rdata;
-  logic [AXL_LINE_W-1:0]     wr_rdata;
-  logic                      ovl_hit;
-  logic                      ovl_valid_q;
-  logic [AXL_LINE_BYTES-1:0] ovl_mask_q;
-  logic [AXL_LINE_W-1:0]     ovl_data_q;
 
   // Entry read in S2: that of a FWD or FILL, else the valid entry of the S2 operation's line (a
   // secondary read that S2 may answer from the line buffer).
@@ -527,77 +370,32 @@ module axl_mshr_file
 
   assign pre_idx = pre_op_i ? pre_idx_i : AXL_MSHR_IDX_W'(pre_hit_idx);
 
-  // Without a match the read is of no use (nothing in S3 takes its data).
-  logic unused_pre_hit_any;
-  assign unused_pre_hit_any = pre_hit_any;
-
-  always_comb begin : fill_write
-    fill_widx = ArbW'(fill_hdr_i.mshr);
-    fill_wbe  = '0;
-    for (int i = 0; i < NumMshr; i++) begin
-      if (fill_oh[i]) begin
-        fill_wbe = Beats'(1) << ptr_q[i];
-      end
-    end
-    for (int k = 0; k < Beats; k++) begin
-      fill_wdata[k*Cfg.mem_data_w+:Cfg.mem_data_w] = fill_data_i;
-    end
-  end
+  // Without a match the read is of no use (nothing in S3 takes its data); index bits above the
+  // entries are zero.
+  logic unused_pre;
+  assign unused_pre = ^{pre_hit_any, pre_idx};
 
   // Allocation (a write primary) and merge are both S3 operations: at most one a cycle.
-  assign wr_we    = (alloc_valid_i && any_free && alloc_is_write) || merge_i;
-  assign wr_wbe   = merge_i ? merge_wline_i.mask : alloc_wline_i.mask;
-  assign wr_widx  = merge_i ? ArbW'(rd_idx_i) : free_idx;
-  assign wr_wdata = merge_i ? merge_wline_i.data : alloc_wline_i.data;
+  assign wr_we = (alloc_valid_i && any_free && alloc_is_write) || merge_i;
 
-  axl_ram_1r1w #(
-    .Width(AXL_LINE_W),
-    .Depth(NumMshr),
-    .ColW (Cfg.mem_data_w)
-  ) u_fill_ram (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .re_i   (1'b1),
-    .raddr_i(RamAw'(pre_idx)),
-    .rdata_o(fill_rdata),
-    .we_i   (fill_valid_i),
-    .wbe_i  (fill_wbe),
-    .waddr_i(RamAw'(fill_widx)),
-    .wdata_i(fill_wdata)
+  axl_mshr_line #(
+    .NumMshr (NumMshr),
+    .MemDataW(Cfg.mem_data_w)
+  ) u_line (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .fill_we_i  (fill_valid_i),
+    .fill_idx_i (RamAw'(fill_hdr_i.mshr)),
+    .fill_beat_i(f_pos),
+    .fill_data_i(fill_data_i),
+    .wr_we_i    (wr_we),
+    .wr_idx_i   (merge_i ? RamAw'(rd_idx_i) : RamAw'(free_idx)),
+    .wr_mask_i  (merge_i ? merge_wline_i.mask : alloc_wline_i.mask),
+    .wr_data_i  (merge_i ? merge_wline_i.data : alloc_wline_i.data),
+    .rd_idx_i   (RamAw'(pre_idx)),
+    .merged_i   (rd_merged_o),
+    .rdata_o    (rd_data_o)
   );
-
-  axl_ram_1r1w #(
-    .Width(AXL_LINE_W),
-    .Depth(NumMshr),
-    .ColW (8)
-  ) u_wr_ram (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .re_i   (1'b1),
-    .raddr_i(RamAw'(pre_idx)),
-    .rdata_o(wr_rdata),
-    .we_i   (wr_we),
-    .wbe_i  (wr_wbe),
-    .waddr_i(RamAw'(wr_widx)),
-    .wdata_i(wr_wdata)
-  );
-
-  assign ovl_hit = merge_i && (rd_idx_i == pre_idx);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : ovl_ctrl
-    if (!rst_ni) begin
-      ovl_valid_q <= 1'b0;
-    end else begin
-      ovl_valid_q <= ovl_hit;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : ovl_regs
-    if (ovl_hit) begin
-      ovl_mask_q <= merge_wline_i.mask;
-      ovl_data_q <= merge_wline_i.data;
-    end
-  end
 
   // Read target records: the primary read in slot 0 at allocation, a secondary read in the
   // lowest free slot of its entry.
@@ -749,8 +547,8 @@ module axl_mshr_file
       end
       // the bypass took a half of the primary read
       if (byp_claim[i]) begin
-        tg_d[i][0][f_half] = 1'b1;
-        td_d[i][0][f_half] = 1'b1;
+        tg_d[i][0][byp_half] = 1'b1;
+        td_d[i][0][byp_half] = 1'b1;
       end
       for (int t = 0; t < Tgts; t++) begin
         // a slot is free once both of its halves were read in S3
@@ -834,9 +632,6 @@ module axl_mshr_file
   always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_regs
     if (!rst_ni) begin
       valid_q    <= '0;
-      rd_req_q   <= '0;
-      rd_sent_q  <= '0;
-      wait_q     <= '0;
       rcvd_q     <= '0;
       ptr_q      <= '0;
       resp_q     <= '0;
@@ -847,13 +642,9 @@ module axl_mshr_file
       fill_q     <= '0;
       busy_q     <= '0;
       free_cnt_q <= NumMshrCnt;
-      rd_valid_q <= 1'b0;
       op_valid_q <= 1'b0;
     end else begin
       valid_q    <= valid_d;
-      rd_req_q   <= rd_req_d;
-      rd_sent_q  <= rd_sent_d;
-      wait_q     <= wait_d;
       rcvd_q     <= rcvd_d;
       ptr_q      <= ptr_d;
       resp_q     <= resp_d;
@@ -864,16 +655,12 @@ module axl_mshr_file
       fill_q     <= fill_d;
       busy_q     <= busy_d;
       free_cnt_q <= free_cnt_d;
-      rd_valid_q <= rd_valid_d;
       op_valid_q <= op_valid_d;
     end
   end
 
   // Output payload registers: loaded only together with their valid.
   always_ff @(posedge clk_i) begin : out_regs
-    if (rd_take_entry || rd_take_alloc) begin
-      rd_q <= rd_d;
-    end
     if (op_take) begin
       op_q <= op_d;
     end
@@ -907,19 +694,6 @@ module axl_mshr_file
     rd_resp_o = axl_resp_e'(rd_resp_or);
   end
 
-  // Line buffer data of the entry read in S2: the merge of that cycle, else merged bytes, else
-  // fill bytes (rd_merged_o is the mask of the S3 entry, which is the entry read in S2).
-  always_comb begin : read_merge
-    for (int b = 0; b < AXL_LINE_BYTES; b++) begin
-      if (ovl_valid_q && ovl_mask_q[b]) begin
-        rd_data_o[8*b+:8] = ovl_data_q[8*b+:8];
-      end else if (rd_merged_o[b]) begin
-        rd_data_o[8*b+:8] = wr_rdata[8*b+:8];
-      end else begin
-        rd_data_o[8*b+:8] = fill_rdata[8*b+:8];
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -947,7 +721,7 @@ module axl_mshr_file
     for (int i = 0; i < NumMshr; i++) begin
       if (fill_hdr_i.mshr == AXL_MSHR_IDX_W'(i)) begin
         // A fill beat is legal only for a valid entry whose refill went out and is incomplete.
-        fill_ok      = valid_q[i] && rd_sent_q[i] && !(&rcvd_q[i]);
+        fill_ok      = valid_q[i] && rd_sent[i] && !(&rcvd_q[i]);
         fill_last_ok = (&(rcvd_q[i] | (Beats'(1) << ptr_q[i]))) == fill_hdr_i.last;
       end
       if (free_idx_i == AXL_MSHR_IDX_W'(i)) begin
@@ -959,10 +733,7 @@ module axl_mshr_file
   `AXL_ASSERT(a_alloc_not_full, alloc_valid_i |-> any_free, clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_pre_line_unique, pre_hit, clk_i, rst_ni)
   `AXL_ASSERT(a_alloc_no_merge, alloc_valid_i |-> !merge_i, clk_i, rst_ni)
-  `AXL_ASSERT(a_byp_stable, byp_valid_o && !byp_ready_i |=> byp_valid_o && $stable(byp_o), clk_i,
-              rst_ni)
-  `AXL_ASSERT(a_byp_staged_live, stg_valid_q |-> valid_q[stg_mshr_q] && tv_q[stg_mshr_q][0], clk_i,
-              rst_ni)
+  `AXL_ASSERT(a_byp_live, byp_take |-> (|(fill_oh & valid_q)) && f_tv, clk_i, rst_ni)
   `AXL_ASSERT(a_fill_idle_mshr, fill_valid_i |-> fill_ok, clk_i, rst_ni)
   `AXL_ASSERT(a_fill_last, fill_valid_i |-> fill_last_ok, clk_i, rst_ni)
   `AXL_ASSERT(a_free_after_fill, free_valid_i |-> free_ok, clk_i, rst_ni)
@@ -974,10 +745,7 @@ module axl_mshr_file
   `AXL_ASSERT(a_free_cnt_match, free_cnt_q == free_pop, clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_busy_onehot, busy_q, clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_alloc_onehot, alloc_oh, clk_i, rst_ni)
-  `AXL_ASSERT(a_rd_gnt_req, rd_take_entry |-> ((rd_gnt & rd_cand) == rd_gnt), clk_i, rst_ni)
   `AXL_ASSERT(a_op_gnt_req, op_take |-> ((op_gnt & op_cand) == op_gnt), clk_i, rst_ni)
-  `AXL_ASSERT(a_rd_stable, mem_rd_valid_o && !mem_rd_ready_i |=> $stable(mem_rd_o)
-                           && mem_rd_valid_o, clk_i, rst_ni)
   `AXL_ASSERT(a_op_stable, op_valid_o && !op_ready_i |=> op_valid_o && $stable(op_o), clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_ctrl_known, {alloc_valid_i, fill_valid_i, free_valid_i, op_ready_i,
                                    mem_rd_ready_i, tgt_add_i, merge_i, fwd_done_i, fill_retry_i},

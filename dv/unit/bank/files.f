@@ -13,6 +13,9 @@ rtl/common/axl_ram_sp.sv
 rtl/common/axl_ram_1r1w.sv
 rtl/xbar/axl_line_addr.sv
 rtl/bank/axl_bank_pkg.sv
+rtl/bank/axl_mshr_line.sv
+rtl/bank/axl_mshr_byp.sv
+rtl/bank/axl_mshr_refill.sv
 rtl/bank/axl_mshr_file.sv
 rtl/bank/axl_bank_miss.sv
 rtl/bank/axl_evict_buf.sv

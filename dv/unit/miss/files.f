@@ -6,6 +6,9 @@ rtl/common/axl_popcount.sv
 rtl/common/axl_rr_arb.sv
 rtl/common/axl_fifo.sv
 rtl/common/axl_ram_1r1w.sv
+rtl/bank/axl_mshr_line.sv
+rtl/bank/axl_mshr_byp.sv
+rtl/bank/axl_mshr_refill.sv
 rtl/bank/axl_mshr_file.sv
 rtl/bank/axl_evict_buf.sv
 rtl/mem/axl_mem_rd_path.sv

@@ -407,7 +407,8 @@ module tb_axl_miss;
   int          p_sec;               // percent of cycles with a secondary access
 
   // statistics
-  int n_byp;  // critical halves sent by the fill bypass
+  int n_byp;  // halves sent by the fill bypass
+  int n_byp_err;  // ... with the refill's error
   int n_alloc, n_fill, n_fwd, n_ar, n_rbeat, n_ev_alloc, n_ev_merge, n_aw, n_wbeat;
   int n_b, n_b_err, n_fill_err, n_wait_hit, n_poison_beats;
   int n_same_line;  // entries allocated while an issued entry of their line waited for B
@@ -538,6 +539,58 @@ module tb_axl_miss;
   // ---------------------------------------------------------------------------------------------
   // Drive: everything the bank and the memory present in this cycle
   // ---------------------------------------------------------------------------------------------
+  // Fill bypass: a half of the primary read (slot 0), the critical one or, once that was sent,
+  // the other, presented the cycle after the beat that completed it; it counts as that half's
+  // FWD, granted and read (the entry's state shows it from this cycle, so the model takes it
+  // before the state check). Bytes merged after the bypass took the half may or may not be in
+  // it (the write is newer).
+  task automatic model_bypass(int b);
+    if (byp_valid[b] && !byp_seen_q[b]) begin
+      int i;
+      int h;
+      i = int'(byp_mshr[b]);
+      h = int'(byp[b].half);
+      if (i >= NM || !mm_live[b][i] || !mm_tv[b][i][0] || mm_tg[b][i][0][h]) begin
+        fail($sformatf("bank %0d bypass for MSHR %0d without a waiting primary read", b, i));
+      end else begin
+        if ((h != int'(mm_tgt[b][i][0].half) && !mm_tg[b][i][0][mm_tgt[b][i][0].half]) ||
+            byp[b].port != mm_tgt[b][i][0].port || byp[b].rob_slot != mm_tgt[b][i][0].rob_slot)
+          fail($sformatf("bank %0d MSHR %0d bypass target record or half", b, i));
+        for (int k = 0; k < 32; k++) begin
+          if (!mm_mask[b][i][32*h+k] && byp[b].data[8*k+:8] != mm_line[b][i][256*h+8*k+:8])
+            fail($sformatf(
+                 "bank %0d MSHR %0d bypass half %0d byte %0d data %h, expected %h",
+                 b,
+                 i,
+                 h,
+                 k,
+                 byp[b].data[8*k+:8],
+                 mm_line[b][i][256*h+8*k+:8]
+                 ));
+        end
+        // The response of the beats in so far, as a FWD of the half would carry: the refill's
+        // error once its error beat is in, else OKAY (the error beat may come later).
+        if (byp[b].resp != AXL_RESP_OKAY && byp[b].resp != mm_resp[b][i])
+          fail($sformatf(
+               "bank %0d MSHR %0d bypass resp %0d, expected OKAY or %0d",
+               b,
+               i,
+               byp[b].resp,
+               mm_resp[b][i]
+               ));
+        if (byp[b].resp != AXL_RESP_OKAY) n_byp_err++;
+        mm_tg[b][i][0][h] = 1'b1;
+        mm_td[b][i][0][h] = 1'b1;
+        if (mm_td[b][i][0] == 2'b11) begin
+          mm_tv[b][i][0] = 1'b0;
+          mm_tg[b][i][0] = '0;
+          mm_td[b][i][0] = '0;
+        end
+        n_byp++;
+      end
+    end
+  endtask
+
   task automatic check_state();
     for (int b = 0; b < Bpm; b++) begin
       int nfree;
@@ -774,6 +827,7 @@ module tb_axl_miss;
       exp_err_now[b]    = exp_err[b];
       exp_err_la_now[b] = exp_err_la[b];
       exp_err[b]        = 1'b0;
+      model_bypass(b);
     end
     check_state();
     for (int b = 0; b < Bpm; b++) begin
@@ -1154,47 +1208,6 @@ module tb_axl_miss;
       void'(s3_half[b].pop_front());
       void'(s3_tgt[b].pop_front());
     end
-    // Fill bypass: a half of the primary read (slot 0), the critical one or, once that was
-    // sent, the other, presented the cycle after the beat that completed it; it counts as that
-    // half's FWD, granted and read. Bytes merged after the bypass took the half may or may not
-    // be in it (the write is newer).
-    if (byp_valid[b] && !byp_seen_q[b]) begin
-      int i;
-      int h;
-      i = int'(byp_mshr[b]);
-      h = int'(byp[b].half);
-      if (i >= NM || !mm_live[b][i] || !mm_tv[b][i][0] || mm_tg[b][i][0][h]) begin
-        fail($sformatf("bank %0d bypass for MSHR %0d without a waiting primary read", b, i));
-      end else begin
-        if ((h != int'(mm_tgt[b][i][0].half) && !mm_tg[b][i][0][mm_tgt[b][i][0].half]) ||
-            byp[b].port != mm_tgt[b][i][0].port || byp[b].rob_slot != mm_tgt[b][i][0].rob_slot)
-          fail($sformatf("bank %0d MSHR %0d bypass target record or half", b, i));
-        for (int k = 0; k < 32; k++) begin
-          if (!mm_mask[b][i][32*h+k] && byp[b].data[8*k+:8] != mm_line[b][i][256*h+8*k+:8])
-            fail($sformatf(
-                 "bank %0d MSHR %0d bypass half %0d byte %0d data %h, expected %h",
-                 b,
-                 i,
-                 h,
-                 k,
-                 byp[b].data[8*k+:8],
-                 mm_line[b][i][256*h+8*k+:8]
-                 ));
-        end
-        if (byp[b].resp != mm_resp[b][i])
-          fail($sformatf(
-               "bank %0d MSHR %0d bypass resp %0d, expected %0d", b, i, byp[b].resp, mm_resp[b][i]
-               ));
-        mm_tg[b][i][0][h] = 1'b1;
-        mm_td[b][i][0][h] = 1'b1;
-        if (mm_td[b][i][0] == 2'b11) begin
-          mm_tv[b][i][0] = 1'b0;
-          mm_tg[b][i][0] = '0;
-          mm_td[b][i][0] = '0;
-        end
-        n_byp++;
-      end
-    end
     byp_seen_q[b] = byp_valid[b] && !byp_ready[b];
     // operation handshake: sequencing against the entry's kind and its beats
     if (op_valid[b] && !op_seen_q[b]) op_first[b] = cyc;
@@ -1559,7 +1572,7 @@ module tb_axl_miss;
 
     $display("allocations %0d, fills %0d (%0d with error), FWDs %0d, ARs %0d, R beats %0d",
              n_alloc, n_fill, n_fill_err, n_fwd, n_ar, n_rbeat);
-    $display("critical halves sent by the fill bypass: %0d", n_byp);
+    $display("halves sent by the fill bypass: %0d (%0d with the refill's error)", n_byp, n_byp_err);
     $display("evictions %0d, merges %0d, AWs %0d, W beats %0d (%0d poisoned), Bs %0d (%0d error)",
              n_ev_alloc, n_ev_merge, n_aw, n_wbeat, n_poison_beats, n_b, n_b_err);
     $display("refills that waited for a write-back: %0d", n_wait_hit);
