@@ -172,9 +172,10 @@ waits, S0 may not take the last free slot, so it is not starved. The response or
 ID is the port's reorder buffer's business, as for every read response.
 
 Latency: the half is presented to the read data queue the cycle after its last beat and is at
-the queue head the cycle after that, against six cycles through FWD (operation register, S0 to
-S4). Refill errors: the bypass carries the response of the beats so far, as a FWD of the half
-would; every later read answer carries the worst response.
+the queue head the cycle after that; ``perf_miss_latency`` (``make test``) measured 6 cycles
+mean from the first memory R beat to the first R beat of the port, against 10 through a FWD
+(operation register, S0 to S4, read data queue). Refill errors: the bypass carries the response
+of the beats so far, as a FWD of the half would; every later read answer carries the worst response.
 
 Refill errors
 -------------
