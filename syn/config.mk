@@ -51,9 +51,3 @@ export ADDITIONAL_LIBS = $(foreach m,$(AXL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
-
-# Flop arrays: the flow refuses an inferred memory above SYNTH_MEMORY_MAX_BITS (default 4,096),
-# meant to catch RAMs that should be macros. RAM wrappers above 4,096 bits already map to
-# macros; the largest flop FIFO (the bank's read-response queue, 8 entries of 523 bits) is just
-# above the default and is meant as flops, so the limit is raised to the next power of two.
-export SYNTH_MEMORY_MAX_BITS = 8192

@@ -26,8 +26,12 @@ module                      function
 ``axl_bank_tag_check``      S2: tag SECDED check, compare, victim, decision (in ``axl_bank_s2``)
 ``axl_bank_hazard``         S2: set and line hazards, MSHR line table, eviction entry match
                             (in ``axl_bank_s2``)
+``axl_bank_miss``           miss handling: ``axl_bank_s3``, the MSHR file and the eviction
+                            buffer, the eviction-entry room of a FILL, the tracker status, the
+                            prefetch pause
 ``axl_bank_s3``             S3: FILL tag and line write, MSHR allocation record and free,
-                            response slots given back, S3 to S4 record and S4 registers
+                            response slots given back, S3 to S4 record and S4 registers (in
+                            ``axl_bank_miss``)
 ``axl_replay_q``            replay queue: parked replays with wake-up events, age-ordered
                             line match
 ``axl_bank_land``           landing buffer: the lines of demand writes and atomics, by slot
@@ -39,21 +43,28 @@ module                      function
                             S4 (in ``axl_bank_s4``; its own chapter)
 ``axl_atomic_alu``          8-byte atomic ALU (in ``axl_atomic_unit``)
 ``axl_wmb``                 write merge buffer
-``axl_bank_rspq``           read data queue (line entries) and ack queue, with reservations
+``axl_bank_rspq``           read data queue (line entries: head register and 1R1W RAM) and
+                            ack queue, with reservations; takes the fill bypass
 ``axl_bank_init``           tag initialization walk after reset
 ``axl_bank_status``         valid line count, error events (one link per source),
                             prefetcher and counter events
 ``axl_bank_excl``           exclusive access slot table (ports x 8 reservations, in
                             ``axl_bank_s2``)
-``axl_mshr_file``           MSHR file (its own chapter)
-``axl_evict_buf``           eviction buffer (its own chapter)
+``axl_mshr_file``           MSHR file (its own chapter; in ``axl_bank_miss``)
+``axl_mshr_line``           MSHR line buffer: fill line and write line RAMs, merge on read (in
+                            ``axl_mshr_file``)
+``axl_mshr_refill``         MSHR refill requests: wait masks, round-robin, request register (in
+                            ``axl_mshr_file``)
+``axl_mshr_byp``            fill bypass: staging and output registers of a half line (in
+                            ``axl_mshr_file``)
+``axl_evict_buf``           eviction buffer (its own chapter; in ``axl_bank_miss``)
 ==========================  ====================================================================
 
 ``axl_bank`` itself holds the instances of its sub-units and their hookups (initialization
 walk, S0, ``axl_bank_s2``, which carries the operation from S1 into S3, the arrays,
-``axl_bank_s3``, S4, the MSHR file, the eviction buffer and the status), the prefetch pause
-compare, the maintenance link (``axl_bank_mnt``), and the assertions on MSHR and
-eviction entry allocation. ``axl_bank_s2`` asserts that at most one valid way of a set
+``axl_bank_miss``, S4 and the status) and the maintenance link (``axl_bank_mnt``);
+``axl_bank_miss`` holds the assertions on MSHR and eviction entry allocation and checks that
+the MSHR line buffer word in S3 is the one of the S3 operation's entry. ``axl_bank_s2`` asserts that at most one valid way of a set
 holds the line of a demand or prefetch operation (the hit vector of the tag compare is one-hot
 or zero).
 
@@ -158,7 +169,8 @@ S3 data access
   without partial words, FILL); writes tag state (per-way enables); allocates the MSHR
   (``alloc_valid_i``, with the victim way and the primary target) and records its line in the
   hazard unit's MSHR line table; frees the MSHR of a FILL (``free_valid_i``) the cycle the fill
-  writes; reads FWD and FILL data through the MSHR file's read port; gives back response slots
+  writes; takes FWD and FILL data from the MSHR file's read port (the line buffer RAMs are read
+  in S2 for the operation in S2, so the word is there in S3); gives back response slots
   of operations that will not respond. When the operation leaves the data array idle, the
   lowest write merge buffer entry drains into it.
 
@@ -551,12 +563,56 @@ CLEAN_INV of a tag range and of a partition (only their lines), the zero write r
 through the scratchpad window, and 120 CLEAN and CLEAN_INV operations beside 600 random reads and
 writes, then memory compared with the line model; every operation must give one done pulse.
 
+Miss latency and the fill bypass
+--------------------------------
+
+The refill of a read miss answers its primary read without a pass through S0 to S4: the MSHR
+file's fill bypass (the MSHR chapter, Fill bypass) sends each half of the primary read, the
+critical half first, to the read data queue the cycle after the beat that completes it, and
+the queue takes it in a cycle without a read response of S4 (``axl_bank_rspq``: the bypass has
+no S0 reservation; while it waits, S0 may not take the last free slot). Halves the bypass
+cannot take (its registers busy, merged bytes in the half, the critical beat not first in its
+half) and every secondary read target are answered by FWD operations as before. Ordering
+within an ID is the port's reorder buffer's; refill errors answer every read target with the
+error (the bypass carries the response of the beats so far, as a FWD would), and bytes merged
+by writes still go to memory as a partial write-back at the FILL.
+
+Unloaded read miss on Gateway, AR handshake to the first R beat (``make test``, test
+``perf_miss_latency``: 100-cycle DRAM model, one-beat reads at each of the four beat offsets of
+a line on every port, 32 reads), specification figure: the memory latency plus 20 cycles:
+
+=============================================  ========  =========================================
+part (edges after the AR handshake)            cycles    where
+=============================================  ========  =========================================
+port front end                                 1         line request to the crossbar
+request crossbar                               1         bank input queue written (edge 2)
+bank S0 to S3                                  4         MSHR allocated in S3, refill request
+                                                         register loaded with it (edge 6)
+memory-side manager (AR)                       1         empty AR queue: grant to AR (edge 7)
+memory                                         100       DRAM model latency, AR to first R beat
+fill to response (bypass)                      4         fill beat into the bank, the half's other
+                                                         beat, bypass register, read data queue
+response crossbar and R                        2         crossbar register, reorder buffer to R
+=============================================  ========  =========================================
+
+Measured (``perf_miss_latency``, which splits each read at the memory-side AR handshake and
+the first memory R beat): before the memory AR 7 cycles on every read, matching the first
+four rows; from the first memory R beat to the first R beat 6 cycles mean and 7 worst (one more when
+the critical beat is not the first of its half). Total 113 cycles mean and 114 worst over the
+32 reads (target at most 120). Through FWD operations, as the refill answered its primary read before the
+bypass, the same test measured 117 cycles mean and 118 worst (10 mean, 11 worst after the first
+memory R beat): the FWD costs the operation register, S0 to S4 and the read data queue, about
+four cycles more than the bypass. The block's registered outputs (m_axi AR, W and R, B in the
+port front end) are built beside this and not in the tree measured here; each register on the
+AR or R path adds a cycle to these figures.
+
 Verification
 ------------
 
 ``dv/unit/bank/tb_axl_bank.sv`` (file list ``dv/unit/bank/files.f``) drives the bank alone
 with a behavioural memory (random refill latency, WRAP beats, write-back data read through the
-port, B after a delay): random reads, whole-line, whole-word and partial writes, allocating or
+port from two cycles after the handshake on, as the memory-side manager reads it, B after a
+delay): random reads, whole-line, whole-word and partial writes, allocating or
 not, and prefetches over a few sets with more lines than ways, exclusive pairs, under random
 response and memory back-pressure. The shared harness of the bank testbenches
 (``axl_bank_tb_harness.svh``) plays the request crossbar's part of the write-data link: it

@@ -1,16 +1,18 @@
 // -----------------------------------------------------------------------------------------------
 // axl_mshr_file -- miss status holding registers of one bank.
 // Function : Cfg.num_mshr entries, one outstanding line miss each: the allocation record (line,
-//            victim way, primary target), AXL_MSHR_TGTS read target slots (the primary read and
-//            secondary reads), a line buffer with a byte mask of merged write bytes (primary and
-//            secondary writes), a received bit per manager beat and the worst fill response. An
-//            entry requests its refill (held while an eviction tracker entry of the line is
-//            valid), writes fill beats in WRAP order without overwriting merged bytes, asks S0
-//            for a FWD of each half of every read target (critical half first) once that half
-//            is in, then for FILL; S3 of the FILL frees it, or retries it while a target waits.
+//            victim way, primary target), AXL_MSHR_TGTS read target slots, a line buffer (fill
+//            beats and merged write bytes in two 1R1W RAMs, the byte mask of merged bytes in
+//            flops, merged on read), a received bit per manager beat and the worst fill
+//            response. An entry requests its refill (held while an eviction tracker entry of
+//            the line is valid), takes fill beats in WRAP order, asks S0 for a FWD of each half
+//            of every read target (critical half first) once that half is in, then for FILL;
+//            S3 of the FILL frees it, or retries it while a target waits.
 // Latency  : refill request valid the cycle after allocation when no older request waits; a
 //            fill beat, a merge or a target is in the entry the cycle after; an operation
-//            request is valid the cycle after its condition holds. Read port combinational.
+//            request is valid the cycle after its condition holds. Line buffer: read in S2
+//            (pre_*), data at rd_data_o in S3 with the merge of the S2 cycle applied; the rest
+//            of the read port is combinational on rd_idx_i (S3).
 // Handshake: mem_rd and op are valid/ready from output registers (payload stable until ready);
 //            fill beats always accepted; allocation, target, merge, FWD done, free and retry are
 //            one-cycle pulses from S3, at most one operation a cycle.
@@ -54,16 +56,25 @@ module axl_mshr_file
   input  logic                                fill_valid_i,
   input  axl_fill_hdr_t                       fill_hdr_i,
   input  logic [Cfg.mem_data_w-1:0]           fill_data_i,
+  // fill bypass: the critical half of a primary read, to the response queue (valid/ready)
+  output logic                                byp_valid_o,
+  output axl_rdata_t                          byp_o,
+  output logic [AXL_MSHR_IDX_W-1:0]           byp_mshr_o,     // its entry
+  input  logic                                byp_ready_i,
   // operation requests to S0 (valid/ready)
   output logic                                op_valid_o,
   output axl_mshr_op_t                        op_o,
   input  logic                                op_ready_i,
+  // line buffer read in S2 (data in S3): the entry of a FWD or FILL, else the entry of the line
+  input  logic                                pre_op_i,       // a FWD or FILL is in S2
+  input  logic [AXL_MSHR_IDX_W-1:0]           pre_idx_i,      // ... of this entry
+  input  logic [AXL_LA_W-1:0]                 pre_la_i,       // line of the S2 operation
   // entry read port for S3 of a FWD, a FILL or a secondary access (combinational)
   input  logic [AXL_MSHR_IDX_W-1:0]           rd_idx_i,
   input  logic [AXL_TGT_IDX_W-1:0]            rd_tgt_idx_i,   // target slot of a FWD
   output axl_mshr_alloc_t                     rd_entry_o,
   output axl_mshr_tgt_t                       rd_tgt_o,
-  output logic [AXL_LINE_W-1:0]               rd_data_o,
+  output logic [AXL_LINE_W-1:0]               rd_data_o,      // entry read in S2
   output logic [AXL_LINE_BYTES-1:0]           rd_merged_o,
   output axl_resp_e                           rd_resp_o,
   output logic                                rd_pend_o,      // a read target is still valid
@@ -83,7 +94,6 @@ module axl_mshr_file
   localparam int unsigned BeatW = axl_w(Beats);
   localparam int unsigned Halves = 2;  // half lines, forwarded separately
   localparam int unsigned HalfBeats = Beats / Halves;
-  localparam int unsigned BeatBytes = Cfg.mem_data_w / 8;
   localparam int unsigned ArbW = axl_w(NumMshr);
   localparam int unsigned Tgts = AXL_MSHR_TGTS;
   localparam int unsigned TgtW = axl_w(Tgts);
@@ -107,12 +117,6 @@ module axl_mshr_file
   // Control (reset)
   mshr_vec_t                              valid_q;
   mshr_vec_t                              valid_d;
-  mshr_vec_t                              rd_req_q;   // refill still to be requested
-  mshr_vec_t                              rd_req_d;
-  mshr_vec_t                              rd_sent_q;  // refill handed to the output register
-  mshr_vec_t                              rd_sent_d;
-  logic [NumMshr-1:0][AXL_MAX_WB_TRK-1:0] wait_q;    // tracker entries the refill waits for
-  logic [NumMshr-1:0][AXL_MAX_WB_TRK-1:0] wait_d;
   logic [NumMshr-1:0][Beats-1:0]          rcvd_q;     // manager beats in the line buffer
   logic [NumMshr-1:0][Beats-1:0]          rcvd_d;
   logic [NumMshr-1:0][BeatW-1:0]          ptr_q;      // line position of the next fill beat
@@ -136,7 +140,6 @@ module axl_mshr_file
   // Datapath (written with enables, read only while the entry is valid)
   axl_mshr_alloc_t [NumMshr-1:0]          entry_q;
   axl_mshr_tgt_t [NumMshr-1:0][Tgts-1:0]  tgt_q;      // read targets: port, slot, half
-  logic [NumMshr-1:0][AXL_LINE_W-1:0]     line_q;
   logic [NumMshr-1:0][AXL_LINE_BYTES-1:0] merged_q;
 
   // ---------------------------------------------------------------------------------------------
@@ -146,8 +149,6 @@ module axl_mshr_file
   logic                  any_free;
   mshr_vec_t             alloc_oh;
   mshr_vec_t             free_oh;
-  logic [AXL_MAX_WB_TRK-1:0] alloc_wb_match;
-  logic                  alloc_needs_rd;
   logic                  alloc_is_write;
   logic                  alloc_is_read;
   mshr_vec_t             s3_oh;      // entry of the secondary access in S3
@@ -165,7 +166,6 @@ module axl_mshr_file
   );
 
   assign alloc_idx_o    = AXL_MSHR_IDX_W'(free_idx);
-  assign alloc_needs_rd = !alloc_i.full_line;
   assign alloc_is_write = (alloc_i.tgt.kind == AXL_TGT_WRITE);
   assign alloc_is_read  = (alloc_i.tgt.kind == AXL_TGT_READ);
 
@@ -196,99 +196,29 @@ module axl_mshr_file
     .valid_o(add_any)
   );
 
-  always_comb begin : alloc_wb_compare
-    for (int j = 0; j < AXL_MAX_WB_TRK; j++) begin
-      alloc_wb_match[j] = wb_valid_i[j] && (wb_la_i[j] == alloc_i.la);
-    end
-  end
-
   // ---------------------------------------------------------------------------------------------
-  // Refill requests: round-robin over entries whose wait mask is clear; a new allocation goes
-  // straight into the output register when nothing older is waiting for it.
+  // Refill requests (axl_mshr_refill): round-robin over entries whose eviction wait mask is
+  // clear; a new allocation goes straight into the output register when nothing older waits.
   // ---------------------------------------------------------------------------------------------
-  logic                   rd_valid_q;
-  logic                   rd_valid_d;
-  axl_mem_rd_t            rd_q;
-  axl_mem_rd_t            rd_d;
-  mshr_vec_t              rd_cand;
-  mshr_vec_t              rd_gnt;
-  logic [ArbW-1:0]        rd_gnt_idx;
-  logic                   rd_gnt_valid;
-  logic                   rd_load;
-  logic                   rd_take_entry;
-  logic                   rd_take_alloc;
-  axl_mshr_alloc_t        rd_gnt_entry;
+  mshr_vec_t rd_sent;
 
-  always_comb begin : rd_candidates
-    for (int i = 0; i < NumMshr; i++) begin
-      rd_cand[i] = valid_q[i] && rd_req_q[i] && (wait_q[i] == '0);
-    end
-  end
-
-  axl_rr_arb #(
-    .N(NumMshr)
-  ) u_rd_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (rd_cand),
-    .advance_i(rd_take_entry),
-    .gnt_o    (rd_gnt),
-    .gnt_idx_o(rd_gnt_idx),
-    .valid_o  (rd_gnt_valid)
+  axl_mshr_refill #(
+    .NumMshr(NumMshr)
+  ) u_refill (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .valid_i       (valid_q),
+    .entry_i       (entry_q),
+    .alloc_oh_i    (alloc_oh),
+    .alloc_i       (alloc_i),
+    .alloc_idx_i   (alloc_idx_o),
+    .wb_valid_i    (wb_valid_i),
+    .wb_la_i       (wb_la_i),
+    .mem_rd_valid_o(mem_rd_valid_o),
+    .mem_rd_o      (mem_rd_o),
+    .mem_rd_ready_i(mem_rd_ready_i),
+    .sent_o        (rd_sent)
   );
-
-  assign rd_load       = !rd_valid_q || mem_rd_ready_i;
-  assign rd_take_entry = rd_load && rd_gnt_valid;
-  assign rd_take_alloc = rd_load && !rd_gnt_valid && alloc_valid_i && alloc_needs_rd &&
-                         (alloc_wb_match == '0);
-  assign rd_valid_d    = rd_take_entry || rd_take_alloc || (rd_valid_q && !mem_rd_ready_i);
-
-  always_comb begin : rd_gnt_mux
-    rd_gnt_entry = entry_q[0];
-    for (int i = 0; i < NumMshr; i++) begin
-      if (rd_gnt[i]) begin
-        rd_gnt_entry = entry_q[i];
-      end
-    end
-  end
-
-  always_comb begin : rd_payload
-    rd_d = rd_q;
-    if (rd_take_entry) begin
-      rd_d.mshr      = AXL_MSHR_IDX_W'(rd_gnt_idx);
-      rd_d.la        = rd_gnt_entry.la;
-      rd_d.crit_beat = rd_gnt_entry.crit_beat;
-      rd_d.part      = rd_gnt_entry.part;
-    end else if (rd_take_alloc) begin
-      rd_d.mshr      = alloc_idx_o;
-      rd_d.la        = alloc_i.la;
-      rd_d.crit_beat = alloc_i.crit_beat;
-      rd_d.part      = alloc_i.part;
-    end
-  end
-
-  // Only the line, critical beat and partition of the granted entry go to the manager.
-  logic unused_rd_gnt_entry;
-  assign unused_rd_gnt_entry = ^{rd_gnt_entry.way, rd_gnt_entry.allocate, rd_gnt_entry.prefetch,
-                                 rd_gnt_entry.full_line, rd_gnt_entry.tgt};
-
-
-  assign mem_rd_valid_o = rd_valid_q;
-  assign mem_rd_o       = rd_q;
-
-  always_comb begin : rd_state_next
-    for (int i = 0; i < NumMshr; i++) begin
-      rd_req_d[i]  = rd_req_q[i] && !(rd_take_entry && rd_gnt[i]);
-      rd_sent_d[i] = rd_sent_q[i] || (rd_take_entry && rd_gnt[i]);
-      // An eviction entry that is no longer valid has had its B response.
-      wait_d[i]    = wait_q[i] & wb_valid_i;
-      if (alloc_oh[i]) begin
-        rd_req_d[i]  = alloc_needs_rd && !rd_take_alloc;
-        rd_sent_d[i] = rd_take_alloc;
-        wait_d[i]    = alloc_wb_match;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------------------------
   // Fill beats: beat position = (crit_beat + beats received) within the line, kept as a pointer
@@ -322,8 +252,80 @@ module axl_mshr_file
     end
   end
 
-  // A write merged in the cycle of a fill beat of the same bytes wins: the beat is older data.
-  always_ff @(posedge clk_i) begin : line_regs
+  // ---------------------------------------------------------------------------------------------
+  // Fill bypass (axl_mshr_byp): the halves of a primary read go from the fill beats to the read
+  // data queue, the critical half first, when no merged byte is in them; the entry then marks
+  // the half granted and read and offers no FWD for it (the FILL waits for both halves as for
+  // FWDs). A half the bypass cannot take is sent by a FWD.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned HalfBytes = AXL_LINE_BYTES / Halves;
+
+  logic [BeatW-1:0]  f_pos;       // line position of the fill beat
+  logic              f_half_new;  // first beat of its half
+  logic              f_tv;        // the beat's entry has a read in slot 0
+  logic [Halves-1:0] f_tg;        // ... its halves granted
+  logic [Halves-1:0] f_merged;    // merged bytes in each half of the entry
+  axl_mshr_tgt_t     f_tgt;
+  logic [AXL_RESP_W-1:0] f_resp;  // worst response with this beat
+  logic              byp_take;
+  logic              byp_half;
+  mshr_vec_t         byp_claim;
+
+  always_comb begin : byp_fill_entry
+    f_pos      = '0;
+    f_half_new = 1'b0;
+    f_tgt      = '0;
+    f_tv       = 1'b0;
+    f_tg       = '0;
+    f_merged   = '0;
+    f_resp     = '0;
+    for (int i = 0; i < NumMshr; i++) begin
+      if (fill_oh[i]) begin
+        f_pos      = ptr_q[i];
+        f_half_new = ptr_q[i][BeatW-1] ? (rcvd_q[i][Beats-1:HalfBeats] == '0)
+                                       : (rcvd_q[i][HalfBeats-1:0] == '0);
+        f_tgt      = tgt_q[i][0];
+        f_tv       = tv_q[i][0];
+        f_tg       = tg_q[i][0];
+        for (int h = 0; h < Halves; h++) begin
+          f_merged[h] = |merged_q[i][HalfBytes*h+:HalfBytes];
+        end
+        f_resp = resp_d[i];
+      end
+    end
+  end
+
+  axl_mshr_byp #(
+    .MemDataW(Cfg.mem_data_w)
+  ) u_byp (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .fill_valid_i  (fill_valid_i),
+    .fill_idx_i    (fill_hdr_i.mshr),
+    .fill_pos_i    (f_pos),
+    .fill_data_i   (fill_data_i),
+    .ent_half_new_i(f_half_new),
+    .ent_tv_i      (f_tv),
+    .ent_tg_i      (f_tg),
+    .ent_merged_i  (f_merged),
+    .ent_tgt_i     (f_tgt),
+    .ent_resp_i    (axl_resp_e'(f_resp)),
+    .take_o        (byp_take),
+    .take_half_o   (byp_half),
+    .byp_valid_o   (byp_valid_o),
+    .byp_o         (byp_o),
+    .byp_mshr_o    (byp_mshr_o),
+    .byp_ready_i   (byp_ready_i)
+  );
+
+  always_comb begin : byp_claim_decode
+    for (int i = 0; i < NumMshr; i++) begin
+      byp_claim[i] = byp_take && fill_oh[i];
+    end
+  end
+
+
+  always_ff @(posedge clk_i) begin : entry_regs
     for (int i = 0; i < NumMshr; i++) begin
       if (alloc_oh[i]) begin
         entry_q[i]  <= alloc_i;
@@ -331,17 +333,69 @@ module axl_mshr_file
       end else if (merge_i && s3_oh[i]) begin
         merged_q[i] <= merged_q[i] | merge_wline_i.mask;
       end
-      for (int b = 0; b < AXL_LINE_BYTES; b++) begin
-        if (alloc_oh[i] && alloc_is_write && alloc_wline_i.mask[b]) begin
-          line_q[i][8*b+:8] <= alloc_wline_i.data[8*b+:8];
-        end else if (merge_i && s3_oh[i] && merge_wline_i.mask[b]) begin
-          line_q[i][8*b+:8] <= merge_wline_i.data[8*b+:8];
-        end else if (fill_oh[i] && (ptr_q[i] == BeatW'(b / BeatBytes)) && !merged_q[i][b]) begin
-          line_q[i][8*b+:8] <= fill_data_i[8*(b%BeatBytes)+:8];
-        end
-      end
     end
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Line buffer (axl_mshr_line): fill beats and merged write bytes in two RAMs, merged on read by
+  // the byte mask, so fill beats never overwrite merged bytes and a write merged in the cycle of
+  // a fill beat of the same bytes wins. Both RAMs are read in S2 for the operation's S3; a merge
+  // in S3 to the entry read in the same cycle is applied on top. A fill beat written in the S2
+  // cycle is not needed: FWD and FILL are offered only after their beats are in, and S2 answers
+  // a secondary read from the line buffer only on the received bits of the previous cycle.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned RamAw = $clog2(NumMshr);
+
+  mshr_vec_t                 pre_hit;
+  logic [ArbW-1:0]           pre_hit_idx;
+  logic                      pre_hit_any;
+  logic [AXL_MSHR_IDX_W-1:0] pre_idx;
+  logic                      wr_we;
+
+  // Entry read in S2: that of a FWD or FILL, else the valid entry of the S2 operation's line (a
+  // secondary read that S2 may answer from the line buffer).
+  always_comb begin : pre_compare
+    for (int i = 0; i < NumMshr; i++) begin
+      pre_hit[i] = valid_q[i] && (entry_q[i].la == pre_la_i);
+    end
+  end
+
+  axl_prio_enc #(
+    .N(NumMshr)
+  ) u_pre_enc (
+    .req_i  (pre_hit),
+    .idx_o  (pre_hit_idx),
+    .valid_o(pre_hit_any)
+  );
+
+  assign pre_idx = pre_op_i ? pre_idx_i : AXL_MSHR_IDX_W'(pre_hit_idx);
+
+  // Without a match the read is of no use (nothing in S3 takes its data); index bits above the
+  // entries are zero.
+  logic unused_pre;
+  assign unused_pre = ^{pre_hit_any, pre_idx};
+
+  // Allocation (a write primary) and merge are both S3 operations: at most one a cycle.
+  assign wr_we = (alloc_valid_i && any_free && alloc_is_write) || merge_i;
+
+  axl_mshr_line #(
+    .NumMshr (NumMshr),
+    .MemDataW(Cfg.mem_data_w)
+  ) u_line (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .fill_we_i  (fill_valid_i),
+    .fill_idx_i (RamAw'(fill_hdr_i.mshr)),
+    .fill_beat_i(f_pos),
+    .fill_data_i(fill_data_i),
+    .wr_we_i    (wr_we),
+    .wr_idx_i   (merge_i ? RamAw'(rd_idx_i) : RamAw'(free_idx)),
+    .wr_mask_i  (merge_i ? merge_wline_i.mask : alloc_wline_i.mask),
+    .wr_data_i  (merge_i ? merge_wline_i.data : alloc_wline_i.data),
+    .rd_idx_i   (RamAw'(pre_idx)),
+    .merged_i   (rd_merged_o),
+    .rdata_o    (rd_data_o)
+  );
 
   // Read target records: the primary read in slot 0 at allocation, a secondary read in the
   // lowest free slot of its entry.
@@ -392,8 +446,10 @@ module axl_mshr_file
         logic fwd_crit;
         logic fwd_other;
         crit      = tgt_q[i][t].half;
-        fwd_crit  = !tg_q[i][t][crit] && half_in[i][crit];
-        fwd_other = tg_q[i][t][crit] && !tg_q[i][t][!crit] && half_in[i][!crit];
+        // the half the bypass takes in this cycle is not offered
+        fwd_crit  = !tg_q[i][t][crit] && half_in[i][crit] && !(byp_claim[i] && (t == 0));
+        fwd_other = tg_q[i][t][crit] && !tg_q[i][t][!crit] && half_in[i][!crit]
+                 && !(byp_claim[i] && (t == 0));
         slot_fwd[i][t]  = tv_q[i][t] && (fwd_crit || fwd_other);
         slot_half[i][t] = fwd_crit ? crit : !crit;
       end
@@ -489,6 +545,11 @@ module axl_mshr_file
       if (fwd_done_i && done_oh[i]) begin
         td_d[i][fwd_tgt_i[TgtW-1:0]][fwd_half_i] = 1'b1;
       end
+      // the bypass took a half of the primary read
+      if (byp_claim[i]) begin
+        tg_d[i][0][byp_half] = 1'b1;
+        td_d[i][0][byp_half] = 1'b1;
+      end
       for (int t = 0; t < Tgts; t++) begin
         // a slot is free once both of its halves were read in S3
         if (&td_d[i][t]) begin
@@ -517,6 +578,17 @@ module axl_mshr_file
     end
   end
 
+  // The halves received as of the previous cycle: a read that S2 answers from the line buffer
+  // reads it in that cycle, before a beat of the same cycle is written.
+  logic [NumMshr-1:0][Halves-1:0] half_in_q;
+
+  always_comb begin : half_in_prev
+    for (int i = 0; i < NumMshr; i++) begin
+      half_in_q[i][0] = &rcvd_q[i][HalfBeats-1:0];
+      half_in_q[i][1] = &rcvd_q[i][Beats-1:HalfBeats];
+    end
+  end
+
   // State for S2, zero above num_mshr.
   logic [NumMshr-1:0][axl_log2(Tgts+1)-1:0] slots_free;
 
@@ -532,7 +604,7 @@ module axl_mshr_file
   always_comb begin : stat_out
     stat_o = '0;
     for (int i = 0; i < NumMshr; i++) begin
-      stat_o[i].half_in    = half_in[i];
+      stat_o[i].half_in    = half_in_q[i];
       stat_o[i].slots_free = AXL_TGT_IDX_W'(slots_free[i]);
       stat_o[i].rd_pend    = |tv_q[i];
       stat_o[i].prefetch   = entry_q[i].prefetch;
@@ -560,9 +632,6 @@ module axl_mshr_file
   always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_regs
     if (!rst_ni) begin
       valid_q    <= '0;
-      rd_req_q   <= '0;
-      rd_sent_q  <= '0;
-      wait_q     <= '0;
       rcvd_q     <= '0;
       ptr_q      <= '0;
       resp_q     <= '0;
@@ -573,13 +642,9 @@ module axl_mshr_file
       fill_q     <= '0;
       busy_q     <= '0;
       free_cnt_q <= NumMshrCnt;
-      rd_valid_q <= 1'b0;
       op_valid_q <= 1'b0;
     end else begin
       valid_q    <= valid_d;
-      rd_req_q   <= rd_req_d;
-      rd_sent_q  <= rd_sent_d;
-      wait_q     <= wait_d;
       rcvd_q     <= rcvd_d;
       ptr_q      <= ptr_d;
       resp_q     <= resp_d;
@@ -590,16 +655,12 @@ module axl_mshr_file
       fill_q     <= fill_d;
       busy_q     <= busy_d;
       free_cnt_q <= free_cnt_d;
-      rd_valid_q <= rd_valid_d;
       op_valid_q <= op_valid_d;
     end
   end
 
   // Output payload registers: loaded only together with their valid.
   always_ff @(posedge clk_i) begin : out_regs
-    if (rd_take_entry || rd_take_alloc) begin
-      rd_q <= rd_d;
-    end
     if (op_take) begin
       op_q <= op_d;
     end
@@ -616,7 +677,6 @@ module axl_mshr_file
   always_comb begin : read_port
     rd_entry_o  = '0;
     rd_tgt_o    = '0;
-    rd_data_o   = '0;
     rd_merged_o = '0;
     rd_resp_or  = '0;
     rd_pend_o   = 1'b0;
@@ -626,7 +686,6 @@ module axl_mshr_file
                                                     entry_q[i]));
       rd_tgt_o    = axl_mshr_tgt_t'(rd_tgt_o | ({$bits(axl_mshr_tgt_t){s3_oh[i]}} &
                                                 tgt_q[i][rd_tgt_idx_i[TgtW-1:0]]));
-      rd_data_o   = rd_data_o | ({AXL_LINE_W{s3_oh[i]}} & line_q[i]);
       rd_merged_o = rd_merged_o | ({AXL_LINE_BYTES{s3_oh[i]}} & merged_q[i]);
       rd_resp_or  = rd_resp_or | ({AXL_RESP_W{s3_oh[i]}} & resp_q[i]);
       rd_pend_o   = rd_pend_o | (s3_oh[i] && (|tv_q[i]));
@@ -634,6 +693,7 @@ module axl_mshr_file
     end
     rd_resp_o = axl_resp_e'(rd_resp_or);
   end
+
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -661,7 +721,7 @@ module axl_mshr_file
     for (int i = 0; i < NumMshr; i++) begin
       if (fill_hdr_i.mshr == AXL_MSHR_IDX_W'(i)) begin
         // A fill beat is legal only for a valid entry whose refill went out and is incomplete.
-        fill_ok      = valid_q[i] && rd_sent_q[i] && !(&rcvd_q[i]);
+        fill_ok      = valid_q[i] && rd_sent[i] && !(&rcvd_q[i]);
         fill_last_ok = (&(rcvd_q[i] | (Beats'(1) << ptr_q[i]))) == fill_hdr_i.last;
       end
       if (free_idx_i == AXL_MSHR_IDX_W'(i)) begin
@@ -671,6 +731,9 @@ module axl_mshr_file
   end
 
   `AXL_ASSERT(a_alloc_not_full, alloc_valid_i |-> any_free, clk_i, rst_ni)
+  `AXL_ASSERT_ONEHOT0(a_pre_line_unique, pre_hit, clk_i, rst_ni)
+  `AXL_ASSERT(a_alloc_no_merge, alloc_valid_i |-> !merge_i, clk_i, rst_ni)
+  `AXL_ASSERT(a_byp_live, byp_take |-> (|(fill_oh & valid_q)) && f_tv, clk_i, rst_ni)
   `AXL_ASSERT(a_fill_idle_mshr, fill_valid_i |-> fill_ok, clk_i, rst_ni)
   `AXL_ASSERT(a_fill_last, fill_valid_i |-> fill_last_ok, clk_i, rst_ni)
   `AXL_ASSERT(a_free_after_fill, free_valid_i |-> free_ok, clk_i, rst_ni)
@@ -682,10 +745,7 @@ module axl_mshr_file
   `AXL_ASSERT(a_free_cnt_match, free_cnt_q == free_pop, clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_busy_onehot, busy_q, clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_alloc_onehot, alloc_oh, clk_i, rst_ni)
-  `AXL_ASSERT(a_rd_gnt_req, rd_take_entry |-> ((rd_gnt & rd_cand) == rd_gnt), clk_i, rst_ni)
   `AXL_ASSERT(a_op_gnt_req, op_take |-> ((op_gnt & op_cand) == op_gnt), clk_i, rst_ni)
-  `AXL_ASSERT(a_rd_stable, mem_rd_valid_o && !mem_rd_ready_i |=> $stable(mem_rd_o)
-                           && mem_rd_valid_o, clk_i, rst_ni)
   `AXL_ASSERT(a_op_stable, op_valid_o && !op_ready_i |=> op_valid_o && $stable(op_o), clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_ctrl_known, {alloc_valid_i, fill_valid_i, free_valid_i, op_ready_i,
                                    mem_rd_ready_i, tgt_add_i, merge_i, fwd_done_i, fill_retry_i},
