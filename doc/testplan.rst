@@ -1289,10 +1289,11 @@ of each line is the fault chosen for it.
      - not run in this revision (see below)
    * - m20
      - control
-     - ``rtl/mem/axl_mem_wr_path.sv`` line 278 (draw 35)
-     - ``assign m_wvalid_o = !wout_empty;``
-     - ``assign m_wvalid_o = 1'b1;``
-     - thrash seed 1, Controller
+     - ``rtl/bank/axl_bank_mnt_check.sv`` line 141 (draw 75, in place of draw 35, whose line
+       left the design)
+     - ``assign ch_st       = st[chosen];``
+     - ``assign ch_st       = st[0];``
+     - maint_cmds seed 1, Controller
      - not run in this revision (see below)
    * - m21
      - control
@@ -1331,10 +1332,11 @@ of each line is the fault chosen for it.
      - not run in this revision (see below)
    * - m26
      - data
-     - ``rtl/pf/axl_pf_issue.sv`` line 118 (draw 47)
-     - ``push_req      = '0;``
-     - ``push_req      = '1;``
-     - unit testbench tb_axl_prefetcher_controller
+     - ``rtl/port/axl_port_rob.sv`` line 253 (draw 73, in place of draw 47, whose line left the
+       design)
+     - ``plan_off  = step_off(next_off, next_size, next_wrap_mask);``
+     - ``plan_off  = next_off;``
+     - smoke seed 1, Controller
      - not run in this revision (see below)
    * - m27
      - data
