@@ -340,16 +340,59 @@ response crossbar into the front end's R output register is one cycle of the who
 the unit runs time in two parts (the crossbar's input-to-output budget and the front end's
 input budget); it was not timed as one path.
 
-Remaining violations (best figure measured for each):
+Fourth attempt (write data stored once, line storage in RAMs; architecture, Decisions for
+release 1.0): each write line is held once, in its port's write line buffer (a 16 x 576 RAM);
+the request crossbar's queues carry commands only and a write-data path moves a granted line
+from the port's buffer to the bank's landing buffer (a 16 x 576 RAM) two cycles behind its
+command; the bank's input queue, replay queue and S1 to S3 registers carry the landing slot;
+the MSHR line buffers (two 16 x 512 RAMs, byte masks in flops), the eviction buffer's data slots
+(an 8 x 576 RAM with 9-bit columns) and the read data queue (a head register and an 8 x 523 RAM)
+are RAMs behind the wrappers. ``syn/config.mk`` no longer raises the flow's 4,096-bit limit on
+flop arrays. Runs with ``make synth SYN_TOP=<unit> SYN_CORES=2``, each on the unit's tree
+before the units were merged (the prefetcher with its own rework):
 
-* ``axl_port_fe``: no violation (+34.6 ps), but 42,050 cells against the budget of 40,000
-  (third attempt).
-* ``axl_req_xbar``: queue head through the QoS compare, the grant and the head selection into
-  ``bank_req_wline_o`` (register to output): -14.2 ps, 1,099 endpoints (second attempt).
-* ``axl_bank``: -193.6 ps (first attempt, eviction buffer W beat read port, since measured at
-  +183.5 ps in the eviction buffer alone); the bank as a whole was not timed again after its
-  three fixes, so other bank paths of the first attempt (total negative slack -513 ns) may
-  remain.
+====================  =========  =========================  ===========  ============================
+unit                  cells      macros                     worst slack  budget (cells)
+====================  =========  =========================  ===========  ============================
+``axl_req_xbar``      44,712     none                       +203.5       40,000 (missed)
+``axl_port_fe``       39,405     17                         -215.0       40,000
+``axl_mshr_file``     36,530     24                         +95.9        (part of the bank)
+``axl_bank_rspq``     6,648      12                         +690.9       (part of the bank)
+``axl_prefetcher``    28,413     none                       +134.0       25,000 (missed)
+====================  =========  =========================  ===========  ============================
+
+* ``axl_req_xbar`` (217,768 cells before): the four earlier runs of this attempt measured
+  45,888 cells and -108.1 ps (configuration straight into the grant), 44,667 and +43.3 ps
+  (configuration registered, four landing slots), 45,388 and -129.3 ps (sixteen landing slots)
+  and the figure above (queue head in a register, so arbitration and the bank's command start at
+  a flop). Nearly all of the cells are command storage in the sixteen four-entry queues and the
+  4 x 4 576-bit line multiplexer of the write-data path (about 14,000).
+* ``axl_port_fe``: measured on the write-path change alone, before the registered outputs of the
+  third attempt were merged into it; its worst path (-215.0 ps, ``rdata_i`` to ``s_rlast_o``) is
+  the reorder buffer bypass that the third attempt removed (+34.6 ps, 42,050 cells there). The
+  front end with both changes has not been synthesized.
+* ``axl_prefetcher``: per-bank event queues, a 32-entry recent-miss filter of 16-bit folded
+  lines and one prefetch per bank a cycle; with four-entry queues and 20-bit filter entries it
+  measured 31,143 cells (+215 ps).
+
+Not run in this attempt: the bank as a whole (its run, started on the miss path's tree, was
+still mapping when the units were merged), and the front end with both changes.
+
+Remaining violations and misses (best figure measured for each):
+
+* ``axl_port_fe``: 42,050 cells against the budget of 40,000 with no violation (+34.6 ps, third
+  attempt); the merged front end is not measured.
+* ``axl_req_xbar``: 44,712 cells against the budget of 40,000 (+203.5 ps, fourth attempt).
+* ``axl_prefetcher``: 28,413 cells against the budget of 25,000 (+134.0 ps).
+* ``axl_bank``: not synthesized since the storage change, so neither its cells (budget
+  120,000) nor its slack is known; its last figure, -193.6 ps and 268,077 cells, is of the first
+  attempt.
+* The whole Gateway: see the section below.
+
+Whole Gateway (``make synth``)
+------------------------------
+
+WHOLE_GATEWAY_PLACEHOLDER
 
 Layout (make pnr)
 -----------------

@@ -588,7 +588,8 @@ port front end                                 1         line request to the cro
 request crossbar                               1         bank input queue written (edge 2)
 bank S0 to S3                                  4         MSHR allocated in S3, refill request
                                                          register loaded with it (edge 6)
-memory-side manager (AR)                       1         empty AR queue: grant to AR (edge 7)
+memory-side manager (AR)                       2         grant into the AR skid buffer, its output
+                                                         register drives AR (edge 8)
 memory                                         100       DRAM model latency, AR to first R beat
 fill to response (bypass)                      4         fill beat into the bank, the half's other
                                                          beat, bypass register, read data queue
@@ -596,15 +597,15 @@ response crossbar and R                        2         crossbar register, reor
 =============================================  ========  =========================================
 
 Measured (``perf_miss_latency``, which splits each read at the memory-side AR handshake and
-the first memory R beat): before the memory AR 7 cycles on every read, matching the first
-four rows; from the first memory R beat to the first R beat 6 cycles mean and 7 worst (one more when
-the critical beat is not the first of its half). Total 113 cycles mean and 114 worst over the
-32 reads (target at most 120). Through FWD operations, as the refill answered its primary read before the
-bypass, the same test measured 117 cycles mean and 118 worst (10 mean, 11 worst after the first
-memory R beat): the FWD costs the operation register, S0 to S4 and the read data queue, about
-four cycles more than the bypass. The block's registered outputs (m_axi AR, W and R, B in the
-port front end) are built beside this and not in the tree measured here; each register on the
-AR or R path adds a cycle to these figures.
+the first memory R beat), on the tree with the block's registered outputs: before the memory AR
+8 cycles on every read (the memory-side manager's AR now leaves from a skid buffer's register,
+one cycle more than the table's first four rows); from the first memory R beat to the first R
+beat 6 cycles mean and 7 worst (one more when the critical beat is not the first of its half).
+Total 114.0 cycles mean and 115 worst over the 32 reads (target at most 120). Before the
+registered outputs the same test measured 113 mean and 114 worst; through FWD operations, as
+the refill answered its primary read before the bypass, 117 mean and 118 worst (10 mean, 11
+worst after the first memory R beat): the FWD costs the operation register, S0 to S4 and the
+read data queue, about four cycles more than the bypass.
 
 Verification
 ------------

@@ -34,8 +34,10 @@ What the top level contains and the tests exercise (`make test`):
 
 - AXI4 subordinate ports with 6-bit IDs: INCR and WRAP bursts up to 256 beats, narrow and
   unaligned transfers, 32 reads and 16 writes outstanding, R and B in order within an ID and
-  reordered across IDs, a 32-line read reorder buffer, write data gathered per line. FIXED
-  bursts answer SLVERR; the scratchpad aperture outside the open window answers DECERR.
+  reordered across IDs, a 32-line read reorder buffer, write data gathered per line and held
+  once, in the port's write line buffer (a 16-line RAM). FIXED bursts answer SLVERR; the
+  scratchpad aperture outside the open window answers DECERR. Every output of the AXI, APB and
+  interrupt ports comes from a flop (checked by `make elab`).
 - AMBA 5 atomics (AtomicStore, AtomicLoad, AtomicSwap, AtomicCompare; every operation, size and
   endianness that AWATOP allows), decoded in the front end and performed in the bank's atomic
   unit (8-byte ALU, line lock, result forwarded to the next atomic of the line), also in the
@@ -45,8 +47,10 @@ What the top level contains and the tests exercise (`make test`):
   replacement), EXOKAY on success, a failed exclusive write answers OKAY and writes nothing;
   the bank's slot table clears reservations on every write to the line; an exclusive read
   answered SLVERR (poisoned line, uncorrectable tag) takes no reservation.
-- Request crossbar: programmable XOR bank hash, a credited queue per (port, bank), per-bank
-  arbitration by QoS, weighted round-robin and aging. Response crossbar: a half line (two
+- Request crossbar: programmable XOR bank hash, a credited command queue per (port, bank),
+  per-bank arbitration by QoS, weighted round-robin and aging; a write-data path moves a
+  granted write's line from its port's buffer to the bank's landing buffer two cycles behind
+  the command (one bank per port per cycle). Response crossbar: a half line (two
   beats) per cycle per port.
 - Five-stage bank pipeline (arbitrate, tag read, ECC check and compare, data access, respond):
   SECDED tag and data arrays behind RAM wrappers, tree pseudo-LRU within per-partition way
@@ -56,7 +60,10 @@ What the top level contains and the tests exercise (`make test`):
 - MSHR file per bank: critical-word-first refills as WRAP bursts, full-line writes allocate
   without a refill, up to four secondary targets per entry (reads answered from the MSHR line
   buffer as the fill lands, writes merged into it and acknowledged at once; a failed refill
-  answers its reads with the error and writes the merged bytes back with strobes). Eviction
+  answers its reads with the error and writes the merged bytes back with strobes); the
+  primary read's halves bypass the pipeline from the refill into the read data queue. MSHR line
+  buffers, eviction data slots, the read data queue and the landing buffer are RAMs behind the
+  technology wrappers. Eviction
   buffer per bank: data slots freed at the last W beat, line addresses held in a deeper
   write-back tracker until the B; a write-back's AWUSER is the partition of the request or
   maintenance command that caused it. Memory-side manager per manager port (unique downstream
@@ -144,78 +151,91 @@ plan).
 
 ## Measured results
 
-Gateway, measured in cycles by the performance tests of `make test` (fixed seeds: 1, and 3 for
-the miss bandwidth as well):
+Gateway, measured in cycles by the performance tests of `make test` on this revision (fixed
+seeds: 1, and 3 for the miss bandwidth as well; `.ci/run` on a clean clone):
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
 | Read-hit latency, unloaded, AR to first R | <= 9 cycles | 9 cycles | `make test` (`perf_latency`) |
-| Hit bandwidth, random line reads, 4 ports | >= 3.4 beats/cycle | 4.00 beats/cycle | `make test` (`perf_hit_bw`) |
-| Miss bandwidth, 100-cycle memory, per manager port | >= 0.9 beats/cycle | 1.000 and 0.975 (seed 1), 0.997 and 0.957 (seed 3) | `make test` (`perf_miss_bw`) |
-| Miss bandwidth, every victim dirty, per manager port | >= 0.9 beats/cycle | 0.993 and 0.999 (W beats 0.993 and 1.000) | `make test` (`perf_dirty_miss_bw`) |
-| Two ports hitting beside two missing: per hitting port; per manager port | >= 0.85; >= 0.9 | 1.000 and 1.000; 0.899 and 0.875 (missed) | `make test` (`perf_mixed_bw`) |
-| Prefetch: demand reads hitting after each stream's first 4 lines, 8 streams, 4 KiB boundary, hint 0 | >= 90% | 61.4% (missed; 287 of 2016 late, 491 misses) | `make test` (`perf_prefetch` seed 1) |
-| The same with AxUSER hint 3 (streams cross the boundary) | >= 90% | 81.7% (missed at the reset reserve of 4; 96.1% with reserve 0) | `make test` (`perf_prefetch` seed 2, `+PF_HINT=3`) |
-| Demand miss bandwidth with prefetching, reset reserve | >= 0.9 beats/cycle | 0.951 | `make test` (`pf_throttle`) |
-| 64 same-address AtomicLoad-adds, first to last completion | <= 252 cycles (one per 4) | 191 (resident line), 192 (first one missing) | `make test` (`perf_atomic`) |
+| Read-miss latency, unloaded, 100-cycle memory, AR to first R | <= 120 cycles | worst 115, mean 114.0 (8 before the memory AR, 100 memory, 6 mean / 7 worst after it) | `make test` (`perf_miss_latency`) |
+| Hit bandwidth, random line reads, 4 ports | >= 3.4 beats/cycle | 4.000 beats/cycle | `make test` (`perf_hit_bw`) |
+| Write bandwidth, full-line writes to resident lines, 4 ports | >= 3.4 W beats/cycle | 4.000 W beats/cycle | `make test` (`perf_write_bw`) |
+| Miss bandwidth, 100-cycle memory, per manager port | >= 0.9 beats/cycle | 1.000 and 0.979 (seed 1), 1.000 and 0.964 (seed 3) | `make test` (`perf_miss_bw`) |
+| Miss bandwidth, every victim dirty, per manager port | >= 0.9 beats/cycle | 0.991 and 1.000 (W beats 0.991 and 1.000) | `make test` (`perf_dirty_miss_bw`) |
+| Two ports hitting beside two missing: per hitting port; per manager port | >= 0.85; >= 0.9 | 1.000 and 1.000; 0.902 and 0.880 (missed) | `make test` (`perf_mixed_bw`) |
+| Prefetch: demand reads hitting after each stream's first 4 lines, 8 streams, 4 KiB boundary, hint 0 | >= 90% | 60.6% (missed; 263 of 2016 late, 531 misses) | `make test` (`perf_prefetch` seed 1) |
+| The same with AxUSER hint 3 (streams cross the boundary) | >= 90% | 81.0% (missed; 231 late, 152 misses) | `make test` (`perf_prefetch` seed 2, `+PF_HINT=3`) |
+| Demand miss bandwidth with prefetching, reset reserve | >= 0.9 beats/cycle | 0.957 | `make test` (`pf_throttle`) |
+| 64 same-address AtomicLoad-adds, first to last completion | <= 252 cycles (one per 4) | 190 (resident line) | `make test` (`perf_atomic`) |
 | Timing at 500 MHz, ASAP7, slow corner, before placement | no negative slack | unit by unit, see below | `make synth SYN_TOP=<unit>` |
 
 Synthesis (`make synth SYN_TOP=<unit> SYN_CORES=2`, Gateway configuration, unit constraints
-`syn/axl_unit.sdc` with 30% of the period budgeted on each side of a unit, worst setup slack in
-ps against the 2,000 ps period): `axl_resp_xbar` +513.3, `axl_mem_mgr` +723.5, `axl_regs` +918.7
-(APB clock +3,836.5; handshake crossings under maximum-delay constraints), `axl_prefetcher`
-+134.0 (28,413 cells), `axl_mshr_file` +437.3 and
-`axl_evict_buf` +183.5 (each on its own after its fix), `axl_req_xbar` -14.2 (second attempt),
-`axl_port_fe` -228.6, `axl_bank` -193.6 (first attempt, before the MSHR file and eviction buffer
-fixes; not run again). The whole Gateway was not synthesized to the end: its technology mapping
-was still running after more than two hours on this shared machine and was stopped. Details in
-the Integration chapter, section "Synthesis results".
+`syn/axl_unit.sdc`, cells after mapping, worst setup slack in ps against the 2,000 ps period;
+each unit on its own tree before the units were merged, Integration chapter, section
+"Synthesis results"): `axl_req_xbar` 44,712 cells, +203.5 (budget 40,000 cells: missed);
+`axl_port_fe` 42,050 cells, +34.6 with the registered outputs (39,405 cells with the write
+path change alone; budget 40,000: missed; the front end with both changes not synthesized);
+`axl_prefetcher` 28,413 cells, +134.0 (budget 25,000: missed); `axl_mshr_file` 36,530 cells,
++95.9; `axl_bank_rspq` 6,648 cells, +690.9; `axl_resp_xbar` 3,437 cells, +408.3; `axl_mem_mgr`
+3,343 cells, +699.1; `axl_regs` 9,077 cells, core clock +627.9, APB clock +6,783.2. The bank as
+a whole (budget 120,000 cells) and the whole Gateway: WHOLE_GATEWAY_README.
 
-`.ci/run` (`make lint elab test`: 174 runs, 139 top-level test-list lines, 33 unit testbench
-runs and the two coverage checks) took 10 minutes 29 seconds to 11 minutes 59 seconds on 8
-cores from a clean clone in three runs, each with 166 passed, 0 failed and 8 known failures. The
-ten-minute aim is missed; no test was dropped for it.
+CI_TIMES_README
 
 Tests that require their stimulus to have happened (`make test`): `race`, `maint_race`,
 `merge`, `hammer`, `stress` and the feature cover goals (`dv/tests/cover_goals.txt`, summed into
-`build/coverage/summary.txt`) fail when the counted events fall below their minimums.
+`build/coverage/summary.txt`) fail when the counted events fall below their minimums. Each
+stress configuration runs 50,000 cycles per bank (200,000 on Gateway, 100,000 on Midpoint,
+50,000 on Controller).
 
 ## Known issues
 
 Failing tests, listed in `dv/tests/known_fail.txt` (they run and are reported as known
 failures):
-- `perf_prefetch`: 61.4% of the demand reads hit at the 4 KiB boundary with hint 0, 81.7% with
+- `perf_prefetch`: 60.6% of the demand reads hit at the 4 KiB boundary with hint 0, 81.0% with
   hint 3, target 90%. The eight streams start and cross page ends together; each then needs
   about ten lines in flight at once, 80 against 64 MSHRs (48 above the reset reserve of 4).
-  With the reserve at 0: 76.1% and 96.1%. Two attempts made (event queues, larger filter, one
-  prefetch per bank a cycle; S0 holding prefetches while MSHRs are short: 55.9% and 80.5% at the
-  reset reserve, 76.4% and 95.6% at reserve 0, so not kept).
-- `perf_mixed_bw`: the missing ports reach 0.899 and 0.875 beats per cycle per manager port
-  beside two hitting ports, target 0.9: each missing port's 32 read trackers bound it at the
-  end-to-end miss latency. Two attempts made.
-- `stress` seed 2 (`+STRESS_MAINT=1 +STRESS_SCRUB=1`, every preset): the test's own minimum of
-  4 clean-over-writes races is not reached (0 to 2); its data checks pass.
-- `stress` seed 3 (`+STRESS_SPLIT=1`, every preset): the test's scratchpad split changes do
-  not complete in both directions within the test.
-- Six cover goals of the stress family (listed there as `coverage/...`).
+  Measured on the prefetcher's own tree with the reserve at 0: 76.1% and 96.1%; at 2: 71.8% and
+  91.8%. Two attempts made (event queues, larger filter, one prefetch per bank a cycle; S0
+  holding prefetches while MSHRs are short: 55.9% and 80.5% at the reset reserve, not kept).
+- `perf_mixed_bw`: the missing ports reach 0.902 and 0.880 beats per cycle per manager port
+  beside two hitting ports, target 0.9 (0.899 and 0.875 before the fill bypass): each missing
+  port delivers about 0.89 beats per cycle, its 32 read trackers over about 143 cycles from AR
+  to the last R beat of a line under this load. Two attempts made.
+- `stress` seed 2 (`+STRESS_MAINT=1 +STRESS_SCRUB=1`): on Gateway and Midpoint the reference
+  model, not the design as far as analysed, enters the records of a partition or whole-cache
+  invalidate under traffic before AtomicStores that raced it, so bytes those stores wrote are
+  reported as explained by no write; on Controller the test's own requirement that the patrol
+  scrubber find one of the injected single-bit errors is not met (every injection was met by an
+  access first). The clean-over-writes race minimum is reached on every preset.
+- `stress_err` seed 4 (`+STRESS_TAG_UE=1`, Controller and Midpoint): the bank's valid-line count
+  drifts after uncorrectable tag entries (RTL, `axl_bank_tag_check` and `axl_bank_status`): an
+  uncorrectable entry is taken off the count by its raw valid bit, which the two-bit injection
+  inverts, so the count rises by one per case and the assertion `a_valid_inc_room` fires once the
+  cache is full. STATUS.VALID_ANY can then stay set with no valid line (hash mask writes are
+  refused); in the other direction (an invalid entry read back valid) the count saturates at
+  zero and VALID_ANY can read clear while lines are valid, so a hash mask write would be
+  accepted. No data corruption was seen in the runs.
+- `pf_counters` on Controller: PF_USEFUL_COUNT 0 and PF_ISSUED_COUNT 3 after two ascending
+  streams, where Midpoint gives 105 useful of 129; not analysed (the four MSHRs at or below the
+  reserve of one may hold every prefetch back as specified).
+- Cover goal `replay.lock`: no run records an operation waiting for an unlocked line.
+CONTROLLER_STRESS3_README
 
-Timing: `axl_port_fe` -228.6 ps (reorder buffer bypass onto R, input to output of the unit),
-`axl_req_xbar` -14.2 ps (queue read pointer through QoS compare, grant and head selection to
-`bank_req_wline_o`), `axl_bank` -193.6 ps at its first attempt and not re-timed after its
-fixes; the whole Gateway has not been synthesized to the end. Two attempts were made on the
-front end and the crossbar.
+Budgets and timing (Integration chapter, section "Synthesis results"): the request crossbar
+(44,712 cells against 40,000), the port front end (42,050 against 40,000) and the prefetcher
+(28,413 against 25,000) are over their cell budgets after two or more attempts each; the bank
+has not been synthesized since the storage change, so its cell count (budget 120,000) and slack
+are not known. WHOLE_GATEWAY_KNOWN
 
-Coverage, formal and mutant targets (`make coverage`, `make formal`, `make mutants`):
-- `make formal`: eight k-induction proofs pass (Common cells chapter, section "Formal proofs").
-- `make coverage` has not yet run to the end. A partial merge of the first 53 runs of a CI run
-  (Controller and Midpoint tests, bank unit testbenches; test plan, section "Coverage
-  collection") gives 95.3% of lines and 95.9% of branches in total, with `common` lines at 72.4%
-  and `ecc` branches at 78.1%, under the 90% target; no exclusion is written.
-- `make mutants`: the list of 30 drawn faults passes its checks; only m23 has been run
-  (killed). The other 29 have not been run yet (test plan, section "Planted-fault checks").
-- `pf_counters` on Controller (new test): PF_USEFUL_COUNT 0 and PF_ISSUED_COUNT 3 after two
-  ascending streams, where Midpoint gives 105 of 129; listed as a known failure, not analysed.
-- The CI half-hour aim is not yet measured (section "Build and test").
+Layout (`make pnr`, Integration chapter, section "Layout results"): Controller synthesizes to
+273,484 cells on the tree before the storage change, so it is laid out unit by unit; two of the
+twelve units were laid out (`axl_resp_xbar`, `axl_mem_mgr`: every net routed, no DRC violation,
+setup +616.9 and +609.9 ps, hold +51.1 and +49.5 ps). The bank (153,027 cells before the storage
+change) needs more memory than the machine has. `make pnr` has not been run as one command, and
+`make gls` has not passed: the netlist's four-state X check found WLAST toward memory unknown
+after reset (it is datapath of the W skid buffer, defined only with WVALID, and left out of the
+check since) and has not been rerun; the smoke test on the netlist was not run.
 
 Weaknesses found by tests or by reasoning:
 - A secondary write merges into the MSHR line buffer at once even while read targets of the
@@ -225,12 +245,19 @@ Weaknesses found by tests or by reasoning:
 - An exclusive read that misses and whose refill fails (SLVERR or DECERR) still records its
   reservation at S2 (the error is known only at the FILL), so the exclusive write after it may
   succeed.
-- `axl_prefetcher` synthesizes to 28,413 cells on Gateway (budget 25,000; slack +134 ps): the
-  one-prefetch-per-bank issue costs about 4,000 of them (estimate from generic mapping).
-- The top-level `maint_smoke` test drives the engine's command input by force instead of
-  through the MAINT registers (`maint_cmds` uses the registers).
+- A third uncorrectable line found by a scrub while both follow-up entries of its bank are in
+  use is handled on the next pass.
+- Every read of a poisoned line, and every scrub pass over it, logs its uncorrectable word
+  again.
 - Miss bandwidth is measured with random line addresses only. Address patterns that put most
   misses on one bank of a manager port get less (that bank's 16 MSHRs bound it).
 - A failed assertion stops the simulator before the test prints its TEST FAILED line; the test
   runner counts the run as failed (no TEST PASSED line, non-zero exit).
-- The testbench's X checks do nothing under Verilator's two-state simulation.
+- The testbench's X checks (protocol checkers, `rand_init`) cannot fire in Verilator's
+  two-state simulation; the four-state check is the netlist test of `make gls`.
+- `axl_bank.sv` has 758 lines that are neither blank nor comment, over the coding standard's
+  about 600 (mostly the wiring of its stages and sub-blocks), and `axl_regs_core.sv` 610;
+  `axl_l2c.sv` has 594 after its split.
+
+Not built: the next-release features (list prefetcher, snoop filter, per-partition bandwidth
+regulation, way power gating, bank sparing).
