@@ -973,10 +973,6 @@ class axl_test_stress extends axl_test_atomic_base;
     bit [31:0]   d;
     bit          err;
     longint      t0;
-    longint unsigned wsz;
-    bit [39:0]   lo;
-    bit [39:0]   hi;
-    bit [39:0]   a;
     old = sp_cur;
     k = $urandom_range(DV_CFG.num_ways - 1, 0);
     if (k == old) k = (old == 0) ? 1 : 0;
@@ -1005,17 +1001,11 @@ class axl_test_stress extends axl_test_atomic_base;
     reg_read(R_IRQ_STATUS, d);
     check(d[1], "IRQ_STATUS.MAINT not set after a scratchpad split change");
     reg_write(R_IRQ_CLEAR, IRQ_MAINT);
-    // the model: ways opened are zero; ways closed keep nothing
-    wsz = DV_CAPACITY / DV_CFG.num_ways;
-    lo = env.model.sp_base + 40'(longint'(old) * wsz);
-    hi = env.model.sp_base + 40'(longint'(k) * wsz);
-    if (k > old) begin
-      foreach (env.model.lines[la]) begin
-        a = {la, 6'd0};
-        if (a >= lo && a < hi) env.model.lines.delete(la);
-      end
-    end
-    env.model.sp_ways = k;
+    // the model: the window holds k ways for accesses with their address handshake from this
+    // cycle on (none of the aperture was sent during the change); a read completed earlier and
+    // still waiting for its check keeps the window of its own address handshake. Ways opened
+    // read zero; ways closed keep nothing.
+    env.model.set_sp_ways_at(k, env.cycle());
     sp_cur = k;
     n_split++;
     quiet_ap = 1'b0;
