@@ -105,7 +105,10 @@ class JobServer:
                 self.lock.wait()
         token = os.read(self.fd, 1)  # blocks until a slot frees
         with self.lock:
-            heapq.heappop(self.waiting)
+            # Remove this step's own entry: a more urgent one may have been pushed while this
+            # step waited for the token, and it is then the heap's smallest, not this one.
+            self.waiting.remove(me)
+            heapq.heapify(self.waiting)
             self.lock.notify_all()
         return token
 

@@ -220,7 +220,6 @@ failures):
   streams, where Midpoint gives 105 useful of 129; not analysed (the four MSHRs at or below the
   reserve of one may hold every prefetch back as specified).
 - Cover goal `replay.lock`: no run records an operation waiting for an unlocked line.
-CONTROLLER_STRESS3_README
 
 Budgets and timing (Integration chapter, section "Synthesis results"): the request crossbar
 (44,712 cells against 40,000), the port front end (42,050 against 40,000) and the prefetcher
