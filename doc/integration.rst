@@ -394,8 +394,8 @@ Whole Gateway (``make synth``)
 
 What was run: ``make synth`` (Gateway, ``SYN_CORES=2``) on the tree before the storage change
 stopped after 29 minutes at the flow's check on flop arrays (``SYNTH_MEMORY_MAX_BITS``, then
-raised to 8,192 in ``syn/config.mk``): a 9,216-bit array (16 x 576, the replay queue's write
-lines) was left as flops. On this revision, with the flow's default limit of 4,096 bits, the
+raised to 8,192 in ``syn/config.mk``): a 9,216-bit flop array was left in the flattened
+design. On this revision, with the flow's default limit of 4,096 bits, the
 same run passed that check (every larger array is behind the RAM wrappers) and was still in
 technology mapping (ABC) after 40 minutes; no whole-design cell count or slack is given.
 
