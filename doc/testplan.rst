@@ -1160,42 +1160,42 @@ of each line is the fault chosen for it.
      - ``up_diff_q   <= m_diff;``
      - ``up_diff_q   <= '0;``
      - unit testbench tb_axl_prefetcher_controller
-     - not run in this revision (see below)
+     - killed: tb_axl_prefetcher (Controller), 37,251 errors
    * - m02
      - control
      - ``rtl/bank/axl_bank_tag_check.sv`` line 240 (draw 2)
      - ``assign hit_st   = st[hit_way];``
      - ``assign hit_st   = st[victim];``
      - unit testbench tb_axl_bank_controller
-     - not run in this revision (see below)
+     - killed: tb_axl_bank (Controller), 279 errors
    * - m03
      - control
      - ``rtl/xbar/axl_resp_xbar.sv`` line 72 (draw 3)
      - ``rd_req[b] = bank_rdata_valid_i[b] &&``
      - ``rd_req[b] = 1'b1 &&``
      - rand_mixed seed 1, Controller
-     - not run in this revision (see below)
+     - killed: rand_mixed, assertion (no TEST PASSED line)
    * - m04
      - data
      - ``rtl/bank/axl_bank_tag_check.sv`` line 242 (draw 4)
      - ``assign err_way_o  = ue_any ? ue_way : ce_way;``
      - ``assign err_way_o  = ce_way;``
      - unit testbench tb_axl_bank_ecc_controller
-     - not run in this revision (see below)
+     - survived: tb_axl_bank_ecc passed; needs a check of the logged way of an uncorrectable tag error
    * - m05
      - data
      - ``rtl/bank/axl_bank_status.sv`` line 149 (draw 6)
      - ``evt_pf_useful_q <= dem_i && dem_pf_hit_i;``
      - ``evt_pf_useful_q <= dem_i;``
      - pf_counters seed 1, Midpoint
-     - not run in this revision (see below)
+     - killed: pf_counters, PF_USEFUL 277 above PF_ISSUED 133
    * - m06
      - control
      - ``rtl/pf/axl_pf_table.sv`` line 249 (draw 7)
      - ``alloc_depth = alloc_steal ? OneC : ((alloc_free < D0C) ? alloc_free : D0C);``
      - ``alloc_depth = alloc_steal ? OneC : D0C;``
      - unit testbench tb_axl_prefetcher_controller
-     - not run in this revision (see below)
+     - killed: tb_axl_prefetcher (Controller), assertion
    * - m07
      - control
      - ``rtl/xbar/axl_resp_xbar.sv`` line 170 (draw 9)
@@ -1368,12 +1368,13 @@ of each line is the fault chosen for it.
      - not run in this revision (see below)
 
 Runs of this revision: the list checks of the target pass (30 faults, 15 in control logic,
-every old text unique in its file). Only m23 has been run so far: the build machine was
-overloaded while the target was built (load 45 to 60 on 8 cores, memory swapping; a Controller
-simulator took more than 45 minutes to compile), and the other 29 faults have not been run
-yet. ``make mutants`` runs them and writes ``build/mutants/report.txt``; the results column is
-to be completed from it. No fault is waived. m05 and m09 run pf_counters on Midpoint: its
-Controller run is a known failure, so it cannot tell a fault from the design.
+every old text unique in its file; m20 and m26 replaced, as above). ``make mutants`` was run by
+hand after the test suite and stopped after seven faults to leave the machine to the CI run:
+m01, m02, m03, m05, m06 and m23 were killed, m04 survived (its test checks the data and the
+responses but not the way that the error log records for an uncorrectable tag error). The
+other 23 faults have not been run on this revision; the target is not part of CI until every
+fault is killed, proved equivalent or waived. No fault is waived. m05 and m09 run pf_counters
+on Midpoint: its Controller run is a known failure, so it cannot tell a fault from the design.
 
 Hand-planted faults
 ~~~~~~~~~~~~~~~~~~~
