@@ -138,13 +138,15 @@ merged, every point not hit) and `build/coverage/annotated/`; `make formal` writ
 Variables: `PRESETS`, `JOBS` (parallel runs), `VJOBS` (C++ build jobs per simulator),
 `TIMEOUT` (seconds per run), `COVERAGE`, `MUTANT_JOBS` (faults at the same time).
 
-CI times, measured on a clean clone of this revision with `.ci/run` on the 8-core machine
-(lightly loaded; a synthesis ran beside it): `make test` (built with coverage: 195 runs of the
-test list and the unit testbenches, 9 known failures) 915 s, with `make lint`, `make elab`
-(Gateway 96 s) and `make formal` (8 proofs, 8 s) beside it; about 16 minutes in all, so the
-half-hour aim holds for what CI runs. `make coverage` after it took 78 s for the 36 longer
-stress runs (the test runs are reused) and 20 s for the merge; `make mutants` ran its 30 faults
-by hand after CI (Known issues).
+CI times, measured with `.ci/run` on clean clones on the 8-core machine: on this revision
+(the stress test's split fix and the test runner fix included) 1,254 s in all, `make test`
+(built with coverage) 195 passed, 0 failed, 9 known failures, with `make lint`, `make elab` and
+`make formal` (8 proofs, 14 s) beside it, while a synthesis and other simulations shared the
+machine; on the revision just before those two fixes, with the machine less shared, `make test`
+took 915 s (194 passed, 1 failed: Controller `stress` seed 3, since fixed in the test). The
+half-hour aim holds for what CI runs. `make coverage` after `make test` took 78 s for the 36
+longer stress runs (the test runs are reused) and 20 s for the merge; `make mutants` was run by
+hand for seven faults (Known issues).
 
 Documentation: `doc/index.rst` (architecture, interfaces, registers, integration, units, test
 plan).
