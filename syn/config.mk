@@ -51,3 +51,7 @@ export ADDITIONAL_LIBS = $(foreach m,$(AXL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
+# Pin placement: one track between pins instead of the flow's two. A unit laid out on its own
+# has every link of the unit as a pin (the response crossbar of Controller has 832), and the
+# die that 40% utilization gives a small unit has too few pin positions at two tracks.
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
