@@ -66,6 +66,8 @@ rtl/bank/axl_bank_s2.sv
 rtl/bank/axl_bank_s3.sv
 rtl/bank/axl_bank_arrays.sv
 rtl/bank/axl_bank_s4.sv
+rtl/bank/axl_bank_front.sv
+rtl/bank/axl_bank_back.sv
 rtl/bank/axl_bank.sv
 rtl/mem/axl_mem_rd_path.sv
 rtl/mem/axl_mem_wr_path.sv

@@ -13,8 +13,13 @@ module                      function
                             S2 decision record and the S3 to S4 record, whose widths follow the
                             configuration, are declared in ``axl_bank`` and passed to
                             ``axl_bank_s2`` and ``axl_bank_s3`` as type parameters)
+``axl_bank_front``          front end of the pipeline: ``axl_bank_s0``, the maintenance link
+                            (``axl_bank_mnt``), the scrub grant, the prefetch hold,
+                            ``axl_bank_s2`` and the landing buffer (``axl_bank_land``)
+``axl_bank_back``           back end of the pipeline: ``axl_bank_s4``, the status
+                            (``axl_bank_status``) and the prefetch refill error count
 ``axl_bank_s0``             S0: input queue and credit return, age stamps, replay queue,
-                            arbiter, operation record of the winner
+                            arbiter, operation record of the winner (in ``axl_bank_front``)
 ``axl_bank_s0_arb``         S0 fixed-priority arbiter with slot checks and starvation guard
 ``axl_bank_arrays``         tag array, data array and PLRU with the S3 write and access
                             selection (initialization walk, FILL, S3 operation, merge buffer
@@ -22,7 +27,8 @@ module                      function
 ``axl_tag_array``           1R1W tag RAM, all ways of a set in one word, a column per way
 ``axl_plru``                tree pseudo-LRU bits per set (flops), victim choice under a mask
 ``axl_bank_s2``             S1 and S2 stage registers, hazards, resource counts, tag check,
-                            exclusive table, replay push, decision registered into S3
+                            exclusive table, replay push, decision registered into S3 (in
+                            ``axl_bank_front``)
 ``axl_bank_tag_check``      S2: tag SECDED check, compare, victim, decision (in ``axl_bank_s2``)
 ``axl_bank_hazard``         S2: set and line hazards, MSHR line table, eviction entry match
                             (in ``axl_bank_s2``)
@@ -35,9 +41,11 @@ module                      function
 ``axl_replay_q``            replay queue: parked replays with wake-up events, age-ordered
                             line match
 ``axl_bank_land``           landing buffer: the lines of demand writes and atomics, by slot
+                            (in ``axl_bank_front``)
 ``axl_data_array``          eight 72-bit single-port word columns, address {set, way}
 ``axl_bank_s4``             S4: correction, merge, write merge buffer, response queues, victim
-                            line address, eviction buffer write with the merge re-check
+                            line address, eviction buffer write with the merge re-check (in
+                            ``axl_bank_back``)
 ``axl_bank_merge``          S4: SECDED correction, merge buffer forwarding, byte merge
 ``axl_atomic_unit``         atomic unit: set and line locks, operand words, ALU stage S5 after
                             S4 (in ``axl_bank_s4``; its own chapter)
@@ -47,7 +55,7 @@ module                      function
                             ack queue, with reservations; takes the fill bypass
 ``axl_bank_init``           tag initialization walk after reset
 ``axl_bank_status``         valid line count, error events (one link per source),
-                            prefetcher and counter events
+                            prefetcher and counter events (in ``axl_bank_back``)
 ``axl_bank_excl``           exclusive access slot table (ports x 8 reservations, in
                             ``axl_bank_s2``)
 ``axl_mshr_file``           MSHR file (its own chapter; in ``axl_bank_miss``)
@@ -60,13 +68,18 @@ module                      function
 ``axl_evict_buf``           eviction buffer (its own chapter; in ``axl_bank_miss``)
 ==========================  ====================================================================
 
-``axl_bank`` itself holds the instances of its sub-units and their hookups (initialization
-walk, S0, ``axl_bank_s2``, which carries the operation from S1 into S3, the arrays,
-``axl_bank_miss``, S4 and the status) and the maintenance link (``axl_bank_mnt``);
-``axl_bank_miss`` holds the assertions on MSHR and eviction entry allocation and checks that
-the MSHR line buffer word in S3 is the one of the S3 operation's entry. ``axl_bank_s2`` asserts that at most one valid way of a set
-holds the line of a demand or prefetch operation (the hit vector of the tag compare is one-hot
-or zero).
+``axl_bank`` itself declares the S2 decision and S3 to S4 records (their widths follow the
+configuration) and holds four parts and their hookups: the initialization walk; the front end
+``axl_bank_front`` (the sources of S0 and S0 itself, the maintenance link ``axl_bank_mnt``
+with its replay queue and the scrub follow-up, the prefetch hold, S1 and S2 in
+``axl_bank_s2``, which carries the operation from S1 into S3, and the landing buffer); the
+arrays and ``axl_bank_miss`` (S3, the MSHR file and the eviction buffer); and the back end
+``axl_bank_back`` (S4 and the status). Each part has one instance, so a new signal between
+parts is wired in ``axl_bank`` and in the part that uses it. ``axl_bank_miss`` holds the
+assertions on MSHR and eviction entry allocation and checks that the MSHR line buffer word in
+S3 is the one of the S3 operation's entry. ``axl_bank_s2`` asserts that at most one valid way
+of a set holds the line of a demand or prefetch operation (the hit vector of the tag compare
+is one-hot or zero); ``axl_bank_front`` that S0 grants one source a cycle.
 
 Pipeline
 --------

@@ -531,25 +531,28 @@ module axl_tb_top;
   for (genvar b = 0; b < int'(Cfg.num_banks); b++) begin : g_cov_wmb
     always @(posedge clk) begin
       if (rst_n === 1'b1) begin
-        if (u_dut.gen_bank[b].u_bank.u_s4.s4_valid_i && u_dut.gen_bank[b].u_bank.u_s4.s4_rsp_rd_i
-            && u_dut.gen_bank[b].u_bank.u_s4.s4_data_rd_i
-            && u_dut.gen_bank[b].u_bank.u_s4.u_wmb.lk_hit_o) begin
+        if (u_dut.gen_bank[b].u_bank.u_back.u_s4.s4_valid_i
+            && u_dut.gen_bank[b].u_bank.u_back.u_s4.s4_rsp_rd_i
+            && u_dut.gen_bank[b].u_bank.u_back.u_s4.s4_data_rd_i
+            && u_dut.gen_bank[b].u_bank.u_back.u_s4.u_wmb.lk_hit_o) begin
           axl_test_merge::cov_fwd_rd[b]++;
         end
-        if (u_dut.gen_bank[b].u_bank.u_s4.u_wmb.ins_i
-            && (|u_dut.gen_bank[b].u_bank.u_s4.u_wmb.ins_match)) begin
+        if (u_dut.gen_bank[b].u_bank.u_back.u_s4.u_wmb.ins_i
+            && (|u_dut.gen_bank[b].u_bank.u_back.u_s4.u_wmb.ins_match)) begin
           axl_test_merge::cov_coalesce[b]++;
         end
-        if (u_dut.gen_bank[b].u_bank.u_s4.u_wmb.clr_i) begin
-          for (int e = 0; e < $bits(u_dut.gen_bank[b].u_bank.u_s4.u_wmb.clr_match); e++) begin
-            if (u_dut.gen_bank[b].u_bank.u_s4.u_wmb.clr_match[e]
-                && (|(u_dut.gen_bank[b].u_bank.u_s4.u_wmb.wmask_q[e]
-                      & u_dut.gen_bank[b].u_bank.u_s4.u_wmb.clr_wmask_i))) begin
+        if (u_dut.gen_bank[b].u_bank.u_back.u_s4.u_wmb.clr_i) begin
+          for (
+            int e = 0; e < $bits(u_dut.gen_bank[b].u_bank.u_back.u_s4.u_wmb.clr_match); e++
+          ) begin
+            if (u_dut.gen_bank[b].u_bank.u_back.u_s4.u_wmb.clr_match[e]
+                && (|(u_dut.gen_bank[b].u_bank.u_back.u_s4.u_wmb.wmask_q[e]
+                      & u_dut.gen_bank[b].u_bank.u_back.u_s4.u_wmb.clr_wmask_i))) begin
               axl_test_merge::cov_clear[b]++;
             end
           end
         end
-        if (u_dut.gen_bank[b].u_bank.u_s4.u_wmb.drain_i) axl_test_merge::cov_drain[b]++;
+        if (u_dut.gen_bank[b].u_bank.u_back.u_s4.u_wmb.drain_i) axl_test_merge::cov_drain[b]++;
       end
     end
   end
@@ -654,8 +657,8 @@ module axl_tb_top;
         scrub_at = -1000;
       end else begin
         // replay causes
-        if (u_dut.gen_bank[b].u_bank.rq_push) begin
-          axl_cov_points::replay(int'(u_dut.gen_bank[b].u_bank.rq_wait));
+        if (u_dut.gen_bank[b].u_bank.u_front.rq_push) begin
+          axl_cov_points::replay(int'(u_dut.gen_bank[b].u_bank.u_front.rq_wait));
         end
         // secondary targets per MSHR, binned when the MSHR is freed
         if (u_dut.gen_bank[b].u_bank.u_miss.alloc_valid) begin
@@ -672,10 +675,10 @@ module axl_tb_top;
         if (u_dut.gen_bank[b].u_bank.scrub_valid_i && u_dut.gen_bank[b].u_bank.scrub_ready_o) begin
           scrub_at = g_cycle;
         end
-        if (u_dut.gen_bank[b].u_bank.u_s4.data_ue_o
-            || u_dut.gen_bank[b].u_bank.u_s4.data_ce_o) begin
-          axl_cov_points::err_event(u_dut.gen_bank[b].u_bank.u_s4.data_ue_o ? 1 : 0,
-                                    u_dut.gen_bank[b].u_bank.u_s4.s4_evict_i ?
+        if (u_dut.gen_bank[b].u_bank.u_back.u_s4.data_ue_o
+            || u_dut.gen_bank[b].u_bank.u_back.u_s4.data_ce_o) begin
+          axl_cov_points::err_event(u_dut.gen_bank[b].u_bank.u_back.u_s4.data_ue_o ? 1 : 0,
+                                    u_dut.gen_bank[b].u_bank.u_back.u_s4.s4_evict_i ?
                                     axl_cov_points::FOUND_EVICTION :
                                     (g_cycle - scrub_at <= 6) ? axl_cov_points::FOUND_SCRUB :
                                     axl_cov_points::FOUND_ACCESS);
@@ -734,8 +737,9 @@ module axl_tb_top;
           if (wb_hit) axl_cov_points::race(axl_cov_points::CR_VICTIM_WB_MISS);
         end
         // an uncorrectable data word on a dirty victim, found at its eviction
-        if (u_dut.gen_bank[b].u_bank.u_s4.s4_valid_i && u_dut.gen_bank[b].u_bank.u_s4.s4_evict_i
-            && u_dut.gen_bank[b].u_bank.u_s4.data_ue_o) begin
+        if (u_dut.gen_bank[b].u_bank.u_back.u_s4.s4_valid_i
+            && u_dut.gen_bank[b].u_bank.u_back.u_s4.s4_evict_i
+            && u_dut.gen_bank[b].u_bank.u_back.u_s4.data_ue_o) begin
           axl_cov_points::race(axl_cov_points::CR_UE_DIRTY_VICTIM);
         end
       end

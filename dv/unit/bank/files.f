@@ -42,5 +42,7 @@ rtl/bank/axl_bank_s2.sv
 rtl/bank/axl_bank_s3.sv
 rtl/bank/axl_bank_arrays.sv
 rtl/bank/axl_bank_s4.sv
+rtl/bank/axl_bank_front.sv
+rtl/bank/axl_bank_back.sv
 rtl/bank/axl_bank.sv
 dv/unit/bank/tb_axl_bank.sv

@@ -307,13 +307,13 @@ module tb_axl_bank;
   initial begin
     #(2 * Watchdog);
     $display("state: rq %0d iq_empty %0d mshr_free %0d rd_slot %0d ack_slot %0d mop %0d %0d",
-             dut.u_s0.rq_count, dut.u_s0.iq_empty, dut.mshr_free_cnt, dut.rd_slot, dut.ack_slot,
-             dut.mop_valid, dut.wb_free_cnt);
+             dut.u_front.u_s0.rq_count, dut.u_front.u_s0.iq_empty, dut.mshr_free_cnt, dut.rd_slot,
+             dut.ack_slot, dut.mop_valid, dut.wb_free_cnt);
     for (int p = 0; p < 4; p++)
     for (int q = 0; q < 32; q++)
     if (rd_busy[p][q]) $display("outstanding read %0d/%0d got %b", p, q, rd_got[p][q]);
-    $display("rq head la %h op %0d; wmb free %0d; s2 %0d", dut.u_s0.rq_head_req.la,
-             dut.u_s0.rq_head_req.op, dut.wmb_free, dut.s2_op_q.kind);
+    $display("rq head la %h op %0d; wmb free %0d; s2 %0d", dut.u_front.u_s0.rq_head_req.la,
+             dut.u_front.u_s0.rq_head_req.op, dut.wmb_free, dut.s2_op_q.kind);
     $display("TEST FAILED (watchdog: reads %0d/%0d writes %0d/%0d)", rd_done, n_rd, wr_done, n_wr);
     $finish;
   end
@@ -337,19 +337,25 @@ module tb_axl_bank;
         dut.s2_op_q.kind,
         dut.s2_op_q.req.op,
         dut.s2_op_q.req.la,
-        dut.u_s2.s2_dec.replay,
-        dut.u_s2.set_hazard,
-        dut.u_s2.line_hazard,
-        dut.u_s2.s2_dec.evt_hit,
-        dut.u_s2.s2_dec.alloc,
-        dut.u_s2.s2_dec.wb_write
+        dut.u_front.u_s2.s2_dec.replay,
+        dut.u_front.u_s2.set_hazard,
+        dut.u_front.u_s2.line_hazard,
+        dut.u_front.u_s2.s2_dec.evt_hit,
+        dut.u_front.u_s2.s2_dec.alloc,
+        dut.u_front.u_s2.s2_dec.wb_write
       );
   always @(posedge clk)
     if ($test$plusargs("trace") && rst_n) begin
       if (req_valid) $display("%0d IQ push op %0d la %h", cyc, req.op, req.la);
-      if (dut.u_s0.gnt_dem)
-        $display("%0d IQ pop op %0d la %h", cyc, dut.u_s0.iq_head.req.op, dut.u_s0.iq_head.req.la);
-      if (dut.u_s0.gnt_rq) $display("%0d RQ pop la %h", cyc, dut.u_s0.rq_head_req.la);
+      if (dut.u_front.u_s0.gnt_dem)
+        $display(
+          "%0d IQ pop op %0d la %h",
+          cyc,
+          dut.u_front.u_s0.iq_head.req.op,
+          dut.u_front.u_s0.iq_head.req.la
+        );
+      if (dut.u_front.u_s0.gnt_rq)
+        $display("%0d RQ pop la %h", cyc, dut.u_front.u_s0.rq_head_req.la);
     end
   final
     $display(

@@ -498,11 +498,11 @@ module tb_axl_bank_atomic;
         dut.s2_op_q.kind,
         dut.s2_op_q.req.op,
         dut.s2_op_q.req.la,
-        dut.u_s2.s2_dec.replay,
-        dut.u_s2.set_hazard,
+        dut.u_front.u_s2.s2_dec.replay,
+        dut.u_front.u_s2.set_hazard,
         dut.at_set_lock,
-        dut.u_s2.s2_dec.evt_hit,
-        dut.u_s2.s2_dec.alloc
+        dut.u_front.u_s2.s2_dec.evt_hit,
+        dut.u_front.u_s2.s2_dec.alloc
       );
 
 endmodule
