@@ -83,10 +83,12 @@ rtl/pf/axl_pf_queue.sv
 rtl/pf/axl_pf_issue.sv
 rtl/pf/axl_pf_table.sv
 rtl/pf/axl_prefetcher.sv
+rtl/regs/axl_regs_pkg.sv
 rtl/regs/axl_regs_apb.sv
 rtl/regs/axl_regs_cnt.sv
 rtl/regs/axl_regs_mnt.sv
 rtl/regs/axl_regs_pf.sv
+rtl/regs/axl_regs_dec.sv
 rtl/regs/axl_regs_core.sv
 rtl/regs/axl_regs.sv
 rtl/maint/axl_maint_engine_walk.sv

@@ -23,13 +23,30 @@ Structure
   (byte-strobed merge) or the side effect in that cycle, and loads the response register with
   the read data (0 for writes) and the error flag.
 
-``axl_regs_core`` instantiates two parts of the core side:
+``axl_regs_core`` holds the configuration registers, the interrupt status and enables and the
+error injection fields, performs the error check and the write, and selects the read data; it
+instantiates the other parts of the core side:
 
+* ``axl_regs_dec``: the decode of the word offset into the register select and access kind
+  (``axl_regs_pkg``), the event counter index, the word selects of the register groups below
+  and the read data of the read-only registers (ID, VERSION, CONFIG0 to CONFIG2, STATUS, the
+  error log, SP_STATUS, MAINT_STATUS, SCRUB_PASS_COUNT). The register map's offsets are
+  written there once.
 * ``axl_regs_cnt``: the event counters (HIT_COUNT to PF_DROP_COUNT, PART_HIT_COUNTi,
   PART_MISS_COUNTi) with their clear-by-write.
 * ``axl_regs_mnt``: MAINT_CMD, MAINT_START_LO/HI, MAINT_END_LO/HI, MAINT_SET_WAY, the command
   push toward the maintenance engine (``mnt_cmd``) and the SP_WAYS request toward partition
   control (``sp_req``), with their refusal rules.
+* ``axl_regs_pf``: PF_MSHR_RESERVE and PF_BOUNDARY, with the refusal of a boundary above
+  2 MiB.
+
+A further register group is a module of its own, with the ports of ``axl_regs_pf``: word
+selects, write data and strobes, a write strobe, a refusal and its read data. It takes one
+select value in ``axl_regs_pkg``, a branch for its word range in the decode of ``axl_regs_dec``
+(and word selects if it has several registers), and, in ``axl_regs_core``, its instance, its
+refusal in the error check and its read data in the read multiplexer. The ranges 0x200 to
+0x2FF (list prefetcher) and 0x300 to 0x3FF (per-partition bandwidth regulation) are kept for
+such groups; they answer PSLVERR until a group is added there.
 
 There is one access in flight at a time, as APB allows; an access takes about two synchronizer
 delays in each direction plus one core cycle and the APB output register (about 8 APB cycles

@@ -1,13 +1,13 @@
 // -----------------------------------------------------------------------------------------------
-// axl_regs_core -- register storage, decode and read multiplexer (core clock domain).
-// Function : performs one register access per request from the APB side: address decode, error
-//            check, byte-strobed write or W1C / clear side effect, read data. Holds every
-//            configuration register (driving cfg_o), the interrupt status and enable and the
-//            error injection fields (cleared when the bank they select reports the injection
-//            done); the event counters are in axl_regs_cnt, the prefetcher's PF_MSHR_RESERVE and
-//            PF_BOUNDARY in axl_regs_pf, the maintenance command, range, set/way and SP_WAYS
-//            registers with the command push and the split request in axl_regs_mnt. The
-//            register map is the specification's (Registers chapter).
+// axl_regs_core -- register storage and read multiplexer (core clock domain).
+// Function : performs one register access per request from the APB side: address decode
+//            (axl_regs_dec), error check, byte-strobed write or W1C / clear side effect, read
+//            data. Holds every configuration register (driving cfg_o), the interrupt status and
+//            enable and the error injection fields (cleared when the bank they select reports
+//            the injection done); the register groups in their own modules are the event
+//            counters (axl_regs_cnt), PF_MSHR_RESERVE and PF_BOUNDARY (axl_regs_pf) and the
+//            maintenance and SP_WAYS registers with the command push and the split request
+//            (axl_regs_mnt). The register map is the specification's (Registers chapter).
 // Latency  : an access is performed in the cycle the request is taken; its result is held in
 //            the response register until the response synchronizer takes it.
 // Handshake: request and response valid/ready with the synchronizers; a new request is taken
@@ -23,6 +23,7 @@
 
 module axl_regs_core
   import axl_pkg::*;
+  import axl_regs_pkg::*;
 #(
   parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY
 ) (
@@ -65,81 +66,13 @@ module axl_regs_core
   localparam int unsigned CapBits = $clog2(axl_capacity(Cfg));
   localparam int unsigned NumCnt = 8 + 2 * AXL_MAX_PARTS;  // event counters (axl_regs_cnt)
   localparam int unsigned CntIdxW = $clog2(NumCnt);
-  localparam int unsigned CntPfErr = 7;  // index of PF_ERR_COUNT
-  localparam int unsigned CntPartFirst = 8;  // index of PART_HIT_COUNT0
   localparam int unsigned IrqW = 2;
   localparam int unsigned IrqErr = 0;
   localparam int unsigned IrqMaint = 1;
   localparam int unsigned PartIdxW = $clog2(AXL_MAX_PARTS);
 
-  // Identification
-  localparam logic [DataW-1:0] IdMagic = 32'h4158_4C32;  // "AXL2"
-  localparam int unsigned VerW = DataW / 2;  // major and minor version fields
-  localparam logic [VerW-1:0] VerMajor = VerW'(1);
-  localparam logic [VerW-1:0] VerMinor = VerW'(0);
-
-  // Register word offsets (byte offset / 4)
-  localparam logic [WordW-1:0] OffId = WordW'(12'h000 >> ByteOffW);
-  localparam logic [WordW-1:0] OffVersion = WordW'(12'h004 >> ByteOffW);
-  localparam logic [WordW-1:0] OffConfig0 = WordW'(12'h008 >> ByteOffW);
-  localparam logic [WordW-1:0] OffConfig1 = WordW'(12'h00C >> ByteOffW);
-  localparam logic [WordW-1:0] OffConfig2 = WordW'(12'h010 >> ByteOffW);
-  localparam logic [WordW-1:0] OffStatus = WordW'(12'h014 >> ByteOffW);
-  localparam logic [WordW-1:0] OffCtrl = WordW'(12'h018 >> ByteOffW);
-  localparam logic [WordW-1:0] OffHashMask0 = WordW'(12'h020 >> ByteOffW);
-  localparam logic [WordW-1:0] OffHashMask1 = WordW'(12'h024 >> ByteOffW);
-  localparam logic [WordW-1:0] OffQosWeight = WordW'(12'h028 >> ByteOffW);
-  localparam logic [WordW-1:0] OffAgingLimit = WordW'(12'h02C >> ByteOffW);
-  localparam logic [WordW-1:0] OffSpBaseLo = WordW'(12'h030 >> ByteOffW);
-  localparam logic [WordW-1:0] OffSpBaseHi = WordW'(12'h034 >> ByteOffW);
-  localparam logic [WordW-1:0] OffSpWays = WordW'(12'h038 >> ByteOffW);
-  localparam logic [WordW-1:0] OffSpStatus = WordW'(12'h03C >> ByteOffW);
-  localparam logic [WordW-1:0] OffPartMask = WordW'(12'h040 >> ByteOffW);  // 8 registers
-  localparam logic [WordW-1:0] OffMaintCmd = WordW'(12'h060 >> ByteOffW);
-  localparam logic [WordW-1:0] OffMaintStartLo = WordW'(12'h064 >> ByteOffW);
-  localparam logic [WordW-1:0] OffMaintStartHi = WordW'(12'h068 >> ByteOffW);
-  localparam logic [WordW-1:0] OffMaintEndLo = WordW'(12'h06C >> ByteOffW);
-  localparam logic [WordW-1:0] OffMaintEndHi = WordW'(12'h070 >> ByteOffW);
-  localparam logic [WordW-1:0] OffMaintSetWay = WordW'(12'h074 >> ByteOffW);
-  localparam logic [WordW-1:0] OffMaintStatus = WordW'(12'h078 >> ByteOffW);
-  localparam logic [WordW-1:0] OffErrInj = WordW'(12'h080 >> ByteOffW);
-  localparam logic [WordW-1:0] OffPfReserve = WordW'(12'h084 >> ByteOffW);
-  localparam logic [WordW-1:0] OffScrubIntvl = WordW'(12'h088 >> ByteOffW);
-  localparam logic [WordW-1:0] OffScrubPass = WordW'(12'h08C >> ByteOffW);
-  localparam logic [WordW-1:0] OffPfBoundary = WordW'(12'h094 >> ByteOffW);
-  localparam logic [WordW-1:0] OffErrStatus = WordW'(12'h100 >> ByteOffW);
-  localparam logic [WordW-1:0] OffErrLoc = WordW'(12'h104 >> ByteOffW);
-  localparam logic [WordW-1:0] OffErrLaLo = WordW'(12'h108 >> ByteOffW);
-  localparam logic [WordW-1:0] OffErrLaHi = WordW'(12'h10C >> ByteOffW);
-  localparam logic [WordW-1:0] OffErrSynd = WordW'(12'h110 >> ByteOffW);
-  localparam logic [WordW-1:0] OffErrCount = WordW'(12'h114 >> ByteOffW);
-  localparam logic [WordW-1:0] OffErrClear = WordW'(12'h118 >> ByteOffW);
-  localparam logic [WordW-1:0] OffIrqStatus = WordW'(12'h120 >> ByteOffW);
-  localparam logic [WordW-1:0] OffIrqEnable = WordW'(12'h124 >> ByteOffW);
-  localparam logic [WordW-1:0] OffIrqClear = WordW'(12'h128 >> ByteOffW);
-  // HIT_COUNT to PF_DROP_COUNT, in axl_regs_cnt's index order (0x140 to 0x158), and
-  // PF_ERR_COUNT (0x160) after them
-  localparam logic [WordW-1:0] OffHitCount = WordW'(12'h140 >> ByteOffW);
-  localparam logic [WordW-1:0] OffPfDrop = WordW'(12'h158 >> ByteOffW);
-  localparam logic [WordW-1:0] OffPfErr = WordW'(12'h160 >> ByteOffW);
-  localparam logic [WordW-1:0] OffPartCntFirst = WordW'(12'h180 >> ByteOffW);  // 0x180 to 0x1BC
-  localparam logic [WordW-1:0] OffPartCntLast = WordW'(12'h1BC >> ByteOffW);
-  localparam int unsigned PartCntIdxW = $clog2(2 * AXL_MAX_PARTS);  // word bits of that range
-
   // Field positions
-  localparam int unsigned CfgFieldW = 8;  // fields of CONFIG0 to CONFIG2
   localparam int unsigned CtrlPfEnable = 0;
-  localparam int unsigned StatInitDone = 4;
-  localparam int unsigned StatValidAny = 8;
-  localparam int unsigned ErrStValid = 0;
-  localparam int unsigned ErrStOverflow = 1;
-  localparam int unsigned ErrStKind = 4;
-  localparam int unsigned ErrKindW = $bits(axl_err_kind_e);
-  localparam int unsigned ErrLocSet = 8;
-  localparam int unsigned ErrLocWay = 16;
-  localparam int unsigned ErrLocWord = 24;
-  localparam int unsigned ErrCntCe = 0;
-  localparam int unsigned ErrCntUe = 16;
   localparam int unsigned ErrClearBit = 0;
   localparam int unsigned ErrClearByte = 0;  // byte lane of ERR_CLEAR.CLEAR
   localparam int unsigned InjTagLsb = 0;  // ERR_INJ TAG_BITS [1:0]
@@ -147,15 +80,6 @@ module axl_regs_core
   localparam int unsigned InjBankLsb = 4;  // ERR_INJ BANK [5:4]
   localparam int unsigned InjBitsW = AXL_INJ_BITS_W;
   localparam int unsigned InjFieldsByte = 0;  // byte lane of every ERR_INJ field
-  localparam int unsigned SpStCurLsb = 0;  // SP_STATUS OPEN_WAYS [4:0]
-  localparam int unsigned SpStBusy = 8;
-  localparam int unsigned SpStReqLsb = 16;  // SP_STATUS REQ_WAYS [20:16]
-  localparam int unsigned MntStQueuedLsb = 0;  // MAINT_STATUS QUEUED [2:0]
-  localparam int unsigned MntStBusy = 8;
-  localparam int unsigned MntStWbErr = 9;
-  localparam int unsigned MntStKindLsb = 12;  // RUN_KIND [13:12]
-  localparam int unsigned MntStScopeLsb = 16;  // RUN_SCOPE [18:16]
-  localparam int unsigned MntStDoneLsb = 24;  // DONE_COUNT [31:24]
 
   // Reset values
   localparam logic PfEnableRst = 1'b1;
@@ -168,37 +92,6 @@ module axl_regs_core
   `AXL_ELAB_CHECK(gen_chk_banks, (NumBanks >= 1) && (NumBanks <= AXL_MAX_BANKS),
                   "axl_regs_core: bank count out of range")
   `AXL_ELAB_CHECK(gen_chk_cap, CapBits <= DataW, "axl_regs_core: capacity above the address map")
-
-  // Access kinds of the decoded register
-  typedef enum logic [1:0] {
-    ACC_NONE,  // unmapped: PSLVERR
-    ACC_RO,    // read only: write gives PSLVERR
-    ACC_RW,    // read and byte-strobed write
-    ACC_WO     // write side effect only, reads 0
-  } acc_e;
-
-  // Decoded register
-  typedef enum logic [4:0] {
-    REG_NONE,
-    REG_RO_CONST,   // ID, version, configuration, status, error log: read data only
-    REG_CTRL,
-    REG_HASH0,
-    REG_HASH1,
-    REG_QOS,
-    REG_AGING,
-    REG_SP_LO,
-    REG_SP_HI,
-    REG_PART_MASK,
-    REG_ERR_CLEAR,
-    REG_IRQ_STATUS,
-    REG_IRQ_ENABLE,
-    REG_IRQ_CLEAR,
-    REG_ERR_INJ,
-    REG_PF,         // PF_MSHR_RESERVE and PF_BOUNDARY (axl_regs_pf)
-    REG_SCRUB,
-    REG_COUNTER,    // event counters (axl_regs_cnt)
-    REG_MNT         // maintenance and SP_WAYS registers (axl_regs_mnt)
-  } reg_e;
 
   // -------------------------------------------------------------------------------------------
   // Registers
@@ -234,8 +127,8 @@ module axl_regs_core
   // -------------------------------------------------------------------------------------------
   logic [WordW-1:0]    word;
   logic [PartIdxW-1:0] part_idx;
-  reg_e                sel;
-  acc_e                acc;
+  axl_regs_sel_e       sel;
+  axl_regs_acc_e       acc;
   logic [DataW-1:0]    ro_data;     // read data of the read-only registers
   logic [DataW-1:0]    rdata;
   logic [DataW-1:0]    wmask;       // byte strobes as a bit mask
@@ -243,22 +136,25 @@ module axl_regs_core
   logic                slverr;
   logic                wr_ok;
   logic                valid_any;
-  logic [AXL_MAX_BANKS-1:0] init_done;
-  logic                in_cnt_main;  // HIT_COUNT .. PF_DROP_COUNT
-  logic                in_cnt_err;   // PF_ERR_COUNT
-  logic                in_cnt_part;  // PART_HIT_COUNT0 .. PART_MISS_COUNT7
   logic [CntIdxW-1:0]  cnt_idx;
   logic [DataW-1:0]    cnt_rdata;
   logic [DataW-1:0]    mnt_rdata;
   logic                mnt_refuse;
   logic [DataW-1:0]    pf_rdata;
   logic                pf_refuse;
+  logic                sel_mnt_cmd;        // word selects of axl_regs_mnt
+  logic                sel_mnt_start_lo;
+  logic                sel_mnt_start_hi;
+  logic                sel_mnt_end_lo;
+  logic                sel_mnt_end_hi;
+  logic                sel_mnt_set_way;
+  logic                sel_sp_ways;
+  logic                sel_pf_reserve;     // word selects of axl_regs_pf
+  logic                sel_pf_boundary;
 
   assign word      = req_addr_i[AXL_APB_ADDR_W-1:ByteOffW];
   assign part_idx  = word[PartIdxW-1:0];
   assign access    = req_valid_i && !rsp_valid_q;
-  assign valid_any = |(status_i.bank_valid_any & BankMask);
-  assign init_done = status_i.bank_init_done & BankMask;
 
   always_comb begin
     for (int i = 0; i < StrbW; i++) begin
@@ -266,110 +162,45 @@ module axl_regs_core
     end
   end
 
-  // Counter index in register order: the two counter ranges are contiguous word ranges.
-  assign in_cnt_main = (word >= OffHitCount) && (word <= OffPfDrop);
-  assign in_cnt_err  = (word == OffPfErr);
-  assign in_cnt_part = (word >= OffPartCntFirst) && (word <= OffPartCntLast);
-  assign cnt_idx     = in_cnt_main ? CntIdxW'(word - OffHitCount) :
-                       in_cnt_err  ? CntIdxW'(CntPfErr) :
-                                     CntIdxW'(CntPartFirst) + CntIdxW'(word[PartCntIdxW-1:0]);
-
-  // Register select and access kind
-  always_comb begin
-    sel = REG_NONE;
-    acc = ACC_NONE;
-    if (word inside {OffId, OffVersion, OffConfig0, OffConfig1, OffConfig2, OffStatus,
-                     OffErrStatus, OffErrLoc, OffErrLaLo, OffErrLaHi, OffErrSynd,
-                     OffErrCount, OffIrqStatus, OffSpStatus, OffMaintStatus,
-                     OffScrubPass}) begin
-      sel = (word == OffIrqStatus) ? REG_IRQ_STATUS : REG_RO_CONST;
-      acc = ACC_RO;
-    end else if ((word >= OffPartMask) && (word < OffPartMask + WordW'(AXL_MAX_PARTS))) begin
-      sel = REG_PART_MASK;
-      acc = ACC_RW;
-    end else if (in_cnt_main || in_cnt_err || in_cnt_part) begin
-      sel = REG_COUNTER;
-      acc = ACC_RW;
-    end else if (word inside {OffMaintCmd, OffMaintStartLo, OffMaintStartHi, OffMaintEndLo,
-                              OffMaintEndHi, OffMaintSetWay, OffSpWays}) begin
-      sel = REG_MNT;
-      acc = ACC_RW;
-    end else begin
-      unique case (word)
-        OffCtrl: begin
-          sel = REG_CTRL;
-          acc = ACC_RW;
-        end
-        OffHashMask0: begin
-          sel = REG_HASH0;
-          acc = ACC_RW;
-        end
-        OffHashMask1: begin
-          sel = REG_HASH1;
-          acc = ACC_RW;
-        end
-        OffQosWeight: begin
-          sel = REG_QOS;
-          acc = ACC_RW;
-        end
-        OffAgingLimit: begin
-          sel = REG_AGING;
-          acc = ACC_RW;
-        end
-        OffSpBaseLo: begin
-          sel = REG_SP_LO;
-          acc = ACC_RW;
-        end
-        OffSpBaseHi: begin
-          sel = REG_SP_HI;
-          acc = ACC_RW;
-        end
-        OffErrInj: begin
-          sel = REG_ERR_INJ;
-          acc = ACC_RW;
-        end
-        OffErrClear: begin
-          sel = REG_ERR_CLEAR;
-          acc = ACC_WO;
-        end
-        OffIrqEnable: begin
-          sel = REG_IRQ_ENABLE;
-          acc = ACC_RW;
-        end
-        OffIrqClear: begin
-          sel = REG_IRQ_CLEAR;
-          acc = ACC_WO;
-        end
-        OffPfReserve, OffPfBoundary: begin
-          sel = REG_PF;
-          acc = ACC_RW;
-        end
-        OffScrubIntvl: begin
-          sel = REG_SCRUB;
-          acc = ACC_RW;
-        end
-        default: begin
-          sel = REG_NONE;
-          acc = ACC_NONE;
-        end
-      endcase
-    end
-  end
+  // Register select, access kind, counter index, group word selects, read-only read data
+  axl_regs_dec #(
+    .Cfg(Cfg)
+  ) u_dec (
+    .word_i        (word),
+    .status_i      (status_i),
+    .err_log_i     (err_log_i),
+    .sel_o         (sel),
+    .acc_o         (acc),
+    .cnt_idx_o     (cnt_idx),
+    .ro_data_o     (ro_data),
+    .valid_any_o   (valid_any),
+    .mnt_cmd_o     (sel_mnt_cmd),
+    .mnt_start_lo_o(sel_mnt_start_lo),
+    .mnt_start_hi_o(sel_mnt_start_hi),
+    .mnt_end_lo_o  (sel_mnt_end_lo),
+    .mnt_end_hi_o  (sel_mnt_end_hi),
+    .mnt_set_way_o (sel_mnt_set_way),
+    .mnt_sp_ways_o (sel_sp_ways),
+    .pf_reserve_o  (sel_pf_reserve),
+    .pf_boundary_o (sel_pf_boundary)
+  );
 
   // Error check; a refused write changes nothing.
   always_comb begin
     slverr = 1'b0;
-    if (acc == ACC_NONE) begin
+    if (acc == AXL_ACC_NONE) begin
       slverr = 1'b1;
-    end else if (req_write_i && (acc == ACC_RO)) begin
+    end else if (req_write_i && (acc == AXL_ACC_RO)) begin
       slverr = 1'b1;
-    end else if (req_write_i && ((sel == REG_HASH0) || (sel == REG_HASH1)) && valid_any) begin
+    end else if (req_write_i && ((sel == AXL_REG_HASH0) || (sel == AXL_REG_HASH1))
+                 && valid_any) begin
       slverr = 1'b1;
-    end else if (req_write_i && (sel == REG_MNT) && mnt_refuse) begin
+    end else if (req_write_i && (sel == AXL_REG_MNT) && mnt_refuse) begin
       slverr = 1'b1;
-    end else if (req_write_i && (sel == REG_PF) && pf_refuse) begin
+    end else if (req_write_i && (sel == AXL_REG_PF) && pf_refuse) begin
       slverr = 1'b1;
     end
+    // a further register group in its own module adds its refusal here
   end
 
   assign wr_ok = access && req_write_i && !slverr;
@@ -378,82 +209,25 @@ module axl_regs_core
   // Read data
   // -------------------------------------------------------------------------------------------
   always_comb begin
-    ro_data = '0;
-    unique case (word)
-      OffId:        ro_data = IdMagic;
-      OffVersion:   ro_data = {VerMajor, VerMinor};
-      OffConfig0: begin
-        ro_data = {CfgFieldW'(Cfg.num_ports), CfgFieldW'(axl_set_bits(Cfg)),
-                   CfgFieldW'(Cfg.num_ways), CfgFieldW'(Cfg.num_banks)};
-      end
-      OffConfig1: begin
-        ro_data = {CfgFieldW'(Cfg.num_mshr), CfgFieldW'(Cfg.mem_data_w / 8),
-                   CfgFieldW'(Cfg.num_mports), CfgFieldW'(Cfg.port_data_w / 8)};
-      end
-      OffConfig2: begin
-        ro_data = {CfgFieldW'(Cfg.num_parts), CfgFieldW'(Cfg.pf_budget),
-                   CfgFieldW'(Cfg.num_streams), CfgFieldW'(Cfg.num_wb)};
-      end
-      OffStatus: begin
-        ro_data[AXL_MAX_BANKS-1:0] = init_done;
-        ro_data[StatInitDone]      = (init_done == BankMask);
-        ro_data[StatValidAny]      = valid_any;
-      end
-      OffErrStatus: begin
-        ro_data[ErrStValid]             = err_log_i.valid;
-        ro_data[ErrStOverflow]          = err_log_i.overflow;
-        ro_data[ErrStKind +: ErrKindW]  = err_log_i.first.kind;
-      end
-      OffErrLoc: begin
-        ro_data[AXL_BANK_IDX_W-1:0]          = err_log_i.first.bank;
-        ro_data[ErrLocSet +: AXL_SET_IDX_W]  = err_log_i.first.set;
-        ro_data[ErrLocWay +: AXL_WAY_IDX_W]  = err_log_i.first.way;
-        ro_data[ErrLocWord +: AXL_WORD_IDX_W] = err_log_i.first.word;
-      end
-      OffErrLaLo:   ro_data = err_log_i.first.la[DataW-1:0];
-      OffErrLaHi:   ro_data = DataW'(err_log_i.first.la[AXL_LA_W-1:DataW]);
-      OffErrSynd:   ro_data = DataW'(err_log_i.first.syndrome);
-      OffErrCount: begin
-        ro_data[ErrCntCe +: AXL_ERR_CNT_W] = err_log_i.ce_count;
-        ro_data[ErrCntUe +: AXL_ERR_CNT_W] = err_log_i.ue_count;
-      end
-      OffSpStatus: begin
-        ro_data[SpStCurLsb +: AXL_WAY_CNT_W] = status_i.sp.cur_ways;
-        ro_data[SpStBusy]                    = status_i.sp.busy;
-        ro_data[SpStReqLsb +: AXL_WAY_CNT_W] = status_i.sp.req_ways;
-      end
-      OffMaintStatus: begin
-        ro_data[MntStQueuedLsb +: AXL_MNT_QCNT_W]          = status_i.mnt.queued;
-        ro_data[MntStBusy]                                 = status_i.mnt.busy;
-        ro_data[MntStWbErr]                                = status_i.mnt.wb_err;
-        ro_data[MntStKindLsb +: $bits(axl_mnt_kind_e)]     = status_i.mnt.run_kind;
-        ro_data[MntStScopeLsb +: $bits(axl_mnt_scope_e)]   = status_i.mnt.run_scope;
-        ro_data[MntStDoneLsb +: AXL_MNT_DONE_W]            = status_i.mnt.done_cnt;
-      end
-      OffScrubPass: ro_data = DataW'(status_i.scrub_pass);
-      default:      ro_data = '0;
-    endcase
-  end
-
-  always_comb begin
     rdata = '0;
     unique case (sel)
-      REG_RO_CONST:   rdata = ro_data;
-      REG_CTRL:       rdata[CtrlPfEnable] = pf_enable_q;
-      REG_HASH0:      rdata = hash_mask_q[0];
-      REG_HASH1:      rdata = hash_mask_q[1];
-      REG_QOS:        rdata = DataW'(qos_weight_q);
-      REG_AGING:      rdata = DataW'(aging_limit_q);
-      REG_SP_LO:      rdata = sp_base_q[DataW-1:0];
-      REG_SP_HI:      rdata = DataW'(sp_base_q[AXL_PA_W-1:DataW]);
-      REG_PART_MASK:  rdata = DataW'(part_mask_q[part_idx]);
-      REG_IRQ_STATUS: rdata = DataW'(irq_status_q);
-      REG_IRQ_ENABLE: rdata = DataW'(irq_enable_q);
-      REG_PF:         rdata = pf_rdata;
-      REG_SCRUB:      rdata = DataW'(scrub_int_q);
-      REG_COUNTER:    rdata = cnt_rdata;
-      REG_MNT:        rdata = mnt_rdata;
-      REG_ERR_INJ: begin
+      AXL_REG_RO_CONST:   rdata = ro_data;
+      AXL_REG_CTRL:       rdata[CtrlPfEnable] = pf_enable_q;
+      AXL_REG_HASH0:      rdata = hash_mask_q[0];
+      AXL_REG_HASH1:      rdata = hash_mask_q[1];
+      AXL_REG_QOS:        rdata = DataW'(qos_weight_q);
+      AXL_REG_AGING:      rdata = DataW'(aging_limit_q);
+      AXL_REG_SP_LO:      rdata = sp_base_q[DataW-1:0];
+      AXL_REG_SP_HI:      rdata = DataW'(sp_base_q[AXL_PA_W-1:DataW]);
+      AXL_REG_PART_MASK:  rdata = DataW'(part_mask_q[part_idx]);
+      AXL_REG_IRQ_STATUS: rdata = DataW'(irq_status_q);
+      AXL_REG_IRQ_ENABLE: rdata = DataW'(irq_enable_q);
+      AXL_REG_PF:         rdata = pf_rdata;
+      AXL_REG_SCRUB:      rdata = DataW'(scrub_int_q);
+      AXL_REG_COUNTER:    rdata = cnt_rdata;
+      AXL_REG_MNT:        rdata = mnt_rdata;
+      // a further register group in its own module adds its read data here
+      AXL_REG_ERR_INJ: begin
         rdata[InjTagLsb +: InjBitsW]        = inj_tag_q;
         rdata[InjDataLsb +: InjBitsW]       = inj_data_q;
         rdata[InjBankLsb +: AXL_BANK_IDX_W] = inj_bank_q;
@@ -485,15 +259,15 @@ module axl_regs_core
       scrub_int_q   <= '0;
     end else if (wr_ok) begin
       unique case (sel)
-        REG_CTRL:      pf_enable_q    <= merged[CtrlPfEnable];
-        REG_HASH0:     hash_mask_q[0] <= merged;
-        REG_HASH1:     hash_mask_q[1] <= merged;
-        REG_QOS:       qos_weight_q   <= merged[AXL_MAX_PORTS*AXL_QOS_WEIGHT_W-1:0];
-        REG_AGING:     aging_limit_q  <= merged[AXL_AGING_W-1:0];
-        REG_SP_LO:     sp_base_q[DataW-1:0] <= merged & SpAlignMask[DataW-1:0];
-        REG_SP_HI:     sp_base_q[AXL_PA_W-1:DataW] <= merged[AXL_PA_W-DataW-1:0];
-        REG_PART_MASK: part_mask_q[part_idx] <= merged[NumWays-1:0];
-        REG_SCRUB:     scrub_int_q    <= merged[AXL_SCRUB_INT_W-1:0];
+        AXL_REG_CTRL:      pf_enable_q    <= merged[CtrlPfEnable];
+        AXL_REG_HASH0:     hash_mask_q[0] <= merged;
+        AXL_REG_HASH1:     hash_mask_q[1] <= merged;
+        AXL_REG_QOS:       qos_weight_q   <= merged[AXL_MAX_PORTS*AXL_QOS_WEIGHT_W-1:0];
+        AXL_REG_AGING:     aging_limit_q  <= merged[AXL_AGING_W-1:0];
+        AXL_REG_SP_LO:     sp_base_q[DataW-1:0] <= merged & SpAlignMask[DataW-1:0];
+        AXL_REG_SP_HI:     sp_base_q[AXL_PA_W-1:DataW] <= merged[AXL_PA_W-DataW-1:0];
+        AXL_REG_PART_MASK: part_mask_q[part_idx] <= merged[NumWays-1:0];
+        AXL_REG_SCRUB:     scrub_int_q    <= merged[AXL_SCRUB_INT_W-1:0];
         default:       ;
       endcase
     end
@@ -507,7 +281,7 @@ module axl_regs_core
   logic [AXL_MAX_BANKS-1:0] inj_tag_done;
   logic [AXL_MAX_BANKS-1:0] inj_data_done;
 
-  assign inj_wr        = wr_ok && (sel == REG_ERR_INJ) && req_strb_i[InjFieldsByte];
+  assign inj_wr        = wr_ok && (sel == AXL_REG_ERR_INJ) && req_strb_i[InjFieldsByte];
   assign inj_tag_done  = status_i.evt_inj_tag_done & BankMask;
   assign inj_data_done = status_i.evt_inj_data_done & BankMask;
 
@@ -555,10 +329,10 @@ module axl_regs_core
   assign ue_ref            = err_clear_dly_q ? '0 : ue_seen_q;
   assign irq_set[IrqErr]   = (err_log_i.ue_count > ue_ref);
   assign irq_set[IrqMaint] = status_i.mnt.done || status_i.sp.done;
-  assign irq_clr           = (wr_ok && (sel == REG_IRQ_CLEAR)) ? req_wdata_i[IrqW-1:0] &
+  assign irq_clr           = (wr_ok && (sel == AXL_REG_IRQ_CLEAR)) ? req_wdata_i[IrqW-1:0] &
                                                                  wmask[IrqW-1:0] : '0;
   assign irq_status_d      = (irq_status_q & ~irq_clr) | irq_set;
-  assign irq_enable_d      = (wr_ok && (sel == REG_IRQ_ENABLE)) ? merged[IrqW-1:0] :
+  assign irq_enable_d      = (wr_ok && (sel == AXL_REG_IRQ_ENABLE)) ? merged[IrqW-1:0] :
                                                                   irq_enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -576,7 +350,7 @@ module axl_regs_core
       irq_err_q       <= irq_status_d[IrqErr] && irq_enable_d[IrqErr];
       irq_maint_q     <= irq_status_d[IrqMaint] && irq_enable_d[IrqMaint];
       ue_seen_q       <= err_log_i.ue_count;
-      err_clear_q     <= wr_ok && (sel == REG_ERR_CLEAR) && req_wdata_i[ErrClearBit] &&
+      err_clear_q     <= wr_ok && (sel == AXL_REG_ERR_CLEAR) && req_wdata_i[ErrClearBit] &&
                          req_strb_i[ErrClearByte];
       err_clear_dly_q <= err_clear_q;
     end
@@ -598,7 +372,7 @@ module axl_regs_core
     .rst_ni  (rst_ni),
     .status_i(status_i),
     .idx_i   (cnt_idx),
-    .clr_i   (wr_ok && (sel == REG_COUNTER)),
+    .clr_i   (wr_ok && (sel == AXL_REG_COUNTER)),
     .rdata_o (cnt_rdata)
   );
 
@@ -607,20 +381,20 @@ module axl_regs_core
   // -------------------------------------------------------------------------------------------
   logic mnt_sel;
 
-  assign mnt_sel = (sel == REG_MNT);
+  assign mnt_sel = (sel == AXL_REG_MNT);
 
   axl_regs_mnt #(
     .Cfg(Cfg)
   ) u_mnt (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .sel_cmd_i      (mnt_sel && (word == OffMaintCmd)),
-    .sel_start_lo_i (mnt_sel && (word == OffMaintStartLo)),
-    .sel_start_hi_i (mnt_sel && (word == OffMaintStartHi)),
-    .sel_end_lo_i   (mnt_sel && (word == OffMaintEndLo)),
-    .sel_end_hi_i   (mnt_sel && (word == OffMaintEndHi)),
-    .sel_set_way_i  (mnt_sel && (word == OffMaintSetWay)),
-    .sel_sp_ways_i  (mnt_sel && (word == OffSpWays)),
+    .sel_cmd_i      (sel_mnt_cmd),
+    .sel_start_lo_i (sel_mnt_start_lo),
+    .sel_start_hi_i (sel_mnt_start_hi),
+    .sel_end_lo_i   (sel_mnt_end_lo),
+    .sel_end_hi_i   (sel_mnt_end_hi),
+    .sel_set_way_i  (sel_mnt_set_way),
+    .sel_sp_ways_i  (sel_sp_ways),
     .wdata_i        (req_wdata_i),
     .strb_i         (req_strb_i),
     .wr_en_i        (wr_ok && mnt_sel),
@@ -635,21 +409,24 @@ module axl_regs_core
   );
 
   // -------------------------------------------------------------------------------------------
-  // Prefetcher registers: PF_MSHR_RESERVE, PF_BOUNDARY
+  // Prefetcher registers: PF_MSHR_RESERVE, PF_BOUNDARY. A further register group in its own
+  // module (list prefetcher, bandwidth regulation) is instantiated after this one, with the same
+  // ports: word selects from axl_regs_dec, write data, strobes and write strobe, refusal and
+  // read data.
   // -------------------------------------------------------------------------------------------
   logic                      pf_sel;
   logic [AXL_MSHR_IDX_W:0]   pf_reserve;
   logic [AXL_PF_BOUND_W-1:0] pf_boundary;
 
-  assign pf_sel = (sel == REG_PF);
+  assign pf_sel = (sel == AXL_REG_PF);
 
   axl_regs_pf #(
     .Cfg(Cfg)
   ) u_pf (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .sel_reserve_i (pf_sel && (word == OffPfReserve)),
-    .sel_boundary_i(pf_sel && (word == OffPfBoundary)),
+    .sel_reserve_i (sel_pf_reserve),
+    .sel_boundary_i(sel_pf_boundary),
     .wdata_i       (req_wdata_i),
     .strb_i        (req_strb_i),
     .wr_en_i       (wr_ok && pf_sel),
@@ -718,9 +495,8 @@ module axl_regs_core
   // Status inputs of banks a configuration does not have are unused; the event inputs are
   // read by axl_regs_cnt.
   logic unused_status;
-  assign unused_status = ^{status_i.bank_init_done, status_i.bank_valid_any,
-                           status_i.evt_inj_tag_done, status_i.evt_inj_data_done,
-                           status_i.mnt.done, status_i.sp.done, req_addr_i[ByteOffW-1:0]};
+  assign unused_status = ^{status_i.evt_inj_tag_done, status_i.evt_inj_data_done,
+                           req_addr_i[ByteOffW-1:0]};
 
   `AXL_ASSERT(a_rsp_hold, rsp_valid_q && !rsp_ready_i |=> rsp_valid_q && $stable(rsp_rdata_q),
               clk_i, rst_ni)
