@@ -378,15 +378,53 @@ unit                  cells      macros                     worst slack  budget 
 Not run in this attempt: the bank as a whole (its run, started on the miss path's tree, was
 still mapping when the units were merged), and the front end with both changes.
 
+Fifth attempt (the merged tree of this revision: write data stored once, line storage in RAMs,
+registered outputs; the bank and register block split into submodules, logic unchanged). Runs
+with ``make synth SYN_TOP=<unit> SYN_PRESET=gateway SYN_CORES=2``, one at a time, on the shared
+machine:
+
+====================  =========  =========================  ===========  ============================
+unit                  cells      macros                     worst slack  budget (cells)
+====================  =========  =========================  ===========  ============================
+``axl_port_fe``       44,999     4 fakeregfile_64x64,       +72.5        40,000 (missed)
+                                 13 fakeregfile_32x46
+``axl_bank``          not known  not known                  not known    120,000 (not measured)
+====================  =========  =========================  ===========  ============================
+
+* ``axl_port_fe`` (45,755 cells in the timed netlist): no violating endpoint; the worst path is
+  the bank hash of the current item, ``cfg_i`` (hash masks) to ``req_o``, input to output of
+  the unit. The count is 2,949 cells above the third attempt's 42,050 (measured before the
+  write data change was merged into it) and 4,999 above the budget. Of the 44,999 cells, 7,381
+  are flops; by register name in the netlist: the reorder buffer's slot state 2,191 (its per-ID
+  table of the youngest slot 384 of them), the write side's line queue 1,456 (16 entries of a
+  91-bit command), the write trackers 713 (their per-ID table of the youngest tracker 320), the
+  write gather line 663, the hold registers of the RAM wrapper on the write line buffer and the
+  reorder buffer RAMs 832 (576 and 256), the exclusive monitor 480, the AR and AW job queues
+  330 and the AR, AW and W input buffers 293; the rest of the cells are the read and write
+  multiplexers of these arrays (9,135 AO21 cells) and 3,807 buffers inserted by the mapping.
+  A second attempt at the budget removes the two per-ID tables (a flag per slot and per tracker
+  marks the youngest of its ID; the ID's youngest is found by comparing the IDs of the 32 slots
+  or 16 trackers), the line queue fields that are the same for every line of the port, and the
+  RAM wrapper's hold registers where the reader takes the data in the cycle after its read; it
+  passed ``make lint`` but was neither synthesized nor run through the tests before this
+  revision was closed, so it is not part of the RTL and has no figure.
+* ``axl_bank``: ``make synth SYN_TOP=axl_bank SYN_PRESET=gateway SYN_CORES=2`` on this
+  revision passed the flow's check on flop arrays (no array above 4,096 bits outside the RAM
+  wrappers) and was still in technology mapping (ABC) after 85 minutes on the shared machine
+  when this revision was closed, so there is no cell count and no slack for the bank yet, and
+  no fix of the bank was made on figures. Not run either: a second bank attempt and the whole
+  Gateway.
+
 Remaining violations and misses (best figure measured for each):
 
-* ``axl_port_fe``: 42,050 cells against the budget of 40,000 with no violation (+34.6 ps, third
-  attempt); the merged front end is not measured.
+* ``axl_port_fe``: 44,999 cells against the budget of 40,000 with no violation (+72.5 ps, the
+  merged front end, fifth attempt); 42,050 cells (+34.6 ps) in the third attempt, before the
+  write data change was merged into it.
 * ``axl_req_xbar``: 44,712 cells against the budget of 40,000 (+203.5 ps, fourth attempt).
 * ``axl_prefetcher``: 28,413 cells against the budget of 25,000 (+134.0 ps).
-* ``axl_bank``: not synthesized since the storage change, so neither its cells (budget
-  120,000) nor its slack is known; its last figure, -193.6 ps and 268,077 cells, is of the first
-  attempt.
+* ``axl_bank``: not measured since the storage change (the run of this revision did not finish
+  mapping), so neither its cells (budget 120,000) nor its slack is known; its last figure,
+  -193.6 ps and 268,077 cells, is of the first attempt.
 * The whole Gateway: see the section below.
 
 Whole Gateway (``make synth``)

@@ -173,15 +173,15 @@ seeds: 1, and 3 for the miss bandwidth as well; `.ci/run` on a clean clone):
 
 Synthesis (`make synth SYN_TOP=<unit> SYN_CORES=2`, Gateway configuration, unit constraints
 `syn/axl_unit.sdc`, cells after mapping, worst setup slack in ps against the 2,000 ps period;
-each unit on its own tree before the units were merged, Integration chapter, section
-"Synthesis results"): `axl_req_xbar` 44,712 cells, +203.5 (budget 40,000 cells: missed);
-`axl_port_fe` 42,050 cells, +34.6 with the registered outputs (39,405 cells with the write
-path change alone; budget 40,000: missed; the front end with both changes not synthesized);
+Integration chapter, section "Synthesis results"): `axl_port_fe` as merged on this revision
+44,999 cells, +72.5 (budget 40,000 cells: missed; 42,050 cells, +34.6 on its tree before the
+write data change was merged); on each unit's tree before the units were merged:
+`axl_req_xbar` 44,712 cells, +203.5 (budget 40,000 cells: missed);
 `axl_prefetcher` 28,413 cells, +134.0 (budget 25,000: missed); `axl_mshr_file` 36,530 cells,
 +95.9; `axl_bank_rspq` 6,648 cells, +690.9; `axl_resp_xbar` 3,437 cells, +408.3; `axl_mem_mgr`
 3,343 cells, +699.1; `axl_regs` 9,077 cells, core clock +627.9, APB clock +6,783.2. The bank as
-a whole (budget 120,000 cells) and the whole Gateway: not measured on this revision (Known
-issues).
+a whole (budget 120,000 cells; its run on this revision had not finished mapping) and the whole
+Gateway: not measured on this revision (Known issues).
 
 Tests that require their stimulus to have happened (`make test`): `race`, `maint_race`,
 `merge`, `hammer`, `stress` and the feature cover goals (`dv/tests/cover_goals.txt`, summed into
@@ -223,7 +223,7 @@ failures):
 - Cover goal `replay.lock`: no run records an operation waiting for an unlocked line.
 
 Budgets and timing (Integration chapter, section "Synthesis results"): the request crossbar
-(44,712 cells against 40,000), the port front end (42,050 against 40,000) and the prefetcher
+(44,712 cells against 40,000), the port front end (44,999 against 40,000, as merged) and the prefetcher
 (28,413 against 25,000) are over their cell budgets after two or more attempts each; the bank
 has not been synthesized since the storage change, so its cell count (budget 120,000) and slack
 are not known. The whole Gateway (`make synth`) now passes the flow's check on flop arrays
@@ -269,9 +269,8 @@ Weaknesses found by tests or by reasoning:
   runner counts the run as failed (no TEST PASSED line, non-zero exit).
 - The testbench's X checks (protocol checkers, `rand_init`) cannot fire in Verilator's
   two-state simulation; the four-state check is the netlist test of `make gls`.
-- `axl_bank.sv` has 758 lines that are neither blank nor comment, over the coding standard's
-  about 600 (mostly the wiring of its stages and sub-blocks), and `axl_regs_core.sv` 610;
-  `axl_l2c.sv` has 594 after its split.
+- `axl_l2c.sv` has 594 lines that are neither blank nor comment, near the coding standard's
+  about 600 (`axl_bank.sv` 547 and `axl_regs_core.sv` 394 after their splits).
 
 Not built: the next-release features (list prefetcher, snoop filter, per-partition bandwidth
 regulation, way power gating, bank sparing).
