@@ -179,9 +179,11 @@ Ordering rules
 Exclusive accesses are decided at the bank's S2, the serialization point: the front end's
 reservation slot travels with the request, the bank keeps a valid bit per (port, slot) for the
 reserved line, any write to the line at S2 clears matching entries, and an exclusive write
-succeeds (EXOKAY) only if its entry is still valid. An exclusive read that S2 answers with an
-error (SLVERR: a poisoned line or an uncorrectable tag) takes no reservation: it clears its
-(port, slot) entry, so the exclusive write that follows it fails (OKAY, nothing written).
+succeeds (EXOKAY) only if its entry is still valid. An exclusive read that is answered with an
+error takes no reservation: one that S2 answers SLVERR (a poisoned line or an uncorrectable tag)
+clears its (port, slot) entry, and one answered by a refill that fails downstream (SLVERR or
+DECERR, known only when the refill completes) has its entry cleared by that refill's FILL, so
+the exclusive write that follows it fails (OKAY, nothing written).
 
 Flow control and deadlock freedom
 ---------------------------------

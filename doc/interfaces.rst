@@ -425,7 +425,8 @@ or data error is corrected in place; an uncorrectable data error is handled by t
 policy (clean line: invalidated; dirty line: poisoned); an uncorrectable tag error invalidates
 the way. Every error found is reported on the bank's error links like any other. A scrub of an
 invalid way checks its tag entry only; a scrub of a scratchpad way checks and corrects its data
-only. ``scrub_ready`` is the S0 grant.
+only. ``scrub_ready`` is the S0 grant; the bank gives it only while a follow-up entry is left
+for the step (Bank chapter, Scrub operations), so a step may wait there with its valid held.
 
 Maintenance engine, partition control and scrubber
 --------------------------------------------------

@@ -104,7 +104,9 @@ CONFIG2 (0x010)
 STATUS (0x014)
   [3:0] BANK_INIT_DONE, one bit per configured bank (0 for absent banks): the bank has finished
   writing invalid tags after reset. [4] INIT_DONE: every configured bank has. [8] VALID_ANY:
-  some configured bank holds a valid line.
+  some configured bank holds a valid line; exact also after uncorrectable tag entries (the way
+  of such an entry is invalidated, and the bank follows the state of the set it writes, not the
+  entry's lost bits: bank chapter, Initialization).
 
 CTRL (0x018)
   [0] PF_ENABLE, prefetcher enable (reset 1). Other bits reserved, read 0. While it is 0 the
@@ -255,7 +257,10 @@ ERR_SYNDROME (0x110)
 ERR_COUNT (0x114)
   [15:0] correctable errors; [31:16] uncorrectable, lost-line and downstream errors; both
   saturate at 0xFFFF. Every error event is counted, also several in one cycle (each bank
-  reports each source on its own link).
+  reports each source on its own link). An uncorrectable word of a dirty line is counted once,
+  by the access or scrub that poisons the line: later reads, atomics, scrub passes, cleans and
+  the eviction of the poisoned line report nothing (bank chapter, ECC handling), and each
+  uncorrectable line the patrol scrubber finds is counted once, in the pass that finds it.
 
 ERR_CLEAR (0x118)
   [0] write 1 (with PSTRB[0]) to empty the error log and zero both counters.

@@ -147,7 +147,11 @@ Misses, errors, scratchpad, exclusives
   answers SLVERR and writes nothing. A correctable word is corrected in the operand and in the
   returned line.
 * The line lock replays a write of the line in S2 with the line unlocked event as its wait:
-  it re-enters S0 the cycle after the unlock pulse, not before.
+  it re-enters S0 the cycle after the unlock pulse, not before. In the cache such a write also
+  meets the hazard of a write behind an access that S4 may retry (an atomic hit is one), which
+  the decision takes first (next-cycle wait; the write reaches S2 again after the result's
+  write); only in the scratchpad window does a write wait for the unlock (bank chapter, Line
+  unlocked event).
 * An uncorrectable tag answers SLVERR as for a read or write (the way is invalidated).
 * In the scratchpad window (``scratch``) the atomic is performed at ``sp_way`` of the set with no
   tag check; the set lock and line lock hold as in the cache.

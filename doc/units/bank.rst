@@ -46,7 +46,7 @@ module                      function
 ``axl_bank_rspq``           read data queue (line entries: head register and 1R1W RAM) and
                             ack queue, with reservations; takes the fill bypass
 ``axl_bank_init``           tag initialization walk after reset
-``axl_bank_status``         valid line count, error events (one link per source),
+``axl_bank_status``         sets holding a valid line, error events (one link per source),
                             prefetcher and counter events
 ``axl_bank_excl``           exclusive access slot table (ports x 8 reservations, in
                             ``axl_bank_s2``)
@@ -257,7 +257,14 @@ once, at the allocation).
   S4 as it does a read (ECC handling).
 * Scratchpad window accesses (``scratch``): served at ``sp_way`` of the set without tag compare.
 * Exclusives: at S2 a performed exclusive read records its (port, slot) line, and one answered
-  SLVERR (poisoned line, uncorrectable tag) clears that entry instead; every performed
+  SLVERR (poisoned line, uncorrectable tag) clears that entry instead. One that S2 records at an
+  MSHR of its line (the miss that allocates it, a read target, an answer from the line buffer)
+  is answered with the refill's response, which is known only at the FILL: its entry is marked
+  pending, and the performed FILL of the line clears the pending entries of its line when the
+  refill failed downstream (SLVERR or DECERR: those reads were answered with the error) and
+  clears only their pending mark otherwise (the FILL comes after every read recorded at its
+  MSHR, and an access of the line in S2 during the FILL's S3 replays). An entry recorded from a
+  resident line is not pending, so a failed refill of the line later does not end it; every performed
   write of the line (hit, allocating or non-allocating miss, scratchpad, and an atomic)
   clears every entry of its line; an exclusive write without a valid matching entry is dropped
   with OKAY, with one it is performed and acked EXOKAY (a miss is written back without
@@ -367,8 +374,8 @@ ECC handling
   ``ue_retry`` and ``ue_dirty``. When it reaches S2 again and still hits the line (not
   poisoned):
 
-  - clean at the first pass (``ue_dirty`` clear): the way is invalidated (tag write, valid
-    count decremented) and the operation replays once more (next cycle) without the flag; that
+  - clean at the first pass (``ue_dirty`` clear): the way is invalidated (tag write) and the
+    operation replays once more (next cycle) without the flag; that
     pass misses and the line is fetched from memory as for any miss, so the access is served
     with correct data and no error response. A clean line whose only change was the atomic's
     own dirty bit counts as clean: the result was never written.
@@ -378,6 +385,17 @@ ECC handling
     and writes nothing, until the line is invalidated or wholly overwritten: a whole-line write
     clears ``poisoned``; a partial or whole-word write keeps it (a partial write merged over an
     uncorrectable word also keeps that word poisoned in the merge buffer).
+
+  The words of a poisoned line are not checked again: an operation that reads a line which is
+  poisoned at its S2 (a read, an atomic, a partial write, a patrol scrub, a maintenance clean,
+  the line as a dirty victim) reports no data error from S4 and corrects nothing in place (S2
+  marks it ``vic_poison``, the line read is poisoned). Every error event is counted (the error
+  log's rule), and the event of a poisoned line is the one that poisoned it: the line is then
+  known bad as a whole, its reads answer SLVERR whatever its words hold, and its write-back
+  poisons every word, so finding its words bad again adds nothing but a count that grows with
+  every access and every scrub pass and an error interrupt that returns after each log clear.
+  A poisoned line therefore counts once, whatever is done with it until it is written whole or
+  invalidated.
 
   A flagged operation that misses (the line was evicted meanwhile) or meets an MSHR of its line
   is served as any other access; one that meets a hazard replays with its flags. Writes of the
@@ -390,12 +408,13 @@ ECC handling
 * Victims: a dirty victim is written back with its uncorrectable words poisoned (WUSER on the
   beats that carry them, DATA_UE reported with the victim's line address); a victim whose line
   is ``poisoned`` is written back with every word poisoned, so that memory keeps the error
-  until the line is written again.
+  until the line is written again, and reports nothing (its error was counted).
 * Error events: one link per source (``err_valid_o[AXL_ERR_SRCS]``, ``err_o``, in
   ``axl_err_src_e`` order), registered in ``axl_bank_status``, so that every event of a cycle
   reaches the error log: tag check (S3: TAG_UE, or LOST_DIRTY when the uncorrectable entry's raw
   state bits read valid and dirty, else TAG_CE; set, way, line address, syndrome), data
-  correction (S4: DATA_UE before DATA_CE, the first such word of the line with its syndrome),
+  correction (S4: DATA_UE before DATA_CE, the first such word of the line with its syndrome;
+  nothing for a line that is poisoned),
   write-back response (WB, line address) and refill response (FILL, line address).
 * A correctable word is not written back in place when a younger whole-word write in S3
   writes that word of the same location in the same cycle: the corrected old value would
@@ -435,13 +454,39 @@ the next cycle, when the result is in the merge buffer. The set lock lasts one c
 set hazard for the replay queue (next-cycle event), so that same-address atomics keep their one
 per four cycles.
 
+Which wait a write of a locked line records: an atomic hit of a cached line is a read that S4
+may retry on an uncorrectable word (``ue_chk``), so a write of its line in S2 while the atomic is
+in S4 also meets the hazard of a write behind such an access, which the decision takes before
+the lock (line hazards first) and parks with the next-cycle event: it re-enters S0 the cycle
+after its push and reaches S2 three cycles later, after the result's write. In the cache the
+line lock is therefore never the recorded wait. A scratchpad atomic is not retried from S4 (it
+answers SLVERR on an uncorrectable word), so a window write two cycles behind it waits for the
+line unlocked event; the top-level test ``sp_lock`` makes such writes (it counts the pushes with
+this event and fails without one).
+
 Initialization
 --------------
 
 After reset ``axl_bank_init`` writes every set with invalid entries carrying valid check bits,
 one set a cycle (``sets_per_bank`` cycles); ``init_done_o`` then rises. The arbiter grants
-nothing before. The pseudo-LRU bits are reset flops. ``valid_any_o`` comes from a count of valid
-lines (fills add, victims and invalidated ways subtract).
+nothing before. The pseudo-LRU bits are reset flops.
+
+Valid lines (``valid_any_o``, STATUS.VALID_ANY, which locks the hash masks). ``axl_bank_status``
+keeps one bit per set, set while the set holds a valid cached line, and a count of the sets
+whose bit is set; ``valid_any_o`` is that count not zero. The bits follow the tag writes, one a
+cycle: a FILL that writes its line sets its set's bit; every other tag write is decided in S2
+from the whole set, checked without a set hazard, so the S3 operation gives its set's state
+after the write: a way written takes its new entry's valid bit, a way not written the valid bit
+S2 checked (corrected where it was correctable). An uncorrectable entry is always written
+invalid by that decision, so its set's bit never depends on what its lost bits held; scratchpad
+ways, whose entries are not checked, do not count. A count of valid lines kept by adding fills
+and taking off invalidated ways cannot follow an uncorrectable entry: its raw valid bit is what
+the error may have inverted (the two-bit injection inverts exactly it), so the count would rise
+by one for each valid line lost that way and fall by one for each invalid entry read back
+valid, and a count that reached zero with lines still valid would let a hash mask write through.
+The set bits are exact whatever the error: a set's bit is 1 exactly when a way of it holds a
+valid line. Assertions: one update a cycle, the count within 0 and ``sets_per_bank`` and equal
+to the number of set bits. Cost: ``sets_per_bank`` flops (256 on Gateway).
 
 Maintenance operations
 ----------------------
@@ -503,7 +548,7 @@ Action, one way per pass. The lowest way that needs work is acted on:
 
 If another way of the set still needs work after this one, the operation replays for the next
 pass (event: next cycle; the tag write just made is a set hazard for three cycles, so the next
-pass finds it). The valid line count drops by one per invalidated valid way. ``mnt_done_o``
+pass finds it). The set's valid bit follows the tag write (Initialization, valid lines). ``mnt_done_o``
 pulses, from a register, the cycle after S4 of the pass that leaves nothing to do: the
 write-back of that pass (if any) then holds its eviction tracker entry.
 
@@ -537,7 +582,7 @@ maintenance replay queue and the engine's link, as a scrub of kind ``BY_LINE`` o
 way, one entry at a time from its S0 grant to its S2 (so the S2 outcome always belongs to the
 entry in flight). Its S2 acts on the way only when it still holds the line, valid and not
 poisoned: a clean line is invalidated (tag entry written invalid, merge buffer entry of the
-location dropped in S4, valid count decremented), so the next access fetches it again; a dirty
+location dropped in S4), so the next access fetches it again; a dirty
 line is marked ``poisoned`` (tag write), so reads and atomics answer SLVERR and its write-back
 poisons every word. It reads no data and reports nothing (S4 of the scrub reported DATA_UE). A
 follow-up that meets a set hazard or a tag error takes the tag check's corrections and is armed
@@ -545,10 +590,19 @@ again. Ordering: a demand write whose set is being scrubbed in S3 or S4 replays 
 (it could overwrite the bad word after the scrub read it), and a demand write or performed
 atomic of the line decided in S2, or a FILL of the line, while the follow-up is armed drops it
 (the line was changed: the next patrol pass checks it again); so the follow-up never acts on
-data newer than what the scrub read. A second uncorrectable line found in the same pass, while
-the first one's follow-up still waits or runs (scrub steps can be three cycles apart), takes the
-second entry and is handled in that pass; only with both entries in use is a further one
-reported without its follow-up, and the next pass finds it again.
+data newer than what the scrub read. Room: every uncorrectable line a scrub finds gets its
+follow-up, in the pass that finds it. A scrub step may arm an entry in its S4, so S0 takes a new
+step (the scrub slot is eligible) only while the free entries exceed the scrub steps in S1 to
+S4 (``scrub_room_o`` of ``axl_bank_mnt``: the S0 scrub grants of the last four cycles against
+the entries armed or issued); an entry is used from its arming to its follow-up's S2, so each
+step in flight keeps one and an arming always finds it (asserted). A step that finds no room
+waits at the scrub link, its valid held, like a step behind other work; since the scrubber
+offers a step to every bank at once, the walk waits for that bank. Follow-ups are offered to S0
+ahead of every other maintenance source and take at most a few passes through S0 to S2 (a set
+hazard re-arms one), so the wait is short: with the scrubber at interval 1 and no error, two
+steps are in S1 to S4 at most and a step waits one cycle at most for the older one's S4 (a pass
+then takes about 2.5 cycles a step instead of 2); at interval 2 or more no step waits. Each
+uncorrectable word is counted and logged once, by the S4 of the scrub that found it.
 A maintenance clean (CLEAN or CLEAN_INV) of a poisoned line writes every word back poisoned,
 as the eviction of a poisoned victim does.
 

@@ -190,6 +190,9 @@ A downstream SLVERR or DECERR on any beat of the refill (``resp``):
   its byte mask to the eviction buffer (WSTRB from the mask, so only merged bytes are written),
   in a new entry; the FILL is retried until an entry is left;
 * the error is reported to the error log (``AXL_ERR_FILL`` with the line address);
+* the exclusive reservations recorded by exclusive reads that met the entry (the primary, read
+  targets, answers from the buffer) end: the bank clears them at the performed FILL (Bank
+  chapter, Operations, exclusives), so their exclusive writes fail;
 * an atomic that allocated the entry (no target) or waits for its FILL is answered with the
   refill's response, not performed: the performed FILL's event (``evt_fill``, with the error
   and the response) flags the atomics of the line in the replay queue (Atomic unit chapter,

@@ -169,9 +169,13 @@ is reported to the error log.
 
 * Uncorrectable data in a cached line is handled in the pass that finds it: the bank queues
   the line's follow-up (invalidate a clean line, poison a dirty one) in a queue of two entries
-  per bank (Bank chapter, Scrub operations), so a second uncorrectable line found while the
-  first one's follow-up waits or runs is handled too. Only a third one found while both entries
-  are in use is reported without its follow-up and handled on the next pass.
+  per bank (Bank chapter, Scrub operations). The queue is never found full: a bank accepts a
+  step only while a free entry is left for it and for every step it accepted in the four cycles
+  before (the steps that may still find an uncorrectable word), so with both entries in use, or
+  reserved by steps in flight, the bank holds the step's ``scrub_ready`` low and the walk waits
+  until a follow-up has run. Every uncorrectable word the scrubber finds is counted and logged
+  once (by the step that found it) and its line is handled in that pass; a line that is
+  poisoned is not reported again by later passes (Bank chapter, ECC handling).
 * An error in a scratchpad way is logged with the window address of its line: ERR_LA is the
   scratchpad base plus the offset that the scratchpad mapping (architecture, Address map) gives
   the word's bank, set and way, divided by 64 (the word is ERR_LOC.WORD). The error log

@@ -342,7 +342,10 @@ the same ID).
   exclusive read that the bank answers SLVERR at S2 (a poisoned line, an uncorrectable tag, or
   an uncorrectable word of a dirty line found in S4, whose retry answers at S2) records no
   reservation: the bank clears its slot's entry, and the exclusive write of the ID that
-  follows fails there (OKAY, nothing written) although the front end's slot still matches.
+  follows fails there (OKAY, nothing written) although the front end's slot still matches. The
+  same holds for an exclusive read that misses and whose refill fails downstream (SLVERR or
+  DECERR): the bank clears the entry at the FILL that carries the error (Bank chapter,
+  Operations, exclusives), before any later access of the line reaches S2.
 * Exclusive write: at its first W beat it looks for a valid slot of its ID, line and size (AXI
   requires the address, size and length of an exclusive write to equal those of its exclusive
   read; a write whose AxSIZE or AxLEN differs finds no slot and fails). With one, its line

@@ -156,7 +156,6 @@ module axl_bank
     logic                      rsp_ack;
     axl_resp_e                 resp;
     logic                      plru_upd;
-    logic [WayW:0]             valid_dec;
     logic                      tag_ue;
     logic                      tag_lost;
     logic                      tag_ce;
@@ -169,7 +168,7 @@ module axl_bank
     logic                      at_op;       // atomic performed on the line (S3 to S5 locked)
     logic                      ue_chk;      // read or atomic hit that S4 retries on a UE word
     logic                      ue_dirty;    // ... and its line was dirty
-    logic                      vic_poison;  // the victim line is poisoned
+    logic                      vic_poison;  // the line read (hit or victim) is poisoned
     logic                      scrub_line;  // scrub of a valid cached way (follow-up on a UE)
   } dec_t;
 
@@ -200,7 +199,7 @@ module axl_bank
     logic [AXL_BANK_AGE_W-1:0] age;         // demand age stamp (a retry from S4 keeps it)
     logic                      ue_chk;      // retried if the line read has an uncorrectable word
     logic                      ue_dirty;
-    logic                      vic_poison;  // dirty victim of a poisoned line
+    logic                      vic_poison;  // the line read is poisoned (no error reported)
     logic                      scrub_fix;   // scrub of a valid cached way: a UE arms the follow-up
     logic                      land_rel;    // frees its landing slot unless S4 retries it
   } s4_t;
@@ -240,6 +239,7 @@ module axl_bank
   logic                       fix_s2;         // ... in S2
   logic                       fix_rearm;      // ... replayed in S2
   logic                       fix_ok;         // ... its line unchanged since the scrub
+  logic                       scrub_room;     // a follow-up entry is left for a new scrub step
   logic                       line_wr;        // demand write or atomic of the S2 line decided
   axl_bank_wait_e             mnt_wait;
   axl_bank_op_t               s0_op;
@@ -258,6 +258,7 @@ module axl_bank
   logic                       s3_tagw;
   logic [SetW-1:0]            s3_tset;
   logic                       s3_tag_op;    // demand, prefetch or maintenance with a decision
+  logic                       s3_set_valid; // its set holds a valid line after its tag writes
   logic                       fill_tag_wr;  // FILL of an allocating entry writes its tag
   logic                       fill_data_wr; // and, without a downstream error, its line
   logic [SetW-1:0]            fill_set;
@@ -405,7 +406,7 @@ module axl_bank
     .mnt_op_i       (mnt_src_op),
     .mnt_la_i       (mnt_src_la),
     .gnt_mnt_o      (gnt_mnt),
-    .scrub_valid_i  (scrub_valid_i),
+    .scrub_valid_i  (scrub_valid_i && scrub_room),
     .scrub_i        (scrub_i),
     .gnt_scrub_o    (gnt_scrub),
     .pf_req_valid_i (pf_req_valid_i),
@@ -482,7 +483,9 @@ module axl_bank
     .line_wr_la_i  (s2_op_q.req.la),
     .fill_i        (mshr_free),
     .fill_la_i     (fill_la),
-    .fix_ok_o      (fix_ok)
+    .fix_ok_o      (fix_ok),
+    .scrub_gnt_i   (gnt_scrub),
+    .scrub_room_o  (scrub_room)
   );
 
   // An uncorrectable word found by the scrub of a valid cached way arms its line's follow-up.
@@ -526,6 +529,8 @@ module axl_bank
     .alloc_idx_i    (alloc_idx),
     .mshr_stat_i    (mshr_stat),
     .s3_free_i      (mshr_free),
+    .s3_fill_err_i  (fill_err),
+    .s3_fill_la_i   (fill_la),
     .s3_fill_wb_i   (fill_wb),
     .wb_free_cnt_i  (wb_free_cnt),
     .wb_valid_i     (wb_valid),
@@ -536,7 +541,8 @@ module axl_bank
     .at_line_lock_i (at_line_lock),
     .at_pend_i      (at_pend),
     .s3_op_o        (s3_op_q),
-    .s3_dec_o       (s3_dec_q)
+    .s3_dec_o       (s3_dec_q),
+    .s3_set_valid_o (s3_set_valid)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -830,7 +836,7 @@ module axl_bank
                    || (s3_tagw && (s3_tset == pf_set));
 
   // ---------------------------------------------------------------------------------------------
-  // Status: valid line count, error events, prefetcher and counter events
+  // Status: sets holding a valid line, error events, prefetcher and counter events
   // ---------------------------------------------------------------------------------------------
   axl_bank_status #(
     .Cfg    (Cfg),
@@ -838,8 +844,10 @@ module axl_bank
   ) u_status (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .valid_inc_i    (fill_data_wr),
-    .valid_dec_i    (s3_tag_op ? s3_dec_q.valid_dec : '0),
+    .fill_valid_i   (fill_data_wr),
+    .fill_set_i     (fill_set),
+    .set_wr_i       (s3_tag_op && (|s3_dec_q.tag_we)),
+    .set_valid_i    (s3_set_valid),
     .valid_any_o    (valid_any_o),
     .tag_ue_i       (s3_tag_op && s3_dec_q.tag_ue),
     .tag_lost_i     (s3_dec_q.tag_lost),

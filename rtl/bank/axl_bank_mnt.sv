@@ -10,7 +10,9 @@
 //            mnt_done_o the cycle after S4 of an operation's last pass. Queues the scrub
 //            follow-ups (lines with an uncorrectable word found by a scrub, FixDepth entries),
 //            offered first, one at a time from S0 to S2; a write or FILL of its line drops an
-//            entry (fix_ok_o low in its S2).
+//            entry (fix_ok_o low in its S2). S0 takes a patrol scrub step only while a free
+//            follow-up entry is left for it and for every scrub step in S1 to S4 (scrub_room_o),
+//            so every uncorrectable line a scrub finds gets its follow-up.
 // Latency  : an entry pushed is offered the cycle after at the earliest; mnt_done_o two edges
 //            after the last pass leaves S3.
 // Handshake: mnt link valid/ready, mnt_ready_o the S0 grant of a link operation (combinational
@@ -63,7 +65,10 @@ module axl_bank_mnt
   input  logic [AXL_LA_W-1:0] line_wr_la_i,
   input  logic                fill_i,       // a FILL of fill_la_i was performed (S3)
   input  logic [AXL_LA_W-1:0] fill_la_i,
-  output logic                fix_ok_o      // the follow-up in S2 may act on its line
+  output logic                fix_ok_o,     // the follow-up in S2 may act on its line
+  // patrol scrub steps: the S0 grant of one, and whether S0 may take one
+  input  logic                scrub_gnt_i,
+  output logic                scrub_room_o
 );
 
   localparam int unsigned IdxW = axl_w(Depth);
@@ -72,6 +77,9 @@ module axl_bank_mnt
   localparam int unsigned SetW = axl_w(Cfg.sets_per_bank);
 
   localparam int unsigned FixIdxW = axl_w(FixDepth);
+  localparam int unsigned FixCntW = $clog2(FixDepth + 1);
+  localparam int unsigned ScrubLat = 4;  // S1 to S4: a scrub step arms its follow-up in S4
+  localparam int unsigned ScrubCntW = $clog2(ScrubLat + 1);
 
   `AXL_ELAB_CHECK(g_chk_depth, Depth >= 2, "axl_bank_mnt: Depth must cover S1 and S2")
   `AXL_ELAB_CHECK(g_chk_fix_depth, FixDepth >= 2,
@@ -124,6 +132,9 @@ module axl_bank_mnt
   logic                     fix_load;
   logic                     fix_pop;
   axl_mnt_op_t              fix_op;
+  logic [FixCntW-1:0]       fix_used_cnt;
+  logic [ScrubLat-1:0]      scrub_hist_q;  // scrub steps granted 1 to ScrubLat cycles ago
+  logic [ScrubCntW-1:0]     scrub_inflight;
 
   // verilator lint_off UNUSEDSIGNAL
   // Reason: the function selects the set field of a line address; the other bits are not used.
@@ -185,9 +196,9 @@ module axl_bank_mnt
   assign mnt_ready_o = gnt_i && !fix_offer && !rdy_any;
 
   // ---------------------------------------------------------------------------------------------
-  // Scrub follow-up queue. An uncorrectable word found by a scrub takes a free entry, so a
-  // second one found in the same pass is handled in that pass (with every entry used it is
-  // reported only). One entry is offered at a time and only while none is between S0 and S2,
+  // Scrub follow-up queue. An uncorrectable word found by a scrub takes a free entry (one is
+  // always left for it, below), so every line found is handled in the pass that finds it. One
+  // entry is offered at a time and only while none is between S0 and S2,
   // so fix_s2_i always belongs to the issued entry. A write, atomic or FILL of an entry's line
   // from the scrub's S4 to the follow-up's S2 drops it (the line is no longer what the scrub
   // read; S2 replays a write of a set whose scrub is in S3 or S4).
@@ -276,6 +287,35 @@ module axl_bank_mnt
     end
   end
 
+  // Room for the follow-ups of the scrub steps: a step in S1 to S4 may still arm one (in its S4,
+  // when it finds an uncorrectable word of a valid cached way), so S0 takes a new step only
+  // while the free entries exceed those steps. An entry is used from its arming to its
+  // follow-up's S2, so each step in flight keeps one free entry and an arming always finds
+  // it; a step that must wait stays at the scrub link (its valid held) until an entry frees.
+  axl_popcount #(
+    .N(FixDepth)
+  ) u_fix_used_cnt (
+    .vec_i  (fix_used),
+    .count_o(fix_used_cnt)
+  );
+
+  axl_popcount #(
+    .N(ScrubLat)
+  ) u_scrub_cnt (
+    .vec_i  (scrub_hist_q),
+    .count_o(scrub_inflight)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : scrub_hist
+    if (!rst_ni) begin
+      scrub_hist_q <= '0;
+    end else begin
+      scrub_hist_q <= {scrub_hist_q[ScrubLat-2:0], scrub_gnt_i};
+    end
+  end
+
+  assign scrub_room_o = (int'(FixDepth) - int'(fix_used_cnt)) > int'(scrub_inflight);
+
   // ---------------------------------------------------------------------------------------------
   // Entries: push into the lowest free entry, wake by event, free on the grant
   // ---------------------------------------------------------------------------------------------
@@ -362,6 +402,8 @@ module axl_bank_mnt
   `AXL_ASSERT(a_fix_cur_not_armed, fix_issued_q |-> !fix_armed_q[fix_cur_q], clk_i, rst_ni)
   `AXL_ASSERT(a_fix_s2_issued, fix_s2_i |-> fix_issued_q, clk_i, rst_ni)
   `AXL_ASSERT(a_fix_pop_one, fix_pop |-> !fix_issued_q && !fix_s2_i, clk_i, rst_ni)
+  `AXL_ASSERT(a_fix_arm_room, fix_arm_i |-> fix_free_any, clk_i, rst_ni)
+  `AXL_ASSERT(a_scrub_gnt_room, scrub_gnt_i |-> scrub_room_o, clk_i, rst_ni)
   `AXL_ASSERT(a_fix_no_push, push_i |-> push_op_i.kind != AXL_BANK_MNT_SCRUB, clk_i, rst_ni)
   `AXL_ASSERT(a_gnt_offered, gnt_i |-> src_valid_o, clk_i, rst_ni)
   `AXL_ASSERT(a_link_hold, mnt_valid_i && !mnt_ready_o |=> mnt_valid_i && $stable(mnt_op_i), clk_i,

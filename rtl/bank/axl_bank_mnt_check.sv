@@ -173,7 +173,6 @@ module axl_bank_mnt_check
         end else begin
           dec_o.tag_wentry[sway] = '0;
           dec_o.wmb_inv          = 1'b1;
-          dec_o.valid_dec        = (WayW + 1)'(1);
         end
       end
     end else if (scrub) begin
@@ -183,6 +182,8 @@ module axl_bank_mnt_check
       dec_o.data_rd    = sp_mask[sway] || st[sway].valid;
       dec_o.victim_tag = tg[sway];
       dec_o.scrub_line = !sp_mask[sway] && st[sway].valid;
+      // the data of a poisoned line is not reported again (its error was counted once)
+      dec_o.vic_poison = !sp_mask[sway] && st[sway].valid && st[sway].poisoned;
     end else if (refill_wait) begin
       dec_o.replay = 1'b1;
       wait_o       = AXL_WAIT_MSHR;
@@ -205,7 +206,6 @@ module axl_bank_mnt_check
       if (inval) begin
         dec_o.tag_wentry[chosen] = '0;
         dec_o.wmb_inv            = 1'b1;
-        dec_o.valid_dec          = (WayW + 1)'(ch_st.valid);
       end else begin
         dec_o.tag_wentry[chosen] = {tg[chosen], clean_st};
       end

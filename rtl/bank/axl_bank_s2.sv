@@ -76,6 +76,8 @@ module axl_bank_s2
   input  logic [AXL_MSHR_IDX_W-1:0]           alloc_idx_i,
   input  axl_mshr_stat_t [AXL_MAX_MSHR-1:0]   mshr_stat_i,
   input  logic                                s3_free_i,
+  input  logic                                s3_fill_err_i,  // ... and its refill failed
+  input  logic [AXL_LA_W-1:0]                 s3_fill_la_i,
   input  logic                                s3_fill_wb_i,
   // eviction buffer: free entries and tracker state
   input  logic [AXL_WB_IDX_W:0]                   wb_free_cnt_i,
@@ -89,9 +91,10 @@ module axl_bank_s2
   input  logic                                at_set_lock_i,
   input  logic                                at_line_lock_i,
   input  logic [1:0]                          at_pend_i,
-  // operation and decision in S3
+  // operation and decision in S3; after its tag writes the set holds a valid cached line
   output axl_bank_op_t                        s3_op_o,
-  output dec_t            s3_dec_o
+  output dec_t            s3_dec_o,
+  output logic                                s3_set_valid_o
 );
 
   localparam int unsigned BankBits = axl_bank_bits(Cfg);
@@ -115,6 +118,8 @@ module axl_bank_s2
   logic [SetW-1:0]          s2_set;
   dec_t                     s2_dec;
   logic [Ways-1:0]          hit_vec;
+  logic [Ways-1:0]          way_valid;     // cached ways valid as checked in S2
+  logic [Ways-1:0]          s3_way_valid_q;
   logic [AgeW-1:0]          s1_age_diff;
   logic                     s1_older_replay;
   logic                     set_hazard;
@@ -341,7 +346,7 @@ module axl_bank_s2
     .rsp_ack_o        (s2_dec.rsp_ack),
     .resp_o           (s2_dec.resp),
     .plru_upd_o       (s2_dec.plru_upd),
-    .valid_dec_o      (s2_dec.valid_dec),
+    .way_valid_o      (way_valid),
     .tag_ue_o         (s2_dec.tag_ue),
     .tag_lost_o       (s2_dec.tag_lost),
     .tag_ce_o         (s2_dec.tag_ce),
@@ -420,7 +425,11 @@ module axl_bank_s2
     .ok_o  (excl_ok),
     .set_i (s2_done && (s2_op_q.req.op == AXL_OP_READ) && s2_op_q.req.excl),
     .set_err_i(axl_resp_is_err(s2_dec.resp)),
-    .clr_i (s2_done && (((s2_op_q.req.op == AXL_OP_WRITE) && !excl_fail) || s2_dec.at_op))
+    .set_pend_i(s2_dec.alloc || s2_dec.tgt_add || s2_dec.mshr_rsp),
+    .clr_i (s2_done && (((s2_op_q.req.op == AXL_OP_WRITE) && !excl_fail) || s2_dec.at_op)),
+    .fill_i    (s3_free_i),
+    .fill_err_i(s3_fill_err_i),
+    .fill_la_i (s3_fill_la_i)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -438,6 +447,34 @@ module axl_bank_s2
 
   assign s3_op_o    = s3_op_q;
   assign s3_dec_o   = s3_dec_q;
+
+  // The state of the S3 operation's set after its tag writes: the written ways by their new
+  // entries, the others as S2 checked them (an uncorrectable entry is always written, so the
+  // state it lost is never read). Used only with a tag write, which follows a check of the
+  // whole set without a set hazard, so the ways not written are current.
+  // verilator lint_off UNUSEDSIGNAL
+  // Reason: only the valid bit of the entry is read.
+  function automatic logic entry_valid(logic [EntW-1:0] entry);
+    axl_line_state_t st;
+    st = axl_line_state_t'(entry[AXL_STATE_W-1:0]);
+    return st.valid;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk_i) begin : s3_way_state
+    if ((s2_op_q.kind == AXL_BANK_OP_REQ) || (s2_op_q.kind == AXL_BANK_OP_PF) || s2_mnt) begin
+      s3_way_valid_q <= way_valid;
+    end
+  end
+
+  always_comb begin : s3_set_state
+    s3_set_valid_o = 1'b0;
+    for (int w = 0; w < int'(Ways); w++) begin
+      if (s3_dec_q.tag_we[w] ? entry_valid(s3_dec_q.tag_wentry[w]) : s3_way_valid_q[w]) begin
+        s3_set_valid_o = 1'b1;
+      end
+    end
+  end
 
   // The hazards and resource counts read only the buffer writes and the line of the S4 record.
   logic unused_fields;

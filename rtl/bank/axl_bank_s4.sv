@@ -53,7 +53,7 @@ module axl_bank_s4
   input  logic [AXL_ROB_IDX_W-1:0]                   s4_rob_slot_i,
   input  logic [AXL_WTRK_IDX_W-1:0]                  s4_wtrk_i,
   input  logic                                       s4_evict_i,     // dirty victim
-  input  logic                                       s4_vic_poison_i, // ... of a poisoned line
+  input  logic                                       s4_vic_poison_i, // the line is poisoned
   input  logic                                       s4_ue_chk_i,    // retry on a UE word
   output logic                                       ue_retry_o,     // retried: no answer
   input  logic                                       s4_mnt_i,       // maintenance or scrub
@@ -200,6 +200,7 @@ module axl_bank_s4
   // values would otherwise drain over the new data later.
   assign s4_ce_words = s4_ce & ~((s3_clr_i && (s3_clr_key_i == s4_key)) ? s3_clr_wmask_i : '0);
   assign s4_ce_fix   = s4_valid_i && s4_read_hit_i && (|s4_ce_words) && !(|s4_ue)
+                    && !s4_vic_poison_i
                     && ((int'(wmb_free_o) - int'(s3_wmb_ins_i) - int'(s2_write_i)
                          - int'(at_ins)) >= 1);
 
@@ -378,8 +379,10 @@ module axl_bank_s4
   // ---------------------------------------------------------------------------------------------
   // Data errors of the line read in S3
   // ---------------------------------------------------------------------------------------------
-  assign data_ue_o = s4_valid_i && s4_data_rd_i && (|s4_ue);
-  assign data_ce_o = s4_valid_i && s4_data_rd_i && (|s4_ce);
+  // The words of a poisoned line are not checked again: its error was counted when the line was
+  // poisoned, and every later read of it answers SLVERR whatever its words hold.
+  assign data_ue_o = s4_valid_i && s4_data_rd_i && (|s4_ue) && !s4_vic_poison_i;
+  assign data_ce_o = s4_valid_i && s4_data_rd_i && (|s4_ce) && !s4_vic_poison_i;
   // a maintenance or scrub read names its line by the way's tag, as a victim does
   assign err_la_o  = (s4_evict_i || s4_mnt_i) ? victim_la : s4_la_i;
 

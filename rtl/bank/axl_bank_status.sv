@@ -1,8 +1,10 @@
 // -----------------------------------------------------------------------------------------------
 // axl_bank_status -- status and event outputs of a bank.
-// Function : counts valid lines (a fill adds one, a victim or an invalidated way removes one;
-//            never below zero, as an unreadable entry may or may not have been counted), so the
-//            register block can refuse hash mask writes while any line is valid. Reports the
+// Function : keeps a bit per set, set while the set holds a valid cached line, and the count of
+//            such sets, so the register block can refuse hash mask writes while any line is
+//            valid: a FILL that writes its line sets its set's bit; a tag write decided in S2
+//            gives the set's state after it, from every way of the set as S2 saw it (an
+//            uncorrectable entry is written invalid, so its lost state never counts). Reports the
 //            error events on one link per source (axl_err_src_e): tag check (UE, lost dirty
 //            line, CE), data correction (UE before CE, the first word of the line), write-back
 //            and refill responses; all sources of a cycle are reported. Registers the
@@ -25,9 +27,12 @@ module axl_bank_status
 ) (
   input  logic                      clk_i,
   input  logic                      rst_ni,
-  // valid line count
-  input  logic                      valid_inc_i,
-  input  logic [WayW:0]             valid_dec_i,
+  // sets holding a valid line: a FILL that writes its line (S3), a tag write decided in S2 (S3,
+  // set tag_set_i) with the state of the set after it
+  input  logic                      fill_valid_i,
+  input  logic [SetW-1:0]           fill_set_i,
+  input  logic                      set_wr_i,
+  input  logic                      set_valid_i,
   output logic                      valid_any_o,
   // tag errors (S3)
   input  logic                      tag_ue_i,
@@ -72,9 +77,17 @@ module axl_bank_status
   output logic                      evt_pf_late_o
 );
 
-  localparam int unsigned ValCntW = $clog2(Cfg.sets_per_bank * Cfg.num_ways + 1);
+  localparam int unsigned Sets = Cfg.sets_per_bank;
+  localparam int unsigned ValCntW = $clog2(Sets + 1);
 
-  logic [ValCntW-1:0] valid_cnt_q;
+  logic [Sets-1:0]    set_valid_q;   // the set holds a valid cached line
+  logic [ValCntW-1:0] valid_cnt_q;   // sets with their bit set
+  logic               set_upd;       // a set's bit is written this cycle
+  logic [SetW-1:0]    upd_set;
+  logic               upd_new;
+  logic               upd_old;
+  logic               valid_inc;
+  logic               valid_dec;
   logic         [AXL_ERR_SRCS-1:0] err_valid_q;
   logic         [AXL_ERR_SRCS-1:0] err_valid_d;
   axl_err_evt_t [AXL_ERR_SRCS-1:0] err_q;
@@ -88,15 +101,29 @@ module axl_bank_status
   logic               evt_pf_useful_q;
   logic               evt_pf_late_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : valid_count
+  // One update a cycle: a FILL and an S2-decided tag write are never in S3 together.
+  always_comb begin : set_update
+    set_upd   = fill_valid_i || set_wr_i;
+    upd_set   = fill_valid_i ? fill_set_i : tag_set_i;
+    upd_new   = fill_valid_i || set_valid_i;
+    upd_old   = set_valid_q[upd_set];
+    valid_inc = set_upd && upd_new && !upd_old;
+    valid_dec = set_upd && !upd_new && upd_old;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : valid_sets
     if (!rst_ni) begin
+      set_valid_q <= '0;
       valid_cnt_q <= '0;
-    end else if (valid_inc_i) begin
-      valid_cnt_q <= valid_cnt_q + 1'b1;
-    end else if (valid_cnt_q > ValCntW'(valid_dec_i)) begin
-      valid_cnt_q <= valid_cnt_q - ValCntW'(valid_dec_i);
     end else begin
-      valid_cnt_q <= '0;
+      if (set_upd) begin
+        set_valid_q[upd_set] <= upd_new;
+      end
+      if (valid_inc) begin
+        valid_cnt_q <= valid_cnt_q + 1'b1;
+      end else if (valid_dec) begin
+        valid_cnt_q <= valid_cnt_q - 1'b1;
+      end
     end
   end
   assign valid_any_o = (valid_cnt_q != '0);
@@ -185,8 +212,9 @@ module axl_bank_status
   `AXL_ASSERT(a_tag_one_kind, !(tag_ue_i && tag_ce_i), clk_i, rst_ni)
   `AXL_ASSERT(a_data_known, err_valid_q[AXL_ERR_SRC_DATA] |-> !$isunknown
                             (err_q[AXL_ERR_SRC_DATA].kind), clk_i, rst_ni)
-  `AXL_ASSERT(a_valid_inc_room,
-              valid_inc_i |-> valid_cnt_q < ValCntW'(Cfg.sets_per_bank * Cfg.num_ways), clk_i,
-              rst_ni)
+  `AXL_ASSERT(a_valid_one_update, !(fill_valid_i && set_wr_i), clk_i, rst_ni)
+  `AXL_ASSERT(a_valid_inc_room, valid_inc |-> valid_cnt_q < ValCntW'(Sets), clk_i, rst_ni)
+  `AXL_ASSERT(a_valid_dec_some, valid_dec |-> valid_cnt_q != '0, clk_i, rst_ni)
+  `AXL_ASSERT(a_valid_cnt_bits, valid_cnt_q == ValCntW'($countones(set_valid_q)), clk_i, rst_ni)
 
 endmodule

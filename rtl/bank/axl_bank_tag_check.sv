@@ -90,7 +90,7 @@ module axl_bank_tag_check
   output logic                        rsp_ack_o,
   output axl_resp_e                   resp_o,
   output logic                        plru_upd_o,
-  output logic [WayW:0]               valid_dec_o,   // valid lines dropped by this decision
+  output logic [Ways-1:0]             way_valid_o,   // cached ways valid as checked (no UE)
   output logic                        tag_ue_o,
   output logic                        tag_lost_o,    // an uncorrectable way read as valid, dirty
   output logic                        tag_ce_o,
@@ -105,7 +105,7 @@ module axl_bank_tag_check
   output logic                        ue_chk_o,
   output logic                        ue_dirty_o,    // the line hit is dirty
   output logic                        ue_keep_o,     // a replay keeps the retry flags
-  output logic                        vic_poison_o,  // the victim line is poisoned
+  output logic                        vic_poison_o,  // the line read in S3 is poisoned
   output logic                        mnt_own_o      // maintenance: no set hazard, no tag error
 );
 
@@ -120,6 +120,7 @@ module axl_bank_tag_check
   logic [Ways-1:0]            ce_raw;
   logic [Ways-1:0]            ue_raw;
   axl_line_state_t [Ways-1:0] st;
+  axl_line_state_t [Ways-1:0] corr_st;  // line state after correction
   logic [Ways-1:0][TagW-1:0]  tg;
   logic [Ways-1:0]            sp_mask;
   logic [Ways-1:0]            alloc_off;
@@ -141,7 +142,6 @@ module axl_bank_tag_check
   logic                       ue_any;
   logic [WayW-1:0]            ce_way;
   logic                       ce_any;
-  logic [WayW:0]              ue_valid_cnt;
   logic [AXL_WORDS-1:0]       part_word;
   logic [AXL_WORDS-1:0]       full_word;
   logic                       any_partial;
@@ -172,6 +172,7 @@ module axl_bank_tag_check
     // raw fields: used only where the syndrome is zero, so the compare runs beside the check
     assign st[w] = axl_line_state_t'(tag_cw_i[w][AXL_STATE_W-1:0]);
     assign tg[w] = tag_cw_i[w][EntW-1:AXL_STATE_W];
+    assign corr_st[w] = axl_line_state_t'(corr[w][AXL_STATE_W-1:0]);
     // scratchpad ways are the top cfg_i.sp_ways ways
     assign sp_mask[w] = (w + int'(cfg_i.sp_ways)) >= int'(Ways);
     // ways leaving the cache for the scratchpad: still hit and cleaned, never allocated
@@ -192,6 +193,8 @@ module axl_bank_tag_check
       allowed_o[w] = cfg_i.part_way_mask[req_i.part][w] && !sp_mask[w] && !alloc_off[w]
                   && !(ok[w] && st[w].fill_pending);
       free_vec[w]  = allowed_o[w] && ok[w] && !st[w].valid;
+      // the state of a way after a correction; an uncorrectable way is always written invalid
+      way_valid_o[w] = !ue_raw[w] && !sp_mask[w] && corr_st[w].valid;
     end
   end
 
@@ -225,13 +228,6 @@ module axl_bank_tag_check
     .req_i  (ce_m),
     .idx_o  (ce_way),
     .valid_o(ce_any)
-  );
-
-  axl_popcount #(
-    .N(Ways)
-  ) u_ue_cnt (
-    .vec_i  (ue_valid),
-    .count_o(ue_valid_cnt)
   );
 
   assign hit_vec_o = hit_vec;
@@ -290,7 +286,6 @@ module axl_bank_tag_check
     rsp_ack_o         = 1'b0;
     resp_o            = AXL_RESP_OKAY;
     plru_upd_o        = 1'b0;
-    valid_dec_o       = '0;
     tag_ue_o          = 1'b0;
     tag_lost_o        = 1'b0;
     tag_ce_o          = 1'b0;
@@ -348,7 +343,6 @@ module axl_bank_tag_check
       // the raw state bits are all that is left of the entry: a dirty line is reported lost
       tag_lost_o  = |(ue_valid & ue_dirty);
       tag_we_o    = ue_m | ce_m;
-      valid_dec_o = ue_valid_cnt;
       for (int w = 0; w < int'(Ways); w++) begin
         if (ue_m[w]) begin
           tag_wentry_o[w] = '0;
@@ -430,7 +424,6 @@ module axl_bank_tag_check
         ue_done     = 1'b1;
         replay_o    = 1'b1;
         wait_o      = AXL_WAIT_NONE;
-        valid_dec_o = (WayW + 1)'(1);
         tag_we_o[hit_way]     = 1'b1;
         tag_wentry_o[hit_way] = '0;
       end else if (ue_i.retry && !hit_st.poisoned) begin
@@ -532,7 +525,6 @@ module axl_bank_tag_check
           evict_o     = victim_dirty;
           data_rd_o   = victim_dirty;
           wmb_inv_o   = 1'b1;
-          valid_dec_o = (WayW + 1)'(vic_st.valid);
           tag_we_o[victim] = 1'b1;
           tag_wentry_o[victim] = {req_tag, axl_line_state_t'{
             valid: 1'b0, dirty: 1'b0, fill_pending: 1'b1, poisoned: 1'b0, prefetched: 1'b0,
@@ -547,7 +539,10 @@ module axl_bank_tag_check
   assign ue_keep_o    = ue_i.retry && replay_o && hit_any && !mshr_match_i && !(|pend_vec)
                      && !ue_done;
   assign ue_dirty_o   = hit_st.dirty;
-  assign vic_poison_o = vic_st.poisoned;
+  // The line S3 reads is poisoned: the hit line, else the victim (its error was counted when
+  // the line was poisoned, so S4 reports nothing found in it again)
+  assign vic_poison_o = (op_req_i || op_pf_i) && !req_i.scratch
+                     && (hit_any ? hit_st.poisoned : vic_st.poisoned);
 
   // Fields of the request, the configuration, the victim state and the MSHR state that S2 does
   // not read (a write merges whether or not read targets wait).
