@@ -436,6 +436,30 @@ scrub               SCRUB_PASS_COUNT 0 with the scrubber off, advancing with SCR
                     open scratchpad way: ERR_LA is the window line address that the
                     specification's mapping gives its bank, set and way, ERR_LOC way and
                     word; log kind, bank, set, line address, counts and the error interrupt
+scrub_ue            last bank: a dirty line poisoned by the scrubber counts one
+                    uncorrectable error; with the log cleared, two reads (SLVERR) and two
+                    more passes over it count nothing; clean lines with two flipped data
+                    bits in the last two ways of a set and the first ways of the next set
+                    (more than the two follow-up entries, in consecutive scrub steps at
+                    SCRUB_INTERVAL 1): after three passes ERR_COUNT holds exactly one
+                    uncorrectable error per line, and reading the lines refills them
+                    (scoreboard) and counts nothing
+valid_any           every bank, each case from an empty cache (STATUS.VALID_ANY 0): an
+                    invalid entry written by an invalidate with valid and dirty inverted,
+                    found by a clean of its line, beside a valid line: VALID_ANY 1 and a
+                    HASH_MASK0 write answers PSLVERR; a valid entry written by a clean with
+                    both bits inverted, found by a second clean: VALID_ANY 0 and a
+                    HASH_MASK0 write is accepted
+excl_fill_err       every bank, lines whose refill the DRAM model answers SLVERR or DECERR:
+                    an exclusive read (every beat the error) and its exclusive write (OKAY,
+                    nothing written); two ports' exclusive reads of one such line, the second
+                    a target of the first one's refill: both writes fail; with the error
+                    removed an exclusive pair succeeds (EXOKAY); reference model
+sp_lock             window line of every bank: AtomicLoad-ADDs from port 0 and one-beat
+                    writes of another word of the line from another port, sent 0 to 11
+                    cycles after each atomic, then both as streams; requires a write that
+                    waited for the line unlocked event (replay queue wait events);
+                    scoreboards against the reference model
 stress              integrated random stress, three phases on every port at once:
                     reads and writes (INCR, WRAP, every size, narrow, unaligned, partial
                     strobes, random QoS, AxCACHE, AxUSER partition and hint), atomics

@@ -107,5 +107,9 @@ package axl_dv_pkg;
   `include "axl_test_stress.sv"
   `include "axl_test_stress_err.sv"
   `include "axl_test_stress_reset.sv"
+  `include "axl_test_valid_any.sv"
+  `include "axl_test_excl_fill_err.sv"
+  `include "axl_test_scrub_ue.sv"
+  `include "axl_test_sp_lock.sv"
 
 endpackage

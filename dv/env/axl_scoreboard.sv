@@ -164,6 +164,7 @@ class axl_scoreboard;
     bit [1:0] exp;
     bit       excl_wr;
     bit       exok;
+    bit       rd_err;
     bit       at_ok;
     string    why;
     if (!match_order(t, sent)) return;
@@ -221,8 +222,11 @@ class axl_scoreboard;
       // an exclusive read answered EXOKAY takes a reservation (in completion order)
       exok = t.lock && (t.resp.size() > 0);
       foreach (t.resp[i]) if (t.resp[i] != 2'b01) exok = 1'b0;
+      // one answered with an error (SLVERR or DECERR on a beat) takes no reservation
+      rd_err = 1'b0;
+      foreach (t.resp[i]) if (t.resp[i][1]) rd_err = 1'b1;
       if (exok) model.excl_read_done(t);
-      else if (t.lock && (t.resp.size() > 0) && t.resp[0] == 2'b10) model.excl_read_err(t);
+      else if (t.lock && rd_err) model.excl_read_err(t);
       pending.push_back(t);
     end
   endfunction

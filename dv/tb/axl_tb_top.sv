@@ -961,6 +961,26 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      "valid_any": begin
+        axl_test_valid_any x;
+        x = new(env);
+        t = x;
+      end
+      "excl_fill_err": begin
+        axl_test_excl_fill_err x;
+        x = new(env);
+        t = x;
+      end
+      "scrub_ue": begin
+        axl_test_scrub_ue x;
+        x = new(env);
+        t = x;
+      end
+      "sp_lock": begin
+        axl_test_sp_lock x;
+        x = new(env);
+        t = x;
+      end
       "wb_user": begin
         axl_test_wb_user x;
         x = new(env);
