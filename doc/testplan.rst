@@ -740,8 +740,8 @@ misses, adaptive depth under a global budget,    rand_mixed seed 3; unit testben
 throttle on MSHR shortage                        dv/unit/pf; cover points pf.*
 atomic unit per bank: 8-byte ALU, line locked    atomic_contend, perf_atomic, atomic_rand;
 during read-modify-write                         unit testbenches tb_axl_atomic_alu and
-                                                 tb_axl_bank_atomic; cover point
-                                                 replay.lock
+                                                 tb_axl_bank_atomic; sp_lock (cover
+                                                 point replay.lock)
 memory-side manager: downstream IDs, write-back  race, hammer (ordering rules 4 and 5),
 before refill of the same line, error mapping    err_dram, mshr_fill_err, err_log; unit
                                                  testbench dv/unit/miss
@@ -1062,8 +1062,10 @@ user, part               stress 1, 2, 3, stress_err, stress_reset (every partiti
                          way-mask changes)
 replay none, order,      stress 1 and every other stress run (C, M, G); wmb: stress 1 (M),
 mshr, fill, wb, wmb      stress_reset 1 (C, M); slot: hammer 1
-replay lock              not reached (known failure: the hot-line events of every stress run
-                         do not produce it)
+replay lock              sp_lock (writes of a window line behind scratchpad atomics; 4 on
+                         Controller seed 1); not reached by the goal's tests (known failure):
+                         no cache access can wait for the line unlocked event (bank chapter,
+                         Line unlocked event)
 mshr secondary 0 to 4    stress 1, 2, 3, stress_err 1 (C, M, G)
 pf                       stress 1 and every other stress run
 ecc CE by access         ecc 1 and 2, stress 1, stress_err 1 to 3
@@ -1072,9 +1074,7 @@ by eviction
 ecc data UE by scrubber  stress_err 1 to 3 (the word left to the scrubber once a run)
 ecc data and tag CE by   stress 2 (M: scrubber on)
 scrubber
-ecc tag UE by access     stress_err 4 (``+STRESS_TAG_UE=1``; on Controller and Midpoint the
-                         run stops at the bank's valid-count assertion, a known failure, and
-                         prints no cover points)
+ecc tag UE by access     stress_err 4 (``+STRESS_TAG_UE=1``)
 ecc fill error           stress 1 and every other stress run
 ecc write-back error     err_log 1
 injected UE by line      stress_err 1 to 3 (dirty), stress_err 3 (clean, ``+STRESS_UE_CLEAN``)
