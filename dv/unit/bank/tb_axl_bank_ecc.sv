@@ -374,7 +374,7 @@ module tb_axl_bank_ecc;
     expect_event(AXL_ERR_DATA_UE, la, 0, "6 first read");
     expect_no_event("6 first read, one event");
     read_check(la, AXL_RESP_SLVERR, "6 second read");
-    $display("  6 second read of the uncorrectable line: %0d error event(s)", evq.size());
+    expect_no_event("6 second read of the poisoned line");
     evq.delete();
     // a partial write of the uncorrectable word keeps it unreadable; a whole-word write of
     // another word leaves the bad word as it was
@@ -382,7 +382,8 @@ module tb_axl_bank_ecc;
     write_check(la, word_mask(3), "6 whole-word write of another word");
     repeat (40) @(negedge clk);  // the merged word drains into the array
     read_check(la, AXL_RESP_SLVERR, "6 read after the partial write");
-    expect_event(AXL_ERR_DATA_UE, la, 0, "6 read after the partial write");
+    // the line is poisoned: its words are not reported again (bank chapter, ECC handling)
+    expect_no_event("6 read after the partial write");
     evq.delete();
     write_check(la, '1, "6 whole-line rewrite");
     read_check(la, AXL_RESP_OKAY, "6 read after the rewrite");
