@@ -436,6 +436,30 @@ scrub               SCRUB_PASS_COUNT 0 with the scrubber off, advancing with SCR
                     open scratchpad way: ERR_LA is the window line address that the
                     specification's mapping gives its bank, set and way, ERR_LOC way and
                     word; log kind, bank, set, line address, counts and the error interrupt
+scrub_ue            last bank: a dirty line poisoned by the scrubber counts one
+                    uncorrectable error; with the log cleared, two reads (SLVERR) and two
+                    more passes over it count nothing; clean lines with two flipped data
+                    bits in the last two ways of a set and the first ways of the next set
+                    (more than the two follow-up entries, in consecutive scrub steps at
+                    SCRUB_INTERVAL 1): after three passes ERR_COUNT holds exactly one
+                    uncorrectable error per line, and reading the lines refills them
+                    (scoreboard) and counts nothing
+valid_any           every bank, each case from an empty cache (STATUS.VALID_ANY 0): an
+                    invalid entry written by an invalidate with valid and dirty inverted,
+                    found by a clean of its line, beside a valid line: VALID_ANY 1 and a
+                    HASH_MASK0 write answers PSLVERR; a valid entry written by a clean with
+                    both bits inverted, found by a second clean: VALID_ANY 0 and a
+                    HASH_MASK0 write is accepted
+excl_fill_err       every bank, lines whose refill the DRAM model answers SLVERR or DECERR:
+                    an exclusive read (every beat the error) and its exclusive write (OKAY,
+                    nothing written); two ports' exclusive reads of one such line, the second
+                    a target of the first one's refill: both writes fail; with the error
+                    removed an exclusive pair succeeds (EXOKAY); reference model
+sp_lock             window line of every bank: AtomicLoad-ADDs from port 0 and one-beat
+                    writes of another word of the line from another port, sent 0 to 11
+                    cycles after each atomic, then both as streams; requires a write that
+                    waited for the line unlocked event (replay queue wait events);
+                    scoreboards against the reference model
 stress              integrated random stress, three phases on every port at once:
                     reads and writes (INCR, WRAP, every size, narrow, unaligned, partial
                     strobes, random QoS, AxCACHE, AxUSER partition and hint), atomics
@@ -716,8 +740,8 @@ misses, adaptive depth under a global budget,    rand_mixed seed 3; unit testben
 throttle on MSHR shortage                        dv/unit/pf; cover points pf.*
 atomic unit per bank: 8-byte ALU, line locked    atomic_contend, perf_atomic, atomic_rand;
 during read-modify-write                         unit testbenches tb_axl_atomic_alu and
-                                                 tb_axl_bank_atomic; cover point
-                                                 replay.lock
+                                                 tb_axl_bank_atomic; sp_lock (cover
+                                                 point replay.lock)
 memory-side manager: downstream IDs, write-back  race, hammer (ordering rules 4 and 5),
 before refill of the same line, error mapping    err_dram, mshr_fill_err, err_log; unit
                                                  testbench dv/unit/miss
@@ -1038,8 +1062,10 @@ user, part               stress 1, 2, 3, stress_err, stress_reset (every partiti
                          way-mask changes)
 replay none, order,      stress 1 and every other stress run (C, M, G); wmb: stress 1 (M),
 mshr, fill, wb, wmb      stress_reset 1 (C, M); slot: hammer 1
-replay lock              not reached (known failure: the hot-line events of every stress run
-                         do not produce it)
+replay lock              sp_lock (writes of a window line behind scratchpad atomics; 4 on
+                         Controller seed 1); not reached by the goal's tests (known failure):
+                         no cache access can wait for the line unlocked event (bank chapter,
+                         Line unlocked event)
 mshr secondary 0 to 4    stress 1, 2, 3, stress_err 1 (C, M, G)
 pf                       stress 1 and every other stress run
 ecc CE by access         ecc 1 and 2, stress 1, stress_err 1 to 3
@@ -1048,9 +1074,7 @@ by eviction
 ecc data UE by scrubber  stress_err 1 to 3 (the word left to the scrubber once a run)
 ecc data and tag CE by   stress 2 (M: scrubber on)
 scrubber
-ecc tag UE by access     stress_err 4 (``+STRESS_TAG_UE=1``; on Controller and Midpoint the
-                         run stops at the bank's valid-count assertion, a known failure, and
-                         prints no cover points)
+ecc tag UE by access     stress_err 4 (``+STRESS_TAG_UE=1``)
 ecc fill error           stress 1 and every other stress run
 ecc write-back error     err_log 1
 injected UE by line      stress_err 1 to 3 (dirty), stress_err 3 (clean, ``+STRESS_UE_CLEAN``)

@@ -156,7 +156,6 @@ module axl_bank
     logic                      rsp_ack;
     axl_resp_e                 resp;
     logic                      plru_upd;
-    logic [WayW:0]             valid_dec;
     logic                      tag_ue;
     logic                      tag_lost;
     logic                      tag_ce;
@@ -169,7 +168,7 @@ module axl_bank
     logic                      at_op;       // atomic performed on the line (S3 to S5 locked)
     logic                      ue_chk;      // read or atomic hit that S4 retries on a UE word
     logic                      ue_dirty;    // ... and its line was dirty
-    logic                      vic_poison;  // the victim line is poisoned
+    logic                      vic_poison;  // the line read (hit or victim) is poisoned
     logic                      scrub_line;  // scrub of a valid cached way (follow-up on a UE)
   } dec_t;
 
@@ -200,7 +199,7 @@ module axl_bank
     logic [AXL_BANK_AGE_W-1:0] age;         // demand age stamp (a retry from S4 keeps it)
     logic                      ue_chk;      // retried if the line read has an uncorrectable word
     logic                      ue_dirty;
-    logic                      vic_poison;  // dirty victim of a poisoned line
+    logic                      vic_poison;  // the line read is poisoned (no error reported)
     logic                      scrub_fix;   // scrub of a valid cached way: a UE arms the follow-up
     logic                      land_rel;    // frees its landing slot unless S4 retries it
   } s4_t;
@@ -237,6 +236,7 @@ module axl_bank
   logic                       fill_tag_wr;  // FILL of an allocating entry writes its tag
   logic                       fill_data_wr; // and, without a downstream error, its line
   logic [SetW-1:0]            fill_set;
+  logic                       s3_set_valid; // S3's set holds a valid line after its tag writes
   logic [WayW-1:0]            fill_way;
   logic [EntW-1:0]            fill_wentry;
   logic                       fill_err;
@@ -362,6 +362,7 @@ module axl_bank
     .s2_op_o        (s2_op_q),
     .s3_op_o        (s3_op_q),
     .s3_dec_o       (s3_dec_q),
+    .s3_set_valid_o (s3_set_valid),
     .tag_rcode_i    (tag_rcode),
     .allowed_o      (allowed),
     .plru_victim_i  (plru_victim),
@@ -611,6 +612,8 @@ module axl_bank
     .wb_err_valid_i (wb_err_valid),
     .wb_err_la_i    (wb_err_la),
     .fill_data_wr_i (fill_data_wr),
+    .fill_set_i     (fill_set),
+    .s3_set_valid_i (s3_set_valid),
     .fill_err_i     (fill_err),
     .fill_pf_unmet_i(fill_pf_unmet),
     .fill_la_i      (fill_la),

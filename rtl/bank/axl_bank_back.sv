@@ -98,6 +98,8 @@ module axl_bank_back
   input  logic [AXL_LA_W-1:0]                     wb_err_la_i,
   // MSHR file: line written by a FILL, refill error, prefetch events
   input  logic                                    fill_data_wr_i,
+  input  logic [SetW-1:0]                         fill_set_i,      // set of the FILL's line
+  input  logic                                    s3_set_valid_i,  // S3's set valid after it
   input  logic                                    fill_err_i,
   input  logic                                    fill_pf_unmet_i, // of a prefetch no demand met
   input  logic [AXL_LA_W-1:0]                     fill_la_i,
@@ -224,7 +226,7 @@ module axl_bank_back
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Status: valid line count, error events, prefetcher and counter events
+  // Status: sets holding a valid line, error events, prefetcher and counter events
   // ---------------------------------------------------------------------------------------------
   axl_bank_status #(
     .Cfg    (Cfg),
@@ -232,8 +234,10 @@ module axl_bank_back
   ) u_status (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .valid_inc_i    (fill_data_wr_i),
-    .valid_dec_i    (s3_tag_op_i ? s3_dec_i.valid_dec : '0),
+    .fill_valid_i   (fill_data_wr_i),
+    .fill_set_i     (fill_set_i),
+    .set_wr_i       (s3_tag_op_i && (|s3_dec_i.tag_we)),
+    .set_valid_i    (s3_set_valid_i),
     .valid_any_o    (valid_any_o),
     .tag_ue_i       (s3_tag_op_i && s3_dec_i.tag_ue),
     .tag_lost_i     (s3_dec_i.tag_lost),

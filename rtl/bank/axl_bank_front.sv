@@ -68,6 +68,7 @@ module axl_bank_front
   output axl_bank_op_t                s2_op_o,
   output axl_bank_op_t                s3_op_o,
   output dec_t                        s3_dec_o,
+  output logic                        s3_set_valid_o,  // S3's set holds a valid line after it
   // tag entries of the set read in S1, and the pseudo-LRU victim over allowed_o
   input  logic [Ways-1:0][CwW-1:0]    tag_rcode_i,
   output logic [Ways-1:0]             allowed_o,
@@ -140,6 +141,7 @@ module axl_bank_front
   logic                 fix_s2;       // scrub follow-up in S2
   logic                 fix_rearm;    // ... replayed in S2
   logic                 fix_ok;       // ... its line unchanged since the scrub
+  logic                 scrub_room;   // a follow-up entry is left for a new scrub step
   logic                 line_wr;      // demand write or atomic of the S2 line decided
   logic [AXL_LINE_BYTES-1:0] s2_wmask;  // byte mask of the S2 write (landing buffer)
 
@@ -202,7 +204,7 @@ module axl_bank_front
     .mnt_op_i       (mnt_src_op),
     .mnt_la_i       (mnt_src_la),
     .gnt_mnt_o      (gnt_mnt),
-    .scrub_valid_i  (scrub_valid_i),
+    .scrub_valid_i  (scrub_valid_i && scrub_room),
     .scrub_i        (scrub_i),
     .gnt_scrub_o    (gnt_scrub),
     .pf_req_valid_i (pf_req_valid_i),
@@ -276,7 +278,9 @@ module axl_bank_front
     .line_wr_la_i (s2_op.req.la),
     .fill_i       (mshr_free_i),
     .fill_la_i    (fill_la_i),
-    .fix_ok_o     (fix_ok)
+    .fix_ok_o     (fix_ok),
+    .scrub_gnt_i  (gnt_scrub),
+    .scrub_room_o (scrub_room)
   );
 
   // An uncorrectable word found by the scrub of a valid cached way arms its line's follow-up.
@@ -320,6 +324,8 @@ module axl_bank_front
     .alloc_idx_i    (alloc_idx_i),
     .mshr_stat_i    (mshr_stat_i),
     .s3_free_i      (mshr_free_i),
+    .s3_fill_err_i  (fill_err_i),
+    .s3_fill_la_i   (fill_la_i),
     .s3_fill_wb_i   (fill_wb_i),
     .wb_free_cnt_i  (wb_free_cnt_i),
     .wb_valid_i     (wb_valid_i),
@@ -330,7 +336,8 @@ module axl_bank_front
     .at_line_lock_i (at_line_lock_i),
     .at_pend_i      (at_pend_i),
     .s3_op_o        (s3_op),
-    .s3_dec_o       (s3_dec)
+    .s3_dec_o       (s3_dec),
+    .s3_set_valid_o (s3_set_valid_o)
   );
 
   assign s1_op_o  = s1_op;
