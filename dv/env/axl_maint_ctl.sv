@@ -235,7 +235,10 @@ class axl_maint_ctl;
     v = CMD_PUSH | (32'(c.kind) << CMD_KIND_LSB) | (32'(c.sel) << CMD_SEL_LSB) |
         (32'(c.part) << CMD_PART_LSB);
     c.tq0 = env.cycle();
-    if (c.kind == K_INVAL) env.model.hold_from(c.tq0);
+    if (c.kind == K_INVAL) begin
+      env.model.hold_from(c.tq0);
+      snap_queued(c);
+    end
     env.apb.write(R_MAINT_CMD, v, 4'hF, e);
     c.tq1 = env.cycle();
     if (e) begin
@@ -297,6 +300,20 @@ class axl_maint_ctl;
     int unsigned m;
     m = mport_of(la);
     for (int i = 0; i < AXL_LINE_BYTES; i++) mem[i] = env.dram[m].peek({la, 6'(i)});
+  endfunction
+
+  // The memory image of every written line of invalidate c's scope at its queueing, for the
+  // model: an invalidated dirty line reads memory's data as it was when the operation acted on
+  // it, which a write-back after the operation may have replaced by the time of settle()
+  function void snap_queued(cmd_t c);
+    bit [33:0] las[$];
+    bit [7:0]  mem[64];
+    env.model.footprint(las);
+    foreach (las[k]) begin
+      if (!in_scope(c, las[k])) continue;
+      dram_line(las[k], mem);
+      env.model.mem_at_queue(c.tq0, las[k], mem);
+    end
   endfunction
 
   // Every command pushed has completed: enter the invalidation records of the invalidates

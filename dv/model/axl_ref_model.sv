@@ -15,9 +15,11 @@
 //            failure with no write of the line near it, a success without a reservation.
 //            Maintenance and scratchpad: the window size over time (accesses decode against
 //            the window at their address handshake); an invalidation record per line that an
-//            invalidate may have emptied (its bytes may read the memory value or any value
-//            written since the command was queued); a hold that keeps reads and atomics that
-//            may observe an invalidation unchecked until its records are entered.
+//            invalidate may have emptied (its bytes may read memory's data at the operation,
+//            from the images at the queueing and at completion, or any value written since the
+//            command was queued; no write for the exclusive monitor); a hold that keeps reads,
+//            atomics and AtomicStores that may observe an invalidation unchecked until its
+//            records are entered.
 //            Uncorrectable tag entries a test injected: the access of the line that meets the
 //            entry answers SLVERR (a write or atomic is not performed); the way is invalidated,
 //            so the line's dirty data is lost and it reads the memory image from then on.
@@ -29,7 +31,10 @@
 class axl_ref_model;
   // One write's bytes on one line, with the cycles of its AW and B handshakes
   // (an AtomicStore raced by other writes may have several possible results, alt, or any
-  // result, wild; an exclusive success keeps the handshakes of its exclusive read).
+  // result, wild; an exclusive success keeps the handshakes of its exclusive read). An
+  // invalidation record (inval) holds the values a line may have after an invalidate; it is no
+  // write for the exclusive monitor, which only a write to the line at the bank clears
+  // (architecture, Exclusive accesses).
   typedef struct {
     longint     aw;
     longint     b;
@@ -41,6 +46,7 @@ class axl_ref_model;
     bit [511:0] alt[$];
     bit         wild;
     bit         excl;
+    bit         inval;
     longint     rd_ta;
     longint     rd_td;
   } wrec_t;
@@ -109,6 +115,7 @@ class axl_ref_model;
   sp_step_t        sp_hist[$];            // window size changes, in time order
   longint          maint_hold;            // reads ending at or after it wait (max: none)
   int unsigned     n_inval_lines;         // invalidation records entered
+  bit [511:0]      mem_q[longint][bit [33:0]];  // memory images at an invalidate's queueing
 
   wrec_t           lines[bit [33:0]][$];  // write history per line, oldest completion first
   err_range_t      rd_err[$];
@@ -149,6 +156,7 @@ class axl_ref_model;
     sp_hist.delete();
     maint_hold = 64'h7FFF_FFFF_FFFF_FFFF;
     n_inval_lines = 0;
+    mem_q.delete();
     n_writes_applied = 0;
     n_tags = 0;
     maybe_wr.delete();
@@ -194,6 +202,7 @@ class axl_ref_model;
       rec.mask = '1;
       rec.wild = 1'b0;
       rec.excl = 1'b0;
+      rec.inval = 1'b0;
       rec.rd_ta = 0;
       rec.rd_td = 0;
       rec.alt.delete();
@@ -272,12 +281,20 @@ class axl_ref_model;
     return longint'(k) * (capacity / num_ways);
   endfunction
 
-  // Window size (ways) for an access with its address handshake at cycle t
+  // Window size (ways) for an access with its address handshake at cycle t: the reset window
+  // (SP_WAYS 0, Registers chapter) until the first change, then each change from its cycle on.
+  // Every change goes through set_sp_ways_at(), which records it; a window that is open with no
+  // change recorded was set around the history, and which accesses decoded against it is not
+  // known, so the check stops there instead of guessing.
   function int unsigned sp_ways_at(longint t);
     int unsigned k;
+    if (sp_hist.size() == 0 && sp_ways != 0) begin
+      $fatal(1, "reference model: scratchpad window of %0d ways with no change recorded %s",
+             sp_ways, "(a window change must go through set_sp_ways_at)");
+    end
     k = 0;
     foreach (sp_hist[i]) if (sp_hist[i].t <= t) k = sp_hist[i].ways;
-    return (sp_hist.size() == 0) ? sp_ways : k;
+    return k;
   endfunction
 
   function bit in_window_at(bit [39:0] a, longint t);
@@ -391,6 +408,7 @@ class axl_ref_model;
     rec.mask = '1;
     rec.wild = 1'b0;
     rec.excl = 1'b0;
+    rec.inval = 1'b0;
     rec.rd_ta = 0;
     rec.rd_td = 0;
     rec.alt.delete();
@@ -676,6 +694,7 @@ class axl_ref_model;
     rec.mask = '0;
     rec.wild = wild;
     rec.excl = 1'b0;
+    rec.inval = 1'b0;
     rec.rd_ta = 0;
     rec.rd_td = 0;
     foreach (rec.data[k]) rec.data[k] = 8'h00;
@@ -792,6 +811,70 @@ class axl_ref_model;
     return 1'b0;
   endfunction
 
+  // Whether AtomicStore t may be preceded by a write still open (its original value is then not
+  // known yet)
+  function bit store_waits(axl_axi_txn t);
+    foreach (open_wr[k]) if (open_wr[k].t_issue <= t.t_done + longint'(MARGIN)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Whether the AtomicStore at index i of pend_store overlaps in time another one of its line
+  // that is still held: their order is not known, so its result may be any value. late: the
+  // stores before index i that are kept back (the other one may be later).
+  function bit store_raced(int i, bit late);
+    bit [33:0] la;
+    la = pend_store[i].addr[39:6];
+    foreach (pend_store[j]) begin
+      if (j != i && pend_store[j].addr[39:6] == la && pend_store[j].t_addr <= pend_store[i].t_done
+          && pend_store[j].t_done >= pend_store[i].t_addr) begin
+        if (j > i || late) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Possible results of AtomicStore t (operand of n bytes at oaddr): the ALU applied to every
+  // combination of the legal values of its operand bytes at its handshakes, up to MAX_ALT
+  // combinations; wild (set, or already set by the caller) when there are more or a byte may
+  // hold any value.
+  function void store_results(axl_axi_txn t, int dw_bytes, output bit [39:0] oaddr, output int n,
+                              ref bit [63:0] alts[$], ref bit wild);
+    bit [63:0] opd;
+    bit [63:0] swp;
+    bit [63:0] combos[$];
+    bit [63:0] next[$];
+    bit [63:0] res;
+    bit [7:0]  vals[$];
+    bit        wr;
+    bit        dup;
+    atomic_operands(t, dw_bytes, oaddr, n, opd, swp);
+    alts.delete();
+    combos.push_back('0);
+    for (int b = 0; b < n && !wild; b++) begin
+      legal_values(oaddr + 40'(b), t.t_addr, t.t_done, vals, t.port, -1);
+      if (vals_wild || combos.size() * vals.size() > MAX_ALT) begin
+        wild = 1'b1;
+        break;
+      end
+      next.delete();
+      foreach (combos[c]) begin
+        foreach (vals[v]) begin
+          res = combos[c];
+          res[8*b+:8] = vals[v];
+          next.push_back(res);
+        end
+      end
+      combos = next;
+    end
+    if (wild) return;
+    foreach (combos[c]) begin
+      res = atomic_alu(t.atop, n, combos[c], opd, swp, wr);
+      dup = 1'b0;
+      foreach (alts[k]) if (alts[k] == res) dup = 1'b1;
+      if (!dup) alts.push_back(res);
+    end
+  endfunction
+
   // Enter the AtomicStores whose possibly preceding writes have all completed (force: all).
   // The original value is each byte's legal set at the store's handshakes; up to MAX_ALT
   // combinations are kept as possible results, more (or a raced AtomicStore) give any value.
@@ -802,22 +885,11 @@ class axl_ref_model;
     bit         wild;
     bit [39:0]  oaddr;
     int         n;
-    bit [63:0]  opd;
-    bit [63:0]  swp;
-    bit [63:0]  combos[$];
-    bit [63:0]  next[$];
     bit [63:0]  alts[$];
-    bit [63:0]  res;
-    bit [7:0]   vals[$];
-    bit         wr;
-    bit         dup;
     pend_store.sort() with (item.t_done);
     foreach (pend_store[i]) begin
       t = pend_store[i];
-      ready = 1'b1;
-      if (!force_all) begin
-        foreach (open_wr[k]) if (open_wr[k].t_issue <= t.t_done + longint'(MARGIN)) ready = 1'b0;
-      end
+      ready = force_all || !store_waits(t);
       // a store that may have met a running invalidate waits for its records: its original
       // value may be the memory image the invalidate leaves
       if (t.t_done + longint'(MARGIN) >= maint_hold) ready = 1'b0;
@@ -825,42 +897,9 @@ class axl_ref_model;
         keep.push_back(t);
         continue;
       end
-      atomic_operands(t, dw_bytes, oaddr, n, opd, swp);
-      wild = 1'b0;
       // another AtomicStore of the line still held and overlapping in time: order unknown
-      foreach (pend_store[j]) begin
-        if (j != i && pend_store[j].addr[39:6] == oaddr[39:6] &&
-            pend_store[j].t_addr <= t.t_done && pend_store[j].t_done >= t.t_addr) begin
-          if (j > i || keep.size() > 0) wild = 1'b1;
-        end
-      end
-      combos.delete();
-      combos.push_back('0);
-      for (int b = 0; b < n && !wild; b++) begin
-        legal_values(oaddr + 40'(b), t.t_addr, t.t_done, vals, t.port, -1);
-        if (vals_wild || combos.size() * vals.size() > MAX_ALT) begin
-          wild = 1'b1;
-          break;
-        end
-        next.delete();
-        foreach (combos[c]) begin
-          foreach (vals[v]) begin
-            res = combos[c];
-            res[8*b+:8] = vals[v];
-            next.push_back(res);
-          end
-        end
-        combos = next;
-      end
-      alts.delete();
-      if (!wild) begin
-        foreach (combos[c]) begin
-          res = atomic_alu(t.atop, n, combos[c], opd, swp, wr);
-          dup = 1'b0;
-          foreach (alts[k]) if (alts[k] == res) dup = 1'b1;
-          if (!dup) alts.push_back(res);
-        end
-      end
+      wild = store_raced(i, keep.size() > 0);
+      store_results(t, dw_bytes, oaddr, n, alts, wild);
       void'(enter_atomic(t, oaddr, n, alts, wild));
     end
     pend_store = keep;
@@ -1010,6 +1049,7 @@ class axl_ref_model;
     why = "";
     if (lines.exists(la)) begin
       foreach (lines[la][i]) begin
+        if (lines[la][i].inval) continue;  // an invalidate is no write of the line
         // performed certainly after the reservation's read and before this write
         if (lines[la][i].aw > r.td && lines[la][i].b < t.t_addr) must_fail = 1'b1;
         if (lines[la][i].b >= r.ta && lines[la][i].aw <= t.t_done) near = 1'b1;
@@ -1087,6 +1127,7 @@ class axl_ref_model;
           rec.tag = n_tags;
           rec.wild = 1'b0;
           rec.excl = 1'b0;
+          rec.inval = 1'b0;
           rec.rd_ta = 0;
           rec.rd_td = 0;
           rec.alt.delete();
@@ -1195,41 +1236,49 @@ class axl_ref_model;
   // Clean: every write whose B was sent before the command was queued is in memory at
   // completion: a memory byte after a clean queued at cycle tq must be one of
   // legal_values(a, tq, now) (the last write completed before tq, or one racing or later).
-  // Invalidate: no line of the scope is valid at completion unless it was written after the
-  // command was queued; dirty data is discarded. A line of the scope that was dirty then reads
-  // the memory value; one written after the command was queued may or may not have been
-  // dropped. apply_inval() enters that as a record of the line from tq to trec (a cycle after
-  // the completion): each byte may read mem[] (the memory image at trec, which changes after
-  // the completion only by write-backs of data written since tq) or any value of a write that
-  // had not completed before tq. maybe: the command may not have held the line at all (a set
-  // and way command: the way of the line is not known), so the values the line could hold
-  // without it stay legal too. Returns "" or why mem[] is impossible: a memory byte that no
-  // write and no never-written content explains.
+  // Invalidate (Maintenance engine chapter, Semantics): at completion no line of the scope is
+  // valid unless an access performed after the command was queued brought it back; dirty data
+  // is discarded; a read performed after the queueing may return the discarded data or memory's
+  // data; a write (an AtomicStore too) performed after the queueing is kept if it reaches the
+  // bank after the operation on its line and discarded with the line if before. apply_inval()
+  // enters that as a record of the line from tq to trec (a cycle after the completion). Each
+  // byte may hold:
+  // * memory's data when the operation acted on the line: the memory image at the queueing
+  //   (mem_at_queue(), taken when the command was pushed; a line without one held its
+  //   never-written content), or the line's content at the queueing (its dirty data may be
+  //   written back between the queueing and the operation), or the memory image at trec, mem[]
+  //   (write-backs after the operation carry data written since tq);
+  // * the value of any write that had not completed before tq (kept if after the operation).
+  // An AtomicStore kept after the operation is entered later, from original values that include
+  // this record (settle_stores() holds it until then), and is legal for later reads as a write
+  // that had not completed before tq.
+  // maybe: the command may not have held the line at all (a set and way command: the way of the
+  // line is not known), so the values the line could hold without it stay legal too. Returns ""
+  // or why mem[] is impossible: a memory byte that no write, no AtomicStore or write still in
+  // flight and no never-written content explains.
   function string apply_inval(bit [33:0] la, longint tq, longint trec, bit [7:0] mem[64],
                               bit maybe = 1'b0);
-    bit [7:0]   vals[64][$];
-    bit [7:0]   v;
-    bit         seen;
-    bit         known;
-    int         n_alt;
-    wrec_t      rec;
-    bit [511:0] line_v;
-    bit [7:0]   kept[$];
-    bit         any;
-    string      why;
+    bit [7:0] vals[64][$];
+    bit       known;
+    bit       unk[64];
+    bit [7:0] kept[$];
+    bit [7:0] q_img;
+    bit       any;
+    string    why;
     why = "";
     any = 1'b0;
     if (!lines.exists(la)) return "";
     for (int off = 0; off < AXL_LINE_BYTES; off++) begin
-      vals[off].push_back(mem[off]);
+      q_img = (mem_q.exists(tq) && mem_q[tq].exists(la)) ? mem_q[tq][la][8*off+:8] :
+        init_byte_at({la, 6'(off)}, tq);
+      vals[off].push_back(q_img);
+      legal_values({la, 6'(off)}, tq, tq, kept);
+      if (vals_wild) any = 1'b1;
+      foreach (kept[k]) add_val(vals[off], kept[k]);
       if (maybe) begin
         legal_values({la, 6'(off)}, tq, trec, kept);
         if (vals_wild) any = 1'b1;
-        foreach (kept[k]) begin
-          seen = 1'b0;
-          foreach (vals[off][j]) if (vals[off][j] == kept[k]) seen = 1'b1;
-          if (!seen) vals[off].push_back(kept[k]);
-        end
+        foreach (kept[k]) add_val(vals[off], kept[k]);
       end
       known = (mem[off] == init_byte({la, 6'(off)}));
       foreach (lines[la][i]) begin
@@ -1238,18 +1287,29 @@ class axl_ref_model;
         if (lines[la][i].data[off] == mem[off]) known = 1'b1;
         foreach (lines[la][i].alt[k]) if (lines[la][i].alt[k][8*off+:8] == mem[off]) known = 1'b1;
         if (lines[la][i].b < tq || lines[la][i].aw > trec) continue;
-        v = lines[la][i].data[off];
-        seen = 1'b0;
-        foreach (vals[off][k]) if (vals[off][k] == v) seen = 1'b1;
-        if (!seen) vals[off].push_back(v);
-        foreach (lines[la][i].alt[j]) begin
-          v = lines[la][i].alt[j][8*off+:8];
-          seen = 1'b0;
-          foreach (vals[off][k]) if (vals[off][k] == v) seen = 1'b1;
-          if (!seen) vals[off].push_back(v);
-        end
+        add_val(vals[off], lines[la][i].data[off]);
+        foreach (lines[la][i].alt[j]) add_val(vals[off], lines[la][i].alt[j][8*off+:8]);
       end
-      if (!known && why == "") begin
+      unk[off] = !known;
+    end
+    // Memory bytes no entered write explains: written by an AtomicStore still held or by a write
+    // still in flight. A held store's possible results come from the history with this record,
+    // entered for the computation without mem[] (the bytes being explained: an original value
+    // cannot be the store's own result).
+    lines[la].push_back(inval_rec(tq, trec, any, vals));
+    in_flight_bytes(la, trec, mem, unk);
+    void'(lines[la].pop_back());
+    n_tags--;
+    // the record: the memory image at trec first, then the values above
+    for (int off = 0; off < AXL_LINE_BYTES; off++) begin
+      kept = vals[off];
+      vals[off] = {mem[off]};
+      foreach (kept[k]) add_val(vals[off], kept[k]);
+    end
+    lines[la].push_back(inval_rec(tq, trec, any, vals));
+    n_inval_lines++;
+    for (int off = 0; off < AXL_LINE_BYTES && why == ""; off++) begin
+      if (unk[off]) begin
         why = $sformatf(
           "memory byte %010h = %02h after an invalidate: no write of it and not %s",
           {
@@ -1260,14 +1320,25 @@ class axl_ref_model;
         );
       end
     end
+    return why;
+  endfunction
+
+  // An invalidation record from tq to trec whose bytes may hold the values vals (any value when
+  // wild): the first value of each byte in data, alternative k the (k+1)-th value of each byte,
+  // or its first where it has fewer
+  function wrec_t inval_rec(longint tq, longint trec, bit wild, ref bit [7:0] vals[64][$]);
+    wrec_t      rec;
+    int         n_alt;
+    bit [511:0] line_v;
     rec.aw = tq;
     rec.b = trec;
     rec.port = -1;
     rec.id = -1;
     rec.tag = n_tags++;
     rec.mask = '1;
-    rec.wild = any;
+    rec.wild = wild;
     rec.excl = 1'b0;
+    rec.inval = 1'b1;
     rec.rd_ta = 0;
     rec.rd_td = 0;
     rec.alt.delete();
@@ -1276,7 +1347,6 @@ class axl_ref_model;
       rec.data[off] = vals[off][0];
       if (vals[off].size() - 1 > n_alt) n_alt = vals[off].size() - 1;
     end
-    // alternative k holds the (k+1)-th value of each byte, or its first where it has fewer
     for (int k = 1; k <= n_alt; k++) begin
       line_v = '0;
       for (int off = 0; off < AXL_LINE_BYTES; off++) begin
@@ -1284,9 +1354,63 @@ class axl_ref_model;
       end
       rec.alt.push_back(line_v);
     end
-    lines[la].push_back(rec);
-    n_inval_lines++;
-    return why;
+    return rec;
+  endfunction
+
+  // Add v to a byte's value list unless it is there
+  static function void add_val(ref bit [7:0] vals[$], input bit [7:0] v);
+    foreach (vals[k]) if (vals[k] == v) return;
+    vals.push_back(v);
+  endfunction
+
+  // Clear unk[off] for each byte of line la whose memory value mem[off] an AtomicStore still
+  // held, or a write or atomic still open, sent by cycle t, may have written: a held store by
+  // one of its possible results (any value when it is raced or waits for an open write), an
+  // open write by its data, an open atomic (its result not known yet) by any value.
+  function void in_flight_bytes(bit [33:0] la, longint t, bit [7:0] mem[64], ref bit unk[64]);
+    bit [39:0]  oaddr;
+    bit [39:0]  a;
+    bit [39:0]  ba;
+    bit [15:0]  lanes;
+    int         n;
+    int         dw_bytes;
+    bit         wild;
+    bit [63:0]  alts[$];
+    axl_axi_txn w;
+    dw_bytes = int'(PDW / 8);
+    foreach (pend_store[i]) begin
+      if (pend_store[i].addr[39:6] != la || pend_store[i].t_issue > t) continue;
+      wild = store_raced(i, 1'b0) || store_waits(pend_store[i]);
+      store_results(pend_store[i], dw_bytes, oaddr, n, alts, wild);
+      for (int k = 0; k < n; k++) begin
+        a = oaddr + 40'(k);
+        if (wild) unk[a[5:0]] = 1'b0;
+        foreach (alts[j]) if (alts[j][8*k+:8] == mem[a[5:0]]) unk[a[5:0]] = 1'b0;
+      end
+    end
+    foreach (open_wr[i]) begin
+      w = open_wr[i];
+      if (w.t_issue > t || !txn_touches_line(w, la)) continue;
+      for (int b = 0; b <= int'(w.len) && b < w.data.size(); b++) begin
+        a = beat_addr(w.addr, w.len, w.size, w.burst, b);
+        lanes = beat_lanes(a, w.size, dw_bytes);
+        if (!is_atomic(w) && b < w.strb.size()) lanes &= w.strb[b];
+        for (int k = 0; k < dw_bytes; k++) begin
+          if (!lanes[k]) continue;
+          ba = lane_addr(a, k, dw_bytes);
+          if (ba[39:6] != la) continue;
+          if (is_atomic(w) || w.data[b][8*k+:8] == mem[ba[5:0]]) unk[ba[5:0]] = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  // The memory image of line la when an invalidate was queued at cycle tq (taken when it was
+  // pushed, for the lines of its scope with a write history; apply_inval() reads it)
+  function void mem_at_queue(longint tq, bit [33:0] la, bit [7:0] img[64]);
+    bit [511:0] v;
+    for (int i = 0; i < AXL_LINE_BYTES; i++) v[8*i+:8] = img[i];
+    mem_q[tq][la] = v;
   endfunction
 
   // Reads (and atomic returns) that end at or after cycle t are not checked until
@@ -1297,6 +1421,7 @@ class axl_ref_model;
 
   function void release_hold();
     maint_hold = 64'h7FFF_FFFF_FFFF_FFFF;
+    mem_q.delete();
   endfunction
 
   // Lines written since reset (the footprint read back at the end of a test)
