@@ -73,9 +73,16 @@ class axl_test_stress extends axl_test_atomic_base;
   localparam int unsigned MAINT_TIMEOUT = 40000;
   localparam longint CYCLES_PER_BANK = 50000;  // cycle target of a run per bank
   localparam int unsigned AIM_WRITES = 96;  // at most, writes into a range clean's lines
+  localparam int unsigned AIM_LINES = 2;  // first lines of a range clean that the writes hit
+  localparam int unsigned AIM_WAIT = 2000;  // cycles for the first aimed write to complete
   localparam int unsigned HOT_OPS = 24;  // operations (or write pairs) per port of a hot line
   localparam int unsigned HT_TAG0 = 32'h5000;  // tags of the hot-line region's lines
   localparam int unsigned SPLIT_TIMEOUT = 60000;
+  localparam int unsigned QUIET_TIMEOUT = 20000;
+  localparam int unsigned SETTLE = 40;  // cycles for a fill, a merge buffer drain
+  localparam bit [11:0] R_SCRUB_PASS = 12'h08C;
+  localparam int unsigned SCRUB_STEP_MAX = 40;  // cycles a scrub step may take under traffic
+  localparam int unsigned SC_TAG0 = 32'h6000;  // tags of the scrub case's lines (no other use)
 
   // A range clean under traffic: DRAM bytes at its completion, checked once the phase is idle
   typedef struct {
@@ -148,6 +155,10 @@ class axl_test_stress extends axl_test_atomic_base;
   clean_snap_t snaps[$];
   longint      t_start;
   bit          aim_writes;  // the range clean being pushed gets writes into its lines
+  bit          aim_flowing;  // the first write aimed at the range clean being pushed completed
+  int unsigned scrub_iv;  // SCRUB_INTERVAL of the phase (0: off)
+  int unsigned n_scrub_ce;  // single-bit errors left to the patrol scrubber and found by it
+  int unsigned n_scrub_try;  // scrub cases started (a fresh line each)
   bit          trace_on;  // +STRESS_TRACE=<line address>: print every access of that line
   bit          trace_chase;  // +STRESS_TRACE_CHASE: print the timing of every fill chase
   bit [33:0]   trace_la;
@@ -760,6 +771,128 @@ class axl_test_stress extends axl_test_atomic_base;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // Quiet bank and patrol scrubber
+  // ---------------------------------------------------------------------------------------------
+  // Keep random traffic and prefetches out of bank b until nothing of it is in flight
+  task quiet_start(int b, output bit ok);
+    longint t0;
+    quiet_bank[b] = 1'b1;
+    reg_write(R_CTRL, 32'h0);  // prefetcher off: no prefetch fill in the bank
+    t0 = env.cycle();
+    ok = 1'b0;
+    while (env.cycle() - t0 < longint'(QUIET_TIMEOUT)) begin
+      if (open_in_bank(b) == 0 && dram_reads_in_bank(b) == 0) begin
+        env.wait_cycles(SETTLE);
+        if (open_in_bank(b) == 0 && dram_reads_in_bank(b) == 0) begin
+          ok = 1'b1;
+          break;
+        end
+      end
+      env.wait_cycles(8);
+    end
+    check(ok, $sformatf("bank %0d never became idle for the injection", b));
+  endtask
+
+  task quiet_end(int b);
+    quiet_bank[b] = 1'b0;
+    reg_write(R_CTRL, 32'h1);
+  endtask
+
+  task send_wait_t(axl_axi_txn t);
+    send_t(t);
+    wait (t.closed);
+    env.wait_cycles(1);
+  endtask
+
+  // Correctable data errors the patrol scrubber has found (testbench's count)
+  function int unsigned scrub_ce_found();
+    return axl_cov_points::c_err[0][axl_cov_points::FOUND_SCRUB];
+  endfunction
+
+  // Run the patrol scrubber at interval 1 until two passes have completed (every line checked
+  // at least once after the call; ok = 0 on time-out), or, with stop_ce > 0, until it has found
+  // stop_ce correctable data errors (ok = 1). Then the phase's interval again.
+  task scrub_two_passes(output bit ok, input int unsigned stop_ce = 0);
+    bit [31:0] d;
+    bit [15:0] p0;
+    longint    t0;
+    longint    limit;
+    reg_read(R_SCRUB_PASS, d);
+    p0 = d[15:0];
+    reg_write(R_SCRUB_INTERVAL, 32'd1);
+    limit = 2 * longint'(DV_CFG.num_ways) * longint'(DV_CFG.sets_per_bank) * SCRUB_STEP_MAX;
+    t0 = env.cycle();
+    ok = 1'b0;
+    while (env.cycle() - t0 < limit) begin
+      env.wait_cycles(64);
+      if (stop_ce > 0 && scrub_ce_found() >= stop_ce) begin
+        ok = 1'b1;
+        break;
+      end
+      reg_read(R_SCRUB_PASS, d);
+      if (16'(d[15:0] - p0) >= 16'd2) begin
+        ok = 1'b1;
+        break;
+      end
+    end
+    reg_write(R_SCRUB_INTERVAL, 32'(scrub_iv));
+    check(ok, $sformatf("the patrol scrubber did not complete two passes in %0d cycles", limit));
+  endtask
+
+  // A single-bit data error left to the patrol scrubber (+STRESS_SCRUB=1). An injection armed
+  // under traffic lands in the next data word its bank writes, a word of a line the traffic is
+  // using, which an access then usually reads before the scrubber reaches it. Here bank b is
+  // kept free of random traffic and prefetches until idle; a fresh line of it (tags no other
+  // access uses) is written whole, one data bit is armed and word 0 written whole, so the
+  // injection lands in that word; the scrubber then runs at interval 1 with the bank quiet until
+  // it has found the error, which it must within two passes (Partition control chapter, Patrol
+  // scrubber: a pass checks every way of every set). The error is corrected in place; the
+  // line's data is the write's.
+  task scrub_ce_case();
+    int          b;
+    int          p;
+    bit [33:0]   la;
+    bit [39:0]   a;
+    bit          ok;
+    int unsigned n0;
+    axl_axi_txn  t;
+    b = $urandom_range(DV_CFG.num_banks - 1, 0);
+    p = $urandom_range(NP - 1, 0);
+    la = line_at(b, $urandom_range(DV_CFG.sets_per_bank - 1, 0), SC_TAG0 + n_scrub_try);
+    a = {la, 6'd0};
+    n_scrub_try++;
+    quiet_start(b, ok);
+    if (!ok) begin
+      quiet_end(b);
+      return;
+    end
+    send_wait_t(mk_line(1'b1, p, 6, a));  // resident and dirty (partition 0 allocates)
+    env.wait_cycles(SETTLE);  // its fill and merge buffer words written before the arming
+    reg_write(R_ERR_INJ, {26'd0, 2'(b), 2'd1, 2'd0});
+    t = mk(1'b1, p, 6, a, 0, 3, AXL_BURST_INCR);  // word 0, whole: a data array write
+    send_wait_t(t);
+    wait_inj(32'h0000_000C, ok);
+    if (!ok) begin
+      quiet_end(b);
+      fail($sformatf("single-bit injection in bank %0d not taken by the write of line %09h", b, la
+           ));
+      return;
+    end
+    n_ce_inj++;
+    axl_cov_points::injected(1'b0, 1'b0, 1'b1);
+    n0 = scrub_ce_found();
+    scrub_two_passes(ok, n0 + 1);
+    quiet_end(b);
+    check(scrub_ce_found() > n0, $sformatf(
+          "the patrol scrubber did not find the single-bit error of line %09h in bank %0d %s",
+          la,
+          b,
+          "within two passes with no access of the bank"
+          ));
+    if (scrub_ce_found() > n0) n_scrub_ce++;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // Maintenance commands (+STRESS_MAINT=1; Registers chapter, MAINT_*)
   // ---------------------------------------------------------------------------------------------
   // Push one command; waits for queue room (PSLVERR while full) and for its completion
@@ -777,9 +910,12 @@ class axl_test_stress extends axl_test_atomic_base;
     reg_write(R_MAINT_SET_WAY, 32'(set & 8'hFF) | (32'(way & 4'hF) << 16));
     t0 = env.cycle();
     if (scope == 0 && kind != 1 && aim_writes) begin
+      aim_flowing = 1'b0;
       fork
         overlap_writes(lo, hi);
       join_none
+      // the aimed writes reach the bank before the command is queued
+      while (!aim_flowing && env.cycle() - t0 < longint'(AIM_WAIT)) env.wait_cycles(1);
     end
     forever begin
       t_q = env.cycle();
@@ -833,17 +969,32 @@ class axl_test_stress extends axl_test_atomic_base;
     return int'(bank_of(la)) / (int'(DV_CFG.num_banks) / int'(NM));
   endfunction
 
-  // Writes from random ports into the lines of [lo, hi] (inside the shared region), in
-  // ascending line order as the clean walks them and again from the first, from the start of
-  // the MAINT_CMD write until the command has completed (aim_writes falls): the clean's
-  // operations meet write line requests of their sets before and after them
+  // Writes from random ports into the first AIM_LINES lines of [lo, hi] (inside the shared
+  // region), in ascending line order and again, a write every 2 to 6 cycles, from before the
+  // MAINT_CMD write until the command has completed (aim_writes falls). The walk of a range
+  // clean issues one operation a line a cycle from the first line (Maintenance engine chapter,
+  // Walk per scope), far faster than a port writes lines, so writes spread over the whole range
+  // reach most of its sets long after their operations; writes kept on the first lines reach
+  // their sets every few cycles around the walk's first operations, which then meet write line
+  // requests of their sets before and after them. aim_flowing rises when the first of them has
+  // completed (the bank took it): maint_cmd pushes the command only then.
   task overlap_writes(bit [39:0] lo, bit [39:0] hi);
     bit [33:0]   la;
     int unsigned nl;
     axl_axi_txn  t;
+    axl_axi_txn  first;
     int          q;
+    longint      tw;
     nl = int'(hi[39:6] - lo[39:6]) + 1;
+    if (nl > AIM_LINES) nl = AIM_LINES;
+    first = null;
     for (int k = 0; aim_writes && k < int'(AIM_WRITES) && !stop_traffic; k++) begin
+      // until the first one has completed, no more than two rounds are queued behind it
+      if (first != null && k >= 2 * int'(nl)) begin
+        tw = env.cycle();
+        while (!first.closed && env.cycle() - tw < longint'(AIM_WAIT)) env.wait_cycles(1);
+      end
+      if (first != null && first.closed) aim_flowing = 1'b1;
       la = lo[39:6] + 34'(k % int'(nl));
       if ({la, 6'd0} >= SH_BASE + SH_SIZE) la = SH_BASE[39:6];
       // the port with the fewest writes waiting in its driver, not held back by the test's
@@ -855,9 +1006,11 @@ class axl_test_stress extends axl_test_atomic_base;
         env.send(t);
         open_txns.push_back(t);
         n_aim_writes++;
+        if (first == null) first = t;
       end
       env.wait_cycles($urandom_range(6, 2));
     end
+    aim_flowing = 1'b1;  // the push does not wait for writes that were not sent
   endtask
 
   // An open write of the shared region (its first line), or a random line of the region
@@ -1081,6 +1234,10 @@ class axl_test_stress extends axl_test_atomic_base;
 
   virtual task one_event();
     int unsigned r;
+    if (en_scrub && n_scrub_ce == 0 && n_scrub_try < 4) begin
+      scrub_ce_case();
+      return;
+    end
     r = $urandom_range(99, 0);
     if (en_maint && r < 35) maint_event();
     else if (en_split && r < 40) split_event();
@@ -1108,7 +1265,11 @@ class axl_test_stress extends axl_test_atomic_base;
     n_fail_fills = 0;
     write_way_masks();
     inject_ce();
-    if (en_scrub) reg_write(R_SCRUB_INTERVAL, 32'($urandom_range(64, 8)));
+    scrub_iv = 0;
+    if (en_scrub) begin
+      scrub_iv = $urandom_range(64, 8);
+      reg_write(R_SCRUB_INTERVAL, 32'(scrub_iv));
+    end
   endtask
 
   // Error log kinds the phase may cause: data and tag CE, fill error, data UE where injected
@@ -1125,6 +1286,7 @@ class axl_test_stress extends axl_test_atomic_base;
     bit [2:0]  kind;
     reg_write(R_ERR_INJ, 32'h0);
     if (en_scrub) reg_write(R_SCRUB_INTERVAL, 32'h0);
+    scrub_iv = 0;
     env.wait_cycles(40);
     reg_read(R_ERR_STATUS, st);
     reg_read(R_ERR_COUNT, cnt);

@@ -24,11 +24,6 @@
 // Handshake: as axl_test_stress.
 // -----------------------------------------------------------------------------------------------
 class axl_test_stress_err extends axl_test_stress;
-  localparam int unsigned QUIET_TIMEOUT = 20000;
-  localparam int unsigned SETTLE = 40;  // cycles for a fill, a merge buffer drain
-  localparam bit [11:0] R_SCRUB_PASS = 12'h08C;
-  localparam int unsigned SCRUB_STEP_MAX = 40;  // cycles a scrub step may take under traffic
-
   bit          poison_line;
   bit          ue_clean;
   int unsigned n_evicted;
@@ -56,68 +51,12 @@ class axl_test_stress_err extends axl_test_stress;
     return la;
   endfunction
 
-  // Keep random traffic and prefetches out of bank b until nothing of it is in flight
-  task quiet_start(int b, output bit ok);
-    longint t0;
-    quiet_bank[b] = 1'b1;
-    reg_write(R_CTRL, 32'h0);  // prefetcher off: no prefetch fill in the bank
-    t0 = env.cycle();
-    ok = 1'b0;
-    while (env.cycle() - t0 < longint'(QUIET_TIMEOUT)) begin
-      if (open_in_bank(b) == 0 && dram_reads_in_bank(b) == 0) begin
-        env.wait_cycles(SETTLE);
-        if (open_in_bank(b) == 0 && dram_reads_in_bank(b) == 0) begin
-          ok = 1'b1;
-          break;
-        end
-      end
-      env.wait_cycles(8);
-    end
-    check(ok, $sformatf("bank %0d never became idle for the injection", b));
-  endtask
-
-  task quiet_end(int b);
-    quiet_bank[b] = 1'b0;
-    reg_write(R_CTRL, 32'h1);
-  endtask
-
-  task send_wait_t(axl_axi_txn t);
-    send_t(t);
-    wait (t.closed);
-    env.wait_cycles(1);
-  endtask
-
   // An 8-byte read of word w of line la
   function axl_axi_txn word_read(int p, bit [33:0] la, int w);
     axl_axi_txn t;
     t = mk(1'b0, p, 7, {la, 6'd0} + 40'(8 * w), 0, 3, AXL_BURST_INCR);
     return t;
   endfunction
-
-  // Run the patrol scrubber until two passes have completed (every line checked at least once
-  // after the call), then turn it off; ok = 0 on time-out
-  task scrub_two_passes(output bit ok);
-    bit [31:0] d;
-    bit [15:0] p0;
-    longint    t0;
-    longint    limit;
-    reg_read(R_SCRUB_PASS, d);
-    p0 = d[15:0];
-    reg_write(R_SCRUB_INTERVAL, 32'd1);
-    limit = 2 * longint'(DV_CFG.num_ways) * longint'(DV_CFG.sets_per_bank) * SCRUB_STEP_MAX;
-    t0 = env.cycle();
-    ok = 1'b0;
-    while (env.cycle() - t0 < limit) begin
-      env.wait_cycles(64);
-      reg_read(R_SCRUB_PASS, d);
-      if (16'(d[15:0] - p0) >= 16'd2) begin
-        ok = 1'b1;
-        break;
-      end
-    end
-    reg_write(R_SCRUB_INTERVAL, 32'd0);
-    check(ok, $sformatf("the patrol scrubber did not complete two passes in %0d cycles", limit));
-  endtask
 
   // Uncorrectable word 0 of a dirty line of bank b (by_scrub: found first by the scrubber)
   task ue_dirty_case(bit by_scrub = 1'b0);
