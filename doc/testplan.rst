@@ -476,16 +476,24 @@ stress              integrated random stress, three phases on every port at once
                     ``+STRESS_MAINT=1`` maintenance commands under traffic (clean and
                     clean-and-invalidate by range, set and way, partition, whole cache;
                     range cleans aimed at shared lines being written, with writes into
-                    the range from random ports, in ascending line order and again, from
-                    the start of the MAINT_CMD write until the command completes (at
-                    most 96); invalidate
+                    the first two lines of the range (the walk's first operations, one
+                    line a cycle) from random ports, a write every 2 to 6 cycles, from
+                    before the MAINT_CMD write, which waits until the first of them has
+                    completed, until the command completes (at most 96); invalidate
                     of the read-only region, of a partition and of the whole cache,
                     entered in the model by the maintenance driver; after a range clean
                     every written byte of the range in the DRAM model must be legal at
                     the command's queueing; at least 4 clean_over_writes races),
                     ``+STRESS_SPLIT=1`` scratchpad splits both ways with window traffic
                     (model: opened ways zero; both directions completed, a dirty line
-                    written back by a split), ``+STRESS_SCRUB=1`` the patrol scrubber;
+                    written back by a split), ``+STRESS_SCRUB=1`` the patrol scrubber
+                    (interval 8 to 64 per phase) and once a run a single-bit data error
+                    left to it: one bank kept free of random traffic and prefetches
+                    until idle, a fresh line of it written whole, one data bit armed
+                    and word 0 written whole, then the scrubber at interval 1 with the
+                    bank quiet until it has found the error, which it must within two
+                    passes (an injection armed under traffic lands in a line the
+                    traffic uses and is usually met by an access first);
                     seed 2 of the test list runs maintenance and scrubber, seed 3 the
                     splits; read-back
 stress_err          stress plus, in its last phase, atomics on the DRAM error lines and
@@ -550,10 +558,19 @@ chapter and the Partition control chapter (Split sequence).
   model has an invalidation record for every written line of the scope (for set and way, every
   line of that bank and set, whose earlier values stay legal too, since the way of a line is
   not known; for a partition, the lines the test gave that partition): each byte may then read
-  the memory image at the record (which only write-backs of data written since tq change) or
-  the value of any write not completed before tq. A memory byte that no
-  write and no never-written content explains is an error. A later write covers the record as
-  any write does.
+  memory's data as it was when the operation acted on the line, or the value of any write not
+  completed before tq (the Maintenance engine chapter, Semantics: a racing write or AtomicStore
+  is kept if it reaches the bank after the operation, discarded with the line if before).
+  Memory's data at the operation is the DRAM image at the queueing (the maintenance driver
+  takes it when it pushes the command), the line's value at tq (dirty data written back between
+  the queueing and the operation) or the DRAM image at the record (write-backs after the
+  operation carry data written since tq). An AtomicStore that may have met the invalidation is
+  entered after the record, from original values that include it. A memory byte at the record
+  that no write, no AtomicStore still held (from its possible results) or write still in flight,
+  and no never-written content explains is an error. A later write covers the record as any
+  write does. An invalidation is no write for the exclusive monitor (only a write of the line
+  at the bank clears its reservations, architecture, Exclusive accesses): an exclusive write
+  after it may succeed.
 * Scratchpad window: its size over time; an access decodes against the window at its address
   handshake, and so do the never-written bytes a read returns (zero in the window). A growing
   window adds ways that read zero (a zero record for each of their lines written before) and
