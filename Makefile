@@ -139,6 +139,9 @@ clean:
 # dv/coverage/exclusions.txt; the cover goals are checked over both lists. The runs of an earlier
 # make test (COVERAGE=1, the default) are taken from its logs and data files (--reuse); from a
 # clean tree this target runs the test list itself. Run it after make test, not beside it.
+# Every run writes its data file however it ends (the testbench's simulation loop), so known
+# failures are merged with the code they ran; a known failure without a data file (a crash) is
+# named in the report and not merged; any other missing data file fails the target.
 # ------------------------------------------------------------------------------------------------
 COV_DIR := $(BUILD)/coverage
 
@@ -147,10 +150,8 @@ coverage:
 	  --unit-dir $(UNIT_DIR) --code-coverage --reuse
 	@command -v verilator_coverage > /dev/null || \
 	  { echo "coverage: FAILED, verilator_coverage not found"; exit 1; }
-	@dats=$$(awk '!/^#/ {print $$2}' $(COV_DIR)/runs.txt); \
-	missing=$$(for d in $$dats; do [ -f "$$d" ] || echo "$$d"; done); \
-	[ -n "$$dats" ] && [ -z "$$missing" ] || \
-	  { echo "coverage: FAILED, coverage data missing:" $$missing; exit 1; }; \
+	@dats=$$(python3 dv/coverage/report.py --runs $(COV_DIR)/runs.txt --merge-list) || \
+	  { echo "coverage: FAILED, coverage data missing"; exit 1; }; \
 	rm -rf $(COV_DIR)/annotated; \
 	verilator_coverage --write $(COV_DIR)/merged.dat --write-info $(COV_DIR)/merged.info \
 	  --annotate $(COV_DIR)/annotated $$dats > $(COV_DIR)/merge.log 2>&1 || \

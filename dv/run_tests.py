@@ -22,8 +22,10 @@ check that cannot run fails.
 
 Code coverage (--code-coverage): every simulator is built with Verilator line coverage (which
 counts every branch arm of if, case and ?: as a point) and the covergroups (user coverage), and
-every run writes <build>/coverage/dat/<run>.dat; <build>/coverage/runs.txt lists the runs of
-the call with their data files. --testlist may be given more than once. --reuse takes a run
+every run writes <build>/coverage/dat/<run>.dat, however it ends (the testbench's simulation
+loop dv/tb/axl_sim_main.cpp writes it on $finish, on a failed assertion or $fatal, and on the
+SIGTERM that a run past its time-out gets before it is killed); <build>/coverage/runs.txt lists
+the runs of the call with their data files and verdicts (passed, failed, known). --testlist may be given more than once. --reuse takes a run
 from an earlier call instead of running it again when its log ends with the exit status line,
 is newer than its simulator and, with code coverage, its data file exists.
 """
@@ -40,10 +42,16 @@ import threading
 import time
 
 # -Werror-USERERROR: an elaboration check ($error in a generate block) stops the build even
-# though other warnings do not. --main --exe: a simulator binary (the C++ build is run by this
-# script through the job server instead of Verilator's --build).
-SIM_FLAGS = ["--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Werror-USERERROR",
+# though other warnings do not. --exe: a simulator binary (the C++ build is run by this script
+# through the job server instead of Verilator's --build), with the testbench's own simulation
+# loop SIM_MAIN (it writes the coverage data on every way a run ends), which finds the model
+# through the header SIM_TOP_H that this script writes into the build folder.
+SIM_FLAGS = ["--cc", "--exe", "--timing", "--assert", "-Wno-fatal", "-Werror-USERERROR",
              "--x-initial", "unique", "--x-assign", "unique", "-O1"]
+SIM_MAIN = "dv/tb/axl_sim_main.cpp"
+SIM_TOP_H = "axl_sim_top.h"
+# Seconds a timed-out run has, after SIGTERM, to end and write its coverage before SIGKILL
+TERM_GRACE = 60
 # Line coverage (block and branch points) and the covergroups, with --code-coverage
 COV_FLAGS = ["--coverage-line", "--coverage-user"]
 TB_TOP = "axl_tb_top"
@@ -136,19 +144,32 @@ def clean_env():
 
 
 def run_logged(cmd, log, timeout=None, env=None, append=False, cwd=None):
-    """Run cmd with stdout and stderr to log; return (exit status or None on time-out, seconds)."""
+    """Run cmd with stdout and stderr to log; return (exit status or None on time-out, seconds).
+    A run past its time-out gets SIGTERM (a simulator then ends its run and writes its coverage
+    data) and, TERM_GRACE seconds later, SIGKILL; it counts as timed out either way."""
     start = time.monotonic()
     with open(log, "a" if append else "w") as f:
         f.write("# " + " ".join(cmd) + "\n")
         f.flush()
         try:
-            rc = subprocess.run(cmd, stdout=f, stderr=subprocess.STDOUT, timeout=timeout,
-                                env=env if env is not None else clean_env(), cwd=cwd).returncode
-        except subprocess.TimeoutExpired:
-            rc = None
+            proc = subprocess.Popen(cmd, stdout=f, stderr=subprocess.STDOUT,
+                                    env=env if env is not None else clean_env(), cwd=cwd)
         except OSError as err:
             f.write(f"cannot run {cmd[0]}: {err}\n")
-            rc = 127
+            f.write("# exit status 127\n")
+            return 127, time.monotonic() - start
+        try:
+            rc = proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            proc.terminate()
+            try:
+                proc.wait(timeout=TERM_GRACE)
+            except subprocess.TimeoutExpired:
+                proc.kill()
+                proc.wait()
+            f.flush()
+            f.write(f"# timed out after {timeout} s\n")
+            rc = None
         f.write(f"# exit status {rc}\n")
     return rc, time.monotonic() - start
 
@@ -221,9 +242,9 @@ class Runtime:
         if not src.is_file() or src.read_text() != text:
             src.write_text(text)
         prefix = "Vaxl_vlt_runtime"
-        rc, _ = run_logged(["verilator"] + SIM_FLAGS + ["-j", "1", str(src), "--top-module",
-                            "axl_vlt_runtime", "--Mdir", str(self.dir), "--prefix", prefix],
-                           self.log)
+        rc, _ = run_logged(["verilator", "--main"] + SIM_FLAGS
+                           + ["-j", "1", str(src), "--top-module", "axl_vlt_runtime", "--Mdir",
+                              str(self.dir), "--prefix", prefix], self.log)
         if rc == 0:
             rc, _ = run_logged(["make", "-C", str(self.dir), "-f", f"{prefix}.mk"]
                                + [o + ".o" for o in RUNTIME_OBJS], self.log,
@@ -409,7 +430,7 @@ def main():
             mdir = build / "sim" / preset
             cmd = (["verilator"] + SIM_FLAGS + ["-j", str(args.vjobs),
                    f'+define+AXL_PRESET="{preset}"', "-Irtl/common", "-f", args.rtl_f,
-                   "-f", args.dv_f, "--top-module", TB_TOP, "--Mdir", str(mdir),
+                   "-f", args.dv_f, SIM_MAIN, "--top-module", TB_TOP, "--Mdir", str(mdir),
                    "-o", f"V{TB_TOP}"])
             builds[bname] = dict(cmd=cmd, log=logs / f"build_{preset}.log", mdir=mdir,
                                  prefix=f"V{TB_TOP}",
@@ -436,7 +457,8 @@ def main():
                 cmd = (["verilator"] + SIM_FLAGS + ["-j", str(args.vjobs), "-Irtl/common"]
                        + extra + (["-f", str(flist)] if flist.is_file() else [])
                        + ([] if tb.name in listed else [str(tb)])
-                       + ["--top-module", tb.stem, "--Mdir", str(mdir), "-o", f"V{tb.stem}"])
+                       + [SIM_MAIN, "--top-module", tb.stem, "--Mdir", str(mdir),
+                          "-o", f"V{tb.stem}"])
                 rank = list_bytes([flist] + vlists, [] if tb.name in listed else [tb])
                 builds[name] = dict(cmd=cmd,
                                     log=logs / f"build_unit_{udir.name}_{tb.stem}{suffix}.log",
@@ -485,6 +507,13 @@ def main():
     def do_build(bname, order):
         b = builds[bname]
         b["mdir"].mkdir(parents=True, exist_ok=True)
+        # The model class for the simulation loop of SIM_MAIN (unchanged text: kept, so that
+        # make does not rebuild an unchanged simulator)
+        top_h = b["mdir"] / SIM_TOP_H
+        text = (f"// Model of this build, for {SIM_MAIN} (written by dv/run_tests.py)\n"
+                f"#include \"{b['prefix']}.h\"\n#define AXL_SIM_TOP {b['prefix']}\n")
+        if not top_h.is_file() or top_h.read_text() != text:
+            top_h.write_text(text)
         # Priorities: smaller is more urgent. Runs of a build come before any build step of a
         # lower rank; a build's compile comes before front ends of lower rank.
         base = order * 3
@@ -545,12 +574,16 @@ def main():
         out = build / "coverage" / "runs.txt"
         out.parent.mkdir(parents=True, exist_ok=True)
         with open(out, "w") as f:
-            f.write("# run data_file verdict (dv/run_tests.py --code-coverage)\n")
+            f.write("# run data_file verdict: passed, failed, or known (a failure listed in the "
+                    "known failures) (dv/run_tests.py --code-coverage)\n")
             for name, bname, _, _ in runs:
                 if bname is None:
                     continue
                 ok = results.get(name, (False,))[0]
-                f.write(f"{name} {dat_files.get(name, '-')} {'passed' if ok else 'failed'}\n")
+                test = name.split("/")[1] if not name.startswith("unit/") else name
+                listed = name in known or test in known
+                state = "passed" if ok else ("known" if listed else "failed")
+                f.write(f"{name} {dat_files.get(name, '-')} {state}\n")
         if reused:
             print(f"{len(reused)} runs taken from an earlier call (--reuse)")
 

@@ -2,15 +2,25 @@
 """Line and branch coverage table of the RTL, per unit (rtl/ folder) and in total.
 
 Reads the coverage data that verilator_coverage merged over every run (--merged), the run list
-of dv/run_tests.py (--runs) and the exclusions (--exclusions: lines "<file> | <exact source
-line, stripped> | <reason>"). A Verilator line point (t=line: statement blocks and case items)
-covers the source lines of its range; a line counts as hit when a point covering it was hit in
-any instance of any run. A branch point (t=branch: each arm of an if, ?: or case decision) is
+of dv/run_tests.py (--runs: run, data file, verdict passed, failed or known) and the exclusions
+(--exclusions: lines "<file> | <exact source line, stripped> | <reason>"; a function's header
+line stands for the whole function; the reason starts with its kind, "unreachable:",
+"assertion-only:" or "defensive default:"). A Verilator line point (t=line: statement blocks
+and case items) covers the source lines of its range; a line counts as hit when a point covering
+it was hit in any instance of any run. A branch point (t=branch: each arm of an if, ?: or case decision) is
 one point per source position, hit when any instance of any run hit it. Files under rtl/ count,
 except the behavioral models of the ASAP7 macros (rtl/common/asap7: simulation stand-ins of
 the technology macros, not the product's logic). Fails (exit 1) when a unit or the total is
-under the target, when a data line cannot be parsed, when a run's data file is missing, or when
-an exclusion matches no source line or more than one.
+under the target, when a data line cannot be parsed, when a run's data file is missing, when
+an exclusion matches no source line or more than one or covers no point, or when code excluded
+as unreachable or as a defensive default was executed by a run.
+
+Runs that end early (a failed assertion, $fatal, the runner's time-out) still write their data
+(the testbench's simulation loop writes it on every exit) and are merged like any other: the
+code they ran was run. A run listed as a known failure that left no data file (a crash) is not
+merged and is named in the report; any other run without its data file fails the target.
+With --merge-list the script only prints the data files to merge, one a line, and fails on a
+missing one that is not a known failure's.
 """
 import argparse
 import pathlib
@@ -19,6 +29,11 @@ import sys
 SCOPE = "rtl/"
 NOT_RTL = ("rtl/common/asap7/",)
 KINDS = ("line", "branch")
+# The allowed kinds of exclusion: code no run of a shipped configuration can execute, code that
+# exists only for assertions, and a defensive default proved unreachable. Code excluded as
+# unreachable or as a defensive default that a run did execute fails the target.
+REASONS = ("unreachable:", "assertion-only:", "defensive default:")
+NEVER_RUN = ("unreachable:", "defensive default:")
 
 
 def parse_dat(path):
@@ -57,7 +72,9 @@ def parse_dat(path):
 
 
 def read_exclusions(path, root):
-    """[(file, line number, text, reason)]; errors for stale or ambiguous entries."""
+    """[(file, first line, last line, text, reason)]; errors for stale or ambiguous entries.
+    An entry names one source line; an entry naming a function's header line covers the whole
+    function, through its endfunction."""
     rows, errors = [], []
     for num, text in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
         if not text.strip() or text.lstrip().startswith("#"):
@@ -67,14 +84,58 @@ def read_exclusions(path, root):
             errors.append(f"{path}:{num}: needs '<file> | <source line> | <reason>'")
             continue
         f, src, reason = parts
+        if not reason.startswith(REASONS):
+            errors.append(f"{path}:{num}: the reason must start with one of {', '.join(REASONS)}")
+            continue
         p = root / f
         lines = p.read_text().splitlines() if p.is_file() else []
         hits = [i for i, line in enumerate(lines, 1) if line.strip() == src]
         if len(hits) != 1:
             errors.append(f"{path}:{num}: '{src}' found {len(hits)} times in {f}")
             continue
-        rows.append((f, hits[0], src, reason))
+        last = hits[0]
+        if src.startswith("function "):
+            ends = [i for i, line in enumerate(lines, 1)
+                    if i > hits[0] and line.strip().startswith("endfunction")]
+            if not ends:
+                errors.append(f"{path}:{num}: no endfunction after '{src}' in {f}")
+                continue
+            last = ends[0]
+        rows.append((f, hits[0], last, src, reason))
     return rows, errors
+
+
+def read_runs(path):
+    """[(run, data file, verdict)] of the run list; errors for malformed lines."""
+    rows, errors = [], []
+    for num, line in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        r = line.split()
+        if len(r) != 3 or r[2] not in ("passed", "failed", "known"):
+            errors.append(f"{path}:{num}: unparsed run line: {line[:80]}")
+            continue
+        rows.append(tuple(r))
+    return rows, errors
+
+
+def merge_list(path):
+    """Print the data files to merge; 1 when one is missing (not a known failure's) or none."""
+    rows, errors = read_runs(path)
+    files = []
+    for run, dat, verdict in rows:
+        if pathlib.Path(dat).is_file():
+            files.append(dat)
+        elif verdict != "known":
+            errors.append(f"run {run} ({verdict}): coverage data file missing ({dat})")
+    if not files:
+        errors.append(f"no coverage data file in {path}")
+    for e in errors:
+        print(f"coverage: ERROR {e}", file=sys.stderr)
+    if errors:
+        return 1
+    print("\n".join(files))
+    return 0
 
 
 def unit_of(f):
@@ -84,20 +145,28 @@ def unit_of(f):
 
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    ap.add_argument("--merged", required=True)
+    ap.add_argument("--merged")
     ap.add_argument("--runs", required=True)
-    ap.add_argument("--exclusions", required=True)
-    ap.add_argument("--out", required=True)
+    ap.add_argument("--exclusions")
+    ap.add_argument("--out")
     ap.add_argument("--target", type=float, default=90.0, help="percent, lines and branches")
+    ap.add_argument("--merge-list", action="store_true",
+                    help="print the data files of --runs to merge and exit")
     args = ap.parse_args()
+    if args.merge_list:
+        return merge_list(args.runs)
+    if not (args.merged and args.exclusions and args.out):
+        ap.error("--merged, --exclusions and --out are needed for the report")
     root = pathlib.Path(".")
     errors = []
 
-    runs = [l.split() for l in pathlib.Path(args.runs).read_text().splitlines()
-            if l.strip() and not l.startswith("#")]
-    for r in runs:
-        if len(r) != 3 or not pathlib.Path(r[1]).is_file():
-            errors.append(f"run {r[0]}: coverage data file missing ({' '.join(r[1:2])})")
+    runs, errors = read_runs(args.runs)
+    # Known failures without data (not merged) are named; any other missing file fails.
+    unmerged = [r for r in runs if not pathlib.Path(r[1]).is_file()]
+    for r in unmerged:
+        if r[2] != "known":
+            errors.append(f"run {r[0]}: coverage data file missing ({r[1]})")
+    runs = [r for r in runs if r not in unmerged]
     try:
         points, spans = parse_dat(args.merged)
     except (OSError, ValueError, KeyError) as err:  # an unparsed line fails the target
@@ -107,8 +176,13 @@ def main():
         errors.append(f"no RTL coverage points in {args.merged}")
     excl, excl_errors = read_exclusions(args.exclusions, root)
     errors += excl_errors
-    excluded_at = {(f, n): reason for f, n, _, reason in excl}
+    excluded_at = {}  # (file, line) -> the exclusion's first line
+    for f, first, last, _, _ in excl:
+        for n in range(first, last + 1):
+            excluded_at[(f, n)] = first
     used = set()
+    never_run = {(f, first): reason.split(":")[0] for f, first, _, _, reason in excl
+                 if reason.startswith(NEVER_RUN)}
 
     # Line hits per (file, line); branch points per position
     line_hit = {}
@@ -116,14 +190,18 @@ def main():
     for key, count in points.items():
         f, l, _, _, kind = key
         if (f, l) in excluded_at:
-            used.add((f, l))
+            first = excluded_at[(f, l)]
+            used.add((f, first))
+            if count and (f, first) in never_run:
+                errors.append(f"{f}:{l}: excluded as '{never_run[(f, first)]}' but executed "
+                              f"{count} times")
             continue
         if kind == "line":
             for n in spans[key]:
                 line_hit[(f, n)] = max(line_hit.get((f, n), 0), count)
         else:
             branch[key] = count
-    for f, n, src, _ in excl:
+    for f, n, _, src, _ in excl:
         if (f, n) not in used:
             errors.append(f"exclusion '{src}' ({f}) covers no coverage point")
 
@@ -174,10 +252,25 @@ def main():
     missed = [f"line   {f}:{n}" for (f, n), c in sorted(line_hit.items()) if not c]
     missed += [f"branch {f}:{l} col {c} {o}" for (f, l, c, o, _), cnt in sorted(branch.items())
                if not cnt]
+    verdicts = {}
+    for r in runs:
+        verdicts[r[2]] = verdicts.get(r[2], 0) + 1
     runs_text = [f"  {r[0]} ({r[2]})" for r in runs]
-    pathlib.Path(args.out).write_text(table + "\n\n# runs\n" + "\n".join(runs_text)
-                                      + "\n\n# not hit\n" + "\n".join(missed) + "\n")
+    unmerged_text = [f"  {r[0]} ({r[2]}, no data file {r[1]})" for r in unmerged]
+    excl_text = [f"  {f}:{n}" + (f"-{m}" if m != n else "") + f": {src} -- {reason}"
+                 for f, n, m, src, reason in excl]
+    summary = (f"# runs merged: {len(runs)} ("
+               + ", ".join(f"{n} {v}" for v, n in sorted(verdicts.items()))
+               + f"; known failures merge the code they ran); not merged: {len(unmerged)}")
+    pathlib.Path(args.out).write_text(
+        table + "\n" + summary + "\n\n# runs merged (verdict)\n" + "\n".join(runs_text)
+        + "\n\n# runs not merged (known failures without a data file)\n"
+        + ("\n".join(unmerged_text) or "  none") + "\n\n# exclusions\n"
+        + ("\n".join(excl_text) or "  none") + "\n\n# not hit\n" + "\n".join(missed) + "\n")
     print(table)
+    print(summary)
+    for line in unmerged_text:
+        print(f"coverage: not merged:{line}")
     print(f"coverage: report {args.out} (runs and points not hit)")
     for e in errors:
         print(f"coverage: ERROR {e}")

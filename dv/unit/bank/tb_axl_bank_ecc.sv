@@ -12,7 +12,8 @@
 //            error answered SLVERR (TAG_UE) with the way invalidated; a read hit with a
 //            correctable word followed at once by a whole-word write of that word; and an
 //            uncorrectable word in a clean line met by a read or an AtomicLoad: the line is
-//            fetched again, the access answers OKAY with correct data, DATA_UE is reported once.
+//            fetched again, the access answers OKAY with correct data, DATA_UE is reported once;
+//            tag errors logged with the way of their entry (allocation confined to one way).
 // Preset: Gateway, or Controller / Midpoint with +define+AXL_CONTROLLER / +define+AXL_MIDPOINT.
 // Prints one TEST PASSED / TEST FAILED line; a watchdog fails a hang.
 // -----------------------------------------------------------------------------------------------
@@ -489,9 +490,42 @@ module tb_axl_bank_ecc;
     read_check(la, AXL_RESP_OKAY, "11 read after the atomic");
     expect_no_event("11 read after the atomic");
 
+    // 12. the logged way of tag errors: partition 0 may allocate in one way only (its way
+    //     mask), so the line's entry is in that way; a correctable entry in way ways - 2 and an
+    //     uncorrectable one in the top way, with no other entry of the set in error, must be
+    //     logged with that way (ERR_LOC way: the way of the tag entry in error)
+    for (int k = 0; k < 2; k++) begin
+      int unsigned w;
+      axl_err_evt_t e;
+      w = Cfg.num_ways - 1 - k;
+      cfg.part_way_mask[0] = AXL_MAX_WAYS'(1) << w;
+      la = make_la(10 + k, 1);
+      read_check(la, AXL_RESP_OKAY, $sformatf("12 read miss into way %0d", w));
+      cfg.part_way_mask[0] = '1;
+      arm((k == 0) ? 2 : 1, 0, BankIdx);
+      write_check(la, word_mask(1), $sformatf("12 whole-word write hit in way %0d", w));
+      expect_done(4 + k, 7, "12 tag write");
+      if (k == 0) read_check(la, AXL_RESP_SLVERR, "12 read of the uncorrectable entry");
+      else read_check(la, AXL_RESP_OKAY, "12 read of the correctable entry");
+      if (evq.size() > 0) begin
+        e = evq[0];
+        check(int'(e.way) == int'(w), $sformatf(
+              "12 %s tag error logged in way %0d, expected %0d",
+              (k == 0) ? "uncorrectable" : "correctable",
+              e.way,
+              w
+              ));
+      end
+      expect_event((k == 0) ? AXL_ERR_TAG_UE : AXL_ERR_TAG_CE, la, -1, "12 tag error");
+      expect_no_event("12 tag error, one event");
+      if (k == 0) model[la] = mem_get(la);
+      read_check(la, AXL_RESP_OKAY, "12 read after the tag error");
+      expect_no_event("12 read after the tag error");
+    end
+
     dn = poisoned_wb;
     check(dn == 0, "poisoned write-back");
-    expect_done(3, 7, "end");
+    expect_done(5, 7, "end");
     $display("tag injections %0d, data injections %0d", tag_done_n, data_done_n);
     if (errors == 0) $display("TEST PASSED tb_axl_bank_ecc (%s)", Preset);
     else $display("TEST FAILED tb_axl_bank_ecc (%s): %0d errors", Preset, errors);
