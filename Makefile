@@ -391,7 +391,9 @@ formal:
 # mutants: the one-line RTL faults of dv/mutants/mutants.txt, each applied to a copy of rtl/ and
 # dv/ under build/mutants/<id> and run against its test (dv/mutants/run_mutants.py); fails when
 # a fault expected to be killed survives, builds with an error or times out, or when an old text
-# is missing or not unique. MUTANT_JOBS faults run at the same time, each on two CPU slots.
+# is missing or not unique. MUTANT_JOBS faults run at the same time, each on two CPU slots. The
+# copies are built with every generated C++ file compiled on its own and without optimization,
+# through a compiler cache that they share (the unchanged files are compiled once).
 # ------------------------------------------------------------------------------------------------
 MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))
 

@@ -926,40 +926,42 @@ of any run, a branch arm (Verilator's branch points) when it was taken in any in
 testbenches are not counted; neither are the behavioral models of the ASAP7 macros
 (``rtl/common/asap7``), which stand in for the technology macros. The target is 90% of lines
 and 90% of branches, per unit and in total; a unit under it fails the target with its figures.
-Exclusions sit in ``dv/coverage/exclusions.txt``, one source line each with its reason
-(unreachable in every shipped configuration, assertion-only code, or a defensive default
-proved unreachable); an exclusion whose line is missing or not unique fails the target. A
-missing data file, a line of the merged data that cannot be parsed or a failed merge fails it
-too. The report (``build/coverage/report.txt``) names every run merged and lists every point
-not hit. The cover goals of ``dv/tests/cover_goals.txt`` are checked in the same call over both
-test lists (run ``coverage/goals``).
 
-Measured so far (partial; not a ``make coverage`` result): the data files of the first 53 runs
-of a CI run of this revision, merged by ``verilator_coverage`` and tabulated by
-``dv/coverage/report.py`` (12 Controller and 34 Midpoint top-level runs and 7 bank unit
-testbench runs; no Gateway run, no other unit testbench, no longer stress seed, no exclusion).
-The full target had not finished when these figures were taken.
+Runs that end early. Every simulator runs the testbench's own simulation loop
+(``dv/tb/axl_sim_main.cpp``, in place of Verilator's generated one), which writes the coverage
+data however the run ends: at ``$finish``, after a failed assertion or ``$fatal`` (Verilator's
+fatal path runs the loop's exit callback before the simulator exits with status 1), and on the
+SIGTERM that the runner sends a run past its time-out (the loop stops at the next time step,
+runs the final blocks and exits with status 1; SIGKILL follows 60 s later). A run that stops
+early still fails as before; its data holds the code it ran, and it is merged like any other
+run. This is how a known failure is treated: it is merged, and the report names it with its
+verdict. A known failure that left no data file (a crash of the simulator) is not merged and is
+named in the report under "runs not merged"; any other run without its data file, a line of the
+merged data that cannot be parsed, or a failed merge fails the target.
 
-========= =============== ======== ================ ========
-unit      lines           line %   branches         branch %
-========= =============== ======== ================ ========
-bank      966 / 1011      95.5     381 / 394        96.7
-common    89 / 123        72.4     74 / 82          90.2
-ecc       49 / 49         100.0    25 / 32          78.1
-maint     162 / 168       96.4     111 / 118        94.1
-mem       43 / 43         100.0    30 / 30          100.0
-pf        124 / 124       100.0    79 / 80          98.8
-port      225 / 225       100.0    233 / 234        99.6
-regs      264 / 277       95.3     64 / 70          91.4
-top       20 / 20         100.0    0 / 0            --
-xbar      49 / 49         100.0    12 / 12          100.0
-total     1991 / 2089     95.3     1009 / 1052      95.9
-========= =============== ======== ================ ========
+Exclusions sit in ``dv/coverage/exclusions.txt``, one source line each with its reason; the
+reason starts with its kind, ``unreachable:`` (no run of any shipped configuration can execute
+the code), ``assertion-only:`` or ``defensive default:`` (proved unreachable: the proof or the
+invariant named). An entry that names a function's header line stands for the whole function.
+An exclusion whose line is missing or not unique, or that covers no coverage point, fails the
+target, and so does code excluded as unreachable or as a defensive default that a run executed.
+The exclusions of this revision are the 15 constant functions of the common cells that compute
+localparams at elaboration (the SECDED position and check-bit masks, the one-hot encoder's index
+masks, the RAM wrappers' macro choice under ``AXL_ASAP7``): Verilator keeps their bodies as
+code with coverage points, but no simulation calls them, so they read as never run in every
+configuration. No other code is excluded; the wrappers' macro paths are run by the ``AXL_ASAP7``
+variants of the common cells' unit testbenches. Code that was reachable but not run got a test:
+the age counter saturation of ``axl_wrr_arb`` (``tb_axl_wrr_arb_age``); the encoders and the
+synchronizers have unit testbenches of their own (``tb_axl_enc``, ``tb_axl_sync``; Common cells
+chapter, section "Verification").
 
-Under the target in this partial merge: common lines (the SECDED encoder and decoder functions
-and the one-hot encoder, whose unit testbenches were not yet merged) and ecc branches (the
-patrol scrubber, whose scrub test had not yet run). No exclusion has been written:
-``dv/coverage/exclusions.txt`` holds only its header.
+The report (``build/coverage/report.txt``) has the table, the number of runs merged by verdict
+(passed, failed, known failure), every run merged with its verdict, the runs not merged, the
+exclusions with their reasons, and every point not hit. The cover goals of
+``dv/tests/cover_goals.txt`` are checked in the same call over both test lists (run
+``coverage/goals``).
+
+Measured: see the figures of ``.ci/run`` below (README, section "Build and test").
 
 Verilator builds covergroups with ``--coverage-user``; ``get_coverage()`` returns 0 there, so
 no test asserts on covergroup coverage: it is read from the coverage data file. Each test
@@ -1455,6 +1457,13 @@ unit: fifo     default    axl_fifo: count on push only                    killed
 unit: ram      default    axl_ram_sp: column write enable ignores ``be``  killed (mismatches)
 unit: secded   default    axl_secded_dec: last position ``<=`` -> ``<``   killed (mismatches)
 unit: wrr_arb  default    axl_wrr_arb: aging ``>`` -> ``>=``              killed (mismatches)
+unit: wrr_age  default    axl_wrr_arb: age counter wraps instead of       killed (grant after
+                          saturating                                      512 cycles, assertion)
+unit: enc      default    axl_popcount: node sum ``+`` -> ``|``           killed (mismatches)
+unit: sync     default    axl_reset_sync: test enable ignored             killed (test mode)
+unit: bank_ecc Controller axl_bank_tag_check: logged way of an            killed (logged way)
+                          uncorrectable tag entry -> the correctable      (m04 below)
+                          one's
 unit: port_fe  Controller axl_port_wr: W strobe dropped                   killed (errors)
 unit: miss     Controller axl_mem_rd_path: critical beat test inverted    killed (errors)
 unit: bank     Controller axl_bank_hazard: S4 tag-write set term removed  killed (read data)

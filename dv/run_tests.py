@@ -381,6 +381,11 @@ def main():
                     help="build with line and user coverage; every run writes a data file")
     ap.add_argument("--reuse", action="store_true",
                     help="take finished runs of an earlier call instead of running them again")
+    ap.add_argument("--vflag", action="append", default=[],
+                    help="extra Verilator option of every simulator build (more than once)")
+    ap.add_argument("--make-var", action="append", default=[],
+                    help="NAME=VALUE for the C++ build of every simulator (more than once), "
+                         "e.g. OPT_FAST=-O0")
     ap.add_argument("--only", action="append", default=[],
                     help="run only the named unit testbench runs (unit/<folder>/<tb>[_<v>])")
     args = ap.parse_args()
@@ -388,6 +393,7 @@ def main():
         args.testlist = ["dv/tests/testlist.txt"]
     if args.code_coverage:
         SIM_FLAGS.extend(COV_FLAGS)
+    SIM_FLAGS.extend(args.vflag)
     t_start = time.monotonic()
 
     for tool in ("verilator", "make"):
@@ -529,8 +535,8 @@ def main():
             try:
                 with open(b["log"], "a") as f:
                     f.write(f"# run-time library {'copied' if shared else 'compiled here'}\n")
-                rc, t_cc = run_logged(["make", "-C", str(b["mdir"]), "-f", f"{b['prefix']}.mk"],
-                                      b["log"], env=js.make_env(), append=True)
+                rc, t_cc = run_logged(["make", "-C", str(b["mdir"]), "-f", f"{b['prefix']}.mk"]
+                                      + args.make_var, b["log"], env=js.make_env(), append=True)
             finally:
                 js.release(token)
         timing[bname] = (t_fe, t_cc)

@@ -297,10 +297,31 @@ arrays of ``tb_axl_fifo`` and ``tb_axl_ram`` onto the macro models):
   output holds, ``in_ready_o`` is high while fewer than two words are held, every word comes
   out, and a run of at least 500 cycles at full rate occurs.
 
+``tb_axl_wrr_arb_age``
+  ``N`` = 3, aging limits 255, 0 and 200. Two requesters of different QoS wait 1,500 cycles with
+  no grant taken, past the nine-bit range of the age counters: the higher QoS wins until both are
+  aged, then the lower index in every later cycle (a counter that wrapped would hand the grant
+  back); after one taken grant the other requester, still aged, wins until the first is aged
+  again. Every cycle is compared with the test's own wait counts.
+
+``tb_axl_enc``
+  ``axl_onehot_enc``, ``axl_prio_enc`` and ``axl_popcount`` at ``N`` = 1, 5 and 16 (the
+  population count also at 33): every value of the narrow instances, every one-hot position,
+  then 20,000 random values, sparse and dense, against the test's own loops (index of the set
+  bit, lowest set index and ``valid_o``, number of set bits); the one-hot encoder gets one-hot or
+  zero inputs only.
+
+``tb_axl_sync``
+  ``axl_sync`` with two and three stages and reset values 0 and 1, its input a level of a
+  3.7 ns clock toggling at random: every destination edge the output is the input as sampled
+  ``Stages`` edges before, and a reset between edges gives the reset value at once.
+  ``axl_reset_sync``: ten resets of random phase and length; ``rst_no`` falls with ``rst_ni``
+  without a clock, is still low at the first edge after ``rst_ni`` rises and high at the second;
+  with ``test_en_i`` high it follows ``rst_ni`` directly.
+
 Each of these testbenches runs with the cells' concurrent assertions on (below), as do the unit
-and top-level tests of every unit that uses the cells. The encoders, ``axl_sync`` and
-``axl_reset_sync`` have no testbench of their own; they are covered by their assertions and by
-the tests of the units that use them.
+and top-level tests of every unit that uses the cells. ``axl_clk_gate`` has no testbench: no
+unit instantiates it yet.
 
 Formal proofs
 -------------

@@ -38,6 +38,14 @@ def read_list(path):
     return rows, errors
 
 
+# Build options of the copies: every generated C++ file compiled on its own (no grouping into
+# a few large files), so that the compiler cache (ccache, shared by the copies) recompiles only
+# the files that the fault changed, and the model's code compiled without optimization (the
+# faults' tests are short; compiling takes far longer than running). The model is the same.
+VFLAGS = ["--output-groups", "0"]
+MAKE_VARS = ["OPT_FAST=-O0"]
+
+
 def run_one(m, build, timeout, vjobs):
     """(outcome, detail, seconds): outcome killed, survived, build error, time-out or error."""
     t0 = time.monotonic()
@@ -51,6 +59,7 @@ def run_one(m, build, timeout, vjobs):
     (work / "known_fail.txt").write_text("# none: every failure of the fault's test counts\n")
     cmd = [sys.executable, "dv/run_tests.py", "--build", "build", "--known-fail",
            "known_fail.txt", "--jobs", str(vjobs), "--vjobs", str(vjobs), "--timeout", str(timeout)]
+    cmd += [f"--vflag={v}" for v in VFLAGS] + [f"--make-var={v}" for v in MAKE_VARS]
     if m["test"][0] == "unit":
         folder, run = m["test"][1], m["test"][2]
         (work / "units").mkdir()
