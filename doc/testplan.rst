@@ -1183,7 +1183,7 @@ of each line is the fault chosen for it.
      - ``assign err_way_o  = ue_any ? ue_way : ce_way;``
      - ``assign err_way_o  = ce_way;``
      - unit testbench tb_axl_bank_ecc_controller
-     - survived: tb_axl_bank_ecc passed; needs a check of the logged way of an uncorrectable tag error
+     - killed: tb_axl_bank_ecc (Controller), scenario 12 (added for this fault): uncorrectable tag error logged in way 0, expected 3
    * - m05
      - data
      - ``rtl/bank/axl_bank_status.sv`` line 149 (draw 6)
@@ -1204,21 +1204,21 @@ of each line is the fault chosen for it.
      - ``assign port_wack_o        = wk_data_q;``
      - ``assign port_wack_o        = '0;``
      - rand_mixed seed 1, Controller
-     - not run in this revision (see below)
+     - killed: rand_mixed, assertion ``a_wack_port`` (``axl_port_wtrk``)
    * - m08
      - control
      - ``rtl/maint/axl_part_ctrl_track.sv`` line 109 (draw 11)
      - ``rd_pend_q <= '0;``
      - ``rd_pend_q <= '1;``
      - sp_split seed 1, Controller
-     - not run in this revision (see below)
+     - killed: sp_split, assertion ``a_rd_slot_free`` (``axl_part_ctrl_track``)
    * - m09
      - data
      - ``rtl/bank/axl_bank_status.sv`` line 162 (draw 12)
      - ``dem_miss_i ? AXL_PF_EVT_MISS : AXL_PF_EVT_HIT_PF;``
      - ``dem_miss_i ? AXL_PF_EVT_HIT_PF : AXL_PF_EVT_MISS;``
      - pf_counters seed 1, Midpoint
-     - not run in this revision (see below)
+     - killed: pf_counters, no prefetch issued for ascending demand miss streams
    * - m10
      - control
      - ``rtl/bank/axl_atomic_unit.sv`` line 99 (draw 15)
@@ -1253,7 +1253,7 @@ of each line is the fault chosen for it.
      - ``mem_wr_o      = '0;``
      - ``mem_wr_o      = '1;``
      - thrash seed 1, Controller
-     - not run in this revision (see below)
+     - waived: equivalent fault; every field of ``axl_mem_wr_t`` (wb, la, part) is assigned after this default in the same block, so the default never reaches ``mem_wr_o`` and no test can kill it
    * - m15
      - data
      - ``rtl/mem/axl_mem_rd_path.sv`` line 191 (draw 23)
@@ -1281,7 +1281,7 @@ of each line is the fault chosen for it.
      - ``assign m_awprot_o  = '0;``
      - ``assign m_awprot_o  = '1;``
      - mgr_fields seed 1, Controller
-     - not run in this revision (see below)
+     - killed: mgr_fields, manager 0 AW prot 111
    * - m19
      - control
      - ``rtl/port/axl_port_atop.sv`` line 87 (draw 31)
@@ -1310,7 +1310,7 @@ of each line is the fault chosen for it.
      - ``wr_ptr_q          <= (wr_ptr_q == LastPtr) ? '0 : wr_ptr_q + 1'b1;``
      - ``wr_ptr_q          <= wr_ptr_q;``
      - unit testbench tb_axl_prefetcher_controller
-     - not run in this revision (see below)
+     - killed: tb_axl_prefetcher (Controller), 43,435 errors
    * - m23
      - data
      - ``rtl/bank/axl_atomic_alu.sv`` line 80 (draw 42)
@@ -1370,13 +1370,25 @@ of each line is the fault chosen for it.
      - not run in this revision (see below)
 
 Runs of this revision: the list checks of the target pass (30 faults, 15 in control logic,
-every old text unique in its file; m20 and m26 replaced, as above). ``make mutants`` was run by
-hand after the test suite and stopped after seven faults to leave the machine to the CI run:
-m01, m02, m03, m05, m06 and m23 were killed, m04 survived (its test checks the data and the
-responses but not the way that the error log records for an uncorrectable tag error). The
-other 23 faults have not been run on this revision; the target is not part of CI until every
-fault is killed, proved equivalent or waived. No fault is waived. m05 and m09 run pf_counters
-on Midpoint: its Controller run is a known failure, so it cannot tell a fault from the design.
+every old text unique in its file, one waiver; m20 and m26 replaced, as above). ``make
+mutants`` was run by hand, fault by fault (``dv/mutants/run_mutants.py --ids``), on a machine
+loaded far beyond its eight cores, where one copy's build took 5 to 60 minutes: killed are m01,
+m02, m03, m05, m06 and m23 (revision before), and m04 (after its test was strengthened: scenario
+12 of ``tb_axl_bank_ecc`` confines a line to one way through the partition way mask and checks
+the way logged for its tag errors, a value the specification fixes), m07, m08, m09, m18 and m22.
+m14 is an equivalent fault and waived (reason in the table); an ``eqy`` proof of it was started
+and did not finish on the loaded machine. The other 17 faults (m10 to m13, m15 to m17, m19 to
+m21, m24 to m30) were not run on this revision: ``make mutants`` has not yet passed as a whole,
+so the target's verdict is not known. m05 and m09 run pf_counters on Midpoint: its Controller
+run is a known failure, so it cannot tell a fault from the design.
+
+Verdicts of the list: ``kill`` (the test must fail); ``equivalent: <reason>`` (the fault is not
+simulated; ``eqy`` must prove the module of its file, as changed, equivalent to the product's at
+the module's default parameters, else the target fails; no fault uses it yet); ``waived:
+<reason>`` (at most two; the test must still pass, so a stale waiver fails the target). The
+copies are built with every generated C++ file compiled on its own and without optimization,
+through one compiler cache, so that the files a fault does not change are compiled once; the
+simulation is the same.
 
 Hand-planted faults
 ~~~~~~~~~~~~~~~~~~~

@@ -6,9 +6,12 @@ old text must occur exactly once in its file, else the target fails. The copy's 
 built by dv/run_tests.py and runs the fault's test (a top-level test-list line, or one unit
 testbench run), with no known failures. A run that fails (TEST FAILED, a failed assertion or the
 testbench's cycle watchdog) kills the fault; a pass is a survivor; a build error or a wall-clock
-time-out is no kill. The target fails when a fault expected to be killed is not, when a waived
-fault is killed (the waiver is stale), when more than two are waived, or when the list does not
-hold 30 faults, half of them in control logic. Writes <build>/report.txt.
+time-out is no kill. A fault whose verdict is "equivalent: <reason>" is not simulated: eqy
+(Yosys equivalence checking, SymbiYosys engine) must prove the module of the fault's file, as
+changed, equivalent to the product's at the module's default parameters; a failed, undecided or
+timed-out proof fails the target. The target fails when a fault expected to be killed is not,
+when a waived fault is killed (the waiver is stale), when more than two are waived, or when the
+list does not hold 30 faults, half of them in control logic. Writes <build>/report.txt.
 """
 import argparse
 import concurrent.futures
@@ -46,8 +49,67 @@ VFLAGS = ["--output-groups", "0"]
 MAKE_VARS = ["OPT_FAST=-O0"]
 
 
+EQY_TIMEOUT = 3600  # seconds for one equivalence proof
+# Both designs are read as the product's file list, the fault's module as top, memories mapped
+# to flops (the equivalence engine takes no memories); sequential equivalence by induction.
+EQY_CONFIG = """[gold]
+read_slang -D SYNTHESIS -f {gold} --top {top}
+prep -top {top}
+memory_map
+opt_clean
+
+[gate]
+read_slang -D SYNTHESIS -f {gate} --top {top}
+prep -top {top}
+memory_map
+opt_clean
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc yices
+"""
+
+
+def absolute_list(flist, root, out):
+    """The file list with its rtl/ paths made absolute under root."""
+    lines = []
+    for line in pathlib.Path(flist).read_text().splitlines():
+        for prefix in ("+incdir+", ""):
+            if line.startswith(prefix + "rtl/"):
+                line = prefix + str(root / line[len(prefix):])
+                break
+        lines.append(line)
+    out.write_text("\n".join(lines) + "\n")
+
+
+def prove_one(m, work, t0):
+    """Equivalence proof of the changed module against the product's: (outcome, detail, s)."""
+    if shutil.which("eqy") is None:
+        return "error", "eqy not found", time.monotonic() - t0
+    gold = work / "gold.f"
+    gate = work / "gate.f"
+    absolute_list("rtl/axl_l2c.f", pathlib.Path.cwd(), gold)
+    absolute_list("rtl/axl_l2c.f", work, gate)
+    top = pathlib.Path(m["file"]).stem
+    cfg = work / "equiv.eqy"
+    cfg.write_text(EQY_CONFIG.format(gold=gold, gate=gate, top=top))
+    try:
+        with open(work / "eqy.log", "w") as log:
+            rc = subprocess.run(["eqy", "-f", cfg.name], cwd=work, stdout=log,
+                                stderr=subprocess.STDOUT, timeout=EQY_TIMEOUT).returncode
+    except subprocess.TimeoutExpired:
+        return "time-out", f"eqy: no result within {EQY_TIMEOUT} s", time.monotonic() - t0
+    text = (work / "eqy.log").read_text(errors="replace")
+    secs = time.monotonic() - t0
+    if rc == 0 and "Successfully proved designs equivalent" in text:
+        return "proved", f"eqy: {top} proved equivalent", secs
+    return "not proved", f"eqy exit {rc} (log {work / 'eqy.log'})", secs
+
+
 def run_one(m, build, timeout, vjobs):
-    """(outcome, detail, seconds): outcome killed, survived, build error, time-out or error."""
+    """(outcome, detail, seconds): outcome killed, survived, proved, build error, time-out or
+    error."""
     t0 = time.monotonic()
     work = build / m["id"]
     shutil.rmtree(work, ignore_errors=True)
@@ -56,6 +118,8 @@ def run_one(m, build, timeout, vjobs):
         shutil.copytree(folder, work / folder)
     src = work / m["file"]
     src.write_text(src.read_text().replace(m["old"], m["new"], 1))
+    if m["verdict"].startswith("equivalent:"):
+        return prove_one(m, work, t0)
     (work / "known_fail.txt").write_text("# none: every failure of the fault's test counts\n")
     cmd = [sys.executable, "dv/run_tests.py", "--build", "build", "--known-fail",
            "known_fail.txt", "--jobs", str(vjobs), "--vjobs", str(vjobs), "--timeout", str(timeout)]
@@ -113,8 +177,9 @@ def main():
         n = p.read_text().count(r["old"]) if p.is_file() else 0
         if n != 1:
             errors.append(f"{r['id']}: old text found {n} times in {r['file']}: {r['old']}")
-        if r["verdict"] != "kill" and not r["verdict"].startswith("waived:"):
-            errors.append(f"{r['id']}: verdict must be 'kill' or 'waived: <reason>'")
+        if r["verdict"] != "kill" and not r["verdict"].startswith(("waived:", "equivalent:")):
+            errors.append(f"{r['id']}: verdict must be 'kill', 'equivalent: <reason>' or "
+                          "'waived: <reason>'")
     todo = [r for r in rows if not args.ids or r["id"] in args.ids]
     if errors:
         for e in errors:
@@ -151,16 +216,18 @@ def main():
     out = ["# id class file test outcome detail"]
     for r in todo:
         outcome, detail, secs = results[r["id"]]
-        want_kill = r["verdict"] == "kill"
-        ok = (outcome == "killed") if want_kill else (outcome == "survived")
+        want = {"kill": "killed", "equivalent": "proved"}.get(r["verdict"].split(":")[0],
+                                                                  "survived")
+        ok = outcome == want
         if not ok:
-            bad.append(f"{r['id']} {outcome}" + ("" if want_kill else " (waived)"))
+            bad.append(f"{r['id']} {outcome}" + (" (waived)" if want == "survived" else ""))
         out.append(f"{r['id']} {r['cls']} {r['file']} {' '.join(r['test'])} {outcome} "
                    f"{detail[:120]}")
     (build / "report.txt").write_text("\n".join(out) + "\n")
     killed = sum(results[r["id"]][0] == "killed" for r in todo)
-    print(f"mutants: {killed} of {len(todo)} killed, {len(waived)} waived; report "
-          f"{build / 'report.txt'}")
+    proved = sum(results[r["id"]][0] == "proved" for r in todo)
+    print(f"mutants: {killed} of {len(todo)} killed, {proved} proved equivalent, "
+          f"{len(waived)} waived; report {build / 'report.txt'}")
     if bad:
         print("mutants: FAILED: " + ", ".join(bad))
         return 1

@@ -104,8 +104,8 @@ Elaboration checks reject illegal parameter combinations and unknown preset name
 ## Build and test
 
 Tools on `PATH`: Verilator 5.052 (with `verilator_coverage`), slang, Yosys with `read_slang`,
-SymbiYosys (`sby`, `yosys-smtbmc`) with the Yices solver, Verible, GNU make, Python 3, a C++
-compiler and ccache.
+SymbiYosys (`sby`, `yosys-smtbmc`) with the Yices solver, Verible, GNU make, Python 3, Perl, a
+C++ compiler and ccache; `eqy` for a mutant marked equivalent (none is).
 
 ```
 make lint      # Verilator -Wall and slang per preset, Verible format check, file list check
@@ -113,11 +113,12 @@ make elab      # Yosys: no latch, combinational loop, undriven or multiply drive
 make test      # top-level tests (dv/tests/testlist.txt) and unit testbenches (dv/unit), built
                # with line and branch coverage (COVERAGE=0: without)
 make coverage  # after make test: adds the longer stress seeds (dv/tests/testlist_long.txt),
-               # merges the coverage of every run, table per unit against 90% lines and branches
+               # merges the coverage of every run, table per unit against 90% lines and branches,
+               # exclusions (dv/coverage/exclusions.txt), cover goals (dv/tests/cover_goals.txt)
 make formal    # SymbiYosys k-induction proofs of the common control cells (dv/formal)
 make mutants   # the 30 one-line RTL faults of dv/mutants/mutants.txt, each run on a copy
-.ci/run        # CI: installs what it needs, then lint, elab, test and formal (coverage and
-               # mutants do not pass yet and are run by hand: Known issues)
+.ci/run        # CI: installs what it needs (apt packages too, as root), then lint, elab, test
+               # and formal together, then coverage, then mutants; passes with an empty HOME
 make format    # rewrite the sources in the checked Verible format
 make synth     # not in CI: OpenROAD flow synthesis on ASAP7 and OpenSTA at the slow corner
                # (SYN_TOP=<unit> for one unit; SYN_PRESET, SYN_CORES)
@@ -138,15 +139,27 @@ merged, every point not hit) and `build/coverage/annotated/`; `make formal` writ
 Variables: `PRESETS`, `JOBS` (parallel runs), `VJOBS` (C++ build jobs per simulator),
 `TIMEOUT` (seconds per run), `COVERAGE`, `MUTANT_JOBS` (faults at the same time).
 
-CI times, measured with `.ci/run` on clean clones on the 8-core machine: on this revision
-(the stress test's split fix and the test runner fix included) 1,254 s in all, `make test`
-(built with coverage) 195 passed, 0 failed, 9 known failures, with `make lint`, `make elab` and
-`make formal` (8 proofs, 14 s) beside it, while a synthesis and other simulations shared the
-machine; on the revision just before those two fixes, with the machine less shared, `make test`
-took 915 s (194 passed, 1 failed: Controller `stress` seed 3, since fixed in the test). The
-half-hour aim holds for what CI runs. `make coverage` after `make test` took 78 s for the 36
-longer stress runs (the test runs are reused) and 20 s for the merge; `make mutants` was run by
-hand for seven faults (Known issues).
+Every simulator runs the testbench's own simulation loop (`dv/tb/axl_sim_main.cpp`), which
+writes the run's coverage data however the run ends ($finish, a failed assertion, $fatal, or the
+SIGTERM a run gets at its time-out), so a known failure is merged with the code it ran and named
+in the coverage report with its verdict.
+
+CI times (`.ci/run` on clean clones on the 8-core machine). Measured on the revision before the
+coverage and mutant targets joined CI: lint, elab, test and formal together 1,254 s (`make test`
+built with coverage: 195 passed, 0 failed, 9 known failures; `make formal` 8 proofs, 14 s), with
+a synthesis and other simulations on the machine; `make coverage` after it 78 s for the 36
+longer stress runs (the test runs are reused) and 20 s for the merge. On this revision, with all
+six targets: a clean-clone run was started and had not finished when these figures were written;
+the machine then carried a load of 30 to 45 on its eight cores (other synthesis and simulation
+jobs), under which `make elab` took 354 s for one preset and three of the eight formal proofs hit
+SymbiYosys's 600 s task time-out (they take seconds unloaded), so that run measures the load, not
+the flow. `make mutants`: one copy builds its simulator (the Controller top level or a unit
+testbench) and runs one short test; by hand, one at a time, a copy took 263 s with the machine
+lightly loaded (before the copies' builds were changed to compile each generated file on its own,
+unoptimized, through a shared compiler cache) and 5 to 26 minutes under that load. At 263 s a
+copy, 30 copies four at a time (`MUTANT_JOBS`, default `JOBS / 2`) take about 33 minutes before
+any saving of the compiler cache (not measured), on top of about 21 minutes for the other five
+targets: the half-hour aim for all six is not expected to hold, and a whole run is not measured.
 
 Documentation: `doc/index.rst` (architecture, interfaces, registers, integration, units, test
 plan).
