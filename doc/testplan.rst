@@ -1352,7 +1352,7 @@ of each line is the fault chosen for it.
      - ``rtl/bank/axl_bank_arrays.sv`` line 274 (draw 39)
      - ``data_injected_q <= data_inj || (data_injected_q && (inj_data_bits_i != '0));``
      - ``data_injected_q <= data_inj;``
-     - ecc seed 1, Controller
+     - unit testbench tb_axl_bank_ecc_controller (scenario 3: one injection per arming while the field stays armed)
      - not run in this revision (see below)
    * - m29
      - data
@@ -1379,7 +1379,10 @@ the way logged for its tag errors, a value the specification fixes), m07, m08, m
 m14 is an equivalent fault and waived (reason in the table); an ``eqy`` proof of it was started
 and did not finish on the loaded machine. The other 17 faults (m10 to m13, m15 to m17, m19 to
 m21, m24 to m30) were not run on this revision: ``make mutants`` has not yet passed as a whole,
-so the target's verdict is not known. m05 and m09 run pf_counters on Midpoint: its Controller
+so the target's verdict is not known. m28 is run against the bank's ECC unit test (scenario 3
+checks the behaviour of its line, one injection per arming while the field stays armed) instead
+of the top-level ecc test, whose register path may clear the field before a second write comes.
+m05 and m09 run pf_counters on Midpoint: its Controller
 run is a known failure, so it cannot tell a fault from the design.
 
 Verdicts of the list: ``kill`` (the test must fail); ``equivalent: <reason>`` (the fault is not
