@@ -1225,7 +1225,7 @@ of each line is the fault chosen for it.
      - ``if (!rst_ni) begin``
      - ``if (rst_ni) begin``
      - atomic_directed seed 1, Controller
-     - not run in this revision (see below)
+     - killed: atomic_directed, wrong result of a Store.ADD (size 1)
    * - m11
      - control
      - ``rtl/bank/axl_evict_buf.sv`` line 269 (draw 16)
@@ -1375,9 +1375,10 @@ mutants`` was run by hand, fault by fault (``dv/mutants/run_mutants.py --ids``),
 loaded far beyond its eight cores, where one copy's build took 5 to 60 minutes: killed are m01,
 m02, m03, m05, m06 and m23 (revision before), and m04 (after its test was strengthened: scenario
 12 of ``tb_axl_bank_ecc`` confines a line to one way through the partition way mask and checks
-the way logged for its tag errors, a value the specification fixes), m07, m08, m09, m18 and m22.
+the way logged for its tag errors, a value the specification fixes), m07, m08, m09, m10, m18
+and m22.
 m14 is an equivalent fault and waived (reason in the table); an ``eqy`` proof of it was started
-and did not finish on the loaded machine. The other 17 faults (m10 to m13, m15 to m17, m19 to
+and did not finish on the loaded machine. The other 16 faults (m11 to m13, m15 to m17, m19 to
 m21, m24 to m30) were not run on this revision: ``make mutants`` has not yet passed as a whole,
 so the target's verdict is not known. m28 is run against the bank's ECC unit test (scenario 3
 checks the behaviour of its line, one injection per arming while the field stays armed) instead
