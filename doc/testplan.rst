@@ -967,40 +967,42 @@ of any run, a branch arm (Verilator's branch points) when it was taken in any in
 testbenches are not counted; neither are the behavioral models of the ASAP7 macros
 (``rtl/common/asap7``), which stand in for the technology macros. The target is 90% of lines
 and 90% of branches, per unit and in total; a unit under it fails the target with its figures.
-Exclusions sit in ``dv/coverage/exclusions.txt``, one source line each with its reason
-(unreachable in every shipped configuration, assertion-only code, or a defensive default
-proved unreachable); an exclusion whose line is missing or not unique fails the target. A
-missing data file, a line of the merged data that cannot be parsed or a failed merge fails it
-too. The report (``build/coverage/report.txt``) names every run merged and lists every point
-not hit. The cover goals of ``dv/tests/cover_goals.txt`` are checked in the same call over both
-test lists (run ``coverage/goals``).
 
-Measured so far (partial; not a ``make coverage`` result): the data files of the first 53 runs
-of a CI run of this revision, merged by ``verilator_coverage`` and tabulated by
-``dv/coverage/report.py`` (12 Controller and 34 Midpoint top-level runs and 7 bank unit
-testbench runs; no Gateway run, no other unit testbench, no longer stress seed, no exclusion).
-The full target had not finished when these figures were taken.
+Runs that end early. Every simulator runs the testbench's own simulation loop
+(``dv/tb/axl_sim_main.cpp``, in place of Verilator's generated one), which writes the coverage
+data however the run ends: at ``$finish``, after a failed assertion or ``$fatal`` (Verilator's
+fatal path runs the loop's exit callback before the simulator exits with status 1), and on the
+SIGTERM that the runner sends a run past its time-out (the loop stops at the next time step,
+runs the final blocks and exits with status 1; SIGKILL follows 60 s later). A run that stops
+early still fails as before; its data holds the code it ran, and it is merged like any other
+run. This is how a known failure is treated: it is merged, and the report names it with its
+verdict. A known failure that left no data file (a crash of the simulator) is not merged and is
+named in the report under "runs not merged"; any other run without its data file, a line of the
+merged data that cannot be parsed, or a failed merge fails the target.
 
-========= =============== ======== ================ ========
-unit      lines           line %   branches         branch %
-========= =============== ======== ================ ========
-bank      966 / 1011      95.5     381 / 394        96.7
-common    89 / 123        72.4     74 / 82          90.2
-ecc       49 / 49         100.0    25 / 32          78.1
-maint     162 / 168       96.4     111 / 118        94.1
-mem       43 / 43         100.0    30 / 30          100.0
-pf        124 / 124       100.0    79 / 80          98.8
-port      225 / 225       100.0    233 / 234        99.6
-regs      264 / 277       95.3     64 / 70          91.4
-top       20 / 20         100.0    0 / 0            --
-xbar      49 / 49         100.0    12 / 12          100.0
-total     1991 / 2089     95.3     1009 / 1052      95.9
-========= =============== ======== ================ ========
+Exclusions sit in ``dv/coverage/exclusions.txt``, one source line each with its reason; the
+reason starts with its kind, ``unreachable:`` (no run of any shipped configuration can execute
+the code), ``assertion-only:`` or ``defensive default:`` (proved unreachable: the proof or the
+invariant named). An entry that names a function's header line stands for the whole function.
+An exclusion whose line is missing or not unique, or that covers no coverage point, fails the
+target, and so does code excluded as unreachable or as a defensive default that a run executed.
+The exclusions of this revision are the 15 constant functions of the common cells that compute
+localparams at elaboration (the SECDED position and check-bit masks, the one-hot encoder's index
+masks, the RAM wrappers' macro choice under ``AXL_ASAP7``): Verilator keeps their bodies as
+code with coverage points, but no simulation calls them, so they read as never run in every
+configuration. No other code is excluded; the wrappers' macro paths are run by the ``AXL_ASAP7``
+variants of the common cells' unit testbenches. Code that was reachable but not run got a test:
+the age counter saturation of ``axl_wrr_arb`` (``tb_axl_wrr_arb_age``); the encoders and the
+synchronizers have unit testbenches of their own (``tb_axl_enc``, ``tb_axl_sync``; Common cells
+chapter, section "Verification").
 
-Under the target in this partial merge: common lines (the SECDED encoder and decoder functions
-and the one-hot encoder, whose unit testbenches were not yet merged) and ecc branches (the
-patrol scrubber, whose scrub test had not yet run). No exclusion has been written:
-``dv/coverage/exclusions.txt`` holds only its header.
+The report (``build/coverage/report.txt``) has the table, the number of runs merged by verdict
+(passed, failed, known failure), every run merged with its verdict, the runs not merged, the
+exclusions with their reasons, and every point not hit. The cover goals of
+``dv/tests/cover_goals.txt`` are checked in the same call over both test lists (run
+``coverage/goals``).
+
+Measured: see the figures of ``.ci/run`` below (README, section "Build and test").
 
 Verilator builds covergroups with ``--coverage-user``; ``get_coverage()`` returns 0 there, so
 no test asserts on covergroup coverage: it is read from the coverage data file. Each test
@@ -1222,7 +1224,7 @@ of each line is the fault chosen for it.
      - ``assign err_way_o  = ue_any ? ue_way : ce_way;``
      - ``assign err_way_o  = ce_way;``
      - unit testbench tb_axl_bank_ecc_controller
-     - survived: tb_axl_bank_ecc passed; needs a check of the logged way of an uncorrectable tag error
+     - killed: tb_axl_bank_ecc (Controller), scenario 12 (added for this fault): uncorrectable tag error logged in way 0, expected 3
    * - m05
      - data
      - ``rtl/bank/axl_bank_status.sv`` line 149 (draw 6)
@@ -1243,28 +1245,28 @@ of each line is the fault chosen for it.
      - ``assign port_wack_o        = wk_data_q;``
      - ``assign port_wack_o        = '0;``
      - rand_mixed seed 1, Controller
-     - not run in this revision (see below)
+     - killed: rand_mixed, assertion ``a_wack_port`` (``axl_port_wtrk``)
    * - m08
      - control
      - ``rtl/maint/axl_part_ctrl_track.sv`` line 109 (draw 11)
      - ``rd_pend_q <= '0;``
      - ``rd_pend_q <= '1;``
      - sp_split seed 1, Controller
-     - not run in this revision (see below)
+     - killed: sp_split, assertion ``a_rd_slot_free`` (``axl_part_ctrl_track``)
    * - m09
      - data
      - ``rtl/bank/axl_bank_status.sv`` line 162 (draw 12)
      - ``dem_miss_i ? AXL_PF_EVT_MISS : AXL_PF_EVT_HIT_PF;``
      - ``dem_miss_i ? AXL_PF_EVT_HIT_PF : AXL_PF_EVT_MISS;``
      - pf_counters seed 1, Midpoint
-     - not run in this revision (see below)
+     - killed: pf_counters, no prefetch issued for ascending demand miss streams
    * - m10
      - control
      - ``rtl/bank/axl_atomic_unit.sv`` line 99 (draw 15)
      - ``if (!rst_ni) begin``
      - ``if (rst_ni) begin``
      - atomic_directed seed 1, Controller
-     - not run in this revision (see below)
+     - killed: atomic_directed, wrong result of a Store.ADD (size 1)
    * - m11
      - control
      - ``rtl/bank/axl_evict_buf.sv`` line 269 (draw 16)
@@ -1292,7 +1294,7 @@ of each line is the fault chosen for it.
      - ``mem_wr_o      = '0;``
      - ``mem_wr_o      = '1;``
      - thrash seed 1, Controller
-     - not run in this revision (see below)
+     - waived: equivalent fault; every field of ``axl_mem_wr_t`` (wb, la, part) is assigned after this default in the same block, so the default never reaches ``mem_wr_o`` and no test can kill it
    * - m15
      - data
      - ``rtl/mem/axl_mem_rd_path.sv`` line 191 (draw 23)
@@ -1320,7 +1322,7 @@ of each line is the fault chosen for it.
      - ``assign m_awprot_o  = '0;``
      - ``assign m_awprot_o  = '1;``
      - mgr_fields seed 1, Controller
-     - not run in this revision (see below)
+     - killed: mgr_fields, manager 0 AW prot 111
    * - m19
      - control
      - ``rtl/port/axl_port_atop.sv`` line 87 (draw 31)
@@ -1349,7 +1351,7 @@ of each line is the fault chosen for it.
      - ``wr_ptr_q          <= (wr_ptr_q == LastPtr) ? '0 : wr_ptr_q + 1'b1;``
      - ``wr_ptr_q          <= wr_ptr_q;``
      - unit testbench tb_axl_prefetcher_controller
-     - not run in this revision (see below)
+     - killed: tb_axl_prefetcher (Controller), 43,435 errors
    * - m23
      - data
      - ``rtl/bank/axl_atomic_alu.sv`` line 80 (draw 42)
@@ -1391,7 +1393,7 @@ of each line is the fault chosen for it.
      - ``rtl/bank/axl_bank_arrays.sv`` line 274 (draw 39)
      - ``data_injected_q <= data_inj || (data_injected_q && (inj_data_bits_i != '0));``
      - ``data_injected_q <= data_inj;``
-     - ecc seed 1, Controller
+     - unit testbench tb_axl_bank_ecc_controller (scenario 3: one injection per arming while the field stays armed)
      - not run in this revision (see below)
    * - m29
      - data
@@ -1409,13 +1411,29 @@ of each line is the fault chosen for it.
      - not run in this revision (see below)
 
 Runs of this revision: the list checks of the target pass (30 faults, 15 in control logic,
-every old text unique in its file; m20 and m26 replaced, as above). ``make mutants`` was run by
-hand after the test suite and stopped after seven faults to leave the machine to the CI run:
-m01, m02, m03, m05, m06 and m23 were killed, m04 survived (its test checks the data and the
-responses but not the way that the error log records for an uncorrectable tag error). The
-other 23 faults have not been run on this revision; the target is not part of CI until every
-fault is killed, proved equivalent or waived. No fault is waived. m05 and m09 run pf_counters
-on Midpoint: its Controller run is a known failure, so it cannot tell a fault from the design.
+every old text unique in its file, one waiver; m20 and m26 replaced, as above). ``make
+mutants`` was run by hand, fault by fault (``dv/mutants/run_mutants.py --ids``), on a machine
+loaded far beyond its eight cores, where one copy's build took 5 to 60 minutes: killed are m01,
+m02, m03, m05, m06 and m23 (revision before), and m04 (after its test was strengthened: scenario
+12 of ``tb_axl_bank_ecc`` confines a line to one way through the partition way mask and checks
+the way logged for its tag errors, a value the specification fixes), m07, m08, m09, m10, m18
+and m22.
+m14 is an equivalent fault and waived (reason in the table); an ``eqy`` proof of it was started
+and did not finish on the loaded machine. The other 16 faults (m11 to m13, m15 to m17, m19 to
+m21, m24 to m30) were not run on this revision: ``make mutants`` has not yet passed as a whole,
+so the target's verdict is not known. m28 is run against the bank's ECC unit test (scenario 3
+checks the behaviour of its line, one injection per arming while the field stays armed) instead
+of the top-level ecc test, whose register path may clear the field before a second write comes.
+m05 and m09 run pf_counters on Midpoint: its Controller
+run is a known failure, so it cannot tell a fault from the design.
+
+Verdicts of the list: ``kill`` (the test must fail); ``equivalent: <reason>`` (the fault is not
+simulated; ``eqy`` must prove the module of its file, as changed, equivalent to the product's at
+the module's default parameters, else the target fails; no fault uses it yet); ``waived:
+<reason>`` (at most two; the test must still pass, so a stale waiver fails the target). The
+copies are built with every generated C++ file compiled on its own and without optimization,
+through one compiler cache, so that the files a fault does not change are compiled once; the
+simulation is the same.
 
 Hand-planted faults
 ~~~~~~~~~~~~~~~~~~~
@@ -1496,6 +1514,13 @@ unit: fifo     default    axl_fifo: count on push only                    killed
 unit: ram      default    axl_ram_sp: column write enable ignores ``be``  killed (mismatches)
 unit: secded   default    axl_secded_dec: last position ``<=`` -> ``<``   killed (mismatches)
 unit: wrr_arb  default    axl_wrr_arb: aging ``>`` -> ``>=``              killed (mismatches)
+unit: wrr_age  default    axl_wrr_arb: age counter wraps instead of       killed (grant after
+                          saturating                                      512 cycles, assertion)
+unit: enc      default    axl_popcount: node sum ``+`` -> ``|``           killed (mismatches)
+unit: sync     default    axl_reset_sync: test enable ignored             killed (test mode)
+unit: bank_ecc Controller axl_bank_tag_check: logged way of an            killed (logged way)
+                          uncorrectable tag entry -> the correctable      (m04 below)
+                          one's
 unit: port_fe  Controller axl_port_wr: W strobe dropped                   killed (errors)
 unit: miss     Controller axl_mem_rd_path: critical beat test inverted    killed (errors)
 unit: bank     Controller axl_bank_hazard: S4 tag-write set term removed  killed (read data)
