@@ -388,7 +388,9 @@ unit                  cells      macros                     worst slack  budget 
 ====================  =========  =========================  ===========  ============================
 ``axl_port_fe``       44,999     4 fakeregfile_64x64,       +72.5        40,000 (missed)
                                  13 fakeregfile_32x46
-``axl_bank``          not known  not known                  not known    120,000 (not measured)
+``axl_bank``          183,411    32 fakeram7_2048x39,       -22.8        120,000 (missed)
+                                 20 fakeregfile_128x64,
+                                 61 fakeregfile_32x46
 ====================  =========  =========================  ===========  ============================
 
 * ``axl_port_fe`` (45,755 cells in the timed netlist): no violating endpoint; the worst path is
@@ -408,12 +410,15 @@ unit                  cells      macros                     worst slack  budget 
   RAM wrapper's hold registers where the reader takes the data in the cycle after its read; it
   passed ``make lint`` but was neither synthesized nor run through the tests before this
   revision was closed, so it is not part of the RTL and has no figure.
-* ``axl_bank``: ``make synth SYN_TOP=axl_bank SYN_PRESET=gateway SYN_CORES=2`` on this
-  revision passed the flow's check on flop arrays (no array above 4,096 bits outside the RAM
-  wrappers) and was still in technology mapping (ABC) after 85 minutes on the shared machine
-  when this revision was closed, so there is no cell count and no slack for the bank yet, and
-  no fix of the bank was made on figures. Not run either: a second bank attempt and the whole
-  Gateway.
+* ``axl_bank``: ``make synth SYN_TOP=axl_bank SYN_PRESET=gateway SYN_CORES=2`` on the tree of
+  the bank split (before the correctness fixes of this revision, which add a valid bit per set:
+  256 flops) passed the flow's check on flop arrays (no array above 4,096 bits outside the RAM
+  wrappers) and maps to 183,411 cells, 63,411 above the budget; 24,272 of them are flops (6,813
+  with reset, 17,459 datapath). The timing run finds 125 violating endpoints, worst -22.8 ps,
+  all from the unit input ``cfg_i`` (register block configuration) through the replay queue's
+  entry update to its entry registers (``u_front.u_s0.u_rq``). This is the first figure of the
+  bank since the storage change; no fix was attempted on it before this revision was closed.
+  Not run: the whole Gateway (``make synth``) to its end.
 
 Remaining violations and misses (best figure measured for each):
 
@@ -422,9 +427,9 @@ Remaining violations and misses (best figure measured for each):
   write data change was merged into it.
 * ``axl_req_xbar``: 44,712 cells against the budget of 40,000 (+203.5 ps, fourth attempt).
 * ``axl_prefetcher``: 28,413 cells against the budget of 25,000 (+134.0 ps).
-* ``axl_bank``: not measured since the storage change (the run of this revision did not finish
-  mapping), so neither its cells (budget 120,000) nor its slack is known; its last figure,
-  -193.6 ps and 268,077 cells, is of the first attempt.
+* ``axl_bank``: 183,411 cells against the budget of 120,000 and -22.8 ps (125 endpoints, from
+  ``cfg_i`` into the replay queue entries), the first figure since the storage change (268,077
+  cells and -193.6 ps before it).
 * The whole Gateway: see the section below.
 
 Whole Gateway (``make synth``)
@@ -435,7 +440,10 @@ stopped after 29 minutes at the flow's check on flop arrays (``SYNTH_MEMORY_MAX_
 raised to 8,192 in ``syn/config.mk``): a 9,216-bit flop array was left in the flattened
 design. On this revision, with the flow's default limit of 4,096 bits, the
 same run passed that check (every larger array is behind the RAM wrappers) and was still in
-technology mapping (ABC) after 40 minutes; no whole-design cell count or slack is given.
+technology mapping (ABC) after 40 minutes. A further run on the tree after the storage change
+was stopped by the machine's out-of-memory killer after 59 minutes (its Yosys process at 3.8 GB,
+the machine shared with simulator builds), and the run started after it had not finished when
+this revision was closed. No whole-design cell count or slack is given.
 
 Layout (make pnr)
 -----------------
@@ -518,6 +526,16 @@ What was run (Controller, on the tree of this revision, on the shared machine; `
   flops), 24 ``fakeram7_256x32`` and 3 ``fakeregfile_64x64`` macros, cell area 29,674 um2. At
   about 0.3 GB per 1,000 cells in the flow on ASAP7 its layout needs more memory than the
   machine has (24 GB, shared), so it was not laid out.
+* On the tree after the storage change (write data stored once, line storage in RAMs,
+  registered outputs; before the bank split of this revision) the flow's synthesis of the whole
+  top level gives 233,835 cells (37,945 flops: 4,846 with reset, 33,099 datapath; 24
+  ``fakeram7_256x32``, 50 ``fakeregfile_32x46`` and 11 ``fakeregfile_64x64`` macros), still
+  above the 40,000-cell limit, so Controller is laid out unit by unit; the synthesis took 47
+  minutes. The first unit layout of that run, ``axl_resp_xbar``, stopped at pin placement: its
+  832 pins did not fit on the perimeter of the die that 40% utilization gives it at the flow's
+  spacing of two tracks between pins (576 positions). ``syn/config.mk`` now places pins one
+  track apart. The layouts below are of the earlier tree; the new run of the units had not
+  finished when this revision was closed.
 * Unit layouts, one at a time (figures printed by ``make pnr-report``):
 
 ====================  ======  =========  =====  ==========  ========  =====  ========  ========

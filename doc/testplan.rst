@@ -493,7 +493,10 @@ stress              integrated random stress, three phases on every port at once
                     every other port sends a one-beat read of another set of the line's
                     bank and a one-beat write of the line (every second round the write
                     alone, 0 to 3 cycles later): a write of the line two cycles behind
-                    an atomic meets its line lock in S4 (replay.lock).
+                    an atomic meets the hazard of a write behind an access that S4 may
+                    retry (a cached line never makes an operation wait for the line
+                    unlocked event: bank chapter, Line unlocked event; sp_lock reaches
+                    that wait in the scratchpad window).
                     Phases repeat until the run has covered 50,000 cycles per bank
                     (200,000 on Gateway, 100,000 on Midpoint, 50,000 on Controller;
                     ``+STRESS_CYCLES``), at least three. Plusargs:
@@ -1082,9 +1085,9 @@ user, part               stress 1, 2, 3, stress_err, stress_reset (every partiti
 replay none, order,      stress 1 and every other stress run (C, M, G); wmb: stress 1 (M),
 mshr, fill, wb, wmb      stress_reset 1 (C, M); slot: hammer 1
 replay lock              sp_lock (writes of a window line behind scratchpad atomics; 4 on
-                         Controller seed 1); not reached by the goal's tests (known failure):
-                         no cache access can wait for the line unlocked event (bank chapter,
-                         Line unlocked event)
+                         Controller seed 1), one of the goal's tests: no cache access can wait
+                         for the line unlocked event (bank chapter, Line unlocked event), so
+                         the wait is reached in the scratchpad window only
 mshr secondary 0 to 4    stress 1, 2, 3, stress_err 1 (C, M, G)
 pf                       stress 1 and every other stress run
 ecc CE by access         ecc 1 and 2, stress 1, stress_err 1 to 3

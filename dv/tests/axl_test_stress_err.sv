@@ -65,6 +65,7 @@ class axl_test_stress_err extends axl_test_stress;
     bit [33:0]  la;
     bit [39:0]  a;
     bit         ok;
+    bit         evict_first;
     axl_axi_txn t;
     b = $urandom_range(DV_CFG.num_banks - 1, 0);
     p = $urandom_range(NP - 1, 0);
@@ -94,14 +95,21 @@ class axl_test_stress_err extends axl_test_stress;
            ));
       return;
     end
+    // Every second case (the first included) evicts the line before any access reads it, so the
+    // eviction is the first to read the uncorrectable word and finds it there (a word of a line
+    // already poisoned by an access is not reported again: ECC chapter); the other cases read
+    // the word first and so evict a poisoned line.
+    evict_first = (n_ue_inj % 2) == 0;
     n_ue_inj++;
     axl_cov_points::injected(1'b1, 1'b0, 1'b1);
-    // reads and an atomic of the word
-    send_wait_t(word_read((p + 1) % NP, la, 0));
-    if (poison_line) send_wait_t(mk_line(1'b0, p, 7, a));
-    // an atomic on the poisoned word (last phase, with the atomics on error lines: once random
-    // traffic has evicted the line, the atomic's refill fails like theirs)
-    if (at_on_er) send_wait_t(mk_atomic(p, 5, a, 3, atop_of(2, 0, 1'b0), 64'h1));
+    if (!evict_first) begin
+      // reads and an atomic of the word
+      send_wait_t(word_read((p + 1) % NP, la, 0));
+      if (poison_line) send_wait_t(mk_line(1'b0, p, 7, a));
+      // an atomic on the poisoned word (last phase, with the atomics on error lines: once random
+      // traffic has evicted the line, the atomic's refill fails like theirs)
+      if (at_on_er) send_wait_t(mk_atomic(p, 5, a, 3, atop_of(2, 0, 1'b0), 64'h1));
+    end
     // evict it: reads of other tags of its set, more than the ways, in partition 0 with
     // every way allowed
     reg_write(R_PART_MASK0, 32'((1 << DV_CFG.num_ways) - 1));

@@ -216,66 +216,57 @@ failures):
   beside two hitting ports, target 0.9 (0.899 and 0.875 before the fill bypass): each missing
   port delivers about 0.89 beats per cycle, its 32 read trackers over about 143 cycles from AR
   to the last R beat of a line under this load. Two attempts made.
-- `stress` seed 2 (`+STRESS_MAINT=1 +STRESS_SCRUB=1`): on Gateway and Midpoint the reference
-  model, not the design as far as analysed, enters the records of a partition or whole-cache
-  invalidate under traffic before AtomicStores that raced it, so bytes those stores wrote are
-  reported as explained by no write; on Controller the test's own requirement that the patrol
-  scrubber find one of the injected single-bit errors is not met (every injection was met by an
-  access first). The clean-over-writes race minimum is reached on every preset.
-- `stress_err` seed 4 (`+STRESS_TAG_UE=1`, Controller and Midpoint): the bank's valid-line count
-  drifts after uncorrectable tag entries (RTL, `axl_bank_tag_check` and `axl_bank_status`): an
-  uncorrectable entry is taken off the count by its raw valid bit, which the two-bit injection
-  inverts, so the count rises by one per case and the assertion `a_valid_inc_room` fires once the
-  cache is full. STATUS.VALID_ANY can then stay set with no valid line (hash mask writes are
-  refused); in the other direction (an invalid entry read back valid) the count saturates at
-  zero and VALID_ANY can read clear while lines are valid, so a hash mask write would be
-  accepted. No data corruption was seen in the runs.
-- `pf_counters` on Controller: PF_USEFUL_COUNT 0 and PF_ISSUED_COUNT 3 after two ascending
-  streams, where Midpoint gives 105 useful of 129; not analysed (the four MSHRs at or below the
-  reserve of one may hold every prefetch back as specified).
-- Cover goal `replay.lock`: no run records an operation waiting for an unlocked line.
+- `controller/stress/7` (a longer seed of `make coverage`): the test's minimum of 4
+  clean-over-writes races was reached only twice on the tree before the aimed range cleans of
+  this revision; not rerun since.
 
 Budgets and timing (Integration chapter, section "Synthesis results"): the request crossbar
-(44,712 cells against 40,000), the port front end (44,999 against 40,000, as merged) and the prefetcher
-(28,413 against 25,000) are over their cell budgets after two or more attempts each; the bank
-has not been synthesized since the storage change, so its cell count (budget 120,000) and slack
-are not known. The whole Gateway (`make synth`) now passes the flow's check on flop arrays
-(no array above 4,096 bits outside the RAM wrappers; it stopped there on the tree before the
-storage change); its technology mapping was still running after 40 minutes, so there is no
-whole-design cell count or slack yet.
+(44,712 cells against 40,000), the port front end (44,999 against 40,000, as merged) and the
+prefetcher (28,413 against 25,000) are over their cell budgets. The bank, first measured since
+the storage change on the tree of its split, maps to 183,411 cells against 120,000 and misses
+timing by 22.8 ps (125 endpoints, from the configuration input into the replay queue entries);
+no fix was attempted yet. The whole Gateway (`make synth`) passes the flow's check on flop
+arrays but has not been synthesized to its end: one run was still mapping after 40 minutes,
+another was stopped by the machine's out-of-memory killer, so there is no whole-design cell
+count or slack.
 
-Coverage and mutant targets (not run by CI, run by hand on this revision):
-- `make coverage`: 95.0% of lines and 98.0% of branches in total over 229 runs (every preset,
-  unit testbenches, the longer stress seeds), every unit at or above 90% except the common cells
-  (58.4% of lines, 93.6% of branches); no exclusion is written yet. The target also fails on the
-  two `stress_err` seed 4 runs, which stop at an assertion before writing coverage data, and on
-  the new failures of the longer stress seeds listed above.
-- `make mutants`: of the faults run so far, m04 (`axl_bank_tag_check`: the logged way of an
-  uncorrectable tag error replaced by the correctable error's way) survives its test
-  (`tb_axl_bank_ecc` on Controller) and needs a stronger check; the kill table is in the test
-  plan, section "Planted-fault checks".
+Coverage and mutant targets (not run by CI, which runs lint, elab, test and formal):
+- `make coverage`: every simulator now writes its coverage data however the run ends, so known
+  failures are merged; the elaboration-only constant functions of the common cells are the only
+  exclusions (`dv/coverage/exclusions.txt`, a reason each), and new unit testbenches cover the
+  common cells' encoders, synchronizers and arbiter aging (the common cells reach 120 of 120
+  lines and 128 of 128 branches with their testbenches). A whole merge over every test of this
+  revision was not run, so the target is not shown to pass.
+- `make mutants`: 13 of the 30 drawn faults have been run and killed (m01 to m10, m18, m22 and m23;
+  m04 by the bank ECC testbench's new check of the logged way of a tag error);
+  m14 is waived as equivalent (every field of the struct is assigned after its zero default; an
+  equivalence proof did not finish on the loaded machine); 16 faults have not been run on this
+  revision, so the target does not pass. The table is in the test plan, section "Planted-fault
+  checks".
+- `make formal`: its per-task limit of 600 s (in `dv/formal/axl_common.sby`) was reached by three
+  proofs on a machine at a load of 30 to 45; the proofs take seconds otherwise.
 
 Layout (`make pnr`, Integration chapter, section "Layout results"): Controller synthesizes to
-273,484 cells on the tree before the storage change, so it is laid out unit by unit; two of the
-twelve units were laid out (`axl_resp_xbar`, `axl_mem_mgr`: every net routed, no DRC violation,
-setup +616.9 and +609.9 ps, hold +51.1 and +49.5 ps). The bank (153,027 cells before the storage
-change) needs more memory than the machine has. `make pnr` has not been run as one command, and
-`make gls` has not passed: the netlist's four-state X check found WLAST toward memory unknown
-after reset (it is datapath of the W skid buffer, defined only with WVALID, and left out of the
-check since) and has not been rerun; the smoke test on the netlist was not run.
+233,835 cells after the storage change (273,484 before), so it is laid out unit by unit; of
+the twelve units, `axl_resp_xbar` and `axl_mem_mgr` were laid out on the tree before the
+storage change (every net routed, no DRC violation, setup +616.9 and +609.9 ps, hold +51.1 and
++49.5 ps). The run on the later tree stopped at the pin placement of `axl_resp_xbar` (832 pins
+on a die with 576 positions at two tracks); pins are now placed one track apart, and that
+layout had not finished. The bank (153,027 cells before the storage change) needs more memory
+than the machine has. `make pnr` has not been run as one command to its end, and `make gls`
+has not passed: its X check has not been rerun since WLAST was left out of it, and the smoke
+test on the netlist was not run.
 
 Weaknesses found by tests or by reasoning:
 - A secondary write merges into the MSHR line buffer at once even while read targets of the
   entry wait; a read recorded before the write can then return the write's bytes in a half
   forwarded after the merge (allowed by AXI, as the two are not ordered; looser than ordering
   rule 1 read literally).
-- An exclusive read that misses and whose refill fails (SLVERR or DECERR) still records its
-  reservation at S2 (the error is known only at the FILL), so the exclusive write after it may
-  succeed.
-- A third uncorrectable line found by a scrub while both follow-up entries of its bank are in
-  use is handled on the next pass.
-- Every read of a poisoned line, and every scrub pass over it, logs its uncorrectable word
-  again.
+- A patrol scrub step waits while its bank's two follow-up entries could all be needed by the
+  steps in S1 to S4: at SCRUB_INTERVAL 1 a pass takes about 2.5 cycles a step instead of 2 (by
+  analysis, not measured).
+- The stress test's scrub case (`+STRESS_SCRUB=1`) keeps one bank quiet for up to two scrub
+  passes, which lengthens the run.
 - Miss bandwidth is measured with random line addresses only. Address patterns that put most
   misses on one bank of a manager port get less (that bank's 16 MSHRs bound it).
 - A failed assertion stops the simulator before the test prints its TEST FAILED line; the test
@@ -284,6 +275,7 @@ Weaknesses found by tests or by reasoning:
   two-state simulation; the four-state check is the netlist test of `make gls`.
 - `axl_l2c.sv` has 594 lines that are neither blank nor comment, near the coding standard's
   about 600 (`axl_bank.sv` 547 and `axl_regs_core.sv` 394 after their splits).
+- The unit `axl_clk_gate` is instantiated nowhere.
 
 Not built: the next-release features (list prefetcher, snoop filter, per-partition bandwidth
 regulation, way power gating, bank sparing).
