@@ -118,7 +118,7 @@ make coverage  # after make test: adds the longer stress seeds (dv/tests/testlis
 make formal    # SymbiYosys k-induction proofs of the common control cells (dv/formal)
 make mutants   # the 30 one-line RTL faults of dv/mutants/mutants.txt, each run on a copy
 .ci/run        # CI: installs what it needs (apt packages too, as root), then lint, elab, test
-               # and formal together, then coverage, then mutants; passes with an empty HOME
+               # and formal together; passes with an empty HOME (coverage and mutants by hand)
 make format    # rewrite the sources in the checked Verible format
 make synth     # not in CI: OpenROAD flow synthesis on ASAP7 and OpenSTA at the slow corner
                # (SYN_TOP=<unit> for one unit; SYN_PRESET, SYN_CORES)
@@ -144,22 +144,14 @@ writes the run's coverage data however the run ends ($finish, a failed assertion
 SIGTERM a run gets at its time-out), so a known failure is merged with the code it ran and named
 in the coverage report with its verdict.
 
-CI times (`.ci/run` on clean clones on the 8-core machine). Measured on the revision before the
-coverage and mutant targets joined CI: lint, elab, test and formal together 1,254 s (`make test`
-built with coverage: 195 passed, 0 failed, 9 known failures; `make formal` 8 proofs, 14 s), with
-a synthesis and other simulations on the machine; `make coverage` after it 78 s for the 36
-longer stress runs (the test runs are reused) and 20 s for the merge. On this revision, with all
-six targets: a clean-clone run was started and had not finished when these figures were written;
-the machine then carried a load of 30 to 45 on its eight cores (other synthesis and simulation
-jobs), under which `make elab` took 354 s for one preset and three of the eight formal proofs hit
-SymbiYosys's 600 s task time-out (they take seconds unloaded), so that run measures the load, not
-the flow. `make mutants`: one copy builds its simulator (the Controller top level or a unit
-testbench) and runs one short test; by hand, one at a time, a copy took 263 s with the machine
-lightly loaded (before the copies' builds were changed to compile each generated file on its own,
-unoptimized, through a shared compiler cache) and 5 to 26 minutes under that load. At 263 s a
-copy, 30 copies four at a time (`MUTANT_JOBS`, default `JOBS / 2`) take about 33 minutes before
-any saving of the compiler cache (not measured), on top of about 21 minutes for the other five
-targets: the half-hour aim for all six is not expected to hold, and a whole run is not measured.
+CI times (`.ci/run` on a clean clone on the 8-core machine): CI_TIMES
+The coverage and mutant targets are not in CI (Known issues). Measured by hand on the revision
+before: `make coverage` after `make test` took 78 s for the 36 longer stress runs (the test runs
+are reused) and 20 s for the merge. `make mutants`: one copy builds its simulator (the
+Controller top level or a unit testbench) and runs one short test; a copy took 263 s with the
+machine lightly loaded, so 30 copies four at a time (`MUTANT_JOBS`, default `JOBS / 2`) would
+take about 33 minutes before any saving of the shared compiler cache (not measured): with the
+other targets the half-hour aim for all six is not expected to hold; a whole run is not measured.
 
 Documentation: `doc/index.rst` (architecture, interfaces, registers, integration, units, test
 plan).
