@@ -208,9 +208,13 @@ failures):
   beside two hitting ports, target 0.9 (0.899 and 0.875 before the fill bypass): each missing
   port delivers about 0.89 beats per cycle, its 32 read trackers over about 143 cycles from AR
   to the last R beat of a line under this load. Two attempts made.
-- `controller/stress/7` (a longer seed of `make coverage`): the test's minimum of 4
-  clean-over-writes races was reached only twice on the tree before the aimed range cleans of
-  this revision; not rerun since.
+- Longer seeds of `make coverage` (`dv/tests/testlist_long.txt`; of them only the Controller
+  and Midpoint seeds were run on this revision, 21 of 23 passing): `controller/stress/6` and
+  `controller/stress/7` miss the test's minimum of 4 clean-over-writes races (0 and 2 seen) on
+  Controller's single bank; `midpoint/stress_err/6` (new on this revision) answers exclusive
+  reads, writes and atomics of one line SLVERR from cycle 38,144 on where the reference model
+  expects EXOKAY or OKAY (36 scoreboard errors): not analysed, so a data-integrity defect is not
+  excluded. The Gateway long seeds were not run on this revision.
 
 Budgets and timing (Integration chapter, section "Synthesis results"): the request crossbar
 (44,712 cells against 40,000), the port front end (44,999 against 40,000, as merged) and the
