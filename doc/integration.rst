@@ -534,8 +534,12 @@ What was run (Controller, on the tree of this revision, on the shared machine; `
   minutes. The first unit layout of that run, ``axl_resp_xbar``, stopped at pin placement: its
   832 pins did not fit on the perimeter of the die that 40% utilization gives it at the flow's
   spacing of two tracks between pins (576 positions). ``syn/config.mk`` now places pins one
-  track apart. The layouts below are of the earlier tree; the new run of the units had not
-  finished when this revision was closed.
+  track apart, and the units were then laid out one at a time with ``make pnr-one``
+  (``PNR_ONE=<unit>``): ``axl_resp_xbar`` passes (1,540 cells, cell area 123.7 um2, 70.4%
+  utilization, 1,719 nets routed, no router DRC violation, setup +338.7 ps at the slow corner,
+  bank_rdata_valid_i to port_rdata_o, hold +51.3 ps at the fast corner, no slew, capacitance or
+  fanout violation; 7,917 s and 2.0 GB on the loaded machine). The other eleven units of that
+  run had not finished when this revision was closed. The table below is of the earlier tree.
 * Unit layouts, one at a time (figures printed by ``make pnr-report``):
 
 ====================  ======  =========  =====  ==========  ========  =====  ========  ========

@@ -247,8 +247,9 @@ Layout (`make pnr`, Integration chapter, section "Layout results"): Controller s
 the twelve units, `axl_resp_xbar` and `axl_mem_mgr` were laid out on the tree before the
 storage change (every net routed, no DRC violation, setup +616.9 and +609.9 ps, hold +51.1 and
 +49.5 ps). The run on the later tree stopped at the pin placement of `axl_resp_xbar` (832 pins
-on a die with 576 positions at two tracks); pins are now placed one track apart, and that
-layout had not finished. The bank (153,027 cells before the storage change) needs more memory
+on a die with 576 positions at two tracks); with pins placed one track apart it passes
+(1,540 cells, 70.4% utilization, every net routed, no DRC violation, setup +338.7 ps, hold
++51.3 ps); the other eleven units of that run had not finished. The bank (153,027 cells before the storage change) needs more memory
 than the machine has. `make pnr` has not been run as one command to its end, and `make gls`
 has not passed: its X check has not been rerun since WLAST was left out of it, and the smoke
 test on the netlist was not run.
