@@ -1,8 +1,9 @@
 // -----------------------------------------------------------------------------------------------
 // axl_bank_s2 -- stage S2 of the bank pipeline: hazards, resources and the decision.
 // Function : carries the operation from S0 through S1 into S2 with the tag entries read in S1
-//            (a write's byte mask comes from its landing slot); finds the hazards of the S2 operation (axl_bank_hazard) and the
-//            MSHRs, eviction entries and merge buffer entries left after the older operations
+//            (a write's byte mask comes from its landing slot); finds the hazards of the S2
+//            operation (axl_bank_hazard) and the MSHRs, eviction entries and merge buffer
+//            entries left after the older operations
 //            in S3 and S4; checks and compares the tags and decides (axl_bank_tag_check); keeps
 //            the exclusive reservations (axl_bank_excl); pushes a replaying demand operation to
 //            the replay queue; registers the operation and its decision into S3. This is the

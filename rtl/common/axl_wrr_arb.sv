@@ -164,6 +164,8 @@ module axl_wrr_arb
   logic                   chk_keep;
   logic [N-1:0]           chk_elig;
   logic                   chk_rival;  // a requester other than the last winner competes
+  logic                   chk_regrant;  // the last winner is granted again against a rival
+  logic                   chk_run_room;  // its run is still below its weight
 
   always_comb begin : chk_terms
     chk_top_qos = '0;
@@ -180,6 +182,8 @@ module axl_wrr_arb
     chk_last_wt = (weight_i[chk_last_q] == '0) ? WeightW'(1) : weight_i[chk_last_q];
     chk_keep    = chk_last_vld_q && req_i[chk_last_q] && (qos_i[chk_last_q] == chk_top_qos) &&
                   (chk_run_q < chk_last_wt);
+    chk_regrant = (chk_aged == '0) && chk_last_vld_q && chk_rival && (gnt_idx_o == chk_last_q);
+    chk_run_room = chk_run_q < chk_last_wt;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : chk_regs
@@ -213,10 +217,7 @@ module axl_wrr_arb
               rst_ni)
   `AXL_ASSERT(a_keep_last, (chk_aged == '0) && chk_keep |-> (gnt_idx_o == chk_last_q), clk_i,
               rst_ni)
-  `AXL_ASSERT(
-    a_run_weight,
-    (chk_aged == '0) && chk_last_vld_q && chk_rival && (gnt_idx_o == chk_last_q) |-> (chk_run_q < chk_last_wt),
-    clk_i, rst_ni)
+  `AXL_ASSERT(a_run_weight, chk_regrant |-> chk_run_room, clk_i, rst_ni)
 `endif
 
 endmodule

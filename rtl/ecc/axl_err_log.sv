@@ -51,7 +51,8 @@ module axl_err_log
   localparam logic [AXL_LA_W-1:0] BankMask = AXL_LA_W'((64'd1 << BankBits) - 1);
   localparam logic [AXL_LA_W-1:0] SetMask = AXL_LA_W'((64'd1 << SetBits) - 1);
   localparam logic [AXL_LA_W-1:0] WayMask = AXL_LA_W'((64'd1 << WayBits) - 1);
-  localparam logic [AXL_LA_W-1:0] WinMask = AXL_LA_W'((64'd1 << (WayBits + SetBits + BankBits)) - 1);
+  localparam int unsigned WinBits = WayBits + SetBits + BankBits;
+  localparam logic [AXL_LA_W-1:0] WinMask = AXL_LA_W'((64'd1 << WinBits) - 1);
 
   `AXL_ELAB_CHECK(gen_chk_banks, (NumBanks >= 1) && (NumBanks <= AXL_MAX_BANKS),
                   "axl_err_log: bank count out of range")
