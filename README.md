@@ -271,7 +271,7 @@ Weaknesses found by tests or by reasoning:
 - The testbench's X checks (protocol checkers, `rand_init`) cannot fire in Verilator's
   two-state simulation; the four-state check is the netlist test of `make gls`.
 - `axl_l2c.sv` has 594 lines that are neither blank nor comment, near the coding standard's
-  about 600 (`axl_bank.sv` 547 and `axl_regs_core.sv` 394 after their splits).
+  about 600 (`axl_bank.sv` 550 and `axl_regs_core.sv` 394 after their splits).
 - The unit `axl_clk_gate` is instantiated nowhere.
 
 Not built: the next-release features (list prefetcher, snoop filter, per-partition bandwidth
