@@ -538,8 +538,11 @@ What was run (Controller, on the tree of this revision, on the shared machine; `
   (``PNR_ONE=<unit>``): ``axl_resp_xbar`` passes (1,540 cells, cell area 123.7 um2, 70.4%
   utilization, 1,719 nets routed, no router DRC violation, setup +338.7 ps at the slow corner,
   bank_rdata_valid_i to port_rdata_o, hold +51.3 ps at the fast corner, no slew, capacitance or
-  fanout violation; 7,917 s and 2.0 GB on the loaded machine). The other eleven units of that
-  run had not finished when this revision was closed. The table below is of the earlier tree.
+  fanout violation; 7,917 s and 2.0 GB on the loaded machine), and so does ``axl_mem_mgr``
+  (2,642 cells, cell area 336.0 um2, 46.6%, 2,621 nets routed, no DRC violation, setup +651.1
+  ps, wr_valid_i to wr_ready_o, hold +50.3 ps, no electrical violation; 1,255 s, 1.7 GB). The
+  other ten units of that run had not finished when this revision was closed. The table below
+  is of the earlier tree.
 * Unit layouts, one at a time (figures printed by ``make pnr-report``):
 
 ====================  ======  =========  =====  ==========  ========  =====  ========  ========

@@ -249,7 +249,8 @@ storage change (every net routed, no DRC violation, setup +616.9 and +609.9 ps, 
 +49.5 ps). The run on the later tree stopped at the pin placement of `axl_resp_xbar` (832 pins
 on a die with 576 positions at two tracks); with pins placed one track apart it passes
 (1,540 cells, 70.4% utilization, every net routed, no DRC violation, setup +338.7 ps, hold
-+51.3 ps); the other eleven units of that run had not finished. The bank (153,027 cells before the storage change) needs more memory
++51.3 ps), and so does `axl_mem_mgr` (2,642 cells, setup +651.1 ps, hold +50.3 ps); the other
+ten units of that run had not finished. The bank (153,027 cells before the storage change) needs more memory
 than the machine has. `make pnr` has not been run as one command to its end, and `make gls`
 has not passed: its X check has not been rerun since WLAST was left out of it, and the smoke
 test on the netlist was not run.
