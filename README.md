@@ -144,7 +144,10 @@ writes the run's coverage data however the run ends ($finish, a failed assertion
 SIGTERM a run gets at its time-out), so a known failure is merged with the code it ran and named
 in the coverage report with its verdict.
 
-CI times (`.ci/run` on a clean clone on the 8-core machine): CI_TIMES
+CI times (`.ci/run` on a clean clone on the 8-core machine, empty HOME, with a synthesis and
+two layouts running beside it): lint, elab, test and formal together 1,078 s (`make test` built
+with coverage: 219 passed, 0 failed, 3 known failures, 165 of 165 cover goals met; `make formal`
+8 proofs, 9 s).
 The coverage and mutant targets are not in CI (Known issues). Measured by hand on the revision
 before: `make coverage` after `make test` took 78 s for the 36 longer stress runs (the test runs
 are reused) and 20 s for the merge. `make mutants`: one copy builds its simulator (the
