@@ -145,7 +145,7 @@ SIGTERM a run gets at its time-out), so a known failure is merged with the code 
 in the coverage report with its verdict.
 
 CI times (`.ci/run` on a clean clone on the 8-core machine, empty HOME, with a synthesis and
-two layouts running beside it): lint, elab, test and formal together 1,078 s (`make test` built
+a layout running beside it): lint, elab, test and formal together 1,078 s (`make test` built
 with coverage: 219 passed, 0 failed, 3 known failures, 165 of 165 cover goals met; `make formal`
 8 proofs, 9 s).
 The coverage and mutant targets are not in CI (Known issues). Measured by hand on the revision
