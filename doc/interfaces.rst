@@ -532,6 +532,54 @@ Engine port list (``rtl/maint``):
 ``split_done_o`` pulses when that command completes. ``mnt_cmd_ready_o`` is high while the
 queue has room; the running register command stays at the queue head until it completes.
 
+Next-release links: list prefetcher and bandwidth regulation
+-------------------------------------------------------------
+
+These links are fixed before the units that use them are built; the units' chapters (List
+prefetcher, Bandwidth regulation) give their behaviour.
+
+Requester index. The port field of ``axl_req_t``, ``axl_rdata_t``, ``axl_wack_t`` and
+``axl_mshr_tgt_t`` is ``AXL_PORT_IDX_W`` (3) bits wide and names a requester of the crossbars:
+the subordinate ports ``0`` to ``NumPorts-1``, then the list prefetcher's internal requester
+at ``axl_lpf_req_idx(Cfg)`` = ``NumPorts`` when ``Cfg.num_lpf_ctx`` is not zero.
+``axl_num_reqs(Cfg)`` (at most ``AXL_MAX_REQS``, five) is the requester count of the request
+and response crossbars. The internal requester has its own virtual output queues and credits
+in the request crossbar and its own read data and completion outputs of the response
+crossbar, exactly as a port front end.
+
+Configuration. ``axl_cfg_t.num_lpf_ctx``: list contexts, 0 to ``AXL_MAX_LPF_CTX`` (2); Gateway
+2, Controller 1, Midpoint 1. 0 elaborates no list prefetcher and no internal requester.
+
+================== ============================== ================================================
+link               payload                        rule
+================== ============================== ================================================
+``dem_evt``        ``axl_dem_evt_t``, per bank    bank to list prefetcher: a valid pulse per
+                                                  demand access of a subordinate port at the S2
+                                                  decision that performs it (hit, or miss:
+                                                  primary or secondary); never back-pressured;
+                                                  the internal requester's accesses, prefetches,
+                                                  maintenance and scrubs report nothing
+``bw_charge``      ``axl_bw_charge_t``, per bank  bank to regulation unit, every cycle: a
+                                                  refill read and a write-back issued toward
+                                                  memory in that cycle, each one line charged
+                                                  to the partition it carries; never
+                                                  back-pressured, never dropped
+``bw_state``       ``axl_bw_state_t``             regulation unit to every bank and memory-side
+                                                  manager, from registers: per partition
+                                                  ``hold`` (no new MSHR), ``demote`` (loses
+                                                  priority), ``boost`` (priority at S0 and at
+                                                  AR/AW issue), the MSHR quota per bank, and
+                                                  the ``win_start`` pulse that wakes held
+                                                  misses in the replay queue
+================== ============================== ================================================
+
+Registers and interrupts. The list prefetcher's registers are the group 0x200 to 0x2FF
+(``AXL_REG_LPF``, module ``axl_regs_lpf``), the regulation registers the group 0x300 to 0x3FF
+(``AXL_REG_BW``, module ``axl_regs_bw``). IRQ_STATUS bit 2 (LPF_DONE: a list context reached
+its list end) drives ``irq_maint_o`` with bit 1; IRQ_STATUS bit 3 (LPF_ERR: a list read or
+write answered with an error) drives ``irq_err_o`` with bit 0; both under IRQ_ENABLE and
+cleared by IRQ_CLEAR like the others. No new top-level port.
+
 Error events
 ------------
 

@@ -44,8 +44,12 @@ package axl_pkg;
   localparam int unsigned AXL_APB_STRB_W = AXL_APB_DATA_W / 8;
   localparam int unsigned AXL_APB_PROT_W = 3;
 
-  localparam int unsigned AXL_MAX_PORTS = 4;
-  localparam int unsigned AXL_PORT_IDX_W = 2;
+  localparam int unsigned AXL_MAX_PORTS = 4;  // AXI subordinate ports
+  // Requesters of the request and response crossbars: the subordinate ports 0 to num_ports-1,
+  // then the list prefetcher's internal requester at index num_ports (List prefetcher chapter).
+  // The port field of the line request and response links names a requester.
+  localparam int unsigned AXL_MAX_REQS = AXL_MAX_PORTS + 1;
+  localparam int unsigned AXL_PORT_IDX_W = 3;
   localparam int unsigned AXL_MAX_BANKS = 4;
   localparam int unsigned AXL_BANK_IDX_W = 2;
   localparam int unsigned AXL_MAX_MPORTS = 2;
@@ -94,6 +98,10 @@ package axl_pkg;
   localparam int unsigned AXL_PF_QUEUE_DEPTH = 2;  // prefetch queue entries toward each bank
   localparam int unsigned AXL_PF_EVQ_DEPTH = 2;  // event queue entries from each bank
   localparam int unsigned AXL_PAGE_LINES_W = 6;  // line index within a 4 KiB page (64 lines)
+
+  // List prefetcher (List prefetcher chapter)
+  localparam int unsigned AXL_MAX_LPF_CTX = 2;  // list contexts over the shipped points
+  localparam int unsigned AXL_LPF_CTX_IDX_W = 1;
   // Stop boundary (PF_BOUNDARY): 4 KiB << field, field 0 to AXL_PF_BOUND_MAX (2 MiB)
   localparam int unsigned AXL_PF_BOUND_W = 4;  // PF_BOUNDARY field width
   localparam int unsigned AXL_PF_BOUND_MAX = 9;  // largest field value: 2 MiB
@@ -141,6 +149,7 @@ package axl_pkg;
     int unsigned num_streams;    // prefetch streams, 1 to 16
     int unsigned pf_budget;      // prefetch line budget
     int unsigned num_parts;      // partitions, 1 to 8
+    int unsigned num_lpf_ctx;    // list prefetcher contexts, 0 to 2 (0: no list prefetcher)
   } axl_cfg_t;
 
   localparam axl_cfg_t AXL_CFG_GATEWAY = '{
@@ -155,7 +164,8 @@ package axl_pkg;
     num_wb: 8,
     num_streams: 16,
     pf_budget: 64,
-    num_parts: 8
+    num_parts: 8,
+    num_lpf_ctx: 2
   };
   localparam axl_cfg_t AXL_CFG_CONTROLLER = '{
     num_banks: 1,
@@ -169,7 +179,8 @@ package axl_pkg;
     num_wb: 2,
     num_streams: 2,
     pf_budget: 8,
-    num_parts: 2
+    num_parts: 2,
+    num_lpf_ctx: 1
   };
   localparam axl_cfg_t AXL_CFG_MIDPOINT = '{
     num_banks: 2,
@@ -183,7 +194,8 @@ package axl_pkg;
     num_wb: 4,
     num_streams: 4,
     pf_budget: 16,
-    num_parts: 4
+    num_parts: 4,
+    num_lpf_ctx: 1
   };
 
   // Preset by name: "gateway", "controller", "midpoint"; an unknown name gives Gateway and is
@@ -263,6 +275,17 @@ package axl_pkg;
     return f;
   endfunction
 
+  // Requesters of the crossbars: the subordinate ports plus the list prefetcher's internal
+  // requester when the configuration has list contexts.
+  function automatic int unsigned axl_num_reqs(axl_cfg_t c);
+    return c.num_ports + ((c.num_lpf_ctx != 0) ? 1 : 0);
+  endfunction
+
+  // Requester index of the list prefetcher's internal requester
+  function automatic int unsigned axl_lpf_req_idx(axl_cfg_t c);
+    return c.num_ports;
+  endfunction
+
   function automatic int unsigned axl_banks_per_mport(axl_cfg_t c);
     return c.num_banks / c.num_mports;
   endfunction
@@ -294,6 +317,7 @@ package axl_pkg;
     ok &= (c.num_streams >= 1) && (c.num_streams <= AXL_MAX_STREAMS);
     ok &= (c.pf_budget >= c.num_streams) && (c.pf_budget <= AXL_PF_MAX_BUDGET);
     ok &= (c.num_parts >= 1) && (c.num_parts <= AXL_MAX_PARTS);
+    ok &= (c.num_lpf_ctx <= AXL_MAX_LPF_CTX);
     ok &= (axl_tag_bits(c) <= AXL_MAX_TAG_W);  // tag field of the link structs
     return ok;
   endfunction
@@ -511,6 +535,43 @@ package axl_pkg;
     logic [AXL_LA_W-1:0]   la;
     logic [AXL_PART_W-1:0] part;
   } axl_pf_req_t;
+
+  // Demand access event of a bank toward the list prefetcher (List prefetcher chapter): one a
+  // cycle per bank, a valid pulse, never back-pressured. A demand read, write or atomic from a
+  // subordinate port that reaches its S2 decision as a hit or as a miss (primary or secondary);
+  // replays report once, at the decision that performs the access; the internal requester's
+  // own accesses, prefetches, maintenance and scrubs report nothing.
+  typedef struct packed {
+    logic                      hit;   // 1: served by a resident line, 0: a miss
+    logic [AXL_LA_W-1:0]       la;
+    logic [AXL_PORT_IDX_W-1:0] port;  // requester port
+    logic [AXL_PART_W-1:0]     part;
+  } axl_dem_evt_t;
+
+  // Per-partition bandwidth regulation (Bandwidth regulation chapter).
+  // Charge of one bank in one cycle toward the regulation unit: a refill read issued to memory
+  // (the MSHR's memory read handshake) and a write-back issued to memory (the eviction entry's
+  // write handshake), each charged one line to the partition it carries (the request that
+  // caused it, the demand that trained a prefetch, the command of a maintenance operation).
+  typedef struct packed {
+    logic                  rd;       // a refill line charged to rd_part
+    logic [AXL_PART_W-1:0] rd_part;
+    logic                  wb;       // a write-back line charged to wb_part
+    logic [AXL_PART_W-1:0] wb_part;
+  } axl_bw_charge_t;
+
+  // Regulation state of every partition, from the regulation unit to the banks and the
+  // memory-side managers (registered; changes at most once a cycle).
+  typedef struct packed {
+    logic [AXL_MAX_PARTS-1:0]                      hold;       // over its maximum, hard limit:
+                                                               // no new MSHR
+    logic [AXL_MAX_PARTS-1:0]                      demote;     // over its maximum, soft limit:
+                                                               // loses priority
+    logic [AXL_MAX_PARTS-1:0]                      boost;      // under its minimum: priority
+    logic [AXL_MAX_PARTS-1:0][AXL_MSHR_IDX_W:0]    mshr_quota; // MSHRs a bank may hold for it
+    logic                                          win_start;  // pulse: a new window began
+                                                               // (wakes held misses)
+  } axl_bw_state_t;
 
   typedef enum logic [1:0] {
     AXL_MNT_CLEAN     = 2'd0,

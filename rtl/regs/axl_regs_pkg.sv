@@ -17,8 +17,8 @@ package axl_regs_pkg;
   } axl_regs_acc_e;
 
   // Decoded register. A register group in its own module adds one value here, after the
-  // existing ones (the list prefetcher's group at 0x200 to 0x2FF and the bandwidth regulation
-  // group at 0x300 to 0x3FF are planned this way; their offsets are unmapped today).
+  // existing ones: the list prefetcher's group at 0x200 to 0x2FF (axl_regs_lpf) and the
+  // bandwidth regulation group at 0x300 to 0x3FF (axl_regs_bw).
   typedef enum logic [4:0] {
     AXL_REG_NONE,
     AXL_REG_RO_CONST,   // ID, version, configuration, status, error log: read data only
@@ -38,7 +38,9 @@ package axl_regs_pkg;
     AXL_REG_PF,         // PF_MSHR_RESERVE and PF_BOUNDARY (axl_regs_pf)
     AXL_REG_SCRUB,
     AXL_REG_COUNTER,    // event counters (axl_regs_cnt)
-    AXL_REG_MNT         // maintenance and SP_WAYS registers (axl_regs_mnt)
+    AXL_REG_MNT,        // maintenance and SP_WAYS registers (axl_regs_mnt)
+    AXL_REG_LPF,        // list prefetcher group, 0x200 to 0x2FF (axl_regs_lpf)
+    AXL_REG_BW          // bandwidth regulation group, 0x300 to 0x3FF (axl_regs_bw)
   } axl_regs_sel_e;
 
 endpackage
