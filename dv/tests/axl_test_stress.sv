@@ -142,6 +142,8 @@ class axl_test_stress extends axl_test_atomic_base;
   int unsigned n_split;
   int unsigned n_chase;
   int unsigned n_aim_writes;  // writes sent into the range of a running range clean
+  int unsigned n_aim_cleans;  // range cleans with aimed writes
+  int unsigned n_aim_phase;  // range cleans with aimed writes in the current phase
   int unsigned n_hot;  // hot-line events
   int unsigned n_inval_big;  // invalidates of a partition or of the whole cache
   int unsigned n_phases_run;
@@ -262,6 +264,20 @@ class axl_test_stress extends axl_test_atomic_base;
     if (trace_on && axl_ref_model::txn_touches_line(t, trace_la)) begin
       $display("stress: trace %09h: sent %s", trace_la, t.sprint());
     end
+  endtask
+
+  // Random traffic that must be sent (the write of an exclusive pair, another port's write in
+  // its gap): waits until the port has room and the transaction may be sent in that same cycle.
+  // A check made before the wait for room would let it into a bank that became quiet meanwhile,
+  // where it could take the uncorrectable injection armed for the test's own line: a live line
+  // would then be poisoned without the reference model knowing it.
+  task send_allowed(axl_axi_txn t);
+    forever begin
+      while (env.sb[t.port].outstanding() >= MAX_OUT) @(posedge env.s_vif[0].clk);
+      if (may_send(t)) break;
+      env.wait_cycles(8);
+    end
+    send_t(t);
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -472,7 +488,7 @@ class axl_test_stress extends axl_test_atomic_base;
           rand_in_line((p + 1) % NP, a[39:6], 1'b1, AXL_LINE_BYTES);
         if (!x.is_atomic()) ensure_strobes(x);
         if (may_send(x)) begin
-          send_t(x);
+          send_allowed(x);
           wait (x.closed);
           n_ex_interfere++;
         end
@@ -484,8 +500,7 @@ class axl_test_stress extends axl_test_atomic_base;
     ex_live.delete(p);
     w = mk_excl(1'b1, p, id, a, size);
     w.user = rand_user();
-    while (!may_send(w)) env.wait_cycles(8);
-    send_t(w);
+    send_allowed(w);
     excl_last_wr[p][id-8] = w;
     n_ex_pairs++;
   endtask
@@ -1071,12 +1086,19 @@ class axl_test_stress extends axl_test_atomic_base;
     int        pick;
     kind = ($urandom_range(1, 0) != 0) ? 0 : 2;  // clean or clean and invalidate
     pick = $urandom_range(9, 0);
+    // The first command of every phase is a range clean with aimed writes: a run on one bank
+    // has few phases and few commands (a whole-cache clean takes thousands of cycles), and left
+    // to the draw it may run none, so the race of a range clean over live writes would depend
+    // on the seed.
+    if (n_aim_phase == 0) pick = 0;
     case (pick)
       0, 1, 7: begin
         lo = aim_start();
         hi = lo + 40'($urandom_range(int'(SH_SIZE) / 4, 0));
         if (hi >= SH_BASE + SH_SIZE) hi = SH_BASE + SH_SIZE - 1;
         aim_writes = 1'b1;
+        n_aim_phase++;
+        n_aim_cleans++;
         maint_cmd(kind, 0, lo, hi, 0, 0, 0);
         aim_writes = 1'b0;
       end
@@ -1260,6 +1282,7 @@ class axl_test_stress extends axl_test_atomic_base;
   // Phase start and end
   // ---------------------------------------------------------------------------------------------
   virtual task phase_start(int ph);
+    n_aim_phase = 0;
     phase_knobs();
     add_error_lines();
     n_fail_fills = 0;
@@ -1482,8 +1505,8 @@ class axl_test_stress extends axl_test_atomic_base;
       "stress: %0d cycles in %0d phases (target %0d); %0d atomics, %0d exclusive pairs, %0d %s",
       env.cycle() - t_start, n_phases_run, min_cycles, n_at_sent, n_ex_pairs, n_streams,
       $sformatf("streams, %0d DRAM error accesses", n_er_sent));
-    $display("stress: %0d hot-line events, %0d writes aimed at range cleans, %0d %s", n_hot,
-             n_aim_writes, n_inval_big, "partition or whole-cache invalidates");
+    $display("stress: %0d hot-line events, %0d writes aimed at %0d range cleans, %0d %s", n_hot,
+             n_aim_writes, n_aim_cleans, n_inval_big, "partition or whole-cache invalidates");
     $display("stress: %0d way-mask writes, %0d single-bit and %0d double-bit injections",
              n_mask_writes, n_ce_inj, n_ue_inj);
     $display("stress: %0d maintenance commands, %0d splits, %0d fill chases", n_maint, n_split,
