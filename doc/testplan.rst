@@ -316,6 +316,20 @@ excl_poison         in every bank a dirty line gets an uncorrectable word 0 thro
                     another port on the poisoned line; after a whole-line write an
                     exclusive pair succeeds. The model takes no reservation from an
                     exclusive read answered SLVERR
+poison_events       every bank, a dirty line gets an uncorrectable word 5 through ERR_INJ
+                    and a two-byte write drained from the merge buffer (the path of an
+                    injection that reaches a live line); then: an exclusive read
+                    (SLVERR, no reservation) and its write (OKAY), an AtomicLoad (SLVERR),
+                    a partial write (OKAY, still poisoned), eviction by reads of its set
+                    (every byte poisoned in the DRAM model), the poisoned refill
+                    (SLVERR), a partial write miss and an atomic miss (SLVERR still), a
+                    whole-line write (good: exclusive pair EXOKAY, AtomicLoad OKAY);
+                    a poisoned line invalidated by maintenance reads memory's data
+                    (OKAY); a poisoned line cleaned stays poisoned, memory poisoned, its
+                    refill after an invalidate SLVERR, a whole-line write miss makes it
+                    good. The model's read-error range of the line holds while it is
+                    poisoned; every response checked against it (bank chapter, ECC
+                    handling, events on a poisoned line)
 wb_user             AWUSER of write-backs recorded by the DRAM models, per bank: eviction
                     of a dirty line (partition OWN) by a read miss of partition CAUSE, a
                     maintenance clean with PART = CAUSE, a non-allocating whole-line
@@ -450,6 +464,14 @@ valid_any           every bank, each case from an empty cache (STATUS.VALID_ANY 
                     HASH_MASK0 write answers PSLVERR; a valid entry written by a clean with
                     both bits inverted, found by a second clean: VALID_ANY 0 and a
                     HASH_MASK0 write is accepted
+valid_tag_ue        every bank, from an empty cache, one line in every way of a set
+                    (clean); way by way two tag bits injected by a whole-line write and
+                    the next read meets the uncorrectable entry (SLVERR, counted, the
+                    written data lost: memory image entered in the model); VALID_ANY 1
+                    while a way holds its line, 0 after the last (HASH_MASK0 write
+                    accepted); the lines refilled (OKAY, VALID_ANY 1) and the cache
+                    emptied again (VALID_ANY 0): the sets with a valid line neither drift
+                    up nor down across the uncorrectable entries
 excl_fill_err       every bank, lines whose refill the DRAM model answers SLVERR or DECERR:
                     an exclusive read (every beat the error) and its exclusive write (OKAY,
                     nothing written); two ports' exclusive reads of one such line, the second
@@ -502,6 +524,7 @@ stress              integrated random stress, three phases on every port at once
                     ``+STRESS_CYCLES``), at least three. Plusargs:
                     ``+STRESS_MAINT=1`` maintenance commands under traffic (clean and
                     clean-and-invalidate by range, set and way, partition, whole cache;
+                    the first command of every phase a range clean;
                     range cleans aimed at shared lines being written, with writes into
                     the first two lines of the range (the walk's first operations, one
                     line a cycle) from random ports, a write every 2 to 6 cycles, from

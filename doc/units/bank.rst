@@ -418,6 +418,57 @@ ECC handling
   (reads do not change the line) and is itself retried if it meets the same word.
   Reads answered from an MSHR line buffer and scratchpad accesses do not check: an
   uncorrectable word of a scratchpad way answers SLVERR.
+
+  Events on a poisoned line. The specification's rule: a line with an uncorrectable error is
+  marked so that reads return SLVERR until it is invalidated (requirements, ECC and scrubber),
+  and a write of the whole line also clears it (architecture, ECC, scrubber, error log). It
+  names no other event that clears the mark, so every other event keeps it, and the bank does
+  what a user of that rule expects, line by line:
+
+  - read, exclusive read: SLVERR on every beat; an exclusive read takes no reservation, so the
+    exclusive write that follows fails (OKAY, nothing written);
+  - exclusive write with a reservation taken before the line was poisoned (poisoning is no
+    write, so the reservation stays): performed, EXOKAY; a failed one writes nothing; either
+    way the line stays poisoned unless the write covers the whole line;
+  - atomic: SLVERR on B and on every R beat, nothing written, the line lock not taken;
+  - partial or whole-word write: performed (OKAY), the line stays poisoned; a partial write
+    merged over an uncorrectable word keeps that word poisoned in the merge buffer and in the
+    array after the drain;
+  - write of the whole line (hit, or a miss that allocates without a refill): clears
+    ``poisoned``, the line is good from that write on;
+  - eviction (the line dirty): written back with every word poisoned (WUSER), so memory keeps
+    the error; the line is then not in the cache;
+  - refill of a line written back with poison: memory answers SLVERR on the poisoned beats
+    (the DRAM model returns SLVERR for a beat that covers a poisoned byte), the refill fails
+    downstream, every read target and an atomic waiting for it answer SLVERR and the line is
+    not allocated (Memory-side manager chapter); a partial write that allocated the miss is
+    written back with its strobes, which clears the poison of those bytes only, so the line
+    still answers SLVERR; secondary writes merged into that MSHR go to memory the same way,
+    and a whole line of them clears it there;
+  - maintenance clean: written back with every word poisoned, the line stays valid, clean and
+    poisoned (reads SLVERR; a later eviction writes nothing, memory already holds the poison);
+  - maintenance invalidate or clean-and-invalidate: the tag entry is written invalid, which
+    clears ``poisoned``; an invalidate discards the dirty data, so the next read returns
+    memory's copy (SLVERR again only if memory holds poison from an earlier write-back);
+  - scratchpad split: the way is cleaned and invalidated first (the line goes to memory
+    poisoned), then zeroed with valid check bits; scratchpad accesses are not poisoned, an
+    uncorrectable word of a scratchpad way answers SLVERR on its own;
+  - patrol scrub: a poisoned line is not checked again and not reported.
+
+  A long stress run (stress_err, seed 6 of the longer list, Midpoint) once answered
+  exclusive reads, writes and atomics of a line of live traffic SLVERR from a point on, where
+  the reference model expected EXOKAY or OKAY. The cause was in the test, not in the bank:
+  while the test kept the bank free of traffic to inject an uncorrectable word into a line of
+  its own, another port's write into the line of an exclusive pair, checked against the quiet
+  bank before it waited for room on its port and sent after, reached the bank; its partial
+  write was merged and drained from the merge buffer, the armed injection landed in that line
+  (data array write, word 5), the next read found the word, the line was dirty and became
+  poisoned. From then on the bank answered exactly as above (no write of the whole line and no
+  invalidate followed; the eviction wrote it back poisoned; its refills failed), which is the
+  specification's behaviour; the reference model had not been told of that poisoning. The
+  stress test now checks a transaction against the quiet bank in the cycle it is sent. The
+  directed test poison_events runs the same sequence (an injection taken by a merge-buffer
+  drain of a live dirty line) and the events above on every bank.
 * Victims: a dirty victim is written back with its uncorrectable words poisoned (WUSER on the
   beats that carry them, DATA_UE reported with the victim's line address); a victim whose line
   is ``poisoned`` is written back with every word poisoned, so that memory keeps the error

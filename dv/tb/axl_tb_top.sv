@@ -965,8 +965,18 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      "poison_events": begin
+        axl_test_poison_events x;
+        x = new(env);
+        t = x;
+      end
       "valid_any": begin
         axl_test_valid_any x;
+        x = new(env);
+        t = x;
+      end
+      "valid_tag_ue": begin
+        axl_test_valid_tag_ue x;
         x = new(env);
         t = x;
       end
