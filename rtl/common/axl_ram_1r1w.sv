@@ -3,14 +3,17 @@
 //                 enable per column of ColW bits.
 // Function : we_i writes the columns selected by wbe_i at waddr_i; re_i reads raddr_i. A read
 //            of the address written in the same cycle returns the old data (read before
-//            write). Contents are not reset; rst_ni resets only the read-valid flop of the
-//            macro path. Behavioral array by default; with AXL_ASAP7 an array of more than
-//            4,096 bits is tiled onto the ASAP7 fakeregfile macros (the
-//            cheapest by area): the word is cut into slices of the macro width and the column
-//            enables drive the macros' bit write mask, so columns may share a macro; depth
-//            beyond one macro is split into banks by the upper address bits. Smaller arrays
-//            stay as flops.
-// Latency  : read data at rdata_o one cycle after re_i, held until the next read.
+//            write). Contents are not reset; rst_ni resets only the read-valid flops.
+//            Behavioral array by default; with AXL_ASAP7 an array of more than FlopMaxBits
+//            (4,096) bits is tiled onto the ASAP7 fakeregfile macros (the cheapest by area):
+//            the word is cut into slices of the macro width and the column enables drive the
+//            macros' bit write mask, so columns may share a macro; depth beyond one macro is
+//            split into banks by the upper address bits. Smaller arrays stay as flops.
+// Latency  : read data at rdata_o one cycle after re_i. With Hold (the default) it is held
+//            until the next read; without, it is valid only in the cycle after the read (for a
+//            reader that always takes it then): the macro path then has no hold register, and
+//            the behavioral array presents the inverted word in the other cycles of a
+//            simulation, so that a reader relying on the hold fails its checks.
 // Handshake: none; one read and one write per cycle.
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
@@ -20,7 +23,11 @@ module axl_ram_1r1w
 #(
   parameter int unsigned Width = 64,
   parameter int unsigned Depth = 256,
-  parameter int unsigned ColW  = Width
+  parameter int unsigned ColW  = Width,
+  parameter bit          Hold  = 1'b1,  // rdata_o held after the cycle of the read
+  // With AXL_ASAP7, arrays of more bits than this go onto macros (at most the flow's limit on
+  // flop arrays, 4,096 bits); a lower value puts smaller arrays onto macros as well.
+  parameter int unsigned FlopMaxBits = 4096
 ) (
   input  logic                     clk_i,
   input  logic                     rst_ni,  // resets the read-valid tracking only
@@ -40,6 +47,8 @@ module axl_ram_1r1w
   `AXL_ELAB_CHECK(g_chk_col, (ColW >= 1) && ((Width % ColW) == 0),
                   "axl_ram_1r1w: Width must be a multiple of ColW")
   `AXL_ELAB_CHECK(g_chk_depth, Depth >= 2, "axl_ram_1r1w: Depth must be at least 2")
+  `AXL_ELAB_CHECK(g_chk_flop_max, FlopMaxBits <= 4096,
+                  "axl_ram_1r1w: flop arrays above 4,096 bits are refused by the flow")
 
 `ifndef AXL_ASAP7
   // The behavioral array has no control state to reset.
@@ -49,8 +58,7 @@ module axl_ram_1r1w
 
 `ifdef AXL_ASAP7
   localparam int unsigned AddrW = $clog2(Depth);
-  localparam int unsigned MaxFlopBits = 4096;  // larger arrays are refused as flops
-  localparam bit UseMacro = (Width * Depth) > MaxFlopBits;
+  localparam bit UseMacro = (Width * Depth) > FlopMaxBits;
 
   // The macro choice below is only used when the array is tiled onto macros.
   // verilator lint_off UNUSEDPARAM
@@ -119,6 +127,8 @@ module axl_ram_1r1w
 `endif
 
   if (!UseMacro) begin : g_flops
+    logic [Width-1:0] flop_rdata;
+
     for (genvar c = 0; c < Cols; c++) begin : g_col
       logic [ColW-1:0] mem_q [Depth];
       logic [ColW-1:0] rdata_q;
@@ -136,8 +146,29 @@ module axl_ram_1r1w
         end
       end
 
-      assign rdata_o[c*ColW+:ColW] = rdata_q;
+      assign flop_rdata[c*ColW+:ColW] = rdata_q;
     end
+
+`ifndef SYNTHESIS
+    if (!Hold) begin : g_no_hold
+      logic fresh_q;  // the word is the read of the previous cycle
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin : fresh_reg
+        if (!rst_ni) begin
+          fresh_q <= 1'b0;
+        end else begin
+          fresh_q <= re_i;
+        end
+      end
+
+      // Not valid outside the cycle after a read (as the macro outputs): presented inverted.
+      assign rdata_o = fresh_q ? flop_rdata : ~flop_rdata;
+    end else begin : g_hold
+      assign rdata_o = flop_rdata;
+    end
+`else
+    assign rdata_o = flop_rdata;
+`endif
   end
 
 `ifdef AXL_ASAP7
@@ -153,7 +184,6 @@ module axl_ram_1r1w
     logic [PadW-1:0]             wm_pad;
     logic [Banks-1:0][PadW-1:0]  rd_bank;
     logic [Width-1:0]            rd_word;
-    logic [Width-1:0]            hold_q;
 
     if (Banks > 1) begin : g_banked
       assign rbank     = raddr_i[AddrW-1:MacAW];
@@ -236,20 +266,26 @@ module axl_ram_1r1w
 
     assign rd_word = rd_bank[rd_bank_q][Width-1:0];
 
-    // The macro outputs are only defined the cycle after a read; hold them for later cycles.
-    always_ff @(posedge clk_i) begin : hold_reg
-      if (rd_fresh_q) begin
-        hold_q <= rd_word;
-      end
-    end
+    if (Hold) begin : g_hold
+      logic [Width-1:0] hold_q;
 
-    assign rdata_o = rd_fresh_q ? rd_word : hold_q;
+      // The macro outputs are only defined the cycle after a read; hold them for later cycles.
+      always_ff @(posedge clk_i) begin : hold_reg
+        if (rd_fresh_q) begin
+          hold_q <= rd_word;
+        end
+      end
+
+      assign rdata_o = rd_fresh_q ? rd_word : hold_q;
+    end else begin : g_no_hold
+      assign rdata_o = rd_word;
+    end
   end
 `endif
 
-  // Addresses within the array (Depth need not be a power of two). The RAM has no reset, so the
-  // checks are never disabled.
-  `AXL_ASSERT(a_raddr_range, re_i |-> (32'(raddr_i) < Depth), clk_i, 1'b1)
-  `AXL_ASSERT(a_waddr_range, we_i |-> (32'(waddr_i) < Depth), clk_i, 1'b1)
+  // Addresses within the array (Depth need not be a power of two), out of reset: the accessing
+  // logic's pointers and enables are reset, and hold random values before the first reset.
+  `AXL_ASSERT(a_raddr_range, re_i |-> (32'(raddr_i) < Depth), clk_i, rst_ni)
+  `AXL_ASSERT(a_waddr_range, we_i |-> (32'(waddr_i) < Depth), clk_i, rst_ni)
 
 endmodule

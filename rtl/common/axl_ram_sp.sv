@@ -2,14 +2,18 @@
 // axl_ram_sp -- single-port synchronous RAM wrapper, Depth words of Width bits, write enable per
 //               column of ColW bits.
 // Function : en_i && we_i writes the columns selected by be_i at addr_i; en_i && !we_i reads.
-//            Contents are not reset; rst_ni resets only the read-valid flop of the macro path.
-//            Behavioral array by default; with AXL_ASAP7 defined an array of more than 4,096
+//            Contents are not reset; rst_ni resets only the read-valid flops. Behavioral
+//            array by default; with AXL_ASAP7 defined an array of more than FlopMaxBits (4,096)
 //            bits is tiled onto the ASAP7 single-port fakeram macros
 //            (the cheapest macro by area for the column width and depth): each column maps to
 //            its own macros, as the macros have no write mask, and depth beyond one macro is
 //            split into banks selected by the upper address bits. Smaller arrays stay as flops.
-// Latency  : read data at rdata_o one cycle after en_i && !we_i, held until the next read (a
-//            hold register behind the macros keeps it through writes and idle cycles).
+// Latency  : read data at rdata_o one cycle after en_i && !we_i. With Hold (the default) it is
+//            held until the next read (a hold register behind the macros keeps it through
+//            writes and idle cycles); without, it is valid only in the cycle after the read (for
+//            a reader that always takes it then): the macro path then has no hold register, and
+//            the behavioral array presents the inverted word in the other cycles of a
+//            simulation, so that a reader relying on the hold fails its checks.
 // Handshake: none; one access per cycle.
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
@@ -19,7 +23,11 @@ module axl_ram_sp
 #(
   parameter int unsigned Width = 72,
   parameter int unsigned Depth = 4096,
-  parameter int unsigned ColW  = Width
+  parameter int unsigned ColW  = Width,
+  parameter bit          Hold  = 1'b1,  // rdata_o held after the cycle of the read
+  // With AXL_ASAP7, arrays of more bits than this go onto macros (at most the flow's limit on
+  // flop arrays, 4,096 bits); a lower value puts smaller arrays onto macros as well.
+  parameter int unsigned FlopMaxBits = 4096
 ) (
   input  logic                     clk_i,
   input  logic                     rst_ni,  // resets the read-valid tracking only
@@ -37,6 +45,8 @@ module axl_ram_sp
   `AXL_ELAB_CHECK(g_chk_col, (ColW >= 1) && ((Width % ColW) == 0),
                   "axl_ram_sp: Width must be a multiple of ColW")
   `AXL_ELAB_CHECK(g_chk_depth, Depth >= 2, "axl_ram_sp: Depth must be at least 2")
+  `AXL_ELAB_CHECK(g_chk_flop_max, FlopMaxBits <= 4096,
+                  "axl_ram_sp: flop arrays above 4,096 bits are refused by the flow")
 
 `ifndef AXL_ASAP7
   // The behavioral array has no control state to reset.
@@ -46,8 +56,7 @@ module axl_ram_sp
 
 `ifdef AXL_ASAP7
   localparam int unsigned AddrW = $clog2(Depth);
-  localparam int unsigned MaxFlopBits = 4096;  // larger arrays are refused as flops
-  localparam bit UseMacro = (Width * Depth) > MaxFlopBits;
+  localparam bit UseMacro = (Width * Depth) > FlopMaxBits;
 
   // The macro choice below is only used when the array is tiled onto macros.
   // verilator lint_off UNUSEDPARAM
@@ -124,6 +133,8 @@ module axl_ram_sp
 `endif
 
   if (!UseMacro) begin : g_flops
+    logic [Width-1:0] flop_rdata;
+
     for (genvar c = 0; c < Cols; c++) begin : g_col
       logic [ColW-1:0] mem_q [Depth];
       logic [ColW-1:0] rdata_q;
@@ -140,8 +151,29 @@ module axl_ram_sp
         end
       end
 
-      assign rdata_o[c*ColW+:ColW] = rdata_q;
+      assign flop_rdata[c*ColW+:ColW] = rdata_q;
     end
+
+`ifndef SYNTHESIS
+    if (!Hold) begin : g_no_hold
+      logic fresh_q;  // the word is the read of the previous cycle
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin : fresh_reg
+        if (!rst_ni) begin
+          fresh_q <= 1'b0;
+        end else begin
+          fresh_q <= en_i && !we_i;
+        end
+      end
+
+      // Not valid outside the cycle after a read (as the macro outputs): presented inverted.
+      assign rdata_o = fresh_q ? flop_rdata : ~flop_rdata;
+    end else begin : g_hold
+      assign rdata_o = flop_rdata;
+    end
+`else
+    assign rdata_o = flop_rdata;
+`endif
   end
 
 `ifdef AXL_ASAP7
@@ -177,7 +209,6 @@ module axl_ram_sp
       logic [PadW-1:0]             wd_pad;
       logic [Banks-1:0][PadW-1:0]  rd_bank;
       logic [ColW-1:0]             rd_col;
-      logic [ColW-1:0]             hold_q;
 
       assign wd_pad = PadW'(wdata_i[c*ColW+:ColW]);
 
@@ -236,20 +267,27 @@ module axl_ram_sp
 
       assign rd_col = rd_bank[rd_bank_q][ColW-1:0];
 
-      // The macro outputs are only defined the cycle after a read; hold them for later cycles.
-      always_ff @(posedge clk_i) begin : hold_reg
-        if (rd_fresh_q) begin
-          hold_q <= rd_col;
-        end
-      end
+      if (Hold) begin : g_hold
+        logic [ColW-1:0] hold_q;
 
-      assign rdata_o[c*ColW+:ColW] = rd_fresh_q ? rd_col : hold_q;
+        // The macro outputs are only defined the cycle after a read; hold them for later
+        // cycles.
+        always_ff @(posedge clk_i) begin : hold_reg
+          if (rd_fresh_q) begin
+            hold_q <= rd_col;
+          end
+        end
+
+        assign rdata_o[c*ColW+:ColW] = rd_fresh_q ? rd_col : hold_q;
+      end else begin : g_no_hold
+        assign rdata_o[c*ColW+:ColW] = rd_col;
+      end
     end
   end
 `endif
 
-  // Address within the array on every access (Depth need not be a power of two). The RAM has
-  // no reset, so the check is never disabled.
-  `AXL_ASSERT(a_addr_range, en_i |-> (32'(addr_i) < Depth), clk_i, 1'b1)
+  // Address within the array on every access (Depth need not be a power of two), out of reset:
+  // the accessing logic's addresses and enables hold random values before the first reset.
+  `AXL_ASSERT(a_addr_range, en_i |-> (32'(addr_i) < Depth), clk_i, rst_ni)
 
 endmodule
