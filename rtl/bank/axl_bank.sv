@@ -111,15 +111,25 @@ module axl_bank
   localparam int unsigned SetBits = axl_set_bits(Cfg);
   localparam int unsigned BankBits = axl_bank_bits(Cfg);
   localparam int unsigned KeyW = SetW + WayW;  // data array location {set, way}
-  // Replay queue: parked replays plus room for the demand operations in S1 and S2 (see the
-  // bank chapter for the depth and the argument that no replay waits forever).
-  localparam int unsigned RqDepth = (Cfg.num_mshr >= 8) ? 10 : 6;
-  localparam int unsigned RdqDepth = 8;  // read data queue, lines
-  localparam int unsigned AckDepth = 8;  // ack queue
-  localparam int unsigned WmbDepth = 4;  // write merge buffer entries
+  // Depths of the queues and buffers, functions of the configuration (bank chapter, Depths).
+  // Replay queue: parked replays plus room for the demand operations in S1 to S4 (see the bank
+  // chapter for the depth and the argument that no replay waits forever).
+  localparam int unsigned RqDepth = axl_replay_depth(Cfg);
+  localparam int unsigned LandSlots = axl_land_slots(Cfg);  // landing buffer
+  localparam int unsigned RdqDepth = axl_bank_rdq_depth(Cfg);  // read data queue, lines
+  localparam int unsigned AckDepth = axl_bank_ack_depth(Cfg);  // ack queue
+  localparam int unsigned WmbDepth = axl_bank_wmb_depth(Cfg);  // write merge buffer entries
   localparam int unsigned WmbCntW = $clog2(WmbDepth + 1);
 
   `AXL_ELAB_CHECK(g_chk_cfg, axl_cfg_legal(Cfg), "axl_bank: illegal configuration")
+  `AXL_ELAB_CHECK(g_chk_rq_depth, (RqDepth > AXL_RQ_INFLIGHT) && (RqDepth <= 16),
+                  "axl_bank: replay queue below the in-flight demand operations")
+  `AXL_ELAB_CHECK(g_chk_land, (LandSlots >= 2) && (LandSlots <= AXL_LAND_SLOTS),
+                  "axl_bank: landing slots out of range of the slot index")
+  `AXL_ELAB_CHECK(g_chk_rdq, (RdqDepth >= 2) && (AckDepth >= 2) && (RdqDepth <= 16),
+                  "axl_bank: response queues below two entries")
+  `AXL_ELAB_CHECK(g_chk_wmb, (WmbDepth >= 2) && (WmbDepth <= 4),
+                  "axl_bank: write merge buffer entries out of range")
   `AXL_ELAB_CHECK(g_chk_bank, BankIdx < Cfg.num_banks, "axl_bank: BankIdx out of range")
   `AXL_ELAB_CHECK(g_chk_sets, SetBits == SetW, "axl_bank: sets per bank below two")
 
@@ -311,6 +321,24 @@ module axl_bank
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------------------------
+  // Configuration register. The configuration is quasi-static: software changes the partition
+  // masks, the hash masks and the error injection fields between accesses, and the partition
+  // control changes the scratchpad ways with settle and drain steps of several cycles around
+  // each change (Partition control chapter), so one more cycle before the bank sees a change
+  // alters no outcome. It keeps the register block's wiring out of the S2 decision, whose
+  // partition way masks select the victim and the replay queue entry (timing).
+  // ---------------------------------------------------------------------------------------------
+  axl_reg_cfg_t cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : cfg_reg
+    if (!rst_ni) begin
+      cfg_q <= '0;
+    end else begin
+      cfg_q <= cfg_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Initialization walk
   // ---------------------------------------------------------------------------------------------
   axl_bank_init #(
@@ -330,14 +358,15 @@ module axl_bank
   // ---------------------------------------------------------------------------------------------
   axl_bank_front #(
     .Cfg     (Cfg),
-    .RqDepth (RqDepth),
-    .WmbDepth(WmbDepth),
-    .dec_t   (dec_t),
-    .s4_t    (s4_t)
+    .RqDepth  (RqDepth),
+    .LandSlots(LandSlots),
+    .WmbDepth (WmbDepth),
+    .dec_t    (dec_t),
+    .s4_t     (s4_t)
   ) u_front (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .cfg_i          (cfg_i),
+    .cfg_i          (cfg_q),
     .init_done_i    (init_done),
     .req_valid_i    (req_valid_i),
     .req_i          (req_i),
@@ -534,9 +563,9 @@ module axl_bank
     .da_rcode_o     (da_rcode),
     .s3_tagw_o      (s3_tagw),
     .s3_tset_o      (s3_tset),
-    .inj_sel_i      (cfg_i.inj_bank == AXL_BANK_IDX_W'(BankIdx)),
-    .inj_tag_bits_i (cfg_i.inj_tag_bits),
-    .inj_data_bits_i(cfg_i.inj_data_bits),
+    .inj_sel_i      (cfg_q.inj_bank == AXL_BANK_IDX_W'(BankIdx)),
+    .inj_tag_bits_i (cfg_q.inj_tag_bits),
+    .inj_data_bits_i(cfg_q.inj_data_bits),
     .inj_tag_done_o (inj_tag_done_o),
     .inj_data_done_o(inj_data_done_o)
   );
@@ -556,7 +585,7 @@ module axl_bank
   ) u_back (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .hash_mask_i    (cfg_i.hash_mask),
+    .hash_mask_i    (cfg_q.hash_mask),
     .s2_op_i        (s2_op_q),
     .at_set_lock_o  (at_set_lock),
     .at_line_lock_o (at_line_lock),

@@ -22,6 +22,7 @@ module axl_bank_front
 #(
   parameter axl_cfg_t     Cfg     = AXL_CFG_GATEWAY,
   parameter int unsigned  RqDepth = 10,  // replay queue entries
+  parameter int unsigned  LandSlots = 16,  // landing buffer slots
   parameter int unsigned  WmbDepth = 4,  // write merge buffer entries
   // S2 decision and S3 to S4 records, declared by axl_bank (widths follow Cfg)
   parameter type          dec_t   = logic,
@@ -246,8 +247,9 @@ module axl_bank_front
   // the eviction tracker status the engine's completion waits on
   // ---------------------------------------------------------------------------------------------
   axl_bank_mnt #(
-    .Cfg  (Cfg),
-    .Depth(4)
+    .Cfg     (Cfg),
+    .Depth   (axl_bank_mnt_depth(Cfg)),
+    .FixDepth(AXL_BANK_FIX_DEPTH)
   ) u_mnt (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -358,7 +360,9 @@ module axl_bank_front
   // reads its line again on its next pass.
   assign land_free   = s4_valid_i && s4_i.land_rel && !rq_retry_i;
 
-  axl_bank_land u_land (
+  axl_bank_land #(
+    .Slots(LandSlots)
+  ) u_land (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .wr_valid_i     (wdata_valid_i),

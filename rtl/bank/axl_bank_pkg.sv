@@ -16,6 +16,60 @@ package axl_bank_pkg;
   // demand requests issued in a refill round trip (the replay queue bounds it, see axl_replay_q).
   localparam int unsigned AXL_BANK_AGE_W = 12;
 
+  // ---------------------------------------------------------------------------------------------
+  // Depths that follow the configuration (bank chapter, Depths; the replay queue and the
+  // landing buffer are sized in axl_pkg, as the request crossbar needs the landing slots)
+  // ---------------------------------------------------------------------------------------------
+  // Cycles a read data queue slot is held by a line read that the link takes at once: reserved
+  // at S0, pushed at the end of S4 (five cycles), presented for its two halves (two more).
+  localparam int unsigned AXL_BANK_RD_LIFE = 7;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Reason: each function reads the fields of the configuration record it depends on.
+
+  // Read data queue lines: the slots S0 reserves for the reads the response link can drain over
+  // a slot's life (a half a cycle on the link, at most the requester ports' R bandwidth), one
+  // for the fill bypass (which takes a slot without an S0 reservation), and one for each other
+  // bank, whose lines may hold the response crossbar toward the same port meanwhile.
+  function automatic int unsigned axl_bank_rdq_depth(axl_cfg_t c);
+    int unsigned port_bits;
+    port_bits = c.num_ports * c.port_data_w;
+    if (port_bits > AXL_HALF_W) port_bits = AXL_HALF_W;
+    return axl_ceil_div(AXL_BANK_RD_LIFE * port_bits, AXL_LINE_W) + 1 + (c.num_banks - 1);
+  endfunction
+
+  // Ack queue entries: as the read data queue (a write is answered at the same point of the
+  // pipeline as a read; an ack leaves in one link cycle where a line takes two).
+  function automatic int unsigned axl_bank_ack_depth(axl_cfg_t c);
+    return axl_bank_rdq_depth(c);
+  endfunction
+
+  // Write merge buffer entries: one open line of partial writes per requester port (a port's
+  // store stream coalesces into its entry while the others fill theirs), at least two (an
+  // atomic result beside an in-place correction), at most four. Fewer entries cost drain slots,
+  // never correctness: S2 reserves an entry for every partial write and atomic.
+  function automatic int unsigned axl_bank_wmb_depth(axl_cfg_t c);
+    if (c.num_ports < 2) return 2;
+    return (c.num_ports > 4) ? 4 : c.num_ports;
+  endfunction
+
+  // Maintenance replay queue entries: the maintenance operations in S1 and S2 (either may
+  // replay) plus parked ones. A parked operation waits mostly for an eviction entry (a clean of
+  // a dirty way), so one parked entry per two eviction data slots, at least one, at most two.
+  function automatic int unsigned axl_bank_mnt_depth(axl_cfg_t c);
+    int unsigned parked;
+    parked = c.num_wb / 2;
+    if (parked < 1) parked = 1;
+    if (parked > 2) parked = 2;
+    return 2 + parked;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Scrub follow-up entries: the specification's two a bank in every configuration. A scrub
+  // step in S1 to S4 keeps one (it may arm it in S4), so more entries would only let the patrol
+  // at interval 1 run without a wait; no configuration needs that.
+  localparam int unsigned AXL_BANK_FIX_DEPTH = 2;
+
   typedef enum logic [2:0] {
     AXL_BANK_OP_NONE  = 3'd0,
     AXL_BANK_OP_REQ   = 3'd1,  // demand request (from the input queue or the replay queue)

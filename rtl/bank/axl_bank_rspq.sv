@@ -1,20 +1,18 @@
 // -----------------------------------------------------------------------------------------------
 // axl_bank_rspq -- response queues of a bank: read data (line entries) and write acks.
 // Function : S4 pushes a read line (both halves, critical half first) or one forwarded half,
-//            and at most one ack, per cycle. The read queue head is presented a half per cycle
-//            on the valid/ready read data link; an entry pops with its last half. Each queue
-//            has a reservation count (entries held by operations between S0 and S4 plus
-//            entries in the queue): S0 takes a slot at issue, S3 gives it back for an
-//            operation that will not respond (a miss, a replay), S4 for an operation it
-//            retries, a pop gives it back. A push
-//            therefore always finds room, and the response link never stalls the pipeline.
-//            The fill bypass (one half of a refill, not reserved at S0) is pushed in a cycle
-//            without an S4 push when a slot is free; while it waits, S0 may not take the last
-//            free slot, so it is never starved.
-//            The read queue keeps its head in a register and the entries behind it in a 1R1W
-//            RAM: a push into an empty queue (or one whose head pops in that cycle while the RAM
-//            is empty) goes to the head register, any other push to the RAM; when the head pops
-//            the RAM's oldest entry is read and presented from the RAM output.
+//            and at most one ack, per cycle; the read head is presented a half per cycle and
+//            pops with its last half. Each queue has a reservation count (entries held by
+//            operations between S0 and S4 plus queued entries): S0 takes a slot at issue, S3
+//            gives it back for an operation that will not respond, S4 for one it retries, a
+//            pop gives it back, so a push always finds room and the link never stalls the
+//            pipeline. The fill bypass (not reserved at S0) is pushed in a cycle without an S4
+//            push when a slot is free; while it waits, S0 may not take the last free slot.
+//            The read head is a register and the entries behind it a 1R1W RAM: a push into an
+//            empty queue (or one whose head pops while the RAM is empty) goes to the head
+//            register, any other to the RAM; when the head pops, the RAM's oldest entry is read,
+//            presented from the RAM output the next cycle and copied into the head register at
+//            its end unless it pops (the RAM needs no hold register).
 // Latency  : a push is presented the cycle after it, from the queue storage.
 // Handshake: rdata and wack valid/ready toward the response crossbar, payload from registers
 //            (the head register or the RAM's output register).
@@ -91,6 +89,7 @@ module axl_bank_rspq
   logic                 hd_free;     // no head after this cycle's pop
   logic                 ram_load;    // the RAM's oldest entry becomes the head
   logic                 hd_load;     // the push becomes the head
+  logic                 hd_copy;     // the RAM's head word moves into the head register
   logic                 ram_push;
   logic                 rd_full;
   logic                 rd_pop;
@@ -145,8 +144,10 @@ module axl_bank_rspq
   endfunction
 
   axl_ram_1r1w #(
-    .Width(EntW),
-    .Depth(RamDepth)
+    .Width      (EntW),
+    .Depth      (RamDepth),
+    .Hold       (1'b0),
+    .FlopMaxBits(AXL_BANK_FLOP_MAX_BITS)
   ) u_rd_ram (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -170,6 +171,8 @@ module axl_bank_rspq
       if (hd_free) begin
         hd_valid_q <= ram_load || hd_load;
         hd_ram_q   <= ram_load;
+      end else begin
+        hd_ram_q <= 1'b0;  // copied into the head register (hd_copy)
       end
       if (ram_push) begin
         ram_wr_q <= ram_inc(ram_wr_q);
@@ -181,9 +184,15 @@ module axl_bank_rspq
     end
   end
 
+  // The RAM's word is valid only in the cycle after its read: a head taken from the RAM that
+  // does not pop in that cycle moves into the head register.
+  assign hd_copy = hd_ram_q && !hd_free;
+
   always_ff @(posedge clk_i) begin : hd_reg
     if (hd_load) begin
       hd_q <= q_in;
+    end else if (hd_copy) begin
+      hd_q <= ram_rdata;
     end
   end
 
@@ -237,7 +246,7 @@ module axl_bank_rspq
     end
   end
 
-  assign rd_slot_o  = (rd_resv_q + RdCntW'(byp_valid_i)) < RdCntW'(RdDepth);
+  assign rd_slot_o  = (int'(rd_resv_q) + int'(byp_valid_i)) < int'(RdDepth);
   assign ack_slot_o = (ack_resv_q < AckCntW'(AckDepth));
 
   `AXL_ASSERT(a_rd_take_slot, rd_take_i |-> rd_slot_o, clk_i, rst_ni)
@@ -249,8 +258,8 @@ module axl_bank_rspq
   `AXL_ASSERT(a_ack_push_room, ack_push_i |-> !ack_full, clk_i, rst_ni)
   `AXL_ASSERT(a_rd_resv_cover, rd_resv_q >= rd_count, clk_i, rst_ni)
   `AXL_ASSERT(a_ack_resv_cover, ack_resv_q >= ack_count, clk_i, rst_ni)
-  `AXL_ASSERT(a_rd_resv_range, rd_resv_q <= RdCntW'(RdDepth), clk_i, rst_ni)
-  `AXL_ASSERT(a_ack_resv_range, ack_resv_q <= AckCntW'(AckDepth), clk_i, rst_ni)
+  `AXL_ASSERT(a_rd_resv_range, 32'(rd_resv_q) <= RdDepth, clk_i, rst_ni)
+  `AXL_ASSERT(a_ack_resv_range, 32'(ack_resv_q) <= AckDepth, clk_i, rst_ni)
   `AXL_ASSERT(a_rd_give_held, rd_give_i |-> rd_resv_q > rd_count || rd_take_i, clk_i, rst_ni)
   `AXL_ASSERT(a_rdata_stable,
               rdata_valid_o && !rdata_ready_i |=> rdata_valid_o && $stable(rdata_o), clk_i, rst_ni)

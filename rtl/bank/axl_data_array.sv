@@ -4,7 +4,8 @@
 //            whole 64-bit words are written without a read-modify-write. Write words are
 //            SECDED-encoded here, then the codeword bits set in wflip_i are inverted (error
 //            injection for test); read codewords are returned raw for correction in S4.
-// Latency  : read codewords valid the cycle after a read (S4) and held until the next read.
+// Latency  : read codewords valid only in the cycle after a read (S4, which takes them then,
+//            so the RAMs have no hold register).
 // Handshake: none; one access (read or write) per cycle.
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
@@ -47,7 +48,8 @@ module axl_data_array
     axl_ram_sp #(
       .Width(AXL_CW_W),
       .Depth(Depth),
-      .ColW (AXL_CW_W)
+      .ColW (AXL_CW_W),
+      .Hold (1'b0)
     ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -233,10 +233,13 @@ module axl_evict_buf
     end
   end
 
+  // Read every cycle, the word used in the cycle after: no hold register.
   axl_ram_1r1w #(
-    .Width(AXL_LINE_BYTES * ColW),
-    .Depth(RamDepth),
-    .ColW (ColW)
+    .Width      (AXL_LINE_BYTES * ColW),
+    .Depth      (RamDepth),
+    .ColW       (ColW),
+    .Hold       (1'b0),
+    .FlopMaxBits(AXL_BANK_FLOP_MAX_BITS)
   ) u_data_ram (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),

@@ -8,7 +8,9 @@
 //            word is merged per byte on rdata_o the next cycle: bytes written to the read entry
 //            in the read cycle (held one cycle, as the RAM returns the old word), else the
 //            write line where merged_i (the merged mask, kept in flops by the MSHR file), else
-//            the fill line.
+//            the fill line. The RAMs are read every cycle and the word is used in the cycle
+//            after, so they have no hold register; the bank's line storage threshold puts them
+//            onto macros.
 // Latency  : rdata_o one cycle after rd_idx_i; a write is visible to a read the cycle after it
 //            (and to a read in its own cycle through the held bytes, write line only).
 // Handshake: none; one fill write, one byte write and one read a cycle.
@@ -64,9 +66,11 @@ module axl_mshr_line
   end
 
   axl_ram_1r1w #(
-    .Width(AXL_LINE_W),
-    .Depth(NumMshr),
-    .ColW (MemDataW)
+    .Width      (AXL_LINE_W),
+    .Depth      (NumMshr),
+    .ColW       (MemDataW),
+    .Hold       (1'b0),
+    .FlopMaxBits(AXL_BANK_FLOP_MAX_BITS)
   ) u_fill_ram (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -80,9 +84,11 @@ module axl_mshr_line
   );
 
   axl_ram_1r1w #(
-    .Width(AXL_LINE_W),
-    .Depth(NumMshr),
-    .ColW (8)
+    .Width      (AXL_LINE_W),
+    .Depth      (NumMshr),
+    .ColW       (8),
+    .Hold       (1'b0),
+    .FlopMaxBits(AXL_BANK_FLOP_MAX_BITS)
   ) u_wr_ram (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),

@@ -5,8 +5,9 @@
 //            read-modify-write. Write entries are encoded here, then the codeword bits set in
 //            wflip_i are inverted (error injection for test); read codewords are returned raw
 //            so that S2 checks them in parallel with the compare.
-// Latency  : read codewords valid the cycle after re_i (S1); a read of a set written in the
-//            same cycle returns the old entries (the pipeline's set hazard covers this).
+// Latency  : read codewords valid only in the cycle after re_i (S1, which registers them, so
+//            the RAM has no hold register); a read of a set written in the same cycle returns
+//            the old entries (the pipeline's set hazard covers this).
 // Handshake: none; one read and one write per cycle.
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
@@ -50,7 +51,8 @@ module axl_tag_array
   axl_ram_1r1w #(
     .Width(Ways * CwW),
     .Depth(Sets),
-    .ColW (CwW)
+    .ColW (CwW),
+    .Hold (1'b0)
   ) u_ram (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),

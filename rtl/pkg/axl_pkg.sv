@@ -110,10 +110,9 @@ package axl_pkg;
   // a slot for every write tracker, so 16 single-line writes can be outstanding per port.
   localparam int unsigned AXL_WLB_SLOTS = 16;  // write line buffer slots per port
   localparam int unsigned AXL_WLB_IDX_W = 4;
-  // A slot is held from the grant to S4 and its free pulse (seven cycles unloaded), so a bank
-  // needs seven to take a write every cycle; replays hold slots longer. Sixteen lines of 512
-  // bits go onto RAM macros, fewer would stay flops.
-  localparam int unsigned AXL_LAND_SLOTS = 16;  // landing buffer slots per bank
+  // Landing slots: at most AXL_LAND_SLOTS a bank (the slot index width); a configuration has
+  // axl_land_slots() of them (below).
+  localparam int unsigned AXL_LAND_SLOTS = 16;  // landing buffer slots per bank, at most
   localparam int unsigned AXL_LAND_IDX_W = 4;
   // Cycles from a write command on the crossbar-to-bank link to its line on the write-data link
   localparam int unsigned AXL_WDATA_LAG = 2;
@@ -266,6 +265,56 @@ package axl_pkg;
   function automatic int unsigned axl_banks_per_mport(axl_cfg_t c);
     return c.num_banks / c.num_mports;
   endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Depths of the bank's queues and buffers as functions of the configuration (bank chapter,
+  // Depths). The request crossbar needs the landing slot count (its write credits per bank).
+  // ---------------------------------------------------------------------------------------------
+  // Demand operations a bank's replay queue must always have room for: S1 and S2 (either may
+  // replay) and S3 and S4 (a read or atomic may still be retried from S4 on uncorrectable data).
+  localparam int unsigned AXL_RQ_INFLIGHT = 4;
+  // Cycles a landing slot is held by a write that does not replay: from the crossbar's grant to
+  // S4 and the registered free pulse.
+  localparam int unsigned AXL_LAND_HOLD = 7;
+
+  function automatic int unsigned axl_ceil_div(int unsigned a, int unsigned b);
+    return (a + b - 1) / b;
+  endfunction
+
+  // Replay queue entries: the in-flight demand operations plus parked replays, so that hits pass
+  // misses that wait. Replays wait mostly for MSHRs and target slots, so the parked entries grow
+  // with the MSHR count (one per two MSHRs), at least two, at most six: beyond that the MSHRs,
+  // not the queue, hold the misses back, and waiting in the input queue costs nothing.
+  function automatic int unsigned axl_replay_depth(axl_cfg_t c);
+    int unsigned parked;
+    parked = c.num_mshr / 2;
+    if (parked < 2) parked = 2;
+    if (parked > 6) parked = 6;
+    return AXL_RQ_INFLIGHT + parked;
+  endfunction
+
+  // Landing slots: enough for the write line bandwidth of all requester ports into one bank
+  // (num_ports x port_data_w bits a cycle, at most a line a cycle, the bank's own limit) over
+  // the hold time, plus one for every replay queue entry, so that writes parked in the replay
+  // queue never cut the flow; at most AXL_LAND_SLOTS.
+  function automatic int unsigned axl_land_slots(axl_cfg_t c);
+    int unsigned port_bits;
+    int unsigned flow;
+    int unsigned slots;
+    port_bits = c.num_ports * c.port_data_w;
+    if (port_bits > AXL_LINE_W) port_bits = AXL_LINE_W;
+    flow  = axl_ceil_div(AXL_LAND_HOLD * port_bits, AXL_LINE_W);
+    slots = flow + axl_replay_depth(c);
+    return (slots > AXL_LAND_SLOTS) ? AXL_LAND_SLOTS : slots;
+  endfunction
+
+  // Line storage of the bank (MSHR line buffers, eviction data slots, landing buffer, read data
+  // queue) goes onto RAM macros from this size on (with AXL_ASAP7), not only above the flow's
+  // 4,096-bit limit on flop arrays: a flop array costs about three cells a bit (the flop, its
+  // write enable and the read multiplexer), a macro one cell, at about the same area for these
+  // shapes (a 4 x 512-bit array: 2,048 flops and their multiplexers, or twelve 32 x 46
+  // register files).
+  localparam int unsigned AXL_BANK_FLOP_MAX_BITS = 1024;
 
   // Smallest way (capacity / ways): the scratchpad window grows and shrinks by whole ways, and
   // the front end decides window membership once per burst, which never crosses a 4 KiB

@@ -58,7 +58,8 @@ module axl_req_xbar
   localparam int unsigned IqCntW = $clog2(AXL_BANK_IQ_DEPTH + 1);
   localparam int unsigned PortIdxW = axl_w(NumPorts);
   localparam int unsigned BankIdxW = axl_w(NumBanks);
-  localparam int unsigned LandSlots = AXL_LAND_SLOTS;
+  localparam int unsigned LandSlots = axl_land_slots(Cfg);  // write credits of each bank
+  localparam int unsigned LandW = axl_w(LandSlots);
 
   `AXL_ELAB_CHECK(gen_chk_ports, (NumPorts >= 1) && (NumPorts <= AXL_MAX_PORTS),
                   "axl_req_xbar: port count out of range")
@@ -320,14 +321,19 @@ module axl_req_xbar
   for (genvar b = 0; b < NumBanks; b++) begin : gen_land
     logic [LandSlots-1:0] take_oh;
     logic [LandSlots-1:0] give_oh;
+    logic [LandW-1:0]     land_enc;
+    logic [LandW-1:0]     give_idx;
 
     axl_prio_enc #(
       .N(LandSlots)
     ) u_land_enc (
       .req_i  (land_free_q[b]),
-      .idx_o  (land_idx[b]),
+      .idx_o  (land_enc),
       .valid_o(land_avail[b])
     );
+
+    assign land_idx[b] = AXL_LAND_IDX_W'(land_enc);
+    assign give_idx    = LandW'(bank_land_free_idx_i[b]);
 
     always_comb begin : land_next
       for (int s = 0; s < int'(LandSlots); s++) begin
@@ -338,8 +344,7 @@ module axl_req_xbar
     end
 
     `AXL_ASSERT(a_land_take_free, issue_wr[b] |-> land_avail[b], clk_i, rst_ni)
-    `AXL_ASSERT(a_land_give_held, bank_land_free_i[b] |-> !land_free_q[b][bank_land_free_idx_i[b]],
-                clk_i, rst_ni)
+    `AXL_ASSERT(a_land_give_held, bank_land_free_i[b] |-> !land_free_q[b][give_idx], clk_i, rst_ni)
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : land_regs

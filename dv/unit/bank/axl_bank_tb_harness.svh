@@ -29,6 +29,7 @@ localparam int unsigned BankBits = axl_bank_bits(Cfg);
 localparam int unsigned SetBits = axl_set_bits(Cfg);
 localparam int unsigned MW = Cfg.mem_data_w;
 localparam int unsigned Beats = AXL_LINE_W / MW;
+localparam int unsigned LandSlots = axl_land_slots(Cfg);  // the bank's landing slots
 
 logic clk = 1'b0;
 logic rst_n = 1'b0;
@@ -42,7 +43,7 @@ axl_req_t req;
 axl_wline_t req_wline;
 logic req_credit;
 // Landing slots: the harness's copy of the crossbar's free mask
-logic [AXL_LAND_SLOTS-1:0] land_free_mask;
+logic [LandSlots-1:0] land_free_mask;
 logic [AXL_LAND_IDX_W-1:0] land_pick;
 logic land_free;
 logic [AXL_LAND_IDX_W-1:0] land_free_idx;
@@ -50,8 +51,7 @@ axl_req_t req_to_bank;
 
 always_comb begin
   land_pick = '0;
-  for (int s = AXL_LAND_SLOTS - 1; s >= 0; s--)
-  if (land_free_mask[s]) land_pick = s[AXL_LAND_IDX_W-1:0];
+  for (int s = LandSlots - 1; s >= 0; s--) if (land_free_mask[s]) land_pick = s[AXL_LAND_IDX_W-1:0];
   req_to_bank = req;
   if (axl_op_has_line(req.op)) req_to_bank.land = land_pick;
 end
@@ -181,7 +181,7 @@ always @(posedge clk or negedge rst_n) begin
   if (!rst_n) begin
     land_free_mask <= '1;
   end else begin
-    logic [AXL_LAND_SLOTS-1:0] m;
+    logic [LandSlots-1:0] m;
     m = land_free_mask;
     if (req_valid && axl_op_has_line(req.op)) begin
       if (!m[land_pick]) begin

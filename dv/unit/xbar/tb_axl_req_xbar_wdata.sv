@@ -27,7 +27,7 @@ module tb_axl_req_xbar_wdata;
   localparam int VoqDepth = AXL_VOQ_DEPTH;
   localparam int IqDepth = AXL_BANK_IQ_DEPTH;
   localparam int Slots = AXL_WLB_SLOTS;
-  localparam int Land = AXL_LAND_SLOTS;
+  localparam int Land = axl_land_slots(Cfg);  // the landing slots of a bank
   localparam int Lag = 2;  // Interfaces: the line follows its command by two cycles
   localparam int WatchdogCycles = 200000;
 
