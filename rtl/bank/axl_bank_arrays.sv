@@ -318,9 +318,11 @@ module axl_bank_arrays
     .rd_set_i (plru_rd_set_i),
     .allowed_i(plru_allowed_i),
     .victim_o (plru_victim_o),
-    .upd_en_i (plru_upd),
-    .upd_set_i(plru_upd_set),
-    .upd_way_i(plru_upd_way)
+    .upd_en_i  (plru_upd),
+    .upd_set_i (plru_upd_set),
+    .upd_way_i (plru_upd_way),
+    .init_we_i (init_we_i),
+    .init_set_i(init_set_i)
   );
 
   // ---------------------------------------------------------------------------------------------

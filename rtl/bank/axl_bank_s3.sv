@@ -106,7 +106,6 @@ module axl_bank_s3
   s4_t                   s4_q;
   logic                  s4_valid_q;
   axl_wline_t            s4_wline_q;
-  logic [AXL_LINE_W-1:0] s4_mshr_line_q;
 
   assign s3_set    = s3_op_i.req.la[BankBits+:SetW];
   assign s3_tag_op = (s3_op_i.kind == AXL_BANK_OP_REQ) || (s3_op_i.kind == AXL_BANK_OP_PF)
@@ -266,21 +265,23 @@ module axl_bank_s3
     end
   end
 
+  // One S4 line register: an operation that S4 answers from the MSHR line buffer (a FWD or a
+  // read of a line in the buffer) has no write line, and a write, an atomic or a FILL with a
+  // write-back has no line buffer response, so the two never share an S4 cycle.
   always_ff @(posedge clk_i) begin : s4_data
-    if (s3_op_i.kind == AXL_BANK_OP_REQ) begin
+    if (mshr_rd) begin
+      s4_wline_q <= '{data: mrd_data_i, mask: '0};
+    end else if (s3_op_i.kind == AXL_BANK_OP_REQ) begin
       s4_wline_q <= s3_wline_i;
     end else if (fill_perf && fill_wb) begin
       s4_wline_q <= '{data: mrd_data_i, mask: mrd_merged_i};
-    end
-    if (mshr_rd) begin
-      s4_mshr_line_q <= mrd_data_i;
     end
   end
 
   assign s4_valid_o     = s4_valid_q;
   assign s4_o           = s4_q;
   assign s4_wline_o     = s4_wline_q;
-  assign s4_mshr_line_o = s4_mshr_line_q;
+  assign s4_mshr_line_o = s4_wline_q.data;
 
   // Record fields that the tag and data arrays, the MSHR file and the status read beside S3.
   logic unused_fields;
