@@ -67,6 +67,61 @@ def yosys_cells(path):
     return int(found[-1]), (float(area[-1]) if area else None)
 
 
+def yosys_hierarchy(path):
+    """Per-module rows of a Yosys `stat` report of a netlist with kept submodules: (depth,
+    instance path, cells with submodules, own cells, flops and macros with submodules), in the
+    order of the report's design hierarchy. Empty when the netlist is flat."""
+    text = pathlib.Path(path).read_text()
+    if "=== design hierarchy ===" not in text:
+        return []
+    own = {}
+    for block in re.split(r"^=== ", text, flags=re.M)[1:]:
+        name = block.split(" ===", 1)[0].strip()
+        if name == "design hierarchy":
+            continue
+        flops = macros = 0
+        found = re.search(r"^\s*(\d+)\s+\S+\s+cells\s*$", block, re.M)
+        if not found:
+            raise ReportError(f"{path}: no cell count for module {name}")
+        cells = int(found.group(1))
+        for m in re.finditer(r"^\s*(\d+)\s+\S+\s+(\S+)\s*$", block, re.M):
+            count, cell = int(m.group(1)), m.group(2)
+            if cell.startswith(("DFF", "ASYNC_DFF", "SDF")):
+                flops += count
+            elif cell.startswith(("fakeram", "fakeregfile")):
+                macros += count
+        own[name] = (flops, macros, cells)
+    hier = text.split("=== design hierarchy ===", 1)[1]
+    rows = []
+    for line in hier.splitlines():
+        m = re.match(r"^(\s*)(\d+)\s+\S+(\s+)(\S+)\s*$", line)
+        if not m:
+            if rows and "Count including submodules" in line:
+                break
+            continue
+        name = m.group(4)
+        if name not in own:
+            continue
+        rows.append([len(m.group(3)), name])
+    if not rows:
+        raise ReportError(f"{path}: design hierarchy without module rows")
+    # The first row is the top module (printed at the indentation of its children); a row's
+    # submodules follow it, indented further.
+    rows[0][0] = -1
+    out = []
+    for i, (depth, name) in enumerate(rows):
+        flops, macros, cells = own[name]
+        for depth2, name2 in rows[i + 1:]:
+            if depth2 <= depth:
+                break
+            flops += own[name2][0]
+            macros += own[name2][1]
+            cells += own[name2][2]
+        inst = name.split("$", 1)[1].split(".", 1)[1] if "$" in name else name
+        out.append((depth, inst, cells, own[name][2], flops, macros))
+    return out
+
+
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("--sta", required=True, help="summary written by syn/sta.tcl")
@@ -153,6 +208,13 @@ def main():
                 if len(row) != 3:
                     raise ReportError(f"cells: bad macro line {row}")
                 print(f"  {row[1]:<22} {int(number(row[2], 'macro count')):>4}")
+        hier = yosys_hierarchy(args.stat)
+        if hier:
+            print("Submodules (Yosys statistics): cells with submodules, own cells, flops and "
+                  "macros with submodules")
+            for depth, inst, ncell, nown, nflop, nmac in hier:
+                pad = "  " * ((depth + 1) // 2)
+                print(f"  {pad + inst:<36} {ncell:>8} {nown:>8} {nflop:>7} {nmac:>4}")
     except ReportError as err:
         print(f"synth report: FAILED: {err}")
         return 1

@@ -115,10 +115,11 @@ Landing buffer
 --------------
 
 Write data is stored once: a write's line reaches the bank on the crossbar's write-data link
-and waits in ``axl_bank_land`` (``AXL_LAND_SLOTS``, sixteen slots: 512 data bits each in an
-``axl_ram_1r1w``, on RAM macros on ASAP7, byte masks and a valid bit per slot in flops). Seven
-slots would let the bank take a write every cycle (a slot is held from the grant to S4 and its
-free pulse); the rest cover writes waiting in the replay queue. The command carries only the
+and waits in ``axl_bank_land`` (``axl_land_slots(Cfg)`` slots, section Depths: sixteen on
+Gateway, eight on Controller; 512 data bits each in an ``axl_ram_1r1w``, on RAM macros on
+ASAP7, byte masks and a valid bit per slot in flops). Seven slots let the bank take a write
+every cycle (a slot is held from the grant to S4 and its free pulse); the rest cover writes
+waiting in the replay queue. The command carries only the
 slot (``req.land``) through the input queue, the replay queue and S1 to S4; no pipeline
 register or queue holds a line for it, except the S4 line register, which S4 needs for the
 MSHR line buffer data as well.
@@ -283,6 +284,93 @@ once, at the allocation).
   with OKAY, with one it is performed and acked EXOKAY (a miss is written back without
   allocation, so the EXOKAY ack comes from S4).
 
+Depths
+------
+
+Every queue and buffer depth of the bank is a function of the configuration, evaluated at
+elaboration and checked there (``axl_bank``): the replay queue and the landing buffer in
+``axl_pkg`` (the request crossbar counts the landing slots as its write credits), the others in
+``axl_bank_pkg``. Per-way and per-set structures (tag checks, victim choice, pseudo-LRU bits,
+the valid set bits) and per-MSHR and per-eviction-entry structures follow ``num_ways``,
+``sets_per_bank``, ``num_mshr`` and ``num_wb`` directly; the exclusive slot table has the
+specification's eight reservations per port.
+
+=====================  =====================================================  ===  ===  ===
+depth                  function                                               GW   MP   CT
+=====================  =====================================================  ===  ===  ===
+replay queue           4 + min(6, max(2, num_mshr / 2))                       10   8    6
+landing slots          min(16, ceil(7 x min(512, num_ports x port_data_w)     16   14   8
+                       / 512) + replay queue)
+read data queue        ceil(7 x min(256, num_ports x port_data_w) / 512)      8    6    3
+                       + 1 + (num_banks - 1)
+ack queue              as the read data queue                                 8    6    3
+write merge buffer     min(4, max(2, num_ports))                              4    3    2
+maintenance replay     2 + min(2, max(1, num_wb / 2))                         4    4    3
+scrub follow-ups       2 (the specification's two a bank)                     2    2    2
+=====================  =====================================================  ===  ===  ===
+
+(GW Gateway, MP Midpoint, CT Controller.) What each depth covers:
+
+* Replay queue. It must always take every demand operation in S1 and S2 (either may replay) and
+  in S3 and S4 (a read or atomic may be retried from S4 on uncorrectable data): four entries,
+  ``AXL_RQ_INFLIGHT``, which S0 keeps free before it issues a new demand request. The entries
+  beyond them hold parked replays, so that hits pass misses that wait. Replays wait mostly for an
+  MSHR or a target slot, so the parked entries grow with the MSHR count, one per two MSHRs, at
+  least two and at most six: with more, the MSHRs rather than the queue hold the misses back, and
+  a request waiting in the input queue costs nothing.
+* Landing slots. A write that does not replay holds its slot from the crossbar's grant to S4
+  and the registered free pulse, seven cycles (``AXL_LAND_HOLD``). The write line bandwidth of
+  all requester ports together is ``num_ports x port_data_w`` bits a cycle, at most a line a
+  cycle (the bank takes one operation a cycle), so the flow needs that fraction of a line times
+  seven slots (seven on Gateway, two on Controller). A write parked in the replay queue keeps
+  its slot, so one more slot per replay queue entry keeps parked writes from cutting the flow.
+  Sixteen is the slot index's limit. Fewer slots never deadlock: a write without a slot waits in
+  the crossbar, and a held slot never waits for a new write.
+* Read data queue. S0 reserves a slot for every operation with a read response, and the slot is
+  held from S0 until the last half of the line has left: five cycles to the push at the end of S4
+  and two on the link (``AXL_BANK_RD_LIFE``, seven). The link carries a half a cycle and the
+  requester ports take at most ``num_ports x port_data_w`` bits a cycle, so the reservations that
+  keep the link or the ports busy are that rate times seven cycles (four on Gateway, two on
+  Controller); one more slot is for the fill bypass, which takes a slot without an S0
+  reservation, and one per other bank, whose lines may hold the response crossbar toward the same
+  port meanwhile. The queue's RAM is on macros from 1,024 bits on, so the depth costs almost no
+  cells; its head register and counters do not depend on it.
+* Ack queue. A write is answered at the same point of the pipeline as a read and its ack leaves
+  in one link cycle where a line takes two, so the read data queue's depth covers it.
+* Write merge buffer. An entry collects the partial writes (and in-place corrections and atomic
+  results) of one location until a drain slot writes it into the array. One open entry per
+  requester port lets each port's stream of partial writes coalesce while the others fill
+  theirs; at least two, so that an atomic result and an in-place correction can be in the buffer
+  together; at most four. Fewer entries cost drain slots, never correctness: S2 reserves an entry
+  for every partial write and atomic.
+* Maintenance replay queue. It must take the maintenance operations in S1 and S2 (either may
+  replay): two entries, kept free before a link operation is taken. Parked operations wait
+  mostly for an eviction entry (a clean of a dirty way): one parked entry per two eviction data
+  slots, at least one, at most two.
+* Scrub follow-ups. The specification's two a bank in every configuration: each scrub step in S1
+  to S4 keeps one, so more would only let a patrol at interval 1 run without waiting.
+
+Line storage (MSHR line buffers, eviction data slots, landing buffer, read data queue, the
+pseudo-LRU bits) goes onto RAM macros from 1,024 bits on (``AXL_BANK_FLOP_MAX_BITS``, the RAM
+wrappers' ``FlopMaxBits``), not only above the flow's 4,096-bit limit on flop arrays: a flop
+array costs about three cells a bit (the flop, its write enable and the read multiplexer), a
+macro one cell, at about the same area for these shapes (a 4 x 512-bit array: 2,048 flops and
+their multiplexers, or twelve 32 x 46 register files). The RAMs whose word is always taken in
+the cycle after the read (tag and data arrays, landing buffer, MSHR line buffers, eviction data
+slots, pseudo-LRU bits) have no hold register (``Hold`` = 0 of the wrappers); the read data
+queue copies the RAM's head word into its head register when the head does not pop in that
+cycle.
+
+Configuration. The bank registers ``cfg_i`` once (``cfg_q`` in ``axl_bank``) and every part but
+the MSHR file's prefetch reserve reads the register. The configuration is quasi-static: software
+changes partition masks, hash masks (locked while a line is valid) and error injection fields
+between accesses, and partition control changes the scratchpad ways with steps of several
+cycles around each change (closing ways to allocation before the clean walk, whose first
+operation reaches S2 at least four cycles later; shrinking the window four settle cycles before
+its drain), so a change seen one cycle later changes no outcome. The register takes the
+register block's wiring out of the S2 decision, whose partition way masks select the victim and
+the replay queue entry.
+
 Hazards and replay
 ------------------
 
@@ -325,8 +413,8 @@ requests; parked entries take no S0 slot, so hits to other lines pass them. A ne
 line with an older queued replay replays behind it (order hazard), so a younger access never
 overtakes an older one to the same line (ordering rules 1 and 2 of the architecture).
 
-Queue depth: 10 entries where ``num_mshr`` is at least 8 (Gateway, Midpoint), else 6
-(Controller). S0 issues a new demand request only while the queue can take it, every demand
+Queue depth: ``axl_replay_depth(Cfg)`` (section Depths): 10 entries on Gateway, 8 on Midpoint,
+6 on Controller. S0 issues a new demand request only while the queue can take it, every demand
 operation in S1 and S2, and every demand operation in S3 and S4 that may still be retried from
 S4 (``ue_chk``), so a push always finds an entry; parked entries beyond that space make new
 demand requests wait in the input queue, not replay. The queue does not need an entry per
@@ -366,7 +454,8 @@ Each queue keeps a reservation count: queue entries plus operations between S0 a
 push. S0 takes a slot when it issues an operation that answers; S3 gives it back for one that
 will not (a miss, a replay, a FILL without a write target); S4 gives back the slots of an
 operation it retries (ECC handling); a pop gives it back. The read data
-queue holds 8 lines, the ack queue 8 acks, so a push always finds room and the response links
+queue holds ``axl_bank_rdq_depth(Cfg)`` lines and the ack queue as many acks (section Depths:
+8 on Gateway, 3 on Controller), so a push always finds room and the response links
 never stall the pipeline.
 
 ECC handling
@@ -445,7 +534,8 @@ ECC handling
 Write merge buffer
 ------------------
 
-Four line entries keyed by data array location {set, way}: 64-bit words with a word mask.
+``axl_bank_wmb_depth(Cfg)`` line entries (section Depths: four on Gateway, two on Controller)
+keyed by data array location {set, way}: 64-bit words with a word mask.
 S4 inserts merged words, coalescing into the entry of its location (an insert that meets the
 entry draining in the same cycle takes a new entry); a second insert port takes the result word
 of an atomic from S5 (the two never carry one location in a cycle). Reads, victims and partial writes get its
@@ -482,7 +572,8 @@ Initialization
 
 After reset ``axl_bank_init`` writes every set with invalid entries carrying valid check bits,
 one set a cycle (``sets_per_bank`` cycles); ``init_done_o`` then rises. The arbiter grants
-nothing before. The pseudo-LRU bits are reset flops.
+nothing before. The walk also clears the pseudo-LRU bits of each set (they are in a RAM, written
+under a bit mask: an update writes only the nodes on its way's path, so it needs no read).
 
 Valid lines (``valid_any_o``, STATUS.VALID_ANY, which locks the hash masks). ``axl_bank_status``
 keeps one bit per set, set while the set holds a valid cached line, and a count of the sets
@@ -565,7 +656,8 @@ pass finds it). The set's valid bit follows the tag write (Initialization, valid
 pulses, from a register, the cycle after S4 of the pass that leaves nothing to do: the
 write-back of that pass (if any) then holds its eviction tracker entry.
 
-Maintenance replay queue. Four entries (``axl_mnt_op_t`` and the event), separate from the
+Maintenance replay queue. ``axl_bank_mnt_depth(Cfg)`` entries (section Depths: four on
+Gateway, three on Controller; ``axl_mnt_op_t`` and the event), separate from the
 demand replay queue: maintenance operations are not ordered against demand requests by age
 stamps (an access that reaches S2 before the operation is covered by the command's semantics,
 one after it is served on the new state), and they carry no write data. A woken entry is
@@ -590,7 +682,7 @@ An uncorrectable word found by the scrub of a valid cached way (not a scratchpad
 the uncorrectable-data policy of the ECC section to its line in a second pass, since the word
 is known only in S4 and the tag is written from S2. S4 puts the line (address rebuilt from the
 way's tag) and the way into a free entry of the scrub follow-up queue of the maintenance source
-(two entries, ``FixDepth`` of ``axl_bank_mnt``); S0 offers the lowest armed entry ahead of the
+(``AXL_BANK_FIX_DEPTH``, two entries in every configuration, ``FixDepth`` of ``axl_bank_mnt``); S0 offers the lowest armed entry ahead of the
 maintenance replay queue and the engine's link, as a scrub of kind ``BY_LINE`` on that line and
 way, one entry at a time from its S0 grant to its S2 (so the S2 outcome always belongs to the
 entry in flight). Its S2 acts on the way only when it still holds the line, valid and not

@@ -15,8 +15,8 @@
 // Latency  : a push is offered the cycle after at the earliest; an event wakes its entries for
 //            the next cycle (an event in the push cycle counts); the match is combinational.
 // Handshake: push only when an entry is free (S0 keeps room for every demand operation in S1
-//            and S2 and every one in S3 and S4 that may be retried), pop only the offered
-//            entry (head_* valid while valid_o).
+//            and S2 and every one in S3 and S4 that may be retried), and only the operation of
+//            the line match; pop only the offered entry (head_* valid while valid_o).
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
@@ -98,7 +98,7 @@ module axl_replay_q
   rq_vec_t                 la_hit;
   rq_vec_t                 la_hit2;     // older entries of the line of the S4 push
   rq_vec_t                 la_yng2;     // younger entries of that line: they wait for it
-  rq_vec_t                 la_yng;      // younger entries of the line of the S2 push
+  rq_vec_t                 la_yng;      // younger entries of the line of the S2 operation
   rq_vec_t                 fl_hold;     // an older atomic of the entry's line is in S1 or S2
   rq_vec_t                 push2_oh;
   logic [IdxW-1:0]         free2_idx;
@@ -137,11 +137,16 @@ module axl_replay_q
   // ---------------------------------------------------------------------------------------------
   // Line match of the S2 operation: valid entries of its line with an older age stamp
   // ---------------------------------------------------------------------------------------------
+  // The S2 push is the operation of the line match (asserted), so one compare per entry gives
+  // both its older entries (the match) and its younger ones (they wait for it when it is pushed).
   always_comb begin : line_match
     for (int e = 0; e < int'(Depth); e++) begin
       logic [AgeW-1:0] diff;
+      logic            same;
       diff      = match_age_i - age_q[e];
-      la_hit[e] = valid_q[e] && (req_q[e].la == match_la_i) && (diff != '0) && !diff[AgeW-1];
+      same      = valid_q[e] && (req_q[e].la == match_la_i);
+      la_hit[e] = same && (diff != '0) && !diff[AgeW-1];
+      la_yng[e] = same && diff[AgeW-1];
     end
   end
   assign match_o = |la_hit;
@@ -152,14 +157,6 @@ module axl_replay_q
       diff       = push2_age_i - age_q[e];
       la_hit2[e] = valid_q[e] && (req_q[e].la == push2_req_i.la) && (diff != '0) && !diff[AgeW-1];
       la_yng2[e] = valid_q[e] && (req_q[e].la == push2_req_i.la) && diff[AgeW-1];
-    end
-  end
-
-  always_comb begin : line_younger
-    for (int e = 0; e < int'(Depth); e++) begin
-      logic [AgeW-1:0] diff;
-      diff      = push_age_i - age_q[e];
-      la_yng[e] = valid_q[e] && (req_q[e].la == push_req_i.la) && diff[AgeW-1];
     end
   end
 
@@ -349,6 +346,9 @@ module axl_replay_q
   end
   assign old_o = |old_vec;
 
+  `AXL_ASSERT(a_push_is_matched,
+              push_i |-> (push_req_i.la == match_la_i) && (push_age_i == match_age_i), clk_i,
+              rst_ni)
   `AXL_ASSERT(a_no_push_full, push_i |-> free_any, clk_i, rst_ni)
   `AXL_ASSERT(a_no_push2_full, push2_i |-> free2_any, clk_i, rst_ni)
   `AXL_ASSERT(a_two_pushes_apart, push_i && push2_i |-> free_idx != free2_idx, clk_i, rst_ni)
