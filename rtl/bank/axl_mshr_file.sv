@@ -203,7 +203,8 @@ module axl_mshr_file
   mshr_vec_t rd_sent;
 
   axl_mshr_refill #(
-    .NumMshr(NumMshr)
+    .NumMshr(NumMshr),
+    .NumTrk (axl_wb_trk(Cfg))
   ) u_refill (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),

@@ -15,6 +15,7 @@ module axl_mshr_refill
   import axl_pkg::*;
 #(
   parameter int unsigned NumMshr = 16,
+  parameter int unsigned NumTrk  = AXL_MAX_WB_TRK,  // eviction tracker entries in use
   // derived
   localparam int unsigned ArbW   = axl_w(NumMshr)
 ) (
@@ -43,9 +44,9 @@ module axl_mshr_refill
   mshr_vec_t                              rd_req_d;
   mshr_vec_t                              rd_sent_q;  // refill handed to the output register
   mshr_vec_t                              rd_sent_d;
-  logic [NumMshr-1:0][AXL_MAX_WB_TRK-1:0] wait_q;     // tracker entries the refill waits for
-  logic [NumMshr-1:0][AXL_MAX_WB_TRK-1:0] wait_d;
-  logic [AXL_MAX_WB_TRK-1:0]              alloc_wb_match;
+  logic [NumMshr-1:0][NumTrk-1:0]         wait_q;     // tracker entries the refill waits for
+  logic [NumMshr-1:0][NumTrk-1:0]         wait_d;
+  logic [NumTrk-1:0]                      alloc_wb_match;
   logic                                   alloc_needs_rd;
   logic                                   alloc_valid;
   logic                                   rd_valid_q;
@@ -65,7 +66,7 @@ module axl_mshr_refill
   assign alloc_needs_rd = !alloc_i.full_line;
 
   always_comb begin : alloc_wb_compare
-    for (int j = 0; j < AXL_MAX_WB_TRK; j++) begin
+    for (int j = 0; j < int'(NumTrk); j++) begin
       alloc_wb_match[j] = wb_valid_i[j] && (wb_la_i[j] == alloc_i.la);
     end
   end
@@ -118,11 +119,12 @@ module axl_mshr_refill
     end
   end
 
-  // Only the line, critical beat and partition of an entry go to the manager.
+  // Only the line, critical beat and partition of an entry go to the manager; tracker entries
+  // above the configuration's are never valid.
   logic unused_entry;
   assign unused_entry = ^{rd_gnt_entry.way, rd_gnt_entry.allocate, rd_gnt_entry.prefetch,
                           rd_gnt_entry.full_line, rd_gnt_entry.tgt, alloc_i.way, alloc_i.allocate,
-                          alloc_i.prefetch, alloc_i.tgt};
+                          alloc_i.prefetch, alloc_i.tgt, wb_valid_i, wb_la_i};
 
   assign mem_rd_valid_o = rd_valid_q;
   assign mem_rd_o       = rd_q;
@@ -133,7 +135,7 @@ module axl_mshr_refill
       rd_req_d[i]  = rd_req_q[i] && !(rd_take_entry && rd_gnt[i]);
       rd_sent_d[i] = rd_sent_q[i] || (rd_take_entry && rd_gnt[i]);
       // An eviction entry that is no longer valid has had its B response.
-      wait_d[i]    = wait_q[i] & wb_valid_i;
+      wait_d[i]    = wait_q[i] & wb_valid_i[NumTrk-1:0];
       if (alloc_oh_i[i]) begin
         rd_req_d[i]  = alloc_needs_rd && !rd_take_alloc;
         rd_sent_d[i] = rd_take_alloc;
@@ -167,5 +169,8 @@ module axl_mshr_refill
   `AXL_ASSERT(a_rd_stable, mem_rd_valid_o && !mem_rd_ready_i |=> $stable(mem_rd_o)
                            && mem_rd_valid_o, clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_alloc_onehot, alloc_oh_i, clk_i, rst_ni)
+  if (NumTrk < AXL_MAX_WB_TRK) begin : g_trk_check
+    `AXL_ASSERT(a_trk_in_use, wb_valid_i[AXL_MAX_WB_TRK-1:NumTrk] == '0, clk_i, rst_ni)
+  end
 
 endmodule
