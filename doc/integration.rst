@@ -168,10 +168,21 @@ logic would set the slack), and slew, capacitance and fanout are repaired by buf
 
 Before placement the clocks are ideal, the nets have no wire load and the reset nets are not
 buffered, so only data pins are timed: recovery and removal checks of the asynchronous reset
-pins are left to layout. The synthesis settings raise the flow's limit on inferred flop
-arrays (``SYNTH_MEMORY_MAX_BITS``) from 4,096 to 8,192 bits, as the bank's read-response queue
-(eight entries of 523 bits, flops by design) is just above the default. ``make synth`` is not
-part of CI (``make lint elab test``).
+pins are left to layout. The synthesis settings keep the flow's limit of 4,096 bits on
+inferred flop arrays (``SYNTH_MEMORY_MAX_BITS``): every larger array is behind the RAM
+wrappers. ``make synth`` is not part of CI (``make lint elab test``).
+
+The bank synthesized on its own (``SYN_TOP=axl_bank``) keeps its submodules as modules of the
+netlist (``SYNTH_KEEP_MODULES`` in ``syn/config.mk``, set to the slang front end's names of the
+elaborated submodules, ``<module>$axl_bank.<instance path>``): the front end and its parts (S0
+with the input queue, the replay queue, the landing buffer, the maintenance source, S1 and S2
+with the tag check, the hazards, the maintenance check and the exclusive table), the arrays, the
+miss handling (S3, the MSHR file, the eviction buffer) and the back end (S4 with the
+correction and merge, the write merge buffer, the atomic unit and the response queues, and the
+status). ``syn/synth_report.py`` then prints each submodule's cells (with its submodules and its
+own), flops and macros. A kept boundary stops constant propagation and logic sharing across it,
+so the total is an upper bound of the flattened netlist's; ``AXL_BANK_KEEP=`` (empty, in the
+environment of ``make synth``) synthesizes the bank flat.
 
 Synthesis results
 -----------------

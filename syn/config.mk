@@ -32,32 +32,33 @@ export SDC_FILE             = $(AXL_ROOT)/syn/axl_unit.sdc
 endif
 
 # The bank synthesized on its own keeps its submodules as modules of the netlist, so that the
-# cell statistics give cells, flops and macros per submodule (syn/synth_report.py --hier). The
-# names are those the slang front end gives an elaborated module: <module>$<instance path>.
+# cell statistics give cells, flops and macros per submodule (printed by syn/synth_report.py).
+# The names are those the slang front end gives an elaborated module: <module>$<instance path>.
+# AXL_BANK_KEEP set empty in the environment synthesizes the bank flat.
 ifeq ($(AXL_TOP),axl_bank)
-AXL_BANK_KEEP = axl_bank_init:u_init \
-                axl_bank_front:u_front \
-                axl_bank_s0:u_front.u_s0 \
-                axl_replay_q:u_front.u_s0.u_rq \
-                axl_bank_land:u_front.u_land \
-                axl_bank_mnt:u_front.u_mnt \
-                axl_bank_s2:u_front.u_s2 \
-                axl_bank_hazard:u_front.u_s2.u_hazard \
-                axl_bank_tag_check:u_front.u_s2.u_check \
-                axl_bank_mnt_check:u_front.u_s2.u_mnt_check \
-                axl_bank_excl:u_front.u_s2.u_excl \
-                axl_bank_arrays:u_arrays \
-                axl_bank_miss:u_miss \
-                axl_bank_s3:u_miss.u_s3 \
-                axl_mshr_file:u_miss.u_mshr \
-                axl_evict_buf:u_miss.u_evict \
-                axl_bank_back:u_back \
-                axl_bank_s4:u_back.u_s4 \
-                axl_bank_merge:u_back.u_s4.u_merge \
-                axl_wmb:u_back.u_s4.u_wmb \
-                axl_atomic_unit:u_back.u_s4.u_atomic \
-                axl_bank_rspq:u_back.u_s4.u_rspq \
-                axl_bank_status:u_back.u_status
+AXL_BANK_KEEP ?= axl_bank_init:u_init \
+                 axl_bank_front:u_front \
+                 axl_bank_s0:u_front.u_s0 \
+                 axl_replay_q:u_front.u_s0.u_rq \
+                 axl_bank_land:u_front.u_land \
+                 axl_bank_mnt:u_front.u_mnt \
+                 axl_bank_s2:u_front.u_s2 \
+                 axl_bank_hazard:u_front.u_s2.u_hazard \
+                 axl_bank_tag_check:u_front.u_s2.u_check \
+                 axl_bank_mnt_check:u_front.u_s2.u_mnt_check \
+                 axl_bank_excl:u_front.u_s2.u_excl \
+                 axl_bank_arrays:u_arrays \
+                 axl_bank_miss:u_miss \
+                 axl_bank_s3:u_miss.u_s3 \
+                 axl_mshr_file:u_miss.u_mshr \
+                 axl_evict_buf:u_miss.u_evict \
+                 axl_bank_back:u_back \
+                 axl_bank_s4:u_back.u_s4 \
+                 axl_bank_merge:u_back.u_s4.u_merge \
+                 axl_wmb:u_back.u_s4.u_wmb \
+                 axl_atomic_unit:u_back.u_s4.u_atomic \
+                 axl_bank_rspq:u_back.u_s4.u_rspq \
+                 axl_bank_status:u_back.u_status
 export SYNTH_KEEP_MODULES = $(foreach k,$(AXL_BANK_KEEP), \
                               $(word 1,$(subst :, ,$(k)))$$axl_bank.$(word 2,$(subst :, ,$(k))))
 endif

@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Summary of `make synth`: reads the OpenSTA summary written by syn/sta.tcl and the Yosys cell
 statistics of the synthesis step, prints the worst setup slack per clock and path group, the
-violating endpoints, the worst paths with start and end points, the cell and macro counts, and
-exits with status 1 when a report or a section of one is missing or cannot be parsed.
+violating endpoints, the worst paths with start and end points, the cell and macro counts (and,
+for a netlist with kept submodules, the cells, flops and macros of each), and exits with status 1
+when a report or a section of one is missing or cannot be parsed.
 Timing violations are printed, not turned into a failing status (the README lists them).
 """
 import argparse
