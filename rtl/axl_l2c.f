@@ -61,6 +61,7 @@ rtl/bank/axl_bank_status.sv
 rtl/bank/axl_bank_excl.sv
 rtl/bank/axl_bank_mnt.sv
 rtl/bank/axl_bank_land.sv
+rtl/bank/axl_bank_pf_adm.sv
 rtl/bank/axl_bank_s0.sv
 rtl/bank/axl_bank_s2.sv
 rtl/bank/axl_bank_s3.sv
@@ -79,7 +80,7 @@ rtl/maint/axl_part_ctrl.sv
 rtl/pf/axl_pf_intake.sv
 rtl/pf/axl_pf_filter.sv
 rtl/pf/axl_pf_lru.sv
-rtl/pf/axl_pf_queue.sv
+rtl/pf/axl_pf_slot.sv
 rtl/pf/axl_pf_issue.sv
 rtl/pf/axl_pf_table.sv
 rtl/pf/axl_prefetcher.sv

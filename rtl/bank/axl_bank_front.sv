@@ -8,7 +8,7 @@
 //            (axl_bank_land) with the byte mask read in S2, the line read in S3 and the slot
 //            freed after S4.
 // Latency  : input queue registered, S0 winner combinational the next cycle, S1, S2 and S3
-//            records registered at the following edges (axl_bank_s2); the prefetch hold is
+//            records registered at the following edges (axl_bank_s2); the prefetch offer is
 //            combinational from the S1 to S3 state.
 // Handshake: demand requests credited (req_credit_o); prefetch, maintenance, scrub and MSHR
 //            operations valid/ready with the S0 grant as ready; the write-data link has no
@@ -126,7 +126,11 @@ module axl_bank_front
   axl_mnt_op_t          mnt_src_op;
   logic [AXL_LA_W-1:0]  mnt_src_la;
   logic                 fix_arm;      // scrub follow-up: armed by S4
-  logic                 pf_hold;      // S0 holds the prefetch request (see below)
+  logic                 pf_offer;     // prefetch offered to S0 (admitted)
+  axl_pf_req_t          pf_offer_req;
+  logic                 gnt_pf;
+  logic                 pf_again;     // prefetch given back by S2
+  axl_pf_req_t          pf_again_req;
   axl_bank_op_t         s1_op;
   axl_bank_op_t         s2_op;
   axl_bank_op_t         s3_op;
@@ -144,13 +148,6 @@ module axl_bank_front
   logic                 scrub_room;   // a follow-up entry is left for a new scrub step
   logic                 line_wr;      // demand write or atomic of the S2 line decided
   logic [AXL_LINE_BYTES-1:0] s2_wmask;  // byte mask of the S2 write (landing buffer)
-
-  // verilator lint_off UNUSEDSIGNAL
-  // Reason: the function selects the set field of a line address; the other bits are not used.
-  function automatic logic [SetW-1:0] set_of(logic [AXL_LA_W-1:0] la);
-    return la[SetLsb+:SetW];
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------------------------
   // S0: input queue, replay queue, arbitration
@@ -207,10 +204,9 @@ module axl_bank_front
     .scrub_valid_i  (scrub_valid_i && scrub_room),
     .scrub_i        (scrub_i),
     .gnt_scrub_o    (gnt_scrub),
-    .pf_req_valid_i (pf_req_valid_i),
-    .pf_req_i       (pf_req_i),
-    .pf_req_ready_o (pf_req_ready_o),
-    .pf_hold_i      (pf_hold),
+    .pf_offer_i     (pf_offer),
+    .pf_offer_req_i (pf_offer_req),
+    .gnt_pf_o       (gnt_pf),
     .s0_op_o        (s0_op_o)
   );
 
@@ -337,7 +333,8 @@ module axl_bank_front
     .at_pend_i      (at_pend_i),
     .s3_op_o        (s3_op),
     .s3_dec_o       (s3_dec),
-    .s3_set_valid_o (s3_set_valid_o)
+    .s3_set_valid_o (s3_set_valid_o),
+    .pf_again_o     (pf_again)
   );
 
   assign s1_op_o  = s1_op;
@@ -377,27 +374,38 @@ module axl_bank_front
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Prefetch hold: S2 drops a prefetch that meets a set hazard, and the prefetcher does not issue
-  // that line again. So S0 holds the prefetch while an older operation could give it one by
-  // the time it reaches S2: an operation in S1 or S2 that may write the tags of its set (a
-  // demand or prefetch of the same set; a FILL, whose line is not known before S3), or a tag
-  // write of the same set in S3. The S3 term is S3's own tag write, not its kind: holding on
-  // every FILL in S3 as well was measured to lower the prefetch hit rate. (A prefetch that
-  // finds no MSHR above the reserve is still dropped at S2: holding it was measured to lower
-  // the prefetch hit rate at the reset reserve too.)
+  // Prefetch admission: the S0 offer of the prefetch input and of the prefetches S2 gave back
   // ---------------------------------------------------------------------------------------------
-  function automatic logic pf_set_busy(axl_bank_op_e kind, logic [AXL_LA_W-1:0] la,
-                                       logic [SetW-1:0] set);
-    return (((kind == AXL_BANK_OP_REQ) || (kind == AXL_BANK_OP_PF)) && (set_of(la) == set)) ||
-      (kind == AXL_BANK_OP_FILL);
-  endfunction
+  axl_bank_pf_adm #(
+    .SetLsb(SetLsb),
+    .SetW  (SetW)
+  ) u_pf_adm (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .reserve_i      (cfg_i.pf_mshr_reserve),
+    // prefetch input
+    .pf_req_valid_i (pf_req_valid_i),
+    .pf_req_i       (pf_req_i),
+    .pf_req_ready_o (pf_req_ready_o),
+    // given back by S2
+    .again_i        (pf_again),
+    .again_req_i    (pf_again_req),
+    // MSHRs and the operations ahead
+    .mshr_free_cnt_i(mshr_free_cnt_i),
+    .s3_alloc_i     (s3_tag_op_i && s3_dec.alloc),
+    .s1_kind_i      (s1_op.kind),
+    .s1_la_i        (s1_op.req.la),
+    .s2_kind_i      (s2_op.kind),
+    .s2_la_i        (s2_op.req.la),
+    .s3_tagw_i      (s3_tagw_i),
+    .s3_tset_i      (s3_tset_i),
+    // offer to S0
+    .offer_o        (pf_offer),
+    .offer_req_o    (pf_offer_req),
+    .gnt_i          (gnt_pf)
+  );
 
-  logic [SetW-1:0] pf_set;
-
-  assign pf_set  = set_of(pf_req_i.la);
-  assign pf_hold = pf_set_busy(s1_op.kind, s1_op.req.la, pf_set)
-                   || pf_set_busy(s2_op.kind, s2_op.req.la, pf_set)
-                   || (s3_tagw_i && (s3_tset_i == pf_set));
+  assign pf_again_req = '{la: s2_op.req.la, part: s2_op.req.part};
 
   // Record fields this level passes on but does not read.
   logic unused_fields;
@@ -407,7 +415,7 @@ module axl_bank_front
   // Assertions
   // ---------------------------------------------------------------------------------------------
   // S0 grants one source a cycle.
-  `AXL_ASSERT_ONEHOT0(a_gnt_onehot, {gnt_mshr_o, gnt_mnt, gnt_scrub, pf_req_ready_o}, clk_i, rst_ni)
+  `AXL_ASSERT_ONEHOT0(a_gnt_onehot, {gnt_mshr_o, gnt_mnt, gnt_scrub, gnt_pf}, clk_i, rst_ni)
   `AXL_ASSERT(a_scrub_gnt_valid, gnt_scrub |-> scrub_valid_i, clk_i, rst_ni)
 
 endmodule

@@ -11,8 +11,8 @@
 // Latency  : input queue written at the edge after req_valid_i; the operation record and the
 //            grants are combinational from queue heads; req_credit_o pulses from a register
 //            the cycle after the input queue pops.
-// Handshake: req credited; MSHR operations and prefetch requests valid/ready with the grant as
-//            ready (gnt_mshr_o, pf_req_ready_o); replay pushes only with room (checked).
+// Handshake: req credited; MSHR operations valid/ready with the grant as ready (gnt_mshr_o); the
+//            prefetch offer is granted by gnt_pf_o; replay pushes only with room (checked).
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
@@ -81,11 +81,10 @@ module axl_bank_s0
   input  logic                        scrub_valid_i,
   input  axl_scrub_req_t              scrub_i,
   output logic                        gnt_scrub_o,
-  // prefetch requests (valid/ready)
-  input  logic                        pf_req_valid_i,
-  input  axl_pf_req_t                 pf_req_i,
-  output logic                        pf_req_ready_o,
-  input  logic                        pf_hold_i,  // S2 would drop the prefetch: not now
+  // prefetch offer of the admission (axl_bank_pf_adm; it may fall without a grant)
+  input  logic                        pf_offer_i,
+  input  axl_pf_req_t                 pf_offer_req_i,
+  output logic                        gnt_pf_o,
   // operation into S1
   output axl_bank_op_t                s0_op_o
 );
@@ -247,7 +246,7 @@ module axl_bank_s0
     .dem_valid_i   (!iq_empty),
     .dem_need_rd_i (need_rd(iq_head.req.op, axl_atop_type(iq_head.req.atop))),
     .dem_need_ack_i(need_ack(iq_head.req.op)),
-    .pf_valid_i    (pf_req_valid_i && !pf_hold_i),
+    .pf_valid_i    (pf_offer_i),
     .scrub_valid_i (scrub_valid_i),
     .gnt_mshr_o    (gnt_mshr_o),
     .gnt_rq_o      (gnt_rq),
@@ -258,13 +257,13 @@ module axl_bank_s0
     .gnt_scrub_o   (gnt_scrub_o)
   );
 
-  assign pf_req_ready_o = gnt_pf;
+  assign gnt_pf_o = gnt_pf;
 
   always_comb begin : pf_request
     pf_as_req       = '0;
     pf_as_req.op    = AXL_OP_READ;
-    pf_as_req.la    = pf_req_i.la;
-    pf_as_req.part  = pf_req_i.part;
+    pf_as_req.la    = pf_offer_req_i.la;
+    pf_as_req.part  = pf_offer_req_i.part;
     pf_as_req.hint  = AXL_HINT_DEFAULT;
     pf_as_req.alloc = 1'b1;
   end
@@ -331,9 +330,8 @@ module axl_bank_s0
                                     gnt_scrub_o}, clk_i, rst_ni)
   `AXL_ASSERT(a_dem_from_queue, gnt_dem |-> !iq_empty, clk_i, rst_ni)
   `AXL_ASSERT(a_rq_from_queue, gnt_rq |-> rq_valid, clk_i, rst_ni)
-  // Valid/ready sources hold valid and payload until their grant.
-  `AXL_ASSERT(a_pf_req_hold, pf_req_valid_i && !pf_req_ready_o |=> $stable(pf_req_i)
-                             && pf_req_valid_i, clk_i, rst_ni)
+  // Valid/ready sources hold valid and payload until their grant (the prefetch input's rule is
+  // checked in its admission).
   `AXL_ASSERT(a_mop_hold, mop_valid_i && !gnt_mshr_o |=> mop_valid_i && $stable(mop_i), clk_i,
               rst_ni)
 

@@ -95,7 +95,9 @@ module axl_bank_s2
   // operation and decision in S3; after its tag writes the set holds a valid cached line
   output axl_bank_op_t                        s3_op_o,
   output dec_t            s3_dec_o,
-  output logic                                s3_set_valid_o
+  output logic                                s3_set_valid_o,
+  // prefetch in S2 given back to the prefetch admission (not dropped, not allocated)
+  output logic                                pf_again_o
 );
 
   localparam int unsigned BankBits = axl_bank_bits(Cfg);
@@ -138,6 +140,7 @@ module axl_bank_s2
   logic [AXL_WB_TRK_IDX_W-1:0] wb_idx;
   logic                     mshr_ok;
   logic                     pf_mshr_ok;
+  logic                     pf_drop;      // prefetch dropped: line resident or in flight
   logic                     wb_ok;
   logic                     wb_ok_dem;    // for demand and prefetch (one left to maintenance)
   int                       wb_left;
@@ -362,7 +365,9 @@ module axl_bank_s2
     .ue_dirty_o       (s2_dec.ue_dirty),
     .ue_keep_o        (ue_keep),
     .vic_poison_o     (s2_dec.vic_poison),
-    .mnt_own_o        (mnt_own)
+    .mnt_own_o        (mnt_own),
+    .pf_drop_o        (pf_drop),
+    .pf_again_o       (pf_again_o)
   );
   assign s2_dec.wb_idx   = wb_idx;
   assign s2_dec.scrub_line = 1'b0;
@@ -488,5 +493,15 @@ module axl_bank_s2
   `AXL_ASSERT(a_hit_onehot0,
               (s2_op_q.kind == AXL_BANK_OP_REQ) || (s2_op_q.kind == AXL_BANK_OP_PF) |-> $onehot0
               (hit_vec), clk_i, rst_ni)
+  // No prefetch is lost to a resource shortage: a prefetch in S2 is allocated, dropped because
+  // its line is resident or in flight (or its partition has no cache way), or given back.
+  `AXL_ASSERT(a_pf_outcome, (s2_op_q.kind == AXL_BANK_OP_PF) |-> $onehot({s2_dec.alloc, pf_drop,
+              pf_again_o}), clk_i, rst_ni)
+  // The admission at S0 counted every allocation ahead of the prefetch: its MSHR above the
+  // reserve is there (unless the reserve register changed meanwhile).
+  `AXL_ASSERT(a_pf_mshr_admitted, (s2_op_q.kind == AXL_BANK_OP_PF) && (cfg_i.pf_mshr_reserve ==
+              $past(cfg_i.pf_mshr_reserve)) && (cfg_i.pf_mshr_reserve == $past(
+              cfg_i.pf_mshr_reserve, 2)) |-> pf_mshr_ok, clk_i, rst_ni)
+  `AXL_ASSERT(a_pf_again_kind, pf_again_o |-> (s2_op_q.kind == AXL_BANK_OP_PF), clk_i, rst_ni)
 
 endmodule

@@ -106,7 +106,11 @@ module axl_bank_tag_check
   output logic                        ue_dirty_o,    // the line hit is dirty
   output logic                        ue_keep_o,     // a replay keeps the retry flags
   output logic                        vic_poison_o,  // the line read in S3 is poisoned
-  output logic                        mnt_own_o      // maintenance: no set hazard, no tag error
+  output logic                        mnt_own_o,     // maintenance: no set hazard, no tag error
+  // prefetch not allocated: dropped (line resident, in flight, or no cache way in its
+  // partition), or taken again (any other reason: hazard, tag error, no free way or resource)
+  output logic                        pf_drop_o,
+  output logic                        pf_again_o
 );
 
   localparam int unsigned SetBits = axl_set_bits(Cfg);
@@ -533,6 +537,16 @@ module axl_bank_tag_check
       end
     end
   end
+
+  // A prefetch is dropped only on a decision from error-free tags without a hazard: its line is
+  // resident or has a refill in flight, or its partition has no cache way at all. Whatever
+  // else keeps it from allocating (a hazard, a tag error, every allowed way fill-pending, no
+  // MSHR above the reserve or no eviction entry for a dirty victim) gives it back to the bank's
+  // prefetch admission, which issues it again: a bank that took a prefetch never loses it.
+  assign pf_drop_o  = op_pf_i && !set_hazard_i && !ue_any && !ce_any && !order_hazard_i
+                   && !line_hazard_i && !lock_hazard_i
+                   && (mshr_match_i || (|pend_vec) || hit_any || !part_ways_any);
+  assign pf_again_o = op_pf_i && !alloc_o && !pf_drop_o;
 
   // A replay keeps the retry flags only while the line is resident and not being fetched, and
   // they were not acted on: a line fetched again is new data.

@@ -1,19 +1,20 @@
 // -----------------------------------------------------------------------------------------------
-// axl_pf_issue -- prefetch issue of the stream prefetcher and its per-bank queues.
+// axl_pf_issue -- prefetch issue of the stream prefetcher: the choice and the per-bank slots.
 // Function : a stream wants to issue while its next line (last + ahead) is within its depth
 //            and in the stop region of its last line (boundary 4 KiB << pf_boundary), or, for a
 //            stream that may cross it (hint 3), in the 2 MiB region of its last line. Its bank
 //            is the region part of the hash (kept per stream) XOR the hash of the line within
-//            the 2 MiB region. Each bank has its own round-robin choice among the streams
-//            that want to issue into it; while prefetching is enabled, its queue has room and
-//            the bank is not paused, the chosen stream's request enters the bank's two-entry
-//            queue and its ahead count is advanced by the caller. So up to one prefetch per bank
-//            issues a cycle, each stream at most one. With prefetching disabled the queues
-//            discard what the banks have not been shown yet.
-// Latency  : the choice is combinational from registered stream state, queue state and pause;
-//            a request reaches the bank the cycle after it is chosen. pause_i is registered.
-// Handshake: toward each bank valid/ready, valid and payload held until ready. grant_o has
-//            one bit per issuing stream (at most one per bank).
+//            the 2 MiB region. One stream is chosen a cycle among those that want to issue, are
+//            not busy (a request of theirs waits in a slot or its take is not yet applied) and
+//            whose bank's slot is free and not paused: the most urgent, that is the one with the
+//            smallest ahead (its next line nearest its last demand line), round-robin among
+//            equals. Its request is loaded into its bank's slot (axl_pf_slot), presented to the
+//            bank until taken; the stream's next line advances only when the bank takes it.
+// Latency  : the choice is combinational from registered stream state, slot state and pause;
+//            the request is presented from the next edge; a take is applied to the stream table
+//            the cycle after the handshake. pause_i is registered.
+// Handshake: toward each bank valid/ready, valid and payload held until ready. grant_o has one
+//            bit per stream whose take is applied this cycle (at most one per bank).
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
@@ -38,7 +39,8 @@ module axl_pf_issue
   input  logic [NS-1:0][AXL_BANK_IDX_W-1:0]              phash_i,   // bank hash of the page
   input  logic [NS-1:0][AXL_PART_W-1:0]                  part_i,
   input  logic [NS-1:0]                                  cross_i,   // may cross the boundary
-  // stream that issues this cycle (its next line advances)
+  input  logic [NS-1:0]                                  skip_i,    // next moved, or new entry
+  // streams whose take is applied this cycle (their next line advances)
   output logic [NS-1:0]                                  grant_o,
   // prefetch requests to the banks' S0
   output logic        [NB-1:0]                           req_valid_o,
@@ -51,27 +53,34 @@ module axl_pf_issue
   localparam int unsigned BankW = axl_w(NB);
   localparam int unsigned RegionW = AXL_PF_REGION_W;
   localparam int unsigned OffSumW = RegionW + 1;  // offset in the 2 MiB region plus ahead, carry
+  localparam int unsigned KeyW = axl_w(AXL_PF_MAX_DEPTH + 2);  // urgency key: ahead, 1 to 33
 
   `AXL_ELAB_CHECK(gen_chk_streams, (NS >= 1) && (NS <= AXL_MAX_STREAMS),
                   "axl_pf_issue: stream count out of range")
   `AXL_ELAB_CHECK(gen_chk_banks, (NB >= 1) && (NB <= AXL_MAX_BANKS),
                   "axl_pf_issue: bank count out of range")
   `AXL_ELAB_CHECK(gen_chk_ahead, AXL_PF_DEPTH_W < OffSumW, "axl_pf_issue: ahead count too wide")
+  `AXL_ELAB_CHECK(gen_chk_key, KeyW <= AXL_PF_DEPTH_W, "axl_pf_issue: urgency key too wide")
 
   logic [OffSumW-1:0]                stop_mask;  // offset bits at and above the boundary
   logic [NS-1:0][OffSumW-1:0]        off_sum;    // line in region of next, carry above
   logic [NS-1:0]                     stop_cross; // next is past the stop boundary
   logic [NS-1:0]                     wants;
   logic [NS-1:0][AXL_BANK_IDX_W-1:0] bank;       // bank of each stream's next line
+  logic [NS-1:0]                     busy;       // a request of the stream is in a slot
   logic [NS-1:0]                     eligible;
-  logic [NB-1:0]                     q_full;
+  logic [NS-1:0]                     urgent;     // eligible with the smallest ahead
+  logic [NB-1:0]                     slot_valid;
   logic [NB-1:0]                     pause_q;
-  logic [NB-1:0]                     bank_open;  // queue has room and bank not paused
-  logic [NB-1:0][NS-1:0]             elig_b;     // eligible streams of each bank
-  logic [NB-1:0][NS-1:0]             gnt_b;      // stream chosen by each bank (one-hot)
-  logic [NB-1:0][StreamW-1:0]        gnt_idx;
-  logic [NB-1:0]                     push;
-  axl_pf_req_t [NB-1:0]              push_req;
+  logic [NB-1:0]                     bank_open;  // slot free and bank not paused
+  logic [NS-1:0]                     gnt;        // chosen stream (one-hot)
+  logic [StreamW-1:0]                gnt_idx;
+  logic                              choose;
+  logic [BankW-1:0]                  push_bank;
+  axl_pf_req_t                       push_req;
+  logic [NB-1:0]                     load;
+  logic [NB-1:0][NS-1:0]             slot_busy;
+  logic [NB-1:0][NS-1:0]             slot_grant;
 
   // Per stream: next line, its page test and its bank.
   for (genvar s = 0; s < NS; s++) begin : gen_stream
@@ -97,10 +106,7 @@ module axl_pf_issue
     );
 
     assign bank[s]     = off_bank ^ phash_i[s];
-    assign eligible[s] = wants[s] && pf_enable_i && bank_open[bank[s][BankW-1:0]];
-    for (genvar b = 0; b < NB; b++) begin : gen_bank_elig
-      assign elig_b[b][s] = eligible[s] && (bank[s][BankW-1:0] == BankW'(b));
-    end
+    assign eligible[s] = wants[s] && !busy[s] && pf_enable_i && bank_open[bank[s][BankW-1:0]];
   end
 
   // Offset bits at and above bit 6 + boundary_i: a carry into them leaves the stop region.
@@ -118,65 +124,107 @@ module axl_pf_issue
     end
   end
 
-  assign bank_open = ~q_full & ~pause_q;
+  assign bank_open = ~slot_valid & ~pause_q;
 
-  // One choice per bank; a stream's next line is in one bank, so it is chosen at most once.
-  for (genvar b = 0; b < NB; b++) begin : gen_choice
-    axl_rr_arb #(
-      .N(NS)
-    ) u_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (elig_b[b]),
-      .advance_i(push[b]),
-      .gnt_o    (gnt_b[b]),
-      .gnt_idx_o(gnt_idx[b]),
-      .valid_o  (push[b])
-    );
+  // Urgency: the eligible streams with the smallest ahead, found bit by bit from the most
+  // significant: where some remaining stream has a zero, those with a one drop out. The keys
+  // come from registers, so only the eligible set is late.
+  always_comb begin : urgency
+    logic [NS-1:0] keep;
+    logic [NS-1:0] zero;
+    keep = eligible;
+    for (int i = KeyW - 1; i >= 0; i--) begin
+      for (int s = 0; s < NS; s++) begin
+        zero[s] = keep[s] && !ahead_i[s][i];
+      end
+      if (zero != '0) begin
+        keep = zero;
+      end
+    end
+    urgent = keep;
+  end
 
-    always_comb begin : push_select
-      push_req[b]      = '0;
-      push_req[b].la   = {last_i[gnt_idx[b]][AXL_LA_W-1:RegionW],
-                          off_sum[gnt_idx[b]][RegionW-1:0]};
-      push_req[b].part = part_i[gnt_idx[b]];
+  axl_rr_arb #(
+    .N(NS)
+  ) u_arb (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (urgent),
+    .advance_i(choose),
+    .gnt_o    (gnt),
+    .gnt_idx_o(gnt_idx),
+    .valid_o  (choose)
+  );
+
+  // Request and bank of the chosen stream (one-hot AND-OR select)
+  always_comb begin : push_select
+    push_req  = '0;
+    push_bank = '0;
+    for (int s = 0; s < NS; s++) begin
+      if (gnt[s]) begin
+        push_req.la   = push_req.la | {last_i[s][AXL_LA_W-1:RegionW], off_sum[s][RegionW-1:0]};
+        push_req.part = push_req.part | part_i[s];
+        push_bank     = push_bank | bank[s][BankW-1:0];
+      end
     end
   end
 
-  always_comb begin : grant_merge
+  for (genvar b = 0; b < NB; b++) begin : gen_slot
+    assign load[b] = choose && (push_bank == BankW'(b));
+
+    axl_pf_slot #(
+      .NS(NS)
+    ) u_slot (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      // from the issue choice
+      .load_i       (load[b]),
+      .load_req_i   (push_req),
+      .load_stream_i(gnt_idx),
+      .skip_i       (skip_i),
+      // to the bank
+      .valid_o      (slot_valid[b]),
+      .req_o        (req_o[b]),
+      .ready_i      (req_ready_i[b]),
+      // to the table
+      .busy_o       (slot_busy[b]),
+      .grant_o      (slot_grant[b])
+    );
+  end
+
+  assign req_valid_o = slot_valid;
+
+  always_comb begin : slot_merge
+    busy    = '0;
     grant_o = '0;
     for (int b = 0; b < NB; b++) begin
-      grant_o = grant_o | gnt_b[b];
+      busy    = busy | slot_busy[b];
+      grant_o = grant_o | slot_grant[b];
     end
-  end
-
-  for (genvar b = 0; b < NB; b++) begin : gen_queue
-    axl_pf_queue u_queue (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      // from the issue choice
-      .push_i (push[b]),
-      .data_i (push_req[b]),
-      .full_o (q_full[b]),
-      .flush_i(!pf_enable_i),
-      // to the bank
-      .valid_o(req_valid_o[b]),
-      .data_o (req_o[b]),
-      .ready_i(req_ready_i[b])
-    );
   end
 
   // Bank bits above the configured banks are zero (the hash drives them zero); bits of the
-  // hash module's set and tag outputs are not used.
+  // hash module's set and tag outputs are not used; ahead bits above the key are zero.
   logic unused_bank;
   assign unused_bank = ^bank;
 
-  `AXL_ASSERT(a_issue_enabled, (grant_o != '0) |-> pf_enable_i, clk_i, rst_ni)
-  `AXL_ASSERT(a_issue_wanted, (grant_o & ~wants) == '0, clk_i, rst_ni)
-  `AXL_ASSERT(a_issue_open, (push & (q_full | pause_q)) == '0, clk_i, rst_ni)
-  for (genvar b = 0; b < NB; b++) begin : gen_chk_choice
-    `AXL_ASSERT_ONEHOT0(a_gnt_onehot, gnt_b[b], clk_i, rst_ni)
+  `AXL_ASSERT(a_issue_enabled, choose |-> pf_enable_i, clk_i, rst_ni)
+  `AXL_ASSERT(a_issue_wanted, (gnt & ~wants) == '0, clk_i, rst_ni)
+  `AXL_ASSERT(a_issue_not_busy, (gnt & busy) == '0, clk_i, rst_ni)
+  `AXL_ASSERT(a_issue_open, (load & (slot_valid | pause_q)) == '0, clk_i, rst_ni)
+  `AXL_ASSERT_ONEHOT0(a_load_onehot, load, clk_i, rst_ni)
+  for (genvar s = 0; s < NS; s++) begin : gen_chk_stream
+    `AXL_ASSERT(a_ahead_key, valid_i[s] |-> (ahead_i[s] >> KeyW) == '0, clk_i, rst_ni)
+    // the chosen stream is as urgent as every eligible one
+    for (genvar t = 0; t < NS; t++) begin : gen_chk_pair
+      `AXL_ASSERT(a_nearest_first, gnt[s] && eligible[t] |-> ahead_i[s] <= ahead_i[t], clk_i,
+                  rst_ni)
+    end
+  end
+  // A stream has at most one request in the slots.
+  for (genvar b = 0; b < NB; b++) begin : gen_chk_slot
     for (genvar c = b + 1; c < NB; c++) begin : gen_chk_pair
-      `AXL_ASSERT(a_gnt_disjoint, (gnt_b[b] & gnt_b[c]) == '0, clk_i, rst_ni)
+      `AXL_ASSERT(a_busy_disjoint, (slot_busy[b] & slot_busy[c]) == '0, clk_i, rst_ni)
     end
   end
   `AXL_ASSERT_KNOWN(a_pause_known, pause_i, clk_i, rst_ni)

@@ -12,7 +12,8 @@
 //            and the filter test counts the older event's push.
 // Latency  : an event from the intake is matched the cycle it arrives and updates the table the
 //            cycle after; the next event, one cycle behind, sees that update.
-// Handshake: none; one event a cycle. grant_i advances each granted stream's next line by one.
+// Handshake: none; one event a cycle. grant_i advances each granted stream's next line by one
+//            (a bank took that line); skip_o marks streams whose next line moved otherwise.
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
@@ -30,8 +31,11 @@ module axl_pf_table
   // taken event (registered by the intake)
   input  logic                                           ev_valid_i,
   input  axl_pf_evt_t                                    ev_i,
-  // streams issued this cycle (each at most once)
+  // streams whose prefetch a bank took (each at most once): next advances by one
   input  logic [NS-1:0]                                  grant_i,
+  // streams whose next line moved past its old value other than by a grant, or whose entry is
+  // allocated again or flushed, this cycle (a request of the old next line is no longer live)
+  output logic [NS-1:0]                                  skip_o,
   // stream state (registered)
   output logic [NS-1:0]                                  valid_o,
   output logic [NS-1:0][AXL_LA_W-1:0]                    last_o,
@@ -321,6 +325,15 @@ module axl_pf_table
       end else if (grant_i[s]) begin
         ahead_d[s] = ahead_q[s] + OneC;
       end
+    end
+  end
+
+  // A training that moves next to L + 1 (the demand reached or passed next) or an allocation
+  // leaves a request of the old next line without its stream.
+  always_comb begin : skip_next
+    for (int s = 0; s < NS; s++) begin
+      skip_o[s] = flush_i || (alloc && alloc_sel[s]) ||
+                  (hit[s] && (ahead_hit[s][DepthW] || (ahead_hit[s] == '0)));
     end
   end
 

@@ -58,6 +58,7 @@ module axl_prefetcher
   logic                                           pf_enable_q;
   logic [AXL_PF_BOUND_W-1:0]                      boundary_q;
   logic [NS-1:0]                                  grant;
+  logic [NS-1:0]                                  skip;
   logic [NS-1:0]                                  st_valid;
   logic [NS-1:0][AXL_LA_W-1:0]                    st_last;
   logic [NS-1:0][AXL_PF_DEPTH_W-1:0]              st_ahead;
@@ -122,6 +123,7 @@ module axl_prefetcher
     .ev_i       (ev),
     // issue
     .grant_i    (grant),
+    .skip_o     (skip),
     // stream state
     .valid_o    (st_valid),
     .last_o     (st_last),
@@ -149,7 +151,8 @@ module axl_prefetcher
     .phash_i    (st_phash),
     .part_i     (st_part),
     .cross_i    (st_cross),
-    // stream that issues
+    .skip_i     (skip),
+    // streams whose take is applied
     .grant_o    (grant),
     // prefetch requests to the banks
     .req_valid_o(req_valid_o),
@@ -182,7 +185,7 @@ module axl_prefetcher
                 req_valid_o[b] && !req_ready_i[b] |=> req_valid_o[b] && $stable(req_o[b]), clk_i,
                 rst_ni)
   end
-  `AXL_ASSERT(a_issue_per_bank, $countones(grant) <= NB, clk_i, rst_ni)
+  `AXL_ASSERT(a_take_per_bank, $countones(grant) <= NB, clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_req_valid_known, req_valid_o, clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_cfg_known, {cfg_i.pf_enable, cfg_i.pf_boundary, cfg_i.hash_mask}, clk_i,
                     rst_ni)
