@@ -2,10 +2,11 @@ Stream prefetcher (``axl_prefetcher``)
 ======================================
 
 One central unit. It detects ascending streams from the demand misses of every bank, gives each
-stream an adaptive depth under a global line budget, and sends prefetches to the banks' S0
-through a small queue per bank. Prefetches throttle when a bank's MSHRs run short, stop at a
-programmable boundary (4 KiB to 2 MiB), and continue into the next region when the demand
-does.
+stream an adaptive depth under a global line budget, and presents prefetches to the banks' S0
+through one request register per bank, nearest line first. A stream's next line advances only
+when a bank takes it, and a bank takes a prefetch only when it has an MSHR for it above the
+reserve, so no prefetch is lost to a resource shortage. Prefetches stop at a programmable
+boundary (4 KiB to 2 MiB) and continue into the next region when the demand does.
 
 Requirements: "Stream prefetcher: a central unit that detects ascending streams from demand
 misses across all banks. Each stream has an adaptive depth: a demand hit on a line still in
@@ -32,7 +33,8 @@ Module and ports
      // events from the banks (valid pulses, never back-pressured; dropped at a full queue)
      input  logic        [Cfg.num_banks-1:0]        evt_valid_i,
      input  axl_pf_evt_t [Cfg.num_banks-1:0]        evt_i,
-     // prefetch requests to the banks' S0 (valid/ready; valid and payload held until ready)
+     // prefetch requests to the banks' S0 (valid/ready; valid and payload held until ready;
+     // ready means the bank took the line, and only then does the stream's next line advance)
      output logic        [Cfg.num_banks-1:0]        req_valid_o,
      output axl_pf_req_t [Cfg.num_banks-1:0]        req_o,
      input  logic        [Cfg.num_banks-1:0]        req_ready_i,
@@ -45,7 +47,7 @@ Module and ports
 
 ``axl_pkg`` fixes ``AXL_MAX_STREAMS`` = 16, ``AXL_PF_DEPTH_W`` = 7 (a depth or line count, 0 to
 64), ``AXL_PF_MAX_DEPTH`` = 32, ``AXL_PF_EVQ_DEPTH`` = 2 (event queue entries per bank),
-``AXL_PF_QUEUE_DEPTH`` = 2 (request queue entries per bank), ``AXL_PF_FILTER_TAG_W`` = 16,
+``AXL_PF_FILTER_TAG_W`` = 16,
 ``AXL_PF_BOUND_MAX`` = 9 and ``AXL_PF_REGION_W`` = 15 (2 MiB of lines);
 ``axl_pf_filter_depth(Cfg)`` = max(8, 2 x ``Cfg.num_streams``) (32 on Gateway, 8 on Controller
 and Midpoint).
@@ -122,19 +124,42 @@ Issue
   stream whose demand carries hint 3 is not stopped by it, but like every stream it waits at a
   2 MiB boundary (the largest the register allows) for its demand to cross, since the bank
   hash of its region is kept per 2 MiB region.
-* Each bank chooses, round-robin, one of the streams whose next line is in that bank and
-  that want to issue; it issues only if ``pf_enable`` is set, the bank's queue has room and
-  the bank is not paused. So up to one prefetch per bank is issued a cycle, and each stream
-  issues at most one. The request is ``axl_pf_req_t'{la: s.next, part: s.part}`` to bank
-  hash(s.next) (``axl_bank_hash`` with ``cfg_i.hash_mask``); then s.next increments.
+* Each bank has one request register (its slot) toward its S0. A stream is busy while a request
+  of its own is in a slot or was taken and its take is not yet applied (below). Each cycle, if
+  ``pf_enable`` is set, one stream is chosen among the streams that want to issue, are not busy
+  and whose next line's bank (hash(s.next), ``axl_bank_hash`` with ``cfg_i.hash_mask``) has a
+  free slot and is not paused: the most urgent, that is the stream whose next line is nearest
+  its last demand line (the smallest s.next - s.last), round-robin among equals (the stream
+  after the one chosen last first). Its request ``axl_pf_req_t'{la: s.next, part: s.part}`` is
+  loaded into that bank's slot and presented to the bank from the next cycle, valid and
+  payload held until the bank takes it (ready). So per bank the streams that want the bank are
+  served nearest line first, a bank is given at most one new request every second cycle, and
+  each stream has at most one request in the slots.
+* Admission before the pointer moves: s.next does not change when the request is loaded. It
+  advances by one when the bank takes the request (the handshake), applied to the stream table
+  the cycle after the handshake; the stream is busy until then, so its following line is chosen
+  at the earliest that cycle and presented the one after (a stream issues at most one line every
+  three cycles). A bank takes a prefetch only when it will allocate an MSHR for it or drop it
+  because the line is resident or already in flight (Bank side): so no prefetch is lost between
+  the stream and the bank, and a bank that has no MSHR for it leaves the line with its stream,
+  which issues nothing behind it in the meantime.
+* A request is live while its line is still its stream's next line. A training that moves
+  s.next to L + 1 (the demand reached or passed the line), an allocation of the stream's entry
+  and a flush of the table make it stale; a stale request is still presented until taken (the
+  handshake rule) and its take changes nothing, and its stream is not busy, so it issues from
+  its new next line at once (into another bank; the bank of the stale request is served when
+  that request is taken).
 * Page continuation: a stream that stopped at the end of its stop region keeps its entry and
-  its depth. A demand event on one of the first lines of the next region (within the window:
-  L <= s.last + s.d + 1) trains it like any other: last moves into the new region and the
-  stream issues from L + 1 on at once, the cycle after the update.
-* Per-bank prefetch queue of 2 entries toward the bank (valid/ready). A bank with ``pause_i``
-  high is given no new requests (its queue holds); ``pf_pause`` is the throttle: the bank
-  allocates an MSHR for a prefetch only while its free MSHRs exceed ``PF_MSHR_RESERVE``.
-* A prefetch of a resident line or of a line with an MSHR is dropped by the bank (no event).
+  its depth. The first demand event (miss, first hit on a prefetched line, or hit in flight) on
+  one of the first lines of the next region (within the window: L <= s.last + s.d + 1) trains
+  it like any other: last moves into the new region and the stream is chosen from the next
+  cycle on (L + 1 first, being the nearest line of every stream).
+* A bank with ``pause_i`` high is given no new request (a request already in its slot stays):
+  ``pf_pause`` is the bank's MSHR reserve (free MSHRs at or below ``PF_MSHR_RESERVE``), a hint
+  that keeps requests the bank would not take from occupying its slot; the bank's own admission
+  is what guarantees the rule above.
+* With ``pf_enable`` = 0 nothing new is chosen; a request already in a slot stays until the bank
+  takes it, and its take is applied.
 * A prefetch whose refill fails downstream (SLVERR or DECERR) and that no demand access met is
   dropped silently: the line is not allocated, nothing is logged and no interrupt is raised;
   the bank pulses ``evt_pf_err_o`` and ``PF_ERR_COUNT`` counts it. A refill error of a
@@ -146,14 +171,33 @@ Bank side
 
 The bank reports MISS on a demand miss, HIT_PF on the first demand hit of a line filled by a
 prefetch, and HIT_INFL when a demand access meets an MSHR allocated by a prefetch. Prefetched
-lines allocate into the partition given in the request. A prefetch that S2 drops is lost (the
-stream has moved past it), so the bank's S0 holds a prefetch request while an older operation
-in S1 to S3 could give it a set hazard at S2 (Bank chapter, S0); the request waits at the head
-of the bank's queue. Without the hold, streams that walk the same sets of a bank (regions a
-large power of two apart) lose many prefetches to set hazards. A prefetch that finds no MSHR
-above the reserve is still dropped: holding it instead was measured to lower the prefetch
-hit rate, since the held line is then often reached by its demand first while it blocks the
-lines behind it.
+lines allocate into the partition given in the request.
+
+Prefetch admission (``axl_bank_pf_adm``, in the bank's S0): the prefetch input is a valid/ready
+handshake per bank carrying ``axl_pf_req_t``, and ready means the bank has taken the line: it
+will allocate an MSHR for it, or drop it only because the line is resident or already has an
+MSHR (or its partition has no cache way at all, so that no way can ever hold it). The admission
+depends on the bank's state only, not on the stream table, so several prefetch sources may
+share a bank's input through a merge. The bank offers a prefetch to its S0 arbiter only while
+
+* free MSHRs - (an allocation decided in S3) - (each demand or prefetch operation in S1 and S2,
+  counted as an allocation) > ``PF_MSHR_RESERVE``: every allocation that can be made ahead of
+  the prefetch is counted, so the prefetch finds its MSHR above the reserve in S2 (an
+  assertion checks it);
+* no older operation in S1 or S2 may write the tags of its set by the time it reaches S2 (a
+  demand, prefetch or maintenance operation of that set, or a FILL, whose line S0 does not
+  see), and S3 does not write them: without this hold, streams that walk the same sets of a
+  bank (regions a large power of two apart) meet set hazards at S2;
+* the again queue (two entries) has room for it and for every prefetch in S1 and S2.
+
+S2 allocates the prefetch, or drops it when its line is resident or has an MSHR (or its
+partition has no cache way), and in every other case gives it back: a set hazard, a tag error
+(corrected or invalidated in that pass), an order, line or lock hazard, every allowed way of the
+set fill-pending, no eviction entry for a dirty victim, no MSHR above the reserve. A prefetch
+given back enters the bank's again queue, whose head is offered to S0 before the input, under
+the same MSHR and set tests. So no prefetch is lost to a resource shortage or a hazard; an
+assertion checks that every prefetch leaving S2 is allocated, dropped for one of those reasons
+or given back, and one that the again queue never overflows.
 
 Registers
 ~~~~~~~~~
@@ -180,9 +224,11 @@ module            function
 ``axl_pf_table``  stream table: match stage, update stage, depth budget
 ``axl_pf_filter`` recent-miss filter, ``axl_pf_filter_depth(Cfg)`` folded entries
 ``axl_pf_lru``    least-recently-hit order (age matrix) and its three picks
-``axl_pf_issue``  stop test and bank of each stream's next line, a round-robin choice per
-                  bank, pause register, queues
-``axl_pf_queue``  two-entry request queue toward one bank
+``axl_pf_issue``  stop test and bank of each stream's next line, the urgency choice of one
+                  stream a cycle (nearest next line, round-robin among equals), pause register,
+                  slots
+``axl_pf_slot``   request register toward one bank, with its stream, liveness and the take
+                  applied to the stream table the cycle after the handshake
 ================= ================================================================================
 
 Stream state
@@ -261,14 +307,23 @@ steals move a line between streams and leave it unchanged. pool = B - total. Ass
 that the total equals the sum of the depths (a sum computed only in the assertion) and never
 exceeds B, that a valid stream's depth is 1 to 32 and an invalid one's 0.
 
-Queues
-~~~~~~
+Slots
+~~~~~
 
-``axl_pf_queue`` has a head register, presented to the bank, and a tail behind it; full is
-registered (it does not look at the same cycle's pop), so the issue choice never waits on a
-bank's ready. With ``pf_enable`` = 0 the tail is discarded; the head is already presented and,
-as the valid/ready rule requires, stays until the bank takes it (the bank's S0 starvation guard
-bounds that). ``pause_i`` is registered before the issue choice.
+``axl_pf_slot`` holds the request presented to one bank and the index of its stream. It is
+loaded only while empty; the bank's take frees it at the next edge, and in that cycle the take
+is applied to the stream table (``grant``: ahead + 1, merged with a training of the same cycle:
+ahead becomes max(ahead + 1 - (L - last), 1)) and the slot can be loaded again. A stream is busy
+from its choice to the cycle its take is applied, so the table's ahead always includes every
+take before the stream is chosen again. The live bit: set on loading (clear if the stream is
+skipped in that very cycle, having been chosen with its old next line), cleared when the table
+skips the stream (a training that sets next to L + 1, an allocation of the entry, a flush); a
+take of a request that is not live is not applied, and a stream whose request is not live is
+not busy. ``pause_i`` is registered before the choice.
+
+Urgency: the key is ahead (1 to 33, six bits), from registers; the smallest key among the
+eligible streams is found bit by bit from the top (where some remaining stream has a zero, those
+with a one drop out), then the round-robin arbiter picks among those left.
 
 Timing
 ~~~~~~

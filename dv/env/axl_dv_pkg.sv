@@ -60,6 +60,7 @@ package axl_dv_pkg;
   `include "axl_test_thrash.sv"
   `include "axl_test_mgr_fields.sv"
   `include "axl_test_pf_counters.sv"
+  `include "axl_test_pf_err.sv"
   `include "axl_test_reset_traffic.sv"
   `include "axl_test_rand_init.sv"
   `include "axl_test_err_fixed.sv"

@@ -840,6 +840,11 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      "pf_err": begin
+        axl_test_pf_err x;
+        x = new(env);
+        t = x;
+      end
       "reset_traffic": begin
         axl_test_reset_traffic x;
         x = new(env);

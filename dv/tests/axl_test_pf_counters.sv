@@ -23,6 +23,7 @@ class axl_test_pf_counters extends axl_test_base;
   localparam bit [11:0] R_PF_ISSUED = 12'h14C;
   localparam bit [11:0] R_PF_USEFUL = 12'h150;
   localparam bit [11:0] R_PF_LATE = 12'h154;
+  localparam int unsigned RESERVE_RST = 1;  // reset PF_MSHR_RESERVE (Registers chapter)
 
   function new(axl_env e);
     super.new("pf_counters", e);
@@ -38,7 +39,7 @@ class axl_test_pf_counters extends axl_test_base;
   endfunction
 
   // The stimulus is MSHR-bound when the demand misses alone need more MSHRs than a bank keeps
-  // above the reset PF_MSHR_RESERVE (MSHRs per bank / 4). The bank then allocates an MSHR for
+  // above the reset PF_MSHR_RESERVE (1 on every configuration). The bank then allocates an MSHR for
   // a prefetch only while its free MSHRs exceed the reserve (Registers chapter,
   // PF_MSHR_RESERVE), and demand misses waiting for an MSHR take each one as it is freed, so
   // free MSHRs stay at or below the reserve while the demand runs. The lines are also fetched
@@ -47,9 +48,9 @@ class axl_test_pf_counters extends axl_test_base;
   // demand leaves MSHRs free (its start, and once it has drained, the windows of the streams
   // past their last lines), and the specification requires none of them to be useful.
   // Controller: two ports on one bank need at least 2 x 100 / 40 = 5 MSHRs, against 4 MSHRs and
-  // a reserve of 1; Midpoint needs 4 of 8 (reserve 2), Gateway 3 of 16 (reserve 4).
+  // a reserve of 1; Midpoint needs 4 of 8, Gateway 3 of 16 (reserve 1).
   function bit mshr_bound();
-    return demand_mshrs() > DV_CFG.num_mshr - DV_CFG.num_mshr / 4;
+    return demand_mshrs() > DV_CFG.num_mshr - RESERVE_RST;
   endfunction
 
   virtual task body();
@@ -107,7 +108,7 @@ class axl_test_pf_counters extends axl_test_base;
              (N_LINES - 1) * PERIOD);
     $display(
       "pf_counters: demand misses need at least %0d MSHRs a bank, %0d above the %s: %s",
-      demand_mshrs(), DV_CFG.num_mshr - DV_CFG.num_mshr / 4, "reserve",
+      demand_mshrs(), DV_CFG.num_mshr - RESERVE_RST, "reserve",
       mshr_bound() ? "MSHR-bound, no useful prefetch required" : "useful prefetches required");
     check(issued > 0, "no prefetch issued for ascending demand miss streams");
     if (!mshr_bound()) check(useful > 0, "no demand read hit a prefetched line");

@@ -74,8 +74,7 @@ class axl_test_pf_throttle extends axl_test_base;
     set_dram(100, 1'b0, 100);
     reg_read(R_PF_MSHR_RESERVE, rd);
     reserve = int'(rd);
-    check(rd == 32'(DV_CFG.num_mshr / 4), $sformatf(
-          "PF_MSHR_RESERVE reads %0d, reset value %0d", rd, DV_CFG.num_mshr / 4));
+    check(rd == 32'd1, $sformatf("PF_MSHR_RESERVE reads %0d, reset value 1", rd));
     sp = int'(NP) - 1;
     n_done = 0;
     n_rand_done = 0;

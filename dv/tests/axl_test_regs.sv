@@ -127,7 +127,7 @@ class axl_test_regs extends axl_test_base;
     rd_check(R_IRQ_STATUS, 32'h0, '1, "IRQ_STATUS reset");
     rd_check(R_IRQ_ENABLE, 32'h0, '1, "IRQ_ENABLE reset");
     rd_check(R_INJ, 32'h0, '1, "ERR_INJ reset");
-    rd_check(R_PF_MSHR_RESERVE, 32'(DV_CFG.num_mshr / 4), '1, "PF_MSHR_RESERVE reset");
+    rd_check(R_PF_MSHR_RESERVE, 32'd1, '1, "PF_MSHR_RESERVE reset");
     rd_check(R_SCRUB_INTERVAL, 32'h0, '1, "SCRUB_INTERVAL reset");
     rd_check(R_HIT_COUNT, 32'h0, '1, "HIT_COUNT reset");
     rd_check(R_MISS_COUNT, 32'h0, '1, "MISS_COUNT reset");

@@ -10,9 +10,11 @@
 //            smallest ahead (its next line nearest its last demand line), round-robin among
 //            equals. Its request is loaded into its bank's slot (axl_pf_slot), presented to the
 //            bank until taken; the stream's next line advances only when the bank takes it.
-// Latency  : the choice is combinational from registered stream state, slot state and pause;
-//            the request is presented from the next edge; a take is applied to the stream table
-//            the cycle after the handshake. pause_i is registered.
+// Latency  : each stream's want test and bank are registered (candidates); the choice is
+//            combinational from the candidates, slot state and pause, so a stream trained at
+//            one edge is chosen at the earliest in the cycle after the next and presented at the
+//            edge after its choice; a take is applied to the stream table the cycle after the
+//            handshake. pause_i is registered.
 // Handshake: toward each bank valid/ready, valid and payload held until ready. grant_o has one
 //            bit per stream whose take is applied this cycle (at most one per bank).
 // -----------------------------------------------------------------------------------------------
@@ -40,6 +42,7 @@ module axl_pf_issue
   input  logic [NS-1:0][AXL_PART_W-1:0]                  part_i,
   input  logic [NS-1:0]                                  cross_i,   // may cross the boundary
   input  logic [NS-1:0]                                  skip_i,    // next moved, or new entry
+  input  logic [NS-1:0]                                  upd_i,     // state changes at this edge
   // streams whose take is applied this cycle (their next line advances)
   output logic [NS-1:0]                                  grant_o,
   // prefetch requests to the banks' S0
@@ -68,6 +71,11 @@ module axl_pf_issue
   logic [NS-1:0]                     wants;
   logic [NS-1:0][AXL_BANK_IDX_W-1:0] bank;       // bank of each stream's next line
   logic [NS-1:0]                     busy;       // a request of the stream is in a slot
+  logic [NS-1:0]                     cand_q;     // wanted to issue, from last cycle's state
+  logic [NS-1:0][AXL_BANK_IDX_W-1:0] cand_bank_q;
+  logic [NS-1:0]                     upd_q;      // state changed since cand_q was computed
+  logic [AXL_PF_BOUND_W-1:0]         boundary_q;
+  logic                              cfg_new_q;  // boundary changed since cand_q was computed
   logic [NS-1:0]                     eligible;
   logic [NS-1:0]                     urgent;     // eligible with the smallest ahead
   logic [NB-1:0]                     slot_valid;
@@ -106,7 +114,30 @@ module axl_pf_issue
     );
 
     assign bank[s]     = off_bank ^ phash_i[s];
-    assign eligible[s] = wants[s] && !busy[s] && pf_enable_i && bank_open[bank[s][BankW-1:0]];
+    // The candidate of the last cycle stands while the stream's state did not change since.
+    assign eligible[s] = cand_q[s] && !upd_q[s] && !cfg_new_q && !busy[s] && pf_enable_i &&
+                         bank_open[cand_bank_q[s][BankW-1:0]];
+  end
+
+  // Candidates, registered: the want test, the offset add and the bank hash of every stream
+  // take a cycle of their own, and the choice starts from flops. A stream whose state changed
+  // at the edge (training, allocation, take, depth change, flush) or a boundary change waits
+  // for its new candidate; the line presented is computed from the current state, which for an
+  // eligible stream is the state the candidate was computed from.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : cand_regs
+    if (!rst_ni) begin
+      cand_q      <= '0;
+      cand_bank_q <= '0;
+      upd_q       <= '0;
+      boundary_q  <= '0;
+      cfg_new_q   <= 1'b1;
+    end else begin
+      cand_q      <= wants;
+      cand_bank_q <= bank;
+      upd_q       <= upd_i;
+      boundary_q  <= boundary_i;
+      cfg_new_q   <= (boundary_i != boundary_q);
+    end
   end
 
   // Offset bits at and above bit 6 + boundary_i: a carry into them leaves the stop region.
@@ -164,7 +195,7 @@ module axl_pf_issue
       if (gnt[s]) begin
         push_req.la   = push_req.la | {last_i[s][AXL_LA_W-1:RegionW], off_sum[s][RegionW-1:0]};
         push_req.part = push_req.part | part_i[s];
-        push_bank     = push_bank | bank[s][BankW-1:0];
+        push_bank     = push_bank | cand_bank_q[s][BankW-1:0];
       end
     end
   end
@@ -210,6 +241,8 @@ module axl_pf_issue
 
   `AXL_ASSERT(a_issue_enabled, choose |-> pf_enable_i, clk_i, rst_ni)
   `AXL_ASSERT(a_issue_wanted, (gnt & ~wants) == '0, clk_i, rst_ni)
+  `AXL_ASSERT(a_issue_bank, (gnt & ~upd_q) != '0 |-> (push_bank == bank[gnt_idx][BankW-1:0]),
+              clk_i, rst_ni)
   `AXL_ASSERT(a_issue_not_busy, (gnt & busy) == '0, clk_i, rst_ni)
   `AXL_ASSERT(a_issue_open, (load & (slot_valid | pause_q)) == '0, clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_load_onehot, load, clk_i, rst_ni)

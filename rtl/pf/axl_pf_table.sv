@@ -36,6 +36,8 @@ module axl_pf_table
   // streams whose next line moved past its old value other than by a grant, or whose entry is
   // allocated again or flushed, this cycle (a request of the old next line is no longer live)
   output logic [NS-1:0]                                  skip_o,
+  // streams whose state (valid, last, ahead, depth) changes at this edge
+  output logic [NS-1:0]                                  upd_o,
   // stream state (registered)
   output logic [NS-1:0]                                  valid_o,
   output logic [NS-1:0][AXL_LA_W-1:0]                    last_o,
@@ -334,6 +336,12 @@ module axl_pf_table
     for (int s = 0; s < NS; s++) begin
       skip_o[s] = flush_i || (alloc && alloc_sel[s]) ||
                   (hit[s] && (ahead_hit[s][DepthW] || (ahead_hit[s] == '0)));
+    end
+  end
+
+  always_comb begin : upd_next
+    for (int s = 0; s < NS; s++) begin
+      upd_o[s] = flush_i || wrote_d[s] || grant_i[s] || (depth_d[s] != depth_q[s]);
     end
   end
 

@@ -59,6 +59,7 @@ module axl_prefetcher
   logic [AXL_PF_BOUND_W-1:0]                      boundary_q;
   logic [NS-1:0]                                  grant;
   logic [NS-1:0]                                  skip;
+  logic [NS-1:0]                                  upd;
   logic [NS-1:0]                                  st_valid;
   logic [NS-1:0][AXL_LA_W-1:0]                    st_last;
   logic [NS-1:0][AXL_PF_DEPTH_W-1:0]              st_ahead;
@@ -124,6 +125,7 @@ module axl_prefetcher
     // issue
     .grant_i    (grant),
     .skip_o     (skip),
+    .upd_o      (upd),
     // stream state
     .valid_o    (st_valid),
     .last_o     (st_last),
@@ -152,6 +154,7 @@ module axl_prefetcher
     .part_i     (st_part),
     .cross_i    (st_cross),
     .skip_i     (skip),
+    .upd_i      (upd),
     // streams whose take is applied
     .grant_o    (grant),
     // prefetch requests to the banks

@@ -92,6 +92,7 @@ package axl_pkg;
   localparam int unsigned AXL_PF_FILTER_MIN = 8;  // recent-miss filter entries, at least
   localparam int unsigned AXL_PF_FILTER_TAG_W = 16;  // bits of a filter entry (folded line)
   localparam int unsigned AXL_PF_EVQ_DEPTH = 2;  // event queue entries from each bank
+  localparam int unsigned AXL_PF_RESERVE_RST = 1;  // reset PF_MSHR_RESERVE, every configuration
   localparam int unsigned AXL_PAGE_LINES_W = 6;  // line index within a 4 KiB page (64 lines)
   // Stop boundary (PF_BOUNDARY): 4 KiB << field, field 0 to AXL_PF_BOUND_MAX (2 MiB)
   localparam int unsigned AXL_PF_BOUND_W = 4;  // PF_BOUNDARY field width

@@ -38,8 +38,9 @@ module axl_regs_pf
   localparam int unsigned StrbW = AXL_APB_STRB_W;
   localparam int unsigned ResW = AXL_MSHR_IDX_W + 1;
   localparam int unsigned BoundW = AXL_PF_BOUND_W;
-  // Reset values: a quarter of a bank's MSHRs kept from prefetches; 4 KiB boundary
-  localparam logic [ResW-1:0] ReserveRst = ResW'(Cfg.num_mshr / 4);
+  // Reset values: one free MSHR a bank keeps from prefetches (the prefetch figure and the miss
+  // bandwidth with prefetching both hold with it, Stream prefetcher chapter); 4 KiB boundary
+  localparam logic [ResW-1:0] ReserveRst = ResW'(AXL_PF_RESERVE_RST);
   localparam logic [BoundW-1:0] BoundaryRst = '0;
   localparam logic [BoundW-1:0] BoundaryMax = BoundW'(AXL_PF_BOUND_MAX);
 

@@ -2,18 +2,22 @@
 // tb_axl_prefetcher -- self-checking unit test of the stream prefetcher against a model.
 // Function : drives the bank event inputs, bank ready and pause and the configuration of
 //            axl_prefetcher directly and checks it against axl_pf_model, written from the
-//            specification: after every event the unit settles and the multiset of issued
-//            requests (line, partition, bank from the XOR hash) must equal the model's;
+//            specification: after every event the unit settles and the multiset of requests the
+//            banks took (line, partition, bank from the XOR hash) must equal the model's;
 //            stream_valid_o / stream_depth_o must follow the model's stream table cycle by cycle
 //            at one constant latency (measured on the first event); evt_drop_o must count the
 //            events the model's event queues drop. Directed: allocation by filter and hint,
 //            NOPF, filter depth, 4 KiB stop and follow, stop boundary and hint 3, page
 //            continuation (same entry, same depth, issue at once), depth raise and steal,
-//            replacement, intake with every bank sending each cycle, round-robin issue, pause,
-//            discard on pf_enable = 0 (a request already shown to a bank may complete).
-//            Random: walker streams with noise, events from several banks at once, random
-//            ready, pause, pf_enable, boundary and hash masks; back-to-back bursts checked by
-//            bounds; reset under traffic. Gateway, or +define+AXL_CONTROLLER / AXL_MIDPOINT.
+//            replacement, intake with every bank sending each cycle, issue rate, pause, refusal
+//            (a bank that does not take a request: the stream's next line stays, nothing of the
+//            stream issues behind it, a request whose line the demand passed is taken without
+//            advancing the stream, pf_enable = 0 keeps a shown request), credit (one take per
+//            ready pulse, one line each), urgency order (the stream whose next line is nearest
+//            its last demand line goes first). Random: walker streams with noise, events from
+//            several banks at once, random ready, pause, pf_enable, boundary and hash masks;
+//            back-to-back bursts checked by bounds; reset under traffic. Gateway, or
+//            +define+AXL_CONTROLLER / AXL_MIDPOINT.
 // Latency  : not applicable (testbench); a cycle watchdog ends a hang with TEST FAILED.
 // -----------------------------------------------------------------------------------------------
 `include "axl_pf_model.sv"
@@ -39,7 +43,6 @@ module tb_axl_prefetcher;
   localparam int MaxStreams = 16;  // AXL_MAX_STREAMS of the specification
   localparam int DepthW = 7;  // AXL_PF_DEPTH_W of the specification
   localparam int MaxDepth = 32;  // AXL_PF_MAX_DEPTH of the specification
-  localparam int QDepth = 2;  // prefetch queue entries per bank
   localparam int Open = 1 << 20;  // room of a bank that drains
   localparam int Quiet = 24;  // cycles without a request that end a settle
   localparam int SettleMax = 3000;
@@ -113,9 +116,10 @@ module tb_axl_prefetcher;
   longint cal_edge;
   longint mcyc;  // monitor edges since the reset release
   bit [NB-1:0] blocked;  // ready held low by the test
+  int pulse_n[NB];  // cycles of ready still to give a blocked bank (credit case)
+  bit [NB-1:0] pulse_on;  // ready of a blocked bank is such a cycle
   bit rand_ready;
   int hs_per_cycle[longint];  // request handshakes in each cycle that had some
-  bit [3:0] en_hist;  // pf_enable at the last four edges
   bit [NB-1:0] hold_v;
   axl_pf_req_t hold_p[NB];
   int lockstep_errors;
@@ -143,7 +147,6 @@ module tb_axl_prefetcher;
     if (!rst_n) begin
       mcyc = 0;
       hold_v = '0;
-      en_hist = '0;
     end else begin
       n_hs = 0;
       for (int b = 0; b < NB; b++) begin
@@ -165,9 +168,9 @@ module tb_axl_prefetcher;
                  ));
           end
         end
-        if (blocked[b] && req_ready[b]) fail("ready driven while blocked");
-        // valid and payload held until ready (a pf_enable drop discards the queue)
-        if (hold_v[b] && (&en_hist) && cfg.pf_enable) begin
+        if (blocked[b] && req_ready[b] && !pulse_on[b]) fail("ready driven while blocked");
+        // valid and payload held until ready, whatever pf_enable does
+        if (hold_v[b]) begin
           if (!req_valid[b]) fail($sformatf("bank %0d: request valid dropped before ready", b));
           else if (req[b] != hold_p[b])
             fail($sformatf("bank %0d: payload changed before ready", b));
@@ -175,7 +178,6 @@ module tb_axl_prefetcher;
         hold_v[b] = req_valid[b] && !req_ready[b];
         hold_p[b] = req[b];
       end
-      en_hist = {en_hist[2:0], cfg.pf_enable};
       if (n_hs > 0) hs_per_cycle[cyc] = n_hs;
       drops_obs += longint'(evt_drop);
       // the model's event queues take this edge's events (after the take of this edge)
@@ -248,12 +250,22 @@ module tb_axl_prefetcher;
     end
   end
 
-  // Ready: held low for blocked banks; random or high otherwise (driven after each falling edge)
+  // Ready: held low for blocked banks except for the cycles of pulse_n; random or high
+  // otherwise (driven after each falling edge)
   always @(negedge clk) begin : ready_driver
     for (int b = 0; b < NB; b++) begin
-      if (blocked[b]) req_ready[b] <= 1'b0;
-      else if (rand_ready) req_ready[b] <= ($urandom_range(99, 0) < 65);
-      else req_ready[b] <= 1'b1;
+      pulse_on[b] <= 1'b0;
+      if (blocked[b]) begin
+        req_ready[b] <= (pulse_n[b] > 0);
+        if (pulse_n[b] > 0) begin
+          pulse_on[b] <= 1'b1;
+          pulse_n[b]--;
+        end
+      end else if (rand_ready) begin
+        req_ready[b] <= ($urandom_range(99, 0) < 65);
+      end else begin
+        req_ready[b] <= 1'b1;
+      end
     end
   end
 
@@ -291,9 +303,10 @@ module tb_axl_prefetcher;
     repeat (n) @(negedge clk);
   endtask
 
-  // Room of every bank for the model's issue: paused banks take nothing, others drain
+  // Room of every bank for the model's issue: paused banks and banks that refuse (ready held
+  // low) take nothing, others drain
   function automatic void room(output int cap[4]);
-    for (int b = 0; b < 4; b++) cap[b] = (b < NB && pause[b]) ? 0 : Open;
+    for (int b = 0; b < 4; b++) cap[b] = (b < NB && (pause[b] || blocked[b])) ? 0 : Open;
   endfunction
 
   // Let the model issue everything it wants with the given room; collect the requests
@@ -654,17 +667,20 @@ module tb_axl_prefetcher;
     compare_reqs("issue after the intake burst");
   endtask
 
-  // Issue: all streams trained with pf_enable low, then enabled. Each bank takes up to one
-  // request a cycle, chosen round-robin among the streams whose next line is in that bank: so
-  // with several banks more than one request issues in some cycle, and the whole set issues
-  // within the cycles its busiest bank needs plus the round-robin wait of one round.
-  task automatic directed_issue_rr();
+  // Issue rate: all streams trained with pf_enable low, then enabled. One stream is chosen a
+  // cycle; a bank's request register takes a new request at most every second cycle (the take
+  // frees it at the edge after the handshake), and a stream issues its next line only after the
+  // take of its previous one is applied (at most one line every three cycles). The whole set
+  // issues within the larger of those bounds plus the wait of one round-robin round.
+  task automatic directed_issue_rate();
     int per_bank[4];
+    int per_stream[longint];
     int busiest;
+    int longest;
+    int bound;
     longint t0;
     longint t_last;
-    int multi;
-    section = "issue round-robin";
+    section = "issue rate";
     set_ctrl(1'b0, '0, "disable");
     for (int i = 0; i < NS; i++) ev(KMiss, pg(20000 + 10 * i) + 3, i % 8, HStream, "train");
     cfg.pf_enable = 1'b1;
@@ -675,11 +691,19 @@ module tb_axl_prefetcher;
       model_issue(cap);
     end
     for (int b = 0; b < 4; b++) per_bank[b] = 0;
-    foreach (exp_q[i]) per_bank[exp_q[i].bank]++;
+    foreach (exp_q[i]) begin
+      per_bank[exp_q[i].bank]++;
+      if (per_stream.exists(exp_q[i].la >> 6)) per_stream[exp_q[i].la>>6]++;
+      else per_stream[exp_q[i].la>>6] = 1;
+    end
     busiest = 0;
     for (int b = 0; b < 4; b++) if (per_bank[b] > busiest) busiest = per_bank[b];
+    longest = 0;
+    foreach (per_stream[k]) if (per_stream[k] > longest) longest = per_stream[k];
+    bound = exp_q.size();
+    if (2 * busiest > bound) bound = 2 * busiest;
+    if (3 * longest > bound) bound = 3 * longest;
     t_last = t0;
-    multi = 0;
     while (obs_q.size() < exp_q.size() && cyc < t0 + 4000) begin
       @(posedge clk);
       #0;
@@ -687,12 +711,16 @@ module tb_axl_prefetcher;
     end
     settle();
     compare_reqs("issue after enable");
-    // handshakes per cycle are counted by the monitor
-    foreach (hs_per_cycle[c]) if (c >= t0 && hs_per_cycle[c] > 1) multi++;
-    if (NB > 1 && multi == 0) fail("issue: never more than one request in a cycle");
-    if (t_last - t0 > longint'(busiest + NS + 8)) begin
+    foreach (hs_per_cycle[c]) begin
+      if (c >= t0 && hs_per_cycle[c] > 1 && !rand_ready) begin
+        // with every bank ready at once, one request is chosen a cycle and taken the next
+        fail($sformatf("issue: %0d requests taken in one cycle", hs_per_cycle[c]));
+      end
+    end
+    if (t_last - t0 > longint'(bound + NS + 8)) begin
       fail($sformatf(
-           "issue: the requests took %0d cycles, busiest bank %0d of them", t_last - t0, busiest));
+           "issue: the requests took %0d cycles, bound %0d (%0d requests, busiest bank %0d)",
+           t_last - t0, bound + NS + 8, exp_q.size(), busiest));
     end
     hs_per_cycle.delete();
   endtask
@@ -715,65 +743,201 @@ module tb_axl_prefetcher;
     set_ctrl(1'b1, '0, "release all");
   endtask
 
-  // Discard: requests queued for a bank that is not ready are dropped when pf_enable falls
-  task automatic directed_discard();
+  // First line of a stream's window (last + 1 to last + depth) that is in bank bb, or -1
+  function automatic longint first_in_bank(longint last, int depth, int bb);
+    for (int i = 1; i <= depth; i++) if (model.bank_of(last + i) == bb) return last + i;
+    return -1;
+  endfunction
+
+  // A start line whose first line after it is on another bank than bb and whose window of
+  // depth lines has a line on bank bb (so that the stream issues, then waits on bb)
+  function automatic longint start_for(longint from, int depth, int bb);
     longint a;
-    int bb;
-    int n_bb;
-    int cap[4];
-    axl_pf_model::req_t queued[$];
-    axl_pf_model::req_t rest[$];
-    section = "discard";
-    // a start line whose demand window after 12 raises has three lines on one bank
-    a = pg(40000) + 1;
-    for (int t = 0; t < 64; t++) begin
-      bb = model.bank_of(a + 13);
-      n_bb = 0;
-      for (int i = 13; i <= 28; i++) if (model.bank_of(a + i) == bb) n_bb++;
-      if (n_bb >= 3) break;
+    a = from;
+    for (int t = 0; t < 256; t++) begin
+      if (NB == 1 || model.bank_of(a + 1) != bb) begin
+        if (first_in_bank(a, depth, bb) > a + 1 || NB == 1) return a;
+      end
       a += 64;
     end
-    if (n_bb < 3) begin
-      fail("discard: no suitable start line (testbench)");
+    return -1;
+  endfunction
+
+  // Refusal: a bank that does not take a request keeps its stream's next line there; the
+  // stream issues nothing behind it (its next line does not advance) until the bank takes it.
+  // A request whose line the demand then passes is still taken (valid is held until ready) but
+  // moves nothing: the stream goes on from the line after its demand. With pf_enable low a
+  // request already shown stays until the bank takes it, and nothing else is issued.
+  task automatic directed_refusal();
+    longint a;
+    longint p;
+    int bb;
+    int cap[4];
+    axl_pf_model::req_t rq;
+    section = "refusal";
+    bb = NB - 1;
+    a = start_for(pg(40000) + 1, int'(model.d0), bb);
+    if (a < 0) begin
+      fail("refusal: no suitable start line (testbench)");
       return;
     end
-    set_ctrl(1'b0, '0, "disable");
-    ev(KMiss, a, 5, HStream, "train");
-    for (int i = 1; i <= 12; i++) ev(KHitInfl, a + i, 5, HDef, "train raise");
     blocked = '0;
     blocked[bb] = 1'b1;
     cycles(2);
-    cfg.pf_enable = 1'b1;
+    // allocation: the stream issues up to its first line on bank bb, which waits there
+    ev(KMiss, a, 5, HStream, "allocate, one bank refuses");
+    p = first_in_bank(a, int'(model.d0), bb);
+    if (!req_valid[bb]) fail("refusal: no request waits on the bank that refuses");
+    else if (longint'(req[bb].la) != p) begin
+      fail($sformatf("refusal: waiting request line %h, expected %h", req[bb].la, p));
+    end
+    // a raise on a line before the waiting one: still nothing behind the waiting line
+    if (p > a + 1) begin
+      ev(KHitInfl, a + 1, 5, HDef, "raise while refused");
+      if (!req_valid[bb] || longint'(req[bb].la) != p) fail("refusal: the waiting request moved");
+    end
+    // the bank takes it: the stream goes on from that line (the model stopped there)
+    blocked[bb] = 1'b0;
     cycles(2);
     room(cap);
-    cap[bb] = QDepth;
     model_issue(cap);
     settle();
-    // the last two expected requests of bank bb wait in its queue
-    for (int i = 0; i < exp_q.size(); i++) begin
-      if (exp_q[i].bank == bb) queued.push_back(exp_q[i]);
-      else rest.push_back(exp_q[i]);
-    end
-    if (queued.size() != QDepth) fail($sformatf("discard: model queued %0d", queued.size()));
-    exp_q = rest;
-    compare_reqs("issue with one bank not ready");
-    if (!req_valid[bb]) fail("discard: no request waits on the bank that is not ready");
-    else if (queued.size() > 0 && longint'(req[bb].la) != queued[0].la) begin
-      fail($sformatf("discard: waiting request line %h, expected %h", req[bb].la, queued[0].la));
-    end
-    // pf_enable falls: the queue is discarded, except that a request already shown to the bank
-    // may stay valid until ready (valid is held until ready); it may also be withdrawn
-    cfg.pf_enable = 1'b0;
-    cycles(8);
+    compare_reqs("refusal released");
+    // the demand passes a waiting line: taken later, it moves nothing
+    section = "refusal, demand passes";
+    a = start_for(pg(40200) + 1, int'(model.d0), bb);
+    blocked[bb] = 1'b1;
+    cycles(2);
+    ev(KMiss, a, 6, HStream, "allocate, one bank refuses");
+    p = first_in_bank(a, int'(model.d0), bb);
+    if (!req_valid[bb] || longint'(req[bb].la) != p) fail("refusal: no request waits (2)");
+    // a demand on the waiting line's successor: the stream's next becomes that line + 1
+    ev(KHitPf, p + 1, 6, HDef, "demand past the waiting line");
+    if (!req_valid[bb] || longint'(req[bb].la) != p) fail("refusal: the waiting request moved");
+    // lines after the demand not on bank bb went out; release: the stale one is taken too
     blocked[bb] = 1'b0;
-    cycles(10);
-    foreach (obs_q[i]) begin
-      if (queued.size() == 0 || key_of(obs_q[i]) != key_of(queued[0]) || i > 0) begin
-        fail($sformatf("discard: request %s after pf_enable fell", req_str(obs_q[i])));
-      end
+    cycles(2);
+    rq.la = p;
+    rq.part = 6;
+    rq.bank = bb;
+    exp_q.push_back(rq);
+    room(cap);
+    model_issue(cap);
+    settle();
+    compare_reqs("refusal, stale request taken");
+    // pf_enable falls while a request waits: it stays until taken, nothing else issues
+    section = "refusal, disable";
+    a = start_for(pg(40400) + 1, int'(model.d0), bb);
+    blocked[bb] = 1'b1;
+    cycles(2);
+    ev(KMiss, a, 7, HStream, "allocate, one bank refuses");
+    p = first_in_bank(a, int'(model.d0), bb);
+    obs_q.delete();
+    exp_q.delete();
+    cfg.pf_enable = 1'b0;
+    cycles(6);
+    if (!req_valid[bb] || longint'(req[bb].la) != p) fail("refusal: request withdrawn on disable");
+    blocked[bb] = 1'b0;
+    cycles(12);
+    if (obs_q.size() != 1 || obs_q[0].la != p) begin
+      fail($sformatf("refusal: %0d requests taken after disable, expected the waiting one",
+                     obs_q.size()));
     end
     obs_q.delete();
+    model.next[model_stream(a + 1)] = p + 1;  // the bank took it: next advanced
     set_ctrl(1'b1, '0, "enable again");
+  endtask
+
+  // Stream of the model whose last line is la (after its event)
+  function automatic int model_stream(longint la);
+    for (int s = 0; s < NS; s++) if (model.valid[s] && model.last[s] == la - 1) return s;
+    for (int s = 0; s < NS; s++) if (model.valid[s] && model.last[s] == la) return s;
+    fail($sformatf("no model stream at line %h (testbench)", la));
+    return 0;
+  endfunction
+
+  // Credit: each cycle of ready takes one request, each take advances its stream by one line:
+  // after k single-cycle ready pulses a refusing bank has taken exactly the stream's first k
+  // lines there (the model issues with room k on that bank).
+  task automatic directed_credit();
+    longint a;
+    int bb;
+    int k;
+    int cap[4];
+    section = "credit";
+    bb = NB - 1;
+    a = pg(41000) + 1;
+    // a deep stream trained with prefetching off, then one bank refuses
+    set_ctrl(1'b0, '0, "disable");
+    ev(KMiss, a, 2, HStream, "allocate");
+    for (int i = 1; i <= 10; i++) ev(KHitInfl, a + i, 2, HDef, "raise");
+    blocked = '0;
+    blocked[bb] = 1'b1;
+    set_ctrl(1'b1, '0, "enable with one bank refusing");
+    k = (NB == 1) ? 3 : 2;
+    for (int i = 0; i < k; i++) begin
+      // one cycle of ready once a request waits there
+      for (int c = 0; c < 40 && !req_valid[bb]; c++) cycles(1);
+      if (!req_valid[bb]) fail("credit: no request waits on the refusing bank");
+      pulse_n[bb] = 1;
+      cycles(4);
+    end
+    room(cap);
+    cap[bb] = k;
+    model_issue(cap);
+    settle();
+    compare_reqs("credit pulses");
+    blocked[bb] = 1'b0;
+    room(cap);
+    model_issue(cap);
+    settle();
+    compare_reqs("credit released");
+  endtask
+
+  // Urgency: with every bank paused, stream B issues its window and is raised (its next line is
+  // then several lines ahead of its demand) and stream A is allocated (next line right after its
+  // demand). On release A's line goes first, then B's; with equal distance the streams take
+  // turns (checked by the issue rate part and the bursts).
+  task automatic directed_urgency();
+    longint a;
+    longint b;
+    int sb;
+    int ahead_b;
+    int cap[4];
+    longint t_a;
+    longint t_b;
+    section = "urgency order";
+    set_ctrl(1'b1, '0, "start");
+    b = pg(42000) + 1;
+    ev(KMiss, b, 1, HStream, "stream B");
+    set_ctrl(1'b1, '1, "pause every bank");
+    ev(KHitInfl, b + 1, 1, HDef, "raise B");
+    ev(KHitInfl, b + 2, 1, HDef, "raise B");
+    sb = model_stream(b + 2);
+    ahead_b = int'(model.next[sb] - model.last[sb]);
+    a = pg(42100) + 1;
+    ev(KMiss, a, 2, HStream, "stream A");
+    if (ahead_b <= 1) fail("urgency: stream B not ahead (testbench)");
+    pause = '0;
+    t_a = -1;
+    t_b = -1;
+    for (int c = 0; c < 40 && (t_a < 0 || t_b < 0); c++) begin
+      @(posedge clk);
+      #0;
+      foreach (obs_q[i]) begin
+        if (t_a < 0 && obs_q[i].la == a + 1) t_a = cyc;
+        if (t_b < 0 && obs_q[i].la == model.next[sb]) t_b = cyc;
+      end
+    end
+    if (t_a < 0 || t_b < 0) fail("urgency: the two first lines were not taken");
+    else if (t_a > t_b) begin
+      fail($sformatf("urgency: line %0d ahead taken at %0d before line 1 ahead at %0d", ahead_b,
+                     t_b, t_a));
+    end
+    room(cap);
+    model_issue(cap);
+    settle();
+    compare_reqs("urgency");
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -1005,13 +1169,17 @@ module tb_axl_prefetcher;
     directed_depth();
     do_reset("intake");
     directed_intake();
-    do_reset("issue round-robin");
+    do_reset("issue rate");
     model_on = 1'b1;
-    directed_issue_rr();
+    directed_issue_rate();
     do_reset("pause");
     directed_pause();
-    do_reset("discard");
-    directed_discard();
+    do_reset("refusal");
+    directed_refusal();
+    do_reset("credit");
+    directed_credit();
+    do_reset("urgency");
+    directed_urgency();
     do_reset("random");
     random_settled(NRandom, "random, reset hash masks");
     do_reset("random hash");
