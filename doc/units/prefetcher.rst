@@ -125,21 +125,26 @@ Issue
   2 MiB boundary (the largest the register allows) for its demand to cross, since the bank
   hash of its region is kept per 2 MiB region.
 * Each bank has one request register (its slot) toward its S0. A stream is busy while a request
-  of its own is in a slot or was taken and its take is not yet applied (below). Each cycle, if
-  ``pf_enable`` is set, one stream is chosen among the streams that want to issue, are not busy
-  and whose next line's bank (hash(s.next), ``axl_bank_hash`` with ``cfg_i.hash_mask``) has a
-  free slot and is not paused: the most urgent, that is the stream whose next line is nearest
-  its last demand line (the smallest s.next - s.last), round-robin among equals (the stream
-  after the one chosen last first). Its request ``axl_pf_req_t'{la: s.next, part: s.part}`` is
-  loaded into that bank's slot and presented to the bank from the next cycle, valid and
-  payload held until the bank takes it (ready). So per bank the streams that want the bank are
-  served nearest line first, a bank is given at most one new request every second cycle, and
-  each stream has at most one request in the slots.
+  of its own is in a slot or was taken and its take is not yet applied (below). Whether a stream
+  wants to issue, and the bank of its next line (hash(s.next), ``axl_bank_hash`` with
+  ``cfg_i.hash_mask``), are registered each cycle (the stream's candidate); a stream whose state
+  changed at the last edge (training, allocation, a take applied, a depth change, a flush) or
+  any stream after a ``PF_BOUNDARY`` change waits one cycle for its new candidate. Each cycle,
+  if ``pf_enable`` is set, one stream is chosen per pair of banks (banks b with the same b mod 2;
+  per bank on Midpoint, one for the single bank of Controller) among the candidates of those
+  banks that are not busy and whose bank has a free slot and is not paused: the most urgent, that
+  is the stream whose next line is nearest its last demand line (the smallest s.next - s.last),
+  round-robin among equals (the stream after the one chosen last first). Its request
+  ``axl_pf_req_t'{la: s.next, part: s.part}`` is loaded into that bank's slot and presented to
+  the bank from the next cycle, valid and payload held until the bank takes it (ready). So per
+  bank the streams that want the bank are served nearest line first, a bank is given at most one
+  new request every second cycle, up to two requests are chosen a cycle, and each stream has at
+  most one request in the slots.
 * Admission before the pointer moves: s.next does not change when the request is loaded. It
   advances by one when the bank takes the request (the handshake), applied to the stream table
-  the cycle after the handshake; the stream is busy until then, so its following line is chosen
-  at the earliest that cycle and presented the one after (a stream issues at most one line every
-  three cycles). A bank takes a prefetch only when it will allocate an MSHR for it or drop it
+  the cycle after the handshake; the stream is busy until then and its candidate is renewed the
+  cycle after, so its following line is chosen at the earliest then and presented the cycle
+  after (a stream issues at most one line every four cycles). A bank takes a prefetch only when it will allocate an MSHR for it or drop it
   because the line is resident or already in flight (Bank side): so no prefetch is lost between
   the stream and the bank, and a bank that has no MSHR for it leaves the line with its stream,
   which issues nothing behind it in the meantime.
@@ -152,8 +157,9 @@ Issue
 * Page continuation: a stream that stopped at the end of its stop region keeps its entry and
   its depth. The first demand event (miss, first hit on a prefetched line, or hit in flight) on
   one of the first lines of the next region (within the window: L <= s.last + s.d + 1) trains
-  it like any other: last moves into the new region and the stream is chosen from the next
-  cycle on (L + 1 first, being the nearest line of every stream).
+  it like any other: last moves into the new region, the stream's candidate is renewed in the
+  next cycle and it is chosen from the cycle after (L + 1 first, being the nearest line of every
+  stream), presented to its bank the cycle after its choice.
 * A bank with ``pause_i`` high is given no new request (a request already in its slot stays):
   ``pf_pause`` is the bank's MSHR reserve (free MSHRs at or below ``PF_MSHR_RESERVE``), a hint
   that keeps requests the bank would not take from occupying its slot; the bank's own admission
@@ -224,9 +230,9 @@ module            function
 ``axl_pf_table``  stream table: match stage, update stage, depth budget
 ``axl_pf_filter`` recent-miss filter, ``axl_pf_filter_depth(Cfg)`` folded entries
 ``axl_pf_lru``    least-recently-hit order (age matrix) and its three picks
-``axl_pf_issue``  stop test and bank of each stream's next line, the urgency choice of one
-                  stream a cycle (nearest next line, round-robin among equals), pause register,
-                  slots
+``axl_pf_issue``  stop test and bank of each stream's next line (registered candidates), the
+                  urgency choice of one stream a cycle per pair of banks (nearest next line,
+                  round-robin among equals), pause register, slots
 ``axl_pf_slot``   request register toward one bank, with its stream, liveness and the take
                   applied to the stream table the cycle after the handshake
 ================= ================================================================================
@@ -322,8 +328,9 @@ take of a request that is not live is not applied, and a stream whose request is
 not busy. ``pause_i`` is registered before the choice.
 
 Urgency: the key is ahead (1 to 33, six bits), from registers; the smallest key among the
-eligible streams is found bit by bit from the top (where some remaining stream has a zero, those
-with a one drop out), then the round-robin arbiter picks among those left.
+eligible streams is found two bits a step from the top (of the remaining streams only those with
+the lowest value of the pair stay), then the round-robin arbiter picks among those left. The busy
+vector is registered in the slots, so the choice starts from flops only.
 
 Timing
 ~~~~~~

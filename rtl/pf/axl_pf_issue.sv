@@ -4,17 +4,16 @@
 //            and in the stop region of its last line (boundary 4 KiB << pf_boundary), or, for a
 //            stream that may cross it (hint 3), in the 2 MiB region of its last line. Its bank
 //            is the region part of the hash (kept per stream) XOR the hash of the line within
-//            the 2 MiB region. One stream is chosen a cycle among those that want to issue, are
+//            the 2 MiB region; want and bank are registered (candidates). Per pair of banks (one
+//            bank with fewer than two) one stream is chosen a cycle among the candidates that are
 //            not busy (a request of theirs waits in a slot or its take is not yet applied) and
 //            whose bank's slot is free and not paused: the most urgent, that is the one with the
 //            smallest ahead (its next line nearest its last demand line), round-robin among
-//            equals. Its request is loaded into its bank's slot (axl_pf_slot), presented to the
-//            bank until taken; the stream's next line advances only when the bank takes it.
-// Latency  : each stream's want test and bank are registered (candidates); the choice is
-//            combinational from the candidates, slot state and pause, so a stream trained at
-//            one edge is chosen at the earliest in the cycle after the next and presented at the
-//            edge after its choice; a take is applied to the stream table the cycle after the
-//            handshake. pause_i is registered.
+//            equals. Its request is loaded into its bank's slot (axl_pf_slot) and presented to
+//            the bank until taken; the stream's next line advances only when the bank takes it.
+// Latency  : a stream whose state changed at an edge is a candidate again the cycle after
+//            (chosen at the earliest then) and presented at the edge after its choice; a take is
+//            applied to the stream table the cycle after the handshake. pause_i is registered.
 // Handshake: toward each bank valid/ready, valid and payload held until ready. grant_o has one
 //            bit per stream whose take is applied this cycle (at most one per bank).
 // -----------------------------------------------------------------------------------------------
@@ -57,6 +56,10 @@ module axl_pf_issue
   localparam int unsigned RegionW = AXL_PF_REGION_W;
   localparam int unsigned OffSumW = RegionW + 1;  // offset in the 2 MiB region plus ahead, carry
   localparam int unsigned KeyW = axl_w(AXL_PF_MAX_DEPTH + 2);  // urgency key: ahead, 1 to 33
+  localparam int unsigned KeyPairs = (KeyW + 1) / 2;
+  // Choosers: one a cycle per pair of banks (chooser c serves the banks b with b % NC = c)
+  localparam int unsigned NC = (NB >= 2) ? 2 : 1;
+  localparam int unsigned ChW = axl_w(NC);
 
   `AXL_ELAB_CHECK(gen_chk_streams, (NS >= 1) && (NS <= AXL_MAX_STREAMS),
                   "axl_pf_issue: stream count out of range")
@@ -77,15 +80,19 @@ module axl_pf_issue
   logic [AXL_PF_BOUND_W-1:0]         boundary_q;
   logic                              cfg_new_q;  // boundary changed since cand_q was computed
   logic [NS-1:0]                     eligible;
-  logic [NS-1:0]                     urgent;     // eligible with the smallest ahead
+  logic [NS-1:0][2*KeyPairs-1:0]     key;        // urgency key: ahead
+  logic [NB-1:0][NS-1:0]             at_bank;    // candidates by bank (from registers)
+  logic [NC-1:0]                     take_choice; // the choice is loaded (prefetching enabled)
+  logic [NC-1:0][NS-1:0]             urgent;     // eligible with the smallest ahead, by chooser
   logic [NB-1:0]                     slot_valid;
   logic [NB-1:0]                     pause_q;
   logic [NB-1:0]                     bank_open;  // slot free and bank not paused
-  logic [NS-1:0]                     gnt;        // chosen stream (one-hot)
-  logic [StreamW-1:0]                gnt_idx;
-  logic                              choose;
-  logic [BankW-1:0]                  push_bank;
-  axl_pf_req_t                       push_req;
+  logic [NC-1:0][NS-1:0]             gnt;        // stream chosen by each chooser (one-hot)
+  logic [NC-1:0][StreamW-1:0]        gnt_idx;
+  logic [NC-1:0]                     choose;
+  logic [NC-1:0][BankW-1:0]          push_bank;
+  axl_pf_req_t [NC-1:0]              push_req;
+  logic [NS-1:0]                     gnt_any;
   logic [NB-1:0]                     load;
   logic [NB-1:0][NS-1:0]             slot_busy;
   logic [NB-1:0][NS-1:0]             slot_grant;
@@ -115,8 +122,11 @@ module axl_pf_issue
 
     assign bank[s]     = off_bank ^ phash_i[s];
     // The candidate of the last cycle stands while the stream's state did not change since.
-    assign eligible[s] = cand_q[s] && !upd_q[s] && !cfg_new_q && !busy[s] && pf_enable_i &&
+    assign eligible[s] = cand_q[s] && !upd_q[s] && !cfg_new_q && !busy[s] &&
                          bank_open[cand_bank_q[s][BankW-1:0]];
+    for (genvar b = 0; b < NB; b++) begin : gen_at_bank
+      assign at_bank[b][s] = (cand_bank_q[s][BankW-1:0] == BankW'(b));
+    end
   end
 
   // Candidates, registered: the want test, the offset add and the bank hash of every stream
@@ -140,6 +150,12 @@ module axl_pf_issue
     end
   end
 
+  always_comb begin : keys
+    for (int s = 0; s < NS; s++) begin
+      key[s] = (2 * KeyPairs)'(ahead_i[s][KeyW-1:0]);
+    end
+  end
+
   // Offset bits at and above bit 6 + boundary_i: a carry into them leaves the stop region.
   always_comb begin : stop_bits
     for (int i = 0; i < OffSumW; i++) begin
@@ -157,51 +173,82 @@ module axl_pf_issue
 
   assign bank_open = ~slot_valid & ~pause_q;
 
-  // Urgency: the eligible streams with the smallest ahead, found bit by bit from the most
-  // significant: where some remaining stream has a zero, those with a one drop out. The keys
-  // come from registers, so only the eligible set is late.
-  always_comb begin : urgency
-    logic [NS-1:0] keep;
-    logic [NS-1:0] zero;
-    keep = eligible;
-    for (int i = KeyW - 1; i >= 0; i--) begin
-      for (int s = 0; s < NS; s++) begin
-        zero[s] = keep[s] && !ahead_i[s][i];
-      end
-      if (zero != '0) begin
-        keep = zero;
+  // Per chooser: urgency, then round-robin, then the request of the chosen stream. Urgency: the
+  // eligible streams with the smallest ahead, found two key bits a step from the most
+  // significant: of the remaining streams only those with the lowest value of the pair stay.
+  // The keys come from registers, so only the eligible set is late.
+  for (genvar c = 0; c < NC; c++) begin : gen_chooser
+    logic [NS-1:0] elig_c;
+
+    for (genvar s = 0; s < NS; s++) begin : gen_elig
+      if (NC == 1) begin : gen_one
+        assign elig_c[s] = eligible[s];
+      end else begin : gen_pair
+        assign elig_c[s] = eligible[s] && (cand_bank_q[s][ChW-1:0] == ChW'(c));
       end
     end
-    urgent = keep;
+
+    // two key bits a step: the lowest value of the pair held by a remaining stream stays
+    always_comb begin : urgency
+      logic [NS-1:0]      keep;
+      logic [3:0][NS-1:0] grp;   // remaining streams by the value of the key pair
+      logic [2:0]         any;   // some remaining stream has the value (3: the rest)
+      keep = elig_c;
+      for (int i = KeyPairs - 1; i >= 0; i--) begin
+        for (int v = 0; v < 4; v++) begin
+          for (int s = 0; s < NS; s++) begin
+            grp[v][s] = keep[s] && (key[s][2*i+:2] == 2'(v));
+          end
+        end
+        for (int v = 0; v < 3; v++) begin
+          any[v] = (grp[v] != '0);
+        end
+        keep = any[0] ? grp[0] : (any[1] ? grp[1] : (any[2] ? grp[2] : grp[3]));
+      end
+      urgent[c] = keep;
+    end
+
+    axl_rr_arb #(
+      .N(NS)
+    ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (urgent[c]),
+      .advance_i(take_choice[c]),
+      .gnt_o    (gnt[c]),
+      .gnt_idx_o(gnt_idx[c]),
+      .valid_o  (choose[c])
+    );
+
+    assign take_choice[c] = choose[c] && pf_enable_i;
+
+    // Request and bank of the chosen stream (one-hot AND-OR select)
+    always_comb begin : push_select
+      push_req[c]  = '0;
+      push_bank[c] = '0;
+      for (int s = 0; s < NS; s++) begin
+        if (gnt[c][s]) begin
+          push_req[c].la   = push_req[c].la
+                           | {last_i[s][AXL_LA_W-1:RegionW], off_sum[s][RegionW-1:0]};
+          push_req[c].part = push_req[c].part | part_i[s];
+          push_bank[c]     = push_bank[c] | cand_bank_q[s][BankW-1:0];
+        end
+      end
+    end
   end
 
-  axl_rr_arb #(
-    .N(NS)
-  ) u_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (urgent),
-    .advance_i(choose),
-    .gnt_o    (gnt),
-    .gnt_idx_o(gnt_idx),
-    .valid_o  (choose)
-  );
-
-  // Request and bank of the chosen stream (one-hot AND-OR select)
-  always_comb begin : push_select
-    push_req  = '0;
-    push_bank = '0;
-    for (int s = 0; s < NS; s++) begin
-      if (gnt[s]) begin
-        push_req.la   = push_req.la | {last_i[s][AXL_LA_W-1:RegionW], off_sum[s][RegionW-1:0]};
-        push_req.part = push_req.part | part_i[s];
-        push_bank     = push_bank | cand_bank_q[s][BankW-1:0];
-      end
+  always_comb begin : grant_merge
+    gnt_any = '0;
+    for (int c = 0; c < NC; c++) begin
+      gnt_any = gnt_any | gnt[c];
     end
   end
 
   for (genvar b = 0; b < NB; b++) begin : gen_slot
-    assign load[b] = choose && (push_bank == BankW'(b));
+    localparam int unsigned C = b % NC;  // the chooser of this bank
+
+    // the chosen stream's bank, from the registered candidate banks
+    assign load[b] = pf_enable_i && ((gnt[C] & at_bank[b]) != '0);
 
     axl_pf_slot #(
       .NS(NS)
@@ -210,8 +257,8 @@ module axl_pf_issue
       .rst_ni       (rst_ni),
       // from the issue choice
       .load_i       (load[b]),
-      .load_req_i   (push_req),
-      .load_stream_i(gnt_idx),
+      .load_req_i   (push_req[C]),
+      .load_stream_i(gnt[C]),
       .skip_i       (skip_i),
       // to the bank
       .valid_o      (slot_valid[b]),
@@ -239,19 +286,26 @@ module axl_pf_issue
   logic unused_bank;
   assign unused_bank = ^bank;
 
-  `AXL_ASSERT(a_issue_enabled, choose |-> pf_enable_i, clk_i, rst_ni)
-  `AXL_ASSERT(a_issue_wanted, (gnt & ~wants) == '0, clk_i, rst_ni)
-  `AXL_ASSERT(a_issue_bank, (gnt & ~upd_q) != '0 |-> (push_bank == bank[gnt_idx][BankW-1:0]),
-              clk_i, rst_ni)
-  `AXL_ASSERT(a_issue_not_busy, (gnt & busy) == '0, clk_i, rst_ni)
+  `AXL_ASSERT(a_issue_enabled, (load != '0) |-> pf_enable_i, clk_i, rst_ni)
+  `AXL_ASSERT(a_issue_wanted, (gnt_any & ~wants) == '0, clk_i, rst_ni)
+  `AXL_ASSERT(a_issue_not_busy, (gnt_any & busy) == '0, clk_i, rst_ni)
+  `AXL_ASSERT(a_issue_fresh, (gnt_any & upd_q) == '0, clk_i, rst_ni)
+  for (genvar c = 0; c < NC; c++) begin : gen_chk_chooser
+    `AXL_ASSERT(a_issue_bank, choose[c] |-> (push_bank[c] == bank[gnt_idx[c]][BankW-1:0]), clk_i,
+                rst_ni)
+    `AXL_ASSERT(a_load_bank, take_choice[c] |-> load[push_bank[c]], clk_i, rst_ni)
+    for (genvar d = c + 1; d < NC; d++) begin : gen_chk_pair
+      `AXL_ASSERT(a_gnt_disjoint, (gnt[c] & gnt[d]) == '0, clk_i, rst_ni)
+    end
+  end
   `AXL_ASSERT(a_issue_open, (load & (slot_valid | pause_q)) == '0, clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_load_onehot, load, clk_i, rst_ni)
   for (genvar s = 0; s < NS; s++) begin : gen_chk_stream
     `AXL_ASSERT(a_ahead_key, valid_i[s] |-> (ahead_i[s] >> KeyW) == '0, clk_i, rst_ni)
-    // the chosen stream is as urgent as every eligible one
+    // the chosen stream is as urgent as every eligible one of the banks its chooser serves
     for (genvar t = 0; t < NS; t++) begin : gen_chk_pair
-      `AXL_ASSERT(a_nearest_first, gnt[s] && eligible[t] |-> ahead_i[s] <= ahead_i[t], clk_i,
-                  rst_ni)
+      `AXL_ASSERT(a_nearest_first, gnt_any[s] && eligible[t] && (cand_bank_q[s][ChW-1:0] ==
+                  cand_bank_q[t][ChW-1:0] || NC == 1) |-> ahead_i[s] <= ahead_i[t], clk_i, rst_ni)
     end
   end
   // A stream has at most one request in the slots.

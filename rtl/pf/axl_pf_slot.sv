@@ -20,15 +20,14 @@
 module axl_pf_slot
   import axl_pkg::*;
 #(
-  parameter int unsigned NS = 16,  // streams
-  localparam int unsigned StreamW = axl_w(NS)
+  parameter int unsigned NS = 16  // streams
 ) (
   input  logic               clk_i,
   input  logic               rst_ni,
   // load from the issue choice
   input  logic               load_i,
   input  axl_pf_req_t        load_req_i,
-  input  logic [StreamW-1:0] load_stream_i,
+  input  logic [NS-1:0]      load_stream_i,  // the stream that issues it (one-hot)
   // streams whose next line moved, or whose entry was allocated again, this cycle
   input  logic [NS-1:0]      skip_i,
   // to the bank's S0 (valid/ready)
@@ -46,18 +45,19 @@ module axl_pf_slot
   logic               live_d;
   logic               taken_q;   // the bank took the request at the last edge
   logic               take;
-  logic [StreamW-1:0] stream_q;
+  logic [NS-1:0]      stream_q;  // one-hot
   axl_pf_req_t        req_q;
-  logic [NS-1:0]      stream_oh;
+  logic [NS-1:0]      busy_q;
+  logic [NS-1:0]      busy_d;
 
   assign take = valid_q && ready_i;
 
   always_comb begin : ctrl_next
     valid_d = (valid_q && !ready_i) || load_i;
-    live_d  = live_q && !skip_i[stream_q];
+    live_d  = live_q && ((skip_i & stream_q) == '0);
     if (load_i) begin
       // a stream that is skipped in the cycle it is chosen was chosen with its old next line
-      live_d = !skip_i[load_stream_i];
+      live_d = ((skip_i & load_stream_i) == '0);
     end
   end
 
@@ -67,7 +67,9 @@ module axl_pf_slot
       live_q   <= 1'b0;
       taken_q  <= 1'b0;
       stream_q <= '0;
+      busy_q   <= '0;
     end else begin
+      busy_q  <= busy_d;
       valid_q <= valid_d;
       live_q  <= live_d;
       taken_q <= take;
@@ -83,9 +85,15 @@ module axl_pf_slot
     end
   end
 
-  always_comb begin : stream_decode
-    stream_oh = '0;
-    stream_oh[stream_q] = 1'b1;
+  // Busy, registered: the stream of a live request that waits, or whose take is applied in the
+  // next cycle (a take this cycle), as it will be after this edge.
+  always_comb begin : busy_next
+    busy_d = '0;
+    if (load_i) begin
+      busy_d = ((load_stream_i & skip_i) == '0) ? load_stream_i : '0;
+    end else if (valid_q && live_q && ((skip_i & stream_q) == '0)) begin
+      busy_d = stream_q;
+    end
   end
 
   assign valid_o = valid_q;
@@ -93,12 +101,15 @@ module axl_pf_slot
   // The take of the last edge is applied now with the stream as it was before this cycle's
   // training (the table merges a same-cycle training); the register may be loaded again now,
   // and the new stream index takes effect at the edge.
-  assign grant_o = (taken_q && live_q) ? stream_oh : '0;
-  assign busy_o  = ((valid_q || taken_q) && live_q) ? stream_oh : '0;
+  assign grant_o = (taken_q && live_q) ? stream_q : '0;
+  assign busy_o  = busy_q;
 
   `AXL_ASSERT(a_load_free, load_i |-> !valid_q, clk_i, rst_ni)
   `AXL_ASSERT(a_req_held, valid_q && !ready_i |=> valid_q && $stable(req_q), clk_i, rst_ni)
-  `AXL_ASSERT(a_stream_range, int'(stream_q) < int'(NS), clk_i, rst_ni)
+  `AXL_ASSERT(a_stream_onehot, (valid_q || taken_q) |-> $onehot(stream_q), clk_i, rst_ni)
+  `AXL_ASSERT(a_load_onehot, load_i |-> $onehot(load_stream_i), clk_i, rst_ni)
+  `AXL_ASSERT(a_busy_is, busy_q == (((valid_q || taken_q) && live_q) ? stream_q : '0), clk_i,
+              rst_ni)
   `AXL_ASSERT_KNOWN(a_ctrl_known, {load_i, ready_i}, clk_i, rst_ni)
 
 endmodule

@@ -43,6 +43,7 @@ module tb_axl_prefetcher;
   localparam int MaxStreams = 16;  // AXL_MAX_STREAMS of the specification
   localparam int DepthW = 7;  // AXL_PF_DEPTH_W of the specification
   localparam int MaxDepth = 32;  // AXL_PF_MAX_DEPTH of the specification
+  localparam int NChoose = (NB >= 2) ? 2 : 1;  // streams chosen a cycle (per pair of banks)
   localparam int Open = 1 << 20;  // room of a bank that drains
   localparam int Quiet = 24;  // cycles without a request that end a settle
   localparam int SettleMax = 3000;
@@ -668,10 +669,11 @@ module tb_axl_prefetcher;
   endtask
 
   // Issue rate: all streams trained with pf_enable low, then enabled. One stream is chosen a
-  // cycle; a bank's request register takes a new request at most every second cycle (the take
-  // frees it at the edge after the handshake), and a stream issues its next line only after the
-  // take of its previous one is applied (at most one line every three cycles). The whole set
-  // issues within the larger of those bounds plus the wait of one round-robin round.
+  // cycle per pair of banks (per bank with two banks, one with one bank); a bank's request
+  // register takes a new request at most every second cycle (the take frees it at the edge after
+  // the handshake), and a stream issues its next line only after the take of its previous one is
+  // applied and its candidate renewed (at most one line every four cycles). The whole set issues
+  // within the largest of those bounds plus the wait of one round-robin round.
   task automatic directed_issue_rate();
     int per_bank[4];
     int per_stream[longint];
@@ -700,9 +702,9 @@ module tb_axl_prefetcher;
     for (int b = 0; b < 4; b++) if (per_bank[b] > busiest) busiest = per_bank[b];
     longest = 0;
     foreach (per_stream[k]) if (per_stream[k] > longest) longest = per_stream[k];
-    bound = exp_q.size();
+    bound = (exp_q.size() + NChoose - 1) / NChoose;
     if (2 * busiest > bound) bound = 2 * busiest;
-    if (3 * longest > bound) bound = 3 * longest;
+    if (4 * longest > bound) bound = 4 * longest;
     t_last = t0;
     while (obs_q.size() < exp_q.size() && cyc < t0 + 4000) begin
       @(posedge clk);
@@ -712,8 +714,8 @@ module tb_axl_prefetcher;
     settle();
     compare_reqs("issue after enable");
     foreach (hs_per_cycle[c]) begin
-      if (c >= t0 && hs_per_cycle[c] > 1 && !rand_ready) begin
-        // with every bank ready at once, one request is chosen a cycle and taken the next
+      if (c >= t0 && hs_per_cycle[c] > NChoose && !rand_ready) begin
+        // with every bank ready at once, each choice is taken the cycle after it
         fail($sformatf("issue: %0d requests taken in one cycle", hs_per_cycle[c]));
       end
     end
