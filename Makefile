@@ -359,8 +359,10 @@ gls:
 	  --timeout $(GLS_TIMEOUT) || { echo "gls: FAILED, $(GLS_TEST) on the netlist"; exit 1; }
 	@echo "gls: passed ($(GLS_TEST) and the reset X check on the $(GLS_PRESET) netlist)"
 # formal: SymbiYosys k-induction proofs of the common control cells, one task per harness of
-# dv/formal (dv/formal/axl_common.sby). Every task must end with status PASS; FAIL, UNKNOWN (an
-# undecided induction), ERROR (a missing solver or tool), a time-out or a missing status fails.
+# dv/formal (dv/formal/axl_common.sby). Every task must end with status PASS with at least one
+# assertion in its model; FAIL, UNKNOWN (an undecided induction), ERROR (a missing solver or
+# tool), a time-out, a missing status or a model without assertions fails. The same properties
+# run as concurrent assertions in Verilator in the unit testbench dv/unit/formal (make test).
 # ------------------------------------------------------------------------------------------------
 FORMAL_SBY := dv/formal/axl_common.sby
 FORMAL_DIR := $(BUILD)/formal
@@ -379,7 +381,12 @@ formal:
 	  n=$$((n + 1)); \
 	  st=$$(cat $(FORMAL_DIR)/axl_common_$$t/status 2>/dev/null | awk '{print $$1}'); \
 	  d=$$(sed -n "s/^$$t: depth //p" $(FORMAL_SBY)); \
-	  if [ "$$st" = "PASS" ]; then echo "formal $$t: proved (k-induction, depth $$d)"; \
+	  na=$$(grep -c 'cell .assert' $(FORMAL_DIR)/axl_common_$$t/model/design_prep.il \
+	        2>/dev/null || true); \
+	  if [ "$$st" = "PASS" ] && [ "$${na:-0}" -gt 0 ]; then \
+	    echo "formal $$t: proved (k-induction, depth $$d, $$na assertions)"; \
+	  elif [ "$$st" = "PASS" ]; then \
+	    echo "formal $$t: FAILED (no assertion in the model: vacuous proof)"; bad=1; \
 	  else echo "formal $$t: FAILED (status '$${st:-none}', log $(FORMAL_DIR)/axl_common_$$t)"; \
 	    bad=1; fi; \
 	done; \

@@ -8,9 +8,14 @@
 //            most one word is in flight; the source register is stable while the request is
 //            high; the destination holds valid and data until taken. Invariants on the
 //            handshake flops (whitebox: request, acknowledge and their synchronizers step like
-//            a Johnson counter) make the proof inductive.
+//            a Johnson counter) make the proof inductive. With FORMAL (make formal) the
+//            properties are immediate assertions under assumptions; otherwise the same
+//            properties are concurrent assertions sampled at every edge of either clock (the
+//            state changes only there), run by the unit testbench tb_axl_formal in Verilator.
 // Latency  : not applicable (proof harness, not synthesized).
 // -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
 module axl_cdc_hs_fv (
   input logic src_clk_i,
   input logic dst_clk_i,
@@ -41,12 +46,6 @@ module axl_cdc_hs_fv (
     .dst_ready_i(dst_ready_i),
     .dst_data_o (dst_data)
   );
-
-  logic init_q = 1'b0;
-  always_ff @(posedge src_clk_i) init_q <= 1'b1;
-  always_comb begin
-    if (!init_q) assume (!rst_ni);
-  end
 
   logic  stall_q;
   word_t stall_data_q;
@@ -81,6 +80,13 @@ module axl_cdc_hs_fv (
   assign rs   = u_dut.u_sync_req.sync_q;
   assign as   = u_dut.u_sync_ack.sync_q;
 
+`ifdef FORMAL
+  logic init_q = 1'b0;
+  always_ff @(posedge src_clk_i) init_q <= 1'b1;
+  always_comb begin
+    if (!init_q) assume (!rst_ni);
+  end
+
   always_comb begin
     if (rst_ni) begin
       assert (held <= 4'd1);
@@ -94,5 +100,21 @@ module axl_cdc_hs_fv (
       if (held == 4'd1) assert (u_dut.data_q == dst_seq_q);
     end
   end
+`else
+  `AXL_ASSERT(a_held_range_src, held <= 4'd1, src_clk_i, rst_ni)
+  `AXL_ASSERT(a_dst_word_src, dst_valid |-> dst_data == dst_seq_q && held == 4'd1, src_clk_i,
+              rst_ni)
+  `AXL_ASSERT(a_dst_stall_src, stall_q |-> dst_valid && dst_data == stall_data_q, src_clk_i, rst_ni)
+  `AXL_ASSERT(a_johnson_src, johnson, src_clk_i, rst_ni)
+  `AXL_ASSERT(a_in_flight_src, (held == 4'd1) == (u_dut.req_q && !u_dut.ack_q), src_clk_i, rst_ni)
+  `AXL_ASSERT(a_src_word_src, held == 4'd1 |-> u_dut.data_q == dst_seq_q, src_clk_i, rst_ni)
+  `AXL_ASSERT(a_held_range_dst, held <= 4'd1, dst_clk_i, rst_ni)
+  `AXL_ASSERT(a_dst_word_dst, dst_valid |-> dst_data == dst_seq_q && held == 4'd1, dst_clk_i,
+              rst_ni)
+  `AXL_ASSERT(a_dst_stall_dst, stall_q |-> dst_valid && dst_data == stall_data_q, dst_clk_i, rst_ni)
+  `AXL_ASSERT(a_johnson_dst, johnson, dst_clk_i, rst_ni)
+  `AXL_ASSERT(a_in_flight_dst, (held == 4'd1) == (u_dut.req_q && !u_dut.ack_q), dst_clk_i, rst_ni)
+  `AXL_ASSERT(a_src_word_dst, held == 4'd1 |-> u_dut.data_q == dst_seq_q, dst_clk_i, rst_ni)
+`endif
 
 endmodule

@@ -4,8 +4,10 @@
 # trace of that many cycles satisfying every assertion can end in a violation. A task passes
 # only with both (status PASS); a failure, an undecided induction (UNKNOWN), a time-out or a
 # missing solver fails the target. The cells are read with SYNTHESIS defined, so that their
-# concurrent assertions (run by Verilator in the unit and top-level tests) are left out; the
-# harnesses state the same properties as immediate assertions.
+# concurrent assertions (run by Verilator in the unit and top-level tests) are left out, and
+# FORMAL, so that the harnesses state their properties as immediate assertions under their
+# assumptions; without FORMAL the same properties are concurrent assertions, run in Verilator
+# by the unit testbench dv/unit/formal/tb_axl_formal.sv.
 [tasks]
 rr_arb
 wrr_arb
@@ -33,14 +35,14 @@ cdc_hs: multiclock on
 smtbmc yices
 
 [script]
-rr_arb: read_slang -D SYNTHESIS -I . axl_pkg.sv axl_onehot_enc.sv axl_rr_arb.sv axl_rr_arb_fv.sv --top axl_rr_arb_fv
-wrr_arb: read_slang -D SYNTHESIS -I . axl_pkg.sv axl_onehot_enc.sv axl_wrr_arb.sv axl_wrr_arb_fv.sv --top axl_wrr_arb_fv
-wrr_arb_live: read_slang -D SYNTHESIS -D FV_LIVE -I . axl_pkg.sv axl_onehot_enc.sv axl_wrr_arb.sv axl_wrr_arb_fv.sv --top axl_wrr_arb_fv
-fifo: read_slang -D SYNTHESIS -I . axl_pkg.sv axl_fifo.sv axl_fifo_fv.sv --top axl_fifo_fv
-fifo_ram: read_slang -D SYNTHESIS -I . axl_pkg.sv axl_ram_1r1w.sv axl_fifo_ram.sv axl_fifo_ram_fv.sv --top axl_fifo_ram_fv
-credit_cnt: read_slang -D SYNTHESIS -I . axl_credit_cnt.sv axl_credit_cnt_fv.sv --top axl_credit_cnt_fv
-skid: read_slang -D SYNTHESIS -I . axl_skid.sv axl_skid_fv.sv --top axl_skid_fv
-cdc_hs: read_slang -D SYNTHESIS -I . axl_sync.sv axl_cdc_hs.sv axl_cdc_hs_fv.sv --top axl_cdc_hs_fv
+rr_arb: read_slang -D SYNTHESIS -D FORMAL -I . axl_pkg.sv axl_onehot_enc.sv axl_rr_arb.sv axl_rr_arb_fv.sv --top axl_rr_arb_fv
+wrr_arb: read_slang -D SYNTHESIS -D FORMAL -I . axl_pkg.sv axl_onehot_enc.sv axl_wrr_arb.sv axl_wrr_arb_fv.sv --top axl_wrr_arb_fv
+wrr_arb_live: read_slang -D SYNTHESIS -D FORMAL -G Live=1 -I . axl_pkg.sv axl_onehot_enc.sv axl_wrr_arb.sv axl_wrr_arb_fv.sv --top axl_wrr_arb_fv
+fifo: read_slang -D SYNTHESIS -D FORMAL -I . axl_pkg.sv axl_fifo.sv axl_fifo_fv.sv --top axl_fifo_fv
+fifo_ram: read_slang -D SYNTHESIS -D FORMAL -I . axl_pkg.sv axl_ram_1r1w.sv axl_fifo_ram.sv axl_fifo_ram_fv.sv --top axl_fifo_ram_fv
+credit_cnt: read_slang -D SYNTHESIS -D FORMAL -I . axl_credit_cnt.sv axl_credit_cnt_fv.sv --top axl_credit_cnt_fv
+skid: read_slang -D SYNTHESIS -D FORMAL -I . axl_skid.sv axl_skid_fv.sv --top axl_skid_fv
+cdc_hs: read_slang -D SYNTHESIS -D FORMAL -I . axl_sync.sv axl_cdc_hs.sv axl_cdc_hs_fv.sv --top axl_cdc_hs_fv
 prep
 
 [files]

@@ -7,9 +7,13 @@
 //            flags from the count), the head is the oldest word not popped (order kept, no
 //            loss, no duplicate), count_o equals accepted pushes minus accepted pops.
 //            Invariants on the ring (whitebox) make the proof inductive. Depth 3 exercises a
-//            ring that is not a power of two.
+//            ring that is not a power of two. With FORMAL (make formal) the properties are
+//            immediate assertions under assumptions; otherwise the same properties are
+//            concurrent assertions, run by the unit testbench tb_axl_formal in Verilator.
 // Latency  : not applicable (proof harness, not synthesized).
 // -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
 module axl_fifo_fv (
   input logic clk_i,
   input logic rst_ni,
@@ -43,12 +47,6 @@ module axl_fifo_fv (
     .count_o(count)
   );
 
-  logic init_q = 1'b0;
-  always_ff @(posedge clk_i) init_q <= 1'b1;
-  always_comb begin
-    if (!init_q) assume (!rst_ni);
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_seq_q  <= '0;
@@ -61,6 +59,13 @@ module axl_fifo_fv (
 
   word_t held;
   assign held = in_seq_q - out_seq_q;
+
+`ifdef FORMAL
+  logic init_q = 1'b0;
+  always_ff @(posedge clk_i) init_q <= 1'b1;
+  always_comb begin
+    if (!init_q) assume (!rst_ni);
+  end
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -77,5 +82,20 @@ module axl_fifo_fv (
       end
     end
   end
+`else
+  `AXL_ASSERT(a_held_range, held <= 4'(Depth), clk_i, rst_ni)
+  `AXL_ASSERT(a_count, 4'(count) == held, clk_i, rst_ni)
+  `AXL_ASSERT(a_full, full == (held == 4'(Depth)), clk_i, rst_ni)
+  `AXL_ASSERT(a_empty, empty == (held == '0), clk_i, rst_ni)
+  `AXL_ASSERT(a_head_oldest, !empty |-> head == out_seq_q, clk_i, rst_ni)
+  `AXL_ASSERT(a_ptr_range, u_dut.rd_ptr_q < 2'(Depth) && u_dut.wr_ptr_q < 2'(Depth), clk_i, rst_ni)
+  `AXL_ASSERT(a_ptr_dist, 3'(u_dut.wr_ptr_q) == ((3'(u_dut.rd_ptr_q) + 3'(count)) % 3'(Depth)),
+              clk_i, rst_ni)
+  for (genvar i = 0; i < Depth; i++) begin : g_ring
+    `AXL_ASSERT(a_ring_order,
+                4'(i) < held |-> u_dut.mem_q[(u_dut.rd_ptr_q+i)%Depth] == out_seq_q + 4'(i), clk_i,
+                rst_ni)
+  end
+`endif
 
 endmodule

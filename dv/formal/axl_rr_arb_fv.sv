@@ -7,8 +7,13 @@
 //            Strengthening invariants on the arbiter's mask (whitebox) make the proof
 //            inductive: the mask is a run of ones from some position to the top, and a waiter
 //            has seen at most as many grants as requesters lay between the pointer and it.
+//            With FORMAL (make formal) the properties are immediate assertions under
+//            assumptions; otherwise the same properties are concurrent assertions, run by the
+//            unit testbench tb_axl_formal in Verilator.
 // Latency  : not applicable (proof harness, not synthesized).
 // -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
 module axl_rr_arb_fv
   import axl_pkg::*;
 (
@@ -37,13 +42,6 @@ module axl_rr_arb_fv
     .valid_o  (valid)
   );
 
-  // The first cycle is in reset.
-  logic init_q = 1'b0;
-  always_ff @(posedge clk_i) init_q <= 1'b1;
-  always_comb begin
-    if (!init_q) assume (!rst_ni);
-  end
-
   // Taken grants of the others while requester i waits
   logic [N-1:0][2:0] waited_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -66,6 +64,14 @@ module axl_rr_arb_fv
     end
   end
 
+`ifdef FORMAL
+  // The first cycle is in reset.
+  logic init_q = 1'b0;
+  always_ff @(posedge clk_i) init_q <= 1'b1;
+  always_comb begin
+    if (!init_q) assume (!rst_ni);
+  end
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
       assert ((gnt & (gnt - 1'b1)) == '0);
@@ -81,5 +87,17 @@ module axl_rr_arb_fv
       assert (u_dut.mask_q == '0 || u_dut.mask_q == ({N{1'b1}} << ptr));
     end
   end
+`else
+  `AXL_ASSERT(a_gnt_onehot, (gnt & (gnt - 1'b1)) == '0, clk_i, rst_ni)
+  `AXL_ASSERT(a_gnt_req, (gnt & ~req_i) == '0, clk_i, rst_ni)
+  `AXL_ASSERT(a_valid_req, valid == (req_i != '0), clk_i, rst_ni)
+  `AXL_ASSERT(a_valid_gnt, valid == (gnt != '0), clk_i, rst_ni)
+  `AXL_ASSERT(a_gnt_idx, !valid || gnt[gnt_idx], clk_i, rst_ni)
+  for (genvar i = 0; i < N; i++) begin : g_wait
+    `AXL_ASSERT(a_no_starve, waited_q[i] < 3'(N), clk_i, rst_ni)
+    `AXL_ASSERT(a_wait_dist, waited_q[i] + 3'((i - ptr) & (N - 1)) <= 3'(N - 1), clk_i, rst_ni)
+  end
+  `AXL_ASSERT(a_mask_shape, u_dut.mask_q == '0 || u_dut.mask_q == ({N{1'b1}} << ptr), clk_i, rst_ni)
+`endif
 
 endmodule

@@ -6,9 +6,13 @@
 //            transfer carries the next sequence number (no loss, no duplicate, order kept); at
 //            most two words are held; a stalled output keeps valid and data; in_ready_o is
 //            high whenever fewer than two words are held. Invariants on the registers (whitebox)
-//            make the proof inductive.
+//            make the proof inductive. With FORMAL (make formal) the properties are
+//            immediate assertions under assumptions; otherwise the same properties are
+//            concurrent assertions, run by the unit testbench tb_axl_formal in Verilator.
 // Latency  : not applicable (proof harness, not synthesized).
 // -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
 module axl_skid_fv (
   input logic clk_i,
   input logic rst_ni,
@@ -37,12 +41,6 @@ module axl_skid_fv (
     .out_data_o (out_data)
   );
 
-  logic init_q = 1'b0;
-  always_ff @(posedge clk_i) init_q <= 1'b1;
-  always_comb begin
-    if (!init_q) assume (!rst_ni);
-  end
-
   logic  stall_q;       // the output was valid and not taken in the previous cycle
   word_t stall_data_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -61,6 +59,13 @@ module axl_skid_fv (
   word_t held;
   assign held = in_seq_q - out_seq_q;
 
+`ifdef FORMAL
+  logic init_q = 1'b0;
+  always_ff @(posedge clk_i) init_q <= 1'b1;
+  always_comb begin
+    if (!init_q) assume (!rst_ni);
+  end
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
       if (out_valid) assert (out_data == out_seq_q);
@@ -74,5 +79,16 @@ module axl_skid_fv (
       if (u_dut.skid_valid_q) assert (u_dut.skid_data_q == out_seq_q + 1'b1);
     end
   end
+`else
+  `AXL_ASSERT(a_order, out_valid |-> out_data == out_seq_q, clk_i, rst_ni)
+  `AXL_ASSERT(a_held_range, held <= 4'd2, clk_i, rst_ni)
+  `AXL_ASSERT(a_valid, out_valid == (held != '0), clk_i, rst_ni)
+  `AXL_ASSERT(a_ready, in_ready == (held != 4'd2), clk_i, rst_ni)
+  `AXL_ASSERT(a_stall, stall_q |-> out_valid && out_data == stall_data_q, clk_i, rst_ni)
+  `AXL_ASSERT(a_skid_behind, !u_dut.skid_valid_q || u_dut.out_valid_q, clk_i, rst_ni)
+  `AXL_ASSERT(a_held_regs, held == 4'(u_dut.out_valid_q) + 4'(u_dut.skid_valid_q), clk_i, rst_ni)
+  `AXL_ASSERT(a_skid_next, u_dut.skid_valid_q |-> u_dut.skid_data_q == out_seq_q + 1'b1, clk_i,
+              rst_ni)
+`endif
 
 endmodule

@@ -8,15 +8,24 @@
 //            requests; the last round-robin winner keeps the grant while it competes for up to
 //            its weight (0 counts as 1) of taken grants in a row and never more; otherwise the
 //            next competing requester above it wins (wrapping; before the first round-robin
-//            grant any requester of the highest QoS may win). With FV_LIVE (every grant taken,
-//            a fixed limit of at least N - 1): no requester waits more than limit + N cycles.
+//            grant any requester of the highest QoS may win). With Live (every grant taken, a
+//            fixed limit of at least N - 1): no requester waits more than limit + N cycles.
 //            The harness's wait counters and round-robin state equal the arbiter's (whitebox
-//            invariants that make the proof inductive).
+//            invariants that make the proof inductive). With FORMAL (make formal) the
+//            properties are immediate assertions under assumptions; otherwise the same
+//            properties are concurrent assertions, run in Verilator by the unit testbench
+//            tb_axl_formal (which keeps the assumptions: weights and, with Live, the limit
+//            changed only in reset, every grant taken with Live).
 // Latency  : not applicable (proof harness, not synthesized).
 // -----------------------------------------------------------------------------------------------
+`include "axl_assert.svh"
+
 module axl_wrr_arb_fv
   import axl_pkg::*;
-(
+#(
+  // 1: the liveness task (every grant taken, a fixed aging limit of at least N - 1)
+  parameter bit Live = 1'b0
+) (
   input logic                                clk_i,
   input logic                                rst_ni,
   input logic [2:0]                          req_i,
@@ -49,26 +58,6 @@ module axl_wrr_arb_fv
     .gnt_idx_o    (gnt_idx),
     .valid_o      (valid)
   );
-
-  logic init_q = 1'b0;
-  always_ff @(posedge clk_i) init_q <= 1'b1;
-
-  logic [N-1:0][WeightW-1:0] weight_q;
-  logic [AXL_AGING_W-1:0]    limit_q;
-  always_ff @(posedge clk_i) begin
-    weight_q <= weight_i;
-    limit_q  <= aging_limit_i;
-  end
-
-  always_comb begin
-    if (!init_q) assume (!rst_ni);
-    if (init_q) assume (weight_i == weight_q);
-`ifdef FV_LIVE
-    assume (advance_i == valid);
-    assume (aging_limit_i >= AXL_AGING_W'(N - 1));
-    if (init_q) assume (aging_limit_i == limit_q);
-`endif
-  end
 
   // Cycles each request has waited without a taken grant (saturating)
   logic [N-1:0][AgeW-1:0] wait_q;
@@ -125,6 +114,27 @@ module axl_wrr_arb_fv
     end
   end
 
+`ifdef FORMAL
+  logic init_q = 1'b0;
+  always_ff @(posedge clk_i) init_q <= 1'b1;
+
+  logic [N-1:0][WeightW-1:0] weight_q;
+  logic [AXL_AGING_W-1:0]    limit_q;
+  always_ff @(posedge clk_i) begin
+    weight_q <= weight_i;
+    limit_q  <= aging_limit_i;
+  end
+
+  always_comb begin
+    if (!init_q) assume (!rst_ni);
+    if (init_q) assume (weight_i == weight_q);
+    if (Live) begin
+      assume (advance_i == valid);
+      assume (aging_limit_i >= AXL_AGING_W'(N - 1));
+      if (init_q) assume (aging_limit_i == limit_q);
+    end
+  end
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
       assert ((gnt & (gnt - 1'b1)) == '0);
@@ -145,9 +155,9 @@ module axl_wrr_arb_fv
         assert (run_q < last_wt);
       // invariant: a run is between one and the weight
       if (last_vld_q) assert (run_q >= WeightW'(1) && run_q <= last_wt);
-`ifdef FV_LIVE
-      for (int i = 0; i < N; i++) assert (wait_q[i] <= AgeW'(aging_limit_i) + AgeW'(N));
-`endif
+      if (Live) begin
+        for (int i = 0; i < N; i++) assert (wait_q[i] <= AgeW'(aging_limit_i) + AgeW'(N));
+      end
       // invariants: the harness's state is the arbiter's
       for (int i = 0; i < N; i++) assert (wait_q[i] == u_dut.age_q[i]);
       assert (last_q < IdxW'(N));
@@ -156,5 +166,36 @@ module axl_wrr_arb_fv
         else assert (u_dut.last_q == IdxW'(N - 1) && u_dut.used_q == '0);
     end
   end
+`else
+  `AXL_ASSERT(a_gnt_onehot, (gnt & (gnt - 1'b1)) == '0, clk_i, rst_ni)
+  `AXL_ASSERT(a_gnt_req, (gnt & ~req_i) == '0, clk_i, rst_ni)
+  `AXL_ASSERT(a_valid_req, valid == (req_i != '0), clk_i, rst_ni)
+  `AXL_ASSERT(a_valid_gnt, valid == (gnt != '0), clk_i, rst_ni)
+  `AXL_ASSERT(a_gnt_idx, !valid || gnt[gnt_idx], clk_i, rst_ni)
+  `AXL_ASSERT(a_aged_first, aged != '0 |-> gnt == (aged & (~aged + 1'b1)), clk_i, rst_ni)
+  `AXL_ASSERT(a_top_qos, aged == '0 && valid |-> qos_i[gnt_idx] == top_qos, clk_i, rst_ni)
+  `AXL_ASSERT(a_keep, aged == '0 && valid && keep |-> gnt_idx == last_q, clk_i, rst_ni)
+  `AXL_ASSERT(a_next,
+              aged == '0 && valid && !keep && last_vld_q |-> next_found && gnt_idx == next_idx,
+              clk_i, rst_ni)
+  // another requester competes with the last winner
+  logic rival;
+  assign rival = (elig & ~(N'(1) << last_q)) != '0;
+  `AXL_ASSERT(a_run_limit,
+              aged == '0 && last_vld_q && rival && gnt_idx == last_q |-> run_q < last_wt, clk_i,
+              rst_ni)
+  `AXL_ASSERT(a_run_range, last_vld_q |-> run_q >= WeightW'(1) && run_q <= last_wt, clk_i, rst_ni)
+  for (genvar i = 0; i < N; i++) begin : g_wait
+    if (Live) begin : g_live
+      `AXL_ASSERT(a_live, wait_q[i] <= AgeW'(aging_limit_i) + AgeW'(N), clk_i, rst_ni)
+    end
+    `AXL_ASSERT(a_age_state, wait_q[i] == u_dut.age_q[i], clk_i, rst_ni)
+  end
+  `AXL_ASSERT(a_last_range, last_q < IdxW'(N), clk_i, rst_ni)
+  `AXL_ASSERT(a_rr_state, last_vld_q |-> u_dut.last_q == last_q && u_dut.used_q == run_q, clk_i,
+              rst_ni)
+  `AXL_ASSERT(a_rr_reset, !last_vld_q |-> u_dut.last_q == IdxW'(N - 1) && u_dut.used_q == '0,
+              clk_i, rst_ni)
+`endif
 
 endmodule
