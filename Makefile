@@ -138,7 +138,9 @@ clean:
 # and tabulated per unit (rtl/ folder) against 90% of lines and branches, with the exclusions of
 # dv/coverage/exclusions.txt; the cover goals are checked over both lists. The runs of an earlier
 # make test (COVERAGE=1, the default) are taken from its logs and data files (--reuse); from a
-# clean tree this target runs the test list itself. Run it after make test, not beside it.
+# clean tree this target runs the test list itself. Run it after make test, not beside it. A
+# failed run or cover goal fails the target, after the merge and the table (so that the
+# figures of the other runs are still reported).
 # Every run writes its data file however it ends (the testbench's simulation loop), so known
 # failures are merged with the code they ran; a known failure without a data file (a crash) is
 # named in the report and not merged; any other missing data file fails the target.
@@ -146,18 +148,24 @@ clean:
 COV_DIR := $(BUILD)/coverage
 
 coverage:
-	python3 dv/run_tests.py $(TEST_ARGS) --testlist $(TESTLIST) --testlist $(TESTLIST_LONG) \
-	  --unit-dir $(UNIT_DIR) --code-coverage --reuse
 	@command -v verilator_coverage > /dev/null || \
 	  { echo "coverage: FAILED, verilator_coverage not found"; exit 1; }
-	@dats=$$(python3 dv/coverage/report.py --runs $(COV_DIR)/runs.txt --merge-list) || \
+	@rm -f $(COV_DIR)/runs.txt; runs_ok=1; \
+	python3 dv/run_tests.py $(TEST_ARGS) --testlist $(TESTLIST) --testlist $(TESTLIST_LONG) \
+	  --unit-dir $(UNIT_DIR) --code-coverage --reuse || runs_ok=0; \
+	[ -f $(COV_DIR)/runs.txt ] || { echo "coverage: FAILED, no run list $(COV_DIR)/runs.txt"; \
+	  exit 1; }; \
+	dats=$$(python3 dv/coverage/report.py --runs $(COV_DIR)/runs.txt --merge-list) || \
 	  { echo "coverage: FAILED, coverage data missing"; exit 1; }; \
 	rm -rf $(COV_DIR)/annotated; \
 	verilator_coverage --write $(COV_DIR)/merged.dat --write-info $(COV_DIR)/merged.info \
 	  --annotate $(COV_DIR)/annotated $$dats > $(COV_DIR)/merge.log 2>&1 || \
-	  { tail -20 $(COV_DIR)/merge.log; echo "coverage: FAILED, merge failed"; exit 1; }
+	  { tail -20 $(COV_DIR)/merge.log; echo "coverage: FAILED, merge failed"; exit 1; }; \
+	report_ok=1; \
 	python3 dv/coverage/report.py --merged $(COV_DIR)/merged.dat --runs $(COV_DIR)/runs.txt \
-	  --exclusions dv/coverage/exclusions.txt --out $(COV_DIR)/report.txt
+	  --exclusions dv/coverage/exclusions.txt --out $(COV_DIR)/report.txt || report_ok=0; \
+	[ $$runs_ok -eq 1 ] || echo "coverage: FAILED, a run or the cover goals failed (above)"; \
+	[ $$runs_ok -eq 1 ] && [ $$report_ok -eq 1 ]
 
 # ------------------------------------------------------------------------------------------------
 # synth (not part of CI): the stock OpenROAD flow's synthesis step (Yosys, slang front end,

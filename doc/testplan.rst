@@ -778,14 +778,30 @@ configurations: Gateway and Controller, third    the test list runs every functi
 point (two banks, eight ways, three ports)       on all three presets; regs checks
                                                  CONFIG0-2 against the preset
 elaboration-time assertions reject illegal       make lint and make elab elaborate the
-parameter combinations                           shipped presets; the checks themselves
-                                                 (AXL_ELAB_CHECK) are not exercised with an
-                                                 illegal set by any test
+parameter combinations                           shipped presets; tb_axl_cfg_legal checks
+                                                 the legality function that the checks
+                                                 call, on legal and illegal shapes typed
+                                                 from the specification; the checks
+                                                 themselves (AXL_ELAB_CHECK) are not
+                                                 exercised with an illegal set by any test
 clocks: 500 MHz cache clock, 100 MHz APB clock   testbench core clock 500 MHz, APB clock
 (ASAP7)                                          about 97 MHz, unrelated to the core; timing
                                                  by make synth (not a test of this plan)
 house style and coding standard                  make lint (Verilator -Wall, slang,
                                                  Verible); not a test of this plan
+concurrent assertions on handshakes, FIFOs,      the assertion macros of
+credits and one-hot selects; tests with          rtl/common/axl_assert.svh in every module;
+assertions on                                    every simulator is built with ``--assert``
+                                                 (make test, make coverage, make mutants)
+                                                 and a failed assertion fails its run
+clock and reset crossings through the common     tb_axl_cdc_hs, tb_axl_sync (dv/unit/common),
+cells                                            formal proof axl_cdc_hs and its concurrent
+                                                 form in tb_axl_formal; regs (APB clock
+                                                 unrelated to the core clock); that no other
+                                                 crossing exists is not checked by a tool
+next release: list prefetcher, snoop filter,     not built (README, Known issues); no test
+per-partition bandwidth regulation, way power
+gating, bank sparing
 data checked, never hit or miss                  scoreboard (by construction)
 race: dirty victim in the write-back buffer      race (directed, at least 8 a run, ordering
 while a new miss to the line issues              rule 4 checked on the manager ports);
@@ -918,13 +934,23 @@ coverage: the test plan's cover points           make test and make coverage wri
                                                  coverage/goals); goals not met are listed
                                                  in the known failures with their reasons
 formal: SymbiYosys proofs of small control       make formal: k-induction proofs of
-blocks, each property also concurrent SVA run in axl_rr_arb, axl_wrr_arb, axl_fifo,
-Verilator                                        axl_fifo_ram, axl_credit_cnt, axl_skid,
-                                                 axl_cdc_hs (Common cells chapter, section
-                                                 "Formal proofs"); the same properties as
-                                                 assertions of the cells, run by the unit
-                                                 testbenches of dv/unit/common and every
-                                                 test
+blocks, each property also concurrent SVA run in axl_rr_arb, axl_wrr_arb (and its
+Verilator                                        liveness task), axl_fifo, axl_fifo_ram,
+                                                 axl_credit_cnt, axl_skid, axl_cdc_hs
+                                                 (Common cells chapter, section "Formal
+                                                 proofs"); each harness of dv/formal states
+                                                 every property twice, as an immediate
+                                                 assertion for the proof (read with
+                                                 FORMAL) and as a concurrent assertion; the
+                                                 unit testbench tb_axl_formal
+                                                 (dv/unit/formal, make test) runs all eight
+                                                 harness configurations with the concurrent
+                                                 form in Verilator under random stimulus
+                                                 that keeps the proofs' assumptions, and
+                                                 requires each corner (full, empty, aged
+                                                 grant, stall, crossing transfer) at least
+                                                 20 times; the cells' own assertions run
+                                                 in dv/unit/common and every test
 mutants: 30 one-line faults drawn with shuf,     make mutants (dv/mutants/mutants.txt;
 half in control logic, each run in the smallest  section "Planted-fault checks", table of
 configuration that has the line                  drawn faults)
