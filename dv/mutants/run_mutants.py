@@ -51,7 +51,12 @@ MAKE_VARS = ["OPT_FAST=-O0"]
 
 EQY_TIMEOUT = 3600  # seconds for one equivalence proof
 # Both designs are read as the product's file list, the fault's module as top, memories mapped
-# to flops (the equivalence engine takes no memories); sequential equivalence by induction.
+# to flops (the equivalence engine takes no memories). eqy cuts both at their matched signals
+# into partitions (several thousand for a bank unit) and proves each by SAT-based temporal
+# induction (Yosys sat, up to two steps): a partition passes only with its induction step
+# proven; a failed base case or an undecided induction fails the proof. (The SymbiYosys
+# strategy proves the same partitions but starts a solver process for each, about ten times
+# the time.)
 EQY_CONFIG = """[gold]
 read_slang -D SYNTHESIS -f {gold} --top {top}
 prep -top {top}
@@ -64,10 +69,9 @@ prep -top {top}
 memory_map
 opt_clean
 
-[strategy sby]
-use sby
+[strategy sat]
+use sat
 depth 2
-engine smtbmc yices
 """
 
 
@@ -83,7 +87,7 @@ def absolute_list(flist, root, out):
     out.write_text("\n".join(lines) + "\n")
 
 
-def prove_one(m, work, t0):
+def prove_one(m, work, t0, jobs):
     """Equivalence proof of the changed module against the product's: (outcome, detail, s)."""
     if shutil.which("eqy") is None:
         return "error", "eqy not found", time.monotonic() - t0
@@ -96,7 +100,7 @@ def prove_one(m, work, t0):
     cfg.write_text(EQY_CONFIG.format(gold=gold, gate=gate, top=top))
     try:
         with open(work / "eqy.log", "w") as log:
-            rc = subprocess.run(["eqy", "-f", cfg.name], cwd=work, stdout=log,
+            rc = subprocess.run(["eqy", "-j", str(jobs), "-f", cfg.name], cwd=work, stdout=log,
                                 stderr=subprocess.STDOUT, timeout=EQY_TIMEOUT).returncode
     except subprocess.TimeoutExpired:
         return "time-out", f"eqy: no result within {EQY_TIMEOUT} s", time.monotonic() - t0
@@ -119,7 +123,7 @@ def run_one(m, build, timeout, vjobs):
     src = work / m["file"]
     src.write_text(src.read_text().replace(m["old"], m["new"], 1))
     if m["verdict"].startswith("equivalent:"):
-        return prove_one(m, work, t0)
+        return prove_one(m, work, t0, vjobs)
     (work / "known_fail.txt").write_text("# none: every failure of the fault's test counts\n")
     cmd = [sys.executable, "dv/run_tests.py", "--build", "build", "--known-fail",
            "known_fail.txt", "--jobs", str(vjobs), "--vjobs", str(vjobs), "--timeout", str(timeout)]
