@@ -77,9 +77,11 @@ offset     name                 access  reset                        state
 0x160      PF_ERR_COUNT         RWC     0x00000000                   implemented
 0x180-19C  PART_HIT_COUNT0..7   RWC     0x00000000                   implemented
 0x1A0-1BC  PART_MISS_COUNT0..7  RWC     0x00000000                   implemented
+0x200-23C  LPF context 0        see     List prefetcher chapter      next release
+0x240-27C  LPF context 1        see     List prefetcher chapter      next release
 =========  ===================  ======  ===========================  ===================
 
-Every register of the map is implemented.
+Every register of the map is implemented, except the list prefetcher group (next release).
 
 Fields
 ------
@@ -268,16 +270,20 @@ ERR_CLEAR (0x118)
 IRQ_STATUS (0x120)
   [0] ERR: set when the log counts an uncorrectable or downstream error; [1] MAINT: set when a
   register maintenance command (MAINT_STATUS.DONE_COUNT advances) or a scratchpad split change
-  (SP_STATUS.BUSY falls) completes. A set wins over a
+  (SP_STATUS.BUSY falls) completes; [2] LPF_DONE: a list prefetcher context reached its list
+  end (record list full or record flush complete, replay end); [3] LPF_ERR: a list read or
+  write of a context was answered with an error (List prefetcher chapter). Bits 2 and 3 read 0
+  on a configuration without list contexts. A set wins over a
   clear in the same cycle. Once the uncorrectable counter has saturated, further errors no
   longer set ERR until the log is cleared.
 
 IRQ_ENABLE (0x124)
-  [1:0] enables of the status bits. ``irq_err_o`` = ERR and its enable, ``irq_maint_o`` =
-  MAINT and its enable, both from core-domain flops.
+  [3:0] enables of the status bits. ``irq_err_o`` = (ERR and its enable) or (LPF_ERR and its
+  enable), ``irq_maint_o`` = (MAINT and its enable) or (LPF_DONE and its enable), both from
+  core-domain flops.
 
 IRQ_CLEAR (0x128)
-  [1:0] write 1 to clear the status bit.
+  [3:0] write 1 to clear the status bit.
 
 HIT_COUNT, MISS_COUNT, EVICT_COUNT (0x140-0x148)
   [31:0] demand hits, demand misses and dirty evictions summed over the banks, wrapping. Any
@@ -306,3 +312,16 @@ PART_HIT_COUNT0..7, PART_MISS_COUNT0..7 (0x180 + 4i, 0x1A0 + 4i)
   sets the counter to 0, whatever its data and PSTRB (events of that cycle still count). All
   eight pairs exist on every configuration; partition IDs at or above the configured count
   fold to partition 0, so those counters stay 0. Their sums equal HIT_COUNT and MISS_COUNT.
+
+List prefetcher group (0x200 to 0x2FF)
+  Context ``c`` (0 to ``Cfg.num_lpf_ctx - 1``, two on Gateway, one on Controller and Midpoint)
+  has sixteen words at ``0x200 + 0x40*c``: LPF_CTRL (+0x00, RW, reset 0x00000400: [1:0] MODE,
+  [2] PAUSE, [3] RESUME write-only, [11:8] DEPTH 0 to 8, [14:12] PART), LPF_FILTER (+0x04, RW,
+  reset PORT_MASK [3:0] one bit per configured port, PART_MASK [15:8] 0xFF), LPF_REC_BASE_LO
+  (+0x08, RW, [31:6]), LPF_REC_BASE_HI (+0x0C, RW, [7:0]), LPF_REC_LEN (+0x10, RW, [15:0]
+  lines), LPF_PLAY_BASE_LO (+0x14), LPF_PLAY_BASE_HI (+0x18), LPF_PLAY_LEN (+0x1C), LPF_STATUS
+  (+0x20, RO), LPF_REC_POS (+0x24, RW while off), LPF_PLAY_POS (+0x28, RW while off),
+  LPF_MATCH_COUNT, LPF_NOMATCH_COUNT, LPF_SKIP_COUNT, LPF_ISSUE_COUNT, LPF_DROP_COUNT (+0x2C to
+  +0x3C, RWC). All reset to 0 except LPF_CTRL and LPF_FILTER. The List prefetcher chapter gives
+  every field, the refusals (PSLVERR) and the status bits. Offsets of a context that is not
+  configured, and 0x280 to 0x2FF, answer PSLVERR.
