@@ -163,7 +163,8 @@ window is the set of entries ``i`` with ``h <= i < h + 8``, ``i < E`` and ``i`` 
 eight, compared in parallel (flops, no RAM).
 
 In each cycle, every filtered event of that cycle (from the event stage, registered) is
-compared with every window entry (equal line address). For each event, its match is the
+compared with every window entry (equal line address). Matching and its counters run only
+while the replay runs (PLAY_BUSY, not paused). For each event, its match is the
 window entry of lowest index that equals its line address. If any event matched, the head moves
 to one past the highest of those matches: ``h := max over events (match) + 1``. Counting, per
 context per cycle:
@@ -330,8 +331,8 @@ Cycles of the core clock, edge 0 the edge that registers the bank's S3 decision.
 * Window: match, head, counters and the record packer's entries are updated at edge 3. The
   next cycle's events compare against the new head.
 * Prefetch: the first entry after a match enters its bank's issue queue at edge 4 (the prefetch
-  pointer reads the new head); the queue head is presented to the merge in the cycle after
-  (edge 5) and to the bank in the same cycle. One prefetch per context per cycle after that.
+  pointer reads the new head) and is presented to the merge, and through it to the bank, in the
+  cycle that follows edge 4. One prefetch per context per cycle after that.
 * Record write: a half completed at edge 3 presents its write request from edge 4; the request
   crossbar reads the line the cycle after its grant.
 * List line data: a read data half arriving at the internal requester lands in the window ring
