@@ -1,5 +1,6 @@
 +incdir+rtl/common
 rtl/pkg/axl_pkg.sv
+rtl/pf/axl_list_pf_pkg.sv
 rtl/common/axl_fifo.sv
 rtl/common/axl_fifo_ram.sv
 rtl/common/axl_skid.sv
@@ -83,11 +84,20 @@ rtl/pf/axl_pf_queue.sv
 rtl/pf/axl_pf_issue.sv
 rtl/pf/axl_pf_table.sv
 rtl/pf/axl_prefetcher.sv
+rtl/pf/axl_list_pf_window.sv
+rtl/pf/axl_list_pf_pack.sv
+rtl/pf/axl_list_pf_reader.sv
+rtl/pf/axl_list_pf_ctx.sv
+rtl/pf/axl_list_pf_issue.sv
+rtl/pf/axl_list_pf_req.sv
+rtl/pf/axl_list_pf.sv
+rtl/pf/axl_pf_merge.sv
 rtl/regs/axl_regs_pkg.sv
 rtl/regs/axl_regs_apb.sv
 rtl/regs/axl_regs_cnt.sv
 rtl/regs/axl_regs_mnt.sv
 rtl/regs/axl_regs_pf.sv
+rtl/regs/axl_regs_lpf.sv
 rtl/regs/axl_regs_dec.sv
 rtl/regs/axl_regs_core.sv
 rtl/regs/axl_regs.sv
@@ -95,4 +105,5 @@ rtl/maint/axl_maint_engine_walk.sv
 rtl/maint/axl_maint_engine.sv
 rtl/top/axl_l2c_ports.sv
 rtl/top/axl_l2c_mports.sv
+rtl/top/axl_l2c_pf.sv
 rtl/top/axl_l2c.sv

@@ -137,7 +137,7 @@ class axl_test_regs extends axl_test_base;
   task check_slverr();
     bit [31:0] d;
     bit        err;
-    bit [11:0] unmapped[5] = '{12'h01C, 12'h090, 12'h12C, 12'h200, 12'hFFC};
+    bit [11:0] unmapped[5] = '{12'h01C, 12'h090, 12'h12C, 12'h280, 12'hFFC};
     foreach (unmapped[i]) begin
       env.apb.read(unmapped[i], d, err);
       check(err, $sformatf("no PSLVERR reading unmapped offset 0x%03h", unmapped[i]));

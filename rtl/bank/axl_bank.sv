@@ -71,6 +71,9 @@ module axl_bank
   output logic                              pf_req_ready_o,
   output logic                              pf_evt_valid_o,
   output axl_pf_evt_t                       pf_evt_o,
+  // list prefetcher: demand hits and misses of the subordinate ports (valid pulse)
+  output logic                              dem_evt_valid_o,
+  output axl_dem_evt_t                      dem_evt_o,
   output logic                              pf_pause_o,
   // maintenance engine and partition control
   input  logic                              mnt_valid_i,
@@ -624,6 +627,8 @@ module axl_bank
     .err_o          (err_o),
     .pf_evt_valid_o (pf_evt_valid_o),
     .pf_evt_o       (pf_evt_o),
+    .dem_evt_valid_o(dem_evt_valid_o),
+    .dem_evt_o      (dem_evt_o),
     .evt_hit_o      (evt_hit_o),
     .evt_miss_o     (evt_miss_o),
     .evt_evict_o    (evt_evict_o),

@@ -9,7 +9,8 @@
 //            line, CE), data correction (UE before CE, the first word of the line), write-back
 //            and refill responses; all sources of a cycle are reported. Registers the
 //            prefetcher events (demand misses, first demand hits on a prefetched line, demand
-//            accesses that meet a prefetch's MSHR) and the hit, miss, dirty eviction and
+//            accesses that meet a prefetch's MSHR), the list prefetcher's demand events (hits
+//            and misses of the subordinate ports) and the hit, miss, dirty eviction and
 //            prefetch issued, useful and late counter pulses.
 // Latency  : every output is registered: one cycle after S3 (tag events, demand events) or S4
 //            (data events, evictions).
@@ -69,6 +70,8 @@ module axl_bank_status
   input  logic                      evict_i,
   output logic                      pf_evt_valid_o,
   output axl_pf_evt_t               pf_evt_o,
+  output logic                      dem_evt_valid_o,  // list prefetcher: subordinate ports only
+  output axl_dem_evt_t              dem_evt_o,
   output logic                      evt_hit_o,
   output logic                      evt_miss_o,
   output logic                      evt_evict_o,
@@ -93,6 +96,8 @@ module axl_bank_status
   axl_err_evt_t [AXL_ERR_SRCS-1:0] err_q;
   axl_err_evt_t [AXL_ERR_SRCS-1:0] err_d;
   logic               pf_evt_valid_q;
+  logic               dem_evt_valid_q;
+  axl_dem_evt_t       dem_evt_q;
   axl_pf_evt_t        pf_evt_q;
   logic               evt_hit_q;
   logic               evt_miss_q;
@@ -160,6 +165,7 @@ module axl_bank_status
     if (!rst_ni) begin
       err_valid_q    <= '0;
       pf_evt_valid_q <= 1'b0;
+      dem_evt_valid_q <= 1'b0;
       evt_hit_q      <= 1'b0;
       evt_miss_q     <= 1'b0;
       evt_evict_q    <= 1'b0;
@@ -169,6 +175,9 @@ module axl_bank_status
     end else begin
       err_valid_q    <= err_valid_d;
       pf_evt_valid_q <= dem_i && (dem_miss_i || dem_pf_hit_i || dem_pf_late_i);
+      // The list prefetcher's internal requester reports nothing (its own list traffic).
+      dem_evt_valid_q <= dem_i && (dem_hit_i || dem_miss_i) &&
+                         (int'(dem_req_i.port) < int'(Cfg.num_ports));
       evt_hit_q      <= dem_i && dem_hit_i;
       evt_miss_q     <= dem_i && dem_miss_i;
       evt_evict_q    <= evict_i;
@@ -190,6 +199,10 @@ module axl_bank_status
       pf_evt_q.la   <= dem_req_i.la;
       pf_evt_q.part <= dem_req_i.part;
       pf_evt_q.hint <= dem_req_i.hint;
+      dem_evt_q.hit  <= dem_hit_i;
+      dem_evt_q.la   <= dem_req_i.la;
+      dem_evt_q.port <= dem_req_i.port;
+      dem_evt_q.part <= dem_req_i.part;
     end
   end
 
@@ -197,6 +210,8 @@ module axl_bank_status
   assign err_o          = err_q;
   assign pf_evt_valid_o = pf_evt_valid_q;
   assign pf_evt_o       = pf_evt_q;
+  assign dem_evt_valid_o = dem_evt_valid_q;
+  assign dem_evt_o       = dem_evt_q;
   assign evt_hit_o      = evt_hit_q;
   assign evt_miss_o     = evt_miss_q;
   assign evt_evict_o    = evt_evict_q;

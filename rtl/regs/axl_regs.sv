@@ -18,6 +18,7 @@
 
 module axl_regs
   import axl_pkg::*;
+  import axl_list_pf_pkg::*;
 #(
   parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY
 ) (
@@ -47,6 +48,9 @@ module axl_regs
   input  logic                     mnt_cmd_ready_i,
   output logic                     sp_req_valid_o,
   output logic [AXL_WAY_CNT_W-1:0] sp_req_ways_o,
+  // list prefetcher contexts (core domain)
+  output axl_lpf_ctl_t  [AXL_MAX_LPF_CTX-1:0] lpf_ctl_o,
+  input  axl_lpf_stat_t [AXL_MAX_LPF_CTX-1:0] lpf_stat_i,
   // interrupts, levels from core-domain flops
   output logic irq_err_o,
   output logic irq_maint_o
@@ -160,6 +164,8 @@ module axl_regs
     .mnt_cmd_ready_i(mnt_cmd_ready_i),
     .sp_req_valid_o (sp_req_valid_o),
     .sp_req_ways_o  (sp_req_ways_o),
+    .lpf_ctl_o      (lpf_ctl_o),
+    .lpf_stat_i     (lpf_stat_i),
     .irq_err_o      (irq_err_o),
     .irq_maint_o    (irq_maint_o)
   );

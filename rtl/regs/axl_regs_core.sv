@@ -24,6 +24,7 @@
 module axl_regs_core
   import axl_pkg::*;
   import axl_regs_pkg::*;
+  import axl_list_pf_pkg::*;
 #(
   parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY
 ) (
@@ -52,6 +53,9 @@ module axl_regs_core
   input  logic                     mnt_cmd_ready_i,
   output logic                     sp_req_valid_o,
   output logic [AXL_WAY_CNT_W-1:0] sp_req_ways_o,
+  // list prefetcher contexts
+  output axl_lpf_ctl_t  [AXL_MAX_LPF_CTX-1:0] lpf_ctl_o,
+  input  axl_lpf_stat_t [AXL_MAX_LPF_CTX-1:0] lpf_stat_i,
   // interrupts (levels from flops)
   output logic irq_err_o,
   output logic irq_maint_o
@@ -66,9 +70,13 @@ module axl_regs_core
   localparam int unsigned CapBits = $clog2(axl_capacity(Cfg));
   localparam int unsigned NumCnt = 8 + 2 * AXL_MAX_PARTS;  // event counters (axl_regs_cnt)
   localparam int unsigned CntIdxW = $clog2(NumCnt);
-  localparam int unsigned IrqW = 2;
+  localparam int unsigned IrqW = 4;
   localparam int unsigned IrqErr = 0;
   localparam int unsigned IrqMaint = 1;
+  localparam int unsigned IrqLpfDone = 2;  // list prefetcher: drives irq_maint_o
+  localparam int unsigned IrqLpfErr = 3;  // list prefetcher: drives irq_err_o
+  // Interrupt bits that exist: the list prefetcher's only with list contexts
+  localparam logic [IrqW-1:0] IrqMask = (Cfg.num_lpf_ctx != 0) ? 4'b1111 : 4'b0011;
   localparam int unsigned PartIdxW = $clog2(AXL_MAX_PARTS);
 
   // Field positions
@@ -149,6 +157,11 @@ module axl_regs_core
   logic                sel_mnt_end_hi;
   logic                sel_mnt_set_way;
   logic                sel_sp_ways;
+  logic [DataW-1:0]    lpf_rdata;
+  logic                lpf_unmapped;
+  logic                lpf_refuse;
+  logic                lpf_done;
+  logic                lpf_err;
   logic                sel_pf_reserve;     // word selects of axl_regs_pf
   logic                sel_pf_boundary;
 
@@ -199,6 +212,8 @@ module axl_regs_core
       slverr = 1'b1;
     end else if (req_write_i && (sel == AXL_REG_PF) && pf_refuse) begin
       slverr = 1'b1;
+    end else if ((sel == AXL_REG_LPF) && (lpf_unmapped || (req_write_i && lpf_refuse))) begin
+      slverr = 1'b1;
     end
     // a further register group in its own module adds its refusal here
   end
@@ -226,6 +241,7 @@ module axl_regs_core
       AXL_REG_SCRUB:      rdata = DataW'(scrub_int_q);
       AXL_REG_COUNTER:    rdata = cnt_rdata;
       AXL_REG_MNT:        rdata = mnt_rdata;
+      AXL_REG_LPF:        rdata = lpf_rdata;
       // a further register group in its own module adds its read data here
       AXL_REG_ERR_INJ: begin
         rdata[InjTagLsb +: InjBitsW]        = inj_tag_q;
@@ -329,10 +345,12 @@ module axl_regs_core
   assign ue_ref            = err_clear_dly_q ? '0 : ue_seen_q;
   assign irq_set[IrqErr]   = (err_log_i.ue_count > ue_ref);
   assign irq_set[IrqMaint] = status_i.mnt.done || status_i.sp.done;
+  assign irq_set[IrqLpfDone] = lpf_done;
+  assign irq_set[IrqLpfErr]  = lpf_err;
   assign irq_clr           = (wr_ok && (sel == AXL_REG_IRQ_CLEAR)) ? req_wdata_i[IrqW-1:0] &
                                                                  wmask[IrqW-1:0] : '0;
-  assign irq_status_d      = (irq_status_q & ~irq_clr) | irq_set;
-  assign irq_enable_d      = (wr_ok && (sel == AXL_REG_IRQ_ENABLE)) ? merged[IrqW-1:0] :
+  assign irq_status_d      = ((irq_status_q & ~irq_clr) | irq_set) & IrqMask;
+  assign irq_enable_d      = (wr_ok && (sel == AXL_REG_IRQ_ENABLE)) ? merged[IrqW-1:0] & IrqMask :
                                                                   irq_enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -347,8 +365,10 @@ module axl_regs_core
     end else begin
       irq_status_q    <= irq_status_d;
       irq_enable_q    <= irq_enable_d;
-      irq_err_q       <= irq_status_d[IrqErr] && irq_enable_d[IrqErr];
-      irq_maint_q     <= irq_status_d[IrqMaint] && irq_enable_d[IrqMaint];
+      irq_err_q       <= (irq_status_d[IrqErr] && irq_enable_d[IrqErr]) ||
+                         (irq_status_d[IrqLpfErr] && irq_enable_d[IrqLpfErr]);
+      irq_maint_q     <= (irq_status_d[IrqMaint] && irq_enable_d[IrqMaint]) ||
+                         (irq_status_d[IrqLpfDone] && irq_enable_d[IrqLpfDone]);
       ue_seen_q       <= err_log_i.ue_count;
       err_clear_q     <= wr_ok && (sel == AXL_REG_ERR_CLEAR) && req_wdata_i[ErrClearBit] &&
                          req_strb_i[ErrClearByte];
@@ -406,6 +426,28 @@ module axl_regs_core
     .sp_req_valid_o (sp_req_valid_o),
     .sp_req_ways_o  (sp_req_ways_o),
     .sp_busy_i      (status_i.sp.busy)
+  );
+
+  // -------------------------------------------------------------------------------------------
+  // List prefetcher group (0x200 to 0x2FF): its own unmapped words, refusals and pulses
+  // -------------------------------------------------------------------------------------------
+  axl_regs_lpf #(
+    .Cfg(Cfg)
+  ) u_lpf (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .word_i    (word[5:0]),
+    .write_i   (req_write_i),
+    .wdata_i   (req_wdata_i),
+    .strb_i    (req_strb_i),
+    .wr_en_i   (wr_ok && (sel == AXL_REG_LPF)),
+    .unmapped_o(lpf_unmapped),
+    .refuse_o  (lpf_refuse),
+    .rdata_o   (lpf_rdata),
+    .ctl_o     (lpf_ctl_o),
+    .stat_i    (lpf_stat_i),
+    .done_o    (lpf_done),
+    .err_o     (lpf_err)
   );
 
   // -------------------------------------------------------------------------------------------

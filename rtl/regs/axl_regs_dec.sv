@@ -12,8 +12,9 @@
 // A register group in its own module plugs in here: its word range gets a branch in the select
 // decode below (select value from axl_regs_pkg, access kind) and, if the group has more than
 // one register, a word select output; axl_regs_core adds the group's instance, its refusal in
-// the error check and its read data in the read multiplexer. Free ranges are planned for the
-// list prefetcher (0x200 to 0x2FF) and bandwidth regulation (0x300 to 0x3FF).
+// the error check and its read data in the read multiplexer. The list prefetcher group
+// (0x200 to 0x2FF) is decoded as one select; a free range is planned for bandwidth regulation
+// (0x300 to 0x3FF).
 `include "axl_assert.svh"
 
 module axl_regs_dec
@@ -52,6 +53,9 @@ module axl_regs_dec
   localparam int unsigned ByteOffW = $clog2(AXL_APB_STRB_W);  // byte offset in a word
   localparam int unsigned NumBanks = Cfg.num_banks;
   localparam int unsigned CntPfErr = 7;  // index of PF_ERR_COUNT
+  // List prefetcher group: words 0x80 to 0xBF (bytes 0x200 to 0x2FF)
+  localparam int unsigned LpfWordW = 6;
+  localparam logic [WordW-LpfWordW-1:0] LpfGroup = (WordW - LpfWordW)'(2);
   localparam int unsigned CntPartFirst = 8;  // index of PART_HIT_COUNT0
   localparam logic [AXL_MAX_BANKS-1:0] BankMask = AXL_MAX_BANKS'((1 << NumBanks) - 1);
 
@@ -177,8 +181,12 @@ module axl_regs_dec
                               OffMaintEndHi, OffMaintSetWay, OffSpWays}) begin
       sel = AXL_REG_MNT;
       acc = AXL_ACC_RW;
+    end else if (word[WordW-1:LpfWordW] == LpfGroup) begin
+      // The list prefetcher group decides its own unmapped words and refusals (axl_regs_lpf).
+      sel = AXL_REG_LPF;
+      acc = AXL_ACC_RW;
       // A further register group in its own module takes its branch here, on its word range
-      // (list prefetcher 0x200 to 0x2FF, bandwidth regulation 0x300 to 0x3FF: unmapped today).
+      // (bandwidth regulation 0x300 to 0x3FF: unmapped today).
     end else begin
       unique case (word)
         OffCtrl: begin

@@ -14,6 +14,7 @@
 
 module axl_l2c
   import axl_pkg::*;
+  import axl_list_pf_pkg::*;
 #(
   parameter string    Preset = "gateway",  // "gateway", "controller", "midpoint"
   parameter axl_cfg_t Cfg    = axl_preset(Preset),
@@ -126,6 +127,7 @@ module axl_l2c
 );
 
   localparam int unsigned NB = Cfg.num_banks;
+  localparam int unsigned NR = axl_num_reqs(Cfg);  // crossbar requesters: ports, list prefetcher
 
   // ---------------------------------------------------------------------------------------------
   // Elaboration checks
@@ -170,14 +172,15 @@ module axl_l2c
   logic [NB-1:0] bank_valid_any;
   logic          init_done;  // every bank has finished its tag walk
 
-  // port front ends -> request crossbar
-  logic       [NP-1:0]                     port_req_valid;
-  logic       [NP-1:0][AXL_BANK_IDX_W-1:0] port_req_bank;
-  axl_req_t   [NP-1:0]                     port_req;
-  logic       [NP-1:0][NB-1:0]             port_req_credit;
-  logic       [NP-1:0]                     port_wlb_rd_valid;
-  logic       [NP-1:0][AXL_WLB_IDX_W-1:0]  port_wlb_rd_slot;
-  axl_wline_t [NP-1:0]                     port_wlb_rdata;
+  // requesters (port front ends, then the list prefetcher's internal requester) -> request
+  // crossbar
+  logic       [NR-1:0]                     port_req_valid;
+  logic       [NR-1:0][AXL_BANK_IDX_W-1:0] port_req_bank;
+  axl_req_t   [NR-1:0]                     port_req;
+  logic       [NR-1:0][NB-1:0]             port_req_credit;
+  logic       [NR-1:0]                     port_wlb_rd_valid;
+  logic       [NR-1:0][AXL_WLB_IDX_W-1:0]  port_wlb_rd_slot;
+  axl_wline_t [NR-1:0]                     port_wlb_rdata;
 
   // request crossbar -> banks
   logic       [NB-1:0] bank_req_valid;
@@ -197,11 +200,11 @@ module axl_l2c
   axl_wack_t  [NB-1:0] bank_wack;
   logic       [NB-1:0] bank_wack_ready;
 
-  // response crossbar -> port front ends
-  logic       [NP-1:0] port_rdata_valid;
-  axl_rdata_t [NP-1:0] port_rdata;
-  logic       [NP-1:0] port_wack_valid;
-  axl_wack_t  [NP-1:0] port_wack;
+  // response crossbar -> requesters
+  logic       [NR-1:0] port_rdata_valid;
+  axl_rdata_t [NR-1:0] port_rdata;
+  logic       [NR-1:0] port_wack_valid;
+  axl_wack_t  [NR-1:0] port_wack;
   // ways with a scratchpad access decoded or in flight (front ends -> partition control)
   logic [AXL_MAX_WAYS-1:0] sp_busy_ways;
 
@@ -237,10 +240,22 @@ module axl_l2c
   logic         [NB-1:0] inj_tag_done;   // error injection applied (pulses)
   logic         [NB-1:0] inj_data_done;
 
-  // banks <-> stream prefetcher
+  // banks <-> prefetch merges <-> stream prefetcher
   logic                    [NB-1:0] pf_req_valid;
   axl_pf_req_t             [NB-1:0] pf_req;
   logic                    [NB-1:0] pf_req_ready;
+  logic                    [NB-1:0] spf_req_valid;  // stream prefetcher's requests
+  axl_pf_req_t             [NB-1:0] spf_req;
+  logic                    [NB-1:0] spf_req_ready;
+  logic                    [NB-1:0] dem_evt_valid;  // demand events to the list prefetcher
+  axl_dem_evt_t            [NB-1:0] dem_evt;
+  // list prefetcher: registers, internal requester (crossbar requester NR-1 with contexts)
+  axl_lpf_ctl_t  [AXL_MAX_LPF_CTX-1:0] lpf_ctl;
+  axl_lpf_stat_t [AXL_MAX_LPF_CTX-1:0] lpf_stat;
+  logic                               lpf_req_valid;
+  logic          [AXL_BANK_IDX_W-1:0] lpf_req_bank;
+  axl_req_t                           lpf_req;
+  axl_wline_t                         lpf_wlb_rdata;
   logic                    [NB-1:0] pf_evt_valid;
   axl_pf_evt_t             [NB-1:0] pf_evt;
   logic                    [NB-1:0] pf_pause;
@@ -318,19 +333,19 @@ module axl_l2c
     .cfg_i          (reg_cfg),
     .init_done_i    (init_done),
     // line requests to the request crossbar
-    .req_valid_o    (port_req_valid),
-    .req_bank_o     (port_req_bank),
-    .req_o          (port_req),
-    .req_credit_i   (port_req_credit),
+    .req_valid_o    (port_req_valid[NP-1:0]),
+    .req_bank_o     (port_req_bank[NP-1:0]),
+    .req_o          (port_req[NP-1:0]),
+    .req_credit_i   (port_req_credit[NP-1:0]),
     // write line buffer read ports (request crossbar's write-data path)
-    .wlb_rd_valid_i (port_wlb_rd_valid),
-    .wlb_rd_slot_i  (port_wlb_rd_slot),
-    .wlb_rdata_o    (port_wlb_rdata),
+    .wlb_rd_valid_i (port_wlb_rd_valid[NP-1:0]),
+    .wlb_rd_slot_i  (port_wlb_rd_slot[NP-1:0]),
+    .wlb_rdata_o    (port_wlb_rdata[NP-1:0]),
     // read data and completions from the response crossbar
-    .rdata_valid_i  (port_rdata_valid),
-    .rdata_i        (port_rdata),
-    .wack_valid_i   (port_wack_valid),
-    .wack_i         (port_wack),
+    .rdata_valid_i  (port_rdata_valid[NP-1:0]),
+    .rdata_i        (port_rdata[NP-1:0]),
+    .wack_valid_i   (port_wack_valid[NP-1:0]),
+    .wack_i         (port_wack[NP-1:0]),
     // partition control
     .sp_busy_ways_o (sp_busy_ways)
   );
@@ -435,6 +450,8 @@ module axl_l2c
       .pf_req_ready_o (pf_req_ready[b]),
       .pf_evt_valid_o (pf_evt_valid[b]),
       .pf_evt_o       (pf_evt[b]),
+      .dem_evt_valid_o(dem_evt_valid[b]),
+      .dem_evt_o      (dem_evt[b]),
       .pf_pause_o     (pf_pause[b]),
       // maintenance engine and partition control
       .mnt_valid_i    (mnt_valid[b]),
@@ -477,15 +494,83 @@ module axl_l2c
     // events from the banks
     .evt_valid_i   (pf_evt_valid),
     .evt_i         (pf_evt),
-    // prefetch requests to the banks
-    .req_valid_o   (pf_req_valid),
-    .req_o         (pf_req),
-    .req_ready_i   (pf_req_ready),
+    // prefetch requests to the banks, through the merges of axl_l2c_pf
+    .req_valid_o   (spf_req_valid),
+    .req_o         (spf_req),
+    .req_ready_i   (spf_req_ready),
     .pause_i       (pf_pause),
     // status
     .evt_drop_o    (pf_evt_drop),
     .stream_valid_o(pf_stream_valid),
     .stream_depth_o(pf_stream_depth)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // List prefetcher and the per-bank prefetch merges (List prefetcher chapter)
+  // ---------------------------------------------------------------------------------------------
+  logic [NB-1:0]      lpf_req_credit;
+  logic               lpf_wlb_rd_valid;
+  logic [AXL_WLB_IDX_W-1:0] lpf_wlb_rd_slot;
+  logic               lpf_rdata_valid;
+  axl_rdata_t         lpf_rdata;
+  logic               lpf_wack_valid;
+  axl_wack_t          lpf_wack;
+
+  if (NR > NP) begin : gen_lpf_link
+    assign port_req_valid[NR-1] = lpf_req_valid;
+    assign port_req_bank[NR-1]  = lpf_req_bank;
+    assign port_req[NR-1]       = lpf_req;
+    assign port_wlb_rdata[NR-1] = lpf_wlb_rdata;
+    assign lpf_req_credit       = port_req_credit[NR-1];
+    assign lpf_wlb_rd_valid     = port_wlb_rd_valid[NR-1];
+    assign lpf_wlb_rd_slot      = port_wlb_rd_slot[NR-1];
+    assign lpf_rdata_valid      = port_rdata_valid[NR-1];
+    assign lpf_rdata            = port_rdata[NR-1];
+    assign lpf_wack_valid       = port_wack_valid[NR-1];
+    assign lpf_wack             = port_wack[NR-1];
+  end else begin : gen_no_lpf_link
+    logic unused_lpf_link;
+    assign lpf_req_credit    = '0;
+    assign lpf_wlb_rd_valid  = 1'b0;
+    assign lpf_wlb_rd_slot   = '0;
+    assign lpf_rdata_valid   = 1'b0;
+    assign lpf_rdata         = '0;
+    assign lpf_wack_valid    = 1'b0;
+    assign lpf_wack          = '0;
+    assign unused_lpf_link   = ^{lpf_req_valid, lpf_req_bank, lpf_req, lpf_wlb_rdata};
+  end
+
+  axl_l2c_pf #(
+    .Cfg(Cfg)
+  ) u_pf (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .cfg_i          (reg_cfg),
+    // registers
+    .lpf_ctl_i      (lpf_ctl),
+    .lpf_stat_o     (lpf_stat),
+    // demand events
+    .dem_evt_valid_i(dem_evt_valid),
+    .dem_evt_i      (dem_evt),
+    // stream prefetcher and banks
+    .stream_valid_i (spf_req_valid),
+    .stream_i       (spf_req),
+    .stream_ready_o (spf_req_ready),
+    .bank_pf_valid_o(pf_req_valid),
+    .bank_pf_o      (pf_req),
+    .bank_pf_ready_i(pf_req_ready),
+    // internal requester
+    .req_valid_o    (lpf_req_valid),
+    .req_bank_o     (lpf_req_bank),
+    .req_o          (lpf_req),
+    .req_credit_i   (lpf_req_credit),
+    .wlb_rd_valid_i (lpf_wlb_rd_valid),
+    .wlb_rd_slot_i  (lpf_wlb_rd_slot),
+    .wlb_rdata_o    (lpf_wlb_rdata),
+    .rdata_valid_i  (lpf_rdata_valid),
+    .rdata_i        (lpf_rdata),
+    .wack_valid_i   (lpf_wack_valid),
+    .wack_i         (lpf_wack)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -702,6 +787,9 @@ module axl_l2c
     .mnt_cmd_ready_i(mnt_cmd_ready),
     .sp_req_valid_o (sp_req_valid),
     .sp_req_ways_o  (sp_req_ways),
+    // list prefetcher contexts
+    .lpf_ctl_o      (lpf_ctl),
+    .lpf_stat_i     (lpf_stat),
     // interrupts
     .irq_err_o      (irq_err_o),
     .irq_maint_o    (irq_maint_o)

@@ -1,6 +1,8 @@
 // -----------------------------------------------------------------------------------------------
 // axl_req_xbar -- request crossbar: port front ends to banks, one virtual output queue per
-//                 (port, bank), one weighted round-robin arbiter per bank.
+//                 (port, bank), one weighted round-robin arbiter per bank. The requesters are
+//                 the subordinate ports and, with list contexts, the list prefetcher's
+//                 internal requester at index axl_lpf_req_idx(Cfg) (weight 1).
 // Function : a line request (a command; a write names its port's buffer slot) is written into
 //            the queue of its (port, bank) (axl_req_xbar_voq, head in a register); a busy bank
 //            never blocks a port's other banks. Per bank, the arbiter picks an aged head, else
@@ -32,14 +34,14 @@ module axl_req_xbar
   // configuration: QoS weights and aging limit
   input  axl_reg_cfg_t                                      cfg_i,
   // from the port front ends (credited per bank)
-  input  logic       [Cfg.num_ports-1:0]                     port_req_valid_i,
-  input  logic       [Cfg.num_ports-1:0][AXL_BANK_IDX_W-1:0] port_req_bank_i,
-  input  axl_req_t   [Cfg.num_ports-1:0]                     port_req_i,
-  output logic       [Cfg.num_ports-1:0][Cfg.num_banks-1:0]  port_req_credit_o,
+  input  logic       [axl_num_reqs(Cfg)-1:0]                     port_req_valid_i,
+  input  logic       [axl_num_reqs(Cfg)-1:0][AXL_BANK_IDX_W-1:0] port_req_bank_i,
+  input  axl_req_t   [axl_num_reqs(Cfg)-1:0]                     port_req_i,
+  output logic       [axl_num_reqs(Cfg)-1:0][Cfg.num_banks-1:0]  port_req_credit_o,
   // write line buffer read ports of the front ends
-  output logic       [Cfg.num_ports-1:0]                     port_wlb_rd_valid_o,
-  output logic       [Cfg.num_ports-1:0][AXL_WLB_IDX_W-1:0]  port_wlb_rd_slot_o,
-  input  axl_wline_t [Cfg.num_ports-1:0]                     port_wlb_rdata_i,
+  output logic       [axl_num_reqs(Cfg)-1:0]                     port_wlb_rd_valid_o,
+  output logic       [axl_num_reqs(Cfg)-1:0][AXL_WLB_IDX_W-1:0]  port_wlb_rd_slot_o,
+  input  axl_wline_t [axl_num_reqs(Cfg)-1:0]                     port_wlb_rdata_i,
   // to the banks (credited)
   output logic       [Cfg.num_banks-1:0]                     bank_req_valid_o,
   output axl_req_t   [Cfg.num_banks-1:0]                     bank_req_o,
@@ -52,7 +54,8 @@ module axl_req_xbar
   input  logic       [Cfg.num_banks-1:0][AXL_LAND_IDX_W-1:0] bank_land_free_idx_i
 );
 
-  localparam int unsigned NumPorts = Cfg.num_ports;
+  // Requesters: the subordinate ports, then the list prefetcher's internal requester
+  localparam int unsigned NumPorts = axl_num_reqs(Cfg);
   localparam int unsigned NumBanks = Cfg.num_banks;
   localparam int unsigned VoqCntW = $clog2(AXL_VOQ_DEPTH + 1);
   localparam int unsigned IqCntW = $clog2(AXL_BANK_IQ_DEPTH + 1);
@@ -60,8 +63,9 @@ module axl_req_xbar
   localparam int unsigned BankIdxW = axl_w(NumBanks);
   localparam int unsigned LandSlots = AXL_LAND_SLOTS;
 
-  `AXL_ELAB_CHECK(gen_chk_ports, (NumPorts >= 1) && (NumPorts <= AXL_MAX_PORTS),
-                  "axl_req_xbar: port count out of range")
+  `AXL_ELAB_CHECK(gen_chk_ports,
+                  (NumPorts >= 1) && (NumPorts <= AXL_MAX_REQS) && (Cfg.num_ports <= AXL_MAX_PORTS),
+                  "axl_req_xbar: requester count out of range")
   `AXL_ELAB_CHECK(gen_chk_banks, (NumBanks >= 1) && (NumBanks <= AXL_MAX_BANKS),
                   "axl_req_xbar: bank count out of range")
   `AXL_ELAB_CHECK(gen_chk_depth, (AXL_VOQ_DEPTH >= 2) && (AXL_BANK_IQ_DEPTH >= 2),
@@ -105,6 +109,21 @@ module axl_req_xbar
       aging_limit_q <= cfg_i.aging_limit;
     end
   end
+
+  // Weight of each requester; the internal requester has no weight register: weight 1.
+  logic [NumPorts-1:0][AXL_QOS_WEIGHT_W-1:0] req_weight;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_weight
+    if (p < AXL_MAX_PORTS) begin : gen_port_weight
+      assign req_weight[p] = qos_weight_q[p];
+    end else begin : gen_fixed_weight
+      assign req_weight[p] = AXL_QOS_WEIGHT_RST;
+    end
+  end
+
+  // Weights of ports a configuration does not have are not used.
+  logic unused_weight;
+  assign unused_weight = ^qos_weight_q;
 
   // Credit returns to the ports, one register per queue
   logic [NumPorts-1:0][NumBanks-1:0] port_credit_q;
@@ -194,7 +213,7 @@ module axl_req_xbar
         head_valid[p]  = !voq_empty[p][b] && (!wr_head[p][b]
                          || (land_avail[b] && (owner_q[p] == BankIdxW'(b))));
         head_qos[p]    = voq_head[p][b].req.qos;
-        head_weight[p] = qos_weight_q[p];
+        head_weight[p] = req_weight[p];
       end
     end
 

@@ -37,18 +37,20 @@ module axl_resp_xbar
   output logic       [Cfg.num_banks-1:0] bank_wack_ready_o,
   // to the port front ends (read data in the cycle of the grant, completions registered; always
   // accepted)
-  output logic       [Cfg.num_ports-1:0] port_rdata_valid_o,
-  output axl_rdata_t [Cfg.num_ports-1:0] port_rdata_o,
-  output logic       [Cfg.num_ports-1:0] port_wack_valid_o,
-  output axl_wack_t  [Cfg.num_ports-1:0] port_wack_o
+  output logic       [axl_num_reqs(Cfg)-1:0] port_rdata_valid_o,
+  output axl_rdata_t [axl_num_reqs(Cfg)-1:0] port_rdata_o,
+  output logic       [axl_num_reqs(Cfg)-1:0] port_wack_valid_o,
+  output axl_wack_t  [axl_num_reqs(Cfg)-1:0] port_wack_o
 );
 
-  localparam int unsigned NumPorts = Cfg.num_ports;
+  // Requesters: the subordinate ports, then the list prefetcher's internal requester
+  localparam int unsigned NumPorts = axl_num_reqs(Cfg);
   localparam int unsigned NumBanks = Cfg.num_banks;
   localparam int unsigned BankIdxW = axl_w(NumBanks);
 
-  `AXL_ELAB_CHECK(gen_chk_ports, (NumPorts >= 1) && (NumPorts <= AXL_MAX_PORTS),
-                  "axl_resp_xbar: port count out of range")
+  `AXL_ELAB_CHECK(gen_chk_ports,
+                  (NumPorts >= 1) && (NumPorts <= AXL_MAX_REQS) && (Cfg.num_ports <= AXL_MAX_PORTS),
+                  "axl_resp_xbar: requester count out of range")
   `AXL_ELAB_CHECK(gen_chk_banks, (NumBanks >= 1) && (NumBanks <= AXL_MAX_BANKS),
                   "axl_resp_xbar: bank count out of range")
 

@@ -4,10 +4,12 @@ rtl/pkg/axl_pkg.sv
 rtl/common/axl_sync.sv
 rtl/common/axl_cdc_hs.sv
 rtl/regs/axl_regs_pkg.sv
+rtl/pf/axl_list_pf_pkg.sv
 rtl/regs/axl_regs_apb.sv
 rtl/regs/axl_regs_cnt.sv
 rtl/regs/axl_regs_mnt.sv
 rtl/regs/axl_regs_pf.sv
+rtl/regs/axl_regs_lpf.sv
 rtl/regs/axl_regs_dec.sv
 rtl/regs/axl_regs_core.sv
 rtl/regs/axl_regs.sv

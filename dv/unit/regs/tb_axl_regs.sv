@@ -91,6 +91,8 @@ module tb_axl_regs;
   logic             mnt_cmd_ready;
   logic             sp_req_valid;
   logic [4:0]       sp_req_ways;
+  // List prefetcher contexts: not exercised here (List prefetcher chapter, its own tests)
+  axl_list_pf_pkg::axl_lpf_ctl_t [AXL_MAX_LPF_CTX-1:0] lpf_ctl;
 
   axl_regs #(
     .Cfg(Cfg)
@@ -118,6 +120,8 @@ module tb_axl_regs;
     .mnt_cmd_ready_i(mnt_cmd_ready),
     .sp_req_valid_o (sp_req_valid),
     .sp_req_ways_o  (sp_req_ways),
+    .lpf_ctl_o      (lpf_ctl),
+    .lpf_stat_i     ('0),
     .irq_err_o      (irq_err),
     .irq_maint_o    (irq_maint)
   );
@@ -443,7 +447,7 @@ module tb_axl_regs;
     rd_check(12'h1C0, 32'h0, 1'b1);
     rd_check(12'h11C, 32'h0, 1'b1);
     rd_check(12'h12C, 32'h0, 1'b1);
-    wr(12'h200, 32'h1, 4'hF, 1'b1);
+    wr(12'h280, 32'h1, 4'hF, 1'b1);  // list prefetcher group: beyond the contexts
     rd_check(12'hFFC, 32'h0, 1'b1);
     // read-only: refused, value unchanged
     wr(ID, 32'h0, 4'hF, 1'b1);
@@ -613,7 +617,8 @@ module tb_axl_regs;
     rd_check(IRQ_STATUS, 32'h1);
     if (irq_err !== 1'b0) fail("irq_err high while disabled");
     wr(IRQ_ENABLE, 32'hFFFF_FFFF);
-    rd_check(IRQ_ENABLE, 32'h3);
+    // bits 2 and 3 (list prefetcher) exist with list contexts
+    rd_check(IRQ_ENABLE, (Cfg.num_lpf_ctx != 0) ? 32'hF : 32'h3);
     core_cycles(2);
     if (irq_err !== 1'b1) fail("irq_err low while status and enable are set");
     if (irq_maint !== 1'b0) fail("irq_maint high without maintenance status");
