@@ -227,3 +227,138 @@ void axl_l2c_irq_ack(const axl_l2c_t *dev, uint32_t mask)
 {
   axl_l2c_write(dev, AXL_REG_IRQ_CLEAR, mask & (AXL_IRQ_ERR | AXL_IRQ_MAINT));
 }
+
+/* ---- list prefetcher ---- */
+
+static int axl_l2c_lpf_idle(const axl_l2c_t *dev, uint32_t ctx)
+{
+  uint32_t ctrl = axl_l2c_read(dev, AXL_REG_LPF_CTRL(ctx));
+  uint32_t st = axl_l2c_read(dev, AXL_REG_LPF_STATUS(ctx));
+
+  return (AXL_LPF_CTRL_MODE(ctrl) == AXL_LPF_MODE_OFF) && ((st & AXL_LPF_STATUS_REC_BUSY) == 0u);
+}
+
+static void axl_l2c_lpf_set_list(const axl_l2c_t *dev, uint32_t lo, uint32_t hi, uint32_t len,
+                                 uint64_t base, uint32_t lines)
+{
+  axl_l2c_write(dev, lo, (uint32_t)base & ~0x3Fu);
+  axl_l2c_write(dev, hi, (uint32_t)(base >> 32) & 0xFFu);
+  axl_l2c_write(dev, len, lines & 0xFFFFu);
+}
+
+static uint32_t axl_l2c_lpf_ctrl(const axl_l2c_lpf_cfg_t *cfg, uint32_t mode)
+{
+  uint32_t depth = (cfg->depth > AXL_LPF_DEPTH_MAX) ? AXL_LPF_DEPTH_MAX : cfg->depth;
+
+  return AXL_LPF_CTRL_MODE(mode) | AXL_LPF_CTRL_DEPTH(depth) | AXL_LPF_CTRL_PART(cfg->part);
+}
+
+static int axl_l2c_lpf_start(const axl_l2c_t *dev, uint32_t ctx, const axl_l2c_lpf_cfg_t *cfg,
+                             uint32_t mode)
+{
+  axl_l2c_write(dev, AXL_REG_LPF_FILTER(ctx), AXL_LPF_FILTER(cfg->ports, cfg->parts));
+  axl_l2c_write(dev, AXL_REG_LPF_CTRL(ctx), axl_l2c_lpf_ctrl(cfg, mode));
+  return 0;
+}
+
+int axl_l2c_lpf_record(const axl_l2c_t *dev, uint32_t ctx, const axl_l2c_lpf_cfg_t *cfg,
+                       uint64_t base, uint32_t len)
+{
+  if (!axl_l2c_lpf_idle(dev, ctx)) {
+    return -1;
+  }
+  axl_l2c_lpf_set_list(dev, AXL_REG_LPF_REC_BASE_LO(ctx), AXL_REG_LPF_REC_BASE_HI(ctx),
+                       AXL_REG_LPF_REC_LEN(ctx), base, len);
+  return axl_l2c_lpf_start(dev, ctx, cfg, AXL_LPF_MODE_RECORD);
+}
+
+int axl_l2c_lpf_replay(const axl_l2c_t *dev, uint32_t ctx, const axl_l2c_lpf_cfg_t *cfg,
+                       uint64_t base, uint32_t len)
+{
+  if (!axl_l2c_lpf_idle(dev, ctx)) {
+    return -1;
+  }
+  axl_l2c_lpf_set_list(dev, AXL_REG_LPF_PLAY_BASE_LO(ctx), AXL_REG_LPF_PLAY_BASE_HI(ctx),
+                       AXL_REG_LPF_PLAY_LEN(ctx), base, len);
+  return axl_l2c_lpf_start(dev, ctx, cfg, AXL_LPF_MODE_REPLAY);
+}
+
+int axl_l2c_lpf_rec_replay(const axl_l2c_t *dev, uint32_t ctx, const axl_l2c_lpf_cfg_t *cfg,
+                           uint64_t play_base, uint32_t play_len, uint64_t rec_base,
+                           uint32_t rec_len)
+{
+  if (!axl_l2c_lpf_idle(dev, ctx)) {
+    return -1;
+  }
+  axl_l2c_lpf_set_list(dev, AXL_REG_LPF_PLAY_BASE_LO(ctx), AXL_REG_LPF_PLAY_BASE_HI(ctx),
+                       AXL_REG_LPF_PLAY_LEN(ctx), play_base, play_len);
+  axl_l2c_lpf_set_list(dev, AXL_REG_LPF_REC_BASE_LO(ctx), AXL_REG_LPF_REC_BASE_HI(ctx),
+                       AXL_REG_LPF_REC_LEN(ctx), rec_base, rec_len);
+  return axl_l2c_lpf_start(dev, ctx, cfg, AXL_LPF_MODE_REC_PLAY);
+}
+
+int32_t axl_l2c_lpf_stop(const axl_l2c_t *dev, uint32_t ctx, uint32_t max_polls)
+{
+  uint32_t ctrl = axl_l2c_read(dev, AXL_REG_LPF_CTRL(ctx));
+  uint32_t n;
+
+  /* MODE to OFF keeps the other fields; RESUME reads 0. */
+  axl_l2c_write(dev, AXL_REG_LPF_CTRL(ctx), ctrl & ~AXL_LPF_CTRL_MODE(3u));
+  for (n = 0; n < max_polls; n++) {
+    if ((axl_l2c_read(dev, AXL_REG_LPF_STATUS(ctx)) & AXL_LPF_STATUS_REC_BUSY) == 0u) {
+      return (int32_t)axl_l2c_read(dev, AXL_REG_LPF_REC_POS(ctx));
+    }
+  }
+  return -2;
+}
+
+int axl_l2c_lpf_swap(const axl_l2c_t *dev, uint32_t ctx)
+{
+  uint32_t rec_lo, rec_hi, rec_pos, play_lo, play_hi, play_len, lines;
+
+  if (!axl_l2c_lpf_idle(dev, ctx)) {
+    return -1;
+  }
+  rec_lo = axl_l2c_read(dev, AXL_REG_LPF_REC_BASE_LO(ctx));
+  rec_hi = axl_l2c_read(dev, AXL_REG_LPF_REC_BASE_HI(ctx));
+  rec_pos = axl_l2c_read(dev, AXL_REG_LPF_REC_POS(ctx));
+  play_lo = axl_l2c_read(dev, AXL_REG_LPF_PLAY_BASE_LO(ctx));
+  play_hi = axl_l2c_read(dev, AXL_REG_LPF_PLAY_BASE_HI(ctx));
+  play_len = axl_l2c_read(dev, AXL_REG_LPF_PLAY_LEN(ctx));
+  /* recorded lines, the padded last line or the marker line included (a full list has none:
+   * the replay stops at its length) */
+  lines = rec_pos / AXL_LPF_ENTRIES_PER_LINE + 1u;
+  if (lines > axl_l2c_read(dev, AXL_REG_LPF_REC_LEN(ctx))) {
+    lines = axl_l2c_read(dev, AXL_REG_LPF_REC_LEN(ctx));
+  }
+  axl_l2c_write(dev, AXL_REG_LPF_PLAY_BASE_LO(ctx), rec_lo);
+  axl_l2c_write(dev, AXL_REG_LPF_PLAY_BASE_HI(ctx), rec_hi);
+  axl_l2c_write(dev, AXL_REG_LPF_PLAY_LEN(ctx), lines);
+  axl_l2c_write(dev, AXL_REG_LPF_REC_BASE_LO(ctx), play_lo);
+  axl_l2c_write(dev, AXL_REG_LPF_REC_BASE_HI(ctx), play_hi);
+  axl_l2c_write(dev, AXL_REG_LPF_REC_LEN(ctx), play_len);
+  return 0;
+}
+
+void axl_l2c_lpf_pause(const axl_l2c_t *dev, uint32_t ctx, int pause)
+{
+  uint32_t ctrl = axl_l2c_read(dev, AXL_REG_LPF_CTRL(ctx));
+
+  ctrl = pause ? (ctrl | AXL_LPF_CTRL_PAUSE) : (ctrl & ~AXL_LPF_CTRL_PAUSE);
+  axl_l2c_write(dev, AXL_REG_LPF_CTRL(ctx), ctrl);
+}
+
+uint32_t axl_l2c_lpf_status(const axl_l2c_t *dev, uint32_t ctx)
+{
+  return axl_l2c_read(dev, AXL_REG_LPF_STATUS(ctx));
+}
+
+void axl_l2c_lpf_read_counts(const axl_l2c_t *dev, uint32_t ctx, axl_l2c_lpf_count_t *cnt,
+                             int clear)
+{
+  cnt->matched = axl_l2c_read_count(dev, AXL_REG_LPF_MATCH_COUNT(ctx), clear);
+  cnt->unmatched = axl_l2c_read_count(dev, AXL_REG_LPF_NOMATCH_COUNT(ctx), clear);
+  cnt->skipped = axl_l2c_read_count(dev, AXL_REG_LPF_SKIP_COUNT(ctx), clear);
+  cnt->issued = axl_l2c_read_count(dev, AXL_REG_LPF_ISSUE_COUNT(ctx), clear);
+  cnt->dropped = axl_l2c_read_count(dev, AXL_REG_LPF_DROP_COUNT(ctx), clear);
+}

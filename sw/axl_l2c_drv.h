@@ -109,7 +109,49 @@ void     axl_l2c_part_read_counts(const axl_l2c_t *dev, uint32_t part, uint32_t 
 void     axl_l2c_read_err_log(const axl_l2c_t *dev, axl_l2c_err_t *log);
 void     axl_l2c_clear_err_log(const axl_l2c_t *dev);
 
-/* Interrupts: AXL_IRQ_ERR, AXL_IRQ_MAINT */
+/* List prefetcher (List prefetcher chapter). A list is len lines at a 64-byte aligned byte
+ * address base; ports and parts are the filter masks of the demand requests the context
+ * records and matches; part is the partition of its own list accesses and prefetches. */
+typedef struct {
+  uint32_t ports;   /* bit p: subordinate port p */
+  uint32_t parts;   /* bit i: partition i */
+  uint32_t part;    /* partition of the list traffic */
+  uint32_t depth;   /* entries prefetched after a match, 0 to 8 */
+} axl_l2c_lpf_cfg_t;
+
+typedef struct {
+  uint32_t matched;    /* demand accesses that matched a window entry */
+  uint32_t unmatched;  /* demand accesses that matched none */
+  uint32_t skipped;    /* list entries passed over by a later match */
+  uint32_t issued;     /* prefetches taken by a bank */
+  uint32_t dropped;    /* record entries dropped (write path busy) */
+} axl_l2c_lpf_count_t;
+
+/* Starts recording into the list (base, len lines). Returns -1 without writing when the
+ * context is not off or its last record is still being written, 0 otherwise. */
+int      axl_l2c_lpf_record(const axl_l2c_t *dev, uint32_t ctx, const axl_l2c_lpf_cfg_t *cfg,
+                            uint64_t base, uint32_t len);
+/* Starts replaying the list (base, len lines) from its first entry. Same returns. */
+int      axl_l2c_lpf_replay(const axl_l2c_t *dev, uint32_t ctx, const axl_l2c_lpf_cfg_t *cfg,
+                            uint64_t base, uint32_t len);
+/* Replays play_base and records the new sequence into rec_base at once. Same returns. */
+int      axl_l2c_lpf_rec_replay(const axl_l2c_t *dev, uint32_t ctx,
+                                const axl_l2c_lpf_cfg_t *cfg, uint64_t play_base,
+                                uint32_t play_len, uint64_t rec_base, uint32_t rec_len);
+/* Stops the context and waits until its record (if any) is written. Returns the number of
+ * entries recorded, or -2 when max_polls status reads did not see the writes complete. */
+int32_t  axl_l2c_lpf_stop(const axl_l2c_t *dev, uint32_t ctx, uint32_t max_polls);
+/* After a record-and-replay has been stopped: the recorded list becomes the play list (its
+ * length the recorded lines, end marker included) and the old play list the next record
+ * list, keeping its length. Returns -1 when the context is not off. */
+int      axl_l2c_lpf_swap(const axl_l2c_t *dev, uint32_t ctx);
+/* Pause (1) or continue (0) a running context; state and positions are kept. */
+void     axl_l2c_lpf_pause(const axl_l2c_t *dev, uint32_t ctx, int pause);
+uint32_t axl_l2c_lpf_status(const axl_l2c_t *dev, uint32_t ctx);
+void     axl_l2c_lpf_read_counts(const axl_l2c_t *dev, uint32_t ctx, axl_l2c_lpf_count_t *cnt,
+                                 int clear);
+
+/* Interrupts: AXL_IRQ_ERR, AXL_IRQ_MAINT, AXL_IRQ_LPF_DONE, AXL_IRQ_LPF_ERR */
 void     axl_l2c_irq_enable(const axl_l2c_t *dev, uint32_t mask);
 uint32_t axl_l2c_irq_status(const axl_l2c_t *dev);
 void     axl_l2c_irq_ack(const axl_l2c_t *dev, uint32_t mask);

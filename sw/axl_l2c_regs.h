@@ -145,6 +145,8 @@
 #define AXL_REG_IRQ_CLEAR       0x128u  /* write one to clear */
 #define AXL_IRQ_ERR             (1u << 0)
 #define AXL_IRQ_MAINT           (1u << 1)
+#define AXL_IRQ_LPF_DONE        (1u << 2)  /* a list context reached its end (irq_maint_o) */
+#define AXL_IRQ_LPF_ERR         (1u << 3)  /* a list read or write failed (irq_err_o) */
 
 /* ---- AxUSER of a request: {hint[1:0], partition[2:0]} ---- */
 #define AXL_USER(hint, part)    ((((uint32_t)(hint) & 0x3u) << 3) | ((uint32_t)(part) & 0x7u))
@@ -165,6 +167,51 @@
 #define AXL_REG_PART_HIT_COUNT(i)  (0x180u + 4u * (uint32_t)(i))  /* i = 0..7 */
 #define AXL_REG_PART_MISS_COUNT(i) (0x1A0u + 4u * (uint32_t)(i))
 
+/* ---- list prefetcher, context c (0 or 1) at 0x200 + 0x40 c ---- */
+#define AXL_LPF_CTX(c)              (0x200u + 0x40u * (uint32_t)(c))
+#define AXL_REG_LPF_CTRL(c)         (AXL_LPF_CTX(c) + 0x00u)
+#define AXL_REG_LPF_FILTER(c)       (AXL_LPF_CTX(c) + 0x04u)
+#define AXL_REG_LPF_REC_BASE_LO(c)  (AXL_LPF_CTX(c) + 0x08u)  /* address bits 31:6 */
+#define AXL_REG_LPF_REC_BASE_HI(c)  (AXL_LPF_CTX(c) + 0x0Cu)  /* address bits 39:32 */
+#define AXL_REG_LPF_REC_LEN(c)      (AXL_LPF_CTX(c) + 0x10u)  /* lines, bits 15:0 */
+#define AXL_REG_LPF_PLAY_BASE_LO(c) (AXL_LPF_CTX(c) + 0x14u)
+#define AXL_REG_LPF_PLAY_BASE_HI(c) (AXL_LPF_CTX(c) + 0x18u)
+#define AXL_REG_LPF_PLAY_LEN(c)     (AXL_LPF_CTX(c) + 0x1Cu)
+#define AXL_REG_LPF_STATUS(c)       (AXL_LPF_CTX(c) + 0x20u)  /* read only */
+#define AXL_REG_LPF_REC_POS(c)      (AXL_LPF_CTX(c) + 0x24u)  /* entries; writable while off */
+#define AXL_REG_LPF_PLAY_POS(c)     (AXL_LPF_CTX(c) + 0x28u)  /* entries; writable while off */
+#define AXL_REG_LPF_MATCH_COUNT(c)  (AXL_LPF_CTX(c) + 0x2Cu)  /* counters: any write clears */
+#define AXL_REG_LPF_NOMATCH_COUNT(c) (AXL_LPF_CTX(c) + 0x30u)
+#define AXL_REG_LPF_SKIP_COUNT(c)   (AXL_LPF_CTX(c) + 0x34u)
+#define AXL_REG_LPF_ISSUE_COUNT(c)  (AXL_LPF_CTX(c) + 0x38u)
+#define AXL_REG_LPF_DROP_COUNT(c)   (AXL_LPF_CTX(c) + 0x3Cu)
+
+#define AXL_LPF_MODE_OFF        0u
+#define AXL_LPF_MODE_RECORD     1u
+#define AXL_LPF_MODE_REPLAY     2u
+#define AXL_LPF_MODE_REC_PLAY   3u  /* replay the play list, record into the record list */
+#define AXL_LPF_CTRL_MODE(m)    ((uint32_t)(m) & 0x3u)
+#define AXL_LPF_CTRL_PAUSE      (1u << 2)
+#define AXL_LPF_CTRL_RESUME     (1u << 3)   /* with a start of a replay: keep PLAY_POS */
+#define AXL_LPF_CTRL_DEPTH(d)   (((uint32_t)(d) & 0xFu) << 8)   /* 0 to 8 */
+#define AXL_LPF_CTRL_PART(p)    (((uint32_t)(p) & 0x7u) << 12)  /* of list accesses, prefetches */
+#define AXL_LPF_DEPTH_MAX       8u
+#define AXL_LPF_FILTER(ports, parts) (((uint32_t)(ports) & 0xFu) | (((uint32_t)(parts) & 0xFFu) << 8))
+
+#define AXL_LPF_STATUS_REC_BUSY  (1u << 0)  /* recording, or writing the last lines */
+#define AXL_LPF_STATUS_PLAY_BUSY (1u << 1)
+#define AXL_LPF_STATUS_REC_END   (1u << 2)  /* the record list filled */
+#define AXL_LPF_STATUS_PLAY_END  (1u << 3)  /* the replay reached the end of its list */
+#define AXL_LPF_STATUS_RD_ERR    (1u << 4)
+#define AXL_LPF_STATUS_WR_ERR    (1u << 5)
+#define AXL_LPF_STATUS_PAUSED    (1u << 6)
+
+/* List entry in memory: eight 64-bit entries a line; bit 63 set for a line address in bits
+ * 33:0 (byte address >> 6), clear for the end of the list. */
+#define AXL_LPF_ENTRY_V          (1ull << 63)
+#define AXL_LPF_ENTRY(line_addr) (AXL_LPF_ENTRY_V | ((uint64_t)(line_addr) & 0x3FFFFFFFFull))
+#define AXL_LPF_ENTRIES_PER_LINE 8u
+
 /* ---- reset values ---- */
 #define AXL_RST_CTRL            0x00000001u
 #define AXL_RST_HASH_MASK0      0x84210842u
@@ -173,5 +220,6 @@
 #define AXL_RST_AGING_LIMIT     0x00000040u
 #define AXL_RST_SP_BASE_HI      0x000000FFu
 #define AXL_RST_PF_BOUNDARY     0x00000000u  /* 4 KiB */
+#define AXL_RST_LPF_CTRL        0x00000400u  /* off, depth 4 */
 
 #endif /* AXL_L2C_REGS_H */

@@ -151,7 +151,10 @@ line ``n`` in half ``n mod 2``; a half is free when the head (``PLAY_POS``) has 
 entry of its line. Each free half is refilled with the next list line by a read of the internal
 requester. When the reader issues the read of list line ``n``, it also sends a prefetch of list
 line ``n + 1`` (if ``n + 1 < PLAY_LEN``) into the issue queue, so that the next list read
-usually hits in the cache. Reading stops at ``PLAY_LEN`` lines and after a line that holds an
+usually hits in the cache (that prefetch is skipped when the previous one still waits for the
+issue queues). A ring half has at most one read in flight; reads still in flight at a start
+are answered into nothing (their data is dropped), so a new run never sees an older run's
+lines. Reading stops at ``PLAY_LEN`` lines and after a line that holds an
 end-of-list marker. A read answered with SLVERR or DECERR (either half) sets STATUS.RD_ERR,
 raises LPF_ERR and ends the context (replay and record; record flushes as on a stop). The data
 of a half line lands in the ring in the cycle after it arrives.
@@ -183,9 +186,10 @@ replay that never matches its last entries does not end by itself; software stop
 Prefetch issue: the prefetch pointer ``q`` (list index) starts at the head; when the head moves
 past it, ``q := h``. The entry ``q`` is issued when ``h <= q < h + DEPTH``, ``q < E`` and entry
 ``q`` is loaded; it goes to the issue queue of its bank (the bank hash of its line address with
-``cfg.hash_mask``) and ``q`` advances. One prefetch per context per cycle at most; the contexts
-share the issue queues in round-robin order. A full issue queue holds the context's pointer
-(the entry waits, later entries wait behind it). So after a match the next ``DEPTH`` entries are
+``cfg.hash_mask``) and ``q`` advances. One prefetch enters the issue queues per cycle over all
+contexts: the sources (each context's window pointer and its reader's list-line prefetch) take
+turns round-robin among those whose bank queue has room. A full issue queue holds the context's
+pointer (the entry waits, later entries wait behind it). So after a match the next ``DEPTH`` entries are
 prefetched; ``DEPTH`` 0 matches and counts but issues nothing. The partition of a prefetch is
 ``CTRL.PART`` of its context. ``ISSUE_COUNT`` counts the context's prefetches taken by a bank
 (the handshake at the bank's prefetch input), list-line prefetches of the reader included.
@@ -193,9 +197,10 @@ prefetched; ``DEPTH`` 0 matches and counts but issues nothing. The partition of 
 Record-and-replay (mode 3): both of the above at once, the record list and the play list being
 different lists. When the replay ends, the record continues until its own end or a stop. To
 let the new list take over, software stops the context, waits for REC_BUSY to fall, then swaps
-the lists: the new play list is the old record list with length ``ceil(REC_POS / 8)`` lines
-(the marker line included when it was written), and the next record list is the old play list
-(driver call ``axl_lpf_swap``), and starts mode 3 again.
+the lists: the new play list is the old record list with length ``REC_POS / 8 + 1`` lines, at
+most ``REC_LEN`` (the padded last line or the marker line included), and the next record list
+is the old play list with its length (driver call ``axl_l2c_lpf_swap``), and starts mode 3
+again.
 
 Prefetch path to the banks
 --------------------------
@@ -433,9 +438,20 @@ matches and counts of each cycle as in Replay; ``end_o`` when ``head >= E`` with
 ``line_req_o`` names line ``n`` only while half ``n mod 2`` is free and ``n < len_i`` and no
 marker has been loaded; ``pf_la_o`` is always the line address of entry ``q`` under the issue
 rule; the counter pulses are those of the cycle before. ``start_i`` wins over every other input.
-A fill of a half that the window does not expect (a half not requested) is ignored. Assertions:
-fill only into a requested half, at most two fills per requested line, head never decreases
-between starts, the issue pointer stays within ``[head, head + 8]``.
+A fill of a half that the window does not expect (a half not requested, or a half line already
+received) is ignored. Assertions: the head never decreases between starts and moves at most 8
+entries a cycle, the issue pointer stays within ``[head, head + 8]``, ``line_req_take_i`` only
+with ``line_req_o``, ``pf_ready_i`` only with ``pf_valid_o``.
+
+Software
+--------
+
+``sw/axl_l2c_regs.h`` names the group (``AXL_REG_LPF_*(c)``, fields, status bits, the entry
+format); ``sw/axl_l2c_drv.h`` has ``axl_l2c_lpf_record``, ``axl_l2c_lpf_replay``,
+``axl_l2c_lpf_rec_replay`` (start a mode with a list, filter, depth and partition),
+``axl_l2c_lpf_stop`` (stop and wait for the record's writes; returns REC_POS),
+``axl_l2c_lpf_swap``, ``axl_l2c_lpf_pause``, ``axl_l2c_lpf_status`` and
+``axl_l2c_lpf_read_counts``.
 
 Verification
 ------------
