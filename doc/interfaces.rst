@@ -658,15 +658,16 @@ Unit port lists
      input  logic clk_i,
      input  logic rst_ni,
      input  axl_reg_cfg_t                                      cfg_i,
-     // from the port front ends
-     input  logic       [Cfg.num_ports-1:0]                     port_req_valid_i,
-     input  logic       [Cfg.num_ports-1:0][AXL_BANK_IDX_W-1:0] port_req_bank_i,
-     input  axl_req_t   [Cfg.num_ports-1:0]                     port_req_i,
-     output logic       [Cfg.num_ports-1:0][Cfg.num_banks-1:0]  port_req_credit_o,
-     // write line buffer read ports of the front ends
-     output logic       [Cfg.num_ports-1:0]                     port_wlb_rd_valid_o,
-     output logic       [Cfg.num_ports-1:0][AXL_WLB_IDX_W-1:0]  port_wlb_rd_slot_o,
-     input  axl_wline_t [Cfg.num_ports-1:0]                     port_wlb_rdata_i,
+     // from the requesters: the port front ends, then the list prefetcher's internal
+     // requester at axl_lpf_req_idx(Cfg) (NR = axl_num_reqs(Cfg))
+     input  logic       [NR-1:0]                                port_req_valid_i,
+     input  logic       [NR-1:0][AXL_BANK_IDX_W-1:0]            port_req_bank_i,
+     input  axl_req_t   [NR-1:0]                                port_req_i,
+     output logic       [NR-1:0][Cfg.num_banks-1:0]             port_req_credit_o,
+     // write line buffer read ports of the requesters
+     output logic       [NR-1:0]                                port_wlb_rd_valid_o,
+     output logic       [NR-1:0][AXL_WLB_IDX_W-1:0]             port_wlb_rd_slot_o,
+     input  axl_wline_t [NR-1:0]                                port_wlb_rdata_i,
      // to the banks
      output logic       [Cfg.num_banks-1:0]                     bank_req_valid_o,
      output axl_req_t   [Cfg.num_banks-1:0]                     bank_req_o,
@@ -689,12 +690,12 @@ Unit port lists
      input  logic       [Cfg.num_banks-1:0] bank_wack_valid_i,
      input  axl_wack_t  [Cfg.num_banks-1:0] bank_wack_i,
      output logic       [Cfg.num_banks-1:0] bank_wack_ready_o,
-     // to the port front ends (read data in the grant cycle, completions registered; always
-     // accepted)
-     output logic       [Cfg.num_ports-1:0] port_rdata_valid_o,
-     output axl_rdata_t [Cfg.num_ports-1:0] port_rdata_o,
-     output logic       [Cfg.num_ports-1:0] port_wack_valid_o,
-     output axl_wack_t  [Cfg.num_ports-1:0] port_wack_o
+     // to the requesters, NR = axl_num_reqs(Cfg) (read data in the grant cycle, completions
+     // registered; always accepted)
+     output logic       [NR-1:0]            port_rdata_valid_o,
+     output axl_rdata_t [NR-1:0]            port_rdata_o,
+     output logic       [NR-1:0]            port_wack_valid_o,
+     output axl_wack_t  [NR-1:0]            port_wack_o
    );
 
    module axl_bank #(
@@ -748,6 +749,10 @@ Unit port lists
      output logic                              pf_evt_valid_o,
      output axl_pf_evt_t                       pf_evt_o,
      output logic                              pf_pause_o,
+     // list prefetcher: demand hits and misses of the subordinate ports (valid pulse,
+     // registered one cycle after S3, beside pf_evt)
+     output logic                              dem_evt_valid_o,
+     output axl_dem_evt_t                      dem_evt_o,
      // maintenance engine and partition control
      input  logic                              mnt_valid_i,
      input  axl_mnt_op_t                       mnt_op_i,

@@ -24,6 +24,15 @@ set whose tag exceeds ``AXL_MAX_TAG_W`` is rejected at elaboration.
 Request crossbar
 ----------------
 
+Requesters. Both crossbars serve ``axl_num_reqs(Cfg)`` requesters: the subordinate ports
+``0`` to ``NumPorts-1`` and, when the configuration has list contexts, the list prefetcher's
+internal requester at ``axl_lpf_req_idx(Cfg)`` (List prefetcher chapter). The internal
+requester is one more port everywhere below: its own queues per bank, its credits, its write
+line buffer read port (served from the list prefetcher's record flops), its read data and
+completion outputs. Its weighted round-robin weight is fixed at 1 (``QOS_WEIGHT`` has fields for
+the subordinate ports only) and its requests carry ``qos`` 0, so the aging limit is what bounds
+its wait under heavy port traffic. "Port" below means any requester.
+
 Structure
 ~~~~~~~~~
 

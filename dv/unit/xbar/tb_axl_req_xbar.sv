@@ -20,8 +20,15 @@ module tb_axl_req_xbar;
 
   parameter string Preset = "gateway";
   localparam axl_cfg_t Cfg = axl_preset(Preset);
-  localparam int NP = Cfg.num_ports;
+  // Requesters: the subordinate ports, then the list prefetcher's internal requester, whose
+  // arbitration weight is fixed at 1 (Interfaces, Next-release links; List prefetcher chapter)
+  localparam int NP = axl_num_reqs(Cfg);
   localparam int NB = Cfg.num_banks;
+
+  // Phase 3 weight of requester p: p + 1 for a port, 1 for the internal requester
+  function automatic int weight_of(int p);
+    return (p < AXL_MAX_PORTS) ? p + 1 : 1;
+  endfunction
   localparam int VoqDepth = AXL_VOQ_DEPTH;
   localparam int IqDepth = AXL_BANK_IQ_DEPTH;
   localparam int WatchdogCycles = 200000;
@@ -382,8 +389,8 @@ module tb_axl_req_xbar;
       cfg_next.aging_limit = 8'd255;
       wsum = 0;
       for (int p = 0; p < NP; p++) begin
-        cfg_next.qos_weight[p] = 4'(p + 1);
-        wsum += p + 1;
+        if (p < AXL_MAX_PORTS) cfg_next.qos_weight[p] = 4'(p + 1);
+        wsum += weight_of(p);
         send_pct[p] = 100;
       end
       run(20);
@@ -391,12 +398,12 @@ module tb_axl_req_xbar;
       run(50 * wsum);
       for (int p = 0; p < NP; p++) begin
         int expect_n;
-        expect_n = 50 * (p + 1);
+        expect_n = 50 * weight_of(p);
         if (grants_phase[p] < expect_n - 4 || grants_phase[p] > expect_n + 4) begin
           fail($sformatf(
                "wrr: port %0d weight %0d got %0d grants, expected about %0d",
                p,
-               p + 1,
+               weight_of(p),
                grants_phase[p],
                expect_n
                ));
@@ -411,7 +418,7 @@ module tb_axl_req_xbar;
       phase_reset();
       cfg_next.aging_limit = 8'd20;
       for (int p = 0; p < NP; p++) begin
-        cfg_next.qos_weight[p] = 4'd1;
+        if (p < AXL_MAX_PORTS) cfg_next.qos_weight[p] = 4'd1;
         qos_fixed[p] = 4 * p + 1;
         send_pct[p]  = 100;
       end
@@ -438,7 +445,7 @@ module tb_axl_req_xbar;
         default: cfg_next.aging_limit = 8'd64;
       endcase
       for (int p = 0; p < NP; p++) begin
-        cfg_next.qos_weight[p] = 4'($urandom_range(0, 15));
+        if (p < AXL_MAX_PORTS) cfg_next.qos_weight[p] = 4'($urandom_range(0, 15));
         send_pct[p]       = $urandom_range(30, 100);
       end
       for (int b = 0; b < NB; b++) pop_pct[b] = $urandom_range(20, 100);

@@ -22,7 +22,8 @@ module tb_axl_req_xbar_wdata;
 
   parameter string Preset = "gateway";
   localparam axl_cfg_t Cfg = axl_preset(Preset);
-  localparam int NP = Cfg.num_ports;
+  // Requesters: the subordinate ports, then the list prefetcher's internal requester
+  localparam int NP = axl_num_reqs(Cfg);
   localparam int NB = Cfg.num_banks;
   localparam int VoqDepth = AXL_VOQ_DEPTH;
   localparam int IqDepth = AXL_BANK_IQ_DEPTH;
