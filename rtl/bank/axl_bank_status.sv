@@ -199,6 +199,8 @@ module axl_bank_status
       pf_evt_q.la   <= dem_req_i.la;
       pf_evt_q.part <= dem_req_i.part;
       pf_evt_q.hint <= dem_req_i.hint;
+      // Loaded by every demand access (the valid excludes the internal requester's), so the
+      // partition is also that of the evt_hit and evt_miss pulses of the same cycle.
       dem_evt_q.hit  <= dem_hit_i;
       dem_evt_q.la   <= dem_req_i.la;
       dem_evt_q.port <= dem_req_i.port;

@@ -87,7 +87,7 @@ module axl_list_pf_pack
   logic [PosW-1:0]      len_entries;
   logic [PosW:0]        lim;        // entries left before the list end
   logic                 cur_half;
-  logic [EIdxW:0]       room;       // free ring entries from c on (0 to 16)
+  logic [EIdxW+1:0]     room;       // free ring entries from c on (0 to 16)
   logic [NumEvt-1:0][CntW-1:0] rank;  // position of an entry among the valid ones
   logic [CntW-1:0]      n_valid;
   logic [CntW-1:0]      n_fit;      // entries within the list end
@@ -101,9 +101,9 @@ module axl_list_pf_pack
   always_comb begin : room_calc
     room = '0;
     if (half_q[cur_half] == HALF_FREE) begin
-      room = (EIdxW + 1)'(AXL_LPF_ENTRIES) - (EIdxW + 1)'(pos_q[EIdxW-1:0]);
+      room = (EIdxW + 2)'(AXL_LPF_ENTRIES) - (EIdxW + 2)'(pos_q[EIdxW-1:0]);
       if (half_q[!cur_half] == HALF_FREE) begin
-        room = room + (EIdxW + 1)'(AXL_LPF_ENTRIES);
+        room = room + (EIdxW + 2)'(AXL_LPF_ENTRIES);
       end
     end
   end
@@ -119,7 +119,7 @@ module axl_list_pf_pack
   end
 
   assign n_fit = ((PosW + 1)'(n_valid) < lim) ? n_valid : CntW'(lim);
-  assign n_acc = ((EIdxW + 1)'(n_fit) < room) ? n_fit : CntW'(room);
+  assign n_acc = ((EIdxW + 2)'(n_fit) < room) ? n_fit : CntW'(room);
 
   always_comb begin : accept
     for (int e = 0; e < NumEvt; e++) begin

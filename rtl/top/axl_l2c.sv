@@ -717,6 +717,11 @@ module axl_l2c
     unit_status.mnt            = mnt_status;
     unit_status.sp             = sp_status;
     unit_status.scrub_pass     = scrub_pass;
+    // The demand event payload is loaded by every demand access, the internal requester's
+    // too, in the cycle of its evt_hit or evt_miss pulse: its partition is theirs.
+    for (int b = 0; b < int'(NB); b++) begin
+      unit_status.evt_dem_part[b] = dem_evt[b].part;
+    end
   end
 
   // ---------------------------------------------------------------------------------------------
