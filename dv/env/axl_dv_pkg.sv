@@ -111,5 +111,12 @@ package axl_dv_pkg;
   `include "axl_test_excl_fill_err.sv"
   `include "axl_test_scrub_ue.sv"
   `include "axl_test_sp_lock.sv"
+  `include "axl_test_lpf_base.sv"
+  `include "axl_test_lpf_record.sv"
+  `include "axl_test_lpf_replay.sv"
+  `include "axl_test_lpf_perturb.sv"
+  `include "axl_test_lpf_rd_err.sv"
+  `include "axl_test_lpf_counters.sv"
+  `include "axl_test_lpf_swap.sv"
 
 endpackage

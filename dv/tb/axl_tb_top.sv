@@ -1085,6 +1085,36 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      "lpf_record": begin
+        axl_test_lpf_record x;
+        x = new(env);
+        t = x;
+      end
+      "lpf_replay": begin
+        axl_test_lpf_replay x;
+        x = new(env);
+        t = x;
+      end
+      "lpf_perturb": begin
+        axl_test_lpf_perturb x;
+        x = new(env);
+        t = x;
+      end
+      "lpf_rd_err": begin
+        axl_test_lpf_rd_err x;
+        x = new(env);
+        t = x;
+      end
+      "lpf_counters": begin
+        axl_test_lpf_counters x;
+        x = new(env);
+        t = x;
+      end
+      "lpf_swap": begin
+        axl_test_lpf_swap x;
+        x = new(env);
+        t = x;
+      end
       default: begin
         $display("TEST FAILED %s: unknown test name", test_name);
         $finish;

@@ -13,6 +13,16 @@
 //            the random traffic; the test then requires PF_ISSUED_COUNT > 0 at the end.
 //            +PF_ENABLE=0 or 1 writes CTRL.PF_ENABLE first; with 0 it requires
 //            PF_ISSUED_COUNT = 0 (nothing is prefetched while disabled).
+//            +LPF_CTX=n: the first n list contexts (at most the configured ones) run beside the
+//            traffic (List prefetcher chapter): context 0 in RECORD_REPLAY, filter every port,
+//            playing a list of 256 random lines of the ports' ranges that software placed in
+//            memory before (so its prefetches race with the writes of the same lines) and
+//            recording into a list of its own, random DEPTH; halfway through it is stopped,
+//            its record flushed and the lists swapped (the record list becomes the play list),
+//            and it starts again; context 1 records the misses of port 1. The lists lie in a
+//            region no port accesses. At the end every context is stopped and must end its
+//            flush, none may report a list read or write error, and context 0 must have
+//            matched some events. Data by the scoreboards, as always.
 // Latency  : DRAM model latency 40 cycles.
 // Handshake: checks by the scoreboards and the final read-back.
 // -----------------------------------------------------------------------------------------------
@@ -27,6 +37,26 @@ class axl_test_rand_mixed extends axl_test_base;
   int          pf_enable     = -1;  // CTRL.PF_ENABLE written first when 0 or 1 (+PF_ENABLE)
   localparam bit [11:0] R_CTRL = 12'h018;
   localparam bit [11:0] R_PF_ISSUED = 12'h14C;
+  // List prefetcher contexts (+LPF_CTX): registers of context c at 0x200 + 0x40 * c
+  int unsigned lpf_ctx = 0;
+  localparam bit [39:0] LPF_LISTS = 40'h00_0700_0000;  // no port accesses this region
+  localparam int unsigned LPF_PLAY_N = 256;  // entries of the list placed in memory
+  localparam int unsigned LPF_REC_LEN = 64;  // record list lines
+  localparam bit [11:0] R_LPF = 12'h200;
+  localparam bit [11:0] O_LPF_CTRL = 12'h00;
+  localparam bit [11:0] O_LPF_FILTER = 12'h04;
+  localparam bit [11:0] O_LPF_REC_LO = 12'h08;
+  localparam bit [11:0] O_LPF_REC_HI = 12'h0C;
+  localparam bit [11:0] O_LPF_REC_LEN = 12'h10;
+  localparam bit [11:0] O_LPF_PLAY_LO = 12'h14;
+  localparam bit [11:0] O_LPF_PLAY_HI = 12'h18;
+  localparam bit [11:0] O_LPF_PLAY_LEN = 12'h1C;
+  localparam bit [11:0] O_LPF_STATUS = 12'h20;
+  localparam bit [11:0] O_LPF_REC_POS = 12'h24;
+  localparam bit [11:0] O_LPF_MATCH = 12'h2C;
+  localparam bit [31:0] LPF_REC_BUSY = 32'h01;
+  localparam bit [31:0] LPF_ERRS = 32'h30;  // RD_ERR, WR_ERR
+  int unsigned lpf_depth;
 
   function new(axl_env e, string test_name = "rand_mixed");
     super.new(test_name, e);
@@ -74,14 +104,107 @@ class axl_test_rand_mixed extends axl_test_base;
     wait (n_done == int'(NP));
   endtask
 
+  // List prefetcher context registers
+  function bit [11:0] lpf_reg(int c, bit [11:0] off);
+    return R_LPF + 12'(64 * c) + off;
+  endfunction
+
+  task lpf_list_regs(int c, bit [11:0] lo, bit [39:0] base, int unsigned len);
+    reg_write(lpf_reg(c, lo), {base[31:6], 6'd0});
+    reg_write(lpf_reg(c, lo + 12'h4), 32'(base[39:32]));
+    reg_write(lpf_reg(c, lo + 12'h8), 32'(len));
+  endtask
+
+  // Stop context c and wait for its record flush (REC_BUSY 0)
+  task lpf_stop(int c);
+    bit [31:0] st;
+    longint    t0;
+    reg_write(lpf_reg(c, O_LPF_CTRL), 32'(lpf_depth) << 8);
+    t0 = env.cycle();
+    do begin
+      env.wait_cycles(16);
+      reg_read(lpf_reg(c, O_LPF_STATUS), st);
+    end while ((st & LPF_REC_BUSY) != 0 && env.cycle() - t0 < 100000);
+    check((st & LPF_REC_BUSY) == 0, $sformatf("list context %0d: record flush not complete", c));
+    check((st & LPF_ERRS) == 0, $sformatf("list context %0d: LPF_STATUS 0x%02h (error)", c, st));
+  endtask
+
+  // The play list of context 0 in memory: random lines of the ports' ranges, then a marker
+  function void lpf_place_list(bit [39:0] base);
+    bit [63:0]   v;
+    bit [39:0]   a;
+    int unsigned p;
+    int unsigned m;
+    for (int unsigned i = 0; i < (LPF_PLAY_N / 8 + 1) * 8; i++) begin
+      p = $urandom_range(int'(NP) - 1, 0);
+      if ($urandom_range(99, 0) < 70) a = shared_base + 40'($urandom_range(255, 0)) * 64;
+      else a = priv_base + 40'(p) * priv_size + 40'($urandom_range(1023, 0)) * 64;
+      v = (i < LPF_PLAY_N) ? {1'b1, 29'd0, a[39:6]} : 64'd0;
+      m = mctl.mport_of(base[39:6] + 34'(i / 8));
+      for (int k = 0; k < 8; k++) env.dram[m].poke(base + 40'(8 * i + k), v[8*k+:8]);
+    end
+  endfunction
+
+  task lpf_start();
+    lpf_depth = $urandom_range(8, 1);
+    lpf_place_list(LPF_LISTS);
+    for (int c = 0; c < int'(lpf_ctx); c++) begin
+      lpf_list_regs(c, O_LPF_REC_LO, LPF_LISTS + 40'h1_0000 * 40'(c + 1), LPF_REC_LEN);
+      if (c == 0) begin
+        lpf_list_regs(0, O_LPF_PLAY_LO, LPF_LISTS, LPF_PLAY_N / 8 + 1);
+        reg_write(lpf_reg(0, O_LPF_FILTER), 32'h0000_FF0F);
+        reg_write(lpf_reg(0, O_LPF_CTRL), 32'h3 | (32'(lpf_depth) << 8));
+      end else begin
+        reg_write(lpf_reg(c, O_LPF_FILTER), 32'h0000_FF02);
+        reg_write(lpf_reg(c, O_LPF_CTRL), 32'h1 | (32'(lpf_depth) << 8));
+      end
+    end
+  endtask
+
+  // Halfway: stop context 0, swap its lists (play the list it recorded), start again
+  task lpf_swap();
+    bit [31:0] pos;
+    bit [31:0] matched;
+    env.wait_cycles(int'(n_per_port) * 20);
+    lpf_stop(0);
+    reg_read(lpf_reg(0, O_LPF_MATCH), matched);
+    reg_read(lpf_reg(0, O_LPF_REC_POS), pos);
+    $display("%s: list context 0 before the swap: %0d matched, %0d recorded", name, matched, pos);
+    check(matched > 0, "list context 0 matched no event of its play list");
+    lpf_list_regs(0, O_LPF_PLAY_LO, LPF_LISTS + 40'h1_0000, (pos + 7) / 8 + 1);
+    lpf_list_regs(0, O_LPF_REC_LO, LPF_LISTS, LPF_REC_LEN);
+    reg_write(lpf_reg(0, O_LPF_CTRL), 32'h3 | (32'(lpf_depth) << 8));
+  endtask
+
+  task lpf_finish();
+    bit [31:0] pos;
+    for (int c = 0; c < int'(lpf_ctx); c++) begin
+      lpf_stop(c);
+      reg_read(lpf_reg(c, O_LPF_REC_POS), pos);
+      $display("%s: list context %0d recorded %0d entries (DEPTH %0d)", name, c, pos, lpf_depth);
+    end
+  endtask
+
   virtual task body();
     bit [31:0] issued;
     void'($value$plusargs("PF_STREAM_PCT=%d", pf_stream_pct));
     void'($value$plusargs("PF_ENABLE=%d", pf_enable));
+    void'($value$plusargs("LPF_CTX=%d", lpf_ctx));
+    if (lpf_ctx > DV_CFG.num_lpf_ctx) lpf_ctx = DV_CFG.num_lpf_ctx;
     set_backpressure(60, 60, 20);
     set_dram(40, 1'b1, 70);
     if (pf_enable == 0 || pf_enable == 1) reg_write(R_CTRL, 32'(pf_enable));
-    all_ports();
+    if (lpf_ctx > 0) begin
+      lpf_start();
+      fork
+        lpf_swap();
+        all_ports();
+      join
+      env.wait_idle();
+      lpf_finish();
+    end else begin
+      all_ports();
+    end
     if (pf_stream_pct > 0 || pf_enable == 0) begin
       env.wait_idle();
       reg_read(R_PF_ISSUED, issued);
