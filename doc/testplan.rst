@@ -556,6 +556,70 @@ stress_reset        stress with rst_ni asserted once under traffic in the second
                     reference model and the test's state restart from reset values;
                     the phase resumes with new error lines and way masks; later phases
                     and the read-back correct
+lpf_record          List prefetcher, record. Every access to a never-touched line, one
+                    line per 4 KiB page, so each is a demand miss by construction and no
+                    stream prefetch reaches another. Port 0 sends 100 serial accesses
+                    (whole-line and narrow reads, partial writes; a fifth in a partition
+                    the filter excludes) while the other ports miss on their own lines;
+                    RECORD to REPLAY and a REC_POS write while running are refused; after
+                    the stop REC_BUSY falls, LPF_DONE and irq_maint_o rise, REC_POS is the
+                    filtered count, nothing is dropped or matched. The expected list (V
+                    set, zero padding, an all-zero line at a line end) is entered into the
+                    reference model and all 32 list lines are read back (written lines
+                    and untouched lines checked by the scoreboard). A 2-line list fills
+                    after 16 entries (REC_END, LPF_DONE, no marker); REC_LEN 0 ends at the
+                    start. The final clean compares the lists' DRAM image
+lpf_replay          List prefetcher figure (Gateway, 100-cycle memory, CTRL.PF_ENABLE 0):
+                    512 distinct never-touched lines read by port 0, partition 1, one
+                    whole-line read at a time, 16 idle cycles after each last R beat.
+                    Pass 1 records (REC_POS 512; the list of 64 lines and its marker line
+                    entered into the model), whole-cache clean and invalidate, pass 2
+                    replays (DEPTH 8, first demand 400 cycles after the start). Figure:
+                    PART_HIT_COUNT1 / (HIT + MISS) over pass 2 and the share of reads of
+                    at most 20 cycles AR to first R, both at least 80% on Gateway,
+                    reported elsewhere. MATCH + NOMATCH equals the events; the exact
+                    replay matches 512, ends at entry 512 (PLAY_END, LPF_DONE). Counters
+                    against the sequence model of the window are printed
+lpf_perturb         lpf_replay with pass 2 on the sequence with 5% of the addresses
+                    removed (never two adjacent, never the last) and 5% new lines
+                    inserted; target at least 60% on Gateway
+lpf_rd_err          lists placed in the DRAM models, SLVERR on one list line. REPLAY with
+                    the error on line 1: the context ends (RD_ERR, PLAY_BUSY 0),
+                    IRQ_STATUS.LPF_ERR and irq_err_o (its enable alone) rise and clear
+                    with IRQ_CLEAR, no entry of lines 1 to 3 is fetched, later events are
+                    not counted. RECORD_REPLAY with the error on line 3: 16 matched reads
+                    recorded, the record flushes after the error (REC_POS 16; the list of
+                    16 entries and an all-zero line read back through the model)
+lpf_counters        a list of 40 lines written by software through port 0 with a marker
+                    (V = 0 and an address) and a valid entry after it; a changed sequence
+                    (two adjacent and one single removal, two insertions, a repeat, an
+                    entry twelve ahead, an entry four ahead out of order), 200 idle cycles
+                    apart, on the last port alone. MATCH, NOMATCH, SKIP and PLAY_POS
+                    against the sequence model of the window; ISSUE = entries the model's
+                    pointer issues (DEPTH 4) + 6 list-line prefetches; every entry issued
+                    or read fetched from memory once, the others and those at and after
+                    the marker never; PLAY_END and LPF_DONE at entry 40, events after the
+                    end not counted. Pause (PAUSED, events not taken) and continue; stop,
+                    PLAY_POS write and a start with RESUME to the end, each against the
+                    model
+lpf_swap            RECORD of 96 lines into list A; clean and invalidate; RECORD_REPLAY
+                    playing A and recording B on the sequence with 10% removed and 10%
+                    inserted (every event a miss or a match by construction, so B must
+                    equal the changed sequence: REC_POS and B read back through the
+                    model); lists swapped (play B, record A), clean and invalidate,
+                    RECORD_REPLAY again: A equals the sequence, the replay of B ends. Hit
+                    figures of both passes reported
+lpf_drop            RECORD with every port sending 150 single-beat misses, 32 open, no
+                    think time: REC_POS + DROP_COUNT equals the misses; the list cleaned to
+                    memory holds REC_POS distinct valid entries of lines sent, then zeros.
+                    The number of drops is reported
+rand_mixed +LPF_CTX seed 4 on every preset: list context 0 in RECORD_REPLAY (every port,
+                    random DEPTH) playing a list of random lines of the ports' ranges
+                    placed in memory before, so its prefetches race with the writes;
+                    halfway stopped, flushed, lists swapped and restarted; context 1
+                    (Gateway) records port 1. The scoreboards check data only; every
+                    context must end its flush without a list error and context 0 must
+                    have matched events
 =================== ===================================================================
 
 End-of-test image compare
@@ -869,6 +933,12 @@ performance: prefetch, 90% hits after four       perf_prefetch
 lines of eight streams
 stream prefetcher: adaptive depth under the      pf_adapt; unit testbench tb_axl_prefetcher
 budget, throttle on MSHR shortage                (below); pf_throttle
+next release: list prefetcher records and        lpf_record, lpf_drop, lpf_replay,
+replays miss sequences (record, replay, window   lpf_perturb, lpf_counters, lpf_swap,
+tolerance, swap, list end, errors, counters,     lpf_rd_err, rand_mixed +LPF_CTX; unit
+interrupts)                                      testbench tb_axl_list_pf_window (below)
+List prefetcher chapter figures: replay 80%,     lpf_replay, lpf_perturb (Gateway)
+perturbed replay 60%
 performance: 64 AtomicLoad-adds, one per four    perf_atomic
 cycles
 errors: FIXED, aperture, downstream              err_fixed, err_aperture, err_dram

@@ -34,6 +34,25 @@ class axl_cov_points;
     FOUND_NUM = 3
   } found_e;
 
+  // List prefetcher: what the tests did and saw (List prefetcher chapter)
+  typedef enum int {
+    LPF_START_RECORD = 0,  // a context started in RECORD
+    LPF_START_REPLAY = 1,  // in REPLAY
+    LPF_START_REC_REPLAY = 2,  // in RECORD_REPLAY
+    LPF_PAUSE = 3,  // PAUSE set while a mode runs
+    LPF_RESUME = 4,  // a replay started with RESUME
+    LPF_SWAP = 5,  // record and play lists swapped after a record-and-replay pass
+    LPF_REC_END = 6,  // LPF_STATUS.REC_END seen
+    LPF_PLAY_END = 7,  // LPF_STATUS.PLAY_END seen
+    LPF_RD_ERR = 8,  // LPF_STATUS.RD_ERR seen
+    LPF_MATCH = 9,  // LPF_MATCH_COUNT read (events)
+    LPF_NOMATCH = 10,  // LPF_NOMATCH_COUNT read
+    LPF_SKIP = 11,  // LPF_SKIP_COUNT read
+    LPF_ISSUE = 12,  // LPF_ISSUE_COUNT read
+    LPF_DROP = 13,  // LPF_DROP_COUNT read
+    LPF_NUM = 14
+  } lpf_e;
+
   localparam int unsigned N_ATOP_TYPES = 4;  // Store, Load, Swap, Compare
   localparam int unsigned N_ATOP_SIZES = 5;  // operand data 1, 2, 4, 8, 16 bytes
   localparam int unsigned N_WAITS = 8;  // axl_bank_wait_e
@@ -88,6 +107,8 @@ class axl_cov_points;
   static int unsigned c_mask_change;
   // resets under traffic
   static int unsigned c_reset_traffic;
+  // list prefetcher: [lpf_e]
+  static int unsigned c_lpf[LPF_NUM];
 
   // ---------------------------------------------------------------------------------------------
   // Covergroups: the same bins, for the coverage data file
@@ -257,6 +278,10 @@ class axl_cov_points;
     c_split_req[shrink]++;
   endfunction
 
+  static function void lpf(lpf_e what, int unsigned n = 1);
+    c_lpf[what] += n;
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Requester-port watchers: atomics, exclusives, response codes, partitions and hints
   // ---------------------------------------------------------------------------------------------
@@ -403,6 +428,9 @@ class axl_cov_points;
     string gn[2] = '{"data", "tag"};
     string dn[2] = '{"clean", "dirty"};
     string bn[2] = '{"r", "b"};
+    string lpfn[LPF_NUM] = '{"start_record", "start_replay", "start_rec_replay", "pause",
+                             "resume", "swap", "rec_end", "play_end", "rd_err", "match",
+                             "nomatch", "skip", "issue", "drop"};
     int unsigned n;
     // atomics: operation x size x endianness (Load and Store), type x size (all), responses
     for (int t = 0; t < int'(N_ATOP_TYPES); t++) begin
@@ -484,5 +512,6 @@ class axl_cov_points;
       line($sformatf("race.%s", cr[r]), n);
     end
     line("reset.under_traffic", c_reset_traffic);
+    for (int i = 0; i < int'(LPF_NUM); i++) line($sformatf("lpf.%s", lpfn[i]), c_lpf[i]);
   endfunction
 endclass

@@ -118,5 +118,6 @@ package axl_dv_pkg;
   `include "axl_test_lpf_rd_err.sv"
   `include "axl_test_lpf_counters.sv"
   `include "axl_test_lpf_swap.sv"
+  `include "axl_test_lpf_drop.sv"
 
 endpackage

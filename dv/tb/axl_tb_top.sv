@@ -1110,6 +1110,11 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      "lpf_drop": begin
+        axl_test_lpf_drop x;
+        x = new(env);
+        t = x;
+      end
       "lpf_swap": begin
         axl_test_lpf_swap x;
         x = new(env);

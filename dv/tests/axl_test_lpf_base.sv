@@ -86,12 +86,33 @@ class axl_test_lpf_base extends axl_test_base;
     return LPF_GROUP + LPF_STRIDE * 12'(ctx) + off;
   endfunction
 
+  bit [1:0] mode_of[2];  // MODE last written per context (for the cover points)
+
   task lpf_write(int ctx, bit [11:0] off, bit [31:0] d);
     reg_write(lpf_reg(ctx, off), d);
+    if (off == O_CTRL) begin
+      if (mode_of[ctx] == 2'd0 && d[1:0] == 2'd1)
+        axl_cov_points::lpf(axl_cov_points::LPF_START_RECORD);
+      if (mode_of[ctx] == 2'd0 && d[1:0] == 2'd2)
+        axl_cov_points::lpf(axl_cov_points::LPF_START_REPLAY);
+      if (mode_of[ctx] == 2'd0 && d[1:0] == 2'd3) begin
+        axl_cov_points::lpf(axl_cov_points::LPF_START_REC_REPLAY);
+      end
+      if (mode_of[ctx] == 2'd0 && d[1] && d[3]) axl_cov_points::lpf(axl_cov_points::LPF_RESUME);
+      if (mode_of[ctx] != 2'd0 && d[1:0] == mode_of[ctx] && d[2]) begin
+        axl_cov_points::lpf(axl_cov_points::LPF_PAUSE);
+      end
+      mode_of[ctx] = d[1:0];
+    end
   endtask
 
   task lpf_read(int ctx, bit [11:0] off, output bit [31:0] d);
     reg_read(lpf_reg(ctx, off), d);
+    if (off == O_STATUS) begin
+      if (d[2]) axl_cov_points::lpf(axl_cov_points::LPF_REC_END);
+      if (d[3]) axl_cov_points::lpf(axl_cov_points::LPF_PLAY_END);
+      if (d[4]) axl_cov_points::lpf(axl_cov_points::LPF_RD_ERR);
+    end
   endtask
 
   // A write that the chapter refuses: PSLVERR expected
@@ -137,6 +158,11 @@ class axl_test_lpf_base extends axl_test_base;
     lpf_read(ctx, O_SKIP, c[2]);
     lpf_read(ctx, O_ISSUE, c[3]);
     lpf_read(ctx, O_DROP, c[4]);
+    axl_cov_points::lpf(axl_cov_points::LPF_MATCH, c[0]);
+    axl_cov_points::lpf(axl_cov_points::LPF_NOMATCH, c[1]);
+    axl_cov_points::lpf(axl_cov_points::LPF_SKIP, c[2]);
+    axl_cov_points::lpf(axl_cov_points::LPF_ISSUE, c[3]);
+    axl_cov_points::lpf(axl_cov_points::LPF_DROP, c[4]);
     $display("%s: context %0d counters: match %0d nomatch %0d skip %0d issue %0d drop %0d", name,
              ctx, c[0], c[1], c[2], c[3], c[4]);
   endtask
@@ -157,8 +183,14 @@ class axl_test_lpf_base extends axl_test_base;
       lpf_read(ctx, O_STATUS, st);
       if ((st & mask) == val) break;
       if (env.cycle() - t0 > max_wait) begin
-        fail($sformatf("context %0d: LPF_STATUS 0x%02h, waited %0d cycles for 0x%02h under 0x%02h",
-                       ctx, st, max_wait, val, mask));
+        fail($sformatf(
+             "context %0d: LPF_STATUS 0x%02h, waited %0d cycles for 0x%02h under 0x%02h",
+             ctx,
+             st,
+             max_wait,
+             val,
+             mask
+             ));
         break;
       end
       env.wait_cycles(16);

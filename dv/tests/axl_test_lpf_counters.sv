@@ -99,8 +99,8 @@ class axl_test_lpf_counters extends axl_test_lpf_base;
     lpf_counters(0, c);
     expect_counters(c, "changed sequence");
     check(c[3] == m_issued.size() + LIST_LINE_PF, $sformatf(
-          "ISSUE_COUNT %0d, model %0d entries + %0d list lines", c[3], m_issued.size(),
-          LIST_LINE_PF));
+          "ISSUE_COUNT %0d, model %0d entries + %0d list lines", c[3], m_issued.size(), LIST_LINE_PF
+          ));
     foreach (ev[k]) demanded[ev[k]] = 1'b1;
     n_bad = 0;
     foreach (lst[i]) begin
@@ -111,7 +111,8 @@ class axl_test_lpf_counters extends axl_test_lpf_base;
                  lst[i], ars_of(lst[i]), exp_ar);
       end
     end
-    check(n_bad == 0, $sformatf("%0d entries fetched from memory other than the model says", n_bad));
+    check(n_bad == 0, $sformatf("%0d entries fetched from memory other than the model says", n_bad
+          ));
     check(ars_of(la_x) == 0 && ars_of(la_y) == 0, "an entry at or after the list end was fetched");
     reg_read(R_IRQ_STATUS, d);
     check((d & IRQ_LPF_DONE) != 0, $sformatf("IRQ_STATUS.LPF_DONE not set at the end (0x%0h)", d));

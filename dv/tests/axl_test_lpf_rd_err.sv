@@ -73,11 +73,13 @@ class axl_test_lpf_rd_err extends axl_test_lpf_base;
     lpf_write(0, O_CTRL, ctrl_val(MODE_REPLAY, DEPTH, 0));
     env.wait_cycles(1000);
     lpf_read(0, O_STATUS, st);
-    check((st & 32'h7F) == ST_RD_ERR, $sformatf("after the list read error: LPF_STATUS 0x%02h", st));
+    check((st & 32'h7F) == ST_RD_ERR, $sformatf("after the list read error: LPF_STATUS 0x%02h", st
+          ));
     check_err_irq("replay list read error");
     n_fetched = 0;
     for (int i = 8; i < int'(N_LIST); i++) n_fetched += ars_of(seq[i]);
-    check(n_fetched == 0, $sformatf("%0d entries of list lines 1 to 3 fetched from memory", n_fetched));
+    check(n_fetched == 0, $sformatf(
+          "%0d entries of list lines 1 to 3 fetched from memory", n_fetched));
     chase(seq[0:3], 0, 0, 8, ts);
     env.wait_cycles(20);
     lpf_counters(0, c);
@@ -98,13 +100,14 @@ class axl_test_lpf_rd_err extends axl_test_lpf_base;
     lpf_write(0, O_CTRL, ctrl_val(MODE_REC_REPLAY, DEPTH, 0));
     lpf_read(0, O_STATUS, st);
     check((st & 32'h7F) == (ST_REC_BUSY | ST_PLAY_BUSY), $sformatf(
-          "record and replay started: LPF_STATUS 0x%02h (RD_ERR must be cleared by the start)",
-          st));
+          "record and replay started: LPF_STATUS 0x%02h (RD_ERR must be cleared by the start)", st
+          ));
     env.wait_cycles(600);
     chase(seq[0:15], 0, 0, 100, ts);
     env.wait_cycles(2000);
     lpf_wait_status(0, ST_REC_BUSY, 32'h0, st);
-    check((st & 32'h7F) == ST_RD_ERR, $sformatf("after the play line error: LPF_STATUS 0x%02h", st));
+    check((st & 32'h7F) == ST_RD_ERR, $sformatf("after the play line error: LPF_STATUS 0x%02h", st
+          ));
     check_err_irq("record and replay list read error");
     lpf_read(0, O_REC_POS, d);
     check(d == 16, $sformatf("REC_POS %0d after 16 matched events, expected 16", d));

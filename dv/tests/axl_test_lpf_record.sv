@@ -68,8 +68,8 @@ class axl_test_lpf_record extends axl_test_lpf_base;
   task check_status(bit [31:0] exp, bit [31:0] mask, string what);
     bit [31:0] st;
     lpf_read(0, O_STATUS, st);
-    check((st & mask) == exp, $sformatf("%s: LPF_STATUS 0x%02h, expected 0x%02h under 0x%02h",
-                                        what, st, exp, mask));
+    check((st & mask) == exp, $sformatf(
+          "%s: LPF_STATUS 0x%02h, expected 0x%02h under 0x%02h", what, st, exp, mask));
   endtask
 
   task check_reg(bit [11:0] off, bit [31:0] exp, string what);

@@ -94,8 +94,8 @@ class axl_test_lpf_replay extends axl_test_lpf_base;
     fig_cnt = (hits + misses > 0) ? real'(hits) / real'(hits + misses) : 0.0;
     fig_lat = real'(h) / real'(ts.size());
     $display("PERF %s: pass 2 trace: %s", name, trace);
-    $display("PERF %s: pass 2 (replay, %0d reads, %0d removed, %0d inserted): %s %0.1f%%%s",
-             name, seq2.size(), n_del, n_ins, "PART_HIT_COUNT1 / (HIT + MISS)", 100.0 * fig_cnt,
+    $display("PERF %s: pass 2 (replay, %0d reads, %0d removed, %0d inserted): %s %0.1f%%%s", name,
+             seq2.size(), n_del, n_ins, "PART_HIT_COUNT1 / (HIT + MISS)", 100.0 * fig_cnt,
              $sformatf(" (%0d hits, %0d misses), target >= %0.0f%%", hits, misses, 100.0 * target));
     $display("PERF %s: pass 2 by latency (hit <= %0d cycles AR to first R): %0d hits %0.1f%%, %s",
              name, HIT_MAX, h, 100.0 * fig_lat, $sformatf("%0d late, %0d misses", l, m));
@@ -119,9 +119,10 @@ class axl_test_lpf_replay extends axl_test_lpf_base;
       check((d & IRQ_LPF_DONE) != 0, "exact replay: IRQ_STATUS.LPF_DONE not set at the list end");
     end
     if (PRESET_NAME == "gateway") begin
-      check(fig_cnt >= target, $sformatf(
-            "replay hit rate %0.1f%% (PART_HIT_COUNT1) below %0.0f%%", 100.0 * fig_cnt,
-            100.0 * target));
+      check(
+        fig_cnt >= target, $sformatf(
+        "replay hit rate %0.1f%% (PART_HIT_COUNT1) below %0.0f%%", 100.0 * fig_cnt, 100.0 * target
+        ));
       check(fig_lat >= target, $sformatf(
             "replay hit rate %0.1f%% by latency below %0.0f%%", 100.0 * fig_lat, 100.0 * target));
     end

@@ -64,8 +64,8 @@ class axl_test_lpf_swap extends axl_test_lpf_base;
              100.0 * real'(hits) / real'(hits + misses), "by latency: hit ", h, l, m);
     model_replay(play_words, play_len, 0, seq, DEPTH);
     lpf_read(0, O_PLAY_POS, d);
-    $display("%s: %s: window model head %0d match %0d nomatch %0d skip %0d; design head %0d",
-             name, what, m_head, m_match, m_nomatch, m_skip, d);
+    $display("%s: %s: window model head %0d match %0d nomatch %0d skip %0d; design head %0d", name,
+             what, m_head, m_match, m_nomatch, m_skip, d);
     check(c[0] + c[1] == seq.size(), $sformatf(
           "%s: MATCH %0d + NOMATCH %0d for %0d events", what, c[0], c[1], seq.size()));
     lpf_stop(0, ctrl_val(MODE_OFF, DEPTH, 0));
@@ -114,6 +114,7 @@ class axl_test_lpf_swap extends axl_test_lpf_base;
     pass3("pass 2 (play A, record B)", s2, w1, la, (d + 7) / 8 + ((d % 8 == 0) ? 1 : 0), lb);
     // Swap: play B, record into A
     lpf_read(0, O_REC_POS, d);
+    axl_cov_points::lpf(axl_cov_points::LPF_SWAP);
     seq_words(s2, w2);
     clean_inval_all();
     pass3("pass 3 (play B, record A)", s2, w2, lb, rec_lines(d, LIST_LEN), la);

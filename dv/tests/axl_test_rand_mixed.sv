@@ -171,6 +171,7 @@ class axl_test_rand_mixed extends axl_test_base;
     reg_read(lpf_reg(0, O_LPF_REC_POS), pos);
     $display("%s: list context 0 before the swap: %0d matched, %0d recorded", name, matched, pos);
     check(matched > 0, "list context 0 matched no event of its play list");
+    axl_cov_points::lpf(axl_cov_points::LPF_SWAP);
     lpf_list_regs(0, O_LPF_PLAY_LO, LPF_LISTS + 40'h1_0000, (pos + 7) / 8 + 1);
     lpf_list_regs(0, O_LPF_REC_LO, LPF_LISTS, LPF_REC_LEN);
     reg_write(lpf_reg(0, O_LPF_CTRL), 32'h3 | (32'(lpf_depth) << 8));

@@ -78,7 +78,7 @@ class axl_lpf_win_model #(
     int k;
     n = i / 8;
     k = n % 2;
-    return busy[k] && hl[k] == n && lh_loaded[k][(i % 8) / 4];
+    return busy[k] && hl[k] == n && lh_loaded[k][(i%8)/4];
   endfunction
 
   function int end_idx(int len);
@@ -138,8 +138,7 @@ class axl_lpf_win_model #(
 
   // The clock edge: start, or the cycle's matches, handshakes and fill
   function void step(bit start, int start_pos, bit run, int len, bit line_take, bit pf_take,
-                     bit fill_valid, bit fill_ring_half, bit fill_line_half,
-                     bit [255:0] fill_data);
+                     bit fill_valid, bit fill_ring_half, bit fill_line_half, bit [255:0] fill_data);
     int k;
     int j;
     int idx;

@@ -190,9 +190,9 @@ module tb_axl_list_pf_window;
         if (sel < ins_pct) begin
           d_ev_la[k] = rand_la();
         end else if (sel < ins_pct + dup_pct && evt_cur > 0) begin
-          d_ev_la[k] = lst[$urandom_range(evt_cur - 1, (evt_cur > 12) ? evt_cur - 12 : 0)][33:0];
+          d_ev_la[k] = lst[$urandom_range(evt_cur-1, (evt_cur>12)?evt_cur-12 : 0)][33:0];
         end else if (sel < ins_pct + dup_pct + far_pct) begin
-          d_ev_la[k] = lst[(evt_cur + $urandom_range(14, 8)) % MaxList][33:0];
+          d_ev_la[k] = lst[(evt_cur+$urandom_range(14, 8))%MaxList][33:0];
         end else if (sel < ins_pct + dup_pct + far_pct + filt_pct) begin
           d_ev_valid[k] = 1'b0;
           d_ev_la[k] = lst[evt_cur % MaxList][33:0];
@@ -224,7 +224,7 @@ module tb_axl_list_pf_window;
         flh = (rd_sent[i] == 2'b00) ? 1'($urandom_range(1, 0)) : !rd_sent[i][0];
         rd_sent[i][flh] = 1'b1;
         frh = 1'(rd_line[i] % 2);
-        for (int x = 0; x < 4; x++) fd[64*x+:64] = lst[(8 * rd_line[i] + 4 * flh + x) % MaxList];
+        for (int x = 0; x < 4; x++) fd[64*x+:64] = lst[(8*rd_line[i]+4*flh+x)%MaxList];
         fv = 1'b1;
         n_fill++;
         break;
@@ -269,20 +269,40 @@ module tb_axl_list_pf_window;
     if (int'(head) != m.head) fail($sformatf("head %0d, model %0d", head, m.head));
     if (int'(match_cnt) != m.c_match || int'(nomatch_cnt) != m.c_nomatch ||
         int'(skip_cnt) != m.c_skip) begin
-      fail($sformatf("counter pulses match %0d nomatch %0d skip %0d, model %0d %0d %0d",
-                     match_cnt, nomatch_cnt, skip_cnt, m.c_match, m.c_nomatch, m.c_skip));
+      fail($sformatf(
+           "counter pulses match %0d nomatch %0d skip %0d, model %0d %0d %0d",
+           match_cnt,
+           nomatch_cnt,
+           skip_cnt,
+           m.c_match,
+           m.c_nomatch,
+           m.c_skip
+           ));
     end
     if (do_start) return;
     for (int x = 0; x < NE; x++) begin
       if (evt_match[x] != m.o_match[x]) begin
-        fail($sformatf("event %0d (line %h, valid %0d): match %0d, model %0d (entry %0d, head %0d)",
-                       x, evt_la[x], evt_valid[x], evt_match[x], m.o_match[x], m.o_match_idx[x],
-                       m.head));
+        fail($sformatf(
+             "event %0d (line %h, valid %0d): match %0d, model %0d (entry %0d, head %0d)",
+             x,
+             evt_la[x],
+             evt_valid[x],
+             evt_match[x],
+             m.o_match[x],
+             m.o_match_idx[x],
+             m.head
+             ));
       end
     end
     if (pf_valid != m.o_pf_valid) begin
-      fail($sformatf("pf_valid_o %0d, model %0d (pointer %0d, head %0d, depth %0d)", pf_valid,
-                     m.o_pf_valid, m.o_pf_idx, m.head, depth));
+      fail($sformatf(
+           "pf_valid_o %0d, model %0d (pointer %0d, head %0d, depth %0d)",
+           pf_valid,
+           m.o_pf_valid,
+           m.o_pf_idx,
+           m.head,
+           depth
+           ));
     end else if (pf_valid && pf_la != m.o_pf_la) begin
       fail($sformatf("pf_la_o %h, model %h (entry %0d)", pf_la, m.o_pf_la, m.o_pf_idx));
     end
@@ -294,8 +314,9 @@ module tb_axl_list_pf_window;
     if (m.o_line_ok && !line_req) line_wait++;
     else line_wait = 0;
     if (line_wait > LineLive) begin
-      fail($sformatf("no line request for %0d cycles where the model allows line %0d", line_wait,
-                     m.next_line));
+      fail($sformatf(
+           "no line request for %0d cycles where the model allows line %0d", line_wait, m.next_line
+           ));
       line_wait = 0;
     end
     m_end = m.ended(l);
@@ -382,9 +403,9 @@ module tb_axl_list_pf_window;
     for (int s = 0; s < 40; s++) begin
       n = $urandom_range(600, 8);
       make_list(n, $urandom_range(1, 0));
-      knobs($urandom_range(80, 10), $urandom_range(20, 0), $urandom_range(20, 0),
-            $urandom_range(10, 0), $urandom_range(10, 0), $urandom_range(10, 0),
-            $urandom_range(60, 0), $urandom_range(100, 30));
+      knobs($urandom_range(80, 10), $urandom_range(20, 0), $urandom_range(20, 0), $urandom_range(
+            10, 0), $urandom_range(10, 0), $urandom_range(10, 0), $urandom_range(60, 0),
+            $urandom_range(100, 30));
       take_pct = $urandom_range(100, 20);
       fill_lat_max = $urandom_range(40, 1);
       scenario($sformatf("random %0d", s), $urandom_range(n / 2, 0), $urandom_range(80, 1),
@@ -397,8 +418,8 @@ module tb_axl_list_pf_window;
     section = "end";
     $display("model: %0d matches, %0d unmatched, %0d skipped, %0d multi-match cycles, %0d %s",
              m.s_match, m.s_nomatch, m.s_skip, m.s_multi, n_pf_hs, "prefetches");
-    $display("reader: %0d line requests, %0d half fills; %0d filtered events, %0d ends", n_line_req,
-             n_fill, n_filtered, n_end);
+    $display("reader: %0d line requests, %0d half fills; %0d filtered events, %0d ends",
+             n_line_req, n_fill, n_filtered, n_end);
     if (m.s_match < 1000) fail("fewer than 1000 matches");
     if (m.s_skip < 50) fail("fewer than 50 skipped entries");
     if (m.s_nomatch < 100) fail("fewer than 100 unmatched events");
