@@ -21,6 +21,8 @@ class axl_test_lpf_base extends axl_test_base;
   localparam bit [11:0] R_IRQ_STATUS = 12'h120;
   localparam bit [11:0] R_IRQ_ENABLE = 12'h124;
   localparam bit [11:0] R_IRQ_CLEAR = 12'h128;
+  localparam bit [11:0] R_HIT = 12'h140;
+  localparam bit [11:0] R_MISS = 12'h144;
   localparam bit [11:0] R_PART_HIT0 = 12'h180;
   localparam bit [11:0] R_PART_MISS0 = 12'h1A0;
   localparam bit [31:0] IRQ_LPF_DONE = 32'h4;

@@ -21,6 +21,9 @@
 //            reported (exact only where every list line loads before its events, which the
 //            chapter's timing does not promise under this load); on an unperturbed replay
 //            the replay ends (PLAY_END, LPF_DONE) at entry 512. Data by the scoreboards.
+//            +LPF_SW_LIST=1 (a measurement beside the figure, not the figure): after pass 1,
+//            software writes the expected list through port 0 over whatever the record wrote,
+//            so that the replay path is measured on its own.
 // Latency  : DRAM model latency 100 cycles.
 // Handshake: serial AXI reads; APB register accesses.
 // -----------------------------------------------------------------------------------------------
@@ -34,6 +37,7 @@ class axl_test_lpf_replay extends axl_test_lpf_base;
   int unsigned pct_del = 0;
   int unsigned pct_ins = 0;
   real         target = 0.80;
+  int unsigned sw_list = 0;  // +LPF_SW_LIST=1: replay a list written by software (measurement)
 
   function new(axl_env e, string test_name = "lpf_replay");
     super.new(test_name, e);
@@ -50,6 +54,8 @@ class axl_test_lpf_replay extends axl_test_lpf_base;
     bit [31:0]   d;
     bit [31:0]   hits;
     bit [31:0]   misses;
+    bit [31:0]   all_hits;
+    bit [31:0]   all_misses;
     int          n_del;
     int          n_ins;
     int          h;
@@ -77,11 +83,20 @@ class axl_test_lpf_replay extends axl_test_lpf_base;
     model_list(list_base, words, rec_lines(N_SEQ, LIST_LEN), env.cycle());
     classify(ts, h, l, m, trace);
     $display("PERF %s: pass 1 (record): %0d hits, %0d late, %0d misses by latency", name, h, l, m);
+    void'($value$plusargs("LPF_SW_LIST=%d", sw_list));
+    if (sw_list) begin
+      // measurement beside the figure: the list software would have recorded, written through
+      // port 0, replaces whatever the record wrote
+      write_list(list_base, words, LIST_LEN, 0);
+      $display("%s: +LPF_SW_LIST=1: pass 2 replays the list written by software", name);
+    end
     clean_inval_all();
     reg_write(R_IRQ_CLEAR, IRQ_LPF_DONE);
     // Pass 2: replay
     perturb(seq, pct_del, pct_ins, seq2, n_del, n_ins);
     part_counters_clear(PART);
+    reg_write(R_HIT, 32'h0);
+    reg_write(R_MISS, 32'h0);
     lpf_clear_counters(0);
     lpf_set_play(0, list_base, LIST_LEN);
     lpf_write(0, O_CTRL, ctrl_val(MODE_REPLAY, DEPTH, 0));
@@ -89,8 +104,12 @@ class axl_test_lpf_replay extends axl_test_lpf_base;
     chase(seq2, 0, PART, GAP, ts);
     env.wait_cycles(40);
     part_counters(PART, hits, misses);
+    reg_read(R_HIT, all_hits);
+    reg_read(R_MISS, all_misses);
     lpf_counters(0, c);
     classify(ts, h, l, m, trace);
+    $display("%s: pass 2: HIT_COUNT %0d, MISS_COUNT %0d (all partitions, list traffic included)",
+             name, all_hits, all_misses);
     fig_cnt = (hits + misses > 0) ? real'(hits) / real'(hits + misses) : 0.0;
     fig_lat = real'(h) / real'(ts.size());
     $display("PERF %s: pass 2 trace: %s", name, trace);

@@ -61,7 +61,8 @@ class axl_test_lpf_swap extends axl_test_lpf_base;
     classify(ts, h, l, m, trace);
     $display("PERF %s: %s: %0d reads, PART_HIT_COUNT1 %0d of %0d (%0.1f%%), %s%0d late %0d miss",
              name, what, seq.size(), hits, hits + misses,
-             100.0 * real'(hits) / real'(hits + misses), "by latency: hit ", h, l, m);
+             (hits + misses > 0) ? 100.0 * real'(hits) / real'(hits + misses) : 0.0,
+             "by latency: hit ", h, l, m);
     model_replay(play_words, play_len, 0, seq, DEPTH);
     lpf_read(0, O_PLAY_POS, d);
     $display("%s: %s: window model head %0d match %0d nomatch %0d skip %0d; design head %0d", name,

@@ -49,7 +49,7 @@ module tb_axl_list_pf_window;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   longint cyc = 0;
-  always #2 clk = ~clk;  // period 4: inputs at the falling edge, compare 1 later
+  always #4 clk = ~clk;  // period 8: inputs at the falling edge, compare 2 later
   always @(posedge clk) cyc <= cyc + 1;
 
   logic                           start;
@@ -246,8 +246,12 @@ module tb_axl_list_pf_window;
     fill_ring_half = frh;
     fill_line_half = flh;
     fill_data = fd;
-    pf_ready = ($urandom_range(99, 0) < ready_pct);
     line_take = ($urandom_range(99, 0) < take_pct);
+    pf_ready = 1'b0;
+    #1;
+    // ready is offered only with valid: the window asserts that (a_pf_ready_needs_valid), as
+    // its issue path in the unit gates the queue's ready with the valid
+    pf_ready = pf_valid && ($urandom_range(99, 0) < ready_pct);
     #1;
     m.eval(r && !do_start, l, d, d_ev_valid, d_ev_la);
     compare(do_start, l);
@@ -432,7 +436,7 @@ module tb_axl_list_pf_window;
   endtask
 
   initial begin : watchdog
-    #(4 * Watchdog);
+    #(8 * Watchdog);
     $display("TEST FAILED tb_axl_list_pf_window (%s): watchdog in %s", Preset, section);
     $finish;
   end
