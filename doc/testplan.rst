@@ -1023,6 +1023,26 @@ a test that has passed keeps passing; a new      known failures list
 failing test stays, with its reason              (``dv/tests/known_fail.txt``)
 ================================================ ==========================================
 
+List prefetcher match window unit testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/lpf/tb_axl_list_pf_window.sv`` drives ``axl_list_pf_window`` as its context does
+and compares it every cycle with ``dv/unit/lpf/axl_lpf_win_model.sv``, a cycle model written
+from the List prefetcher chapter (Replay; Match window module): ring of two halves loaded half
+line by half line, head, prefetch pointer, end index, counter pulses one cycle late. Checked:
+the match of every event (lowest window entry of equal line), head, match, unmatched and skip
+pulses, the prefetch shown (valid and line under the issue rule), line requests only where the
+model allows them and for the line it names (and within six cycles where it does), ``end_o``
+at the model's end or one cycle after. The reader answers each taken line request after a
+random latency with its two half lines in random order; the prefetch sink offers ready at
+random, only with valid (the window's own assertion). Directed scenarios: exact replay,
+insertions, deletions, list end by marker and by length, events rejected by a filter (valid
+low with window addresses), several events a cycle, pause (``run_i`` low), a start inside a
+line, depth 0; then 40 random scenarios with random list, length, depth, event mix and
+back-pressure; minimum counts of matches, skips, unmatched events, multi-match cycles, ends
+and prefetches. Fixed seed, cycle watchdog; Gateway (four events a cycle), Controller (one)
+and Midpoint (two) through ``files_controller.f`` and ``files_midpoint.f``.
+
 Coverage collection
 -------------------
 
