@@ -1281,6 +1281,10 @@ class axl_ref_model;
         foreach (kept[k]) add_val(vals[off], kept[k]);
       end
       known = (mem[off] == init_byte({la, 6'(off)}));
+      // A line the model answers with a read error (its memory copy written back poisoned, or
+      // a downstream error range): no read returns its memory bytes, so any value is legal
+      // (a poisoned word is written back as the array held it, uncorrectable).
+      if (line_dram_resp({la, 6'(off)}) != OKAY) known = 1'b1;
       foreach (lines[la][i]) begin
         if (!lines[la][i].mask[off]) continue;
         if (lines[la][i].wild) known = 1'b1;
