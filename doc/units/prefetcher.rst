@@ -208,7 +208,8 @@ or given back, and one that the again queue never overflows.
 Registers
 ~~~~~~~~~
 
-``CTRL.PF_ENABLE`` (reset 1), ``PF_MSHR_RESERVE`` (0x084, [4:0], reset MSHRs per bank / 4),
+``CTRL.PF_ENABLE`` (reset 1), ``PF_MSHR_RESERVE`` (0x084, [4:0], reset 1 on every
+configuration, chosen below, Measured),
 ``PF_BOUNDARY`` (0x094, [3:0], stop boundary 4 KiB << value, reset 0, values above 9 refused),
 and the counters ``PF_ISSUED_COUNT`` (0x14C), ``PF_USEFUL_COUNT`` (0x150), ``PF_LATE_COUNT``
 (0x154), ``PF_DROP_COUNT`` (0x158) and ``PF_ERR_COUNT`` (0x160), each cleared by a write and
@@ -357,10 +358,17 @@ Not yet timed after placement, where wire delays lower these margins.
 Assertions
 ~~~~~~~~~~
 
-Request valid and payload held until ready, one issue per bank a cycle and a stream chosen by
-at most one bank, issue only when enabled, wanted and open, boundary in range, event pushed
-only with queue room, budget invariant, depth and ahead ranges, one-hot hit, grant, donor and allocation
-selects, round-robin grants one-hot (``axl_rr_arb``), queue push only with room.
+Request valid and payload held until ready (slots, and the bank's admission), a slot loaded only
+while empty, at most one choice per pair of banks a cycle and a stream chosen by at most one
+chooser, a stream in at most one slot, the chosen stream wanted, not busy, not changed since its
+candidate, as urgent as every eligible stream of its banks, and of the candidate's bank; load
+only when enabled, into a free slot of a bank that is not paused; the registered busy vector
+equal to the slots' live requests and takes; boundary in range, event pushed only with queue
+room, budget invariant, depth and ahead ranges, one-hot hit, grant, donor and allocation
+selects, round-robin grants one-hot (``axl_rr_arb``). In the bank: every prefetch leaving S2 is
+allocated, dropped for a resident line or one in flight (or a partition without cache ways),
+or given back to the admission (no prefetch lost to a resource shortage); the MSHR above the
+reserve that the admission counted is there in S2; the again queue never overflows.
 
 Verification
 ------------

@@ -15,7 +15,9 @@
 //            and below MISS_MIN are reported as late, the others as misses. The figure is
 //            printed per stream and in total and fails below 90% in total, with each stream's
 //            reads in order as a trace (h hit, l late, m miss). The prefetch and demand counters
-//            (HIT_COUNT, MISS_COUNT, PF_*) are read over APB and printed. The reads carry AxUSER
+//            (HIT_COUNT, MISS_COUNT, PF_*) are read over APB and printed, and for each stream the
+//            lines not hit in the first half page after the start and after each page crossing
+//            (the cost of each crossing). The reads carry AxUSER
 //            hint +PF_HINT (default 0; hint 3 lets the streams prefetch across the 4 KiB stop
 //            boundary, which stays at its reset value). PF_MSHR_RESERVE keeps its reset value
 //            unless +PF_RESERVE=<n> sets it (for measurements beside the figure).
@@ -40,6 +42,26 @@ class axl_test_perf_prefetch extends axl_test_base;
   int unsigned hint = 0;
   int unsigned reserve = 0;
   localparam bit [11:0] R_PF_RESERVE = 12'h084;
+
+  // Lines not hit after the start and after each page crossing of one stream's trace: the
+  // start counts lines SKIP to 31, a crossing the first half page after it (a stream crosses
+  // a page end every 64 lines). For the printout only; the figure is the hit count above.
+  function string crossing_costs(string trace);
+    int    lost;
+    int    first;
+    string r;
+    r = "";
+    for (int pg = 0; pg < int'(N_LINES / 64); pg++) begin
+      lost = 0;
+      first = (pg == 0) ? int'(SKIP) : 64 * pg;
+      for (int k = first; k < 64 * pg + 32; k++) begin
+        if (trace[k-int'(SKIP)] != "h") lost++;
+      end
+      if (pg == 0) r = $sformatf("start %0d", lost);
+      else r = {r, $sformatf(", crossing %0d: %0d", pg, lost)};
+    end
+    return {r, " (first half page each)"};
+  endfunction
 
   function new(axl_env e);
     super.new("perf_prefetch", e);
@@ -117,6 +139,7 @@ class axl_test_perf_prefetch extends axl_test_base;
         end
       end
       $display("PERF perf_prefetch: stream %0d trace (line %0d on): %s", s, SKIP, trace);
+      $display("PERF perf_prefetch: stream %0d lines lost (not hit) %s", s, crossing_costs(trace));
       tot_hit += hit[s];
       tot_late += late[s];
       tot_miss += miss[s];

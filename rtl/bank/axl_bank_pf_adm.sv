@@ -127,9 +127,8 @@ module axl_bank_pf_adm
   `AXL_ASSERT(a_again_bound, (int'(ag_count) + int'(pf_s1) + int'(pf_s2)) <= int'(AgainDepth),
               clk_i, rst_ni)
   // Valid/ready: the prefetch input holds valid and payload until ready.
-  `AXL_ASSERT(a_pf_req_hold,
-              pf_req_valid_i && !pf_req_ready_o |=> pf_req_valid_i && $stable(pf_req_i), clk_i,
-              rst_ni)
+  `AXL_ASSERT(a_pf_req_hold, pf_req_valid_i && !pf_req_ready_o |=> pf_req_valid_i && $stable
+                             (pf_req_i), clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_ctrl_known, {pf_req_valid_i, again_i, gnt_i}, clk_i, rst_ni)
 
 endmodule

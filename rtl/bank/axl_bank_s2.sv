@@ -495,13 +495,15 @@ module axl_bank_s2
               (hit_vec), clk_i, rst_ni)
   // No prefetch is lost to a resource shortage: a prefetch in S2 is allocated, dropped because
   // its line is resident or in flight (or its partition has no cache way), or given back.
-  `AXL_ASSERT(a_pf_outcome, (s2_op_q.kind == AXL_BANK_OP_PF) |-> $onehot({s2_dec.alloc, pf_drop,
-              pf_again_o}), clk_i, rst_ni)
+  logic                      s2_pf;        // assertion terms
+  logic [AXL_MSHR_IDX_W:0]   pf_rsv;
+  assign s2_pf  = (s2_op_q.kind == AXL_BANK_OP_PF);
+  assign pf_rsv = cfg_i.pf_mshr_reserve;
+  `AXL_ASSERT(a_pf_outcome, s2_pf |-> $onehot({s2_dec.alloc, pf_drop, pf_again_o}), clk_i, rst_ni)
   // The admission at S0 counted every allocation ahead of the prefetch: its MSHR above the
   // reserve is there (unless the reserve register changed meanwhile).
-  `AXL_ASSERT(a_pf_mshr_admitted, (s2_op_q.kind == AXL_BANK_OP_PF) && (cfg_i.pf_mshr_reserve ==
-              $past(cfg_i.pf_mshr_reserve)) && (cfg_i.pf_mshr_reserve == $past(
-              cfg_i.pf_mshr_reserve, 2)) |-> pf_mshr_ok, clk_i, rst_ni)
+  `AXL_ASSERT(a_pf_mshr_admitted, s2_pf && $stable(pf_rsv) && (pf_rsv == $past(pf_rsv, 2)
+                                  ) |-> pf_mshr_ok, clk_i, rst_ni)
   `AXL_ASSERT(a_pf_again_kind, pf_again_o |-> (s2_op_q.kind == AXL_BANK_OP_PF), clk_i, rst_ni)
 
 endmodule

@@ -55,7 +55,10 @@ module axl_pf_issue
   localparam int unsigned BankW = axl_w(NB);
   localparam int unsigned RegionW = AXL_PF_REGION_W;
   localparam int unsigned OffSumW = RegionW + 1;  // offset in the 2 MiB region plus ahead, carry
-  localparam int unsigned KeyW = axl_w(AXL_PF_MAX_DEPTH + 2);  // urgency key: ahead, 1 to 33
+  // Urgency key: ahead, compared up to KeyMax lines (a stream that far ahead of its demand has
+  // KeyMax demand periods before it needs its next line; farther streams count as equal)
+  localparam int unsigned KeyW = 4;
+  localparam int unsigned KeyMax = (1 << KeyW) - 1;
   localparam int unsigned KeyPairs = (KeyW + 1) / 2;
   // Choosers: one a cycle per pair of banks (chooser c serves the banks b with b % NC = c)
   localparam int unsigned NC = (NB >= 2) ? 2 : 1;
@@ -152,7 +155,8 @@ module axl_pf_issue
 
   always_comb begin : keys
     for (int s = 0; s < NS; s++) begin
-      key[s] = (2 * KeyPairs)'(ahead_i[s][KeyW-1:0]);
+      key[s] = (ahead_i[s] >= AXL_PF_DEPTH_W'(KeyMax)) ? (2 * KeyPairs)'(KeyMax) :
+               (2 * KeyPairs)'(ahead_i[s][KeyW-1:0]);
     end
   end
 
@@ -258,7 +262,7 @@ module axl_pf_issue
       // from the issue choice
       .load_i       (load[b]),
       .load_req_i   (push_req[C]),
-      .load_stream_i(gnt[C]),
+      .load_stream_i(gnt[C] & at_bank[b] & {NS{pf_enable_i}}),
       .skip_i       (skip_i),
       // to the bank
       .valid_o      (slot_valid[b]),
@@ -301,11 +305,12 @@ module axl_pf_issue
   `AXL_ASSERT(a_issue_open, (load & (slot_valid | pause_q)) == '0, clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_load_onehot, load, clk_i, rst_ni)
   for (genvar s = 0; s < NS; s++) begin : gen_chk_stream
-    `AXL_ASSERT(a_ahead_key, valid_i[s] |-> (ahead_i[s] >> KeyW) == '0, clk_i, rst_ni)
     // the chosen stream is as urgent as every eligible one of the banks its chooser serves
     for (genvar t = 0; t < NS; t++) begin : gen_chk_pair
-      `AXL_ASSERT(a_nearest_first, gnt_any[s] && eligible[t] && (cand_bank_q[s][ChW-1:0] ==
-                  cand_bank_q[t][ChW-1:0] || NC == 1) |-> ahead_i[s] <= ahead_i[t], clk_i, rst_ni)
+      `AXL_ASSERT(a_nearest_first,
+                  gnt_any[s] && eligible[t] && (cand_bank_q[s][ChW-1:0] ==
+                  cand_bank_q[t][ChW-1:0] || NC == 1) |-> key[s] <= key[t],
+                  clk_i, rst_ni)
     end
   end
   // A stream has at most one request in the slots.

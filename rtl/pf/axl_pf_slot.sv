@@ -27,7 +27,8 @@ module axl_pf_slot
   // load from the issue choice
   input  logic               load_i,
   input  axl_pf_req_t        load_req_i,
-  input  logic [NS-1:0]      load_stream_i,  // the stream that issues it (one-hot)
+  input  logic [NS-1:0]      load_stream_i,  // the stream that issues it (one-hot, 0 unless
+                                             // load_i)
   // streams whose next line moved, or whose entry was allocated again, this cycle
   input  logic [NS-1:0]      skip_i,
   // to the bank's S0 (valid/ready)
@@ -73,14 +74,16 @@ module axl_pf_slot
       valid_q <= valid_d;
       live_q  <= live_d;
       taken_q <= take;
-      if (load_i) begin
+      // loaded whenever the register is free (the load enable is not on this path): without a
+      // load the stream is zero and the request unused, valid_q staying low
+      if (!valid_q) begin
         stream_q <= load_stream_i;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin : data_regs
-    if (load_i) begin
+    if (!valid_q) begin
       req_q <= load_req_i;
     end
   end
@@ -88,10 +91,8 @@ module axl_pf_slot
   // Busy, registered: the stream of a live request that waits, or whose take is applied in the
   // next cycle (a take this cycle), as it will be after this edge.
   always_comb begin : busy_next
-    busy_d = '0;
-    if (load_i) begin
-      busy_d = ((load_stream_i & skip_i) == '0) ? load_stream_i : '0;
-    end else if (valid_q && live_q && ((skip_i & stream_q) == '0)) begin
+    busy_d = load_stream_i & ~skip_i;
+    if (valid_q && live_q && ((skip_i & stream_q) == '0)) begin
       busy_d = stream_q;
     end
   end
@@ -107,7 +108,8 @@ module axl_pf_slot
   `AXL_ASSERT(a_load_free, load_i |-> !valid_q, clk_i, rst_ni)
   `AXL_ASSERT(a_req_held, valid_q && !ready_i |=> valid_q && $stable(req_q), clk_i, rst_ni)
   `AXL_ASSERT(a_stream_onehot, (valid_q || taken_q) |-> $onehot(stream_q), clk_i, rst_ni)
-  `AXL_ASSERT(a_load_onehot, load_i |-> $onehot(load_stream_i), clk_i, rst_ni)
+  `AXL_ASSERT(a_load_onehot, load_i == (load_stream_i != '0) && $onehot0(load_stream_i), clk_i,
+              rst_ni)
   `AXL_ASSERT(a_busy_is, busy_q == (((valid_q || taken_q) && live_q) ? stream_q : '0), clk_i,
               rst_ni)
   `AXL_ASSERT_KNOWN(a_ctrl_known, {load_i, ready_i}, clk_i, rst_ni)

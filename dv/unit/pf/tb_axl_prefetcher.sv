@@ -722,7 +722,11 @@ module tb_axl_prefetcher;
     if (t_last - t0 > longint'(bound + NS + 8)) begin
       fail($sformatf(
            "issue: the requests took %0d cycles, bound %0d (%0d requests, busiest bank %0d)",
-           t_last - t0, bound + NS + 8, exp_q.size(), busiest));
+           t_last - t0,
+           bound + NS + 8,
+           exp_q.size(),
+           busiest
+           ));
     end
     hs_per_cycle.delete();
   endtask
@@ -842,11 +846,11 @@ module tb_axl_prefetcher;
     blocked[bb] = 1'b0;
     cycles(12);
     if (obs_q.size() != 1 || obs_q[0].la != p) begin
-      fail($sformatf("refusal: %0d requests taken after disable, expected the waiting one",
-                     obs_q.size()));
+      fail($sformatf(
+           "refusal: %0d requests taken after disable, expected the waiting one", obs_q.size()));
     end
     obs_q.delete();
-    model.next[model_stream(a + 1)] = p + 1;  // the bank took it: next advanced
+    model.next[model_stream(a+1)] = p + 1;  // the bank took it: next advanced
     set_ctrl(1'b1, '0, "enable again");
   endtask
 
@@ -933,8 +937,8 @@ module tb_axl_prefetcher;
     end
     if (t_a < 0 || t_b < 0) fail("urgency: the two first lines were not taken");
     else if (t_a > t_b) begin
-      fail($sformatf("urgency: line %0d ahead taken at %0d before line 1 ahead at %0d", ahead_b,
-                     t_b, t_a));
+      fail($sformatf(
+           "urgency: line %0d ahead taken at %0d before line 1 ahead at %0d", ahead_b, t_b, t_a));
     end
     room(cap);
     model_issue(cap);
