@@ -53,7 +53,7 @@ offset     name                 access  reset                        state
 0x074      MAINT_SET_WAY        RW      0x00000000                   implemented
 0x078      MAINT_STATUS         RO      0x00000000                   implemented
 0x080      ERR_INJ              RW      0x00000000                   implemented
-0x084      PF_MSHR_RESERVE      RW      MSHRs per bank / 4           implemented
+0x084      PF_MSHR_RESERVE      RW      0x00000001                   implemented
 0x088      SCRUB_INTERVAL       RW      0x00000000 (off)             implemented
 0x08C      SCRUB_PASS_COUNT     RO      0x00000000                   implemented
 0x094      PF_BOUNDARY          RW      0x00000000 (4 KiB)           implemented
@@ -110,9 +110,10 @@ STATUS (0x014)
 
 CTRL (0x018)
   [0] PF_ENABLE, prefetcher enable (reset 1). Other bits reserved, read 0. While it is 0 the
-  stream prefetcher still trains its streams on the banks' events but issues no prefetch, and
-  discards queued prefetches that no bank has been shown yet (Stream prefetcher chapter). Clear
-  it before a hash mask write, so that no prefetch is queued across the change.
+  stream prefetcher still trains its streams on the banks' events but chooses no prefetch; a
+  prefetch already presented to a bank stays until the bank takes it (Stream prefetcher
+  chapter). Clear it before a hash mask write, so that no prefetch is presented across the
+  change.
 
 HASH_MASK0, HASH_MASK1 (0x020, 0x024)
   [31:0] mask of bank-index bit 0 and 1 over line-address bits ``LA[b+31:b]`` (architecture,
@@ -198,17 +199,16 @@ ERR_INJ (0x080)
   armed replaces it.
 
 PF_MSHR_RESERVE (0x084)
-  [4:0] free MSHRs a bank keeps from prefetches (reset MSHRs per bank / 4: 4 on Gateway, 1 on
-  Controller, 2 on Midpoint). A bank allocates an MSHR for a prefetch only while its free MSHRs
-  exceed this value, and signals the prefetcher to pause at or below it. A value at or above
-  the bank's MSHR count stops prefetching into that bank.
+  [4:0] free MSHRs a bank keeps from prefetches (reset 1 on every configuration). A bank takes
+  a prefetch only while its free MSHRs, less every allocation that the operations ahead of it
+  in S1 to S3 may make, exceed this value, and signals the prefetcher to pause while its free
+  MSHRs are at or below it; a prefetch the bank does not take stays with its stream (Stream
+  prefetcher chapter, Bank side). A value at or above the bank's MSHR count stops prefetching
+  into that bank. A change takes effect for the prefetches offered after it.
 
-  The reset value stays MSHRs per bank / 4. Measured on Gateway (``make test``,
-  ``perf_prefetch`` with ``+PF_RESERVE``; ``pf_throttle``): the prefetch figure is 61.4% (hint
-  0) and 81.7% (hint 3) at 4, 71.8% and 91.8% at 2, 73.8% and 85.1% at 1, 76.1% and 96.1% at
-  0; the target of 90% with hint 0 is reached at no value, so no value reaches both figures.
-  ``pf_throttle`` measures 0.951 demand beats per cycle per manager port at 4; it was not run
-  at the lower values with this prefetcher.
+  The reset value is the lowest allowed, 1, chosen by measurement on Gateway (Stream
+  prefetcher chapter, Measured; ``perf_prefetch`` with ``+PF_RESERVE``, ``pf_throttle``):
+  @RESERVE@
 
 SCRUB_INTERVAL (0x088)
   [15:0] cycles between patrol scrub steps (a step follows the acceptance of the previous one

@@ -109,6 +109,14 @@ err_aperture        scratchpad aperture at its reset base with no scratchpad way
 err_dram            DRAM read errors (SLVERR, DECERR) on chosen lines reach every read
                     beat of that line (whole line, narrow, WRAP, two-line INCR across an
                     error line and a good one), twice (a failed fill does not allocate)
+pf_err              (every preset) DRAM read errors (SLVERR, DECERR) on four lines inside
+                    an ascending demand stream that skips them (a line every 40 cycles,
+                    DRAM latency 100): each is prefetched and no demand meets its refill,
+                    so PF_ERR_COUNT must equal 4 while ERR_STATUS, ERR_COUNT and
+                    IRQ_STATUS.ERR stay clear and irq_err_o low (interrupt enabled); then
+                    demand reads of those lines get the error (scoreboard), are logged
+                    and raise the interrupt, and PF_ERR_COUNT does not move; a write
+                    clears it
 regs                APB: ID, VERSION, CONFIG0-2 against the preset, STATUS after bank
                     initialization, reset values; PSLVERR and no change on unmapped
                     offsets, read-only and not-yet-implemented registers, and a hash-mask
@@ -342,7 +350,9 @@ perf_prefetch       eight ascending streams, two per port, each in its own never
                     first four lines are hits when AR to first R takes at most 20 cycles
                     (9 unloaded plus 11 for queueing; a miss needs the DRAM's 100), late
                     from 21 to 99, misses above; prints the figure per stream with a trace
-                    of every read, and the prefetch counters; fails below 90% in total
+                    of every read, the lines not hit in the first half page after the
+                    start and after each page crossing (the cost of each crossing, per
+                    stream), and the prefetch counters; fails below 90% in total
 pf_adapt            sixteen streams (the budget is used up), stream 0 one line every 12
                     cycles, the others every 48, all with the stream hint: the stream
                     table outputs of the prefetcher, copied by the testbench top, compared
@@ -351,7 +361,7 @@ pf_adapt            sixteen streams (the budget is used up), stream 0 one line e
                     budget before and after, entry 0 reaches twice the initial depth with
                     all streams valid with the growth taken from the other fifteen, and
                     the depths never exceed the budget
-pf_throttle         PF_MSHR_RESERVE at reset; random never-touched line reads on all ports
+pf_throttle         PF_MSHR_RESERVE at reset (1); random never-touched line reads on all ports
                     but the last, two streams on the last port running past the end of
                     the random reads: manager R beats less the prefetch refill beats
                     (PF_ISSUED_COUNT over APB) per manager port over 2000 cycles inside
@@ -756,8 +766,9 @@ eviction and write-back buffer: eight victims    race, thrash, hammer, perf_dirt
 per bank, address match against new misses,      cover point race.victim_wb_then_miss
 write-backs of lines not held
 stream prefetcher: ascending streams from demand pf_adapt, pf_throttle, perf_prefetch,
-misses, adaptive depth under a global budget,    rand_mixed seed 3; unit testbench
-throttle on MSHR shortage                        dv/unit/pf; cover points pf.*
+misses, adaptive depth under a global budget,    rand_mixed seed 3, pf_err (PF_ERR_COUNT);
+throttle on MSHR shortage                        unit testbench dv/unit/pf (refusal, credit,
+                                                 urgency order); cover points pf.*
 atomic unit per bank: 8-byte ALU, line locked    atomic_contend, perf_atomic, atomic_rand;
 during read-modify-write                         unit testbenches tb_axl_atomic_alu and
                                                  tb_axl_bank_atomic; sp_lock (cover

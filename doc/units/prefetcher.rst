@@ -85,8 +85,8 @@ Event intake
   The stream table takes one event a cycle, as many as the banks can send on average; the
   queues absorb the cycles in which several banks report at once.
 * Events with hint ``AXL_HINT_NOPF`` are ignored (taken, no effect). With ``pf_enable`` = 0
-  events still train the streams, but no request is issued, and queued requests are discarded
-  (see Queues for the one a bank is already shown).
+  events still train the streams, but no request is chosen; a request already in a slot stays
+  until its bank takes it (Issue).
 * The event line is compared in parallel with every stream (registered match, the next cycle
   acts). "L is in stream s's window" means s.valid and s.last < L <= s.last + s.d + 1 (line
   address arithmetic; the window may cross into the next page only by this rule).
@@ -266,7 +266,7 @@ stream (and issues nothing that cycle). ``cfg_i.pf_enable``, ``cfg_i.pf_boundary
 table from the register block in the same cycle: an enable or boundary change takes effect one
 cycle later, and a mask change invalidates the streams the cycle after it (the issue and region
 hashes then use the new masks). The register block allows a mask write only while no line is
-valid; software should also clear ``CTRL.PF_ENABLE`` first, so that no prefetch is queued
+valid; software should also clear ``CTRL.PF_ENABLE`` first, so that no prefetch is presented
 across the change.
 
 Pipeline
@@ -339,21 +339,26 @@ Timing
 Match stage: one 34-bit subtract and a zero test per stream (about 1.4 ns), in parallel, and the
 filter's fold compares. Update stage: a 7-bit compare per stream, a 16-way lowest-index pick and
 the depth, ahead and total updates (7-bit adds, multiplexers); the LRU picks and the allocation
-depth come from registers in parallel. Issue: a 16-bit offset add and the boundary mask test, a
-13- or 14-bit hash, a queue-room multiplexer and a 16-way round-robin pick per bank, then the
-request multiplexer into each bank's queue. No path starts at a configuration input: the
-enable, the boundary and the hash masks are registered on entry.
+depth come from registers in parallel. Candidate stage: a 16-bit offset add and the boundary
+mask test, a 13- or 14-bit hash per stream, registered. Choice: the eligible test from flops
+(candidate, change, busy, slot and pause registers), two urgency steps of two key bits, a 16-way
+round-robin pick per chooser, the request multiplexer into the slots. The urgency key is ahead
+compared up to 15 lines (``KeyW`` = 4 in ``axl_pf_issue``): a third step for the exact
+comparison up to 33 lines costs about 300 ps, and a stream 15 lines ahead of its demand has 15
+demand periods before it needs its next line. No path starts at a configuration input: the
+enable, the boundary and the hash masks are registered on entry; the take reaches the stream
+table from the slot's register, not from the bank's ready.
 
-Measured (``make synth SYN_TOP=axl_prefetcher SYN_CORES=2``, Gateway, slow corner before
-placement, unit constraints with 30% of the period outside each boundary): 28,413 cells after
-mapping (budget 25,000: missed), worst setup slack +134 ps of the 2,000 ps period, from a
-stream's ahead count through the issue choice back into the ahead count. With four-entry event
-queues and 20-bit filter entries the unit had 31,143 cells (slack +215 ps); the two-entry queues
-and 16-bit entries took 2,700 off. The one-choice-per-bank issue is the largest part of the
-rest: the same unit with a single round-robin choice (one prefetch a cycle) synthesizes to about
-4,300 generic gates in the issue stage against 7,900 (Yosys generic mapping), which would bring
-the unit to about 24,000 cells; it was not measured through the flow nor in the prefetch figure.
-Not yet timed after placement, where wire delays lower these margins.
+Measured (``nice -n 10 make synth SYN_TOP=axl_prefetcher SYN_CORES=1``, Gateway, slow corner
+before placement, unit constraints with 30% of the period outside each boundary): 24,203 cells
+after mapping (24,672 in the timed netlist; budget 25,000), worst setup slack +339.5 ps of the
+2,000 ps period, from the boundary-change flop through the choice into a round-robin pointer.
+On the way: the first form of this issue (one choice a cycle, the want test and the bank hash in
+the choice's cycle) had 22,608 cells and -508 ps; with registered candidates 22,465 cells and
+-150 ps (through the slots' busy decode); with a choice per pair of banks, registered busy and
+an exact six-bit key 24,675 cells and -66 ps. The unit before this work, with a two-entry queue
+and a round-robin choice per bank, had 28,413 cells and +134 ps. Not yet timed after placement,
+where wire delays lower these margins.
 
 Assertions
 ~~~~~~~~~~
@@ -377,36 +382,51 @@ The unit testbench with its independent model and the top-level prefetch hit-rat
 adaptive-depth tests are written from this specification by someone other than the designer
 (Test plan chapter).
 
-Measured (Gateway, ``make test``, ``perf_prefetch``: eight ascending streams, two per port, one
-line every 24 cycles each, four 4 KiB pages per stream, 100-cycle memory, reset
-``PF_MSHR_RESERVE`` of 4 and ``PF_BOUNDARY`` of 4 KiB): with hint 0 (seed 1) 1238 of 2016 reads
-after each stream's first four lines hit (61.4%, target 90%), 287 late, 491 misses, no event
-dropped; with hint 3 (seed 2, ``+PF_HINT=3``) 1647 (81.7%), 231 late, 138 misses. Both miss the
-figure (known failures). With ``+PF_RESERVE`` on the same runs: hint 0 76.1% (reserve 0), 73.8%
-(1), 71.8% (2); hint 3 96.1% (0), 85.1% (1), 91.8% (2). What bounds it:
+Measured (Gateway, ``perf_prefetch`` through ``make test`` or ``dv/run_tests.py`` with its
+test-list lines: eight ascending streams, two per port, one line every 24 cycles each, four
+4 KiB pages per stream, 100-cycle memory, ``PF_BOUNDARY`` of 4 KiB; ``+PF_RESERVE=n`` sets the
+reserve for a measurement beside the figure):
 
-* The eight streams start within 21 cycles of each other and cross every page end together.
-  After a crossing (or the start) a stream's lines L to about L + 9 are all requested within
-  about 100 cycles, and none returns before about 116 cycles (the time an MSHR is busy from
-  allocation to FILL): about ten lines a stream in flight, 80 in all, against 64 MSHRs, 48 of
-  them above the reset reserve. The prefetches of the later lines wait for MSHRs (or are
-  dropped at S2 when the pause comes too late) and are late or missed; the trace of each
-  stream (printed by the test) shows the losses in the first 20 lines and after each crossing.
-* With hint 0 each crossing also costs the first line of the new page (a miss) and about four
-  late lines by construction: the next lines are issued only when the demand lands there.
-* The figures move by several points between runs that differ only in queue timing (hint 3 at
-  the reset reserve gave 92.5% with four-entry event queues and 20-bit filter entries): the
-  streams compete for the same MSHRs at the same moments.
+@TABLE@
 
-Holding prefetches at S0 while the bank's free MSHRs (less those S3 and the prefetches in S1
-and S2 are about to take) are at or below the reserve, instead of dropping them at S2, gave
-55.9% and 80.5% (hint 0 and hint 3) at the reset reserve, 76.4% and 95.6% at reserve 0, 75.7%
-and 96.3% at reserve 1: not kept. Before this work (one event taken a cycle, eight-entry filter,
-one prefetch a cycle) the figure was 60.3%, with 171 events dropped.
+What bounds the figure with hint 0 (the per-stream traces and crossing costs printed by the
+test):
 
-``pf_adapt`` (Gateway): 18 cycles moved a line of depth from another stream to the fast stream
-with all sixteen streams valid and no free budget; the fast stream reached depth 32.
-``pf_throttle`` (Gateway, reset reserve 4): demand miss bandwidth 0.951 beats per cycle per
-manager port; 12,786 bank cycles at or below the reserve, no prefetch allocation in them, 107
-of them with a prefetch waiting at the bank, 328 prefetch allocations above the reserve (206
-within 1000 cycles after such a wait).
+* Each crossing costs its first line by construction: the stream may not prefetch into the
+  next page before its demand does, so the first line of the page is a miss. The next lines
+  are late while their refill cannot land before their demand: the prefetch of L0 + k reaches
+  the bank about 12 cycles after the demand of L0 (bank S2, event, table, candidate, choice,
+  slot) and its MSHR is busy about 116 cycles to its FILL, while the demand of L0 + k comes
+  24k cycles after that of L0 and is a hit if the data lands at most about 11 cycles after it
+  (20 cycles of hit latency). So L0 + 1 to L0 + 4 are late: a crossing costs five lines at the
+  least (memory latency over demand period, 116 / 24, and the first line).
+* The MSHRs add to that, because the eight streams start within 21 cycles of each other and
+  so cross every page end together. For L0 + 5 to L0 + 9 to hit, each must be allocated before
+  the crossing's first MSHRs are freed (about 130 cycles after it), so a stream holds L0 (its
+  demand miss) and L0 + 1 to L0 + 9 at once: ten MSHRs a stream, 80 in all, against 64 (16 a
+  bank; a bank serves the lines of two streams, 20 against 16, of which the prefetches may
+  take those above the reserve). About two lines a stream cannot be allocated in time and are
+  issued only when the first MSHRs free, landing about 250 cycles after the crossing, after
+  the demand of L0 + 8 to L0 + 10: the ceiling is about eight lines a crossing, and the start
+  costs about as much (lines 4 to 11). With three crossings a stream loses about 32 of its 252
+  counted lines: about 87% with hint 0 at the reset reserve of 1, about 89% with the reserve at
+  0 (not allowed: the reserve is at least 1). The figure of 90% with hint 0 is therefore not
+  reachable with 16 MSHRs a bank when all eight streams cross at once; with hint 3 the streams
+  do not stop at the page ends and only the start costs.
+* Measured costs above the ceiling come from the depth steals of the crossings: every stream
+  meets its late lines at the same time, raises its depth from the empty pool by taking lines
+  from the least recently hit stream, and a stream left with a small depth falls behind again
+  in the middle of a page (runs of late lines there in the traces).
+
+Choices that the measurements decided:
+
+* The stream's next line advances only when the bank takes it, and the bank takes it only with
+  an MSHR for it: before this, prefetches were dropped at S2 by the reserve after the stream
+  had passed their lines (single misses inside runs of hits), 60.6% and 81.0%.
+* A choice per pair of banks instead of one a cycle: a crossing of all eight streams wants
+  about 64 prefetches within some 40 cycles.
+* The reset reserve of 1: the lowest allowed value gives the most MSHRs to the prefetches, and
+  ``pf_throttle`` holds at it (below).
+
+``pf_adapt`` (Gateway): @ADAPT@
+``pf_throttle`` (Gateway, reset reserve 1): @THROTTLE@
