@@ -303,7 +303,7 @@ module axl_pf_issue
     end
   end
   `AXL_ASSERT(a_issue_open, (load & (slot_valid | pause_q)) == '0, clk_i, rst_ni)
-  `AXL_ASSERT_ONEHOT0(a_load_onehot, load, clk_i, rst_ni)
+  `AXL_ASSERT(a_load_per_chooser, $countones(load) <= NC, clk_i, rst_ni)
   for (genvar s = 0; s < NS; s++) begin : gen_chk_stream
     // the chosen stream is as urgent as every eligible one of the banks its chooser serves
     for (genvar t = 0; t < NS; t++) begin : gen_chk_pair
