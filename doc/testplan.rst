@@ -1302,21 +1302,21 @@ of each line is the fault chosen for it.
      - ``wait_q <= wait_d;``
      - ``wait_q <= '0;``
      - thrash seed 1, Controller
-     - not run in this revision (see below)
+     - killed: thrash, assertion ``a_issue_line_free`` (``axl_evict_buf``)
    * - m12
      - data
      - ``rtl/mem/axl_mem_rd_path.sv`` line 131 (draw 17)
      - ``ar_in.id    = {AXL_BANK_IDX_W'(gnt_idx), gnt_rd.mshr};``
      - ``ar_in.id    = {AXL_BANK_IDX_W'(gnt_idx), ~gnt_rd.mshr};``
-     - rand_mixed seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_miss_controller
+     - killed: tb_axl_miss (Controller), cycle watchdog: phase random does not drain (hang) at cycle 128,001
    * - m13
      - control
      - ``rtl/bank/axl_atomic_unit.sv`` line 170 (draw 21)
      - ``ins_o       = s5_perform_q && alu_write;``
      - ``ins_o       = alu_write;``
-     - atomic_rand seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_bank_atomic_controller
+     - killed: tb_axl_bank_atomic (Controller), read data mismatches
    * - m14
      - data
      - ``rtl/bank/axl_evict_buf.sv`` line 286 (draw 22)
@@ -1336,15 +1336,15 @@ of each line is the fault chosen for it.
      - ``rtl/port/axl_port_apdec.sv`` line 46 (draw 25)
      - ``assign scratch_o     = in_aperture && (AXL_WAY_CNT_W'(way_from_base) < sp_ways_i);``
      - ``assign scratch_o     = in_aperture && (AXL_WAY_CNT_W'(way_from_base) <= sp_ways_i);``
-     - err_aperture seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_port_fe_controller
+     - killed: tb_axl_port_fe (Controller), 10,990 errors
    * - m17
      - data
      - ``rtl/bank/axl_bank_arrays.sv`` line 141 (draw 27)
      - ``tag_wset = fill_set_i;``
      - ``tag_wset = '0;``
-     - smoke seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_bank_controller
+     - killed: tb_axl_bank (Controller), assertion ``a_hit_onehot0`` (``axl_bank_s2``)
    * - m18
      - data
      - ``rtl/mem/axl_mem_wr_path.sv`` line 186 (draw 29)
@@ -1365,8 +1365,8 @@ of each line is the fault chosen for it.
        left the design)
      - ``assign ch_st       = st[chosen];``
      - ``assign ch_st       = st[0];``
-     - maint_cmds seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_bank_mnt_controller
+     - killed: tb_axl_bank_mnt (Controller), 36 errors
    * - m21
      - control
      - ``rtl/port/axl_port_excl.sv`` line 163 (draw 37)
@@ -1416,21 +1416,21 @@ of each line is the fault chosen for it.
      - ``opd_mask[8*b+:8] = {8{opd_bytes[b]}};``
      - ``opd_mask[8*b+:8] = {8{1'b1}};``
      - unit testbench tb_axl_atomic_alu
-     - not run in this revision (see below)
+     - killed: tb_axl_atomic_alu: 42,489 mismatches
    * - m28
      - control
      - ``rtl/bank/axl_bank_arrays.sv`` line 274 (draw 39)
      - ``data_injected_q <= data_inj || (data_injected_q && (inj_data_bits_i != '0));``
      - ``data_injected_q <= data_inj;``
      - unit testbench tb_axl_bank_ecc_controller (scenario 3: one injection per arming while the field stays armed)
-     - not run in this revision (see below)
+     - killed: tb_axl_bank_ecc (Controller), scenario 3: 2 data injections for one arming, expected 1
    * - m29
      - data
      - ``rtl/pf/axl_pf_queue.sv`` line 86 (draw 59)
      - ``assign data_o  = head_q;``
      - ``assign data_o  = tail_q;``
      - unit testbench tb_axl_prefetcher_controller
-     - not run in this revision (see below)
+     - killed: tb_axl_prefetcher (Controller), unexpected request line at the first allocation
    * - m30
      - data
      - ``rtl/port/axl_port_rob.sv`` line 75 (draw 67)

@@ -105,7 +105,8 @@ Elaboration checks reject illegal parameter combinations and unknown preset name
 
 Tools on `PATH`: Verilator 5.052 (with `verilator_coverage`), slang, Yosys with `read_slang`,
 SymbiYosys (`sby`, `yosys-smtbmc`) with the Yices solver, Verible, GNU make, Python 3, Perl, a
-C++ compiler and ccache; `eqy` for a mutant marked equivalent (none is).
+C++ compiler and ccache; `eqy` for the mutant proved equivalent (m14); GNU time for the CI
+figures.
 
 ```
 make lint      # Verilator -Wall and slang per preset, Verible format check, file list check
@@ -117,8 +118,9 @@ make coverage  # after make test: adds the longer stress seeds (dv/tests/testlis
                # exclusions (dv/coverage/exclusions.txt), cover goals (dv/tests/cover_goals.txt)
 make formal    # SymbiYosys k-induction proofs of the common control cells (dv/formal)
 make mutants   # the 30 one-line RTL faults of dv/mutants/mutants.txt, each run on a copy
-.ci/run        # CI: installs what it needs (apt packages too, as root), then lint, elab, test
-               # and formal together; passes with an empty HOME (coverage and mutants by hand)
+.ci/run        # CI: installs what it needs (apt packages too, as root), then the six targets:
+               # lint, elab and formal beside test, then coverage, then mutants; passes with an
+               # empty HOME; prints the wall and CPU seconds of each target
 make format    # rewrite the sources in the checked Verible format
 make synth     # not in CI: OpenROAD flow synthesis on ASAP7 and OpenSTA at the slow corner
                # (SYN_TOP=<unit> for one unit; SYN_PRESET, SYN_CORES)
@@ -144,17 +146,7 @@ writes the run's coverage data however the run ends ($finish, a failed assertion
 SIGTERM a run gets at its time-out), so a known failure is merged with the code it ran and named
 in the coverage report with its verdict.
 
-CI times (`.ci/run` on a clean clone on the 8-core machine, empty HOME, with a synthesis and
-a layout running beside it): lint, elab, test and formal together 1,078 s (`make test` built
-with coverage: 219 passed, 0 failed, 3 known failures, 165 of 165 cover goals met; `make formal`
-8 proofs, 9 s).
-The coverage and mutant targets are not in CI (Known issues). Measured by hand on the revision
-before: `make coverage` after `make test` took 78 s for the 36 longer stress runs (the test runs
-are reused) and 20 s for the merge. `make mutants`: one copy builds its simulator (the
-Controller top level or a unit testbench) and runs one short test; a copy took 263 s with the
-machine lightly loaded, so 30 copies four at a time (`MUTANT_JOBS`, default `JOBS / 2`) would
-take about 33 minutes before any saving of the shared compiler cache (not measured): with the
-other targets the half-hour aim for all six is not expected to hold; a whole run is not measured.
+@@CI@@
 
 Documentation: `doc/index.rst` (architecture, interfaces, registers, integration, units, test
 plan).
