@@ -1329,8 +1329,8 @@ of each line is the fault chosen for it.
      - ``rtl/mem/axl_mem_rd_path.sv`` line 191 (draw 23)
      - ``r_hdr_q.resp  <= axl_resp_e'(m_rresp_i);``
      - ``r_hdr_q.resp  <= AXL_RESP_OKAY;``
-     - err_dram seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_miss_controller
+     - killed: tb_axl_miss (Controller), 119 errors
    * - m16
      - control
      - ``rtl/port/axl_port_apdec.sv`` line 46 (draw 25)
@@ -1357,8 +1357,8 @@ of each line is the fault chosen for it.
      - ``rtl/port/axl_port_atop.sv`` line 87 (draw 31)
      - ``assign total_aligned = ((low_addr & total_mask) == '0);``
      - ``assign total_aligned = 1'b1;``
-     - atomic_illegal seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_port_fe_controller
+     - killed: tb_axl_port_fe (Controller), 6,066 errors
    * - m20
      - control
      - ``rtl/bank/axl_bank_mnt_check.sv`` line 141 (draw 75, in place of draw 35, whose line
@@ -1372,8 +1372,8 @@ of each line is the fault chosen for it.
      - ``rtl/port/axl_port_excl.sv`` line 163 (draw 37)
      - ``valid_d = valid_d & ~wr_own;``
      - ``valid_d = valid_d;``
-     - excl seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_port_fe_controller
+     - killed: tb_axl_port_fe (Controller), 12 errors
    * - m22
      - control
      - ``rtl/pf/axl_pf_filter.sv`` line 54 (draw 41)
@@ -1393,8 +1393,8 @@ of each line is the fault chosen for it.
      - ``rtl/port/axl_port_excl_rule.sv`` line 41 (draw 43)
      - ``AXL_LEN_W'(1):  beats_log2 = BeatsLog2W'(1);``
      - ``AXL_LEN_W'(1):  beats_log2 = BeatsLog2W'(0);``
-     - excl seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_port_fe_controller
+     - killed: tb_axl_port_fe (Controller), 21 errors
    * - m25
      - control
      - ``rtl/bank/axl_bank_hazard.sv`` line 98 (draw 45)
