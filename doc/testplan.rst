@@ -1322,8 +1322,8 @@ of each line is the fault chosen for it.
      - ``rtl/bank/axl_evict_buf.sv`` line 286 (draw 22)
      - ``mem_wr_o      = '0;``
      - ``mem_wr_o      = '1;``
-     - thrash seed 1, Controller
-     - waived: equivalent fault; every field of ``axl_mem_wr_t`` (wb, la, part) is assigned after this default in the same block, so the default never reaches ``mem_wr_o`` and no test can kill it
+     - none (equivalence proof)
+     - proved equivalent by eqy: every field of ``axl_mem_wr_t`` (wb, la, part) is assigned after this default in the same block, so the default never reaches ``mem_wr_o``; 4,506 partitions of ``axl_evict_buf`` (default parameters) proved by the SAT strategy
    * - m15
      - data
      - ``rtl/mem/axl_mem_rd_path.sv`` line 191 (draw 23)
@@ -1400,16 +1400,16 @@ of each line is the fault chosen for it.
      - ``rtl/bank/axl_bank_hazard.sv`` line 98 (draw 45)
      - ``mshr_valid_q[m] <= 1'b1;``
      - ``mshr_valid_q[m] <= 1'b0;``
-     - hammer seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_bank_controller
+     - killed: tb_axl_bank (Controller), assertion ``a_free_used_entry`` (``axl_bank_hazard``)
    * - m26
      - data
      - ``rtl/port/axl_port_rob.sv`` line 253 (draw 73, in place of draw 47, whose line left the
        design)
      - ``plan_off  = step_off(next_off, next_size, next_wrap_mask);``
      - ``plan_off  = next_off;``
-     - smoke seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_port_fe_controller
+     - killed: tb_axl_port_fe (Controller), 143 errors
    * - m27
      - data
      - ``rtl/bank/axl_atomic_alu.sv`` line 90 (draw 48)
