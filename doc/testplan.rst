@@ -1294,15 +1294,15 @@ of each line is the fault chosen for it.
      - ``rtl/bank/axl_atomic_unit.sv`` line 99 (draw 15)
      - ``if (!rst_ni) begin``
      - ``if (rst_ni) begin``
-     - atomic_directed seed 1, Controller
-     - killed: atomic_directed, wrong result of a Store.ADD (size 1)
+     - unit testbench tb_axl_bank_atomic_controller
+     - killed: tb_axl_bank_atomic (Controller), 1,763 errors (read data mismatches); also killed by atomic_directed seed 1, Controller (wrong result of a Store.ADD, size 1)
    * - m11
      - control
      - ``rtl/bank/axl_evict_buf.sv`` line 269 (draw 16)
      - ``wait_q <= wait_d;``
      - ``wait_q <= '0;``
-     - thrash seed 1, Controller
-     - killed: thrash, assertion ``a_issue_line_free`` (``axl_evict_buf``)
+     - unit testbench tb_axl_miss_controller
+     - killed: tb_axl_miss (Controller), write-back issued before the B of an older entry of its line, then assertion ``a_issue_line_free`` (``axl_evict_buf``); also killed by thrash seed 1, Controller (the same assertion)
    * - m12
      - data
      - ``rtl/mem/axl_mem_rd_path.sv`` line 131 (draw 17)
@@ -1440,29 +1440,35 @@ of each line is the fault chosen for it.
      - not run in this revision (see below)
 
 Runs of this revision: the list checks of the target pass (30 faults, 15 in control logic,
-every old text unique in its file, one waiver; m20 and m26 replaced, as above). ``make
-mutants`` was run by hand, fault by fault (``dv/mutants/run_mutants.py --ids``), on a machine
-loaded far beyond its eight cores, where one copy's build took 5 to 60 minutes: killed are m01,
-m02, m03, m05, m06 and m23 (revision before), and m04 (after its test was strengthened: scenario
-12 of ``tb_axl_bank_ecc`` confines a line to one way through the partition way mask and checks
-the way logged for its tag errors, a value the specification fixes), m07, m08, m09, m10, m18
-and m22.
-m14 is an equivalent fault and waived (reason in the table); an ``eqy`` proof of it was started
-and did not finish on the loaded machine. The other 16 faults (m11 to m13, m15 to m17, m19 to
-m21, m24 to m30) were not run on this revision: ``make mutants`` has not yet passed as a whole,
-so the target's verdict is not known. m28 is run against the bank's ECC unit test (scenario 3
-checks the behaviour of its line, one injection per arming while the field stays armed) instead
-of the top-level ecc test, whose register path may clear the field before a second write comes.
-m05 and m09 run pf_counters on Midpoint: its Controller
-run is a known failure, so it cannot tell a fault from the design.
+every old text unique in its file, no waiver; m20 and m26 replaced, as above). ``make mutants``
+was run by parts (``dv/mutants/run_mutants.py --ids``, two faults at a time) on a machine at a
+load of 25 to 37 on its eight cores: killed are m01 to m10, m18, m22 and m23 (revision before,
+as listed; m04 after its test was strengthened: scenario 12 of ``tb_axl_bank_ecc`` confines a
+line to one way through the partition way mask and checks the way logged for its tag errors, a
+value the specification fixes), and on this revision m11 (thrash, Controller top level), m12,
+m13, m15, m16, m17, m19, m20, m21, m24, m25, m26, m27, m28 and m29. @@M30@@ m14 is an
+equivalent fault, proved by ``eqy`` (reason and figures in the table): the proof was run once
+by hand with the configuration of the target (4,506 partitions, all proved, about 35 minutes
+on three cores of the loaded machine); the target's own run of it had not ended by the end of
+this revision's runs. The faults m12, m13, m15 to m17, m19 to m21 and m24 to m26 were first
+listed against top-level tests; each now runs against the unit testbench of its unit in its
+Controller variant, which builds and runs in about 50 CPU seconds where a Controller top-level
+copy takes about @@TOPCPU@@; each was killed there. m28 is run against the bank's ECC unit test
+(scenario 3 checks the behaviour of its line, one injection per arming while the field stays
+armed) instead of the top-level ecc test, whose register path may clear the field before a
+second write comes. m05 and m09 run pf_counters on Midpoint: its Controller run is a known
+failure, so it cannot tell a fault from the design. Faults in the bank and prefetcher units
+(rtl/bank, rtl/pf), whose old texts move with their redesigns: m01, m02, m04, m05, m06, m09,
+m10, m11, m13, m14, m17, m20, m22, m23, m25, m27, m28 and m29.
 
 Verdicts of the list: ``kill`` (the test must fail); ``equivalent: <reason>`` (the fault is not
 simulated; ``eqy`` must prove the module of its file, as changed, equivalent to the product's at
-the module's default parameters, else the target fails; no fault uses it yet); ``waived:
+the module's default parameters, else the target fails: m14); ``waived:
 <reason>`` (at most two; the test must still pass, so a stale waiver fails the target). The
 copies are built with every generated C++ file compiled on its own and without optimization,
-through one compiler cache, so that the files a fault does not change are compiled once; the
-simulation is the same.
+through one compiler cache; the simulation is the same. The cache saves little: Verilator
+flattens the design into the model's root class, whose header changes with any fault, so most
+files compile again (131 hits in 878 compiles over this revision's copies).
 
 Hand-planted faults
 ~~~~~~~~~~~~~~~~~~~
