@@ -1031,7 +1031,17 @@ exclusions with their reasons, and every point not hit. The cover goals of
 ``dv/tests/cover_goals.txt`` are checked in the same call over both test lists (run
 ``coverage/goals``).
 
-Measured: see the figures of ``.ci/run`` below (README, section "Build and test").
+The target picks up every line of both test lists and every unit testbench folder of
+``dv/unit`` without edits (a new test is a new line or a new ``tb_*.sv``); with ``make test``
+before it (as in ``.ci/run``) it reuses those runs and only runs the longer seeds. A failed run
+or an unmet cover goal fails the target after the merge and the table, so that the figures of
+the other runs are still written.
+
+Runs of this revision: the whole merge (``make test coverage JOBS=3 VJOBS=2``) was started
+once and had not ended when the figures of this revision were written (the Gateway simulator,
+built with coverage, was still compiling on a machine at a load of 25 to 37), so there is no
+per-unit table of this revision and the target is not shown to pass (README, Known issues).
+Times: README, section "Build and test".
 
 Verilator builds covergroups with ``--coverage-user``; ``get_coverage()`` returns 0 there, so
 no test asserts on covergroup coverage: it is read from the coverage data file. Each test

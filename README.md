@@ -116,7 +116,8 @@ make test      # top-level tests (dv/tests/testlist.txt) and unit testbenches (d
 make coverage  # after make test: adds the longer stress seeds (dv/tests/testlist_long.txt),
                # merges the coverage of every run, table per unit against 90% lines and branches,
                # exclusions (dv/coverage/exclusions.txt), cover goals (dv/tests/cover_goals.txt)
-make formal    # SymbiYosys k-induction proofs of the common control cells (dv/formal)
+make formal    # SymbiYosys k-induction proofs of the common control cells (dv/formal); the
+               # same properties run as concurrent assertions in make test (dv/unit/formal)
 make mutants   # the 30 one-line RTL faults of dv/mutants/mutants.txt, each run on a copy
 .ci/run        # CI: installs what it needs (apt packages too, as root), then the six targets:
                # lint, elab and formal beside test, then coverage, then mutants; passes with an
@@ -146,7 +147,30 @@ writes the run's coverage data however the run ends ($finish, a failed assertion
 SIGTERM a run gets at its time-out), so a known failure is merged with the code it ran and named
 in the coverage report with its verdict.
 
-@@CI@@
+CI (`.ci/run`): `apt-get update` once, then the packages it uses where missing (make, Python 3,
+g++, Perl, ccache, GNU time, the shell tools), a check of the EDA tools on `PATH`, then the six
+targets: lint, elab and formal beside test (test shares all cores among its builds and runs and
+builds with coverage), then coverage (it reuses the runs of test, adds the longer stress seeds
+and merges), then mutants (`MUTANT_JOBS` copies at a time, default half the cores). Each target
+runs even when an earlier one failed; the exit status is non-zero if any failed. The whole run
+is limited to `CI_BUDGET` seconds (7,000 by default, below the 7,200 s limit of a CI run): each
+target gets what is left, and a target stopped there fails. At the end it prints the wall,
+user and system seconds of each target (`build/ci/times.txt`, GNU time).
+
+Measured on this revision (GNU time, CPU seconds = user + system; the shared 8-core machine at a
+load of 25 to 37, so wall times are three to five times what an idle machine gives; `.ci/run`
+itself was not run):
+
+| Target | Command measured | Wall s | CPU s | Notes |
+|---|---|---|---|---|
+| lint | `make lint` | 264 | 59 | three presets, format check of 225 files |
+| elab | `make elab` | 610 | 121 | three presets |
+| formal | `make formal` | 13 | 7 | 8 proofs |
+| test | `make test JOBS=3 VJOBS=2` | @@TW@@ | @@TC@@ | @@TN@@ |
+| coverage | `make coverage JOBS=3 VJOBS=2` after it | @@CW@@ | @@CC@@ | @@CN@@ |
+| mutants | `dv/mutants/run_mutants.py --jobs 2` by parts | @@MW@@ | @@MC@@ | @@MN@@ |
+
+@@EST@@
 
 Documentation: `doc/index.rst` (architecture, interfaces, registers, integration, units, test
 plan).
@@ -221,19 +245,18 @@ arrays but has not been synthesized to its end: one run was still mapping after 
 another was stopped by the machine's out-of-memory killer, so there is no whole-design cell
 count or slack.
 
-Coverage and mutant targets (not run by CI, which runs lint, elab, test and formal):
-- `make coverage`: every simulator now writes its coverage data however the run ends, so known
-  failures are merged; the elaboration-only constant functions of the common cells are the only
-  exclusions (`dv/coverage/exclusions.txt`, a reason each), and new unit testbenches cover the
-  common cells' encoders, synchronizers and arbiter aging (the common cells reach 120 of 120
-  lines and 128 of 128 branches with their testbenches). A whole merge over every test of this
-  revision was not run, so the target is not shown to pass.
-- `make mutants`: 13 of the 30 drawn faults have been run and killed (m01 to m10, m18, m22 and m23;
-  m04 by the bank ECC testbench's new check of the logged way of a tag error);
-  m14 is waived as equivalent (every field of the struct is assigned after its zero default; an
-  equivalence proof did not finish on the loaded machine); 16 faults have not been run on this
-  revision, so the target does not pass. The table is in the test plan, section "Planted-fault
-  checks".
+Coverage, mutant and CI targets (`.ci/run` now runs all six; it was not run on this revision):
+- `make coverage`: not shown to pass. The whole merge of this revision was started once
+  (`nice -n 10 make test coverage JOBS=3 VJOBS=2`) and had not ended when these figures were
+  written: after @@COVMIN@@ minutes the Gateway simulator was still compiling (the machine at a
+  load of 25 to 37), so no run of the test list had ended and there is no per-unit table of this
+  revision; no hole was closed and no exclusion added. Best figures: the common cells 120 of 120
+  lines and 128 of 128 branches with their unit testbenches (revision before); the new
+  `tb_axl_formal` alone covers 112 of 114 lines and 107 of 108 branches of the cells it
+  instantiates. The exclusions are still the 15 elaboration-only constant functions.
+- `make mutants`: @@MUTKI@@
+- CI time: estimated from the CPU seconds of each target (README, section "Build and test"),
+  @@CIEST@@
 - `make formal`: its per-task limit of 600 s (in `dv/formal/axl_common.sby`) was reached by three
   proofs on a machine at a load of 30 to 45; the proofs take seconds otherwise.
 
