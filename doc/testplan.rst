@@ -1360,8 +1360,8 @@ of each line is the fault chosen for it.
      - ``rtl/mem/axl_mem_wr_path.sv`` line 186 (draw 29)
      - ``assign m_awprot_o  = '0;``
      - ``assign m_awprot_o  = '1;``
-     - mgr_fields seed 1, Controller
-     - killed: mgr_fields, manager 0 AW prot 111
+     - unit testbench tb_axl_miss_controller
+     - killed: tb_axl_miss (Controller), 1,696 errors; also killed by mgr_fields seed 1, Controller (manager 0 AW prot 111)
    * - m19
      - control
      - ``rtl/port/axl_port_atop.sv`` line 87 (draw 31)
