@@ -1155,7 +1155,17 @@ exclusions with their reasons, and every point not hit. The cover goals of
 ``dv/tests/cover_goals.txt`` are checked in the same call over both test lists (run
 ``coverage/goals``).
 
-Measured: see the figures of ``.ci/run`` below (README, section "Build and test").
+The target picks up every line of both test lists and every unit testbench folder of
+``dv/unit`` without edits (a new test is a new line or a new ``tb_*.sv``); with ``make test``
+before it (as in ``.ci/run``) it reuses those runs and only runs the longer seeds. A failed run
+or an unmet cover goal fails the target after the merge and the table, so that the figures of
+the other runs are still written.
+
+Runs of this revision: the whole merge (``make test coverage JOBS=3 VJOBS=2``) was started
+once and had not ended when the figures of this revision were written (the Gateway simulator,
+built with coverage, was still compiling on a machine at a load of 25 to 37), so there is no
+per-unit table of this revision and the target is not shown to pass (README, Known issues).
+Times: README, section "Build and test".
 
 Verilator builds covergroups with ``--coverage-user``; ``get_coverage()`` returns 0 there, so
 no test asserts on covergroup coverage: it is read from the coverage data file. Each test
@@ -1418,86 +1428,86 @@ of each line is the fault chosen for it.
      - ``rtl/bank/axl_atomic_unit.sv`` line 99 (draw 15)
      - ``if (!rst_ni) begin``
      - ``if (rst_ni) begin``
-     - atomic_directed seed 1, Controller
-     - killed: atomic_directed, wrong result of a Store.ADD (size 1)
+     - unit testbench tb_axl_bank_atomic_controller
+     - killed: tb_axl_bank_atomic (Controller), 1,763 errors (read data mismatches); also killed by atomic_directed seed 1, Controller (wrong result of a Store.ADD, size 1)
    * - m11
      - control
      - ``rtl/bank/axl_evict_buf.sv`` line 269 (draw 16)
      - ``wait_q <= wait_d;``
      - ``wait_q <= '0;``
-     - thrash seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_miss_controller
+     - killed: tb_axl_miss (Controller), write-back issued before the B of an older entry of its line, then assertion ``a_issue_line_free`` (``axl_evict_buf``); also killed by thrash seed 1, Controller (the same assertion)
    * - m12
      - data
      - ``rtl/mem/axl_mem_rd_path.sv`` line 131 (draw 17)
      - ``ar_in.id    = {AXL_BANK_IDX_W'(gnt_idx), gnt_rd.mshr};``
      - ``ar_in.id    = {AXL_BANK_IDX_W'(gnt_idx), ~gnt_rd.mshr};``
-     - rand_mixed seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_miss_controller
+     - killed: tb_axl_miss (Controller), cycle watchdog: phase random does not drain (hang) at cycle 128,001
    * - m13
      - control
      - ``rtl/bank/axl_atomic_unit.sv`` line 170 (draw 21)
      - ``ins_o       = s5_perform_q && alu_write;``
      - ``ins_o       = alu_write;``
-     - atomic_rand seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_bank_atomic_controller
+     - killed: tb_axl_bank_atomic (Controller), read data mismatches
    * - m14
      - data
      - ``rtl/bank/axl_evict_buf.sv`` line 286 (draw 22)
      - ``mem_wr_o      = '0;``
      - ``mem_wr_o      = '1;``
-     - thrash seed 1, Controller
-     - waived: equivalent fault; every field of ``axl_mem_wr_t`` (wb, la, part) is assigned after this default in the same block, so the default never reaches ``mem_wr_o`` and no test can kill it
+     - none (equivalence proof)
+     - proved equivalent by eqy: every field of ``axl_mem_wr_t`` (wb, la, part) is assigned after this default in the same block, so the default never reaches ``mem_wr_o``; 4,506 partitions of ``axl_evict_buf`` (default parameters) proved by the SAT strategy
    * - m15
      - data
      - ``rtl/mem/axl_mem_rd_path.sv`` line 191 (draw 23)
      - ``r_hdr_q.resp  <= axl_resp_e'(m_rresp_i);``
      - ``r_hdr_q.resp  <= AXL_RESP_OKAY;``
-     - err_dram seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_miss_controller
+     - killed: tb_axl_miss (Controller), 119 errors
    * - m16
      - control
      - ``rtl/port/axl_port_apdec.sv`` line 46 (draw 25)
      - ``assign scratch_o     = in_aperture && (AXL_WAY_CNT_W'(way_from_base) < sp_ways_i);``
      - ``assign scratch_o     = in_aperture && (AXL_WAY_CNT_W'(way_from_base) <= sp_ways_i);``
-     - err_aperture seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_port_fe_controller
+     - killed: tb_axl_port_fe (Controller), 10,990 errors
    * - m17
      - data
      - ``rtl/bank/axl_bank_arrays.sv`` line 141 (draw 27)
      - ``tag_wset = fill_set_i;``
      - ``tag_wset = '0;``
-     - smoke seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_bank_controller
+     - killed: tb_axl_bank (Controller), assertion ``a_hit_onehot0`` (``axl_bank_s2``)
    * - m18
      - data
      - ``rtl/mem/axl_mem_wr_path.sv`` line 186 (draw 29)
      - ``assign m_awprot_o  = '0;``
      - ``assign m_awprot_o  = '1;``
-     - mgr_fields seed 1, Controller
-     - killed: mgr_fields, manager 0 AW prot 111
+     - unit testbench tb_axl_miss_controller
+     - killed: tb_axl_miss (Controller), 1,696 errors; also killed by mgr_fields seed 1, Controller (manager 0 AW prot 111)
    * - m19
      - control
      - ``rtl/port/axl_port_atop.sv`` line 87 (draw 31)
      - ``assign total_aligned = ((low_addr & total_mask) == '0);``
      - ``assign total_aligned = 1'b1;``
-     - atomic_illegal seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_port_fe_controller
+     - killed: tb_axl_port_fe (Controller), 6,066 errors
    * - m20
      - control
      - ``rtl/bank/axl_bank_mnt_check.sv`` line 141 (draw 75, in place of draw 35, whose line
        left the design)
      - ``assign ch_st       = st[chosen];``
      - ``assign ch_st       = st[0];``
-     - maint_cmds seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_bank_mnt_controller
+     - killed: tb_axl_bank_mnt (Controller), 36 errors
    * - m21
      - control
      - ``rtl/port/axl_port_excl.sv`` line 163 (draw 37)
      - ``valid_d = valid_d & ~wr_own;``
      - ``valid_d = valid_d;``
-     - excl seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_port_fe_controller
+     - killed: tb_axl_port_fe (Controller), 12 errors
    * - m22
      - control
      - ``rtl/pf/axl_pf_filter.sv`` line 54 (draw 41)
@@ -1517,44 +1527,44 @@ of each line is the fault chosen for it.
      - ``rtl/port/axl_port_excl_rule.sv`` line 41 (draw 43)
      - ``AXL_LEN_W'(1):  beats_log2 = BeatsLog2W'(1);``
      - ``AXL_LEN_W'(1):  beats_log2 = BeatsLog2W'(0);``
-     - excl seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_port_fe_controller
+     - killed: tb_axl_port_fe (Controller), 21 errors
    * - m25
      - control
      - ``rtl/bank/axl_bank_hazard.sv`` line 98 (draw 45)
      - ``mshr_valid_q[m] <= 1'b1;``
      - ``mshr_valid_q[m] <= 1'b0;``
-     - hammer seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_bank_controller
+     - killed: tb_axl_bank (Controller), assertion ``a_free_used_entry`` (``axl_bank_hazard``)
    * - m26
      - data
      - ``rtl/port/axl_port_rob.sv`` line 253 (draw 73, in place of draw 47, whose line left the
        design)
      - ``plan_off  = step_off(next_off, next_size, next_wrap_mask);``
      - ``plan_off  = next_off;``
-     - smoke seed 1, Controller
-     - not run in this revision (see below)
+     - unit testbench tb_axl_port_fe_controller
+     - killed: tb_axl_port_fe (Controller), 143 errors
    * - m27
      - data
      - ``rtl/bank/axl_atomic_alu.sv`` line 90 (draw 48)
      - ``opd_mask[8*b+:8] = {8{opd_bytes[b]}};``
      - ``opd_mask[8*b+:8] = {8{1'b1}};``
      - unit testbench tb_axl_atomic_alu
-     - not run in this revision (see below)
+     - killed: tb_axl_atomic_alu: 42,489 mismatches
    * - m28
      - control
      - ``rtl/bank/axl_bank_arrays.sv`` line 274 (draw 39)
      - ``data_injected_q <= data_inj || (data_injected_q && (inj_data_bits_i != '0));``
      - ``data_injected_q <= data_inj;``
      - unit testbench tb_axl_bank_ecc_controller (scenario 3: one injection per arming while the field stays armed)
-     - not run in this revision (see below)
+     - killed: tb_axl_bank_ecc (Controller), scenario 3: 2 data injections for one arming, expected 1
    * - m29
      - data
      - ``rtl/pf/axl_pf_queue.sv`` line 86 (draw 59)
      - ``assign data_o  = head_q;``
      - ``assign data_o  = tail_q;``
      - unit testbench tb_axl_prefetcher_controller
-     - not run in this revision (see below)
+     - killed: tb_axl_prefetcher (Controller), unexpected request line at the first allocation
    * - m30
      - data
      - ``rtl/port/axl_port_rob.sv`` line 75 (draw 67)
@@ -1564,29 +1574,35 @@ of each line is the fault chosen for it.
      - not run in this revision (see below)
 
 Runs of this revision: the list checks of the target pass (30 faults, 15 in control logic,
-every old text unique in its file, one waiver; m20 and m26 replaced, as above). ``make
-mutants`` was run by hand, fault by fault (``dv/mutants/run_mutants.py --ids``), on a machine
-loaded far beyond its eight cores, where one copy's build took 5 to 60 minutes: killed are m01,
-m02, m03, m05, m06 and m23 (revision before), and m04 (after its test was strengthened: scenario
-12 of ``tb_axl_bank_ecc`` confines a line to one way through the partition way mask and checks
-the way logged for its tag errors, a value the specification fixes), m07, m08, m09, m10, m18
-and m22.
-m14 is an equivalent fault and waived (reason in the table); an ``eqy`` proof of it was started
-and did not finish on the loaded machine. The other 16 faults (m11 to m13, m15 to m17, m19 to
-m21, m24 to m30) were not run on this revision: ``make mutants`` has not yet passed as a whole,
-so the target's verdict is not known. m28 is run against the bank's ECC unit test (scenario 3
-checks the behaviour of its line, one injection per arming while the field stays armed) instead
-of the top-level ecc test, whose register path may clear the field before a second write comes.
-m05 and m09 run pf_counters on Midpoint: its Controller
-run is a known failure, so it cannot tell a fault from the design.
+every old text unique in its file, no waiver; m20 and m26 replaced, as above). ``make mutants``
+was run by parts (``dv/mutants/run_mutants.py --ids``, two faults at a time) on a machine at a
+load of 25 to 37 on its eight cores: killed are m01 to m10, m18, m22 and m23 (revision before,
+as listed; m04 after its test was strengthened: scenario 12 of ``tb_axl_bank_ecc`` confines a
+line to one way through the partition way mask and checks the way logged for its tag errors, a
+value the specification fixes), and on this revision m11 (thrash, Controller top level), m12,
+m13, m15, m16, m17, m19, m20, m21, m24, m25, m26, m27, m28 and m29. @@M30@@ m14 is an
+equivalent fault, proved by ``eqy`` (reason and figures in the table): the proof was run once
+by hand with the configuration of the target (4,506 partitions, all proved, about 35 minutes
+on three cores of the loaded machine); the target's own run of it had not ended by the end of
+this revision's runs. The faults m12, m13, m15 to m17, m19 to m21 and m24 to m26 were first
+listed against top-level tests; each now runs against the unit testbench of its unit in its
+Controller variant, which builds and runs in about 50 CPU seconds where a Controller top-level
+copy takes about @@TOPCPU@@; each was killed there. m28 is run against the bank's ECC unit test
+(scenario 3 checks the behaviour of its line, one injection per arming while the field stays
+armed) instead of the top-level ecc test, whose register path may clear the field before a
+second write comes. m05 and m09 run pf_counters on Midpoint: its Controller run is a known
+failure, so it cannot tell a fault from the design. Faults in the bank and prefetcher units
+(rtl/bank, rtl/pf), whose old texts move with their redesigns: m01, m02, m04, m05, m06, m09,
+m10, m11, m13, m14, m17, m20, m22, m23, m25, m27, m28 and m29.
 
 Verdicts of the list: ``kill`` (the test must fail); ``equivalent: <reason>`` (the fault is not
 simulated; ``eqy`` must prove the module of its file, as changed, equivalent to the product's at
-the module's default parameters, else the target fails; no fault uses it yet); ``waived:
+the module's default parameters, else the target fails: m14); ``waived:
 <reason>`` (at most two; the test must still pass, so a stale waiver fails the target). The
 copies are built with every generated C++ file compiled on its own and without optimization,
-through one compiler cache, so that the files a fault does not change are compiled once; the
-simulation is the same.
+through one compiler cache; the simulation is the same. The cache saves little: Verilator
+flattens the design into the model's root class, whose header changes with any fault, so most
+files compile again (131 hits in 878 compiles over this revision's copies).
 
 Hand-planted faults
 ~~~~~~~~~~~~~~~~~~~
