@@ -441,8 +441,9 @@ marker has been loaded; ``pf_la_o`` is always the line address of entry ``q`` un
 rule; the counter pulses are those of the cycle before. ``start_i`` wins over every other input.
 A fill of a half that the window does not expect (a half not requested, or a half line already
 received) is ignored. Assertions: the head never decreases between starts and moves at most 8
-entries a cycle, the issue pointer stays within ``[head, head + 8]``, ``line_req_take_i`` only
-with ``line_req_o``, ``pf_ready_i`` only with ``pf_valid_o``.
+entries a cycle, the issue pointer stays within ``[head, head + 8]``, a line request only for a
+free half. ``line_req_take_i`` and ``pf_ready_i`` are readies: either may
+be high without its request and then does nothing.
 
 Software
 --------

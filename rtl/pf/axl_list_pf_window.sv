@@ -12,8 +12,9 @@
 //            (end_o one edge later);
 //            evt_match_o is combinational from the events and the registers; a fill is in the
 //            window from the next cycle.
-// Handshake: line_req_o held until line_req_take_i; fills always accepted; pf_valid_o/pf_la_o
-//            are taken by pf_ready_i (not held: a head move past the entry withdraws it).
+// Handshake: line_req_o held until line_req_take_i (a ready: it acts only with the request);
+//            fills always accepted; pf_valid_o/pf_la_o are taken by pf_ready_i (not held: a
+//            head move past the entry withdraws it).
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
@@ -344,8 +345,8 @@ module axl_list_pf_window
   // -------------------------------------------------------------------------------------------
   `AXL_ASSERT(a_head_monotonic, !start_i |=> (head_q >= $past(head_q)), clk_i, rst_ni)
   `AXL_ASSERT(a_ptr_range, (ptr_q >= head_q) && (ptr_q - head_q <= PosW'(Win)), clk_i, rst_ni)
-  `AXL_ASSERT(a_take_needs_req, line_req_take_i |-> line_req_o, clk_i, rst_ni)
-  `AXL_ASSERT(a_pf_ready_needs_valid, pf_ready_i |-> pf_valid_o, clk_i, rst_ni)
+  // line_req_take_i and pf_ready_i are readies: they act only together with their request.
+  `AXL_ASSERT(a_req_half_free, line_req_o |-> half_free[next_half], clk_i, rst_ni)
   `AXL_ASSERT(a_head_step, (head_d - head_q) <= PosW'(Win), clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_evt_known, evt_valid_i, clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_fill_known, fill_valid_i, clk_i, rst_ni)
