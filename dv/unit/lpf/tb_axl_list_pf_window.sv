@@ -246,12 +246,14 @@ module tb_axl_list_pf_window;
     fill_ring_half = frh;
     fill_line_half = flh;
     fill_data = fd;
-    line_take = ($urandom_range(99, 0) < take_pct);
+    line_take = 1'b0;
     pf_ready = 1'b0;
     #1;
-    // ready is offered only with valid: the window asserts that (a_pf_ready_needs_valid), as
-    // its issue path in the unit gates the queue's ready with the valid
+    // ready and take are offered only with valid and request: the window asserts that
+    // (a_pf_ready_needs_valid, a_take_needs_req), as its issue path and reader in the unit
+    // gate them so
     pf_ready = pf_valid && ($urandom_range(99, 0) < ready_pct);
+    line_take = line_req && ($urandom_range(99, 0) < take_pct);
     #1;
     m.eval(r && !do_start, l, d, d_ev_valid, d_ev_la);
     compare(do_start, l);
