@@ -165,6 +165,7 @@ class axl_test_rand_mixed extends axl_test_base;
   task lpf_swap();
     bit [31:0] pos;
     bit [31:0] matched;
+    int unsigned lines;
     env.wait_cycles(int'(n_per_port) * 20);
     lpf_stop(0);
     reg_read(lpf_reg(0, O_LPF_MATCH), matched);
@@ -172,7 +173,11 @@ class axl_test_rand_mixed extends axl_test_base;
     $display("%s: list context 0 before the swap: %0d matched, %0d recorded", name, matched, pos);
     check(matched > 0, "list context 0 matched no event of its play list");
     axl_cov_points::lpf(axl_cov_points::LPF_SWAP);
-    lpf_list_regs(0, O_LPF_PLAY_LO, LPF_LISTS + 40'h1_0000, (pos + 7) / 8 + 1);
+    // the recorded lines, and its all-zero marker line when the record ended at a line end
+    // before the list length
+    lines = (pos + 7) / 8;
+    if (pos % 8 == 0 && lines < LPF_REC_LEN) lines++;
+    lpf_list_regs(0, O_LPF_PLAY_LO, LPF_LISTS + 40'h1_0000, lines);
     lpf_list_regs(0, O_LPF_REC_LO, LPF_LISTS, LPF_REC_LEN);
     reg_write(lpf_reg(0, O_LPF_CTRL), 32'h3 | (32'(lpf_depth) << 8));
   endtask
