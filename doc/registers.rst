@@ -14,7 +14,8 @@ nothing) for:
   queue is full, or with the reserved kind 3: nothing is queued and the fields keep their
   values,
 * a write to ``SP_WAYS`` while a split change runs (``SP_STATUS.BUSY``), or one that requests
-  more than ways minus one scratchpad ways (at least one way stays cache).
+  more than ways minus one scratchpad ways (at least one way stays cache),
+* a write to ``BW_WINDOW`` that would set LEN below 64 (the specification's shortest window).
 
 Reads of write-only registers and of reserved bits return 0 without an error. All storage is in the core clock domain; an access crosses the clock domains
 through two request/acknowledge handshake synchronizers and completes in a few cycles of each
@@ -77,6 +78,14 @@ offset     name                 access  reset                        state
 0x160      PF_ERR_COUNT         RWC     0x00000000                   implemented
 0x180-19C  PART_HIT_COUNT0..7   RWC     0x00000000                   implemented
 0x1A0-1BC  PART_MISS_COUNT0..7  RWC     0x00000000                   implemented
+0x300      BW_WINDOW            RW      0x00001000 (4,096 cycles)    implemented
+0x304      BW_STATUS            RO      0x00000000                   implemented
+0x308      BW_WIN_COUNT         RO      0x00000000                   implemented
+0x340-35C  BW_LIMIT0..7         RW      0x0000FFFF (unlimited)       implemented
+0x360-37C  BW_PART_CFG0..7      RW      QUOTA = MSHRs per bank       implemented
+0x380-39C  BW_THROTTLED0..7     RWC     0x00000000                   implemented
+0x3A0-3BC  BW_CHARGED0..7       RWC     0x00000000                   implemented
+0x3C0-3DC  BW_WIN_LINES0..7     RO      0x00000000                   implemented
 =========  ===================  ======  ===========================  ===================
 
 Every register of the map is implemented.
@@ -306,3 +315,52 @@ PART_HIT_COUNT0..7, PART_MISS_COUNT0..7 (0x180 + 4i, 0x1A0 + 4i)
   sets the counter to 0, whatever its data and PSTRB (events of that cycle still count). All
   eight pairs exist on every configuration; partition IDs at or above the configured count
   fold to partition 0, so those counters stay 0. Their sums equal HIT_COUNT and MISS_COUNT.
+
+BW_WINDOW (0x300)
+  [15:0] LEN: length of the regulation window in core cycles, 64 to 65,535 (the specification's
+  limits; reset 4,096). Bits [31:16] reserved. A write that would set LEN below 64 is refused
+  with PSLVERR and changes nothing. An accepted write (any strobes) ends the current window and
+  starts a new one of the new length: the write at the end of core cycle r makes r+2 the
+  first cycle of a window (Bandwidth regulation chapter, Timing).
+
+BW_STATUS (0x304)
+  [7:0] HOLD, [15:8] DEMOTE, [23:16] BOOST: the regulation state of partitions 0 to 7 as the
+  banks and managers see it in that cycle. HOLD: over its maximum with the hard limit (no new
+  MSHR); DEMOTE: over its maximum with the soft limit (lower priority); BOOST: under its minimum
+  (higher priority). All 0 after reset and while no limit is set.
+
+BW_WIN_COUNT (0x308)
+  [31:0] regulation windows started since reset (``win_start`` pulses, restarts included),
+  wrapping.
+
+BW_LIMIT0..7 (0x340 + 4i)
+  [15:0] MAX: memory lines partition i may be charged per window before its limit acts; 0xFFFF
+  (reset) is unlimited; 0 puts the partition over its maximum for the whole window. [31:16]
+  MIN: lines per window below which the partition is boosted (reset 0: never). A partition is
+  over its maximum while its window count is at or above MAX, and boosted while the count is
+  below MIN and it is not over its maximum. A line is charged at each refill read and each
+  write-back issued to memory, to the partition in its ARUSER or AWUSER (Bandwidth regulation
+  chapter, Charging). A new value takes effect two cycles after the write, within the current
+  window.
+
+BW_PART_CFG0..7 (0x360 + 4i)
+  [0] HARD: the limit of partition i is hard (over its maximum it allocates no new MSHR; its
+  misses wait for the next window) when 1, soft (it loses priority at S0 and at the manager
+  ports) when 0 (reset). [12:8] QUOTA: MSHRs partition i may hold in each bank (reset: MSHRs per
+  bank, that is no limit: 16 on Gateway, 4 on Controller, 8 on Midpoint); 0 acts as 1; a value
+  at or above the MSHRs per bank is no limit. The quotas may sum to more than the MSHRs of a
+  bank: they are caps on a shared pool, not reservations (Bandwidth regulation chapter, MSHR
+  quota). Other bits reserved.
+
+BW_THROTTLED0..7 (0x380 + 4i)
+  [31:0] core cycles in which partition i was held or demoted (BW_STATUS.HOLD[i] or
+  DEMOTE[i]), wrapping. Any write sets the counter to 0, whatever its data and PSTRB (the cycle
+  of the write still counts).
+
+BW_CHARGED0..7 (0x3A0 + 4i)
+  [31:0] memory lines charged to partition i (refills and write-backs summed over the banks),
+  wrapping. Any write sets the counter to 0, whatever its data and PSTRB (lines of the cycle of
+  the write still count).
+
+BW_WIN_LINES0..7 (0x3C0 + 4i)
+  [15:0] lines charged to partition i in the current window, saturating at 0xFFFF.

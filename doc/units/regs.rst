@@ -46,7 +46,10 @@ select value in ``axl_regs_pkg``, a branch for its word range in the decode of `
 (and word selects if it has several registers), and, in ``axl_regs_core``, its instance, its
 refusal in the error check and its read data in the read multiplexer. The ranges 0x200 to
 0x2FF (list prefetcher) and 0x300 to 0x3FF (per-partition bandwidth regulation) are kept for
-such groups; they answer PSLVERR until a group is added there.
+such groups. ``axl_regs_bw`` is the group 0x300 to 0x3FF: BW_WINDOW, the per-partition limits
+and quotas (``axl_bw_cfg_t`` toward the regulation unit, Bandwidth regulation chapter), the
+per-partition counters of throttled cycles and charged lines, and the read-only state; its
+offsets that name no register answer PSLVERR.
 
 There is one access in flight at a time, as APB allows; an access takes about two synchronizer
 delays in each direction plus one core cycle and the APB output register (about 8 APB cycles
