@@ -1,5 +1,6 @@
 +incdir+rtl/common
 rtl/pkg/axl_pkg.sv
+rtl/bw/axl_bw_pkg.sv
 rtl/common/axl_fifo.sv
 rtl/common/axl_fifo_ram.sv
 rtl/common/axl_skid.sv
@@ -37,6 +38,10 @@ rtl/port/axl_port_wlb.sv
 rtl/port/axl_port_wr.sv
 rtl/port/axl_port_fe.sv
 rtl/bank/axl_bank_pkg.sv
+rtl/bw/axl_bw_prio.sv
+rtl/bw/axl_bw_sum.sv
+rtl/bw/axl_bw_reg.sv
+rtl/bank/axl_bank_bw.sv
 rtl/bank/axl_mshr_line.sv
 rtl/bank/axl_mshr_byp.sv
 rtl/bank/axl_mshr_refill.sv
@@ -88,6 +93,7 @@ rtl/regs/axl_regs_apb.sv
 rtl/regs/axl_regs_cnt.sv
 rtl/regs/axl_regs_mnt.sv
 rtl/regs/axl_regs_pf.sv
+rtl/regs/axl_regs_bw.sv
 rtl/regs/axl_regs_dec.sv
 rtl/regs/axl_regs_core.sv
 rtl/regs/axl_regs.sv

@@ -95,7 +95,12 @@ module axl_bank
   output logic                              evt_pf_err_o,     // prefetch refill failed, dropped
   // error injection (cfg_i.inj_*): pulse when the armed flip was applied
   output logic                              inj_tag_done_o,
-  output logic                              inj_data_done_o
+  output logic                              inj_data_done_o,
+  // bandwidth regulation: line charges out, state in, stop of held or at-quota partitions
+  // toward the request crossbar (a register)
+  output axl_bw_charge_t                    bw_charge_o,
+  input  axl_bw_state_t                     bw_state_i,
+  output logic [AXL_MAX_PARTS-1:0]          bw_stop_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -328,6 +333,11 @@ module axl_bank
   // Front end: S0 (input queue, replay queue, arbitration), maintenance link, scrub grant,
   // prefetch hold, S1 and S2 (hazards, resources, tag check, decision), landing buffer
   // ---------------------------------------------------------------------------------------------
+  // Bandwidth regulation between the MSHR side and the front end (quota of each partition)
+  logic [AXL_MAX_PARTS-1:0] bw_at_quota;
+  logic [AXL_MAX_PARTS-1:0] bw_near_quota;
+  logic [AXL_MAX_PARTS-1:0] bw_evt_quota;
+
   axl_bank_front #(
     .Cfg     (Cfg),
     .RqDepth (RqDepth),
@@ -401,7 +411,12 @@ module axl_bank
     .at_line_lock_i (at_line_lock),
     .at_pend_i      (at_pend),
     .unlock_valid_i (lock_rel_valid),
-    .unlock_la_i    (lock_rel_la)
+    .unlock_la_i    (lock_rel_la),
+    .bw_state_i     (bw_state_i),
+    .at_quota_i     (bw_at_quota),
+    .near_quota_i   (bw_near_quota),
+    .evt_quota_i    (bw_evt_quota),
+    .bw_stop_o      (bw_stop_o)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -487,7 +502,12 @@ module axl_bank
     .wb_rd_strb_o   (wb_rd_strb_o),
     .wb_rd_poison_o (wb_rd_poison_o),
     .wb_resp_valid_i(wb_resp_valid_i),
-    .wb_resp_i      (wb_resp_i)
+    .wb_resp_i      (wb_resp_i),
+    .bw_state_i     (bw_state_i),
+    .bw_charge_o    (bw_charge_o),
+    .at_quota_o     (bw_at_quota),
+    .near_quota_o   (bw_near_quota),
+    .evt_quota_o    (bw_evt_quota)
   );
 
   assign wb_trk_valid_o = wb_valid;

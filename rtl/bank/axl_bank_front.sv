@@ -114,7 +114,13 @@ module axl_bank_front
   input  logic                        at_line_lock_i,
   input  logic [1:0]                  at_pend_i,
   input  logic                        unlock_valid_i,
-  input  logic [AXL_LA_W-1:0]         unlock_la_i
+  input  logic [AXL_LA_W-1:0]         unlock_la_i,
+  // bandwidth regulation: state; quota flags and event of the MSHR side; crossbar stop
+  input  axl_bw_state_t               bw_state_i,
+  input  logic [AXL_MAX_PARTS-1:0]    at_quota_i,
+  input  logic [AXL_MAX_PARTS-1:0]    near_quota_i,
+  input  logic [AXL_MAX_PARTS-1:0]    evt_quota_i,
+  output logic [AXL_MAX_PARTS-1:0]    bw_stop_o
 );
 
   logic [1:0]           rq_late_cnt;  // operations in S3 and S4 that may retry
@@ -188,6 +194,10 @@ module axl_bank_front
     .evt_wmb_i      (wmb_drain_i),
     .evt_unlock_i   (unlock_valid_i),
     .evt_unlock_la_i(unlock_la_i),
+    .evt_quota_i    (evt_quota_i),
+    .bw_state_i     (bw_state_i),
+    .at_quota_i     (at_quota_i),
+    .bw_stop_o      (bw_stop_o),
     .s1_kind_i      (s1_op.kind),
     .s2_kind_i      (s2_op.kind),
     .rq_late_i      (rq_late_cnt),
@@ -332,6 +342,9 @@ module axl_bank_front
     .wb_la_i        (wb_la_i),
     .wb_issued_i    (wb_issued_i),
     .wmb_free_i     (wmb_free_i),
+    .bw_hold_i      (bw_state_i.hold),
+    .at_quota_i     (at_quota_i),
+    .near_quota_i   (near_quota_i),
     .at_set_lock_i  (at_set_lock_i),
     .at_line_lock_i (at_line_lock_i),
     .at_pend_i      (at_pend_i),

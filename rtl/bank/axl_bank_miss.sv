@@ -113,7 +113,13 @@ module axl_bank_miss
   output logic [Cfg.mem_data_w/8-1:0]             wb_rd_strb_o,
   output logic                                    wb_rd_poison_o,
   input  logic                                    wb_resp_valid_i,
-  input  axl_wb_resp_t                            wb_resp_i
+  input  axl_wb_resp_t                            wb_resp_i,
+  // bandwidth regulation: state in; charges, quota flags and the quota event out
+  input  axl_bw_state_t                           bw_state_i,
+  output axl_bw_charge_t                          bw_charge_o,
+  output logic [AXL_MAX_PARTS-1:0]                at_quota_o,
+  output logic [AXL_MAX_PARTS-1:0]                near_quota_o,
+  output logic [AXL_MAX_PARTS-1:0]                evt_quota_o
 );
 
   `AXL_ELAB_CHECK(g_chk_cfg, axl_cfg_legal(Cfg), "axl_bank_miss: illegal configuration")
@@ -305,6 +311,32 @@ module axl_bank_miss
       wb_trk_free_o[e] = wb_resp_valid_i && (wb_resp_i.wb == AXL_WB_TRK_IDX_W'(e));
     end
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Bandwidth regulation: charges of the memory links, MSHRs held per partition, quota
+  // ---------------------------------------------------------------------------------------------
+  axl_bank_bw #(
+    .Cfg(Cfg)
+  ) u_bw (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .alloc_i        (alloc_valid),
+    .alloc_part_i   (alloc.part),
+    .free_i         (mshr_free_o),
+    .free_part_i    (mrd_entry.part),
+    .mshr_free_cnt_i(mshr_free_cnt_o),
+    .mem_rd_valid_i (mem_rd_valid_o),
+    .mem_rd_ready_i (mem_rd_ready_i),
+    .mem_rd_part_i  (mem_rd_o.part),
+    .mem_wr_valid_i (mem_wr_valid_o),
+    .mem_wr_ready_i (mem_wr_ready_i),
+    .mem_wr_part_i  (mem_wr_o.part),
+    .bw_state_i     (bw_state_i),
+    .bw_charge_o    (bw_charge_o),
+    .at_quota_o     (at_quota_o),
+    .near_quota_o   (near_quota_o),
+    .evt_quota_o    (evt_quota_o)
+  );
 
   // Entry record fields that S3 carries but this level does not read.
   logic unused_fields;

@@ -3,18 +3,26 @@
 // Function : the kind of an operation in the pipeline, the operation record that travels
 //            from S0 to S3 with it (the same in every configuration), the flags of a retry on
 //            uncorrectable data and the event a replayed operation waits for in the replay
-//            queue. The S2 decision record and the S3 to S4 record follow the configuration:
-//            axl_bank declares them and passes them to axl_bank_s2 and axl_bank_s3 as type
-//            parameters.
+//            queue; the replay room of partition waits (bandwidth regulation). The S2 decision
+//            record and the S3 to S4 record follow the configuration: axl_bank declares them
+//            and passes them to axl_bank_s2 and axl_bank_s3 as type parameters.
 // Latency  : none (definitions only).
 // Handshake: none.
 // -----------------------------------------------------------------------------------------------
 package axl_bank_pkg;
   import axl_pkg::*;
 
-  // Age stamp of demand requests: a replay may wait for memory, so the range covers well over the
-  // demand requests issued in a refill round trip (the replay queue bounds it, see axl_replay_q).
-  localparam int unsigned AXL_BANK_AGE_W = 12;
+  // Age stamp of demand requests: a replay may wait for memory, or for the next regulation window
+  // (a partition held by its hard limit), so half the range covers two of the longest windows
+  // (65,535 cycles, at most one stamp a cycle); the replay queue bounds it, see axl_replay_q.
+  localparam int unsigned AXL_BANK_AGE_W = 18;
+
+  // Replay queue entries kept for partition waits (a miss held by its partition's hard limit or
+  // MSHR quota), beyond the entries of the demand depth (Bandwidth regulation chapter), and the
+  // parked partition waits at which the bank stops the request crossbar from sending it more
+  // requests of held or at-quota partitions.
+  localparam int unsigned AXL_BW_HOLD_ROOM = 6;
+  localparam int unsigned AXL_BW_STOP_AT = 2;
 
   typedef enum logic [2:0] {
     AXL_BANK_OP_NONE  = 3'd0,
@@ -58,15 +66,22 @@ package axl_bank_pkg;
   localparam axl_mnt_kind_e AXL_BANK_MNT_SCRUB = AXL_MNT_RSVD;
 
   // Event a replayed demand operation waits for before it re-enters S0.
-  typedef enum logic [2:0] {
-    AXL_WAIT_NONE  = 3'd0,  // next cycle: set hazard, tag correction, older buffer write
-    AXL_WAIT_ORDER = 3'd1,  // older replays of the same line have left the queue
-    AXL_WAIT_MSHR  = 3'd2,  // an MSHR is freed
-    AXL_WAIT_SLOT  = 3'd3,  // a read target slot is freed (or an MSHR is freed)
-    AXL_WAIT_FILL  = 3'd4,  // the FILL of its line has written the line
-    AXL_WAIT_WB    = 3'd5,  // an eviction data slot or tracker entry is released
-    AXL_WAIT_WMB   = 3'd6,  // a write merge buffer entry drains
-    AXL_WAIT_LOCK  = 3'd7   // a locked line is unlocked
+  typedef enum logic [3:0] {
+    AXL_WAIT_NONE  = 4'd0,  // next cycle: set hazard, tag correction, older buffer write
+    AXL_WAIT_ORDER = 4'd1,  // older replays of the same line have left the queue
+    AXL_WAIT_MSHR  = 4'd2,  // an MSHR is freed
+    AXL_WAIT_SLOT  = 4'd3,  // a read target slot is freed (or an MSHR is freed)
+    AXL_WAIT_FILL  = 4'd4,  // the FILL of its line has written the line
+    AXL_WAIT_WB    = 4'd5,  // an eviction data slot or tracker entry is released
+    AXL_WAIT_WMB   = 4'd6,  // a write merge buffer entry drains
+    AXL_WAIT_LOCK  = 4'd7,  // a locked line is unlocked
+    AXL_WAIT_WIN   = 4'd8,  // its partition is no longer held, or a regulation window starts
+    AXL_WAIT_QUOTA = 4'd9   // an MSHR of its partition is freed in this bank
   } axl_bank_wait_e;
+
+  // A partition wait: the entry waits for its partition's regulation, not for the bank.
+  function automatic logic axl_bank_part_wait(axl_bank_wait_e w);
+    return (w == AXL_WAIT_WIN) || (w == AXL_WAIT_QUOTA);
+  endfunction
 
 endpackage

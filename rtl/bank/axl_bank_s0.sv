@@ -19,6 +19,7 @@
 module axl_bank_s0
   import axl_pkg::*;
   import axl_bank_pkg::*;
+  import axl_bw_pkg::*;
 #(
   parameter int unsigned RqDepth = 8,
   parameter int unsigned SetLsb  = 2,  // set field of a line address
@@ -56,6 +57,12 @@ module axl_bank_s0
   input  logic                        evt_wmb_i,
   input  logic                        evt_unlock_i,
   input  logic [AXL_LA_W-1:0]         evt_unlock_la_i,
+  input  logic [AXL_MAX_PARTS-1:0]    evt_quota_i,     // an MSHR of the partition was freed
+  // bandwidth regulation: state, partitions at their MSHR quota in this bank, and the stop of
+  // held or at-quota partitions toward the request crossbar (a register)
+  input  axl_bw_state_t               bw_state_i,
+  input  logic [AXL_MAX_PARTS-1:0]    at_quota_i,
+  output logic [AXL_MAX_PARTS-1:0]    bw_stop_o,
   // operations in S1 and S2 (replay room, drain slots)
   input  axl_bank_op_e                s1_kind_i,
   input  axl_bank_op_e                s2_kind_i,
@@ -90,7 +97,9 @@ module axl_bank_s0
   output axl_bank_op_t                s0_op_o
 );
 
-  localparam int unsigned RqCntW = $clog2(RqDepth + 1);
+  // The replay queue holds the demand depth and the room of partition waits beside it.
+  localparam int unsigned RqPhys = RqDepth + AXL_BW_HOLD_ROOM;
+  localparam int unsigned RqCntW = $clog2(RqPhys + 1);
   localparam int unsigned AgeW = AXL_BANK_AGE_W;
 
   // A write's line is in the landing buffer before the write can reach S2 (it follows its
@@ -131,6 +140,13 @@ module axl_bank_s0
   axl_bank_ue_t                           rq_head_ue;
   logic [AgeW-1:0]                        age_q;
   logic                                   replay_room;
+  int                                     pw_room;      // partition waits in their own room
+  logic [RqCntW-1:0]                      pw_count;
+  logic [RqCntW-1:0]                      pw_next;
+  logic [AXL_MAX_PARTS-1:0]               stop_q;
+  axl_bw_class_e                          rq_head_class;
+  axl_bw_class_e                          dem_class;
+  logic                                   dem_first;    // demand head of a higher class
   logic                                   rq_old;
   logic                                   gnt_rq;
   logic                                   gnt_drain;
@@ -180,7 +196,7 @@ module axl_bank_s0
   // Replay queue
   // ---------------------------------------------------------------------------------------------
   axl_replay_q #(
-    .Depth(RqDepth),
+    .Depth(RqPhys),
     .AgeW (AgeW)
   ) u_rq (
     .clk_i       (clk_i),
@@ -215,16 +231,44 @@ module axl_bank_s0
     .evt_wmb_i      (evt_wmb_i),
     .evt_unlock_i   (evt_unlock_i),
     .evt_unlock_la_i(evt_unlock_la_i),
+    .evt_quota_i    (evt_quota_i),
+    .bw_state_i     (bw_state_i),
+    .head_class_o   (rq_head_class),
+    .pw_count_o     (pw_count),
+    .pw_next_o      (pw_next),
     .fl_at_i        (fl_at_i),
     .fl_la_i        (fl_la_i),
     .fl_age_i       (fl_age_i)
   );
 
   // A new demand request may replay at S2 or be retried from S4: the queue must hold every
-  // demand op in S1 and S2 and every one in S3 and S4 that may still be retried.
+  // demand op in S1 and S2 and every one in S3 and S4 that may still be retried. Up to
+  // AXL_BW_HOLD_ROOM entries parked on partition waits use the room kept for them, so they
+  // leave the demand depth to the other partitions; more of them take demand room. Either way
+  // every entry counts against the physical depth, so a push always finds an entry.
+  assign pw_room     = (int'(pw_count) < int'(AXL_BW_HOLD_ROOM)) ? int'(pw_count)
+                                                                  : int'(AXL_BW_HOLD_ROOM);
   assign replay_room = ((int'(rq_count) + int'(s1_kind_i == AXL_BANK_OP_REQ)
                         + int'(s2_kind_i == AXL_BANK_OP_REQ) + int'(rq_late_i))
-                        < int'(RqDepth)) && !rq_old;
+                        < (int'(RqDepth) + pw_room)) && !rq_old;
+
+  // Stop toward the request crossbar: while AXL_BW_STOP_AT partition waits are parked here (a
+  // push of this cycle counted), a held or at-quota partition gets no further request granted
+  // to this bank. At most the two input queue credits and the operations in S0 and S1 are then
+  // still on their way, so the waits stay within the room kept for them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : stop_reg
+    if (!rst_ni) begin
+      stop_q <= '0;
+    end else begin
+      stop_q <= (int'(pw_next) >= int'(AXL_BW_STOP_AT)) ? (bw_state_i.hold | at_quota_i) : '0;
+    end
+  end
+  assign bw_stop_o = stop_q;
+
+  // Priority among demand: the input queue head goes ahead of the offered replay only when its
+  // partition's regulation class is higher (boosted over normal over demoted).
+  assign dem_class = axl_bw_class(bw_state_i.boost, bw_state_i.demote, iq_head.req.part);
+  assign dem_first = !iq_empty && (dem_class > rq_head_class);
 
   // ---------------------------------------------------------------------------------------------
   // Arbitration
@@ -236,6 +280,7 @@ module axl_bank_s0
     .rd_slot_i     (rd_slot_i),
     .ack_slot_i    (ack_slot_i),
     .replay_room_i (replay_room),
+    .dem_first_i   (dem_first),
     .mshr_valid_i  (mop_valid_i),
     .mshr_fill_i   (mop_i.kind == AXL_MOP_FILL),
     .rq_valid_i    (rq_valid),
@@ -323,7 +368,10 @@ module axl_bank_s0
   // ---------------------------------------------------------------------------------------------
   `AXL_ASSERT(a_iq_no_overflow, req_valid_i |-> !iq_full, clk_i, rst_ni)
   `AXL_ASSERT(a_rq_no_overflow,
-              (int'(rq_count) + int'(rq_push_i) + int'(rq_retry_i) - int'(gnt_rq)) <= int'(RqDepth),
+              (int'(rq_count) + int'(rq_push_i) + int'(rq_retry_i) - int'(gnt_rq)) <= int'(RqPhys),
+              clk_i, rst_ni)
+  // a stop only for partitions that are held or at their quota
+  `AXL_ASSERT(a_stop_reason, (bw_stop_o & ~($past(bw_state_i.hold) | $past(at_quota_i))) == '0,
               clk_i, rst_ni)
   `AXL_ASSERT(a_no_issue_before_init, !init_done_i |-> (s0_op_o.kind == AXL_BANK_OP_NONE), clk_i,
               rst_ni)

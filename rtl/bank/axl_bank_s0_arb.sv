@@ -2,7 +2,8 @@
 // axl_bank_s0_arb -- stage S0 arbiter of the bank pipeline.
 // Function : fixed priority among the sources of bank operations: MSHR operations (FWD, FILL),
 //            the replay queue, a write merge buffer drain slot (buffer full), maintenance,
-//            demand requests, prefetches and scrubs. A source is eligible only when its
+//            demand requests, prefetches and scrubs; new demand passes the replay head when its
+//            regulation class is higher. A source is eligible only when its
 //            response slot can be reserved (read data queue for reads, FWD and returning
 //            atomics, ack queue for writes and atomics; FILL needs none) and, for a new demand,
 //            when the replay queue can take it should it replay. A starvation guard lifts the
@@ -25,6 +26,7 @@ module axl_bank_s0_arb
   input  logic rd_slot_i,        // a read data queue entry can be reserved
   input  logic ack_slot_i,       // an ack queue entry can be reserved
   input  logic replay_room_i,    // the replay queue can take one more new demand request
+  input  logic dem_first_i,      // the demand head's regulation class is above the replay's
   // MSHR operations
   input  logic mshr_valid_i,
   input  logic mshr_fill_i,      // 1: FILL (no response slot), 0: FWD (needs a read slot)
@@ -86,7 +88,9 @@ module axl_bank_s0_arb
       // the initialization walk owns the tag array
     end else if (el_mshr) begin
       gnt_mshr_o = 1'b1;
-    end else if (el_rq) begin
+    end else if (el_rq && !(dem_first_i && el_dem)) begin
+      // a woken replay goes ahead of new demand, unless the demand head's partition is in a
+      // higher regulation class (boosted under its minimum, or the replay's partition demoted)
       gnt_rq_o = 1'b1;
     end else if (drain_valid_i) begin
       gnt_drain_o = 1'b1;

@@ -87,6 +87,11 @@ module axl_bank_s2
   input  logic [AXL_MAX_WB_TRK-1:0]               wb_issued_i,
   // write merge buffer: free entries
   input  logic [WmbCntW-1:0]                  wmb_free_i,
+  // bandwidth regulation: partitions held by their hard limit; partitions at their MSHR quota
+  // in this bank, and those one MSHR below it (an allocation in S3 reaches it)
+  input  logic [AXL_MAX_PARTS-1:0]            bw_hold_i,
+  input  logic [AXL_MAX_PARTS-1:0]            at_quota_i,
+  input  logic [AXL_MAX_PARTS-1:0]            near_quota_i,
   // atomic unit: set lock (an atomic of the set in S3, a one-cycle set hazard), line lock (a
   // write of the line of an atomic in S4); atomics in S4 and S5 that insert into the buffer
   input  logic                                at_set_lock_i,
@@ -138,6 +143,8 @@ module axl_bank_s2
   logic [AXL_WB_TRK_IDX_W-1:0] wb_idx;
   logic                     mshr_ok;
   logic                     pf_mshr_ok;
+  logic                     bw_hold;       // the operation's partition is held
+  logic                     bw_quota_ok;   // ... may take one more MSHR here
   logic                     wb_ok;
   logic                     wb_ok_dem;    // for demand and prefetch (one left to maintenance)
   int                       wb_left;
@@ -276,6 +283,12 @@ module axl_bank_s2
   // Resources left after the allocations of the older operations in S3 and S4
   // ---------------------------------------------------------------------------------------------
   assign mshr_ok    = int'(mshr_free_cnt_i) > int'(s3_alloc);
+  // Regulation of the S2 operation's partition: held (no new MSHR until its window allows), or
+  // at its MSHR quota counting an allocation of the same partition in S3.
+  assign bw_hold    = bw_hold_i[s2_op_q.req.part];
+  assign bw_quota_ok = !at_quota_i[s2_op_q.req.part]
+                    && !(s3_alloc && (s3_op_q.req.part == s2_op_q.req.part)
+                         && near_quota_i[s2_op_q.req.part]);
   assign pf_mshr_ok = (int'(mshr_free_cnt_i) - int'(s3_alloc)) > int'(cfg_i.pf_mshr_reserve);
   assign wb_left    = int'(wb_free_cnt_i)
                     - int'(s3_tag_op && (s3_dec_q.evict || s3_dec_q.wb_write))
@@ -319,6 +332,8 @@ module axl_bank_s2
     .excl_ok_i        (excl_ok),
     .mshr_ok_i        (mshr_ok),
     .pf_mshr_ok_i     (pf_mshr_ok),
+    .bw_hold_i        (bw_hold),
+    .bw_quota_ok_i    (bw_quota_ok),
     .wb_ok_i          (wb_ok_dem),
     .wmb_ok_i         (wmb_ok),
     .replay_o         (s2_dec.replay),

@@ -61,6 +61,8 @@ module axl_bank_tag_check
   // resources left after the operations in flight
   input  logic                        mshr_ok_i,
   input  logic                        pf_mshr_ok_i,
+  input  logic                        bw_hold_i,     // the partition is held (hard limit)
+  input  logic                        bw_quota_ok_i, // ... may take one more MSHR (quota)
   input  logic                        wb_ok_i,
   input  logic                        wmb_ok_i,
   // decision
@@ -500,14 +502,25 @@ module axl_bank_tag_check
           resp_o     = req_i.excl ? AXL_RESP_EXOKAY : AXL_RESP_OKAY;
           evt_miss_o = 1'b1;
         end
-      end else if (op_pf_i && !(allocate && pf_mshr_ok_i && (!victim_dirty || wb_ok_i))) begin
-        // prefetch without an allowed way, spare MSHR or eviction entry: dropped
+      end else if (op_pf_i && !(allocate && pf_mshr_ok_i && !bw_hold_i && bw_quota_ok_i
+                                && (!victim_dirty || wb_ok_i))) begin
+        // prefetch without an allowed way, spare MSHR (its partition held or at its quota
+        // counts as none) or eviction entry: dropped
       end else if (is_at && !allocate && !part_ways_any) begin
         // atomic of a partition without a cache way: the line cannot be fetched
         rsp_ack_o  = 1'b1;
         rsp_rd_o   = at_ret;
         resp_o     = AXL_RESP_SLVERR;
         evt_miss_o = 1'b1;
+      end else if (!op_pf_i && bw_hold_i) begin
+        // bandwidth regulation, hard limit: the partition allocates no new MSHR; parked until
+        // its partition is no longer held (a new window); hits and secondaries are not held
+        replay_o = 1'b1;
+        wait_o   = AXL_WAIT_WIN;
+      end else if (!op_pf_i && !bw_quota_ok_i) begin
+        // the partition holds its MSHR quota in this bank: parked until one of them is freed
+        replay_o = 1'b1;
+        wait_o   = AXL_WAIT_QUOTA;
       end else if (!op_pf_i && (!(mshr_ok_i && (!victim_dirty || wb_ok_i)) || at_no_way)) begin
         // (an atomic also waits while every way it may take is reserved by a refill: a FILL,
         // which frees its MSHR, releases one)

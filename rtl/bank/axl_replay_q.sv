@@ -23,6 +23,7 @@
 module axl_replay_q
   import axl_pkg::*;
   import axl_bank_pkg::*;
+  import axl_bw_pkg::*;
 #(
   parameter int unsigned Depth = 8,
   parameter int unsigned AgeW  = 12
@@ -65,6 +66,12 @@ module axl_replay_q
   input  logic                         evt_wmb_i,      // a merge buffer entry drained
   input  logic                         evt_unlock_i,   // line evt_unlock_la_i was unlocked
   input  logic [AXL_LA_W-1:0]          evt_unlock_la_i,
+  input  logic [AXL_MAX_PARTS-1:0]     evt_quota_i,    // an MSHR of the partition was freed
+  // regulation state: holds and the window start (partition waits), priority classes
+  input  axl_bw_state_t                bw_state_i,
+  output axl_bw_class_e                head_class_o,   // class of the offered entry
+  output logic [$clog2(Depth+1)-1:0]   pw_count_o,     // entries parked on partition waits
+  output logic [$clog2(Depth+1)-1:0]   pw_next_o,      // ... at the next edge
   // replayed atomics in S1 and S2 (index 0 and 1)
   input  logic [1:0]                   fl_at_i,
   input  logic [1:0][AXL_LA_W-1:0]     fl_la_i,
@@ -119,18 +126,23 @@ module axl_replay_q
   logic                    push_mark;   // the S2 push is such an atomic
   axl_bank_ue_t            push_ue;
 
-  // Event of a wait kind for a line.
+  // Event of a wait kind for a line. A partition wait ends when its partition is no longer held
+  // (or a window starts) or when an MSHR of its partition is freed (quota).
   function automatic logic woken(axl_bank_wait_e w, logic [AXL_LA_W-1:0] la, logic mshr, logic slot,
                                  logic fill, logic [AXL_LA_W-1:0] fill_la, logic wb, logic wmb,
-                                 logic unlock, logic [AXL_LA_W-1:0] unlock_la);
+                                 logic unlock, logic [AXL_LA_W-1:0] unlock_la,
+                                 logic [AXL_PART_W-1:0] part, logic [AXL_MAX_PARTS-1:0] hold,
+                                 logic win_start, logic [AXL_MAX_PARTS-1:0] quota);
     case (w)
-      AXL_WAIT_MSHR: return mshr;
-      AXL_WAIT_SLOT: return slot || mshr;
-      AXL_WAIT_FILL: return fill && (fill_la == la);
-      AXL_WAIT_WB:   return wb;
-      AXL_WAIT_WMB:  return wmb;
-      AXL_WAIT_LOCK: return unlock && (unlock_la == la);
-      default:       return 1'b1;  // NONE, ORDER
+      AXL_WAIT_MSHR:  return mshr;
+      AXL_WAIT_SLOT:  return slot || mshr;
+      AXL_WAIT_FILL:  return fill && (fill_la == la);
+      AXL_WAIT_WB:    return wb;
+      AXL_WAIT_WMB:   return wmb;
+      AXL_WAIT_LOCK:  return unlock && (unlock_la == la);
+      AXL_WAIT_WIN:   return win_start || !hold[part];
+      AXL_WAIT_QUOTA: return quota[part];
+      default:        return 1'b1;  // NONE, ORDER
     endcase
   endfunction
 
@@ -188,7 +200,8 @@ module axl_replay_q
   always_comb begin : wake_vec
     for (int e = 0; e < int'(Depth); e++) begin
       wake[e] = woken(wait_q[e], req_q[e].la, evt_mshr_i, evt_slot_i, evt_fill_i, evt_fill_la_i,
-                      evt_wb_i, evt_wmb_i, evt_unlock_i, evt_unlock_la_i);
+                      evt_wb_i, evt_wmb_i, evt_unlock_i, evt_unlock_la_i, req_q[e].part,
+                      bw_state_i.hold, bw_state_i.win_start, evt_quota_i);
       elig[e] = valid_q[e] && ready_q[e] && (pred_q[e] == '0) && !fl_hold[e];
     end
   end
@@ -203,7 +216,11 @@ module axl_replay_q
     evt_wb_i,
     evt_wmb_i,
     evt_unlock_i,
-    evt_unlock_la_i
+    evt_unlock_la_i,
+    push_req_i.part,
+    bw_state_i.hold,
+    bw_state_i.win_start,
+    evt_quota_i
   );
 
   // A failed FILL of a line flags the atomics of that line: the line is not allocated, so each
@@ -226,12 +243,51 @@ module axl_replay_q
     end
   end
 
+  // Regulation priority among the woken entries: the highest class present is offered first.
+  // The class of an entry is registered from the state and its partition (a cycle behind the
+  // state, a priority hint only), so that the offer path does not grow.
+  rq_vec_t cls_boost_q;
+  rq_vec_t cls_normal_q;  // not demoted
+  rq_vec_t elig_cls;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : class_regs
+    if (!rst_ni) begin
+      cls_boost_q  <= '0;
+      cls_normal_q <= '1;
+    end else begin
+      for (int e = 0; e < int'(Depth); e++) begin
+        cls_boost_q[e]  <= valid_q[e] && bw_state_i.boost[req_q[e].part];
+        cls_normal_q[e] <= !valid_q[e] || !bw_state_i.demote[req_q[e].part];
+      end
+    end
+  end
+
+  always_comb begin : class_mask
+    if ((elig & cls_boost_q) != '0) begin
+      elig_cls = elig & cls_boost_q;
+    end else if ((elig & cls_normal_q) != '0) begin
+      elig_cls = elig & cls_normal_q;
+    end else begin
+      elig_cls = elig;
+    end
+  end
+
+  always_comb begin : head_class
+    if (cls_boost_q[gnt_idx]) begin
+      head_class_o = AXL_BW_CLASS_BOOSTED;
+    end else if (cls_normal_q[gnt_idx]) begin
+      head_class_o = AXL_BW_CLASS_NORMAL;
+    end else begin
+      head_class_o = AXL_BW_CLASS_DEMOTED;
+    end
+  end
+
   axl_rr_arb #(
     .N(Depth)
   ) u_arb (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .req_i    (elig),
+    .req_i    (elig_cls),
     .advance_i(pop_i),
     .gnt_o    (gnt),
     .gnt_idx_o(gnt_idx),
@@ -308,19 +364,35 @@ module axl_replay_q
     end
   end
 
+  // Entries parked on a partition wait (held partition, MSHR quota), counted apart: their room
+  // is kept beside the demand depth (axl_bank_s0).
+  logic [CntW-1:0] pw_cnt_q;
+  logic [CntW-1:0] pw_cnt_d;
+  logic            pw_push;
+  logic            pw_pop;
+
+  assign pw_push  = push_i && axl_bank_part_wait(push_wait_i);
+  assign pw_pop   = pop_i && axl_bank_part_wait(wait_q[gnt_idx]);
+  assign pw_cnt_d = pw_cnt_q + CntW'(pw_push) - CntW'(pw_pop);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_regs
     if (!rst_ni) begin
-      valid_q <= '0;
-      ready_q <= '0;
-      pred_q  <= '0;
-      count_q <= '0;
+      valid_q  <= '0;
+      ready_q  <= '0;
+      pred_q   <= '0;
+      count_q  <= '0;
+      pw_cnt_q <= '0;
     end else begin
-      valid_q <= valid_d;
-      ready_q <= ready_d;
-      pred_q  <= pred_d;
-      count_q <= count_q + CntW'(push_i) + CntW'(push2_i) - CntW'(pop_i);
+      valid_q  <= valid_d;
+      ready_q  <= ready_d;
+      pred_q   <= pred_d;
+      count_q  <= count_q + CntW'(push_i) + CntW'(push2_i) - CntW'(pop_i);
+      pw_cnt_q <= pw_cnt_d;
     end
   end
+
+  assign pw_count_o = pw_cnt_q;
+  assign pw_next_o  = pw_cnt_d;
 
   always_ff @(posedge clk_i) begin : data_regs
     for (int e = 0; e < int'(Depth); e++) begin
@@ -349,6 +421,10 @@ module axl_replay_q
   end
   assign old_o = |old_vec;
 
+  // The quotas act at the S2 decision.
+  logic unused_bw_state;
+  assign unused_bw_state = ^bw_state_i.mshr_quota;
+
   `AXL_ASSERT(a_no_push_full, push_i |-> free_any, clk_i, rst_ni)
   `AXL_ASSERT(a_no_push2_full, push2_i |-> free2_any, clk_i, rst_ni)
   `AXL_ASSERT(a_two_pushes_apart, push_i && push2_i |-> free_idx != free2_idx, clk_i, rst_ni)
@@ -361,6 +437,16 @@ module axl_replay_q
   `AXL_ASSERT(a_no_pop_empty, pop_i |-> valid_o, clk_i, rst_ni)
   `AXL_ASSERT(a_count_range, count_q <= CntW'(Depth), clk_i, rst_ni)
   `AXL_ASSERT(a_count_matches, $countones(valid_q) == int'(count_q), clk_i, rst_ni)
+  // the partition-wait count is that of the valid entries parked on a partition wait
+  rq_vec_t pw_vec;
+  always_comb begin : pw_vector
+    for (int e = 0; e < int'(Depth); e++) begin
+      pw_vec[e] = valid_q[e] && axl_bank_part_wait(wait_q[e]);
+    end
+  end
+  `AXL_ASSERT(a_pw_count_matches, $countones(pw_vec) == int'(pw_cnt_q), clk_i, rst_ni)
+  `AXL_ASSERT(a_pw_within, pw_cnt_q <= count_q, clk_i, rst_ni)
+  `AXL_ASSERT(a_offer_class, valid_o |-> elig_cls[gnt_idx], clk_i, rst_ni)
   `AXL_ASSERT(a_offer_ready, valid_o |-> elig[gnt_idx], clk_i, rst_ni)
   `AXL_ASSERT(a_age_in_range, valid_q[0] |-> ((cur_age_i - age_q[0]) < AgeW'(1 << (AgeW - 1))),
               clk_i, rst_ni)

@@ -45,6 +45,8 @@ module axl_mem_mgr
   input  logic         [axl_banks_per_mport(Cfg)-1:0]                       wb_rd_poison_i,
   output logic         [axl_banks_per_mport(Cfg)-1:0]                       wb_resp_valid_o,
   output axl_wb_resp_t [axl_banks_per_mport(Cfg)-1:0]                       wb_resp_o,
+  // regulation state (priority of boosted and demoted partitions at AR and AW issue)
+  input  axl_bw_state_t                                                     bw_state_i,
   // AXI4 manager port: AW
   output logic                      m_awvalid_o,
   input  logic                      m_awready_i,
@@ -102,6 +104,7 @@ module axl_mem_mgr
   ) u_rd_path (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
+    .bw_state_i  (bw_state_i),
     .rd_valid_i  (rd_valid_i),
     .rd_i        (rd_i),
     .rd_ready_o  (rd_ready_o),
@@ -133,6 +136,7 @@ module axl_mem_mgr
   ) u_wr_path (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
+    .bw_state_i     (bw_state_i),
     .wr_valid_i     (wr_valid_i),
     .wr_i           (wr_i),
     .wr_ready_o     (wr_ready_o),

@@ -1,6 +1,8 @@
 // -----------------------------------------------------------------------------------------------
 // axl_mem_rd_path -- read side of a memory-side manager port: refills (AR) and fill beats (R).
-// Function : round-robin among the refill requests of the banks of this port; each grant is
+// Function : round-robin among the refill requests of the banks of this port, those of the
+//            highest regulation class first (axl_bw_prio: boosted, normal, demoted partitions);
+//            each grant is
 //            written into a two-entry skid buffer whose output register drives the AXI4 AR
 //            channel: ARID =
 //            {bank within the port, MSHR}, a WRAP burst from the critical beat (INCR from beat 0),
@@ -34,6 +36,8 @@ module axl_mem_rd_path
   output logic          [axl_banks_per_mport(Cfg)-1:0]                     fill_valid_o,
   output axl_fill_hdr_t [axl_banks_per_mport(Cfg)-1:0]                     fill_hdr_o,
   output logic          [axl_banks_per_mport(Cfg)-1:0][Cfg.mem_data_w-1:0] fill_data_o,
+  // regulation state: priority class of each request's partition
+  input  axl_bw_state_t                                                    bw_state_i,
   // AXI4 AR channel
   output logic                      m_arvalid_o,
   input  logic                      m_arready_i,
@@ -93,12 +97,36 @@ module axl_mem_rd_path
   axl_mem_rd_t     gnt_rd;
   ar_entry_t       ar_in;
 
+  // Requests of the highest regulation class present (boosted, normal, demoted partitions)
+  logic [Bpm-1:0]                 rd_req;
+  logic [Bpm-1:0][AXL_PART_W-1:0] rd_part;
+
+  always_comb begin : rd_parts
+    for (int b = 0; b < Bpm; b++) begin
+      rd_part[b] = rd_i[b].part;
+    end
+  end
+
+  // Holds, quotas and the window start act in the banks, not here.
+  logic unused_bw_state;
+  assign unused_bw_state = ^{bw_state_i.hold, bw_state_i.mshr_quota, bw_state_i.win_start};
+
+  axl_bw_prio #(
+    .N(Bpm)
+  ) u_ar_prio (
+    .req_i   (rd_valid_i),
+    .part_i  (rd_part),
+    .boost_i (bw_state_i.boost),
+    .demote_i(bw_state_i.demote),
+    .req_o   (rd_req)
+  );
+
   axl_rr_arb #(
     .N(Bpm)
   ) u_ar_arb (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .req_i    (rd_valid_i),
+    .req_i    (rd_req),
     .advance_i(ar_take),
     .gnt_o    (gnt),
     .gnt_idx_o(gnt_idx),
@@ -198,6 +226,8 @@ module axl_mem_rd_path
 `ifndef SYNTHESIS
   `AXL_ASSERT_ONEHOT0(a_gnt_onehot, gnt, clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_ready_onehot, rd_ready_o, clk_i, rst_ni)
+  // a grant of a lower regulation class only when no higher class requests
+  `AXL_ASSERT(a_ar_class, gnt_valid |-> ((gnt & rd_req) != '0), clk_i, rst_ni)
   `AXL_ASSERT(a_ready_valid, (rd_ready_o & ~rd_valid_i) == '0, clk_i, rst_ni)
   `AXL_ASSERT(a_rid_bank, r_hs |-> (m_rid_i[BankLo+:AXL_BANK_IDX_W] < AXL_BANK_IDX_W'(Bpm)), clk_i,
               rst_ni)

@@ -1,7 +1,8 @@
 // -----------------------------------------------------------------------------------------------
 // axl_mem_wr_path -- write side of a memory-side manager port: write-backs (AW, W) and B.
-// Function : round-robin among the write-back requests of the banks of this port into a
-//            two-entry skid buffer whose output register drives AW: AWID = {bank within the
+// Function : round-robin among the write-back requests of the banks of this port (highest
+//            regulation class first, axl_bw_prio) into a two-entry skid buffer whose output
+//            register drives AW: AWID = {bank within the
 //            port, eviction tracker index}, INCR of a whole line from {la, 6'b0}, AWUSER =
 //            partition. Each AW handshake queues its burst for W; W bursts leave in AW order,
 //            never ahead of their AW. The W engine reads the head burst's beats from its bank's
@@ -42,6 +43,8 @@ module axl_mem_wr_path
   input  logic         [axl_banks_per_mport(Cfg)-1:0]                       wb_rd_poison_i,
   output logic         [axl_banks_per_mport(Cfg)-1:0]                       wb_resp_valid_o,
   output axl_wb_resp_t [axl_banks_per_mport(Cfg)-1:0]                       wb_resp_o,
+  // regulation state: priority class of each request's partition
+  input  axl_bw_state_t                                                     bw_state_i,
   // AXI4 AW channel
   output logic                      m_awvalid_o,
   input  logic                      m_awready_i,
@@ -129,12 +132,36 @@ module axl_mem_wr_path
   logic [$clog2(AwDepth+1)-1:0] aw_held_q;  // AWs in the skid buffer
   logic [$clog2(AwDepth+1)-1:0] aw_held_d;
 
+  // Requests of the highest regulation class present (boosted, normal, demoted partitions)
+  logic [Bpm-1:0]                 wr_req;
+  logic [Bpm-1:0][AXL_PART_W-1:0] wr_part;
+
+  always_comb begin : wr_parts
+    for (int b = 0; b < Bpm; b++) begin
+      wr_part[b] = wr_i[b].part;
+    end
+  end
+
+  // Holds, quotas and the window start act in the banks, not here.
+  logic unused_bw_state;
+  assign unused_bw_state = ^{bw_state_i.hold, bw_state_i.mshr_quota, bw_state_i.win_start};
+
+  axl_bw_prio #(
+    .N(Bpm)
+  ) u_aw_prio (
+    .req_i   (wr_valid_i),
+    .part_i  (wr_part),
+    .boost_i (bw_state_i.boost),
+    .demote_i(bw_state_i.demote),
+    .req_o   (wr_req)
+  );
+
   axl_rr_arb #(
     .N(Bpm)
   ) u_aw_arb (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .req_i    (wr_valid_i),
+    .req_i    (wr_req),
     .advance_i(aw_push),
     .gnt_o    (gnt),
     .gnt_idx_o(gnt_idx),
@@ -354,6 +381,9 @@ module axl_mem_wr_path
                 clk_i, rst_ni)
   end
   `AXL_ASSERT(a_wq_room, aw_hs |-> !wq_full, clk_i, rst_ni)
+  // a grant of a lower regulation class only when no higher class requests
+  `AXL_ASSERT(a_aw_class, gnt_valid |-> ((gnt & wr_req) != '0), clk_i, rst_ni)
+  `AXL_ASSERT_ONEHOT0(a_aw_gnt_onehot, gnt, clk_i, rst_ni)
   `AXL_ASSERT(a_aw_held, 32'(aw_held_q) <= AwDepth, clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_ctrl_known, {wr_valid_i, m_awready_i, m_wready_i, m_bvalid_i}, clk_i, rst_ni)
 `endif

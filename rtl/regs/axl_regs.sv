@@ -18,6 +18,7 @@
 
 module axl_regs
   import axl_pkg::*;
+  import axl_bw_pkg::*;
 #(
   parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY
 ) (
@@ -47,6 +48,10 @@ module axl_regs
   input  logic                     mnt_cmd_ready_i,
   output logic                     sp_req_valid_o,
   output logic [AXL_WAY_CNT_W-1:0] sp_req_ways_o,
+  // bandwidth regulation unit: configuration out, state and status in (core domain)
+  output axl_bw_cfg_t              bw_cfg_o,
+  input  axl_bw_state_t            bw_state_i,
+  input  axl_bw_stat_t             bw_stat_i,
   // interrupts, levels from core-domain flops
   output logic irq_err_o,
   output logic irq_maint_o
@@ -160,6 +165,9 @@ module axl_regs
     .mnt_cmd_ready_i(mnt_cmd_ready_i),
     .sp_req_valid_o (sp_req_valid_o),
     .sp_req_ways_o  (sp_req_ways_o),
+    .bw_cfg_o       (bw_cfg_o),
+    .bw_state_i     (bw_state_i),
+    .bw_stat_i      (bw_stat_i),
     .irq_err_o      (irq_err_o),
     .irq_maint_o    (irq_maint_o)
   );

@@ -24,6 +24,7 @@
 module axl_regs_core
   import axl_pkg::*;
   import axl_regs_pkg::*;
+  import axl_bw_pkg::*;
 #(
   parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY
 ) (
@@ -52,6 +53,10 @@ module axl_regs_core
   input  logic                     mnt_cmd_ready_i,
   output logic                     sp_req_valid_o,
   output logic [AXL_WAY_CNT_W-1:0] sp_req_ways_o,
+  // bandwidth regulation unit: configuration out, state and status in
+  output axl_bw_cfg_t               bw_cfg_o,
+  input  axl_bw_state_t             bw_state_i,
+  input  axl_bw_stat_t              bw_stat_i,
   // interrupts (levels from flops)
   output logic irq_err_o,
   output logic irq_maint_o
@@ -142,6 +147,9 @@ module axl_regs_core
   logic                mnt_refuse;
   logic [DataW-1:0]    pf_rdata;
   logic                pf_refuse;
+  logic [DataW-1:0]    bw_rdata;
+  logic                bw_refuse;
+  logic [5:0]          bw_word;            // word within the regulation group
   logic                sel_mnt_cmd;        // word selects of axl_regs_mnt
   logic                sel_mnt_start_lo;
   logic                sel_mnt_start_hi;
@@ -182,7 +190,8 @@ module axl_regs_core
     .mnt_set_way_o (sel_mnt_set_way),
     .mnt_sp_ways_o (sel_sp_ways),
     .pf_reserve_o  (sel_pf_reserve),
-    .pf_boundary_o (sel_pf_boundary)
+    .pf_boundary_o (sel_pf_boundary),
+    .bw_word_o     (bw_word)
   );
 
   // Error check; a refused write changes nothing.
@@ -198,6 +207,8 @@ module axl_regs_core
     end else if (req_write_i && (sel == AXL_REG_MNT) && mnt_refuse) begin
       slverr = 1'b1;
     end else if (req_write_i && (sel == AXL_REG_PF) && pf_refuse) begin
+      slverr = 1'b1;
+    end else if (req_write_i && (sel == AXL_REG_BW) && bw_refuse) begin
       slverr = 1'b1;
     end
     // a further register group in its own module adds its refusal here
@@ -226,6 +237,7 @@ module axl_regs_core
       AXL_REG_SCRUB:      rdata = DataW'(scrub_int_q);
       AXL_REG_COUNTER:    rdata = cnt_rdata;
       AXL_REG_MNT:        rdata = mnt_rdata;
+      AXL_REG_BW:         rdata = bw_rdata;
       // a further register group in its own module adds its read data here
       AXL_REG_ERR_INJ: begin
         rdata[InjTagLsb +: InjBitsW]        = inj_tag_q;
@@ -434,6 +446,25 @@ module axl_regs_core
     .rdata_o       (pf_rdata),
     .pf_reserve_o  (pf_reserve),
     .pf_boundary_o (pf_boundary)
+  );
+
+  // -------------------------------------------------------------------------------------------
+  // Bandwidth regulation registers: the group 0x300 to 0x3FF
+  // -------------------------------------------------------------------------------------------
+  axl_regs_bw #(
+    .Cfg(Cfg)
+  ) u_bw (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .word_i    (bw_word),
+    .wdata_i   (req_wdata_i),
+    .strb_i    (req_strb_i),
+    .wr_en_i   (wr_ok && (sel == AXL_REG_BW)),
+    .refuse_o  (bw_refuse),
+    .rdata_o   (bw_rdata),
+    .bw_cfg_o  (bw_cfg_o),
+    .bw_state_i(bw_state_i),
+    .bw_stat_i (bw_stat_i)
   );
 
   // -------------------------------------------------------------------------------------------

@@ -45,7 +45,9 @@ module axl_regs_dec
   output logic                      mnt_set_way_o,
   output logic                      mnt_sp_ways_o,
   output logic                      pf_reserve_o,
-  output logic                      pf_boundary_o
+  output logic                      pf_boundary_o,
+  // word within the bandwidth regulation group (axl_regs_bw)
+  output logic [5:0]                bw_word_o
 );
 
   localparam int unsigned DataW = AXL_APB_DATA_W;
@@ -107,6 +109,14 @@ module axl_regs_dec
   localparam logic [WordW-1:0] OffPfErr = WordW'(12'h160 >> ByteOffW);
   localparam logic [WordW-1:0] OffPartCntFirst = WordW'(12'h180 >> ByteOffW);  // 0x180 to 0x1BC
   localparam logic [WordW-1:0] OffPartCntLast = WordW'(12'h1BC >> ByteOffW);
+  // Bandwidth regulation group, 0x300 to 0x3FF (axl_regs_bw): read-write words, read-only words
+  localparam logic [WordW-1:0] OffBwWindow = WordW'(12'h300 >> ByteOffW);
+  localparam logic [WordW-1:0] OffBwStatus = WordW'(12'h304 >> ByteOffW);
+  localparam logic [WordW-1:0] OffBwWinCount = WordW'(12'h308 >> ByteOffW);
+  localparam logic [WordW-1:0] OffBwRwFirst = WordW'(12'h340 >> ByteOffW);  // limits, partition
+  localparam logic [WordW-1:0] OffBwRwLast = WordW'(12'h3BC >> ByteOffW);  // settings, counters
+  localparam logic [WordW-1:0] OffBwLinesFirst = WordW'(12'h3C0 >> ByteOffW);
+  localparam logic [WordW-1:0] OffBwLinesLast = WordW'(12'h3DC >> ByteOffW);
   localparam int unsigned PartCntIdxW = $clog2(2 * AXL_MAX_PARTS);  // word bits of that range
 
   // Field positions of the read-only registers
@@ -144,6 +154,8 @@ module axl_regs_dec
   logic                     in_cnt_main;  // HIT_COUNT .. PF_DROP_COUNT
   logic                     in_cnt_err;   // PF_ERR_COUNT
   logic                     in_cnt_part;  // PART_HIT_COUNT0 .. PART_MISS_COUNT7
+  logic                     in_bw_rw;     // BW_WINDOW, BW_LIMITi .. BW_CHARGEDi
+  logic                     in_bw_ro;     // BW_STATUS, BW_WIN_COUNT, BW_WIN_LINESi
 
   assign word      = word_i;
   assign valid_any = |(status_i.bank_valid_any & BankMask);
@@ -153,6 +165,9 @@ module axl_regs_dec
   assign in_cnt_main = (word >= OffHitCount) && (word <= OffPfDrop);
   assign in_cnt_err  = (word == OffPfErr);
   assign in_cnt_part = (word >= OffPartCntFirst) && (word <= OffPartCntLast);
+  assign in_bw_rw    = (word == OffBwWindow) || ((word >= OffBwRwFirst) && (word <= OffBwRwLast));
+  assign in_bw_ro    = (word == OffBwStatus) || (word == OffBwWinCount)
+                    || ((word >= OffBwLinesFirst) && (word <= OffBwLinesLast));
   assign cnt_idx_o   = in_cnt_main ? CntIdxW'(word - OffHitCount) :
                        in_cnt_err  ? CntIdxW'(CntPfErr) :
                                      CntIdxW'(CntPartFirst) + CntIdxW'(word[PartCntIdxW-1:0]);
@@ -177,8 +192,11 @@ module axl_regs_dec
                               OffMaintEndHi, OffMaintSetWay, OffSpWays}) begin
       sel = AXL_REG_MNT;
       acc = AXL_ACC_RW;
+    end else if (in_bw_rw || in_bw_ro) begin
+      sel = AXL_REG_BW;
+      acc = in_bw_rw ? AXL_ACC_RW : AXL_ACC_RO;
       // A further register group in its own module takes its branch here, on its word range
-      // (list prefetcher 0x200 to 0x2FF, bandwidth regulation 0x300 to 0x3FF: unmapped today).
+      // (list prefetcher 0x200 to 0x2FF: unmapped today).
     end else begin
       unique case (word)
         OffCtrl: begin
@@ -251,6 +269,7 @@ module axl_regs_dec
   assign mnt_sp_ways_o  = (word == OffSpWays);
   assign pf_reserve_o   = (word == OffPfReserve);
   assign pf_boundary_o  = (word == OffPfBoundary);
+  assign bw_word_o      = word[5:0];
 
   // -------------------------------------------------------------------------------------------
   // Read data of the read-only registers

@@ -14,6 +14,7 @@
 
 module axl_l2c
   import axl_pkg::*;
+  import axl_bw_pkg::*;
 #(
   parameter string    Preset = "gateway",  // "gateway", "controller", "midpoint"
   parameter axl_cfg_t Cfg    = axl_preset(Preset),
@@ -223,6 +224,12 @@ module axl_l2c
   logic          [NB-1:0]                     wb_rd_poison;
   logic          [NB-1:0]                     wb_resp_valid;
   axl_wb_resp_t  [NB-1:0]                     wb_resp;
+  // Bandwidth regulation: bank charges, state, crossbar stops; registers to and from the unit
+  axl_bw_charge_t [NB-1:0]                     bw_charge;
+  axl_bw_state_t                               bw_state;
+  logic [NB-1:0][AXL_MAX_PARTS-1:0]            bw_stop;
+  axl_bw_cfg_t                                 bw_cfg;
+  axl_bw_stat_t                                bw_stat;
 
   // banks -> error log and event counters
   logic         [NB-1:0][AXL_ERR_SRCS-1:0] err_valid;  // one link per bank and source
@@ -360,7 +367,8 @@ module axl_l2c
     .bank_wdata_land_o(bank_wdata_land),
     .bank_wdata_o     (bank_wdata),
     .bank_land_free_i (bank_land_free),
-    .bank_land_free_idx_i(bank_land_free_idx)
+    .bank_land_free_idx_i(bank_land_free_idx),
+    .bank_bw_stop_i      (bw_stop)
   );
 
   axl_resp_xbar #(
@@ -459,7 +467,10 @@ module axl_l2c
       .evt_pf_err_o   (evt_pf_err[b]),
       // error injection done
       .inj_tag_done_o (inj_tag_done[b]),
-      .inj_data_done_o(inj_data_done[b])
+      .inj_data_done_o(inj_data_done[b]),
+      .bw_charge_o    (bw_charge[b]),
+      .bw_state_i     (bw_state),
+      .bw_stop_o      (bw_stop[b])
     );
   end
 
@@ -569,6 +580,10 @@ module axl_l2c
     .wb_rd_poison_i (wb_rd_poison),
     .wb_resp_valid_o(wb_resp_valid),
     .wb_resp_o      (wb_resp),
+    .bw_charge_i    (bw_charge),
+    .bw_cfg_i       (bw_cfg),
+    .bw_stat_o      (bw_stat),
+    .bw_state_o     (bw_state),
     // AXI4 manager ports
     .m_axi_awvalid_o (m_axi_awvalid_o),
     .m_axi_awready_i (m_axi_awready_i),
@@ -702,6 +717,9 @@ module axl_l2c
     .mnt_cmd_ready_i(mnt_cmd_ready),
     .sp_req_valid_o (sp_req_valid),
     .sp_req_ways_o  (sp_req_ways),
+    .bw_cfg_o       (bw_cfg),
+    .bw_state_i     (bw_state),
+    .bw_stat_i      (bw_stat),
     // interrupts
     .irq_err_o      (irq_err_o),
     .irq_maint_o    (irq_maint_o)

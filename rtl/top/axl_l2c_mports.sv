@@ -1,9 +1,12 @@
 // -----------------------------------------------------------------------------------------------
-// axl_l2c_mports -- the memory-side managers of the top level, one per AXI4 manager port.
+// axl_l2c_mports -- the memory-side managers of the top level, one per AXI4 manager port, and
+//                  the bandwidth regulation unit.
 // Function : manager port m serves banks m*BanksPerMport to (m+1)*BanksPerMport-1; this group
 //            slices the banks' memory links into one axl_mem_mgr per manager port and drives
-//            the flat m_axi_* arrays.
-// Latency  : none of its own (wiring); the manager's latencies are in axl_mem_mgr.
+//            the flat m_axi_* arrays. The regulation unit (axl_bw_reg) takes the banks' line
+//            charges and sends the regulation state to the banks and the managers.
+// Latency  : none of its own (wiring); the manager's latencies are in axl_mem_mgr, the
+//            regulation unit's in axl_bw_reg.
 // Handshake: valid/ready refill and write-back requests from the banks; fill beats and
 //            write-back responses always accepted by the banks; AXI4 on the manager ports.
 // -----------------------------------------------------------------------------------------------
@@ -11,6 +14,7 @@
 
 module axl_l2c_mports
   import axl_pkg::*;
+  import axl_bw_pkg::*;
 #(
   parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY,
   localparam int unsigned NB = Cfg.num_banks,
@@ -38,6 +42,12 @@ module axl_l2c_mports
   input  logic         [NB-1:0]                       wb_rd_poison_i,
   output logic         [NB-1:0]                       wb_resp_valid_o,
   output axl_wb_resp_t [NB-1:0]                       wb_resp_o,
+  // bandwidth regulation: charges of the banks, configuration and status of the register
+  // block, state to the banks
+  input  axl_bw_charge_t [NB-1:0]                     bw_charge_i,
+  input  axl_bw_cfg_t                                 bw_cfg_i,
+  output axl_bw_stat_t                                bw_stat_o,
+  output axl_bw_state_t                               bw_state_o,
   // AXI4 manager ports, one element per manager port
   output logic [NM-1:0]                     m_axi_awvalid_o,
   input  logic [NM-1:0]                     m_axi_awready_i,
@@ -87,6 +97,18 @@ module axl_l2c_mports
   `AXL_ELAB_CHECK(gen_chk_bpm, BPM * NM == NB, "axl_l2c_mports: banks not split evenly")
 
   // ---------------------------------------------------------------------------------------------
+  axl_bw_reg #(
+    .Cfg(Cfg)
+  ) u_bw_reg (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .cfg_i   (bw_cfg_i),
+    .charge_i(bw_charge_i),
+    .state_o (bw_state_o),
+    .stat_o  (bw_stat_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   for (genvar m = 0; m < NM; m++) begin : gen_mport
     axl_mem_mgr #(
       .Cfg     (Cfg),
@@ -112,6 +134,7 @@ module axl_l2c_mports
       .wb_rd_poison_i (wb_rd_poison_i[m*BPM+:BPM]),
       .wb_resp_valid_o(wb_resp_valid_o[m*BPM+:BPM]),
       .wb_resp_o      (wb_resp_o[m*BPM+:BPM]),
+      .bw_state_i     (bw_state_o),
       // AXI4 manager port
       .m_awvalid_o    (m_axi_awvalid_o[m]),
       .m_awready_i    (m_axi_awready_i[m]),

@@ -7,7 +7,8 @@
 //            the highest QoS, then weighted round-robin. A write head competes only while its bank
 //            has a free landing slot and its port's buffer read port belongs to that bank (one
 //            owner per port, rotated among the banks with write heads of the port); its line
-//            follows on the write-data path (axl_req_xbar_wdata).
+//            follows on the write-data path (axl_req_xbar_wdata). A head of a partition its
+//            bank has stopped (bandwidth regulation) does not compete.
 // Latency  : one edge port to queue; the winner is presented to the bank combinationally from
 //            the heads in the next cycle and the bank registers it; a write's line two cycles
 //            after its command.
@@ -49,7 +50,9 @@ module axl_req_xbar
   output logic       [Cfg.num_banks-1:0][AXL_LAND_IDX_W-1:0] bank_wdata_land_o,
   output axl_wline_t [Cfg.num_banks-1:0]                     bank_wdata_o,
   input  logic       [Cfg.num_banks-1:0]                     bank_land_free_i,
-  input  logic       [Cfg.num_banks-1:0][AXL_LAND_IDX_W-1:0] bank_land_free_idx_i
+  input  logic       [Cfg.num_banks-1:0][AXL_LAND_IDX_W-1:0] bank_land_free_idx_i,
+  // bandwidth regulation: partitions a bank takes no further request of (registered there)
+  input  logic       [Cfg.num_banks-1:0][AXL_MAX_PARTS-1:0]  bank_bw_stop_i
 );
 
   localparam int unsigned NumPorts = Cfg.num_ports;
@@ -188,11 +191,14 @@ module axl_req_xbar
     end
 
     // A write head competes only with a landing slot of the bank and the read port of its
-    // port's buffer, so a grant always has both.
+    // port's buffer, so a grant always has both. A head of a partition the bank has stopped
+    // (held or at its MSHR quota, its waits parked there) waits; heads of other partitions
+    // are granted as usual.
     always_comb begin
       for (int p = 0; p < NumPorts; p++) begin
         head_valid[p]  = !voq_empty[p][b] && (!wr_head[p][b]
-                         || (land_avail[b] && (owner_q[p] == BankIdxW'(b))));
+                         || (land_avail[b] && (owner_q[p] == BankIdxW'(b))))
+                         && !bank_bw_stop_i[b][voq_head[p][b].req.part];
         head_qos[p]    = voq_head[p][b].req.qos;
         head_weight[p] = qos_weight_q[p];
       end

@@ -1,0 +1,59 @@
+// -----------------------------------------------------------------------------------------------
+// axl_bw_pkg -- definitions of per-partition bandwidth regulation.
+// Function : field widths and limits of the regulation window and the line counts, the
+//            configuration record from the register block (axl_regs_bw) to the regulation unit
+//            (axl_bw_reg) and the status record back (Bandwidth regulation chapter). The links
+//            to the banks and the memory-side managers (axl_bw_charge_t, axl_bw_state_t) are in
+//            axl_pkg.
+// Latency  : none (definitions only).
+// Handshake: none.
+// -----------------------------------------------------------------------------------------------
+package axl_bw_pkg;
+  import axl_pkg::*;
+
+  localparam int unsigned AXL_BW_WIN_W = 16;  // window length field, cycles
+  localparam int unsigned AXL_BW_WIN_MIN = 64;  // the specification's shortest window
+  localparam int unsigned AXL_BW_WIN_RST = 4096;  // window length after reset
+  localparam int unsigned AXL_BW_LINES_W = 16;  // MAX, MIN and the per-window line count
+  localparam logic [AXL_BW_LINES_W-1:0] AXL_BW_UNLIMITED = '1;  // MAX value: no limit
+  // Lines charged to one partition in one cycle: two a bank (a refill and a write-back)
+  localparam int unsigned AXL_BW_CHG_W = $clog2(2 * AXL_MAX_BANKS + 1);
+  localparam int unsigned AXL_BW_QUOTA_W = AXL_MSHR_IDX_W + 1;  // MSHRs a partition may hold
+
+  // Configuration of the regulation unit, from core-domain registers.
+  typedef struct packed {
+    logic [AXL_BW_WIN_W-1:0]                      win_len;    // 64 to 65,535 cycles
+    logic                                         restart;    // pulse: new window next cycle
+    logic [AXL_MAX_PARTS-1:0][AXL_BW_LINES_W-1:0] max_lines;  // AXL_BW_UNLIMITED: no limit
+    logic [AXL_MAX_PARTS-1:0][AXL_BW_LINES_W-1:0] min_lines;
+    logic [AXL_MAX_PARTS-1:0]                     hard;
+    logic [AXL_MAX_PARTS-1:0][AXL_BW_QUOTA_W-1:0] quota;
+  } axl_bw_cfg_t;
+
+  // Status of the regulation unit toward the register block (registered).
+  typedef struct packed {
+    logic [AXL_MAX_PARTS-1:0][AXL_BW_CHG_W-1:0]   charged;    // lines charged a cycle ago
+    logic [AXL_MAX_PARTS-1:0][AXL_BW_LINES_W-1:0] win_lines;  // lines of the current window
+    logic [AXL_MAX_PARTS-1:0]                     throttled;  // hold or demote of the state
+  } axl_bw_stat_t;
+
+  // Priority class of a partition at S0 and at the manager ports.
+  typedef enum logic [1:0] {
+    AXL_BW_CLASS_DEMOTED = 2'd0,  // over its maximum with the soft limit
+    AXL_BW_CLASS_NORMAL  = 2'd1,
+    AXL_BW_CLASS_BOOSTED = 2'd2   // under its minimum
+  } axl_bw_class_e;
+
+  function automatic axl_bw_class_e axl_bw_class(logic [AXL_MAX_PARTS-1:0] boost,
+                                                 logic [AXL_MAX_PARTS-1:0] demote,
+                                                 logic [AXL_PART_W-1:0] part);
+    if (boost[part]) begin
+      return AXL_BW_CLASS_BOOSTED;
+    end
+    if (demote[part]) begin
+      return AXL_BW_CLASS_DEMOTED;
+    end
+    return AXL_BW_CLASS_NORMAL;
+  endfunction
+
+endpackage
