@@ -111,8 +111,8 @@ module axl_bank_bw
               rst_ni)
   for (genvar p = 0; p < AXL_MAX_PARTS; p++) begin : gen_chk
     `AXL_ASSERT(a_held_range, held_q[p] <= NumMshr, clk_i, rst_ni)
-    `AXL_ASSERT(a_free_held, free_i && (free_part_i == AXL_PART_W'(p)) |-> held_q[p] != '0,
-                clk_i, rst_ni)
+    `AXL_ASSERT(a_free_held, free_i && (free_part_i == AXL_PART_W'(p)) |-> held_q[p] != '0, clk_i,
+                rst_ni)
   end
   `AXL_ASSERT_KNOWN(a_charge_known, {bw_charge_o.rd, bw_charge_o.wb}, clk_i, rst_ni)
 

@@ -44,9 +44,8 @@ package axl_bw_pkg;
     AXL_BW_CLASS_BOOSTED = 2'd2   // under its minimum
   } axl_bw_class_e;
 
-  function automatic axl_bw_class_e axl_bw_class(logic [AXL_MAX_PARTS-1:0] boost,
-                                                 logic [AXL_MAX_PARTS-1:0] demote,
-                                                 logic [AXL_PART_W-1:0] part);
+  function automatic axl_bw_class_e axl_bw_class(
+    logic [AXL_MAX_PARTS-1:0] boost, logic [AXL_MAX_PARTS-1:0] demote, logic [AXL_PART_W-1:0] part);
     if (boost[part]) begin
       return AXL_BW_CLASS_BOOSTED;
     end

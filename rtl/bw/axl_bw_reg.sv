@@ -156,11 +156,11 @@ module axl_bw_reg
   // Assertions
   // ---------------------------------------------------------------------------------------------
   `AXL_ASSERT(a_win_len_legal, cfg_i.win_len >= WinW'(AXL_BW_WIN_MIN), clk_i, rst_ni)
-  `AXL_ASSERT(a_win_cnt_range, win_cnt_q < cfg_i.win_len || $changed(cfg_i.win_len), clk_i,
-              rst_ni)
+  `AXL_ASSERT(a_win_cnt_range, win_cnt_q < cfg_i.win_len || $changed(cfg_i.win_len), clk_i, rst_ni)
   // A window ends only at its length or by a restart; win_start follows its first cycle by 3
-  `AXL_ASSERT(a_win_wrap, (win_cnt_d == '0) |-> cfg_i.restart
-                          || (win_cnt_q >= (cfg_i.win_len - 1'b1)), clk_i, rst_ni)
+  `AXL_ASSERT(a_win_wrap,
+              (win_cnt_d == '0) |-> cfg_i.restart || (win_cnt_q >= (cfg_i.win_len - 1'b1)), clk_i,
+              rst_ni)
   `AXL_ASSERT(a_win_start_first, win_first && !cfg_i.restart |=> ##1 first2_q, clk_i, rst_ni)
   `AXL_ASSERT(a_hold_demote_apart, (state_q.hold & state_q.demote) == '0, clk_i, rst_ni)
   `AXL_ASSERT(a_boost_not_over, (state_q.boost & (state_q.hold | state_q.demote)) == '0, clk_i,
@@ -170,15 +170,17 @@ module axl_bw_reg
     `AXL_ASSERT(a_lines_grow, !first1_q |-> lines_d[p] >= lines_q[p], clk_i, rst_ni)
     `AXL_ASSERT(a_quota_nonzero, state_q.mshr_quota[p] != '0, clk_i, rst_ni)
     if (p >= NParts) begin : gen_unused
-      `AXL_ASSERT(a_unused_quiet, !state_q.hold[p] && !state_q.demote[p] && !state_q.boost[p]
-                                  && (lines_q[p] == '0), clk_i, rst_ni)
+      `AXL_ASSERT(a_unused_quiet,
+                  !state_q.hold[p] && !state_q.demote[p] && !state_q.boost[p] && (lines_q[p] == '0),
+                  clk_i, rst_ni)
     end
   end
   for (genvar b = 0; b < NB; b++) begin : gen_bank_chk
     // partition IDs at or above the configured count fold to partition 0 at the ports
     `AXL_ASSERT(a_charge_part_legal,
                 (!charge_i[b].rd || (int'(charge_i[b].rd_part) < int'(NParts)))
-                && (!charge_i[b].wb || (int'(charge_i[b].wb_part) < int'(NParts))), clk_i, rst_ni)
+                && (!charge_i[b].wb || (int'(charge_i[b].wb_part) < int'(NParts))),
+                clk_i, rst_ni)
     `AXL_ASSERT_KNOWN(a_charge_known, {charge_i[b].rd, charge_i[b].wb}, clk_i, rst_ni)
   end
 

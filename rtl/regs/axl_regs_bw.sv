@@ -123,7 +123,8 @@ module axl_regs_bw
 
   assign merged   = (old & ~wmask) | (wdata_i & wmask);
   assign rdata_o  = old;
-  assign refuse_o = (word_i == WWindow) && (merged[AXL_BW_WIN_W-1:0] < AXL_BW_WIN_W'(AXL_BW_WIN_MIN));
+  assign refuse_o = (word_i == WWindow)
+                 && (merged[AXL_BW_WIN_W-1:0] < AXL_BW_WIN_W'(AXL_BW_WIN_MIN));
 
   // ---------------------------------------------------------------------------------------------
   // Write selects
