@@ -55,4 +55,15 @@ package axl_bw_pkg;
     return AXL_BW_CLASS_NORMAL;
   endfunction
 
+  // The regulation state with regulation off (as after reset): nothing held, demoted or
+  // boosted, every quota at the MSHR count of a bank.
+  function automatic axl_bw_state_t axl_bw_state_off(int unsigned num_mshr);
+    axl_bw_state_t s;
+    s = '0;
+    for (int p = 0; p < AXL_MAX_PARTS; p++) begin
+      s.mshr_quota[p] = AXL_BW_QUOTA_W'(num_mshr);
+    end
+    return s;
+  endfunction
+
 endpackage

@@ -166,7 +166,11 @@ axl_bank #(
   .evt_miss_o(evt_miss),
   .evt_evict_o(evt_evict),
   .inj_tag_done_o(inj_tag_done),
-  .inj_data_done_o(inj_data_done)
+  .inj_data_done_o(inj_data_done),
+  // bandwidth regulation off: the state after reset (charges and stops unused here)
+  .bw_charge_o(),
+  .bw_state_i(axl_bw_pkg::axl_bw_state_off(Cfg.num_mshr)),
+  .bw_stop_o()
 );
 
 // ---------------------------------------------------------------------------------------------

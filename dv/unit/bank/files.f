@@ -2,6 +2,7 @@
 +incdir+rtl/common
 +incdir+dv/unit/bank
 rtl/pkg/axl_pkg.sv
+rtl/bw/axl_bw_pkg.sv
 rtl/common/axl_fifo.sv
 rtl/common/axl_onehot_enc.sv
 rtl/common/axl_prio_enc.sv
@@ -17,6 +18,7 @@ rtl/bank/axl_mshr_line.sv
 rtl/bank/axl_mshr_byp.sv
 rtl/bank/axl_mshr_refill.sv
 rtl/bank/axl_mshr_file.sv
+rtl/bank/axl_bank_bw.sv
 rtl/bank/axl_bank_miss.sv
 rtl/bank/axl_evict_buf.sv
 rtl/bank/axl_bank_init.sv

@@ -1,5 +1,6 @@
 -Irtl/common
 rtl/pkg/axl_pkg.sv
+rtl/bw/axl_bw_pkg.sv
 rtl/common/axl_onehot_enc.sv
 rtl/common/axl_prio_enc.sv
 rtl/common/axl_popcount.sv
@@ -12,6 +13,7 @@ rtl/bank/axl_mshr_byp.sv
 rtl/bank/axl_mshr_refill.sv
 rtl/bank/axl_mshr_file.sv
 rtl/bank/axl_evict_buf.sv
+rtl/bw/axl_bw_prio.sv
 rtl/mem/axl_mem_rd_path.sv
 rtl/mem/axl_mem_wr_path.sv
 rtl/mem/axl_mem_mgr.sv

@@ -259,6 +259,7 @@ module tb_axl_miss;
     .wb_rd_poison_i (wb_rd_poison),
     .wb_resp_valid_o(wb_resp_valid),
     .wb_resp_o      (wb_resp),
+    .bw_state_i     (axl_bw_pkg::axl_bw_state_off(Cfg.num_mshr)),
     .m_awvalid_o    (m_awvalid),
     .m_awready_i    (m_awready),
     .m_awid_o       (m_awid),

@@ -1,6 +1,7 @@
 // Register block unit test: paths relative to the repository root
 +incdir+rtl/common
 rtl/pkg/axl_pkg.sv
+rtl/bw/axl_bw_pkg.sv
 rtl/common/axl_sync.sv
 rtl/common/axl_cdc_hs.sv
 rtl/regs/axl_regs_pkg.sv
@@ -8,6 +9,7 @@ rtl/regs/axl_regs_apb.sv
 rtl/regs/axl_regs_cnt.sv
 rtl/regs/axl_regs_mnt.sv
 rtl/regs/axl_regs_pf.sv
+rtl/regs/axl_regs_bw.sv
 rtl/regs/axl_regs_dec.sv
 rtl/regs/axl_regs_core.sv
 rtl/regs/axl_regs.sv

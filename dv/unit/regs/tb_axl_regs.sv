@@ -118,6 +118,9 @@ module tb_axl_regs;
     .mnt_cmd_ready_i(mnt_cmd_ready),
     .sp_req_valid_o (sp_req_valid),
     .sp_req_ways_o  (sp_req_ways),
+    .bw_cfg_o       (),
+    .bw_state_i     (axl_bw_pkg::axl_bw_state_off(Cfg.num_mshr)),
+    .bw_stat_i      ('0),
     .irq_err_o      (irq_err),
     .irq_maint_o    (irq_maint)
   );

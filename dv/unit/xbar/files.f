@@ -1,6 +1,7 @@
 // Request crossbar unit test: paths relative to the repository root
 +incdir+rtl/common
 rtl/pkg/axl_pkg.sv
+rtl/bw/axl_bw_pkg.sv
 rtl/common/axl_onehot_enc.sv
 rtl/common/axl_fifo.sv
 rtl/common/axl_credit_cnt.sv

@@ -66,7 +66,8 @@ module tb_axl_req_xbar;
     .bank_wdata_land_o  (),
     .bank_wdata_o       (),
     .bank_land_free_i   ('0),
-    .bank_land_free_idx_i('0)
+    .bank_land_free_idx_i('0),
+    .bank_bw_stop_i      ('0)
   );
 
   // ---------------------------------------------------------------------------------------------

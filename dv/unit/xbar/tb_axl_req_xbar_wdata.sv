@@ -72,7 +72,8 @@ module tb_axl_req_xbar_wdata;
     .bank_wdata_land_o   (wdata_land),
     .bank_wdata_o        (wdata),
     .bank_land_free_i    (land_free),
-    .bank_land_free_idx_i(land_free_idx)
+    .bank_land_free_idx_i(land_free_idx),
+    .bank_bw_stop_i      ('0)
   );
 
   // ---------------------------------------------------------------------------------------------
