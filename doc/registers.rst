@@ -335,7 +335,7 @@ BW_WIN_COUNT (0x308)
 
 BW_LIMIT0..7 (0x340 + 4i)
   [15:0] MAX: memory lines partition i may be charged per window before its limit acts; 0xFFFF
-  (reset) is unlimited; 0 puts the partition over its maximum for the whole window. [31:16]
+  (reset) is unlimited; 0 acts as 1. [31:16]
   MIN: lines per window below which the partition is boosted (reset 0: never). A partition is
   over its maximum while its window count is at or above MAX, and boosted while the count is
   below MIN and it is not over its maximum. A line is charged at each refill read and each

@@ -24,11 +24,15 @@ module                      function
                             decisions, registered state
 ``axl_bw_sum``              per-partition sum of the banks' charges of one cycle (in
                             ``axl_bw_reg``)
-``axl_bw_top``              wrapper at the top level: the unit between the register block, the
-                            banks and the memory-side managers
+``axl_bw_prio``             priority mask of an arbiter's requests by regulation class (in the
+                            memory-side manager's AR and AW arbiters)
 ==========================  ====================================================================
 
-The registers themselves are ``axl_regs_bw`` in ``rtl/regs`` (Register block chapter).
+The unit is instantiated in ``axl_l2c_mports`` beside the memory-side managers. The registers
+are ``axl_regs_bw`` in ``rtl/regs`` (Register block chapter); the bank's part is
+``axl_bank_bw`` in ``rtl/bank`` (charges, MSHRs held per partition, quota flags; in
+``axl_bank_miss``) with the hold and quota decisions in S2, the partition waits in the replay
+queue and the priority at S0.
 
 Regulation window
 -----------------
@@ -80,7 +84,8 @@ start. From it and the partition's registers (BW_LIMITi: ``MAX``, ``MIN``; BW_PA
 ``HARD``, ``QUOTA``), every cycle:
 
 * over its maximum: ``over[p] = (MAX != 0xFFFF) && (LINES[p] >= MAX)``. ``MAX`` 0xFFFF is
-  unlimited (the reset value); ``MAX`` 0 puts the partition over its maximum for the whole window;
+  unlimited (the reset value); ``MAX`` 0 acts as 1 (a held partition still gets a line each
+  window, so its held misses are released at every window start);
 * ``hold[p] = over[p] && HARD``: hard limit. The partition allocates no new MSHR (below);
 * ``demote[p] = over[p] && !HARD``: soft limit. The partition only loses priority;
 * ``boost[p] = (LINES[p] < MIN) && !over[p]``: under its minimum. The partition's demand takes
@@ -101,10 +106,10 @@ All outputs of ``axl_bw_reg`` come from registers. With a bank's handshake in cy
 cycle      what is visible
 =========  ===================================================================================
 ``t``      ``charge_i`` (combinational in the bank from the handshake)
-``t+1``    the registered charges; ``charged_o[p]``, the lines charged to ``p`` in cycle ``t``
-           summed over the banks (the register block's BW_CHARGEDi adds it at the end of
-           this cycle)
-``t+2``    ``LINES[p]`` includes them (``stat_o.win_lines``, BW_WIN_LINESi)
+``t+1``    the registered charges, summed per partition over the banks
+``t+2``    ``LINES[p]`` includes them (``stat_o.win_lines``, BW_WIN_LINESi);
+           ``stat_o.charged[p]`` is the lines charged to ``p`` in cycle ``t`` (BW_CHARGEDi adds
+           it at the end of this cycle)
 ``t+3``    ``state_o.hold``, ``demote``, ``boost`` follow from that count
 =========  ===================================================================================
 
@@ -175,11 +180,11 @@ operation in flight, Bank pipeline chapter):
   partitions doing so in the same bank at once take room beyond the six, which narrows the
   others' room until their waits end but never overflows the queue (the room check counts
   every entry).
-* Partition waits are not counted by the age-stamp guard of the replay queue (an entry whose
-  stamp nears ambiguity stops new requests from being stamped): a held entry may wait longer
-  than the stamp range. A partition-wait entry whose stamp falls that far behind is marked
-  ``aged`` and from then on compares as older than every operation stamped since; it keeps its
-  order against the older entries of its line through the wait recorded at its push.
+* A held entry may wait up to a window and more (released at a window start, it may meet the
+  limit again): the demand age stamp (``AXL_BANK_AGE_W``) is 18 bits, so that half its range
+  covers two of the longest windows at one stamp a cycle. The replay queue's guard (an entry
+  whose stamp falls that far behind stops new requests from being stamped until it leaves)
+  stands; it is not reached while each held miss is released within two windows.
 
 The cost is borne by the held partition only: while its waits are parked in a bank, its further
 requests to that bank (hits too) wait in the request crossbar's queues, behind its held misses.
@@ -206,7 +211,7 @@ With regulation off every partition is normal and the arbiters are the round-rob
 Counters
 --------
 
-Per partition, in the register block: BW_CHARGEDi, lines charged (``charged_o``, 32 bits,
+Per partition, in the register block: BW_CHARGEDi, lines charged (``stat_o.charged``, 32 bits,
 wrapping); BW_THROTTLEDi, cycles in which ``state_o.hold[i]`` or ``state_o.demote[i]`` is
 set (32 bits, wrapping); both cleared by any write. BW_WIN_LINESi shows ``LINES[i]``;
 BW_STATUS the current ``hold``, ``demote`` and ``boost`` bits; BW_WIN_COUNT the windows started
@@ -253,7 +258,7 @@ Unit port list
 
 ``cfg_i.restart`` is the one-cycle pulse of an accepted BW_WINDOW write, in the cycle after the
 write (the cycle in which the new ``win_len`` is visible); the cycle after the pulse is the first
-cycle of a window. ``stat_o.charged`` in cycle ``t+1`` is the sum of cycle ``t``; the register
+cycle of a window. ``stat_o.charged`` in cycle ``t+2`` is the sum of cycle ``t``; the register
 block adds it into BW_CHARGED and adds ``throttled`` into BW_THROTTLED each cycle.
 
 Bank and manager links
