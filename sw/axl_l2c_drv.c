@@ -187,6 +187,30 @@ void axl_l2c_part_read_counts(const axl_l2c_t *dev, uint32_t part, uint32_t *hit
   *misses = axl_l2c_read_count(dev, AXL_REG_PART_MISS_COUNT(part & 0x7u), clear);
 }
 
+int axl_l2c_bw_set_window(const axl_l2c_t *dev, uint32_t cycles)
+{
+  if ((cycles < AXL_BW_WINDOW_MIN) || (cycles > AXL_BW_WINDOW_MAX)) {
+    return -1;
+  }
+  axl_l2c_write(dev, AXL_REG_BW_WINDOW, cycles);
+  return 0;
+}
+
+void axl_l2c_bw_set_part(const axl_l2c_t *dev, uint32_t part, uint32_t max_lines,
+                         uint32_t min_lines, int hard, uint32_t mshr_quota)
+{
+  axl_l2c_write(dev, AXL_REG_BW_LIMIT(part & 0x7u), AXL_BW_LIMIT(max_lines, min_lines));
+  axl_l2c_write(dev, AXL_REG_BW_PART_CFG(part & 0x7u),
+                (hard ? AXL_BW_PART_CFG_HARD : 0u) | AXL_BW_PART_CFG_QUOTA(mshr_quota));
+}
+
+void axl_l2c_bw_read_counts(const axl_l2c_t *dev, uint32_t part, uint32_t *lines,
+                            uint32_t *throttled, int clear)
+{
+  *lines     = axl_l2c_read_count(dev, AXL_REG_BW_CHARGED(part & 0x7u), clear);
+  *throttled = axl_l2c_read_count(dev, AXL_REG_BW_THROTTLED(part & 0x7u), clear);
+}
+
 void axl_l2c_read_err_log(const axl_l2c_t *dev, axl_l2c_err_t *log)
 {
   uint32_t st  = axl_l2c_read(dev, AXL_REG_ERR_STATUS);

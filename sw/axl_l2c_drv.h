@@ -106,6 +106,19 @@ uint32_t axl_l2c_scrub_passes(const axl_l2c_t *dev);
 void     axl_l2c_part_read_counts(const axl_l2c_t *dev, uint32_t part, uint32_t *hits,
                                   uint32_t *misses, int clear);
 
+/* Bandwidth regulation. Window length in cycles (64 to 65535; a write restarts the window):
+ * returns -1 without writing when out of range. Per partition: max_lines and min_lines per
+ * window (AXL_BW_MAX_UNLIMITED and 0 turn them off), hard limit (over the maximum the
+ * partition allocates no new MSHR and its misses wait for the next window) or soft (it only
+ * loses priority), and the MSHRs it may hold in each bank (the MSHR count: no quota). */
+int      axl_l2c_bw_set_window(const axl_l2c_t *dev, uint32_t cycles);
+void     axl_l2c_bw_set_part(const axl_l2c_t *dev, uint32_t part, uint32_t max_lines,
+                             uint32_t min_lines, int hard, uint32_t mshr_quota);
+/* Lines charged to partition part (refills and write-backs) and cycles it was held or
+ * demoted; with clear set, zeroes both after reading them. */
+void     axl_l2c_bw_read_counts(const axl_l2c_t *dev, uint32_t part, uint32_t *lines,
+                                uint32_t *throttled, int clear);
+
 void     axl_l2c_read_err_log(const axl_l2c_t *dev, axl_l2c_err_t *log);
 void     axl_l2c_clear_err_log(const axl_l2c_t *dev);
 

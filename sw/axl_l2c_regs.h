@@ -165,6 +165,26 @@
 #define AXL_REG_PART_HIT_COUNT(i)  (0x180u + 4u * (uint32_t)(i))  /* i = 0..7 */
 #define AXL_REG_PART_MISS_COUNT(i) (0x1A0u + 4u * (uint32_t)(i))
 
+/* ---- bandwidth regulation, 0x300 to 0x3FF (i = partition 0..7) ---- */
+#define AXL_REG_BW_WINDOW       0x300u  /* bits 15:0 window length in cycles, 64 to 65535 */
+#define AXL_BW_WINDOW_MIN       64u     /* a smaller length is refused (PSLVERR) */
+#define AXL_BW_WINDOW_MAX       65535u
+#define AXL_REG_BW_STATUS       0x304u  /* read only */
+#define AXL_BW_STATUS_HOLD(s)   ((s) & 0xFFu)          /* over MAX, hard: no new MSHR */
+#define AXL_BW_STATUS_DEMOTE(s) (((s) >> 8) & 0xFFu)   /* over MAX, soft: lower priority */
+#define AXL_BW_STATUS_BOOST(s)  (((s) >> 16) & 0xFFu)  /* under MIN: higher priority */
+#define AXL_REG_BW_WIN_COUNT    0x308u  /* windows started since reset, wrapping */
+#define AXL_REG_BW_LIMIT(i)     (0x340u + 4u * (uint32_t)(i))
+#define AXL_BW_LIMIT(max_lines, min_lines) \
+  (((uint32_t)(max_lines) & 0xFFFFu) | (((uint32_t)(min_lines) & 0xFFFFu) << 16))
+#define AXL_BW_MAX_UNLIMITED    0xFFFFu  /* MAX value without a limit; MAX 0 acts as 1 */
+#define AXL_REG_BW_PART_CFG(i)  (0x360u + 4u * (uint32_t)(i))
+#define AXL_BW_PART_CFG_HARD    0x1u     /* hard limit: over MAX no new MSHR */
+#define AXL_BW_PART_CFG_QUOTA(n) (((uint32_t)(n) & 0x1Fu) << 8)  /* MSHRs a bank, 0 acts as 1 */
+#define AXL_REG_BW_THROTTLED(i) (0x380u + 4u * (uint32_t)(i))  /* any write clears */
+#define AXL_REG_BW_CHARGED(i)   (0x3A0u + 4u * (uint32_t)(i))  /* any write clears */
+#define AXL_REG_BW_WIN_LINES(i) (0x3C0u + 4u * (uint32_t)(i))  /* read only */
+
 /* ---- reset values ---- */
 #define AXL_RST_CTRL            0x00000001u
 #define AXL_RST_HASH_MASK0      0x84210842u
@@ -173,5 +193,8 @@
 #define AXL_RST_AGING_LIMIT     0x00000040u
 #define AXL_RST_SP_BASE_HI      0x000000FFu
 #define AXL_RST_PF_BOUNDARY     0x00000000u  /* 4 KiB */
+#define AXL_RST_BW_WINDOW       0x00001000u  /* 4096 cycles */
+#define AXL_RST_BW_LIMIT        0x0000FFFFu  /* no maximum, no minimum */
+/* BW_PART_CFGi after reset: soft, QUOTA = MSHRs per bank (no quota) */
 
 #endif /* AXL_L2C_REGS_H */
