@@ -188,9 +188,12 @@ operation in flight, Bank pipeline chapter):
 
 The cost is borne by the held partition only: while its waits are parked in a bank, its further
 requests to that bank (hits too) wait in the request crossbar's queues, behind its held misses.
-Requests of other partitions pass them. A request crossbar queue holds the requests of one
-port: a port that mixes partitions has its other partitions' requests to that bank wait behind a
-stopped head.
+Requests of other partitions pass them. Two exceptions follow from rules that regulation does
+not change: a request crossbar queue holds the requests of one port, so a port that mixes
+partitions has its other partitions' requests to that bank wait behind a stopped head; and an
+access to the same line as a parked held miss, of any partition, replays behind it (accesses to
+one line are performed in the order they reach S2, Bank pipeline chapter, order hazard), so it
+waits for the held miss's window too.
 
 Priority: boost and demote
 --------------------------

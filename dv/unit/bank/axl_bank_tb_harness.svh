@@ -105,6 +105,32 @@ logic evt_evict;
 logic inj_tag_done;
 logic inj_data_done;
 
+// Bandwidth regulation state: regulation off (the state after reset), or with +bw_rand a
+// random state that changes every few dozen cycles (holds, demotions, boosts, MSHR quotas of
+// 1 to the MSHR count, window starts), so that held and quota-limited misses park and wake
+// beside the traffic; the checks of the test stand unchanged (nothing lost, nothing hangs).
+axl_bw_state_t bw_state;
+bit bw_rand;
+initial bw_rand = $test$plusargs("bw_rand");
+
+always @(posedge clk) begin
+  if (!rst_n || !bw_rand) begin
+    bw_state <= axl_bw_pkg::axl_bw_state_off(Cfg.num_mshr);
+  end else begin
+    bw_state.win_start <= ($urandom_range(199) == 0);
+    if ($urandom_range(47) == 0) begin
+      automatic logic [AXL_MAX_PARTS-1:0] over = AXL_MAX_PARTS'($urandom);
+      automatic logic [AXL_MAX_PARTS-1:0] hard = AXL_MAX_PARTS'($urandom);
+      bw_state.hold   <= over & hard;
+      bw_state.demote <= over & ~hard;
+      bw_state.boost  <= ~over & AXL_MAX_PARTS'($urandom);
+      for (int p = 0; p < AXL_MAX_PARTS; p++) begin
+        bw_state.mshr_quota[p] <= (AXL_MSHR_IDX_W + 1)'($urandom_range(Cfg.num_mshr, 1));
+      end
+    end
+  end
+end
+
 axl_bank #(
   .Cfg(Cfg),
   .BankIdx(BankIdx)
@@ -167,9 +193,9 @@ axl_bank #(
   .evt_evict_o(evt_evict),
   .inj_tag_done_o(inj_tag_done),
   .inj_data_done_o(inj_data_done),
-  // bandwidth regulation off: the state after reset (charges and stops unused here)
+  // bandwidth regulation: off, or random with +bw_rand (charges and stops unused here)
   .bw_charge_o(),
-  .bw_state_i(axl_bw_pkg::axl_bw_state_off(Cfg.num_mshr)),
+  .bw_state_i(bw_state),
   .bw_stop_o()
 );
 
