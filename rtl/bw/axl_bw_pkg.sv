@@ -57,6 +57,8 @@ package axl_bw_pkg;
 
   // The regulation state with regulation off (as after reset): nothing held, demoted or
   // boosted, every quota at the MSHR count of a bank.
+  // verilator lint_off UNUSEDSIGNAL
+  // Reason: MSHR counts fit the quota field (checked where the configuration is checked).
   function automatic axl_bw_state_t axl_bw_state_off(int unsigned num_mshr);
     axl_bw_state_t s;
     s = '0;
@@ -65,5 +67,6 @@ package axl_bw_pkg;
     end
     return s;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
 endpackage

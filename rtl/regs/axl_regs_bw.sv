@@ -203,5 +203,31 @@ module axl_regs_bw
   `AXL_ASSERT(a_win_len_legal, win_len_q >= AXL_BW_WIN_W'(AXL_BW_WIN_MIN), clk_i, rst_ni)
   `AXL_ASSERT(a_restart_pulse, restart_q |=> !restart_q || $past(wr_window), clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_wr_known, wr_en_i, clk_i, rst_ni)
+  // the window counter advances by the window starts only; a counter not written only grows by
+  // its events of the cycle
+  `AXL_ASSERT(a_win_count_step, win_count_q == $past(win_count_q) + CntW'($past
+              (bw_state_i.win_start)), clk_i, rst_ni)
+  for (genvar p = 0; p < NParts; p++) begin : gen_cnt_chk
+    `AXL_ASSERT(a_charged_step,
+                !$past(
+                  wr_charged[p]
+                ) |-> charged_q[p] == $past(
+                  charged_q[p]
+                ) + CntW'($past(
+                  bw_stat_i.charged[p]
+                )),
+                clk_i, rst_ni)
+    `AXL_ASSERT(a_throttled_step,
+                !$past(
+                  wr_throttled[p]
+                ) |-> throttled_q[p] == $past(
+                  throttled_q[p]
+                ) + CntW'($past(
+                  bw_stat_i.throttled[p]
+                )),
+                clk_i, rst_ni)
+  end
+  `AXL_ASSERT_ONEHOT0(a_one_write, {wr_window, wr_limit, wr_cfg, wr_throttled, wr_charged}, clk_i,
+                      rst_ni)
 
 endmodule
