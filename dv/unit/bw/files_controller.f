@@ -1,0 +1,1 @@
+// Controller point of the bandwidth regulation unit test (+define+AXL_CONTROLLER): no extra files
