@@ -4,13 +4,14 @@
 //            from its text: the window counter (the first window begins in the first cycle
 //            after reset; the cycle after a restart pulse is the first cycle of a window; else
 //            the counter wraps from LEN-1 to 0), the charges of one cycle summed per
-//            partition over the banks (visible a cycle later), the line count of the window
-//            (two cycles after the charge; set to the charges of the window's first cycle at
-//            each window start; saturating at 0xFFFF), and the registered decisions (a cycle
-//            after the count): over = MAX != 0xFFFF and LINES >= MAX, hold = over and HARD,
-//            demote = over and not HARD, boost = LINES < MIN and not over, quota = QUOTA with 0
-//            sent as 1; win_start three cycles after a window's first cycle; partitions at or
-//            above the configured count all 0 with the reset quota (the MSHRs per bank).
+//            partition over the banks (stat_o.charged two cycles later), the line count of the
+//            window (two cycles after the charge; set to the charges of the window's first
+//            cycle at each window start; saturating at 0xFFFF), and the registered decisions
+//            (a cycle after the count): over = MAX != 0xFFFF and LINES >= MAX (MAX 0 acts as
+//            1), hold = over and HARD, demote = over and not HARD, boost = LINES < MIN and not
+//            over, quota = QUOTA with 0 sent as 1; win_start three cycles after a window's
+//            first cycle; partitions at or above the configured count all 0 with the reset
+//            quota (the MSHRs per bank).
 // Latency  : step() is one clock edge; the expected outputs are those of the cycle after it.
 // Handshake: none (called by the testbench once a cycle, after it has driven the inputs).
 // -----------------------------------------------------------------------------------------------
@@ -37,7 +38,8 @@ class axl_bw_model;
 
   // State, as visible in the current cycle
   int cnt;  // window counter (0: first cycle of a window)
-  int charged[MaxParts];  // sum of the previous cycle's charges
+  int chg_sum[MaxParts];  // sum of the previous cycle's charges (internal register)
+  int charged[MaxParts];  // stat_o.charged: the sum of the charges two cycles ago
   bit first_d1;  // the previous cycle was a window's first cycle
   bit first_d2;
   int lines[MaxParts];  // LINES, two cycles behind the charges
@@ -75,6 +77,7 @@ class axl_bw_model;
     restart = 1'b0;
     win_len = 4096;
     for (int p = 0; p < MaxParts; p++) begin
+      chg_sum[p] = 0;
       charged[p] = 0;
       lines[p] = 0;
       hold[p] = 1'b0;
@@ -101,6 +104,7 @@ class axl_bw_model;
     bit  first_now;
     int  n_lines[MaxParts];
     bit  over;
+    int  lim;
     foreach (sum[p]) sum[p] = 0;
     for (int b = 0; b < num_banks; b++) begin
       if (chg_rd[b]) sum[chg_rd_part[b]]++;
@@ -115,10 +119,10 @@ class axl_bw_model;
     end else begin
       n_cnt = (cnt >= win_len - 1) ? 0 : cnt + 1;
     end
-    // line count of the next cycle: from the charges of the previous cycle (charged)
+    // line count of the next cycle: from the charges of the previous cycle (chg_sum)
     for (int p = 0; p < MaxParts; p++) begin
-      if (first_d1) n_lines[p] = charged[p];
-      else n_lines[p] = lines[p] + charged[p];
+      if (first_d1) n_lines[p] = chg_sum[p];
+      else n_lines[p] = lines[p] + chg_sum[p];
       if (n_lines[p] > LinesMax) n_lines[p] = LinesMax;
     end
     // decisions of the next cycle from the count and configuration of this cycle
@@ -130,7 +134,8 @@ class axl_bw_model;
         quota_o[p] = num_mshr;
         continue;
       end
-      over = (max_lines[p] != LinesMax) && (lines[p] >= max_lines[p]);
+      lim = (max_lines[p] == 0) ? 1 : max_lines[p];  // MAX 0 acts as 1
+      over = (max_lines[p] != LinesMax) && (lines[p] >= lim);
       hold[p] = over && hard[p];
       demote[p] = over && !hard[p];
       boost[p] = (lines[p] < min_lines[p]) && !over;
@@ -149,7 +154,8 @@ class axl_bw_model;
     first_d2 = first_d1;
     first_d1 = first_now;
     foreach (lines[p]) lines[p] = n_lines[p];
-    foreach (charged[p]) charged[p] = sum[p];
+    foreach (charged[p]) charged[p] = chg_sum[p];
+    foreach (chg_sum[p]) chg_sum[p] = sum[p];
     cnt = n_cnt;
   endfunction
 endclass

@@ -7,8 +7,8 @@
 // windows of the reset length); random charges and configuration changes with short windows
 // (window roll-over, restarts at random points and in the first and last cycle of a window);
 // every bank charging one partition in the same cycle (refill and write-back); hard and soft
-// limits switched within a window; MAX and MIN edges (count equal to MAX and MIN, MAX 0, MAX
-// 0xFFFF, MIN above MAX); QUOTA 0, 1, the MSHR count and above; saturation of the count at
+// limits switched within a window; MAX and MIN edges (count equal to MAX and MIN, MAX 0 acting
+// as 1, MAX 0xFFFF, MIN above MAX); QUOTA 0, 1, the MSHR count and above; saturation of the count at
 // 0xFFFF in the longest window. The test fails if a rule of the model was not exercised.
 // Inputs are driven at the falling edge; outputs compared at the falling edge, before the next
 // inputs. Gateway, Controller (+define+AXL_CONTROLLER) or Midpoint (+define+AXL_MIDPOINT).
@@ -323,7 +323,7 @@ module tb_axl_bw_reg;
         repeat ($urandom_range(4, 0)) cycle();
         if (i == m / 2 && k[1]) model.hard[p] = !model.hard[p];
       end
-      // MAX 0 over for the rest of the window, then unlimited
+      // MAX 0 (acts as 1: over once a line is charged), then unlimited
       model.max_lines[p] = 0;
       repeat (6) cycle();
       model.max_lines[p] = Unlimited;
