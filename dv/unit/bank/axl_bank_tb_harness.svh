@@ -109,12 +109,15 @@ logic inj_data_done;
 // random state that changes every few dozen cycles (holds, demotions, boosts, MSHR quotas of
 // 1 to the MSHR count, window starts), so that held and quota-limited misses park and wake
 // beside the traffic; the checks of the test stand unchanged (nothing lost, nothing hangs).
+// The random state starts 300 cycles after reset, after the tests' unloaded latency probes.
 axl_bw_state_t bw_state;
 bit bw_rand;
+int unsigned bw_cycles;
 initial bw_rand = $test$plusargs("bw_rand");
 
 always @(posedge clk) begin
-  if (!rst_n || !bw_rand) begin
+  bw_cycles <= rst_n ? bw_cycles + 1 : 0;
+  if (!rst_n || !bw_rand || (bw_cycles < 300)) begin
     bw_state <= axl_bw_pkg::axl_bw_state_off(Cfg.num_mshr);
   end else begin
     bw_state.win_start <= ($urandom_range(199) == 0);
