@@ -368,7 +368,8 @@ module axl_l2c
     .bank_wdata_o     (bank_wdata),
     .bank_land_free_i (bank_land_free),
     .bank_land_free_idx_i(bank_land_free_idx),
-    .bank_bw_stop_i      (bw_stop)
+    .bank_bw_stop_i      (bw_stop),
+    .bw_state_i          (bw_state)
   );
 
   axl_resp_xbar #(

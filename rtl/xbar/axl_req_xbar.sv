@@ -7,8 +7,9 @@
 //            the highest QoS, then weighted round-robin. A write head competes only while its bank
 //            has a free landing slot and its port's buffer read port belongs to that bank (one
 //            owner per port, rotated among the banks with write heads of the port); its line
-//            follows on the write-data path (axl_req_xbar_wdata). A head of a partition its
-//            bank has stopped (bandwidth regulation) does not compete.
+//            follows on the write-data path (axl_req_xbar_wdata). Bandwidth regulation: a head
+//            of a partition its bank has stopped does not compete, and heads of the highest
+//            regulation class (boosted, normal, demoted partitions) go first.
 // Latency  : one edge port to queue; the winner is presented to the bank combinationally from
 //            the heads in the next cycle and the bank registers it; a write's line two cycles
 //            after its command.
@@ -51,8 +52,10 @@ module axl_req_xbar
   output axl_wline_t [Cfg.num_banks-1:0]                     bank_wdata_o,
   input  logic       [Cfg.num_banks-1:0]                     bank_land_free_i,
   input  logic       [Cfg.num_banks-1:0][AXL_LAND_IDX_W-1:0] bank_land_free_idx_i,
-  // bandwidth regulation: partitions a bank takes no further request of (registered there)
-  input  logic       [Cfg.num_banks-1:0][AXL_MAX_PARTS-1:0]  bank_bw_stop_i
+  // bandwidth regulation: partitions a bank takes no further request of (registered there),
+  // and the regulation state (priority classes of the partitions)
+  input  logic       [Cfg.num_banks-1:0][AXL_MAX_PARTS-1:0]  bank_bw_stop_i,
+  input  axl_bw_state_t                                      bw_state_i
 );
 
   localparam int unsigned NumPorts = Cfg.num_ports;
@@ -170,6 +173,8 @@ module axl_req_xbar
   // -------------------------------------------------------------------------------------------
   for (genvar b = 0; b < NumBanks; b++) begin : gen_arb
     logic [NumPorts-1:0]                head_valid;
+    logic [NumPorts-1:0]                head_req;   // ... of the highest regulation class
+    logic [NumPorts-1:0][AXL_PART_W-1:0] head_part;
     logic [NumPorts-1:0][AXL_QOS_W-1:0] head_qos;
     logic [NumPorts-1:0][AXL_QOS_WEIGHT_W-1:0] head_weight;
     logic [NumPorts-1:0]                gnt;
@@ -201,15 +206,29 @@ module axl_req_xbar
                          && !bank_bw_stop_i[b][voq_head[p][b].req.part];
         head_qos[p]    = voq_head[p][b].req.qos;
         head_weight[p] = qos_weight_q[p];
+        head_part[p]   = voq_head[p][b].req.part;
       end
     end
+
+    // Demand priority of bandwidth regulation: heads of the highest regulation class present
+    // (boosted partitions under their minimum, then normal, then demoted ones) compete; QoS,
+    // weights and aging order them within the class. With regulation off all are normal.
+    axl_bw_prio #(
+      .N(NumPorts)
+    ) u_prio (
+      .req_i   (head_valid),
+      .part_i  (head_part),
+      .boost_i (bw_state_i.boost),
+      .demote_i(bw_state_i.demote),
+      .req_o   (head_req)
+    );
 
     axl_wrr_arb #(
       .N(NumPorts)
     ) u_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (head_valid),
+      .req_i        (head_req),
       .qos_i        (head_qos),
       .weight_i     (head_weight),
       .aging_limit_i(aging_limit_q),
@@ -276,6 +295,8 @@ module axl_req_xbar
 
     `AXL_ASSERT_ONEHOT0(a_gnt_onehot, gnt, clk_i, rst_ni)
     `AXL_ASSERT(a_gnt_to_requester, (gnt & ~head_valid) == '0, clk_i, rst_ni)
+    // a grant of a lower regulation class only when no higher class competes
+    `AXL_ASSERT(a_gnt_class, (gnt & ~head_req) == '0, clk_i, rst_ni)
     `AXL_ASSERT(a_gnt_valid, gnt_valid == (gnt != '0), clk_i, rst_ni)
     `AXL_ASSERT(a_gnt_idx, gnt_valid |-> gnt[gnt_idx], clk_i, rst_ni)
     `AXL_ASSERT(a_iq_credit_range, iq_credit_count <= IqCntW'(AXL_BANK_IQ_DEPTH), clk_i, rst_ni)
@@ -395,6 +416,9 @@ module axl_req_xbar
                         cfg_i.pf_mshr_reserve, cfg_i.pf_enable, cfg_i.scrub_interval,
                         cfg_i.inj_tag_bits, cfg_i.inj_data_bits, cfg_i.inj_bank,
                         cfg_i.sp_alloc_off, cfg_i.pf_boundary};
+  // Holds, quotas and the window start act in the banks; the stops carry what the bank needs.
+  logic unused_bw_state;
+  assign unused_bw_state = ^{bw_state_i.hold, bw_state_i.mshr_quota, bw_state_i.win_start};
   // A one-bank point does not look at the bank index.
   logic unused_bank_idx;
   assign unused_bank_idx = ^port_req_bank_i;

@@ -9,5 +9,6 @@ rtl/common/axl_wrr_arb.sv
 rtl/common/axl_prio_enc.sv
 rtl/xbar/axl_req_xbar_voq.sv
 rtl/xbar/axl_req_xbar_wdata.sv
+rtl/bw/axl_bw_prio.sv
 rtl/xbar/axl_req_xbar.sv
 dv/unit/xbar/tb_axl_req_xbar.sv

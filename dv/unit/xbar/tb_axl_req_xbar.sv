@@ -67,7 +67,8 @@ module tb_axl_req_xbar;
     .bank_wdata_o       (),
     .bank_land_free_i   ('0),
     .bank_land_free_idx_i('0),
-    .bank_bw_stop_i      ('0)
+    .bank_bw_stop_i      ('0),
+    .bw_state_i          (axl_bw_pkg::axl_bw_state_off(Cfg.num_mshr))
   );
 
   // ---------------------------------------------------------------------------------------------

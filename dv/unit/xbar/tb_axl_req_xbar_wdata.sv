@@ -73,7 +73,8 @@ module tb_axl_req_xbar_wdata;
     .bank_wdata_o        (wdata),
     .bank_land_free_i    (land_free),
     .bank_land_free_idx_i(land_free_idx),
-    .bank_bw_stop_i      ('0)
+    .bank_bw_stop_i      ('0),
+    .bw_state_i          (axl_bw_pkg::axl_bw_state_off(Cfg.num_mshr))
   );
 
   // ---------------------------------------------------------------------------------------------
