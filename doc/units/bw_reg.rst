@@ -200,6 +200,11 @@ Priority: boost and demote
 
 Each partition is in one of three classes: boosted (``boost``), demoted (``demote``), normal.
 
+* Request crossbar, the arbiter of each bank (the demand that reaches S0): queue heads of the
+  highest class present compete, QoS, weights and aging ordering them within the class. When
+  the MSHRs are short, the bank takes a new request only as a replay queue entry frees, so the
+  share of a partition's misses is the share of its requests that the crossbar grants; without
+  this, the priority at S0 alone could not raise a boosted partition above its ports' share.
 * S0, among demand (Bank pipeline chapter): the replay queue offers its woken entries of the
   highest class first (round-robin within a class); the input queue head goes ahead of the
   offered replay when its class is higher, else the replay goes first, as without regulation.
@@ -269,8 +274,9 @@ Bank and manager links
 
 Added to ``axl_bank``: ``bw_charge_o`` (``axl_bw_charge_t``), ``bw_state_i``
 (``axl_bw_state_t``), ``bw_stop_o`` (``[AXL_MAX_PARTS-1:0]``, a register). Added to
-``axl_req_xbar``: ``bank_bw_stop_i`` (``[num_banks-1:0][AXL_MAX_PARTS-1:0]``). Added to
-``axl_mem_mgr``: ``bw_state_i``.
+``axl_req_xbar``: ``bank_bw_stop_i`` (``[num_banks-1:0][AXL_MAX_PARTS-1:0]``) and
+``bw_state_i``. Added to ``axl_mem_mgr``: ``bw_state_i``. ``axl_bw_pkg::axl_bw_state_off``
+gives the state with regulation off (the state after reset), for testbenches of these units.
 
 Assertions
 ----------
