@@ -20,7 +20,9 @@ interleave freely; R and B are steered by ID alone.
 Read path
 ---------
 
-A round-robin arbiter over the banks' ``rd_valid_i`` grants one a cycle. ``rd_ready_o`` is the
+A round-robin arbiter over the banks' ``rd_valid_i`` grants one a cycle, among the requests of
+the highest regulation class present (``axl_bw_prio``: boosted partitions, then normal, then
+demoted; Bandwidth regulation chapter). ``rd_ready_o`` is the
 grant while the two-entry AR skid buffer is ready (a register), a function of registers and of
 the valid inputs only. The skid buffer entry holds the final ID, address, burst and user
 fields; its output register drives AR, so ARVALID is high the cycle after the grant and the
@@ -44,7 +46,8 @@ and one R beat a cycle.
 Write path
 ----------
 
-A round-robin arbiter over ``wr_valid_i`` feeds a two-entry AW skid buffer whose output
+A round-robin arbiter over ``wr_valid_i`` (highest regulation class first, as for AR) feeds a
+two-entry AW skid buffer whose output
 register drives AW (``wr_ready_o`` = grant while the skid buffer is ready and the W burst queue
 has room, below). AW: ``AWADDR = {la, 6'b0}``, INCR, ``AWLEN`` = beats a line - 1, ``AWSIZE`` =
 log2(bytes a beat), ``AWCACHE`` = 4'b0011, ``AWUSER`` = the entry's partition (that of the
@@ -56,10 +59,12 @@ buffer only while the W burst queue has room for it and for every AW already in 
 queue never overflows. W bursts therefore leave in AW order and never
 ahead of their AW. The W engine reads the head burst's beats through the bank's ``wb_rd`` port
 (``wb_rd_idx_o``, ``wb_rd_beat_o``), one a cycle, into a two-entry W skid buffer whose output
-register drives W: data, ``WSTRB`` from the byte mask (a beat with no strobe is still sent), ``WUSER`` = poison of
+register drives W: data, ``WSTRB`` from the byte mask (a beat with no strobe is still sent),
+``WUSER`` = poison of
 the beat, ``WLAST`` on the last beat. One W beat a cycle and no bubble between bursts.
 
-``m_bready_o`` comes from a register, high from the first cycle after reset. A B is registered and steered to ``wb_resp_valid_o`` of bank
+``m_bready_o`` comes from a register, high from the first cycle after reset. A B is registered
+and steered to ``wb_resp_valid_o`` of bank
 ``BID[5:4]`` with ``{BID[3:0], BRESP}`` (the tracker index) one cycle later.
 
 Ordering and errors
