@@ -306,39 +306,42 @@ An operation in S2 replays when:
 * a needed MSHR, eviction entry or merge buffer entry is missing;
 * it meets an MSHR of its line that cannot take it (above).
 
-Replay with wake-up. A replaying operation is parked in the replay queue with the event it waits
-for, chosen at S2: the next cycle (set hazard, tag correction, an older buffer write of the line
-in S3 or S4, an MSHR in allocation or FILL), an older replay of its line leaving the queue
-(order hazard), an MSHR freed, a target slot freed (FWD done or MSHR freed), the FILL of its
-line performed, an eviction data slot or tracker entry released, a merge buffer drain, or its
-line unlocked (``lock_rel_valid`` with the line, from the atomic unit). With bandwidth
-regulation (Bandwidth regulation chapter) two partition waits are added: ``AXL_WAIT_WIN``, a
-miss of a partition held by its hard limit, woken by the window start or as soon as its
-partition is no longer held, and ``AXL_WAIT_QUOTA``, a miss of a partition at its MSHR quota,
-woken when an MSHR of that partition is freed in the bank; the hold and quota are checked in the
-miss branch of the S2 decision, after the hazards and before the MSHR count. An event in the
-push cycle counts. A read or atomic retried from S4 on an uncorrectable word (ECC handling) is
-pushed by S4 with its own age stamp and the next-cycle event, beside a push from S2 in the same
-cycle: the queue has two push ports, and the S4 entry, being older, is a predecessor of an S2
-entry of the same line pushed with it. Every entry also waits for the older entries of its line
-in the queue (recorded at its push, and again when an older operation of its line is pushed
-after it), and is not offered while an older replayed atomic of its line is in S1 or S2: that
-atomic may replay again on the set lock, and the entry would only meet it and take an S0 slot.
-Same-address atomics leaving the queue then follow each other at three cycles. Only woken
-entries are offered to S0 (round-robin among them) and they go ahead of new requests; parked
-entries take no S0 slot, so hits to other lines pass them. A new request to a line with an older
-queued replay replays behind it (order hazard), so a younger access never overtakes an older one
-to the same line (ordering rules 1 and 2 of the architecture).
+Replay with wake-up. A replaying operation is parked in the replay queue with the event it
+waits for, chosen at S2: the next cycle (set hazard, tag correction, an older buffer write of
+the line in S3 or S4, an MSHR in allocation or FILL), an older replay of its line leaving the
+queue (order hazard), an MSHR freed, a target slot freed (FWD done or MSHR freed), the FILL of
+its line performed, an eviction data slot or tracker entry released, a merge buffer drain, or
+its line unlocked (``lock_rel_valid`` with the line, from the atomic unit). An event in
+the push cycle counts. A read or atomic retried from S4 on an uncorrectable word (ECC handling)
+is pushed by S4 with its own age stamp and the next-cycle event, beside a push from S2 in the
+same cycle: the queue has two push ports, and the S4 entry, being older, is a predecessor of an
+S2 entry of the same line pushed with it. Every entry also waits for the older entries of its
+line in the queue (recorded at its push, and again when an older operation of its line is
+pushed after it), and is not offered while an older replayed atomic of its line is in S1 or
+S2: that atomic may replay again on the set lock, and the entry would only meet it and take an
+S0 slot. Same-address atomics leaving the queue then follow each other at three cycles.
+Only woken entries are offered to S0 (round-robin among them) and they go ahead of new
+requests; parked entries take no S0 slot, so hits to other lines pass them. A new request to a
+line with an older queued replay replays behind it (order hazard), so a younger access never
+overtakes an older one to the same line (ordering rules 1 and 2 of the architecture).
 
-Queue depth (the demand depth): 10 entries where ``num_mshr`` is at least 8 (Gateway, Midpoint),
-else 6 (Controller). S0 issues a new demand request only while the queue can take it, every
-demand operation in S1 and S2, and every demand operation in S3 and S4 that may still be retried
-from S4 (``ue_chk``), so a push always finds an entry; parked entries beyond that space make new
-demand requests wait in the input queue, not replay. The queue does not need an entry per MSHR
-target: an access that finds no slot replays again when woken. The queue holds
-``AXL_BW_HOLD_ROOM`` (6) entries more, used first by partition waits: up to six of them leave
-the demand depth to the other partitions (Bandwidth regulation chapter, Isolation); the room
-check counts every entry against the physical depth.
+Partition waits (Bandwidth regulation chapter): a miss of a partition held by its hard limit
+parks with ``AXL_WAIT_WIN``, woken by the window start or as soon as its partition is no
+longer held; a miss of a partition at its MSHR quota parks with ``AXL_WAIT_QUOTA``, woken when
+an MSHR of that partition is freed in the bank. S2 checks the hold and the quota in the miss
+branch of its decision, after the hazards and before the MSHR count. Woken entries of boosted
+partitions are offered first, those of demoted ones last.
+
+Queue depth: 10 entries where ``num_mshr`` is at least 8 (Gateway, Midpoint), else 6
+(Controller). S0 issues a new demand request only while the queue can take it, every demand
+operation in S1 and S2, and every demand operation in S3 and S4 that may still be retried from
+S4 (``ue_chk``), so a push always finds an entry; parked entries beyond that space make new
+demand requests wait in the input queue, not replay. The queue does not need an entry per
+MSHR target: an access that finds no slot replays again when woken.
+
+Beyond that depth the queue holds ``AXL_BW_HOLD_ROOM`` (6) entries used first by partition
+waits: up to six of them leave the demand depth to the other partitions (Bandwidth regulation
+chapter, Isolation); the room check counts every entry against the physical depth.
 
 No replay waits forever: each wait event is produced by work that does not depend on the
 parked operation. An MSHR in use always completes: its refill returns (the manager accepts R
