@@ -219,6 +219,17 @@ failures):
   expects EXOKAY or OKAY (36 scoreboard errors): not analysed, so a data-integrity defect is not
   excluded. The Gateway long seeds were not run on this revision.
 
+Per-partition bandwidth regulation (next release; Bandwidth regulation chapter, registers 0x300
+to 0x3FF) is built and not yet listed as a feature: its top-level tests (`bw_limit`, `bw_min`,
+`bw_quota`) are not in the tree yet. Its unit testbench (`dv/unit/bw/tb_axl_bw_reg`, an
+independent model of the window, counts and decisions) passes at the three points, and the bank
+testbench runs with a random regulation state (`+bw_rand`, not in `make test`). Known limits
+of the design: an access to the same line as a miss held by its partition's hard limit waits
+behind it whatever its partition (same-line order), and a port that mixes partitions has the
+requests of its other partitions to a bank wait behind a stopped head of the held one. The
+replay queue grows by six entries a bank for the waits of held partitions; the bank's cell
+count and timing with them have not been measured.
+
 Budgets and timing (Integration chapter, section "Synthesis results"): the request crossbar
 (44,712 cells against 40,000), the port front end (44,999 against 40,000, as merged) and the
 prefetcher (28,413 against 25,000) are over their cell budgets. The bank, first measured since
