@@ -8,10 +8,11 @@
 //            counted by the cover blocks of the testbench top from probes of the design that
 //            only count (replay causes, MSHR target counts, prefetch streams, ECC events and
 //            where they were found, maintenance operations entering the banks, scratchpad split
-//            changes, the five races of the requirements); tests add what only they know (the
-//            line state of an injected error, maintenance commands and split directions they
-//            issued). Every counter is printed as "COVER <point> <count>" when the simulation
-//            ends; the test runner sums them over the runs into the coverage summary.
+//            changes, the five races of the requirements, bandwidth regulation state changes,
+//            window starts, multi-bank charges and stop outputs); tests add what only they know
+//            (the line state of an injected error, maintenance commands and split directions
+//            they issued, MSHR quotas reached). Every counter is printed as "COVER <point>
+//            <count>" at the end; the test runner sums them over the runs into the summary.
 // Latency  : watchers sample at each core clock edge.
 // Handshake: passive; never drives a signal. start() once after the interfaces are bound.
 // -----------------------------------------------------------------------------------------------
@@ -26,6 +27,21 @@ class axl_cov_points;
     CR_NUM = 5
   } race_e;
 
+  // Bandwidth regulation events: a partition's hold, demote and boost rising (regulation state
+  // link), a window start, a cycle with two or more lines charged to one partition over the
+  // banks, a bank's stop output rising (index: the bank), a bank holding exactly the MSHR quota
+  // of a partition (counted by the quota test from its probe)
+  typedef enum int {
+    BW_HOLD = 0,
+    BW_DEMOTE = 1,
+    BW_BOOST = 2,
+    BW_WIN_START = 3,
+    BW_MULTI_CHARGE = 4,
+    BW_STOP = 5,
+    BW_QUOTA_FULL = 6,
+    BW_NUM = 7
+  } bw_e;
+
   // Where an ECC event was found
   typedef enum int {
     FOUND_ACCESS = 0,
@@ -36,7 +52,7 @@ class axl_cov_points;
 
   localparam int unsigned N_ATOP_TYPES = 4;  // Store, Load, Swap, Compare
   localparam int unsigned N_ATOP_SIZES = 5;  // operand data 1, 2, 4, 8, 16 bytes
-  localparam int unsigned N_WAITS = 8;  // axl_bank_wait_e
+  localparam int unsigned N_WAITS = 10;  // axl_bank_wait_e
   localparam int unsigned N_TGT_BINS = AXL_MSHR_TGTS;  // 0 to 4 secondary targets
   localparam int unsigned N_ERR_KINDS = 8;  // axl_err_kind_e
   localparam int unsigned N_MNT_KINDS = 4;
@@ -88,6 +104,8 @@ class axl_cov_points;
   static int unsigned c_mask_change;
   // resets under traffic
   static int unsigned c_reset_traffic;
+  // bandwidth regulation events: [event][partition, or bank for the stop output]
+  static int unsigned c_bw[BW_NUM][AXL_MAX_PARTS];
 
   // ---------------------------------------------------------------------------------------------
   // Covergroups: the same bins, for the coverage data file
@@ -133,6 +151,8 @@ class axl_cov_points;
       bins wb = {5};
       bins wmb = {6};
       bins lock = {7};
+      bins win = {8};
+      bins quota = {9};
     }
     cp_tgts: coverpoint bin iff (what == 1) {
       bins t0 = {0}; bins t1 = {1}; bins t2 = {2}; bins t3 = {3}; bins t4 = {4};
@@ -210,6 +230,11 @@ class axl_cov_points;
     if (wait_ev < 0 || wait_ev >= int'(N_WAITS)) return;
     c_replay[wait_ev]++;
     get().cg_bank.sample(0, wait_ev);
+  endfunction
+
+  static function void bw_event(bw_e e, int idx);
+    if (idx < 0 || idx >= int'(AXL_MAX_PARTS)) return;
+    c_bw[e][idx]++;
   endfunction
 
   static function void mshr_targets(int n);
@@ -389,7 +414,10 @@ class axl_cov_points;
     string on[8] = '{"add", "clr", "eor", "set", "smax", "smin", "umax", "umin"};
     string sn[N_ATOP_SIZES] = '{"1", "2", "4", "8", "16"};
     string rn[4] = '{"okay", "exokay", "slverr", "decerr"};
-    string wn[N_WAITS] = '{"none", "order", "mshr", "slot", "fill", "wb", "wmb", "lock"};
+    string wn[N_WAITS] = '{"none", "order", "mshr", "slot", "fill", "wb", "wmb", "lock", "win",
+                           "quota"};
+    string bw[BW_NUM] = '{"hold", "demote", "boost", "win_start", "multi_charge", "stop",
+                          "quota_full"};
     string kn[N_ERR_KINDS] = '{"data_ce", "data_ue", "tag_ce", "tag_ue", "wb_err", "fill_err",
                                "lost_dirty", "rsvd"};
     string fn[FOUND_NUM] = '{"access", "eviction", "scrub"};
@@ -484,5 +512,10 @@ class axl_cov_points;
       line($sformatf("race.%s", cr[r]), n);
     end
     line("reset.under_traffic", c_reset_traffic);
+    for (int e = 0; e < int'(BW_NUM); e++) begin
+      n = 0;
+      for (int i = 0; i < int'(AXL_MAX_PARTS); i++) n += c_bw[e][i];
+      line($sformatf("bw.%s", bw[e]), n);
+    end
   endfunction
 endclass

@@ -111,5 +111,9 @@ package axl_dv_pkg;
   `include "axl_test_excl_fill_err.sv"
   `include "axl_test_scrub_ue.sv"
   `include "axl_test_sp_lock.sv"
+  `include "axl_test_bw_base.sv"
+  `include "axl_test_bw_limit.sv"
+  `include "axl_test_bw_min.sv"
+  `include "axl_test_bw_quota.sv"
 
 endpackage

@@ -783,6 +783,103 @@ module axl_tb_top;
       cov_sp_from_q  <= '0;
     end
   end
+  // ---------------------------------------------------------------------------------------------
+  // Probe for the bandwidth regulation tests (Bandwidth regulation chapter, MSHR quota): the
+  // MSHR entries each bank holds per partition (valid entries of the bank's MSHR file by the
+  // partition they were allocated with), copied every cycle with their maximum, and a concurrent
+  // assertion that no bank holds more for a partition than the quota the test programmed
+  // (axl_test_bw_base::quota_set, enabled while quota_on). It drives nothing.
+  // ---------------------------------------------------------------------------------------------
+  for (genvar b = 0; b < int'(Cfg.num_banks); b++) begin : g_bw_mshr
+    int unsigned held[AXL_MAX_PARTS];
+    int unsigned quota_lim[AXL_MAX_PARTS];
+    bit          quota_chk;
+    always_comb begin
+      for (int p = 0; p < int'(AXL_MAX_PARTS); p++) held[p] = 0;
+      for (int i = 0; i < int'(Cfg.num_mshr); i++) begin
+        if (u_dut.gen_bank[b].u_bank.u_miss.u_mshr.valid_q[i] === 1'b1) begin
+          held[int'(u_dut.gen_bank[b].u_bank.u_miss.u_mshr.entry_q[i].part)]++;
+        end
+      end
+    end
+    always @(posedge clk) begin
+      quota_chk <= axl_test_bw_base::quota_on && (rst_n === 1'b1);
+      for (int p = 0; p < int'(AXL_MAX_PARTS); p++) begin
+        quota_lim[p] <= axl_test_bw_base::quota_set[p];
+        axl_test_bw_base::mshr_held[b][p] <= held[p];
+        if (rst_n === 1'b1 && held[p] > axl_test_bw_base::mshr_held_max[b][p]) begin
+          axl_test_bw_base::mshr_held_max[b][p] <= held[p];
+        end
+      end
+    end
+    for (genvar p = 0; p < int'(AXL_MAX_PARTS); p++) begin : g_part
+      a_bw_mshr_quota :
+      assert property (@(posedge clk) disable iff (!quota_chk) held[p] <= quota_lim[p])
+      else $error("bank %0d holds %0d MSHRs of partition %0d, quota %0d", b, held[p], p,
+                  quota_lim[p]);
+    end
+  end
+
+  // Probe of the regulation state link (every bank gets the same state) and of the banks'
+  // charge and stop outputs (Bandwidth regulation chapter, Bank and manager links), for the
+  // regulation tests and the cover points; it drives nothing. A window's first cycle is three
+  // cycles before its win_start pulse (chapter, Timing).
+  axl_bw_charge_t [AXL_MAX_BANKS-1:0]                    cov_bw_chg;
+  logic           [AXL_MAX_BANKS-1:0][AXL_MAX_PARTS-1:0] cov_bw_stop;
+  for (genvar b = 0; b < int'(AXL_MAX_BANKS); b++) begin : g_cov_bw
+    if (b < int'(Cfg.num_banks)) begin : g_bank
+      assign cov_bw_chg[b]  = u_dut.gen_bank[b].u_bank.bw_charge_o;
+      assign cov_bw_stop[b] = u_dut.gen_bank[b].u_bank.bw_stop_o;
+    end else begin : g_none
+      assign cov_bw_chg[b]  = '0;
+      assign cov_bw_stop[b] = '0;
+    end
+  end
+  bit [AXL_MAX_PARTS-1:0] cov_bw_hold_q;
+  bit [AXL_MAX_PARTS-1:0] cov_bw_demote_q;
+  bit [AXL_MAX_PARTS-1:0] cov_bw_boost_q;
+  bit [AXL_MAX_BANKS-1:0] cov_bw_stop_q;
+  always @(posedge clk) begin
+    int unsigned n_chg[AXL_MAX_PARTS];
+    if (rst_n === 1'b1) begin
+      if (u_dut.gen_bank[0].u_bank.bw_state_i.win_start === 1'b1) begin
+        axl_test_bw_base::win_starts.push_back(g_cycle - 3);
+        axl_cov_points::bw_event(axl_cov_points::BW_WIN_START, 0);
+      end
+      for (int p = 0; p < int'(AXL_MAX_PARTS); p++) begin
+        n_chg[p] = 0;
+        if (u_dut.gen_bank[0].u_bank.bw_state_i.hold[p] && !cov_bw_hold_q[p]) begin
+          axl_cov_points::bw_event(axl_cov_points::BW_HOLD, p);
+        end
+        if (u_dut.gen_bank[0].u_bank.bw_state_i.demote[p] && !cov_bw_demote_q[p]) begin
+          axl_cov_points::bw_event(axl_cov_points::BW_DEMOTE, p);
+        end
+        if (u_dut.gen_bank[0].u_bank.bw_state_i.boost[p] && !cov_bw_boost_q[p]) begin
+          axl_cov_points::bw_event(axl_cov_points::BW_BOOST, p);
+        end
+      end
+      for (int b = 0; b < int'(Cfg.num_banks); b++) begin
+        if (cov_bw_chg[b].rd) n_chg[cov_bw_chg[b].rd_part]++;
+        if (cov_bw_chg[b].wb) n_chg[cov_bw_chg[b].wb_part]++;
+        if ((|cov_bw_stop[b]) && !cov_bw_stop_q[b]) begin
+          axl_cov_points::bw_event(axl_cov_points::BW_STOP, b);
+        end
+        cov_bw_stop_q[b] <= |cov_bw_stop[b];
+      end
+      for (int p = 0; p < int'(AXL_MAX_PARTS); p++) begin
+        if (n_chg[p] > 1) axl_cov_points::bw_event(axl_cov_points::BW_MULTI_CHARGE, p);
+      end
+      cov_bw_hold_q   <= u_dut.gen_bank[0].u_bank.bw_state_i.hold;
+      cov_bw_demote_q <= u_dut.gen_bank[0].u_bank.bw_state_i.demote;
+      cov_bw_boost_q  <= u_dut.gen_bank[0].u_bank.bw_state_i.boost;
+    end else begin
+      cov_bw_hold_q   <= '0;
+      cov_bw_demote_q <= '0;
+      cov_bw_boost_q  <= '0;
+      cov_bw_stop_q   <= '0;
+    end
+  end
+
 `endif  // AXL_NETLIST
 
   // Port watchers of the feature cover points, started from their own process so that the
@@ -1082,6 +1179,21 @@ module axl_tb_top;
       end
       "stress_reset": begin
         axl_test_stress_reset x;
+        x = new(env);
+        t = x;
+      end
+      "bw_limit": begin
+        axl_test_bw_limit x;
+        x = new(env);
+        t = x;
+      end
+      "bw_min": begin
+        axl_test_bw_min x;
+        x = new(env);
+        t = x;
+      end
+      "bw_quota": begin
+        axl_test_bw_quota x;
         x = new(env);
         t = x;
       end
