@@ -556,6 +556,49 @@ stress_reset        stress with rst_ni asserted once under traffic in the second
                     reference model and the test's state restart from reset values;
                     the phase resumes with new error lines and way masks; later phases
                     and the read-back correct
+bw_limit            regulation window of the test (4,096 cycles on Gateway, 8,192 on
+                    Midpoint, 16,384 on Controller), 100-cycle memory. Port 0 (partition
+                    1) and port 1 (partition 0) read random never-touched lines, 32 open
+                    each; partition 1 has MAX a quarter of one manager port's miss share
+                    per window, hard limit; port 2, where there is one, reads resident
+                    lines of partition 2. Lines per window counted at the manager ports
+                    (AR and AW by AxUSER; windows located by the regulation state's
+                    win_start). Every measured window of partition 1 within 5% of MAX
+                    and within MAX plus the chapter's overshoot bound; partition 0 at
+                    least 0.8 of a manager port's share (or of what the limit leaves);
+                    the hitting port at least 0.85 beats a cycle; BW_STATUS shows HOLD
+                    and never DEMOTE; BW_CHARGED of every partition equals the lines the
+                    manager ports carried; BW_THROTTLED; BW_WIN_COUNT against the
+                    elapsed windows; BW_WINDOW 63 refused. ``+BW_SOFT=1`` (seed 2): the
+                    soft limit, partition 1 above MAX by more than 5% (demoted only),
+                    DEMOTE and never HOLD
+bw_min              ports 1 and up (partition 0, unregulated) and port 0 (partition 1)
+                    read random never-touched lines; three windows without regulation
+                    (partition 1's share printed), then partition 1 gets MIN above its
+                    share among the ports and within what one port can take: every
+                    measured window at least 95% of MIN; BW_STATUS shows BOOST and never
+                    HOLD or DEMOTE; BW_CHARGED against the manager ports
+bw_quota            partition 1 on the first half of the ports, partition 2 (0 on
+                    Controller) on the others, random never-touched lines (a quarter
+                    whole-line writes, allocating without a fill). Phases: quota 0
+                    (acts as 1) beside an unlimited partition; quotas that fit the
+                    bank's MSHRs (a quarter and the rest: each must reach its quota in
+                    every bank); quotas that oversubscribe them (three quarters each);
+                    partition 1 alone with one below the MSHR count (reached, not
+                    passed) and with 31 (no limit: every MSHR). The testbench top
+                    asserts every cycle that no bank holds more MSHRs of a partition
+                    than its quota (probe of the MSHR entries); the test checks the
+                    probe's maxima and the refills in flight per bank and partition on
+                    the manager ports (ARID, ARUSER); BW_CHARGED against the manager
+                    ports
+rand_mixed          with ``+BW_RAND=1`` (seeds 4 and 5; 5 with ``+PF_STREAM_PCT=30``): random
+                    regulation beside the random traffic: random BW_WINDOW, and per
+                    configured partition random MAX (unlimited or an eighth to all of
+                    the cache's miss lines per window), MIN, hard or soft limit and
+                    quota (0 to 31), one changed every 300 to 3,000 cycles; now and then
+                    MAX 0 with the hard limit, lifted within 2,000 cycles. Scoreboards
+                    check data only; the watchdog (four times the test's) finds a hang;
+                    the BW_CHARGED sum equals the DRAM models' AR and AW handshakes
 =================== ===================================================================
 
 End-of-test image compare
@@ -652,6 +695,39 @@ Specification (sections on atomic transactions and on exclusive accesses).
   in flight, or a Compare that did not match) lies near its read and write. Exclusives that
   break the AXI4 rules other than by width are requester protocol violations that the
   protocol checker flags; only the wider-than-a-line case is sent.
+
+Per-partition bandwidth regulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Written from the Bandwidth regulation chapter and the Registers chapter, not from the RTL.
+
+* Unit testbench ``dv/unit/bw/tb_axl_bw_reg`` (Gateway, Controller, Midpoint): ``axl_bw_reg``
+  against ``axl_bw_model``, a cycle model of the chapter's window counter, charge sum, line
+  count and decisions. Every output of every partition is compared every cycle. Phases: the
+  reset state (two windows of the reset length, nothing held, demoted or boosted, quota the
+  MSHR count); roll-over with short windows and restarts at random points and aimed at the
+  first and the last cycle of a window; every bank charging one partition with a refill and a
+  write-back in one cycle; exact charges up to MAX and past it, with the limit switched between
+  hard and soft within the window; MAX 0 (acts as 1), 0xFFFE, 0xFFFF, MIN equal to the count
+  and above MAX; every QUOTA value 0 to 31 on every partition; saturation of the count at
+  0xFFFF in a 65,535-cycle window. Configuration of the partitions at or above the configured
+  count is driven too (their state must stay 0). The run fails if a rule of the model was never
+  exercised.
+* Top level: lines are counted where the chapter says a test can count them, at the manager
+  ports' AR and AW handshakes by AxUSER. Windows are located by the ``win_start`` pulse of the
+  regulation state link at the banks (a window's first cycle is three cycles before it). MSHRs
+  held per bank and partition come from a probe of the banks' MSHR entries in the testbench
+  top, which also holds the quota assertion; the quota test also counts refills in flight per
+  bank and partition at the manager ports (ARID names the bank within the port).
+* Limits are sized from the configuration, not from results: a manager port's miss share is
+  the smaller of 0.9 beats a cycle (the miss bandwidth figure) and its banks' MSHRs over the
+  miss time (memory latency plus 40 cycles); one port's share is its 32 reads over the miss
+  time.
+* Not covered: the priority of boosted and demoted partitions is measured only through its
+  effect on lines per window (no test measures the S0 or manager arbitration order directly);
+  maintenance and non-allocating write-backs charged to a held partition (never held) are
+  counted by the BW_CHARGED check of the random test but not aimed at; reset under traffic with
+  regulation on is not run.
 
 Requirements map
 ----------------
@@ -894,6 +970,12 @@ errors: uncorrectable data, poisoned lines       ecc with ``+ECC_UE=1`` (SLVERR 
                                                  DRAM image is the clean line, later reads
                                                  return it; reference model); scrub
                                                  (two tag bits of a clean line)
+next release: per-partition bandwidth            bw_limit (hard and soft maximum, other
+regulation (maximum and minimum lines per        partitions' misses and hits beside it),
+window, hard or soft limit, MSHR quota per       bw_min, bw_quota, rand_mixed with
+bank, throttled-cycle counters)                  ``+BW_RAND=1``; unit testbench of the
+                                                 regulation unit (``dv/unit/bw``); cover
+                                                 points bw.*, replay.win, replay.quota
 reset under traffic                              reset_traffic; stress_reset (with every
                                                  feature of the stress mix, errors and way
                                                  masks, and the test's state restarted)
@@ -1042,7 +1124,8 @@ excl                     exclusive read EXOKAY and OKAY, write EXOKAY, write OKA
 resp, user, part         R and B response codes; AxUSER partition and hint; way-mask phase
                          changes (port watcher, stress tests)
 replay                   operations pushed into a bank's replay queue by the event they
-                         wait for: none (set hazard), order, mshr, slot, fill, wb, wmb, lock
+                         wait for: none (set hazard), order, mshr, slot, fill, wb, wmb,
+                         lock, win and quota (partition waits of the bandwidth regulation)
                          (bank replay queue push)
 mshr                     secondary targets (reads and merged writes) an MSHR held when freed,
                          0 to 4 (MSHR file allocation, target add and merge, free)
@@ -1056,6 +1139,11 @@ maint                    commands written by kind and scope (stress ``+STRESS_MA
                          operations entering a bank by kind and selection (bank link)
 split                    split changes requested and completed, both directions (stress
                          ``+STRESS_SPLIT=1``; partition control status)
+bw                       bandwidth regulation: a partition's hold, demote and boost rising
+                         and window starts (regulation state link at the banks); cycles
+                         with two or more lines charged to one partition over the banks
+                         (the banks' charge outputs); a bank's stop output rising; a bank
+                         reaching a partition's MSHR quota (bw_quota, from the MSHR probe)
 race                     the five races of the requirements, real occurrences in the
                          design: victim_wb_then_miss (a demand operation at S2 to a line
                          that the eviction buffer holds), write_into_fill (a write line

@@ -815,8 +815,8 @@ module axl_tb_top;
     for (genvar p = 0; p < int'(AXL_MAX_PARTS); p++) begin : g_part
       a_bw_mshr_quota :
       assert property (@(posedge clk) disable iff (!quota_chk) held[p] <= quota_lim[p])
-      else $error("bank %0d holds %0d MSHRs of partition %0d, quota %0d", b, held[p], p,
-                  quota_lim[p]);
+      else
+        $error("bank %0d holds %0d MSHRs of partition %0d, quota %0d", b, held[p], p, quota_lim[p]);
     end
   end
 

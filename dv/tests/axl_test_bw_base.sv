@@ -141,8 +141,14 @@ class axl_test_bw_base extends axl_test_base;
     for (int p = 0; p < int'(NPART); p++) begin
       read_charged(p, v);
       check(v == 32'(lines_of(p)), $sformatf(
-            "BW_CHARGED%0d reads %0d, the manager ports carried %0d lines of partition %0d", p, v,
-            lines_of(p), p));
+            "BW_CHARGED%0d reads %0d, the manager ports carried %0d lines of partition %0d",
+            p,
+            v,
+            lines_of(
+              p
+            ),
+            p
+            ));
     end
   endtask
 

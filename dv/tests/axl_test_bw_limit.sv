@@ -48,8 +48,9 @@ class axl_test_bw_limit extends axl_test_bw_base;
     int i;
     i = 0;
     while (!stop_traffic) begin
-      env.send_throttled(mk_part_read(p, i % 16, 34'(hit_base >> 6) + 34'($urandom_range(
-                                      N_RES - 1, 0)), part_h), 32);
+      env.send_throttled(mk_part_read(
+                         p, i % 16, 34'(hit_base >> 6) + 34'($urandom_range(N_RES - 1, 0)), part_h),
+                         32);
       i++;
     end
   endtask
@@ -156,8 +157,11 @@ class axl_test_bw_limit extends axl_test_bw_base;
     // lines per window
     windows_in(t0, t1 - longint'(win_len), starts);
     check(starts.size() >= MEAS_WINS - 1, $sformatf(
-          "%0d regulation windows seen in %0d cycles of %0d-cycle windows", starts.size(),
-          t1 - t0, win_len));
+          "%0d regulation windows seen in %0d cycles of %0d-cycle windows",
+          starts.size(),
+          t1 - t0,
+          win_len
+          ));
     lines_per_window(part_l, starts, nl);
     lines_per_window(part_o, starts, no);
     avg_l = 0.0;
@@ -175,7 +179,12 @@ class axl_test_bw_limit extends axl_test_bw_base;
       if (!soft_lim) begin
         check(nl[i] <= max_l + bound, $sformatf(
               "window at cycle %0d: %0d lines of the hard-limited partition, MAX %0d plus %s %0d",
-              starts[i], nl[i], max_l, "the chapter's overshoot bound", bound));
+              starts[i],
+              nl[i],
+              max_l,
+              "the chapter's overshoot bound",
+              bound
+              ));
       end
     end
     if (nl.size() > 0) begin
@@ -195,22 +204,33 @@ class axl_test_bw_limit extends axl_test_bw_base;
     end
     if (!soft_lim) begin
       check(n_out == 0, $sformatf(
-            "%0d of %0d windows of the limited partition outside %0.0f%% of MAX %0d (average %0.1f)",
-            n_out, nl.size(), 100.0 * FIG_TOL, max_l, avg_l));
-      check(rate_o >= need_o, $sformatf(
-            "other partition %0.4f lines per cycle beside the limited one, target %0.4f", rate_o,
-            need_o));
+            "%0d of %0d windows of the limited partition outside %0.0f%% of MAX %0d (%s %0.1f)",
+            n_out,
+            nl.size(),
+            100.0 * FIG_TOL,
+            max_l,
+            "average",
+            avg_l
+            ));
+      check(
+        rate_o >= need_o, $sformatf(
+        "other partition %0.4f lines per cycle beside the limited one, target %0.4f", rate_o, need_o
+        ));
       if (NP >= 3) begin
         check(hit_bw >= HIT_MIN, $sformatf(
-              "hitting port %0.3f beats per cycle beside the held partition, target %0.2f", hit_bw,
-              HIT_MIN));
+              "hitting port %0.3f beats per cycle beside the held partition, target %0.2f",
+              hit_bw,
+              HIT_MIN
+              ));
       end
       check(saw_hold, "BW_STATUS never showed HOLD of the hard-limited partition");
       check(!saw_demote, "BW_STATUS showed DEMOTE of the hard-limited partition");
     end else begin
       check(avg_l > (1.0 + FIG_TOL) * real'(max_l), $sformatf(
             "soft-limited partition %0.1f lines per window, not above MAX %0d: held, not demoted",
-            avg_l, max_l));
+            avg_l,
+            max_l
+            ));
       check(saw_demote, "BW_STATUS never showed DEMOTE of the soft-limited partition");
       check(!saw_hold, "BW_STATUS showed HOLD of the soft-limited partition");
     end
@@ -223,8 +243,9 @@ class axl_test_bw_limit extends axl_test_bw_base;
     reg_read(R_BW_WIN_COUNT, wc1);
     tw = g_cycle - tw;
     check(wc1 - wc0 >= 32'(tw / longint'(win_len)) && wc1 - wc0 <= 32'(tw / longint'(win_len) + 2),
-          $sformatf("BW_WIN_COUNT advanced by %0d in %0d cycles of %0d-cycle windows", wc1 - wc0,
-                    tw, win_len));
+          $sformatf(
+          "BW_WIN_COUNT advanced by %0d in %0d cycles of %0d-cycle windows", wc1 - wc0, tw, win_len
+          ));
     // limits off again for the end of the test
     set_limit(part_l, UNLIMITED, 0);
   endtask

@@ -127,8 +127,11 @@ class axl_test_bw_min extends axl_test_bw_base;
     $display("PERF bw_min: partition %0d with MIN %0d: %0.1f lines per window, %0d of %0d %s",
              part_n, min_n, avg_b, n_low, MEAS_WINS, "windows below 95% (target: none)");
     check(n_low == 0, $sformatf(
-          "%0d windows of the boosted partition below 95%% of MIN %0d (average %0.1f)", n_low,
-          min_n, avg_b));
+          "%0d windows of the boosted partition below 95%% of MIN %0d (average %0.1f)",
+          n_low,
+          min_n,
+          avg_b
+          ));
     check(saw_boost, "BW_STATUS never showed BOOST of the partition under its minimum");
     check(!saw_limit, "BW_STATUS showed HOLD or DEMOTE of a partition without a maximum");
     check_charged();

@@ -99,25 +99,45 @@ class axl_test_bw_quota extends axl_test_bw_base;
     reached_b = 0;
     for (int b = 0; b < int'(DV_CFG.num_banks); b++) begin
       $display("%s: %s: bank %0d: MSHRs of A at most %0d (quota %0d), of B at most %0d %s%0d)",
-               name, what, b, mshr_held_max[b][part_a], ea, mshr_held_max[b][part_b],
-               "(quota ", with_b ? eb : 0);
+               name, what, b, mshr_held_max[b][part_a], ea, mshr_held_max[b][part_b], "(quota ",
+               with_b ? eb : 0);
       check(mshr_held_max[b][part_a] <= ea, $sformatf(
-            "%s: bank %0d held %0d MSHRs of partition %0d, quota %0d", what, b,
-            mshr_held_max[b][part_a], part_a, ea));
+            "%s: bank %0d held %0d MSHRs of partition %0d, quota %0d",
+            what,
+            b,
+            mshr_held_max[b][part_a],
+            part_a,
+            ea
+            ));
       check(rd_open_max[b][part_a] <= ea, $sformatf(
-            "%s: bank %0d had %0d refills of partition %0d in flight, quota %0d", what, b,
-            rd_open_max[b][part_a], part_a, ea));
+            "%s: bank %0d had %0d refills of partition %0d in flight, quota %0d",
+            what,
+            b,
+            rd_open_max[b][part_a],
+            part_a,
+            ea
+            ));
       if (mshr_held_max[b][part_a] == ea) begin
         reached_a++;
         axl_cov_points::bw_event(axl_cov_points::BW_QUOTA_FULL, part_a);
       end
       if (with_b) begin
         check(mshr_held_max[b][part_b] <= eb, $sformatf(
-              "%s: bank %0d held %0d MSHRs of partition %0d, quota %0d", what, b,
-              mshr_held_max[b][part_b], part_b, eb));
+              "%s: bank %0d held %0d MSHRs of partition %0d, quota %0d",
+              what,
+              b,
+              mshr_held_max[b][part_b],
+              part_b,
+              eb
+              ));
         check(rd_open_max[b][part_b] <= eb, $sformatf(
-              "%s: bank %0d had %0d refills of partition %0d in flight, quota %0d", what, b,
-              rd_open_max[b][part_b], part_b, eb));
+              "%s: bank %0d had %0d refills of partition %0d in flight, quota %0d",
+              what,
+              b,
+              rd_open_max[b][part_b],
+              part_b,
+              eb
+              ));
         if (mshr_held_max[b][part_b] == eb) begin
           reached_b++;
           axl_cov_points::bw_event(axl_cov_points::BW_QUOTA_FULL, part_b);
@@ -126,13 +146,23 @@ class axl_test_bw_quota extends axl_test_bw_base;
     end
     if (must_reach_a) begin
       check(reached_a == DV_CFG.num_banks, $sformatf(
-            "%s: partition %0d reached its quota %0d in %0d of %0d banks", what, part_a, ea,
-            reached_a, DV_CFG.num_banks));
+            "%s: partition %0d reached its quota %0d in %0d of %0d banks",
+            what,
+            part_a,
+            ea,
+            reached_a,
+            DV_CFG.num_banks
+            ));
     end
     if (must_reach_b) begin
       check(reached_b == DV_CFG.num_banks, $sformatf(
-            "%s: partition %0d reached its quota %0d in %0d of %0d banks", what, part_b, eb,
-            reached_b, DV_CFG.num_banks));
+            "%s: partition %0d reached its quota %0d in %0d of %0d banks",
+            what,
+            part_b,
+            eb,
+            reached_b,
+            DV_CFG.num_banks
+            ));
     end
   endtask
 

@@ -111,7 +111,9 @@ class axl_test_rand_mixed extends axl_test_base;
     if (mx > 32'hFFFE && mx != 32'hFFFF) mx = 32'hFFFE;
     mn = ($urandom_range(99, 0) < 50) ? 0 : $urandom_range(cap / 2, 0);
     hard = $urandom_range(1, 0);
-    case ($urandom_range(4, 0))
+    case ($urandom_range(
+      4, 0
+    ))
       0: q = DV_CFG.num_mshr;
       1: q = 0;
       2: q = 31;
@@ -129,7 +131,9 @@ class axl_test_rand_mixed extends axl_test_base;
       env.wait_cycles($urandom_range(3000, 300));
       if (traffic_done) break;
       p = $urandom_range(DV_CFG.num_parts - 1, 0);
-      case ($urandom_range(19, 0))
+      case ($urandom_range(
+        19, 0
+      ))
         0: begin
           bw_win = $urandom_range(4096, 64);
           reg_write(R_BW_WINDOW, 32'(bw_win));

@@ -8,8 +8,9 @@
 // (window roll-over, restarts at random points and in the first and last cycle of a window);
 // every bank charging one partition in the same cycle (refill and write-back); hard and soft
 // limits switched within a window; MAX and MIN edges (count equal to MAX and MIN, MAX 0 acting
-// as 1, MAX 0xFFFF, MIN above MAX); QUOTA 0, 1, the MSHR count and above; saturation of the count at
-// 0xFFFF in the longest window. The test fails if a rule of the model was not exercised.
+// as 1, MAX 0xFFFF, MIN above MAX); QUOTA 0, 1, the MSHR count and above; saturation of the
+// count at 0xFFFF in the longest window. The test fails if a rule of the model was not
+// exercised.
 // Inputs are driven at the falling edge; outputs compared at the falling edge, before the next
 // inputs. Gateway, Controller (+define+AXL_CONTROLLER) or Midpoint (+define+AXL_MIDPOINT).
 // -----------------------------------------------------------------------------------------------
@@ -144,7 +145,9 @@ module tb_axl_bw_reg;
   function void rand_cfg_change();
     int p;
     p = $urandom_range(MaxParts - 1, 0);
-    case ($urandom_range(3, 0))
+    case ($urandom_range(
+      3, 0
+    ))
       0: model.max_lines[p] = rand_max(p);
       1: model.min_lines[p] = rand_min(p);
       2: model.hard[p] = 1'($urandom_range(1, 0));
@@ -167,22 +170,40 @@ module tb_axl_bw_reg;
     end
     for (int p = 0; p < MaxParts; p++) begin
       if (state.hold[p] !== model.hold[p]) begin
-        err($sformatf("hold[%0d] %0b, model %0b (LINES %0d, MAX %0d, HARD %0b)", p, state.hold[p],
-                      model.hold[p], model.lines[p], model.max_lines[p], model.hard[p]));
+        err($sformatf(
+            "hold[%0d] %0b, model %0b (LINES %0d, MAX %0d, HARD %0b)",
+            p,
+            state.hold[p],
+            model.hold[p],
+            model.lines[p],
+            model.max_lines[p],
+            model.hard[p]
+            ));
       end
       if (state.demote[p] !== model.demote[p]) begin
-        err($sformatf("demote[%0d] %0b, model %0b (LINES %0d, MAX %0d, HARD %0b)", p,
-                      state.demote[p], model.demote[p], model.lines[p], model.max_lines[p],
-                      model.hard[p]));
+        err($sformatf(
+            "demote[%0d] %0b, model %0b (LINES %0d, MAX %0d, HARD %0b)",
+            p,
+            state.demote[p],
+            model.demote[p],
+            model.lines[p],
+            model.max_lines[p],
+            model.hard[p]
+            ));
       end
       if (state.boost[p] !== model.boost[p]) begin
-        err($sformatf("boost[%0d] %0b, model %0b (LINES %0d, MIN %0d, MAX %0d)", p,
-                      state.boost[p], model.boost[p], model.lines[p], model.min_lines[p],
-                      model.max_lines[p]));
+        err($sformatf(
+            "boost[%0d] %0b, model %0b (LINES %0d, MIN %0d, MAX %0d)",
+            p,
+            state.boost[p],
+            model.boost[p],
+            model.lines[p],
+            model.min_lines[p],
+            model.max_lines[p]
+            ));
       end
       if (int'(state.mshr_quota[p]) != model.quota_o[p] || $isunknown(state.mshr_quota[p])) begin
-        err($sformatf("mshr_quota[%0d] %0d, model %0d", p, state.mshr_quota[p],
-                      model.quota_o[p]));
+        err($sformatf("mshr_quota[%0d] %0d, model %0d", p, state.mshr_quota[p], model.quota_o[p]));
       end
       if (int'(stat.charged[p]) != model.charged[p] || $isunknown(stat.charged[p])) begin
         err($sformatf("charged[%0d] %0d, model %0d", p, stat.charged[p], model.charged[p]));
@@ -191,8 +212,13 @@ module tb_axl_bw_reg;
         err($sformatf("win_lines[%0d] %0d, model %0d", p, stat.win_lines[p], model.lines[p]));
       end
       if (stat.throttled[p] !== (model.hold[p] | model.demote[p])) begin
-        err($sformatf("throttled[%0d] %0b, model hold %0b demote %0b", p, stat.throttled[p],
-                      model.hold[p], model.demote[p]));
+        err($sformatf(
+            "throttled[%0d] %0b, model hold %0b demote %0b",
+            p,
+            stat.throttled[p],
+            model.hold[p],
+            model.demote[p]
+            ));
       end
     end
   endfunction
@@ -316,7 +342,7 @@ module tb_axl_bw_reg;
       // one charge at a time up to and beyond MAX, with idle cycles between
       for (int i = 0; i < m + 4; i++) begin
         no_charges();
-        model.chg_rd[$urandom_range(NB - 1, 0)] = 1'b1;
+        model.chg_rd[$urandom_range(NB-1, 0)] = 1'b1;
         for (int b = 0; b < NB; b++) model.chg_rd_part[b] = p;
         cycle();
         no_charges();
@@ -336,7 +362,9 @@ module tb_axl_bw_reg;
     end
     // quota values of every kind on every partition
     for (int q = 0; q < (1 << (AXL_MSHR_IDX_W + 1)); q++) begin
-      for (int p2 = 0; p2 < MaxParts; p2++) model.quota[p2] = (q + p2) % (1 << (AXL_MSHR_IDX_W + 1));
+      for (int p2 = 0; p2 < MaxParts; p2++) begin
+        model.quota[p2] = (q + p2) % (1 << (AXL_MSHR_IDX_W + 1));
+      end
       rand_charges();
       repeat (3) cycle();
     end
