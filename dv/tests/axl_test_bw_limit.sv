@@ -83,6 +83,7 @@ class axl_test_bw_limit extends axl_test_bw_base;
     longint          t0;
     longint          t1;
     longint          tw;
+    string           tag;
     longint          starts[$];
     int unsigned     nl[$];
     int unsigned     no[$];
@@ -98,6 +99,7 @@ class axl_test_bw_limit extends axl_test_bw_base;
     bit [31:0]       v;
     int              n_done;
     void'($value$plusargs("BW_SOFT=%d", soft_lim));
+    tag = soft_lim ? " soft" : "";
     set_backpressure(100, 100, 0);
     set_dram(MEM_LAT, 1'b0, 100);
     foreach (env.dram[m]) env.dram[m].b_delay_max = 0;
@@ -195,12 +197,12 @@ class axl_test_bw_limit extends axl_test_bw_base;
     if (need_o > mport_share()) need_o = mport_share();
     need_o *= OTHER_MIN;
     $display("PERF bw_limit%s: limited partition %0.1f lines per window (MAX %0d, %0d of %0d %s",
-             soft_lim ? " soft" : "", avg_l, max_l, n_out, nl.size(), "windows outside 5%)");
-    $display("PERF bw_limit%s: other partition %0.4f lines per cycle (target >= %0.4f)",
-             soft_lim ? " soft" : "", rate_o, need_o);
+             tag, avg_l, max_l, n_out, nl.size(), "windows outside 5%)");
+    $display("PERF bw_limit%s: other partition %0.4f lines per cycle (target >= %0.4f)", tag,
+             rate_o, need_o);
     if (NP >= 3) begin
-      $display("PERF bw_limit%s: hitting port %0.3f R beats per cycle (target >= %0.2f)",
-               soft_lim ? " soft" : "", hit_bw, HIT_MIN);
+      $display("PERF bw_limit%s: hitting port %0.3f R beats per cycle (target >= %0.2f)", tag,
+               hit_bw, HIT_MIN);
     end
     if (!soft_lim) begin
       check(n_out == 0, $sformatf(

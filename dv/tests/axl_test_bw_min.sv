@@ -36,10 +36,10 @@ class axl_test_bw_min extends axl_test_bw_base;
   function real min_rate();
     real r;
     real a;
-    r = 0.6 * total_share();
-    a = 1.5 * total_share() / real'(NP);
+    r = 0.75 * total_share();
+    a = 1.6 * total_share() / real'(NP);
     if (a < r) r = a;
-    a = 0.7 * port_share();
+    a = 0.75 * port_share();
     if (a < r) r = a;
     return r;
   endfunction
@@ -126,6 +126,12 @@ class axl_test_bw_min extends axl_test_bw_base;
              part_n, avg_a, BASE_WINS, "measured)");
     $display("PERF bw_min: partition %0d with MIN %0d: %0.1f lines per window, %0d of %0d %s",
              part_n, min_n, avg_b, n_low, MEAS_WINS, "windows below 95% (target: none)");
+    check(avg_a < FIG_MIN * real'(min_n), $sformatf(
+          "without MIN partition %0d already has %0.1f lines per window, MIN %0d: no test",
+          part_n,
+          avg_a,
+          min_n
+          ));
     check(n_low == 0, $sformatf(
           "%0d windows of the boosted partition below 95%% of MIN %0d (average %0.1f)",
           n_low,
