@@ -1,6 +1,7 @@
 +incdir+rtl/common
 rtl/pkg/axl_pkg.sv
 rtl/pf/axl_list_pf_pkg.sv
+rtl/bw/axl_bw_pkg.sv
 rtl/common/axl_fifo.sv
 rtl/common/axl_fifo_ram.sv
 rtl/common/axl_skid.sv
@@ -38,6 +39,10 @@ rtl/port/axl_port_wlb.sv
 rtl/port/axl_port_wr.sv
 rtl/port/axl_port_fe.sv
 rtl/bank/axl_bank_pkg.sv
+rtl/bw/axl_bw_prio.sv
+rtl/bw/axl_bw_sum.sv
+rtl/bw/axl_bw_reg.sv
+rtl/bank/axl_bank_bw.sv
 rtl/bank/axl_mshr_line.sv
 rtl/bank/axl_mshr_byp.sv
 rtl/bank/axl_mshr_refill.sv
@@ -99,6 +104,7 @@ rtl/regs/axl_regs_cnt.sv
 rtl/regs/axl_regs_mnt.sv
 rtl/regs/axl_regs_pf.sv
 rtl/regs/axl_regs_lpf.sv
+rtl/regs/axl_regs_bw.sv
 rtl/regs/axl_regs_dec.sv
 rtl/regs/axl_regs_core.sv
 rtl/regs/axl_regs.sv

@@ -413,12 +413,23 @@ requests; parked entries take no S0 slot, so hits to other lines pass them. A ne
 line with an older queued replay replays behind it (order hazard), so a younger access never
 overtakes an older one to the same line (ordering rules 1 and 2 of the architecture).
 
+Partition waits (Bandwidth regulation chapter): a miss of a partition held by its hard limit
+parks with ``AXL_WAIT_WIN``, woken by the window start or as soon as its partition is no
+longer held; a miss of a partition at its MSHR quota parks with ``AXL_WAIT_QUOTA``, woken when
+an MSHR of that partition is freed in the bank. S2 checks the hold and the quota in the miss
+branch of its decision, after the hazards and before the MSHR count. Woken entries of boosted
+partitions are offered first, those of demoted ones last.
+
 Queue depth: ``axl_replay_depth(Cfg)`` (section Depths): 10 entries on Gateway, 8 on Midpoint,
 6 on Controller. S0 issues a new demand request only while the queue can take it, every demand
 operation in S1 and S2, and every demand operation in S3 and S4 that may still be retried from
 S4 (``ue_chk``), so a push always finds an entry; parked entries beyond that space make new
 demand requests wait in the input queue, not replay. The queue does not need an entry per
 MSHR target: an access that finds no slot replays again when woken.
+
+Beyond that depth the queue holds ``AXL_BW_HOLD_ROOM`` (6) entries used first by partition
+waits: up to six of them leave the demand depth to the other partitions (Bandwidth regulation
+chapter, Isolation); the room check counts every entry against the physical depth.
 
 No replay waits forever: each wait event is produced by work that does not depend on the
 parked operation. An MSHR in use always completes: its refill returns (the manager accepts R

@@ -122,5 +122,9 @@ package axl_dv_pkg;
   `include "axl_test_lpf_counters.sv"
   `include "axl_test_lpf_swap.sv"
   `include "axl_test_lpf_drop.sv"
+  `include "axl_test_bw_base.sv"
+  `include "axl_test_bw_limit.sv"
+  `include "axl_test_bw_min.sv"
+  `include "axl_test_bw_quota.sv"
 
 endpackage

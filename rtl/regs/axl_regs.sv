@@ -19,6 +19,7 @@
 module axl_regs
   import axl_pkg::*;
   import axl_list_pf_pkg::*;
+  import axl_bw_pkg::*;
 #(
   parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY
 ) (
@@ -51,6 +52,10 @@ module axl_regs
   // list prefetcher contexts (core domain)
   output axl_lpf_ctl_t  [AXL_MAX_LPF_CTX-1:0] lpf_ctl_o,
   input  axl_lpf_stat_t [AXL_MAX_LPF_CTX-1:0] lpf_stat_i,
+  // bandwidth regulation unit: configuration out, state and status in (core domain)
+  output axl_bw_cfg_t              bw_cfg_o,
+  input  axl_bw_state_t            bw_state_i,
+  input  axl_bw_stat_t             bw_stat_i,
   // interrupts, levels from core-domain flops
   output logic irq_err_o,
   output logic irq_maint_o
@@ -166,6 +171,9 @@ module axl_regs
     .sp_req_ways_o  (sp_req_ways_o),
     .lpf_ctl_o      (lpf_ctl_o),
     .lpf_stat_i     (lpf_stat_i),
+    .bw_cfg_o       (bw_cfg_o),
+    .bw_state_i     (bw_state_i),
+    .bw_stat_i      (bw_stat_i),
     .irq_err_o      (irq_err_o),
     .irq_maint_o    (irq_maint_o)
   );

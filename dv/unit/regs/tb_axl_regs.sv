@@ -122,6 +122,9 @@ module tb_axl_regs;
     .sp_req_ways_o  (sp_req_ways),
     .lpf_ctl_o      (lpf_ctl),
     .lpf_stat_i     ('0),
+    .bw_cfg_o       (),
+    .bw_state_i     (axl_bw_pkg::axl_bw_state_off(Cfg.num_mshr)),
+    .bw_stat_i      ('0),
     .irq_err_o      (irq_err),
     .irq_maint_o    (irq_maint)
   );

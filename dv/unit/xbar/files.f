@@ -1,6 +1,7 @@
 // Request crossbar unit test: paths relative to the repository root
 +incdir+rtl/common
 rtl/pkg/axl_pkg.sv
+rtl/bw/axl_bw_pkg.sv
 rtl/common/axl_onehot_enc.sv
 rtl/common/axl_fifo.sv
 rtl/common/axl_credit_cnt.sv
@@ -8,5 +9,6 @@ rtl/common/axl_wrr_arb.sv
 rtl/common/axl_prio_enc.sv
 rtl/xbar/axl_req_xbar_voq.sv
 rtl/xbar/axl_req_xbar_wdata.sv
+rtl/bw/axl_bw_prio.sv
 rtl/xbar/axl_req_xbar.sv
 dv/unit/xbar/tb_axl_req_xbar.sv
