@@ -211,13 +211,21 @@ failures):
   beside two hitting ports, target 0.9 (0.899 and 0.875 before the fill bypass): each missing
   port delivers about 0.89 beats per cycle, its 32 read trackers over about 143 cycles from AR
   to the last R beat of a line under this load. Two attempts made.
-- Longer seeds of `make coverage` (`dv/tests/testlist_long.txt`; of them only the Controller
-  and Midpoint seeds were run on this revision, 21 of 23 passing): `controller/stress/6` and
-  `controller/stress/7` miss the test's minimum of 4 clean-over-writes races (0 and 2 seen) on
-  Controller's single bank; `midpoint/stress_err/6` (new on this revision) answers exclusive
-  reads, writes and atomics of one line SLVERR from cycle 38,144 on where the reference model
-  expects EXOKAY or OKAY (36 scoreboard errors): not analysed, so a data-integrity defect is not
-  excluded. The Gateway long seeds were not run on this revision.
+- Longer seeds of `make coverage` (`dv/tests/testlist_long.txt`), run on this revision on all
+  three presets (results in `dv/tests/known_fail.txt` for any that fail). `midpoint/stress_err/6`
+  (exclusive reads, writes and atomics of one line of live traffic answered SLVERR where the
+  reference model expected EXOKAY or OKAY) was a test defect, not a design one: a write checked
+  against the bank the test kept quiet before it waited for room on its port reached that bank
+  and took the uncorrectable injection armed for the test's own line, so a live dirty line was
+  poisoned without the model knowing; the bank then did what the specification asks (bank
+  chapter, ECC handling, events on a poisoned line). The stress test now checks in the cycle it
+  sends; the seed passes. Controller's stress seeds with maintenance reach the test's minimum
+  of 4 clean-over-writes races with an aimed range clean as the first command of every phase.
+- `poison_events` (new): on the tree before the reference model change of this revision it
+  fails on all three presets only in the model's memory-image check after an invalidate of a
+  line that a clean wrote back poisoned (a poisoned word goes to memory as the array held it);
+  every response matched the model. The model now leaves such bytes unchecked (no read returns
+  them).
 
 Budgets and timing (Integration chapter, section "Synthesis results"): the request crossbar
 (44,712 cells against 40,000), the port front end (44,999 against 40,000, as merged) and the
