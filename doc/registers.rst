@@ -208,7 +208,9 @@ PF_MSHR_RESERVE (0x084)
 
   The reset value is the lowest allowed, 1, chosen by measurement on Gateway (Stream
   prefetcher chapter, Measured; ``perf_prefetch`` with ``+PF_RESERVE``, ``pf_throttle``):
-  @RESERVE@
+  with hint 0 the prefetch figure is 78.5% at 1, 73.6% at 2 and 57.8% at 4, with hint 3
+  96.0%, 83.9% and 77.4% (target 90%); ``pf_throttle`` measures 0.942 demand beats per cycle
+  per manager port at 1 (target 0.9).
 
 SCRUB_INTERVAL (0x088)
   [15:0] cycles between patrol scrub steps (a step follows the acceptance of the previous one

@@ -387,7 +387,21 @@ test-list lines: eight ascending streams, two per port, one line every 24 cycles
 4 KiB pages per stream, 100-cycle memory, ``PF_BOUNDARY`` of 4 KiB; ``+PF_RESERVE=n`` sets the
 reserve for a measurement beside the figure):
 
-@TABLE@
+=========================== ===================== ===================== =====================
+``PF_MSHR_RESERVE``         1 (reset)             2                     4
+=========================== ===================== ===================== =====================
+hint 0 (seed 1)             78.5% (1582 of 2016;  73.6% (1484; 459      57.8% (1165; 751
+                            363 late, 71 misses)  late, 73 misses)      late, 100 misses)
+hint 3 (seed 2,             96.0% (1936; 77 late, 83.9% (1691; 302      77.4% (1560; 420
+``+PF_HINT=3``)             3 misses)             late, 23 misses)      late, 36 misses)
+=========================== ===================== ===================== =====================
+
+At the reset reserve with hint 0, the lines not hit in the first half page after the start are
+8 to 12 a stream (lines 4 to 31), after each crossing 11 to 16 (lines 64k to 64k + 31); no
+event dropped; counters: 1489 hits, 45 misses, 2003 prefetches issued, 1489 useful, 514 late.
+With hint 3 no line is lost after a crossing and the start costs 8 to 12. The hint 3 figure
+passes at the reset reserve; the hint 0 figure misses the 90% (known failure). Before this
+work: 60.6% and 81.0% at the reserve of 4.
 
 What bounds the figure with hint 0 (the per-stream traces and crossing costs printed by the
 test):
@@ -409,8 +423,9 @@ test):
   issued only when the first MSHRs free, landing about 250 cycles after the crossing, after
   the demand of L0 + 8 to L0 + 10: the ceiling is about eight lines a crossing, and the start
   costs about as much (lines 4 to 11). With three crossings a stream loses about 32 of its 252
-  counted lines: about 87% with hint 0 at the reset reserve of 1, about 89% with the reserve at
-  0 (not allowed: the reserve is at least 1). The figure of 90% with hint 0 is therefore not
+  counted lines: a ceiling of about 87% with hint 0 at the reset reserve of 1, about 89% with
+  the reserve at 0 (not allowed: the reserve is at least 1). The design reaches 11 to 16 lines
+  a crossing (78.5%). The figure of 90% with hint 0 is therefore not
   reachable with 16 MSHRs a bank when all eight streams cross at once; with hint 3 the streams
   do not stop at the page ends and only the start costs.
 * Measured costs above the ceiling come from the depth steals of the crossings: every stream
@@ -424,9 +439,18 @@ Choices that the measurements decided:
   an MSHR for it: before this, prefetches were dropped at S2 by the reserve after the stream
   had passed their lines (single misses inside runs of hits), 60.6% and 81.0%.
 * A choice per pair of banks instead of one a cycle: a crossing of all eight streams wants
-  about 64 prefetches within some 40 cycles.
+  about 64 prefetches within some 40 cycles. With one choice a cycle (and the want test in the
+  choice's cycle, which missed timing) the figures at the reserve of 1 were 77.1% and 96.3%, at
+  2 76.4% and 95.7%, at 4 62.9% and 92.7%.
 * The reset reserve of 1: the lowest allowed value gives the most MSHRs to the prefetches, and
   ``pf_throttle`` holds at it (below).
 
-``pf_adapt`` (Gateway): @ADAPT@
-``pf_throttle`` (Gateway, reset reserve 1): @THROTTLE@
+``pf_adapt`` (Gateway): 18 cycles moved a line of depth from another stream to the fast stream
+with all sixteen streams valid and no free budget; the fast stream reached depth 32.
+``pf_throttle`` (Gateway, reset reserve 1): demand miss bandwidth 0.942 beats per cycle per
+manager port (target 0.9; 0.957 at the reserve of 4 before this work); 10,593 bank cycles at
+or below the reserve, 8,298 of them with a prefetch waiting at the bank, no prefetch allocation
+in them; 352 prefetch allocations above it, 137 within 1000 cycles after such a wait.
+``pf_err`` (Gateway): PF_ERR_COUNT 4 for the four error lines, nothing logged. All these were
+measured with ``nice -n 10 python3 dv/run_tests.py`` on the test-list lines named (the same runs
+as ``make test``).

@@ -78,7 +78,9 @@ What the top level contains and the tests exercise (`make test`):
 - Stream prefetcher: ascending streams trained by demand misses of every bank (an event queue
   per bank, a 32-entry recent-miss filter on Gateway), adaptive depth per stream under a global
   line budget, stop boundary (PF_BOUNDARY, 4 KiB to 2 MiB; AxUSER hint 3 crosses it) with
-  continuation into the next region, MSHR reserve throttle (PF_MSHR_RESERVE), PF_ISSUED,
+  continuation into the next region, nearest-line-first issue, admission in each bank (a
+  prefetch is taken only with an MSHR for it above PF_MSHR_RESERVE, and a stream's next line
+  advances only when a bank takes it, so no prefetch is lost to a resource shortage), PF_ISSUED,
   PF_USEFUL, PF_LATE, PF_DROP and PF_ERR counters.
 - Maintenance engine: four-command queue (MAINT_* registers; PSLVERR when full): clean,
   invalidate, clean-and-invalidate by address range, set and way, partition or whole cache,
@@ -173,9 +175,9 @@ seeds: 1, and 3 for the miss bandwidth as well; `.ci/run` on a clean clone):
 | Miss bandwidth, 100-cycle memory, per manager port | >= 0.9 beats/cycle | 1.000 and 0.979 (seed 1), 1.000 and 0.964 (seed 3) | `make test` (`perf_miss_bw`) |
 | Miss bandwidth, every victim dirty, per manager port | >= 0.9 beats/cycle | 0.991 and 1.000 (W beats 0.991 and 1.000) | `make test` (`perf_dirty_miss_bw`) |
 | Two ports hitting beside two missing: per hitting port; per manager port | >= 0.85; >= 0.9 | 1.000 and 1.000; 0.902 and 0.880 (missed) | `make test` (`perf_mixed_bw`) |
-| Prefetch: demand reads hitting after each stream's first 4 lines, 8 streams, 4 KiB boundary, hint 0 | >= 90% | 60.6% (missed; 263 of 2016 late, 531 misses) | `make test` (`perf_prefetch` seed 1) |
-| The same with AxUSER hint 3 (streams cross the boundary) | >= 90% | 81.0% (missed; 231 late, 152 misses) | `make test` (`perf_prefetch` seed 2, `+PF_HINT=3`) |
-| Demand miss bandwidth with prefetching, reset reserve | >= 0.9 beats/cycle | 0.957 | `make test` (`pf_throttle`) |
+| Prefetch: demand reads hitting after each stream's first 4 lines, 8 streams, 4 KiB boundary, hint 0 | >= 90% | 78.5% (missed; 363 of 2016 late, 71 misses; reserve 1) | `make test` (`perf_prefetch` seed 1) |
+| The same with AxUSER hint 3 (streams cross the boundary) | >= 90% | 96.0% (77 late, 3 misses) | `make test` (`perf_prefetch` seed 2, `+PF_HINT=3`) |
+| Demand miss bandwidth with prefetching, reset reserve (1) | >= 0.9 beats/cycle | 0.942 | `make test` (`pf_throttle`) |
 | 64 same-address AtomicLoad-adds, first to last completion | <= 252 cycles (one per 4) | 190 (resident line) | `make test` (`perf_atomic`) |
 | Timing at 500 MHz, ASAP7, slow corner, before placement | no negative slack | unit by unit, see below | `make synth SYN_TOP=<unit>` |
 
@@ -185,7 +187,8 @@ Integration chapter, section "Synthesis results"): `axl_port_fe` as merged on th
 44,999 cells, +72.5 (budget 40,000 cells: missed; 42,050 cells, +34.6 on its tree before the
 write data change was merged); on each unit's tree before the units were merged:
 `axl_req_xbar` 44,712 cells, +203.5 (budget 40,000 cells: missed);
-`axl_prefetcher` 28,413 cells, +134.0 (budget 25,000: missed); `axl_mshr_file` 36,530 cells,
+`axl_prefetcher` 24,203 cells, +339.5 (budget 25,000; `make synth SYN_TOP=axl_prefetcher
+SYN_CORES=1`, 28,413 cells and +134.0 before the prefetch admission work); `axl_mshr_file` 36,530 cells,
 +95.9; `axl_bank_rspq` 6,648 cells, +690.9; `axl_resp_xbar` 3,437 cells, +408.3; `axl_mem_mgr`
 3,343 cells, +699.1; `axl_regs` 9,077 cells, core clock +627.9, APB clock +6,783.2. The bank as
 a whole (budget 120,000 cells; its run on this revision had not finished mapping) and the whole
@@ -201,12 +204,17 @@ stress configuration runs 50,000 cycles per bank (200,000 on Gateway, 100,000 on
 
 Failing tests, listed in `dv/tests/known_fail.txt` (they run and are reported as known
 failures):
-- `perf_prefetch`: 60.6% of the demand reads hit at the 4 KiB boundary with hint 0, 81.0% with
-  hint 3, target 90%. The eight streams start and cross page ends together; each then needs
-  about ten lines in flight at once, 80 against 64 MSHRs (48 above the reset reserve of 4).
-  Measured on the prefetcher's own tree with the reserve at 0: 76.1% and 96.1%; at 2: 71.8% and
-  91.8%. Two attempts made (event queues, larger filter, one prefetch per bank a cycle; S0
-  holding prefetches while MSHRs are short: 55.9% and 80.5% at the reset reserve, not kept).
+- `perf_prefetch` seed 1 (hint 0): 78.5% of the demand reads hit at the 4 KiB boundary at the
+  reset PF_MSHR_RESERVE of 1 (73.6% at 2, 57.8% at 4), target 90%; seed 2 (hint 3) passes with
+  96.0% and stays listed until both pass. The traces lose 8 to 12 lines a stream at the start
+  and 11 to 16 after each page crossing. A crossing costs its first line and about four late
+  lines by construction; because the eight streams cross together, each then needs about ten
+  MSHRs at once (80 against 64), which puts the ceiling near 87% (Stream prefetcher chapter,
+  Measured). Attempts: the admission before the pointer moves with nearest-line-first issue
+  (77.1% with one choice a cycle), then a choice per pair of banks (78.5%).
+- The mutant table's m29 names `rtl/pf/axl_pf_queue.sv`, which the prefetch admission work
+  removed (the request queue became the one-entry slot `axl_pf_slot`); it needs a replacement
+  line under the drawing rules before `make mutants` runs again.
 - `perf_mixed_bw`: the missing ports reach 0.902 and 0.880 beats per cycle per manager port
   beside two hitting ports, target 0.9 (0.899 and 0.875 before the fill bypass): each missing
   port delivers about 0.89 beats per cycle, its 32 read trackers over about 143 cycles from AR
