@@ -380,7 +380,10 @@ Verification
 
 The unit testbench with its independent model and the top-level prefetch hit-rate and
 adaptive-depth tests are written from this specification by someone other than the designer
-(Test plan chapter).
+(Test plan chapter). The unit testbench's refusal, credit and urgency cases, the issue-rate
+bounds and the PF_ERR_COUNT test (``pf_err``) were added by the designer of the admission from
+this chapter (the Issue and Bank side sections), not from the RTL; the model was not changed,
+since what a bank takes is still what the model issues with that bank's room.
 
 Measured (Gateway, ``perf_prefetch`` through ``make test`` or ``dv/run_tests.py`` with its
 test-list lines: eight ascending streams, two per port, one line every 24 cycles each, four
