@@ -77,11 +77,11 @@ offset     name                 access  reset                        state
 0x160      PF_ERR_COUNT         RWC     0x00000000                   implemented
 0x180-19C  PART_HIT_COUNT0..7   RWC     0x00000000                   implemented
 0x1A0-1BC  PART_MISS_COUNT0..7  RWC     0x00000000                   implemented
-0x200-23C  LPF context 0        see     List prefetcher chapter      next release
-0x240-27C  LPF context 1        see     List prefetcher chapter      next release
+0x200-23C  LPF context 0        see     List prefetcher chapter      implemented
+0x240-27C  LPF context 1        see     List prefetcher chapter      implemented
 =========  ===================  ======  ===========================  ===================
 
-Every register of the map is implemented, except the list prefetcher group (next release).
+Every register of the map is implemented.
 
 Fields
 ------

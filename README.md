@@ -88,6 +88,12 @@ What the top level contains and the tests exercise (`make test`):
   flight and returns the ways; per-partition hit and miss counters.
 - Register block on APB4 with a request/acknowledge clock-domain crossing, every register of
   the map implemented, error and maintenance interrupts.
+- Next release, list prefetcher (List prefetcher chapter): list contexts (two on Gateway, one on
+  Controller and Midpoint) record the demand-miss line addresses of a port and partition filter
+  into a list in memory, replay it by matching demand accesses against a window of eight
+  entries and prefetching up to eight entries ahead, and record a new list while replaying the
+  old one; the lists are read and written in whole lines by an internal requester of the
+  crossbars; LPF_* registers, counters, LPF_DONE and LPF_ERR interrupts, driver calls.
 
 ## Configurations
 
@@ -176,6 +182,8 @@ seeds: 1, and 3 for the miss bandwidth as well; `.ci/run` on a clean clone):
 | Prefetch: demand reads hitting after each stream's first 4 lines, 8 streams, 4 KiB boundary, hint 0 | >= 90% | 60.6% (missed; 263 of 2016 late, 531 misses) | `make test` (`perf_prefetch` seed 1) |
 | The same with AxUSER hint 3 (streams cross the boundary) | >= 90% | 81.0% (missed; 231 late, 152 misses) | `make test` (`perf_prefetch` seed 2, `+PF_HINT=3`) |
 | Demand miss bandwidth with prefetching, reset reserve | >= 0.9 beats/cycle | 0.957 | `make test` (`pf_throttle`) |
+| List prefetch: replayed demand reads that hit, 512 random lines read one at a time | >= 80% | 100.0% (512 of 512) | `make test` (`lpf_replay`) |
+| The same with 5% of the addresses removed and 5% inserted | >= 60% | 93.0% (495 of 532; the 37 inserted lines miss) | `make test` (`lpf_perturb`) |
 | 64 same-address AtomicLoad-adds, first to last completion | <= 252 cycles (one per 4) | 190 (resident line) | `make test` (`perf_atomic`) |
 | Timing at 500 MHz, ASAP7, slow corner, before placement | no negative slack | unit by unit, see below | `make synth SYN_TOP=<unit>` |
 
