@@ -182,8 +182,8 @@ seeds: 1, and 3 for the miss bandwidth as well; `.ci/run` on a clean clone):
 | Prefetch: demand reads hitting after each stream's first 4 lines, 8 streams, 4 KiB boundary, hint 0 | >= 90% | 60.6% (missed; 263 of 2016 late, 531 misses) | `make test` (`perf_prefetch` seed 1) |
 | The same with AxUSER hint 3 (streams cross the boundary) | >= 90% | 81.0% (missed; 231 late, 152 misses) | `make test` (`perf_prefetch` seed 2, `+PF_HINT=3`) |
 | Demand miss bandwidth with prefetching, reset reserve | >= 0.9 beats/cycle | 0.957 | `make test` (`pf_throttle`) |
-| List prefetch: replayed demand reads that hit, 512 random lines read one at a time | >= 80% | 100.0% (512 of 512) | `make test` (`lpf_replay`) |
-| The same with 5% of the addresses removed and 5% inserted | >= 60% | 93.0% (495 of 532; the 37 inserted lines miss) | `make test` (`lpf_perturb`) |
+| List prefetch: replayed demand reads that hit, 512 random lines read one at a time | >= 80% | 100.0% (512 of 512) | `lpf_replay` of `make test`, run alone (dv/run_tests.py, seed 1) |
+| The same with 5% of the addresses removed and 5% inserted | >= 60% | 93.0% (495 of 532; the 37 inserted lines miss) | `lpf_perturb` of `make test`, run alone (seed 1) |
 | 64 same-address AtomicLoad-adds, first to last completion | <= 252 cycles (one per 4) | 190 (resident line) | `make test` (`perf_atomic`) |
 | Timing at 500 MHz, ASAP7, slow corner, before placement | no negative slack | unit by unit, see below | `make synth SYN_TOP=<unit>` |
 
