@@ -78,8 +78,8 @@ offset     name                 access  reset                        state
 0x160      PF_ERR_COUNT         RWC     0x00000000                   implemented
 0x180-19C  PART_HIT_COUNT0..7   RWC     0x00000000                   implemented
 0x1A0-1BC  PART_MISS_COUNT0..7  RWC     0x00000000                   implemented
-0x200-23C  LPF context 0        see     List prefetcher chapter      next release
-0x240-27C  LPF context 1        see     List prefetcher chapter      next release
+0x200-23C  LPF context 0        see     List prefetcher chapter      implemented
+0x240-27C  LPF context 1        see     List prefetcher chapter      implemented
 0x300      BW_WINDOW            RW      0x00001000 (4,096 cycles)    implemented
 0x304      BW_STATUS            RO      0x00000000                   implemented
 0x308      BW_WIN_COUNT         RO      0x00000000                   implemented
@@ -90,7 +90,7 @@ offset     name                 access  reset                        state
 0x3C0-3DC  BW_WIN_LINES0..7     RO      0x00000000                   implemented
 =========  ===================  ======  ===========================  ===================
 
-Every register of the map is implemented, except the list prefetcher group (next release).
+Every register of the map is implemented.
 
 Fields
 ------
