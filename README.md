@@ -176,6 +176,8 @@ seeds: 1, and 3 for the miss bandwidth as well; `.ci/run` on a clean clone):
 | Prefetch: demand reads hitting after each stream's first 4 lines, 8 streams, 4 KiB boundary, hint 0 | >= 90% | 60.6% (missed; 263 of 2016 late, 531 misses) | `make test` (`perf_prefetch` seed 1) |
 | The same with AxUSER hint 3 (streams cross the boundary) | >= 90% | 81.0% (missed; 231 late, 152 misses) | `make test` (`perf_prefetch` seed 2, `+PF_HINT=3`) |
 | Demand miss bandwidth with prefetching, reset reserve | >= 0.9 beats/cycle | 0.957 | `make test` (`pf_throttle`) |
+| List prefetcher replay: demand reads hitting in the second pass of 512 dependent irregular reads, 100-cycle memory (List prefetcher chapter) | >= 80% | 100.0% (512 of 512, PART_HIT_COUNT1 ratio and latency rule alike) | `make test` (`lpf_replay` seed 1; run with dv/run_tests.py on the list prefetcher's test lines) |
+| The same with 5% of the addresses removed and 5% inserted | >= 60% | 93.0% (495 of 532; the 37 misses are the inserted lines) | `make test` (`lpf_perturb` seed 1, as above) |
 | 64 same-address AtomicLoad-adds, first to last completion | <= 252 cycles (one per 4) | 190 (resident line) | `make test` (`perf_atomic`) |
 | Timing at 500 MHz, ASAP7, slow corner, before placement | no negative slack | unit by unit, see below | `make synth SYN_TOP=<unit>` |
 
@@ -277,6 +279,14 @@ Weaknesses found by tests or by reasoning:
 - `axl_l2c.sv` has 594 lines that are neither blank nor comment, near the coding standard's
   about 600 (`axl_bank.sv` 550 and `axl_regs_core.sv` 394 after their splits).
 - The unit `axl_clk_gate` is instantiated nowhere.
+- List prefetcher, not tested: a list write answered with an error (LPF_STATUS.WR_ERR): list
+  writes complete in the cache (full-line write allocation), so no DRAM model error reaches
+  them. The random mixed test's list contexts (`+LPF_CTX`, seed 4) swap context 0's lists
+  after a fixed number of cycles; on Gateway and Midpoint the traffic had ended by then, so the
+  restarted context recorded nothing and the swap under traffic is exercised on Controller
+  only. `lpf_replay` and `lpf_perturb` print their window counters beside the sequence model of
+  the window but check them exactly only where every list line loads before its events
+  (`lpf_counters`, `lpf_rd_err`), which the chapter's timing does not promise under load.
 
 Not built: the next-release features (list prefetcher, snoop filter, per-partition bandwidth
 regulation, way power gating, bank sparing).
