@@ -142,6 +142,7 @@ module tb_axl_list_pf_window;
   int        evt_cur;          // next list index the events follow
   int        line_wait;        // cycles the model has allowed a request and none came
   bit        end_prev;
+  bit        end_w_prev;
   int        n_line_req;
   int        n_fill;
   int        n_filtered;
@@ -328,7 +329,8 @@ module tb_axl_list_pf_window;
     m_end = m.ended(l);
     if (end_w && !m_end && !end_prev) fail($sformatf("end_o at head %0d before the end", head));
     if (!end_w && end_prev) fail($sformatf("end_o low a cycle after the end (head %0d)", head));
-    if (end_w && !end_prev) n_end++;
+    if (end_w && !end_w_prev) n_end++;  // rising edges of end_o
+    end_w_prev = end_w;
     end_prev = m_end;
   endfunction
 
