@@ -328,6 +328,14 @@ Weaknesses found by tests or by reasoning:
 - `axl_l2c.sv` has 594 lines that are neither blank nor comment, near the coding standard's
   about 600 (`axl_bank.sv` 550 and `axl_regs_core.sv` 394 after their splits).
 - The unit `axl_clk_gate` is instantiated nowhere.
+- List prefetcher, not tested: a list write answered with an error (LPF_STATUS.WR_ERR): list
+  writes complete in the cache (full-line write allocation), so no DRAM model error reaches
+  them. The random mixed test's list contexts (`+LPF_CTX`, seed 4) swap context 0's lists
+  after a fixed number of cycles; on Gateway and Midpoint the traffic had ended by then, so the
+  restarted context recorded nothing and the swap under traffic is exercised on Controller
+  only. `lpf_replay` and `lpf_perturb` print their window counters beside the sequence model of
+  the window but check them exactly only where every list line loads before its events
+  (`lpf_counters`, `lpf_rd_err`), which the chapter's timing does not promise under load.
 
 Not built: the next-release features (list prefetcher, snoop filter, per-partition bandwidth
 regulation, way power gating, bank sparing).
