@@ -220,10 +220,15 @@ failures):
   excluded. The Gateway long seeds were not run on this revision.
 
 Per-partition bandwidth regulation (next release; Bandwidth regulation chapter, registers 0x300
-to 0x3FF) is built and not yet listed as a feature: its top-level tests (`bw_limit`, `bw_min`,
-`bw_quota`) are not in the tree yet. Its unit testbench (`dv/unit/bw/tb_axl_bw_reg`, an
-independent model of the window, counts and decisions) passes at the three points, and the bank
-testbench runs with a random regulation state (`+bw_rand`, not in `make test`). Known limits
+to 0x3FF) is built and not yet listed as a feature: its tests have not all passed. Its unit
+testbench (`dv/unit/bw/tb_axl_bw_reg`, an independent model of the window, counts and
+decisions) passes at the three points; on Midpoint `bw_limit` with the soft limit, `bw_min`
+and `bw_quota` pass, and `bw_limit` with the hard limit holds the limit (235.3 lines a window
+against MAX 235) but fails its hitting-port figure (0.536 beats per cycle, target 0.85;
+`dv/tests/known_fail.txt`): the unregulated missing partition fills the MSHRs and its MSHR
+waits fill the replay queue, so hits wait for room (0.420 with the soft limit, without holds).
+The Gateway runs of these tests were not made on this revision. The bank testbench also runs
+with a random regulation state (`+bw_rand`, not in `make test`). Known limits
 of the design: an access to the same line as a miss held by its partition's hard limit waits
 behind it whatever its partition (same-line order), and a port that mixes partitions has the
 requests of its other partitions to a bank wait behind a stopped head of the held one. The
