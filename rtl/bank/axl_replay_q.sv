@@ -3,15 +3,17 @@
 // Function : Depth entries of demand requests (command, age stamp, flags) that met a
 //            hazard or a resource shortage in S2, each parked until its event (an MSHR freed,
 //            a target slot freed, the FILL of its line, an eviction entry released, a merge
-//            buffer drain, its line unlocked, or none) and until every older entry of its line
-//            has left; ready ones are offered round-robin. Valid entries older than the S2
+//            buffer drain, its line unlocked, its partition no longer held or a window start,
+//            an MSHR of its partition freed, or none) and until every older entry of its line
+//            has left; ready ones are offered round-robin, those of the highest regulation
+//            class first; partition waits are counted for S0. Valid entries older than the S2
 //            operation are compared with its line (a younger access replays behind them).
 //            old_o stops S0 stamping while an entry's age stamp nears ambiguity. A second push
 //            port takes a read or atomic retried from S4 on uncorrectable data (next-cycle
 //            event; older than an S2 push of its line in the same cycle). An entry is not
 //            offered while an older replayed atomic of its line is in S1 or S2 (it would only
-//            meet it). A FILL that failed downstream flags the queued atomics of its line (and
-//            one pushed in that cycle) with its response: they answer it, not fetch again.
+//            meet it). A failed FILL flags the queued atomics of its line (and one pushed in
+//            that cycle) with its response: they answer it, not fetch again.
 // Latency  : a push is offered the cycle after at the earliest; an event wakes its entries for
 //            the next cycle (an event in the push cycle counts); the match is combinational.
 // Handshake: push only when an entry is free (S0 keeps room for every demand operation in S1
