@@ -8,8 +8,9 @@
 //            manager ports by AxUSER, windows from the win_start pulses) over the windows after
 //            warm-up. Hard: every window of L within 5% of MAX (the figure) and within MAX plus
 //            the chapter's overshoot bound; O at least 0.8 of a manager port's share (or of what
-//            the limit leaves, if less); the hitting port at least 0.85 beats a cycle; BW_STATUS
-//            shows HOLD of L and no DEMOTE. Soft: L above MAX by more than 5% on average (it is
+//            the limit leaves, if less); the hitting port at least 0.85 beats a cycle (Gateway,
+//            the figure of hits beside misses; printed elsewhere); BW_STATUS shows HOLD of L
+//            and no DEMOTE. Soft: L above MAX by more than 5% on average (it is
 //            only demoted), BW_STATUS shows DEMOTE and never HOLD of L. Both: BW_CHARGED of
 //            every partition equals the manager ports' lines, BW_THROTTLED of L above 0 and of O
 //            0, BW_WIN_COUNT advances by the windows seen, BW_WINDOW below 64 refused.
@@ -218,7 +219,8 @@ class axl_test_bw_limit extends axl_test_bw_base;
         rate_o >= need_o, $sformatf(
         "other partition %0.4f lines per cycle beside the limited one, target %0.4f", rate_o, need_o
         ));
-      if (NP >= 3) begin
+      // the hitting-port figure is the Gateway specification's (hits beside misses)
+      if (NP >= 3 && PRESET_NAME == "gateway") begin
         check(hit_bw >= HIT_MIN, $sformatf(
               "hitting port %0.3f beats per cycle beside the held partition, target %0.2f",
               hit_bw,
