@@ -574,9 +574,10 @@ bw_limit            regulation window of the test (4,096 cycles on Gateway, 8,19
                     DEMOTE and never HOLD
 bw_min              ports 1 and up (partition 0, unregulated) and port 0 (partition 1)
                     read random never-touched lines; three windows without regulation
-                    (partition 1's share printed), then partition 1 gets MIN above its
-                    share among the ports and within what one port can take: every
-                    measured window at least 95% of MIN; BW_STATUS shows BOOST and never
+                    (partition 1's share must stay below 95% of MIN, else the test could
+                    not tell), then partition 1 gets MIN above its share among the ports
+                    and within what one port can take: every measured window at least
+                    95% of MIN; BW_STATUS shows BOOST and never
                     HOLD or DEMOTE; BW_CHARGED against the manager ports
 bw_quota            partition 1 on the first half of the ports, partition 2 (0 on
                     Controller) on the others, random never-touched lines (a quarter
@@ -596,9 +597,10 @@ rand_mixed          with ``+BW_RAND=1`` (seeds 4 and 5; 5 with ``+PF_STREAM_PCT=
                     configured partition random MAX (unlimited or an eighth to all of
                     the cache's miss lines per window), MIN, hard or soft limit and
                     quota (0 to 31), one changed every 300 to 3,000 cycles; now and then
-                    MAX 0 with the hard limit, lifted within 2,000 cycles. Scoreboards
-                    check data only; the watchdog (four times the test's) finds a hang;
-                    the BW_CHARGED sum equals the DRAM models' AR and AW handshakes
+                    MAX 0 (acts as 1) with the hard limit, lifted within 2,000 cycles.
+                    Scoreboards check data only; the watchdog (four times the test's)
+                    finds a hang; the BW_CHARGED sum equals the DRAM models' AR and AW
+                    handshakes
 =================== ===================================================================
 
 End-of-test image compare

@@ -17,8 +17,8 @@
 //            window (BW_WINDOW 64 to 4,096), and for every configured partition random MAX
 //            (unlimited, or an eighth to all of the cache's miss lines per window), MIN, hard
 //            or soft limit and MSHR quota (0 to 31), one of them changed every 300 to 3,000
-//            cycles until the traffic ends; now and then a partition is starved (MAX 0, hard)
-//            and its limit lifted within 2,000 cycles. The scoreboards check data only; the
+//            cycles until the traffic ends; now and then a partition is nearly starved (MAX 0,
+//            which acts as 1, hard) and its limit lifted within 2,000 cycles. The scoreboards check data only; the
 //            watchdog (four times longer) finds a hang. At the end the BW_CHARGED sum must
 //            equal the AR and AW handshakes of the DRAM models since the start.
 // Latency  : DRAM model latency 40 cycles.
@@ -139,7 +139,7 @@ class axl_test_rand_mixed extends axl_test_base;
           reg_write(R_BW_WINDOW, 32'(bw_win));
         end
         1: begin
-          // starve partition p, then lift its limit
+          // nearly starve partition p (MAX 0 acts as 1), then lift its limit
           reg_write(R_BW_PART_CFG + 12'(4 * p), {19'd0, 5'(DV_CFG.num_mshr), 7'd0, 1'b1});
           reg_write(R_BW_LIMIT + 12'(4 * p), 32'd0);
           bw_starved++;
