@@ -211,6 +211,11 @@ failures):
   beside two hitting ports, target 0.9 (0.899 and 0.875 before the fill bypass): each missing
   port delivers about 0.89 beats per cycle, its 32 read trackers over about 143 cycles from AR
   to the last R beat of a line under this load. Two attempts made.
+- `midpoint/bw_min/1`: a partition's minimum is not kept against two ports of unregulated
+  misses: MIN 500 lines per 8,192-cycle window, 387.9 reached on average (7 of 8 windows below
+  95%; 372 without MIN). BOOST is set, but the boosted partition gets little more than its
+  share of the 16 MSHRs, which the unregulated misses take first come (the boost acts at S0
+  and at the manager port only).
 - Longer seeds of `make coverage` (`dv/tests/testlist_long.txt`; of them only the Controller
   and Midpoint seeds were run on this revision, 21 of 23 passing): `controller/stress/6` and
   `controller/stress/7` miss the test's minimum of 4 clean-over-writes races (0 and 2 seen) on
@@ -277,6 +282,14 @@ Weaknesses found by tests or by reasoning:
 - `axl_l2c.sv` has 594 lines that are neither blank nor comment, near the coding standard's
   about 600 (`axl_bank.sv` 550 and `axl_regs_core.sv` 394 after their splits).
 - The unit `axl_clk_gate` is instantiated nowhere.
+- A soft-limited partition over its maximum (demoted) keeps its full share when the
+  partitions compete for MSHRs: `bw_limit` with `+BW_SOFT=1` measured 276 against 275 lines per
+  window for the unregulated partition on Controller, 536 against 543 on Midpoint. Demotion
+  acts at S0 and the manager arbiters; MSHRs stay first come, so it gives the others no
+  measurable preference when MSHRs, not the manager port, are the bottleneck.
+- Hits beside misses on Midpoint (no specification figure there): `bw_limit`'s hitting port got
+  0.536 R beats per cycle beside one unregulated and one held missing port, 0.275 beside two
+  missing ports (soft limit).
 
 Not built: the next-release features (list prefetcher, snoop filter, per-partition bandwidth
 regulation, way power gating, bank sparing).
