@@ -8,8 +8,10 @@
 //            cycles; rst_ni is asserted again on a test's request); observes the interrupts;
 //            counts write merge buffer events of every bank for the merge test (a cover block
 //            that probes the bank hierarchy and drives nothing) and, for the race test, writes
-//            entering a bank between the fill beats of their line; builds the environment and
-//            runs the test named by +TEST=<name>.
+//            entering a bank between the fill beats of their line; for the bandwidth regulation
+//            tests, MSHRs held per bank and partition (with the quota assertion) and the
+//            regulation state's window starts; builds the environment and runs the test named
+//            by +TEST=<name>.
 // Latency  : none.
 // Handshake: the test prints the final TEST PASSED / TEST FAILED line and calls $finish.
 // -----------------------------------------------------------------------------------------------
