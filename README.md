@@ -215,10 +215,10 @@ failures):
   beside two hitting ports, target 0.9 (0.899 and 0.875 before the fill bypass): each missing
   port delivers about 0.89 beats per cycle, its 32 read trackers over about 143 cycles from AR
   to the last R beat of a line under this load. Two attempts made.
-- `bw_min` on Gateway and Midpoint: a partition's minimum is not kept against the other ports'
+- `bw_min` on every preset: a partition's minimum is not kept against the other ports'
   unregulated misses. Gateway: MIN 703 lines per 4,096-cycle window, 509.7 reached on average
   (7 of 8 windows below 95%; 487.5 without MIN). Midpoint: MIN 500 per 8,192 cycles, 387.9
-  (372 without MIN). BOOST is set, but the boosted partition gets little more than its
+  (372 without MIN). Controller: MIN 352 per 16,384 cycles, 275.4 (275.0 without MIN). BOOST is set, but the boosted partition gets little more than its
   share of the 16 MSHRs, which the unregulated misses take first come (the boost acts at S0
   and at the manager port only).
 - Longer seeds of `make coverage` (`dv/tests/testlist_long.txt`; of them only the Controller
