@@ -229,6 +229,24 @@ failures):
   expects EXOKAY or OKAY (36 scoreboard errors): not analysed, so a data-integrity defect is not
   excluded. The Gateway long seeds were not run on this revision.
 
+Per-partition bandwidth regulation (next release; Bandwidth regulation chapter, registers 0x300
+to 0x3FF) is built and not yet listed as a feature: its tests have not all passed. Its unit
+testbench (`dv/unit/bw/tb_axl_bw_reg`, an independent model of the window, counts and
+decisions) passes at the three points; `bw_limit` (hard and soft limit), `bw_quota` and
+`rand_mixed` with `+BW_RAND=1` pass on the three presets (figures in "Measured results");
+`bw_min` fails on all three (above); these runs were made before the request crossbar's class
+priority was merged, and only the runs named in the test plan were repeated after it. The
+hitting-port figure of `bw_limit` is the Gateway one
+(1.000 beats per cycle there); on Midpoint the hitting port got 0.536 beats per cycle beside
+the held and the unregulated missing partition: the unregulated missing partition fills the
+MSHRs and its MSHR waits fill the replay queue, so hits wait for room. The bank testbench also runs
+with a random regulation state (`+bw_rand`, not in `make test`). Known limits
+of the design: an access to the same line as a miss held by its partition's hard limit waits
+behind it whatever its partition (same-line order), and a port that mixes partitions has the
+requests of its other partitions to a bank wait behind a stopped head of the held one. The
+replay queue grows by six entries a bank for the waits of held partitions; the bank's cell
+count and timing with them have not been measured.
+
 Budgets and timing (Integration chapter, section "Synthesis results"): the request crossbar
 (44,712 cells against 40,000), the port front end (44,999 against 40,000, as merged) and the
 prefetcher (28,413 against 25,000) are over their cell budgets. The bank, first measured since
