@@ -671,9 +671,10 @@ bw_limit            regulation window of the test (4,096 cycles on Gateway, 8,19
                     DEMOTE and never HOLD
 bw_min              ports 1 and up (partition 0, unregulated) and port 0 (partition 1)
                     read random never-touched lines; three windows without regulation
-                    (partition 1's share printed), then partition 1 gets MIN above its
-                    share among the ports and within what one port can take: every
-                    measured window at least 95% of MIN; BW_STATUS shows BOOST and never
+                    (partition 1's share must stay below 95% of MIN, else the test could
+                    not tell), then partition 1 gets MIN above its share among the ports
+                    and within what one port can take: every measured window at least
+                    95% of MIN; BW_STATUS shows BOOST and never
                     HOLD or DEMOTE; BW_CHARGED against the manager ports
 bw_quota            partition 1 on the first half of the ports, partition 2 (0 on
                     Controller) on the others, random never-touched lines (a quarter
@@ -693,9 +694,10 @@ rand_mixed          with ``+BW_RAND=1`` (seeds 4 and 5; 5 with ``+PF_STREAM_PCT=
                     configured partition random MAX (unlimited or an eighth to all of
                     the cache's miss lines per window), MIN, hard or soft limit and
                     quota (0 to 31), one changed every 300 to 3,000 cycles; now and then
-                    MAX 0 with the hard limit, lifted within 2,000 cycles. Scoreboards
-                    check data only; the watchdog (four times the test's) finds a hang;
-                    the BW_CHARGED sum equals the DRAM models' AR and AW handshakes
+                    MAX 0 (acts as 1) with the hard limit, lifted within 2,000 cycles.
+                    Scoreboards check data only; the watchdog (four times the test's)
+                    finds a hang; the BW_CHARGED sum equals the DRAM models' AR and AW
+                    handshakes
 =================== ===================================================================
 
 End-of-test image compare
@@ -820,6 +822,12 @@ Written from the Bandwidth regulation chapter and the Registers chapter, not fro
   the smaller of 0.9 beats a cycle (the miss bandwidth figure) and its banks' MSHRs over the
   miss time (memory latency plus 40 cycles); one port's share is its 32 reads over the miss
   time.
+* Run on this revision (``dv/run_tests.py`` with partial test lists, as ``make test`` runs
+  them): the unit testbench on all three presets, passing; ``bw_limit`` seeds 1 and 2,
+  ``bw_quota`` and ``rand_mixed`` seed 4 on all three presets and seed 5 on Controller and
+  Midpoint, passing (Midpoint's ``bw_limit`` seed 1 failed only on the hitting-port figure
+  before that figure was limited to Gateway); ``bw_min`` fails on all three presets (known
+  failures, README). A window's figures are in the test logs (``PERF`` lines).
 * Not covered: the priority of boosted and demoted partitions is measured only through its
   effect on lines per window (no test measures the S0 or manager arbitration order directly);
   maintenance and non-allocating write-backs charged to a held partition (never held) are

@@ -203,6 +203,10 @@ seeds: 1, and 3 for the miss bandwidth as well; `.ci/run` on a clean clone):
 | List prefetch: replayed demand reads that hit, 512 random lines read one at a time | >= 80% | 100.0% (512 of 512) | `lpf_replay` of `make test`, run alone (dv/run_tests.py, seed 1) |
 | The same with 5% of the addresses removed and 5% inserted | >= 60% | 93.0% (495 of 532; the 37 inserted lines miss) | `lpf_perturb` of `make test`, run alone (seed 1) |
 | 64 same-address AtomicLoad-adds, first to last completion | <= 252 cycles (one per 4) | 190 (resident line) | `make test` (`perf_atomic`) |
+| Bandwidth regulation, hard limit (MAX 231 lines per 4,096-cycle window), 100-cycle memory: limited partition's lines per window | within 5% of MAX | 231 to 233, mean 232.1 (7 windows) | `make test` (`bw_limit` seed 1) |
+| The same: unregulated partition beside it; a port hitting resident lines | >= 0.8 of a manager port's share (0.180 lines/cycle); >= 0.85 beats/cycle | 0.242 lines/cycle; 1.000 beats/cycle | `make test` (`bw_limit` seed 1) |
+| Bandwidth regulation, minimum (MIN 703 lines per window) against three ports of unregulated misses | >= 95% of MIN in every window | mean 509.7, 7 of 8 windows below (missed; 487.5 without MIN) | `make test` (`bw_min`) |
+| MSHR quota per bank and partition: 0 (acts as 1), 4 and 12, 12 and 12, 15, 31 | never above the quota; reached where the quotas fit | never above (assertion and counters), reached in every bank | `make test` (`bw_quota`) |
 | Timing at 500 MHz, ASAP7, slow corner, before placement | no negative slack | unit by unit, see below | `make synth SYN_TOP=<unit>` |
 
 Synthesis (`make synth SYN_TOP=<unit> SYN_CORES=2`, Gateway configuration, unit constraints
@@ -243,6 +247,12 @@ failures):
   beside two hitting ports, target 0.9 (0.899 and 0.875 before the fill bypass): each missing
   port delivers about 0.89 beats per cycle, its 32 read trackers over about 143 cycles from AR
   to the last R beat of a line under this load. Two attempts made.
+- `bw_min` on every preset: a partition's minimum is not kept against the other ports'
+  unregulated misses. Gateway: MIN 703 lines per 4,096-cycle window, 509.7 reached on average
+  (7 of 8 windows below 95%; 487.5 without MIN). Midpoint: MIN 500 per 8,192 cycles, 387.9
+  (372 without MIN). Controller: MIN 352 per 16,384 cycles, 275.4 (275.0 without MIN). BOOST is set, but the boosted partition gets little more than its
+  share of the 16 MSHRs, which the unregulated misses take first come (the boost acts at S0
+  and at the manager port only).
 - Longer seeds of `make coverage` (`dv/tests/testlist_long.txt`), run on this revision on all
   three presets (results in `dv/tests/known_fail.txt` for any that fail). `midpoint/stress_err/6`
   (exclusive reads, writes and atomics of one line of live traffic answered SLVERR where the
@@ -263,12 +273,14 @@ failures):
 Per-partition bandwidth regulation (next release; Bandwidth regulation chapter, registers 0x300
 to 0x3FF) is built and not yet listed as a feature: its tests have not all passed. Its unit
 testbench (`dv/unit/bw/tb_axl_bw_reg`, an independent model of the window, counts and
-decisions) passes at the three points; on Midpoint `bw_limit` with the soft limit, `bw_min`
-and `bw_quota` pass, and `bw_limit` with the hard limit holds the limit (235.3 lines a window
-against MAX 235) but fails its hitting-port figure (0.536 beats per cycle, target 0.85;
-`dv/tests/known_fail.txt`): the unregulated missing partition fills the MSHRs and its MSHR
-waits fill the replay queue, so hits wait for room (0.420 with the soft limit, without holds).
-The Gateway runs of these tests were not made on this revision. The bank testbench also runs
+decisions) passes at the three points; `bw_limit` (hard and soft limit), `bw_quota` and
+`rand_mixed` with `+BW_RAND=1` pass on the three presets (figures in "Measured results");
+`bw_min` fails on all three (above); these runs were made before the request crossbar's class
+priority was merged, and only the runs named in the test plan were repeated after it. The
+hitting-port figure of `bw_limit` is the Gateway one
+(1.000 beats per cycle there); on Midpoint the hitting port got 0.536 beats per cycle beside
+the held and the unregulated missing partition: the unregulated missing partition fills the
+MSHRs and its MSHR waits fill the replay queue, so hits wait for room. The bank testbench also runs
 with a random regulation state (`+bw_rand`, not in `make test`). Known limits
 of the design: an access to the same line as a miss held by its partition's hard limit waits
 behind it whatever its partition (same-line order), and a port that mixes partitions has the
@@ -341,6 +353,15 @@ Weaknesses found by tests or by reasoning:
   only. `lpf_replay` and `lpf_perturb` print their window counters beside the sequence model of
   the window but check them exactly only where every list line loads before its events
   (`lpf_counters`, `lpf_rd_err`), which the chapter's timing does not promise under load.
+- A soft-limited partition over its maximum (demoted) keeps its full share when the
+  partitions compete for MSHRs: `bw_limit` with `+BW_SOFT=1` measured 276 against 275 lines per
+  window for the unregulated partition on Controller, 536 against 543 on Midpoint, 925 against
+  950 on Gateway. Demotion
+  acts at S0 and the manager arbiters; MSHRs stay first come, so it gives the others no
+  measurable preference when MSHRs, not the manager port, are the bottleneck.
+- Hits beside misses on Midpoint (no specification figure there): `bw_limit`'s hitting port got
+  0.536 R beats per cycle beside one unregulated and one held missing port, 0.275 beside two
+  missing ports (soft limit).
 
 Not built: the next-release features (list prefetcher, snoop filter, per-partition bandwidth
 regulation, way power gating, bank sparing).
