@@ -1447,29 +1447,31 @@ of each line is the fault chosen for it.
      - ``inc  = (off & ~(step - 1'b1)) + step;``
      - ``inc  = off + step;``
      - smoke seed 1, Controller
-     - not run in this revision (see below)
+     - survived tb_axl_port_fe (Controller); the run against smoke (Controller) had not ended: open
 
-Runs of this revision: the list checks of the target pass (30 faults, 15 in control logic,
-every old text unique in its file, no waiver; m20 and m26 replaced, as above). ``make mutants``
-was run by parts (``dv/mutants/run_mutants.py --ids``, two faults at a time) on a machine at a
-load of 25 to 37 on its eight cores: killed are m01 to m10, m18, m22 and m23 (revision before,
-as listed; m04 after its test was strengthened: scenario 12 of ``tb_axl_bank_ecc`` confines a
-line to one way through the partition way mask and checks the way logged for its tag errors, a
-value the specification fixes), and on this revision m11 (thrash, Controller top level), m12,
-m13, m15, m16, m17, m19, m20, m21, m24, m25, m26, m27, m28 and m29. @@M30@@ m14 is an
-equivalent fault, proved by ``eqy`` (reason and figures in the table): the proof was run once
-by hand with the configuration of the target (4,506 partitions, all proved, about 35 minutes
-on three cores of the loaded machine); the target's own run of it had not ended by the end of
-this revision's runs. The faults m12, m13, m15 to m17, m19 to m21 and m24 to m26 were first
-listed against top-level tests; each now runs against the unit testbench of its unit in its
-Controller variant, which builds and runs in about 50 CPU seconds where a Controller top-level
-copy takes about @@TOPCPU@@; each was killed there. m28 is run against the bank's ECC unit test
-(scenario 3 checks the behaviour of its line, one injection per arming while the field stays
-armed) instead of the top-level ecc test, whose register path may clear the field before a
-second write comes. m05 and m09 run pf_counters on Midpoint: its Controller run is a known
+Runs of this revision: the list checks of the target pass (30 faults, 15 in control logic, every old
+text unique in its file, no waiver; m20 and m26 replaced, as above). ``make mutants`` was run by
+parts (``dv/mutants/run_mutants.py --ids``, two faults at a time) on a machine at a load of 25 to 37
+on its eight cores. Killed on the revision before, with the tests of the table: m01 to m09, m22 and
+m23 (m04 after its test was strengthened: scenario 12 of ``tb_axl_bank_ecc`` confines a line to one
+way through the partition way mask and checks the way logged for its tag errors, a value the
+specification fixes), and m10 and m18 by their top-level tests then. Killed on this revision: m11 by
+thrash (Controller top level), then m10 to m13, m15 to m21 and m24 to m26 by the unit testbench of
+their unit in its Controller variant, against which they now run (they were first listed against
+top-level tests; a unit testbench copy builds and runs in about 50 CPU seconds, a Controller
+top-level copy in about 500, an estimate: one took 1,417 s wall on the loaded machine), and m27, m28
+and m29. m30 survived the port front end unit testbench (the offset of the beats after an unaligned
+first beat is not checked there); its run against smoke (Controller top level, the test it is listed
+with) had not ended, so it is not known to be killed. m14 is an equivalent fault, proved by ``eqy``
+(reason and figures in the table): the proof was run once by hand with the configuration of the
+target (4,506 partitions, all proved, about 35 minutes on three cores of the loaded machine); the
+target's own run of it had not ended by the end of this revision's runs. m28 is run against the
+bank's ECC unit test (scenario 3 checks the behaviour of its line, one injection per arming while
+the field stays armed) instead of the top-level ecc test, whose register path may clear the field
+before a second write comes. m05 and m09 run pf_counters on Midpoint: its Controller run is a known
 failure, so it cannot tell a fault from the design. Faults in the bank and prefetcher units
-(rtl/bank, rtl/pf), whose old texts move with their redesigns: m01, m02, m04, m05, m06, m09,
-m10, m11, m13, m14, m17, m20, m22, m23, m25, m27, m28 and m29.
+(rtl/bank, rtl/pf), whose old texts move with their redesigns: m01, m02, m04, m05, m06, m09, m10,
+m11, m13, m14, m17, m20, m22, m23, m25, m27, m28 and m29.
 
 Verdicts of the list: ``kill`` (the test must fail); ``equivalent: <reason>`` (the fault is not
 simulated; ``eqy`` must prove the module of its file, as changed, equivalent to the product's at
