@@ -1333,7 +1333,7 @@ of each line is the fault chosen for it.
      - ``mem_wr_o      = '0;``
      - ``mem_wr_o      = '1;``
      - none (equivalence proof)
-     - proved equivalent by eqy: every field of ``axl_mem_wr_t`` (wb, la, part) is assigned after this default in the same block, so the default never reaches ``mem_wr_o``; 4,506 partitions of ``axl_evict_buf`` (default parameters) proved by the SAT strategy
+     - proved equivalent by eqy (``make mutants``): every field of ``axl_mem_wr_t`` (wb, la, part) is assigned after this default in the same block, so the default never reaches ``mem_wr_o``; 4,506 partitions of ``axl_evict_buf`` (default parameters) proved by the SAT strategy
    * - m15
      - data
      - ``rtl/mem/axl_mem_rd_path.sv`` line 191 (draw 23)

@@ -168,13 +168,13 @@ itself was not run):
 | formal | `make formal` | 13 | 7 | 8 proofs |
 | test | `make test JOBS=3 VJOBS=2` | not ended | about 8,500 (estimate) | the three top-level simulators built with coverage and two unit testbenches: 3,051 CPU s measured (wall of C++: Gateway 4,661 s, Midpoint 4,800 s, Controller 1,072 s); the other 47 unit testbench builds (about 3,300) and the 225 runs (about 2,200; the 86 that had ended took 259 CPU s) estimated |
 | coverage | `make coverage` after test | not run | about 1,400 (estimate) | the 33 longer stress runs (about 1,300 CPU s, test plan figures) and the merge; the revision before: 78 s and 20 s wall |
-| mutants | `dv/mutants/run_mutants.py --jobs 2`, by parts | 2,673 and 597 for 12 and 3 unit testbench copies | 751 for those 15 copies | a unit testbench copy (build at -O0 and run): about 50 CPU s; a Controller top-level copy about 500 (estimate; one took 1,417 s wall at a load of 25), a Midpoint one about 900; the eqy proof of m14 about 800 (estimate; 35 minutes wall on three cores at a load of 30) |
+| mutants | `dv/mutants/run_mutants.py --jobs 2`, by parts | 2,673 and 597 for 12 and 3 unit testbench copies | 751 for those 15 copies | a unit testbench copy (build at -O0 and run): about 50 CPU s; a Controller top-level copy about 500 (estimate; one took 1,417 s wall at a load of 25), a Midpoint one about 900; the eqy proof of m14 (`run_mutants.py --ids m14`, two jobs): 3,094 s wall, 499 CPU s |
 
 Estimate for a 2-core machine (CPU seconds / 2, plus the parts that run on one core: the eqy
 partitioning, the coverage merge, the longest single build): lint, elab and formal about 190
-CPU s; test about 8,500; coverage about 1,400; mutants about 5,800 (23 unit testbench copies
-1,200, four Controller and two Midpoint top-level copies 3,800, the eqy proof 800); in all about
-15,900 CPU s, that is about 133 minutes on two cores and about 140 with the serial parts: the
+CPU s; test about 8,500; coverage about 1,400; mutants about 5,500 (23 unit testbench copies
+1,200, four Controller and two Midpoint top-level copies 3,800, the eqy proof 500); in all about
+15,600 CPU s, that is about 130 minutes on two cores and about 137 with the serial parts: the
 six targets are not expected to end within the 120 minutes of a 2-core CI run, and the
 half-hour aim on 8 cores (about 33 minutes of CPU seconds / 8 alone) is not expected to hold
 either (Known issues). `.ci/run` stops any target at its budget, so that it ends in time and
@@ -266,12 +266,12 @@ Coverage, mutant and CI targets (`.ci/run` now runs all six; it was not run on t
 - `make mutants`: not shown to pass as one command. Run by parts on this revision: 28 of the 30
   faults killed (m01 to m13 and m15 to m29; the 23 in units with a unit testbench now run
   against it, the others against Controller or Midpoint top-level tests), m14 proved equivalent
-  by eqy (4,506 partitions, run once by hand with the target's configuration; the target's own
-  run of the proof had not ended), no waiver. m30 (`axl_port_rob`, the step of a beat offset after an
+  by eqy through the target's own script (`run_mutants.py --ids m14`: 4,506 partitions, all
+  proved, 499 CPU s), no waiver. m30 (`axl_port_rob`, the step of a beat offset after an
   unaligned first beat) survives the port front end unit testbench; its run against smoke
   (Controller top level, the test it is listed with) had not ended: not known to be killed.
 - CI time: estimated from the CPU seconds of each target (section "Build and test"), about
-  15,900 CPU seconds for the six targets: about 140 minutes on a 2-core machine, over the 120
+  15,600 CPU seconds for the six targets: about 137 minutes on a 2-core machine, over the 120
   that CI allows (`.ci/run` then stops the last targets at its budget and fails), and about 33
   minutes on 8 cores, over the half-hour aim. Largest parts: the unit testbench and top-level
   builds of `make test` with coverage (about 6,400), the six top-level mutant copies (about
