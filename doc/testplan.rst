@@ -1463,13 +1463,12 @@ top-level copy in about 500, an estimate: one took 1,417 s wall on the loaded ma
 and m29. m30 survived the port front end unit testbench (the offset of the beats after an unaligned
 first beat is not checked there); its run against smoke (Controller top level, the test it is listed
 with) had not ended, so it is not known to be killed. m14 is an equivalent fault, proved by ``eqy``
-(reason and figures in the table): the proof was run once by hand with the configuration of the
-target (4,506 partitions, all proved, about 35 minutes on three cores of the loaded machine); the
-target's own run of it had not ended by the end of this revision's runs. m28 is run against the
-bank's ECC unit test (scenario 3 checks the behaviour of its line, one injection per arming while
-the field stays armed) instead of the top-level ecc test, whose register path may clear the field
-before a second write comes. m05 and m09 run pf_counters on Midpoint: its Controller run is a known
-failure, so it cannot tell a fault from the design. Faults in the bank and prefetcher units
+(reason in the table) through the target's own script (``run_mutants.py --ids m14``, two jobs: 4,506
+partitions, all proved, 3,094 s wall and 499 CPU seconds on the loaded machine). m28 is run against
+the bank's ECC unit test (scenario 3 checks the behaviour of its line, one injection per arming
+while the field stays armed) instead of the top-level ecc test, whose register path may clear the
+field before a second write comes. m05 and m09 run pf_counters on Midpoint: its Controller run is a
+known failure, so it cannot tell a fault from the design. Faults in the bank and prefetcher units
 (rtl/bank, rtl/pf), whose old texts move with their redesigns: m01, m02, m04, m05, m06, m09, m10,
 m11, m13, m14, m17, m20, m22, m23, m25, m27, m28 and m29.
 
