@@ -259,13 +259,14 @@ Coverage, mutant and CI targets (`.ci/run` now runs all six; it was not run on t
   written: the three top-level simulators, built with coverage, took 108 minutes to compile on
   the machine at a load of 25 to 37, and after 113 minutes 89 of the 225 runs of `make test`
   had ended; the longer seeds and the merge had not started, so there is no per-unit table of
-  this revision; no hole was closed and no exclusion added. Best figures: the common cells 120 of 120
-  lines and 128 of 128 branches with their unit testbenches (revision before); the new
+  this revision; no hole was closed and no exclusion added. Best figures: the common cells 120
+  of 120 lines and 128 of 128 branches with their unit testbenches (revision before); the new
   `tb_axl_formal` alone covers 112 of 114 lines and 107 of 108 branches of the cells it
   instantiates. The exclusions are still the 15 elaboration-only constant functions.
-- `make mutants`: not shown to pass as one command. Run by parts on this revision: 28 of the 30
-  faults killed (m01 to m13 and m15 to m29; the 23 in units with a unit testbench now run
-  against it, the others against Controller or Midpoint top-level tests), m14 proved equivalent
+- `make mutants`: not shown to pass as one command. Run by parts: 28 of the 30 faults killed
+  (m01 to m09, m22 and m23 on the revision before and not run again; m10 to m13, m15 to m21 and
+  m24 to m29 on this one; the 23 in units with a unit testbench run against it, the others
+  against Controller or Midpoint top-level tests), m14 proved equivalent
   by eqy through the target's own script (`run_mutants.py --ids m14`: 4,506 partitions, all
   proved, 499 CPU s), no waiver. m30 (`axl_port_rob`, the step of a beat offset after an
   unaligned first beat) survives the port front end unit testbench; its run against smoke
