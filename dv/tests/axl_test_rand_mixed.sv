@@ -206,6 +206,8 @@ class axl_test_rand_mixed extends axl_test_base;
       reg_read(lpf_reg(c, O_LPF_REC_POS), pos);
       $display("%s: list context %0d recorded %0d entries (DEPTH %0d)", name, c, pos, lpf_depth);
     end
+  endtask
+
   // Miss lines per window the cache can take at the test's memory latency (all MSHRs busy for
   // about the memory latency plus 40 cycles), at least 8
   function int unsigned bw_cap(int unsigned win);
