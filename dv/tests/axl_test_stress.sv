@@ -1086,11 +1086,21 @@ class axl_test_stress extends axl_test_atomic_base;
     int        pick;
     kind = ($urandom_range(1, 0) != 0) ? 0 : 2;  // clean or clean and invalidate
     pick = $urandom_range(9, 0);
-    // The first command of every phase is a range clean with aimed writes: a run on one bank
-    // has few phases and few commands (a whole-cache clean takes thousands of cycles), and left
-    // to the draw it may run none, so the race of a range clean over live writes would depend
-    // on the seed.
-    if (n_aim_phase == 0) pick = 0;
+    // The first maintenance event of every phase also runs a range clean with aimed writes,
+    // before the drawn command: a run on one bank has few phases and few commands (a
+    // whole-cache clean takes thousands of cycles), and left to the draw it may run none, so
+    // the race of a range clean over live writes would depend on the seed. The drawn command
+    // still runs, so every kind and scope keeps its share of the draws.
+    if (n_aim_phase == 0) begin
+      lo = aim_start();
+      hi = lo + 40'($urandom_range(int'(SH_SIZE) / 4, 0));
+      if (hi >= SH_BASE + SH_SIZE) hi = SH_BASE + SH_SIZE - 1;
+      aim_writes = 1'b1;
+      n_aim_phase++;
+      n_aim_cleans++;
+      maint_cmd(($urandom_range(1, 0) != 0) ? 0 : 2, 0, lo, hi, 0, 0, 0);
+      aim_writes = 1'b0;
+    end
     case (pick)
       0, 1, 7: begin
         lo = aim_start();
