@@ -524,7 +524,8 @@ stress              integrated random stress, three phases on every port at once
                     ``+STRESS_CYCLES``), at least three. Plusargs:
                     ``+STRESS_MAINT=1`` maintenance commands under traffic (clean and
                     clean-and-invalidate by range, set and way, partition, whole cache;
-                    the first command of every phase a range clean;
+                    the first maintenance event of every phase runs an aimed range
+                    clean before its drawn command;
                     range cleans aimed at shared lines being written, with writes into
                     the first two lines of the range (the walk's first operations, one
                     line a cycle) from random ports, a write every 2 to 6 cycles, from

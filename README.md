@@ -220,7 +220,8 @@ failures):
   poisoned without the model knowing; the bank then did what the specification asks (bank
   chapter, ECC handling, events on a poisoned line). The stress test now checks in the cycle it
   sends; the seed passes. Controller's stress seeds with maintenance reach the test's minimum
-  of 4 clean-over-writes races with an aimed range clean as the first command of every phase.
+  of 4 clean-over-writes races with an aimed range clean run by the first maintenance event of
+  every phase.
 - `poison_events` (new): on the tree before the reference model change of this revision it
   fails on all three presets only in the model's memory-image check after an invalidate of a
   line that a clean wrote back poisoned (a poisoned word goes to memory as the array held it);
