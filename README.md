@@ -211,8 +211,12 @@ failures):
   beside two hitting ports, target 0.9 (0.899 and 0.875 before the fill bypass): each missing
   port delivers about 0.89 beats per cycle, its 32 read trackers over about 143 cycles from AR
   to the last R beat of a line under this load. Two attempts made.
-- Longer seeds of `make coverage` (`dv/tests/testlist_long.txt`), run on this revision on all
-  three presets (results in `dv/tests/known_fail.txt` for any that fail). `midpoint/stress_err/6`
+- Longer seeds of `make coverage` (`dv/tests/testlist_long.txt`): all 33 (11 per preset) passed
+  on this revision before its last stress change (the aimed range clean of a phase added before
+  the drawn maintenance command instead of replacing it, which keeps the cover goals of the
+  partition clean-and-invalidate reachable); after that change the maintenance seeds 2, 6 and 7
+  were run again on Controller and Midpoint only where stated in the report of the change.
+  `midpoint/stress_err/6`
   (exclusive reads, writes and atomics of one line of live traffic answered SLVERR where the
   reference model expected EXOKAY or OKAY) was a test defect, not a design one: a write checked
   against the bank the test kept quiet before it waited for room on its port reached that bank
