@@ -215,7 +215,8 @@ failures):
   on this revision before its last stress change (the aimed range clean of a phase added before
   the drawn maintenance command instead of replacing it, which keeps the cover goals of the
   partition clean-and-invalidate reachable); after that change the maintenance seeds 2, 6 and 7
-  were run again on Controller and Midpoint only where stated in the report of the change.
+  ran again on Controller (11, 25 and 12 clean-over-writes races) and Midpoint (80, 105, 104),
+  all passing; Gateway's were not run again.
   `midpoint/stress_err/6`
   (exclusive reads, writes and atomics of one line of live traffic answered SLVERR where the
   reference model expected EXOKAY or OKAY) was a test defect, not a design one: a write checked
