@@ -231,8 +231,8 @@ failures):
   fails on all three presets only in the model's memory-image check after an invalidate of a
   line that a clean wrote back poisoned (a poisoned word goes to memory as the array held it);
   every response matched the model. The model now leaves such bytes unchecked (no read returns
-  them); with that change `controller/poison_events/1` passes (about 3,500 cycles); Gateway and
-  Midpoint are listed until they have run with it.
+  them); with that change `controller/poison_events/1` (about 3,500 cycles) and
+  `midpoint/poison_events/1` (about 6,500) pass; Gateway is listed until it has run with it.
 
 Budgets and timing (Integration chapter, section "Synthesis results"): the request crossbar
 (44,712 cells against 40,000), the port front end (44,999 against 40,000, as merged) and the
