@@ -261,8 +261,13 @@ failures):
   (372 without MIN). Controller: MIN 352 per 16,384 cycles, 275.4 (275.0 without MIN). BOOST is set, but the boosted partition gets little more than its
   share of the 16 MSHRs, which the unregulated misses take first come (the boost acts at S0
   and at the manager port only).
-- Longer seeds of `make coverage` (`dv/tests/testlist_long.txt`), run on this revision on all
-  three presets (results in `dv/tests/known_fail.txt` for any that fail). `midpoint/stress_err/6`
+- Longer seeds of `make coverage` (`dv/tests/testlist_long.txt`): all 33 (11 per preset) passed
+  on this revision before its last stress change (the aimed range clean of a phase added before
+  the drawn maintenance command instead of replacing it, which keeps the cover goals of the
+  partition clean-and-invalidate reachable); after that change the maintenance seeds 2, 6 and 7
+  ran again on Controller (11, 25 and 12 clean-over-writes races) and Midpoint (80, 105, 104),
+  all passing; Gateway's were not run again.
+  `midpoint/stress_err/6`
   (exclusive reads, writes and atomics of one line of live traffic answered SLVERR where the
   reference model expected EXOKAY or OKAY) was a test defect, not a design one: a write checked
   against the bank the test kept quiet before it waited for room on its port reached that bank
@@ -270,13 +275,14 @@ failures):
   poisoned without the model knowing; the bank then did what the specification asks (bank
   chapter, ECC handling, events on a poisoned line). The stress test now checks in the cycle it
   sends; the seed passes. Controller's stress seeds with maintenance reach the test's minimum
-  of 4 clean-over-writes races with an aimed range clean as the first command of every phase.
+  of 4 clean-over-writes races with an aimed range clean run by the first maintenance event of
+  every phase.
 - `poison_events` (new): on the tree before the reference model change of this revision it
   fails on all three presets only in the model's memory-image check after an invalidate of a
   line that a clean wrote back poisoned (a poisoned word goes to memory as the array held it);
   every response matched the model. The model now leaves such bytes unchecked (no read returns
-  them); with that change `controller/poison_events/1` passes (about 3,500 cycles); Gateway and
-  Midpoint are listed until they have run with it.
+  them); with that change `controller/poison_events/1` (about 3,500 cycles) and
+  `midpoint/poison_events/1` (about 6,500) pass; Gateway is listed until it has run with it.
 
 Per-partition bandwidth regulation (next release; Bandwidth regulation chapter, registers 0x300
 to 0x3FF) is built and not yet listed as a feature: its tests have not all passed. Its unit
