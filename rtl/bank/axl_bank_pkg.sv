@@ -20,22 +20,15 @@ package axl_bank_pkg;
   // Depths that follow the configuration (bank chapter, Depths; the replay queue and the
   // landing buffer are sized in axl_pkg, as the request crossbar needs the landing slots)
   // ---------------------------------------------------------------------------------------------
-  // Cycles a read data queue slot is held by a line read that the link takes at once: reserved
-  // at S0, pushed at the end of S4 (five cycles), presented for its two halves (two more).
-  localparam int unsigned AXL_BANK_RD_LIFE = 7;
-
-  // verilator lint_off UNUSEDSIGNAL
-  // Reason: each function reads the fields of the configuration record it depends on.
-
-  // Read data queue lines: the slots S0 reserves for the reads the response link can drain over
-  // a slot's life (a half a cycle on the link, at most the requester ports' R bandwidth), one
-  // for the fill bypass (which takes a slot without an S0 reservation), and one for each other
-  // bank, whose lines may hold the response crossbar toward the same port meanwhile.
+  // Read data queue lines: eight in every configuration. S0 reserves a slot for every operation
+  // with a read response from S0 until its last half has left, seven cycles at least (five to
+  // the push at the end of S4, two on the link), so eight slots let S0 issue a read every cycle
+  // while the link drains; fewer throttle the reads at S0. The entries behind the head are in a
+  // RAM on macros, so the depth costs almost no cells. With three (the ports' R bandwidth on
+  // Controller), Controller's merge test no longer keeps S3 busy enough for merge buffer words
+  // to be read before they drain.
   function automatic int unsigned axl_bank_rdq_depth(axl_cfg_t c);
-    int unsigned port_bits;
-    port_bits = c.num_ports * c.port_data_w;
-    if (port_bits > AXL_HALF_W) port_bits = AXL_HALF_W;
-    return axl_ceil_div(AXL_BANK_RD_LIFE * port_bits, AXL_LINE_W) + 1 + (c.num_banks - 1);
+    return (c.num_banks >= 1) ? 8 : 8;
   endfunction
 
   // Ack queue entries: as the read data queue (a write is answered at the same point of the
