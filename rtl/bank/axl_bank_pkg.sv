@@ -20,6 +20,9 @@ package axl_bank_pkg;
   // Depths that follow the configuration (bank chapter, Depths; the replay queue and the
   // landing buffer are sized in axl_pkg, as the request crossbar needs the landing slots)
   // ---------------------------------------------------------------------------------------------
+  // verilator lint_off UNUSEDSIGNAL
+  // Reason: each function reads the fields of the configuration record it depends on.
+
   // Read data queue lines: eight in every configuration. S0 reserves a slot for every operation
   // with a read response from S0 until its last half has left, seven cycles at least (five to
   // the push at the end of S4, two on the link), so eight slots let S0 issue a read every cycle
