@@ -431,16 +431,159 @@ unit                  cells      macros                     worst slack  budget 
   bank since the storage change; no fix was attempted on it before this revision was closed.
   Not run: the whole Gateway (``make synth``) to its end.
 
+Sixth attempt (the bank scaled with the configuration). What was run: ``make synth
+SYN_TOP=axl_bank SYN_PRESET=<preset> SYN_CORES=2``, one run at a time, on the shared machine
+(load 16 to 30), with the bank's submodules kept (``syn/config.mk``,
+section above), Controller and Gateway, first on the tree of this revision's start (before),
+then after the changes below (after). Cells are the Yosys count with the kept submodules (an
+upper bound of the flat count: constants and shared logic do not cross a kept boundary); a row
+gives a submodule with its kept submodules, except S0, S1 and S2 and S4, which are given
+without the rows below them. Macros are RAM macros (fakeram7, fakeregfile), each one cell.
+
+Controller (``axl_bank``, Controller configuration):
+
+==============================  ========  ========  =======  =======  ======  ======
+submodule                       cells     cells     flops    flops    macros  macros
+                                before    after     before   after    before  after
+==============================  ========  ========  =======  =======  ======  ======
+``axl_bank`` (total)             141,496   101,916   20,252   10,732      51      88
+S0 and input queue                 1,333     1,398      206      206       0       0
+replay queue                       9,668     9,426      711      711       0       0
+landing buffer                     9,056     3,597    1,542      581      12      12
+maintenance source                 3,057     2,517      555      439       0       0
+S1, S2 registers, resources        3,379     3,367    1,123    1,123       0       0
+tag check                          3,085     3,215        0        0       0       0
+hazards                            1,214     1,213      140      140       0       0
+maintenance check                  2,644     2,403        0        0       0       0
+exclusive table                    3,642     3,590      576      576       0       0
+arrays, ECC encoders, PLRU         8,258     5,821      956      199      27      27
+S3                                 6,793     5,133    1,259      747       0       0
+MSHR file                         36,526    13,894    7,314    2,146       0      24
+eviction buffer                    8,279     2,667    1,987      259       0      13
+S4                                 4,982     5,052        0        0       0       0
+S4 correction, merge               5,038     4,994        0        0       0       0
+write merge buffer                17,333    17,270    2,151    2,151       0       0
+atomic unit                        8,788     9,004      285      285       0       0
+response queues                    6,358     4,694    1,142      566      12      12
+status                             1,326     1,326      297      297       0       0
+initialization walk                   29        29        7        7       0       0
+==============================  ========  ========  =======  =======  ======  ======
+
+Controller timing: before +52.8 ps (``cfg_i`` partition way masks through the tag check into the
+replay queue's predecessor flags); after +73.0 ps, the configuration input on no worst path
+(worst: the S3 operation register to ``scrub_ready_o``, register to output; the worst
+register-to-register path, +281.3 ps, is the S2 decision from the tag codewords into the replay
+queue's predecessor flags).
+
+Gateway (``axl_bank``, Gateway configuration):
+
+==============================  ========  ========  =======  =======  ======  ======
+submodule                       cells     cells     flops    flops    macros  macros
+                                before    after     before   after    before  after
+==============================  ========  ========  =======  =======  ======  ======
+``axl_bank`` (total)             208,189   164,619   25,598   17,746     113     115
+S0 and input queue                 1,353     1,310      206      206       0       0
+replay queue                      16,664    16,392    1,224    1,224       0       0
+landing buffer                     9,056     6,396    1,542    1,093      12      12
+maintenance source                 3,091     3,050      555      555       0       0
+S1, S2 registers, resources        6,494     6,521    1,971    1,971       0       0
+tag check                         10,735    10,467        0        0       0       0
+hazards                            4,294     4,289      560      560       0       0
+maintenance check                  8,315     8,592        0        0       0       0
+exclusive table                    7,294     7,272    1,152    1,152       0       0
+arrays, ECC encoders, PLRU        42,345     9,936    5,077       14      52      54
+S3                                 6,795     5,135    1,259      747       0       0
+MSHR file                         36,247    32,264    6,213    5,188      24      24
+eviction buffer                    9,823     7,960    1,732    1,155      13      13
+S4                                 5,134     5,128        0        0       0       0
+S4 correction, merge               5,038     4,994        0        0       0       0
+write merge buffer                16,941    16,941    2,167    2,167       0       0
+atomic unit                        8,974     9,032      289      289       0       0
+response queues                    6,358     4,955    1,142      618      12      12
+status                             2,477     2,627      499      499       0       0
+initialization walk                   40        40        9        9       0       0
+==============================  ========  ========  =======  =======  ======  ======
+
+Gateway timing: before -566.8 ps with the submodules kept (2,939 violating endpoints, all from
+``cfg_i`` scratchpad and partition way masks through the tag check into the replay queue's
+predecessor flags; the flat run of the fifth attempt, -22.8 ps on 125 endpoints, has the same
+path); after -442.3 ps with the submodules kept (3,405 endpoints): the configuration input is
+on no worst path; the worst is the S2 decision, from the registered tag codewords
+(``u_s2.s2_tag_q``) through the tag check's SECDED check and compare, the decision and the
+replay queue's line match into its predecessor flags (``u_rq.pred_q``), a register-to-register
+path across four kept boundaries that the flat synthesis optimizes as one. The flat bank was not
+synthesized again after the changes (a Gateway bank run took 55 minutes on the loaded machine),
+so its flat slack is not measured.
+
+The changes keep Gateway's cycle figures (``make test`` runs of the tree with every change but
+the last two depth corrections, which do not change Gateway's depths): ``perf_latency`` 9
+cycles, ``perf_hit_bw`` and ``perf_write_bw`` 4.000 beats per cycle, ``perf_miss_bw`` 1.000
+and 0.979, ``perf_miss_latency`` 114.0 mean and 115 worst, ``perf_atomic`` 190 cycles,
+``perf_dirty_miss_bw`` 0.991 and 1.000, all as before; ``stress`` seed 1 passes on the three
+presets.
+
+Changes (each in the RTL; the cycle behaviour of the read-hit path is unchanged):
+
+* Depths follow the configuration (bank chapter, section Depths): landing slots (16, 14, 8 on
+  Gateway, Midpoint, Controller), replay queue (10, 8, 6), maintenance replay queue (4, 4, 3),
+  each checked at elaboration. The write merge buffer keeps four entries and the read data and
+  ack queues eight in every configuration: with two merge buffer entries, and then with three
+  read data queue lines on Controller, Controller's ``merge`` test missed its goal of reads
+  served from the merge buffer (bank chapter, section Depths). A Controller run with two merge
+  buffer entries and three read data queue lines measured 93,731 cells (7,955 in the merge
+  buffer); the table gives the run with four entries and three lines, whose read data queue
+  depth the last change raised to eight (its entries are in a RAM; that tree was not
+  synthesized again). The request crossbar counts the bank's landing slots from the same
+  function.
+* Line storage on RAM macros from 1,024 bits on (``FlopMaxBits`` of the RAM wrappers): the MSHR
+  line buffers and the eviction data slots of Controller, which were flop arrays of 2,048 and
+  1,152 bits, and the pseudo-LRU bits of Gateway (256 sets x 15 bits, flops with two read ports
+  before; now a RAM written under a bit mask, cleared by the initialization walk).
+* No hold register behind the macros where the reader takes the word in the cycle after the
+  read (``Hold`` of the RAM wrappers): tag and data arrays, landing buffer, MSHR line buffers,
+  eviction data slots, pseudo-LRU bits; the read data queue copies the RAM's head word into its
+  head register instead.
+* One S4 line register for the write line and the MSHR line buffer response; the landing
+  buffer's byte mask moves with the operation from S2 to S3 instead of being selected twice;
+  one line compare per replay queue entry for the S2 operation's older and younger entries; the
+  MSHR refill compares a new miss with the configuration's eviction tracker entries only.
+* Timing: ``cfg_i`` is registered once in the bank (``cfg_q``, bank chapter, section Depths,
+  Configuration) and every part but the MSHR file's prefetch reserve reads the register; the
+  configuration is quasi-static and partition control changes the scratchpad ways with steps of
+  several cycles around each change, so one more cycle changes no outcome. No cycle is added to
+  the read-hit path.
+
 Remaining violations and misses (best figure measured for each):
 
 * ``axl_port_fe``: 44,999 cells against the budget of 40,000 with no violation (+72.5 ps, the
   merged front end, fifth attempt); 42,050 cells (+34.6 ps) in the third attempt, before the
-  write data change was merged into it.
-* ``axl_req_xbar``: 44,712 cells against the budget of 40,000 (+203.5 ps, fourth attempt).
+  write data change was merged into it. Not changed since. What would bring it in (estimates,
+  not measured): the RAM wrappers' ``Hold`` = 0 on the write line buffer and reorder buffer RAMs
+  where the reader takes the word the next cycle (832 hold flops and their multiplexers, about
+  1,700 cells), a youngest flag per reorder slot and per write tracker instead of the two per-ID
+  tables (704 flops and their 64-entry selections, about 2,000), and the write line queue's
+  per-port fields kept once (about 1,000): about 4,700 in all.
+* ``axl_req_xbar``: 44,712 cells against the budget of 40,000 (+203.5 ps, fourth attempt). Not
+  changed since, except that a bank's landing slot count (its write credits) now follows the
+  configuration. What would bring it in (estimates): each port's four virtual output queues in
+  one RAM behind the wrapper (the heads stay in registers, so arbitration still starts at a
+  flop), the entries behind the heads of the sixteen four-entry command queues leaving flops
+  for about ten 32 x 46 register files; the 4 x 4 576-bit line multiplexer of the write-data
+  path (about 14,000 cells) stays unless a bank is served by one port a cycle in rotation.
 * ``axl_prefetcher``: 28,413 cells against the budget of 25,000 (+134.0 ps).
-* ``axl_bank``: 183,411 cells against the budget of 120,000 and -22.8 ps (125 endpoints, from
-  ``cfg_i`` into the replay queue entries), the first figure since the storage change (268,077
-  cells and -193.6 ps before it).
+* ``axl_bank``: Controller 101,916 cells against 60,000 (+73.0 ps) and Gateway 164,619
+  against 120,000 (-442.3 ps), with the submodules kept (sixth attempt); flat, Gateway
+  measured 183,411 cells and -22.8 ps before it. The largest parts left on Controller are the
+  write merge buffer (17,270 cells), the MSHR file (13,894: its target records, read port and
+  line buffer merge), the replay queue (9,426: six entries with six line and five age compares
+  each), the atomic unit (9,004) and the mapping's buffers (11,046 BUFx2 over the bank); on
+  Gateway the MSHR file (32,264), the write merge buffer (16,941), the replay queue (16,392),
+  the tag check (10,467), the arrays (9,936) and 17,720 BUFx2. Next
+  steps that the breakdown points to: the maintenance operation and the request overlaid in the
+  S1 to S3 records (about 300 flops), the replay queue's in-flight atomic hold taken from the
+  predecessor flags at the pop instead of two compares per entry, the MSHR merged byte masks
+  in the write line RAM as a ninth bit per byte (as the eviction buffer does), and the write
+  merge buffer's words in a RAM read one stage early (its key is known at S2).
 * The whole Gateway: see the section below.
 
 Whole Gateway (``make synth``)

@@ -301,10 +301,9 @@ depth                  function                                               GW
 replay queue           4 + min(6, max(2, num_mshr / 2))                       10   8    6
 landing slots          min(16, ceil(7 x min(512, num_ports x port_data_w)     16   14   8
                        / 512) + replay queue)
-read data queue        ceil(7 x min(256, num_ports x port_data_w) / 512)      8    6    3
-                       + 1 + (num_banks - 1)
-ack queue              as the read data queue                                 8    6    3
-write merge buffer     min(4, max(2, num_ports))                              4    3    2
+read data queue        8                                                      8    8    8
+ack queue              as the read data queue                                 8    8    8
+write merge buffer     4                                                      4    4    4
 maintenance replay     2 + min(2, max(1, num_wb / 2))                         4    4    3
 scrub follow-ups       2 (the specification's two a bank)                     2    2    2
 =====================  =====================================================  ===  ===  ===
@@ -327,22 +326,24 @@ scrub follow-ups       2 (the specification's two a bank)                     2 
   Sixteen is the slot index's limit. Fewer slots never deadlock: a write without a slot waits in
   the crossbar, and a held slot never waits for a new write.
 * Read data queue. S0 reserves a slot for every operation with a read response, and the slot is
-  held from S0 until the last half of the line has left: five cycles to the push at the end of S4
-  and two on the link (``AXL_BANK_RD_LIFE``, seven). The link carries a half a cycle and the
-  requester ports take at most ``num_ports x port_data_w`` bits a cycle, so the reservations that
-  keep the link or the ports busy are that rate times seven cycles (four on Gateway, two on
-  Controller); one more slot is for the fill bypass, which takes a slot without an S0
-  reservation, and one per other bank, whose lines may hold the response crossbar toward the same
-  port meanwhile. The queue's RAM is on macros from 1,024 bits on, so the depth costs almost no
-  cells; its head register and counters do not depend on it.
+  held from S0 until the last half of the line has left: at least five cycles to the push at the
+  end of S4 and two on the link, seven. Eight slots let S0 issue a read every cycle while the
+  link drains, in every configuration: sized by the requester ports' R bandwidth instead (three
+  slots on Controller), the reads are throttled at S0, S3 is left idle more often, and merge
+  buffer entries drain before the reads that should take their words arrive (Controller's
+  ``merge`` test then misses its goal). The entries behind the head are in a RAM on macros (from
+  1,024 bits on), so the depth costs almost no cells; the head register and the counters do not
+  depend on it.
 * Ack queue. A write is answered at the same point of the pipeline as a read and its ack leaves
   in one link cycle where a line takes two, so the read data queue's depth covers it.
 * Write merge buffer. An entry collects the partial writes (and in-place corrections and atomic
-  results) of one location until a drain slot writes it into the array. One open entry per
-  requester port lets each port's stream of partial writes coalesce while the others fill
-  theirs; at least two, so that an atomic result and an in-place correction can be in the buffer
-  together; at most four. Fewer entries cost drain slots, never correctness: S2 reserves an entry
-  for every partial write and atomic.
+  results) of one location until a drain slot writes it into the array, and reads of the
+  location meanwhile take its words from the buffer. Four entries in every configuration: with
+  two (one per port on Controller), Controller drains its entries before the reads of the
+  top-level test ``merge`` arrive (47 reads served from the buffer where the test asks for 64,
+  and none of 24 in its strict part), so the buffer does not shrink with the ports. Fewer
+  entries would cost drain slots and forwarding, never correctness: S2 reserves an entry for
+  every partial write and atomic.
 * Maintenance replay queue. It must take the maintenance operations in S1 and S2 (either may
   replay): two entries, kept free before a link operation is taken. Parked operations wait
   mostly for an eviction entry (a clean of a dirty way): one parked entry per two eviction data
@@ -455,7 +456,7 @@ push. S0 takes a slot when it issues an operation that answers; S3 gives it back
 will not (a miss, a replay, a FILL without a write target); S4 gives back the slots of an
 operation it retries (ECC handling); a pop gives it back. The read data
 queue holds ``axl_bank_rdq_depth(Cfg)`` lines and the ack queue as many acks (section Depths:
-8 on Gateway, 3 on Controller), so a push always finds room and the response links
+8 in every configuration), so a push always finds room and the response links
 never stall the pipeline.
 
 ECC handling
@@ -534,8 +535,8 @@ ECC handling
 Write merge buffer
 ------------------
 
-``axl_bank_wmb_depth(Cfg)`` line entries (section Depths: four on Gateway, two on Controller)
-keyed by data array location {set, way}: 64-bit words with a word mask.
+``axl_bank_wmb_depth(Cfg)`` line entries (section Depths: four in every configuration) keyed
+by data array location {set, way}: 64-bit words with a word mask.
 S4 inserts merged words, coalescing into the entry of its location (an insert that meets the
 entry draining in the same cycle takes a new entry); a second insert port takes the result word
 of an atomic from S5 (the two never carry one location in a cycle). Reads, victims and partial writes get its

@@ -221,10 +221,15 @@ failures):
 
 Budgets and timing (Integration chapter, section "Synthesis results"): the request crossbar
 (44,712 cells against 40,000), the port front end (44,999 against 40,000, as merged) and the
-prefetcher (28,413 against 25,000) are over their cell budgets. The bank, first measured since
-the storage change on the tree of its split, maps to 183,411 cells against 120,000 and misses
-timing by 22.8 ps (125 endpoints, from the configuration input into the replay queue entries);
-no fix was attempted yet. The whole Gateway (`make synth`) passes the flow's check on flop
+prefetcher (28,413 against 25,000) are over their cell budgets. The bank's depths now follow the
+configuration, its line storage is on RAM macros from 1,024 bits on and the RAMs read in the
+cycle before their use have no hold register (bank chapter, section Depths): synthesized with
+its submodules kept (an upper bound of the flat count), Controller's bank went from 141,496 to
+101,916 cells (budget 60,000, missed) and Gateway's from 208,189 to 164,619 (budget
+120,000, missed); the configuration input is registered in the bank, so the path from it into
+the replay queue (-22.8 ps flat, -566.8 ps with the submodules kept) is gone (Controller
++73.0 ps; Gateway -442.3 ps with the submodules kept, now on the S2 decision path from the tag
+codewords into the replay queue, flat not re-measured). The whole Gateway (`make synth`) passes the flow's check on flop
 arrays but has not been synthesized to its end: one run was still mapping after 40 minutes,
 another was stopped by the machine's out-of-memory killer, so there is no whole-design cell
 count or slack.
