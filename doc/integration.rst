@@ -520,7 +520,8 @@ the last two depth corrections, which do not change Gateway's depths): ``perf_la
 cycles, ``perf_hit_bw`` and ``perf_write_bw`` 4.000 beats per cycle, ``perf_miss_bw`` 1.000
 and 0.979, ``perf_miss_latency`` 114.0 mean and 115 worst, ``perf_atomic`` 190 cycles,
 ``perf_dirty_miss_bw`` 0.991 and 1.000, all as before; ``stress`` seed 1 passes on the three
-presets.
+presets. On the final tree Controller's ``merge`` (257 reads served from the merge buffer, goal
+64) and ``smoke`` pass.
 
 Changes (each in the RTL; the cycle behaviour of the read-hit path is unchanged):
 
