@@ -221,7 +221,7 @@ module tb_axl_list_pf_window;
     fd = '0;
     foreach (rd_line[i]) begin
       if (rd_due[i] <= cyc && rd_sent[i] != 2'b11 && $urandom_range(99, 0) < 70) begin
-        flh = (rd_sent[i] == 2'b00) ? 1'($urandom_range(1, 0)) : !rd_sent[i][0];
+        flh = (rd_sent[i] == 2'b00) ? 1'($urandom_range(1, 0)) : !rd_sent[i][1];
         rd_sent[i][flh] = 1'b1;
         frh = 1'(rd_line[i] % 2);
         for (int x = 0; x < 4; x++) fd[64*x+:64] = lst[(8*rd_line[i]+4*flh+x)%MaxList];

@@ -403,7 +403,9 @@ module tb_axl_req_xbar;
           fail($sformatf(
                "wrr: port %0d weight %0d got %0d grants, expected about %0d",
                p,
-               weight_of(p),
+               weight_of(
+                 p
+               ),
                grants_phase[p],
                expect_n
                ));
@@ -446,7 +448,7 @@ module tb_axl_req_xbar;
       endcase
       for (int p = 0; p < NP; p++) begin
         if (p < AXL_MAX_PORTS) cfg_next.qos_weight[p] = 4'($urandom_range(0, 15));
-        send_pct[p]       = $urandom_range(30, 100);
+        send_pct[p] = $urandom_range(30, 100);
       end
       for (int b = 0; b < NB; b++) pop_pct[b] = $urandom_range(20, 100);
       run(1000);
