@@ -434,8 +434,8 @@ The window can be tested alone against an independent model of the rules above (
 
 ``AXL_LPF_POS_W`` = 19 (entry index), ``AXL_LPF_LEN_W`` = 16, ``AXL_LPF_DEPTH_W`` = 4,
 ``AXL_LPF_WIN`` = 8 (window entries), ``AXL_LPF_RING`` = 16. Rules the model checks: head,
-matches and counts of each cycle as in Replay; ``end_o`` when ``head >= E`` with ``E`` known (registered from the state: one cycle after the
-head update that reaches the end);
+matches and counts of each cycle as in Replay; ``end_o`` when ``head >= E`` with ``E`` known (from the head and marker registers and the
+length: in the cycle the head reaches the end);
 ``line_req_o`` names line ``n`` only while half ``n mod 2`` is free and ``n < len_i`` and no
 marker has been loaded; ``pf_la_o`` is always the line address of entry ``q`` under the issue
 rule; the counter pulses are those of the cycle before. ``start_i`` wins over every other input.

@@ -9,7 +9,7 @@
 //            the next list line while a half is free; takes list data a half line at a time.
 //            The prefetch pointer issues the entries h to h+depth-1.
 // Latency  : events at an edge update the head, the counters and the pointer at that edge
-//            (end_o one edge later);
+//            (end_o follows the head in the same cycle);
 //            evt_match_o is combinational from the events and the registers; a fill is in the
 //            window from the next cycle.
 // Handshake: line_req_o held until line_req_take_i (a ready: it acts only with the request);
@@ -89,7 +89,6 @@ module axl_list_pf_window
   logic [PosW-1:0]               marker_q;      // lowest V = 0 entry loaded (all ones: none)
   logic [PosW-1:0]               head_q;
   logic [PosW-1:0]               ptr_q;         // prefetch pointer, head <= ptr <= head + 8
-  logic                          end_q;
   logic [CntW-1:0]               match_cnt_q;
   logic [CntW-1:0]               nomatch_cnt_q;
   logic [AXL_LPF_SKIP_W-1:0]     skip_cnt_q;
@@ -289,7 +288,6 @@ module axl_list_pf_window
       marker_q      <= '1;
       head_q        <= '0;
       ptr_q         <= '0;
-      end_q         <= 1'b0;
       match_cnt_q   <= '0;
       nomatch_cnt_q <= '0;
       skip_cnt_q    <= '0;
@@ -300,7 +298,6 @@ module axl_list_pf_window
       marker_q      <= '1;
       head_q        <= start_pos_i;
       ptr_q         <= start_pos_i;
-      end_q         <= 1'b0;
       match_cnt_q   <= '0;
       nomatch_cnt_q <= '0;
       skip_cnt_q    <= '0;
@@ -318,7 +315,6 @@ module axl_list_pf_window
       marker_q      <= marker_d;
       head_q        <= head_d;
       ptr_q         <= ptr_d;
-      end_q         <= !rem[PosW] ? (rem == '0) : 1'b1;  // head at or past the end
       match_cnt_q   <= match_cnt;
       nomatch_cnt_q <= nomatch_cnt;
       skip_cnt_q    <= skip_cnt;
@@ -335,7 +331,8 @@ module axl_list_pf_window
   end
 
   assign head_o        = head_q;
-  assign end_o         = end_q;
+  // Head at or past the end: from the registers (head, marker) and the length
+  assign end_o         = rem[PosW] || (rem == '0);
   assign match_cnt_o   = match_cnt_q;
   assign nomatch_cnt_o = nomatch_cnt_q;
   assign skip_cnt_o    = skip_cnt_q;
