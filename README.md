@@ -227,7 +227,11 @@ and `bw_quota` pass, and `bw_limit` with the hard limit holds the limit (235.3 l
 against MAX 235) but fails its hitting-port figure (0.536 beats per cycle, target 0.85;
 `dv/tests/known_fail.txt`): the unregulated missing partition fills the MSHRs and its MSHR
 waits fill the replay queue, so hits wait for room (0.420 with the soft limit, without holds).
-The Gateway runs of these tests were not made on this revision. The bank testbench also runs
+On Controller `bw_limit` (hard), `bw_min` and `bw_quota` pass; `bw_limit` with the soft
+limit fails (120.7 lines a window against MAX 118, the test wants more than 5% above it): the
+demotion is strict priority, so beside a partition that always has a miss waiting for one of
+the four MSHRs the demoted partition gets almost nothing (`dv/tests/known_fail.txt`). The
+Gateway runs of these tests were not made on this revision. The bank testbench also runs
 with a random regulation state (`+bw_rand`, not in `make test`). Known limits
 of the design: an access to the same line as a miss held by its partition's hard limit waits
 behind it whatever its partition (same-line order), and a port that mixes partitions has the
