@@ -287,14 +287,16 @@ failures):
 Per-partition bandwidth regulation (next release; Bandwidth regulation chapter, registers 0x300
 to 0x3FF) is built and not yet listed as a feature: its tests have not all passed. Its unit
 testbench (`dv/unit/bw/tb_axl_bw_reg`, an independent model of the window, counts and
-decisions) passes at the three points; `bw_limit` (hard and soft limit), `bw_quota` and
-`rand_mixed` with `+BW_RAND=1` pass on the three presets (figures in "Measured results");
-`bw_min` fails on all three (above); these runs were made before the request crossbar's class
-priority was merged, and only the runs named in the test plan were repeated after it. The
-hitting-port figure of `bw_limit` is the Gateway one
-(1.000 beats per cycle there); on Midpoint the hitting port got 0.536 beats per cycle beside
-the held and the unregulated missing partition: the unregulated missing partition fills the
-MSHRs and its MSHR waits fill the replay queue, so hits wait for room. The bank testbench also runs
+decisions) passes at the three points; on Midpoint `bw_limit` with the soft limit, `bw_min`
+and `bw_quota` pass, and `bw_limit` with the hard limit holds the limit (235.3 lines a window
+against MAX 235) but fails its hitting-port figure (0.536 beats per cycle, target 0.85;
+`dv/tests/known_fail.txt`): the unregulated missing partition fills the MSHRs and its MSHR
+waits fill the replay queue, so hits wait for room (0.420 with the soft limit, without holds).
+On Controller `bw_limit` (hard), `bw_min` and `bw_quota` pass; `bw_limit` with the soft
+limit fails (120.7 lines a window against MAX 118, the test wants more than 5% above it): the
+demotion is strict priority, so beside a partition that always has a miss waiting for one of
+the four MSHRs the demoted partition gets almost nothing (`dv/tests/known_fail.txt`). The
+Gateway runs of these tests were not made on this revision. The bank testbench also runs
 with a random regulation state (`+bw_rand`, not in `make test`). Known limits
 of the design: an access to the same line as a miss held by its partition's hard limit waits
 behind it whatever its partition (same-line order), and a port that mixes partitions has the
