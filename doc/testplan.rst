@@ -725,12 +725,14 @@ Written from the Bandwidth regulation chapter and the Registers chapter, not fro
   the smaller of 0.9 beats a cycle (the miss bandwidth figure) and its banks' MSHRs over the
   miss time (memory latency plus 40 cycles); one port's share is its 32 reads over the miss
   time.
-* Run on this revision (``dv/run_tests.py`` with partial test lists, as ``make test`` runs
-  them): the unit testbench on all three presets, passing; ``bw_limit`` seeds 1 and 2,
-  ``bw_quota`` and ``rand_mixed`` seed 4 on all three presets and seed 5 on Controller and
-  Midpoint, passing (Midpoint's ``bw_limit`` seed 1 failed only on the hitting-port figure
-  before that figure was limited to Gateway); ``bw_min`` fails on all three presets (known
-  failures, README). A window's figures are in the test logs (``PERF`` lines).
+* Run (``dv/run_tests.py`` with partial test lists, as ``make test`` runs them): the unit
+  testbench on all three presets, passing; ``bw_limit`` seeds 1 and 2, ``bw_quota`` and
+  ``rand_mixed`` seed 4 on all three presets and seed 5 on Controller and Midpoint, passing
+  (Midpoint's ``bw_limit`` seed 1 failed only on the hitting-port figure before that figure was
+  limited to Gateway), all before the request crossbar's class priority was merged; ``bw_min``
+  failed then on all three. After it, ``bw_min`` and ``bw_limit`` seed 1 were rerun on Gateway
+  and Controller and pass; the rest was not rerun. The figures are in the test logs (``PERF``
+  lines) and the README.
 * Not covered: the priority of boosted and demoted partitions is measured only through its
   effect on lines per window (no test measures the S0 or manager arbitration order directly);
   maintenance and non-allocating write-backs charged to a held partition (never held) are

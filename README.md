@@ -179,7 +179,7 @@ seeds: 1, and 3 for the miss bandwidth as well; `.ci/run` on a clean clone):
 | 64 same-address AtomicLoad-adds, first to last completion | <= 252 cycles (one per 4) | 190 (resident line) | `make test` (`perf_atomic`) |
 | Bandwidth regulation, hard limit (MAX 231 lines per 4,096-cycle window), 100-cycle memory: limited partition's lines per window | within 5% of MAX | 231 to 233, mean 232.1 (7 windows) | `make test` (`bw_limit` seed 1) |
 | The same: unregulated partition beside it; a port hitting resident lines | >= 0.8 of a manager port's share (0.180 lines/cycle); >= 0.85 beats/cycle | 0.242 lines/cycle; 1.000 beats/cycle | `make test` (`bw_limit` seed 1) |
-| Bandwidth regulation, minimum (MIN 703 lines per window) against three ports of unregulated misses | >= 95% of MIN in every window | mean 509.7, 7 of 8 windows below (missed; 487.5 without MIN) | `make test` (`bw_min`) |
+| Bandwidth regulation, minimum (MIN 703 lines per window) against three ports of unregulated misses | >= 95% of MIN in every window | mean 768.4, no window below (487.5 without MIN) | `make test` (`bw_min`) |
 | MSHR quota per bank and partition: 0 (acts as 1), 4 and 12, 12 and 12, 15, 31 | never above the quota; reached where the quotas fit | never above (assertion and counters), reached in every bank | `make test` (`bw_quota`) |
 | Timing at 500 MHz, ASAP7, slow corner, before placement | no negative slack | unit by unit, see below | `make synth SYN_TOP=<unit>` |
 
@@ -215,12 +215,11 @@ failures):
   beside two hitting ports, target 0.9 (0.899 and 0.875 before the fill bypass): each missing
   port delivers about 0.89 beats per cycle, its 32 read trackers over about 143 cycles from AR
   to the last R beat of a line under this load. Two attempts made.
-- `bw_min` on every preset: a partition's minimum is not kept against the other ports'
-  unregulated misses. Gateway: MIN 703 lines per 4,096-cycle window, 509.7 reached on average
-  (7 of 8 windows below 95%; 487.5 without MIN). Midpoint: MIN 500 per 8,192 cycles, 387.9
-  (372 without MIN). Controller: MIN 352 per 16,384 cycles, 275.4 (275.0 without MIN). BOOST is set, but the boosted partition gets little more than its
-  share of the 16 MSHRs, which the unregulated misses take first come (the boost acts at S0
-  and at the manager port only).
+- `midpoint/bw_min/1`: a partition's minimum was not kept against two ports of unregulated
+  misses: MIN 500 lines per 8,192-cycle window, 387.9 reached on average (7 of 8 windows below
+  95%; 372 without MIN), measured before the request crossbar's class priority was merged and
+  not rerun since. With it, Gateway and Controller pass (768.4 against MIN 703, 453.3 against
+  352); before it they failed alike (509.7 and 275.4).
 - Longer seeds of `make coverage` (`dv/tests/testlist_long.txt`; of them only the Controller
   and Midpoint seeds were run on this revision, 21 of 23 passing): `controller/stress/6` and
   `controller/stress/7` miss the test's minimum of 4 clean-over-writes races (0 and 2 seen) on
@@ -233,9 +232,10 @@ Per-partition bandwidth regulation (next release; Bandwidth regulation chapter, 
 to 0x3FF) is built and not yet listed as a feature: its tests have not all passed. Its unit
 testbench (`dv/unit/bw/tb_axl_bw_reg`, an independent model of the window, counts and
 decisions) passes at the three points; `bw_limit` (hard and soft limit), `bw_quota` and
-`rand_mixed` with `+BW_RAND=1` pass on the three presets (figures in "Measured results");
-`bw_min` fails on all three (above); these runs were made before the request crossbar's class
-priority was merged, and only the runs named in the test plan were repeated after it. The
+`rand_mixed` with `+BW_RAND=1` pass on the three presets (figures in "Measured results"),
+measured before the request crossbar's class priority was merged; after it `bw_min` and
+`bw_limit` seed 1 were rerun on Gateway and Controller and pass; Midpoint's `bw_min` failed
+before it and was not rerun (above). The
 hitting-port figure of `bw_limit` is the Gateway one
 (1.000 beats per cycle there); on Midpoint the hitting port got 0.536 beats per cycle beside
 the held and the unregulated missing partition: the unregulated missing partition fills the
@@ -308,7 +308,7 @@ Weaknesses found by tests or by reasoning:
 - A soft-limited partition over its maximum (demoted) keeps its full share when the
   partitions compete for MSHRs: `bw_limit` with `+BW_SOFT=1` measured 276 against 275 lines per
   window for the unregulated partition on Controller, 536 against 543 on Midpoint, 925 against
-  950 on Gateway. Demotion
+  950 on Gateway (measured before the request crossbar's class priority; not rerun since). Demotion
   acts at S0 and the manager arbiters; MSHRs stay first come, so it gives the others no
   measurable preference when MSHRs, not the manager port, are the bottleneck.
 - Hits beside misses on Midpoint (no specification figure there): `bw_limit`'s hitting port got
