@@ -378,7 +378,7 @@ Weaknesses found by tests or by reasoning:
 - The unit `axl_clk_gate` is instantiated nowhere.
 - List prefetcher, not tested: a list write answered with an error (LPF_STATUS.WR_ERR): list
   writes complete in the cache (full-line write allocation), so no DRAM model error reaches
-  them. The random mixed test's list contexts (`+LPF_CTX`, seed 4) swap context 0's lists
+  them. The random mixed test's list contexts (`+LPF_CTX`, seed 6) swap context 0's lists
   after a fixed number of cycles; on Gateway and Midpoint the traffic had ended by then, so the
   restarted context recorded nothing and the swap under traffic is exercised on Controller
   only. `lpf_replay` and `lpf_perturb` print their window counters beside the sequence model of
