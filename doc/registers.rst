@@ -297,8 +297,11 @@ IRQ_CLEAR (0x128)
   [3:0] write 1 to clear the status bit.
 
 HIT_COUNT, MISS_COUNT, EVICT_COUNT (0x140-0x148)
-  [31:0] demand hits, demand misses and dirty evictions summed over the banks, wrapping. Any
-  write sets the counter to 0, whatever its data and PSTRB (events of that cycle still count).
+  [31:0] demand hits, demand misses and dirty evictions summed over the banks, wrapping. A
+  demand access that meets its line's refill in flight (a secondary access, answered from or
+  merged into the MSHR) counts as a miss, so every demand access counts once, as a hit or as a
+  miss. Any write sets the counter to 0, whatever its data and PSTRB (events of that cycle
+  still count).
 
 PF_ISSUED_COUNT, PF_USEFUL_COUNT, PF_LATE_COUNT, PF_DROP_COUNT (0x14C-0x158)
   [31:0] summed over the banks, wrapping; any write sets the counter to 0, whatever its data

@@ -266,6 +266,7 @@ module axl_bank_back
     .dem_miss_i     (s3_dec_i.evt_miss),
     .dem_pf_hit_i   (s3_dec_i.evt_pf_hit),
     .dem_pf_late_i  (pf_late_i),
+    .dem_sec_i      (s3_dec_i.tgt_add || s3_dec_i.tgt_merge || s3_dec_i.mshr_rsp),
     .dem_req_i      (s3_op_i.req),
     .pf_issued_i    (pf_issued_i),
     .evict_i        (s4_valid_i && s4_i.evict),

@@ -65,6 +65,7 @@ module axl_bank_status
   input  logic                      dem_miss_i,
   input  logic                      dem_pf_hit_i,
   input  logic                      dem_pf_late_i,  // met the MSHR of a prefetch (HIT_INFL)
+  input  logic                      dem_sec_i,      // performed at its line's MSHR: a miss
   input  axl_req_t                  dem_req_i,
   input  logic                      pf_issued_i,    // a prefetch allocated an MSHR (S3)
   input  logic                      evict_i,
@@ -176,10 +177,12 @@ module axl_bank_status
       err_valid_q    <= err_valid_d;
       pf_evt_valid_q <= dem_i && (dem_miss_i || dem_pf_hit_i || dem_pf_late_i);
       // The list prefetcher's internal requester reports nothing (its own list traffic).
-      dem_evt_valid_q <= dem_i && (dem_hit_i || dem_miss_i) &&
+      dem_evt_valid_q <= dem_i && (dem_hit_i || dem_miss_i || dem_sec_i) &&
                          (int'(dem_req_i.port) < int'(Cfg.num_ports));
       evt_hit_q      <= dem_i && dem_hit_i;
-      evt_miss_q     <= dem_i && dem_miss_i;
+      // A secondary access (its line has a refill in flight) counts as a miss; the stream
+      // prefetcher's event is unchanged (a miss event per primary miss only).
+      evt_miss_q     <= dem_i && (dem_miss_i || dem_sec_i);
       evt_evict_q    <= evict_i;
       evt_pf_issued_q <= pf_issued_i;
       evt_pf_useful_q <= dem_i && dem_pf_hit_i;
