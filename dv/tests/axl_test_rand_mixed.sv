@@ -28,9 +28,10 @@
 //            (unlimited, or an eighth to all of the cache's miss lines per window), MIN, hard
 //            or soft limit and MSHR quota (0 to 31), one of them changed every 300 to 3,000
 //            cycles until the traffic ends; now and then a partition is nearly starved (MAX 0,
-//            which acts as 1, hard) and its limit lifted within 2,000 cycles. The scoreboards check data only; the
-//            watchdog (four times longer) finds a hang. At the end the BW_CHARGED sum must
-//            equal the AR and AW handshakes of the DRAM models since the start.
+//            which acts as 1, hard) and its limit lifted within 2,000 cycles. The scoreboards
+//            check data only; the watchdog (four times longer) finds a hang. At the end the
+//            BW_CHARGED sum must equal the AR and AW handshakes of the DRAM models since the
+//            start.
 // Latency  : DRAM model latency 40 cycles.
 // Handshake: checks by the scoreboards and the final read-back.
 // -----------------------------------------------------------------------------------------------
