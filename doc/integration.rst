@@ -600,6 +600,19 @@ was stopped by the machine's out-of-memory killer after 59 minutes (its Yosys pr
 the machine shared with simulator builds), and the run started after it had not finished when
 this revision was closed. No whole-design cell count or slack is given.
 
+Two further runs on the tree at the start of the latest revision (before its prefetch
+admission, bank depth, list prefetcher and bandwidth regulation work was merged), Gateway,
+``SYN_CORES=2``, on the shared machine at a load of 15 to 40 (eight engineers' simulations, a
+layout and this synthesis): the flat synthesis (the flow's default) reached ABC's technology
+mapping of the flattened design after about 44 minutes, with Yosys at 3.5 GB and ABC at 1.2 GB,
+and was still in it 45 minutes later, when it was stopped; a hierarchical synthesis
+(``SYNTH_HIERARCHICAL=1`` in the environment, the flow's keep threshold of 1,000 gate
+equivalents on ASAP7) then mapped its kept modules one by one with ABC and had mapped 112 of them
+after 106 minutes (Yosys at 2.6 GB) when the revision was closed. Neither ended, so there is
+still no whole-design figure; the miss is listed in the README (Known issues) with this
+state. Midpoint, the fallback whole-design figure, was not synthesized: no slot on the machine
+was left for it.
+
 Layout (make pnr)
 -----------------
 
@@ -670,6 +683,31 @@ the netlist is missing) and:
 
 Layout results
 --------------
+
+Latest revision (Controller, the tree at its start; ``make pnr PNR_CORES=2`` with
+``PNR_UNITS`` given without ``axl_bank``, whose layout does not fit the machine; on the shared
+machine): the flow's synthesis of the whole top level gives 234,459 cells (above 40,000, so unit
+by unit). Figures printed by ``syn/pnr_report.py`` for the layouts that ended:
+
+====================  ======  =========  =====  ==========  ========  ======  ======  ========
+unit                  cells   area um2   util.  nets        DRC       setup   hold    time,
+                                                routed      viol.     WNS     WNS     memory
+====================  ======  =========  =====  ==========  ========  ======  ======  ========
+``axl_resp_xbar``     1,540   123.7      70.4%  1,719       0         +338.7  +51.3   51 min,
+                                                                                      2.0 GB
+``axl_mem_mgr``       2,642   336.0      46.6%  2,621       0         +651.1  +50.3   26 min,
+                                                                                      1.7 GB
+``axl_err_log``       1,690   180.3      47.6%  2,092       0         +715.9  +41.1   26 min,
+                                                                                      1.4 GB
+====================  ======  =========  =====  ==========  ========  ======  ======  ========
+
+Every net is routed, no router DRC violation, no violating endpoint and no slew, capacitance
+or fanout violation in the three. ``axl_part_ctrl_track`` was in detailed routing when the
+revision was closed; the other seven units were not started. ``make gls`` was started on the
+whole-Controller netlist of that synthesis and stopped during its Icarus build (2.4 GB) to
+keep the machine's memory for the simulations; it has not run.
+
+Earlier revisions:
 
 What was run (Controller, on the tree of this revision, on the shared machine; ``PNR_CORES=2``):
 

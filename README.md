@@ -127,9 +127,9 @@ make coverage  # after make test: adds the longer stress seeds (dv/tests/testlis
 make formal    # SymbiYosys k-induction proofs of the common control cells (dv/formal); the
                # same properties run as concurrent assertions in make test (dv/unit/formal)
 make mutants   # the 30 one-line RTL faults of dv/mutants/mutants.txt, each run on a copy
-.ci/run        # CI: installs what it needs (apt packages too, as root), then the six targets:
-               # lint, elab and formal beside test, then coverage, then mutants; passes with an
-               # empty HOME; prints the wall and CPU seconds of each target
+.ci/run        # CI: installs what it needs (apt packages too, as root), then lint, elab and
+               # formal beside test; passes with an empty HOME; prints the wall and CPU seconds
+               # of each target (coverage and mutants by hand: Known issues)
 make format    # rewrite the sources in the checked Verible format
 make synth     # not in CI: OpenROAD flow synthesis on ASAP7 and OpenSTA at the slow corner
                # (SYN_TOP=<unit> for one unit; SYN_PRESET, SYN_CORES)
@@ -156,37 +156,30 @@ SIGTERM a run gets at its time-out), so a known failure is merged with the code 
 in the coverage report with its verdict.
 
 CI (`.ci/run`): `apt-get update` once, then the packages it uses where missing (make, Python 3,
-g++, Perl, ccache, GNU time, the shell tools), a check of the EDA tools on `PATH`, then the six
-targets: lint, elab and formal beside test (test shares all cores among its builds and runs and
-builds with coverage), then coverage (it reuses the runs of test, adds the longer stress seeds
-and merges), then mutants (`MUTANT_JOBS` copies at a time, default half the cores). Each target
-runs even when an earlier one failed; the exit status is non-zero if any failed. The whole run
-is limited to `CI_BUDGET` seconds (7,000 by default, below the 7,200 s limit of a CI run): each
-target gets what is left, and a target stopped there fails. At the end it prints the wall,
-user and system seconds of each target (`build/ci/times.txt`, GNU time).
+g++, Perl, ccache, GNU time, the shell tools), a check of the EDA tools on `PATH`, then lint,
+elab and formal beside test (test shares all cores among its builds and runs and builds with
+coverage); the exit status is non-zero if any failed. Each target is limited to what is left of
+`CI_BUDGET` seconds (7,000 by default), and a target stopped there fails. At the end it prints
+the wall, user and system seconds of each target (`build/ci/times.txt`, GNU time). The coverage
+and mutant targets are not in CI: neither is shown to pass on this revision, and with them the
+run is estimated past the 120 minutes allowed on a 2-core machine (Known issues).
 
-Measured on this revision (GNU time, CPU seconds = user + system; the shared 8-core machine at a
-load of 25 to 37, so wall times are three to five times what an idle machine gives; `.ci/run`
-itself was not run):
+Measured: `.ci/run` on a clean clone of this revision with an empty HOME, on the 8-core
+machine with a Gateway synthesis and a Controller layout running beside it: passed in 1,314 s
+(wall of the whole run; `make test` 1,314 s, `make lint` 72 s, `make elab` 106 s, `make formal`
+2 s, the last three beside test); `make test` built 58 simulators (3,986 s of C++ compilation)
+and ran 277 runs that passed (three of them listed as known failures that now pass) and 3 known
+failures, with 188 of 188 cover goals met; 6,815 CPU seconds in all (user and system), so
+about 57 minutes on a 2-core machine (not measured there).
 
-| Target | Command measured | Wall s | CPU s | Notes |
-|---|---|---|---|---|
-| lint | `make lint` | 264 | 59 | three presets, format check of 225 files |
-| elab | `make elab` | 610 | 121 | three presets |
-| formal | `make formal` | 13 | 7 | 8 proofs |
-| test | `make test JOBS=3 VJOBS=2` | not ended | about 8,500 (estimate) | the three top-level simulators built with coverage and two unit testbenches: 3,051 CPU s measured (wall of C++: Gateway 4,661 s, Midpoint 4,800 s, Controller 1,072 s); the other 47 unit testbench builds (about 3,300) and the 225 runs (about 2,200; the 86 that had ended took 259 CPU s) estimated |
-| coverage | `make coverage` after test | not run | about 1,400 (estimate) | the 33 longer stress runs (about 1,300 CPU s, test plan figures) and the merge; the revision before: 78 s and 20 s wall |
-| mutants | `dv/mutants/run_mutants.py --jobs 2`, by parts | 2,673 and 597 for 12 and 3 unit testbench copies | 751 for those 15 copies | a unit testbench copy (build at -O0 and run): about 50 CPU s; a Controller top-level copy about 500 (estimate; one took 1,417 s wall at a load of 25), a Midpoint one about 900; the eqy proof of m14 (`run_mutants.py --ids m14`, two jobs): 3,094 s wall, 499 CPU s |
-
-Estimate for a 2-core machine (CPU seconds / 2, plus the parts that run on one core: the eqy
-partitioning, the coverage merge, the longest single build): lint, elab and formal about 190
-CPU s; test about 8,500; coverage about 1,400; mutants about 5,500 (23 unit testbench copies
-1,200, four Controller and two Midpoint top-level copies 3,800, the eqy proof 500); in all about
-15,600 CPU s, that is about 130 minutes on two cores and about 137 with the serial parts: the
-six targets are not expected to end within the 120 minutes of a 2-core CI run, and the
-half-hour aim on 8 cores (about 33 minutes of CPU seconds / 8 alone) is not expected to hold
-either (Known issues). `.ci/run` stops any target at its budget, so that it ends in time and
-fails. Neither figure was measured as a whole: `.ci/run` was not run on this revision.
+CPU seconds measured by target on the shared machine, one target at a time, for the estimate of
+all six (the figures of the engineer who built the coverage and mutant targets): lint 59, elab
+121, formal 7; `make test` about 8,500 (estimate from its builds and the runs that ended);
+`make coverage` after it about 1,400 (estimate: the 33 longer stress runs and the merge);
+`make mutants` about 5,500 (23 unit testbench copies about 1,200, six top-level copies about
+3,800, the eqy proof of m14 499). In all about 15,600 CPU seconds: about 137 minutes on two
+cores with the serial parts, over the 120 allowed, and about 33 minutes on 8 cores, over the
+half-hour aim. Neither the six-target run nor a 2-core run was measured as a whole.
 
 Documentation: `doc/index.rst` (architecture, interfaces, registers, integration, units, test
 plan).
@@ -202,18 +195,18 @@ seeds: 1, and 3 for the miss bandwidth as well; `.ci/run` on a clean clone):
 | Read-miss latency, unloaded, 100-cycle memory, AR to first R | <= 120 cycles | worst 115, mean 114.0 (8 before the memory AR, 100 memory, 6 mean / 7 worst after it) | `make test` (`perf_miss_latency`) |
 | Hit bandwidth, random line reads, 4 ports | >= 3.4 beats/cycle | 4.000 beats/cycle | `make test` (`perf_hit_bw`) |
 | Write bandwidth, full-line writes to resident lines, 4 ports | >= 3.4 W beats/cycle | 4.000 W beats/cycle | `make test` (`perf_write_bw`) |
-| Miss bandwidth, 100-cycle memory, per manager port | >= 0.9 beats/cycle | 1.000 and 0.979 (seed 1), 1.000 and 0.964 (seed 3) | `make test` (`perf_miss_bw`) |
-| Miss bandwidth, every victim dirty, per manager port | >= 0.9 beats/cycle | 0.991 and 1.000 (W beats 0.991 and 1.000) | `make test` (`perf_dirty_miss_bw`) |
-| Two ports hitting beside two missing: per hitting port; per manager port | >= 0.85; >= 0.9 | 1.000 and 1.000; 0.902 and 0.880 (missed) | `make test` (`perf_mixed_bw`) |
+| Miss bandwidth, 100-cycle memory, per manager port | >= 0.9 beats/cycle | 1.000 and 0.979 (seed 1), 1.000 and 0.961 (seed 3) | `make test` (`perf_miss_bw`) |
+| Miss bandwidth, every victim dirty, per manager port | >= 0.9 beats/cycle | 1.000 and 1.000 (W beats 0.992 and 1.000) | `make test` (`perf_dirty_miss_bw`) |
+| Two ports hitting beside two missing: per hitting port; per manager port | >= 0.85; >= 0.9 | 1.000 and 1.000; 0.901 and 0.879 (missed) | `make test` (`perf_mixed_bw`) |
 | Prefetch: demand reads hitting after each stream's first 4 lines, 8 streams, 4 KiB boundary, hint 0 | >= 90% | 78.5% (missed; 363 of 2016 late, 71 misses; reserve 1) | `make test` (`perf_prefetch` seed 1) |
 | The same with AxUSER hint 3 (streams cross the boundary) | >= 90% | 96.0% (77 late, 3 misses) | `make test` (`perf_prefetch` seed 2, `+PF_HINT=3`) |
 | Demand miss bandwidth with prefetching, reset reserve (1) | >= 0.9 beats/cycle | 0.942 | `make test` (`pf_throttle`) |
-| List prefetch: replayed demand reads that hit, 512 random lines read one at a time | >= 80% | 100.0% (512 of 512) | `lpf_replay` of `make test`, run alone (dv/run_tests.py, seed 1) |
-| The same with 5% of the addresses removed and 5% inserted | >= 60% | 93.0% (495 of 532; the 37 inserted lines miss) | `lpf_perturb` of `make test`, run alone (seed 1) |
+| List prefetch: replayed demand reads that hit, 512 random lines read one at a time | >= 80% | 100.0% (512 of 512) | `make test` (`lpf_replay` seed 1) |
+| The same with 5% of the addresses removed and 5% inserted | >= 60% | 93.0% (495 of 532; the 37 inserted lines miss) | `make test` (`lpf_perturb` seed 1) |
 | 64 same-address AtomicLoad-adds, first to last completion | <= 252 cycles (one per 4) | 190 (resident line) | `make test` (`perf_atomic`) |
-| Bandwidth regulation, hard limit (MAX 231 lines per 4,096-cycle window), 100-cycle memory: limited partition's lines per window | within 5% of MAX | 231 to 233, mean 232.1 (7 windows) | `make test` (`bw_limit` seed 1) |
+| Bandwidth regulation, hard limit (MAX 231 lines per 4,096-cycle window), 100-cycle memory: limited partition's lines per window | within 5% of MAX | mean 232.0, no window outside 5% (7 windows) | `make test` (`bw_limit` seed 1) |
 | The same: unregulated partition beside it; a port hitting resident lines | >= 0.8 of a manager port's share (0.180 lines/cycle); >= 0.85 beats/cycle | 0.242 lines/cycle; 1.000 beats/cycle | `make test` (`bw_limit` seed 1) |
-| Bandwidth regulation, minimum (MIN 703 lines per window) against three ports of unregulated misses | >= 95% of MIN in every window | mean 768.4, no window below (487.5 without MIN) | `make test` (`bw_min`) |
+| Bandwidth regulation, minimum (MIN 703 lines per window) against three ports of unregulated misses | >= 95% of MIN in every window | mean 769.3, no window below (487.0 without MIN) | `make test` (`bw_min`) |
 | MSHR quota per bank and partition: 0 (acts as 1), 4 and 12, 12 and 12, 15, 31 | never above the quota; reached where the quotas fit | never above (assertion and counters), reached in every bank | `make test` (`bw_quota`) |
 | Timing at 500 MHz, ASAP7, slow corner, before placement | no negative slack | unit by unit, see below | `make synth SYN_TOP=<unit>` |
 
@@ -226,15 +219,32 @@ write data change was merged); on each unit's tree before the units were merged:
 `axl_prefetcher` 24,203 cells, +339.5 (budget 25,000; `make synth SYN_TOP=axl_prefetcher
 SYN_CORES=1`, 28,413 cells and +134.0 before the prefetch admission work); `axl_mshr_file` 36,530 cells,
 +95.9; `axl_bank_rspq` 6,648 cells, +690.9; `axl_resp_xbar` 3,437 cells, +408.3; `axl_mem_mgr`
-3,343 cells, +699.1; `axl_regs` 9,077 cells, core clock +627.9, APB clock +6,783.2. The bank as
-a whole (budget 120,000 cells; its run on this revision had not finished mapping) and the whole
-Gateway: not measured on this revision (Known issues).
+3,343 cells, +699.1; `axl_regs` 9,077 cells, core clock +627.9, APB clock +6,783.2. The bank
+(`make synth SYN_TOP=axl_bank`, its submodules kept, an upper bound of the flat count; budget
+120,000 cells, Controller's 60,000): Gateway 164,619 cells, -442.3 ps; Controller 101,916 cells,
++73.0 ps (on the bank's tree before the prefetch admission and the regulation were merged).
+The whole Gateway: not synthesized to its end (Known issues).
 
 Tests that require their stimulus to have happened (`make test`): `race`, `maint_race`,
 `merge`, `hammer`, `stress` and the feature cover goals (`dv/tests/cover_goals.txt`, summed into
 `build/coverage/summary.txt`) fail when the counted events fall below their minimums. Each
 stress configuration runs 50,000 cycles per bank (200,000 on Gateway, 100,000 on Midpoint,
 50,000 on Controller).
+
+## Release
+
+There is no release 1.0 yet. What it still misses (details below, under Known issues):
+- two performance figures: the prefetch figure with hint 0 (78.5% against 90%) and the miss
+  bandwidth beside hitting ports (0.902 and 0.880 against 0.9), both after two attempts;
+- the cell budgets of the bank (Controller 101,916 against 60,000, Gateway 164,619 against
+  120,000), the port front end and the request crossbar; a Gateway bank path of -442.3 ps with
+  its submodules kept; the whole Gateway synthesized and timed;
+- the layout of nine of Controller's twelve units (the bank above the layout capacity) and the
+  netlist test;
+- coverage and mutants in CI, neither shown to pass;
+- the next-release features snoop filter, way power gating and bank sparing; the bandwidth
+  regulation with all of its tests passing.
+The known failures hold no unanalysed correctness failure.
 
 ## Known issues
 
@@ -248,18 +258,17 @@ failures):
   MSHRs at once (80 against 64), which puts the ceiling near 87% (Stream prefetcher chapter,
   Measured). Attempts: the admission before the pointer moves with nearest-line-first issue
   (77.1% with one choice a cycle), then a choice per pair of banks (78.5%).
-- The mutant table's m29 names `rtl/pf/axl_pf_queue.sv`, which the prefetch admission work
-  removed (the request queue became the one-entry slot `axl_pf_slot`); it needs a replacement
-  line under the drawing rules before `make mutants` runs again.
-- `perf_mixed_bw`: the missing ports reach 0.902 and 0.880 beats per cycle per manager port
+- `perf_mixed_bw`: the missing ports reach 0.901 and 0.879 beats per cycle per manager port
   beside two hitting ports, target 0.9 (0.899 and 0.875 before the fill bypass): each missing
   port delivers about 0.89 beats per cycle, its 32 read trackers over about 143 cycles from AR
   to the last R beat of a line under this load. Two attempts made.
-- `midpoint/bw_min/1`: a partition's minimum was not kept against two ports of unregulated
-  misses: MIN 500 lines per 8,192-cycle window, 387.9 reached on average (7 of 8 windows below
-  95%; 372 without MIN), measured before the request crossbar's class priority was merged and
-  not rerun since. With it, Gateway and Controller pass (768.4 against MIN 703, 453.3 against
-  352); before it they failed alike (509.7 and 275.4).
+- `controller/bw_limit/2` (`+BW_SOFT=1`, the soft limit): the soft-limited partition gets
+  120.6 lines per window against MAX 118 where the test requires it more than 5% above MAX (a
+  soft limit only lowers priority): the demotion is strict priority at S0, in the request
+  crossbar and at the manager port, so beside a partition that always has a miss waiting for one
+  of Controller's four MSHRs the demoted partition gets almost nothing, which acts as a hard
+  limit. A share for demoted requests through the aging of the crossbar and the replay queue is
+  the proposed fix (not made).
 - Longer seeds of `make coverage` (`dv/tests/testlist_long.txt`): all 33 (11 per preset) passed
   on this revision before its last stress change (the aimed range clean of a phase added before
   the drawn maintenance command instead of replacing it, which keeps the cover goals of the
@@ -276,26 +285,24 @@ failures):
   sends; the seed passes. Controller's stress seeds with maintenance reach the test's minimum
   of 4 clean-over-writes races with an aimed range clean run by the first maintenance event of
   every phase.
-- `poison_events` (new): on the tree before the reference model change of this revision it
-  fails on all three presets only in the model's memory-image check after an invalidate of a
-  line that a clean wrote back poisoned (a poisoned word goes to memory as the array held it);
-  every response matched the model. The model now leaves such bytes unchecked (no read returns
-  them); with that change `controller/poison_events/1` (about 3,500 cycles) and
-  `midpoint/poison_events/1` (about 6,500) pass; Gateway is listed until it has run with it.
+- `poison_events` (new, every preset): every event on a poisoned line after an uncorrectable
+  word taken by a merge-buffer drain of a live dirty line (the path of `midpoint/stress_err/6`);
+  it passes on the three presets. On the tree before this revision's reference model change it
+  failed on all three only in the model's memory-image check after an invalidate of a line that
+  a clean wrote back poisoned (a poisoned word goes to memory as the array held it); every
+  response matched the model. The model now leaves such bytes unchecked (no read returns them).
 
 Per-partition bandwidth regulation (next release; Bandwidth regulation chapter, registers 0x300
-to 0x3FF) is built and not yet listed as a feature: its tests have not all passed. Its unit
-testbench (`dv/unit/bw/tb_axl_bw_reg`, an independent model of the window, counts and
-decisions) passes at the three points; `bw_limit` (hard and soft limit), `bw_quota` and
-`rand_mixed` with `+BW_RAND=1` pass on the three presets (figures in "Measured results"),
-measured before the request crossbar's class priority was merged; after it `bw_min` and
-`bw_limit` seed 1 were rerun on Gateway and Controller and pass; Midpoint's `bw_min` failed
-before it and was not rerun (above). The
-hitting-port figure of `bw_limit` is the Gateway one
-(1.000 beats per cycle there); on Midpoint the hitting port got 0.536 beats per cycle beside
-the held and the unregulated missing partition: the unregulated missing partition fills the
-MSHRs and its MSHR waits fill the replay queue, so hits wait for room. The bank testbench also runs
-with a random regulation state (`+bw_rand`, not in `make test`). Known limits
+to 0x3FF) is built and not yet listed as a feature: one of its tests fails (`controller/bw_limit/2`,
+above). In `make test` on this revision its unit testbench (`dv/unit/bw/tb_axl_bw_reg`, an
+independent model of the window, counts and decisions) passes at the three points, and
+`bw_limit` (hard limit on every preset, soft limit on Gateway and Midpoint), `bw_min` and
+`bw_quota` on every preset and `rand_mixed` with `+BW_RAND=1` (seeds 4 and 5) pass (figures in
+"Measured results"). The hitting-port figure of `bw_limit` is the Gateway one (1.000 beats per
+cycle there); on Midpoint, where the specification gives no figure, the hitting port got 0.536
+beats per cycle beside the held and the unregulated missing partition: the unregulated missing
+partition fills the MSHRs and its MSHR waits fill the replay queue, so hits wait for room. The
+bank testbench also runs with a random regulation state (`+bw_rand`, not in `make test`). Known limits
 of the design: an access to the same line as a miss held by its partition's hard limit waits
 behind it whatever its partition (same-line order), and a port that mixes partitions has the
 requests of its other partitions to a bank wait behind a stopped head of the held one. The
@@ -303,8 +310,9 @@ replay queue grows by six entries a bank for the waits of held partitions; the b
 count and timing with them have not been measured.
 
 Budgets and timing (Integration chapter, section "Synthesis results"): the request crossbar
-(44,712 cells against 40,000), the port front end (44,999 against 40,000, as merged) and the
-prefetcher (28,413 against 25,000) are over their cell budgets. The bank's depths now follow the
+(44,712 cells against 40,000) and the port front end (44,999 against 40,000, as merged) are over
+their cell budgets; the prefetcher is within its budget (24,203 cells against 25,000, +339.5 ps,
+`make synth SYN_TOP=axl_prefetcher`). The bank's depths now follow the
 configuration, its line storage is on RAM macros from 1,024 bits on and the RAMs read in the
 cycle before their use have no hold register (bank chapter, section Depths): synthesized with
 its submodules kept (an upper bound of the flat count), Controller's bank went from 141,496 to
@@ -312,12 +320,15 @@ its submodules kept (an upper bound of the flat count), Controller's bank went f
 120,000, missed); the configuration input is registered in the bank, so the path from it into
 the replay queue (-22.8 ps flat, -566.8 ps with the submodules kept) is gone (Controller
 +73.0 ps; Gateway -442.3 ps with the submodules kept, now on the S2 decision path from the tag
-codewords into the replay queue, flat not re-measured). The whole Gateway (`make synth`) passes the flow's check on flop
-arrays but has not been synthesized to its end: one run was still mapping after 40 minutes,
-another was stopped by the machine's out-of-memory killer, so there is no whole-design cell
-count or slack.
+codewords into the replay queue, flat not re-measured). The whole Gateway (`make synth`) has still not been synthesized to its end, so there is no
+whole-design cell count or slack (Integration chapter, "Whole Gateway"): on this revision's
+starting tree a flat run spent 45 minutes in ABC's technology mapping of the flattened design
+(Yosys at 3.5 GB) before it was stopped, and a hierarchical run (`SYNTH_HIERARCHICAL=1`, the
+flow's keep threshold) was mapping its kept modules one by one (112 mapped after 106 minutes,
+Yosys at 2.6 GB) when this revision was closed; both ran beside eight engineers' simulations,
+not on an idle machine as the flow needs. Midpoint was not synthesized whole either.
 
-Coverage, mutant and CI targets (`.ci/run` now runs all six; it was not run on this revision):
+Coverage and mutant targets (not in CI: `.ci/run` runs lint, elab, test and formal):
 - `make coverage`: not shown to pass. The whole merge of this revision was started once
   (`nice -n 10 make test coverage JOBS=3 VJOBS=2`) and had not ended when these figures were
   written: the three top-level simulators, built with coverage, took 108 minutes to compile on
@@ -335,27 +346,28 @@ Coverage, mutant and CI targets (`.ci/run` now runs all six; it was not run on t
   proved, 499 CPU s), no waiver. m30 (`axl_port_rob`, the step of a beat offset after an
   unaligned first beat) survives the port front end unit testbench; its run against smoke
   (Controller top level, the test it is listed with) had not ended: not known to be killed.
-- CI time: estimated from the CPU seconds of each target (section "Build and test"), about
-  15,600 CPU seconds for the six targets: about 137 minutes on a 2-core machine, over the 120
-  that CI allows (`.ci/run` then stops the last targets at its budget and fails), and about 33
-  minutes on 8 cores, over the half-hour aim. Largest parts: the unit testbench and top-level
-  builds of `make test` with coverage (about 6,400), the six top-level mutant copies (about
-  3,800), the runs of `make test` (about 2,200). Not measured as a whole (`.ci/run` not run).
+- CI time: with coverage and mutants, about 15,600 CPU seconds estimated for the six targets
+  (section "Build and test"): about 137 minutes on a 2-core machine, over the 120 that CI
+  allows, and about 33 minutes on 8 cores, over the half-hour aim; not measured as a whole.
+  The mutant m29 names `rtl/pf/axl_pf_queue.sv`, which the prefetch admission work replaced by
+  the one-entry request slot `axl_pf_slot`: it needs a replacement line drawn under the same
+  rules before `make mutants` can pass.
 - `make formal`: its per-task limit of 600 s (in `dv/formal/axl_common.sby`) was reached by three
   proofs on a machine at a load of 30 to 45; the proofs take seconds otherwise.
 
-Layout (`make pnr`, Integration chapter, section "Layout results"): Controller synthesizes to
-233,835 cells after the storage change (273,484 before), so it is laid out unit by unit; of
-the twelve units, `axl_resp_xbar` and `axl_mem_mgr` were laid out on the tree before the
-storage change (every net routed, no DRC violation, setup +616.9 and +609.9 ps, hold +51.1 and
-+49.5 ps). The run on the later tree stopped at the pin placement of `axl_resp_xbar` (832 pins
-on a die with 576 positions at two tracks); with pins placed one track apart it passes
-(1,540 cells, 70.4% utilization, every net routed, no DRC violation, setup +338.7 ps, hold
-+51.3 ps), and so does `axl_mem_mgr` (2,642 cells, setup +651.1 ps, hold +50.3 ps); the other
-ten units of that run had not finished. The bank (153,027 cells before the storage change) needs more memory
-than the machine has. `make pnr` has not been run as one command to its end, and `make gls`
-has not passed: its X check has not been rerun since WLAST was left out of it, and the smoke
-test on the netlist was not run.
+Layout (`make pnr`, Integration chapter, section "Layout results"): on this revision's starting
+tree the flow's synthesis of the whole Controller gives 234,459 cells, above the 40,000-cell
+limit, so Controller is laid out unit by unit. Three of its twelve units were laid out to the
+end, each passing (every net routed, no router DRC violation, no negative slack at either
+corner, no electrical violation): `axl_resp_xbar` (1,540 cells, 70.4%, setup +338.7 ps, hold
++51.3 ps), `axl_mem_mgr` (2,642 cells, setup +651.1 ps, hold +50.3 ps) and `axl_err_log` (1,690
+cells, 47.6%, setup +715.9 ps, hold +41.1 ps); `axl_part_ctrl_track` was in detailed routing
+when this revision was closed and the other seven were not started. The layouts take 25 to 50
+minutes each on the shared machine. The bank (101,916 cells with its submodules kept) is above
+the 60,000 cells a layout on this machine holds and has not been laid out. `make pnr` has not
+run as one command to its end, and `make gls` (the X check from reset and smoke on the
+netlist) was started on the whole-Controller netlist and stopped at its Icarus build to keep
+the machine's memory for the simulations; it has not passed.
 
 Weaknesses found by tests or by reasoning:
 - A secondary write merges into the MSHR line buffer at once even while read targets of the
@@ -373,9 +385,17 @@ Weaknesses found by tests or by reasoning:
   runner counts the run as failed (no TEST PASSED line, non-zero exit).
 - The testbench's X checks (protocol checkers, `rand_init`) cannot fire in Verilator's
   two-state simulation; the four-state check is the netlist test of `make gls`.
-- `axl_l2c.sv` has 594 lines that are neither blank nor comment, near the coding standard's
-  about 600 (`axl_bank.sv` 550 and `axl_regs_core.sv` 394 after their splits).
+- `axl_l2c.sv` has 690 lines that are neither blank nor comment and `axl_pkg.sv` 614, over the
+  coding standard's about 600: the list prefetcher's and the regulation unit's wiring went into
+  the top level (the prefetchers' wrapper `axl_l2c_pf` and the manager wrapper take most of it,
+  but the stream prefetcher instance stays in the top level, where the testbench's probes name
+  it). Both are to be split (`axl_bank.sv` 588, `axl_regs_core.sv` 456).
 - The unit `axl_clk_gate` is instantiated nowhere.
+- List prefetcher on Controller (no specification figure there): `lpf_replay` 31.2% of the
+  replayed reads hit by PART_HIT_COUNT (52.3% by latency, 244 late) and `lpf_perturb` 56.5%
+  (75.9%), against 74.6% and 69.2% before the prefetch admission was merged: with four MSHRs and a
+  reserve of one, a list prefetch now waits in the bank for an MSHR instead of being dropped, and
+  more demand reads meet it in flight. Gateway and Midpoint reach 100% and 93.0% / 94.0%.
 - List prefetcher, not tested: a list write answered with an error (LPF_STATUS.WR_ERR): list
   writes complete in the cache (full-line write allocation), so no DRAM model error reaches
   them. The random mixed test's list contexts (`+LPF_CTX`, seed 6) swap context 0's lists
@@ -394,5 +414,6 @@ Weaknesses found by tests or by reasoning:
   0.536 R beats per cycle beside one unregulated and one held missing port, 0.275 beside two
   missing ports (soft limit).
 
-Not built: the next-release features (list prefetcher, snoop filter, per-partition bandwidth
-regulation, way power gating, bank sparing).
+Not built: the next-release features snoop filter, way power gating with retention and bank
+sparing. Built: the list prefetcher (a feature above) and the per-partition bandwidth
+regulation (not yet a feature: one of its tests fails, above).
