@@ -602,7 +602,7 @@ this revision was closed. No whole-design cell count or slack is given.
 
 Two further runs on the tree at the start of the latest revision (before its prefetch
 admission, bank depth, list prefetcher and bandwidth regulation work was merged), Gateway,
-``SYN_CORES=2``, on the shared machine at a load of 15 to 40 (eight engineers' simulations, a
+``SYN_CORES=2``, on the shared machine at a load of 15 to 40 (many other simulations, a
 layout and this synthesis): the flat synthesis (the flow's default) reached ABC's technology
 mapping of the flattened design after about 44 minutes, with Yosys at 3.5 GB and ABC at 1.2 GB,
 and was still in it 45 minutes later, when it was stopped; a hierarchical synthesis
@@ -689,21 +689,25 @@ Latest revision (Controller, the tree at its start; ``make pnr PNR_CORES=2`` wit
 machine): the flow's synthesis of the whole top level gives 234,459 cells (above 40,000, so unit
 by unit). Figures printed by ``syn/pnr_report.py`` for the layouts that ended:
 
-====================  ======  =========  =====  ==========  ========  ======  ======  ========
-unit                  cells   area um2   util.  nets        DRC       setup   hold    time,
-                                                routed      viol.     WNS     WNS     memory
-====================  ======  =========  =====  ==========  ========  ======  ======  ========
-``axl_resp_xbar``     1,540   123.7      70.4%  1,719       0         +338.7  +51.3   51 min,
-                                                                                      2.0 GB
-``axl_mem_mgr``       2,642   336.0      46.6%  2,621       0         +651.1  +50.3   26 min,
-                                                                                      1.7 GB
-``axl_err_log``       1,690   180.3      47.6%  2,092       0         +715.9  +41.1   26 min,
-                                                                                      1.4 GB
-====================  ======  =========  =====  ==========  ========  ======  ======  ========
+========================  ======  =========  =====  ==========  ========  ======  ======  ========
+unit                      cells   area um2   util.  nets        DRC       setup   hold    time,
+                                                    routed      viol.     WNS     WNS     memory
+========================  ======  =========  =====  ==========  ========  ======  ======  ========
+``axl_resp_xbar``         1,540   123.7      70.4%  1,719       0         +338.7  +51.3   51 min,
+                                                                                          2.0 GB
+``axl_mem_mgr``           2,642   336.0      46.6%  2,621       0         +651.1  +50.3   26 min,
+                                                                                          1.7 GB
+``axl_err_log``           1,690   180.3      47.6%  2,092       0         +715.9  +41.1   26 min,
+                                                                                          1.4 GB
+``axl_part_ctrl_track``   6,488   796.8      42.5%  6,814       0         +332.2  +45.0   59 min,
+                                                                                          4.6 GB
+``axl_part_ctrl``         507     48.6       43.1%  452         0         +953.1  +37.1   3 min,
+                                                                                          1.2 GB
+========================  ======  =========  =====  ==========  ========  ======  ======  ========
 
 Every net is routed, no router DRC violation, no violating endpoint and no slew, capacitance
-or fanout violation in the three. ``axl_part_ctrl_track`` was in detailed routing when the
-revision was closed; the other seven units were not started. ``make gls`` was started on the
+or fanout violation in the five. ``axl_scrubber`` was being laid out when the revision was
+closed; the other five units were not started. ``make gls`` was started on the
 whole-Controller netlist of that synthesis and stopped during its Icarus build (2.4 GB) to
 keep the machine's memory for the simulations; it has not run.
 
@@ -738,15 +742,15 @@ What was run (Controller, on the tree of this revision, on the shared machine; `
   is of the earlier tree.
 * Unit layouts, one at a time (figures printed by ``make pnr-report``):
 
-====================  ======  =========  =====  ==========  ========  =====  ========  ========
-unit                  cells   area um2   util.  nets        DRC       setup  hold      time,
-                                                routed      viol.     WNS    WNS       memory
-====================  ======  =========  =====  ==========  ========  =====  ========  ========
-``axl_resp_xbar``     2,848   390.3      48.4%  2,840       0         +616.9 +51.1     64 min,
-                                                                                       1.7 GB
-``axl_mem_mgr``       2,711   345.9      46.2%  2,686       0         +609.9 +49.5     63 min,
-                                                                                       1.6 GB
-====================  ======  =========  =====  ==========  ========  =====  ========  ========
+====================  ======  =========  =====  ==========  ========  ======  ========  ========
+unit                  cells   area um2   util.  nets        DRC       setup   hold      time,
+                                                routed      viol.     WNS     WNS       memory
+====================  ======  =========  =====  ==========  ========  ======  ========  ========
+``axl_resp_xbar``     2,848   390.3      48.4%  2,840       0         +616.9  +51.1     64 min,
+                                                                                        1.7 GB
+``axl_mem_mgr``       2,711   345.9      46.2%  2,686       0         +609.9  +49.5     63 min,
+                                                                                        1.6 GB
+====================  ======  =========  =====  ==========  ========  ======  ========  ========
 
 Slack is in picoseconds, the worst over both corners: for ``axl_resp_xbar`` the worst setup
 path is at the slow corner (``bank_rdata_i`` to ``bank_rdata_ready_o``, input to output of the

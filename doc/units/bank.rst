@@ -256,8 +256,11 @@ Each demand access met in an MSHR allocated by a prefetch reports ``AXL_PF_EVT_H
 prefetcher and pulses ``evt_pf_late_o`` once, at S3 of the pass that records, merges or answers
 it; such a line is filled without ``prefetched``. ``evt_pf_issued_o`` pulses for a prefetch
 allocation, ``evt_pf_useful_o`` for the first demand hit on a prefetched line. A secondary access
-counts as neither a hit nor a miss in ``evt_hit_o``/``evt_miss_o`` (its line's miss was counted
-once, at the allocation).
+(recorded as a target, merged into the MSHR line buffer or answered from it) counts as a miss in
+``evt_miss_o`` and is reported on the demand event ``dem_evt_o`` as a miss, so every demand access
+counts once, as a hit or as a miss; the stream prefetcher's event of a secondary access is only
+the ``AXL_PF_EVT_HIT_INFL`` above (none on a demand MSHR).
+
 * Prefetch: a read with no target; a hit is dropped; a miss allocates only while free MSHRs
   (minus an allocation in S3) exceed ``pf_mshr_reserve`` and an allowed way (and an eviction
   entry for a dirty victim) exists, else it is dropped; it never replays.

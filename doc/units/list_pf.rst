@@ -258,27 +258,27 @@ a context that is not configured, and 0x280 to 0x2FF, answer PSLVERR. Access as 
 chapter: RW read and write with byte strobes, RO read only (a write answers PSLVERR), RWC any
 write clears to 0 (events of that cycle still count).
 
-======= ================ ====== ============= ==================================================
-offset  name             access reset         fields
-======= ================ ====== ============= ==================================================
-+0x00   LPF_CTRL         RW     0x00000400    [1:0] MODE; [2] PAUSE; [3] RESUME (read 0);
-                                              [11:8] DEPTH (0 to 8); [14:12] PART
-+0x04   LPF_FILTER       RW     see text      [3:0] PORT_MASK; [15:8] PART_MASK
-+0x08   LPF_REC_BASE_LO  RW     0x00000000    [31:6] record list base PA[31:6]; [5:0] 0
-+0x0C   LPF_REC_BASE_HI  RW     0x00000000    [7:0] record list base PA[39:32]
-+0x10   LPF_REC_LEN      RW     0x00000000    [15:0] record list length, lines
-+0x14   LPF_PLAY_BASE_LO RW     0x00000000    [31:6] play list base PA[31:6]; [5:0] 0
-+0x18   LPF_PLAY_BASE_HI RW     0x00000000    [7:0] play list base PA[39:32]
-+0x1C   LPF_PLAY_LEN     RW     0x00000000    [15:0] play list length, lines
-+0x20   LPF_STATUS       RO     0x00000000    see text
-+0x24   LPF_REC_POS      RW     0x00000000    [18:0] record position, entries
-+0x28   LPF_PLAY_POS     RW     0x00000000    [18:0] replay head, entries
-+0x2C   LPF_MATCH_COUNT  RWC    0x00000000    [31:0] events that matched
-+0x30   LPF_NOMATCH_COUNT RWC   0x00000000    [31:0] events that matched nothing
-+0x34   LPF_SKIP_COUNT   RWC    0x00000000    [31:0] entries skipped
-+0x38   LPF_ISSUE_COUNT  RWC    0x00000000    [31:0] prefetches taken by a bank
-+0x3C   LPF_DROP_COUNT   RWC    0x00000000    [31:0] record entries dropped
-======= ================ ====== ============= ==================================================
+======= ================= ====== ============= ==================================================
+offset  name              access reset         fields
+======= ================= ====== ============= ==================================================
++0x00   LPF_CTRL          RW     0x00000400    [1:0] MODE; [2] PAUSE; [3] RESUME (read 0);
+                                               [11:8] DEPTH (0 to 8); [14:12] PART
++0x04   LPF_FILTER        RW     see text      [3:0] PORT_MASK; [15:8] PART_MASK
++0x08   LPF_REC_BASE_LO   RW     0x00000000    [31:6] record list base PA[31:6]; [5:0] 0
++0x0C   LPF_REC_BASE_HI   RW     0x00000000    [7:0] record list base PA[39:32]
++0x10   LPF_REC_LEN       RW     0x00000000    [15:0] record list length, lines
++0x14   LPF_PLAY_BASE_LO  RW     0x00000000    [31:6] play list base PA[31:6]; [5:0] 0
++0x18   LPF_PLAY_BASE_HI  RW     0x00000000    [7:0] play list base PA[39:32]
++0x1C   LPF_PLAY_LEN      RW     0x00000000    [15:0] play list length, lines
++0x20   LPF_STATUS        RO     0x00000000    see text
++0x24   LPF_REC_POS       RW     0x00000000    [18:0] record position, entries
++0x28   LPF_PLAY_POS      RW     0x00000000    [18:0] replay head, entries
++0x2C   LPF_MATCH_COUNT   RWC    0x00000000    [31:0] events that matched
++0x30   LPF_NOMATCH_COUNT RWC    0x00000000    [31:0] events that matched nothing
++0x34   LPF_SKIP_COUNT    RWC    0x00000000    [31:0] entries skipped
++0x38   LPF_ISSUE_COUNT   RWC    0x00000000    [31:0] prefetches taken by a bank
++0x3C   LPF_DROP_COUNT    RWC    0x00000000    [31:0] record entries dropped
+======= ================= ====== ============= ==================================================
 
 LPF_CTRL: MODE as above (start, stop, refusals). PAUSE as above. RESUME is write-only (reads
 0): in the write that starts a replay, keep ``PLAY_POS``. DEPTH: entries prefetched after a

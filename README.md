@@ -173,7 +173,7 @@ failures, with 188 of 188 cover goals met; 6,815 CPU seconds in all (user and sy
 about 57 minutes on a 2-core machine (not measured there).
 
 CPU seconds measured by target on the shared machine, one target at a time, for the estimate of
-all six (the figures of the engineer who built the coverage and mutant targets): lint 59, elab
+all six (measured target by target on the tree of the coverage and mutant work): lint 59, elab
 121, formal 7; `make test` about 8,500 (estimate from its builds and the runs that ended);
 `make coverage` after it about 1,400 (estimate: the 33 longer stress runs and the merge);
 `make mutants` about 5,500 (23 unit testbench copies about 1,200, six top-level copies about
@@ -239,7 +239,7 @@ There is no release 1.0 yet. What it still misses (details below, under Known is
 - the cell budgets of the bank (Controller 101,916 against 60,000, Gateway 164,619 against
   120,000), the port front end and the request crossbar; a Gateway bank path of -442.3 ps with
   its submodules kept; the whole Gateway synthesized and timed;
-- the layout of nine of Controller's twelve units (the bank above the layout capacity) and the
+- the layout of seven of Controller's twelve units (the bank above the layout capacity) and the
   netlist test;
 - coverage and mutants in CI, neither shown to pass;
 - the next-release features snoop filter, way power gating and bank sparing; the bandwidth
@@ -325,7 +325,7 @@ whole-design cell count or slack (Integration chapter, "Whole Gateway"): on this
 starting tree a flat run spent 45 minutes in ABC's technology mapping of the flattened design
 (Yosys at 3.5 GB) before it was stopped, and a hierarchical run (`SYNTH_HIERARCHICAL=1`, the
 flow's keep threshold) was mapping its kept modules one by one (112 mapped after 106 minutes,
-Yosys at 2.6 GB) when this revision was closed; both ran beside eight engineers' simulations,
+Yosys at 2.6 GB) when this revision was closed; both ran beside many other simulations,
 not on an idle machine as the flow needs. Midpoint was not synthesized whole either.
 
 Coverage and mutant targets (not in CI: `.ci/run` runs lint, elab, test and formal):
@@ -357,12 +357,14 @@ Coverage and mutant targets (not in CI: `.ci/run` runs lint, elab, test and form
 
 Layout (`make pnr`, Integration chapter, section "Layout results"): on this revision's starting
 tree the flow's synthesis of the whole Controller gives 234,459 cells, above the 40,000-cell
-limit, so Controller is laid out unit by unit. Three of its twelve units were laid out to the
+limit, so Controller is laid out unit by unit. Five of its twelve units were laid out to the
 end, each passing (every net routed, no router DRC violation, no negative slack at either
 corner, no electrical violation): `axl_resp_xbar` (1,540 cells, 70.4%, setup +338.7 ps, hold
-+51.3 ps), `axl_mem_mgr` (2,642 cells, setup +651.1 ps, hold +50.3 ps) and `axl_err_log` (1,690
-cells, 47.6%, setup +715.9 ps, hold +41.1 ps); `axl_part_ctrl_track` was in detailed routing
-when this revision was closed and the other seven were not started. The layouts take 25 to 50
++51.3 ps), `axl_mem_mgr` (2,642 cells, setup +651.1 ps, hold +50.3 ps), `axl_err_log` (1,690
+cells, 47.6%, setup +715.9 ps, hold +41.1 ps), `axl_part_ctrl_track` (6,488 cells, 42.5%, setup
++332.2 ps, hold +45.0 ps) and `axl_part_ctrl` (507 cells, setup +953.1 ps, hold +37.1 ps);
+`axl_scrubber` was being laid out when this revision was closed and the other five were not
+started. The layouts took 3 to 60
 minutes each on the shared machine. The bank (101,916 cells with its submodules kept) is above
 the 60,000 cells a layout on this machine holds and has not been laid out. `make pnr` has not
 run as one command to its end, and `make gls` (the X check from reset and smoke on the
