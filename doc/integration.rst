@@ -607,11 +607,13 @@ layout and this synthesis): the flat synthesis (the flow's default) reached ABC'
 mapping of the flattened design after about 44 minutes, with Yosys at 3.5 GB and ABC at 1.2 GB,
 and was still in it 45 minutes later, when it was stopped; a hierarchical synthesis
 (``SYNTH_HIERARCHICAL=1`` in the environment, the flow's keep threshold of 1,000 gate
-equivalents on ASAP7) then mapped its kept modules one by one with ABC and had mapped 112 of them
-after 106 minutes (Yosys at 2.6 GB) when the revision was closed. Neither ended, so there is
-still no whole-design figure; the miss is listed in the README (Known issues) with this
-state. Midpoint, the fallback whole-design figure, was not synthesized: no slot on the machine
-was left for it.
+equivalents on ASAP7) then ran to its end: ABC mapped the 267 kept modules one by one in
+3,890 s, and the synthesis took 1 hour 59 minutes in all (3,221 CPU seconds, peak 2.7 GB). The
+netlist has 1,138,052 cells, with an area of 629,303 um2 RAM macros included
+(``reports/.../synth_stat.txt`` of the flow). The timing run on it (``syn/sta.tcl``, OpenSTA at
+the slow corner after the flow's buffer removal) had not ended when the revision was closed, so
+the whole-design slack is still not measured; the netlist is of the tree before the revision's
+RTL changes were merged. Midpoint, the fallback whole-design figure, was not synthesized.
 
 Layout (make pnr)
 -----------------
