@@ -611,9 +611,14 @@ equivalents on ASAP7) then ran to its end: ABC mapped the 267 kept modules one b
 3,890 s, and the synthesis took 1 hour 59 minutes in all (3,221 CPU seconds, peak 2.7 GB). The
 netlist has 1,138,052 cells, with an area of 629,303 um2 RAM macros included
 (``reports/.../synth_stat.txt`` of the flow). The timing run on it (``syn/sta.tcl``, OpenSTA at
-the slow corner after the flow's buffer removal) had not ended when the revision was closed, so
-the whole-design slack is still not measured; the netlist is of the tree before the revision's
-RTL changes were merged. Midpoint, the fallback whole-design figure, was not synthesized.
+the slow corner after the flow's buffer removal, 116,085 buffers removed and 150,919 inserted by
+the electrical repair) gives a worst setup slack of -350.2 ps on the core clock with 11,890
+violating endpoints, all on the bank's S2 decision path: from the registered tag codewords of
+S2 (``u_front.u_s2.s2_tag_q``) through the SECDED check, the compare and the decision into the
+replay queue's predecessor matrix (``u_front.u_s0.u_rq.pred_q``) and the exclusive table's line
+registers; the APB clock has +6,785.2 ps. The netlist is of the tree before the revision's RTL
+changes were merged; the bank's own synthesis on the merged tree shows the same path at -442.3
+ps with its submodules kept. The path is not fixed on this revision. Midpoint, the fallback whole-design figure, was not synthesized.
 
 Layout (make pnr)
 -----------------

@@ -223,8 +223,8 @@ SYN_CORES=1`, 28,413 cells and +134.0 before the prefetch admission work); `axl_
 (`make synth SYN_TOP=axl_bank`, its submodules kept, an upper bound of the flat count; budget
 120,000 cells, Controller's 60,000): Gateway 164,619 cells, -442.3 ps; Controller 101,916 cells,
 +73.0 ps (on the bank's tree before the prefetch admission and the regulation were merged).
-The whole Gateway, hierarchical, on this revision's starting tree: 1,138,052 cells; its slack
-not measured (Known issues).
+The whole Gateway, hierarchical, on this revision's starting tree: 1,138,052 cells, -350.2 ps
+(11,890 endpoints, the bank's S2 decision path; Known issues).
 
 Tests that require their stimulus to have happened (`make test`): `race`, `maint_race`,
 `merge`, `hammer`, `stress` and the feature cover goals (`dv/tests/cover_goals.txt`, summed into
@@ -239,8 +239,8 @@ There is no release 1.0 yet. What it still misses (details below, under Known is
   bandwidth beside hitting ports (0.902 and 0.880 against 0.9), both after two attempts;
 - the cell budgets of the bank (Controller 101,916 against 60,000, Gateway 164,619 against
   120,000), the port front end and the request crossbar; a Gateway bank path of -442.3 ps with
-  its submodules kept; the whole Gateway timed (it is synthesized, on this revision's starting
-  tree);
+  its submodules kept; the whole Gateway's -350.2 ps (synthesized and timed on this
+  revision's starting tree, the bank's S2 decision path);
 - the layout of seven of Controller's twelve units (the bank above the layout capacity) and the
   netlist test;
 - coverage and mutants in CI, neither shown to pass;
@@ -328,9 +328,11 @@ prefetch admission, bank depth, list prefetcher and regulation work): 1,138,052 
 629,303 um2 with the RAM macros, in 2 hours (3,221 CPU seconds, Yosys at 2.7 GB, ABC's mapping
 of the 267 kept modules 3,890 s), beside many other simulations, not on an idle machine. A flat
 run before it spent 45 minutes in ABC's mapping of the flattened design (Yosys at 3.5 GB) and
-was stopped. The timing run on that netlist (OpenSTA, slow corner) had not ended when this
-revision was closed, so there is no whole-design slack (Integration chapter, "Whole
-Gateway").
+was stopped. Timed by `make synth` (OpenSTA, slow corner, before placement): worst setup
+slack -350.2 ps on the core clock, 11,890 violating endpoints, all on the bank's S2 decision
+path from the registered tag codewords into the replay queue's entry matrix and the exclusive
+table (the path the bank's own run shows at -442.3 ps on the merged tree); APB clock +6,785.2
+ps (Integration chapter, "Whole Gateway"). Not fixed on this revision.
 
 Coverage and mutant targets (not in CI: `.ci/run` runs lint, elab, test and formal):
 - `make coverage`: not shown to pass. The whole merge of this revision was started once
