@@ -310,10 +310,10 @@ GLS_TEST     ?= smoke
 GLS_SEED     ?= 1
 GLS_TIMEOUT  ?= 7200
 GLS_WORK      = $(abspath $(BUILD))/gls/$(GLS_PRESET)
-# Requester and manager ports of the preset, for the X check's port widths
-GLS_PORTS_gateway    := 4 2
-GLS_PORTS_controller := 2 1
-GLS_PORTS_midpoint   := 3 1
+# Requester ports, manager ports and ways of the preset, for the X check's port widths
+GLS_PORTS_gateway    := 4 2 16
+GLS_PORTS_controller := 2 1 4
+GLS_PORTS_midpoint   := 3 1 8
 GLS_SYNTH     = $(call FLOW_RUN,$(TOP),$(GLS_PRESET))
 
 .PHONY: gls
@@ -342,7 +342,7 @@ gls:
 	@echo "gls: reset X check on the netlist (Icarus), log $(GLS_WORK)/xcheck.log"
 	@set -- $(GLS_PORTS_$(GLS_PRESET)); \
 	iverilog -g2012 -o $(GLS_WORK)/xcheck.vvp -s axl_gls_xcheck \
-	  -Paxl_gls_xcheck.NumPorts=$$1 -Paxl_gls_xcheck.NumMports=$$2 \
+	  -Paxl_gls_xcheck.NumPorts=$$1 -Paxl_gls_xcheck.NumMports=$$2 -Paxl_gls_xcheck.NumWays=$$3 \
 	  $(GLS_WORK)/cells.v $(MACRO_MODELS)/*.sv $(GLS_WORK)/netlist.v dv/gls/axl_gls_xcheck.sv \
 	  > $(GLS_WORK)/xcheck_build.log 2>&1 || \
 	  { tail -20 $(GLS_WORK)/xcheck_build.log; echo "gls: FAILED, Icarus build"; exit 1; }; \

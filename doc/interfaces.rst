@@ -580,6 +580,48 @@ its list end) drives ``irq_maint_o`` with bit 1; IRQ_STATUS bit 3 (LPF_ERR: a li
 write answered with an error) drives ``irq_err_o`` with bit 0; both under IRQ_ENABLE and
 cleared by IRQ_CLEAR like the others. No new top-level port.
 
+Next-release links: way power gating and bank sparing
+-----------------------------------------------------
+
+These are fixed before the units that use them are built; the units' chapters (Way power
+gating, Bank sparing) give their behaviour.
+
+Bank array. The banks sit in ``axl_l2c_banks``, which takes every per-bank link of the top
+level as an array over the logical banks (element ``b`` is logical bank ``b``'s link) and holds
+the physical banks. The units around it (crossbars, memory-side managers, prefetchers,
+maintenance engine, scrubber, partition control, error log) see logical banks only; the bank
+map (``axl_bank_map``, inside the bank array) routes logical bank ``n`` to the ``n``-th good
+physical bank. An error event names its physical bank.
+
+Configuration. ``axl_cfg_t.num_spare``: spare banks, 0 or ``AXL_MAX_SPARE`` (1); Gateway 1,
+Controller 0, Midpoint 1; a spare needs at least two logical banks. ``axl_pbanks(Cfg)`` =
+``num_banks + num_spare`` physical banks (at most ``AXL_MAX_PBANKS``, five), indexed by
+``AXL_PBANK_IDX_W`` (3) bits. Way power states are ``axl_way_pwr_e``: ``AXL_WAY_ON``,
+``AXL_WAY_RET``, ``AXL_WAY_OFF``.
+
+Top-level ports (Integration chapter gives the timing contracts):
+
+=================== ============ ==============================================================
+port                width        rule
+=================== ============ ==============================================================
+``pwr_ret_req_o``   ways         per way, retention request, four-phase with ``pwr_ret_ack_i``
+``pwr_ret_ack_i``   ways         per way, retention acknowledge
+``pwr_off_req_o``   ways         per way, power-off request, four-phase with ``pwr_off_ack_i``
+``pwr_off_ack_i``   ways         per way, power-off acknowledge
+``fuse_valid_i``    1            the disabled-bank mask is programmed; sampled once after reset
+``fuse_bank_dis_i`` phys. banks  physical banks disabled by the fuses; sampled with the flag
+=================== ============ ==============================================================
+
+A way's power domain is its data RAMs in every bank (tags stay powered). On Controller
+(``num_spare`` 0) the fuse ports exist with one bit, since a port cannot be removed by a
+parameter, and are ignored: the integrator ties them to 0.
+
+Registers and interrupts. The way power registers are the group 0x400 to 0x4FF
+(``AXL_REG_PWR``, module ``axl_regs_pwr``), the bank sparing status the group 0x500 to 0x53F
+(``AXL_REG_SPARE``, module ``axl_regs_spare``). IRQ_STATUS bit 4 (PWR_DONE: every way has
+reached its requested power state) drives ``irq_maint_o`` with bits 1 and 2, under IRQ_ENABLE
+and cleared by IRQ_CLEAR like the others.
+
 Error events
 ------------
 

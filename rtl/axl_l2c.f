@@ -113,4 +113,5 @@ rtl/maint/axl_maint_engine.sv
 rtl/top/axl_l2c_ports.sv
 rtl/top/axl_l2c_mports.sv
 rtl/top/axl_l2c_pf.sv
+rtl/top/axl_l2c_banks.sv
 rtl/top/axl_l2c.sv

@@ -15,7 +15,8 @@
 // -----------------------------------------------------------------------------------------------
 module axl_gls_xcheck #(
   parameter int NumPorts  = 2,  // requester ports of the netlist's configuration
-  parameter int NumMports = 1   // manager ports
+  parameter int NumMports = 1,  // manager ports
+  parameter int NumWays   = 4   // ways (one power domain each)
 );
   timeunit 1ns; timeprecision 1ps;
 
@@ -69,6 +70,8 @@ module axl_gls_xcheck #(
   logic                 apb_pslverr;
   logic                 irq_err;
   logic                 irq_maint;
+  logic [NumWays-1:0]   pwr_ret_req;
+  logic [NumWays-1:0]   pwr_off_req;
 
   // Every input idle: valids, readys, addresses and data zero (constants fill each port's width)
   axl_l2c_netlist u_dut (
@@ -172,7 +175,14 @@ module axl_gls_xcheck #(
     .pslverr_o      (apb_pslverr),
     // interrupts
     .irq_err_o      (irq_err),
-    .irq_maint_o    (irq_maint)
+    .irq_maint_o    (irq_maint),
+    // way power acknowledges follow the requests; no bank disabled by fuses
+    .pwr_ret_req_o  (pwr_ret_req),
+    .pwr_ret_ack_i  (pwr_ret_req),
+    .pwr_off_req_o  (pwr_off_req),
+    .pwr_off_ack_i  (pwr_off_req),
+    .fuse_valid_i   (1'b0),
+    .fuse_bank_dis_i('0)
   );
 
   // Checked outputs, by group: name, width and value (bit-wise, widest group first)

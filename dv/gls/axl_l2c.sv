@@ -17,7 +17,9 @@ module axl_l2c
   localparam int unsigned NP = Cfg.num_ports,
   localparam int unsigned DW = Cfg.port_data_w,
   localparam int unsigned NM = Cfg.num_mports,
-  localparam int unsigned MW = Cfg.mem_data_w
+  localparam int unsigned MW = Cfg.mem_data_w,
+  localparam int unsigned NW = Cfg.num_ways,
+  localparam int unsigned NPB = axl_pbanks(Cfg)
 ) (
   input  logic clk_i,      // core clock
   input  logic rst_ni,     // core reset, active low, asynchronous assert
@@ -119,7 +121,14 @@ module axl_l2c
   output logic                      pslverr_o,
   // interrupts, active-high levels in the core clock domain
   output logic irq_err_o,
-  output logic irq_maint_o
+  output logic irq_maint_o,
+  // SoC power controller and bank fuses
+  output logic [NW-1:0]  pwr_ret_req_o,
+  input  logic [NW-1:0]  pwr_ret_ack_i,
+  output logic [NW-1:0]  pwr_off_req_o,
+  input  logic [NW-1:0]  pwr_off_ack_i,
+  input  logic           fuse_valid_i,
+  input  logic [NPB-1:0] fuse_bank_dis_i
 );
 
   axl_l2c_netlist u_netlist (
@@ -219,7 +228,13 @@ module axl_l2c
     .pready_o(pready_o),
     .pslverr_o(pslverr_o),
     .irq_err_o(irq_err_o),
-    .irq_maint_o(irq_maint_o)
+    .irq_maint_o(irq_maint_o),
+    .pwr_ret_req_o(pwr_ret_req_o),
+    .pwr_ret_ack_i(pwr_ret_ack_i),
+    .pwr_off_req_o(pwr_off_req_o),
+    .pwr_off_ack_i(pwr_off_ack_i),
+    .fuse_valid_i(fuse_valid_i),
+    .fuse_bank_dis_i(fuse_bank_dis_i)
   );
 
 endmodule

@@ -15,6 +15,9 @@
 // Latency  : none.
 // Handshake: the test prints the final TEST PASSED / TEST FAILED line and calls $finish.
 // -----------------------------------------------------------------------------------------------
+// Bank b of the design, for the probes of the cover blocks below
+`define AXL_TB_BANK(b) u_dut.u_banks.gen_bank[b].u_bank
+
 module axl_tb_top;
   timeunit 1ns; timeprecision 1ps;
 
@@ -44,6 +47,20 @@ module axl_tb_top;
   logic presetn;
   logic irq_err;
   logic irq_maint;
+  // Way power interface (acknowledge follows request until a power model drives it) and bank
+  // fuses (none disabled until a fuse setting drives them)
+  localparam int NWT = int'(Cfg.num_ways);
+  localparam int NPBT = int'(axl_pbanks(Cfg));
+  logic [NWT-1:0]  pwr_ret_req;
+  logic [NWT-1:0]  pwr_off_req;
+  logic [NWT-1:0]  pwr_ret_ack;
+  logic [NWT-1:0]  pwr_off_ack;
+  logic            fuse_valid;
+  logic [NPBT-1:0] fuse_bank_dis;
+  assign pwr_ret_ack   = pwr_ret_req;
+  assign pwr_off_ack   = pwr_off_req;
+  assign fuse_valid    = 1'b0;
+  assign fuse_bank_dis = '0;
 
   initial begin
     clk = 1'b0;
@@ -389,7 +406,13 @@ module axl_tb_top;
     .pready_o   (apb_if.pready),
     .pslverr_o  (apb_if.pslverr),
     .irq_err_o  (irq_err),
-    .irq_maint_o(irq_maint)
+    .irq_maint_o(irq_maint),
+    .pwr_ret_req_o(pwr_ret_req),
+    .pwr_ret_ack_i(pwr_ret_ack),
+    .pwr_off_req_o(pwr_off_req),
+    .pwr_off_ack_i(pwr_off_ack),
+    .fuse_valid_i(fuse_valid),
+    .fuse_bank_dis_i(fuse_bank_dis)
   );
 
   // Protocol checkers on every requester and manager port and on APB
@@ -533,28 +556,38 @@ module axl_tb_top;
   for (genvar b = 0; b < int'(Cfg.num_banks); b++) begin : g_cov_wmb
     always @(posedge clk) begin
       if (rst_n === 1'b1) begin
-        if (u_dut.gen_bank[b].u_bank.u_back.u_s4.s4_valid_i
-            && u_dut.gen_bank[b].u_bank.u_back.u_s4.s4_rsp_rd_i
-            && u_dut.gen_bank[b].u_bank.u_back.u_s4.s4_data_rd_i
-            && u_dut.gen_bank[b].u_bank.u_back.u_s4.u_wmb.lk_hit_o) begin
+        if (
+          `AXL_TB_BANK(b).u_back.u_s4.s4_valid_i
+          &&
+          `AXL_TB_BANK(b).u_back.u_s4.s4_rsp_rd_i
+          &&
+          `AXL_TB_BANK(b).u_back.u_s4.s4_data_rd_i
+          &&
+          `AXL_TB_BANK(b).u_back.u_s4.u_wmb.lk_hit_o
+          ) begin
           axl_test_merge::cov_fwd_rd[b]++;
         end
-        if (u_dut.gen_bank[b].u_bank.u_back.u_s4.u_wmb.ins_i
-            && (|u_dut.gen_bank[b].u_bank.u_back.u_s4.u_wmb.ins_match)) begin
+        if (
+          `AXL_TB_BANK(b).u_back.u_s4.u_wmb.ins_i
+          && (|
+          `AXL_TB_BANK(b).u_back.u_s4.u_wmb.ins_match
+          )) begin
           axl_test_merge::cov_coalesce[b]++;
         end
-        if (u_dut.gen_bank[b].u_bank.u_back.u_s4.u_wmb.clr_i) begin
-          for (
-            int e = 0; e < $bits(u_dut.gen_bank[b].u_bank.u_back.u_s4.u_wmb.clr_match); e++
-          ) begin
-            if (u_dut.gen_bank[b].u_bank.u_back.u_s4.u_wmb.clr_match[e]
-                && (|(u_dut.gen_bank[b].u_bank.u_back.u_s4.u_wmb.wmask_q[e]
-                      & u_dut.gen_bank[b].u_bank.u_back.u_s4.u_wmb.clr_wmask_i))) begin
+        if (`AXL_TB_BANK(b).u_back.u_s4.u_wmb.clr_i) begin
+          for (int e = 0; e < $bits(`AXL_TB_BANK(b).u_back.u_s4.u_wmb.clr_match); e++) begin
+            if (
+              `AXL_TB_BANK(b).u_back.u_s4.u_wmb.clr_match[e]
+              && (|(
+              `AXL_TB_BANK(b).u_back.u_s4.u_wmb.wmask_q[e]
+              &
+              `AXL_TB_BANK(b).u_back.u_s4.u_wmb.clr_wmask_i
+              ))) begin
               axl_test_merge::cov_clear[b]++;
             end
           end
         end
-        if (u_dut.gen_bank[b].u_bank.u_back.u_s4.u_wmb.drain_i) axl_test_merge::cov_drain[b]++;
+        if (`AXL_TB_BANK(b).u_back.u_s4.u_wmb.drain_i) axl_test_merge::cov_drain[b]++;
       end
     end
   end
@@ -579,26 +612,25 @@ module axl_tb_top;
         end
       end else begin
         // the request of this edge sees the beats that landed at earlier edges
-        if (u_dut.gen_bank[b].u_bank.req_valid_i
-            && u_dut.gen_bank[b].u_bank.req_i.op == AXL_OP_WRITE) begin
+        if (`AXL_TB_BANK(b).req_valid_i && `AXL_TB_BANK(b).req_i.op == AXL_OP_WRITE) begin
           foreach (rf_pend[e]) begin
-            if (rf_pend[e] && rf_la[e] == u_dut.gen_bank[b].u_bank.req_i.la
-                && rf_beat[e] < int'(axl_test_race::MAX_BEATS)) begin
+            if (rf_pend[e] && rf_la[e] ==
+              `AXL_TB_BANK(b).req_i.la
+              && rf_beat[e] < int'(axl_test_race::MAX_BEATS)) begin
               axl_test_race::cov_wr_beat[b][rf_beat[e]]++;
             end
           end
         end
-        if (u_dut.gen_bank[b].u_bank.mem_rd_valid_o && u_dut.gen_bank[b].u_bank.mem_rd_ready_i)
-        begin
-          rf_la[u_dut.gen_bank[b].u_bank.mem_rd_o.mshr] = u_dut.gen_bank[b].u_bank.mem_rd_o.la;
-          rf_pend[u_dut.gen_bank[b].u_bank.mem_rd_o.mshr] = 1'b1;
+        if (`AXL_TB_BANK(b).mem_rd_valid_o && `AXL_TB_BANK(b).mem_rd_ready_i) begin
+          rf_la[`AXL_TB_BANK(b).mem_rd_o.mshr] = `AXL_TB_BANK(b).mem_rd_o.la;
+          rf_pend[`AXL_TB_BANK(b).mem_rd_o.mshr] = 1'b1;
         end
-        if (u_dut.gen_bank[b].u_bank.fill_valid_i) begin
-          if (u_dut.gen_bank[b].u_bank.fill_hdr_i.last) begin
-            rf_pend[u_dut.gen_bank[b].u_bank.fill_hdr_i.mshr] = 1'b0;
-            rf_beat[u_dut.gen_bank[b].u_bank.fill_hdr_i.mshr] = 0;
+        if (`AXL_TB_BANK(b).fill_valid_i) begin
+          if (`AXL_TB_BANK(b).fill_hdr_i.last) begin
+            rf_pend[`AXL_TB_BANK(b).fill_hdr_i.mshr] = 1'b0;
+            rf_beat[`AXL_TB_BANK(b).fill_hdr_i.mshr] = 0;
           end else begin
-            rf_beat[u_dut.gen_bank[b].u_bank.fill_hdr_i.mshr]++;
+            rf_beat[`AXL_TB_BANK(b).fill_hdr_i.mshr]++;
           end
         end
       end
@@ -618,9 +650,9 @@ module axl_tb_top;
   // the same cycle; it drives nothing.
   for (genvar b = 0; b < int'(Cfg.num_banks); b++) begin : g_pf_throttle
     always @(posedge clk) begin
-      axl_test_pf_throttle::free_cnt[b] <= int'(u_dut.gen_bank[b].u_bank.mshr_free_cnt);
-      axl_test_pf_throttle::pf_alloc[b] <= u_dut.gen_bank[b].u_bank.pf_issued;
-      axl_test_pf_throttle::pf_wait[b] <= u_dut.gen_bank[b].u_bank.pf_req_valid_i;
+      axl_test_pf_throttle::free_cnt[b] <= int'(`AXL_TB_BANK(b).mshr_free_cnt);
+      axl_test_pf_throttle::pf_alloc[b] <= `AXL_TB_BANK(b).pf_issued;
+      axl_test_pf_throttle::pf_wait[b] <= `AXL_TB_BANK(b).pf_req_valid_i;
     end
   end
 
@@ -659,89 +691,101 @@ module axl_tb_top;
         scrub_at = -1000;
       end else begin
         // replay causes
-        if (u_dut.gen_bank[b].u_bank.u_front.rq_push) begin
-          axl_cov_points::replay(int'(u_dut.gen_bank[b].u_bank.u_front.rq_wait));
+        if (`AXL_TB_BANK(b).u_front.rq_push) begin
+          axl_cov_points::replay(int'(`AXL_TB_BANK(b).u_front.rq_wait));
         end
         // secondary targets per MSHR, binned when the MSHR is freed
-        if (u_dut.gen_bank[b].u_bank.u_miss.alloc_valid) begin
-          tgts[u_dut.gen_bank[b].u_bank.alloc_idx] = 0;
+        if (`AXL_TB_BANK(b).u_miss.alloc_valid) begin
+          tgts[`AXL_TB_BANK(b).alloc_idx] = 0;
         end
-        if (u_dut.gen_bank[b].u_bank.u_miss.tgt_add || u_dut.gen_bank[b].u_bank.u_miss.tgt_merge)
-        begin
-          tgts[u_dut.gen_bank[b].u_bank.u_miss.mrd_idx]++;
+        if (`AXL_TB_BANK(b).u_miss.tgt_add || `AXL_TB_BANK(b).u_miss.tgt_merge) begin
+          tgts[`AXL_TB_BANK(b).u_miss.mrd_idx]++;
         end
-        if (u_dut.gen_bank[b].u_bank.mshr_free) begin
-          axl_cov_points::mshr_targets(int'(tgts[u_dut.gen_bank[b].u_bank.s3_op_q.mshr]));
+        if (`AXL_TB_BANK(b).mshr_free) begin
+          axl_cov_points::mshr_targets(int'(tgts[`AXL_TB_BANK(b).s3_op_q.mshr]));
         end
         // ECC data events where S4 found them; other kinds from the error event links
-        if (u_dut.gen_bank[b].u_bank.scrub_valid_i && u_dut.gen_bank[b].u_bank.scrub_ready_o) begin
+        if (`AXL_TB_BANK(b).scrub_valid_i && `AXL_TB_BANK(b).scrub_ready_o) begin
           scrub_at = g_cycle;
         end
-        if (u_dut.gen_bank[b].u_bank.u_back.u_s4.data_ue_o
-            || u_dut.gen_bank[b].u_bank.u_back.u_s4.data_ce_o) begin
-          axl_cov_points::err_event(u_dut.gen_bank[b].u_bank.u_back.u_s4.data_ue_o ? 1 : 0,
-                                    u_dut.gen_bank[b].u_bank.u_back.u_s4.s4_evict_i ?
-                                    axl_cov_points::FOUND_EVICTION :
-                                    (g_cycle - scrub_at <= 6) ? axl_cov_points::FOUND_SCRUB :
-                                    axl_cov_points::FOUND_ACCESS);
+        if (`AXL_TB_BANK(b).u_back.u_s4.data_ue_o || `AXL_TB_BANK(b).u_back.u_s4.data_ce_o) begin
+          axl_cov_points::err_event(`AXL_TB_BANK(b).u_back.u_s4.data_ue_o ? 1 : 0,
+                                    `AXL_TB_BANK(b).u_back.u_s4.s4_evict_i
+                                    ? axl_cov_points::FOUND_EVICTION : (g_cycle - scrub_at <= 6) ?
+                                      axl_cov_points::FOUND_SCRUB : axl_cov_points::FOUND_ACCESS);
         end
         for (int s = 0; s < int'(AXL_ERR_SRCS); s++) begin
-          if (u_dut.gen_bank[b].u_bank.err_valid_o[s]
-              && u_dut.gen_bank[b].u_bank.err_o[s].kind != AXL_ERR_DATA_CE
-              && u_dut.gen_bank[b].u_bank.err_o[s].kind != AXL_ERR_DATA_UE) begin
-            axl_cov_points::err_event(int'(u_dut.gen_bank[b].u_bank.err_o[s].kind),
+          if (
+            `AXL_TB_BANK(b).err_valid_o[s]
+            &&
+            `AXL_TB_BANK(b).err_o[s].kind
+            != AXL_ERR_DATA_CE &&
+            `AXL_TB_BANK(b).err_o[s].kind
+            != AXL_ERR_DATA_UE) begin
+            axl_cov_points::err_event(int'(`AXL_TB_BANK(b).err_o[s].kind),
                                       (g_cycle - scrub_at <= 6) ? axl_cov_points::FOUND_SCRUB :
                                       axl_cov_points::FOUND_ACCESS);
           end
         end
         // maintenance operations entering the bank
-        if (u_dut.gen_bank[b].u_bank.mnt_valid_i && u_dut.gen_bank[b].u_bank.mnt_ready_o) begin
-          axl_cov_points::mnt_op(int'(u_dut.gen_bank[b].u_bank.mnt_op_i.kind),
-                                 int'(u_dut.gen_bank[b].u_bank.mnt_op_i.sel));
-          if (u_dut.gen_bank[b].u_bank.mnt_op_i.kind != AXL_MNT_INVAL) begin
-            set_i = (u_dut.gen_bank[b].u_bank.mnt_op_i.sel == AXL_MNT_BY_LINE) ?
-                int'((u_dut.gen_bank[b].u_bank.mnt_op_i.la >> BankBits)
-                     & ((34'd1 << SetBits) - 34'd1)) :
-                int'(u_dut.gen_bank[b].u_bank.mnt_op_i.set);
+        if (`AXL_TB_BANK(b).mnt_valid_i && `AXL_TB_BANK(b).mnt_ready_o) begin
+          axl_cov_points::mnt_op(int'(`AXL_TB_BANK(b).mnt_op_i.kind), int'(
+                                 `AXL_TB_BANK(b).mnt_op_i.sel));
+          if (`AXL_TB_BANK(b).mnt_op_i.kind != AXL_MNT_INVAL) begin
+            set_i = (
+            `AXL_TB_BANK(b).mnt_op_i.sel
+            == AXL_MNT_BY_LINE) ? int'((
+            `AXL_TB_BANK(b).mnt_op_i.la
+            >> BankBits) & ((34'd1 << SetBits) - 34'd1)) : int'(
+            `AXL_TB_BANK(b).mnt_op_i.set
+            );
             if (g_cycle - wr_at[set_i] <= longint'(axl_cov_points::CLEAN_NEAR)) begin
               axl_cov_points::race(axl_cov_points::CR_CLEAN_OVER_WRITES);
             end
             clean_at[set_i] = g_cycle;
-            if (u_dut.gen_bank[b].u_bank.mnt_op_i.sel == AXL_MNT_BY_WAY
-                && u_dut.unit_status.sp.busy) begin
+            if (`AXL_TB_BANK(b).mnt_op_i.sel == AXL_MNT_BY_WAY && u_dut.unit_status.sp.busy) begin
               way_clean_at = g_cycle;
             end
           end
         end
-        if (u_dut.gen_bank[b].u_bank.req_valid_i
-            && u_dut.gen_bank[b].u_bank.req_i.op == AXL_OP_WRITE) begin
-          set_i = int'((u_dut.gen_bank[b].u_bank.req_i.la >> BankBits)
-                       & ((34'd1 << SetBits) - 34'd1));
+        if (`AXL_TB_BANK(b).req_valid_i && `AXL_TB_BANK(b).req_i.op == AXL_OP_WRITE) begin
+          set_i = int'((`AXL_TB_BANK(b).req_i.la >> BankBits) & ((34'd1 << SetBits) - 34'd1));
           if (g_cycle - clean_at[set_i] <= longint'(axl_cov_points::CLEAN_NEAR)) begin
             axl_cov_points::race(axl_cov_points::CR_CLEAN_OVER_WRITES);
           end
           wr_at[set_i] = g_cycle;
         end
-        if (u_dut.gen_bank[b].u_bank.wb_wr && !u_dut.gen_bank[b].u_bank.wb_wr_merge
-            && g_cycle - way_clean_at <= 8) begin
+        if (
+          `AXL_TB_BANK(b).wb_wr
+          && !
+          `AXL_TB_BANK(b).wb_wr_merge
+          && g_cycle - way_clean_at <= 8) begin
           axl_cov_points::race(axl_cov_points::CR_SP_MOVE_DIRTY);
         end
         // a demand operation at S2 meets its line's dirty victim in the eviction buffer
-        if (u_dut.gen_bank[b].u_bank.s2_op_q.kind == axl_bank_pkg::AXL_BANK_OP_REQ) begin
+        if (`AXL_TB_BANK(b).s2_op_q.kind == axl_bank_pkg::AXL_BANK_OP_REQ) begin
           wb_hit = 1'b0;
           for (int e = 0; e < int'(AXL_MAX_WB_TRK); e++) begin
-            if (u_dut.gen_bank[b].u_bank.wb_valid[e]
-                && (u_dut.gen_bank[b].u_bank.wb_la[e]
-                    == u_dut.gen_bank[b].u_bank.s2_op_q.req.la)) begin
+            if (
+              `AXL_TB_BANK(b).wb_valid[e]
+              && (
+              `AXL_TB_BANK(b).wb_la[e]
+              ==
+              `AXL_TB_BANK(b).s2_op_q.req.la
+              )) begin
               wb_hit = 1'b1;
             end
           end
           if (wb_hit) axl_cov_points::race(axl_cov_points::CR_VICTIM_WB_MISS);
         end
         // an uncorrectable data word on a dirty victim, found at its eviction
-        if (u_dut.gen_bank[b].u_bank.u_back.u_s4.s4_valid_i
-            && u_dut.gen_bank[b].u_bank.u_back.u_s4.s4_evict_i
-            && u_dut.gen_bank[b].u_bank.u_back.u_s4.data_ue_o) begin
+        if (
+          `AXL_TB_BANK(b).u_back.u_s4.s4_valid_i
+          &&
+          `AXL_TB_BANK(b).u_back.u_s4.s4_evict_i
+          &&
+          `AXL_TB_BANK(b).u_back.u_s4.data_ue_o
+          ) begin
           axl_cov_points::race(axl_cov_points::CR_UE_DIRTY_VICTIM);
         end
       end
@@ -799,8 +843,8 @@ module axl_tb_top;
     always_comb begin
       for (int p = 0; p < int'(AXL_MAX_PARTS); p++) held[p] = 0;
       for (int i = 0; i < int'(Cfg.num_mshr); i++) begin
-        if (u_dut.gen_bank[b].u_bank.u_miss.u_mshr.valid_q[i] === 1'b1) begin
-          held[int'(u_dut.gen_bank[b].u_bank.u_miss.u_mshr.entry_q[i].part)]++;
+        if (`AXL_TB_BANK(b).u_miss.u_mshr.valid_q[i] === 1'b1) begin
+          held[int'(`AXL_TB_BANK(b).u_miss.u_mshr.entry_q[i].part)]++;
         end
       end
     end
@@ -830,8 +874,8 @@ module axl_tb_top;
   logic           [AXL_MAX_BANKS-1:0][AXL_MAX_PARTS-1:0] cov_bw_stop;
   for (genvar b = 0; b < int'(AXL_MAX_BANKS); b++) begin : g_cov_bw
     if (b < int'(Cfg.num_banks)) begin : g_bank
-      assign cov_bw_chg[b]  = u_dut.gen_bank[b].u_bank.bw_charge_o;
-      assign cov_bw_stop[b] = u_dut.gen_bank[b].u_bank.bw_stop_o;
+      assign cov_bw_chg[b]  = `AXL_TB_BANK(b).bw_charge_o;
+      assign cov_bw_stop[b] = `AXL_TB_BANK(b).bw_stop_o;
     end else begin : g_none
       assign cov_bw_chg[b]  = '0;
       assign cov_bw_stop[b] = '0;
@@ -844,19 +888,19 @@ module axl_tb_top;
   always @(posedge clk) begin
     int unsigned n_chg[AXL_MAX_PARTS];
     if (rst_n === 1'b1) begin
-      if (u_dut.gen_bank[0].u_bank.bw_state_i.win_start === 1'b1) begin
+      if (`AXL_TB_BANK(0).bw_state_i.win_start === 1'b1) begin
         axl_test_bw_base::win_starts.push_back(g_cycle - 3);
         axl_cov_points::bw_event(axl_cov_points::BW_WIN_START, 0);
       end
       for (int p = 0; p < int'(AXL_MAX_PARTS); p++) begin
         n_chg[p] = 0;
-        if (u_dut.gen_bank[0].u_bank.bw_state_i.hold[p] && !cov_bw_hold_q[p]) begin
+        if (`AXL_TB_BANK(0).bw_state_i.hold[p] && !cov_bw_hold_q[p]) begin
           axl_cov_points::bw_event(axl_cov_points::BW_HOLD, p);
         end
-        if (u_dut.gen_bank[0].u_bank.bw_state_i.demote[p] && !cov_bw_demote_q[p]) begin
+        if (`AXL_TB_BANK(0).bw_state_i.demote[p] && !cov_bw_demote_q[p]) begin
           axl_cov_points::bw_event(axl_cov_points::BW_DEMOTE, p);
         end
-        if (u_dut.gen_bank[0].u_bank.bw_state_i.boost[p] && !cov_bw_boost_q[p]) begin
+        if (`AXL_TB_BANK(0).bw_state_i.boost[p] && !cov_bw_boost_q[p]) begin
           axl_cov_points::bw_event(axl_cov_points::BW_BOOST, p);
         end
       end
@@ -871,9 +915,9 @@ module axl_tb_top;
       for (int p = 0; p < int'(AXL_MAX_PARTS); p++) begin
         if (n_chg[p] > 1) axl_cov_points::bw_event(axl_cov_points::BW_MULTI_CHARGE, p);
       end
-      cov_bw_hold_q   <= u_dut.gen_bank[0].u_bank.bw_state_i.hold;
-      cov_bw_demote_q <= u_dut.gen_bank[0].u_bank.bw_state_i.demote;
-      cov_bw_boost_q  <= u_dut.gen_bank[0].u_bank.bw_state_i.boost;
+      cov_bw_hold_q   <= `AXL_TB_BANK(0).bw_state_i.hold;
+      cov_bw_demote_q <= `AXL_TB_BANK(0).bw_state_i.demote;
+      cov_bw_boost_q  <= `AXL_TB_BANK(0).bw_state_i.boost;
     end else begin
       cov_bw_hold_q   <= '0;
       cov_bw_demote_q <= '0;
@@ -1257,3 +1301,4 @@ module axl_tb_top;
     t.run();
   end
 endmodule
+`undef AXL_TB_BANK

@@ -99,6 +99,20 @@ package axl_pkg;
   localparam int unsigned AXL_PF_RESERVE_RST = 1;  // reset PF_MSHR_RESERVE, every configuration
   localparam int unsigned AXL_PAGE_LINES_W = 6;  // line index within a 4 KiB page (64 lines)
 
+  // Bank sparing (Bank sparing chapter): physical banks are the logical banks plus the spares
+  localparam int unsigned AXL_MAX_SPARE = 1;  // spare banks over the shipped points
+  localparam int unsigned AXL_MAX_PBANKS = 5;  // physical banks over the shipped points
+  localparam int unsigned AXL_PBANK_IDX_W = 3;  // physical bank index
+
+  // Way power states (Way power gating chapter): ON (accessible), RET (contents kept, no
+  // access), OFF (contents lost)
+  typedef enum logic [1:0] {
+    AXL_WAY_ON   = 2'd0,
+    AXL_WAY_RET  = 2'd1,
+    AXL_WAY_OFF  = 2'd2,
+    AXL_WAY_RSVD = 2'd3
+  } axl_way_pwr_e;
+
   // List prefetcher (List prefetcher chapter)
   localparam int unsigned AXL_MAX_LPF_CTX = 2;  // list contexts over the shipped points
   localparam int unsigned AXL_LPF_CTX_IDX_W = 1;
@@ -149,6 +163,7 @@ package axl_pkg;
     int unsigned pf_budget;      // prefetch line budget
     int unsigned num_parts;      // partitions, 1 to 8
     int unsigned num_lpf_ctx;    // list prefetcher contexts, 0 to 2 (0: no list prefetcher)
+    int unsigned num_spare;      // spare banks, 0 or 1 (physical banks: num_banks + num_spare)
   } axl_cfg_t;
 
   localparam axl_cfg_t AXL_CFG_GATEWAY = '{
@@ -164,7 +179,8 @@ package axl_pkg;
     num_streams: 16,
     pf_budget: 64,
     num_parts: 8,
-    num_lpf_ctx: 2
+    num_lpf_ctx: 2,
+    num_spare: 1
   };
   localparam axl_cfg_t AXL_CFG_CONTROLLER = '{
     num_banks: 1,
@@ -179,7 +195,8 @@ package axl_pkg;
     num_streams: 2,
     pf_budget: 8,
     num_parts: 2,
-    num_lpf_ctx: 1
+    num_lpf_ctx: 1,
+    num_spare: 0
   };
   localparam axl_cfg_t AXL_CFG_MIDPOINT = '{
     num_banks: 2,
@@ -194,7 +211,8 @@ package axl_pkg;
     num_streams: 4,
     pf_budget: 16,
     num_parts: 4,
-    num_lpf_ctx: 1
+    num_lpf_ctx: 1,
+    num_spare: 1
   };
 
   // Preset by name: "gateway", "controller", "midpoint"; an unknown name gives Gateway and is
@@ -285,6 +303,11 @@ package axl_pkg;
     return c.num_ports;
   endfunction
 
+  // Physical banks: the logical banks and the spares (Bank sparing chapter)
+  function automatic int unsigned axl_pbanks(axl_cfg_t c);
+    return c.num_banks + c.num_spare;
+  endfunction
+
   function automatic int unsigned axl_banks_per_mport(axl_cfg_t c);
     return c.num_banks / c.num_mports;
   endfunction
@@ -367,6 +390,8 @@ package axl_pkg;
     ok &= (c.pf_budget >= c.num_streams) && (c.pf_budget <= AXL_PF_MAX_BUDGET);
     ok &= (c.num_parts >= 1) && (c.num_parts <= AXL_MAX_PARTS);
     ok &= (c.num_lpf_ctx <= AXL_MAX_LPF_CTX);
+    ok &= (c.num_spare <= AXL_MAX_SPARE) && ((c.num_spare == 0) || (c.num_banks >= 2));
+    ok &= (axl_pbanks(c) <= AXL_MAX_PBANKS);
     ok &= (axl_tag_bits(c) <= AXL_MAX_TAG_W);  // tag field of the link structs
     return ok;
   endfunction

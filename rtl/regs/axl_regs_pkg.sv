@@ -17,8 +17,9 @@ package axl_regs_pkg;
   } axl_regs_acc_e;
 
   // Decoded register. A register group in its own module adds one value here, after the
-  // existing ones: the list prefetcher's group at 0x200 to 0x2FF (axl_regs_lpf) and the
-  // bandwidth regulation group at 0x300 to 0x3FF (axl_regs_bw).
+  // existing ones: the list prefetcher's group at 0x200 to 0x2FF (axl_regs_lpf), the
+  // bandwidth regulation group at 0x300 to 0x3FF (axl_regs_bw), the way power group at 0x400 to
+  // 0x4FF (axl_regs_pwr) and the bank sparing status group at 0x500 to 0x53F (axl_regs_spare).
   typedef enum logic [4:0] {
     AXL_REG_NONE,
     AXL_REG_RO_CONST,   // ID, version, configuration, status, error log: read data only
@@ -40,7 +41,9 @@ package axl_regs_pkg;
     AXL_REG_COUNTER,    // event counters (axl_regs_cnt)
     AXL_REG_MNT,        // maintenance and SP_WAYS registers (axl_regs_mnt)
     AXL_REG_LPF,        // list prefetcher group, 0x200 to 0x2FF (axl_regs_lpf)
-    AXL_REG_BW          // bandwidth regulation group, 0x300 to 0x3FF (axl_regs_bw)
+    AXL_REG_BW,         // bandwidth regulation group, 0x300 to 0x3FF (axl_regs_bw)
+    AXL_REG_PWR,        // way power group, 0x400 to 0x4FF (axl_regs_pwr)
+    AXL_REG_SPARE       // bank sparing status, 0x500 to 0x53F (axl_regs_spare)
   } axl_regs_sel_e;
 
 endpackage

@@ -22,7 +22,9 @@ module axl_l2c
   localparam int unsigned NP = Cfg.num_ports,
   localparam int unsigned DW = Cfg.port_data_w,
   localparam int unsigned NM = Cfg.num_mports,
-  localparam int unsigned MW = Cfg.mem_data_w
+  localparam int unsigned MW = Cfg.mem_data_w,
+  localparam int unsigned NW = Cfg.num_ways,
+  localparam int unsigned NPB = axl_pbanks(Cfg)
 ) (
   input  logic clk_i,      // core clock
   input  logic rst_ni,     // core reset, active low, asynchronous assert
@@ -124,7 +126,16 @@ module axl_l2c
   output logic                      pslverr_o,
   // interrupts, active-high levels in the core clock domain
   output logic irq_err_o,
-  output logic irq_maint_o
+  output logic irq_maint_o,
+  // SoC power controller, one power domain per way (that way's data RAMs in every bank):
+  // four-phase request and acknowledge for retention and for power-off (Integration chapter)
+  output logic [NW-1:0] pwr_ret_req_o,
+  input  logic [NW-1:0] pwr_ret_ack_i,
+  output logic [NW-1:0] pwr_off_req_o,
+  input  logic [NW-1:0] pwr_off_ack_i,
+  // bank fuses, sampled once after reset release and static after (Integration chapter)
+  input  logic           fuse_valid_i,     // the disabled-bank mask is programmed
+  input  logic [NPB-1:0] fuse_bank_dis_i   // physical banks disabled by the fuses
 );
 
   localparam int unsigned NB = Cfg.num_banks;
@@ -409,88 +420,85 @@ module axl_l2c
   // ---------------------------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------------------------
-  for (genvar b = 0; b < NB; b++) begin : gen_bank
-    axl_bank #(
-      .Cfg    (Cfg),
-      .BankIdx(b)
-    ) u_bank (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .cfg_i          (reg_cfg),
-      .init_done_o    (bank_init_done[b]),
-      .valid_any_o    (bank_valid_any[b]),
-      // demand requests from the request crossbar
-      .req_valid_i    (bank_req_valid[b]),
-      .req_i          (bank_req[b]),
-      .req_credit_o   (bank_req_credit[b]),
-      .wdata_valid_i  (bank_wdata_valid[b]),
-      .wdata_land_i   (bank_wdata_land[b]),
-      .wdata_i        (bank_wdata[b]),
-      .land_free_o    (bank_land_free[b]),
-      .land_free_idx_o(bank_land_free_idx[b]),
-      // responses to the response crossbar
-      .rdata_valid_o  (bank_rdata_valid[b]),
-      .rdata_o        (bank_rdata[b]),
-      .rdata_ready_i  (bank_rdata_ready[b]),
-      .wack_valid_o   (bank_wack_valid[b]),
-      .wack_o         (bank_wack[b]),
-      .wack_ready_i   (bank_wack_ready[b]),
-      // memory-side manager
-      .mem_rd_valid_o (mem_rd_valid[b]),
-      .mem_rd_o       (mem_rd[b]),
-      .mem_rd_ready_i (mem_rd_ready[b]),
-      .fill_valid_i   (fill_valid[b]),
-      .fill_hdr_i     (fill_hdr[b]),
-      .fill_data_i    (fill_data[b]),
-      .mem_wr_valid_o (mem_wr_valid[b]),
-      .mem_wr_o       (mem_wr[b]),
-      .mem_wr_ready_i (mem_wr_ready[b]),
-      .wb_rd_idx_i    (wb_rd_idx[b]),
-      .wb_rd_beat_i   (wb_rd_beat[b]),
-      .wb_rd_last_i   (wb_rd_last[b]),
-      .wb_rd_data_o   (wb_rd_data[b]),
-      .wb_rd_strb_o   (wb_rd_strb[b]),
-      .wb_rd_poison_o (wb_rd_poison[b]),
-      .wb_resp_valid_i(wb_resp_valid[b]),
-      .wb_resp_i      (wb_resp[b]),
-      // prefetcher
-      .pf_req_valid_i (pf_req_valid[b]),
-      .pf_req_i       (pf_req[b]),
-      .pf_req_ready_o (pf_req_ready[b]),
-      .pf_evt_valid_o (pf_evt_valid[b]),
-      .pf_evt_o       (pf_evt[b]),
-      .dem_evt_valid_o(dem_evt_valid[b]),
-      .dem_evt_o      (dem_evt[b]),
-      .pf_pause_o     (pf_pause[b]),
-      // maintenance engine and partition control
-      .mnt_valid_i    (mnt_valid[b]),
-      .mnt_op_i       (mnt_op[b]),
-      .mnt_ready_o    (mnt_ready[b]),
-      .mnt_done_o     (mnt_done[b]),
-      .wb_trk_valid_o (wb_trk_valid[b]),
-      .wb_trk_free_o  (wb_trk_free[b]),
-      // scrubber
-      .scrub_valid_i  (scrub_valid[b]),
-      .scrub_i        (scrub_req[b]),
-      .scrub_ready_o  (scrub_ready[b]),
-      // errors and event counters
-      .err_valid_o    (err_valid[b]),
-      .err_o          (err_evt[b]),
-      .evt_hit_o      (evt_hit[b]),
-      .evt_miss_o     (evt_miss[b]),
-      .evt_evict_o    (evt_evict[b]),
-      .evt_pf_issued_o(evt_pf_issued[b]),
-      .evt_pf_useful_o(evt_pf_useful[b]),
-      .evt_pf_late_o  (evt_pf_late[b]),
-      .evt_pf_err_o   (evt_pf_err[b]),
-      // error injection done
-      .inj_tag_done_o (inj_tag_done[b]),
-      .inj_data_done_o(inj_data_done[b]),
-      .bw_charge_o    (bw_charge[b]),
-      .bw_state_i     (bw_state),
-      .bw_stop_o      (bw_stop[b])
-    );
-  end
+  axl_l2c_banks #(
+    .Cfg(Cfg)
+  ) u_banks (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .cfg_i          (reg_cfg),
+    .init_done_o    (bank_init_done),
+    .valid_any_o    (bank_valid_any),
+    // demand requests from the request crossbar
+    .req_valid_i    (bank_req_valid),
+    .req_i          (bank_req),
+    .req_credit_o   (bank_req_credit),
+    .wdata_valid_i  (bank_wdata_valid),
+    .wdata_land_i   (bank_wdata_land),
+    .wdata_i        (bank_wdata),
+    .land_free_o    (bank_land_free),
+    .land_free_idx_o(bank_land_free_idx),
+    // responses to the response crossbar
+    .rdata_valid_o  (bank_rdata_valid),
+    .rdata_o        (bank_rdata),
+    .rdata_ready_i  (bank_rdata_ready),
+    .wack_valid_o   (bank_wack_valid),
+    .wack_o         (bank_wack),
+    .wack_ready_i   (bank_wack_ready),
+    // memory-side manager
+    .mem_rd_valid_o (mem_rd_valid),
+    .mem_rd_o       (mem_rd),
+    .mem_rd_ready_i (mem_rd_ready),
+    .fill_valid_i   (fill_valid),
+    .fill_hdr_i     (fill_hdr),
+    .fill_data_i    (fill_data),
+    .mem_wr_valid_o (mem_wr_valid),
+    .mem_wr_o       (mem_wr),
+    .mem_wr_ready_i (mem_wr_ready),
+    .wb_rd_idx_i    (wb_rd_idx),
+    .wb_rd_beat_i   (wb_rd_beat),
+    .wb_rd_last_i   (wb_rd_last),
+    .wb_rd_data_o   (wb_rd_data),
+    .wb_rd_strb_o   (wb_rd_strb),
+    .wb_rd_poison_o (wb_rd_poison),
+    .wb_resp_valid_i(wb_resp_valid),
+    .wb_resp_i      (wb_resp),
+    // prefetcher
+    .pf_req_valid_i (pf_req_valid),
+    .pf_req_i       (pf_req),
+    .pf_req_ready_o (pf_req_ready),
+    .pf_evt_valid_o (pf_evt_valid),
+    .pf_evt_o       (pf_evt),
+    .dem_evt_valid_o(dem_evt_valid),
+    .dem_evt_o      (dem_evt),
+    .pf_pause_o     (pf_pause),
+    // maintenance engine and partition control
+    .mnt_valid_i    (mnt_valid),
+    .mnt_op_i       (mnt_op),
+    .mnt_ready_o    (mnt_ready),
+    .mnt_done_o     (mnt_done),
+    .wb_trk_valid_o (wb_trk_valid),
+    .wb_trk_free_o  (wb_trk_free),
+    // scrubber
+    .scrub_valid_i  (scrub_valid),
+    .scrub_i        (scrub_req),
+    .scrub_ready_o  (scrub_ready),
+    // errors and event counters
+    .err_valid_o    (err_valid),
+    .err_o          (err_evt),
+    .evt_hit_o      (evt_hit),
+    .evt_miss_o     (evt_miss),
+    .evt_evict_o    (evt_evict),
+    .evt_pf_issued_o(evt_pf_issued),
+    .evt_pf_useful_o(evt_pf_useful),
+    .evt_pf_late_o  (evt_pf_late),
+    .evt_pf_err_o   (evt_pf_err),
+    // error injection done
+    .inj_tag_done_o (inj_tag_done),
+    .inj_data_done_o(inj_data_done),
+    .bw_charge_o    (bw_charge),
+    .bw_state_i     (bw_state),
+    .bw_stop_o      (bw_stop)
+  );
 
   assign init_done = &bank_init_done;
 
@@ -830,6 +838,16 @@ module axl_l2c
     .clear_i    (err_log_clear),
     .log_o      (err_log)
   );
+
+  // ---------------------------------------------------------------------------------------------
+  // Way power and bank fuses: interface fixed, units not yet connected
+  // ---------------------------------------------------------------------------------------------
+  assign pwr_ret_req_o = '0;
+  assign pwr_off_req_o = '0;
+  // verilator lint_off UNUSEDSIGNAL
+  logic fuse_unused;
+  assign fuse_unused = ^{pwr_ret_ack_i, pwr_off_ack_i, fuse_valid_i, fuse_bank_dis_i};
+  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
