@@ -422,7 +422,9 @@ parks with ``AXL_WAIT_WIN``, woken by the window start or as soon as its partiti
 longer held; a miss of a partition at its MSHR quota parks with ``AXL_WAIT_QUOTA``, woken when
 an MSHR of that partition is freed in the bank. S2 checks the hold and the quota in the miss
 branch of its decision, after the hazards and before the MSHR count. Woken entries of boosted
-partitions are offered first, those of demoted ones last.
+partitions are offered first, those of demoted ones last; a demoted entry that
+``AXL_BW_DEMOTE_AGE`` (16) younger demand requests have passed (age stamps) is offered as a normal
+one, so a soft limit never starves a miss.
 
 Queue depth: ``axl_replay_depth(Cfg)`` (section Depths): 10 entries on Gateway, 8 on Midpoint,
 6 on Controller. S0 issues a new demand request only while the queue can take it, every demand

@@ -199,22 +199,60 @@ Priority: boost and demote
 --------------------------
 
 Each partition is in one of three classes: boosted (``boost``), demoted (``demote``), normal.
+The two kinds of priority are not symmetrical, because their purposes differ:
 
-* Request crossbar, the arbiter of each bank (the demand that reaches S0): queue heads of the
-  highest class present compete, QoS, weights and aging ordering them within the class. When
-  the MSHRs are short, the bank takes a new request only as a replay queue entry frees, so the
-  share of a partition's misses is the share of its requests that the crossbar grants; without
-  this, the priority at S0 alone could not raise a boosted partition above its ports' share.
+* A minimum is a guarantee. A boosted partition's requests have strict priority over the
+  others at every arbitration point below. The priority ends by itself once the partition has
+  its ``MIN`` lines in the window, so the other partitions lose at most ``MIN`` lines' worth of
+  service a window to it; software keeps the minimums of the partitions in use within what the
+  cache can carry (a minimum that cannot be reached boosts its partition for the whole window).
+* A soft limit is a loss of priority, never a stop. A demoted partition's requests rank below
+  every normal request, but they stay under each arbiter's aging (or its equivalent in the
+  replay queue): a demoted request that has waited past the aging bound is served like any
+  aged request. A demoted partition therefore gets the bandwidth that the normal partitions
+  leave, and, beside partitions that leave none, still a share set by the aging bounds (one
+  request an aging period at each arbitration point, see "Share of a demoted partition"). It
+  never waits for the window's end, which only a hard limit does.
+
+The rule at each point:
+
+* Request crossbar, the arbiter of each bank (the demand that reaches S0): while a head of a
+  boosted partition competes, only boosted heads compete. Otherwise every head competes, and the
+  arbiter's priority key is ``{not demoted, AxQOS}``: a demoted head ranks below every normal
+  head whatever the QoS, QoS and weighted round-robin order heads within a class, and a head
+  that has waited more than the aging limit (``AGING_LIMIT``, Registers chapter; 64 cycles
+  after reset) since it became its queue's head wins before the key, as any aged head does
+  (Crossbars chapter). When the MSHRs are short the bank takes a new request only as a replay queue entry
+  frees, so the share of a partition's misses is the share of its requests that the crossbar
+  grants; without this, the priority at S0 alone could not raise a boosted partition above its
+  ports' share.
 * S0, among demand (Bank pipeline chapter): the replay queue offers its woken entries of the
-  highest class first (round-robin within a class); the input queue head goes ahead of the
-  offered replay when its class is higher, else the replay goes first, as without regulation.
-  Other S0 sources keep their places. A new request that passes an older replay of its own line
-  still replays behind it at S2 (order hazard), so the ordering rules stand.
-* Memory-side manager: the AR arbiter grants the banks' refill requests of the highest class
-  first, round-robin within a class; the AW arbiter does the same with write-backs. The class is
-  that of the partition the request carries.
+  highest class first (round-robin within a class). A demoted entry that ``AXL_BW_DEMOTE_AGE``
+  (16) younger demand requests of the bank have passed (the distance of their age stamps) is
+  offered as a normal one, so that a demoted miss waiting for an MSHR is not passed at every
+  MSHR free by the normal misses woken with it. The input queue head goes ahead of the offered
+  replay when its class is higher, else the replay goes first, as without regulation (an aged
+  demoted replay counts as normal there too). Other S0 sources keep their places. A new request
+  that passes an older replay of its own line still replays behind it at S2 (order hazard), so
+  the ordering rules stand.
+* Memory-side manager: the AR arbiter grants the banks' refill requests of boosted partitions
+  first; among the others it is a round-robin with normal requests ranked above demoted ones
+  and an aging limit of ``AXL_BW_ISSUE_AGE`` (64) cycles above the rank (an aged request is
+  granted first). The AW arbiter does the same with write-backs. The class is that of the
+  partition the request carries.
 
-With regulation off every partition is normal and the arbiters are the round-robins of before.
+With regulation off every partition is normal: the crossbar's key is AxQOS alone, the replay
+queue and the managers' arbiters are the round-robins of before.
+
+Share of a demoted partition. Beside a normal partition that always has a request waiting,
+a demoted partition is served about once an aging period at the arbitration point that limits
+the cache: at the request crossbar, one grant per ``AGING_LIMIT`` cycles of waiting at each bank it
+sends to (plus the time to the bank's next free input queue entry); in the replay queue, an
+MSHR once 16 younger requests have passed its miss. On Controller, whose four MSHRs limit the
+miss bandwidth, ``bw_limit`` with the soft limit shows it (README, Measured results); raising
+``AGING_LIMIT`` narrows the share (at most 255 cycles), and it also bounds the waits of low-QoS
+requests, for which it was made. A boosted partition's strict priority ends at its minimum, so
+it does not starve the others beyond a window's ``MIN`` lines.
 
 Counters
 --------
@@ -287,15 +325,21 @@ never wraps; the state bits of partitions above the configured count zero; ``hol
 ``demote`` never both set; charges of unconfigured partitions never arrive. In the bank: no
 MSHR allocated for a held partition by a decision made while ``hold`` was set; the partition
 MSHR counts within the MSHR count and summing to the MSHRs in use; partition waits within the
-queue; ``bw_stop`` only for held or at-quota partitions. In the managers: one-hot grants, a
-granted request of a lower class only when no higher class requests.
+queue; ``bw_stop`` only for held or at-quota partitions. In the request crossbar and the
+managers: one-hot grants, a request of a partition that is not boosted granted only while no
+boosted one competes; their arbiter (``axl_wrr_arb``) asserts that without an aged request the
+winner has the highest priority key (a demoted request ahead of a normal one only when aged).
 
 Verification
 ------------
 
 The test plan's bandwidth regulation tests: a unit testbench of ``axl_bw_reg`` against an
 independent model of the window, the count and the decisions (charges from random banks and
-partitions, several in one cycle, random register changes and restarts); top-level tests
+partitions, several in one cycle, random register changes and restarts); a unit testbench of
+the request crossbar's arbitration under a driven regulation state and bank stops
+(``tb_axl_bw_xbar``: stopped heads never granted, boosted heads strict, demoted heads below
+normal ones but granted once aged, within the aging limit plus the bank's pop interval beside
+saturating normal ports); top-level tests
 ``bw_limit`` (a hard and a soft limit: lines per window within the bound above, no stall of
 other partitions' hits), ``bw_min`` (a boosted partition beside a saturating one) and
 ``bw_quota`` (quotas that fit and that oversubscribe the MSHRs). Figures: those the tests

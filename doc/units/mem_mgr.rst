@@ -20,11 +20,14 @@ interleave freely; R and B are steered by ID alone.
 Read path
 ---------
 
-A round-robin arbiter over the banks' ``rd_valid_i`` grants one a cycle, among the requests of
-the highest regulation class present (``axl_bw_prio``: boosted partitions, then normal, then
-demoted; Bandwidth regulation chapter). ``rd_ready_o`` is the
+A round-robin arbiter over the banks' ``rd_valid_i`` grants one a cycle (``axl_wrr_arb`` with
+every weight 1). Bandwidth regulation (Bandwidth regulation chapter, Priority): while a request
+of a boosted partition is present only boosted requests compete (``axl_bw_prio``); otherwise
+normal requests rank above demoted ones, and a request that has waited more than
+``AXL_BW_ISSUE_AGE`` (64) cycles is granted first whatever its rank, so a demoted refill is never
+starved. With regulation off every request is normal: a plain round-robin. ``rd_ready_o`` is the
 grant while the two-entry AR skid buffer is ready (a register), a function of registers and of
-the valid inputs only. The skid buffer entry holds the final ID, address, burst and user
+the valid inputs and their partitions only. The skid buffer entry holds the final ID, address, burst and user
 fields; its output register drives AR, so ARVALID is high the cycle after the grant and the
 payload is stable until the handshake. The grant no longer drives AR in its own cycle: that
 would put the arbiter and the ID and address assembly between a flop and the port. The cost is
@@ -46,7 +49,7 @@ and one R beat a cycle.
 Write path
 ----------
 
-A round-robin arbiter over ``wr_valid_i`` (highest regulation class first, as for AR) feeds a
+A round-robin arbiter over ``wr_valid_i`` (with the regulation priority and aging of AR) feeds a
 two-entry AW skid buffer whose output
 register drives AW (``wr_ready_o`` = grant while the skid buffer is ready and the W burst queue
 has room, below). AW: ``AWADDR = {la, 6'b0}``, INCR, ``AWLEN`` = beats a line - 1, ``AWSIZE`` =
@@ -79,7 +82,8 @@ fill response and the eviction buffer reports write-back errors with their line.
 Assertions
 ----------
 
-One-hot grants and ready only to a requester; R and B IDs name a bank of this port; AR, AW and W
+One-hot grants and ready only to a requester; a request of a partition that is not boosted
+granted only while no boosted one requests; R and B IDs name a bank of this port; AR, AW and W
 payloads stable while not ready; W burst queue never overflows; control inputs known.
 
 Verification

@@ -45,9 +45,25 @@ Structure
   can be chosen in cycle t+1.
 * Per bank one ``axl_wrr_arb`` over the port queue heads: an aged head first (waited more than
   ``cfg.aging_limit`` cycles since it became the head, lowest port among aged heads), else the
-  highest ``qos`` among the heads, weighted round-robin among equal QoS with
+  highest priority key among the heads, weighted round-robin among equal keys with
   ``cfg.qos_weight`` (a port keeps the grant for up to its weight of grants in a row; weight 0
-  acts as 1).
+  acts as 1). The key is ``{not demoted, qos}`` (five bits): the AxQOS of the head below the
+  bandwidth regulation class of its partition.
+* Bandwidth regulation (Bandwidth regulation chapter, Priority), applied in front of the
+  arbiter and in its key:
+
+  - a head of a partition that its bank stops (``bank_bw_stop_i``: held or at its MSHR quota,
+    with its waits parked in the bank) does not compete and does not age;
+  - while a head of a boosted partition (under its minimum) competes, only boosted heads
+    compete: the minimum is a guarantee, strict priority that ends when the partition has its
+    lines of the window;
+  - otherwise every head competes; a head of a demoted partition (over a soft limit) ranks
+    below every normal head whatever its QoS, but it ages like any head and, once aged, wins
+    as any aged head does. A soft limit lowers priority and never masks: beside ports that
+    always have normal heads waiting, a demoted head waits at most the aging limit plus the
+    bank's next free input queue entry.
+
+  With regulation off every head is normal and the key orders by AxQOS alone.
 * ``cfg.qos_weight`` and ``cfg.aging_limit`` are registered in the crossbar (a register write
   takes effect one cycle later), so the register block's outputs are not on the grant path.
   The queues store neither the port (known from the queue) nor the landing slot (set at the
@@ -148,7 +164,9 @@ Assertions
 
 No push into a full queue (the port spent a credit it did not have), no pop from an empty queue,
 queue and credit counts within range, no credit return beyond the depth, a bank index below the
-bank count, the grant one-hot and only to a requesting head, and known valids.
+bank count, the grant one-hot and only to a requesting head, a grant to a head that is not
+boosted only while no boosted head competes, and known valids; the arbiter itself asserts that
+without an aged head the winner has the highest key.
 
 Response crossbar
 -----------------

@@ -5,8 +5,9 @@
 //            a target slot freed, the FILL of its line, an eviction entry released, a merge
 //            buffer drain, its line unlocked, its partition no longer held or a window start,
 //            an MSHR of its partition freed, or none) and until every older entry of its line
-//            has left; ready ones are offered round-robin, those of the highest regulation
-//            class first; partition waits are counted for S0. Valid entries older than the S2
+//            has left; ready ones are offered round-robin, of the highest regulation class
+//            first (demoted ones passed by enough younger requests as normal); partition waits
+//            are counted for S0. Valid entries older than the S2
 //            operation are compared with its line (a younger access replays behind them).
 //            old_o stops S0 stamping while an entry's age stamp nears ambiguity. A second push
 //            port takes a read or atomic retried from S4 on uncorrectable data (next-cycle
@@ -244,10 +245,19 @@ module axl_replay_q
 
   // Regulation priority among the woken entries: the highest class present is offered first.
   // The class of an entry is registered from the state and its partition (a cycle behind the
-  // state, a priority hint only), so that the offer path does not grow.
+  // state, a priority hint only), so that the offer path does not grow. A demoted entry that
+  // AXL_BW_DEMOTE_AGE younger demand requests have passed (age stamps) is offered as a normal
+  // one: a soft limit lowers priority and never starves a miss waiting for an MSHR.
   rq_vec_t cls_boost_q;
-  rq_vec_t cls_normal_q;  // not demoted
+  rq_vec_t cls_normal_q;  // not demoted, or demoted and passed by enough younger requests
   rq_vec_t elig_cls;
+  rq_vec_t passed;
+
+  always_comb begin : demote_age
+    for (int e = 0; e < int'(Depth); e++) begin
+      passed[e] = (cur_age_i - age_q[e]) >= AgeW'(AXL_BW_DEMOTE_AGE);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : class_regs
     if (!rst_ni) begin
@@ -256,7 +266,7 @@ module axl_replay_q
     end else begin
       for (int e = 0; e < int'(Depth); e++) begin
         cls_boost_q[e]  <= valid_q[e] && bw_state_i.boost[req_q[e].part];
-        cls_normal_q[e] <= !valid_q[e] || !bw_state_i.demote[req_q[e].part];
+        cls_normal_q[e] <= !valid_q[e] || !bw_state_i.demote[req_q[e].part] || passed[e];
       end
     end
   end

@@ -19,6 +19,12 @@ package axl_bw_pkg;
   // Lines charged to one partition in one cycle: two a bank (a refill and a write-back)
   localparam int unsigned AXL_BW_CHG_W = $clog2(2 * AXL_MAX_BANKS + 1);
   localparam int unsigned AXL_BW_QUOTA_W = AXL_MSHR_IDX_W + 1;  // MSHRs a partition may hold
+  // A demoted miss in a bank's replay queue is offered as a normal one once this many younger
+  // demand requests of the bank have left its input queue (the age stamps' distance).
+  localparam int unsigned AXL_BW_DEMOTE_AGE = 16;
+  // Aging limit of the memory-side managers' AR and AW arbiters, cycles: a demoted refill or
+  // write-back request that has waited longer is granted ahead of the others.
+  localparam int unsigned AXL_BW_ISSUE_AGE = 64;
 
   // Configuration of the regulation unit, from core-domain registers.
   typedef struct packed {

@@ -4,7 +4,8 @@
 //            aging_limit_i cycles without a taken grant (lowest index among them); (2) among
 //            the requesters of the highest qos_i, weighted round-robin: the last WRR winner
 //            keeps the grant for up to weight_i of its grants in a row (weight 0 acts as 1),
-//            then the pointer moves to the next requester of that QoS level.
+//            then the pointer moves to the next requester of that QoS level. qos_i is QosW
+//            bits: a user may put a priority class above the AxQOS bits.
 // Latency  : grant combinational from req_i, qos_i, weight_i and the registered state (age
 //            counters, last WRR winner and its grant count); the state advances at the edge
 //            after advance_i.
@@ -16,13 +17,14 @@
 module axl_wrr_arb
   import axl_pkg::*;
 #(
-  parameter int unsigned N = 4
+  parameter int unsigned N    = 4,
+  parameter int unsigned QosW = AXL_QOS_W  // priority key width (AxQOS, or a class above it)
 ) (
   input  logic clk_i,
   input  logic rst_ni,
   // requests and their attributes
   input  logic [N-1:0]                       req_i,
-  input  logic [N-1:0][AXL_QOS_W-1:0]        qos_i,
+  input  logic [N-1:0][QosW-1:0]             qos_i,
   input  logic [N-1:0][AXL_QOS_WEIGHT_W-1:0] weight_i,
   input  logic [AXL_AGING_W-1:0]             aging_limit_i,
   // grant
@@ -40,6 +42,7 @@ module axl_wrr_arb
   localparam logic [IdxW-1:0] LastIdx = IdxW'(N - 1);
 
   `AXL_ELAB_CHECK(g_chk_n, N >= 1, "axl_wrr_arb: N must be at least 1")
+  `AXL_ELAB_CHECK(g_chk_qos_w, QosW >= 1, "axl_wrr_arb: QosW must be at least 1")
 
   logic [N-1:0][AgeW-1:0]    age_q;
   logic [N-1:0][AgeW-1:0]    age_d;
@@ -50,7 +53,7 @@ module axl_wrr_arb
 
   logic [N-1:0]              aged;
   logic [N-1:0]              aged_gnt;
-  logic [AXL_QOS_W-1:0]      max_qos;
+  logic [QosW-1:0]           max_qos;
   logic [N-1:0]              elig;
   logic [WeightW-1:0]        last_weight;
   logic                      hold;
@@ -159,7 +162,7 @@ module axl_wrr_arb
   logic [IdxW-1:0]        chk_last_q;
   logic [WeightW-1:0]     chk_run_q;
   logic [N-1:0]           chk_aged;
-  logic [AXL_QOS_W-1:0]   chk_top_qos;
+  logic [QosW-1:0]        chk_top_qos;
   logic [WeightW-1:0]     chk_last_wt;
   logic                   chk_keep;
   logic [N-1:0]           chk_elig;

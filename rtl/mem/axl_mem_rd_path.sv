@@ -1,14 +1,12 @@
 // -----------------------------------------------------------------------------------------------
 // axl_mem_rd_path -- read side of a memory-side manager port: refills (AR) and fill beats (R).
-// Function : round-robin among the refill requests of the banks of this port, those of the
-//            highest regulation class first (axl_bw_prio: boosted, normal, demoted partitions);
-//            each grant is
-//            written into a two-entry skid buffer whose output register drives the AXI4 AR
-//            channel: ARID =
-//            {bank within the port, MSHR}, a WRAP burst from the critical beat (INCR from beat 0),
-//            ARLEN = beats a line - 1, ARSIZE = log2(bytes a beat), ARUSER = partition. R is
-//            always accepted; each beat is registered and steered by RID[5:4] to its bank with
-//            the MSHR (RID[3:0]), the response code and RLAST.
+// Function : round-robin among the refill requests of the banks of this port, boosted ones
+//            first, demoted ones last but under aging (axl_bw_prio); each grant is written
+//            into a two-entry skid buffer whose output register drives the AXI4 AR channel:
+//            ARID = {bank within the port, MSHR}, a WRAP burst from the critical beat (INCR from
+//            beat 0), ARLEN = beats a line - 1, ARSIZE = log2(bytes a beat), ARUSER =
+//            partition. R is always accepted; each beat is registered and steered by RID[5:4] to
+//            its bank with the MSHR (RID[3:0]), the response code and RLAST.
 // Latency  : AR valid the cycle after the grant; a fill beat reaches its bank one cycle after
 //            the R handshake. One AR a cycle, one R beat a cycle.
 // Handshake: rd valid/ready (ready = grant and skid buffer ready, from registers and valids
@@ -24,6 +22,7 @@
 
 module axl_mem_rd_path
   import axl_pkg::*;
+  import axl_bw_pkg::*;
 #(
   parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY
 ) (
@@ -97,8 +96,9 @@ module axl_mem_rd_path
   axl_mem_rd_t     gnt_rd;
   ar_entry_t       ar_in;
 
-  // Requests of the highest regulation class present (boosted, normal, demoted partitions)
+  // Regulation priority: the boosted requests if any, else all; normal (not demoted) ones
   logic [Bpm-1:0]                 rd_req;
+  logic [Bpm-1:0]                 rd_normal;
   logic [Bpm-1:0][AXL_PART_W-1:0] rd_part;
 
   always_comb begin : rd_parts
@@ -118,19 +118,27 @@ module axl_mem_rd_path
     .part_i  (rd_part),
     .boost_i (bw_state_i.boost),
     .demote_i(bw_state_i.demote),
-    .req_o   (rd_req)
+    .req_o   (rd_req),
+    .normal_o(rd_normal)
   );
 
-  axl_rr_arb #(
-    .N(Bpm)
+  // Round-robin (every weight 1) with the class as the priority key: normal requests before
+  // demoted ones, and a request that has waited more than AXL_BW_ISSUE_AGE cycles first, so a
+  // demoted one is never starved. With regulation off every key is equal: plain round-robin.
+  axl_wrr_arb #(
+    .N   (Bpm),
+    .QosW(1)
   ) u_ar_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (rd_req),
-    .advance_i(ar_take),
-    .gnt_o    (gnt),
-    .gnt_idx_o(gnt_idx),
-    .valid_o  (gnt_valid)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .req_i        (rd_req),
+    .qos_i        (rd_normal),
+    .weight_i     ({Bpm{AXL_QOS_WEIGHT_W'(1)}}),
+    .aging_limit_i(AXL_AGING_W'(AXL_BW_ISSUE_AGE)),
+    .advance_i    (ar_take),
+    .gnt_o        (gnt),
+    .gnt_idx_o    (gnt_idx),
+    .valid_o      (gnt_valid)
   );
 
   assign ar_take    = gnt_valid && ar_in_ready;
@@ -226,7 +234,7 @@ module axl_mem_rd_path
 `ifndef SYNTHESIS
   `AXL_ASSERT_ONEHOT0(a_gnt_onehot, gnt, clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_ready_onehot, rd_ready_o, clk_i, rst_ni)
-  // a grant of a lower regulation class only when no higher class requests
+  // a request that is not boosted is granted only while no boosted one requests
   `AXL_ASSERT(a_ar_class, gnt_valid |-> ((gnt & rd_req) != '0), clk_i, rst_ni)
   `AXL_ASSERT(a_ready_valid, (rd_ready_o & ~rd_valid_i) == '0, clk_i, rst_ni)
   `AXL_ASSERT(a_rid_bank, r_hs |-> (m_rid_i[BankLo+:AXL_BANK_IDX_W] < AXL_BANK_IDX_W'(Bpm)), clk_i,

@@ -1,8 +1,8 @@
 // -----------------------------------------------------------------------------------------------
 // axl_mem_wr_path -- write side of a memory-side manager port: write-backs (AW, W) and B.
-// Function : round-robin among the write-back requests of the banks of this port (highest
-//            regulation class first, axl_bw_prio) into a two-entry skid buffer whose output
-//            register drives AW: AWID = {bank within the
+// Function : round-robin among the write-back requests of the banks of this port (boosted
+//            first, demoted last but under aging; axl_bw_prio) into a two-entry skid buffer
+//            whose output register drives AW: AWID = {bank within the
 //            port, eviction tracker index}, INCR of a whole line from {la, 6'b0}, AWUSER =
 //            partition. Each AW handshake queues its burst for W; W bursts leave in AW order,
 //            never ahead of their AW. The W engine reads the head burst's beats from its bank's
@@ -26,6 +26,7 @@
 
 module axl_mem_wr_path
   import axl_pkg::*;
+  import axl_bw_pkg::*;
 #(
   parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY
 ) (
@@ -132,8 +133,9 @@ module axl_mem_wr_path
   logic [$clog2(AwDepth+1)-1:0] aw_held_q;  // AWs in the skid buffer
   logic [$clog2(AwDepth+1)-1:0] aw_held_d;
 
-  // Requests of the highest regulation class present (boosted, normal, demoted partitions)
+  // Regulation priority: the boosted requests if any, else all; normal (not demoted) ones
   logic [Bpm-1:0]                 wr_req;
+  logic [Bpm-1:0]                 wr_normal;
   logic [Bpm-1:0][AXL_PART_W-1:0] wr_part;
 
   always_comb begin : wr_parts
@@ -153,19 +155,27 @@ module axl_mem_wr_path
     .part_i  (wr_part),
     .boost_i (bw_state_i.boost),
     .demote_i(bw_state_i.demote),
-    .req_o   (wr_req)
+    .req_o   (wr_req),
+    .normal_o(wr_normal)
   );
 
-  axl_rr_arb #(
-    .N(Bpm)
+  // Round-robin (every weight 1) with the class as the priority key: normal requests before
+  // demoted ones, and a request that has waited more than AXL_BW_ISSUE_AGE cycles first, so a
+  // demoted one is never starved. With regulation off every key is equal: plain round-robin.
+  axl_wrr_arb #(
+    .N   (Bpm),
+    .QosW(1)
   ) u_aw_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (wr_req),
-    .advance_i(aw_push),
-    .gnt_o    (gnt),
-    .gnt_idx_o(gnt_idx),
-    .valid_o  (gnt_valid)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .req_i        (wr_req),
+    .qos_i        (wr_normal),
+    .weight_i     ({Bpm{AXL_QOS_WEIGHT_W'(1)}}),
+    .aging_limit_i(AXL_AGING_W'(AXL_BW_ISSUE_AGE)),
+    .advance_i    (aw_push),
+    .gnt_o        (gnt),
+    .gnt_idx_o    (gnt_idx),
+    .valid_o      (gnt_valid)
   );
 
   // Each AW handshake queues its burst for W. An AW enters the skid buffer only while the W
@@ -381,7 +391,7 @@ module axl_mem_wr_path
                 clk_i, rst_ni)
   end
   `AXL_ASSERT(a_wq_room, aw_hs |-> !wq_full, clk_i, rst_ni)
-  // a grant of a lower regulation class only when no higher class requests
+  // a request that is not boosted is granted only while no boosted one requests
   `AXL_ASSERT(a_aw_class, gnt_valid |-> ((gnt & wr_req) != '0), clk_i, rst_ni)
   `AXL_ASSERT_ONEHOT0(a_aw_gnt_onehot, gnt, clk_i, rst_ni)
   `AXL_ASSERT(a_aw_held, 32'(aw_held_q) <= AwDepth, clk_i, rst_ni)

@@ -10,8 +10,8 @@
 //            has a free landing slot and its port's buffer read port belongs to that bank (one
 //            owner per port, rotated among the banks with write heads of the port); its line
 //            follows on the write-data path (axl_req_xbar_wdata). Bandwidth regulation: a head
-//            of a partition its bank has stopped does not compete, and heads of the highest
-//            regulation class (boosted, normal, demoted partitions) go first.
+//            of a partition its bank has stopped does not compete; boosted heads go first;
+//            demoted heads rank below normal ones above QoS but stay under aging.
 // Latency  : one edge port to queue; the winner is presented to the bank combinationally from
 //            the heads in the next cycle and the bank registers it; a write's line two cycles
 //            after its command.
@@ -69,6 +69,7 @@ module axl_req_xbar
   localparam int unsigned BankIdxW = axl_w(NumBanks);
   localparam int unsigned LandSlots = axl_land_slots(Cfg);  // write credits of each bank
   localparam int unsigned LandW = axl_w(LandSlots);
+  localparam int unsigned ArbKeyW = AXL_QOS_W + 1;  // arbiter priority: {not demoted, AxQOS}
 
   `AXL_ELAB_CHECK(gen_chk_ports,
                   (NumPorts >= 1) && (NumPorts <= AXL_MAX_REQS) && (Cfg.num_ports <= AXL_MAX_PORTS),
@@ -193,9 +194,11 @@ module axl_req_xbar
   // -------------------------------------------------------------------------------------------
   for (genvar b = 0; b < NumBanks; b++) begin : gen_arb
     logic [NumPorts-1:0]                head_valid;
-    logic [NumPorts-1:0]                head_req;   // ... of the highest regulation class
+    logic [NumPorts-1:0]                head_req;   // ... the boosted ones if any
+    logic [NumPorts-1:0]                head_normal; // ... its partition is not demoted
     logic [NumPorts-1:0][AXL_PART_W-1:0] head_part;
     logic [NumPorts-1:0][AXL_QOS_W-1:0] head_qos;
+    logic [NumPorts-1:0][ArbKeyW-1:0]   head_key;   // {not demoted, AxQOS}
     logic [NumPorts-1:0][AXL_QOS_WEIGHT_W-1:0] head_weight;
     logic [NumPorts-1:0]                gnt;
     logic [PortIdxW-1:0]                gnt_idx;
@@ -230,9 +233,13 @@ module axl_req_xbar
       end
     end
 
-    // Demand priority of bandwidth regulation: heads of the highest regulation class present
-    // (boosted partitions under their minimum, then normal, then demoted ones) compete; QoS,
-    // weights and aging order them within the class. With regulation off all are normal.
+    // Demand priority of bandwidth regulation. Heads of boosted partitions (under their
+    // minimum) have strict priority: while one is present only boosted heads compete. Among the
+    // others a demoted head (soft limit exceeded) ranks below every normal head, whatever its
+    // QoS: the class bit sits above the AxQOS bits of the arbiter's priority key. The key is
+    // below the arbiter's aging, so a demoted head that has waited past the aging limit is
+    // granted like any aged head: a soft limit lowers priority and never masks. With
+    // regulation off every head is normal and the key is AxQOS alone.
     axl_bw_prio #(
       .N(NumPorts)
     ) u_prio (
@@ -240,16 +247,24 @@ module axl_req_xbar
       .part_i  (head_part),
       .boost_i (bw_state_i.boost),
       .demote_i(bw_state_i.demote),
-      .req_o   (head_req)
+      .req_o   (head_req),
+      .normal_o(head_normal)
     );
 
+    always_comb begin : arb_key
+      for (int p = 0; p < NumPorts; p++) begin
+        head_key[p] = {head_normal[p], head_qos[p]};
+      end
+    end
+
     axl_wrr_arb #(
-      .N(NumPorts)
+      .N   (NumPorts),
+      .QosW(ArbKeyW)
     ) u_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (head_req),
-      .qos_i        (head_qos),
+      .qos_i        (head_key),
       .weight_i     (head_weight),
       .aging_limit_i(aging_limit_q),
       .advance_i    (issue),
@@ -315,7 +330,7 @@ module axl_req_xbar
 
     `AXL_ASSERT_ONEHOT0(a_gnt_onehot, gnt, clk_i, rst_ni)
     `AXL_ASSERT(a_gnt_to_requester, (gnt & ~head_valid) == '0, clk_i, rst_ni)
-    // a grant of a lower regulation class only when no higher class competes
+    // a head of a partition that is not boosted is granted only while no boosted head competes
     `AXL_ASSERT(a_gnt_class, (gnt & ~head_req) == '0, clk_i, rst_ni)
     `AXL_ASSERT(a_gnt_valid, gnt_valid == (gnt != '0), clk_i, rst_ni)
     `AXL_ASSERT(a_gnt_idx, gnt_valid |-> gnt[gnt_idx], clk_i, rst_ni)
