@@ -813,6 +813,18 @@ Written from the Bandwidth regulation chapter and the Registers chapter, not fro
   0xFFFF in a 65,535-cycle window. Configuration of the partitions at or above the configured
   count is driven too (their state must stay 0). The run fails if a rule of the model was never
   exercised.
+* Unit testbench ``dv/unit/bw/tb_axl_bw_xbar`` (Gateway, Controller, Midpoint): the request
+  crossbar with port models, bank models whose input queue pops at a set rate (a bank short of
+  MSHRs), and a regulation state and bank stops driven by the test, against its own model of
+  the queues and of the chapter's priority rule (a stopped head never competes; boosted heads
+  strict; an aged head first; else the highest key, a demoted head below every normal one
+  whatever its QoS). Every grant and every request's payload and order are checked every
+  cycle, and a bank must get a request exactly when a head competes and it has room. Phases:
+  regulation off; a demoted port of the highest QoS beside saturating normal ports (it must get
+  fewer grants than a normal port and more than none, some of them won by aging, each of its
+  heads within the aging limit plus the pop interval), at aging limits 64, 20 and 255; a boosted
+  port; a stopped partition; 16,000 cycles of random state, stops, QoS, aging limits and pop
+  rates on random banks; drains.
 * Top level: lines are counted where the chapter says a test can count them, at the manager
   ports' AR and AW handshakes by AxUSER. Windows are located by the ``win_start`` pulse of the
   regulation state link at the banks (a window's first cycle is three cycles before it). MSHRs
@@ -823,7 +835,13 @@ Written from the Bandwidth regulation chapter and the Registers chapter, not fro
   the smaller of 0.9 beats a cycle (the miss bandwidth figure) and its banks' MSHRs over the
   miss time (memory latency plus 40 cycles); one port's share is its 32 reads over the miss
   time.
-* Run (``dv/run_tests.py`` with partial test lists, as ``make test`` runs them): the unit
+* Run after the soft limit became a loss of priority under aging (``dv/run_tests.py`` with
+  partial test lists, as ``make test`` runs them): ``bw_limit`` seeds 1 and 2, ``bw_min``,
+  ``bw_quota``, ``rand_mixed`` seeds 4 and 5 (``+BW_RAND=1``) and ``smoke`` on all three
+  presets, and Gateway's ``perf_latency``, ``perf_hit_bw``, ``perf_miss_bw`` seeds 1 and 3 and
+  ``perf_mixed_bw``: all pass but ``perf_mixed_bw``, a known failure with unchanged figures;
+  ``controller/bw_limit/2`` passes (it failed while the demotion was strict). Figures: README.
+* Run before that change: the unit
   testbench on all three presets, passing; ``bw_limit`` seeds 1 and 2, ``bw_quota`` and
   ``rand_mixed`` seed 4 on all three presets and seed 5 on Controller and Midpoint, passing
   (Midpoint's ``bw_limit`` seed 1 failed only on the hitting-port figure before that figure was
@@ -831,8 +849,9 @@ Written from the Bandwidth regulation chapter and the Registers chapter, not fro
   failed then on all three. After it, ``bw_min`` and ``bw_limit`` seed 1 were rerun on Gateway
   and Controller and pass; the rest was not rerun. The figures are in the test logs (``PERF``
   lines) and the README.
-* Not covered: the priority of boosted and demoted partitions is measured only through its
-  effect on lines per window (no test measures the S0 or manager arbitration order directly);
+* Not covered: the priority of boosted and demoted partitions at S0 and at the managers is
+  measured only through its effect on lines per window (the crossbar's is checked by its unit
+  testbench);
   maintenance and non-allocating write-backs charged to a held partition (never held) are
   counted by the BW_CHARGED check of the random test but not aimed at; reset under traffic with
   regulation on is not run.

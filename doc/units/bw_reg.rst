@@ -222,10 +222,10 @@ The rule at each point:
   head whatever the QoS, QoS and weighted round-robin order heads within a class, and a head
   that has waited more than the aging limit (``AGING_LIMIT``, Registers chapter; 64 cycles
   after reset) since it became its queue's head wins before the key, as any aged head does
-  (Crossbars chapter). When the MSHRs are short the bank takes a new request only as a replay queue entry
-  frees, so the share of a partition's misses is the share of its requests that the crossbar
-  grants; without this, the priority at S0 alone could not raise a boosted partition above its
-  ports' share.
+  (Crossbars chapter). When the MSHRs are short the bank takes a new request only as a replay
+  queue entry frees, so the share of a partition's misses is the share of its requests that the
+  crossbar grants; without this, the priority at S0 alone could not raise a boosted partition
+  above its ports' share.
 * S0, among demand (Bank pipeline chapter): the replay queue offers its woken entries of the
   highest class first (round-robin within a class). A demoted entry that ``AXL_BW_DEMOTE_AGE``
   (16) younger demand requests of the bank have passed (the distance of their age stamps) is
@@ -241,18 +241,23 @@ The rule at each point:
   granted first). The AW arbiter does the same with write-backs. The class is that of the
   partition the request carries.
 
-With regulation off every partition is normal: the crossbar's key is AxQOS alone, the replay
-queue and the managers' arbiters are the round-robins of before.
+With regulation off every partition is normal: the crossbar's key is AxQOS alone and the
+replay queue offers its woken entries round-robin, as before. The managers' arbiters are then
+round-robins whose aging matters only when their AR or AW channel has not taken a request for
+64 cycles (equal requests, the lowest bank first once aged).
 
 Share of a demoted partition. Beside a normal partition that always has a request waiting,
 a demoted partition is served about once an aging period at the arbitration point that limits
-the cache: at the request crossbar, one grant per ``AGING_LIMIT`` cycles of waiting at each bank it
-sends to (plus the time to the bank's next free input queue entry); in the replay queue, an
-MSHR once 16 younger requests have passed its miss. On Controller, whose four MSHRs limit the
-miss bandwidth, ``bw_limit`` with the soft limit shows it (README, Measured results); raising
-``AGING_LIMIT`` narrows the share (at most 255 cycles), and it also bounds the waits of low-QoS
-requests, for which it was made. A boosted partition's strict priority ends at its minimum, so
-it does not starve the others beyond a window's ``MIN`` lines.
+the cache: at the request crossbar, one grant per ``AGING_LIMIT`` cycles of waiting at each
+bank it sends to, plus the time to the bank's next free input queue entry; in the replay
+queue, an MSHR once 16 younger requests have passed its miss. Measured on Controller, whose
+four MSHRs limit the miss bandwidth (``make test``, ``bw_limit`` seed 2, soft limit, MAX 118
+lines per 16,384-cycle window, reset ``AGING_LIMIT``): the demoted partition got 197.1 lines
+per window, against 276 when both partitions are normal (``bw_min``, phase without MIN): about
+one line in four once it is over its maximum, the rest going to the normal partition. Raising
+``AGING_LIMIT`` narrows the share (at most 255 cycles); the limit also bounds the waits of
+low-QoS requests, for which it was made. A boosted partition's strict priority ends at its
+minimum, so it does not starve the others beyond a window's ``MIN`` lines.
 
 Counters
 --------
