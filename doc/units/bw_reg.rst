@@ -24,7 +24,9 @@ module                      function
                             decisions, registered state
 ``axl_bw_sum``              per-partition sum of the banks' charges of one cycle (in
                             ``axl_bw_reg``)
-``axl_bw_prio``             priority mask of an arbiter's requests by regulation class (in the
+``axl_bw_prio``             regulation priority of an arbiter's requests: the boosted ones
+                            only while one competes, and a not-demoted bit for the arbiter's
+                            priority key (in the request crossbar's bank arbiters and the
                             memory-side manager's AR and AW arbiters)
 ==========================  ====================================================================
 
