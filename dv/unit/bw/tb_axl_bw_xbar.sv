@@ -468,14 +468,20 @@ module tb_axl_bw_xbar;
     // a boosted port has strict priority while it competes
     phase("boosted port 0, normal and demoted ports");
     for (int p = 0; p < NP; p++) begin
-      send_pct[p] = (p == 0) ? 50 : 100;
+      send_pct[p] = (p == 0) ? 20 : 100;  // the boosted port below the bank's rate
       part_of[p] = (p == 0) ? 2 : p % 2;
     end
     bw_next.boost[2] = 1'b1;
     bw_next.demote[1] = 1'b1;
     pop_every[0] = 3;
     run(4000);
-    $display("  boosted port: %0d grants; others: %0d", grants[0], n_recv);
+    begin
+      int others;
+      others = 0;
+      for (int p = 1; p < NP; p++) others += grants[p];
+      $display("  boosted port: %0d grants; the other ports: %0d", grants[0], others);
+      if (others == 0) fail("no grant to the other ports in the boosted port's gaps");
+    end
     if (grants[0] == 0) fail("the boosted port got no grant");
     drain();
 
