@@ -60,10 +60,60 @@ Interrupts
 ----------
 
 ``irq_err_o`` (errors logged: ECC, downstream errors) and ``irq_maint_o`` (maintenance command
-or scratchpad resize completed; nothing raises it yet, see the Architecture chapter, section
-"Implementation status") are active-high levels from core-domain flops. Each is set by a
+or scratchpad resize completed, list end, every way at its requested power state) are
+active-high levels from core-domain flops. Each is set by a
 status bit, masked by its enable register and cleared by writing one to the status bit over
 APB. Synchronize them if the interrupt controller runs on another clock.
+
+Power interface
+---------------
+
+Per way ``w`` (``NW = Cfg.num_ways`` bits per port), two four-phase request and acknowledge
+pairs connect the cache to the SoC power controller (Power management chapter):
+
+=================== ===== ========================================================================
+port                dir   meaning
+=================== ===== ========================================================================
+``pwr_ret_req_o``   out   way ``w``'s data RAMs, in every bank, may enter retention
+``pwr_ret_ack_i``   in    the way's data RAMs are in retention (contents kept)
+``pwr_off_req_o``   out   way ``w``'s data RAMs, in every bank, may be powered off
+``pwr_off_ack_i``   in    the way's data RAMs are off (contents lost)
+=================== ===== ========================================================================
+
+Timing contract, per pair (``req``, ``ack``):
+
+1. ``req`` comes from a core-domain flop. It rises only while ``ack`` is seen low and the
+   other pair of the way is idle (its ``req`` and ``ack`` low): at most one pair of a way is
+   away from idle.
+2. Before ``req`` rises the cache has stopped every access to the way's data RAMs and will
+   start none until the handshake has returned to idle. The same request flops drive the RAMs'
+   retention (``pwr_ret_req_o``) and power-down (``pwr_off_req_o``) inputs (Common cells
+   chapter, RAM wrappers), so a macro with such pins gets them from the cache.
+3. The SoC raises ``ack`` only after it has seen ``req`` high and the way's RAMs are in the
+   requested state (retention reached, or switched off with isolation applied), and holds it high
+   while ``req`` is high.
+4. ``req`` stays high until the cache has seen ``ack`` high, and for as long as the way stays in
+   that state; then it falls (the way is to be powered again).
+5. The SoC lowers ``ack`` only after it has seen ``req`` low and the way's RAMs are powered and
+   usable again (retention left, or powered on with isolation removed; an OFF way's contents are
+   unknown). The cache accesses the RAMs again only after it has seen ``ack`` low.
+6. ``req`` stays low until the cache has seen ``ack`` low.
+
+``pwr_ret_ack_i`` and ``pwr_off_ack_i`` go through two-flop synchronizers of the common cells, so
+the SoC controller may run on another clock; the cache sees an ``ack`` edge two to three core
+cycles after it. There is no time-out: the delays are the SoC's, and an ``ack`` that never comes
+holds the way's sequence (software sees WAY_BUSY). After reset every ``req`` is low and every
+way is ON: the SoC must present every ``ack`` low by the end of the reset (a way whose ``ack``
+is high after reset violates rule 3, and an assertion flags it). A SoC without way power control
+loops each ``req`` back to its ``ack`` (the testbench's default); the sequences then take a few
+cycles each and the RAMs are never switched.
+
+In a SoC flow, the power domains are the data RAM macros of each way in every bank: on ASAP7 the
+data array's macros are arranged so that each macro holds one way's words (Common cells chapter,
+Technology mapping), and the wrappers' retention and power-down inputs are the hook for the
+macros' pins (the platform's fakeram macros have none, so they are left unconnected there). The
+tag arrays and all logic stay in the cache's always-on domain. Idle clock gating needs nothing
+from the integrator: the gates are inside the banks, opened by ``test_en_i``.
 
 Manager-port ID scheme
 ----------------------

@@ -15,7 +15,12 @@ nothing) for:
   values,
 * a write to ``SP_WAYS`` while a split change runs (``SP_STATUS.BUSY``), or one that requests
   more than ways minus one scratchpad ways (at least one way stays cache),
-* a write to ``BW_WINDOW`` that would set LEN below 64 (the specification's shortest window).
+* a write to ``BW_WINDOW`` that would set LEN below 64 (the specification's shortest window),
+* a write to ``WAY_PWR`` that would set a configured way's REQ to 3 (reserved), or a way of the
+  scratchpad (the top ``max(SP_STATUS.OPEN_WAYS, SP_STATUS.REQ_WAYS while SP_STATUS.BUSY)``
+  ways) to anything but ON: no field is taken,
+* a write to ``SP_WAYS`` of ``k`` while any of the top ``k`` ways is not settled ON (way power
+  gating: its REQ or STATE is not ON, or WAY_BUSY.BUSY is set).
 
 Reads of write-only registers and of reserved bits return 0 without an error. All storage is in the core clock domain; an access crosses the clock domains
 through two request/acknowledge handshake synchronizers and completes in a few cycles of each
@@ -88,6 +93,18 @@ offset     name                 access  reset                        state
 0x380-39C  BW_THROTTLED0..7     RWC     0x00000000                   implemented
 0x3A0-3BC  BW_CHARGED0..7       RWC     0x00000000                   implemented
 0x3C0-3DC  BW_WIN_LINES0..7     RO      0x00000000                   implemented
+0x400      PWR_CTRL             RW      0x00000000 (gating on)       implemented
+0x404      WAY_PWR              RW      0x00000000 (every way ON)    implemented
+0x408      WAY_STATE            RO      0x00000000                   implemented
+0x40C      WAY_BUSY             RO      0x00000000                   implemented
+0x410      PWR_STATUS           RO      0x00000001                   implemented
+0x414      PWR_CNT_SEL          RW      0x00000000                   implemented
+0x418      WAY_ON_CYCLES        RWC     0x00000000                   implemented
+0x41C      WAY_RET_CYCLES       RWC     0x00000000                   implemented
+0x420      WAY_OFF_CYCLES       RWC     0x00000000                   implemented
+0x424      WAKE_COUNT           RWC     0x00000000                   implemented
+0x430-43C  CG_GATED_CYCLES0..3  RWC     0x00000000                   implemented
+0x480-4BC  IDLE_LIMIT0..15      RW      0x00000000 (off)             implemented
 =========  ===================  ======  ===========================  ===================
 
 Every register of the map is implemented.
@@ -153,7 +170,9 @@ SP_WAYS (0x038)
   [4:0] COUNT: requested scratchpad way count. A write with PSTRB[0] starts a split change to
   COUNT ways (partition control chapter) and reads back COUNT from then on; a write with
   PSTRB[0] low changes nothing. Refused with PSLVERR, and nothing changes, while
-  SP_STATUS.BUSY is set or when COUNT is above ways minus one. A request equal to the open
+  SP_STATUS.BUSY is set, when COUNT is above ways minus one, or when any of the top COUNT ways
+  is not settled ON (way power gating: its WAY_PWR.REQ, as it is at the end of the access
+  cycle, or its WAY_STATE.STATE is not ON, or WAY_BUSY.BUSY is set). A request equal to the open
   count completes at once (BUSY for a cycle, IRQ_STATUS.MAINT set). The window is the first
   COUNT x (capacity / ways) bytes of the aperture once the change has completed.
 
@@ -283,18 +302,19 @@ IRQ_STATUS (0x120)
   register maintenance command (MAINT_STATUS.DONE_COUNT advances) or a scratchpad split change
   (SP_STATUS.BUSY falls) completes; [2] LPF_DONE: a list prefetcher context reached its list
   end (record list full or record flush complete, replay end); [3] LPF_ERR: a list read or
-  write of a context was answered with an error (List prefetcher chapter). Bits 2 and 3 read 0
-  on a configuration without list contexts. A set wins over a
+  write of a context was answered with an error (List prefetcher chapter); [4] PWR_DONE: every
+  way reached its requested power state (Power management chapter, Interrupt). Bits 2 and 3 read
+  0 on a configuration without list contexts. A set wins over a
   clear in the same cycle. Once the uncorrectable counter has saturated, further errors no
   longer set ERR until the log is cleared.
 
 IRQ_ENABLE (0x124)
-  [3:0] enables of the status bits. ``irq_err_o`` = (ERR and its enable) or (LPF_ERR and its
-  enable), ``irq_maint_o`` = (MAINT and its enable) or (LPF_DONE and its enable), both from
-  core-domain flops.
+  [4:0] enables of the status bits. ``irq_err_o`` = (ERR and its enable) or (LPF_ERR and its
+  enable), ``irq_maint_o`` = (MAINT and its enable) or (LPF_DONE and its enable) or (PWR_DONE
+  and its enable), both from core-domain flops.
 
 IRQ_CLEAR (0x128)
-  [3:0] write 1 to clear the status bit.
+  [4:0] write 1 to clear the status bit.
 
 HIT_COUNT, MISS_COUNT, EVICT_COUNT (0x140-0x148)
   [31:0] demand hits, demand misses and dirty evictions summed over the banks, wrapping. A
@@ -387,3 +407,67 @@ BW_CHARGED0..7 (0x3A0 + 4i)
 
 BW_WIN_LINES0..7 (0x3C0 + 4i)
   [15:0] lines charged to partition i in the current window, saturating at 0xFFFF.
+
+Way power group (0x400 to 0x4FF)
+  Way power gating and the idle clock gating of the banks (Power management chapter). Way
+  ``w`` is 0 to ``ways - 1`` (16 on Gateway, 4 on Controller, 8 on Midpoint); fields of ways at
+  or above the configured count read 0 and ignore writes, without an error. Offsets of the group
+  not listed in the map answer PSLVERR.
+
+PWR_CTRL (0x400)
+  [0] CG_DIS: 1 keeps every bank's pipeline clock running (idle clock gating off); 0 (reset)
+  lets each bank gate its pipeline clock while it is quiet. A change takes effect two cycles
+  after the write. Other bits reserved.
+
+WAY_PWR (0x404)
+  [2w+1:2w] REQ of way ``w``: the requested power state, ``axl_way_pwr_e`` (0 ON, 1 RET, 2 OFF,
+  3 reserved); reset 0, every way ON. Byte-strobed: the fields of bytes without their strobe keep
+  their value. A write is refused with PSLVERR, and no field changes, when the merged value
+  sets a configured way's REQ to 3, or a protected way's (the top ``max(OPEN_WAYS, REQ_WAYS
+  while BUSY)`` ways of SP_STATUS) to anything but ON. An accepted write starts the way's
+  sequence in the next cycle where REQ differs from STATE and the way's sequencer is idle (a
+  running sequence ends first). Hardware writes REQ too: a wake sets the way's REQ to ON, the
+  expiry of its idle timer sets it to RET; a write of software in the same cycle wins, and a wake
+  still pending is applied in a later cycle.
+
+WAY_STATE (0x408)
+  [2w+1:2w] STATE of way ``w``: the power state reached last, 0 ON, 1 RET, 2 OFF. It changes in
+  the cycle after the synchronized acknowledge that completes a handshake (RET and OFF), after
+  the retention exit's acknowledge has fallen (RET to ON), and after the tag initialization walk
+  (OFF to ON); during a sequence it keeps the state the way leaves.
+
+WAY_BUSY (0x40C)
+  [w] BUSY: way ``w`` is not settled: REQ differs from STATE or a sequence runs. [16+w] WAKE: a
+  wake request of way ``w`` is pending (set by a bank's request, cleared when it has set REQ to
+  ON or when the way reaches ON).
+
+PWR_STATUS (0x410)
+  [0] SETTLED: every way is settled (STATE equals REQ and BUSY is clear; reset 1). [1] WALK: a
+  power walk runs or waits for the maintenance engine. [11:8] WALK_WAY: the way of that walk (0
+  when none). [12] WALK_OFF: the walk is the CLEAN_INV walk before power-off (0: the INVAL walk
+  after power-up).
+
+PWR_CNT_SEL (0x414)
+  [3:0] WAY: the way whose state-cycle counters WAY_ON_CYCLES, WAY_RET_CYCLES and
+  WAY_OFF_CYCLES show; bits at or above log2 of the way count read 0 and ignore writes.
+
+WAY_ON_CYCLES, WAY_RET_CYCLES, WAY_OFF_CYCLES (0x418, 0x41C, 0x420)
+  [31:0] core cycles in which the selected way's STATE was ON, RET and OFF, wrapping. Each way
+  has its three counters; every cycle adds one to exactly one of them. Any write sets the
+  selected way's counter of that register to 0, whatever its data and PSTRB (the cycle of the
+  write still counts).
+
+WAKE_COUNT (0x424)
+  [31:0] wake-ups of all ways, wrapping: a demand access (or a maintenance clean) found its line
+  in a way whose gate was closed and set the way's REQ to ON (a RET way or a way draining to
+  RET). Any write sets it to 0 (events of that cycle still count).
+
+CG_GATED_CYCLES0..3 (0x430 + 4b)
+  [31:0] core cycles in which bank ``b``'s pipeline clock was gated, wrapping; the registers of
+  banks at or above the configured count read 0. Any write sets the counter to 0 (the cycle of
+  the write still counts). 0 while PWR_CTRL.CG_DIS is set.
+
+IDLE_LIMIT0..15 (0x480 + 4w)
+  [23:0] LIMIT of way ``w``: after LIMIT consecutive idle cycles of the way (Power management
+  chapter, Idle timer) its REQ becomes RET; 0 (reset) turns the timer off. Bits [31:24]
+  reserved. A write clears the way's idle count.

@@ -127,6 +127,20 @@ must supply the word (the behavioral array has no control state and leaves ``rst
   One port. ``en_i && we_i`` writes the columns selected by ``be_i``; ``en_i && !we_i`` reads.
   Read data appears at ``rdata_o`` the cycle after the read and is held until the next read.
 
+Power inputs (both wrappers). ``PwrSegs`` (default 1) power segments of ``Depth / PwrSegs``
+words each, by the upper address bits (``Depth`` a multiple of ``PwrSegs`` and the segment depth
+a power of two, checked at elaboration), and per segment ``ret_i`` (retention) and ``pd_i``
+(power-down), active high, with the default value 0 on the port: an instance that does not
+connect them is always on. Retention keeps the contents; power-down loses them. The behavioural
+model flags (assertion) any access to a segment whose ``ret_i`` or ``pd_i`` is high, and both
+high at once; on the rising edge of a segment's ``pd_i`` (seen at a clock edge) it overwrites
+every word of the segment with random data in simulation, so that reads after power-up return
+unknown contents. In synthesis the behavioural array ignores the inputs (flops are not
+switched). With ``AXL_ASAP7`` the macro choice is limited to macros no deeper than a segment, so
+that each macro holds words of one segment only, and each macro bank gets its segment's pair
+(``mac_ret``, ``mac_pd``): the hook for a macro with retention and power-down pins; the fakeram
+macros of the platform have none, so the pair is not connected to them.
+
 ``axl_ram_1r1w``
   One read port and one write port in the same clock. ``re_i`` reads ``raddr_i`` (data the next
   cycle, held until the next read); ``we_i`` writes the columns selected by ``wbe_i``. A read of
@@ -320,8 +334,9 @@ arrays of ``tb_axl_fifo`` and ``tb_axl_ram`` onto the macro models):
   with ``test_en_i`` high it follows ``rst_ni`` directly.
 
 Each of these testbenches runs with the cells' concurrent assertions on (below), as do the unit
-and top-level tests of every unit that uses the cells. ``axl_clk_gate`` has no testbench: no
-unit instantiates it yet.
+and top-level tests of every unit that uses the cells. ``axl_clk_gate`` has no testbench of its
+own: each bank gates its pipeline clock through it (Power management chapter), so every
+top-level and bank test runs through it.
 
 Formal proofs
 -------------

@@ -54,6 +54,18 @@ boundary: when the engine is idle and ``split_cmd_valid_i`` is high it takes the
 pulses ``split_done_o`` and does not touch ``done_cnt``, ``done`` or ``wb_err`` of the status.
 Partition control sends one split command at a time and waits for its ``split_done``.
 
+Power walks
+-----------
+
+The way power controller (Power management chapter) sends walks of one way through its own
+port, ``pwr_cmd_valid_i``/``pwr_cmd_i``/``pwr_cmd_ready_o`` and ``pwr_done_o``, with the same
+rules as the split port: valid held with a stable command until ready, one walk at a time, a
+completion pulse (a register). The engine takes a power walk at a command boundary when no
+split command is waiting, ahead of the register queue. Its scope is ``WAY``, its kind CLEAN_INV
+(before a way is powered off) or INVAL (after it is powered on again), its partition 0. Its
+completion pulses ``pwr_done_o`` and, like a split command's, does not touch ``done_cnt``,
+``done`` or ``wb_err``; ``run_scope`` reads ``WAY`` (5) while it runs.
+
 Command sequence
 ----------------
 
@@ -82,6 +94,8 @@ scope           operations
                 every set of a way before the next way, so that consecutive operations of a
                 bank are in different sets and none waits for the tag write of the one before;
                 with ``zero`` from the command (partition control only)
+``WAY``         one ``BY_WAY`` operation per (bank, set) for way ``way`` only, every bank in
+                parallel, without ``zero`` (way power control only)
 =============== ================================================================================
 
 Reserved scope encodings complete at once with nothing walked. Every operation carries the
