@@ -46,7 +46,9 @@ Two per-way controls go from ``axl_pwr_ctrl`` to every bank, both registers:
 
 ``alloc_off[w]`` is high in every state but ``ON`` and during every sequence that leaves or
 returns to ``ON``; ``way_on[w]`` is low from the moment a sequence closes the gate (table below)
-until the way is ``ON`` again.
+until the way is ``ON`` again. The gate only stops new S2 decisions: operations decided before it
+closed finish their accesses during the drain (below), and no access of any kind reaches the
+way's RAMs while their retention or power-down input is high.
 
 Sequences
 ---------
@@ -98,8 +100,12 @@ The acknowledges are synchronized by two flops (``axl_sync``) before the sequenc
 so a state change follows the acknowledge edge at the port by two to three cycles. Sequencers
 of different ways run in parallel; the power walks of the maintenance engine run one at a time.
 
-ON to RET in detail. In the cycle after the sequence starts, ``alloc_off[w]`` rises and
-``way_on[w]`` falls. Operations decided in S2 before the gate closed may still access the way:
+ON to RET in detail. In the cycle after the sequence starts ``alloc_off[w]`` rises, and one
+cycle later ``way_on[w]`` falls, so that both reach the S2 decision in the same cycle (the
+allocation mask passes the bank's configuration register, the gate does not); no S2 decision
+can choose the way as a victim after its gate has closed. On the way back the gate opens first
+and the allocation mask one cycle later. Operations decided in S2 before the gate closed may
+still access the way:
 the S3 access of a hit, a write merge buffer entry of the way (drained into the data array
 later), an atomic's result written into the merge buffer after S4, and the refill of a miss
 that chose the way as victim before the allocation mask reached it (the configuration
@@ -360,9 +366,9 @@ Assertions
 
 In the bank and the arrays:
 
-* no data array access (S3 read or write, merge buffer drain) at a way whose gate is closed, and
-  none while the way's RAM ``ret_i`` or ``pd_i`` is high (also in the RAM wrapper's behavioural
-  model, below);
+* an S3 data array access of an operation decided in S2 only at a way whose gate was open at
+  that decision; no data array access at all (S3 operation, FILL, merge buffer drain) while the
+  way's RAM ``ret_i`` or ``pd_i`` is high (also in the RAM wrapper's behavioural model, below);
 * a wake request only with a replay parked on ``AXL_WAIT_PWR``;
 * the gate enable high in every cycle in which the bank is not quiet or something arrives.
 

@@ -76,7 +76,12 @@ module axl_bank_arrays
   input  logic [AXL_INJ_BITS_W-1:0] inj_tag_bits_i,
   input  logic [AXL_INJ_BITS_W-1:0] inj_data_bits_i,
   output logic                      inj_tag_done_o,
-  output logic                      inj_data_done_o
+  output logic                      inj_data_done_o,
+  // way power gating: access gate and RAM power inputs per way; data array access per way
+  input  logic [Ways-1:0]           pwr_way_on_i,
+  input  logic [Ways-1:0]           pwr_ram_ret_i,
+  input  logic [Ways-1:0]           pwr_ram_pd_i,
+  output logic [Ways-1:0]           pwr_da_way_o
 );
 
   `AXL_ELAB_CHECK(g_chk_cfg, axl_cfg_legal(Cfg), "axl_bank_arrays: illegal configuration")
@@ -281,7 +286,8 @@ module axl_bank_arrays
   assign inj_data_done_o = data_inj_done_q;
 
   axl_data_array #(
-    .Depth(Sets * Ways)
+    .Depth(Sets * Ways),
+    .Ways (Ways)
   ) u_data (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -291,8 +297,16 @@ module axl_bank_arrays
     .addr_i (da_addr),
     .wdata_i(da_wdata),
     .wflip_i(da_wflip),
-    .rcode_o(da_rcode_o)
+    .rcode_o(da_rcode_o),
+    .ret_i  (pwr_ram_ret_i),
+    .pd_i   (pwr_ram_pd_i)
   );
+
+  // Way power gating: the way of this cycle's data array access (busy report of the way).
+  always_comb begin : da_way
+    pwr_da_way_o = '0;
+    pwr_da_way_o[da_addr[WayW-1:0]] = da_en;
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Replacement state: hits in S3, fills when they write the line
@@ -337,6 +351,22 @@ module axl_bank_arrays
   // One injection per arming: nothing more until the field has been 0.
   `AXL_ASSERT(a_inj_tag_once, tag_injected_q |-> !tag_inj, clk_i, rst_ni)
   `AXL_ASSERT(a_inj_data_once, data_injected_q |-> !data_inj, clk_i, rst_ni)
+  // Way power gating: an S3 access decided in S2 only at a way whose gate was open there (the
+  // gate of the previous cycle); no access at all while the way's RAMs are not powered.
+`ifndef SYNTHESIS
+  logic [Ways-1:0] way_on_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : way_on_reg
+    if (!rst_ni) begin
+      way_on_q <= '1;
+    end else begin
+      way_on_q <= pwr_way_on_i;
+    end
+  end
+  `AXL_ASSERT(a_pwr_gate, s3_tag_op_i && (s3_data_rd_i || s3_data_wr_i) |-> way_on_q[s3_way_i],
+              clk_i, rst_ni)
+`endif
+  `AXL_ASSERT(a_pwr_no_access, da_en |-> !pwr_ram_ret_i[da_addr[WayW-1:0]] &&
+              !pwr_ram_pd_i[da_addr[WayW-1:0]], clk_i, rst_ni)
   `AXL_ASSERT(a_drain_when_idle,
               drain_o |-> !fill_data_wr_i && !(s3_tag_op_i && (s3_data_rd_i || s3_data_wr_i)),
               clk_i, rst_ni)

@@ -9,6 +9,8 @@
 //            the word is cut into slices of the macro width and the column enables drive the
 //            macros' bit write mask, so columns may share a macro; depth beyond one macro is
 //            split into banks by the upper address bits. Smaller arrays stay as flops.
+//            Power: PwrSegs segments by the upper address bits, each with retention (ret_i)
+//            and power-down (pd_i) inputs, default 0 (always on); see the Common cells chapter.
 // Latency  : read data at rdata_o one cycle after re_i. With Hold (the default) it is held
 //            until the next read; without, it is valid only in the cycle after the read (for a
 //            reader that always takes it then): the macro path then has no hold register, and
@@ -27,7 +29,9 @@ module axl_ram_1r1w
   parameter bit          Hold  = 1'b1,  // rdata_o held after the cycle of the read
   // With AXL_ASAP7, arrays of more bits than this go onto macros (at most the flow's limit on
   // flop arrays, 4,096 bits); a lower value puts smaller arrays onto macros as well.
-  parameter int unsigned FlopMaxBits = 4096
+  parameter int unsigned FlopMaxBits = 4096,
+  // Power segments: Depth / PwrSegs words each (a power of two), by the upper address bits.
+  parameter int unsigned PwrSegs = 1
 ) (
   input  logic                     clk_i,
   input  logic                     rst_ni,  // resets the read-valid tracking only
@@ -39,7 +43,10 @@ module axl_ram_1r1w
   input  logic                     we_i,
   input  logic [Width/ColW-1:0]    wbe_i,
   input  logic [$clog2(Depth)-1:0] waddr_i,
-  input  logic [Width-1:0]         wdata_i
+  input  logic [Width-1:0]         wdata_i,
+  // power inputs per segment, active high; left unconnected the RAM is always on
+  input  logic [PwrSegs-1:0]       ret_i = '0,  // retention: contents kept, no access
+  input  logic [PwrSegs-1:0]       pd_i = '0    // power-down: contents lost, no access
 );
 
   localparam int unsigned Cols = Width / ColW;
@@ -49,6 +56,13 @@ module axl_ram_1r1w
   `AXL_ELAB_CHECK(g_chk_depth, Depth >= 2, "axl_ram_1r1w: Depth must be at least 2")
   `AXL_ELAB_CHECK(g_chk_flop_max, FlopMaxBits <= 4096,
                   "axl_ram_1r1w: flop arrays above 4,096 bits are refused by the flow")
+  `AXL_ELAB_CHECK(g_chk_segs, (PwrSegs >= 1) && ((Depth % PwrSegs) == 0) &&
+                  ((PwrSegs == 1) || (((Depth / PwrSegs) & ((Depth / PwrSegs) - 1)) == 0)),
+                  "axl_ram_1r1w: power segments must split Depth into powers of two")
+
+  localparam int unsigned SegDepth = Depth / PwrSegs;  // words of a power segment
+  localparam int unsigned SegAW = $clog2(SegDepth);
+  localparam int unsigned SegW = axl_w(PwrSegs);
 
 `ifndef AXL_ASAP7
   // The behavioral array has no control state to reset.
@@ -105,7 +119,8 @@ module axl_ram_1r1w
     for (int unsigned k = 0; k < Kinds; k++) begin
       area = longint'(ceil_div_f(width, mac_w_f(k))) * ceil_div_f(depth, mac_d_f(k)) *
         mac_area_f(k);
-      if (area < best_area) begin
+      // with power segments a macro holds words of one segment only
+      if ((area < best_area) && ((PwrSegs == 1) || (mac_d_f(k) <= SegDepth))) begin
         best_area = area;
         best      = k;
       end
@@ -129,6 +144,27 @@ module axl_ram_1r1w
   if (!UseMacro) begin : g_flops
     logic [Width-1:0] flop_rdata;
 
+`ifndef SYNTHESIS
+    // Behavioural power model: the segments seen in power-down at the previous edge.
+    logic [PwrSegs-1:0] pd_seen_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : pd_seen_reg
+      if (!rst_ni) begin
+        pd_seen_q <= '0;
+      end else begin
+        pd_seen_q <= pd_i;
+      end
+    end
+
+    function automatic logic [ColW-1:0] rand_word_f();
+      logic [ColW-1:0] w;
+      for (int unsigned b = 0; b < ColW; b += 32) begin
+        w = (w << 32) | ColW'($urandom);
+      end
+      return w;
+    endfunction
+`endif
+
     for (genvar c = 0; c < Cols; c++) begin : g_col
       logic [ColW-1:0] mem_q [Depth];
       logic [ColW-1:0] rdata_q;
@@ -137,6 +173,16 @@ module axl_ram_1r1w
         if (we_i && wbe_i[c]) begin
           mem_q[waddr_i] <= wdata_i[c*ColW+:ColW];
         end
+`ifndef SYNTHESIS
+        // Power-down loses the segment's contents: random words once it is powered again.
+        for (int unsigned g = 0; g < PwrSegs; g++) begin
+          if (pd_i[g] && !pd_seen_q[g]) begin
+            for (int unsigned i = 0; i < SegDepth; i++) begin
+              mem_q[g*SegDepth+i] <= rand_word_f();
+            end
+          end
+        end
+`endif
       end
 
       // Non-blocking assignments: a read in the cycle of a write to its address sees old data.
@@ -173,6 +219,22 @@ module axl_ram_1r1w
 
 `ifdef AXL_ASAP7
   if (UseMacro) begin : g_macro
+    // Power hook: each macro bank holds words of one segment; mac_ret and mac_pd are that
+    // segment's inputs, for a macro with retention and power-down pins (the platform's
+    // macros have none, so they are not connected).
+    logic [Banks-1:0] mac_ret;
+    logic [Banks-1:0] mac_pd;
+    logic             unused_pwr;
+
+    `AXL_ELAB_CHECK(g_chk_mac_seg, (PwrSegs == 1) || (MacD <= SegDepth),
+                    "axl_ram_1r1w: no macro fits in one power segment")
+
+    for (genvar b = 0; b < Banks; b++) begin : g_pwr
+      assign mac_ret[b] = ret_i[(b*MacD)/SegDepth];
+      assign mac_pd[b]  = pd_i[(b*MacD)/SegDepth];
+    end
+    assign unused_pwr = ^{mac_ret, mac_pd};
+
     logic [BankW-1:0]            rbank;
     logic [BankW-1:0]            wbank;
     logic [MacAW-1:0]            mac_raddr;
@@ -287,5 +349,19 @@ module axl_ram_1r1w
   // logic's pointers and enables are reset, and hold random values before the first reset.
   `AXL_ASSERT(a_raddr_range, re_i |-> (32'(raddr_i) < Depth), clk_i, rst_ni)
   `AXL_ASSERT(a_waddr_range, we_i |-> (32'(waddr_i) < Depth), clk_i, rst_ni)
+
+  // No access to a segment in retention or power-down; never both at once.
+  if (PwrSegs > 1) begin : g_seg_chk
+    logic [SegW-1:0] seg_raddr;
+    logic [SegW-1:0] seg_waddr;
+    assign seg_raddr = SegW'(raddr_i >> SegAW);
+    assign seg_waddr = SegW'(waddr_i >> SegAW);
+    `AXL_ASSERT(a_no_read_off, re_i |-> !(ret_i[seg_raddr] || pd_i[seg_raddr]), clk_i, rst_ni)
+    `AXL_ASSERT(a_no_write_off, we_i |-> !(ret_i[seg_waddr] || pd_i[seg_waddr]), clk_i, rst_ni)
+  end else begin : g_one_seg
+    `AXL_ASSERT(a_no_read_off, re_i |-> !(ret_i[0] || pd_i[0]), clk_i, rst_ni)
+    `AXL_ASSERT(a_no_write_off, we_i |-> !(ret_i[0] || pd_i[0]), clk_i, rst_ni)
+  end
+  `AXL_ASSERT(a_ret_pd_excl, (ret_i & pd_i) == '0, clk_i, rst_ni)
 
 endmodule

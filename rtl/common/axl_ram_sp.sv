@@ -8,6 +8,8 @@
 //            (the cheapest macro by area for the column width and depth): each column maps to
 //            its own macros, as the macros have no write mask, and depth beyond one macro is
 //            split into banks selected by the upper address bits. Smaller arrays stay as flops.
+//            Power: PwrSegs segments by the upper address bits, each with retention (ret_i)
+//            and power-down (pd_i) inputs, default 0 (always on); see the Common cells chapter.
 // Latency  : read data at rdata_o one cycle after en_i && !we_i. With Hold (the default) it is
 //            held until the next read (a hold register behind the macros keeps it through
 //            writes and idle cycles); without, it is valid only in the cycle after the read (for
@@ -27,7 +29,9 @@ module axl_ram_sp
   parameter bit          Hold  = 1'b1,  // rdata_o held after the cycle of the read
   // With AXL_ASAP7, arrays of more bits than this go onto macros (at most the flow's limit on
   // flop arrays, 4,096 bits); a lower value puts smaller arrays onto macros as well.
-  parameter int unsigned FlopMaxBits = 4096
+  parameter int unsigned FlopMaxBits = 4096,
+  // Power segments: Depth / PwrSegs words each (a power of two), by the upper address bits.
+  parameter int unsigned PwrSegs = 1
 ) (
   input  logic                     clk_i,
   input  logic                     rst_ni,  // resets the read-valid tracking only
@@ -37,7 +41,10 @@ module axl_ram_sp
   input  logic [Width/ColW-1:0]    be_i,
   input  logic [$clog2(Depth)-1:0] addr_i,
   input  logic [Width-1:0]         wdata_i,
-  output logic [Width-1:0]         rdata_o
+  output logic [Width-1:0]         rdata_o,
+  // power inputs per segment, active high; left unconnected the RAM is always on
+  input  logic [PwrSegs-1:0]       ret_i = '0,  // retention: contents kept, no access
+  input  logic [PwrSegs-1:0]       pd_i = '0    // power-down: contents lost, no access
 );
 
   localparam int unsigned Cols = Width / ColW;
@@ -47,6 +54,13 @@ module axl_ram_sp
   `AXL_ELAB_CHECK(g_chk_depth, Depth >= 2, "axl_ram_sp: Depth must be at least 2")
   `AXL_ELAB_CHECK(g_chk_flop_max, FlopMaxBits <= 4096,
                   "axl_ram_sp: flop arrays above 4,096 bits are refused by the flow")
+  `AXL_ELAB_CHECK(g_chk_segs, (PwrSegs >= 1) && ((Depth % PwrSegs) == 0) &&
+                  ((PwrSegs == 1) || (((Depth / PwrSegs) & ((Depth / PwrSegs) - 1)) == 0)),
+                  "axl_ram_sp: power segments must split Depth into powers of two")
+
+  localparam int unsigned SegDepth = Depth / PwrSegs;  // words of a power segment
+  localparam int unsigned SegAW = $clog2(SegDepth);
+  localparam int unsigned SegW = axl_w(PwrSegs);
 
 `ifndef AXL_ASAP7
   // The behavioral array has no control state to reset.
@@ -111,7 +125,8 @@ module axl_ram_sp
     best_area = '1;
     for (int unsigned k = 0; k < Kinds; k++) begin
       area = longint'(ceil_div_f(colw, mac_w_f(k))) * ceil_div_f(depth, mac_d_f(k)) * mac_area_f(k);
-      if (area < best_area) begin
+      // with power segments a macro holds words of one segment only
+      if ((area < best_area) && ((PwrSegs == 1) || (mac_d_f(k) <= SegDepth))) begin
         best_area = area;
         best      = k;
       end
@@ -135,6 +150,27 @@ module axl_ram_sp
   if (!UseMacro) begin : g_flops
     logic [Width-1:0] flop_rdata;
 
+`ifndef SYNTHESIS
+    // Behavioural power model: the segments seen in power-down at the previous edge.
+    logic [PwrSegs-1:0] pd_seen_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : pd_seen_reg
+      if (!rst_ni) begin
+        pd_seen_q <= '0;
+      end else begin
+        pd_seen_q <= pd_i;
+      end
+    end
+
+    function automatic logic [ColW-1:0] rand_word_f();
+      logic [ColW-1:0] w;
+      for (int unsigned b = 0; b < ColW; b += 32) begin
+        w = (w << 32) | ColW'($urandom);
+      end
+      return w;
+    endfunction
+`endif
+
     for (genvar c = 0; c < Cols; c++) begin : g_col
       logic [ColW-1:0] mem_q [Depth];
       logic [ColW-1:0] rdata_q;
@@ -143,6 +179,16 @@ module axl_ram_sp
         if (en_i && we_i && be_i[c]) begin
           mem_q[addr_i] <= wdata_i[c*ColW+:ColW];
         end
+`ifndef SYNTHESIS
+        // Power-down loses the segment's contents: random words once it is powered again.
+        for (int unsigned g = 0; g < PwrSegs; g++) begin
+          if (pd_i[g] && !pd_seen_q[g]) begin
+            for (int unsigned i = 0; i < SegDepth; i++) begin
+              mem_q[g*SegDepth+i] <= rand_word_f();
+            end
+          end
+        end
+`endif
       end
 
       always_ff @(posedge clk_i) begin : read_port
@@ -178,6 +224,22 @@ module axl_ram_sp
 
 `ifdef AXL_ASAP7
   if (UseMacro) begin : g_macro
+    // Power hook: each macro bank holds words of one segment; mac_ret and mac_pd are that
+    // segment's inputs, for a macro with retention and power-down pins (the platform's
+    // macros have none, so they are not connected).
+    logic [Banks-1:0] mac_ret;
+    logic [Banks-1:0] mac_pd;
+    logic             unused_pwr;
+
+    `AXL_ELAB_CHECK(g_chk_mac_seg, (PwrSegs == 1) || (MacD <= SegDepth),
+                    "axl_ram_sp: no macro fits in one power segment")
+
+    for (genvar b = 0; b < Banks; b++) begin : g_pwr
+      assign mac_ret[b] = ret_i[(b*MacD)/SegDepth];
+      assign mac_pd[b]  = pd_i[(b*MacD)/SegDepth];
+    end
+    assign unused_pwr = ^{mac_ret, mac_pd};
+
     logic [BankW-1:0] bank_sel;
     logic [MacAW-1:0] mac_addr;
     logic [BankW-1:0] rd_bank_q;
@@ -289,5 +351,15 @@ module axl_ram_sp
   // Address within the array on every access (Depth need not be a power of two), out of reset:
   // the accessing logic's addresses and enables hold random values before the first reset.
   `AXL_ASSERT(a_addr_range, en_i |-> (32'(addr_i) < Depth), clk_i, rst_ni)
+
+  // No access to a segment in retention or power-down; never both at once.
+  if (PwrSegs > 1) begin : g_seg_chk
+    logic [SegW-1:0] seg_addr;
+    assign seg_addr = SegW'(addr_i >> SegAW);
+    `AXL_ASSERT(a_no_access_off, en_i |-> !(ret_i[seg_addr] || pd_i[seg_addr]), clk_i, rst_ni)
+  end else begin : g_one_seg
+    `AXL_ASSERT(a_no_access_off, en_i |-> !(ret_i[0] || pd_i[0]), clk_i, rst_ni)
+  end
+  `AXL_ASSERT(a_ret_pd_excl, (ret_i & pd_i) == '0, clk_i, rst_ni)
 
 endmodule
