@@ -2,6 +2,7 @@
 rtl/pkg/axl_pkg.sv
 rtl/pf/axl_list_pf_pkg.sv
 rtl/bw/axl_bw_pkg.sv
+rtl/pwr/axl_pwr_pkg.sv
 rtl/common/axl_fifo.sv
 rtl/common/axl_fifo_ram.sv
 rtl/common/axl_skid.sv
@@ -75,6 +76,7 @@ rtl/bank/axl_bank_arrays.sv
 rtl/bank/axl_bank_s4.sv
 rtl/bank/axl_bank_front.sv
 rtl/bank/axl_bank_back.sv
+rtl/bank/axl_bank_pwr.sv
 rtl/bank/axl_bank.sv
 rtl/mem/axl_mem_rd_path.sv
 rtl/mem/axl_mem_wr_path.sv
@@ -105,11 +107,14 @@ rtl/regs/axl_regs_mnt.sv
 rtl/regs/axl_regs_pf.sv
 rtl/regs/axl_regs_lpf.sv
 rtl/regs/axl_regs_bw.sv
+rtl/regs/axl_regs_pwr.sv
 rtl/regs/axl_regs_dec.sv
 rtl/regs/axl_regs_core.sv
 rtl/regs/axl_regs.sv
 rtl/maint/axl_maint_engine_walk.sv
 rtl/maint/axl_maint_engine.sv
+rtl/pwr/axl_pwr_way.sv
+rtl/pwr/axl_pwr_ctrl.sv
 rtl/top/axl_l2c_ports.sv
 rtl/top/axl_l2c_mports.sv
 rtl/top/axl_l2c_pf.sv

@@ -8,7 +8,8 @@
 //            point); S3 accesses the data array and writes tag state (axl_bank_arrays) and
 //            allocates and frees MSHRs (axl_bank_miss); the back end (axl_bank_back) holds S4,
 //            which corrects the data, forwards merge buffer words and writes the response,
-//            victim and merge queues, and the bank's status and events.
+//            victim and merge queues, and the bank's status and events. The parts run on a
+//            clock gated while the bank is quiet (axl_bank_pwr), which also reports way power.
 // Latency  : demand request registered into the input queue; S0 the next cycle; response queue
 //            written five edges after the input queue; an unloaded read hit is presented on
 //            rdata_valid_o six cycles after req_valid_i.
@@ -103,7 +104,18 @@ module axl_bank
   // toward the request crossbar (a register)
   output axl_bw_charge_t                    bw_charge_o,
   input  axl_bw_state_t                     bw_state_i,
-  output logic [AXL_MAX_PARTS-1:0]          bw_stop_o
+  output logic [AXL_MAX_PARTS-1:0]          bw_stop_o,
+  // way power gating and idle clock gating (Power management chapter); an instance that does
+  // not connect the inputs has every way on and the clock gate enabled
+  input  logic                              test_en_i = 1'b0,    // opens the clock gate
+  input  logic [Cfg.num_ways-1:0]           pwr_way_on_i = '1,   // access gate per way
+  input  logic [Cfg.num_ways-1:0]           pwr_ram_ret_i = '0,  // data RAM retention
+  input  logic [Cfg.num_ways-1:0]           pwr_ram_pd_i = '0,   // data RAM power-down
+  input  logic                              pwr_wake_i = 1'b0,   // wake event (pulse)
+  input  logic                              pwr_cg_dis_i = 1'b0, // idle clock gating off
+  output logic [Cfg.num_ways-1:0]           pwr_busy_o,          // accesses in flight per way
+  output logic [Cfg.num_ways-1:0]           pwr_wake_req_o,      // wake requests per way
+  output logic                              cg_gated_o           // clock gated this cycle
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -347,12 +359,57 @@ module axl_bank
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Power: the gated clock of every part below (the configuration register and axl_bank_pwr
+  // run on clk_i), accesses in flight per way and wake requests (Power management chapter)
+  // ---------------------------------------------------------------------------------------------
+  logic            clk_g;        // gated pipeline clock
+  logic            pwr_quiet;    // nothing in flight, nothing queued, nothing due
+  logic            pwr_arrive;   // an input link or event starts work this cycle
+  logic [Ways-1:0] pwr_da_way;   // S3 data array access per way
+  logic [Ways-1:0] pwr_wmb_ways; // merge buffer words still to be written per way
+  logic [Ways-1:0] pwr_wake_s2;  // wake requests of the S2 operation
+
+  assign pwr_arrive = req_valid_i || wdata_valid_i || fill_valid_i || wb_resp_valid_i ||
+                      pf_req_valid_i || mnt_valid_i || scrub_valid_i || pwr_wake_i;
+  assign pwr_quiet = init_done && (s0_op.kind == AXL_BANK_OP_NONE) &&
+                     (s1_op_q.kind == AXL_BANK_OP_NONE) && (s2_op_q.kind == AXL_BANK_OP_NONE) &&
+                     (s3_op_q.kind == AXL_BANK_OP_NONE) && !s4_valid_q && (at_pend == '0) &&
+                     (int'(wmb_free) == int'(WmbDepth)) && !rdata_valid_o && !wack_valid_o &&
+                     !byp_valid && !mop_valid && (int'(mshr_free_cnt) == int'(Cfg.num_mshr)) &&
+                     (int'(wb_free_cnt) == int'(Cfg.num_wb)) && (wb_valid == '0);
+
+  axl_bank_pwr #(
+    .Cfg(Cfg)
+  ) u_pwr (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .test_en_i  (test_en_i),
+    .cg_dis_i   (pwr_cg_dis_i),
+    .clk_g_o    (clk_g),
+    .arrive_i   (pwr_arrive),
+    .cfg_i      (cfg_i),
+    .cfg_q_i    (cfg_q),
+    .bw_state_i (bw_state_i),
+    .quiet_i    (pwr_quiet),
+    .da_way_i   (pwr_da_way),
+    .wmb_ways_i (pwr_wmb_ways),
+    .alloc_i    (s3_tag_op && s3_dec_q.alloc && s3_dec_q.allocate),
+    .alloc_way_i(s3_dec_q.way),
+    .fill_i     (fill_tag_wr),
+    .fill_way_i (fill_way),
+    .wake_req_i (pwr_wake_s2),
+    .busy_o     (pwr_busy_o),
+    .wake_req_o (pwr_wake_req_o),
+    .cg_gated_o (cg_gated_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Initialization walk
   // ---------------------------------------------------------------------------------------------
   axl_bank_init #(
     .Sets(Sets)
   ) u_init (
-    .clk_i (clk_i),
+    .clk_i (clk_g),
     .rst_ni(rst_ni),
     .we_o  (init_we),
     .set_o (init_set),
@@ -377,7 +434,7 @@ module axl_bank
     .dec_t    (dec_t),
     .s4_t     (s4_t)
   ) u_front (
-    .clk_i          (clk_i),
+    .clk_i          (clk_g),
     .rst_ni         (rst_ni),
     .cfg_i          (cfg_q),
     .init_done_i    (init_done),
@@ -448,7 +505,10 @@ module axl_bank
     .at_quota_i     (bw_at_quota),
     .near_quota_i   (bw_near_quota),
     .evt_quota_i    (bw_evt_quota),
-    .bw_stop_o      (bw_stop_o)
+    .bw_stop_o      (bw_stop_o),
+    .pwr_way_on_i   (pwr_way_on_i),
+    .pwr_wake_i     (pwr_wake_i),
+    .pwr_wake_req_o (pwr_wake_s2)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -460,7 +520,7 @@ module axl_bank
     .dec_t(dec_t),
     .s4_t (s4_t)
   ) u_miss (
-    .clk_i          (clk_i),
+    .clk_i          (clk_g),
     .rst_ni         (rst_ni),
     .pf_reserve_i   (cfg_i.pf_mshr_reserve),
     .s2_kind_i      (s2_op_q.kind),
@@ -548,7 +608,7 @@ module axl_bank
   axl_bank_arrays #(
     .Cfg(Cfg)
   ) u_arrays (
-    .clk_i          (clk_i),
+    .clk_i          (clk_g),
     .rst_ni         (rst_ni),
     .tag_re_i       ((s0_op.kind == AXL_BANK_OP_REQ) || (s0_op.kind == AXL_BANK_OP_PF)
                      || (s0_op.kind == AXL_BANK_OP_MNT)),
@@ -590,7 +650,11 @@ module axl_bank
     .inj_tag_bits_i (cfg_q.inj_tag_bits),
     .inj_data_bits_i(cfg_q.inj_data_bits),
     .inj_tag_done_o (inj_tag_done_o),
-    .inj_data_done_o(inj_data_done_o)
+    .inj_data_done_o(inj_data_done_o),
+    .pwr_way_on_i   (pwr_way_on_i),
+    .pwr_ram_ret_i  (pwr_ram_ret_i),
+    .pwr_ram_pd_i   (pwr_ram_pd_i),
+    .pwr_da_way_o   (pwr_da_way)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -606,7 +670,7 @@ module axl_bank
     .dec_t   (dec_t),
     .s4_t    (s4_t)
   ) u_back (
-    .clk_i          (clk_i),
+    .clk_i          (clk_g),
     .rst_ni         (rst_ni),
     .hash_mask_i    (cfg_q.hash_mask),
     .s2_op_i        (s2_op_q),
@@ -635,6 +699,7 @@ module axl_bank
     .drain_i        (wmb_drain),
     .wmb_free_o     (wmb_free),
     .wmb_full_o     (wmb_full),
+    .wmb_ways_o     (pwr_wmb_ways),
     .rd_take_i      (s0_op.rd_resv),
     .rd_give_i      (rd_give),
     .rd_slot_o      (rd_slot),

@@ -365,8 +365,9 @@ module axl_bank_arrays
   `AXL_ASSERT(a_pwr_gate, s3_tag_op_i && (s3_data_rd_i || s3_data_wr_i) |-> way_on_q[s3_way_i],
               clk_i, rst_ni)
 `endif
-  `AXL_ASSERT(a_pwr_no_access, da_en |-> !pwr_ram_ret_i[da_addr[WayW-1:0]] &&
-              !pwr_ram_pd_i[da_addr[WayW-1:0]], clk_i, rst_ni)
+  `AXL_ASSERT(a_pwr_no_access,
+              da_en |-> !pwr_ram_ret_i[da_addr[WayW-1:0]] && !pwr_ram_pd_i[da_addr[WayW-1:0]],
+              clk_i, rst_ni)
   `AXL_ASSERT(a_drain_when_idle,
               drain_o |-> !fill_data_wr_i && !(s3_tag_op_i && (s3_data_rd_i || s3_data_wr_i)),
               clk_i, rst_ni)

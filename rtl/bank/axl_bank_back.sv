@@ -65,6 +65,7 @@ module axl_bank_back
   input  logic                                    drain_i,
   output logic [WmbCntW-1:0]                      wmb_free_o,
   output logic                                    wmb_full_o,
+  output logic [Cfg.num_ways-1:0]                 wmb_ways_o,  // way power gating: busy ways
   // response slot reservation and the fill bypass (valid/ready)
   input  logic                                    rd_take_i,
   input  logic                                    rd_give_i,
@@ -194,6 +195,7 @@ module axl_bank_back
     .drain_i        (drain_i),
     .wmb_free_o     (wmb_free_o),
     .wmb_full_o     (wmb_full_o),
+    .wmb_ways_o     (wmb_ways_o),
     .rd_take_i      (rd_take_i),
     .rd_give_i      (rd_give_i),
     .rd_slot_o      (rd_slot_o),

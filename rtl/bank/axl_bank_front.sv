@@ -121,7 +121,11 @@ module axl_bank_front
   input  logic [AXL_MAX_PARTS-1:0]    at_quota_i,
   input  logic [AXL_MAX_PARTS-1:0]    near_quota_i,
   input  logic [AXL_MAX_PARTS-1:0]    evt_quota_i,
-  output logic [AXL_MAX_PARTS-1:0]    bw_stop_o
+  output logic [AXL_MAX_PARTS-1:0]    bw_stop_o,
+  // way power gating: ways whose data RAMs may be accessed, the wake event, wake requests
+  input  logic [Ways-1:0]             pwr_way_on_i,
+  input  logic                        pwr_wake_i,
+  output logic [Ways-1:0]             pwr_wake_req_o
 );
 
   logic [1:0]           rq_late_cnt;  // operations in S3 and S4 that may retry
@@ -193,6 +197,7 @@ module axl_bank_front
     .evt_unlock_i   (unlock_valid_i),
     .evt_unlock_la_i(unlock_la_i),
     .evt_quota_i    (evt_quota_i),
+    .evt_pwr_i      (pwr_wake_i),
     .bw_state_i     (bw_state_i),
     .at_quota_i     (at_quota_i),
     .bw_stop_o      (bw_stop_o),
@@ -349,7 +354,9 @@ module axl_bank_front
     .s3_op_o        (s3_op),
     .s3_dec_o       (s3_dec),
     .s3_set_valid_o (s3_set_valid_o),
-    .pf_again_o     (pf_again)
+    .pf_again_o     (pf_again),
+    .pwr_way_on_i   (pwr_way_on_i),
+    .pwr_wake_req_o (pwr_wake_req_o)
   );
 
   assign s1_op_o  = s1_op;

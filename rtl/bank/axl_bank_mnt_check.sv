@@ -47,6 +47,9 @@ module axl_bank_mnt_check
   input  logic [1:0]               at_pend_i,    // atomics in S4 and S5
   input  logic                     wb_ok_i,      // an eviction entry is left
   input  logic                     fix_ok_i,     // a scrub follow-up's line was not changed
+  // way power gating: ways whose data RAMs may be accessed; wake request of a clean that waits
+  input  logic [Ways-1:0]          pwr_way_on_i,
+  output logic [Ways-1:0]          pwr_wake_o,
   // decision
   output dec_t                     dec_o,
   output axl_bank_wait_e           wait_o
@@ -153,6 +156,7 @@ module axl_bank_mnt_check
     dec_o.resp         = AXL_RESP_OKAY;
     dec_o.wword        = '1;
     wait_o             = AXL_WAIT_NONE;
+    pwr_wake_o         = '0;
     if (!op_mnt_i) begin
       // not a maintenance operation
     end else if (!tc_own_i) begin
@@ -179,9 +183,10 @@ module axl_bank_mnt_check
       // a valid or scratchpad way: its words are checked and corrected in S4 like a read hit;
       // an uncorrectable word of a valid cached way arms the follow-up
       dec_o.way        = sway;
-      dec_o.data_rd    = sp_mask[sway] || st[sway].valid;
+      // (a way whose data RAMs are not on has its tag entries checked only)
+      dec_o.data_rd    = (sp_mask[sway] || st[sway].valid) && pwr_way_on_i[sway];
       dec_o.victim_tag = tg[sway];
-      dec_o.scrub_line = !sp_mask[sway] && st[sway].valid;
+      dec_o.scrub_line = !sp_mask[sway] && st[sway].valid && pwr_way_on_i[sway];
       // the data of a poisoned line is not reported again (its error was counted once)
       dec_o.vic_poison = !sp_mask[sway] && st[sway].valid && st[sway].poisoned;
     end else if (refill_wait) begin
@@ -192,6 +197,10 @@ module axl_bank_mnt_check
       dec_o.replay = 1'b1;
     end else if (!any_work) begin
       // nothing (more) to do in this set: the operation is finished
+    end else if (need_wb && !pwr_way_on_i[chosen]) begin
+      // a dirty line in a way whose data RAMs are not on: wake the way, again next cycle
+      dec_o.replay = 1'b1;
+      pwr_wake_o   = chosen_oh;
     end else if (need_wb && !wb_ok_i) begin
       dec_o.replay = 1'b1;
       wait_o       = AXL_WAIT_WB;

@@ -126,7 +126,8 @@ package axl_bank_pkg;
     AXL_WAIT_WMB   = 4'd6,  // a write merge buffer entry drains
     AXL_WAIT_LOCK  = 4'd7,  // a locked line is unlocked
     AXL_WAIT_WIN   = 4'd8,  // its partition is no longer held, or a regulation window starts
-    AXL_WAIT_QUOTA = 4'd9   // an MSHR of its partition is freed in this bank
+    AXL_WAIT_QUOTA = 4'd9,  // an MSHR of its partition is freed in this bank
+    AXL_WAIT_PWR   = 4'd10  // a way returned to ON (its line is in a way in retention)
   } axl_bank_wait_e;
 
   // A partition wait: the entry waits for its partition's regulation, not for the bank.

@@ -58,6 +58,7 @@ module axl_bank_s0
   input  logic                        evt_unlock_i,
   input  logic [AXL_LA_W-1:0]         evt_unlock_la_i,
   input  logic [AXL_MAX_PARTS-1:0]    evt_quota_i,     // an MSHR of the partition was freed
+  input  logic                        evt_pwr_i,       // a way returned to ON (way power)
   // bandwidth regulation: state, partitions at their MSHR quota in this bank, and the stop of
   // held or at-quota partitions toward the request crossbar (a register)
   input  axl_bw_state_t               bw_state_i,
@@ -231,6 +232,7 @@ module axl_bank_s0
     .evt_unlock_i   (evt_unlock_i),
     .evt_unlock_la_i(evt_unlock_la_i),
     .evt_quota_i    (evt_quota_i),
+    .evt_pwr_i      (evt_pwr_i),
     .bw_state_i     (bw_state_i),
     .head_class_o   (rq_head_class),
     .pw_count_o     (pw_count),

@@ -102,7 +102,10 @@ module axl_bank_s2
   output dec_t            s3_dec_o,
   output logic                                s3_set_valid_o,
   // prefetch in S2 given back to the prefetch admission (not dropped, not allocated)
-  output logic                                pf_again_o
+  output logic                                pf_again_o,
+  // way power gating: ways whose data RAMs may be accessed; wake requests of the S2 operation
+  input  logic [Ways-1:0]                     pwr_way_on_i,
+  output logic [Ways-1:0]                     pwr_wake_req_o
 );
 
   localparam int unsigned BankBits = axl_bank_bits(Cfg);
@@ -126,6 +129,7 @@ module axl_bank_s2
   logic [SetW-1:0]          s2_set;
   dec_t                     s2_dec;
   logic [Ways-1:0]          hit_vec;
+  logic [Ways-1:0]          mnt_wake;   // a clean waits for a way that is not on
   logic [Ways-1:0]          way_valid;     // cached ways valid as checked in S2
   logic [Ways-1:0]          s3_way_valid_q;
   logic [AgeW-1:0]          s1_age_diff;
@@ -321,6 +325,7 @@ module axl_bank_s2
     .ue_i             (s2_op_q.ue),
     .tag_cw_i         (s2_tag_q),
     .hit_vec_o        (hit_vec),
+    .pwr_way_on_i     (pwr_way_on_i),
     .allowed_o        (allowed_o),
     .plru_victim_i    (plru_victim_i),
     .set_hazard_i     (set_hazard || at_set_lock_i),
@@ -409,6 +414,8 @@ module axl_bank_s2
     .at_pend_i  (at_pend_i),
     .wb_ok_i    (wb_ok),
     .fix_ok_i   (fix_ok_i),
+    .pwr_way_on_i(pwr_way_on_i),
+    .pwr_wake_o (mnt_wake),
     .dec_o      (s2_mnt_dec),
     .wait_o     (s2_mnt_wait)
   );
@@ -423,6 +430,11 @@ module axl_bank_s2
 
   assign rq_push_o = (s2_op_q.kind == AXL_BANK_OP_REQ) && s2_dec.replay;
   assign rq_wait_o = s2_dec.wait_ev;
+
+  // Wake requests: a demand access parked on a way that is not on, a clean of a dirty line in
+  // one (registered by the bank).
+  assign pwr_wake_req_o = ((rq_push_o && (s2_dec.wait_ev == AXL_WAIT_PWR)) ? (hit_vec &
+                          ~pwr_way_on_i) : '0) | (mnt_push_o ? mnt_wake : '0);
   // The retry flags are kept only as the tag check says; the refill error flag of an atomic is
   // kept on every replay (only a hazard replays such an atomic, which then answers the error).
   always_comb begin : replay_flags

@@ -94,6 +94,8 @@ module axl_bank_s4
   input  logic                                       drain_i,
   output logic [WmbCntW-1:0]                         wmb_free_o,
   output logic                                       wmb_full_o,
+  // way power gating: ways with a merge buffer entry, or an insert of S4 or S5 due
+  output logic [Cfg.num_ways-1:0]                    wmb_ways_o,
   // response slot reservation
   input  logic                                       rd_take_i,
   input  logic                                       rd_give_i,
@@ -156,6 +158,8 @@ module axl_bank_s4
   logic [AXL_WORDS-1:0][AXL_WORD_W-1:0] wmb_ins_data;
   logic [AXL_WORDS-1:0]                 wmb_ins_wmask;
   logic [KeyW-1:0]                      s4_key;
+  logic [WmbDepth-1:0]                  wmb_ent_valid;
+  logic [WmbDepth-1:0][KeyW-1:0]        wmb_ent_key;
   logic                                 s4_at;
   logic                                 at_ins;
   logic [KeyW-1:0]                      at_ins_key;
@@ -244,8 +248,27 @@ module axl_bank_s4
     .drain_poison_o(drain_poison_o),
     .drain_i      (drain_i),
     .free_cnt_o   (wmb_free_o),
-    .full_o       (wmb_full_o)
+    .full_o       (wmb_full_o),
+    .ent_valid_o  (wmb_ent_valid),
+    .ent_key_o    (wmb_ent_key)
   );
+
+  // Way power gating: the ways that the merge buffer will still write (its entries, the S4
+  // operation's location, an atomic result of S5), keys {set, way}.
+  always_comb begin : wmb_ways
+    wmb_ways_o = '0;
+    for (int e = 0; e < int'(WmbDepth); e++) begin
+      if (wmb_ent_valid[e]) begin
+        wmb_ways_o[wmb_ent_key[e][WayW-1:0]] = 1'b1;
+      end
+    end
+    if (s4_valid_i) begin
+      wmb_ways_o[s4_key[WayW-1:0]] = 1'b1;
+    end
+    if (at_ins) begin
+      wmb_ways_o[at_ins_key[WayW-1:0]] = 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Atomic unit: the original line of an atomic is its read response (below); the result word

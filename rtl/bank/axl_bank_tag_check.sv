@@ -43,6 +43,8 @@ module axl_bank_tag_check
   // tag entries of the set (registered at the end of S1)
   input  logic [Ways-1:0][CwW-1:0]    tag_cw_i,
   output logic [Ways-1:0]             hit_vec_o,     // ways that hold the line (for checks)
+  // way power gating: ways whose data RAMs may be accessed (a hit elsewhere waits for a wake)
+  input  logic [Ways-1:0]             pwr_way_on_i,
   // pseudo-LRU victim over allowed_o
   output logic [Ways-1:0]             allowed_o,
   input  logic [WayW-1:0]             plru_victim_i,
@@ -424,6 +426,11 @@ module axl_bank_tag_check
     end else if (hit_any) begin
       if (op_pf_i) begin
         // prefetch of a resident line: dropped
+      end else if (|(hit_vec & ~pwr_way_on_i)) begin
+        // the line is in a way whose data RAMs are not on (retention): parked until a way
+        // returns to ON; the bank raises the way's wake request
+        replay_o = 1'b1;
+        wait_o   = AXL_WAIT_PWR;
       end else if (ue_i.retry && !hit_st.poisoned && !ue_i.dirty) begin
         // retried on an uncorrectable word of a clean line: invalidate the way and replay, so
         // that the next pass fetches the line from memory (the bad data is never returned)

@@ -69,6 +69,7 @@ module axl_replay_q
   input  logic                         evt_unlock_i,   // line evt_unlock_la_i was unlocked
   input  logic [AXL_LA_W-1:0]          evt_unlock_la_i,
   input  logic [AXL_MAX_PARTS-1:0]     evt_quota_i,    // an MSHR of the partition was freed
+  input  logic                         evt_pwr_i,      // a way returned to ON (way power)
   // regulation state: holds and the window start (partition waits), priority classes
   input  axl_bw_state_t                bw_state_i,
   output axl_bw_class_e                head_class_o,   // class of the offered entry
@@ -134,7 +135,7 @@ module axl_replay_q
                                  logic fill, logic [AXL_LA_W-1:0] fill_la, logic wb, logic wmb,
                                  logic unlock, logic [AXL_LA_W-1:0] unlock_la,
                                  logic [AXL_PART_W-1:0] part, logic [AXL_MAX_PARTS-1:0] hold,
-                                 logic win_start, logic [AXL_MAX_PARTS-1:0] quota);
+                                 logic win_start, logic [AXL_MAX_PARTS-1:0] quota, logic pwr);
     case (w)
       AXL_WAIT_MSHR:  return mshr;
       AXL_WAIT_SLOT:  return slot || mshr;
@@ -144,6 +145,7 @@ module axl_replay_q
       AXL_WAIT_LOCK:  return unlock && (unlock_la == la);
       AXL_WAIT_WIN:   return win_start || !hold[part];
       AXL_WAIT_QUOTA: return quota[part];
+      AXL_WAIT_PWR:   return pwr;
       default:        return 1'b1;  // NONE, ORDER
     endcase
   endfunction
@@ -200,7 +202,7 @@ module axl_replay_q
     for (int e = 0; e < int'(Depth); e++) begin
       wake[e] = woken(wait_q[e], req_q[e].la, evt_mshr_i, evt_slot_i, evt_fill_i, evt_fill_la_i,
                       evt_wb_i, evt_wmb_i, evt_unlock_i, evt_unlock_la_i, req_q[e].part,
-                      bw_state_i.hold, bw_state_i.win_start, evt_quota_i);
+                      bw_state_i.hold, bw_state_i.win_start, evt_quota_i, evt_pwr_i);
       elig[e] = valid_q[e] && ready_q[e] && (pred_q[e] == '0) && !fl_hold[e];
     end
   end
@@ -219,7 +221,8 @@ module axl_replay_q
     push_req_i.part,
     bw_state_i.hold,
     bw_state_i.win_start,
-    evt_quota_i
+    evt_quota_i,
+    evt_pwr_i
   );
 
   // A failed FILL of a line flags the atomics of that line: the line is not allocated, so each

@@ -57,9 +57,11 @@ module axl_wmb
   output logic [AXL_WORDS-1:0]                 drain_wmask_o,
   output logic [AXL_WORDS-1:0]                 drain_poison_o,
   input  logic                                 drain_i,
-  // occupancy
+  // occupancy, and the locations held (way power gating: the ways with words to drain)
   output logic [$clog2(Entries+1)-1:0]         free_cnt_o,
-  output logic                                 full_o
+  output logic                                 full_o,
+  output logic [Entries-1:0]                   ent_valid_o,
+  output logic [Entries-1:0][KeyW-1:0]         ent_key_o
 );
 
   localparam int unsigned IdxW = axl_w(Entries);
@@ -234,6 +236,8 @@ module axl_wmb
 
   assign free_cnt_o = free_q;
   assign full_o     = (free_q == '0);
+  assign ent_valid_o = valid_q;
+  assign ent_key_o   = key_q;
 
   `AXL_ASSERT(a_ins_room, ins_i |-> (|ins_match) || free_any, clk_i, rst_ni)
   `AXL_ASSERT(a_drain_valid, drain_i |-> drain_valid_o, clk_i, rst_ni)

@@ -56,11 +56,10 @@ module axl_ram_1r1w
   `AXL_ELAB_CHECK(g_chk_depth, Depth >= 2, "axl_ram_1r1w: Depth must be at least 2")
   `AXL_ELAB_CHECK(g_chk_flop_max, FlopMaxBits <= 4096,
                   "axl_ram_1r1w: flop arrays above 4,096 bits are refused by the flow")
-  `AXL_ELAB_CHECK(g_chk_segs, (PwrSegs >= 1) && ((Depth % PwrSegs) == 0) &&
-                  ((PwrSegs == 1) || (((Depth / PwrSegs) & ((Depth / PwrSegs) - 1)) == 0)),
-                  "axl_ram_1r1w: power segments must split Depth into powers of two")
-
   localparam int unsigned SegDepth = Depth / PwrSegs;  // words of a power segment
+  localparam bit SegPow2 = (PwrSegs == 1) || ((SegDepth & (SegDepth - 1)) == 0);
+  `AXL_ELAB_CHECK(g_chk_segs, (PwrSegs >= 1) && ((Depth % PwrSegs) == 0) && SegPow2,
+                  "axl_ram_1r1w: power segments must split Depth into powers of two")
   localparam int unsigned SegAW = $clog2(SegDepth);
   localparam int unsigned SegW = axl_w(PwrSegs);
 
@@ -156,13 +155,16 @@ module axl_ram_1r1w
       end
     end
 
+    // verilator lint_off UNUSEDSIGNAL
+    // Reason: the random bits beyond the word width are drawn whole and not used.
     function automatic logic [ColW-1:0] rand_word_f();
-      logic [ColW-1:0] w;
-      for (int unsigned b = 0; b < ColW; b += 32) begin
-        w = (w << 32) | ColW'($urandom);
+      logic [32*((ColW+31)/32)-1:0] w;
+      for (int unsigned b = 0; b < (ColW + 31) / 32; b++) begin
+        w[32*b+:32] = $urandom;
       end
-      return w;
+      return w[ColW-1:0];
     endfunction
+    // verilator lint_on UNUSEDSIGNAL
 `endif
 
     for (genvar c = 0; c < Cols; c++) begin : g_col

@@ -1,16 +1,17 @@
 // -----------------------------------------------------------------------------------------------
 // axl_maint_engine -- maintenance engine: command queue, split commands, walk, completion.
 // Function : queues up to four register commands (mnt_cmd, ready while there is room); when idle
-//            starts a split command from partition control ahead of the queue, else the queue
-//            head (which stays queued until it completes). The walk (axl_maint_engine_walk)
+//            starts a split command from partition control ahead of the queue, then a power
+//            walk of way power control, else the queue head (which stays queued until it
+//            completes). The walk (axl_maint_engine_walk)
 //            issues the command's operations, one a cycle per bank. Completion: every accepted
 //            operation acknowledged (per-bank counters of mnt_done), then every eviction
 //            tracker entry valid at that point freed by its B (ordering rule 6). Then the queue
-//            pops (register command) or split_done pulses (split command). Write-back errors of
+//            pops (register command) or split_done / pwr_done pulses. Write-back errors of
 //            any bank during a register command are reported in the status at its completion.
 // Latency  : a command starts the cycle after it is at the queue head with the engine idle;
 //            its completion pulse (status done, split_done_o) is a register.
-// Handshake: mnt_cmd and split_cmd valid/ready (ready from registers and the valid); bank
+// Handshake: mnt_cmd, split_cmd and pwr_cmd valid/ready (ready from registers and valid); bank
 //            operations valid/ready; mnt_done, wb_trk_free and wb_err one-cycle pulses.
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
@@ -34,6 +35,11 @@ module axl_maint_engine
   input  axl_mnt_cmd_t                           split_cmd_i,
   output logic                                   split_cmd_ready_o,
   output logic                                   split_done_o,
+  // way power control: power walks (one way of every bank)
+  input  logic                                   pwr_cmd_valid_i,
+  input  axl_mnt_cmd_t                           pwr_cmd_i,
+  output logic                                   pwr_cmd_ready_o,
+  output logic                                   pwr_done_o,
   // banks: operations, completions, eviction trackers, write-back errors
   output logic        [NB-1:0]                   mnt_valid_o,
   output axl_mnt_op_t [NB-1:0]                   mnt_op_o,
@@ -62,6 +68,8 @@ module axl_maint_engine
   eng_state_e                           state_q;
   eng_state_e                           state_d;
   logic                                 split_q;       // the running command is a split
+  logic                                 pwr_q;         // ... a power walk
+  logic                                 side_q;        // ... either (not from the queue)
   logic [NB-1:0][OutW-1:0]              out_q;         // accepted, not yet done, per bank
   logic [NB-1:0][AXL_MAX_WB_TRK-1:0]    trk_wait_q;    // tracker entries still to be freed
   logic [NB-1:0][AXL_MAX_WB_TRK-1:0]    trk_wait_d;
@@ -70,6 +78,7 @@ module axl_maint_engine
   logic [AXL_MNT_DONE_W-1:0]            done_cnt_q;
   logic                                 done_q;
   logic                                 split_done_q;
+  logic                                 pwr_done_q;
   // Datapath (written at the start)
   axl_mnt_cmd_t                         run_q;
 
@@ -79,6 +88,7 @@ module axl_maint_engine
   logic [$clog2(AXL_MNT_QDEPTH+1)-1:0]  q_count;
   logic                                 start;
   logic                                 start_split;
+  logic                                 start_pwr;
   axl_mnt_cmd_t                         start_cmd;
   logic                                 walk_done;
   logic                                 all_acked;
@@ -97,7 +107,7 @@ module axl_maint_engine
     .push_i (mnt_cmd_valid_i && !q_full),
     .data_i (mnt_cmd_i),
     .full_o (q_full),
-    .pop_i  (finish && !split_q),
+    .pop_i  (finish && !side_q),
     .data_o (q_head),
     .empty_o(q_empty),
     .count_o(q_count)
@@ -106,12 +116,16 @@ module axl_maint_engine
   assign mnt_cmd_ready_o = !q_full;
 
   // ---------------------------------------------------------------------------------------------
-  // Start: a split command first, at a command boundary
+  // Start: a split command first, then a power walk, at a command boundary
   // ---------------------------------------------------------------------------------------------
   assign start_split       = (state_q == ENG_IDLE) && split_cmd_valid_i;
-  assign start             = (state_q == ENG_IDLE) && (split_cmd_valid_i || !q_empty);
-  assign start_cmd         = start_split ? split_cmd_i : q_head;
+  assign start_pwr         = (state_q == ENG_IDLE) && !split_cmd_valid_i && pwr_cmd_valid_i;
+  assign start             = (state_q == ENG_IDLE) &&
+                             (split_cmd_valid_i || pwr_cmd_valid_i || !q_empty);
+  assign start_cmd         = start_split ? split_cmd_i : (start_pwr ? pwr_cmd_i : q_head);
   assign split_cmd_ready_o = start_split;
+  assign pwr_cmd_ready_o   = start_pwr;
+  assign side_q            = split_q || pwr_q;
 
   axl_maint_engine_walk #(
     .Cfg(Cfg)
@@ -181,19 +195,23 @@ module axl_maint_engine
     if (!rst_ni) begin
       state_q        <= ENG_IDLE;
       split_q        <= 1'b0;
+      pwr_q          <= 1'b0;
       trk_wait_q     <= '0;
       err_seen_q     <= 1'b0;
       st_wb_err_q    <= 1'b0;
       done_cnt_q     <= '0;
       done_q         <= 1'b0;
       split_done_q   <= 1'b0;
+      pwr_done_q     <= 1'b0;
     end else begin
       state_q        <= state_d;
       trk_wait_q     <= trk_wait_d;
-      done_q         <= finish && !split_q;
+      done_q         <= finish && !side_q;
       split_done_q   <= finish && split_q;
+      pwr_done_q     <= finish && pwr_q;
       if (start) begin
         split_q <= start_split;
+        pwr_q   <= start_pwr;
       end
       // write-back errors of any bank while a command runs
       if (start) begin
@@ -201,12 +219,12 @@ module axl_maint_engine
       end else if ((state_q != ENG_IDLE) && (|wb_err_i)) begin
         err_seen_q <= 1'b1;
       end
-      if (start && !start_split) begin
+      if (start && !start_split && !start_pwr) begin
         st_wb_err_q <= 1'b0;
-      end else if (finish && !split_q) begin
+      end else if (finish && !side_q) begin
         st_wb_err_q <= err_seen_q || (|wb_err_i);
       end
-      if (finish && !split_q) begin
+      if (finish && !side_q) begin
         done_cnt_q <= done_cnt_q + 1'b1;
       end
     end
@@ -219,6 +237,7 @@ module axl_maint_engine
   end
 
   assign split_done_o = split_done_q;
+  assign pwr_done_o   = pwr_done_q;
 
   // Only the hash masks of the configuration, and the kind and scope of the running command.
   logic unused_fields;
@@ -248,6 +267,11 @@ module axl_maint_engine
   `AXL_ASSERT(a_no_push_full, mnt_cmd_valid_i && q_full |-> !mnt_cmd_ready_o, clk_i, rst_ni)
   `AXL_ASSERT(a_split_hold, split_cmd_valid_i && !split_cmd_ready_o |=> split_cmd_valid_i && $stable
                             (split_cmd_i), clk_i, rst_ni)
+  `AXL_ASSERT(a_pwr_hold, pwr_cmd_valid_i && !pwr_cmd_ready_o |=> pwr_cmd_valid_i && $stable
+                          (pwr_cmd_i), clk_i, rst_ni)
+  `AXL_ASSERT(a_pwr_scope, pwr_cmd_valid_i |-> (pwr_cmd_i.scope == AXL_MNT_SCOPE_WAY), clk_i,
+              rst_ni)
+  `AXL_ASSERT(a_one_side, !(split_q && pwr_q), clk_i, rst_ni)
   `AXL_ASSERT(a_idle_no_ops, (state_q == ENG_IDLE) |-> (mnt_valid_o == '0), clk_i, rst_ni)
 
 endmodule

@@ -5,7 +5,8 @@
 //            and chooses the walk: RANGE with L - F below the sets of a bank walks lines (one
 //            BY_LINE a cycle to the bank the shared hash gives), a longer RANGE walks sets
 //            (BY_TAGS with the per-(bank, set) tag range), PART and ALL walk sets (BY_PART,
-//            BY_SET), TOP_WAYS walks (way, set) pairs (BY_WAY), SET_WAY is one BY_WAY. Each
+//            BY_SET), TOP_WAYS walks (way, set) pairs (BY_WAY), WAY the sets of one way (BY_WAY),
+//            SET_WAY is one BY_WAY. Each
 //            bank has its own operation register and set and way counters, so banks advance
 //            independently, one operation a cycle each. done_o is high while no walk runs and
 //            every operation register is empty.
@@ -190,6 +191,11 @@ module axl_maint_engine_walk
         op.way  = AXL_WAY_IDX_W'(w);
         op.zero = cmd_q.zero;
       end
+      AXL_MNT_SCOPE_WAY: begin
+        // a power walk: one way, never zeroed
+        op.sel = AXL_MNT_BY_WAY;
+        op.way = AXL_WAY_IDX_W'(w);
+      end
       AXL_MNT_SCOPE_RANGE: begin
         op.sel = AXL_MNT_BY_TAGS;
         lo_p1  = (x < f_set_q) || ((x == f_set_q) && ((bb ^ f_h_q) < f_bb_q));
@@ -240,7 +246,8 @@ module axl_maint_engine_walk
             active_d = (empty || short_range) ? '0 : '1;
           end
           AXL_MNT_SCOPE_SET_WAY: state_d = WALK_ONE;
-          AXL_MNT_SCOPE_PART, AXL_MNT_SCOPE_ALL, AXL_MNT_SCOPE_TOP_WAYS: begin
+          AXL_MNT_SCOPE_PART, AXL_MNT_SCOPE_ALL, AXL_MNT_SCOPE_TOP_WAYS,
+              AXL_MNT_SCOPE_WAY: begin
             state_d  = WALK_SETS;
             active_d = '1;
           end

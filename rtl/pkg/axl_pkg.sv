@@ -690,7 +690,8 @@ package axl_pkg;
     AXL_MNT_SCOPE_ALL      = 3'd3,  // the whole cache
     AXL_MNT_SCOPE_TOP_WAYS = 3'd4,  // ways way..top of every set of every bank (partition
                                     // control only: the scratchpad split)
-    AXL_MNT_SCOPE_RSVD5    = 3'd5,
+    AXL_MNT_SCOPE_WAY      = 3'd5,  // way `way` of every set of every bank (way power
+                                    // control only: the power walks)
     AXL_MNT_SCOPE_RSVD6    = 3'd6,
     AXL_MNT_SCOPE_RSVD7    = 3'd7
   } axl_mnt_scope_e;

@@ -20,6 +20,7 @@ module axl_regs
   import axl_pkg::*;
   import axl_list_pf_pkg::*;
   import axl_bw_pkg::*;
+  import axl_pwr_pkg::*;
 #(
   parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY
 ) (
@@ -56,6 +57,11 @@ module axl_regs
   output axl_bw_cfg_t              bw_cfg_o,
   input  axl_bw_state_t            bw_state_i,
   input  axl_bw_stat_t             bw_stat_i,
+  // way power controller: configuration out, status in; ways settled ON; gated bank cycles
+  output axl_pwr_cfg_t             pwr_cfg_o,
+  input  axl_pwr_status_t          pwr_status_i = '0,
+  input  logic [AXL_MAX_WAYS-1:0]  sp_ok_ways_i = '1,
+  input  logic [AXL_MAX_BANKS-1:0] cg_gated_i = '0,
   // interrupts, levels from core-domain flops
   output logic irq_err_o,
   output logic irq_maint_o
@@ -174,6 +180,10 @@ module axl_regs
     .bw_cfg_o       (bw_cfg_o),
     .bw_state_i     (bw_state_i),
     .bw_stat_i      (bw_stat_i),
+    .pwr_cfg_o      (pwr_cfg_o),
+    .pwr_status_i   (pwr_status_i),
+    .sp_ok_ways_i   (sp_ok_ways_i),
+    .cg_gated_i     (cg_gated_i),
     .irq_err_o      (irq_err_o),
     .irq_maint_o    (irq_maint_o)
   );

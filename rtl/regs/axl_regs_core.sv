@@ -26,6 +26,7 @@ module axl_regs_core
   import axl_regs_pkg::*;
   import axl_list_pf_pkg::*;
   import axl_bw_pkg::*;
+  import axl_pwr_pkg::*;
 #(
   parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY
 ) (
@@ -61,6 +62,12 @@ module axl_regs_core
   output axl_bw_cfg_t               bw_cfg_o,
   input  axl_bw_state_t             bw_state_i,
   input  axl_bw_stat_t              bw_stat_i,
+  // way power controller: configuration out, status in; the ways settled ON (SP_WAYS check);
+  // gated cycles of the banks
+  output axl_pwr_cfg_t              pwr_cfg_o,
+  input  axl_pwr_status_t           pwr_status_i,
+  input  logic [AXL_MAX_WAYS-1:0]   sp_ok_ways_i,
+  input  logic [AXL_MAX_BANKS-1:0]  cg_gated_i,
   // interrupts (levels from flops)
   output logic irq_err_o,
   output logic irq_maint_o
@@ -75,13 +82,14 @@ module axl_regs_core
   localparam int unsigned CapBits = $clog2(axl_capacity(Cfg));
   localparam int unsigned NumCnt = 8 + 2 * AXL_MAX_PARTS;  // event counters (axl_regs_cnt)
   localparam int unsigned CntIdxW = $clog2(NumCnt);
-  localparam int unsigned IrqW = 4;
+  localparam int unsigned IrqW = 5;
   localparam int unsigned IrqErr = 0;
   localparam int unsigned IrqMaint = 1;
   localparam int unsigned IrqLpfDone = 2;  // list prefetcher: drives irq_maint_o
   localparam int unsigned IrqLpfErr = 3;  // list prefetcher: drives irq_err_o
+  localparam int unsigned IrqPwrDone = 4;  // way power: drives irq_maint_o
   // Interrupt bits that exist: the list prefetcher's only with list contexts
-  localparam logic [IrqW-1:0] IrqMask = (Cfg.num_lpf_ctx != 0) ? 4'b1111 : 4'b0011;
+  localparam logic [IrqW-1:0] IrqMask = (Cfg.num_lpf_ctx != 0) ? 5'b11111 : 5'b10011;
   localparam int unsigned PartIdxW = $clog2(AXL_MAX_PARTS);
 
   // Field positions
@@ -158,6 +166,11 @@ module axl_regs_core
   logic [DataW-1:0]    bw_rdata;
   logic                bw_refuse;
   logic [5:0]          bw_word;            // word within the regulation group
+  logic [DataW-1:0]    pwr_rdata;
+  logic                pwr_unmapped;
+  logic                pwr_refuse;
+  logic [5:0]          pwr_word;           // word within the way power group
+  logic                sp_pwr_refuse;      // SP_WAYS asks for ways that are not settled ON
   logic                sel_mnt_cmd;        // word selects of axl_regs_mnt
   logic                sel_mnt_start_lo;
   logic                sel_mnt_start_hi;
@@ -204,8 +217,20 @@ module axl_regs_core
     .mnt_sp_ways_o (sel_sp_ways),
     .pf_reserve_o  (sel_pf_reserve),
     .pf_boundary_o (sel_pf_boundary),
-    .bw_word_o     (bw_word)
+    .bw_word_o     (bw_word),
+    .pwr_word_o    (pwr_word)
   );
+
+  // SP_WAYS of k: the top k ways must be settled ON (way power gating).
+  always_comb begin : sp_pwr_check
+    sp_pwr_refuse = 1'b0;
+    for (int w = 0; w < int'(NumWays); w++) begin
+      if (sel_sp_ways && req_strb_i[0] &&
+          ((w + int'(req_wdata_i[AXL_WAY_CNT_W-1:0])) >= int'(NumWays)) && !sp_ok_ways_i[w]) begin
+        sp_pwr_refuse = 1'b1;
+      end
+    end
+  end
 
   // Error check; a refused write changes nothing.
   always_comb begin
@@ -217,13 +242,15 @@ module axl_regs_core
     end else if (req_write_i && ((sel == AXL_REG_HASH0) || (sel == AXL_REG_HASH1))
                  && valid_any) begin
       slverr = 1'b1;
-    end else if (req_write_i && (sel == AXL_REG_MNT) && mnt_refuse) begin
+    end else if (req_write_i && (sel == AXL_REG_MNT) && (mnt_refuse || sp_pwr_refuse)) begin
       slverr = 1'b1;
     end else if (req_write_i && (sel == AXL_REG_PF) && pf_refuse) begin
       slverr = 1'b1;
     end else if ((sel == AXL_REG_LPF) && (lpf_unmapped || (req_write_i && lpf_refuse))) begin
       slverr = 1'b1;
     end else if (req_write_i && (sel == AXL_REG_BW) && bw_refuse) begin
+      slverr = 1'b1;
+    end else if ((sel == AXL_REG_PWR) && (pwr_unmapped || (req_write_i && pwr_refuse))) begin
       slverr = 1'b1;
     end
     // a further register group in its own module adds its refusal here
@@ -254,6 +281,7 @@ module axl_regs_core
       AXL_REG_MNT:        rdata = mnt_rdata;
       AXL_REG_LPF:        rdata = lpf_rdata;
       AXL_REG_BW:         rdata = bw_rdata;
+      AXL_REG_PWR:        rdata = pwr_rdata;
       // a further register group in its own module adds its read data here
       AXL_REG_ERR_INJ: begin
         rdata[InjTagLsb +: InjBitsW]        = inj_tag_q;
@@ -359,6 +387,7 @@ module axl_regs_core
   assign irq_set[IrqMaint] = status_i.mnt.done || status_i.sp.done;
   assign irq_set[IrqLpfDone] = lpf_done;
   assign irq_set[IrqLpfErr]  = lpf_err;
+  assign irq_set[IrqPwrDone] = pwr_status_i.done;
   assign irq_clr           = (wr_ok && (sel == AXL_REG_IRQ_CLEAR)) ? req_wdata_i[IrqW-1:0] &
                                                                  wmask[IrqW-1:0] : '0;
   assign irq_status_d      = ((irq_status_q & ~irq_clr) | irq_set) & IrqMask;
@@ -380,7 +409,8 @@ module axl_regs_core
       irq_err_q       <= (irq_status_d[IrqErr] && irq_enable_d[IrqErr]) ||
                          (irq_status_d[IrqLpfErr] && irq_enable_d[IrqLpfErr]);
       irq_maint_q     <= (irq_status_d[IrqMaint] && irq_enable_d[IrqMaint]) ||
-                         (irq_status_d[IrqLpfDone] && irq_enable_d[IrqLpfDone]);
+                         (irq_status_d[IrqLpfDone] && irq_enable_d[IrqLpfDone]) ||
+                         (irq_status_d[IrqPwrDone] && irq_enable_d[IrqPwrDone]);
       ue_seen_q       <= err_log_i.ue_count;
       err_clear_q     <= wr_ok && (sel == AXL_REG_ERR_CLEAR) && req_wdata_i[ErrClearBit] &&
                          req_strb_i[ErrClearByte];
@@ -507,6 +537,27 @@ module axl_regs_core
     .bw_cfg_o  (bw_cfg_o),
     .bw_state_i(bw_state_i),
     .bw_stat_i (bw_stat_i)
+  );
+
+  // -------------------------------------------------------------------------------------------
+  // Way power group (0x400 to 0x4FF): its own unmapped words and refusals
+  // -------------------------------------------------------------------------------------------
+  axl_regs_pwr #(
+    .Cfg(Cfg)
+  ) u_pwr (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .word_i    (pwr_word),
+    .wdata_i   (req_wdata_i),
+    .strb_i    (req_strb_i),
+    .wr_en_i   (wr_ok && (sel == AXL_REG_PWR)),
+    .unmapped_o(pwr_unmapped),
+    .refuse_o  (pwr_refuse),
+    .rdata_o   (pwr_rdata),
+    .sp_i      (status_i.sp),
+    .pwr_cfg_o (pwr_cfg_o),
+    .pwr_i     (pwr_status_i),
+    .cg_gated_i(cg_gated_i)
   );
 
   // -------------------------------------------------------------------------------------------

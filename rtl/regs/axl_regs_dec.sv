@@ -48,7 +48,9 @@ module axl_regs_dec
   output logic                      pf_reserve_o,
   output logic                      pf_boundary_o,
   // word within the bandwidth regulation group (axl_regs_bw)
-  output logic [5:0]                bw_word_o
+  output logic [5:0]                bw_word_o,
+  // word within the way power group (axl_regs_pwr)
+  output logic [5:0]                pwr_word_o
 );
 
   localparam int unsigned DataW = AXL_APB_DATA_W;
@@ -58,6 +60,9 @@ module axl_regs_dec
   // List prefetcher group: words 0x80 to 0xBF (bytes 0x200 to 0x2FF)
   localparam int unsigned LpfWordW = 6;
   localparam logic [WordW-LpfWordW-1:0] LpfGroup = (WordW - LpfWordW)'(2);
+  // Way power group, 0x400 to 0x4FF (axl_regs_pwr), 64 words
+  localparam int unsigned PwrWordW = 6;
+  localparam logic [WordW-PwrWordW-1:0] PwrGroup = (WordW - PwrWordW)'(4);
   localparam int unsigned CntPartFirst = 8;  // index of PART_HIT_COUNT0
   localparam logic [AXL_MAX_BANKS-1:0] BankMask = AXL_MAX_BANKS'((1 << NumBanks) - 1);
 
@@ -203,6 +208,10 @@ module axl_regs_dec
     end else if (in_bw_rw || in_bw_ro) begin
       sel = AXL_REG_BW;
       acc = in_bw_rw ? AXL_ACC_RW : AXL_ACC_RO;
+    end else if (word[WordW-1:PwrWordW] == PwrGroup) begin
+      // The way power group decides its own unmapped words and refusals (axl_regs_pwr).
+      sel = AXL_REG_PWR;
+      acc = AXL_ACC_RW;
       // A further register group in its own module takes its branch here, on its word range.
     end else begin
       unique case (word)
@@ -277,6 +286,7 @@ module axl_regs_dec
   assign pf_reserve_o   = (word == OffPfReserve);
   assign pf_boundary_o  = (word == OffPfBoundary);
   assign bw_word_o      = word[5:0];
+  assign pwr_word_o     = word[PwrWordW-1:0];
 
   // -------------------------------------------------------------------------------------------
   // Read data of the read-only registers

@@ -16,6 +16,7 @@ module axl_l2c
   import axl_pkg::*;
   import axl_list_pf_pkg::*;
   import axl_bw_pkg::*;
+  import axl_pwr_pkg::*;
 #(
   parameter string    Preset = "gateway",  // "gateway", "controller", "midpoint"
   parameter axl_cfg_t Cfg    = axl_preset(Preset),
@@ -242,6 +243,23 @@ module axl_l2c
   axl_bw_charge_t [NB-1:0]                     bw_charge;
   axl_bw_state_t                               bw_state;
   logic [NB-1:0][AXL_MAX_PARTS-1:0]            bw_stop;
+  // way power control <-> banks, register block, maintenance engine
+  axl_pwr_cfg_t                                pwr_cfg;
+  axl_pwr_status_t                             pwr_status;
+  logic [AXL_MAX_WAYS-1:0]                     pwr_sp_ok_ways;  // settled ON (SP_WAYS check)
+  logic [NW-1:0]                               pwr_alloc_off;   // folded into the way masks
+  logic [NW-1:0]                               pwr_way_on;      // access gates
+  logic [NW-1:0]                               pwr_ram_ret;     // data RAM power inputs
+  logic [NW-1:0]                               pwr_ram_pd;
+  logic                                        pwr_wake;        // wake event
+  logic                                        pwr_cg_dis;      // idle clock gating off
+  logic [NB-1:0][NW-1:0]                       bank_pwr_busy;
+  logic [NB-1:0][NW-1:0]                       bank_pwr_wake_req;
+  logic [NB-1:0]                               bank_cg_gated;
+  logic                                        pwr_cmd_valid;   // power walks
+  axl_mnt_cmd_t                                pwr_cmd;
+  logic                                        pwr_cmd_ready;
+  logic                                        pwr_done;
   axl_bw_cfg_t                                 bw_cfg;
   axl_bw_stat_t                                bw_stat;
 
@@ -497,7 +515,17 @@ module axl_l2c
     .inj_data_done_o(inj_data_done),
     .bw_charge_o    (bw_charge),
     .bw_state_i     (bw_state),
-    .bw_stop_o      (bw_stop)
+    .bw_stop_o      (bw_stop),
+    // way power gating and idle clock gating
+    .test_en_i      (test_en_i),
+    .pwr_way_on_i   (pwr_way_on),
+    .pwr_ram_ret_i  (pwr_ram_ret),
+    .pwr_ram_pd_i   (pwr_ram_pd),
+    .pwr_wake_i     (pwr_wake),
+    .pwr_cg_dis_i   (pwr_cg_dis),
+    .pwr_busy_o     (bank_pwr_busy),
+    .pwr_wake_req_o (bank_pwr_wake_req),
+    .cg_gated_o     (bank_cg_gated)
   );
 
   assign init_done = &bank_init_done;
@@ -611,11 +639,16 @@ module axl_l2c
   logic                     split_cmd_ready;
   logic                     split_done;
 
-  // Every unit reads the scratchpad split fields from partition control.
+  // Every unit reads the scratchpad split fields from partition control. The ways that way
+  // power control takes out of allocation leave every partition's allocation mask here, ahead
+  // of the banks' configuration register, so the S2 decision sees one mask as before.
   always_comb begin : cfg_override
     reg_cfg              = regs_cfg;
     reg_cfg.sp_ways      = sp_ways;
     reg_cfg.sp_alloc_off = sp_alloc_off;
+    for (int p = 0; p < AXL_MAX_PARTS; p++) begin
+      reg_cfg.part_way_mask[p] = regs_cfg.part_way_mask[p] & ~AXL_MAX_WAYS'(pwr_alloc_off);
+    end
   end
 
   axl_part_ctrl #(
@@ -774,6 +807,11 @@ module axl_l2c
     .split_cmd_i      (split_cmd),
     .split_cmd_ready_o(split_cmd_ready),
     .split_done_o     (split_done),
+    // way power control
+    .pwr_cmd_valid_i  (pwr_cmd_valid),
+    .pwr_cmd_i        (pwr_cmd),
+    .pwr_cmd_ready_o  (pwr_cmd_ready),
+    .pwr_done_o       (pwr_done),
     // banks
     .mnt_valid_o      (mnt_valid),
     .mnt_op_o         (mnt_op),
@@ -822,6 +860,11 @@ module axl_l2c
     .bw_cfg_o       (bw_cfg),
     .bw_state_i     (bw_state),
     .bw_stat_i      (bw_stat),
+    // way power controller
+    .pwr_cfg_o      (pwr_cfg),
+    .pwr_status_i   (pwr_status),
+    .sp_ok_ways_i   (pwr_sp_ok_ways),
+    .cg_gated_i     (AXL_MAX_BANKS'(bank_cg_gated)),
     // interrupts
     .irq_err_o      (irq_err_o),
     .irq_maint_o    (irq_maint_o)
@@ -840,13 +883,48 @@ module axl_l2c
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Way power and bank fuses: interface fixed, units not yet connected
+  // Way power control: per way ON, RET or OFF through the SoC power interface; power walks
+  // through the maintenance engine; access gates, allocation and RAM power inputs of the banks
   // ---------------------------------------------------------------------------------------------
-  assign pwr_ret_req_o = '0;
-  assign pwr_off_req_o = '0;
+  axl_pwr_ctrl #(
+    .Cfg(Cfg)
+  ) u_pwr_ctrl (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    // register block
+    .pwr_cfg_i      (pwr_cfg),
+    .pwr_status_o   (pwr_status),
+    .sp_ok_ways_o   (pwr_sp_ok_ways),
+    // partition control
+    .sp_status_i    (sp_status),
+    .sp_req_i       (sp_req_valid),
+    // maintenance engine
+    .pwr_cmd_valid_o(pwr_cmd_valid),
+    .pwr_cmd_o      (pwr_cmd),
+    .pwr_cmd_ready_i(pwr_cmd_ready),
+    .pwr_done_i     (pwr_done),
+    // banks
+    .way_on_o       (pwr_way_on),
+    .alloc_off_o    (pwr_alloc_off),
+    .ram_ret_o      (pwr_ram_ret),
+    .ram_pd_o       (pwr_ram_pd),
+    .wake_o         (pwr_wake),
+    .cg_dis_o       (pwr_cg_dis),
+    .busy_i         (bank_pwr_busy),
+    .wake_req_i     (bank_pwr_wake_req),
+    // SoC power interface
+    .pwr_ret_req_o  (pwr_ret_req_o),
+    .pwr_ret_ack_i  (pwr_ret_ack_i),
+    .pwr_off_req_o  (pwr_off_req_o),
+    .pwr_off_ack_i  (pwr_off_ack_i)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Bank fuses: interface fixed, unit not yet connected
+  // ---------------------------------------------------------------------------------------------
   // verilator lint_off UNUSEDSIGNAL
   logic fuse_unused;
-  assign fuse_unused = ^{pwr_ret_ack_i, pwr_off_ack_i, fuse_valid_i, fuse_bank_dis_i};
+  assign fuse_unused = ^{fuse_valid_i, fuse_bank_dis_i};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------------------------

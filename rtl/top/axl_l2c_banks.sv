@@ -16,7 +16,8 @@ module axl_l2c_banks
 #(
   parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY,
   localparam int unsigned NB = Cfg.num_banks,
-  localparam int unsigned MW = Cfg.mem_data_w
+  localparam int unsigned MW = Cfg.mem_data_w,
+  localparam int unsigned NW = Cfg.num_ways
 ) (
   input  logic clk_i,   // core clock
   input  logic rst_ni,  // core reset, active low, synchronized
@@ -93,7 +94,18 @@ module axl_l2c_banks
   output logic           [NB-1:0]                       inj_data_done_o,
   output axl_bw_charge_t [NB-1:0]                       bw_charge_o,
   input  axl_bw_state_t                                 bw_state_i,
-  output logic           [NB-1:0][AXL_MAX_PARTS-1:0]    bw_stop_o
+  output logic           [NB-1:0][AXL_MAX_PARTS-1:0]    bw_stop_o,
+  // way power gating and idle clock gating (Power management chapter): the controls are the
+  // same for every bank; busy, wake requests and the gated flag per bank
+  input  logic                                          test_en_i,
+  input  logic           [NW-1:0]                       pwr_way_on_i,
+  input  logic           [NW-1:0]                       pwr_ram_ret_i,
+  input  logic           [NW-1:0]                       pwr_ram_pd_i,
+  input  logic                                          pwr_wake_i,
+  input  logic                                          pwr_cg_dis_i,
+  output logic           [NB-1:0][NW-1:0]               pwr_busy_o,
+  output logic           [NB-1:0][NW-1:0]               pwr_wake_req_o,
+  output logic           [NB-1:0]                       cg_gated_o
 );
 
   `AXL_ELAB_CHECK(gen_chk_banks, NB >= 1 && NB <= AXL_MAX_BANKS, "axl_l2c_banks: bank count")
@@ -177,7 +189,17 @@ module axl_l2c_banks
       .inj_data_done_o(inj_data_done_o[b]),
       .bw_charge_o    (bw_charge_o[b]),
       .bw_state_i     (bw_state_i),
-      .bw_stop_o      (bw_stop_o[b])
+      .bw_stop_o      (bw_stop_o[b]),
+      // way power gating and idle clock gating
+      .test_en_i      (test_en_i),
+      .pwr_way_on_i   (pwr_way_on_i),
+      .pwr_ram_ret_i  (pwr_ram_ret_i),
+      .pwr_ram_pd_i   (pwr_ram_pd_i),
+      .pwr_wake_i     (pwr_wake_i),
+      .pwr_cg_dis_i   (pwr_cg_dis_i),
+      .pwr_busy_o     (pwr_busy_o[b]),
+      .pwr_wake_req_o (pwr_wake_req_o[b]),
+      .cg_gated_o     (cg_gated_o[b])
     );
   end
 

@@ -3,6 +3,7 @@
 +incdir+dv/unit/bank
 rtl/pkg/axl_pkg.sv
 rtl/bw/axl_bw_pkg.sv
+rtl/pwr/axl_pwr_pkg.sv
 rtl/common/axl_fifo.sv
 rtl/common/axl_onehot_enc.sv
 rtl/common/axl_prio_enc.sv
@@ -12,6 +13,7 @@ rtl/common/axl_secded_enc.sv
 rtl/common/axl_secded_dec.sv
 rtl/common/axl_ram_sp.sv
 rtl/common/axl_ram_1r1w.sv
+rtl/common/axl_clk_gate.sv
 rtl/xbar/axl_line_addr.sv
 rtl/bank/axl_bank_pkg.sv
 rtl/bank/axl_mshr_line.sv
@@ -47,5 +49,6 @@ rtl/bank/axl_bank_arrays.sv
 rtl/bank/axl_bank_s4.sv
 rtl/bank/axl_bank_front.sv
 rtl/bank/axl_bank_back.sv
+rtl/bank/axl_bank_pwr.sv
 rtl/bank/axl_bank.sv
 dv/unit/bank/tb_axl_bank.sv

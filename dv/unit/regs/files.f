@@ -2,6 +2,7 @@
 +incdir+rtl/common
 rtl/pkg/axl_pkg.sv
 rtl/bw/axl_bw_pkg.sv
+rtl/pwr/axl_pwr_pkg.sv
 rtl/common/axl_sync.sv
 rtl/common/axl_cdc_hs.sv
 rtl/regs/axl_regs_pkg.sv
@@ -12,6 +13,7 @@ rtl/regs/axl_regs_mnt.sv
 rtl/regs/axl_regs_pf.sv
 rtl/regs/axl_regs_lpf.sv
 rtl/regs/axl_regs_bw.sv
+rtl/regs/axl_regs_pwr.sv
 rtl/regs/axl_regs_dec.sv
 rtl/regs/axl_regs_core.sv
 rtl/regs/axl_regs.sv
