@@ -237,9 +237,13 @@ void axl_l2c_clear_err_log(const axl_l2c_t *dev)
   axl_l2c_write(dev, AXL_REG_ERR_CLEAR, AXL_ERR_CLEAR_BIT);
 }
 
+/* Every interrupt status bit of the map (the list prefetcher's read 0 without list contexts). */
+#define AXL_IRQ_ALL (AXL_IRQ_ERR | AXL_IRQ_MAINT | AXL_IRQ_LPF_DONE | AXL_IRQ_LPF_ERR | \
+                     AXL_IRQ_PWR_DONE)
+
 void axl_l2c_irq_enable(const axl_l2c_t *dev, uint32_t mask)
 {
-  axl_l2c_write(dev, AXL_REG_IRQ_ENABLE, mask & (AXL_IRQ_ERR | AXL_IRQ_MAINT));
+  axl_l2c_write(dev, AXL_REG_IRQ_ENABLE, mask & AXL_IRQ_ALL);
 }
 
 uint32_t axl_l2c_irq_status(const axl_l2c_t *dev)
@@ -249,7 +253,7 @@ uint32_t axl_l2c_irq_status(const axl_l2c_t *dev)
 
 void axl_l2c_irq_ack(const axl_l2c_t *dev, uint32_t mask)
 {
-  axl_l2c_write(dev, AXL_REG_IRQ_CLEAR, mask & (AXL_IRQ_ERR | AXL_IRQ_MAINT));
+  axl_l2c_write(dev, AXL_REG_IRQ_CLEAR, mask & AXL_IRQ_ALL);
 }
 
 /* ---- list prefetcher ---- */
@@ -385,4 +389,86 @@ void axl_l2c_lpf_read_counts(const axl_l2c_t *dev, uint32_t ctx, axl_l2c_lpf_cou
   cnt->skipped = axl_l2c_read_count(dev, AXL_REG_LPF_SKIP_COUNT(ctx), clear);
   cnt->issued = axl_l2c_read_count(dev, AXL_REG_LPF_ISSUE_COUNT(ctx), clear);
   cnt->dropped = axl_l2c_read_count(dev, AXL_REG_LPF_DROP_COUNT(ctx), clear);
+}
+
+/* ---- way power gating and idle clock gating ---- */
+
+int axl_l2c_way_pwr_request(const axl_l2c_t *dev, uint32_t way_mask, uint32_t state)
+{
+  uint32_t ways = AXL_CONFIG0_WAYS(axl_l2c_read(dev, AXL_REG_CONFIG0));
+  uint32_t sp = axl_l2c_read(dev, AXL_REG_SP_STATUS);
+  uint32_t prot = AXL_SP_STATUS_OPEN_WAYS(sp);
+  uint32_t req;
+  uint32_t w;
+
+  /* The open window, and the ways a growing split change adds, stay ON. */
+  if (((sp & AXL_SP_STATUS_BUSY) != 0u) && (AXL_SP_STATUS_REQ_WAYS(sp) > prot)) {
+    prot = AXL_SP_STATUS_REQ_WAYS(sp);
+  }
+  if (state > AXL_WAY_OFF) {
+    return -1;
+  }
+  req = axl_l2c_read(dev, AXL_REG_WAY_PWR);
+  for (w = 0; w < ways; w++) {
+    if ((way_mask & (1u << w)) == 0u) {
+      continue;
+    }
+    if ((state != AXL_WAY_ON) && (w + prot >= ways)) {
+      return -1;
+    }
+    req = (req & ~AXL_WAY_PWR_FIELD(w, 3u)) | AXL_WAY_PWR_FIELD(w, state);
+  }
+  axl_l2c_write(dev, AXL_REG_WAY_PWR, req);
+  return 0;
+}
+
+uint32_t axl_l2c_way_pwr_state(const axl_l2c_t *dev, uint32_t way)
+{
+  return AXL_WAY_PWR_GET(axl_l2c_read(dev, AXL_REG_WAY_STATE), way);
+}
+
+int axl_l2c_way_pwr_settled(const axl_l2c_t *dev)
+{
+  return (axl_l2c_read(dev, AXL_REG_PWR_STATUS) & AXL_PWR_STATUS_SETTLED) != 0u;
+}
+
+int axl_l2c_way_pwr_wait(const axl_l2c_t *dev, uint32_t max_polls)
+{
+  uint32_t n;
+
+  for (n = 0; n < max_polls; n++) {
+    if (axl_l2c_way_pwr_settled(dev)) {
+      return 0;
+    }
+  }
+  return -2;
+}
+
+void axl_l2c_way_idle_limit(const axl_l2c_t *dev, uint32_t way, uint32_t cycles)
+{
+  axl_l2c_write(dev, AXL_REG_IDLE_LIMIT(way), cycles & AXL_IDLE_LIMIT_MAX);
+}
+
+void axl_l2c_clock_gating(const axl_l2c_t *dev, int enable)
+{
+  axl_l2c_write(dev, AXL_REG_PWR_CTRL, enable ? 0u : AXL_PWR_CTRL_CG_DIS);
+}
+
+void axl_l2c_way_pwr_cycles(const axl_l2c_t *dev, uint32_t way, axl_l2c_way_cycles_t *cyc,
+                            int clear)
+{
+  axl_l2c_write(dev, AXL_REG_PWR_CNT_SEL, way);
+  cyc->on = axl_l2c_read_count(dev, AXL_REG_WAY_ON_CYCLES, clear);
+  cyc->ret = axl_l2c_read_count(dev, AXL_REG_WAY_RET_CYCLES, clear);
+  cyc->off = axl_l2c_read_count(dev, AXL_REG_WAY_OFF_CYCLES, clear);
+}
+
+uint32_t axl_l2c_wake_count(const axl_l2c_t *dev, int clear)
+{
+  return axl_l2c_read_count(dev, AXL_REG_WAKE_COUNT, clear);
+}
+
+uint32_t axl_l2c_gated_cycles(const axl_l2c_t *dev, uint32_t bank, int clear)
+{
+  return axl_l2c_read_count(dev, AXL_REG_CG_GATED_CYCLES(bank), clear);
 }

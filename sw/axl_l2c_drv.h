@@ -164,7 +164,37 @@ uint32_t axl_l2c_lpf_status(const axl_l2c_t *dev, uint32_t ctx);
 void     axl_l2c_lpf_read_counts(const axl_l2c_t *dev, uint32_t ctx, axl_l2c_lpf_count_t *cnt,
                                  int clear);
 
-/* Interrupts: AXL_IRQ_ERR, AXL_IRQ_MAINT, AXL_IRQ_LPF_DONE, AXL_IRQ_LPF_ERR */
+/* Way power gating (Power management chapter). Requests state (AXL_WAY_ON, AXL_WAY_RET or
+ * AXL_WAY_OFF) for every way set in way_mask, keeping the others' requests. The block refuses
+ * a request other than ON for a way of the scratchpad window; this call checks SP_STATUS
+ * first and returns -1 without writing in that case, 0 otherwise. Hardware changes a way's
+ * request itself: a demand access to a way in retention sets it to ON (a wake), its idle timer
+ * sets it to RET. */
+int      axl_l2c_way_pwr_request(const axl_l2c_t *dev, uint32_t way_mask, uint32_t state);
+/* State reached last by a way, and whether every way has reached its request. */
+uint32_t axl_l2c_way_pwr_state(const axl_l2c_t *dev, uint32_t way);
+int      axl_l2c_way_pwr_settled(const axl_l2c_t *dev);
+/* Polls until every way is settled: 0, or -2 when max_polls reads did not see it. */
+int      axl_l2c_way_pwr_wait(const axl_l2c_t *dev, uint32_t max_polls);
+/* Idle timer of a way: cycles without an access before it is put into retention; 0 off. */
+void     axl_l2c_way_idle_limit(const axl_l2c_t *dev, uint32_t way, uint32_t cycles);
+/* Idle clock gating of the banks: enabled after reset. */
+void     axl_l2c_clock_gating(const axl_l2c_t *dev, int enable);
+
+typedef struct {
+  uint32_t on;      /* cycles of the way in ON */
+  uint32_t ret;     /* ... in RET */
+  uint32_t off;     /* ... in OFF */
+} axl_l2c_way_cycles_t;
+
+/* Cycles a way spent in each state since reset or the last clear; with clear set, zeroes them
+ * after reading. Wake-ups of all ways and gated cycles of bank bank likewise. */
+void     axl_l2c_way_pwr_cycles(const axl_l2c_t *dev, uint32_t way, axl_l2c_way_cycles_t *cyc,
+                                int clear);
+uint32_t axl_l2c_wake_count(const axl_l2c_t *dev, int clear);
+uint32_t axl_l2c_gated_cycles(const axl_l2c_t *dev, uint32_t bank, int clear);
+
+/* Interrupts: AXL_IRQ_ERR, AXL_IRQ_MAINT, AXL_IRQ_LPF_DONE, AXL_IRQ_LPF_ERR, AXL_IRQ_PWR_DONE */
 void     axl_l2c_irq_enable(const axl_l2c_t *dev, uint32_t mask);
 uint32_t axl_l2c_irq_status(const axl_l2c_t *dev);
 void     axl_l2c_irq_ack(const axl_l2c_t *dev, uint32_t mask);

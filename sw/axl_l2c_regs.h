@@ -147,6 +147,7 @@
 #define AXL_IRQ_MAINT           (1u << 1)
 #define AXL_IRQ_LPF_DONE        (1u << 2)  /* a list context reached its end (irq_maint_o) */
 #define AXL_IRQ_LPF_ERR         (1u << 3)  /* a list read or write failed (irq_err_o) */
+#define AXL_IRQ_PWR_DONE        (1u << 4)  /* every way at its requested power state (irq_maint_o) */
 
 /* ---- AxUSER of a request: {hint[1:0], partition[2:0]} ---- */
 #define AXL_USER(hint, part)    ((((uint32_t)(hint) & 0x3u) << 3) | ((uint32_t)(part) & 0x7u))
@@ -231,6 +232,34 @@
 #define AXL_REG_BW_CHARGED(i)   (0x3A0u + 4u * (uint32_t)(i))  /* any write clears */
 #define AXL_REG_BW_WIN_LINES(i) (0x3C0u + 4u * (uint32_t)(i))  /* read only */
 
+/* ---- way power gating and idle clock gating, 0x400 to 0x4FF (w = way, b = bank) ---- */
+#define AXL_REG_PWR_CTRL        0x400u
+#define AXL_PWR_CTRL_CG_DIS     0x1u     /* keep every bank's pipeline clock running */
+#define AXL_REG_WAY_PWR         0x404u   /* REQ of way w in bits 2w+1:2w */
+#define AXL_REG_WAY_STATE       0x408u   /* read only: STATE of way w in bits 2w+1:2w */
+#define AXL_REG_WAY_BUSY        0x40Cu   /* read only: BUSY bit w, WAKE bit 16+w */
+#define AXL_REG_PWR_STATUS      0x410u   /* read only */
+#define AXL_REG_PWR_CNT_SEL     0x414u   /* way shown by the three state-cycle counters */
+#define AXL_REG_WAY_ON_CYCLES   0x418u   /* counters: any write clears the selected way's */
+#define AXL_REG_WAY_RET_CYCLES  0x41Cu
+#define AXL_REG_WAY_OFF_CYCLES  0x420u
+#define AXL_REG_WAKE_COUNT      0x424u   /* any write clears */
+#define AXL_REG_CG_GATED_CYCLES(b) (0x430u + 4u * (uint32_t)(b))  /* any write clears */
+#define AXL_REG_IDLE_LIMIT(w)   (0x480u + 4u * (uint32_t)(w))     /* bits 23:0, 0: off */
+
+#define AXL_WAY_ON              0u
+#define AXL_WAY_RET             1u       /* retention: contents kept, no access */
+#define AXL_WAY_OFF             2u       /* powered off: contents lost */
+#define AXL_WAY_PWR_FIELD(w, s) (((uint32_t)(s) & 0x3u) << (2u * (uint32_t)(w)))
+#define AXL_WAY_PWR_GET(v, w)   (((v) >> (2u * (uint32_t)(w))) & 0x3u)
+#define AXL_WAY_BUSY(v, w)      (((v) >> (uint32_t)(w)) & 0x1u)
+#define AXL_WAY_WAKE(v, w)      (((v) >> (16u + (uint32_t)(w))) & 0x1u)
+#define AXL_PWR_STATUS_SETTLED  (1u << 0)  /* every way at its request, no sequence running */
+#define AXL_PWR_STATUS_WALK     (1u << 1)  /* a power walk runs or waits */
+#define AXL_PWR_STATUS_WALK_WAY(s) (((s) >> 8) & 0xFu)
+#define AXL_PWR_STATUS_WALK_OFF (1u << 12) /* the walk before power-off (else after power-up) */
+#define AXL_IDLE_LIMIT_MAX      0x00FFFFFFu
+
 /* ---- reset values ---- */
 #define AXL_RST_CTRL            0x00000001u
 #define AXL_RST_HASH_MASK0      0x84210842u
@@ -242,6 +271,7 @@
 #define AXL_RST_LPF_CTRL        0x00000400u  /* off, depth 4 */
 #define AXL_RST_BW_WINDOW       0x00001000u  /* 4096 cycles */
 #define AXL_RST_BW_LIMIT        0x0000FFFFu  /* no maximum, no minimum */
+#define AXL_RST_PWR_STATUS      0x00000001u  /* settled, every way ON */
 /* BW_PART_CFGi after reset: soft, QUOTA = MSHRs per bank (no quota) */
 
 #endif /* AXL_L2C_REGS_H */

@@ -64,8 +64,8 @@ while a sequence runs is taken at its end.
 sequencer state   action                                                  next
 ================  ======================================================  ==============
 ``PS_ON``         gate open, allocation open, while REQ = ON;             ``PS_RDRAIN``
-                  REQ = RET: allocation off and gate closed in the
-                  next cycle
+                  REQ = RET: allocation off in the next cycle, gate
+                  closed one cycle later
                   REQ = OFF: allocation off in the next cycle             ``PS_OWALK``
 ``PS_RDRAIN``     settle count of 8 cycles, then wait until no bank       ``PS_RREQ``
                   reports the way busy

@@ -620,8 +620,8 @@ module tb_axl_regs;
     rd_check(IRQ_STATUS, 32'h1);
     if (irq_err !== 1'b0) fail("irq_err high while disabled");
     wr(IRQ_ENABLE, 32'hFFFF_FFFF);
-    // bits 2 and 3 (list prefetcher) exist with list contexts
-    rd_check(IRQ_ENABLE, (Cfg.num_lpf_ctx != 0) ? 32'hF : 32'h3);
+    // bits 2 and 3 (list prefetcher) exist with list contexts, bit 4 (PWR_DONE) always
+    rd_check(IRQ_ENABLE, (Cfg.num_lpf_ctx != 0) ? 32'h1F : 32'h13);
     core_cycles(2);
     if (irq_err !== 1'b1) fail("irq_err low while status and enable are set");
     if (irq_maint !== 1'b0) fail("irq_maint high without maintenance status");
