@@ -69,7 +69,7 @@ Power interface
 ---------------
 
 Per way ``w`` (``NW = Cfg.num_ways`` bits per port), two four-phase request and acknowledge
-pairs connect the cache to the SoC power controller (Power management chapter):
+pairs connect the cache to the SoC power controller (Way power gating chapter):
 
 =================== ===== ========================================================================
 port                dir   meaning

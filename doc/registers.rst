@@ -303,7 +303,7 @@ IRQ_STATUS (0x120)
   (SP_STATUS.BUSY falls) completes; [2] LPF_DONE: a list prefetcher context reached its list
   end (record list full or record flush complete, replay end); [3] LPF_ERR: a list read or
   write of a context was answered with an error (List prefetcher chapter); [4] PWR_DONE: every
-  way reached its requested power state (Power management chapter, Interrupt). Bits 2 and 3 read
+  way reached its requested power state (Way power gating chapter, Interrupt). Bits 2 and 3 read
   0 on a configuration without list contexts. A set wins over a
   clear in the same cycle. Once the uncorrectable counter has saturated, further errors no
   longer set ERR until the log is cleared.
@@ -409,7 +409,7 @@ BW_WIN_LINES0..7 (0x3C0 + 4i)
   [15:0] lines charged to partition i in the current window, saturating at 0xFFFF.
 
 Way power group (0x400 to 0x4FF)
-  Way power gating and the idle clock gating of the banks (Power management chapter). Way
+  Way power gating and the idle clock gating of the banks (Way power gating chapter). Way
   ``w`` is 0 to ``ways - 1`` (16 on Gateway, 4 on Controller, 8 on Midpoint); fields of ways at
   or above the configured count read 0 and ignore writes, without an error. Offsets of the group
   not listed in the map answer PSLVERR.
@@ -468,6 +468,6 @@ CG_GATED_CYCLES0..3 (0x430 + 4b)
   the write still counts). 0 while PWR_CTRL.CG_DIS is set.
 
 IDLE_LIMIT0..15 (0x480 + 4w)
-  [23:0] LIMIT of way ``w``: after LIMIT consecutive idle cycles of the way (Power management
+  [23:0] LIMIT of way ``w``: after LIMIT consecutive idle cycles of the way (Way power gating
   chapter, Idle timer) its REQ becomes RET; 0 (reset) turns the timer off. Bits [31:24]
   reserved. A write clears the way's idle count.

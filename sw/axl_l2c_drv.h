@@ -164,7 +164,7 @@ uint32_t axl_l2c_lpf_status(const axl_l2c_t *dev, uint32_t ctx);
 void     axl_l2c_lpf_read_counts(const axl_l2c_t *dev, uint32_t ctx, axl_l2c_lpf_count_t *cnt,
                                  int clear);
 
-/* Way power gating (Power management chapter). Requests state (AXL_WAY_ON, AXL_WAY_RET or
+/* Way power gating (Way power gating chapter). Requests state (AXL_WAY_ON, AXL_WAY_RET or
  * AXL_WAY_OFF) for every way set in way_mask, keeping the others' requests. The block refuses
  * a request other than ON for a way of the scratchpad window; this call checks SP_STATUS
  * first and returns -1 without writing in that case, 0 otherwise. Hardware changes a way's

@@ -335,7 +335,7 @@ arrays of ``tb_axl_fifo`` and ``tb_axl_ram`` onto the macro models):
 
 Each of these testbenches runs with the cells' concurrent assertions on (below), as do the unit
 and top-level tests of every unit that uses the cells. ``axl_clk_gate`` has no testbench of its
-own: each bank gates its pipeline clock through it (Power management chapter), so every
+own: each bank gates its pipeline clock through it (Way power gating chapter), so every
 top-level and bank test runs through it.
 
 Formal proofs

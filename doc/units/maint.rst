@@ -57,7 +57,7 @@ Partition control sends one split command at a time and waits for its ``split_do
 Power walks
 -----------
 
-The way power controller (Power management chapter) sends walks of one way through its own
+The way power controller (Way power gating chapter) sends walks of one way through its own
 port, ``pwr_cmd_valid_i``/``pwr_cmd_i``/``pwr_cmd_ready_o`` and ``pwr_done_o``, with the same
 rules as the split port: valid held with a stable command until ready, one walk at a time, a
 completion pulse (a register). The engine takes a power walk at a command boundary when no

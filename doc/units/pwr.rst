@@ -1,5 +1,8 @@
-Power management: way power gating and idle clock gating
-========================================================
+Way power gating
+================
+
+Power management of the cache: way power gating with retention and idle clock gating of the
+banks.
 
 This chapter describes way-level power gating with retention (``axl_pwr_ctrl`` and its package
 ``axl_pwr_pkg`` in ``rtl/pwr``, the bank's access gate and wake path, the power walks of the

@@ -105,7 +105,7 @@ module axl_bank
   output axl_bw_charge_t                    bw_charge_o,
   input  axl_bw_state_t                     bw_state_i,
   output logic [AXL_MAX_PARTS-1:0]          bw_stop_o,
-  // way power gating and idle clock gating (Power management chapter); an instance that does
+  // way power gating and idle clock gating (Way power gating chapter); an instance that does
   // not connect the inputs has every way on and the clock gate enabled
   input  logic                              test_en_i = 1'b0,    // opens the clock gate
   input  logic [Cfg.num_ways-1:0]           pwr_way_on_i = '1,   // access gate per way
@@ -360,7 +360,7 @@ module axl_bank
 
   // ---------------------------------------------------------------------------------------------
   // Power: the gated clock of every part below (the configuration register and axl_bank_pwr
-  // run on clk_i), accesses in flight per way and wake requests (Power management chapter)
+  // run on clk_i), accesses in flight per way and wake requests (Way power gating chapter)
   // ---------------------------------------------------------------------------------------------
   logic            clk_g;        // gated pipeline clock
   logic            pwr_quiet;    // nothing in flight, nothing queued, nothing due

@@ -105,7 +105,7 @@ module axl_pwr_way
     settle_d    = (settle_q != '0) ? settle_q - 1'b1 : settle_q;
     wake_evt_d  = 1'b0;
     wake_take   = 1'b0;
-    unique case (1'b1)
+    case (1'b1)  // one-hot state (asserted)
       seq_q[AXL_PS_ON]: begin
         // a wake request that raced the way's return to ON: wake the parked accesses again
         wake_evt_d = way_on_q && wake;

@@ -95,7 +95,7 @@ module axl_l2c_banks
   output axl_bw_charge_t [NB-1:0]                       bw_charge_o,
   input  axl_bw_state_t                                 bw_state_i,
   output logic           [NB-1:0][AXL_MAX_PARTS-1:0]    bw_stop_o,
-  // way power gating and idle clock gating (Power management chapter): the controls are the
+  // way power gating and idle clock gating (Way power gating chapter): the controls are the
   // same for every bank; busy, wake requests and the gated flag per bank
   input  logic                                          test_en_i,
   input  logic           [NW-1:0]                       pwr_way_on_i,
