@@ -465,7 +465,8 @@ WAKE_COUNT (0x424)
 CG_GATED_CYCLES0..3 (0x430 + 4b)
   [31:0] core cycles in which bank ``b``'s pipeline clock was gated, wrapping; the registers of
   banks at or above the configured count read 0. Any write sets the counter to 0 (the cycle of
-  the write still counts). 0 while PWR_CTRL.CG_DIS is set.
+  the write still counts). While PWR_CTRL.CG_DIS is set no cycle is gated, so the counter
+  keeps its value (it is not cleared by CG_DIS).
 
 IDLE_LIMIT0..15 (0x480 + 4w)
   [23:0] LIMIT of way ``w``: after LIMIT consecutive idle cycles of the way (Way power gating
