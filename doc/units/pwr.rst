@@ -275,13 +275,18 @@ MSHR file and the eviction buffer, and the back end (S4, the atomic unit, the re
 the status). Only the bank's configuration register (``cfg_q``) and the gate control (the quiet
 count and the gated-cycle flag) run on the core clock.
 
-The bank is *quiet* when, from registers only: the initialization walk is done; no operation is
-valid in S1, S2, S3, S4 or the atomic unit's S5 and no S0 source is pending (input queue, replay
-queue, maintenance replay queue and scrub follow-ups empty; no MSHR operation offered; no
-merge-buffer drain slot due); the write merge buffer, the read data queue, the ack queue and the
-landing buffer are empty and the fill bypass holds nothing; no MSHR is allocated (no refill
-due); no eviction buffer entry or write-back tracker entry is valid (no write-back or B due); and
-no one-cycle output pulse of the bank is pending.
+The bank is *quiet* in a cycle when, from its registers: the initialization walk is done; S0
+grants nothing in the cycle (no source is eligible: the input queue, the woken replays, the
+maintenance sources, prefetch and scrub have nothing to issue); no operation is valid in S1, S2,
+S3 or S4 and no atomic is in S4 or S5; no MSHR operation (FWD or FILL) is offered; the write
+merge buffer is empty; the read data queue and the ack queue present nothing and the fill
+bypass holds nothing; every MSHR is free (no refill due); every eviction data slot is free and
+no write-back tracker entry is valid (no write-back or B response due). Replays parked in the
+replay queue wait for an event that either comes from one of these (an MSHR, an eviction entry,
+a merge buffer drain, an unlock) or arrives from outside (the wake event, a regulation window
+start or state change), so a quiet bank with parked replays is woken by their event. The
+registered one-cycle outputs (credit returns, landing slot frees, done pulses, events) end
+within the four cycles the gate stays open after the last activity.
 
 Something *arrives* when, in the cycle, any input of the bank that can start work or change its
 registered state is active: ``req_valid_i``, ``wdata_valid_i``, ``fill_valid_i``,
