@@ -108,11 +108,12 @@ is high after reset violates rule 3, and an assertion flags it). A SoC without w
 loops each ``req`` back to its ``ack`` (the testbench's default); the sequences then take a few
 cycles each and the RAMs are never switched.
 
-In a SoC flow, the power domains are the data RAM macros of each way in every bank: on ASAP7 the
-data array's macros are arranged so that each macro holds one way's words (Common cells chapter,
-Technology mapping), and the wrappers' retention and power-down inputs are the hook for the
-macros' pins (the platform's fakeram macros have none, so they are left unconnected there). The
-tag arrays and all logic stay in the cache's always-on domain. Idle clock gating needs nothing
+In a SoC flow, the power domains are the data RAMs of each way in every bank: the data array
+is addressed ``{way, set}`` inside, so each way is a contiguous segment of every word column,
+and the wrappers' retention and power-down inputs, per way, are the hook for the macros' pins (a
+macro that holds several ways gets the AND of their inputs; the platform's fakeram macros have
+no such pins, so they are left unconnected there; Common cells chapter, RAM wrappers). The tag
+arrays and all logic stay in the cache's always-on domain. Idle clock gating needs nothing
 from the integrator: the gates are inside the banks, opened by ``test_en_i``.
 
 Manager-port ID scheme

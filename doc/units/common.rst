@@ -136,10 +136,19 @@ model flags (assertion) any access to a segment whose ``ret_i`` or ``pd_i`` is h
 high at once; on the rising edge of a segment's ``pd_i`` (seen at a clock edge) it overwrites
 every word of the segment with random data in simulation, so that reads after power-up return
 unknown contents. In synthesis the behavioural array ignores the inputs (flops are not
-switched). With ``AXL_ASAP7`` the macro choice is limited to macros no deeper than a segment, so
-that each macro holds words of one segment only, and each macro bank gets its segment's pair
-(``mac_ret``, ``mac_pd``): the hook for a macro with retention and power-down pins; the fakeram
-macros of the platform have none, so the pair is not connected to them.
+switched). With ``AXL_ASAP7`` the macro choice is unchanged (least area), and each macro bank
+gets the AND of the inputs of the segments whose words it holds (``mac_ret``, ``mac_pd``): a
+macro enters retention or power-down only when every segment in it may. This is the hook for
+a macro with retention and power-down pins; the fakeram macros of the platform have none, so
+the pair is not connected to them. With macros of a way's depth or less (a custom macro, or a
+deeper array than the shipped ones) each way is a domain of its own; with the shipped macros
+a Gateway data column (4096 x 72 on two banks of ``fakeram7_2048x39``) holds eight ways per
+macro bank, Controller's (256 x 72 on ``fakeram7_256x32``) all four ways in one, so the
+retention of a way switches a macro only when all the ways it holds are in that state.
+Limiting the choice to way-deep macros instead would cost, by the LEF areas, about 25% more
+data array macro area on Gateway (48 ``fakeram7_256x32`` per column instead of 4
+``fakeram7_2048x39``) and about six times on Controller (``fakeram7_64x256`` is the only macro
+of 64 words), so it is not done.
 
 ``axl_ram_1r1w``
   One read port and one write port in the same clock. ``re_i`` reads ``raddr_i`` (data the next

@@ -262,8 +262,9 @@ The same request registers drive the power inputs of the way's data RAMs in ever
 wrappers' ``ret_i`` (retention) and ``pd_i`` (power-down) per power segment. The data array of
 a bank is eight word columns of ``sets x ways`` 72-bit words, addressed ``{way, set}`` inside the
 array, so that the way is the upper address field and each way is one power segment of
-``sets_per_bank`` words (``PwrSegs`` = ways; Common cells chapter, RAM wrappers). The tag array
-and every other RAM of the design keep their power inputs at the default, constant ON.
+``sets_per_bank`` words (``PwrSegs`` = ways; Common cells chapter, RAM wrappers, where the
+mapping onto macros that hold several ways is described). The tag array and every other RAM of
+the design keep their power inputs at the default, constant ON.
 
 Idle clock gating of the banks
 ------------------------------

@@ -118,8 +118,7 @@ module axl_ram_1r1w
     for (int unsigned k = 0; k < Kinds; k++) begin
       area = longint'(ceil_div_f(width, mac_w_f(k))) * ceil_div_f(depth, mac_d_f(k)) *
         mac_area_f(k);
-      // with power segments a macro holds words of one segment only
-      if ((area < best_area) && ((PwrSegs == 1) || (mac_d_f(k) <= SegDepth))) begin
+      if (area < best_area) begin
         best_area = area;
         best      = k;
       end
@@ -221,19 +220,19 @@ module axl_ram_1r1w
 
 `ifdef AXL_ASAP7
   if (UseMacro) begin : g_macro
-    // Power hook: each macro bank holds words of one segment; mac_ret and mac_pd are that
-    // segment's inputs, for a macro with retention and power-down pins (the platform's
-    // macros have none, so they are not connected).
+    // Power hook, for a macro with retention and power-down pins (the platform's macros
+    // have none, so mac_ret and mac_pd are not connected): a macro bank holds the words of
+    // segments SegLo to SegHi and may enter a low-power state only when all of them may.
     logic [Banks-1:0] mac_ret;
     logic [Banks-1:0] mac_pd;
     logic             unused_pwr;
 
-    `AXL_ELAB_CHECK(g_chk_mac_seg, (PwrSegs == 1) || (MacD <= SegDepth),
-                    "axl_ram_1r1w: no macro fits in one power segment")
-
     for (genvar b = 0; b < Banks; b++) begin : g_pwr
-      assign mac_ret[b] = ret_i[(b*MacD)/SegDepth];
-      assign mac_pd[b]  = pd_i[(b*MacD)/SegDepth];
+      localparam int unsigned SegLo = (b * MacD) / SegDepth;
+      localparam int unsigned SegHi = (((b + 1) * MacD) - 1) / SegDepth;
+      localparam int unsigned SegTop = (SegHi < PwrSegs) ? SegHi : PwrSegs - 1;
+      assign mac_ret[b] = &ret_i[SegTop:SegLo];
+      assign mac_pd[b]  = &pd_i[SegTop:SegLo];
     end
     assign unused_pwr = ^{mac_ret, mac_pd};
 
