@@ -210,8 +210,9 @@ MAINT_STATUS (0x078)
   a command runs (a register command or a step of a split change). [9] WB_ERR: a write-back
   of the last completed register command was answered with an error (set at that command's
   completion, cleared when the next register command starts). [13:12] RUN_KIND and [18:16]
-  RUN_SCOPE of the running command (0 when idle; RUN_SCOPE 4 is a split step). [31:24]
-  DONE_COUNT: register commands completed since reset, wrapping. Each completion sets
+  RUN_SCOPE of the running command (0 when idle; RUN_SCOPE 4 is a split step, 5 a power walk
+  of way power gating). [31:24] DONE_COUNT: register commands completed since reset, wrapping
+  (split steps and power walks are not counted). Each completion sets
   IRQ_STATUS.MAINT. Software waits for a command by reading DONE_COUNT before the push and
   polling until it has advanced by the number of commands pushed, or by the interrupt.
 
