@@ -442,6 +442,10 @@ link               payload                        rule
                                                   ``split_done`` (pulse at its completion); the
                                                   engine starts it ahead of the queue at the
                                                   next command boundary
+``pwr_cmd``        ``axl_mnt_cmd_t``              way power control to engine, valid/ready,
+                                                  with ``pwr_done``: a power walk (scope
+                                                  ``WAY``), started at a command boundary after
+                                                  a waiting split command, ahead of the queue
 ``mnt_status``     ``axl_mnt_status_t``           engine to register block (MAINT_STATUS); its
                                                   ``done`` pulse sets IRQ_STATUS.MAINT
 ``sp_req``         way count (5 bits)             register block to partition control, a pulse
@@ -517,6 +521,11 @@ Engine port list (``rtl/maint``):
      input  axl_mnt_cmd_t                                       split_cmd_i,
      output logic                                               split_cmd_ready_o,
      output logic                                               split_done_o,
+     // way power control: power walks (Way power gating chapter)
+     input  logic                                               pwr_cmd_valid_i,
+     input  axl_mnt_cmd_t                                       pwr_cmd_i,
+     output logic                                               pwr_cmd_ready_o,
+     output logic                                               pwr_done_o,
      // banks: operations, completions, eviction trackers, write-back errors
      output logic        [Cfg.num_banks-1:0]                     mnt_valid_o,
      output axl_mnt_op_t [Cfg.num_banks-1:0]                     mnt_op_o,
