@@ -296,6 +296,14 @@ arrays of ``tb_axl_fifo`` and ``tb_axl_ram`` onto the macro models):
   read; for the 1R1W RAM one access in eight reads the word written in the same cycle and must
   see the old word.
 
+``tb_axl_ram_pwr``
+  The power inputs: ``axl_ram_sp`` 256 x 72 and ``axl_ram_1r1w`` 128 x 64, four segments each.
+  Every word written; then each segment in turn held in retention while random reads and
+  writes of the other segments run against an array model, and read back unchanged; held in
+  power-down likewise, and read back with at least 90% of its words changed (not checked with
+  ``AXL_ASAP7``: the macro models have no power pins and keep their words); written again and
+  the whole array compared. A copy of the wrapper without the power-down corruption fails it.
+
 ``tb_axl_cfg_legal``
   The configuration legality function of the package (``axl_cfg_legal``): the three presets
   legal; the smallest way of 4 KiB at the limit (Partition control chapter, Way partitioning:
