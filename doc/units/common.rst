@@ -127,6 +127,29 @@ must supply the word (the behavioral array has no control state and leaves ``rst
   One port. ``en_i && we_i`` writes the columns selected by ``be_i``; ``en_i && !we_i`` reads.
   Read data appears at ``rdata_o`` the cycle after the read and is held until the next read.
 
+Power inputs (both wrappers). ``PwrSegs`` (default 1) power segments of ``Depth / PwrSegs``
+words each, by the upper address bits (``Depth`` a multiple of ``PwrSegs`` and the segment depth
+a power of two, checked at elaboration), and per segment ``ret_i`` (retention) and ``pd_i``
+(power-down), active high, with the default value 0 on the port: an instance that does not
+connect them is always on. Retention keeps the contents; power-down loses them. The behavioural
+model flags (assertion) any access to a segment whose ``ret_i`` or ``pd_i`` is high, and both
+high at once; on the rising edge of a segment's ``pd_i`` (seen at a clock edge) it overwrites
+every word of the segment with random data in simulation, so that reads after power-up return
+unknown contents. In synthesis the behavioural array ignores the inputs (flops are not
+switched). With ``AXL_ASAP7`` the macro choice is unchanged (least area), and each macro bank
+gets the AND of the inputs of the segments whose words it holds (``mac_ret``, ``mac_pd``): a
+macro enters retention or power-down only when every segment in it may. This is the hook for
+a macro with retention and power-down pins; the fakeram macros of the platform have none, so
+the pair is not connected to them. With macros of a way's depth or less (a custom macro, or a
+deeper array than the shipped ones) each way is a domain of its own; with the shipped macros
+a Gateway data column (4096 x 72 on two banks of ``fakeram7_2048x39``) holds eight ways per
+macro bank, Controller's (256 x 72 on ``fakeram7_256x32``) all four ways in one, so the
+retention of a way switches a macro only when all the ways it holds are in that state.
+Limiting the choice to way-deep macros instead would cost, by the LEF areas, about 25% more
+data array macro area on Gateway (48 ``fakeram7_256x32`` per column instead of 4
+``fakeram7_2048x39``) and about six times on Controller (``fakeram7_64x256`` is the only macro
+of 64 words), so it is not done.
+
 ``axl_ram_1r1w``
   One read port and one write port in the same clock. ``re_i`` reads ``raddr_i`` (data the next
   cycle, held until the next read); ``we_i`` writes the columns selected by ``wbe_i``. A read of
@@ -273,6 +296,14 @@ arrays of ``tb_axl_fifo`` and ``tb_axl_ram`` onto the macro models):
   read; for the 1R1W RAM one access in eight reads the word written in the same cycle and must
   see the old word.
 
+``tb_axl_ram_pwr``
+  The power inputs: ``axl_ram_sp`` 256 x 72 and ``axl_ram_1r1w`` 128 x 64, four segments each.
+  Every word written; then each segment in turn held in retention while random reads and
+  writes of the other segments run against an array model, and read back unchanged; held in
+  power-down likewise, and read back with at least 90% of its words changed (not checked with
+  ``AXL_ASAP7``: the macro models have no power pins and keep their words); written again and
+  the whole array compared. A copy of the wrapper without the power-down corruption fails it.
+
 ``tb_axl_cfg_legal``
   The configuration legality function of the package (``axl_cfg_legal``): the three presets
   legal; the smallest way of 4 KiB at the limit (Partition control chapter, Way partitioning:
@@ -320,8 +351,9 @@ arrays of ``tb_axl_fifo`` and ``tb_axl_ram`` onto the macro models):
   with ``test_en_i`` high it follows ``rst_ni`` directly.
 
 Each of these testbenches runs with the cells' concurrent assertions on (below), as do the unit
-and top-level tests of every unit that uses the cells. ``axl_clk_gate`` has no testbench: no
-unit instantiates it yet.
+and top-level tests of every unit that uses the cells. ``axl_clk_gate`` has no testbench of its
+own: each bank gates its pipeline clock through it (Way power gating chapter), so every
+top-level and bank test runs through it.
 
 Formal proofs
 -------------
