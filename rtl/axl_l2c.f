@@ -36,6 +36,7 @@ rtl/port/axl_port_inbuf.sv
 rtl/port/axl_port_rd.sv
 rtl/port/axl_port_wtrk.sv
 rtl/port/axl_port_wlb.sv
+rtl/port/axl_port_lq.sv
 rtl/port/axl_port_wr.sv
 rtl/port/axl_port_fe.sv
 rtl/bank/axl_bank_pkg.sv

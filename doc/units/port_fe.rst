@@ -22,8 +22,12 @@ module                 function
                        bits), per-ID order, beat cursor, R output register, bypass, EXOKAY of
                        exclusive reads
 ``axl_port_wr``        AW job queue (two entries), atomic and exclusive decode, W walk, per-line
-                       gather with byte mask, line queue (two entries), atomic read job queue
-                       (two entries), queue of reorder buffer slots of atomics (four entries)
+                       gather with byte mask, write line buffer, line queue (16 entries),
+                       atomic read job queue (two entries), queue of reorder buffer slots of
+                       atomics (four entries)
+``axl_port_wlb``       write line buffer: 16 line slots over one ``axl_ram_1r1w``, free mask
+``axl_port_lq``        line queue: commands of complete lines in an ``axl_ram_1r1w``, the head
+                       at the RAM output
 ``axl_port_wtrk``      16 write trackers, response merge, per-ID B order, B output register
 ``axl_port_excl``      exclusive monitor: eight reservation slots (ID, line, size), least
                        recently used replacement, lookup of exclusive writes
@@ -119,7 +123,7 @@ Where a decoded scratchpad item can wait, and the register that covers it:
   write), a per-way register of the write side is loaded with the one-hot way of the burst
   (from the first beat's address); it is cleared at the burst's last W beat. It covers the line
   being gathered and every line whose beats have not arrived, however long W is held back.
-* Write line queue (two entries, complete lines waiting for a credit, or an atomic waiting for
+* Write line queue (16 entries, complete lines waiting for a credit, or an atomic waiting for
   its reorder buffer slot): a count per way of queued scratchpad lines, incremented at the push
   of a line with ``scratch`` and decremented when the queue head of that way issues; the
   output bit of a way is registered from the next count being non-zero. The line of the
@@ -176,9 +180,12 @@ are also the read trackers: 32 single-line reads can be outstanding, and further
 the job queue.
 
 Order within an ID. At allocation a slot records its predecessor: the youngest slot of the same
-ID that has not yet handed out its last beat (a table of 64 IDs gives it). A slot may start only
-when that predecessor has handed out its last beat (into the output register or straight onto
-R). Slots of different IDs are independent, so R interleaves IDs at slot (line) boundaries,
+ID that has not yet handed out its last beat. A flag per slot marks the youngest unfinished slot
+of its ID: the allocation compares its ID with the IDs of the 32 slots, takes the flagged slot
+of its ID as predecessor and takes the flag from it, and a slot drops its flag when it hands out
+its last beat (so at most one slot of an ID is flagged, and a flagged slot is allocated). A slot
+may start only when that predecessor has handed out its last beat (into the output register or
+straight onto R). Slots of different IDs are independent, so R interleaves IDs at slot (line) boundaries,
 which AXI4 allows; beats of one slot are never interleaved with others.
 
 Cursor and output. The cursor holds the started slot and its next beat (offset, beats left).
@@ -202,7 +209,9 @@ Up to two beats of the cursor's slot are consumed a cycle (a bypassed beat and t
 one). The beat chosen each cycle is offered to the R output register: RVALID and the R payload
 come straight from it, and it takes the offered beat when it is empty or its own beat leaves
 (RREADY high). A beat that is offered but not taken moves into the reorder buffer's output
-register and is offered again. With RREADY high beats flow at one per cycle. Error beats
+register and is offered again (a beat from the RAM is copied there, so the reorder buffer RAM
+is read only in the cycle before its word is used and has no hold register behind the macros).
+With RREADY high beats flow at one per cycle. Error beats
 carry zero data and the slot's code; data beats carry the response of their half. After the
 last beat the R payload keeps its last value (RVALID low).
 
@@ -235,21 +244,38 @@ next line overwrites them only at its end). The command can issue in that cycle 
 earliest and the crossbar reads the slot at least two cycles after the issue, so a read never
 meets the write of its slot. The request crossbar reads a slot (``wlb_rd_valid_i``,
 ``wlb_rd_slot_i`` from its registers) after it has granted the command to its bank; the line is
-on ``wlb_rdata_o`` (the RAM output) in the next cycle, and the slot is free from then on.
+on ``wlb_rdata_o`` (the RAM output) in the next cycle only, and the slot is free from then on.
+The crossbar passes the line to its bank in that cycle, so the RAM has no hold register behind
+the macros (the wrapper's ``Hold`` off).
 
-The line queue holds commands only, ``AXL_WLB_SLOTS`` deep: every queued command holds a slot,
-so the queue is never full while a slot is free, and W ready needs the burst's AW, a tracker for
-a new burst and a free slot (for an atomic's first beat also room in the atomic read job queue).
-With one slot per write tracker, 16 single-line writes can be outstanding; a slot is held from a
-line's last beat until its bank's landing buffer has taken it, which under load is the queueing
-in the line queue and the crossbar. A write line request issues only from the line queue, that
-is with all its data stored.
+The line queue (``axl_port_lq``) holds commands only, ``AXL_WLB_SLOTS`` deep: every queued
+command holds a slot, so the queue is never full while a slot is free, and W ready needs the
+burst's AW, a tracker for a new burst and a free slot (for an atomic's first beat also room in
+the atomic read job queue). With one slot per write tracker, 16 single-line writes can be
+outstanding; a slot is held from a line's last beat until its bank's landing buffer has taken
+it, which under load is the queueing in the line queue and the crossbar. A write line request
+issues only from the line queue, that is with all its data stored.
+
+Line queue storage. An entry keeps only the fields that differ between lines (81 bits: bank,
+write or atomic, line, tracker, offset, size, AWATOP, QoS, partition, hint, allocate, exclusive
+flag and slot, scratchpad flag and way, buffer slot); the requester port is the port's own, the
+landing slot is the crossbar's and a write has no reorder buffer slot (an atomic that returns
+data gets its slot at the queue head), so none of them is stored. The 16 entries are in an
+``axl_ram_1r1w`` (1,296 bits, on register file macros from 1,024 bits on, as in the bank) read
+every cycle at the address of the next cycle's head, so the head is the RAM output and no
+entry is held in flops. An entry pushed in the cycle before it becomes the head cannot be read
+from the RAM then (a read in the cycle of the write returns the old word); it is taken from the
+gather registers instead, which hold that line's command and bank (and ``wlb_wr_slot_q`` its
+slot) for the whole cycle after its last beat (asserted in ``axl_port_lq``). The queue keeps the
+FIFO's cycle behaviour: a push into an empty queue is at the head the next cycle, one push and
+one pop a cycle.
 
 Write trackers. 16, one per burst in flight. A tracker counts its lines queued minus the
 completions received (``wack_i.wtrk``), notes the burst's last beat, and merges the responses:
 SLVERR or DECERR win over OKAY (the first error is kept), EXOKAY only if every line answered
-EXOKAY. Like the read slots it records the youngest earlier tracker of its ID; a tracker whose
-burst is complete, whose lines are all acknowledged and whose predecessor has answered is
+EXOKAY. Like the read slots it records the youngest earlier tracker of its ID (a flag per
+tracker marks the youngest of its ID, found by comparing the IDs of the 16 trackers); a tracker
+whose burst is complete, whose lines are all acknowledged and whose predecessor has answered is
 eligible, and a round-robin arbiter moves one a cycle into the B output register (the tracker is
 then free). B is valid two cycles after the last completion.
 

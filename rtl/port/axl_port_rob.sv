@@ -56,7 +56,6 @@ module axl_port_rob
 
   localparam int unsigned Slots = AXL_ROB_SLOTS;
   localparam int unsigned SlotW = AXL_ROB_IDX_W;
-  localparam int unsigned Ids = 1 << AXL_ID_W;
   localparam int unsigned DW = Cfg.port_data_w;
   localparam int unsigned BusBits = $clog2(DW / 8);  // byte bits of a beat
   localparam int unsigned WordW = AXL_OFFSET_W - 1 - BusBits;  // beat index in a half
@@ -106,8 +105,8 @@ module axl_port_rob
   logic [Slots-1:0][AXL_RESP_W-1:0]             err_code_q;        // non-OKAY: no data, beats
                                                                    // carry this code
   logic [Slots-1:0]                             excl_q;            // exclusive: OKAY as EXOKAY
-  logic [Ids-1:0]                               youngest_valid_q;  // an ID has an unfinished slot
-  logic [Ids-1:0][SlotW-1:0]                    youngest_slot_q;   // youngest such slot
+  logic [Slots-1:0]                             youngest_q;        // youngest unfinished slot
+                                                                   // of its ID
 
   // ---------------------------------------------------------------------------------------------
   // Cursor and output register
@@ -136,6 +135,7 @@ module axl_port_rob
   logic [SlotW-1:0] arb_idx;
   logic             arb_valid;
   logic             arb_take;
+  logic             idle_take;               // the arbiter's slot starts with the cursor idle
   logic [SlotW-1:0] rdata_slot;              // slot of the arriving half
   logic             take_arriving;
   logic             sel_valid;
@@ -275,11 +275,18 @@ module axl_port_rob
   assign beat_taken = bypass || plan_load;
   assign slot_finish   = next_valid && ((bypass && (next_left == CntW'(1))) ||
                              (plan_load && (plan_left == CntW'(1))));
-  assign arb_take = (!cursor_valid_q && !take_arriving && beat_taken) ||
-                    (cursor_valid_q && slot_finish && arb_valid);
+  // With the cursor idle and no arriving half taken, the beat taken is the arbiter's slot's
+  // first beat, which is stored (or an error beat) by the arbiter's request condition: it is
+  // taken exactly when the arbiter has a slot and the output register is free. That form keeps
+  // the plan decision off the arbiter's advance.
+  assign idle_take = arb_valid && (!out_valid_q || r_ready);
+  assign arb_take  = (!cursor_valid_q && !take_arriving && idle_take) ||
+                     (cursor_valid_q && slot_finish && arb_valid);
 
   // ---------------------------------------------------------------------------------------------
-  // RAM: half lines written from rdata_i, one half read a cycle for the planned beat
+  // RAM: half lines written from rdata_i, one half read a cycle for the planned beat. The RAM
+  // output is used only in the cycle after its read (out_from_ram_q): a beat that R does not
+  // take then is copied into out_data_q, so the RAM needs no hold register.
   // ---------------------------------------------------------------------------------------------
   logic             ram_re;
   logic [RamAW-1:0] ram_raddr;
@@ -290,7 +297,8 @@ module axl_port_rob
   axl_ram_1r1w #(
     .Width(AXL_HALF_W),
     .Depth(2 * Slots),
-    .ColW (AXL_HALF_W)
+    .ColW (AXL_HALF_W),
+    .Hold (1'b0)
   ) u_ram (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -370,7 +378,7 @@ module axl_port_rob
   // ---------------------------------------------------------------------------------------------
   // Output register and cursor registers
   // ---------------------------------------------------------------------------------------------
-  logic out_load_data;
+  logic out_data_en;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : out_ctrl
     if (!rst_ni) begin
@@ -380,8 +388,12 @@ module axl_port_rob
     end
   end
 
-  assign out_load_data = plan_load ? !(plan_from_ram && (next_err_code == AXL_RESP_OKAY)) :
-                                      (r_shown && !r_fire);
+  // out_data_q holds a beat's data when it is not at the RAM output: a planned beat from
+  // rdata_i (zero for an error beat) or a stalled beat. Its word is looked at only in the cycle
+  // after such a load (out_valid_q set, out_from_ram_q clear), so it may be loaded in any other
+  // cycle as well: it is loaded whenever a beat can be planned or shown, and the late plan
+  // decision stays off its enable and its data select.
+  assign out_data_en = cursor_valid_q || arb_valid || out_valid_q || rdata_valid_i;
 
   always_ff @(posedge clk_i) begin : out_data
     if (plan_load) begin
@@ -407,12 +419,12 @@ module axl_port_rob
       out_slot_last_q <= out_valid_q ? out_slot_last_q : (next_left == CntW'(1));
       out_slot_q  <= r_fire_slot;
     end
-    if (out_load_data) begin
-      if (plan_load) begin
+    if (out_data_en) begin
+      if (r_shown && !r_fire) begin
+        out_data_q <= r_shown_data;
+      end else begin
         out_data_q <= (next_err_code != AXL_RESP_OKAY) ? '0 :
           beat_of(rdata_i.data, plan_off[HalfBit-1:BusBits]);
-      end else begin
-        out_data_q <= r_shown_data;
       end
     end
   end
@@ -460,10 +472,30 @@ module axl_port_rob
   assign start_ev   = (!cursor_valid_q && beat_taken)
                    || (cursor_valid_q && slot_finish && arb_valid);
   assign start_idx  = cursor_valid_q ? arb_idx : sel_idx;
-  assign alloc_youngest = youngest_slot_q[alloc_id_i];
-  // The predecessor is the ID's youngest slot unless it hands out its last beat now.
-  assign alloc_pred_v = youngest_valid_q[alloc_id_i]
-                     && !(slot_finish && (next_slot == alloc_youngest));
+
+  // The youngest unfinished slot of the allocating ID: at most one slot of an ID carries the
+  // flag (an allocation takes it from the ID's previous youngest), and a flagged slot is
+  // allocated and has not handed out its last beat, so its ID register is current.
+  logic [Slots-1:0] alloc_same_id;   // the flagged slot of the allocating ID
+  logic [Slots-1:0] finish_oh;       // the slot that hands out its last beat now
+
+  always_comb begin : youngest_match
+    for (int s = 0; s < Slots; s++) begin
+      alloc_same_id[s] = youngest_q[s] && (id_q[s] == alloc_id_i);
+      finish_oh[s]     = slot_finish && (next_slot == SlotW'(s));
+    end
+  end
+
+  axl_onehot_enc #(
+    .N(Slots)
+  ) u_youngest_enc (
+    .onehot_i(alloc_same_id),
+    .idx_o   (alloc_youngest)
+  );
+
+  // The predecessor is the ID's youngest slot unless it hands out its last beat now (the
+  // finishing slot is the late term: one compare with the encoded youngest slot).
+  assign alloc_pred_v = (|alloc_same_id) && !(slot_finish && (next_slot == alloc_youngest));
 
   logic [Slots-1:0]      beats_done_d;
   logic [Slots-1:0][Halves-1:0] half_valid_d;
@@ -529,24 +561,20 @@ module axl_port_rob
     end
   end
 
-  // The allocation is the ID's new youngest; a youngest slot that hands out its last beat leaves
-  // the table.
+  // The allocation is the ID's new youngest and takes the flag from the ID's previous youngest;
+  // a youngest slot that hands out its last beat drops it. The allocated slot is free, the
+  // finishing one is not, so the two never meet in one slot.
   always_ff @(posedge clk_i or negedge rst_ni) begin : youngest_ctrl
     if (!rst_ni) begin
-      youngest_valid_q <= '0;
+      youngest_q <= '0;
     end else begin
-      if (slot_finish && (youngest_slot_q[next_id] == next_slot)) begin
-        youngest_valid_q[next_id] <= 1'b0;
+      for (int s = 0; s < Slots; s++) begin
+        if (alloc_i && (alloc_idx == SlotW'(s))) begin
+          youngest_q[s] <= 1'b1;
+        end else if (finish_oh[s] || (alloc_i && alloc_same_id[s])) begin
+          youngest_q[s] <= 1'b0;
+        end
       end
-      if (alloc_i) begin
-        youngest_valid_q[alloc_id_i] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : youngest_data
-    if (alloc_i) begin
-      youngest_slot_q[alloc_id_i] <= alloc_idx;
     end
   end
 
@@ -555,6 +583,8 @@ module axl_port_rob
   // ---------------------------------------------------------------------------------------------
   `AXL_ASSERT(a_alloc_free, alloc_i |-> (free_avail_o && !allocated_q[alloc_idx]), clk_i, rst_ni)
   `AXL_ASSERT(a_alloc_beats, alloc_i |-> (alloc_nbeats_i != '0), clk_i, rst_ni)
+  `AXL_ASSERT_ONEHOT0(a_youngest_onehot, alloc_same_id, clk_i, rst_ni)
+  `AXL_ASSERT(a_youngest_allocated, (youngest_q & ~allocated_q) == '0, clk_i, rst_ni)
   `AXL_ASSERT(a_rdata_port, rdata_valid_i |-> (rdata_i.port == AXL_PORT_IDX_W'(PortIdx)), clk_i,
               rst_ni)
   `AXL_ASSERT(
@@ -564,6 +594,14 @@ module axl_port_rob
   `AXL_ASSERT(a_rdata_once, rdata_valid_i |-> !half_valid_q[rdata_slot][rdata_i.half], clk_i,
               rst_ni)
   `AXL_ASSERT(a_plan_one_src, plan_load |-> !(plan_from_ram && plan_arriving), clk_i, rst_ni)
+  `AXL_ASSERT(a_idle_take, (!cursor_valid_q && !take_arriving) |-> (beat_taken == idle_take),
+              clk_i, rst_ni)
+  // A beat that must be held in out_data_q (planned from rdata_i or as an error, or stalled)
+  // finds it enabled.
+  logic out_data_need;
+  assign out_data_need = (plan_load && !(plan_from_ram && (next_err_code == AXL_RESP_OKAY))) ||
+                         (r_shown && !r_fire);
+  `AXL_ASSERT(a_out_data_en, out_data_need |-> out_data_en, clk_i, rst_ni)
   `AXL_ASSERT(a_cursor_slot,
               cursor_valid_q |-> (allocated_q[cursor_slot_q] && started_q[cursor_slot_q]), clk_i,
               rst_ni)

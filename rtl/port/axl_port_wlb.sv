@@ -6,8 +6,9 @@
 //            registers in the next cycle (wr_i). The request crossbar reads a slot through
 //            rd_valid_i / rd_slot_i after it has granted the slot's command; the read frees the
 //            slot at the next edge.
-// Latency  : rdata_o one cycle after rd_valid_i (RAM output). A freed slot can be allocated the
-//            cycle after its read.
+// Latency  : rdata_o one cycle after rd_valid_i (RAM output), valid in that cycle only (the
+//            crossbar sends it to the bank then; no hold register). A freed slot can be
+//            allocated the cycle after its read.
 // Handshake: alloc_i only while avail_o; wr_i the cycle after alloc_i, at the slot it gave;
 //            rd_valid_i only for an allocated, written slot (checked).
 // -----------------------------------------------------------------------------------------------
@@ -83,7 +84,8 @@ module axl_port_wlb
 
   axl_ram_1r1w #(
     .Width(LineW),
-    .Depth(Slots)
+    .Depth(Slots),
+    .Hold (1'b0)
   ) u_ram (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),

@@ -115,10 +115,78 @@ module axl_port_wr
     logic                    excl;       // exclusive within the AXI rules and one line
   } wr_job_t;
 
+  // Line queue entry: the bank and the command fields that differ between lines. The requester
+  // port is the port's own, the landing slot is set by the crossbar, and a write carries no
+  // reorder buffer slot (an atomic that returns data gets it at the queue head): none of them is
+  // stored.
+  typedef struct packed {
+    logic                      atomic;     // AXL_OP_ATOMIC, else AXL_OP_WRITE
+    logic [AXL_LA_W-1:0]       la;
+    logic [AXL_WTRK_IDX_W-1:0] wtrk;
+    logic [AXL_OFFSET_W-1:0]   offset;
+    logic [AXL_SIZE_W-1:0]     size;
+    logic [AXL_ATOP_W-1:0]     atop;
+    logic [AXL_QOS_W-1:0]      qos;
+    logic [AXL_PART_W-1:0]     part;
+    axl_hint_e                 hint;
+    logic                      alloc;
+    logic                      excl;
+    logic [AXL_EXCL_IDX_W-1:0] excl_slot;
+    logic                      scratch;
+    logic [AXL_WAY_IDX_W-1:0]  sp_way;
+    logic [AXL_WLB_IDX_W-1:0]  wslot;
+  } wr_cmd_t;
+
   typedef struct packed {
     logic [AXL_BANK_IDX_W-1:0] bank;
-    axl_req_t                  req;
+    wr_cmd_t                   cmd;
   } wr_line_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Reason: the function drops the fields the line queue does not store (above); the buffer
+  // slot comes from its own argument.
+  function automatic wr_cmd_t cmd_of(axl_req_t req, logic [AXL_WLB_IDX_W-1:0] wslot);
+    wr_cmd_t c;
+    c.atomic    = (req.op == AXL_OP_ATOMIC);
+    c.la        = req.la;
+    c.wtrk      = req.wtrk;
+    c.offset    = req.offset;
+    c.size      = req.size;
+    c.atop      = req.atop;
+    c.qos       = req.qos;
+    c.part      = req.part;
+    c.hint      = req.hint;
+    c.alloc     = req.alloc;
+    c.excl      = req.excl;
+    c.excl_slot = req.excl_slot;
+    c.scratch   = req.scratch;
+    c.sp_way    = req.sp_way;
+    c.wslot     = wslot;
+    return c;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic axl_req_t req_of_cmd(wr_cmd_t c);
+    axl_req_t r;
+    r           = '0;
+    r.op        = c.atomic ? AXL_OP_ATOMIC : AXL_OP_WRITE;
+    r.la        = c.la;
+    r.port      = AXL_PORT_IDX_W'(PortIdx);
+    r.wtrk      = c.wtrk;
+    r.offset    = c.offset;
+    r.size      = c.size;
+    r.atop      = c.atop;
+    r.qos       = c.qos;
+    r.part      = c.part;
+    r.hint      = c.hint;
+    r.alloc     = c.alloc;
+    r.excl      = c.excl;
+    r.excl_slot = c.excl_slot;
+    r.scratch   = c.scratch;
+    r.sp_way    = c.sp_way;
+    r.wslot     = c.wslot;
+    return r;
+  endfunction
 
   typedef struct packed {
     logic [AXL_ID_W-1:0]     id;
@@ -427,15 +495,16 @@ module axl_port_wr
   // ---------------------------------------------------------------------------------------------
   logic     lq_push;
   wr_line_t lq_in;
+  wr_line_t lq_prev;   // the entry pushed in the previous cycle, from the gather registers
   wr_line_t lq_head;
+  axl_req_t lq_head_req;
   logic [$clog2(LineDepth+1)-1:0] lq_count;
 
   assign lq_push = w_fire && perform && line_end;
-
-  always_comb begin : line_entry
-    lq_in           = '{bank: line_start ? bank_now : g_bank_q, req: line_req};
-    lq_in.req.wslot = wlb_slot;
-  end
+  assign lq_in   = '{bank: line_start ? bank_now : g_bank_q, cmd: cmd_of(line_req, wlb_slot)};
+  // A push loads (or keeps) the line's command in g_req_q and g_bank_q and its slot in
+  // wlb_wr_slot_q, and none of them changes in the next cycle.
+  assign lq_prev = '{bank: g_bank_q, cmd: cmd_of(g_req_q, wlb_wr_slot_q)};
 
   // ---------------------------------------------------------------------------------------------
   // Write line buffer: the line is written from the gather registers the cycle after its last
@@ -478,20 +547,23 @@ module axl_port_wr
     .rdata_o     (wlb_rdata_o)
   );
 
-  axl_fifo #(
+  axl_port_lq #(
     .T    (wr_line_t),
     .Depth(LineDepth)
   ) u_line_q (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .push_i (lq_push),
-    .data_i (lq_in),
-    .full_o (lq_full),
-    .pop_i  (line_take_i),
-    .data_o (lq_head),
-    .empty_o(lq_empty),
-    .count_o(lq_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (lq_push),
+    .data_i     (lq_in),
+    .prev_data_i(lq_prev),
+    .full_o     (lq_full),
+    .pop_i      (line_take_i),
+    .data_o     (lq_head),
+    .empty_o    (lq_empty),
+    .count_o    (lq_count)
   );
+
+  assign lq_head_req = req_of_cmd(lq_head.cmd);
 
   // ---------------------------------------------------------------------------------------------
   // Scratchpad lines held: the burst being walked and the line queue
@@ -523,15 +595,15 @@ module axl_port_wr
     end
   end
 
-  assign lq_sp_push = lq_push && lq_in.req.scratch;
-  assign lq_sp_pop  = line_take_i && lq_head.req.scratch;
+  assign lq_sp_push = lq_push && lq_in.cmd.scratch;
+  assign lq_sp_pop  = line_take_i && lq_head.cmd.scratch;
 
   always_comb begin : lq_sp_count
     for (int w = 0; w < AXL_MAX_WAYS; w++) begin
       logic inc;
       logic dec;
-      inc            = lq_sp_push && (lq_in.req.sp_way == AXL_WAY_IDX_W'(w));
-      dec            = lq_sp_pop && (lq_head.req.sp_way == AXL_WAY_IDX_W'(w));
+      inc            = lq_sp_push && (lq_in.cmd.sp_way == AXL_WAY_IDX_W'(w));
+      dec            = lq_sp_pop && (lq_head.cmd.sp_way == AXL_WAY_IDX_W'(w));
       lq_sp_cnt_d[w] = lq_sp_cnt_q[w] + LqCntW'(inc) - LqCntW'(dec);
       lq_pend_d[w]   = (lq_sp_cnt_d[w] != '0);
     end
@@ -575,12 +647,11 @@ module axl_port_wr
   );
 
   assign atom_slot_ready_o = !sq_full;
-  assign lq_needs_slot = (lq_head.req.op == AXL_OP_ATOMIC) &&
-                         (axl_atop_type(lq_head.req.atop) != AXL_ATOP_STORE);
+  assign lq_needs_slot = lq_head.cmd.atomic && (axl_atop_type(lq_head.cmd.atop) != AXL_ATOP_STORE);
   assign sq_pop        = line_take_i && lq_needs_slot;
 
   always_comb begin : line_out
-    line_req_o = lq_head.req;
+    line_req_o = lq_head_req;
     if (lq_needs_slot) begin
       line_req_o.rob_slot = sq_head;
     end
@@ -668,9 +739,9 @@ module axl_port_wr
   `AXL_ASSERT(a_slot_push_room, atom_slot_valid_i |-> !sq_full, clk_i, rst_ni)
   `AXL_ASSERT(a_atom_push_room, atom_push |-> !atom_full, clk_i, rst_ni)
   // A scratchpad line leaves the queue with its way's bit set; the open burst is covered.
-  `AXL_ASSERT(a_sp_pend_issue, lq_sp_pop |-> lq_pend_q[lq_head.req.sp_way], clk_i, rst_ni)
+  `AXL_ASSERT(a_sp_pend_issue, lq_sp_pop |-> lq_pend_q[lq_head.cmd.sp_way], clk_i, rst_ni)
   `AXL_ASSERT(a_sp_pend_count,
-              (lq_sp_push || lq_sp_pop) |-> (lq_sp_cnt_q[lq_in.req.sp_way] <= LqCntW'(LineDepth)),
+              (lq_sp_push || lq_sp_pop) |-> (lq_sp_cnt_q[lq_in.cmd.sp_way] <= LqCntW'(LineDepth)),
               clk_i, rst_ni)
   `AXL_ASSERT(a_sp_pend_line,
               (w_fire && act_q && perform_q && scratch_q && !burst_end) |-> (burst_pend_q != '0),

@@ -45,7 +45,6 @@ module axl_port_wtrk
 
   localparam int unsigned Trk = AXL_WR_TRK;
   localparam int unsigned TrkW = AXL_WTRK_IDX_W;
-  localparam int unsigned Ids = 1 << AXL_ID_W;
   localparam int unsigned CntW = 7;  // lines of a 4 KiB burst, 0 to 64
 
   logic [Trk-1:0]             used_q;
@@ -57,8 +56,7 @@ module axl_port_wtrk
   logic [Trk-1:0]             anyline_q;   // at least one line was queued
   logic [Trk-1:0][TrkW-1:0]   pred_q;
   logic [Trk-1:0][AXL_ID_W-1:0] id_q;
-  logic [Ids-1:0]             tail_v_q;
-  logic [Ids-1:0][TrkW-1:0]   tail_q;
+  logic [Trk-1:0]             youngest_q;  // youngest tracker of its ID without its B
   logic                       b_v_q;
   logic [AXL_ID_W-1:0]        b_id_q;
   axl_resp_e                  b_resp_q;
@@ -113,8 +111,28 @@ module axl_port_wtrk
     end
   end
 
-  assign alloc_tail   = tail_q[alloc_id_i];
-  assign alloc_pred_v = tail_v_q[alloc_id_i] && !(b_load && (b_idx == alloc_tail));
+  // The youngest tracker of the allocating ID: at most one tracker of an ID carries the flag
+  // (an allocation takes it from the ID's previous youngest), and a flagged tracker is in use,
+  // so its ID register is current.
+  logic [Trk-1:0] alloc_same_id;   // the flagged tracker of the allocating ID
+  logic [Trk-1:0] b_load_oh;       // the tracker that moves into the B register now
+
+  always_comb begin : youngest_match
+    for (int t = 0; t < Trk; t++) begin
+      alloc_same_id[t] = youngest_q[t] && (id_q[t] == alloc_id_i);
+      b_load_oh[t]     = b_load && (b_idx == TrkW'(t));
+    end
+  end
+
+  axl_onehot_enc #(
+    .N(Trk)
+  ) u_youngest_enc (
+    .onehot_i(alloc_same_id),
+    .idx_o   (alloc_tail)
+  );
+
+  // The predecessor is the ID's youngest tracker unless it answers now.
+  assign alloc_pred_v = (|alloc_same_id) && !(b_load && (b_idx == alloc_tail));
 
   logic [Trk-1:0] add;   // a line of the tracker was queued
   logic [Trk-1:0] ack;   // a line of the tracker was acknowledged
@@ -179,22 +197,20 @@ module axl_port_wtrk
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : tail_ctrl
+  // The allocation is the ID's new youngest and takes the flag from the ID's previous youngest;
+  // a tracker drops it when it answers. The allocated tracker is free, the answering one is
+  // not, so the two never meet in one tracker.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : youngest_ctrl
     if (!rst_ni) begin
-      tail_v_q <= '0;
+      youngest_q <= '0;
     end else begin
-      if (b_load && (tail_q[id_q[b_idx]] == b_idx)) begin
-        tail_v_q[id_q[b_idx]] <= 1'b0;
+      for (int t = 0; t < Trk; t++) begin
+        if (alloc_i && (alloc_idx == TrkW'(t))) begin
+          youngest_q[t] <= 1'b1;
+        end else if (b_load_oh[t] || (alloc_i && alloc_same_id[t])) begin
+          youngest_q[t] <= 1'b0;
+        end
       end
-      if (alloc_i) begin
-        tail_v_q[alloc_id_i] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : tail_data
-    if (alloc_i) begin
-      tail_q[alloc_id_i] <= alloc_idx;
     end
   end
 
@@ -225,6 +241,8 @@ module axl_port_wtrk
   assign s_bresp_o  = b_resp_q;
 
   `AXL_ASSERT(a_alloc_free, alloc_i |-> (free_avail_o && !used_q[alloc_idx]), clk_i, rst_ni)
+  `AXL_ASSERT_ONEHOT0(a_youngest_onehot, alloc_same_id, clk_i, rst_ni)
+  `AXL_ASSERT(a_youngest_used, (youngest_q & ~used_q) == '0, clk_i, rst_ni)
   `AXL_ASSERT(a_event_used,
               (line_i || last_i) |-> (used_q[trk_i] || (alloc_i && (alloc_idx == trk_i))), clk_i,
               rst_ni)

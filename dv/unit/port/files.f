@@ -18,6 +18,7 @@ rtl/port/axl_port_inbuf.sv
 rtl/port/axl_port_rd.sv
 rtl/port/axl_port_rob.sv
 rtl/port/axl_port_wlb.sv
+rtl/port/axl_port_lq.sv
 rtl/port/axl_port_wr.sv
 rtl/port/axl_port_wtrk.sv
 rtl/port/axl_port_issue.sv
