@@ -38,11 +38,10 @@ Structure
 
 * One queue of ``AXL_VOQ_DEPTH`` (4) entries per (port, bank) (``axl_req_xbar_voq``), holding
   the command (``axl_req_t``) only: a write's line stays in its port's write line buffer, named
-  by ``req.wslot``. The head entry sits in its own register in front of an ``axl_fifo`` of three,
-  so the arbitration and the bank's command start at a flop rather than at the FIFO's read
-  multiplexer (the head, through the QoS compare and the grant to the bank's command, is the
-  crossbar's longest path). A request presented by a port in cycle t is written at edge t+1 and
-  can be chosen in cycle t+1.
+  by ``req.wslot``. The head entry sits in its own register, so the arbitration and the bank's
+  command start at a flop rather than at a read multiplexer (the head, through the QoS compare
+  and the grant to the bank's command, is the crossbar's longest path). A request presented by
+  a port in cycle t is written at edge t+1 and can be chosen in cycle t+1. Queue storage below.
 * Per bank one ``axl_wrr_arb`` over the port queue heads: an aged head first (waited more than
   ``cfg.aging_limit`` cycles since it became the head, lowest port among aged heads), else the
   highest ``qos`` among the heads, weighted round-robin among equal QoS with
@@ -53,7 +52,9 @@ Structure
   The queues store neither the port (known from the queue) nor the landing slot (set at the
   grant); the bank's command gets both at the output.
 * Per bank one ``axl_credit_cnt`` of ``AXL_BANK_IQ_DEPTH`` (2) credits for the bank's demand
-  input queue, and a free mask of the bank's ``AXL_LAND_SLOTS`` (16) landing slots.
+  input queue, and a free mask of the bank's landing slots (``axl_land_slots``: 16 on
+  Gateway) with a register that says whether one is free, loaded from the next mask, so write
+  heads compete from a flop rather than from a reduction of the mask.
 * The bank's request (valid, command) is an AND-OR selection of the granted head,
   combinational in the arbitration cycle; the bank registers it. This is the request crossbar's
   one edge of the read-hit budget (edge 2 after the AR handshake). A write's command carries
@@ -61,6 +62,24 @@ Structure
 * ``port_req_credit_o[p][b]`` is a flop loaded with the pop of queue (p, b): a one-cycle credit
   pulse the cycle after the entry left.
 * ``axl_req_xbar_wdata``: the write-data path (below).
+
+Queue storage
+~~~~~~~~~~~~~
+
+A queue stores every field of the command but the port (known from the queue) and the landing
+slot (set at the grant): 83 bits. The head is a register; the three entries behind it are in an
+``axl_ram_1r1w`` of three words (249 bits; the wrapper's ``FlopMaxBits`` of 128 puts it on a
+pair of 32 x 46 register file macros on ASAP7, so the queues hold 20 x 83 flops on Gateway
+instead of 20 x 332, at 40 macros). The RAM is read every cycle at the address of the next
+cycle's first entry behind the head, so that entry is at the RAM output (valid in that cycle
+only, no hold register) when the head pops, and a pop loads the head register from it. An entry
+written in the previous cycle is not yet readable (the RAM returns the old word for an address
+written in the cycle of the read); per port one register holds the port's request of the
+previous cycle (a port pushes into at most one of its queues a cycle), and a queue whose first
+entry behind the head was pushed in the previous cycle takes it from there. A push into a queue
+whose head is free and that holds nothing behind it goes straight to the head register. The
+queue's cycle behaviour is that of a four-entry FIFO: a push into an empty queue is at the head
+the next cycle, one push and one pop a cycle, a pop shows the next entry the cycle after it.
 
 Write-data path
 ~~~~~~~~~~~~~~~
@@ -74,9 +93,11 @@ buffer to the bank's landing buffer in two registered steps:
 * G+1: per port one register pair (``port_wlb_rd_valid_o``, ``port_wlb_rd_slot_o``) drives the
   port's RAM read port with the command's ``wslot``; the read frees the slot in the front end.
   Per bank a register holds the port index and the landing slot.
-* G+2: the port's RAM output is selected for the bank by the registered port index and sent on
+* G+2: the port's RAM output is selected for the bank by the registered port (one bit per port,
+  an AND-OR over the ports' RAM outputs rather than a multiplexer over a port index) and sent on
   ``bank_wdata_o`` with ``bank_wdata_valid_o`` and ``bank_wdata_land_o``: ``AXL_WDATA_LAG``
-  (2) cycles after the command, before the command can reach the bank's S2.
+  (2) cycles after the command, before the command can reach the bank's S2. The port's RAM
+  output is valid in that cycle only: the write line buffer has no hold register.
 
 Read port conflicts. A port's buffer has one read port, so at most one bank may take a line of
 a port in a cycle. Each port has an owner register naming the one bank whose arbiter may grant

@@ -96,7 +96,9 @@ module axl_req_xbar
   // Landing slots of each bank that hold no line (the crossbar's credits, with their index)
   logic       [NumBanks-1:0][LandSlots-1:0] land_free_q;
   logic       [NumBanks-1:0][LandSlots-1:0] land_free_d;
-  logic       [NumBanks-1:0]                land_avail;
+  logic       [NumBanks-1:0]                land_avail;   // a slot is free (registered)
+  logic       [NumBanks-1:0]                land_avail_d;
+  logic       [NumBanks-1:0]                land_enc_valid;
   logic       [NumBanks-1:0][AXL_LAND_IDX_W-1:0] land_idx;
   logic       [NumBanks-1:0]                issue_wr;
   logic       [NumBanks-1:0][PortIdxW-1:0]  issue_port;
@@ -139,9 +141,22 @@ module axl_req_xbar
   // -------------------------------------------------------------------------------------------
   // Virtual output queues
   // -------------------------------------------------------------------------------------------
+  // Each port's request of the previous cycle, for the port's queues: an entry pushed behind a
+  // queue's head in one cycle is read from here in the next (its RAM write is not readable
+  // yet). A port pushes into at most one of its queues a cycle.
+  voq_entry_t [NumPorts-1:0] port_last_q;
+
+  always_ff @(posedge clk_i) begin : port_last_regs
+    for (int p = 0; p < NumPorts; p++) begin
+      if (port_req_valid_i[p]) begin
+        port_last_q[p] <= port_entry[p];
+      end
+    end
+  end
+
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port
     // The queue of (p, b) knows its port, and the landing slot is set at the grant: neither is
-    // stored (constant fields, removed by synthesis).
+    // stored.
     always_comb begin : queue_entry
       port_entry[p].req      = port_req_i[p];
       port_entry[p].req.port = '0;
@@ -161,15 +176,16 @@ module axl_req_xbar
       axl_req_xbar_voq #(
         .Depth(AXL_VOQ_DEPTH)
       ) u_voq (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (voq_push[p][b]),
-        .data_i (port_entry[p].req),
-        .full_o (voq_full[p][b]),
-        .pop_i  (voq_pop[p][b]),
-        .data_o (voq_head[p][b].req),
-        .empty_o(voq_empty[p][b]),
-        .count_o(voq_count)
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .push_i     (voq_push[p][b]),
+        .data_i     (port_entry[p].req),
+        .prev_data_i(port_last_q[p].req),
+        .full_o     (voq_full[p][b]),
+        .pop_i      (voq_pop[p][b]),
+        .data_o     (voq_head[p][b].req),
+        .empty_o    (voq_empty[p][b]),
+        .count_o    (voq_count)
       );
 
       // The port spends a credit for every push, so a push into a full queue is a credit
@@ -375,7 +391,7 @@ module axl_req_xbar
     ) u_land_enc (
       .req_i  (land_free_q[b]),
       .idx_o  (land_enc),
-      .valid_o(land_avail[b])
+      .valid_o(land_enc_valid[b])
     );
 
     assign land_idx[b] = AXL_LAND_IDX_W'(land_enc);
@@ -389,15 +405,22 @@ module axl_req_xbar
       land_free_d[b] = (land_free_q[b] & ~take_oh) | give_oh;
     end
 
+    // Whether the bank has a free slot is registered from the next free mask, so the write
+    // heads' eligibility starts at a flop instead of a reduction of the mask.
+    assign land_avail_d[b] = |land_free_d[b];
+
     `AXL_ASSERT(a_land_take_free, issue_wr[b] |-> land_avail[b], clk_i, rst_ni)
+    `AXL_ASSERT(a_land_avail, land_avail[b] == land_enc_valid[b], clk_i, rst_ni)
     `AXL_ASSERT(a_land_give_held, bank_land_free_i[b] |-> !land_free_q[b][give_idx], clk_i, rst_ni)
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : land_regs
     if (!rst_ni) begin
       land_free_q <= '1;
+      land_avail  <= '1;
     end else begin
       land_free_q <= land_free_d;
+      land_avail  <= land_avail_d;
     end
   end
 

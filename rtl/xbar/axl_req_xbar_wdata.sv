@@ -4,8 +4,8 @@
 //            port's write line buffer slot and the landing slot), reads the port's buffer and
 //            moves the line to the bank: the read request is registered per port (at most one
 //            bank takes a line of a port in a cycle, see axl_req_xbar), the line comes out of
-//            the port's RAM a cycle later and is selected for the bank by a registered port
-//            index.
+//            the port's RAM a cycle later and is selected for the bank by a registered one-hot
+//            port vector.
 // Latency  : grant in cycle G; buffer read (port_wlb_rd_valid_o) in G+1; line on the bank's
 //            write-data link (bank_wdata_valid_o) in G+2, AXL_WDATA_LAG cycles after the
 //            command.
@@ -42,6 +42,8 @@ module axl_req_xbar_wdata
   output axl_wline_t [NumBanks-1:0]                     bank_wdata_o
 );
 
+  localparam int unsigned LineW = $bits(axl_wline_t);
+
   `AXL_ELAB_CHECK(g_chk_lag, AXL_WDATA_LAG == 2,
                   "axl_req_xbar_wdata: the pipeline below gives a lag of two cycles")
 
@@ -51,11 +53,14 @@ module axl_req_xbar_wdata
   logic [NumPorts-1:0]                    rd_valid_q;
   logic [NumPorts-1:0][AXL_WLB_IDX_W-1:0] rd_slot_q;
   // per bank: line in flight, in G+1 (stage 1) and G+2 (stage 2)
+  // The port of a line in flight is held one-hot: the line selection at G+2 is then an AND-OR
+  // of the ports' RAM outputs, a few gates a bit instead of a multiplexer tree over the port
+  // index on each of the line's 576 bits.
   logic [NumBanks-1:0]                     v1_q;
-  logic [NumBanks-1:0][PortIdxW-1:0]       port1_q;
+  logic [NumBanks-1:0][NumPorts-1:0]       port1_q;
   logic [NumBanks-1:0][AXL_LAND_IDX_W-1:0] land1_q;
   logic [NumBanks-1:0]                     v2_q;
-  logic [NumBanks-1:0][PortIdxW-1:0]       port2_q;
+  logic [NumBanks-1:0][NumPorts-1:0]       port2_q;
   logic [NumBanks-1:0][AXL_LAND_IDX_W-1:0] land2_q;
 
   // ---------------------------------------------------------------------------------------------
@@ -93,7 +98,9 @@ module axl_req_xbar_wdata
     end
     for (int b = 0; b < int'(NumBanks); b++) begin
       if (issue_wr_i[b]) begin
-        port1_q[b] <= issue_port_i[b];
+        for (int p = 0; p < int'(NumPorts); p++) begin
+          port1_q[b][p] <= take[p][b];
+        end
         land1_q[b] <= issue_land_i[b];
       end
       if (v1_q[b]) begin
@@ -110,12 +117,13 @@ module axl_req_xbar_wdata
   // Line to each bank: the RAM output of the registered port
   // ---------------------------------------------------------------------------------------------
   for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
-    if (NumPorts == 1) begin : gen_one_port
-      assign bank_wdata_o[b] = port_wlb_rdata_i[0];
-      logic unused_port;
-      assign unused_port = ^port2_q[b];
-    end else begin : gen_ports
-      assign bank_wdata_o[b] = port_wlb_rdata_i[port2_q[b]];
+    always_comb begin : line_select
+      logic [LineW-1:0] line;
+      line = '0;
+      for (int p = 0; p < int'(NumPorts); p++) begin
+        line = line | ({LineW{port2_q[b][p]}} & port_wlb_rdata_i[p]);
+      end
+      bank_wdata_o[b] = axl_wline_t'(line);
     end
   end
 
@@ -128,6 +136,7 @@ module axl_req_xbar_wdata
   for (genvar b = 0; b < NumBanks; b++) begin : gen_chk_bank
     `AXL_ASSERT(a_port_legal, issue_wr_i[b] |-> (int'(issue_port_i[b]) < int'(NumPorts)), clk_i,
                 rst_ni)
+    `AXL_ASSERT(a_line_port_onehot, v2_q[b] |-> $onehot(port2_q[b]), clk_i, rst_ni)
   end
   `AXL_ASSERT_KNOWN(a_valid_known, {rd_valid_q, v2_q}, clk_i, rst_ni)
 

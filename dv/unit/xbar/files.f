@@ -3,10 +3,10 @@
 rtl/pkg/axl_pkg.sv
 rtl/bw/axl_bw_pkg.sv
 rtl/common/axl_onehot_enc.sv
-rtl/common/axl_fifo.sv
 rtl/common/axl_credit_cnt.sv
 rtl/common/axl_wrr_arb.sv
 rtl/common/axl_prio_enc.sv
+rtl/common/axl_ram_1r1w.sv
 rtl/xbar/axl_req_xbar_voq.sv
 rtl/xbar/axl_req_xbar_wdata.sv
 rtl/bw/axl_bw_prio.sv
