@@ -5,12 +5,13 @@
 //            per line with their byte mask in flops (narrow and unaligned beats use their active
 //            lanes under WSTRB; an atomic takes every byte of its outbound data). A complete
 //            line takes a write line buffer slot (axl_port_wlb) and is written there the next
-//            cycle; its command, with the slot, enters the line queue, so a line request issues
-//            only with its data stored. Jobs with an error code (FIXED, illegal atomic: SLVERR;
-//            outside the window: DECERR) and exclusive writes without a reservation (OKAY) only
-//            consume their W beats. An atomic that returns data queues its read job at its first
-//            beat and waits, at the line queue head, for the reorder buffer slot the read side
-//            gives it. The write trackers (axl_port_wtrk) count lines and answer B.
+//            cycle; its command, with the slot, enters the line queue (axl_port_lq, in a RAM),
+//            so a line request issues only with its data stored. Jobs with an error code (FIXED,
+//            illegal atomic: SLVERR; outside the window: DECERR) and exclusive writes without a
+//            reservation (OKAY) only consume their W beats. An atomic that returns data queues
+//            its read job at its first beat and waits, at the line queue head, for the reorder
+//            buffer slot the read side gives it. The write trackers (axl_port_wtrk) count lines
+//            and answer B.
 // Latency  : a W beat is gathered in the cycle of its handshake; a completed line is at the
 //            line queue head, and written into its buffer slot, the next cycle.
 // Handshake: AW and W valid/ready. AW ready is low until init_done_i. W ready needs the AW of
