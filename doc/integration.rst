@@ -554,23 +554,100 @@ Changes (each in the RTL; the cycle behaviour of the read-hit path is unchanged)
   several cycles around each change, so one more cycle changes no outcome. No cycle is added to
   the read-hit path.
 
+Seventh attempt (the port front end and the request crossbar at their budgets). What was run:
+``make synth SYN_TOP=axl_port_fe SYN_PRESET=gateway SYN_CORES=2`` and ``make synth
+SYN_TOP=axl_req_xbar SYN_PRESET=gateway SYN_CORES=2``, one run at a time, on the shared machine,
+flat (the flow's default), on this revision's tree before (crossbar) and after the changes
+below; the front end's "before" is the fifth attempt's run. The worst paths by kind (register
+to register, to an output, from an input) come from OpenSTA on the same netlists with the same
+buffer removal and repair as ``syn/sta.tcl``.
+
+====================  ======  =========  =========  ======================  ================
+unit                  state   cells      flops      macros                  worst slack (ps)
+====================  ======  =========  =========  ======================  ================
+``axl_port_fe``       before  44,999     7,381      4 fakeregfile_64x64,    +72.5
+                                                    13 fakeregfile_32x46
+``axl_port_fe``       after   30,936     4,425      4 fakeregfile_64x64,    +85.4
+                                                    15 fakeregfile_32x46
+``axl_req_xbar``      before  59,125     7,203      none                    -648.4
+``axl_req_xbar``      after   24,076     2,678      40 fakeregfile_32x46    -749.4
+====================  ======  =========  =========  ======================  ================
+
+Front end (budget 40,000 cells: met). Changes, each without a change of cycle behaviour:
+
+* The write line queue (16 commands, 1,456 flops before) is an ``axl_ram_1r1w`` of 16 x 81
+  bits on two register file macros (``axl_port_lq``): it stores only the fields that differ
+  between lines (not the port, the landing slot or a reorder buffer slot), is read every cycle
+  at the next head's address, and takes a head pushed in the previous cycle from the gather
+  registers, so it holds no entry in flops.
+* The two per-ID tables of the youngest slot and tracker (64 x 6 and 64 x 5 flops with their
+  64-way selections) are a flag per reorder slot and per write tracker; the allocating ID is
+  compared with the IDs of the 32 slots or 16 trackers.
+* No hold register behind the macros of the reorder buffer and the write line buffer
+  (``Hold`` of the wrapper, 832 flops and their multiplexers): the reorder buffer uses its RAM
+  word only in the cycle after the read and copies a stalled beat into its output register;
+  the request crossbar passes a buffer line to its bank in the cycle after the read.
+* Timing of the reorder buffer's bypass (the arriving half's slot, an input, through the slot
+  decision, 32-entry slot reads and the plan of the next beat): the output register's data is
+  loaded whenever a beat can be planned or shown (its word is used only in the cycle after a
+  load), so the plan decision no longer selects it; the round-robin arbiter's advance with the
+  cursor idle is written from the arbiter's request condition (the first beat of its slot is
+  stored by that condition), not from the plan.
+
+The front end's runs of this attempt: 31,497 cells, -16.7 ps (``rdata_i`` slot bits into the
+predecessor flags, through the finishing slot and the youngest-flag allocation term); with that
+term in the form of one compare with the encoded youngest slot, 31,518 cells, -22.6 ps
+(``rdata_i`` slot bits into the output register's data ``u_rob.out_data_q``, 128 endpoints, and
+into the slot arbiter's mask); with the two changes of the last item above, 31,180 cells and
++3.7 ps (worst: ``rdata_i`` slot bits into the predecessor flags ``u_rob.pred_valid_q``). The
+run of the final tree (the line queue entry's fields regrouped, the same logic) gave the figure
+in the table: 30,936 cells (933 flops with reset, 3,492 without), +85.4 ps, worst the bank hash
+of the current item, ``cfg_i`` (hash masks) to ``req_o``, input to output, as in the fifth
+attempt; the worst reorder buffer path has +118.8 ps (``rdata_i`` slot bits into the slot
+arbiter's mask) and the worst register to register path +262.1 ps. The reorder buffer logic is
+the same in the last two runs: its worst path moved from +3.7 to +118.8 ps with the mapping
+alone, so its margin is of the order of the spread between runs.
+
+Request crossbar (budget 40,000 cells: met; timing: missed). On this revision's tree the
+crossbar had grown from the fourth attempt's 44,712 cells to 59,125: five requesters (the list
+prefetcher's internal requester) make 20 queues and a five-way line selection per bank. A run
+with the queue, its tail FIFO, the write-data path and one bank's arbiters kept as modules gave
+1,815 cells per queue (505 for the head register and its selection, 1,310 for the three-entry
+flop FIFO behind it), about 36,300 for the 20 queues, and 18,047 for the write-data path
+(4 x 576 bits of five-way multiplexer over a port index). Changes, each without a change of
+cycle behaviour:
+
+* The three entries behind each queue's head are an ``axl_ram_1r1w`` of 3 x 83 bits on a pair
+  of 32 x 46 register file macros (Crossbars chapter, Queue storage): the RAM is read every
+  cycle at the next first entry's address, and an entry pushed in the previous cycle comes from
+  one register per port of the port's last request. Flops fall from 7,203 to 2,678; the area
+  reported by Yosys falls from 7,208 to 6,675 um2, 3,297 of it the 40 macros.
+* The write-data path selects a line with a one-hot port register and an AND-OR of the ports'
+  buffer outputs.
+* Whether a bank has a free landing slot is a register loaded from the next free mask.
+
+The crossbar's runs of this attempt: 23,823 cells and -713.6 ps without the landing-slot
+register (register to output -340.8 ps, from the landing slots' free mask through the
+arbitration to ``bank_req_o``), then the figure in the table. Its worst paths all run through
+the arbitration: from the regulation inputs ``bank_bw_stop_i`` and ``bw_state_i`` (an input
+to output path of 800 ps of logic under the unit constraints) through the regulation class
+(``axl_bw_prio``), the QoS, weight and aging arbiter (``axl_wrr_arb``) and the granted head's
+selection into ``bank_req_o``, -749.4 ps, 2,626 endpoints; from a queue's head register over
+the same arbitration to ``bank_req_o``, -311.5 ps; register to register +101.4 ps; input to
+output without the regulation inputs (the line from a port's buffer to its bank) +697.8 ps.
+The arbitration is not changed by this attempt (the storage work only); the fourth attempt,
+before the regulation classes and the fifth requester, measured +203.5 ps on the same kind of
+path. Fixing it needs the arbitration itself shortened or the regulation inputs registered in
+the crossbar.
+
 Remaining violations and misses (best figure measured for each):
 
-* ``axl_port_fe``: 44,999 cells against the budget of 40,000 with no violation (+72.5 ps, the
-  merged front end, fifth attempt); 42,050 cells (+34.6 ps) in the third attempt, before the
-  write data change was merged into it. Not changed since. What would bring it in (estimates,
-  not measured): the RAM wrappers' ``Hold`` = 0 on the write line buffer and reorder buffer RAMs
-  where the reader takes the word the next cycle (832 hold flops and their multiplexers, about
-  1,700 cells), a youngest flag per reorder slot and per write tracker instead of the two per-ID
-  tables (704 flops and their 64-entry selections, about 2,000), and the write line queue's
-  per-port fields kept once (about 1,000): about 4,700 in all.
-* ``axl_req_xbar``: 44,712 cells against the budget of 40,000 (+203.5 ps, fourth attempt). Not
-  changed since, except that a bank's landing slot count (its write credits) now follows the
-  configuration. What would bring it in (estimates): each port's four virtual output queues in
-  one RAM behind the wrapper (the heads stay in registers, so arbitration still starts at a
-  flop), the entries behind the heads of the sixteen four-entry command queues leaving flops
-  for about ten 32 x 46 register files; the 4 x 4 576-bit line multiplexer of the write-data
-  path (about 14,000 cells) stays unless a bank is served by one port a cycle in rotation.
+* ``axl_port_fe``: within its budget (seventh attempt, ``make synth SYN_TOP=axl_port_fe
+  SYN_PRESET=gateway``): 30,936 cells against 40,000, +85.4 ps.
+* ``axl_req_xbar``: within its cell budget, not its timing (seventh attempt, ``make synth
+  SYN_TOP=axl_req_xbar SYN_PRESET=gateway``): 24,076 cells against 40,000, -749.4 ps on the
+  arbitration from the bandwidth regulation inputs to the bank's command (-311.5 ps from a
+  queue head register over the same arbitration).
 * ``axl_prefetcher``: 28,413 cells against the budget of 25,000 (+134.0 ps).
 * ``axl_bank``: Controller 101,916 cells against 60,000 (+73.0 ps) and Gateway 164,619
   against 120,000 (-442.3 ps), with the submodules kept (sixth attempt); flat, Gateway

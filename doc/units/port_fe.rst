@@ -439,8 +439,12 @@ allocated data slot and each half once, completions only for a tracker with line
 one source per planned beat, cursor slot allocated and started, one-hot arbiter grants, read and
 write grants exclusive, a request only with a credit of its bank, bank index in range, a
 scratchpad line request only with its way's bit of ``sp_pend_ways_o`` set or in the cycle it
-is decoded, no unknown value on any valid or on a payload while valid. The common cells carry their own FIFO
-and credit assertions.
+is decoded, no unknown value on any valid or on a payload while valid; at most one youngest
+flag per ID and only on an allocated slot or a used tracker; the line queue's entry of the
+previous cycle equal to its push, its head held without a pop and a push into an empty queue the
+next head; the output register's data enabled whenever a beat must be held there, and the
+idle-cursor take equal to the planned one. The common cells carry their own FIFO and credit
+assertions.
 
 Verification
 ------------

@@ -169,7 +169,11 @@ Assertions
 
 No push into a full queue (the port spent a credit it did not have), no pop from an empty queue,
 queue and credit counts within range, no credit return beyond the depth, a bank index below the
-bank count, the grant one-hot and only to a requesting head, and known valids.
+bank count, the grant one-hot and only to a requesting head, and known valids. Queue storage: the
+port's last-request register equals the previous cycle's push, a head changes only with a pop,
+a push into an empty queue is the next head, nothing behind an empty head, no push into a full
+RAM part; the landing slot availability register equals the free mask's reduction; the line in
+flight to a bank names one port.
 
 Response crossbar
 -----------------
