@@ -637,8 +637,22 @@ the same arbitration to ``bank_req_o``, -311.5 ps; register to register +101.4 p
 output without the regulation inputs (the line from a port's buffer to its bank) +697.8 ps.
 The arbitration is not changed by this attempt (the storage work only); the fourth attempt,
 before the regulation classes and the fifth requester, measured +203.5 ps on the same kind of
-path. Fixing it needs the arbitration itself shortened or the regulation inputs registered in
-the crossbar.
+path. A diagnostic synthesis of the crossbar with the regulation class selection and the stops
+taken out (not a design point, not kept) gave 22,678 cells and -54.8 ps from a queue head
+register through the five-requester arbiter to ``bank_req_o``: the arbitration of five
+requesters alone is slightly over its 800 ps, and the regulation terms add the rest. Fixing it
+needs the arbitration itself shortened or the regulation inputs registered in the crossbar.
+
+Cycle behaviour. The unit testbenches of the front end (Gateway and Controller) and of the
+crossbar (``tb_axl_req_xbar`` on Gateway, and by hand with ``-GPreset`` on Controller and
+Midpoint; ``tb_axl_req_xbar_wdata``) and the top-level ``smoke``, ``rand_mixed`` seeds 1 and 2
+and ``stress`` seed 1 on Controller and Midpoint print the same logs, cycle counts and cover
+counts included, as the tree before the changes (both trees run with ``dv/run_tests.py``, the
+crossbar's Controller and Midpoint points with the same Verilator options by hand). On
+Gateway: ``perf_latency`` 9 cycles, ``perf_hit_bw`` and ``perf_write_bw`` 4.000 beats per
+cycle, ``perf_miss_bw`` 1.000 and 0.979 (seed 1), 1.000 and 0.961 (seed 3),
+``perf_miss_latency`` 114.0 mean and 115 worst, ``perf_atomic`` 190 cycles on a resident line
+(192 on a missing line), ``smoke`` passes: the figures of ``make test`` before.
 
 Remaining violations and misses (best figure measured for each):
 
