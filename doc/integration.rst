@@ -557,15 +557,15 @@ Changes (each in the RTL; the cycle behaviour of the read-hit path is unchanged)
 Seventh attempt (the port front end and the request crossbar at their budgets). What was run:
 ``make synth SYN_TOP=axl_port_fe SYN_PRESET=gateway SYN_CORES=2`` and ``make synth
 SYN_TOP=axl_req_xbar SYN_PRESET=gateway SYN_CORES=2``, one run at a time, on the shared machine,
-flat (the flow's default), on this revision's tree before (crossbar) and after the changes
-below; the front end's "before" is the fifth attempt's run. The worst paths by kind (register
+flat (the flow's default), on this revision's tree before and after the changes below. The
+worst paths by kind (register
 to register, to an output, from an input) come from OpenSTA on the same netlists with the same
 buffer removal and repair as ``syn/sta.tcl``.
 
 ====================  ======  =========  =========  ======================  ================
 unit                  state   cells      flops      macros                  worst slack (ps)
 ====================  ======  =========  =========  ======================  ================
-``axl_port_fe``       before  44,999     7,381      4 fakeregfile_64x64,    +72.5
+``axl_port_fe``       before  44,996     7,398      4 fakeregfile_64x64,    +32.8
                                                     13 fakeregfile_32x46
 ``axl_port_fe``       after   30,936     4,425      4 fakeregfile_64x64,    +85.4
                                                     15 fakeregfile_32x46
@@ -573,7 +573,10 @@ unit                  state   cells      flops      macros                  wors
 ``axl_req_xbar``      after   24,076     2,678      40 fakeregfile_32x46    -749.4
 ====================  ======  =========  =========  ======================  ================
 
-Front end (budget 40,000 cells: met). Changes, each without a change of cycle behaviour:
+Front end (budget 40,000 cells: met). Before, the worst path was the reorder buffer's
+``rdata_i`` slot bits into the per-ID youngest table (``u_rob.youngest_valid_q``), +32.8 ps
+(the fifth attempt's run of the same front end: 44,999 cells, +72.5 ps); area 8,152 um2 before,
+6,249 after. Changes, each without a change of cycle behaviour:
 
 * The write line queue (16 commands, 1,456 flops before) is an ``axl_ram_1r1w`` of 16 x 81
   bits on two register file macros (``axl_port_lq``): it stores only the fields that differ
