@@ -655,7 +655,8 @@ crossbar's Controller and Midpoint points with the same Verilator options by han
 Gateway: ``perf_latency`` 9 cycles, ``perf_hit_bw`` and ``perf_write_bw`` 4.000 beats per
 cycle, ``perf_miss_bw`` 1.000 and 0.979 (seed 1), 1.000 and 0.961 (seed 3),
 ``perf_miss_latency`` 114.0 mean and 115 worst, ``perf_atomic`` 190 cycles on a resident line
-(192 on a missing line), ``smoke`` passes: the figures of ``make test`` before.
+(192 on a missing line), ``smoke`` passes: the figures of ``make test`` before, and these
+eight Gateway logs are also the same as the tree's before the changes.
 
 Remaining violations and misses (best figure measured for each):
 
