@@ -56,6 +56,34 @@ releases, each bank initializes its tags (one set per cycle: 256 cycles on Gatew
 are not accepted until then. With ``test_en_i`` high the reset synchronizers are bypassed and
 the resets act directly; keep ``test_en_i`` low in functional mode.
 
+Fuse interface
+--------------
+
+``fuse_valid_i`` (1 bit) and ``fuse_bank_dis_i`` (one bit per physical bank, bit ``p`` = 1:
+physical bank ``p`` is defective; five bits on Gateway, three on Midpoint) come from the SoC's
+fuse controller (Bank sparing chapter). The block samples them once after each core reset; the
+contract toward the fuse controller:
+
+* They may be asynchronous to ``clk_i`` (each bit passes a two-flop synchronizer). Drive them
+  from flops or from the fuse array's static outputs, glitch free.
+* Both must be stable from before the rising edge of ``rst_ni`` until at least 16 rising edges
+  of ``clk_i`` after it. The block samples them in the sixth or seventh core cycle after that
+  edge (reset synchronizer 2, fuse synchronizer 2, sample counter), so a fuse controller that
+  loads the fuses before it releases the cache's reset, and holds them, meets the contract.
+* ``fuse_valid_i`` = 0 at the sample means "not programmed": no bank is disabled, the spare is
+  idle. With ``fuse_valid_i`` = 1 the mask is taken as is.
+* Changes after the sampling window have no effect until the next core reset, which samples
+  again. ``presetn_i`` does not sample.
+* The banks leave reset two cycles after the sample and then run their tag walk; AR and AW are
+  back-pressured until every bank in use has finished it (Resets, above). With every physical
+  bank disabled the cache never accepts a request and SPARE_STATUS.NO_BANK reads 1.
+* Software reads the outcome in the bank sparing registers (0x500 to 0x50C: map, spare in use,
+  degraded operation, capacity in use) and must size the scratchpad aperture to SPARE_CAPACITY.
+
+On Controller (no spare) the fuse ports are one bit wide each and ignored: tie them to 0. In test
+mode (``test_en_i`` high) every bank's clock gate is open and every bank's reset is the core
+reset, so scan reaches the idle banks too; the map is still taken from the sample.
+
 Interrupts
 ----------
 

@@ -88,6 +88,10 @@ offset     name                 access  reset                        state
 0x380-39C  BW_THROTTLED0..7     RWC     0x00000000                   implemented
 0x3A0-3BC  BW_CHARGED0..7       RWC     0x00000000                   implemented
 0x3C0-3DC  BW_WIN_LINES0..7     RO      0x00000000                   implemented
+0x500      SPARE_CONFIG         RO      configuration                implemented
+0x504      SPARE_STATUS         RO      from the fuse sample         implemented
+0x508      SPARE_MAP            RO      from the fuse sample         implemented
+0x50C      SPARE_CAPACITY       RO      capacity in use              implemented
 =========  ===================  ======  ===========================  ===================
 
 Every register of the map is implemented.
@@ -113,8 +117,9 @@ CONFIG2 (0x010)
   [31:24] partitions.
 
 STATUS (0x014)
-  [3:0] BANK_INIT_DONE, one bit per configured bank (0 for absent banks): the bank has finished
-  writing invalid tags after reset. [4] INIT_DONE: every configured bank has. [8] VALID_ANY:
+  [3:0] BANK_INIT_DONE, one bit per configured (logical) bank (0 for absent banks): the bank has
+  finished writing invalid tags after reset; a logical bank not in use (degraded operation, Bank
+  sparing chapter) reads 1 once the fuses are sampled with at least one bank in use. [4] INIT_DONE: every configured bank has. [8] VALID_ANY:
   some configured bank holds a valid line; exact also after uncorrectable tag entries (the way
   of such an entry is invalidated, and the bank follows the state of the set it writes, not the
   entry's lost bits: bank chapter, Initialization).
@@ -141,8 +146,9 @@ AGING_LIMIT (0x02C)
 
 SP_BASE_LO, SP_BASE_HI (0x030, 0x034)
   Scratchpad aperture base, physical address bits [31:0] and [39:32] (HI bits [31:8] reserved).
-  The aperture is aligned to the capacity: address bits below log2(capacity) read 0 and ignore
-  writes. Reset 0xFF_0000_0000.
+  The aperture is aligned to the capacity in use (SPARE_CAPACITY: smaller than the configured
+  capacity in degraded operation, Bank sparing chapter): address bits below log2(capacity in
+  use) read 0 and ignore writes. Reset 0xFF_0000_0000.
 
 PART_WAY_MASK0..7 (0x040 + 4i)
   [15:0] ways partition i may allocate into; bits at or above the way count read 0. All eight
@@ -155,7 +161,7 @@ SP_WAYS (0x038)
   PSTRB[0] low changes nothing. Refused with PSLVERR, and nothing changes, while
   SP_STATUS.BUSY is set or when COUNT is above ways minus one. A request equal to the open
   count completes at once (BUSY for a cycle, IRQ_STATUS.MAINT set). The window is the first
-  COUNT x (capacity / ways) bytes of the aperture once the change has completed.
+  COUNT x (capacity in use / ways) bytes of the aperture once the change has completed.
 
 SP_STATUS (0x03C)
   [4:0] OPEN_WAYS: scratchpad ways of the open window (accesses in the aperture beyond it
@@ -183,8 +189,10 @@ MAINT_START_LO, MAINT_START_HI, MAINT_END_LO, MAINT_END_HI (0x064-0x070)
   included. A range whose END is below START covers no line.
 
 MAINT_SET_WAY (0x074)
-  [7:0] SET, [19:16] WAY, [25:24] BANK of a SCOPE 1 command. Bits of a field at or above the
-  configuration's set, way or bank count (log2) read 0 and ignore writes.
+  [7:0] SET, [19:16] WAY, [25:24] BANK (a logical bank) of a SCOPE 1 command. Bits of a field at
+  or above the configuration's set, way or bank count (log2) read 0 and ignore writes. In
+  degraded operation the command ignores the bits of BANK at or above log2 of the banks in use
+  (Bank sparing chapter).
 
 MAINT_STATUS (0x078)
   [2:0] QUEUED: register commands in the queue, the running one included (0 to 4). [8] BUSY:
@@ -199,7 +207,9 @@ MAINT_STATUS (0x078)
 ERR_INJ (0x080)
   Error injection, for test. [1:0] TAG_BITS: bits to flip (1 or 2; 0 and 3 none) in the
   codeword of the next tag entry that bank BANK writes; [3:2] DATA_BITS: bits to flip (1 or 2)
-  in the codeword of the next data word that bank BANK writes; [5:4] BANK. TAG_BITS and
+  in the codeword of the next data word that bank BANK writes; [6:4] BANK, a physical bank
+  (Bank sparing chapter; with no bank disabled it equals the logical bank; a value that names
+  no running bank injects nothing). TAG_BITS and
   DATA_BITS read back their value while armed and each returns to 0 when bank BANK reports that
   injection done (bank outputs ``inj_tag_done_o`` / ``inj_data_done_o``,
   ``axl_unit_status_t.evt_inj_*_done``); BANK keeps its value. All fields are in byte 0: a write
@@ -259,7 +269,8 @@ ERR_STATUS (0x100)
   and fill errors).
 
 ERR_LOC (0x104)
-  [1:0] bank; [15:8] set; [19:16] way; [26:24] word of the line.
+  [2:0] physical bank (Bank sparing chapter: with no bank disabled it equals the logical bank);
+  [15:8] set; [19:16] way; [26:24] word of the line.
 
 ERR_LA_LO, ERR_LA_HI (0x108, 0x10C)
   Line address (byte address / 64) of the logged error, bits [31:0] and [33:32].
@@ -387,3 +398,35 @@ BW_CHARGED0..7 (0x3A0 + 4i)
 
 BW_WIN_LINES0..7 (0x3C0 + 4i)
   [15:0] lines charged to partition i in the current window, saturating at 0xFFFF.
+
+Bank sparing group (0x500 to 0x53F)
+  Read-only status of fuse-selected bank sparing (Bank sparing chapter), static after the fuse
+  sample that follows each core reset. Writes to the group and accesses to 0x510 to 0x53F answer
+  PSLVERR. On a configuration without a spare (Controller) the group reads constants: one
+  physical bank, no spare, SAMPLED 1, FUSE_VALID 0, logical bank 0 on physical bank 0, the
+  configured capacity.
+
+SPARE_CONFIG (0x500)
+  [2:0] PBANKS: physical banks (5 on Gateway, 3 on Midpoint, 1 on Controller); [6:4] SPARES:
+  spare banks (1, 1, 0); [10:8] BANKS: configured logical banks (4, 2, 1). Other bits read 0.
+
+SPARE_STATUS (0x504)
+  [0] SAMPLED: the fuse ports have been sampled since the last core reset (the map and every
+  other field of the group are valid). [1] FUSE_VALID: ``fuse_valid_i`` was 1 at the sample.
+  [2] SPARE_USED: the cache runs at the configured capacity and at least one physical bank is
+  disabled (a spare stands in for it). [3] DEGRADED: fewer banks are in use than configured.
+  [4] NO_BANK: no physical bank is good; the cache stays in initialization. [10:8] BANKS_USED:
+  logical banks in use (0, 1, 2 or 4). [14:12] GOOD: good physical banks. [20:16] DISABLED:
+  the disabled-bank mask as sampled, bit p for physical bank p (0 when FUSE_VALID is 0).
+  [28:24] RUNNING: physical banks that serve a logical bank, bit p for physical bank p. Other
+  bits read 0. Every field reads 0 before the sample.
+
+SPARE_MAP (0x508)
+  [4n+2:4n] physical bank of logical bank n, [4n+3] VALID: logical bank n is in use, for n = 0
+  to 3. Fields of logical banks not in use (and of banks the configuration does not have) read
+  0. With no bank disabled logical bank n is on physical bank n.
+
+SPARE_CAPACITY (0x50C)
+  [31:0] capacity in use in bytes: banks in use x sets per bank x ways x 64 (Gateway 0x00100000
+  at full capacity, 0x00080000 on two banks, 0x00040000 on one; 0 with NO_BANK or before the
+  sample). The scratchpad aperture (SP_BASE) and window (SP_WAYS) are sized by this value.
