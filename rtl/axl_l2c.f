@@ -105,11 +105,15 @@ rtl/regs/axl_regs_mnt.sv
 rtl/regs/axl_regs_pf.sv
 rtl/regs/axl_regs_lpf.sv
 rtl/regs/axl_regs_bw.sv
+rtl/regs/axl_regs_spare.sv
 rtl/regs/axl_regs_dec.sv
 rtl/regs/axl_regs_core.sv
 rtl/regs/axl_regs.sv
 rtl/maint/axl_maint_engine_walk.sv
 rtl/maint/axl_maint_engine.sv
+rtl/spare/axl_bank_xmap.sv
+rtl/spare/axl_fuse_sample.sv
+rtl/spare/axl_bank_map.sv
 rtl/top/axl_l2c_ports.sv
 rtl/top/axl_l2c_mports.sv
 rtl/top/axl_l2c_pf.sv

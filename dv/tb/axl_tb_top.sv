@@ -59,8 +59,17 @@ module axl_tb_top;
   logic [NPBT-1:0] fuse_bank_dis;
   assign pwr_ret_ack   = pwr_ret_req;
   assign pwr_off_ack   = pwr_off_req;
-  assign fuse_valid    = 1'b0;
-  assign fuse_bank_dis = '0;
+  // +FUSE_DIS=<hex>: the fuses are programmed with that disabled-bank mask (bit p: physical
+  // bank p), stable from time zero; without it they read as not programmed.
+  initial begin : fuse_setting
+    logic [31:0] fuse_arg;
+    fuse_valid    = 1'b0;
+    fuse_bank_dis = '0;
+    if ($value$plusargs("FUSE_DIS=%h", fuse_arg)) begin
+      fuse_valid    = 1'b1;
+      fuse_bank_dis = fuse_arg[NPBT-1:0];
+    end
+  end
 
   initial begin
     clk = 1'b0;

@@ -111,7 +111,7 @@ module axl_bank
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned Ways = Cfg.num_ways;
   localparam int unsigned Sets = Cfg.sets_per_bank;
-  localparam int unsigned TagW = axl_tag_bits(Cfg);
+  localparam int unsigned TagW = axl_tag_store_bits(Cfg);
   localparam int unsigned EntW = TagW + AXL_STATE_W;
   localparam int unsigned CwW = EntW + axl_secded_check_w(EntW);
   localparam int unsigned WayW = axl_w(Ways);
@@ -138,7 +138,7 @@ module axl_bank
                   "axl_bank: response queues below two entries")
   `AXL_ELAB_CHECK(g_chk_wmb, (WmbDepth >= 2) && (WmbDepth <= 4),
                   "axl_bank: write merge buffer entries out of range")
-  `AXL_ELAB_CHECK(g_chk_bank, BankIdx < Cfg.num_banks, "axl_bank: BankIdx out of range")
+  `AXL_ELAB_CHECK(g_chk_bank, BankIdx < axl_pbanks(Cfg), "axl_bank: BankIdx out of range")
   `AXL_ELAB_CHECK(g_chk_sets, SetBits == SetW, "axl_bank: sets per bank below two")
 
   // ---------------------------------------------------------------------------------------------
@@ -586,7 +586,7 @@ module axl_bank
     .da_rcode_o     (da_rcode),
     .s3_tagw_o      (s3_tagw),
     .s3_tset_o      (s3_tset),
-    .inj_sel_i      (cfg_q.inj_bank == AXL_BANK_IDX_W'(BankIdx)),
+    .inj_sel_i      (cfg_q.inj_bank == AXL_PBANK_IDX_W'(BankIdx)),
     .inj_tag_bits_i (cfg_q.inj_tag_bits),
     .inj_data_bits_i(cfg_q.inj_data_bits),
     .inj_tag_done_o (inj_tag_done_o),

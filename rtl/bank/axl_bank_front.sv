@@ -29,7 +29,7 @@ module axl_bank_front
   parameter type          s4_t    = logic,
   // derived
   localparam int unsigned Ways    = Cfg.num_ways,
-  localparam int unsigned EntW    = axl_tag_bits(Cfg) + AXL_STATE_W,
+  localparam int unsigned EntW    = axl_tag_store_bits(Cfg) + AXL_STATE_W,
   localparam int unsigned CwW     = EntW + axl_secded_check_w(EntW),
   localparam int unsigned WayW    = axl_w(Ways),
   localparam int unsigned SetW    = axl_w(Cfg.sets_per_bank),

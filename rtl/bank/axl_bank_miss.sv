@@ -25,7 +25,7 @@ module axl_bank_miss
   parameter type          dec_t = logic,
   parameter type          s4_t  = logic,
   // derived
-  localparam int unsigned TagW  = axl_tag_bits(Cfg),
+  localparam int unsigned TagW  = axl_tag_store_bits(Cfg),
   localparam int unsigned EntW  = TagW + AXL_STATE_W,
   localparam int unsigned WayW  = axl_w(Cfg.num_ways),
   localparam int unsigned SetW  = axl_w(Cfg.sets_per_bank)

@@ -28,7 +28,7 @@ module axl_bank_mnt_check
   parameter type          dec_t = logic,
   // derived
   localparam int unsigned Ways  = Cfg.num_ways,
-  localparam int unsigned TagW  = axl_tag_bits(Cfg),
+  localparam int unsigned TagW  = axl_tag_store_bits(Cfg),
   localparam int unsigned EntW  = TagW + AXL_STATE_W,
   localparam int unsigned CwW   = EntW + axl_secded_check_w(EntW),
   localparam int unsigned WayW  = axl_w(Ways)
@@ -51,9 +51,6 @@ module axl_bank_mnt_check
   output dec_t                     dec_o,
   output axl_bank_wait_e           wait_o
 );
-
-  localparam int unsigned SetBits = axl_set_bits(Cfg);
-  localparam int unsigned BankBits = axl_bank_bits(Cfg);
 
   `AXL_ELAB_CHECK(g_chk_types, $bits(dec_t) > 1, "axl_bank_mnt_check: dec_t must be given")
   `AXL_ELAB_CHECK(g_chk_tag, TagW <= AXL_MAX_TAG_W, "axl_bank_mnt_check: tag too wide")
@@ -90,7 +87,7 @@ module axl_bank_mnt_check
     assign tag_in[w]  = (tg[w] >= mnt_i.tag_lo[TagW-1:0]) && (tg[w] <= mnt_i.tag_hi[TagW-1:0]);
   end
 
-  assign la_tag     = mnt_i.la[BankBits+SetBits+:TagW];
+  assign la_tag     = TagW'(axl_tag_of(Cfg, mnt_i.la));
   assign clean_only = (mnt_i.kind == AXL_MNT_CLEAN);
   assign inval      = (mnt_i.kind == AXL_MNT_INVAL) || (mnt_i.kind == AXL_MNT_CLEAN_INV);
   assign way_write  = inval && (mnt_i.sel == AXL_MNT_BY_WAY);

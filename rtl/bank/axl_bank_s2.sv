@@ -27,7 +27,7 @@ module axl_bank_s2
   parameter type          s4_t  = logic,
   // derived
   localparam int unsigned Ways    = Cfg.num_ways,
-  localparam int unsigned TagW    = axl_tag_bits(Cfg),
+  localparam int unsigned TagW    = axl_tag_store_bits(Cfg),
   localparam int unsigned EntW    = TagW + AXL_STATE_W,
   localparam int unsigned CwW     = EntW + axl_secded_check_w(EntW),
   localparam int unsigned WayW    = axl_w(Ways),

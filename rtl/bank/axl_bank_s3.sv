@@ -24,7 +24,7 @@ module axl_bank_s3
   parameter type          dec_t = logic,
   parameter type          s4_t  = logic,
   // derived
-  localparam int unsigned TagW = axl_tag_bits(Cfg),
+  localparam int unsigned TagW = axl_tag_store_bits(Cfg),
   localparam int unsigned EntW = TagW + AXL_STATE_W,
   localparam int unsigned WayW = axl_w(Cfg.num_ways),
   localparam int unsigned SetW = axl_w(Cfg.sets_per_bank)
@@ -81,7 +81,6 @@ module axl_bank_s3
   output logic [AXL_LINE_W-1:0]       s4_mshr_line_o
 );
 
-  localparam int unsigned SetBits = axl_set_bits(Cfg);
   localparam int unsigned BankBits = axl_bank_bits(Cfg);
   localparam int unsigned BeatShift = $clog2(Cfg.mem_data_w / 8);
 
@@ -148,7 +147,7 @@ module axl_bank_s3
   assign free_valid_o   = fill_perf;
   assign fill_retry_o   = is_fill && !fill_perf;
   assign fill_wb_o      = is_fill && fill_wb;
-  assign fill_tag       = mrd_entry_i.la[BankBits+SetBits +: TagW];
+  assign fill_tag       = TagW'(axl_tag_of(Cfg, mrd_entry_i.la));
   assign fill_tag_wr    = fill_perf && mrd_entry_i.allocate;
   assign fill_tag_wr_o  = fill_tag_wr;
   assign fill_data_wr_o = fill_tag_wr && fill_ok;

@@ -27,7 +27,7 @@ module axl_bank_s4
   parameter int unsigned AckDepth = 8,  // ack queue
   parameter int unsigned WmbDepth = 4,  // write merge buffer entries
   // derived
-  localparam int unsigned TagW     = axl_tag_bits(Cfg),
+  localparam int unsigned TagW     = axl_tag_store_bits(Cfg),
   localparam int unsigned WayW     = axl_w(Cfg.num_ways),
   localparam int unsigned SetW     = axl_w(Cfg.sets_per_bank),
   localparam int unsigned KeyW     = SetW + WayW,
@@ -133,7 +133,7 @@ module axl_bank_s4
 );
 
   `AXL_ELAB_CHECK(g_chk_cfg, axl_cfg_legal(Cfg), "axl_bank_s4: illegal configuration")
-  `AXL_ELAB_CHECK(g_chk_bank, BankIdx < Cfg.num_banks, "axl_bank_s4: BankIdx out of range")
+  `AXL_ELAB_CHECK(g_chk_bank, BankIdx < axl_pbanks(Cfg), "axl_bank_s4: BankIdx out of range")
   `AXL_ELAB_CHECK(g_chk_depths, (RdqDepth >= 1) && (AckDepth >= 1) && (WmbDepth >= 1),
                   "axl_bank_s4: queue and merge buffer depths out of range")
 
@@ -344,15 +344,25 @@ module axl_bank_s4
   // ---------------------------------------------------------------------------------------------
   // Victims and non-allocating write-backs into the eviction buffer
   // ---------------------------------------------------------------------------------------------
-  axl_line_addr #(
-    .Cfg(Cfg)
-  ) u_victim_la (
-    .tag_i      (AXL_MAX_TAG_W'(s4_victim_tag_i)),
-    .set_i      (AXL_SET_IDX_W'(s4_set_i)),
-    .bank_i     (AXL_BANK_IDX_W'(BankIdx)),
-    .hash_mask_i(hash_mask_i),
-    .la_o       (victim_la)
-  );
+  // With a spare bank the stored tag keeps the bank-index bits (Bank sparing chapter), so the
+  // line is rebuilt without the hash and without the bank's logical index; BankIdx is then the
+  // physical bank.
+  if (Cfg.num_spare != 0) begin : g_victim_la_spare
+    assign victim_la = axl_la_of_tag(Cfg, AXL_MAX_TAG_W'(s4_victim_tag_i),
+                                     AXL_SET_IDX_W'(s4_set_i));
+    logic unused_hash_mask;
+    assign unused_hash_mask = ^hash_mask_i;
+  end else begin : g_victim_la_hash
+    axl_line_addr #(
+      .Cfg(Cfg)
+    ) u_victim_la (
+      .tag_i      (AXL_MAX_TAG_W'(s4_victim_tag_i)),
+      .set_i      (AXL_SET_IDX_W'(s4_set_i)),
+      .bank_i     (AXL_BANK_IDX_W'(BankIdx)),
+      .hash_mask_i(hash_mask_i),
+      .la_o       (victim_la)
+    );
+  end
 
   // A write-back merges only into an entry that still holds its line and is not issued in this
   // cycle; an entry issued since S2 makes it take the entry reserved for it at S2 instead.

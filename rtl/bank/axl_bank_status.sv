@@ -138,7 +138,7 @@ module axl_bank_status
   always_comb begin : err_events
     err_d = '0;
     for (int e = 0; e < int'(AXL_ERR_SRCS); e++) begin
-      err_d[e].bank = AXL_BANK_IDX_W'(BankIdx);
+      err_d[e].bank = AXL_PBANK_IDX_W'(BankIdx);
     end
     err_valid_d[AXL_ERR_SRC_TAG]       = tag_ue_i || tag_ce_i;
     err_d[AXL_ERR_SRC_TAG].kind        = !tag_ue_i  ? AXL_ERR_TAG_CE

@@ -26,7 +26,7 @@ module axl_bank_tag_check
 #(
   parameter axl_cfg_t    Cfg  = AXL_CFG_GATEWAY,
   localparam int unsigned Ways = Cfg.num_ways,
-  localparam int unsigned TagW = axl_tag_bits(Cfg),
+  localparam int unsigned TagW = axl_tag_store_bits(Cfg),
   localparam int unsigned EntW = TagW + AXL_STATE_W,
   localparam int unsigned ChkW = axl_secded_check_w(EntW),
   localparam int unsigned CwW  = EntW + ChkW,
@@ -115,9 +115,6 @@ module axl_bank_tag_check
   output logic                        pf_again_o
 );
 
-  localparam int unsigned SetBits = axl_set_bits(Cfg);
-  localparam int unsigned BankBits = axl_bank_bits(Cfg);
-
   `AXL_ELAB_CHECK(g_chk_tag, TagW <= AXL_MAX_TAG_W, "axl_bank_tag_check: tag too wide")
   `AXL_ELAB_CHECK(g_chk_synd, ChkW <= AXL_SYND_W, "axl_bank_tag_check: syndrome too wide")
 
@@ -185,7 +182,7 @@ module axl_bank_tag_check
     assign alloc_off[w] = (w + int'(cfg_i.sp_alloc_off)) >= int'(Ways);
   end
 
-  assign req_tag = req_i.la[BankBits+SetBits+:TagW];
+  assign req_tag = TagW'(axl_tag_of(Cfg, req_i.la));
 
   always_comb begin : way_vectors
     for (int w = 0; w < int'(Ways); w++) begin

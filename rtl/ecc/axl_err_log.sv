@@ -48,11 +48,9 @@ module axl_err_log
   localparam int unsigned BankBits = axl_bank_bits(Cfg);
   localparam int unsigned SetBits = axl_set_bits(Cfg);
   localparam int unsigned WayBits = $clog2(Cfg.num_ways);
-  localparam logic [AXL_LA_W-1:0] BankMask = AXL_LA_W'((64'd1 << BankBits) - 1);
   localparam logic [AXL_LA_W-1:0] SetMask = AXL_LA_W'((64'd1 << SetBits) - 1);
   localparam logic [AXL_LA_W-1:0] WayMask = AXL_LA_W'((64'd1 << WayBits) - 1);
   localparam int unsigned WinBits = WayBits + SetBits + BankBits;
-  localparam logic [AXL_LA_W-1:0] WinMask = AXL_LA_W'((64'd1 << WinBits) - 1);
 
   `AXL_ELAB_CHECK(gen_chk_banks, (NumBanks >= 1) && (NumBanks <= AXL_MAX_BANKS),
                   "axl_err_log: bank count out of range")
@@ -90,6 +88,9 @@ module axl_err_log
   axl_err_evt_t              log_evt;     // pick_evt with a scratchpad word's window address
   logic                      pick_sp;     // pick_evt is a data error of an open scratchpad way
   logic [AXL_LA_W-1:0]       pick_sp_la;
+  logic [AXL_BANK_IDX_W-1:0] pick_lbank;  // logical bank of pick_evt
+  logic [AXL_LA_W-1:0]       win_mask;    // window offset bits with the banks in use
+  logic [AXL_LA_W-1:0]       lbank_mask;  // bank bits in use
 
   // Log state as seen by this cycle's events: empty after a clear.
   logic               base_valid;
@@ -116,8 +117,7 @@ module axl_err_log
     for (int b = 0; b < int'(NumBanks); b++) begin
       for (int s = 0; s < int'(AXL_ERR_SRCS); s++) begin
         evt_valid[b*AXL_ERR_SRCS+s] = err_valid_i[b][s];
-        evt[b*AXL_ERR_SRCS+s]       = err_i[b][s];
-        evt[b*AXL_ERR_SRCS+s].bank  = AXL_BANK_IDX_W'(b);
+        evt[b*AXL_ERR_SRCS+s]       = err_i[b][s];  // names its physical bank
       end
     end
     for (int e = 0; e < int'(NumEvt); e++) begin
@@ -162,16 +162,23 @@ module axl_err_log
   );
 
   assign pick_evt = ue_any ? evt[ue_idx] : evt[ce_idx];
+  // Logical bank of the picked event: its input index (events are in (bank, source) order).
+  assign pick_lbank = AXL_BANK_IDX_W'(32'(ue_any ? ue_idx : ce_idx) >> $clog2(AXL_ERR_SRCS));
 
   // The open scratchpad ways are the top sp_ways ways; the aperture base is aligned to the
-  // capacity, so the window line address is the base's upper bits with the mapping's fields.
+  // capacity in use, so the window line address is the base's upper bits with the mapping's
+  // fields: L = {(ways-1) - way, set, logical bank} with the bank bits in use (Bank sparing
+  // chapter, Degraded operation).
+  assign win_mask   = AXL_LA_W'((64'd1 << (WinBits - BankBits + int'(cfg_i.bank_bits))) - 1);
+  assign lbank_mask = AXL_LA_W'((64'd1 << int'(cfg_i.bank_bits)) - 1);
+
   always_comb begin : window_address
     pick_sp    = ((pick_evt.kind == AXL_ERR_DATA_CE) || (pick_evt.kind == AXL_ERR_DATA_UE))
               && ((int'(pick_evt.way) + int'(cfg_i.sp_ways)) >= int'(Cfg.num_ways));
-    pick_sp_la = (cfg_i.sp_base[AXL_OFFSET_W+:AXL_LA_W] & ~WinMask)
-               | ((AXL_LA_W'(~pick_evt.way) & WayMask) << (SetBits + BankBits))
-               | ((AXL_LA_W'(pick_evt.set) & SetMask) << BankBits)
-               | (AXL_LA_W'(pick_evt.bank) & BankMask);
+    pick_sp_la = (cfg_i.sp_base[AXL_OFFSET_W+:AXL_LA_W] & ~win_mask)
+               | ((AXL_LA_W'(~pick_evt.way) & WayMask) << (SetBits + int'(cfg_i.bank_bits)))
+               | ((AXL_LA_W'(pick_evt.set) & SetMask) << int'(cfg_i.bank_bits))
+               | (AXL_LA_W'(pick_lbank) & lbank_mask);
     log_evt    = pick_evt;
     if (pick_sp) begin
       log_evt.la = pick_sp_la;

@@ -24,6 +24,7 @@ module axl_maint_engine_walk
   input  logic                                           clk_i,
   input  logic                                           rst_ni,
   input  logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0] hash_mask_i,
+  input  logic [AXL_BANK_CNT_W-1:0]                      bank_bits_i,  // bank-index bits in use
   // command to walk
   input  logic                                           start_i,
   input  axl_mnt_cmd_t                                   cmd_i,
@@ -42,6 +43,9 @@ module axl_maint_engine_walk
   localparam int unsigned BankBits = axl_bank_bits(Cfg);
   localparam logic [AXL_BANK_IDX_W-1:0] BankMask = AXL_BANK_IDX_W'((1 << BankBits) - 1);
   localparam logic [TagW-1:0] TagMax = '1;
+  // Bank-index bits of the stored tag with a spare (at least one bit wide for the expressions of
+  // the branch that configurations without a spare do not use)
+  localparam int unsigned LowW = (BankBits > 0) ? BankBits : 1;
 
   `AXL_ELAB_CHECK(g_chk_cfg, axl_cfg_legal(Cfg), "axl_maint_engine_walk: illegal configuration")
   `AXL_ELAB_CHECK(g_chk_sets, axl_set_bits(Cfg) == SetW, "axl_maint_engine_walk: sets below 2")
@@ -103,6 +107,16 @@ module axl_maint_engine_walk
   logic [AXL_MAX_TAG_W-1:0]  line_tag;
   logic [NB-1:0]             free;       // register empty or taken this cycle
   logic [NB-1:0]             load;
+  // banks in use (bank sparing): logical banks 0 to 2^bank_bits_i - 1
+  logic [NB-1:0]             in_use;
+  logic [AXL_BANK_IDX_W-1:0] one_bank;   // SET_WAY: the command's bank within the banks in use
+
+  always_comb begin : banks_in_use
+    for (int b = 0; b < int'(NB); b++) begin
+      in_use[b] = (b < (1 << int'(bank_bits_i)));
+    end
+    one_bank = cmd_q.bank & AXL_BANK_IDX_W'((1 << int'(bank_bits_i)) - 1);
+  end
 
   assign first_la = cmd_q.start_pa[AXL_PA_W-1:AXL_OFFSET_W];
   assign last_la  = cmd_q.end_pa[AXL_PA_W-1:AXL_OFFSET_W];
@@ -115,6 +129,7 @@ module axl_maint_engine_walk
   ) u_hash_first (
     .la_i       (first_la),
     .hash_mask_i(hash_mask_i),
+    .bank_bits_i(bank_bits_i),
     .bank_o     (f_bank),
     .set_o      (f_set),
     .tag_o      (f_tag)
@@ -125,6 +140,7 @@ module axl_maint_engine_walk
   ) u_hash_last (
     .la_i       (last_la),
     .hash_mask_i(hash_mask_i),
+    .bank_bits_i(bank_bits_i),
     .bank_o     (l_bank),
     .set_o      (l_set),
     .tag_o      (l_tag)
@@ -135,6 +151,7 @@ module axl_maint_engine_walk
   ) u_hash_line (
     .la_i       (line_q),
     .hash_mask_i(hash_mask_i),
+    .bank_bits_i(bank_bits_i),
     .bank_o     (line_bank),
     .set_o      (line_set),
     .tag_o      (line_tag)
@@ -192,13 +209,28 @@ module axl_maint_engine_walk
       end
       AXL_MNT_SCOPE_RANGE: begin
         op.sel = AXL_MNT_BY_TAGS;
-        lo_p1  = (x < f_set_q) || ((x == f_set_q) && ((bb ^ f_h_q) < f_bb_q));
-        hi_m1  = (x > l_set_q) || ((x == l_set_q) && ((bb ^ l_h_q) > l_bb_q));
-        op.tag_lo = AXL_MAX_TAG_W'(lo_p1 ? f_tag_p1_q : f_tag_q);
-        op.tag_hi = AXL_MAX_TAG_W'(hi_m1 ? l_tag_m1_q : l_tag_q);
-        if ((lo_p1 && f_ovf_q) || (hi_m1 && l_unf_q)) begin
-          op.tag_lo = AXL_MAX_TAG_W'(TagMax);
-          op.tag_hi = '0;
+        if (Cfg.num_spare != 0) begin
+          // The stored tag is {tag, LA[b-1:0]} (Bank sparing chapter): the range of stored
+          // tags of set x is exact without the hash, in every bank and with any banks in use.
+          lo_p1     = (x < f_set_q);
+          hi_m1     = (x > l_set_q);
+          op.tag_lo = AXL_MAX_TAG_W'({(lo_p1 ? f_tag_p1_q : f_tag_q),
+                                      ((x == f_set_q) ? f_bb_q[LowW-1:0] : LowW'(0))});
+          op.tag_hi = AXL_MAX_TAG_W'({(hi_m1 ? l_tag_m1_q : l_tag_q),
+                                      ((x == l_set_q) ? l_bb_q[LowW-1:0] : ~LowW'(0))});
+          if ((lo_p1 && f_ovf_q) || (hi_m1 && l_unf_q)) begin
+            op.tag_lo = AXL_MAX_TAG_W'({TagMax, ~LowW'(0)});
+            op.tag_hi = '0;
+          end
+        end else begin
+          lo_p1  = (x < f_set_q) || ((x == f_set_q) && ((bb ^ f_h_q) < f_bb_q));
+          hi_m1  = (x > l_set_q) || ((x == l_set_q) && ((bb ^ l_h_q) > l_bb_q));
+          op.tag_lo = AXL_MAX_TAG_W'(lo_p1 ? f_tag_p1_q : f_tag_q);
+          op.tag_hi = AXL_MAX_TAG_W'(hi_m1 ? l_tag_m1_q : l_tag_q);
+          if ((lo_p1 && f_ovf_q) || (hi_m1 && l_unf_q)) begin
+            op.tag_lo = AXL_MAX_TAG_W'(TagMax);
+            op.tag_hi = '0;
+          end
         end
       end
       default: begin
@@ -237,12 +269,12 @@ module axl_maint_engine_walk
         unique case (cmd_q.scope)
           AXL_MNT_SCOPE_RANGE: begin
             state_d  = empty ? WALK_IDLE : (short_range ? WALK_LINES : WALK_SETS);
-            active_d = (empty || short_range) ? '0 : '1;
+            active_d = (empty || short_range) ? '0 : in_use;
           end
           AXL_MNT_SCOPE_SET_WAY: state_d = WALK_ONE;
           AXL_MNT_SCOPE_PART, AXL_MNT_SCOPE_ALL, AXL_MNT_SCOPE_TOP_WAYS: begin
             state_d  = WALK_SETS;
-            active_d = '1;
+            active_d = in_use;
           end
           default: state_d = WALK_IDLE;
         endcase
@@ -289,7 +321,7 @@ module axl_maint_engine_walk
       end
       WALK_ONE: begin
         for (int b = 0; b < int'(NB); b++) begin
-          if ((cmd_q.bank == AXL_BANK_IDX_W'(b)) && free[b]) begin
+          if ((one_bank == AXL_BANK_IDX_W'(b)) && free[b]) begin
             load[b]      = 1'b1;
             op_d[b]      = '0;
             op_d[b].kind = cmd_q.kind;
@@ -300,7 +332,7 @@ module axl_maint_engine_walk
             state_d      = WALK_IDLE;
           end
         end
-        if (int'(cmd_q.bank) >= int'(NB)) begin
+        if (int'(one_bank) >= int'(NB)) begin
           state_d = WALK_IDLE;  // no such bank: nothing to do
         end
       end

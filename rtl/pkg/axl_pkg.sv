@@ -103,6 +103,10 @@ package axl_pkg;
   localparam int unsigned AXL_MAX_SPARE = 1;  // spare banks over the shipped points
   localparam int unsigned AXL_MAX_PBANKS = 5;  // physical banks over the shipped points
   localparam int unsigned AXL_PBANK_IDX_W = 3;  // physical bank index
+  localparam int unsigned AXL_BANK_CNT_W = 3;  // bank-index width in use, 0 to AXL_BANK_IDX_W
+  // Core cycles from the internal core reset release to the fuse sample (fuse synchronizers
+  // settled)
+  localparam int unsigned AXL_FUSE_SAMPLE_CYC = 4;
 
   // Way power states (Way power gating chapter): ON (accessible), RET (contents kept, no
   // access), OFF (contents lost)
@@ -258,6 +262,38 @@ package axl_pkg;
     return AXL_LA_W - axl_bank_bits(c) - axl_set_bits(c);
   endfunction
 
+  // Stored tag of a bank: with a spare, the tag also keeps the bank-index bits LA[b-1:0], so that
+  // a line is rebuilt from its set and tag alone and degraded operation on fewer banks keeps the
+  // dropped bank bits (Bank sparing chapter, Degraded operation).
+  function automatic int unsigned axl_tag_store_bits(axl_cfg_t c);
+    return axl_tag_bits(c) + ((c.num_spare != 0) ? axl_bank_bits(c) : 0);
+  endfunction
+
+  // Stored tag of a line address: {LA[33:b+s], LA[b-1:0]} with a spare, LA[33:b+s] without
+  // (zero-extended to AXL_MAX_TAG_W).
+  function automatic logic [AXL_MAX_TAG_W-1:0] axl_tag_of(axl_cfg_t c, logic [AXL_LA_W-1:0] la);
+    logic [AXL_MAX_TAG_W-1:0] t;
+    t = AXL_MAX_TAG_W'(la >> (axl_bank_bits(c) + axl_set_bits(c)));
+    if (c.num_spare != 0) begin
+      t = (t << axl_bank_bits(c))
+        | AXL_MAX_TAG_W'(la & AXL_LA_W'((64'd1 << axl_bank_bits(c)) - 64'd1));
+    end
+    return t;
+  endfunction
+
+  // Line address of a stored tag and set in a configuration with a spare (no hash needed)
+  function automatic logic [AXL_LA_W-1:0] axl_la_of_tag(axl_cfg_t c,
+                                                       logic [AXL_MAX_TAG_W-1:0] tag,
+                                                       logic [AXL_SET_IDX_W-1:0] set);
+    logic [AXL_LA_W-1:0] hi;
+    logic [AXL_LA_W-1:0] lo;
+    logic [AXL_LA_W-1:0] st;
+    hi = AXL_LA_W'(tag >> axl_bank_bits(c)) << (axl_bank_bits(c) + axl_set_bits(c));
+    lo = AXL_LA_W'(tag) & AXL_LA_W'((64'd1 << axl_bank_bits(c)) - 64'd1);
+    st = (AXL_LA_W'(set) & AXL_LA_W'((64'd1 << axl_set_bits(c)) - 64'd1)) << axl_bank_bits(c);
+    return hi | st | lo;
+  endfunction
+
   function automatic longint unsigned axl_capacity(axl_cfg_t c);
     return longint'(c.num_banks) * c.sets_per_bank * c.num_ways * AXL_LINE_BYTES;
   endfunction
@@ -393,6 +429,7 @@ package axl_pkg;
     ok &= (c.num_spare <= AXL_MAX_SPARE) && ((c.num_spare == 0) || (c.num_banks >= 2));
     ok &= (axl_pbanks(c) <= AXL_MAX_PBANKS);
     ok &= (axl_tag_bits(c) <= AXL_MAX_TAG_W);  // tag field of the link structs
+    ok &= (axl_tag_store_bits(c) <= AXL_MAX_TAG_W);  // stored tag with the bank bits (spare)
     return ok;
   endfunction
 
@@ -759,7 +796,7 @@ package axl_pkg;
 
   typedef struct packed {
     axl_err_kind_e             kind;
-    logic [AXL_BANK_IDX_W-1:0] bank;
+    logic [AXL_PBANK_IDX_W-1:0] bank;  // physical bank (Bank sparing chapter)
     logic [AXL_SET_IDX_W-1:0]  set;
     logic [AXL_WAY_IDX_W-1:0]  way;
     logic [AXL_WORD_IDX_W-1:0] word;
@@ -845,8 +882,29 @@ package axl_pkg;
     logic [AXL_SCRUB_INT_W-1:0]                        scrub_interval; // 0: scrubber off
     logic [AXL_INJ_BITS_W-1:0]                         inj_tag_bits;  // 1 or 2: inject once
     logic [AXL_INJ_BITS_W-1:0]                         inj_data_bits;
-    logic [AXL_BANK_IDX_W-1:0]                         inj_bank;      // bank that injects
+    logic [AXL_PBANK_IDX_W-1:0]                        inj_bank;      // physical bank that
+                                                                      // injects
+    // Bank sparing (Bank sparing chapter): set by the top level from the bank map, static
+    // after the fuse sample
+    logic [AXL_BANK_CNT_W-1:0]                         bank_bits;     // bank-index bits in use
+    logic [AXL_MAX_BANKS-1:0]                          bank_use;      // logical banks in use
   } axl_reg_cfg_t;
+
+  // Bank map -> register block (bank sparing group), static after the fuse sample
+  typedef struct packed {
+    logic                                           sampled;     // fuses sampled since reset
+    logic                                           fuse_valid;  // fuse_valid_i at the sample
+    logic                                           spare_used;  // full capacity, a bank
+                                                                 // disabled
+    logic                                           degraded;    // fewer banks than configured
+    logic                                           no_bank;     // no good physical bank
+    logic [AXL_BANK_CNT_W-1:0]                      banks_used;  // 0, 1, 2 or 4
+    logic [AXL_BANK_CNT_W-1:0]                      good;        // good physical banks
+    logic [AXL_MAX_PBANKS-1:0]                      disabled;    // sampled disabled mask
+    logic [AXL_MAX_PBANKS-1:0]                      running;     // physical banks in use
+    logic [AXL_MAX_BANKS-1:0][AXL_PBANK_IDX_W-1:0]  pbank;       // physical bank of logical n
+    logic [AXL_MAX_BANKS-1:0]                       use_mask;    // logical banks in use
+  } axl_spare_status_t;
 
   // Units -> register block: status and event pulses (core domain)
   typedef struct packed {

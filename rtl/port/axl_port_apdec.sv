@@ -6,7 +6,9 @@
 //            L = o >> 6 gives bank L[b-1:0], set L[b+s-1:b] (equal to the line address bits,
 //            since the base is aligned) and way (ways-1) - (L >> (b+s)), without the hash.
 //            decerr_o: in the aperture but outside the window (with no open way: the whole
-//            aperture). scratch_o: in the window.
+//            aperture). scratch_o: in the window. With fewer banks in use (bank sparing,
+//            degraded operation) the capacity C is that of the banks in use and b is bank_bits_i
+//            (Bank sparing chapter); the bank array moves the set field into place.
 // Latency  : combinational.
 // Handshake: none; sp_base and sp_ways are quasi-static configuration.
 // -----------------------------------------------------------------------------------------------
@@ -21,6 +23,7 @@ module axl_port_apdec
   input  logic [AXL_PA_W-1:0]       addr_i,
   input  logic [AXL_PA_W-1:0]       sp_base_i,
   input  logic [AXL_WAY_CNT_W-1:0]  sp_ways_i,
+  input  logic [AXL_BANK_CNT_W-1:0] bank_bits_i,  // bank-index bits in use
   // decode
   output logic                      decerr_o,
   output logic                      scratch_o,
@@ -40,16 +43,21 @@ module axl_port_apdec
   logic               in_aperture;
   logic [WayBits-1:0] way_from_base;   // way slot of the window counted from the base
   logic [WayBits-1:0] way_from_top;    // (ways-1) - way_from_base
+  logic [AXL_PA_W-1:0] cap_mask;       // address bits above the capacity in use
+  logic [AXL_BANK_CNT_W-1:0] drop;     // bank bits not in use (0 at full capacity)
 
-  assign in_aperture   = (addr_i[AXL_PA_W-1:CapBits] == sp_base_i[AXL_PA_W-1:CapBits]);
-  assign way_from_base = addr_i[WayLsb+:WayBits];
+  assign drop          = AXL_BANK_CNT_W'(BankBits) - bank_bits_i;
+  assign cap_mask      = ~((AXL_PA_W'(1) << (CapBits - int'(drop))) - AXL_PA_W'(1));
+  assign in_aperture   = ((addr_i & cap_mask) == (sp_base_i & cap_mask));
+  assign way_from_base = WayBits'(addr_i >> (WayLsb - int'(drop)));
   assign scratch_o     = in_aperture && (AXL_WAY_CNT_W'(way_from_base) < sp_ways_i);
   assign decerr_o      = in_aperture && !scratch_o;
   assign way_from_top  = ~way_from_base;
   assign sp_way_o      = AXL_WAY_IDX_W'(way_from_top);
 
   if (BankBits > 0) begin : g_bank
-    assign sp_bank_o = AXL_BANK_IDX_W'(addr_i[AXL_OFFSET_W+:BankBits]);
+    assign sp_bank_o = AXL_BANK_IDX_W'(addr_i[AXL_OFFSET_W+:BankBits])
+                     & AXL_BANK_IDX_W'((1 << int'(bank_bits_i)) - 1);
   end else begin : g_one_bank
     assign sp_bank_o = '0;
   end
@@ -57,11 +65,6 @@ module axl_port_apdec
   // The low base bits are zero by alignment and are not compared; the byte offset and the set
   // bits of the address do not take part in the decode.
   logic unused_bits;
-  if (SetBits > 0) begin : g_unused_set
-    assign unused_bits = ^{sp_base_i[CapBits-1:0], addr_i[AXL_OFFSET_W-1:0],
-                           addr_i[AXL_OFFSET_W+BankBits+:SetBits]};
-  end else begin : g_unused_noset
-    assign unused_bits = ^{sp_base_i[CapBits-1:0], addr_i[AXL_OFFSET_W-1:0]};
-  end
+  assign unused_bits = ^{sp_base_i, addr_i};
 
 endmodule

@@ -41,6 +41,7 @@ module axl_regs
   // configuration and status of the units (core domain)
   output axl_reg_cfg_t     cfg_o,
   input  axl_unit_status_t status_i,
+  input  axl_spare_status_t spare_status_i,  // bank map (bank sparing group)
   input  axl_err_log_t     err_log_i,     // error log contents
   output logic             err_log_clear_o,
   // maintenance command queue (valid/ready) and scratchpad split request (pulse)
@@ -145,6 +146,23 @@ module axl_regs
     .dst_data_o (apb_rsp_data)
   );
 
+  // Bank sparing group (0x500 to 0x53F): read data from the bank map's status
+  logic                 spare_mapped;
+  logic [DataW-1:0]     spare_rdata;
+  logic [1:0]           spare_sp_shift;
+
+  axl_regs_spare #(
+    .Cfg(Cfg)
+  ) u_spare (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .word_i    (core_req_data[DataW+StrbW+$clog2(StrbW) +: AXL_APB_ADDR_W-$clog2(StrbW)]),
+    .status_i  (spare_status_i),
+    .mapped_o  (spare_mapped),
+    .rdata_o   (spare_rdata),
+    .sp_shift_o(spare_sp_shift)
+  );
+
   axl_regs_core #(
     .Cfg(Cfg)
   ) u_core (
@@ -162,6 +180,9 @@ module axl_regs
     .rsp_slverr_o   (core_rsp_slverr),
     .cfg_o          (cfg_o),
     .status_i       (status_i),
+    .spare_mapped_i (spare_mapped),
+    .spare_rdata_i  (spare_rdata),
+    .spare_sp_shift_i(spare_sp_shift),
     .err_log_i      (err_log_i),
     .err_log_clear_o(err_log_clear_o),
     .mnt_cmd_valid_o(mnt_cmd_valid_o),

@@ -46,6 +46,10 @@ module axl_regs_core
   // configuration and status of the units
   output axl_reg_cfg_t     cfg_o,
   input  axl_unit_status_t status_i,
+  // bank sparing group (axl_regs_spare): word mapped, read data, aperture shrink (log2)
+  input  logic                      spare_mapped_i,
+  input  logic [AXL_APB_DATA_W-1:0] spare_rdata_i,
+  input  logic [1:0]                spare_sp_shift_i,
   input  axl_err_log_t     err_log_i,
   output logic             err_log_clear_o,
   // maintenance command queue (valid/ready) and scratchpad split request (pulse)
@@ -90,7 +94,7 @@ module axl_regs_core
   localparam int unsigned ErrClearByte = 0;  // byte lane of ERR_CLEAR.CLEAR
   localparam int unsigned InjTagLsb = 0;  // ERR_INJ TAG_BITS [1:0]
   localparam int unsigned InjDataLsb = 2;  // ERR_INJ DATA_BITS [3:2]
-  localparam int unsigned InjBankLsb = 4;  // ERR_INJ BANK [5:4]
+  localparam int unsigned InjBankLsb = 4;  // ERR_INJ BANK [6:4], a physical bank
   localparam int unsigned InjBitsW = AXL_INJ_BITS_W;
   localparam int unsigned InjFieldsByte = 0;  // byte lane of every ERR_INJ field
 
@@ -128,8 +132,8 @@ module axl_regs_core
   logic [InjBitsW-1:0]                            inj_tag_d;
   logic [InjBitsW-1:0]                            inj_data_q;
   logic [InjBitsW-1:0]                            inj_data_d;
-  logic [AXL_BANK_IDX_W-1:0]                      inj_bank_q;
-  logic [AXL_BANK_IDX_W-1:0]                      inj_bank_d;
+  logic [AXL_PBANK_IDX_W-1:0]                     inj_bank_q;
+  logic [AXL_PBANK_IDX_W-1:0]                     inj_bank_d;
   logic                                           rsp_valid_q;
   logic                                           rsp_valid_d;
   logic [DataW-1:0]                               rsp_rdata_q;
@@ -225,6 +229,8 @@ module axl_regs_core
       slverr = 1'b1;
     end else if (req_write_i && (sel == AXL_REG_BW) && bw_refuse) begin
       slverr = 1'b1;
+    end else if ((sel == AXL_REG_SPARE) && !spare_mapped_i) begin
+      slverr = 1'b1;
     end
     // a further register group in its own module adds its refusal here
   end
@@ -254,11 +260,12 @@ module axl_regs_core
       AXL_REG_MNT:        rdata = mnt_rdata;
       AXL_REG_LPF:        rdata = lpf_rdata;
       AXL_REG_BW:         rdata = bw_rdata;
+      AXL_REG_SPARE:      rdata = spare_rdata_i;
       // a further register group in its own module adds its read data here
       AXL_REG_ERR_INJ: begin
         rdata[InjTagLsb +: InjBitsW]        = inj_tag_q;
         rdata[InjDataLsb +: InjBitsW]       = inj_data_q;
-        rdata[InjBankLsb +: AXL_BANK_IDX_W] = inj_bank_q;
+        rdata[InjBankLsb +: AXL_PBANK_IDX_W] = inj_bank_q;
       end
       default:        rdata = '0;  // write-only, unmapped
     endcase
@@ -273,6 +280,11 @@ module axl_regs_core
   endfunction
 
   logic [DataW-1:0] merged;  // the selected register's read value with the write applied
+  // Scratchpad aperture alignment to the capacity in use: with fewer banks in use (bank
+  // sparing, degraded operation) the capacity, and so the alignment, shrinks by spare_sp_shift_i.
+  logic [DataW-1:0] sp_align;  // SP_BASE_LO bits kept (the capacity is below 4 GiB)
+
+  assign sp_align = ~((DataW'(1) << (CapBits - int'(spare_sp_shift_i))) - DataW'(1));
 
   assign merged = merge(rdata, req_wdata_i, wmask);
 
@@ -292,7 +304,7 @@ module axl_regs_core
         AXL_REG_HASH1:     hash_mask_q[1] <= merged;
         AXL_REG_QOS:       qos_weight_q   <= merged[AXL_MAX_PORTS*AXL_QOS_WEIGHT_W-1:0];
         AXL_REG_AGING:     aging_limit_q  <= merged[AXL_AGING_W-1:0];
-        AXL_REG_SP_LO:     sp_base_q[DataW-1:0] <= merged & SpAlignMask[DataW-1:0];
+        AXL_REG_SP_LO:     sp_base_q[DataW-1:0] <= merged & sp_align[DataW-1:0];
         AXL_REG_SP_HI:     sp_base_q[AXL_PA_W-1:DataW] <= merged[AXL_PA_W-DataW-1:0];
         AXL_REG_PART_MASK: part_mask_q[part_idx] <= merged[NumWays-1:0];
         AXL_REG_SCRUB:     scrub_int_q    <= merged[AXL_SCRUB_INT_W-1:0];
@@ -320,12 +332,12 @@ module axl_regs_core
     if (inj_wr) begin
       inj_tag_d  = merged[InjTagLsb +: InjBitsW];
       inj_data_d = merged[InjDataLsb +: InjBitsW];
-      inj_bank_d = merged[InjBankLsb +: AXL_BANK_IDX_W];
+      inj_bank_d = merged[InjBankLsb +: AXL_PBANK_IDX_W];
     end else begin
-      if (inj_tag_done[inj_bank_q]) begin
+      if (inj_tag_done != '0) begin
         inj_tag_d = '0;
       end
-      if (inj_data_done[inj_bank_q]) begin
+      if (inj_data_done != '0) begin
         inj_data_d = '0;
       end
     end

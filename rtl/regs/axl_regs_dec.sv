@@ -121,6 +121,9 @@ module axl_regs_dec
   localparam logic [WordW-1:0] OffBwRwLast = WordW'(12'h3BC >> ByteOffW);  // settings, counters
   localparam logic [WordW-1:0] OffBwLinesFirst = WordW'(12'h3C0 >> ByteOffW);
   localparam logic [WordW-1:0] OffBwLinesLast = WordW'(12'h3DC >> ByteOffW);
+  // Bank sparing group 0x500 to 0x53F (axl_regs_spare decides which of its words exist)
+  localparam logic [WordW-1:0] OffSpareFirst = WordW'(12'h500 >> ByteOffW);
+  localparam logic [WordW-1:0] OffSpareLast = WordW'(12'h53C >> ByteOffW);
   localparam int unsigned PartCntIdxW = $clog2(2 * AXL_MAX_PARTS);  // word bits of that range
 
   // Field positions of the read-only registers
@@ -203,6 +206,10 @@ module axl_regs_dec
     end else if (in_bw_rw || in_bw_ro) begin
       sel = AXL_REG_BW;
       acc = in_bw_rw ? AXL_ACC_RW : AXL_ACC_RO;
+    end else if ((word >= OffSpareFirst) && (word <= OffSpareLast)) begin
+      // Read-only; the words the group does not have are refused by the register storage.
+      sel = AXL_REG_SPARE;
+      acc = AXL_ACC_RO;
       // A further register group in its own module takes its branch here, on its word range.
     end else begin
       unique case (word)
@@ -309,7 +316,7 @@ module axl_regs_dec
         ro_data[ErrStKind +: ErrKindW]  = err_log_i.first.kind;
       end
       OffErrLoc: begin
-        ro_data[AXL_BANK_IDX_W-1:0]          = err_log_i.first.bank;
+        ro_data[AXL_PBANK_IDX_W-1:0]         = err_log_i.first.bank;  // physical bank
         ro_data[ErrLocSet +: AXL_SET_IDX_W]  = err_log_i.first.set;
         ro_data[ErrLocWay +: AXL_WAY_IDX_W]  = err_log_i.first.way;
         ro_data[ErrLocWord +: AXL_WORD_IDX_W] = err_log_i.first.word;

@@ -176,6 +176,10 @@ module axl_l2c
   axl_reg_cfg_t     regs_cfg;  // as the register block drives it
   axl_reg_cfg_t     reg_cfg;   // as every unit reads it
   axl_unit_status_t unit_status;
+  // bank map (bank array) -> configuration record and register block (Bank sparing chapter)
+  logic [AXL_BANK_CNT_W-1:0] map_bank_bits;
+  logic [NB-1:0]             map_bank_use;
+  axl_spare_status_t         spare_status;
   axl_err_log_t     err_log;
   logic             err_log_clear;
 
@@ -425,6 +429,13 @@ module axl_l2c
   ) u_banks (
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
+    .test_en_i      (test_en_i),
+    // fuses and the bank map
+    .fuse_bank_dis_i(fuse_bank_dis_i),
+    .fuse_valid_i   (fuse_valid_i),
+    .bank_bits_o    (map_bank_bits),
+    .bank_use_o     (map_bank_use),
+    .spare_status_o (spare_status),
     .cfg_i          (reg_cfg),
     .init_done_o    (bank_init_done),
     .valid_any_o    (bank_valid_any),
@@ -616,6 +627,9 @@ module axl_l2c
     reg_cfg              = regs_cfg;
     reg_cfg.sp_ways      = sp_ways;
     reg_cfg.sp_alloc_off = sp_alloc_off;
+    // Banks in use, from the bank map (static after the fuse sample)
+    reg_cfg.bank_bits    = map_bank_bits;
+    reg_cfg.bank_use     = AXL_MAX_BANKS'(map_bank_use);
   end
 
   axl_part_ctrl #(
@@ -808,6 +822,7 @@ module axl_l2c
     // configuration, status and error log
     .cfg_o          (regs_cfg),
     .status_i       (unit_status),
+    .spare_status_i (spare_status),
     .err_log_i      (err_log),
     .err_log_clear_o(err_log_clear),
     // maintenance command queue and scratchpad split request
@@ -840,13 +855,13 @@ module axl_l2c
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Way power and bank fuses: interface fixed, units not yet connected
+  // Way power: interface fixed, units not yet connected
   // ---------------------------------------------------------------------------------------------
   assign pwr_ret_req_o = '0;
   assign pwr_off_req_o = '0;
   // verilator lint_off UNUSEDSIGNAL
-  logic fuse_unused;
-  assign fuse_unused = ^{pwr_ret_ack_i, pwr_off_ack_i, fuse_valid_i, fuse_bank_dis_i};
+  logic pwr_unused;
+  assign pwr_unused = ^{pwr_ret_ack_i, pwr_off_ack_i};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------------------------
