@@ -207,9 +207,9 @@ MAINT_STATUS (0x078)
 ERR_INJ (0x080)
   Error injection, for test. [1:0] TAG_BITS: bits to flip (1 or 2; 0 and 3 none) in the
   codeword of the next tag entry that bank BANK writes; [3:2] DATA_BITS: bits to flip (1 or 2)
-  in the codeword of the next data word that bank BANK writes; [6:4] BANK, a physical bank
-  (Bank sparing chapter; with no bank disabled it equals the logical bank; a value that names
-  no running bank injects nothing). TAG_BITS and
+  in the codeword of the next data word that bank BANK writes; [5:4] BANK, a logical bank (the
+  physical bank that serves it injects, Bank sparing chapter; a bank not in use injects
+  nothing and the fields stay armed). TAG_BITS and
   DATA_BITS read back their value while armed and each returns to 0 when bank BANK reports that
   injection done (bank outputs ``inj_tag_done_o`` / ``inj_data_done_o``,
   ``axl_unit_status_t.evt_inj_*_done``); BANK keeps its value. All fields are in byte 0: a write

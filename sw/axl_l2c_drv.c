@@ -386,3 +386,21 @@ void axl_l2c_lpf_read_counts(const axl_l2c_t *dev, uint32_t ctx, axl_l2c_lpf_cou
   cnt->issued = axl_l2c_read_count(dev, AXL_REG_LPF_ISSUE_COUNT(ctx), clear);
   cnt->dropped = axl_l2c_read_count(dev, AXL_REG_LPF_DROP_COUNT(ctx), clear);
 }
+
+int axl_l2c_spare_info(const axl_l2c_t *dev, axl_l2c_spare_t *info)
+{
+  uint32_t st = axl_l2c_read(dev, AXL_REG_SPARE_STATUS);
+  uint32_t map = axl_l2c_read(dev, AXL_REG_SPARE_MAP);
+  uint32_t n;
+
+  info->sampled = (st & AXL_SPARE_ST_SAMPLED) != 0u;
+  info->banks_used = AXL_SPARE_ST_BANKS_USED(st);
+  info->spare_used = (st & AXL_SPARE_ST_SPARE_USED) != 0u;
+  info->degraded = (st & AXL_SPARE_ST_DEGRADED) != 0u;
+  info->disabled = AXL_SPARE_ST_DISABLED(st);
+  for (n = 0u; n < 4u; n++) {
+    info->pbank[n] = AXL_SPARE_MAP_VALID(map, n) ? AXL_SPARE_MAP_PBANK(map, n) : 0u;
+  }
+  info->capacity = axl_l2c_read(dev, AXL_REG_SPARE_CAPACITY);
+  return info->sampled ? 0 : -1;
+}

@@ -164,6 +164,20 @@ uint32_t axl_l2c_lpf_status(const axl_l2c_t *dev, uint32_t ctx);
 void     axl_l2c_lpf_read_counts(const axl_l2c_t *dev, uint32_t ctx, axl_l2c_lpf_count_t *cnt,
                                  int clear);
 
+/* Bank sparing: the outcome of the fuse sample (Bank sparing chapter) */
+typedef struct {
+  uint32_t sampled;      /* the fields below are valid */
+  uint32_t banks_used;   /* logical banks in use: 0, 1, 2 or 4 */
+  uint32_t spare_used;   /* full capacity with a disabled bank replaced by the spare */
+  uint32_t degraded;     /* fewer banks in use than configured */
+  uint32_t disabled;     /* disabled-bank mask as sampled, bit p: physical bank p */
+  uint32_t pbank[4];     /* physical bank of each logical bank in use */
+  uint32_t capacity;     /* capacity in use, bytes: size the scratchpad aperture with it */
+} axl_l2c_spare_t;
+
+/* Read the bank sparing group; returns 0, or -1 while the fuses are not yet sampled. */
+int      axl_l2c_spare_info(const axl_l2c_t *dev, axl_l2c_spare_t *info);
+
 /* Interrupts: AXL_IRQ_ERR, AXL_IRQ_MAINT, AXL_IRQ_LPF_DONE, AXL_IRQ_LPF_ERR */
 void     axl_l2c_irq_enable(const axl_l2c_t *dev, uint32_t mask);
 uint32_t axl_l2c_irq_status(const axl_l2c_t *dev);

@@ -124,7 +124,7 @@
 #define AXL_ERR_KIND_WB         4u
 #define AXL_ERR_KIND_FILL       5u
 #define AXL_ERR_KIND_LOST_DIRTY 6u  /* uncorrectable tag of a dirty way: data lost */
-#define AXL_ERR_LOC_BANK(v)     ((v) & 0x3u)
+#define AXL_ERR_LOC_BANK(v)     ((v) & 0x7u)   /* physical bank */
 #define AXL_ERR_LOC_SET(v)      (((v) >> 8) & 0xFFu)
 #define AXL_ERR_LOC_WAY(v)      (((v) >> 16) & 0xFu)
 #define AXL_ERR_LOC_WORD(v)     (((v) >> 24) & 0x7u)
@@ -137,7 +137,7 @@
  * has injected; BANK keeps its value. */
 #define AXL_ERR_INJ_TAG_BITS(n)  (((uint32_t)(n) & 0x3u) << 0)
 #define AXL_ERR_INJ_DATA_BITS(n) (((uint32_t)(n) & 0x3u) << 2)
-#define AXL_ERR_INJ_BANK(b)      (((uint32_t)(b) & 0x3u) << 4)
+#define AXL_ERR_INJ_BANK(b)      (((uint32_t)(b) & 0x3u) << 4)  /* logical bank */
 
 /* ---- interrupts ---- */
 #define AXL_REG_IRQ_STATUS      0x120u  /* read only */
@@ -230,6 +230,26 @@
 #define AXL_REG_BW_THROTTLED(i) (0x380u + 4u * (uint32_t)(i))  /* any write clears */
 #define AXL_REG_BW_CHARGED(i)   (0x3A0u + 4u * (uint32_t)(i))  /* any write clears */
 #define AXL_REG_BW_WIN_LINES(i) (0x3C0u + 4u * (uint32_t)(i))  /* read only */
+
+/* ---- bank sparing (read only, static after the fuse sample of each core reset) ---- */
+#define AXL_REG_SPARE_CONFIG    0x500u
+#define AXL_SPARE_CONFIG_PBANKS(v)  ((v) & 0x7u)          /* physical banks */
+#define AXL_SPARE_CONFIG_SPARES(v)  (((v) >> 4) & 0x7u)   /* spare banks */
+#define AXL_SPARE_CONFIG_BANKS(v)   (((v) >> 8) & 0x7u)   /* configured logical banks */
+#define AXL_REG_SPARE_STATUS    0x504u
+#define AXL_SPARE_ST_SAMPLED    0x1u   /* fuses sampled: the group is valid */
+#define AXL_SPARE_ST_FUSE_VALID 0x2u   /* fuse_valid_i was 1 at the sample */
+#define AXL_SPARE_ST_SPARE_USED 0x4u   /* full capacity with a disabled bank */
+#define AXL_SPARE_ST_DEGRADED   0x8u   /* fewer banks in use than configured */
+#define AXL_SPARE_ST_NO_BANK    0x10u  /* no good bank: the cache stays in initialization */
+#define AXL_SPARE_ST_BANKS_USED(v)  (((v) >> 8) & 0x7u)   /* 0, 1, 2 or 4 */
+#define AXL_SPARE_ST_GOOD(v)        (((v) >> 12) & 0x7u)  /* good physical banks */
+#define AXL_SPARE_ST_DISABLED(v)    (((v) >> 16) & 0x1Fu) /* sampled disabled mask */
+#define AXL_SPARE_ST_RUNNING(v)     (((v) >> 24) & 0x1Fu) /* physical banks in use */
+#define AXL_REG_SPARE_MAP       0x508u
+#define AXL_SPARE_MAP_PBANK(v, n)   (((v) >> (4u * (n))) & 0x7u)  /* physical bank of n */
+#define AXL_SPARE_MAP_VALID(v, n)   (((v) >> (4u * (n) + 3u)) & 0x1u)  /* n in use */
+#define AXL_REG_SPARE_CAPACITY  0x50Cu  /* capacity in use, bytes */
 
 /* ---- reset values ---- */
 #define AXL_RST_CTRL            0x00000001u

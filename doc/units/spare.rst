@@ -198,15 +198,16 @@ With ``U`` < ``B`` the cache runs on ``U`` banks of the configured geometry (set
 ways unchanged); its capacity is ``U * sets * ways * 64`` bytes (Gateway: 512 KiB on two banks,
 256 KiB on one; Midpoint 64 KiB on one).
 
-Configuration fields. The top level overrides two fields of the configuration record that every
-unit reads (``axl_reg_cfg_t``, like the scratchpad split fields): ``bank_bits`` =
-``u`` (``AXL_BANK_CNT_W`` = 3 bits: 0, 1 or 2) and ``bank_use`` (``AXL_MAX_BANKS`` bits, bit ``n``:
-logical bank ``n`` in use). Both are static after the map is registered, before any request is
-accepted; on Controller they are the constants ``b`` and ``1``.
+Configuration field. The top level overrides one field of the configuration record that every
+unit reads (``axl_reg_cfg_t``, like the scratchpad split fields): ``bank_drop`` = ``b - u``
+(``AXL_BANK_DROP_W`` = 2 bits), the bank-index bits not in use; the banks in use are the logical
+banks 0 to ``(B >> bank_drop) - 1``. It is 0 at full capacity (and after reset, before the map is
+registered, when no request can be accepted yet), static after the map is registered; on a
+configuration without a spare it is the constant 0.
 
 Hash. The bank of a line address is computed as in the Architecture chapter (Address map) with
 ``b`` bank bits, and then only its low ``u`` bits are kept (``axl_bank_hash``, input
-``bank_bits_i``): bank = ``(LA[b-1:0] XOR h)[u-1:0]``, where bit ``i`` of ``h`` is the parity of
+``bank_drop_i``): bank = ``(LA[b-1:0] XOR h)[u-1:0]``, where bit ``i`` of ``h`` is the parity of
 ``HASH_MASK[i] AND LA[b+31:b]``. The hash masks of bank-index bits ``u`` and above have no
 effect. The set is ``LA[b+s-1:b]`` in every mode (the set field does not move), so the lines of
 two to four full-capacity banks share the sets of one bank in use. Every requester computes its
@@ -223,7 +224,7 @@ every mode: with ``U`` = ``B`` the extra bits are a function of the others and c
 storage. Without a spare (Controller, ``b`` = 0) the tag is ``LA[33:b+s]`` as before.
 
 Maintenance. Every scope keeps its semantics (Maintenance engine chapter) on the banks in use:
-the walk loads operations only into the per-bank registers of banks in use (``bank_use``), and a
+the walk loads operations only into the per-bank registers of banks in use (``bank_drop``), and a
 command completes when those are done. A range walk by tags gives each set the exact range of
 stored tags ``[{F.tag, F.low}, {L.tag, L.low}]``, widened at a set after F's set to
 ``{F.tag, 0}`` and before it to ``{F.tag + 1, 0}`` (and likewise at L's end), where ``low`` is
@@ -232,7 +233,7 @@ logical bank BANK; bits of BANK at or above ``u`` are ignored by the command (ba
 U``). The scratchpad split's walk by way (partition control) and the whole-cache scopes cover the
 banks in use only.
 
-Scrubber. A patrol step sends its set and way to the banks in use only (``bank_use``); a pass
+Scrubber. A patrol step sends its set and way to the banks in use only (``bank_drop``); a pass
 is still ``ways x sets`` steps.
 
 Scratchpad window and partitions. The aperture and window follow the capacity in use, ``C`` =
@@ -252,9 +253,13 @@ A bank's error events carry its **physical** index in ``axl_err_evt_t.bank``
 (``AXL_PBANK_IDX_W`` = 3 bits): each physical bank is built with ``BankIdx`` = ``p``. ERR_LOC
 reports it in bits [2:0]. The error log takes its events as before, per logical bank; among events
 of one cycle the lowest logical bank wins, which is the lowest physical bank since the map is
-monotonic. Error injection (ERR_INJ.BANK, bits [6:4]) names the physical bank too, so that a test
-injects into the bank the log then names; with no bank disabled physical and logical indices are
-equal. An idle bank reports nothing.
+monotonic. The line address of a scratchpad word's data error is rebuilt from the event's logical
+bank (its input index), set and way with the mapping of the banks in use. Error injection
+(ERR_INJ.BANK, bits [5:4]) names a logical bank: the bank array passes the armed fields only to
+the physical bank that serves it (every other bank sees them as 0), so an injection into logical
+bank ``n`` is logged with physical bank ``p(n)``; its done pulse returns on logical bank ``n``. A
+bank not in use injects nothing and the fields stay armed. With no bank disabled physical and
+logical indices are equal. An idle bank reports nothing.
 
 Status
 ------
@@ -278,7 +283,7 @@ multiplexer of at most ``B`` inputs (toward a physical bank) or ``P`` inputs (to
 bank, or a manager slot) whose select comes from flops, placed in the wires between the units and
 the banks; no register is added or moved. It adds one AND-OR level (two cell levels at five
 inputs) to those wire paths, in the same cycle as before. The hash gains a select of the bank
-bits (by ``bank_bits``) after its parity trees, the scratchpad decode a select of its shifts;
+bits (by ``bank_drop``) after its parity trees, the scratchpad decode a select of its shifts;
 both select inputs are static registers. In a configuration without a spare the map, the
 sampler and the clock gates are not elaborated and the links are wired straight through
 (``gen_direct`` in ``axl_l2c_banks``).
@@ -291,7 +296,7 @@ In ``axl_l2c_banks`` (configurations with a spare):
 * after the map is registered, no input valid reaches an idle physical bank: no request
   (``req_valid``), write data, prefetch, maintenance operation, scrub step, fill beat or
   write-back response;
-* the map is static: ``sel``, ``msel``, ``run``, ``bank_bits`` and ``bank_use`` do not change once
+* the map is static: ``sel``, ``msel``, ``run`` and ``bank_drop`` do not change once
   registered;
 * each logical bank in use has exactly one physical bank (``sel[*][n]`` one-hot for ``n < U``,
   zero for ``n >= U``), each physical bank serves at most one logical bank, and that bank is good
@@ -314,5 +319,5 @@ Software
 --------
 
 ``sw/axl_l2c_regs.h`` defines the offsets and fields; ``axl_l2c_spare_info()`` of the driver reads
-the group into a record (banks in use, map, spare in use, degraded, capacity), and the driver's
-scratchpad helpers take the capacity from it.
+the group into a record (banks in use, map, spare in use, degraded, disabled mask, capacity);
+software sizes and aligns the scratchpad aperture (SP_BASE) to its capacity.

@@ -586,7 +586,7 @@ module axl_bank
     .da_rcode_o     (da_rcode),
     .s3_tagw_o      (s3_tagw),
     .s3_tset_o      (s3_tset),
-    .inj_sel_i      (cfg_q.inj_bank == AXL_PBANK_IDX_W'(BankIdx)),
+    .inj_sel_i      (cfg_q.inj_bank == AXL_BANK_IDX_W'(BankIdx)),
     .inj_tag_bits_i (cfg_q.inj_tag_bits),
     .inj_data_bits_i(cfg_q.inj_data_bits),
     .inj_tag_done_o (inj_tag_done_o),

@@ -91,6 +91,7 @@ module axl_err_log
   logic [AXL_BANK_IDX_W-1:0] pick_lbank;  // logical bank of pick_evt
   logic [AXL_LA_W-1:0]       win_mask;    // window offset bits with the banks in use
   logic [AXL_LA_W-1:0]       lbank_mask;  // bank bits in use
+  int unsigned               bits_used;   // bank-index bits in use (constant after the sample)
 
   // Log state as seen by this cycle's events: empty after a clear.
   logic               base_valid;
@@ -169,15 +170,16 @@ module axl_err_log
   // capacity in use, so the window line address is the base's upper bits with the mapping's
   // fields: L = {(ways-1) - way, set, logical bank} with the bank bits in use (Bank sparing
   // chapter, Degraded operation).
-  assign win_mask   = AXL_LA_W'((64'd1 << (WinBits - BankBits + int'(cfg_i.bank_bits))) - 1);
-  assign lbank_mask = AXL_LA_W'((64'd1 << int'(cfg_i.bank_bits)) - 1);
+  assign bits_used  = BankBits - int'(cfg_i.bank_drop);
+  assign win_mask   = AXL_LA_W'((64'd1 << (WinBits - int'(cfg_i.bank_drop))) - 1);
+  assign lbank_mask = AXL_LA_W'((64'd1 << bits_used) - 1);
 
   always_comb begin : window_address
     pick_sp    = ((pick_evt.kind == AXL_ERR_DATA_CE) || (pick_evt.kind == AXL_ERR_DATA_UE))
               && ((int'(pick_evt.way) + int'(cfg_i.sp_ways)) >= int'(Cfg.num_ways));
     pick_sp_la = (cfg_i.sp_base[AXL_OFFSET_W+:AXL_LA_W] & ~win_mask)
-               | ((AXL_LA_W'(~pick_evt.way) & WayMask) << (SetBits + int'(cfg_i.bank_bits)))
-               | ((AXL_LA_W'(pick_evt.set) & SetMask) << int'(cfg_i.bank_bits))
+               | ((AXL_LA_W'(~pick_evt.way) & WayMask) << (SetBits + bits_used))
+               | ((AXL_LA_W'(pick_evt.set) & SetMask) << bits_used)
                | (AXL_LA_W'(pick_lbank) & lbank_mask);
     log_evt    = pick_evt;
     if (pick_sp) begin

@@ -69,12 +69,21 @@ module axl_scrubber
   // wait_q counts from 0 in the cycle after the acceptance: the step starts I cycles later.
   assign issue     = on && (pend_q == '0) && (wait_q >= cfg_i.scrub_interval - IntW'(1));
 
+  // Banks in use: logical banks 0 to (banks >> bank_drop) - 1 (Bank sparing chapter).
+  logic [NumBanks-1:0] in_use;
+
+  always_comb begin : banks_in_use
+    for (int b = 0; b < int'(NumBanks); b++) begin
+      in_use[b] = (b < (int'(NumBanks) >> int'(cfg_i.bank_drop)));
+    end
+  end
+
   // Step offer: every bank in use at once (bank sparing: only those, Bank sparing chapter),
   // each cleared by its own acceptance.
   always_comb begin : pend_next
     pend_d = pend_q & ~accept;
     if (issue) begin
-      pend_d = cfg_i.bank_use[NumBanks-1:0];
+      pend_d = in_use;
     end
   end
 
@@ -138,7 +147,7 @@ module axl_scrubber
                         cfg_i.part_way_mask, cfg_i.sp_base, cfg_i.sp_ways, cfg_i.sp_alloc_off,
                         cfg_i.pf_mshr_reserve, cfg_i.pf_enable, cfg_i.inj_tag_bits,
                         cfg_i.inj_data_bits, cfg_i.inj_bank, cfg_i.pf_boundary,
-                        cfg_i.bank_bits, cfg_i.bank_use};
+                        cfg_i.bank_drop};
 
   `AXL_ASSERT(a_hold, ((scrub_valid_o & ~scrub_ready_i) != '0) |=> $stable(set_q) && $stable(way_q)
                       && ((scrub_valid_o & $past(scrub_valid_o & ~scrub_ready_i)) == $past

@@ -119,7 +119,7 @@ module axl_maint_engine
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .hash_mask_i(cfg_i.hash_mask),
-    .bank_bits_i(cfg_i.bank_bits),
+    .bank_drop_i(cfg_i.bank_drop),
     .start_i    (start),
     .cmd_i      (start_cmd),
     .done_o     (walk_done),

@@ -24,7 +24,7 @@ module axl_maint_engine_walk
   input  logic                                           clk_i,
   input  logic                                           rst_ni,
   input  logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0] hash_mask_i,
-  input  logic [AXL_BANK_CNT_W-1:0]                      bank_bits_i,  // bank-index bits in use
+  input  logic [AXL_BANK_DROP_W-1:0]                     bank_drop_i,  // bank bits not in use
   // command to walk
   input  logic                                           start_i,
   input  axl_mnt_cmd_t                                   cmd_i,
@@ -107,15 +107,15 @@ module axl_maint_engine_walk
   logic [AXL_MAX_TAG_W-1:0]  line_tag;
   logic [NB-1:0]             free;       // register empty or taken this cycle
   logic [NB-1:0]             load;
-  // banks in use (bank sparing): logical banks 0 to 2^bank_bits_i - 1
+  // banks in use (bank sparing): logical banks 0 to (NB >> bank_drop_i) - 1
   logic [NB-1:0]             in_use;
   logic [AXL_BANK_IDX_W-1:0] one_bank;   // SET_WAY: the command's bank within the banks in use
 
   always_comb begin : banks_in_use
     for (int b = 0; b < int'(NB); b++) begin
-      in_use[b] = (b < (1 << int'(bank_bits_i)));
+      in_use[b] = (b < (int'(NB) >> int'(bank_drop_i)));
     end
-    one_bank = cmd_q.bank & AXL_BANK_IDX_W'((1 << int'(bank_bits_i)) - 1);
+    one_bank = cmd_q.bank & AXL_BANK_IDX_W'((int'(NB) >> int'(bank_drop_i)) - 1);
   end
 
   assign first_la = cmd_q.start_pa[AXL_PA_W-1:AXL_OFFSET_W];
@@ -129,7 +129,7 @@ module axl_maint_engine_walk
   ) u_hash_first (
     .la_i       (first_la),
     .hash_mask_i(hash_mask_i),
-    .bank_bits_i(bank_bits_i),
+    .bank_drop_i(bank_drop_i),
     .bank_o     (f_bank),
     .set_o      (f_set),
     .tag_o      (f_tag)
@@ -140,7 +140,7 @@ module axl_maint_engine_walk
   ) u_hash_last (
     .la_i       (last_la),
     .hash_mask_i(hash_mask_i),
-    .bank_bits_i(bank_bits_i),
+    .bank_drop_i(bank_drop_i),
     .bank_o     (l_bank),
     .set_o      (l_set),
     .tag_o      (l_tag)
@@ -151,7 +151,7 @@ module axl_maint_engine_walk
   ) u_hash_line (
     .la_i       (line_q),
     .hash_mask_i(hash_mask_i),
-    .bank_bits_i(bank_bits_i),
+    .bank_drop_i(bank_drop_i),
     .bank_o     (line_bank),
     .set_o      (line_set),
     .tag_o      (line_tag)

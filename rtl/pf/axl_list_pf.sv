@@ -142,7 +142,7 @@ module axl_list_pf
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .hash_mask_i(cfg_i.hash_mask),
-    .bank_bits_i(cfg_i.bank_bits),
+    .bank_drop_i(cfg_i.bank_drop),
     // sources
     .src_valid_i(src_valid),
     .src_la_i   (src_la),
@@ -161,7 +161,7 @@ module axl_list_pf
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .hash_mask_i      (cfg_i.hash_mask),
-    .bank_bits_i      (cfg_i.bank_bits),
+    .bank_drop_i      (cfg_i.bank_drop),
     // contexts
     .ctx_part_i       (ctx_part),
     .rd_valid_i       (ctx_rd_valid),

@@ -27,7 +27,7 @@ module axl_list_pf_issue
   input  logic                                          clk_i,
   input  logic                                          rst_ni,
   input  logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0] hash_mask_i,
-  input  logic [AXL_BANK_CNT_W-1:0]                      bank_bits_i,  // bank-index bits in use
+  input  logic [AXL_BANK_DROP_W-1:0]                     bank_drop_i,  // bank bits not in use
   // sources: 2c the window of context c, 2c+1 its reader's list-line prefetch
   input  logic        [NumSrc-1:0]                      src_valid_i,
   input  logic        [NumSrc-1:0][AXL_LA_W-1:0]        src_la_i,
@@ -68,7 +68,7 @@ module axl_list_pf_issue
     ) u_hash (
       .la_i       (src_la_i[s]),
       .hash_mask_i(hash_mask_i),
-      .bank_bits_i(bank_bits_i),
+      .bank_drop_i(bank_drop_i),
       .bank_o     (src_bank[s]),
       .set_o      (unused_set),
       .tag_o      (unused_tag)

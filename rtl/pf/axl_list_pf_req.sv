@@ -29,7 +29,7 @@ module axl_list_pf_req
   input  logic                                           clk_i,
   input  logic                                           rst_ni,
   input  logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0]  hash_mask_i,
-  input  logic [AXL_BANK_CNT_W-1:0]                       bank_bits_i,  // bank-index bits in use
+  input  logic [AXL_BANK_DROP_W-1:0]                      bank_drop_i,  // bank bits not in use
   // per context: partition, list reads, list writes of the packer halves
   input  logic       [NumCtx-1:0][AXL_PART_W-1:0]         ctx_part_i,
   input  logic       [NumCtx-1:0]                         rd_valid_i,
@@ -115,7 +115,7 @@ module axl_list_pf_req
     ) u_hash (
       .la_i       (src_la[s]),
       .hash_mask_i(hash_mask_i),
-      .bank_bits_i(bank_bits_i),
+      .bank_drop_i(bank_drop_i),
       .bank_o     (src_bank[s]),
       .set_o      (unused_set),
       .tag_o      (unused_tag)

@@ -32,7 +32,7 @@ module axl_pf_issue
   input  logic                                           pf_enable_i,
   input  logic [AXL_PF_BOUND_W-1:0]                      boundary_i,  // 4 KiB << boundary_i
   input  logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0] hash_mask_i,
-  input  logic [AXL_BANK_CNT_W-1:0]                      bank_bits_i,  // bank-index bits in use
+  input  logic [AXL_BANK_DROP_W-1:0]                     bank_drop_i,  // bank bits not in use
   // stream state (registered in the stream table)
   input  logic [NS-1:0]                                  valid_i,
   input  logic [NS-1:0][AXL_LA_W-1:0]                    last_i,
@@ -119,7 +119,7 @@ module axl_pf_issue
     ) u_off_hash (
       .la_i       (AXL_LA_W'(off_sum[s][RegionW-1:0])),
       .hash_mask_i(hash_mask_i),
-      .bank_bits_i(bank_bits_i),
+      .bank_drop_i(bank_drop_i),
       .bank_o     (off_bank),
       .set_o      (unused_set),
       .tag_o      (unused_tag)

@@ -27,7 +27,7 @@ module axl_pf_table
   input  logic rst_ni,
   // configuration
   input  logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0] hash_mask_i,
-  input  logic [AXL_BANK_CNT_W-1:0]                      bank_bits_i,  // bank-index bits in use
+  input  logic [AXL_BANK_DROP_W-1:0]                     bank_drop_i,  // bank bits not in use
   input  logic                                           flush_i,  // invalidate every stream
   // taken event (registered by the intake)
   input  logic                                           ev_valid_i,
@@ -157,7 +157,7 @@ module axl_pf_table
   ) u_page_hash (
     .la_i       ({ev_i.la[AXL_LA_W-1:RegionW], RegionW'(0)}),
     .hash_mask_i(hash_mask_i),
-    .bank_bits_i(bank_bits_i),
+    .bank_drop_i(bank_drop_i),
     .bank_o     (m_phash),
     .set_o      (unused_set),
     .tag_o      (unused_tag)

@@ -118,7 +118,7 @@ module axl_prefetcher
     .rst_ni     (rst_ni),
     // configuration
     .hash_mask_i(hash_mask_q),
-    .bank_bits_i(cfg_i.bank_bits),
+    .bank_drop_i(cfg_i.bank_drop),
     .flush_i    (hash_changed_q),
     // taken event
     .ev_valid_i (ev_valid),
@@ -146,7 +146,7 @@ module axl_prefetcher
     .pf_enable_i(pf_enable_q && !hash_changed_q),
     .boundary_i (boundary_q),
     .hash_mask_i(hash_mask_q),
-    .bank_bits_i(cfg_i.bank_bits),
+    .bank_drop_i(cfg_i.bank_drop),
     // stream state
     .valid_i    (st_valid),
     .last_i     (st_last),
@@ -183,7 +183,7 @@ module axl_prefetcher
   assign unused_cfg = ^{cfg_i.qos_weight, cfg_i.aging_limit, cfg_i.part_way_mask, cfg_i.sp_base,
                         cfg_i.sp_ways, cfg_i.pf_mshr_reserve, cfg_i.scrub_interval,
                         cfg_i.inj_tag_bits, cfg_i.inj_data_bits, cfg_i.inj_bank,
-                        cfg_i.sp_alloc_off, cfg_i.bank_use};
+                        cfg_i.sp_alloc_off};
 
   for (genvar b = 0; b < NB; b++) begin : gen_chk_bank
     `AXL_ASSERT(a_req_hold,

@@ -103,7 +103,8 @@ package axl_pkg;
   localparam int unsigned AXL_MAX_SPARE = 1;  // spare banks over the shipped points
   localparam int unsigned AXL_MAX_PBANKS = 5;  // physical banks over the shipped points
   localparam int unsigned AXL_PBANK_IDX_W = 3;  // physical bank index
-  localparam int unsigned AXL_BANK_CNT_W = 3;  // bank-index width in use, 0 to AXL_BANK_IDX_W
+  localparam int unsigned AXL_BANK_CNT_W = 3;  // a bank count, 0 to AXL_MAX_PBANKS
+  localparam int unsigned AXL_BANK_DROP_W = 2;  // bank-index bits not in use, 0 to AXL_BANK_IDX_W
   // Core cycles from the internal core reset release to the fuse sample (fuse synchronizers
   // settled)
   localparam int unsigned AXL_FUSE_SAMPLE_CYC = 4;
@@ -882,12 +883,11 @@ package axl_pkg;
     logic [AXL_SCRUB_INT_W-1:0]                        scrub_interval; // 0: scrubber off
     logic [AXL_INJ_BITS_W-1:0]                         inj_tag_bits;  // 1 or 2: inject once
     logic [AXL_INJ_BITS_W-1:0]                         inj_data_bits;
-    logic [AXL_PBANK_IDX_W-1:0]                        inj_bank;      // physical bank that
-                                                                      // injects
-    // Bank sparing (Bank sparing chapter): set by the top level from the bank map, static
-    // after the fuse sample
-    logic [AXL_BANK_CNT_W-1:0]                         bank_bits;     // bank-index bits in use
-    logic [AXL_MAX_BANKS-1:0]                          bank_use;      // logical banks in use
+    logic [AXL_BANK_IDX_W-1:0]                         inj_bank;      // bank that injects
+    // Bank sparing (Bank sparing chapter): bank-index bits of the configuration not in use, set
+    // by the top level from the bank map and static after the fuse sample; 0 at full capacity.
+    // The banks in use are the logical banks 0 to (num_banks >> bank_drop) - 1.
+    logic [AXL_BANK_DROP_W-1:0]                        bank_drop;
   } axl_reg_cfg_t;
 
   // Bank map -> register block (bank sparing group), static after the fuse sample
@@ -923,6 +923,7 @@ package axl_pkg;
     logic [AXL_MAX_BANKS-1:0][AXL_PART_W-1:0] evt_dem_part;  // partition of evt_hit/evt_miss
     axl_mnt_status_t          mnt;             // maintenance engine
     axl_sp_status_t           sp;              // partition control (scratchpad split)
+    axl_spare_status_t        spare;           // bank map (bank sparing group)
     logic [AXL_SCRUB_PASS_W-1:0] scrub_pass;   // completed patrol scrub passes (all banks)
   } axl_unit_status_t;
 

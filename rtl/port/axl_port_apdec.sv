@@ -7,8 +7,8 @@
 //            since the base is aligned) and way (ways-1) - (L >> (b+s)), without the hash.
 //            decerr_o: in the aperture but outside the window (with no open way: the whole
 //            aperture). scratch_o: in the window. With fewer banks in use (bank sparing,
-//            degraded operation) the capacity C is that of the banks in use and b is bank_bits_i
-//            (Bank sparing chapter); the bank array moves the set field into place.
+//            degraded operation) C is the capacity of the banks in use and b is less by
+//            bank_drop_i (Bank sparing chapter); the bank array moves the set field into place.
 // Latency  : combinational.
 // Handshake: none; sp_base and sp_ways are quasi-static configuration.
 // -----------------------------------------------------------------------------------------------
@@ -23,7 +23,7 @@ module axl_port_apdec
   input  logic [AXL_PA_W-1:0]       addr_i,
   input  logic [AXL_PA_W-1:0]       sp_base_i,
   input  logic [AXL_WAY_CNT_W-1:0]  sp_ways_i,
-  input  logic [AXL_BANK_CNT_W-1:0] bank_bits_i,  // bank-index bits in use
+  input  logic [AXL_BANK_DROP_W-1:0] bank_drop_i,  // bank-index bits not in use
   // decode
   output logic                      decerr_o,
   output logic                      scratch_o,
@@ -44,9 +44,9 @@ module axl_port_apdec
   logic [WayBits-1:0] way_from_base;   // way slot of the window counted from the base
   logic [WayBits-1:0] way_from_top;    // (ways-1) - way_from_base
   logic [AXL_PA_W-1:0] cap_mask;       // address bits above the capacity in use
-  logic [AXL_BANK_CNT_W-1:0] drop;     // bank bits not in use (0 at full capacity)
+  logic [AXL_BANK_DROP_W-1:0] drop;    // bank bits not in use (0 at full capacity)
 
-  assign drop          = AXL_BANK_CNT_W'(BankBits) - bank_bits_i;
+  assign drop          = bank_drop_i;
   assign cap_mask      = ~((AXL_PA_W'(1) << (CapBits - int'(drop))) - AXL_PA_W'(1));
   assign in_aperture   = ((addr_i & cap_mask) == (sp_base_i & cap_mask));
   assign way_from_base = WayBits'(addr_i >> (WayLsb - int'(drop)));
@@ -57,7 +57,7 @@ module axl_port_apdec
 
   if (BankBits > 0) begin : g_bank
     assign sp_bank_o = AXL_BANK_IDX_W'(addr_i[AXL_OFFSET_W+:BankBits])
-                     & AXL_BANK_IDX_W'((1 << int'(bank_bits_i)) - 1);
+                     & AXL_BANK_IDX_W'((1 << (BankBits - int'(bank_drop_i))) - 1);
   end else begin : g_one_bank
     assign sp_bank_o = '0;
   end

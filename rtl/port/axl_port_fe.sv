@@ -197,7 +197,7 @@ module axl_port_fe
     .atom_off_i   (atom_off),
     .atom_pop_o   (atom_pop),
     .hash_mask_i  (cfg_i.hash_mask),
-    .bank_bits_i  (cfg_i.bank_bits),
+    .bank_drop_i  (cfg_i.bank_drop),
     .sp_base_i    (cfg_i.sp_base),
     .sp_ways_i    (cfg_i.sp_ways),
     .init_done_i  (init_done_i),
@@ -297,7 +297,7 @@ module axl_port_fe
     .s_wstrb_i      (w.strb),
     .s_wlast_i      (w.last),
     .hash_mask_i    (cfg_i.hash_mask),
-    .bank_bits_i    (cfg_i.bank_bits),
+    .bank_drop_i    (cfg_i.bank_drop),
     .sp_base_i      (cfg_i.sp_base),
     .sp_ways_i      (cfg_i.sp_ways),
     .init_done_i    (init_done_i),
@@ -421,6 +421,6 @@ module axl_port_fe
   assign unused_cfg = ^{cfg_i.qos_weight, cfg_i.aging_limit, cfg_i.part_way_mask,
                         cfg_i.pf_mshr_reserve, cfg_i.pf_enable, cfg_i.scrub_interval,
                         cfg_i.inj_tag_bits, cfg_i.inj_data_bits, cfg_i.inj_bank,
-                        cfg_i.sp_alloc_off, cfg_i.pf_boundary, cfg_i.bank_use};
+                        cfg_i.sp_alloc_off, cfg_i.pf_boundary};
 
 endmodule

@@ -42,7 +42,7 @@ module axl_port_rd
   output logic                        atom_pop_o,
   // configuration and status
   input  logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0] hash_mask_i,
-  input  logic [AXL_BANK_CNT_W-1:0]                      bank_bits_i,  // bank-index bits in use
+  input  logic [AXL_BANK_DROP_W-1:0]                     bank_drop_i,  // bank bits not in use
   input  logic [AXL_PA_W-1:0]         sp_base_i,
   input  logic [AXL_WAY_CNT_W-1:0]    sp_ways_i,
   input  logic                        init_done_i,
@@ -211,7 +211,7 @@ module axl_port_rd
   ) u_hash (
     .la_i       (cur_addr[AXL_PA_W-1:AXL_OFFSET_W]),
     .hash_mask_i(hash_mask_i),
-    .bank_bits_i(bank_bits_i),
+    .bank_drop_i(bank_drop_i),
     .bank_o     (hash_bank),
     .set_o      (hash_set),
     .tag_o      (hash_tag)
@@ -223,7 +223,7 @@ module axl_port_rd
     .addr_i   (cur_addr),
     .sp_base_i(sp_base_i),
     .sp_ways_i(sp_ways_i),
-    .bank_bits_i(bank_bits_i),
+    .bank_drop_i(bank_drop_i),
     .decerr_o (item_decerr),
     .scratch_o(item_scratch),
     .sp_bank_o(sp_bank),

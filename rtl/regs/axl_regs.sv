@@ -41,7 +41,6 @@ module axl_regs
   // configuration and status of the units (core domain)
   output axl_reg_cfg_t     cfg_o,
   input  axl_unit_status_t status_i,
-  input  axl_spare_status_t spare_status_i,  // bank map (bank sparing group)
   input  axl_err_log_t     err_log_i,     // error log contents
   output logic             err_log_clear_o,
   // maintenance command queue (valid/ready) and scratchpad split request (pulse)
@@ -157,7 +156,7 @@ module axl_regs
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .word_i    (core_req_data[DataW+StrbW+$clog2(StrbW) +: AXL_APB_ADDR_W-$clog2(StrbW)]),
-    .status_i  (spare_status_i),
+    .status_i  (status_i.spare),
     .mapped_o  (spare_mapped),
     .rdata_o   (spare_rdata),
     .sp_shift_o(spare_sp_shift)

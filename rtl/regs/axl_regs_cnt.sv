@@ -116,7 +116,7 @@ module axl_regs_cnt
   logic unused_status;
   assign unused_status = ^{status_i.bank_init_done, status_i.bank_valid_any,
                            status_i.evt_inj_tag_done, status_i.evt_inj_data_done,
-                           status_i.mnt, status_i.sp, status_i.scrub_pass};
+                           status_i.mnt, status_i.sp, status_i.scrub_pass, status_i.spare};
 
   `AXL_ASSERT(a_clr_idx, clr_i |-> (int'(idx_i) < NumCnt), clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_clr_known, clr_i, clk_i, rst_ni)

@@ -94,7 +94,7 @@ module axl_regs_core
   localparam int unsigned ErrClearByte = 0;  // byte lane of ERR_CLEAR.CLEAR
   localparam int unsigned InjTagLsb = 0;  // ERR_INJ TAG_BITS [1:0]
   localparam int unsigned InjDataLsb = 2;  // ERR_INJ DATA_BITS [3:2]
-  localparam int unsigned InjBankLsb = 4;  // ERR_INJ BANK [6:4], a physical bank
+  localparam int unsigned InjBankLsb = 4;  // ERR_INJ BANK [5:4]
   localparam int unsigned InjBitsW = AXL_INJ_BITS_W;
   localparam int unsigned InjFieldsByte = 0;  // byte lane of every ERR_INJ field
 
@@ -132,8 +132,8 @@ module axl_regs_core
   logic [InjBitsW-1:0]                            inj_tag_d;
   logic [InjBitsW-1:0]                            inj_data_q;
   logic [InjBitsW-1:0]                            inj_data_d;
-  logic [AXL_PBANK_IDX_W-1:0]                     inj_bank_q;
-  logic [AXL_PBANK_IDX_W-1:0]                     inj_bank_d;
+  logic [AXL_BANK_IDX_W-1:0]                      inj_bank_q;
+  logic [AXL_BANK_IDX_W-1:0]                      inj_bank_d;
   logic                                           rsp_valid_q;
   logic                                           rsp_valid_d;
   logic [DataW-1:0]                               rsp_rdata_q;
@@ -265,7 +265,7 @@ module axl_regs_core
       AXL_REG_ERR_INJ: begin
         rdata[InjTagLsb +: InjBitsW]        = inj_tag_q;
         rdata[InjDataLsb +: InjBitsW]       = inj_data_q;
-        rdata[InjBankLsb +: AXL_PBANK_IDX_W] = inj_bank_q;
+        rdata[InjBankLsb +: AXL_BANK_IDX_W] = inj_bank_q;
       end
       default:        rdata = '0;  // write-only, unmapped
     endcase
@@ -332,12 +332,12 @@ module axl_regs_core
     if (inj_wr) begin
       inj_tag_d  = merged[InjTagLsb +: InjBitsW];
       inj_data_d = merged[InjDataLsb +: InjBitsW];
-      inj_bank_d = merged[InjBankLsb +: AXL_PBANK_IDX_W];
+      inj_bank_d = merged[InjBankLsb +: AXL_BANK_IDX_W];
     end else begin
-      if (inj_tag_done != '0) begin
+      if (inj_tag_done[inj_bank_q]) begin
         inj_tag_d = '0;
       end
-      if (inj_data_done != '0) begin
+      if (inj_data_done[inj_bank_q]) begin
         inj_data_d = '0;
       end
     end

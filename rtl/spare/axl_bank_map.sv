@@ -4,7 +4,7 @@
 //            else the largest power of two not above G, 0 when G is 0); logical bank n < U on
 //            the n-th good physical bank in increasing index. Registers, once, in the cycle
 //            after the sample: sel (physical p serves logical n), msel (physical p is on manager
-//            slot n * B / U), run (physical p serves a bank), the bank-index bits in use, the
+//            slot n * B / U), run (physical p serves a bank), the bank-index bits dropped, the
 //            mask of logical banks in use and the status record. A physical bank p can only
 //            serve a logical bank n <= p (the n-th good bank has index n or more): the selects
 //            of n > p are constant 0 and are not built.
@@ -33,7 +33,7 @@ module axl_bank_map
   output logic [NPB-1:0]            run_o,        // physical p serves a logical bank
   output logic [NB-1:0]             use_o,        // logical banks in use
   output logic                      any_o,        // at least one bank in use
-  output logic [AXL_BANK_CNT_W-1:0] bank_bits_o,  // bank-index bits in use
+  output logic [AXL_BANK_DROP_W-1:0] bank_drop_o,  // bank-index bits not in use
   output axl_spare_status_t         status_o
 );
 
@@ -137,7 +137,7 @@ module axl_bank_map
   logic [NPB-1:0][NB-1:0]    sel_q;
   logic [NPB-1:0][NB-1:0]    msel_q;
   logic [NB-1:0]             use_q;
-  logic [CntW-1:0]           bits_q;
+  logic [AXL_BANK_DROP_W-1:0] drop_q;
   axl_spare_status_t         status_q;
 
   assign load = sampled_i && !valid_q;
@@ -148,14 +148,14 @@ module axl_bank_map
       sel_q    <= '0;
       msel_q   <= '0;
       use_q    <= '0;
-      bits_q   <= CntW'(BankBits);
+      drop_q   <= '0;
       status_q <= '0;
     end else if (load) begin
       valid_q  <= 1'b1;
       sel_q    <= sel_d;
       msel_q   <= msel_d;
       use_q    <= use_d;
-      bits_q   <= used_bits;
+      drop_q   <= AXL_BANK_DROP_W'(BankBits - int'(used_bits));
       status_q <= status_d;
     end
   end
@@ -165,7 +165,7 @@ module axl_bank_map
   assign msel_o      = msel_q;
   assign use_o       = use_q;
   assign any_o       = |use_q;
-  assign bank_bits_o = bits_q;
+  assign bank_drop_o = drop_q;
   assign status_o    = status_q;
 
   for (genvar p = 0; p < NPB; p++) begin : gen_run
@@ -192,7 +192,7 @@ module axl_bank_map
     `AXL_ASSERT(a_same_run, (sel_q[p] == '0) == (msel_q[p] == '0), clk_i, rst_ni)
   end
   `AXL_ASSERT(a_static, valid_q |=> valid_q && $stable(sel_q) && $stable(msel_q)
-              && $stable(use_q) && $stable(bits_q) && $stable(status_q), clk_i, rst_ni)
+              && $stable(use_q) && $stable(drop_q) && $stable(status_q), clk_i, rst_ni)
   `AXL_ASSERT(a_load_after_sample, valid_q |-> sampled_i, clk_i, rst_ni)
 
 endmodule

@@ -177,9 +177,8 @@ module axl_l2c
   axl_reg_cfg_t     reg_cfg;   // as every unit reads it
   axl_unit_status_t unit_status;
   // bank map (bank array) -> configuration record and register block (Bank sparing chapter)
-  logic [AXL_BANK_CNT_W-1:0] map_bank_bits;
-  logic [NB-1:0]             map_bank_use;
-  axl_spare_status_t         spare_status;
+  logic [AXL_BANK_DROP_W-1:0] map_bank_drop;
+  axl_spare_status_t          spare_status;
   axl_err_log_t     err_log;
   logic             err_log_clear;
 
@@ -433,8 +432,7 @@ module axl_l2c
     // fuses and the bank map
     .fuse_bank_dis_i(fuse_bank_dis_i),
     .fuse_valid_i   (fuse_valid_i),
-    .bank_bits_o    (map_bank_bits),
-    .bank_use_o     (map_bank_use),
+    .bank_drop_o    (map_bank_drop),
     .spare_status_o (spare_status),
     .cfg_i          (reg_cfg),
     .init_done_o    (bank_init_done),
@@ -628,8 +626,7 @@ module axl_l2c
     reg_cfg.sp_ways      = sp_ways;
     reg_cfg.sp_alloc_off = sp_alloc_off;
     // Banks in use, from the bank map (static after the fuse sample)
-    reg_cfg.bank_bits    = map_bank_bits;
-    reg_cfg.bank_use     = AXL_MAX_BANKS'(map_bank_use);
+    reg_cfg.bank_drop    = map_bank_drop;
   end
 
   axl_part_ctrl #(
@@ -755,6 +752,7 @@ module axl_l2c
     unit_status.mnt            = mnt_status;
     unit_status.sp             = sp_status;
     unit_status.scrub_pass     = scrub_pass;
+    unit_status.spare          = spare_status;
     // The demand event payload is loaded by every demand access, the internal requester's
     // too, in the cycle of its evt_hit or evt_miss pulse: its partition is theirs.
     for (int b = 0; b < int'(NB); b++) begin
@@ -822,7 +820,6 @@ module axl_l2c
     // configuration, status and error log
     .cfg_o          (regs_cfg),
     .status_i       (unit_status),
-    .spare_status_i (spare_status),
     .err_log_i      (err_log),
     .err_log_clear_o(err_log_clear),
     // maintenance command queue and scratchpad split request

@@ -33,8 +33,7 @@ module axl_l2c_banks
   input  logic           [NPB-1:0]                      fuse_bank_dis_i,
   input  logic                                          fuse_valid_i,
   // bank map toward the configuration record and the register block
-  output logic           [AXL_BANK_CNT_W-1:0]           bank_bits_o,
-  output logic           [NB-1:0]                       bank_use_o,
+  output logic           [AXL_BANK_DROP_W-1:0]          bank_drop_o,
   output axl_spare_status_t                             spare_status_o,
   // configuration from the register block
   input  axl_reg_cfg_t                                  cfg_i,
@@ -208,6 +207,7 @@ module axl_l2c_banks
   mem_out_t  [NPB-1:0] mout_p;
   logic      [NPB-1:0] bank_clk;    // clock of each physical bank
   logic      [NPB-1:0] bank_rst_n;  // reset of each physical bank
+  axl_reg_cfg_t [NPB-1:0] bank_cfg; // configuration of each physical bank
 
   always_comb begin : pack_logical
     for (int unsigned n = 0; n < NB; n++) begin
@@ -300,7 +300,8 @@ module axl_l2c_banks
     logic [NPB-1:0]           run_q;    // registered: bank reset release and clock enable
     bank_out_t [NB-1:0]       lout_map;
     bank_in_t  [NB-1:0]       lin_sp;   // lin with the scratchpad set field moved into place
-    logic [AXL_BANK_CNT_W-1:0] bits_used;
+    logic [AXL_BANK_DROP_W-1:0] bank_drop;
+    axl_reg_cfg_t [NPB-1:0]    cfg_p;    // configuration of each physical bank
 
     `AXL_ELAB_CHECK(g_chk_sp_ways, WayBits >= BankBits,
                     "axl_l2c_banks: the degraded scratchpad mapping needs ways >= banks")
@@ -312,31 +313,54 @@ module axl_l2c_banks
     // bank}. The permutation is one-to-one, leaves the address in the aperture and is the
     // identity with u = b. A static select: one multiplexer level on the line address.
     function automatic logic [AXL_LA_W-1:0] sp_move(logic [AXL_LA_W-1:0] la,
-                                                    logic [AXL_BANK_CNT_W-1:0] u);
+                                                    logic [AXL_BANK_DROP_W-1:0] d);
       logic [AXL_LA_W-1:0] bank;
       logic [AXL_LA_W-1:0] set;
       logic [AXL_LA_W-1:0] slot;
       logic [AXL_LA_W-1:0] upper;
-      int unsigned         d;
-      d     = BankBits - int'(u);
-      bank  = la & AXL_LA_W'((64'd1 << int'(u)) - 64'd1);
-      set   = (la >> int'(u)) & AXL_LA_W'((64'd1 << SetBits) - 64'd1);
-      slot  = (la >> (int'(u) + SetBits)) & AXL_LA_W'((64'd1 << WayBits) - 64'd1);
-      upper = la & ~AXL_LA_W'((64'd1 << (int'(u) + SetBits + WayBits)) - 64'd1);
-      return upper | bank | ((slot & AXL_LA_W'((64'd1 << d) - 64'd1)) << int'(u))
-           | (set << BankBits) | ((slot >> d) << (BankBits + SetBits));
+      int unsigned         u;
+      u     = BankBits - int'(d);
+      bank  = la & AXL_LA_W'((64'd1 << u) - 64'd1);
+      set   = (la >> u) & AXL_LA_W'((64'd1 << SetBits) - 64'd1);
+      slot  = (la >> (u + SetBits)) & AXL_LA_W'((64'd1 << WayBits) - 64'd1);
+      upper = la & ~AXL_LA_W'((64'd1 << (u + SetBits + WayBits)) - 64'd1);
+      return upper | bank | ((slot & AXL_LA_W'((64'd1 << int'(d)) - 64'd1)) << u)
+           | (set << BankBits) | ((slot >> int'(d)) << (BankBits + SetBits));
     endfunction
 
     always_comb begin : scratch_set
       lin_sp = lin;
       for (int unsigned n = 0; n < NB; n++) begin
         if (lin[n].req.scratch) begin
-          lin_sp[n].req.la = sp_move(lin[n].req.la, bits_used);
+          lin_sp[n].req.la = sp_move(lin[n].req.la, bank_drop);
         end
       end
     end
 
-    assign bank_bits_o = bits_used;
+    assign bank_drop_o = bank_drop;
+
+    // Error injection names a logical bank (ERR_INJ.BANK): only the physical bank that serves it
+    // keeps the armed fields, with the bank field set to the index the bank compares with.
+    always_comb begin : inj_cfg
+      for (int unsigned p = 0; p < NPB; p++) begin
+        logic target;  // physical bank p serves the logical bank ERR_INJ names
+        target = 1'b0;
+        for (int unsigned n = 0; n < NB; n++) begin
+          if ((AXL_BANK_IDX_W'(n) == cfg_i.inj_bank) && sel[p][n]) begin
+            target = 1'b1;
+          end
+        end
+        cfg_p[p]          = cfg_i;
+        cfg_p[p].inj_bank = AXL_BANK_IDX_W'(p);
+        if (!target) begin
+          cfg_p[p].inj_tag_bits  = '0;
+          cfg_p[p].inj_data_bits = '0;
+        end
+      end
+    end
+    for (genvar p = 0; p < NPB; p++) begin : gen_cfg
+      assign bank_cfg[p] = cfg_p[p];
+    end
 
     axl_fuse_sample #(
       .NPB(NPB)
@@ -364,11 +388,9 @@ module axl_l2c_banks
       .run_o       (run),
       .use_o       (use_mask),
       .any_o       (use_any),
-      .bank_bits_o (bits_used),
+      .bank_drop_o (bank_drop),
       .status_o    (spare_status_o)
     );
-
-    assign bank_use_o = use_mask;
 
     always_comb begin : transpose
       for (int unsigned n = 0; n < NB; n++) begin
@@ -478,8 +500,8 @@ module axl_l2c_banks
     assign mout_s     = mout_p;
     assign bank_clk   = {NPB{clk_i}};
     assign bank_rst_n = {NPB{rst_ni}};
-    assign bank_bits_o = AXL_BANK_CNT_W'(BankBits);
-    assign bank_use_o  = '1;
+    assign bank_drop_o = '0;
+    assign bank_cfg    = {NPB{cfg_i}};
 
     always_comb begin : direct_status
       spare_status_o            = '0;
@@ -508,7 +530,7 @@ module axl_l2c_banks
     ) u_bank (
       .clk_i          (bank_clk[p]),
       .rst_ni         (bank_rst_n[p]),
-      .cfg_i          (cfg_i),
+      .cfg_i          (bank_cfg[p]),
       .init_done_o    (pout[p].init_done),
       .valid_any_o    (pout[p].valid_any),
       // demand requests from the request crossbar

@@ -4,8 +4,8 @@
 //            address bits above bit 33 read as zero), bank = LA[b-1:0] ^ h, set = LA[b+s-1:b],
 //            tag = LA[33:b+s]. The hash uses only bits above the bank bits, so the split can be
 //            inverted by axl_line_addr. One bank: bank_o is zero and no mask is used. With
-//            fewer banks in use than configured (bank sparing, degraded operation) only the low
-//            bank_bits_i bits of the bank are kept; set and tag do not change.
+//            fewer banks in use than configured (bank sparing, degraded operation) the top
+//            bank_drop_i bank bits are dropped (zero); set and tag do not change.
 // Latency  : combinational.
 // Handshake: none. The masks are quasi-static configuration (written only while no line is
 //            valid in the cache).
@@ -21,8 +21,8 @@ module axl_bank_hash
   input  logic [AXL_LA_W-1:0]                            la_i,
   // hash masks, one per bank-index bit, over LA[b+31:b]
   input  logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0] hash_mask_i,
-  // bank-index bits in use, at most b (static configuration, Bank sparing chapter)
-  input  logic [AXL_BANK_CNT_W-1:0]                      bank_bits_i,
+  // bank-index bits not in use, 0 at full capacity (static configuration, Bank sparing chapter)
+  input  logic [AXL_BANK_DROP_W-1:0]                     bank_drop_i,
   // split address
   output logic [AXL_BANK_IDX_W-1:0]                      bank_o,  // zero on one bank
   output logic [AXL_SET_IDX_W-1:0]                       set_o,   // zero-extended
@@ -57,7 +57,7 @@ module axl_bank_hash
   always_comb begin
     bank_o = '0;
     for (int i = 0; i < BankBits; i++) begin
-      bank_o[i] = (la_i[i] ^ hash[i]) && (i < int'(bank_bits_i));
+      bank_o[i] = (la_i[i] ^ hash[i]) && (i < BankBits - int'(bank_drop_i));
     end
   end
 
@@ -66,6 +66,6 @@ module axl_bank_hash
 
   // Masks of bank-index bits a configuration does not have are not used.
   logic unused_hash_mask;
-  assign unused_hash_mask = ^{hash_mask_i, bank_bits_i};
+  assign unused_hash_mask = ^{hash_mask_i, bank_drop_i};
 
 endmodule
