@@ -348,8 +348,9 @@ module axl_bank_s4
   // line is rebuilt without the hash and without the bank's logical index; BankIdx is then the
   // physical bank.
   if (Cfg.num_spare != 0) begin : g_victim_la_spare
-    assign victim_la = axl_la_of_tag(Cfg, AXL_MAX_TAG_W'(s4_victim_tag_i),
-                                     AXL_SET_IDX_W'(s4_set_i));
+    assign victim_la = axl_la_of_tag(
+      Cfg, AXL_MAX_TAG_W'(s4_victim_tag_i), AXL_SET_IDX_W'(s4_set_i)
+    );
     logic unused_hash_mask;
     assign unused_hash_mask = ^hash_mask_i;
   end else begin : g_victim_la_hash

@@ -276,16 +276,15 @@ package axl_pkg;
     logic [AXL_MAX_TAG_W-1:0] t;
     t = AXL_MAX_TAG_W'(la >> (axl_bank_bits(c) + axl_set_bits(c)));
     if (c.num_spare != 0) begin
-      t = (t << axl_bank_bits(c))
-        | AXL_MAX_TAG_W'(la & AXL_LA_W'((64'd1 << axl_bank_bits(c)) - 64'd1));
+      t = (t << axl_bank_bits(c)) |
+        AXL_MAX_TAG_W'(la & AXL_LA_W'((64'd1 << axl_bank_bits(c)) - 64'd1));
     end
     return t;
   endfunction
 
   // Line address of a stored tag and set in a configuration with a spare (no hash needed)
-  function automatic logic [AXL_LA_W-1:0] axl_la_of_tag(axl_cfg_t c,
-                                                       logic [AXL_MAX_TAG_W-1:0] tag,
-                                                       logic [AXL_SET_IDX_W-1:0] set);
+  function automatic logic [AXL_LA_W-1:0] axl_la_of_tag(axl_cfg_t c, logic [AXL_MAX_TAG_W-1:0] tag,
+                                                        logic [AXL_SET_IDX_W-1:0] set);
     logic [AXL_LA_W-1:0] hi;
     logic [AXL_LA_W-1:0] lo;
     logic [AXL_LA_W-1:0] st;

@@ -34,8 +34,7 @@ module axl_regs_spare
   localparam int unsigned NB = Cfg.num_banks;
   localparam int unsigned BankBits = axl_bank_bits(Cfg);
   // Bytes of one bank: sets x ways x line
-  localparam int unsigned BankBytesLog2 = axl_set_bits(Cfg) + axl_log2(Cfg.num_ways)
-                                          + AXL_OFFSET_W;
+  localparam int unsigned BankBytesLog2 = axl_set_bits(Cfg) + axl_log2(Cfg.num_ways) + AXL_OFFSET_W;
   localparam logic [WordW-1:0] OffConfig = WordW'(12'h500 >> ByteOffW);
   localparam logic [WordW-1:0] OffStatus = WordW'(12'h504 >> ByteOffW);
   localparam logic [WordW-1:0] OffMap = WordW'(12'h508 >> ByteOffW);
@@ -86,7 +85,7 @@ module axl_regs_spare
     map_word = '0;
     for (int unsigned n = 0; n < NB; n++) begin
       if (status_i.use_mask[n]) begin
-        map_word[MapFieldW*n +: MapFieldW] = {1'b1, status_i.pbank[n]};
+        map_word[MapFieldW*n+:MapFieldW] = {1'b1, status_i.pbank[n]};
       end
     end
   end

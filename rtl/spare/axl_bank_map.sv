@@ -191,8 +191,8 @@ module axl_bank_map
     `AXL_ASSERT(a_good_only, valid_q && dis_i[p] |-> (sel_q[p] == '0), clk_i, rst_ni)
     `AXL_ASSERT(a_same_run, (sel_q[p] == '0) == (msel_q[p] == '0), clk_i, rst_ni)
   end
-  `AXL_ASSERT(a_static, valid_q |=> valid_q && $stable(sel_q) && $stable(msel_q)
-              && $stable(use_q) && $stable(drop_q) && $stable(status_q), clk_i, rst_ni)
+  `AXL_ASSERT(a_static, valid_q |=> valid_q && $stable(sel_q) && $stable(msel_q) && $stable(use_q)
+                        && $stable(drop_q) && $stable(status_q), clk_i, rst_ni)
   `AXL_ASSERT(a_load_after_sample, valid_q |-> sampled_i, clk_i, rst_ni)
 
 endmodule

@@ -98,8 +98,8 @@ module axl_fuse_sample
   assign dis_o        = dis_q;
 
   // Static after the sample.
-  `AXL_ASSERT(a_static, sampled_q |=> sampled_q && $stable(fuse_valid_q) && $stable(dis_q),
-              clk_i, rst_ni)
+  `AXL_ASSERT(a_static, sampled_q |=> sampled_q && $stable(fuse_valid_q) && $stable(dis_q), clk_i,
+              rst_ni)
   `AXL_ASSERT(a_one_sample, sample |-> !sampled_q, clk_i, rst_ni)
   `AXL_ASSERT_KNOWN(a_known, {sampled_q, fuse_valid_q, dis_q}, clk_i, rst_ni)
 

@@ -476,8 +476,8 @@ module axl_l2c_banks
     // Assertions: nothing reaches an idle physical bank; the units address only banks in use
     // -------------------------------------------------------------------------------------------
     for (genvar p = 0; p < NPB; p++) begin : gen_chk_idle
-      `AXL_ASSERT(a_idle_no_req, !run_q[p] |-> !pin[p].req_valid && !pin[p].wdata_valid,
-                  clk_i, rst_ni)
+      `AXL_ASSERT(a_idle_no_req, !run_q[p] |-> !pin[p].req_valid && !pin[p].wdata_valid, clk_i,
+                  rst_ni)
       `AXL_ASSERT(a_idle_no_pf, !run_q[p] |-> !pin[p].pf_req_valid, clk_i, rst_ni)
       `AXL_ASSERT(a_idle_no_mnt, !run_q[p] |-> !pin[p].mnt_valid, clk_i, rst_ni)
       `AXL_ASSERT(a_idle_no_scrub, !run_q[p] |-> !pin[p].scrub_valid, clk_i, rst_ni)
@@ -486,12 +486,15 @@ module axl_l2c_banks
       `AXL_ASSERT(a_run_static, map_valid |=> $stable(run_q[p]), clk_i, rst_ni)
     end
     for (genvar n = 0; n < NB; n++) begin : gen_chk_unused
-      `AXL_ASSERT(a_unused_no_req, map_valid && !use_mask[n] |-> !req_valid_i[n]
+      `AXL_ASSERT(a_unused_no_req,
+                  map_valid && !use_mask[n] |-> !req_valid_i[n]
                   && !wdata_valid_i[n] && !pf_req_valid_i[n] && !mnt_valid_i[n]
-                  && !scrub_valid_i[n], clk_i, rst_ni)
+                  && !scrub_valid_i[n],
+                  clk_i, rst_ni)
     end
-    `AXL_ASSERT(a_no_req_before_map, !map_valid |-> (req_valid_i == '0) && (pf_req_valid_i == '0)
-                && (mnt_valid_i == '0), clk_i, rst_ni)
+    `AXL_ASSERT(a_no_req_before_map,
+                !map_valid |-> (req_valid_i == '0) && (pf_req_valid_i == '0) && (mnt_valid_i == '0),
+                clk_i, rst_ni)
   end else begin : gen_direct
     // No spare: bank n is physical bank n, always running, on the core clock and reset.
     assign pin        = lin;
