@@ -216,7 +216,7 @@ the maintenance engine's line walk.
 
 Tags. In a configuration with a spare, the stored tag keeps the bank-index bits of the line
 address: the tag of line ``LA`` is ``{LA[33:b+s], LA[b-1:0]}``, ``axl_tag_bits(Cfg) + b`` bits
-(``axl_tag_store_bits(Cfg)``: Gateway 26, Midpoint 28), checked at elaboration against the tag
+(``axl_tag_store_bits(Cfg)``: Gateway 26, Midpoint 27), checked at elaboration against the tag
 field of the link structs, ``AXL_MAX_TAG_W`` (28). A line is rebuilt from its set and stored tag
 without the hash (``LA = {tag[T+b-1:b], set, tag[b-1:0]}``), so the bank never needs its logical
 index and the dropped bank bits of degraded operation are in the tag. The tag is the same in
@@ -226,9 +226,13 @@ storage. Without a spare (Controller, ``b`` = 0) the tag is ``LA[33:b+s]`` as be
 Maintenance. Every scope keeps its semantics (Maintenance engine chapter) on the banks in use:
 the walk loads operations only into the per-bank registers of banks in use (``bank_drop``), and a
 command completes when those are done. A range walk by tags gives each set the exact range of
-stored tags ``[{F.tag, F.low}, {L.tag, L.low}]``, widened at a set after F's set to
-``{F.tag, 0}`` and before it to ``{F.tag + 1, 0}`` (and likewise at L's end), where ``low`` is
-``LA[b-1:0]`` of the first (F) and last (L) line. A set-and-way command (MAINT_SET_WAY) addresses
+stored tags: a BY_TAGS operation (``axl_mnt_op_t``) carries, beside ``tag_lo`` and ``tag_hi``,
+``low_lo`` and ``low_hi_n``, and covers the stored tags ``[{tag_lo, low_lo}, {tag_hi,
+~low_hi_n}]`` (both extra fields 0: every line with a tag in ``[tag_lo, tag_hi]``). For set
+``x`` of a range from line F to line L (``low`` = ``LA[b-1:0]``): ``tag_lo`` = F.tag + 1 for ``x``
+below F's set, F.tag otherwise; ``low_lo`` = F.low at F's set, 0 otherwise; ``tag_hi`` = L.tag - 1
+for ``x`` above L's set, L.tag otherwise; ``low_hi_n`` = ``~L.low`` at L's set, 0 otherwise. The
+range is exact in every bank without the hash, whatever the banks in use. A set-and-way command (MAINT_SET_WAY) addresses
 logical bank BANK; bits of BANK at or above ``u`` are ignored by the command (bank ``BANK mod
 U``). The scratchpad split's walk by way (partition control) and the whole-cache scopes cover the
 banks in use only.

@@ -84,7 +84,24 @@ module axl_bank_mnt_check
     assign st[w]      = axl_line_state_t'(tag_cw_i[w][AXL_STATE_W-1:0]);
     assign tg[w]      = tag_cw_i[w][EntW-1:AXL_STATE_W];
     assign sp_mask[w] = (w + int'(cfg_i.sp_ways)) >= int'(Ways);
-    assign tag_in[w]  = (tg[w] >= mnt_i.tag_lo[TagW-1:0]) && (tg[w] <= mnt_i.tag_hi[TagW-1:0]);
+  end
+
+  // BY_TAGS range. With a spare the stored tag ends in the bank-index bits LA[b-1:0], and the
+  // range bounds carry those bits too (Bank sparing chapter, Degraded operation).
+  if (Cfg.num_spare != 0) begin : g_tag_range_spare
+    localparam int unsigned LowW = axl_bank_bits(Cfg);
+    localparam int unsigned HiW = TagW - LowW;
+    logic [TagW-1:0] range_lo;
+    logic [TagW-1:0] range_hi;
+    assign range_lo = {mnt_i.tag_lo[HiW-1:0], mnt_i.low_lo[LowW-1:0]};
+    assign range_hi = {mnt_i.tag_hi[HiW-1:0], ~mnt_i.low_hi_n[LowW-1:0]};
+    for (genvar w = 0; w < Ways; w++) begin : g_tag_in
+      assign tag_in[w] = (tg[w] >= range_lo) && (tg[w] <= range_hi);
+    end
+  end else begin : g_tag_range
+    for (genvar w = 0; w < Ways; w++) begin : g_tag_in
+      assign tag_in[w] = (tg[w] >= mnt_i.tag_lo[TagW-1:0]) && (tg[w] <= mnt_i.tag_hi[TagW-1:0]);
+    end
   end
 
   assign la_tag     = TagW'(axl_tag_of(Cfg, mnt_i.la));

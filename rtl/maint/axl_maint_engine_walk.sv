@@ -43,9 +43,6 @@ module axl_maint_engine_walk
   localparam int unsigned BankBits = axl_bank_bits(Cfg);
   localparam logic [AXL_BANK_IDX_W-1:0] BankMask = AXL_BANK_IDX_W'((1 << BankBits) - 1);
   localparam logic [TagW-1:0] TagMax = '1;
-  // Bank-index bits of the stored tag with a spare (at least one bit wide for the expressions of
-  // the branch that configurations without a spare do not use)
-  localparam int unsigned LowW = (BankBits > 0) ? BankBits : 1;
 
   `AXL_ELAB_CHECK(g_chk_cfg, axl_cfg_legal(Cfg), "axl_maint_engine_walk: illegal configuration")
   `AXL_ELAB_CHECK(g_chk_sets, axl_set_bits(Cfg) == SetW, "axl_maint_engine_walk: sets below 2")
@@ -211,16 +208,19 @@ module axl_maint_engine_walk
         op.sel = AXL_MNT_BY_TAGS;
         if (Cfg.num_spare != 0) begin
           // The stored tag is {tag, LA[b-1:0]} (Bank sparing chapter): the range of stored
-          // tags of set x is exact without the hash, in every bank and with any banks in use.
-          lo_p1     = (x < f_set_q);
-          hi_m1     = (x > l_set_q);
-          op.tag_lo = AXL_MAX_TAG_W'({(lo_p1 ? f_tag_p1_q : f_tag_q),
-                                      ((x == f_set_q) ? f_bb_q[LowW-1:0] : LowW'(0))});
-          op.tag_hi = AXL_MAX_TAG_W'({(hi_m1 ? l_tag_m1_q : l_tag_q),
-                                      ((x == l_set_q) ? l_bb_q[LowW-1:0] : ~LowW'(0))});
+          // tags of set x, [{tag_lo, low_lo}, {tag_hi, ~low_hi_n}], is exact without the hash,
+          // in every bank and with any banks in use.
+          lo_p1       = (x < f_set_q);
+          hi_m1       = (x > l_set_q);
+          op.tag_lo   = AXL_MAX_TAG_W'(lo_p1 ? f_tag_p1_q : f_tag_q);
+          op.tag_hi   = AXL_MAX_TAG_W'(hi_m1 ? l_tag_m1_q : l_tag_q);
+          op.low_lo   = (x == f_set_q) ? f_bb_q : '0;
+          op.low_hi_n = (x == l_set_q) ? (~l_bb_q & BankMask) : '0;
           if ((lo_p1 && f_ovf_q) || (hi_m1 && l_unf_q)) begin
-            op.tag_lo = AXL_MAX_TAG_W'({TagMax, ~LowW'(0)});
-            op.tag_hi = '0;
+            op.tag_lo   = AXL_MAX_TAG_W'(TagMax);
+            op.tag_hi   = '0;
+            op.low_lo   = '0;
+            op.low_hi_n = '0;
           end
         end else begin
           lo_p1  = (x < f_set_q) || ((x == f_set_q) && ((bb ^ f_h_q) < f_bb_q));

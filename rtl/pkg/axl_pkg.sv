@@ -711,6 +711,10 @@ package axl_pkg;
     logic [AXL_PART_W-1:0]      part;    // BY_PART
     logic [AXL_MAX_TAG_W-1:0]   tag_lo;  // BY_TAGS: lowest tag of the range in this set
     logic [AXL_MAX_TAG_W-1:0]   tag_hi;  // BY_TAGS: highest tag (empty when below tag_lo)
+    // BY_TAGS with a spare bank, whose stored tag is {tag, LA[b-1:0]} (Bank sparing chapter):
+    // the range is [{tag_lo, low_lo}, {tag_hi, ~low_hi_n}]; zeros give [tag_lo, tag_hi].
+    logic [AXL_BANK_IDX_W-1:0]  low_lo;    // lowest LA[b-1:0] at tag_lo
+    logic [AXL_BANK_IDX_W-1:0]  low_hi_n;  // complement of the highest LA[b-1:0] at tag_hi
     logic                       zero;    // write zero data with valid check bits (scratchpad)
   } axl_mnt_op_t;
 
