@@ -181,9 +181,12 @@ clock is gated:
   ``run[p]`` in the cycle after the map is registered; with ``test_en_i`` high it is ``rst_n``
   itself, so that a tester controls every bank.
 * Its clock is the output of an ``axl_clk_gate`` (the common clock gate) on ``clk_i`` with
-  enable ``run[p]`` (registered) and ``test_en_i``: the whole-bank gate. A running bank's gate
-  is open in every cycle (the power gating of way power domains and the bank's own idle gate
-  are separate and inside the bank).
+  enable ``clk_en_q[p]`` and ``test_en_i``: the whole-bank gate. ``clk_en_q`` is a register,
+  set by the core reset and then loaded with ``run[p]`` in the cycle after the map is
+  registered: every bank is clocked through the core reset and the fuse sample, so that its
+  registers are reset by clocked reset cycles too, and an idle bank's gate closes for good two
+  cycles after the map (a running bank's gate stays open; the power gating of way power domains
+  and the bank's own idle gate are separate and inside the bank).
 * No link reaches it: ``sel[p][*]`` and ``msel[p][*]`` are all 0, so its inputs are all 0 and its
   outputs (valid, events, errors, ready, credits) are ignored; its RAM outputs, whose contents
   are not initialized, are masked by the select.

@@ -297,7 +297,8 @@ module axl_l2c_banks
     logic [NPB-1:0]           run;      // physical p serves a logical bank
     logic [NB-1:0]            use_mask;
     logic                     use_any;
-    logic [NPB-1:0]           run_q;    // registered: bank reset release and clock enable
+    logic [NPB-1:0]           run_q;    // registered: bank reset release
+    logic [NPB-1:0]           clk_en_q; // bank clock enable: until the map, then running banks
     bank_out_t [NB-1:0]       lout_map;
     bank_in_t  [NB-1:0]       lin_sp;   // lin with the scratchpad set field moved into place
     logic [AXL_BANK_DROP_W-1:0] bank_drop;
@@ -452,20 +453,25 @@ module axl_l2c_banks
       end
     end
 
+    // Every bank's clock runs through the core reset and the fuse sample, so that each bank's
+    // registers take their reset values from clocked reset cycles as well as from the
+    // asynchronous clear; from the cycle after the map is registered only running banks are
+    // clocked. A running bank leaves reset (run_q) in that same cycle, on a clock edge.
     always_ff @(posedge clk_i or negedge rst_ni) begin : run_regs
       if (!rst_ni) begin
-        run_q <= '0;
+        run_q    <= '0;
+        clk_en_q <= '1;
       end else begin
-        run_q <= run;
+        run_q    <= run;
+        clk_en_q <= map_valid ? run : '1;
       end
     end
 
-    // The whole-bank clock gate; the bank's reset is a register of this domain released in the
-    // cycle in which the gate is still closed, so the first bank edge follows the release.
+    // The whole-bank clock gate and the bank's reset, a register of this domain.
     for (genvar p = 0; p < NPB; p++) begin : gen_bank_clk
       axl_clk_gate u_clk_gate (
         .clk_i    (clk_i),
-        .en_i     (run_q[p]),
+        .en_i     (clk_en_q[p]),
         .test_en_i(test_en_i),
         .clk_o    (bank_clk[p])
       );
@@ -484,6 +490,7 @@ module axl_l2c_banks
       `AXL_ASSERT(a_idle_no_fill, !run_q[p] |-> !min_p[p].fill_valid && !min_p[p].wb_resp_valid,
                   clk_i, rst_ni)
       `AXL_ASSERT(a_run_static, map_valid |=> $stable(run_q[p]), clk_i, rst_ni)
+      `AXL_ASSERT(a_idle_gated, $past(map_valid) && !run_q[p] |-> !clk_en_q[p], clk_i, rst_ni)
     end
     for (genvar n = 0; n < NB; n++) begin : gen_chk_unused
       `AXL_ASSERT(a_unused_no_req,
