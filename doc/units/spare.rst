@@ -318,9 +318,32 @@ Registers
 
 ``axl_regs_spare`` decodes 0x500 to 0x53F (the four registers of the Registers chapter; the other
 offsets of the group answer PSLVERR) and reads the map's status record ``axl_spare_status_t`` of
-``axl_pkg``. Every register of the group is read-only. On Controller the group reads constants:
+``axl_pkg``, which the top level passes in the field ``spare`` of the unit status record
+(``axl_unit_status_t``). Every register of the group is read-only. On Controller the group reads constants:
 one physical bank, no spare, sampled, fuse valid 0, logical bank 0 on physical bank 0, the
 configured capacity.
+
+Shared definitions and unit ports
+---------------------------------
+
+What the feature adds to the shared definitions (``axl_pkg``) and to unit ports:
+
+* ``axl_err_evt_t.bank``: ``AXL_PBANK_IDX_W`` (3) bits, the physical bank; the error log no longer
+  overwrites it with the event's input index.
+* ``axl_reg_cfg_t.bank_drop`` (``AXL_BANK_DROP_W`` = 2 bits), ``axl_unit_status_t.spare``
+  (``axl_spare_status_t``), ``axl_mnt_op_t.low_lo`` and ``low_hi_n`` (BY_TAGS), the functions
+  ``axl_tag_store_bits``, ``axl_tag_of`` and ``axl_la_of_tag``, ``AXL_BANK_CNT_W``,
+  ``AXL_BANK_DROP_W`` and ``AXL_FUSE_SAMPLE_CYC``.
+* ``axl_bank_hash`` and ``axl_port_apdec``: input ``bank_drop_i``; so do the modules that hold a
+  hash (``axl_port_rd``, ``axl_port_wr``, ``axl_pf_table``, ``axl_pf_issue``, ``axl_list_pf_req``,
+  ``axl_list_pf_issue``, ``axl_maint_engine_walk``), their parents connecting
+  ``cfg_i.bank_drop``.
+* ``axl_l2c_banks``: inputs ``test_en_i``, ``fuse_valid_i``, ``fuse_bank_dis_i``; outputs
+  ``bank_drop_o`` and ``spare_status_o``; its memory-side arrays are indexed by manager slot.
+* ``axl_bank``: ``BankIdx`` is the physical bank (below ``axl_pbanks(Cfg)``); the stored tag is
+  ``axl_tag_store_bits(Cfg)`` bits wide.
+* ``axl_regs_core``: inputs ``spare_mapped_i``, ``spare_rdata_i``, ``spare_sp_shift_i`` from
+  ``axl_regs_spare`` in ``axl_regs``.
 
 Software
 --------
