@@ -177,9 +177,11 @@ An idle physical bank
 An idle physical bank (disabled by the fuses, or good and not needed) is held in reset and its
 clock is gated:
 
-* Its reset input is ``rst_bank_n[p]``, a register of the bank array reset by ``rst_n`` and set to
-  ``run[p]`` in the cycle after the map is registered; with ``test_en_i`` high it is ``rst_n``
-  itself, so that a tester controls every bank.
+* Its reset input is ``rst_n AND run_q[p]``, where ``run_q[p]`` is a register of the bank array
+  cleared by the core reset and loaded with ``run[p]`` in the cycle after the map is registered
+  (so the reset asserts with the core reset, without a clock, and a running bank leaves it on a
+  clock edge); with ``test_en_i`` high it is ``rst_n`` itself, so that a tester controls every
+  bank.
 * Its clock is the output of an ``axl_clk_gate`` (the common clock gate) on ``clk_i`` with
   enable ``clk_en_q[p]`` and ``test_en_i``: the whole-bank gate. ``clk_en_q`` is a register,
   set by the core reset and then loaded with ``run[p]`` in the cycle after the map is

@@ -467,7 +467,8 @@ module axl_l2c_banks
       end
     end
 
-    // The whole-bank clock gate and the bank's reset, a register of this domain.
+    // The whole-bank clock gate and the bank's reset: the core reset (asserted at once, without
+    // a clock) qualified by the bank's run register (released on a clock edge).
     for (genvar p = 0; p < NPB; p++) begin : gen_bank_clk
       axl_clk_gate u_clk_gate (
         .clk_i    (clk_i),
@@ -475,7 +476,7 @@ module axl_l2c_banks
         .test_en_i(test_en_i),
         .clk_o    (bank_clk[p])
       );
-      assign bank_rst_n[p] = test_en_i ? rst_ni : run_q[p];
+      assign bank_rst_n[p] = test_en_i ? rst_ni : (rst_ni && run_q[p]);
     end
 
     // -------------------------------------------------------------------------------------------
