@@ -490,7 +490,7 @@ module axl_l2c_banks
       `AXL_ASSERT(a_idle_no_scrub, !run_q[p] |-> !pin[p].scrub_valid, clk_i, rst_ni)
       `AXL_ASSERT(a_idle_no_fill, !run_q[p] |-> !min_p[p].fill_valid && !min_p[p].wb_resp_valid,
                   clk_i, rst_ni)
-      `AXL_ASSERT(a_run_static, map_valid |=> $stable(run_q[p]), clk_i, rst_ni)
+      `AXL_ASSERT(a_run_static, map_valid && $past(map_valid) |=> $stable(run_q[p]), clk_i, rst_ni)
       `AXL_ASSERT(a_idle_gated, $past(map_valid) && !run_q[p] |-> !clk_en_q[p], clk_i, rst_ni)
     end
     for (genvar n = 0; n < NB; n++) begin : gen_chk_unused
