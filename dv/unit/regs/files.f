@@ -12,6 +12,7 @@ rtl/regs/axl_regs_mnt.sv
 rtl/regs/axl_regs_pf.sv
 rtl/regs/axl_regs_lpf.sv
 rtl/regs/axl_regs_bw.sv
+rtl/regs/axl_regs_spare.sv
 rtl/regs/axl_regs_dec.sv
 rtl/regs/axl_regs_core.sv
 rtl/regs/axl_regs.sv
