@@ -79,6 +79,12 @@ contract toward the fuse controller:
   bank disabled the cache never accepts a request and SPARE_STATUS.NO_BANK reads 1.
 * Software reads the outcome in the bank sparing registers (0x500 to 0x50C: map, spare in use,
   degraded operation, capacity in use) and must size the scratchpad aperture to SPARE_CAPACITY.
+* Manager ports (two on Gateway): at full capacity, with or without a spare in use, each line
+  uses the manager port of its logical bank as without sparing. In degraded operation the banks
+  in use are spread over both ports (Bank sparing chapter, Memory-side manager assignment), so a
+  line may use the other port than at full capacity: both manager ports must reach the same
+  memory, as they do when the memory controller serves both from one address space. Within one
+  reset a line always uses the same port.
 
 On Controller (no spare) the fuse ports are one bit wide each and ignored: tie them to 0. In test
 mode (``test_en_i`` high) every bank's clock gate is open and every bank's reset is the core
