@@ -127,6 +127,11 @@ class axl_cov_points;
   static int unsigned c_lpf[LPF_NUM];
   // bandwidth regulation events: [event][partition, or bank for the stop output]
   static int unsigned c_bw[BW_NUM][AXL_MAX_PARTS];
+  // bank sparing, per fuse setting kind (axl_fuse_cfg::kind_idx: none, one disabled physical
+  // bank k, degraded): demand requests entering the banks that carry logical banks, and of them
+  // those on a physical bank other than their logical bank's index (the map in use)
+  static int unsigned c_spare_req[axl_fuse_cfg::N_KINDS];
+  static int unsigned c_spare_remap[axl_fuse_cfg::N_KINDS];
 
   // ---------------------------------------------------------------------------------------------
   // Covergroups: the same bins, for the coverage data file
@@ -303,6 +308,13 @@ class axl_cov_points;
     c_split_req[shrink]++;
   endfunction
 
+  // A demand request entering a physical bank that carries a logical bank; remapped: not the
+  // physical bank of its logical bank's own index
+  static function void spare_req(bit remapped);
+    c_spare_req[axl_fuse_cfg::kind_idx()]++;
+    if (remapped) c_spare_remap[axl_fuse_cfg::kind_idx()]++;
+  endfunction
+
   static function void lpf(lpf_e what, int unsigned n = 1);
     c_lpf[what] += n;
   endfunction
@@ -459,6 +471,8 @@ class axl_cov_points;
     string lpfn[LPF_NUM] = '{"start_record", "start_replay", "start_rec_replay", "pause",
                              "resume", "swap", "rec_end", "play_end", "rd_err", "match",
                              "nomatch", "skip", "issue", "drop"};
+    string spare_kind[axl_fuse_cfg::N_KINDS] = '{"none", "single_p0", "single_p1", "single_p2",
+                                                 "single_p3", "single_p4", "degraded"};
     int unsigned n;
     // atomics: operation x size x endianness (Load and Store), type x size (all), responses
     for (int t = 0; t < int'(N_ATOP_TYPES); t++) begin
@@ -545,6 +559,12 @@ class axl_cov_points;
       n = 0;
       for (int i = 0; i < int'(AXL_MAX_PARTS); i++) n += c_bw[e][i];
       line($sformatf("bw.%s", bw[e]), n);
+    end
+    // bank sparing: the run's setting (one run), its requests and remapped requests
+    for (int k = 0; k < int'(axl_fuse_cfg::N_KINDS); k++) begin
+      line($sformatf("spare.%s.run", spare_kind[k]), (k == int'(axl_fuse_cfg::kind_idx())) ? 1 : 0);
+      line($sformatf("spare.%s.req", spare_kind[k]), c_spare_req[k]);
+      line($sformatf("spare.%s.remap", spare_kind[k]), c_spare_remap[k]);
     end
   endfunction
 endclass

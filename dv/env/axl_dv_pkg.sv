@@ -34,6 +34,8 @@ package axl_dv_pkg;
   bit g_irq_maint;  // level of irq_maint_o
   int g_irq_err_rises;
   int g_irq_maint_rises;
+  bit g_fuse_valid;  // fuse_valid_i as the testbench drives it (axl_fuse_cfg)
+  bit [AXL_MAX_PBANKS-1:0] g_fuse_dis;  // fuse_bank_dis_i over the physical banks
 
   // Classes of the stimulus and memory side
   `include "axl_dv_util.sv"
@@ -44,6 +46,9 @@ package axl_dv_pkg;
   `include "axl_axi_seq.sv"
   `include "axl_apb_agent.sv"
   `include "axl_dram_model.sv"
+
+  // Bank fuse setting of the run
+  `include "axl_fuse_cfg.sv"
 
   // Reference model, checking and environment
   `include "axl_ref_model.sv"
@@ -126,5 +131,8 @@ package axl_dv_pkg;
   `include "axl_test_bw_limit.sv"
   `include "axl_test_bw_min.sv"
   `include "axl_test_bw_quota.sv"
+  `include "axl_test_spare_base.sv"
+  `include "axl_test_spare_iso.sv"
+  `include "axl_test_spare_map.sv"
 
 endpackage

@@ -112,7 +112,13 @@ class axl_env;
       end
     end
     wait_cycles(4);
+    apply_fuse();
   endtask
+
+  // The capacity of the fuse setting in force (the scratchpad aperture spans it)
+  function void apply_fuse();
+    model.capacity = axl_fuse_cfg::capacity();
+  endfunction
 
   // Send a transaction on its port (t.port)
   task send(axl_axi_txn t);

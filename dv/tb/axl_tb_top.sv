@@ -51,6 +51,7 @@ module axl_tb_top;
   // fuses (none disabled until a fuse setting drives them)
   localparam int NWT = int'(Cfg.num_ways);
   localparam int NPBT = int'(axl_pbanks(Cfg));
+  localparam int NLBT = int'(Cfg.num_banks);
   logic [NWT-1:0]  pwr_ret_req;
   logic [NWT-1:0]  pwr_off_req;
   logic [NWT-1:0]  pwr_ret_ack;
@@ -59,8 +60,6 @@ module axl_tb_top;
   logic [NPBT-1:0] fuse_bank_dis;
   assign pwr_ret_ack   = pwr_ret_req;
   assign pwr_off_ack   = pwr_off_req;
-  assign fuse_valid    = 1'b0;
-  assign fuse_bank_dis = '0;
 
   initial begin
     clk = 1'b0;
@@ -542,6 +541,15 @@ module axl_tb_top;
   // With AXL_NETLIST (the netlist test of make gls) u_dut is the synthesized netlist, whose
   // hierarchy the probe and cover blocks below cannot reach: they are left out there.
 `ifndef AXL_NETLIST
+  // The probes below run over the physical banks (`AXL_TB_BANK(b), b < NPBT) and count each
+  // bank's events under the logical bank it carries (pb_lb[b], from the fuse setting as the
+  // Bank sparing chapter states it); a physical bank that carries no logical bank is counted
+  // nowhere (the bank sparing block checks that it sees nothing).
+  int pb_lb[NPBT];
+  always @(posedge clk) begin
+    for (int b = 0; b < NPBT; b++) pb_lb[b] <= axl_fuse_cfg::lbank_of(b);
+  end
+
   // ---------------------------------------------------------------------------------------------
   // Cover block: counting only. It never drives or checks anything. Write merge buffer events
   // of every bank are not visible on any port, so they are counted here from the bank's S4
@@ -553,9 +561,9 @@ module axl_tb_top;
   //   clear   : an S3 whole-word write that clears words held by an entry of its location
   //   drain   : an entry drained into the data array
   // ---------------------------------------------------------------------------------------------
-  for (genvar b = 0; b < int'(Cfg.num_banks); b++) begin : g_cov_wmb
+  for (genvar b = 0; b < NPBT; b++) begin : g_cov_wmb
     always @(posedge clk) begin
-      if (rst_n === 1'b1) begin
+      if (rst_n === 1'b1 && pb_lb[b] >= 0) begin
         if (
           `AXL_TB_BANK(b).u_back.u_s4.s4_valid_i
           &&
@@ -565,14 +573,14 @@ module axl_tb_top;
           &&
           `AXL_TB_BANK(b).u_back.u_s4.u_wmb.lk_hit_o
           ) begin
-          axl_test_merge::cov_fwd_rd[b]++;
+          axl_test_merge::cov_fwd_rd[pb_lb[b]]++;
         end
         if (
           `AXL_TB_BANK(b).u_back.u_s4.u_wmb.ins_i
           && (|
           `AXL_TB_BANK(b).u_back.u_s4.u_wmb.ins_match
           )) begin
-          axl_test_merge::cov_coalesce[b]++;
+          axl_test_merge::cov_coalesce[pb_lb[b]]++;
         end
         if (`AXL_TB_BANK(b).u_back.u_s4.u_wmb.clr_i) begin
           for (int e = 0; e < $bits(`AXL_TB_BANK(b).u_back.u_s4.u_wmb.clr_match); e++) begin
@@ -583,11 +591,11 @@ module axl_tb_top;
               &
               `AXL_TB_BANK(b).u_back.u_s4.u_wmb.clr_wmask_i
               ))) begin
-              axl_test_merge::cov_clear[b]++;
+              axl_test_merge::cov_clear[pb_lb[b]]++;
             end
           end
         end
-        if (`AXL_TB_BANK(b).u_back.u_s4.u_wmb.drain_i) axl_test_merge::cov_drain[b]++;
+        if (`AXL_TB_BANK(b).u_back.u_s4.u_wmb.drain_i) axl_test_merge::cov_drain[pb_lb[b]]++;
       end
     end
   end
@@ -600,12 +608,12 @@ module axl_tb_top;
   // requests to lines with no refill in flight are not counted. Between the first and the last
   // beat, the write meets the MSHR while its fill is arriving.
   // ---------------------------------------------------------------------------------------------
-  for (genvar b = 0; b < int'(Cfg.num_banks); b++) begin : g_cov_fill
+  for (genvar b = 0; b < NPBT; b++) begin : g_cov_fill
     bit [AXL_LA_W-1:0] rf_la  [1 << AXL_MSHR_IDX_W];  // line of the refill of each index
     bit                rf_pend[1 << AXL_MSHR_IDX_W];  // refill requested, last beat not landed
     int                rf_beat[1 << AXL_MSHR_IDX_W];  // beats landed of the refill
     always @(posedge clk) begin
-      if (rst_n !== 1'b1) begin
+      if (rst_n !== 1'b1 || pb_lb[b] < 0) begin
         foreach (rf_pend[e]) begin
           rf_pend[e] = 1'b0;
           rf_beat[e] = 0;
@@ -617,7 +625,7 @@ module axl_tb_top;
             if (rf_pend[e] && rf_la[e] ==
               `AXL_TB_BANK(b).req_i.la
               && rf_beat[e] < int'(axl_test_race::MAX_BEATS)) begin
-              axl_test_race::cov_wr_beat[b][rf_beat[e]]++;
+              axl_test_race::cov_wr_beat[pb_lb[b]][rf_beat[e]]++;
             end
           end
         end
@@ -648,11 +656,13 @@ module axl_tb_top;
 
   // For the throttle test: each bank's free MSHR count and prefetch MSHR allocations (S3), in
   // the same cycle; it drives nothing.
-  for (genvar b = 0; b < int'(Cfg.num_banks); b++) begin : g_pf_throttle
+  for (genvar b = 0; b < NPBT; b++) begin : g_pf_throttle
     always @(posedge clk) begin
-      axl_test_pf_throttle::free_cnt[b] <= int'(`AXL_TB_BANK(b).mshr_free_cnt);
-      axl_test_pf_throttle::pf_alloc[b] <= `AXL_TB_BANK(b).pf_issued;
-      axl_test_pf_throttle::pf_wait[b] <= `AXL_TB_BANK(b).pf_req_valid_i;
+      if (pb_lb[b] >= 0) begin
+        axl_test_pf_throttle::free_cnt[pb_lb[b]] <= int'(`AXL_TB_BANK(b).mshr_free_cnt);
+        axl_test_pf_throttle::pf_alloc[pb_lb[b]] <= `AXL_TB_BANK(b).pf_issued;
+        axl_test_pf_throttle::pf_wait[pb_lb[b]] <= `AXL_TB_BANK(b).pf_req_valid_i;
+      end
     end
   end
 
@@ -673,9 +683,9 @@ module axl_tb_top;
   //                  found on a dirty victim at eviction
   // The write-into-fill race is the race test's cover block above (beats landed 1 or more).
   // ---------------------------------------------------------------------------------------------
-  for (genvar b = 0; b < int'(Cfg.num_banks); b++) begin : g_cov_feat
-    localparam int BankBits = int'(axl_bank_bits(Cfg));
+  for (genvar b = 0; b < NPBT; b++) begin : g_cov_feat
     localparam int SetBits = int'(axl_set_bits(Cfg));
+    int          BankBits;  // bank-index bits of the logical banks in use
     int unsigned tgts[AXL_MAX_MSHR];  // secondary targets of each MSHR index
     longint      clean_at[AXL_MAX_SETS];  // last clean operation of each set
     longint      wr_at[AXL_MAX_SETS];  // last write line request of each set
@@ -689,7 +699,8 @@ module axl_tb_top;
         foreach (wr_at[s]) wr_at[s] = -1000;
         way_clean_at = -1000;
         scrub_at = -1000;
-      end else begin
+        BankBits = int'(axl_fuse_cfg::bank_bits());
+      end else if (pb_lb[b] >= 0) begin
         // replay causes
         if (`AXL_TB_BANK(b).u_front.rq_push) begin
           axl_cov_points::replay(int'(`AXL_TB_BANK(b).u_front.rq_wait));
@@ -836,7 +847,7 @@ module axl_tb_top;
   // assertion that no bank holds more for a partition than the quota the test programmed
   // (axl_test_bw_base::quota_set, enabled while quota_on). It drives nothing.
   // ---------------------------------------------------------------------------------------------
-  for (genvar b = 0; b < int'(Cfg.num_banks); b++) begin : g_bw_mshr
+  for (genvar b = 0; b < NPBT; b++) begin : g_bw_mshr
     int unsigned held[AXL_MAX_PARTS];
     int unsigned quota_lim[AXL_MAX_PARTS];
     bit          quota_chk;
@@ -852,9 +863,11 @@ module axl_tb_top;
       quota_chk <= axl_test_bw_base::quota_on && (rst_n === 1'b1);
       for (int p = 0; p < int'(AXL_MAX_PARTS); p++) begin
         quota_lim[p] <= axl_test_bw_base::quota_set[p];
-        axl_test_bw_base::mshr_held[b][p] <= held[p];
-        if (rst_n === 1'b1 && held[p] > axl_test_bw_base::mshr_held_max[b][p]) begin
-          axl_test_bw_base::mshr_held_max[b][p] <= held[p];
+        if (pb_lb[b] >= 0) begin
+          axl_test_bw_base::mshr_held[pb_lb[b]][p] <= held[p];
+          if (rst_n === 1'b1 && held[p] > axl_test_bw_base::mshr_held_max[pb_lb[b]][p]) begin
+            axl_test_bw_base::mshr_held_max[pb_lb[b]][p] <= held[p];
+          end
         end
       end
     end
@@ -866,14 +879,15 @@ module axl_tb_top;
     end
   end
 
-  // Probe of the regulation state link (every bank gets the same state) and of the banks'
-  // charge and stop outputs (Bandwidth regulation chapter, Bank and manager links), for the
-  // regulation tests and the cover points; it drives nothing. A window's first cycle is three
-  // cycles before its win_start pulse (chapter, Timing).
-  axl_bw_charge_t [AXL_MAX_BANKS-1:0]                    cov_bw_chg;
-  logic           [AXL_MAX_BANKS-1:0][AXL_MAX_PARTS-1:0] cov_bw_stop;
-  for (genvar b = 0; b < int'(AXL_MAX_BANKS); b++) begin : g_cov_bw
-    if (b < int'(Cfg.num_banks)) begin : g_bank
+  // Probe of the regulation state link (every bank gets the same state; taken at the bank
+  // array's input) and of the physical banks' charge and stop outputs (Bandwidth regulation
+  // chapter, Bank and manager links), for the regulation tests and the cover points; it drives
+  // nothing. A window's first cycle is three cycles before its win_start pulse (chapter,
+  // Timing).
+  axl_bw_charge_t [AXL_MAX_PBANKS-1:0]                    cov_bw_chg;
+  logic           [AXL_MAX_PBANKS-1:0][AXL_MAX_PARTS-1:0] cov_bw_stop;
+  for (genvar b = 0; b < int'(AXL_MAX_PBANKS); b++) begin : g_cov_bw
+    if (b < NPBT) begin : g_bank
       assign cov_bw_chg[b]  = `AXL_TB_BANK(b).bw_charge_o;
       assign cov_bw_stop[b] = `AXL_TB_BANK(b).bw_stop_o;
     end else begin : g_none
@@ -884,40 +898,41 @@ module axl_tb_top;
   bit [AXL_MAX_PARTS-1:0] cov_bw_hold_q;
   bit [AXL_MAX_PARTS-1:0] cov_bw_demote_q;
   bit [AXL_MAX_PARTS-1:0] cov_bw_boost_q;
-  bit [AXL_MAX_BANKS-1:0] cov_bw_stop_q;
+  bit [AXL_MAX_PBANKS-1:0] cov_bw_stop_q;
   always @(posedge clk) begin
     int unsigned n_chg[AXL_MAX_PARTS];
     if (rst_n === 1'b1) begin
-      if (`AXL_TB_BANK(0).bw_state_i.win_start === 1'b1) begin
+      if (u_dut.u_banks.bw_state_i.win_start === 1'b1) begin
         axl_test_bw_base::win_starts.push_back(g_cycle - 3);
         axl_cov_points::bw_event(axl_cov_points::BW_WIN_START, 0);
       end
       for (int p = 0; p < int'(AXL_MAX_PARTS); p++) begin
         n_chg[p] = 0;
-        if (`AXL_TB_BANK(0).bw_state_i.hold[p] && !cov_bw_hold_q[p]) begin
+        if (u_dut.u_banks.bw_state_i.hold[p] && !cov_bw_hold_q[p]) begin
           axl_cov_points::bw_event(axl_cov_points::BW_HOLD, p);
         end
-        if (`AXL_TB_BANK(0).bw_state_i.demote[p] && !cov_bw_demote_q[p]) begin
+        if (u_dut.u_banks.bw_state_i.demote[p] && !cov_bw_demote_q[p]) begin
           axl_cov_points::bw_event(axl_cov_points::BW_DEMOTE, p);
         end
-        if (`AXL_TB_BANK(0).bw_state_i.boost[p] && !cov_bw_boost_q[p]) begin
+        if (u_dut.u_banks.bw_state_i.boost[p] && !cov_bw_boost_q[p]) begin
           axl_cov_points::bw_event(axl_cov_points::BW_BOOST, p);
         end
       end
-      for (int b = 0; b < int'(Cfg.num_banks); b++) begin
+      for (int b = 0; b < NPBT; b++) begin
+        if (pb_lb[b] < 0) continue;
         if (cov_bw_chg[b].rd) n_chg[cov_bw_chg[b].rd_part]++;
         if (cov_bw_chg[b].wb) n_chg[cov_bw_chg[b].wb_part]++;
         if ((|cov_bw_stop[b]) && !cov_bw_stop_q[b]) begin
-          axl_cov_points::bw_event(axl_cov_points::BW_STOP, b);
+          axl_cov_points::bw_event(axl_cov_points::BW_STOP, pb_lb[b]);
         end
         cov_bw_stop_q[b] <= |cov_bw_stop[b];
       end
       for (int p = 0; p < int'(AXL_MAX_PARTS); p++) begin
         if (n_chg[p] > 1) axl_cov_points::bw_event(axl_cov_points::BW_MULTI_CHARGE, p);
       end
-      cov_bw_hold_q   <= `AXL_TB_BANK(0).bw_state_i.hold;
-      cov_bw_demote_q <= `AXL_TB_BANK(0).bw_state_i.demote;
-      cov_bw_boost_q  <= `AXL_TB_BANK(0).bw_state_i.boost;
+      cov_bw_hold_q   <= u_dut.u_banks.bw_state_i.hold;
+      cov_bw_demote_q <= u_dut.u_banks.bw_state_i.demote;
+      cov_bw_boost_q  <= u_dut.u_banks.bw_state_i.boost;
     end else begin
       cov_bw_hold_q   <= '0;
       cov_bw_demote_q <= '0;
@@ -926,6 +941,91 @@ module axl_tb_top;
     end
   end
 
+`endif  // AXL_NETLIST
+
+  // ---------------------------------------------------------------------------------------------
+  // Bank fuses (Bank sparing chapter). The run's fuse setting (axl_fuse_cfg: +FUSE_DIS=<mask of
+  // physical banks> and +FUSE_VALID, or a test's own choice made before reset release) drives
+  // fuse_valid_i and fuse_bank_dis_i from time zero, through reset, and stays static after it.
+  // Probes at every physical bank's links (`AXL_TB_BANK(b), b < NPBT), driving nothing:
+  //   - a physical bank that carries no logical bank under the setting (disabled by the fuses,
+  //     or a good bank left over in degraded operation) sees no demand request, write data,
+  //     refill, prefetch, maintenance operation, scrub or write-back response (concurrent
+  //     assertions, in every test);
+  //   - an idle bank (disabled, or good and not needed) is held in reset with its clock gated
+  //     (assertion; clock edges counted);
+  //   - per physical bank, counts of every kind of operation entering it, and while a test
+  //     asks for them the line addresses of its demand requests and its maintenance
+  //     operations (axl_test_spare_base), so that the sparing tests can show where each went.
+  // ---------------------------------------------------------------------------------------------
+  initial axl_fuse_cfg::from_plusargs();
+  assign fuse_valid = g_fuse_valid;
+  for (genvar b = 0; b < NPBT; b++) begin : g_fuse_pin
+    assign fuse_bank_dis[b] = g_fuse_dis[b];
+  end
+
+`ifndef AXL_NETLIST
+  int spare_up;  // cycles since reset release
+  always @(posedge clk) spare_up <= (rst_n === 1'b1) ? spare_up + 1 : 0;
+  for (genvar b = 0; b < NPBT; b++) begin : g_spare_pb
+    bit quiet;  // the bank carries no logical bank (checked from the fourth cycle after reset)
+    bit off;  // idle: the bank is held in reset with its clock gated
+    always @(posedge clk) begin
+      quiet <= (rst_n === 1'b1) && (spare_up >= 3) && (pb_lb[b] < 0);
+      off <= (rst_n === 1'b1) && (spare_up >= 3) && (pb_lb[b] < 0);
+      if (rst_n === 1'b1) begin
+        if (`AXL_TB_BANK(b).req_valid_i === 1'b1) begin
+          axl_test_spare_base::n_req[b]++;
+          if (pb_lb[b] >= 0) axl_cov_points::spare_req(pb_lb[b] != b);
+          if (axl_test_spare_base::rec_on) begin
+            axl_test_spare_base::req_la[b].push_back(`AXL_TB_BANK(b).req_i.la);
+          end
+        end
+        if (`AXL_TB_BANK(b).wdata_valid_i === 1'b1) axl_test_spare_base::n_wdata[b]++;
+        if (`AXL_TB_BANK(b).fill_valid_i === 1'b1) axl_test_spare_base::n_fill[b]++;
+        if (`AXL_TB_BANK(b).pf_req_valid_i === 1'b1 && `AXL_TB_BANK(b).pf_req_ready_o === 1'b1)
+          axl_test_spare_base::n_pf[b]++;
+        if (`AXL_TB_BANK(b).mnt_valid_i === 1'b1 && `AXL_TB_BANK(b).mnt_ready_o === 1'b1) begin
+          axl_test_spare_base::n_mnt[b]++;
+          if (axl_test_spare_base::rec_on) begin
+            axl_test_spare_base::mnt_rec[b].push_back(`AXL_TB_BANK(b).mnt_op_i);
+          end
+        end
+        if (`AXL_TB_BANK(b).scrub_valid_i === 1'b1 && `AXL_TB_BANK(b).scrub_ready_o === 1'b1)
+          axl_test_spare_base::n_scrub[b]++;
+        if (`AXL_TB_BANK(b).wb_resp_valid_i === 1'b1) axl_test_spare_base::n_wbresp[b]++;
+        if (`AXL_TB_BANK(b).rst_ni === 1'b1) axl_test_spare_base::n_out_rst[b]++;
+      end
+    end
+    // bank clock edges from the fourth cycle after reset release on
+    always @(posedge `AXL_TB_BANK(b).clk_i) begin
+      if (spare_up >= 3) axl_test_spare_base::n_clk[b]++;
+    end
+    a_spare_no_req :
+    assert property (@(posedge clk) disable iff (!quiet) `AXL_TB_BANK(b).req_valid_i !== 1'b1)
+    else $error("physical bank %0d carries no logical bank and got a demand request", b);
+    a_spare_no_wdata :
+    assert property (@(posedge clk) disable iff (!quiet) `AXL_TB_BANK(b).wdata_valid_i !== 1'b1)
+    else $error("physical bank %0d carries no logical bank and got write data", b);
+    a_spare_no_fill :
+    assert property (@(posedge clk) disable iff (!quiet) `AXL_TB_BANK(b).fill_valid_i !== 1'b1)
+    else $error("physical bank %0d carries no logical bank and got a refill beat", b);
+    a_spare_no_pf :
+    assert property (@(posedge clk) disable iff (!quiet) `AXL_TB_BANK(b).pf_req_valid_i !== 1'b1)
+    else $error("physical bank %0d carries no logical bank and got a prefetch", b);
+    a_spare_no_mnt :
+    assert property (@(posedge clk) disable iff (!quiet) `AXL_TB_BANK(b).mnt_valid_i !== 1'b1)
+    else $error("physical bank %0d carries no logical bank and got a maintenance operation", b);
+    a_spare_no_scrub :
+    assert property (@(posedge clk) disable iff (!quiet) `AXL_TB_BANK(b).scrub_valid_i !== 1'b1)
+    else $error("physical bank %0d carries no logical bank and got a scrub", b);
+    a_spare_no_wbresp :
+    assert property (@(posedge clk) disable iff (!quiet) `AXL_TB_BANK(b).wb_resp_valid_i !== 1'b1)
+    else $error("physical bank %0d carries no logical bank and got a write-back response", b);
+    a_spare_off_rst :
+    assert property (@(posedge clk) disable iff (!off) `AXL_TB_BANK(b).rst_ni !== 1'b1)
+    else $error("physical bank %0d is idle and not held in reset", b);
+  end
 `endif  // AXL_NETLIST
 
   // Port watchers of the feature cover points, started from their own process so that the
@@ -1290,6 +1390,16 @@ module axl_tb_top;
       end
       "bw_quota": begin
         axl_test_bw_quota x;
+        x = new(env);
+        t = x;
+      end
+      "spare_iso": begin
+        axl_test_spare_iso x;
+        x = new(env);
+        t = x;
+      end
+      "spare_map": begin
+        axl_test_spare_map x;
         x = new(env);
         t = x;
       end

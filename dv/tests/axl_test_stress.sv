@@ -169,12 +169,46 @@ class axl_test_stress extends axl_test_atomic_base;
     super.new(test_name, e);
     min_cycles = CYCLES_PER_BANK * longint'(DV_CFG.num_banks);
     void'($value$plusargs("STRESS_CYCLES=%d", min_cycles));
+    pick_fuse();
     // the last phase may run past the target; then the read-back and the final clean
     max_cycles = 2 * min_cycles + 400000;
     do_readback = 1'b1;
     id_range = 8;
     max_len = 15;
     long_pct = 4;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Fuse setting (+STRESS_FUSE=1; Bank sparing chapter): chosen from the seed before reset
+  // release, out of: none, each single physical bank disabled, and on a configuration with a
+  // spare and four logical banks every pair of physical banks (degraded operation on two
+  // banks); setting index = seed modulo the number of settings. A +FUSE_DIS plus-arg wins.
+  // ---------------------------------------------------------------------------------------------
+  function void pick_fuse();
+    int unsigned             v;
+    int unsigned             sd;
+    int unsigned             idx;
+    bit [AXL_MAX_PBANKS-1:0] m[$];
+    int unsigned             npb;
+    v = 0;
+    void'($value$plusargs("STRESS_FUSE=%d", v));
+    if (v == 0) return;
+    sd = 1;
+    void'($value$plusargs("SEED=%d", sd));
+    npb = axl_pbanks(DV_CFG);
+    m.push_back('0);
+    for (int p = 0; p < int'(npb); p++) m.push_back(AXL_MAX_PBANKS'(1) << p);
+    if (DV_CFG.num_spare != 0 && DV_CFG.num_banks == 4) begin
+      for (int p = 0; p < int'(npb); p++) begin
+        for (int q = p + 1; q < int'(npb); q++) begin
+          m.push_back((AXL_MAX_PBANKS'(1) << p) | (AXL_MAX_PBANKS'(1) << q));
+        end
+      end
+    end
+    idx = sd % m.size();
+    axl_fuse_cfg::choose(idx != 0, m[idx]);
+    $display("stress: fuse setting %0d of %0d chosen by seed %0d: mask 0x%02h", idx, m.size(), sd,
+             m[idx]);
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -762,7 +796,7 @@ class axl_test_stress extends axl_test_atomic_base;
     bit        tag;
     int        b;
     tag = $urandom_range(1, 0);
-    b = $urandom_range(DV_CFG.num_banks - 1, 0);
+    b = $urandom_range(axl_fuse_cfg::lbanks() - 1, 0);
     v = {26'd0, 2'(b), tag ? 2'd0 : 2'd1, tag ? 2'd1 : 2'd0};
     reg_write(R_ERR_INJ, v);
     n_ce_inj++;
@@ -871,7 +905,7 @@ class axl_test_stress extends axl_test_atomic_base;
     bit          ok;
     int unsigned n0;
     axl_axi_txn  t;
-    b = $urandom_range(DV_CFG.num_banks - 1, 0);
+    b = $urandom_range(axl_fuse_cfg::lbanks() - 1, 0);
     p = $urandom_range(NP - 1, 0);
     la = line_at(b, $urandom_range(DV_CFG.sets_per_bank - 1, 0), SC_TAG0 + n_scrub_try);
     a = {la, 6'd0};
@@ -981,7 +1015,7 @@ class axl_test_stress extends axl_test_atomic_base;
 
   // Manager port of a line (banks in order over the manager ports)
   function int dram_of(bit [33:0] la);
-    return int'(bank_of(la)) / (int'(DV_CFG.num_banks) / int'(NM));
+    return int'(axl_fuse_cfg::mport_of(bank_of(la)));
   endfunction
 
   // Writes from random ports into the first AIM_LINES lines of [lo, hi] (inside the shared
@@ -1212,7 +1246,7 @@ class axl_test_stress extends axl_test_atomic_base;
     bit [33:0]  la;
     bit [33:0]  lx;
     axl_axi_txn t;
-    b = $urandom_range(DV_CFG.num_banks - 1, 0);
+    b = $urandom_range(axl_fuse_cfg::lbanks() - 1, 0);
     s0 = $urandom_range(DV_CFG.sets_per_bank - 1, 0);
     la = line_at(b, s0, HT_TAG0 + $urandom_range(3, 0));
     pa = $urandom_range(NP - 1, 0);
@@ -1407,8 +1441,8 @@ class axl_test_stress extends axl_test_atomic_base;
     int unsigned tag0;
     int unsigned set;
     ways = DV_CFG.num_ways;
-    tag0 = int'(CF_BASE >> (6 + axl_bank_bits(DV_CFG) + axl_set_bits(DV_CFG)));
-    for (int b = 0; b < int'(DV_CFG.num_banks); b++) begin
+    tag0 = int'(CF_BASE >> (6 + axl_fuse_cfg::bank_bits() + axl_set_bits(DV_CFG)));
+    for (int b = 0; b < int'(axl_fuse_cfg::lbanks()); b++) begin
       for (int s = 0; s < int'(CF_SETS); s++) begin
         set = (s * 37 + b * 5 + 3) % DV_CFG.sets_per_bank;
         for (int k = 0; k < int'(ways) + 3; k++) cf_lines.push_back(line_at(b, set, tag0 + k));
