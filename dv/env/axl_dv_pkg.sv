@@ -134,5 +134,7 @@ package axl_dv_pkg;
   `include "axl_test_spare_base.sv"
   `include "axl_test_spare_iso.sv"
   `include "axl_test_spare_map.sv"
+  `include "axl_test_spare_status.sv"
+  `include "axl_test_spare_degraded.sv"
 
 endpackage

@@ -18,6 +18,11 @@ class axl_fuse_cfg;
   localparam int unsigned NLB = DV_CFG.num_banks;  // logical banks of the configuration
 
   static bit from_arg;  // the setting came from a plus-arg (a test's choice is then ignored)
+  // The setting in force: the pins as the testbench drove them at the last sample (take_sample(),
+  // called by the testbench top in the third cycle after each reset release, inside the
+  // Integration chapter's window in which the pins must be stable)
+  static bit                      sam_valid;
+  static bit [AXL_MAX_PBANKS-1:0] sam_dis;
 
   // Reads +FUSE_DIS and +FUSE_VALID (time zero, before reset release)
   static function void from_plusargs();
@@ -36,6 +41,18 @@ class axl_fuse_cfg;
       g_fuse_valid = (v != 0);
       from_arg = 1'b1;
     end
+    take_sample();
+  endfunction
+
+  static function void take_sample();
+    sam_valid = g_fuse_valid;
+    sam_dis = g_fuse_dis;
+  endfunction
+
+  // New pin values (a test that changes the fuses after the sample, or before a reset)
+  static function void drive(bit valid, bit [AXL_MAX_PBANKS-1:0] dis);
+    g_fuse_valid = valid;
+    g_fuse_dis = dis;
   endfunction
 
   // A test's own setting, taken only while no plus-arg gave one and before reset release
@@ -43,16 +60,21 @@ class axl_fuse_cfg;
     if (from_arg) return;
     g_fuse_valid = valid;
     g_fuse_dis = dis;
+    take_sample();
   endfunction
 
-  // Disabled-bank mask in force: the pins' mask when the flag is set, over the physical banks;
-  // nothing on a configuration without spares (the fuse ports are ignored there)
+  // Disabled-bank mask in force: the sampled mask when the flag was set, over the physical
+  // banks; nothing on a configuration without spares (the fuse ports are ignored there)
   static function bit [AXL_MAX_PBANKS-1:0] dis_mask();
     bit [AXL_MAX_PBANKS-1:0] m;
-    if (DV_CFG.num_spare == 0 || !g_fuse_valid) return '0;
+    if (DV_CFG.num_spare == 0 || !sam_valid) return '0;
     m = '0;
-    for (int p = 0; p < int'(NPB); p++) m[p] = g_fuse_dis[p];
+    for (int p = 0; p < int'(NPB); p++) m[p] = sam_dis[p];
     return m;
+  endfunction
+
+  static function bit fuse_valid();
+    return (DV_CFG.num_spare != 0) && sam_valid;
   endfunction
 
   static function bit disabled(int p);
@@ -105,17 +127,38 @@ class axl_fuse_cfg;
     return lbank_of(p) >= 0;
   endfunction
 
-  // The spare carries a logical bank: some logical bank is not on the physical bank of its own
-  // index
+  // A spare stands in for a disabled bank: the configured capacity with at least one physical
+  // bank disabled (Registers chapter, SPARE_STATUS.SPARE_USED)
   static function bit spare_in_use();
+    return !degraded() && (dis_mask() != '0);
+  endfunction
+
+  // Some logical bank is not on the physical bank of its own index
+  static function bit remapped();
     for (int l = 0; l < int'(lbanks()); l++) if (pbank_of(l) != l) return 1'b1;
     return 1'b0;
   endfunction
 
-  // Bank-index bits of the address map and capacity in bytes with the logical banks in use
+  // Physical banks that serve a logical bank, bit p for physical bank p
+  static function bit [AXL_MAX_PBANKS-1:0] running();
+    bit [AXL_MAX_PBANKS-1:0] r;
+    r = '0;
+    for (int l = 0; l < int'(lbanks()); l++) r[pbank_of(l)] = 1'b1;
+    return r;
+  endfunction
+
+  // Bank-index bits in use u (the scratchpad window's decode) and the mask of the logical bank
+  // of a line: the address map's bank with the configured bank bits, low u bits kept (the set
+  // field does not move)
   static function int unsigned bank_bits();
     return (lbanks() > 1) ? $clog2(lbanks()) : 0;
   endfunction
+
+  static function int unsigned bank_mask();
+    return (lbanks() > 1) ? lbanks() - 1 : 0;
+  endfunction
+
+  // Capacity in bytes with the logical banks in use
 
   static function longint unsigned capacity();
     return longint'(lbanks()) * longint'(DV_CFG.sets_per_bank) * longint'(DV_CFG.num_ways) *
@@ -137,6 +180,7 @@ class axl_fuse_cfg;
     bit [AXL_MAX_PBANKS-1:0] m;
     m = dis_mask();
     if (m == '0) return "none";
+    if (lbanks() == 0) return "no_bank";
     if (degraded()) return "degraded";
     for (int p = 0; p < int'(NPB); p++) if (m[p]) return $sformatf("single_p%0d", p);
     return "none";
@@ -156,8 +200,14 @@ class axl_fuse_cfg;
 
   static function string sprint();
     string s;
-    s = $sformatf("fuse: valid %0d mask 0x%02h (%s): %0d of %0d logical banks, map", g_fuse_valid,
-                  g_fuse_dis, kind_name(), lbanks(), NLB);
+    s = $sformatf(
+      "fuse: valid %0d mask 0x%02h (%s): %0d of %0d logical banks, map",
+      sam_valid,
+      sam_dis,
+      kind_name(),
+      lbanks(),
+      NLB
+    );
     for (int l = 0; l < int'(lbanks()); l++) s = {s, $sformatf(" %0d->%0d", l, pbank_of(l))};
     return {s, $sformatf(", capacity %0d KiB", capacity() / 1024)};
   endfunction

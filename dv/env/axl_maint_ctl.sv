@@ -118,15 +118,16 @@ class axl_maint_ctl;
   // Address map (architecture, Address map) under the hash masks the test set
   // ---------------------------------------------------------------------------------------------
   function int unsigned bank_of(bit [33:0] la);
-    return axl_dv_line_bank(la, axl_fuse_cfg::bank_bits(), hash_mask0, hash_mask1);
+    return axl_dv_line_bank(la, axl_bank_bits(DV_CFG), hash_mask0, hash_mask1) &
+      axl_fuse_cfg::bank_mask();
   endfunction
 
   function int unsigned set_of(bit [33:0] la);
-    return axl_dv_line_set(la, axl_fuse_cfg::bank_bits(), axl_set_bits(DV_CFG));
+    return axl_dv_line_set(la, axl_bank_bits(DV_CFG), axl_set_bits(DV_CFG));
   endfunction
 
   function bit [33:0] line_at(int unsigned bk, int unsigned set, int unsigned tag);
-    return axl_dv_line_at(bk, set, tag, axl_fuse_cfg::bank_bits(), axl_set_bits(DV_CFG), hash_mask0,
+    return axl_dv_line_at(bk, set, tag, axl_bank_bits(DV_CFG), axl_set_bits(DV_CFG), hash_mask0,
                           hash_mask1);
   endfunction
 

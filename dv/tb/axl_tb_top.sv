@@ -684,8 +684,8 @@ module axl_tb_top;
   // The write-into-fill race is the race test's cover block above (beats landed 1 or more).
   // ---------------------------------------------------------------------------------------------
   for (genvar b = 0; b < NPBT; b++) begin : g_cov_feat
+    localparam int BankBits = int'(axl_bank_bits(Cfg));
     localparam int SetBits = int'(axl_set_bits(Cfg));
-    int          BankBits;  // bank-index bits of the logical banks in use
     int unsigned tgts[AXL_MAX_MSHR];  // secondary targets of each MSHR index
     longint      clean_at[AXL_MAX_SETS];  // last clean operation of each set
     longint      wr_at[AXL_MAX_SETS];  // last write line request of each set
@@ -699,7 +699,6 @@ module axl_tb_top;
         foreach (wr_at[s]) wr_at[s] = -1000;
         way_clean_at = -1000;
         scrub_at = -1000;
-        BankBits = int'(axl_fuse_cfg::bank_bits());
       end else if (pb_lb[b] >= 0) begin
         // replay causes
         if (`AXL_TB_BANK(b).u_front.rq_push) begin
@@ -966,13 +965,16 @@ module axl_tb_top;
 
 `ifndef AXL_NETLIST
   int spare_up;  // cycles since reset release
-  always @(posedge clk) spare_up <= (rst_n === 1'b1) ? spare_up + 1 : 0;
+  always @(posedge clk) begin
+    spare_up <= (rst_n === 1'b1) ? spare_up + 1 : 0;
+    if (rst_n === 1'b1 && spare_up == 2) axl_fuse_cfg::take_sample();
+  end
   for (genvar b = 0; b < NPBT; b++) begin : g_spare_pb
-    bit quiet;  // the bank carries no logical bank (checked from the fourth cycle after reset)
+    bit quiet;  // the bank carries no logical bank (checked from the sixth cycle after reset)
     bit off;  // idle: the bank is held in reset with its clock gated
     always @(posedge clk) begin
-      quiet <= (rst_n === 1'b1) && (spare_up >= 3) && (pb_lb[b] < 0);
-      off <= (rst_n === 1'b1) && (spare_up >= 3) && (pb_lb[b] < 0);
+      quiet <= (rst_n === 1'b1) && (spare_up >= 5) && (pb_lb[b] < 0);
+      off <= (rst_n === 1'b1) && (spare_up >= 5) && (pb_lb[b] < 0);
       if (rst_n === 1'b1) begin
         if (`AXL_TB_BANK(b).req_valid_i === 1'b1) begin
           axl_test_spare_base::n_req[b]++;
@@ -997,9 +999,10 @@ module axl_tb_top;
         if (`AXL_TB_BANK(b).rst_ni === 1'b1) axl_test_spare_base::n_out_rst[b]++;
       end
     end
-    // bank clock edges from the fourth cycle after reset release on
-    always @(posedge `AXL_TB_BANK(b).clk_i) begin
-      if (spare_up >= 3) axl_test_spare_base::n_clk[b]++;
+    // bank clock edges from the sixth cycle after reset release on
+    wire bank_clk = `AXL_TB_BANK(b).clk_i;
+    always @(posedge bank_clk) begin
+      if (spare_up >= 5) axl_test_spare_base::n_clk[b]++;
     end
     a_spare_no_req :
     assert property (@(posedge clk) disable iff (!quiet) `AXL_TB_BANK(b).req_valid_i !== 1'b1)
@@ -1400,6 +1403,16 @@ module axl_tb_top;
       end
       "spare_map": begin
         axl_test_spare_map x;
+        x = new(env);
+        t = x;
+      end
+      "spare_status": begin
+        axl_test_spare_status x;
+        x = new(env);
+        t = x;
+      end
+      "spare_degraded": begin
+        axl_test_spare_degraded x;
         x = new(env);
         t = x;
       end

@@ -376,15 +376,16 @@ class axl_test_base;
   localparam bit [31:0] HASH_MASK1 = 32'h1084_2108;
 
   function int unsigned bank_of(bit [33:0] la);
-    return axl_dv_line_bank(la, axl_fuse_cfg::bank_bits(), HASH_MASK0, HASH_MASK1);
+    return axl_dv_line_bank(la, axl_bank_bits(DV_CFG), HASH_MASK0, HASH_MASK1) &
+      axl_fuse_cfg::bank_mask();
   endfunction
 
   function int unsigned set_of(bit [33:0] la);
-    return axl_dv_line_set(la, axl_fuse_cfg::bank_bits(), axl_set_bits(DV_CFG));
+    return axl_dv_line_set(la, axl_bank_bits(DV_CFG), axl_set_bits(DV_CFG));
   endfunction
 
   function bit [33:0] line_at(int unsigned bk, int unsigned set, int unsigned tag);
-    return axl_dv_line_at(bk, set, tag, axl_fuse_cfg::bank_bits(), axl_set_bits(DV_CFG), HASH_MASK0,
+    return axl_dv_line_at(bk, set, tag, axl_bank_bits(DV_CFG), axl_set_bits(DV_CFG), HASH_MASK0,
                           HASH_MASK1);
   endfunction
 endclass

@@ -20,10 +20,11 @@
 class axl_test_ecc extends axl_test_regs;
   localparam bit [11:0] R_ERR_INJ = 12'h080;
 
-  // ERR_INJ fields: [1:0] TAG_BITS, [3:2] DATA_BITS, [5:4] BANK
+  // ERR_INJ fields: [1:0] TAG_BITS, [3:2] DATA_BITS, [6:4] BANK (a physical bank: the one that
+  // serves the logical bank under test, Bank sparing chapter)
   localparam bit [31:0] INJ_TAG_MASK = 32'h0000_0003;
   localparam bit [31:0] INJ_DATA_MASK = 32'h0000_000C;
-  localparam bit [31:0] INJ_ALL_MASK = 32'h0000_003F;
+  localparam bit [31:0] INJ_ALL_MASK = 32'h0000_007F;
 
   // ERR_STATUS fields
   localparam bit [31:0] ST_VALID = 32'h0000_0001;
@@ -34,8 +35,8 @@ class axl_test_ecc extends axl_test_regs;
   localparam bit [2:0] KIND_DATA_UE = 3'd1;
   localparam bit [2:0] KIND_TAG_CE = 3'd2;
 
-  // ERR_LOC fields: [1:0] bank, [15:8] set, [19:16] way, [26:24] word
-  localparam bit [31:0] LOC_BANK_MASK = 32'h0000_0003;
+  // ERR_LOC fields: [2:0] physical bank, [15:8] set, [19:16] way, [26:24] word
+  localparam bit [31:0] LOC_BANK_MASK = 32'h0000_0007;
   localparam bit [31:0] LOC_SET_MASK = 32'h0000_FF00;
   localparam int unsigned LOC_SET_LSB = 8;
 
@@ -68,7 +69,8 @@ class axl_test_ecc extends axl_test_regs;
   // Address decoding of the specification (Address map): bank hash and set index
   // ---------------------------------------------------------------------------------------------
   function int unsigned line_bank(bit [33:0] la);
-    return axl_dv_line_bank(la, axl_bank_bits(DV_CFG), hash_mask0, hash_mask1);
+    return axl_dv_line_bank(la, axl_bank_bits(DV_CFG), hash_mask0, hash_mask1) &
+      axl_fuse_cfg::bank_mask();
   endfunction
 
   function int unsigned line_set(bit [33:0] la);
@@ -114,11 +116,11 @@ class axl_test_ecc extends axl_test_regs;
     rd_check(R_ERR_COUNT, 32'h0, '1, {what, ": ERR_COUNT after ERR_CLEAR"});
   endtask
 
-  // Arm ERR_INJ for bank b; the value must read back while armed
+  // Arm ERR_INJ for logical bank b (its physical bank); the value must read back while armed
   task arm(bit [1:0] tag_bits, bit [1:0] data_bits, int unsigned b, string what);
     bit [31:0] v;
     bit        err;
-    v = {26'd0, 2'(b), data_bits, tag_bits};
+    v = {25'd0, 3'(axl_fuse_cfg::pbank_of(b)), data_bits, tag_bits};
     env.apb.write(R_ERR_INJ, v, 4'hF, err);
     check(!err, $sformatf("%s: write of 0x%08h to ERR_INJ answered PSLVERR", what, v));
     if (err) begin
@@ -155,8 +157,8 @@ class axl_test_ecc extends axl_test_regs;
     bit [31:0] d;
     rd_check(R_ERR_STATUS, ST_VALID | (32'(k) << ST_KIND_LSB),
              ST_VALID | ST_OVERFLOW | ST_KIND_MASK, {what, ": ERR_STATUS"});
-    rd_check(R_ERR_LOC, 32'(b) | (32'(line_set(la)) << LOC_SET_LSB), LOC_BANK_MASK | LOC_SET_MASK, {
-             what, ": ERR_LOC bank and set"});
+    rd_check(R_ERR_LOC, 32'(axl_fuse_cfg::pbank_of(b)) | (32'(line_set(la)) << LOC_SET_LSB),
+             LOC_BANK_MASK | LOC_SET_MASK, {what, ": ERR_LOC bank and set"});
     rd(R_ERR_LOC, d);
     $display("ecc: %s: ERR_LOC 0x%08h (way %0d, word %0d)", what, d, d[19:16], d[26:24]);
     if (with_la) begin
@@ -201,7 +203,7 @@ class axl_test_ecc extends axl_test_regs;
       other = next_line((b + 1) % DV_CFG.num_banks);
       line_write(other, pick_port());
       env.wait_cycles(SETTLE);
-      rd_check(R_ERR_INJ, {26'd0, 2'(b), 2'd1, 2'd0}, INJ_ALL_MASK, {
+      rd_check(R_ERR_INJ, {25'd0, 3'(axl_fuse_cfg::pbank_of(b)), 2'd1, 2'd0}, INJ_ALL_MASK, {
                what, ": ERR_INJ after a write of another bank"});
     end
     line_write(la, p);
@@ -270,8 +272,8 @@ class axl_test_ecc extends axl_test_regs;
     env.wait_cycles(SETTLE);
     rd_check(R_ERR_STATUS, ST_VALID | (32'(KIND_DATA_UE) << ST_KIND_LSB), ST_VALID | ST_KIND_MASK, {
              what, ": ERR_STATUS"});
-    rd_check(R_ERR_LOC, 32'(b) | (32'(line_set(la)) << LOC_SET_LSB), LOC_BANK_MASK | LOC_SET_MASK, {
-             what, ": ERR_LOC bank and set"});
+    rd_check(R_ERR_LOC, 32'(axl_fuse_cfg::pbank_of(b)) | (32'(line_set(la)) << LOC_SET_LSB),
+             LOC_BANK_MASK | LOC_SET_MASK, {what, ": ERR_LOC bank and set"});
     rd_check(R_ERR_LA_LO, la[31:0], '1, {what, ": ERR_LA_LO"});
     rd_check(R_ERR_LA_HI, 32'(la[33:32]), 32'h3, {what, ": ERR_LA_HI"});
     rd(R_ERR_COUNT, d);

@@ -139,7 +139,7 @@ class axl_test_err_aperture extends axl_test_base;
     put(mk_line(1'b0, p, 3, hi + 64 * p));
     // random accesses inside
     for (int i = 0; i < 24; i++) begin
-      a = lo + 40'({$urandom, $urandom} % (DV_CAPACITY - 4096));
+      a = lo + 40'({$urandom, $urandom} % (axl_fuse_cfg::capacity() - 4096));
       a = {a[39:12], 12'd0};
       put(rand_txn(p, a, a + 4096));
     end
@@ -151,7 +151,7 @@ class axl_test_err_aperture extends axl_test_base;
     set_dram(30, 1'b0, 100);
     check(env.model.window_bytes() == 0, "scratchpad window not empty at reset");
     ap_lo = env.model.sp_base;
-    ap_hi = env.model.sp_base + 40'(DV_CAPACITY);
+    ap_hi = env.model.sp_base + 40'(axl_fuse_cfg::capacity());
     n_mgr_ar = 0;
     n_mgr_aw = 0;
     n_ap_access = 0;

@@ -27,7 +27,7 @@ class axl_test_excl_window extends axl_test_maint_base;
     max_cycles = 400000;
     env.model.atomics_enabled = 1'b1;
     env.model.excl_enabled = 1'b1;
-    way_bytes = DV_CAPACITY / DV_CFG.num_ways;
+    way_bytes = axl_fuse_cfg::capacity() / DV_CFG.num_ways;
     k = DV_CFG.num_ways / 2;
   endfunction
 

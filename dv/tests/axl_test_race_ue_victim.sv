@@ -96,8 +96,8 @@ class axl_test_race_ue_victim extends axl_test_ecc;
     // the error log: an uncorrectable data error of this bank, set and line
     rd_check(R_ERR_STATUS, ST_VALID | (32'(KIND_DATA_UE) << ST_KIND_LSB), ST_VALID | ST_KIND_MASK, {
              what, ": ERR_STATUS"});
-    rd_check(R_ERR_LOC, 32'(b) | (32'(line_set(la)) << LOC_SET_LSB), LOC_BANK_MASK | LOC_SET_MASK, {
-             what, ": ERR_LOC bank and set"});
+    rd_check(R_ERR_LOC, 32'(axl_fuse_cfg::pbank_of(b)) | (32'(line_set(la)) << LOC_SET_LSB),
+             LOC_BANK_MASK | LOC_SET_MASK, {what, ": ERR_LOC bank and set"});
     rd_check(R_ERR_LA_LO, la[31:0], '1, {what, ": ERR_LA_LO"});
     rd_check(R_ERR_LA_HI, 32'(la[33:32]), 32'h3, {what, ": ERR_LA_HI"});
     rd(R_ERR_SYNDROME, d);

@@ -185,7 +185,7 @@ class axl_test_regs extends axl_test_base;
     bit [39:0] new_base;
     old_base = env.model.sp_base;
     lo_w = 32'h1234_5678;
-    lo_exp = lo_w & ~32'(DV_CAPACITY - 1);
+    lo_exp = lo_w & ~32'(axl_fuse_cfg::capacity() - 1);
     wr(R_SP_BASE_LO, lo_w, 4'hF, 1'b0, "SP_BASE_LO");
     wr(R_SP_BASE_HI, 32'h80, 4'hF, 1'b0, "SP_BASE_HI");
     rd_check(R_SP_BASE_LO, lo_exp, '1, "SP_BASE_LO (bits below the capacity read 0)");
@@ -196,7 +196,7 @@ class axl_test_regs extends axl_test_base;
     for (int p = 0; p < int'(NP); p++) begin
       env.send(mk_line(1'b1, p, 1, new_base + 40'(p) * 64));
       env.send(mk_line(1'b0, p, 1, new_base + 40'(p) * 64));
-      env.send(mk_line(1'b0, p, 2, new_base + 40'(DV_CAPACITY) - 64));
+      env.send(mk_line(1'b0, p, 2, new_base + 40'(axl_fuse_cfg::capacity()) - 64));
       env.send(mk_line(1'b0, p, 3, old_base + 40'(p) * 64));
       env.wait_port_idle(p);
       env.send(mk_line(1'b1, p, 3, old_base + 40'(p) * 64));

@@ -76,8 +76,8 @@ class axl_test_scrub extends axl_test_ecc;
                     output bit [31:0] count);
     rd_check(R_ERR_STATUS, ST_VALID | (32'(k) << ST_KIND_LSB), ST_VALID | ST_KIND_MASK, {
              what, ": ERR_STATUS"});
-    rd_check(R_ERR_LOC, 32'(b) | (32'(line_set(la)) << LOC_SET_LSB), LOC_BANK_MASK | LOC_SET_MASK, {
-             what, ": ERR_LOC bank and set"});
+    rd_check(R_ERR_LOC, 32'(axl_fuse_cfg::pbank_of(b)) | (32'(line_set(la)) << LOC_SET_LSB),
+             LOC_BANK_MASK | LOC_SET_MASK, {what, ": ERR_LOC bank and set"});
     if (with_la) begin
       rd_check(R_ERR_LA_LO, la[31:0], '1, {what, ": ERR_LA_LO"});
       rd_check(R_ERR_LA_HI, 32'(la[33:32]), 32'h3, {what, ": ERR_LA_HI"});
@@ -328,7 +328,7 @@ class axl_test_scrub extends axl_test_ecc;
     b = DV_CFG.num_banks - 1;
     set = 5;
     way = DV_CFG.num_ways - 2;  // the lower of two scratchpad ways
-    bb = axl_bank_bits(DV_CFG);
+    bb = axl_fuse_cfg::bank_bits();
     sb = axl_set_bits(DV_CFG);
     l = (longint'(DV_CFG.num_ways - 1 - way) << (bb + sb)) | (longint'(set) << bb) | longint'(b);
     a = env.model.sp_base + 40'(l * 64) + 40'd24;  // word 3 of the line

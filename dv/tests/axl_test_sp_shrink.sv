@@ -56,7 +56,7 @@ class axl_test_sp_shrink extends axl_test_maint_base;
   function new(axl_env e);
     super.new(e, "sp_shrink");
     max_cycles = 3000000;
-    way_bytes = DV_CAPACITY / DV_CFG.num_ways;
+    way_bytes = axl_fuse_cfg::capacity() / DV_CFG.num_ways;
     n_big = DV_CFG.num_ways - 1;
     n_new_decerr = 0;
     n_drained = 0;

@@ -35,7 +35,7 @@ class axl_test_sp_split extends axl_test_maint_base;
   function new(axl_env e);
     super.new(e, "sp_split");
     max_cycles = 3000000;
-    way_bytes = DV_CAPACITY / DV_CFG.num_ways;
+    way_bytes = axl_fuse_cfg::capacity() / DV_CFG.num_ways;
     k1 = DV_CFG.num_ways / 2;
     k2 = k1 / 2;
     n_ap_mgr = 0;
@@ -269,7 +269,7 @@ class axl_test_sp_split extends axl_test_maint_base;
     longint      tq;
     axl_maint_ctl::cmd_t c;
     ap_lo = env.model.sp_base;
-    ap_hi = env.model.sp_base + 40'(DV_CAPACITY);
+    ap_hi = env.model.sp_base + 40'(axl_fuse_cfg::capacity());
     set_backpressure(85, 85, 10);
     set_dram(100, 1'b1, 95);
     for (int m = 0; m < int'(NM); m++) begin

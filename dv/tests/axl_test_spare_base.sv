@@ -23,7 +23,7 @@ class axl_test_spare_base extends axl_test_base;
   static int unsigned n_scrub[AXL_MAX_PBANKS];
   static int unsigned n_wbresp[AXL_MAX_PBANKS];
   static int unsigned n_out_rst[AXL_MAX_PBANKS];  // cycles with the bank's reset released
-  static int unsigned n_clk[AXL_MAX_PBANKS];  // bank clock edges, from the fourth cycle on
+  static int unsigned n_clk[AXL_MAX_PBANKS];  // bank clock edges, from the sixth cycle on
   static bit rec_on;
   static bit [AXL_LA_W-1:0] req_la[AXL_MAX_PBANKS][$];
   static axl_mnt_op_t mnt_rec[AXL_MAX_PBANKS][$];
@@ -50,9 +50,17 @@ class axl_test_spare_base extends axl_test_base;
 
   function string counts_str(int p);
     return $sformatf(
-        "req %0d wdata %0d fill %0d pf %0d mnt %0d scrub %0d wbresp %0d out-of-reset %0d clk %0d",
-        n_req[p], n_wdata[p], n_fill[p], n_pf[p], n_mnt[p], n_scrub[p], n_wbresp[p],
-        n_out_rst[p], n_clk[p]);
+      "req %0d wdata %0d fill %0d pf %0d mnt %0d scrub %0d wbresp %0d out-of-reset %0d clk %0d",
+      n_req[p],
+      n_wdata[p],
+      n_fill[p],
+      n_pf[p],
+      n_mnt[p],
+      n_scrub[p],
+      n_wbresp[p],
+      n_out_rst[p],
+      n_clk[p]
+    );
   endfunction
 
   function void print_counts(string what);
@@ -69,8 +77,8 @@ class axl_test_spare_base extends axl_test_base;
     for (int p = 0; p < int'(NPB); p++) begin
       if (axl_fuse_cfg::mapped(p)) continue;
       check(n_req[p] + n_wdata[p] + n_fill[p] + n_pf[p] + n_mnt[p] + n_scrub[p] + n_wbresp[p] == 0,
-            $sformatf("physical bank %0d carries no logical bank and saw operations: %s", p,
-                      counts_str(p)));
+            $sformatf(
+            "physical bank %0d carries no logical bank and saw operations: %s", p, counts_str(p)));
       check(n_out_rst[p] == 0, $sformatf(
             "physical bank %0d is idle and left reset for %0d cycles", p, n_out_rst[p]));
       check(n_clk[p] == 0, $sformatf(
@@ -82,8 +90,8 @@ class axl_test_spare_base extends axl_test_base;
   function void check_busy_banks(bit fill, bit mnt, bit scrub, bit pf, bit wb);
     for (int p = 0; p < int'(NPB); p++) begin
       if (!axl_fuse_cfg::mapped(p)) continue;
-      check(n_req[p] > 0, $sformatf("physical bank %0d (logical %0d) saw no demand request", p,
-                                    axl_fuse_cfg::lbank_of(p)));
+      check(n_req[p] > 0, $sformatf(
+            "physical bank %0d (logical %0d) saw no demand request", p, axl_fuse_cfg::lbank_of(p)));
       if (fill) check(n_fill[p] > 0, $sformatf("physical bank %0d saw no refill", p));
       if (mnt) check(n_mnt[p] > 0, $sformatf("physical bank %0d saw no maintenance operation", p));
       if (scrub) check(n_scrub[p] > 0, $sformatf("physical bank %0d saw no scrub", p));

@@ -74,8 +74,15 @@ class axl_test_spare_iso extends axl_test_spare_base;
     maint(mctl.mk_range(axl_maint_ctl::K_CLEAN_INV, base, base + 40'h7FFF));
     maint(mctl.mk_part(axl_maint_ctl::K_CLEAN, 0, 40'd0, '1));
     for (int l = 0; l < int'(axl_fuse_cfg::lbanks()); l++) begin
-      maint(mctl.mk_set_way(axl_maint_ctl::K_CLEAN, l, $urandom_range(DV_CFG.sets_per_bank - 1, 0),
-                            $urandom_range(DV_CFG.num_ways - 1, 0)));
+      maint(mctl.mk_set_way(
+            axl_maint_ctl::K_CLEAN,
+            l,
+            $urandom_range(
+              DV_CFG.sets_per_bank - 1, 0
+            ),
+            $urandom_range(
+              DV_CFG.num_ways - 1, 0)
+            ));
     end
     traffic(150);
     env.wait_idle();

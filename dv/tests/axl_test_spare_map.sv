@@ -56,13 +56,26 @@ class axl_test_spare_map extends axl_test_spare_base;
           continue;
         end
         if (p == p_exp) n_at++;
-        else fail($sformatf("%s: by-way operation of set %0d way %0d at physical bank %0d, %s %0d",
-                             what, set, way, p, "expected only at", p_exp));
+        else
+          fail($sformatf(
+               "%s: by-way operation of set %0d way %0d at physical bank %0d, %s %0d",
+               what,
+               set,
+               way,
+               p,
+               "expected only at",
+               p_exp
+               ));
       end
     end
     check(n_at > 0, $sformatf(
           "%s: no by-way operation of set %0d way %0d entered physical bank %0d (logical %0d)",
-          what, set, way, p_exp, l));
+          what,
+          set,
+          way,
+          p_exp,
+          l
+          ));
   endfunction
 
   // Set and way maintenance of every way of one set of logical bank l
@@ -103,8 +116,8 @@ class axl_test_spare_map extends axl_test_spare_base;
     mctl.check_dram(c, tq, $sformatf("set %0d of logical bank %0d cleaned way by way", set, l),
                     bad);
     check(bad == 0, $sformatf("logical bank %0d set %0d: %0d DRAM bytes not clean", l, set, bad));
-    $display("spare_map: logical bank %0d (physical %0d), set %0d: %0d ways cleaned one by one",
-             l, axl_fuse_cfg::pbank_of(l), set, DV_CFG.num_ways);
+    $display("spare_map: logical bank %0d (physical %0d), set %0d: %0d ways cleaned one by one", l,
+             axl_fuse_cfg::pbank_of(l), set, DV_CFG.num_ways);
   endtask
 
   // Window lines of logical bank l: written whole, read back; each request at pbank(l) only
@@ -120,8 +133,8 @@ class axl_test_spare_map extends axl_test_spare_base;
       for (int i = 0; i < int'(SETS_PER_BANK); i++) begin
         set = $urandom_range(DV_CFG.sets_per_bank - 1, 0);
         a = env.model.sp_base + win_off(l, set, w);
-        check(env.model.in_window(a), $sformatf("offset of bank %0d set %0d way %0d outside %s",
-                                                l, set, w, "the model's window"));
+        check(env.model.in_window(a), $sformatf(
+              "offset of bank %0d set %0d way %0d outside %s", l, set, w, "the model's window"));
         las.push_back(a[39:6]);
         env.send(mk_line(1'b1, i % int'(NP), 2, a));
         env.wait_idle();
@@ -137,13 +150,24 @@ class axl_test_spare_map extends axl_test_spare_base;
         foreach (req_la[p][i]) begin
           if (req_la[p][i] != las[j]) continue;
           if (p == p_exp) n_at++;
-          else fail($sformatf("window line %09h (logical bank %0d) reached physical bank %0d, %s %0d",
-                               las[j], l, p, "expected", p_exp));
+          else
+            fail($sformatf(
+                 "window line %09h (logical bank %0d) reached physical bank %0d, %s %0d",
+                 las[j],
+                 l,
+                 p,
+                 "expected",
+                 p_exp
+                 ));
         end
       end
       check(n_at >= 2, $sformatf(
-            "window line %09h: %0d requests at physical bank %0d (logical %0d), expected 2", las[j],
-            n_at, p_exp, l));
+            "window line %09h: %0d requests at physical bank %0d (logical %0d), expected 2",
+            las[j],
+            n_at,
+            p_exp,
+            l
+            ));
     end
   endtask
 
@@ -159,15 +183,19 @@ class axl_test_spare_map extends axl_test_spare_base;
     k = DV_CFG.num_ways / 2;
     clear_counts();
     mctl.sp_change(k, WAIT, err, ok);
-    check(!err && ok, $sformatf("scratchpad split to %0d ways (PSLVERR %0d, done %0d)", k, err, ok));
+    check(!err && ok, $sformatf("scratchpad split to %0d ways (PSLVERR %0d, done %0d)", k, err, ok
+          ));
     for (int p = 0; p < int'(NPB); p++) begin
       if (axl_fuse_cfg::mapped(p)) begin
         check(n_mnt[p] >= k * DV_CFG.sets_per_bank, $sformatf(
-              "split walk: %0d operations at physical bank %0d, expected at least %0d", n_mnt[p],
-              p, k * DV_CFG.sets_per_bank));
+              "split walk: %0d operations at physical bank %0d, expected at least %0d",
+              n_mnt[p],
+              p,
+              k * DV_CFG.sets_per_bank
+              ));
       end else begin
-        check(n_mnt[p] == 0, $sformatf("split walk: %0d operations at unmapped physical bank %0d",
-                                       n_mnt[p], p));
+        check(n_mnt[p] == 0, $sformatf(
+              "split walk: %0d operations at unmapped physical bank %0d", n_mnt[p], p));
       end
     end
     $display("spare_map: window of %0d ways, %0d bytes at 0x%010h (capacity %0d KiB)", k,
