@@ -20,11 +20,10 @@
 class axl_test_ecc extends axl_test_regs;
   localparam bit [11:0] R_ERR_INJ = 12'h080;
 
-  // ERR_INJ fields: [1:0] TAG_BITS, [3:2] DATA_BITS, [6:4] BANK (a physical bank: the one that
-  // serves the logical bank under test, Bank sparing chapter)
+  // ERR_INJ fields: [1:0] TAG_BITS, [3:2] DATA_BITS, [5:4] BANK
   localparam bit [31:0] INJ_TAG_MASK = 32'h0000_0003;
   localparam bit [31:0] INJ_DATA_MASK = 32'h0000_000C;
-  localparam bit [31:0] INJ_ALL_MASK = 32'h0000_007F;
+  localparam bit [31:0] INJ_ALL_MASK = 32'h0000_003F;
 
   // ERR_STATUS fields
   localparam bit [31:0] ST_VALID = 32'h0000_0001;
@@ -116,11 +115,11 @@ class axl_test_ecc extends axl_test_regs;
     rd_check(R_ERR_COUNT, 32'h0, '1, {what, ": ERR_COUNT after ERR_CLEAR"});
   endtask
 
-  // Arm ERR_INJ for logical bank b (its physical bank); the value must read back while armed
+  // Arm ERR_INJ for bank b; the value must read back while armed
   task arm(bit [1:0] tag_bits, bit [1:0] data_bits, int unsigned b, string what);
     bit [31:0] v;
     bit        err;
-    v = {25'd0, 3'(axl_fuse_cfg::pbank_of(b)), data_bits, tag_bits};
+    v = {26'd0, 2'(b), data_bits, tag_bits};
     env.apb.write(R_ERR_INJ, v, 4'hF, err);
     check(!err, $sformatf("%s: write of 0x%08h to ERR_INJ answered PSLVERR", what, v));
     if (err) begin
@@ -203,7 +202,7 @@ class axl_test_ecc extends axl_test_regs;
       other = next_line((b + 1) % DV_CFG.num_banks);
       line_write(other, pick_port());
       env.wait_cycles(SETTLE);
-      rd_check(R_ERR_INJ, {25'd0, 3'(axl_fuse_cfg::pbank_of(b)), 2'd1, 2'd0}, INJ_ALL_MASK, {
+      rd_check(R_ERR_INJ, {26'd0, 2'(b), 2'd1, 2'd0}, INJ_ALL_MASK, {
                what, ": ERR_INJ after a write of another bank"});
     end
     line_write(la, p);

@@ -797,7 +797,7 @@ class axl_test_stress extends axl_test_atomic_base;
     int        b;
     tag = $urandom_range(1, 0);
     b = $urandom_range(axl_fuse_cfg::lbanks() - 1, 0);
-    v = {25'd0, 3'(axl_fuse_cfg::pbank_of(b)), tag ? 2'd0 : 2'd1, tag ? 2'd1 : 2'd0};
+    v = {26'd0, 2'(b), tag ? 2'd0 : 2'd1, tag ? 2'd1 : 2'd0};
     reg_write(R_ERR_INJ, v);
     n_ce_inj++;
   endtask
@@ -917,7 +917,7 @@ class axl_test_stress extends axl_test_atomic_base;
     end
     send_wait_t(mk_line(1'b1, p, 6, a));  // resident and dirty (partition 0 allocates)
     env.wait_cycles(SETTLE);  // its fill and merge buffer words written before the arming
-    reg_write(R_ERR_INJ, {25'd0, 3'(axl_fuse_cfg::pbank_of(b)), 2'd1, 2'd0});
+    reg_write(R_ERR_INJ, {26'd0, 2'(b), 2'd1, 2'd0});
     t = mk(1'b1, p, 6, a, 0, 3, AXL_BURST_INCR);  // word 0, whole: a data array write
     send_wait_t(t);
     wait_inj(32'h0000_000C, ok);

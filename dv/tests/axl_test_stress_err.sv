@@ -79,7 +79,7 @@ class axl_test_stress_err extends axl_test_stress;
     end
     send_wait_t(mk_line(1'b1, p, 6, a));  // resident and dirty (partition 0 allocates)
     env.wait_cycles(SETTLE);  // its fill writes the line before the injection is armed
-    reg_write(R_ERR_INJ, {25'd0, 3'(axl_fuse_cfg::pbank_of(b)), 2'd2, 2'd0});
+    reg_write(R_ERR_INJ, {26'd0, 2'(b), 2'd2, 2'd0});
     t = mk(1'b1, p, 6, a, 0, 3, AXL_BURST_INCR);  // word 0, whole: a data array write
     send_wait_t(t);
     wait_inj(32'h0000_000C, ok);
@@ -154,7 +154,7 @@ class axl_test_stress_err extends axl_test_stress;
     send_wait_t(mk_line(1'b0, p, 7, a));  // miss: the fill makes the line resident and clean
     env.wait_cycles(SETTLE);
     t_clean = env.cycle();
-    reg_write(R_ERR_INJ, {25'd0, 3'(axl_fuse_cfg::pbank_of(b)), 2'd0, 2'd2});
+    reg_write(R_ERR_INJ, {26'd0, 2'(b), 2'd0, 2'd2});
     send_wait_t(mk_line(1'b1, p, 6, a));  // whole-line write hit: the tag write sets dirty
     wait_inj(32'h0000_0003, ok);
     if (!ok) begin
@@ -202,7 +202,7 @@ class axl_test_stress_err extends axl_test_stress;
       quiet_end(b);
       return;
     end
-    reg_write(R_ERR_INJ, {25'd0, 3'(axl_fuse_cfg::pbank_of(b)), 2'd2, 2'd0});
+    reg_write(R_ERR_INJ, {26'd0, 2'(b), 2'd2, 2'd0});
     send_wait_t(mk_line(1'b0, p, 7, {la, 6'd0}));  // miss: the fill writes the line
     wait_inj(32'h0000_000C, ok);
     quiet_end(b);
