@@ -999,10 +999,11 @@ module axl_tb_top;
         if (`AXL_TB_BANK(b).rst_ni === 1'b1) axl_test_spare_base::n_out_rst[b]++;
       end
     end
-    // bank clock edges from the sixth cycle after reset release on
+    // bank clock edges from the 16th cycle after reset release on (past the fuse sample and the
+    // map, Integration chapter, Fuse interface)
     wire bank_clk = `AXL_TB_BANK(b).clk_i;
     always @(posedge bank_clk) begin
-      if (spare_up >= 5) axl_test_spare_base::n_clk[b]++;
+      if (spare_up >= 16) axl_test_spare_base::n_clk[b]++;
     end
     a_spare_no_req :
     assert property (@(posedge clk) disable iff (!quiet) `AXL_TB_BANK(b).req_valid_i !== 1'b1)

@@ -23,7 +23,7 @@ class axl_test_spare_base extends axl_test_base;
   static int unsigned n_scrub[AXL_MAX_PBANKS];
   static int unsigned n_wbresp[AXL_MAX_PBANKS];
   static int unsigned n_out_rst[AXL_MAX_PBANKS];  // cycles with the bank's reset released
-  static int unsigned n_clk[AXL_MAX_PBANKS];  // bank clock edges, from the sixth cycle on
+  static int unsigned n_clk[AXL_MAX_PBANKS];  // bank clock edges, from the 16th cycle on
   static bit rec_on;
   static bit [AXL_LA_W-1:0] req_la[AXL_MAX_PBANKS][$];
   static axl_mnt_op_t mnt_rec[AXL_MAX_PBANKS][$];
