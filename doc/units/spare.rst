@@ -181,9 +181,12 @@ clock is gated:
   ``run[p]`` in the cycle after the map is registered; with ``test_en_i`` high it is ``rst_n``
   itself, so that a tester controls every bank.
 * Its clock is the output of an ``axl_clk_gate`` (the common clock gate) on ``clk_i`` with
-  enable ``run[p]`` (registered) and ``test_en_i``: the whole-bank gate. A running bank's gate
-  is open in every cycle (the power gating of way power domains and the bank's own idle gate
-  are separate and inside the bank).
+  enable ``clk_en_q[p]`` and ``test_en_i``: the whole-bank gate. ``clk_en_q`` is a register,
+  set by the core reset and then loaded with ``run[p]`` in the cycle after the map is
+  registered: every bank is clocked through the core reset and the fuse sample, so that its
+  registers are reset by clocked reset cycles too, and an idle bank's gate closes for good two
+  cycles after the map (a running bank's gate stays open; the power gating of way power domains
+  and the bank's own idle gate are separate and inside the bank).
 * No link reaches it: ``sel[p][*]`` and ``msel[p][*]`` are all 0, so its inputs are all 0 and its
   outputs (valid, events, errors, ready, credits) are ignored; its RAM outputs, whose contents
   are not initialized, are masked by the select.
@@ -216,7 +219,7 @@ the maintenance engine's line walk.
 
 Tags. In a configuration with a spare, the stored tag keeps the bank-index bits of the line
 address: the tag of line ``LA`` is ``{LA[33:b+s], LA[b-1:0]}``, ``axl_tag_bits(Cfg) + b`` bits
-(``axl_tag_store_bits(Cfg)``: Gateway 26, Midpoint 28), checked at elaboration against the tag
+(``axl_tag_store_bits(Cfg)``: Gateway 26, Midpoint 27), checked at elaboration against the tag
 field of the link structs, ``AXL_MAX_TAG_W`` (28). A line is rebuilt from its set and stored tag
 without the hash (``LA = {tag[T+b-1:b], set, tag[b-1:0]}``), so the bank never needs its logical
 index and the dropped bank bits of degraded operation are in the tag. The tag is the same in
@@ -226,9 +229,13 @@ storage. Without a spare (Controller, ``b`` = 0) the tag is ``LA[33:b+s]`` as be
 Maintenance. Every scope keeps its semantics (Maintenance engine chapter) on the banks in use:
 the walk loads operations only into the per-bank registers of banks in use (``bank_drop``), and a
 command completes when those are done. A range walk by tags gives each set the exact range of
-stored tags ``[{F.tag, F.low}, {L.tag, L.low}]``, widened at a set after F's set to
-``{F.tag, 0}`` and before it to ``{F.tag + 1, 0}`` (and likewise at L's end), where ``low`` is
-``LA[b-1:0]`` of the first (F) and last (L) line. A set-and-way command (MAINT_SET_WAY) addresses
+stored tags: a BY_TAGS operation (``axl_mnt_op_t``) carries, beside ``tag_lo`` and ``tag_hi``,
+``low_lo`` and ``low_hi_n``, and covers the stored tags ``[{tag_lo, low_lo}, {tag_hi,
+~low_hi_n}]`` (both extra fields 0: every line with a tag in ``[tag_lo, tag_hi]``). For set
+``x`` of a range from line F to line L (``low`` = ``LA[b-1:0]``): ``tag_lo`` = F.tag + 1 for ``x``
+below F's set, F.tag otherwise; ``low_lo`` = F.low at F's set, 0 otherwise; ``tag_hi`` = L.tag - 1
+for ``x`` above L's set, L.tag otherwise; ``low_hi_n`` = ``~L.low`` at L's set, 0 otherwise. The
+range is exact in every bank without the hash, whatever the banks in use. A set-and-way command (MAINT_SET_WAY) addresses
 logical bank BANK; bits of BANK at or above ``u`` are ignored by the command (bank ``BANK mod
 U``). The scratchpad split's walk by way (partition control) and the whole-cache scopes cover the
 banks in use only.
@@ -311,9 +318,32 @@ Registers
 
 ``axl_regs_spare`` decodes 0x500 to 0x53F (the four registers of the Registers chapter; the other
 offsets of the group answer PSLVERR) and reads the map's status record ``axl_spare_status_t`` of
-``axl_pkg``. Every register of the group is read-only. On Controller the group reads constants:
+``axl_pkg``, which the top level passes in the field ``spare`` of the unit status record
+(``axl_unit_status_t``). Every register of the group is read-only. On Controller the group reads constants:
 one physical bank, no spare, sampled, fuse valid 0, logical bank 0 on physical bank 0, the
 configured capacity.
+
+Shared definitions and unit ports
+---------------------------------
+
+What the feature adds to the shared definitions (``axl_pkg``) and to unit ports:
+
+* ``axl_err_evt_t.bank``: ``AXL_PBANK_IDX_W`` (3) bits, the physical bank; the error log no longer
+  overwrites it with the event's input index.
+* ``axl_reg_cfg_t.bank_drop`` (``AXL_BANK_DROP_W`` = 2 bits), ``axl_unit_status_t.spare``
+  (``axl_spare_status_t``), ``axl_mnt_op_t.low_lo`` and ``low_hi_n`` (BY_TAGS), the functions
+  ``axl_tag_store_bits``, ``axl_tag_of`` and ``axl_la_of_tag``, ``AXL_BANK_CNT_W``,
+  ``AXL_BANK_DROP_W`` and ``AXL_FUSE_SAMPLE_CYC``.
+* ``axl_bank_hash`` and ``axl_port_apdec``: input ``bank_drop_i``; so do the modules that hold a
+  hash (``axl_port_rd``, ``axl_port_wr``, ``axl_pf_table``, ``axl_pf_issue``, ``axl_list_pf_req``,
+  ``axl_list_pf_issue``, ``axl_maint_engine_walk``), their parents connecting
+  ``cfg_i.bank_drop``.
+* ``axl_l2c_banks``: inputs ``test_en_i``, ``fuse_valid_i``, ``fuse_bank_dis_i``; outputs
+  ``bank_drop_o`` and ``spare_status_o``; its memory-side arrays are indexed by manager slot.
+* ``axl_bank``: ``BankIdx`` is the physical bank (below ``axl_pbanks(Cfg)``); the stored tag is
+  ``axl_tag_store_bits(Cfg)`` bits wide.
+* ``axl_regs_core``: inputs ``spare_mapped_i``, ``spare_rdata_i``, ``spare_sp_shift_i`` from
+  ``axl_regs_spare`` in ``axl_regs``.
 
 Software
 --------
