@@ -556,7 +556,8 @@ stress              integrated random stress, three phases on every port at once
                     passes (an injection armed under traffic lands in a line the
                     traffic uses and is usually met by an access first);
                     seed 2 of the test list runs maintenance and scrubber, seed 3 the
-                    splits; read-back
+                    splits; ``+STRESS_FUSE=1`` a fuse setting chosen by the seed (bank
+                    sparing, below; seeds 17 to 22 and 27 of the test list); read-back
 stress_err          stress plus, in its last phase, atomics on the DRAM error lines and
                     on the poisoned lines (the refill's error code, or SLVERR,
                     expected) and, at random times in every phase, an uncorrectable
@@ -699,6 +700,51 @@ rand_mixed          with ``+BW_RAND=1`` (seeds 4 and 5; 5 with ``+PF_STREAM_PCT=
                     Scoreboards check data only; the watchdog (four times the test's)
                     finds a hang; the BW_CHARGED sum equals the DRAM models' AR and AW
                     handshakes
+spare_iso           bank sparing (fuse setting of the line, physical bank 1 disabled
+                    without one), patrol scrubber at interval 4: random traffic from every
+                    port over twice the capacity in use, an ascending stream per port,
+                    clean of the whole cache, clean-and-invalidate of a range, clean of a
+                    partition, clean by set and way in every logical bank in use, random
+                    traffic again. The testbench's assertions at every physical bank's
+                    links fail the run at the first request, write data, refill beat,
+                    prefetch, maintenance operation, scrub or write-back response at an
+                    idle bank, or an idle bank out of reset; the test checks from the link
+                    counters that idle banks saw nothing, never left reset and had no clock
+                    edge, and that every running bank saw requests, refills, prefetches,
+                    maintenance, scrubs and write-back responses; read-back, final image
+spare_map           per logical bank in use: every way of one set filled with a dirty line,
+                    then a clean by set and way of each way (MAINT_SET_WAY names the
+                    logical bank): every maintenance operation of those commands enters the
+                    physical bank of that logical bank (the n-th good one) only, as a by-way
+                    operation of that set and way, and the DRAM image of the set's lines is
+                    the written data. Scratchpad split to ways/2: its walk enters running
+                    banks only, at least ways/2 x sets operations each; per logical bank,
+                    window lines of every open way (offset to bank, set and way with the
+                    bank bits in use) written and read with exact data, each request at the
+                    expected physical bank and no other; the first line past the window
+                    DECERR; split back to 0
+spare_status        SPARE_CONFIG, SPARE_STATUS (sampled, fuse valid, spare used, degraded,
+                    no bank, banks used, good banks, disabled mask, running banks),
+                    SPARE_MAP and SPARE_CAPACITY against the values computed from the fuse
+                    setting by the Bank sparing chapter's rules, STATUS BANK_INIT_DONE and
+                    INIT_DONE; writes to the group and reads of 0x510 to 0x53C answer
+                    PSLVERR; SP_BASE aligned to the capacity in use. Other fuse pins after
+                    the sample change nothing (registers, traffic). With a spare: a core
+                    reset samples again (last physical bank disabled; on Gateway physical
+                    banks 1 and 4, degraded), registers, traffic and read-back under each;
+                    every physical bank disabled keeps AR and AW low for 3,000 cycles with
+                    NO_BANK and capacity 0; the first setting again at the end
+spare_degraded      degraded operation (without a plus-arg: Gateway physical banks 1 and 3
+                    disabled, two banks, 512 KiB; Midpoint 0 and 2, one bank, 64 KiB):
+                    DEGRADED and SPARE_CAPACITY; with the prefetcher off, every way of 24
+                    sets of every bank in use filled with one line, half of them differing
+                    from the others' bank index only in the dropped bank bits: read again
+                    with no memory read (all resident); one line more per set: every set
+                    misses again; 32 pairs of lines differing only in the dropped bits keep
+                    their own data; the aperture's last line DECERR, the next line an
+                    ordinary access; with ways-1 scratchpad ways the window's last line
+                    exact and the next DECERR; random traffic over twice the capacity;
+                    read-back, final image
 =================== ===================================================================
 
 End-of-test image compare
@@ -836,6 +882,56 @@ Written from the Bandwidth regulation chapter and the Registers chapter, not fro
   maintenance and non-allocating write-backs charged to a held partition (never held) are
   counted by the BW_CHARGED check of the random test but not aimed at; reset under traffic with
   regulation on is not run.
+
+Bank sparing
+~~~~~~~~~~~~
+
+Written from the Bank sparing chapter, the Registers chapter (group 0x500 to 0x53F, ERR_LOC,
+ERR_INJ, MAINT_SET_WAY, SP_BASE, SP_WAYS) and the Integration chapter (Fuse interface), not from
+the RTL.
+
+* Fuse setting (``dv/env/axl_fuse_cfg.sv``): every top-level test runs under one.
+  ``+FUSE_DIS=<hex mask of physical banks>`` (with ``+FUSE_VALID=<0|1>``, 1 by default) or a
+  test's own choice made before reset release (the sparing tests; the stress test with
+  ``+STRESS_FUSE=1``) drives ``fuse_valid_i`` and ``fuse_bank_dis_i`` from time zero, through
+  reset; the setting in force is the pins in the third cycle after each reset release (inside the
+  window in which the pins must be stable). From it, by the chapter's rules and never from the
+  design: good banks, banks in use (all while the good banks suffice, else the largest power of
+  two of them, none with no good bank), logical bank n on the n-th good physical bank, idle
+  banks, the manager port of a logical bank (slot n x B/U), the capacity in use. The
+  environment takes the scratchpad aperture size from it (reference model), the address
+  helpers the bank of a line (the configured hash, low bits of the banks in use kept; the set
+  field does not move) and the window decode (bank bits in use), the maintenance driver the
+  manager port of a line; ERR_LOC is expected to name the physical bank, ERR_INJ and
+  MAINT_SET_WAY take the logical one. On Controller the fuse ports are ignored: every setting is
+  "none".
+* Probes (``dv/tb/axl_tb_top.sv``, bank fuse block): every per-bank probe of the testbench top
+  runs over the physical banks through ```AXL_TB_BANK(b)`` and counts a bank's events under the
+  logical bank it serves. At every physical bank's links, concurrent assertions in every test:
+  an idle bank gets no demand request, write data, refill beat, prefetch, maintenance
+  operation, scrub step or write-back response, and is held in reset. Counters per physical
+  bank of each of those inputs, cycles out of reset and bank clock edges (from the 16th cycle
+  after reset release), and, while a test asks, the line addresses of its demand requests and
+  its maintenance operations.
+* Stress: ``+STRESS_FUSE=1`` chooses the setting from the seed, index = seed modulo the number
+  of settings: none, each single physical bank, and on Gateway each pair of physical banks
+  (degraded, two banks in use). Data checks unchanged. Test-list seeds: Midpoint 17, 18, 19
+  (physical bank 0, 1, 2 disabled), Controller 17 (fuses ignored), Gateway 17 to 21 (physical
+  bank 0 to 4), 22 (banks 0 and 1: degraded, logical banks on physical 2 and 3) and 27 (banks 1
+  and 3: degraded, on 0 and 2); seeds 18 and 22 add maintenance and scrubber, 19 and 27 splits.
+* Cover points (``spare.<setting>.run``, ``.req``, ``.remap``; setting ``none``,
+  ``single_p0`` to ``single_p4``, ``degraded``): the run's setting, demand requests entering
+  running banks under it, and those on a physical bank other than their logical bank's index.
+  Goals: stress under every setting kind with remapped requests where the map moves a bank,
+  spare_iso and spare_map with physical bank 0 disabled, spare_degraded on two presets.
+* Not covered: a fuse change inside the sampling window (the Integration chapter forbids it);
+  the sample timing itself (the registers read 0 before the sample, a few core cycles, shorter
+  than an APB read); test mode (``test_en_i``) with idle banks.
+
+Measured figures (Gateway; ``dv/run_tests.py`` with the test-list lines named, as ``make
+test`` runs them; cycles of the core clock):
+
+FIGURES_TABLE
 
 Requirements map
 ----------------

@@ -120,54 +120,48 @@ class axl_test_spare_map extends axl_test_spare_base;
              axl_fuse_cfg::pbank_of(l), set, DV_CFG.num_ways);
   endtask
 
-  // Window lines of logical bank l: written whole, read back; each request at pbank(l) only
+  // Window lines of logical bank l: written whole, read back, one at a time with nothing else
+  // in flight; every demand request of them enters physical bank pbank(l) and no other
   task window_case(int unsigned l, int unsigned k);
     bit [39:0]   a;
-    bit [33:0]   las[$];
     int unsigned set;
     int          p_exp;
-    int          n_at;
+    int unsigned n_lines;
     clear_counts();
-    rec_on = 1'b1;
+    n_lines = 0;
     for (int w = int'(DV_CFG.num_ways) - int'(k); w < int'(DV_CFG.num_ways); w++) begin
       for (int i = 0; i < int'(SETS_PER_BANK); i++) begin
         set = $urandom_range(DV_CFG.sets_per_bank - 1, 0);
         a = env.model.sp_base + win_off(l, set, w);
         check(env.model.in_window(a), $sformatf(
-              "offset of bank %0d set %0d way %0d outside %s", l, set, w, "the model's window"));
-        las.push_back(a[39:6]);
+              "offset of bank %0d set %0d way %0d outside the model's window", l, set, w));
         env.send(mk_line(1'b1, i % int'(NP), 2, a));
         env.wait_idle();
         env.send(mk_rand_read((i + 1) % int'(NP), a[39:6]));
+        env.wait_idle();
+        n_lines++;
       end
     end
-    env.wait_idle();
-    rec_on = 1'b0;
     p_exp = axl_fuse_cfg::pbank_of(l);
-    foreach (las[j]) begin
-      n_at = 0;
-      for (int p = 0; p < int'(NPB); p++) begin
-        foreach (req_la[p][i]) begin
-          if (req_la[p][i] != las[j]) continue;
-          if (p == p_exp) n_at++;
-          else
-            fail($sformatf(
-                 "window line %09h (logical bank %0d) reached physical bank %0d, %s %0d",
-                 las[j],
-                 l,
-                 p,
-                 "expected",
-                 p_exp
-                 ));
-        end
+    for (int p = 0; p < int'(NPB); p++) begin
+      if (p == p_exp) begin
+        check(n_req[p] == 2 * n_lines, $sformatf(
+              "window lines of logical bank %0d: %0d requests at physical bank %0d, expected %0d",
+              l,
+              n_req[p],
+              p,
+              2 * n_lines
+              ));
+      end else begin
+        check(n_req[p] == 0, $sformatf(
+              "window lines of logical bank %0d: %0d requests at physical bank %0d, %s %0d",
+              l,
+              n_req[p],
+              p,
+              "expected all at",
+              p_exp
+              ));
       end
-      check(n_at >= 2, $sformatf(
-            "window line %09h: %0d requests at physical bank %0d (logical %0d), expected 2",
-            las[j],
-            n_at,
-            p_exp,
-            l
-            ));
     end
   endtask
 
