@@ -9,7 +9,8 @@
 //            only count (replay causes, MSHR target counts, prefetch streams, ECC events and
 //            where they were found, maintenance operations entering the banks, scratchpad split
 //            changes, the five races of the requirements, bandwidth regulation state changes,
-//            window starts, multi-bank charges and stop outputs); tests add what only they know
+//            window starts, multi-bank charges and stop outputs, demand requests per bank fuse
+//            setting and those on a remapped physical bank); tests add what only they know
 //            (the line state of an injected error, maintenance commands and split directions
 //            they issued, MSHR quotas reached). Every counter is printed as "COVER <point>
 //            <count>" at the end; the test runner sums them over the runs into the summary.

@@ -1,12 +1,13 @@
 // -----------------------------------------------------------------------------------------------
 // axl_env -- top-level verification environment of Axial-L2C.
-// Function : builds one AXI requester agent per subordinate port (data width of the preset),
-//            one DRAM model per manager port, the APB agent, the reference model, one
-//            scoreboard per port and the coverage collector; starts them; waits for the design
-//            to leave reset and initialize its banks; sends transactions (stamping, ordering
-//            records, coverage); drains; reads the whole written footprint back at the end;
-//            resets everything together for reset-under-traffic tests; counts R beats per
-//            requester and manager port for the bandwidth tests.
+// Function : builds one AXI requester agent per subordinate port (data width of the preset), one
+//            DRAM model per manager port, the APB agent, the reference model, one scoreboard per
+//            port and the coverage collector; starts them; waits for the design to leave reset and
+//            initialize its banks, then takes the capacity in use of the bank fuse setting
+//            (axl_fuse_cfg) into the reference model; sends transactions (stamping, ordering
+//            records, coverage); drains; reads the whole written footprint back at the end; resets
+//            everything together for reset-under-traffic tests; counts R beats per requester and
+//            manager port for the bandwidth tests.
 // Latency  : none of its own.
 // Handshake: tests call send() / send_throttled(), wait_idle(), readback(), reset_dut().
 // -----------------------------------------------------------------------------------------------

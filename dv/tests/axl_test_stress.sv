@@ -1,26 +1,25 @@
 // -----------------------------------------------------------------------------------------------
 // axl_test_stress -- integrated random stress of every feature at once, from every port.
-// Function : phases of random traffic on all ports: every burst type, size and alignment,
-//            partial strobes, random QoS, AxCACHE and AxUSER (partition, prefetch hint),
-//            atomics of every type, operation, size and endianness, exclusive pairs, line
-//            streams (prefetcher on), a conflict region (more tags than ways per set), fill
-//            chases (a write timed to land on a refill's beats), a read-only region, the
-//            scratchpad aperture, and fresh lines whose refills the DRAM model answers SLVERR
-//            or DECERR. Under traffic: way masks rewritten, single-bit tag and data errors
-//            injected (ERR_INJ); backpressure and DRAM latency, reordering and gaps per phase.
-//            Checked by the scoreboards, the protocol checkers and, with the design idle at
-//            each phase end, the error log (kinds, uncorrectable count, IRQ_STATUS.ERR).
-//            +STRESS_MAINT=1, +STRESS_SPLIT=1, +STRESS_SCRUB=1 switch on maintenance commands,
-//            scratchpad splits and the patrol scrubber, written from the specification (Registers
-//            chapter). Maintenance aims range cleans at lines it writes from the ports while the
-//            command runs, and adds invalidates of a partition and of the whole cache (entered in
-//            the reference model through axl_maint_ctl). Hot-line events: one port sends
-//            atomics of a line while the others send one-beat writes of it, with reads of other
-//            sets of its bank between (a write meets the line lock of an atomic in S4). Phases
-//            repeat until the run has covered its cycle target: 50,000 cycles per bank (200,000
-//            on Gateway), +STRESS_CYCLES=<n> to change it, at least three phases. Fails on a
-//            stall and below the required counts of races and features (axl_cov_points). See
-//            the test plan.
+// Function : phases of random traffic on all ports: every burst type, size and alignment, partial
+//            strobes, random QoS, AxCACHE and AxUSER (partition, prefetch hint), atomics of every
+//            type, operation, size and endianness, exclusive pairs, line streams (prefetcher on), a
+//            conflict region (more tags than ways per set), fill chases (a write timed to land on a
+//            refill's beats), a read-only region, the scratchpad aperture, and fresh lines whose
+//            refills the DRAM model answers SLVERR or DECERR. Under traffic: way masks rewritten,
+//            single-bit tag and data errors injected (ERR_INJ); backpressure and DRAM latency,
+//            reordering and gaps per phase. Checked by the scoreboards, the protocol checkers and,
+//            with the design idle at each phase end, the error log (kinds, uncorrectable count,
+//            IRQ_STATUS.ERR). +STRESS_MAINT=1, +STRESS_SPLIT=1, +STRESS_SCRUB=1 switch on
+//            maintenance commands, scratchpad splits and the patrol scrubber (Registers chapter);
+//            +STRESS_FUSE=1 takes a bank fuse setting chosen by the seed (Bank sparing chapter).
+//            Maintenance aims range cleans at lines it writes from the ports while the command
+//            runs, and adds invalidates of a partition and of the whole cache (entered in the
+//            reference model through axl_maint_ctl). Hot-line events: one port sends atomics of a
+//            line while the others send one-beat writes of it, with reads of other sets of its bank
+//            between (a write meets the line lock of an atomic in S4). Phases repeat until the run
+//            has covered its cycle target: 50,000 cycles per bank (200,000 on Gateway),
+//            +STRESS_CYCLES=<n> to change it, at least three phases. Fails on a stall and below the
+//            required counts of races and features (axl_cov_points). See the test plan.
 // Latency  : DRAM model latency 20 to 150 cycles, chosen per phase.
 // Handshake: at most 16 transactions open per port; read-back at the end.
 // -----------------------------------------------------------------------------------------------
