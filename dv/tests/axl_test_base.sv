@@ -110,6 +110,7 @@ class axl_test_base;
       fail("AWREADY/ARREADY never rose after reset (bank initialization)");
       finish_test();
     end
+    $display("%s", axl_fuse_cfg::sprint());
     body();
     env.wait_idle();
     if (do_readback) env.readback();
@@ -375,7 +376,8 @@ class axl_test_base;
   localparam bit [31:0] HASH_MASK1 = 32'h1084_2108;
 
   function int unsigned bank_of(bit [33:0] la);
-    return axl_dv_line_bank(la, axl_bank_bits(DV_CFG), HASH_MASK0, HASH_MASK1);
+    return axl_dv_line_bank(la, axl_bank_bits(DV_CFG), HASH_MASK0, HASH_MASK1) &
+      axl_fuse_cfg::bank_mask();
   endfunction
 
   function int unsigned set_of(bit [33:0] la);
