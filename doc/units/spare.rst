@@ -57,8 +57,9 @@ requires them stable over the sampling window, so the parallel synchronizers can
 mix of old and new bits.
 
 After the core reset is released inside the block (the reset synchronizer's output ``rst_n``
-rises), a three-bit counter counts core cycles. In the cycle in which it reaches
-``AXL_FUSE_SAMPLE_CYC`` (4), the synchronized values are written into the sampled registers:
+rises), a three-bit counter counts core cycles from 0. At the clock edge at which it reaches
+``AXL_FUSE_SAMPLE_CYC`` (4), the fourth edge after the release, the synchronized values are
+written into the sampled registers:
 
 * ``fuse_valid_q`` = synchronized ``fuse_valid_i``;
 * ``dis_q`` = synchronized ``fuse_bank_dis_i`` when ``fuse_valid_i`` was 1, else all zero (an
