@@ -586,7 +586,7 @@ module tb_axl_regs;
     @(negedge clk);  // core-domain inputs change away from the core edge
     err_log.valid          = 1'b1;
     err_log.first.kind     = AXL_ERR_TAG_UE;
-    err_log.first.bank     = 2'(NB - 1);
+    err_log.first.bank     = AXL_PBANK_IDX_W'(NB - 1);  // a physical bank (3 bits)
     err_log.first.set      = 8'hA7;
     err_log.first.way      = 4'hB;
     err_log.first.word     = 3'h5;
