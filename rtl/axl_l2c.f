@@ -109,6 +109,7 @@ rtl/regs/axl_regs_pf.sv
 rtl/regs/axl_regs_lpf.sv
 rtl/regs/axl_regs_bw.sv
 rtl/regs/axl_regs_pwr.sv
+rtl/regs/axl_regs_spare.sv
 rtl/regs/axl_regs_dec.sv
 rtl/regs/axl_regs_core.sv
 rtl/regs/axl_regs.sv
@@ -116,6 +117,9 @@ rtl/maint/axl_maint_engine_walk.sv
 rtl/maint/axl_maint_engine.sv
 rtl/pwr/axl_pwr_way.sv
 rtl/pwr/axl_pwr_ctrl.sv
+rtl/spare/axl_bank_xmap.sv
+rtl/spare/axl_fuse_sample.sv
+rtl/spare/axl_bank_map.sv
 rtl/top/axl_l2c_ports.sv
 rtl/top/axl_l2c_mports.sv
 rtl/top/axl_l2c_pf.sv

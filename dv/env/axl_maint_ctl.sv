@@ -118,7 +118,8 @@ class axl_maint_ctl;
   // Address map (architecture, Address map) under the hash masks the test set
   // ---------------------------------------------------------------------------------------------
   function int unsigned bank_of(bit [33:0] la);
-    return axl_dv_line_bank(la, axl_bank_bits(DV_CFG), hash_mask0, hash_mask1);
+    return axl_dv_line_bank(la, axl_bank_bits(DV_CFG), hash_mask0, hash_mask1) &
+      axl_fuse_cfg::bank_mask();
   endfunction
 
   function int unsigned set_of(bit [33:0] la);
@@ -130,9 +131,9 @@ class axl_maint_ctl;
                           hash_mask1);
   endfunction
 
-  // Manager port of a line: banks are assigned to manager ports in order
+  // Manager port of a line: the manager port of its logical bank
   function int unsigned mport_of(bit [33:0] la);
-    return bank_of(la) / (DV_CFG.num_banks / DV_CFG.num_mports);
+    return axl_fuse_cfg::mport_of(bank_of(la));
   endfunction
 
   // Lines a command may act on (never a line of the scratchpad aperture)

@@ -34,8 +34,8 @@ class axl_test_ecc extends axl_test_regs;
   localparam bit [2:0] KIND_DATA_UE = 3'd1;
   localparam bit [2:0] KIND_TAG_CE = 3'd2;
 
-  // ERR_LOC fields: [1:0] bank, [15:8] set, [19:16] way, [26:24] word
-  localparam bit [31:0] LOC_BANK_MASK = 32'h0000_0003;
+  // ERR_LOC fields: [2:0] physical bank, [15:8] set, [19:16] way, [26:24] word
+  localparam bit [31:0] LOC_BANK_MASK = 32'h0000_0007;
   localparam bit [31:0] LOC_SET_MASK = 32'h0000_FF00;
   localparam int unsigned LOC_SET_LSB = 8;
 
@@ -68,7 +68,8 @@ class axl_test_ecc extends axl_test_regs;
   // Address decoding of the specification (Address map): bank hash and set index
   // ---------------------------------------------------------------------------------------------
   function int unsigned line_bank(bit [33:0] la);
-    return axl_dv_line_bank(la, axl_bank_bits(DV_CFG), hash_mask0, hash_mask1);
+    return axl_dv_line_bank(la, axl_bank_bits(DV_CFG), hash_mask0, hash_mask1) &
+      axl_fuse_cfg::bank_mask();
   endfunction
 
   function int unsigned line_set(bit [33:0] la);
@@ -155,8 +156,8 @@ class axl_test_ecc extends axl_test_regs;
     bit [31:0] d;
     rd_check(R_ERR_STATUS, ST_VALID | (32'(k) << ST_KIND_LSB),
              ST_VALID | ST_OVERFLOW | ST_KIND_MASK, {what, ": ERR_STATUS"});
-    rd_check(R_ERR_LOC, 32'(b) | (32'(line_set(la)) << LOC_SET_LSB), LOC_BANK_MASK | LOC_SET_MASK, {
-             what, ": ERR_LOC bank and set"});
+    rd_check(R_ERR_LOC, 32'(axl_fuse_cfg::pbank_of(b)) | (32'(line_set(la)) << LOC_SET_LSB),
+             LOC_BANK_MASK | LOC_SET_MASK, {what, ": ERR_LOC bank and set"});
     rd(R_ERR_LOC, d);
     $display("ecc: %s: ERR_LOC 0x%08h (way %0d, word %0d)", what, d, d[19:16], d[26:24]);
     if (with_la) begin
@@ -270,8 +271,8 @@ class axl_test_ecc extends axl_test_regs;
     env.wait_cycles(SETTLE);
     rd_check(R_ERR_STATUS, ST_VALID | (32'(KIND_DATA_UE) << ST_KIND_LSB), ST_VALID | ST_KIND_MASK, {
              what, ": ERR_STATUS"});
-    rd_check(R_ERR_LOC, 32'(b) | (32'(line_set(la)) << LOC_SET_LSB), LOC_BANK_MASK | LOC_SET_MASK, {
-             what, ": ERR_LOC bank and set"});
+    rd_check(R_ERR_LOC, 32'(axl_fuse_cfg::pbank_of(b)) | (32'(line_set(la)) << LOC_SET_LSB),
+             LOC_BANK_MASK | LOC_SET_MASK, {what, ": ERR_LOC bank and set"});
     rd_check(R_ERR_LA_LO, la[31:0], '1, {what, ": ERR_LA_LO"});
     rd_check(R_ERR_LA_HI, 32'(la[33:32]), 32'h3, {what, ": ERR_LA_HI"});
     rd(R_ERR_COUNT, d);

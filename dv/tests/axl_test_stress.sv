@@ -1,26 +1,25 @@
 // -----------------------------------------------------------------------------------------------
 // axl_test_stress -- integrated random stress of every feature at once, from every port.
-// Function : phases of random traffic on all ports: every burst type, size and alignment,
-//            partial strobes, random QoS, AxCACHE and AxUSER (partition, prefetch hint),
-//            atomics of every type, operation, size and endianness, exclusive pairs, line
-//            streams (prefetcher on), a conflict region (more tags than ways per set), fill
-//            chases (a write timed to land on a refill's beats), a read-only region, the
-//            scratchpad aperture, and fresh lines whose refills the DRAM model answers SLVERR
-//            or DECERR. Under traffic: way masks rewritten, single-bit tag and data errors
-//            injected (ERR_INJ); backpressure and DRAM latency, reordering and gaps per phase.
-//            Checked by the scoreboards, the protocol checkers and, with the design idle at
-//            each phase end, the error log (kinds, uncorrectable count, IRQ_STATUS.ERR).
-//            +STRESS_MAINT=1, +STRESS_SPLIT=1, +STRESS_SCRUB=1 switch on maintenance commands,
-//            scratchpad splits and the patrol scrubber, written from the specification (Registers
-//            chapter). Maintenance aims range cleans at lines it writes from the ports while the
-//            command runs, and adds invalidates of a partition and of the whole cache (entered in
-//            the reference model through axl_maint_ctl). Hot-line events: one port sends
-//            atomics of a line while the others send one-beat writes of it, with reads of other
-//            sets of its bank between (a write meets the line lock of an atomic in S4). Phases
-//            repeat until the run has covered its cycle target: 50,000 cycles per bank (200,000
-//            on Gateway), +STRESS_CYCLES=<n> to change it, at least three phases. Fails on a
-//            stall and below the required counts of races and features (axl_cov_points). See
-//            the test plan.
+// Function : phases of random traffic on all ports: every burst type, size and alignment, partial
+//            strobes, random QoS, AxCACHE and AxUSER (partition, prefetch hint), atomics of every
+//            type, operation, size and endianness, exclusive pairs, line streams (prefetcher on), a
+//            conflict region (more tags than ways per set), fill chases (a write timed to land on a
+//            refill's beats), a read-only region, the scratchpad aperture, and fresh lines whose
+//            refills the DRAM model answers SLVERR or DECERR. Under traffic: way masks rewritten,
+//            single-bit tag and data errors injected (ERR_INJ); backpressure and DRAM latency,
+//            reordering and gaps per phase. Checked by the scoreboards, the protocol checkers and,
+//            with the design idle at each phase end, the error log (kinds, uncorrectable count,
+//            IRQ_STATUS.ERR). +STRESS_MAINT=1, +STRESS_SPLIT=1, +STRESS_SCRUB=1 switch on
+//            maintenance commands, scratchpad splits and the patrol scrubber (Registers chapter);
+//            +STRESS_FUSE=1 takes a bank fuse setting chosen by the seed (Bank sparing chapter).
+//            Maintenance aims range cleans at lines it writes from the ports while the command
+//            runs, and adds invalidates of a partition and of the whole cache (entered in the
+//            reference model through axl_maint_ctl). Hot-line events: one port sends atomics of a
+//            line while the others send one-beat writes of it, with reads of other sets of its bank
+//            between (a write meets the line lock of an atomic in S4). Phases repeat until the run
+//            has covered its cycle target: 50,000 cycles per bank (200,000 on Gateway),
+//            +STRESS_CYCLES=<n> to change it, at least three phases. Fails on a stall and below the
+//            required counts of races and features (axl_cov_points). See the test plan.
 // Latency  : DRAM model latency 20 to 150 cycles, chosen per phase.
 // Handshake: at most 16 transactions open per port; read-back at the end.
 // -----------------------------------------------------------------------------------------------
@@ -169,12 +168,46 @@ class axl_test_stress extends axl_test_atomic_base;
     super.new(test_name, e);
     min_cycles = CYCLES_PER_BANK * longint'(DV_CFG.num_banks);
     void'($value$plusargs("STRESS_CYCLES=%d", min_cycles));
+    pick_fuse();
     // the last phase may run past the target; then the read-back and the final clean
     max_cycles = 2 * min_cycles + 400000;
     do_readback = 1'b1;
     id_range = 8;
     max_len = 15;
     long_pct = 4;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Fuse setting (+STRESS_FUSE=1; Bank sparing chapter): chosen from the seed before reset
+  // release, out of: none, each single physical bank disabled, and on a configuration with a
+  // spare and four logical banks every pair of physical banks (degraded operation on two
+  // banks); setting index = seed modulo the number of settings. A +FUSE_DIS plus-arg wins.
+  // ---------------------------------------------------------------------------------------------
+  function void pick_fuse();
+    int unsigned             v;
+    int unsigned             sd;
+    int unsigned             idx;
+    bit [AXL_MAX_PBANKS-1:0] m[$];
+    int unsigned             npb;
+    v = 0;
+    void'($value$plusargs("STRESS_FUSE=%d", v));
+    if (v == 0) return;
+    sd = 1;
+    void'($value$plusargs("SEED=%d", sd));
+    npb = axl_pbanks(DV_CFG);
+    m.push_back('0);
+    for (int p = 0; p < int'(npb); p++) m.push_back(AXL_MAX_PBANKS'(1) << p);
+    if (DV_CFG.num_spare != 0 && DV_CFG.num_banks == 4) begin
+      for (int p = 0; p < int'(npb); p++) begin
+        for (int q = p + 1; q < int'(npb); q++) begin
+          m.push_back((AXL_MAX_PBANKS'(1) << p) | (AXL_MAX_PBANKS'(1) << q));
+        end
+      end
+    end
+    idx = sd % m.size();
+    axl_fuse_cfg::choose(idx != 0, m[idx]);
+    $display("stress: fuse setting %0d of %0d chosen by seed %0d: mask 0x%02h", idx, m.size(), sd,
+             m[idx]);
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -762,7 +795,7 @@ class axl_test_stress extends axl_test_atomic_base;
     bit        tag;
     int        b;
     tag = $urandom_range(1, 0);
-    b = $urandom_range(DV_CFG.num_banks - 1, 0);
+    b = $urandom_range(axl_fuse_cfg::lbanks() - 1, 0);
     v = {26'd0, 2'(b), tag ? 2'd0 : 2'd1, tag ? 2'd1 : 2'd0};
     reg_write(R_ERR_INJ, v);
     n_ce_inj++;
@@ -871,7 +904,7 @@ class axl_test_stress extends axl_test_atomic_base;
     bit          ok;
     int unsigned n0;
     axl_axi_txn  t;
-    b = $urandom_range(DV_CFG.num_banks - 1, 0);
+    b = $urandom_range(axl_fuse_cfg::lbanks() - 1, 0);
     p = $urandom_range(NP - 1, 0);
     la = line_at(b, $urandom_range(DV_CFG.sets_per_bank - 1, 0), SC_TAG0 + n_scrub_try);
     a = {la, 6'd0};
@@ -981,7 +1014,7 @@ class axl_test_stress extends axl_test_atomic_base;
 
   // Manager port of a line (banks in order over the manager ports)
   function int dram_of(bit [33:0] la);
-    return int'(bank_of(la)) / (int'(DV_CFG.num_banks) / int'(NM));
+    return int'(axl_fuse_cfg::mport_of(bank_of(la)));
   endfunction
 
   // Writes from random ports into the first AIM_LINES lines of [lo, hi] (inside the shared
@@ -1212,7 +1245,7 @@ class axl_test_stress extends axl_test_atomic_base;
     bit [33:0]  la;
     bit [33:0]  lx;
     axl_axi_txn t;
-    b = $urandom_range(DV_CFG.num_banks - 1, 0);
+    b = $urandom_range(axl_fuse_cfg::lbanks() - 1, 0);
     s0 = $urandom_range(DV_CFG.sets_per_bank - 1, 0);
     la = line_at(b, s0, HT_TAG0 + $urandom_range(3, 0));
     pa = $urandom_range(NP - 1, 0);
@@ -1408,7 +1441,7 @@ class axl_test_stress extends axl_test_atomic_base;
     int unsigned set;
     ways = DV_CFG.num_ways;
     tag0 = int'(CF_BASE >> (6 + axl_bank_bits(DV_CFG) + axl_set_bits(DV_CFG)));
-    for (int b = 0; b < int'(DV_CFG.num_banks); b++) begin
+    for (int b = 0; b < int'(axl_fuse_cfg::lbanks()); b++) begin
       for (int s = 0; s < int'(CF_SETS); s++) begin
         set = (s * 37 + b * 5 + 3) % DV_CFG.sets_per_bank;
         for (int k = 0; k < int'(ways) + 3; k++) cf_lines.push_back(line_at(b, set, tag0 + k));

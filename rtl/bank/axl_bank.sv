@@ -123,7 +123,7 @@ module axl_bank
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned Ways = Cfg.num_ways;
   localparam int unsigned Sets = Cfg.sets_per_bank;
-  localparam int unsigned TagW = axl_tag_bits(Cfg);
+  localparam int unsigned TagW = axl_tag_store_bits(Cfg);
   localparam int unsigned EntW = TagW + AXL_STATE_W;
   localparam int unsigned CwW = EntW + axl_secded_check_w(EntW);
   localparam int unsigned WayW = axl_w(Ways);
@@ -150,7 +150,7 @@ module axl_bank
                   "axl_bank: response queues below two entries")
   `AXL_ELAB_CHECK(g_chk_wmb, (WmbDepth >= 2) && (WmbDepth <= 4),
                   "axl_bank: write merge buffer entries out of range")
-  `AXL_ELAB_CHECK(g_chk_bank, BankIdx < Cfg.num_banks, "axl_bank: BankIdx out of range")
+  `AXL_ELAB_CHECK(g_chk_bank, BankIdx < axl_pbanks(Cfg), "axl_bank: BankIdx out of range")
   `AXL_ELAB_CHECK(g_chk_sets, SetBits == SetW, "axl_bank: sets per bank below two")
 
   // ---------------------------------------------------------------------------------------------

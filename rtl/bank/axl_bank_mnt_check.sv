@@ -28,7 +28,7 @@ module axl_bank_mnt_check
   parameter type          dec_t = logic,
   // derived
   localparam int unsigned Ways  = Cfg.num_ways,
-  localparam int unsigned TagW  = axl_tag_bits(Cfg),
+  localparam int unsigned TagW  = axl_tag_store_bits(Cfg),
   localparam int unsigned EntW  = TagW + AXL_STATE_W,
   localparam int unsigned CwW   = EntW + axl_secded_check_w(EntW),
   localparam int unsigned WayW  = axl_w(Ways)
@@ -54,9 +54,6 @@ module axl_bank_mnt_check
   output dec_t                     dec_o,
   output axl_bank_wait_e           wait_o
 );
-
-  localparam int unsigned SetBits = axl_set_bits(Cfg);
-  localparam int unsigned BankBits = axl_bank_bits(Cfg);
 
   `AXL_ELAB_CHECK(g_chk_types, $bits(dec_t) > 1, "axl_bank_mnt_check: dec_t must be given")
   `AXL_ELAB_CHECK(g_chk_tag, TagW <= AXL_MAX_TAG_W, "axl_bank_mnt_check: tag too wide")
@@ -90,10 +87,27 @@ module axl_bank_mnt_check
     assign st[w]      = axl_line_state_t'(tag_cw_i[w][AXL_STATE_W-1:0]);
     assign tg[w]      = tag_cw_i[w][EntW-1:AXL_STATE_W];
     assign sp_mask[w] = (w + int'(cfg_i.sp_ways)) >= int'(Ways);
-    assign tag_in[w]  = (tg[w] >= mnt_i.tag_lo[TagW-1:0]) && (tg[w] <= mnt_i.tag_hi[TagW-1:0]);
   end
 
-  assign la_tag     = mnt_i.la[BankBits+SetBits+:TagW];
+  // BY_TAGS range. With a spare the stored tag ends in the bank-index bits LA[b-1:0], and the
+  // range bounds carry those bits too (Bank sparing chapter, Degraded operation).
+  if (Cfg.num_spare != 0) begin : g_tag_range_spare
+    localparam int unsigned LowW = axl_bank_bits(Cfg);
+    localparam int unsigned HiW = TagW - LowW;
+    logic [TagW-1:0] range_lo;
+    logic [TagW-1:0] range_hi;
+    assign range_lo = {mnt_i.tag_lo[HiW-1:0], mnt_i.low_lo[LowW-1:0]};
+    assign range_hi = {mnt_i.tag_hi[HiW-1:0], ~mnt_i.low_hi_n[LowW-1:0]};
+    for (genvar w = 0; w < Ways; w++) begin : g_tag_in
+      assign tag_in[w] = (tg[w] >= range_lo) && (tg[w] <= range_hi);
+    end
+  end else begin : g_tag_range
+    for (genvar w = 0; w < Ways; w++) begin : g_tag_in
+      assign tag_in[w] = (tg[w] >= mnt_i.tag_lo[TagW-1:0]) && (tg[w] <= mnt_i.tag_hi[TagW-1:0]);
+    end
+  end
+
+  assign la_tag     = TagW'(axl_tag_of(Cfg, mnt_i.la));
   assign clean_only = (mnt_i.kind == AXL_MNT_CLEAN);
   assign inval      = (mnt_i.kind == AXL_MNT_INVAL) || (mnt_i.kind == AXL_MNT_CLEAN_INV);
   assign way_write  = inval && (mnt_i.sel == AXL_MNT_BY_WAY);

@@ -25,6 +25,7 @@ module axl_maint_engine_walk
   input  logic                                           clk_i,
   input  logic                                           rst_ni,
   input  logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0] hash_mask_i,
+  input  logic [AXL_BANK_DROP_W-1:0]                     bank_drop_i,  // bank bits not in use
   // command to walk
   input  logic                                           start_i,
   input  axl_mnt_cmd_t                                   cmd_i,
@@ -104,6 +105,16 @@ module axl_maint_engine_walk
   logic [AXL_MAX_TAG_W-1:0]  line_tag;
   logic [NB-1:0]             free;       // register empty or taken this cycle
   logic [NB-1:0]             load;
+  // banks in use (bank sparing): logical banks 0 to (NB >> bank_drop_i) - 1
+  logic [NB-1:0]             in_use;
+  logic [AXL_BANK_IDX_W-1:0] one_bank;   // SET_WAY: the command's bank within the banks in use
+
+  always_comb begin : banks_in_use
+    for (int b = 0; b < int'(NB); b++) begin
+      in_use[b] = (b < (int'(NB) >> int'(bank_drop_i)));
+    end
+    one_bank = cmd_q.bank & AXL_BANK_IDX_W'((int'(NB) >> int'(bank_drop_i)) - 1);
+  end
 
   assign first_la = cmd_q.start_pa[AXL_PA_W-1:AXL_OFFSET_W];
   assign last_la  = cmd_q.end_pa[AXL_PA_W-1:AXL_OFFSET_W];
@@ -116,6 +127,7 @@ module axl_maint_engine_walk
   ) u_hash_first (
     .la_i       (first_la),
     .hash_mask_i(hash_mask_i),
+    .bank_drop_i(bank_drop_i),
     .bank_o     (f_bank),
     .set_o      (f_set),
     .tag_o      (f_tag)
@@ -126,6 +138,7 @@ module axl_maint_engine_walk
   ) u_hash_last (
     .la_i       (last_la),
     .hash_mask_i(hash_mask_i),
+    .bank_drop_i(bank_drop_i),
     .bank_o     (l_bank),
     .set_o      (l_set),
     .tag_o      (l_tag)
@@ -136,6 +149,7 @@ module axl_maint_engine_walk
   ) u_hash_line (
     .la_i       (line_q),
     .hash_mask_i(hash_mask_i),
+    .bank_drop_i(bank_drop_i),
     .bank_o     (line_bank),
     .set_o      (line_set),
     .tag_o      (line_tag)
@@ -198,13 +212,31 @@ module axl_maint_engine_walk
       end
       AXL_MNT_SCOPE_RANGE: begin
         op.sel = AXL_MNT_BY_TAGS;
-        lo_p1  = (x < f_set_q) || ((x == f_set_q) && ((bb ^ f_h_q) < f_bb_q));
-        hi_m1  = (x > l_set_q) || ((x == l_set_q) && ((bb ^ l_h_q) > l_bb_q));
-        op.tag_lo = AXL_MAX_TAG_W'(lo_p1 ? f_tag_p1_q : f_tag_q);
-        op.tag_hi = AXL_MAX_TAG_W'(hi_m1 ? l_tag_m1_q : l_tag_q);
-        if ((lo_p1 && f_ovf_q) || (hi_m1 && l_unf_q)) begin
-          op.tag_lo = AXL_MAX_TAG_W'(TagMax);
-          op.tag_hi = '0;
+        if (Cfg.num_spare != 0) begin
+          // The stored tag is {tag, LA[b-1:0]} (Bank sparing chapter): the range of stored
+          // tags of set x, [{tag_lo, low_lo}, {tag_hi, ~low_hi_n}], is exact without the hash,
+          // in every bank and with any banks in use.
+          lo_p1       = (x < f_set_q);
+          hi_m1       = (x > l_set_q);
+          op.tag_lo   = AXL_MAX_TAG_W'(lo_p1 ? f_tag_p1_q : f_tag_q);
+          op.tag_hi   = AXL_MAX_TAG_W'(hi_m1 ? l_tag_m1_q : l_tag_q);
+          op.low_lo   = (x == f_set_q) ? f_bb_q : '0;
+          op.low_hi_n = (x == l_set_q) ? (~l_bb_q & BankMask) : '0;
+          if ((lo_p1 && f_ovf_q) || (hi_m1 && l_unf_q)) begin
+            op.tag_lo   = AXL_MAX_TAG_W'(TagMax);
+            op.tag_hi   = '0;
+            op.low_lo   = '0;
+            op.low_hi_n = '0;
+          end
+        end else begin
+          lo_p1  = (x < f_set_q) || ((x == f_set_q) && ((bb ^ f_h_q) < f_bb_q));
+          hi_m1  = (x > l_set_q) || ((x == l_set_q) && ((bb ^ l_h_q) > l_bb_q));
+          op.tag_lo = AXL_MAX_TAG_W'(lo_p1 ? f_tag_p1_q : f_tag_q);
+          op.tag_hi = AXL_MAX_TAG_W'(hi_m1 ? l_tag_m1_q : l_tag_q);
+          if ((lo_p1 && f_ovf_q) || (hi_m1 && l_unf_q)) begin
+            op.tag_lo = AXL_MAX_TAG_W'(TagMax);
+            op.tag_hi = '0;
+          end
         end
       end
       default: begin
@@ -243,13 +275,13 @@ module axl_maint_engine_walk
         unique case (cmd_q.scope)
           AXL_MNT_SCOPE_RANGE: begin
             state_d  = empty ? WALK_IDLE : (short_range ? WALK_LINES : WALK_SETS);
-            active_d = (empty || short_range) ? '0 : '1;
+            active_d = (empty || short_range) ? '0 : in_use;
           end
           AXL_MNT_SCOPE_SET_WAY: state_d = WALK_ONE;
           AXL_MNT_SCOPE_PART, AXL_MNT_SCOPE_ALL, AXL_MNT_SCOPE_TOP_WAYS,
               AXL_MNT_SCOPE_WAY: begin
             state_d  = WALK_SETS;
-            active_d = '1;
+            active_d = in_use;
           end
           default: state_d = WALK_IDLE;
         endcase
@@ -296,7 +328,7 @@ module axl_maint_engine_walk
       end
       WALK_ONE: begin
         for (int b = 0; b < int'(NB); b++) begin
-          if ((cmd_q.bank == AXL_BANK_IDX_W'(b)) && free[b]) begin
+          if ((one_bank == AXL_BANK_IDX_W'(b)) && free[b]) begin
             load[b]      = 1'b1;
             op_d[b]      = '0;
             op_d[b].kind = cmd_q.kind;
@@ -307,7 +339,7 @@ module axl_maint_engine_walk
             state_d      = WALK_IDLE;
           end
         end
-        if (int'(cmd_q.bank) >= int'(NB)) begin
+        if (int'(one_bank) >= int'(NB)) begin
           state_d = WALK_IDLE;  // no such bank: nothing to do
         end
       end

@@ -118,6 +118,7 @@ module axl_prefetcher
     .rst_ni     (rst_ni),
     // configuration
     .hash_mask_i(hash_mask_q),
+    .bank_drop_i(cfg_i.bank_drop),
     .flush_i    (hash_changed_q),
     // taken event
     .ev_valid_i (ev_valid),
@@ -145,6 +146,7 @@ module axl_prefetcher
     .pf_enable_i(pf_enable_q && !hash_changed_q),
     .boundary_i (boundary_q),
     .hash_mask_i(hash_mask_q),
+    .bank_drop_i(cfg_i.bank_drop),
     // stream state
     .valid_i    (st_valid),
     .last_i     (st_last),

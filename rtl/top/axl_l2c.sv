@@ -177,6 +177,9 @@ module axl_l2c
   axl_reg_cfg_t     regs_cfg;  // as the register block drives it
   axl_reg_cfg_t     reg_cfg;   // as every unit reads it
   axl_unit_status_t unit_status;
+  // bank map (bank array) -> configuration record and register block (Bank sparing chapter)
+  logic [AXL_BANK_DROP_W-1:0] map_bank_drop;
+  axl_spare_status_t          spare_status;
   axl_err_log_t     err_log;
   logic             err_log_clear;
 
@@ -443,6 +446,12 @@ module axl_l2c
   ) u_banks (
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
+    .test_en_i      (test_en_i),
+    // fuses and the bank map
+    .fuse_bank_dis_i(fuse_bank_dis_i),
+    .fuse_valid_i   (fuse_valid_i),
+    .bank_drop_o    (map_bank_drop),
+    .spare_status_o (spare_status),
     .cfg_i          (reg_cfg),
     .init_done_o    (bank_init_done),
     .valid_any_o    (bank_valid_any),
@@ -517,7 +526,6 @@ module axl_l2c
     .bw_state_i     (bw_state),
     .bw_stop_o      (bw_stop),
     // way power gating and idle clock gating
-    .test_en_i      (test_en_i),
     .pwr_way_on_i   (pwr_way_on),
     .pwr_ram_ret_i  (pwr_ram_ret),
     .pwr_ram_pd_i   (pwr_ram_pd),
@@ -649,6 +657,8 @@ module axl_l2c
     for (int p = 0; p < AXL_MAX_PARTS; p++) begin
       reg_cfg.part_way_mask[p] = regs_cfg.part_way_mask[p] & ~AXL_MAX_WAYS'(pwr_alloc_off);
     end
+    // Banks in use, from the bank map (static after the fuse sample)
+    reg_cfg.bank_drop = map_bank_drop;
   end
 
   axl_part_ctrl #(
@@ -774,6 +784,7 @@ module axl_l2c
     unit_status.mnt            = mnt_status;
     unit_status.sp             = sp_status;
     unit_status.scrub_pass     = scrub_pass;
+    unit_status.spare          = spare_status;
     // The demand event payload is loaded by every demand access, the internal requester's
     // too, in the cycle of its evt_hit or evt_miss pulse: its partition is theirs.
     for (int b = 0; b < int'(NB); b++) begin
@@ -918,14 +929,6 @@ module axl_l2c
     .pwr_off_req_o  (pwr_off_req_o),
     .pwr_off_ack_i  (pwr_off_ack_i)
   );
-
-  // ---------------------------------------------------------------------------------------------
-  // Bank fuses: interface fixed, unit not yet connected
-  // ---------------------------------------------------------------------------------------------
-  // verilator lint_off UNUSEDSIGNAL
-  logic fuse_unused;
-  assign fuse_unused = ^{fuse_valid_i, fuse_bank_dis_i};
-  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
