@@ -50,6 +50,7 @@ package axl_dv_pkg;
   `include "axl_coverage.sv"
   `include "axl_cov_points.sv"
   `include "axl_scoreboard.sv"
+  `include "axl_pwr_soc.sv"
   `include "axl_env.sv"
   `include "axl_maint_ctl.sv"
 

@@ -133,6 +133,7 @@ class axl_ref_model;
   int unsigned     n_excl_ok;
   int unsigned     n_excl_fail;
   int unsigned     n_wild;
+  bit [1:0]        way_pwr[AXL_MAX_WAYS];  // state asked of each way (axl_way_pwr_e encoding)
 
   function new(longint unsigned capacity_bytes, int unsigned ways);
     capacity = capacity_bytes;
@@ -165,6 +166,7 @@ class axl_ref_model;
     resv.delete();
     resv_weak.delete();
     vals_wild = 1'b0;
+    foreach (way_pwr[w]) way_pwr[w] = 2'(AXL_WAY_ON);
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -255,6 +257,41 @@ class axl_ref_model;
         return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Way power states (Way power gating chapter; Registers chapter, the way power group). The
+  // model knows them only through the register writes a test makes: the state each way was
+  // last asked for and accepted. Power states never change data: a line keeps its data in RET
+  // and is written back before OFF, so every read is checked against the same memory as
+  // without power gating. What the states decide is which register writes are refused: a way
+  // of the open scratchpad window is kept ON (a write asking otherwise answers PSLVERR and
+  // changes nothing), and the split refuses to open a way that is not asked ON.
+  // ---------------------------------------------------------------------------------------------
+  function bit way_in_window(int unsigned w);
+    return w >= num_ways - sp_ways;
+  endfunction
+
+  // Whether a write asking state s of way w is accepted (s: an axl_way_pwr_e encoding)
+  function bit way_pwr_accepts(int unsigned w, bit [1:0] s);
+    if (w >= num_ways) return 1'b0;
+    if (s == 2'(AXL_WAY_RSVD)) return 1'b0;
+    if (s != 2'(AXL_WAY_ON) && way_in_window(w)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // An accepted write: the state asked of way w from now on
+  function void set_way_pwr(int unsigned w, bit [1:0] s);
+    way_pwr[w] = s;
+  endfunction
+
+  // Whether a split to k scratchpad ways is accepted as far as power goes: every way it would
+  // open (the top k ways) is asked ON
+  function bit sp_ways_power_ok(int unsigned k);
+    for (int unsigned w = num_ways - k; w < num_ways; w++) begin
+      if (way_pwr[w] != 2'(AXL_WAY_ON)) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   function void add_dram_error(bit [39:0] lo, bit [39:0] hi, bit [1:0] resp);

@@ -47,7 +47,7 @@ module axl_tb_top;
   logic presetn;
   logic irq_err;
   logic irq_maint;
-  // Way power interface (acknowledge follows request until a power model drives it) and bank
+  // Way power interface (acknowledges from the power controller model below) and bank
   // fuses (none disabled until a fuse setting drives them)
   localparam int NWT = int'(Cfg.num_ways);
   localparam int NPBT = int'(axl_pbanks(Cfg));
@@ -57,8 +57,6 @@ module axl_tb_top;
   logic [NWT-1:0]  pwr_off_ack;
   logic            fuse_valid;
   logic [NPBT-1:0] fuse_bank_dis;
-  assign pwr_ret_ack   = pwr_ret_req;
-  assign pwr_off_ack   = pwr_off_req;
   assign fuse_valid    = 1'b0;
   assign fuse_bank_dis = '0;
 
@@ -413,6 +411,40 @@ module axl_tb_top;
     .pwr_off_ack_i(pwr_off_ack),
     .fuse_valid_i(fuse_valid),
     .fuse_bank_dis_i(fuse_bank_dis)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // SoC power controller model (way power gating): answers the per-way retention and power-off
+  // handshakes after a programmable delay, checks the four-phase rules and that no data array
+  // access reaches a way whose domain is not ON. The accesses are probed per bank at the data
+  // array's access port (address {set, way}); the netlist test has no hierarchy to probe.
+  // ---------------------------------------------------------------------------------------------
+  localparam int NBT = int'(Cfg.num_banks);
+  logic [NBT-1:0][NWT-1:0] pwr_acc;
+`ifndef AXL_NETLIST
+  for (genvar b = 0; b < NBT; b++) begin : g_pwr_acc
+    localparam int WayW = (NWT > 1) ? $clog2(NWT) : 1;
+    always_comb begin
+      pwr_acc[b] = '0;
+      if (`AXL_TB_BANK(b).u_arrays.u_data.en_i === 1'b1) begin
+        pwr_acc[b][`AXL_TB_BANK(b).u_arrays.u_data.addr_i[WayW-1:0]] = 1'b1;
+      end
+    end
+  end
+`else
+  assign pwr_acc = '0;
+`endif
+  axl_pwr_model #(
+    .NW(NWT),
+    .NB(NBT)
+  ) u_pwr_model (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .ret_req_i(pwr_ret_req),
+    .ret_ack_o(pwr_ret_ack),
+    .off_req_i(pwr_off_req),
+    .off_ack_o(pwr_off_ack),
+    .acc_i    (pwr_acc)
   );
 
   // Protocol checkers on every requester and manager port and on APB
