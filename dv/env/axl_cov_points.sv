@@ -9,7 +9,8 @@
 //            only count (replay causes, MSHR target counts, prefetch streams, ECC events and
 //            where they were found, maintenance operations entering the banks, scratchpad split
 //            changes, the five races of the requirements, bandwidth regulation state changes,
-//            window starts, multi-bank charges and stop outputs); tests add what only they know
+//            window starts, multi-bank charges and stop outputs, way power handshakes and
+//            wake-ups from the power controller model); tests add what only they know
 //            (the line state of an injected error, maintenance commands and split directions
 //            they issued, MSHR quotas reached). Every counter is printed as "COVER <point>
 //            <count>" at the end; the test runner sums them over the runs into the summary.
@@ -69,9 +70,33 @@ class axl_cov_points;
     LPF_NUM = 14
   } lpf_e;
 
+  // Way power gating (Way power gating chapter): domain handshakes seen by the SoC power
+  // controller model (a retention or power-off acknowledge rising or falling), a retention exit
+  // while software still asks RET (a wake-up by a demand access), and what the tests did and saw
+  // (a RET entered by the idle timer, a request refused for a scratchpad way, a split refused
+  // for a way not ON, an acknowledge held back while the sequence waited, a transition asked
+  // while another was in progress, an access completed through the wake path, a bank's clock
+  // gate closed)
+  typedef enum int {
+    PW_RET_ENTER = 0,
+    PW_RET_EXIT = 1,
+    PW_OFF_ENTER = 2,
+    PW_OFF_EXIT = 3,
+    PW_WAKE = 4,
+    PW_IDLE_RET = 5,
+    PW_REFUSE_SP = 6,
+    PW_REFUSE_SPLIT = 7,
+    PW_ACK_HELD = 8,
+    PW_RET_TO_OFF = 9,
+    PW_OFF_TO_RET = 10,
+    PW_WAKE_ACCESS = 11,
+    PW_CG_CLOSED = 12,
+    PW_NUM = 13
+  } pwr_e;
+
   localparam int unsigned N_ATOP_TYPES = 4;  // Store, Load, Swap, Compare
   localparam int unsigned N_ATOP_SIZES = 5;  // operand data 1, 2, 4, 8, 16 bytes
-  localparam int unsigned N_WAITS = 10;  // axl_bank_wait_e
+  localparam int unsigned N_WAITS = 11;  // axl_bank_wait_e
   localparam int unsigned N_TGT_BINS = AXL_MSHR_TGTS;  // 0 to 4 secondary targets
   localparam int unsigned N_ERR_KINDS = 8;  // axl_err_kind_e
   localparam int unsigned N_MNT_KINDS = 4;
@@ -127,6 +152,8 @@ class axl_cov_points;
   static int unsigned c_lpf[LPF_NUM];
   // bandwidth regulation events: [event][partition, or bank for the stop output]
   static int unsigned c_bw[BW_NUM][AXL_MAX_PARTS];
+  // way power gating events: [pwr_e]
+  static int unsigned c_pwr[PW_NUM];
 
   // ---------------------------------------------------------------------------------------------
   // Covergroups: the same bins, for the coverage data file
@@ -174,6 +201,7 @@ class axl_cov_points;
       bins lock = {7};
       bins win = {8};
       bins quota = {9};
+      bins wake = {10};
     }
     cp_tgts: coverpoint bin iff (what == 1) {
       bins t0 = {0}; bins t1 = {1}; bins t2 = {2}; bins t3 = {3}; bins t4 = {4};
@@ -301,6 +329,10 @@ class axl_cov_points;
 
   static function void split_req(bit shrink);
     c_split_req[shrink]++;
+  endfunction
+
+  static function void pwr(pwr_e what, int unsigned n = 1);
+    c_pwr[what] += n;
   endfunction
 
   static function void lpf(lpf_e what, int unsigned n = 1);
@@ -440,7 +472,7 @@ class axl_cov_points;
     string sn[N_ATOP_SIZES] = '{"1", "2", "4", "8", "16"};
     string rn[4] = '{"okay", "exokay", "slverr", "decerr"};
     string wn[N_WAITS] = '{"none", "order", "mshr", "slot", "fill", "wb", "wmb", "lock", "win",
-                           "quota"};
+                           "quota", "wake"};
     string bw[BW_NUM] = '{"hold", "demote", "boost", "win_start", "multi_charge", "stop",
                           "quota_full"};
     string kn[N_ERR_KINDS] = '{"data_ce", "data_ue", "tag_ce", "tag_ue", "wb_err", "fill_err",
@@ -459,6 +491,9 @@ class axl_cov_points;
     string lpfn[LPF_NUM] = '{"start_record", "start_replay", "start_rec_replay", "pause",
                              "resume", "swap", "rec_end", "play_end", "rd_err", "match",
                              "nomatch", "skip", "issue", "drop"};
+    string pwn[PW_NUM] = '{"ret_enter", "ret_exit", "off_enter", "off_exit", "wake", "idle_ret",
+                           "refuse_sp", "refuse_split", "ack_held", "ret_to_off", "off_to_ret",
+                           "wake_access", "cg_closed"};
     int unsigned n;
     // atomics: operation x size x endianness (Load and Store), type x size (all), responses
     for (int t = 0; t < int'(N_ATOP_TYPES); t++) begin
@@ -541,6 +576,7 @@ class axl_cov_points;
     end
     line("reset.under_traffic", c_reset_traffic);
     for (int i = 0; i < int'(LPF_NUM); i++) line($sformatf("lpf.%s", lpfn[i]), c_lpf[i]);
+    for (int e = 0; e < int'(PW_NUM); e++) line($sformatf("pwr.%s", pwn[e]), c_pwr[e]);
     for (int e = 0; e < int'(BW_NUM); e++) begin
       n = 0;
       for (int i = 0; i < int'(AXL_MAX_PARTS); i++) n += c_bw[e][i];

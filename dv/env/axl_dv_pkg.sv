@@ -4,7 +4,7 @@
 //            testbench controls (reset request, cycle count, interrupt levels), and every class
 //            of the environment in dependency order: utilities, AXI transaction, agents and
 //            sequences, APB agent, DRAM model, reference model, scoreboard, coverage,
-//            environment, maintenance register driver, tests.
+//            environment, maintenance and way power register drivers, tests.
 // Latency  : none (definitions only).
 // Handshake: none. Interfaces and checker modules are compiled separately.
 // -----------------------------------------------------------------------------------------------
@@ -53,6 +53,7 @@ package axl_dv_pkg;
   `include "axl_pwr_soc.sv"
   `include "axl_env.sv"
   `include "axl_maint_ctl.sv"
+  `include "axl_pwr_ctl.sv"
 
   // Tests
   `include "axl_test_base.sv"
@@ -127,5 +128,13 @@ package axl_dv_pkg;
   `include "axl_test_bw_limit.sv"
   `include "axl_test_bw_min.sv"
   `include "axl_test_bw_quota.sv"
+  // way power gating
+  `include "axl_test_pwr_base.sv"
+  `include "axl_test_pwr_dirty.sv"
+  `include "axl_test_pwr_wake.sv"
+  `include "axl_test_pwr_reuse.sv"
+  `include "axl_test_pwr_sp.sv"
+  `include "axl_test_pwr_idle.sv"
+  `include "axl_test_pwr_cg.sv"
 
 endpackage

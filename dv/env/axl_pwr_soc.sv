@@ -5,10 +5,11 @@
 //            a test may change them at run time), a per-way hold that keeps an acknowledge from
 //            changing while set (a test checks that the sequence waits for it), and what the
 //            model saw: per way the domain's state on the SoC side, the completed handshakes of
-//            each kind and their request-to-acknowledge times, the last wake-up, and the
-//            accesses of a way whose domain was not ON (counted by the access check; each is
-//            also an assertion failure). Static members only: the model module writes them, the
-//            tests and the cover points read them.
+//            each kind, the cycles of the last request edge, retention exit and data array
+//            access, the retention exits while software asked RET (wake-ups; the register
+//            driver keeps what software asked of each way here), and the accesses of a way
+//            whose domain was not ON (each also an assertion failure). Static members only:
+//            the model module writes them, the tests and the cover points read them.
 // Latency  : none (state only).
 // Handshake: none.
 // -----------------------------------------------------------------------------------------------
@@ -46,6 +47,9 @@ class axl_pwr_soc;
   static int unsigned n_hs[AXL_MAX_WAYS][HS_NUM];
   static longint      t_req_edge[AXL_MAX_WAYS];  // cycle of the last request edge of the way
   static longint      t_ret_exit[AXL_MAX_WAYS];  // cycle the last retention acknowledge fell
+  static longint      t_last_acc[AXL_MAX_WAYS];  // cycle of the last data array access
+  static int unsigned n_wake[AXL_MAX_WAYS];  // retention exits while software asked RET
+  static bit [1:0]    sw_req[AXL_MAX_WAYS];  // state software last asked (axl_pwr_ctl)
   static int unsigned n_bad_access;  // data array accesses of a way whose domain was not ON
   static string       first_bad;  // the first of them
 
@@ -66,6 +70,7 @@ class axl_pwr_soc;
   // Everything counted since the last clear (kept across a reset of the design)
   static function void clear_counts();
     foreach (n_hs[w, k]) n_hs[w][k] = 0;
+    foreach (n_wake[w]) n_wake[w] = 0;
     n_bad_access = 0;
     first_bad = "";
   endfunction

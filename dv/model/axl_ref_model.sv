@@ -20,6 +20,8 @@
 //            command was queued; no write for the exclusive monitor); a hold that keeps reads,
 //            atomics and AtomicStores that may observe an invalidation unchecked until its
 //            records are entered.
+//            Way power states through the registers: which WAY_PWR and SP_WAYS writes are
+//            refused (the data a read must return never depends on them).
 //            Uncorrectable tag entries a test injected: the access of the line that meets the
 //            entry answers SLVERR (a write or atomic is not performed); the way is invalidated,
 //            so the line's dirty data is lost and it reads the memory image from then on.
@@ -133,7 +135,8 @@ class axl_ref_model;
   int unsigned     n_excl_ok;
   int unsigned     n_excl_fail;
   int unsigned     n_wild;
-  bit [1:0]        way_pwr[AXL_MAX_WAYS];  // state asked of each way (axl_way_pwr_e encoding)
+  bit [1:0]        way_pwr[AXL_MAX_WAYS];  // REQ of each way (axl_way_pwr_e encoding)
+  bit              way_settled_on[AXL_MAX_WAYS];  // REQ and STATE ON, not BUSY, as last read
 
   function new(longint unsigned capacity_bytes, int unsigned ways);
     capacity = capacity_bytes;
@@ -167,6 +170,7 @@ class axl_ref_model;
     resv_weak.delete();
     vals_wild = 1'b0;
     foreach (way_pwr[w]) way_pwr[w] = 2'(AXL_WAY_ON);
+    foreach (way_settled_on[w]) way_settled_on[w] = 1'b1;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -260,13 +264,14 @@ class axl_ref_model;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // Way power states (Way power gating chapter; Registers chapter, the way power group). The
-  // model knows them only through the register writes a test makes: the state each way was
-  // last asked for and accepted. Power states never change data: a line keeps its data in RET
-  // and is written back before OFF, so every read is checked against the same memory as
-  // without power gating. What the states decide is which register writes are refused: a way
-  // of the open scratchpad window is kept ON (a write asking otherwise answers PSLVERR and
-  // changes nothing), and the split refuses to open a way that is not asked ON.
+  // Way power states (Power management chapter; Registers chapter, way power group). The model
+  // knows them only through the registers: the REQ each way was last asked for by an accepted
+  // write, and WAY_PWR, WAY_STATE and WAY_BUSY as a test last read them. Power states never
+  // change data: a line keeps its data in RET and is written back before OFF, so every read is
+  // checked against the same memory as without power gating. What the states decide is which
+  // register writes are refused: a way of the open scratchpad window is kept ON (a WAY_PWR
+  // write asking otherwise answers PSLVERR and changes nothing), the reserved encoding is
+  // refused, and the split refuses to open a way that is not settled ON.
   // ---------------------------------------------------------------------------------------------
   function bit way_in_window(int unsigned w);
     return w >= num_ways - sp_ways;
@@ -274,22 +279,32 @@ class axl_ref_model;
 
   // Whether a write asking state s of way w is accepted (s: an axl_way_pwr_e encoding)
   function bit way_pwr_accepts(int unsigned w, bit [1:0] s);
-    if (w >= num_ways) return 1'b0;
+    if (w >= num_ways) return 1'b1;  // fields of unconfigured ways ignore writes, no error
     if (s == 2'(AXL_WAY_RSVD)) return 1'b0;
     if (s != 2'(AXL_WAY_ON) && way_in_window(w)) return 1'b0;
     return 1'b1;
   endfunction
 
-  // An accepted write: the state asked of way w from now on
+  // An accepted write: the state asked of way w from now on (hardware may change REQ later: a
+  // wake to ON, the idle timer to RET; the test enters what it reads back, note_way_regs())
   function void set_way_pwr(int unsigned w, bit [1:0] s);
     way_pwr[w] = s;
   endfunction
 
+  // WAY_PWR, WAY_STATE and WAY_BUSY as a test read them
+  function void note_way_regs(bit [31:0] req, bit [31:0] st, bit [31:0] busy);
+    for (int unsigned w = 0; w < num_ways; w++) begin
+      way_pwr[w] = req[2*w+:2];
+      way_settled_on[w] = (req[2*w+:2] == 2'(AXL_WAY_ON)) && (st[2*w+:2] == 2'(AXL_WAY_ON)) &&
+          !busy[w];
+    end
+  endfunction
+
   // Whether a split to k scratchpad ways is accepted as far as power goes: every way it would
-  // open (the top k ways) is asked ON
+  // open (the top k ways) settled ON in the registers as last read and asked ON since
   function bit sp_ways_power_ok(int unsigned k);
     for (int unsigned w = num_ways - k; w < num_ways; w++) begin
-      if (way_pwr[w] != 2'(AXL_WAY_ON)) return 1'b0;
+      if (way_pwr[w] != 2'(AXL_WAY_ON) || !way_settled_on[w]) return 1'b0;
     end
     return 1'b1;
   endfunction

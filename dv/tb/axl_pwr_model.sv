@@ -6,7 +6,9 @@
 //            (axl_pwr_soc: +PWR_ACK_DELAY=<n> cycles, default 12, plus a random 0 to
 //            +PWR_ACK_JITTER=<n>), both edges; a test may hold a way's acknowledges
 //            (axl_pwr_soc::hold_ack). Publishes the domain state of every way as the SoC side
-//            sees it and counts the completed handshakes (axl_pwr_soc).
+//            sees it and counts the completed handshakes (axl_pwr_soc) and the feature cover
+//            points of the handshakes (axl_cov_points; a retention exit while software still
+//            asks RET counts as a wake-up).
 //            Checks (concurrent assertions, each failure also counted):
 //              - a request stays high until its acknowledge rises, and low until it falls;
 //              - a request rises only when the way's other handshake is idle (request and
@@ -79,9 +81,16 @@ module axl_pwr_model
           ret_wait  <= 1'b0;
           if (ret_req_i[w]) begin
             axl_pwr_soc::n_hs[w][axl_pwr_soc::HS_RET_ENTER]++;
+            axl_cov_points::pwr(axl_cov_points::PW_RET_ENTER);
           end else begin
             axl_pwr_soc::n_hs[w][axl_pwr_soc::HS_RET_EXIT]++;
             axl_pwr_soc::t_ret_exit[w] <= g_cycle;
+            axl_cov_points::pwr(axl_cov_points::PW_RET_EXIT);
+            // software still asks RET: the way was woken by a demand access
+            if (axl_pwr_soc::sw_req[w] == 2'(AXL_WAY_RET)) begin
+              axl_pwr_soc::n_wake[w]++;
+              axl_cov_points::pwr(axl_cov_points::PW_WAKE);
+            end
           end
         end
       end else begin
@@ -106,8 +115,13 @@ module axl_pwr_model
         end else if (!axl_pwr_soc::hold_ack[w]) begin
           off_ack_q <= off_req_i[w];
           off_wait  <= 1'b0;
-          if (off_req_i[w]) axl_pwr_soc::n_hs[w][axl_pwr_soc::HS_OFF_ENTER]++;
-          else axl_pwr_soc::n_hs[w][axl_pwr_soc::HS_OFF_EXIT]++;
+          if (off_req_i[w]) begin
+            axl_pwr_soc::n_hs[w][axl_pwr_soc::HS_OFF_ENTER]++;
+            axl_cov_points::pwr(axl_cov_points::PW_OFF_ENTER);
+          end else begin
+            axl_pwr_soc::n_hs[w][axl_pwr_soc::HS_OFF_EXIT]++;
+            axl_cov_points::pwr(axl_cov_points::PW_OFF_EXIT);
+          end
         end
       end else begin
         off_wait <= 1'b0;
@@ -130,6 +144,7 @@ module axl_pwr_model
         end else begin
           axl_pwr_soc::state[w] <= axl_pwr_soc::SOC_ON;
         end
+        if (acc_any) axl_pwr_soc::t_last_acc[w] <= g_cycle;
         if (acc_any && not_on) begin
           axl_pwr_soc::n_bad_access++;
           if (axl_pwr_soc::first_bad == "") begin

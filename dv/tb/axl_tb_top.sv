@@ -1325,6 +1325,37 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      // way power gating
+      "pwr_dirty": begin
+        axl_test_pwr_dirty x;
+        x = new(env);
+        t = x;
+      end
+      "pwr_wake": begin
+        axl_test_pwr_wake x;
+        x = new(env);
+        t = x;
+      end
+      "pwr_reuse": begin
+        axl_test_pwr_reuse x;
+        x = new(env);
+        t = x;
+      end
+      "pwr_sp": begin
+        axl_test_pwr_sp x;
+        x = new(env);
+        t = x;
+      end
+      "pwr_idle": begin
+        axl_test_pwr_idle x;
+        x = new(env);
+        t = x;
+      end
+      "pwr_cg": begin
+        axl_test_pwr_cg x;
+        x = new(env);
+        t = x;
+      end
       default: begin
         $display("TEST FAILED %s: unknown test name", test_name);
         $finish;
