@@ -97,6 +97,7 @@ class axl_cov_points;
   localparam int unsigned N_ATOP_TYPES = 4;  // Store, Load, Swap, Compare
   localparam int unsigned N_ATOP_SIZES = 5;  // operand data 1, 2, 4, 8, 16 bytes
   localparam int unsigned N_WAITS = 11;  // axl_bank_wait_e
+  localparam int unsigned WAIT_PWR = 10;  // AXL_WAIT_PWR: a demand access parked for a wake
   localparam int unsigned N_TGT_BINS = AXL_MSHR_TGTS;  // 0 to 4 secondary targets
   localparam int unsigned N_ERR_KINDS = 8;  // axl_err_kind_e
   localparam int unsigned N_MNT_KINDS = 4;

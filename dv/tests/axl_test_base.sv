@@ -2,7 +2,8 @@
 // axl_test_base -- base class of the Axial-L2C top-level tests.
 // Function : seeds the random generator (+SEED), runs a cycle watchdog (+MAX_CYCLES, default
 //            per test) that prints TEST FAILED on a hang, starts the environment, waits for the
-//            design to be ready, runs body(), drains, optionally reads the written footprint
+//            design to be ready, runs body() (with +CG_DIS=1 the banks' idle clock gating
+//            disabled first, PWR_CTRL.CG_DIS), drains, optionally reads the written footprint
 //            back, cleans the whole cache through the registers and compares the DRAM image of
 //            the footprint with the reference model (final_clean, on unless +FINAL_CLEAN=0),
 //            and prints exactly one final line TEST PASSED <name> or TEST FAILED <name>:
@@ -110,12 +111,29 @@ class axl_test_base;
       fail("AWREADY/ARREADY never rose after reset (bank initialization)");
       finish_test();
     end
+    cg_plusarg();
     body();
     env.wait_idle();
     if (do_readback) env.readback();
     void'($value$plusargs("FINAL_CLEAN=%d", final_clean));
     if (final_clean) final_image();
     finish_test();
+  endtask
+
+  // +CG_DIS=1: idle clock gating of the banks disabled (PWR_CTRL.CG_DIS; Registers chapter, way
+  // power group) before the test's body, so that any test runs with gating enabled (the reset
+  // value) or disabled
+  localparam bit [11:0] R_PWR_CTRL = 12'h400;
+
+  task cg_plusarg();
+    int unsigned v;
+    bit          err;
+    v = 0;
+    void'($value$plusargs("CG_DIS=%d", v));
+    if (v == 0) return;
+    env.apb.write(R_PWR_CTRL, 32'h1, 4'hF, err);
+    check(!err, "PSLVERR writing PWR_CTRL.CG_DIS (+CG_DIS=1)");
+    $display("test %s: idle clock gating disabled (PWR_CTRL.CG_DIS)", name);
   endtask
 
   // Whole-cache clean through the registers with the design idle, then the DRAM image of every

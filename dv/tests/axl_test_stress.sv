@@ -19,8 +19,11 @@
 //            sets of its bank between (a write meets the line lock of an atomic in S4). Phases
 //            repeat until the run has covered its cycle target: 50,000 cycles per bank (200,000
 //            on Gateway), +STRESS_CYCLES=<n> to change it, at least three phases. Fails on a
-//            stall and below the required counts of races and features (axl_cov_points). See
-//            the test plan.
+//            stall and below the required counts of races and features (axl_cov_points).
+//            +STRESS_PWR=1 adds way power events (Power management chapter): random REQ
+//            changes of random ways (way 0 stays ON), some waited for, some left running under
+//            traffic, refusals for scratchpad ways checked against the reference model, idle
+//            timers set and cleared; every way ON again before the read-back. See the test plan.
 // Latency  : DRAM model latency 20 to 150 cycles, chosen per phase.
 // Handshake: at most 16 transactions open per port; read-back at the end.
 // -----------------------------------------------------------------------------------------------
@@ -164,6 +167,13 @@ class axl_test_stress extends axl_test_atomic_base;
   bit          trace_on;  // +STRESS_TRACE=<line address>: print every access of that line
   bit          trace_chase;  // +STRESS_TRACE_CHASE: print the timing of every fill chase
   bit [33:0]   trace_la;
+  // Way power events (+STRESS_PWR=1)
+  bit          en_pwr;
+  axl_pwr_ctl  pwr_ctl;
+  int unsigned n_pwr_req;  // WAY_PWR writes
+  int unsigned n_pwr_refused;  // of them refused (scratchpad ways)
+  int unsigned n_pwr_wait;  // of them waited for until every way was settled
+  int unsigned n_pwr_idle;  // idle timer writes
 
   function new(axl_env e, string test_name = "stress");
     super.new(test_name, e);
@@ -1158,6 +1168,7 @@ class axl_test_stress extends axl_test_atomic_base;
     bit [31:0]   d;
     bit          err;
     longint      t0;
+    int unsigned pwr_ex;  // way power: 1 accepted, 0 refused, 2 either
     old = sp_cur;
     k = $urandom_range(DV_CFG.num_ways - 1, 0);
     if (k == old) k = (old == 0) ? 1 : 0;
@@ -1166,8 +1177,16 @@ class axl_test_stress extends axl_test_atomic_base;
     t0 = env.cycle();
     while (open_in_aperture() != 0 && env.cycle() - t0 < 20000) env.wait_cycles(8);
     axl_cov_points::split_req(k < old);
+    pwr_ex = 1;
+    if (en_pwr && k > old) pwr_split_expect(k, pwr_ex);
     env.apb.write(R_SP_WAYS, 32'(k), 4'hF, err);
-    check(!err, $sformatf("SP_WAYS write of %0d answered PSLVERR", k));
+    if (pwr_ex == 2 || (pwr_ex == 0 && err)) begin
+      // refused for a way not settled ON (way power): nothing changed
+      if (err) axl_cov_points::pwr(axl_cov_points::PW_REFUSE_SPLIT);
+    end else begin
+      check(err == (pwr_ex == 0), $sformatf(
+            "SP_WAYS write of %0d: PSLVERR %0b, expected %0b", k, err, pwr_ex == 0));
+    end
     if (err) begin
       quiet_ap = 1'b0;
       return;
@@ -1264,10 +1283,93 @@ class axl_test_stress extends axl_test_atomic_base;
     return t;
   endfunction
 
+  // ---------------------------------------------------------------------------------------------
+  // Way power (+STRESS_PWR=1; Registers chapter, way power group). A random way other than
+  // way 0 (which partition 0 keeps for the test's own lines) is asked ON, RET or OFF; the
+  // request must be refused exactly when the way is in the scratchpad window (reference model);
+  // every second request is waited for (every way settled, PWR_STATUS), the others keep
+  // running while traffic and the next events go on. Sometimes an idle timer of a way is set
+  // or cleared instead. No access of a way that is not ON (power controller model).
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned PWR_WAIT = 200000;
+
+  task pwr_event();
+    int unsigned w;
+    int unsigned r;
+    bit [1:0]    st;
+    bit          acc;
+    bit          ok;
+    if (DV_CFG.num_ways < 2) return;
+    w = $urandom_range(DV_CFG.num_ways - 1, 1);
+    r = $urandom_range(99, 0);
+    if (r < 15) begin
+      pwr_ctl.idle_set(w, ($urandom_range(1, 0) != 0) ? $urandom_range(3000, 200) : 0);
+      n_pwr_idle++;
+      return;
+    end
+    st = (r < 50) ? 2'(AXL_WAY_RET) : (r < 75) ? 2'(AXL_WAY_OFF) : 2'(AXL_WAY_ON);
+    if (st == 2'(AXL_WAY_OFF) && pwr_ctl.asked[w] == 2'(AXL_WAY_RET)) begin
+      axl_cov_points::pwr(axl_cov_points::PW_RET_TO_OFF);
+    end
+    if (st == 2'(AXL_WAY_RET) && pwr_ctl.asked[w] == 2'(AXL_WAY_OFF)) begin
+      axl_cov_points::pwr(axl_cov_points::PW_OFF_TO_RET);
+    end
+    pwr_ctl.ask_check(w, st, acc);
+    n_pwr_req++;
+    if (!acc) begin
+      n_pwr_refused++;
+      axl_cov_points::pwr(axl_cov_points::PW_REFUSE_SP);
+    end
+    if ($urandom_range(1, 0) != 0) begin
+      pwr_ctl.wait_settled(PWR_WAIT, ok);
+      check(ok, $sformatf(
+            "way power: not settled %0d cycles after way %0d was asked %s",
+            PWR_WAIT,
+            w,
+            axl_pwr_ctl::st_name(
+              st
+            )
+            ));
+      n_pwr_wait++;
+    end
+  endtask
+
+  // Every idle timer off, every way asked ON, and settled (before the read-back)
+  task pwr_all_on();
+    bit ok;
+    bit acc;
+    for (int w = 1; w < int'(DV_CFG.num_ways); w++) pwr_ctl.idle_set(w, 0);
+    for (int w = 1; w < int'(DV_CFG.num_ways); w++) pwr_ctl.ask_check(w, 2'(AXL_WAY_ON), acc);
+    pwr_ctl.wait_settled(PWR_WAIT, ok);
+    check(ok, "way power: not settled after every way was asked ON");
+    check(axl_pwr_soc::all_on(DV_CFG.num_ways), "way power: a way not ON on the SoC side");
+  endtask
+
+  // Whether a split to k ways may be accepted as far as way power goes: 1 required, 0 refused
+  // required, 2 either (a RET way of the new window may finish a wake in between). The
+  // registers are read first and entered in the model.
+  task pwr_split_expect(int unsigned k, output int unsigned ex);
+    bit [31:0] req;
+    bit [31:0] st;
+    bit [31:0] busy;
+    pwr_ctl.rd(axl_pwr_ctl::R_WAY_PWR, req);
+    pwr_ctl.rd(axl_pwr_ctl::R_WAY_STATE, st);
+    pwr_ctl.rd(axl_pwr_ctl::R_WAY_BUSY, busy);
+    env.model.note_way_regs(req, st, busy);
+    ex = env.model.sp_ways_power_ok(k) ? 1 : 2;
+    for (int unsigned w = DV_CFG.num_ways - k; w < DV_CFG.num_ways; w++) begin
+      if (req[2*w+:2] == 2'(AXL_WAY_OFF) || st[2*w+:2] == 2'(AXL_WAY_OFF)) ex = 0;
+    end
+  endtask
+
   virtual task one_event();
     int unsigned r;
     if (en_scrub && n_scrub_ce == 0 && n_scrub_try < 4) begin
       scrub_ce_case();
+      return;
+    end
+    if (en_pwr && $urandom_range(99, 0) < 40) begin
+      pwr_event();
       return;
     end
     r = $urandom_range(99, 0);
@@ -1469,6 +1571,28 @@ class axl_test_stress extends axl_test_atomic_base;
       check(axl_cov_points::c_split_done[0] > 0 && axl_cov_points::c_split_done[1] > 0,
             "scratchpad split changes not completed in both directions");
     end
+    if (en_pwr) begin
+      check(pwr_ctl.err_msg == "", pwr_ctl.err_msg);
+      check(axl_pwr_soc::n_bad_access == 0, $sformatf(
+            "%0d data array accesses of a way not ON, the first %s",
+            axl_pwr_soc::n_bad_access,
+            axl_pwr_soc::first_bad
+            ));
+      check(
+        axl_cov_points::c_pwr[axl_cov_points::PW_RET_ENTER] > 0 &&
+                axl_cov_points::c_pwr[axl_cov_points::PW_RET_EXIT] > 0 &&
+                axl_cov_points::c_pwr[axl_cov_points::PW_OFF_ENTER] > 0 &&
+                axl_cov_points::c_pwr[axl_cov_points::PW_OFF_EXIT] > 0,
+        $sformatf(
+        "way power handshakes: RET %0d in %0d out, OFF %0d in %0d out",
+        axl_cov_points::c_pwr[axl_cov_points::PW_RET_ENTER],
+        axl_cov_points::c_pwr[axl_cov_points::PW_RET_EXIT],
+        axl_cov_points::c_pwr[axl_cov_points::PW_OFF_ENTER],
+        axl_cov_points::c_pwr[axl_cov_points::PW_OFF_EXIT]
+        ));
+      check(axl_cov_points::c_replay[axl_cov_points::WAIT_PWR] > 0,
+            "no demand access waited for a wake (replay wait kind of way power)");
+    end
     if (en_scrub) begin
       check(
         axl_cov_points::c_err[0][axl_cov_points::FOUND_SCRUB] +
@@ -1488,6 +1612,10 @@ class axl_test_stress extends axl_test_atomic_base;
     v = 0;
     void'($value$plusargs("STRESS_SCRUB=%d", v));
     en_scrub = (v != 0);
+    v = 0;
+    void'($value$plusargs("STRESS_PWR=%d", v));
+    en_pwr = (v != 0);
+    pwr_ctl = new(env);
     void'($value$plusargs("STRESS_TXN=%d", txn_per_phase));
     trace_on = $value$plusargs("STRESS_TRACE=%h", trace_la);
     if (trace_on) $display("stress: tracing line %09h", trace_la);
@@ -1523,6 +1651,11 @@ class axl_test_stress extends axl_test_atomic_base;
              n_chase);
     $display("stress: %0d exclusive pairs with another port's write between read and write",
              n_ex_interfere);
+    if (en_pwr) begin
+      pwr_all_on();
+      $display("stress: %0d way power requests (%0d refused, %0d waited for), %0d idle timer %s",
+               n_pwr_req, n_pwr_refused, n_pwr_wait, n_pwr_idle, "writes");
+    end
     required_counts();
   endtask
 endclass
