@@ -699,6 +699,62 @@ rand_mixed          with ``+BW_RAND=1`` (seeds 4 and 5; 5 with ``+PF_STREAM_PCT=
                     Scoreboards check data only; the watchdog (four times the test's)
                     finds a hang; the BW_CHARGED sum equals the DRAM models' AR and AW
                     handshakes
+pwr_dirty           way power gating (section below): dirty lines of partition 1 in one
+                    way and in another (one-way masks, one line per set and bank),
+                    background traffic of partition 0 on every port in the other ways;
+                    the first way to RET and the second to OFF, each with a burst of
+                    reads of its own lines in flight at the request (a RET entry that a
+                    read wakes during its drain is accepted when it ends ON with the
+                    wake counted, and is asked again); at the power-off acknowledge
+                    every line of the OFF way is in the DRAM image with its data; both
+                    back to ON by software, all lines read with the data last written;
+                    one power-off handshake; a second round with a 200-cycle
+                    acknowledge delay; seed 2 with a random acknowledge jitter
+pwr_wake            a demand hit on a line of a RET way: whole-line read, one-word
+                    read, partial write, AtomicLoad; each completes with the data last
+                    written (its DRAM image stale), no sooner than the acknowledge
+                    delay, with one retention exit on the SoC side, WAKE_COUNT + 1,
+                    REQ and STATE ON, PWR_DONE, ON for 2,000 cycles after; with the
+                    retention acknowledge held the read does not complete (WAY_PWR ON,
+                    WAY_STATE RET, BUSY) until it is released; two reads of two lines
+                    of the way together take one wake
+pwr_reuse           three rounds of a way with dirty lines to OFF (its lines in the DRAM
+                    image at the power-off acknowledge; read from memory while OFF),
+                    3,000 cycles OFF (the RAM model has overwritten the way's data),
+                    OFF to ON (PWR_STATUS.WALK of the way seen), lines read with the
+                    data last written (a stale valid tag would return random words),
+                    rewritten into the way and read back; WAY_OFF_CYCLES against the
+                    time the SoC side saw it off, the three state-cycle counters summing
+                    to the cycles since their clear; then OFF to RET and RET to OFF
+                    (through ON: one power-off exit and one retention entry, one
+                    retention exit and one power-off entry)
+pwr_sp              two scratchpad ways: WAY_PWR asking a window way RET, OFF or the
+                    reserved code, a window way with an outside way in one write, the
+                    reserved code outside the window: PSLVERR, WAY_PWR, WAY_STATE,
+                    WAY_BUSY and IRQ_STATUS.PWR_DONE unchanged, no handshake; the way
+                    below the window RET, OFF, and powering on with its acknowledge
+                    held: SP_WAYS = 3 PSLVERR, SP_STATUS unchanged, the aperture above
+                    two ways DECERR; settled ON: SP_WAYS = 3 completes and the way is
+                    then protected
+pwr_idle            IDLE_LIMIT 1,500 on an untouched way: the retention request rises
+                    between LIMIT - 2 and LIMIT + 40 cycles after the way's last data
+                    array access (probe), PWR_DONE, REQ and STATE RET; a read wakes it
+                    (REQ ON) and it returns to RET after LIMIT idle cycles; a way read
+                    every LIMIT / 4 cycles and a way with LIMIT 0 stay ON; a LIMIT
+                    rewritten every LIMIT / 2 cycles never expires; a scratchpad way with
+                    LIMIT 200 stays ON
+pwr_cg              idle clock gating enabled (reset) and disabled (PWR_CTRL.CG_DIS),
+                    on lines of their own: CG_GATED_CYCLES over a 2,000-cycle quiet
+                    window (at least 2,000 - 64 enabled, 0 disabled); unloaded read
+                    misses and hits one at a time after a quiet spell (the gate closed
+                    when the AR arrives): each latency the same enabled and disabled,
+                    hits at most 9 cycles on Gateway; a burst of 48 whole-line hits per
+                    port: duration within 2% enabled against disabled
+stress              with ``+STRESS_PWR=1`` (seeds 4 and 5; 5 also with maintenance,
+                    splits and a 40-cycle acknowledge jitter): random way power events
+                    beside the traffic (below)
+perf_latency,       seed 2 with ``+CG_DIS=1`` (idle clock gating disabled); seed 1 runs
+perf_hit_bw         with gating enabled, its reset value
 =================== ===================================================================
 
 End-of-test image compare
@@ -836,6 +892,56 @@ Written from the Bandwidth regulation chapter and the Registers chapter, not fro
   maintenance and non-allocating write-backs charged to a held partition (never held) are
   counted by the BW_CHARGED check of the random test but not aimed at; reset under traffic with
   regulation on is not run.
+
+Way power gating
+~~~~~~~~~~~~~~~~
+
+Written from the Power management chapter, the Registers chapter (way power group) and the
+Integration chapter (Power interface), not from the RTL.
+
+* SoC power controller model (``dv/tb/axl_pwr_model.sv``, state in ``dv/env/axl_pwr_soc.sv``),
+  in the testbench top in place of the loop-back: per way the retention and power-off
+  handshakes, each acknowledge edge ``+PWR_ACK_DELAY=<n>`` cycles (default 12) plus a random
+  0 to ``+PWR_ACK_JITTER=<n>`` after the request edge it answers; a test can hold a way's
+  acknowledges. Its concurrent assertions: a request stays high until its acknowledge rises and
+  low until it falls (Integration chapter, rules 4 and 6); a request rises only while the
+  way's other pair is idle (rule 1); requests known out of reset; no data array access of a way
+  (probed per bank at the data array's access port) from the cycle its request rises until its
+  acknowledge has fallen (rules 2 and 5). The testbench top also asserts that every bank's data
+  RAM retention and power-down inputs equal the request ports (rule 2). The model resets with
+  the cache. Contents of an OFF way are corrupted by the design's RAM model (Common cells
+  chapter), so a line that was not written back or a tag left valid reads random data.
+* Reference model: power states never change the data a read must return (RET keeps it, OFF is
+  preceded by the write-back walk), so the scoreboards check every access against the same
+  memory. The model knows the way states only through the registers: the REQ of accepted
+  WAY_PWR writes and WAY_PWR, WAY_STATE and WAY_BUSY as last read, from which it predicts the
+  refusals: a protected (scratchpad) way asked anything but ON, the reserved code, an SP_WAYS
+  write over a way not settled ON.
+* Register driver (``dv/env/axl_pwr_ctl.sv``): WAY_PWR changed one way at a time by a read and
+  a byte-strobed write; PSLVERR required exactly when the model refuses.
+* The tests confine lines to one way through a one-way partition mask (a partition with no
+  allowed way is non-allocating, Bank pipeline chapter), so that "the lines of the way" is
+  known without probing the tags; "in memory before OFF" is checked on the DRAM image at the
+  cycle the power-off acknowledge rises.
+* Stress (``+STRESS_PWR=1``): 40% of the events are way power events: a random way other than
+  way 0 (partition 0 keeps way 0 for the test's own lines) asked RET (35%), OFF (25%) or ON
+  (25%), or an idle timer set (200 to 3,000 cycles) or cleared (15%); every second request is
+  waited for (PWR_STATUS.SETTLED), the others keep running beside the traffic and the next
+  events; with splits on, an SP_WAYS grow is required to be accepted when the registers show
+  the new window's ways settled ON and refused when one is OFF (either when one may finish a
+  wake in between). Every way back ON, timers off, before the read-back. The run requires
+  retention and power-off entries and exits on the SoC side, a demand access parked on the wake
+  wait (replay cause ``wake``) and no access of a way not ON.
+* Cover points (``pwr`` group): handshakes seen by the model (``ret_enter``, ``ret_exit``,
+  ``off_enter``, ``off_exit``), ``wake`` (a retention exit while software still asks RET), the
+  tests' ``wake_access``, ``idle_ret``, ``refuse_sp``, ``refuse_split``, ``ack_held``,
+  ``ret_to_off``, ``off_to_ret``, ``cg_closed``; ``replay.wake`` (a bank's replay push with the
+  wait kind of way power).
+* Not covered: the wake of a maintenance clean on a RET way (the stress runs maintenance beside
+  RET ways but no test aims a clean at one); a way powered off while a list prefetcher context
+  runs; reset under traffic with ways in RET or OFF; the cycle-for-cycle equality of outputs
+  with gating on and off (the chapter's claim) is checked only through latencies and a burst's
+  duration.
 
 Requirements map
 ----------------
@@ -1296,8 +1402,8 @@ resp, user, part         R and B response codes; AxUSER partition and hint; way-
                          changes (port watcher, stress tests)
 replay                   operations pushed into a bank's replay queue by the event they
                          wait for: none (set hazard), order, mshr, slot, fill, wb, wmb,
-                         lock, win and quota (partition waits of the bandwidth regulation)
-                         (bank replay queue push)
+                         lock, win and quota (partition waits of the bandwidth regulation),
+                         wake (way power) (bank replay queue push)
 mshr                     secondary targets (reads and merged writes) an MSHR held when freed,
                          0 to 4 (MSHR file allocation, target add and merge, free)
 pf                       stream allocations and depth raised and lowered (the prefetcher's
@@ -1310,6 +1416,11 @@ maint                    commands written by kind and scope (stress ``+STRESS_MA
                          operations entering a bank by kind and selection (bank link)
 split                    split changes requested and completed, both directions (stress
                          ``+STRESS_SPLIT=1``; partition control status)
+pwr                      way power gating: retention and power-off handshakes entered and
+                         left (power controller model), wake-ups (a retention exit while
+                         software asks RET), idle-timer entries, refusals of WAY_PWR and
+                         SP_WAYS, RET to OFF and OFF to RET requests, an acknowledge held,
+                         a bank's clock gate closed (tests); ``replay.wake``: the wake wait
 bw                       bandwidth regulation: a partition's hold, demote and boost rising
                          and window starts (regulation state link at the banks); cycles
                          with two or more lines charged to one partition over the banks

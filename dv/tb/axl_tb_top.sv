@@ -417,7 +417,9 @@ module axl_tb_top;
   // SoC power controller model (way power gating): answers the per-way retention and power-off
   // handshakes after a programmable delay, checks the four-phase rules and that no data array
   // access reaches a way whose domain is not ON. The accesses are probed per bank at the data
-  // array's access port (address {set, way}); the netlist test has no hierarchy to probe.
+  // array's access port (address {set, way}). Per bank, the data RAMs' retention and
+  // power-down inputs must be the request ports' values (Integration chapter, Power interface,
+  // rule 2: the same request flops drive both). The netlist test has no hierarchy to probe.
   // ---------------------------------------------------------------------------------------------
   localparam int NBT = int'(Cfg.num_banks);
   logic [NBT-1:0][NWT-1:0] pwr_acc;
@@ -430,6 +432,22 @@ module axl_tb_top;
         pwr_acc[b][`AXL_TB_BANK(b).u_arrays.u_data.addr_i[WayW-1:0]] = 1'b1;
       end
     end
+    logic [NWT-1:0] ram_ret;
+    logic [NWT-1:0] ram_pd;
+    assign ram_ret = `AXL_TB_BANK(b).u_arrays.u_data.ret_i;
+    assign ram_pd  = `AXL_TB_BANK(b).u_arrays.u_data.pd_i;
+    a_pwr_ram_inputs :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+                     ram_ret == pwr_ret_req && ram_pd == pwr_off_req)
+    else
+      $error(
+        "bank %0d: data RAM power inputs ret %b pd %b, requests ret %b off %b",
+        b,
+        ram_ret,
+        ram_pd,
+        pwr_ret_req,
+        pwr_off_req
+      );
   end
 `else
   assign pwr_acc = '0;
