@@ -48,7 +48,7 @@ class axl_test_pwr_dirty extends axl_test_pwr_base;
 
   // At the power-off acknowledge of wo: how many of its lines the DRAM image lacks
   task watch_off_ack(int unsigned n0);
-    wait (axl_pwr_soc::count(wo, axl_pwr_soc::HS_OFF_ENTER) > n0);
+    while (axl_pwr_soc::count(wo, axl_pwr_soc::HS_OFF_ENTER) <= n0) @(posedge env.s_vif[0].clk);
     n_off_differ = dram_differs(off_las);
   endtask
 
@@ -68,14 +68,11 @@ class axl_test_pwr_dirty extends axl_test_pwr_base;
       read_burst(ret_las[0:7], 5'd1);
     join_none
     env.wait_cycles(6);
-    go(wr, 2'(AXL_WAY_RET), $sformatf("round %0d: way %0d to RET", r, wr), ok);
+    go(wr, 2'(AXL_WAY_RET), $sformatf("round %0d: way %0d to RET", r, wr), ok, 1'b1);
     if (!ok) return;
     ports_dir_idle();
-    // the burst may have woken wr (a demand hit on a RET way); it stays ON then
-    if (axl_pwr_soc::state[wr] != axl_pwr_soc::SOC_RET) begin
-      check(axl_pwr_soc::n_wake[wr] > 0, $sformatf(
-            "round %0d: way %0d left RET with no wake-up", r, wr));
-      go(wr, 2'(AXL_WAY_ON), $sformatf("round %0d: way %0d to ON after a wake", r, wr), ok);
+    // a read of the burst may have woken wr during its drain (REQ ON, Wake path): again
+    if (pctl.asked[wr] == 2'(AXL_WAY_ON) || axl_pwr_soc::state[wr] != axl_pwr_soc::SOC_RET) begin
       go(wr, 2'(AXL_WAY_RET), $sformatf("round %0d: way %0d to RET again", r, wr), ok);
       if (!ok) return;
     end

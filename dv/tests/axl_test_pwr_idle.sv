@@ -54,10 +54,12 @@ class axl_test_pwr_idle extends axl_test_pwr_base;
   endtask
 
   // Wait for the retention request of wi (SoC side) to rise; checks its time against the
-  // last access of the way; ok = 0 on time-out
-  task wait_idle_ret(string what, output bit ok);
+  // later of the way's last access and the IDLE_LIMIT write (between t_set_lo and t_set_hi:
+  // the write clears the count); ok = 0 on time-out
+  task wait_idle_ret(string what, longint t_set_lo, longint t_set_hi, output bit ok);
     longint t0;
-    longint t_acc;
+    longint t_lo;
+    longint t_hi;
     t0 = env.cycle();
     ok = 1'b0;
     while (env.cycle() - t0 < longint'(4 * L)) begin
@@ -69,16 +71,19 @@ class axl_test_pwr_idle extends axl_test_pwr_base;
     end
     check(ok, $sformatf("%s: way %0d never left ON with IDLE_LIMIT %0d", what, wi, L));
     if (!ok) return;
-    t_acc = axl_pwr_soc::t_last_acc[wi];
+    t_lo = (axl_pwr_soc::t_last_acc[wi] > t_set_lo) ? axl_pwr_soc::t_last_acc[wi] : t_set_lo;
+    t_hi = (axl_pwr_soc::t_last_acc[wi] > t_set_hi) ? axl_pwr_soc::t_last_acc[wi] : t_set_hi;
     check(
-      env.cycle() - t_acc + longint'(EARLY) >= longint'(L) &&
-              env.cycle() - t_acc <= longint'(L + SLACK),
+      env.cycle() - t_lo + longint'(EARLY) >= longint'(L) &&
+              env.cycle() - t_hi <= longint'(L + SLACK),
       $sformatf(
-      "%s: retention request of way %0d %0d cycles after its last access, limit %0d",
+      "%s: retention request of way %0d %0d cycles after its last access or timer write %s",
       what,
       wi,
-      env.cycle() - t_acc,
-      L
+      env.cycle() - t_hi,
+      $sformatf(
+        "(%0d to %0d), limit %0d", t_lo, t_hi, L
+      )
       ));
     axl_cov_points::pwr(axl_cov_points::PW_IDLE_RET);
   endtask
@@ -104,6 +109,8 @@ class axl_test_pwr_idle extends axl_test_pwr_base;
     bit          busy;
     bit          wake;
     longint      t0;
+    longint      t_set_lo;
+    longint      t_set_hi;
     axl_axi_txn  t;
     pf_enable(1'b0);
     pwr_irq_setup();
@@ -124,9 +131,11 @@ class axl_test_pwr_idle extends axl_test_pwr_base;
       keep_busy();
     join_none
     // timers of wi and wk; w0's stays 0
-    pctl.idle_set(wi, L);
     pctl.idle_set(wk, L);
-    wait_idle_ret("first idle entry", ok);
+    t_set_lo = env.cycle();
+    pctl.idle_set(wi, L);
+    t_set_hi = env.cycle();
+    wait_idle_ret("first idle entry", t_set_lo, t_set_hi, ok);
     if (ok) idle_done("first idle entry");
     // a demand read wakes it, then it returns to RET after L idle cycles
     t = mk_line(1'b0, 1 % int'(NP), 29, {las_i[0], 6'd0});
@@ -150,7 +159,7 @@ class axl_test_pwr_idle extends axl_test_pwr_base;
     axl_pwr_soc::sw_req[wi] = 2'(AXL_WAY_ON);
     pctl.wait_settled(pwr_wait, ok);
     reg_write(R_IRQ_CLEAR, IRQ_PWR_DONE);
-    wait_idle_ret("second idle entry", ok);
+    wait_idle_ret("second idle entry", 0, 0, ok);
     if (ok) idle_done("second idle entry");
     // wk kept busy and w0 without a timer: both ON throughout
     check(axl_pwr_soc::state[wk] == axl_pwr_soc::SOC_ON && hs(wk, axl_pwr_soc::HS_RET_ENTER) == 0,

@@ -21,7 +21,8 @@ class axl_test_pwr_reuse extends axl_test_pwr_base;
   localparam int unsigned TAG0 = 32'h4500;
   localparam int unsigned N_PER_BANK = 16;
   localparam int unsigned OFF_HOLD = 3000;
-  localparam int unsigned CNT_SLACK = 64;  // cycles of register access around a counter read
+  // cycles between the clears of the three counters, and between their reads (APB transfers)
+  localparam int unsigned CNT_SLACK = 400;
 
   int unsigned wu;
   bit [33:0]   las[$];
@@ -34,7 +35,7 @@ class axl_test_pwr_reuse extends axl_test_pwr_base;
   endfunction
 
   task watch_off_ack(int unsigned n0);
-    wait (axl_pwr_soc::count(wu, axl_pwr_soc::HS_OFF_ENTER) > n0);
+    while (axl_pwr_soc::count(wu, axl_pwr_soc::HS_OFF_ENTER) <= n0) @(posedge env.s_vif[0].clk);
     n_off_differ = dram_differs(las);
   endtask
 
