@@ -23,6 +23,7 @@ class axl_test_pwr_base extends axl_test_maint_base;
   longint      pwr_wait = 100000;  // cycles a transition may take
   int unsigned n_go;
   int unsigned n_wake_abort;  // RET entries ended ON by a wake
+  localparam int unsigned WAKE_LATE = 200;  // cycles after PWR_DONE for a late wake to show
   longint      t_done;  // cycle the last request's PWR_DONE was seen
 
   function new(axl_env e, string test_name);
@@ -215,10 +216,15 @@ class axl_test_pwr_base extends axl_test_maint_base;
     check(ok, $sformatf("%s: no PWR_DONE within %0d cycles", what, pwr_wait));
     if (!ok) return;
     if (wake_ok) begin
+      // a demand access of the burst still in flight may wake the way after it reached RET
+      // (REQ set to ON by hardware, Wake path): the exit then ends with PWR_DONE again
+      env.wait_cycles(WAKE_LATE);
       pctl.state(w, req, cur, busy, wk);
-      if (req == 2'(AXL_WAY_ON) && cur == 2'(AXL_WAY_ON)) begin
-        $display("%s: %s: way %0d woken during the RET entry (%0d wake-ups seen by the SoC side)",
-                 name, what, w, axl_pwr_soc::n_wake[w] - wakes0);
+      if (req == 2'(AXL_WAY_ON)) begin
+        pctl.wait_settled(pwr_wait, ok);
+        check(ok, {what, ": not settled after a wake"});
+        $display("%s: %s: way %0d woken during or after the RET entry (%0d %s)", name, what, w,
+                 axl_pwr_soc::n_wake[w] - wakes0, "retention exits with RET asked");
         pctl.asked[w] = 2'(AXL_WAY_ON);
         env.model.set_way_pwr(w, 2'(AXL_WAY_ON));
         axl_pwr_soc::sw_req[w] = 2'(AXL_WAY_ON);

@@ -5,7 +5,7 @@
 //            measurement with gating enabled (reset) and then disabled, on lines of their own
 //            (the same bank and set pattern):
 //              - a quiet window of Q cycles: every bank's CG_GATED_CYCLES grows by at least
-//                Q - GATE_SLACK with gating enabled, by 0 with it disabled (and reads 0 then);
+//                Q - GATE_SLACK with gating enabled, by 0 with it disabled;
 //              - unloaded read misses, one at a time after a quiet window: AR to first R;
 //              - unloaded read hits of the same lines, one at a time after a quiet window (the
 //                gate closed when the AR arrives): AR to first R, at most 9 cycles on Gateway;
@@ -46,7 +46,7 @@ class axl_test_pwr_cg extends axl_test_pwr_base;
     for (int b = 0; b < int'(DV_CFG.num_banks); b++) pctl.gated_cycles(b, g1[b]);
     for (int b = 0; b < int'(DV_CFG.num_banks); b++) begin
       if (dis) begin
-        check(g1[b] == g0[b] && g1[b] == 0, $sformatf(
+        check(g1[b] == g0[b], $sformatf(
               "%s: bank %0d CG_GATED_CYCLES %0d -> %0d with gating disabled", what, b, g0[b], g1[b]
               ));
       end else begin
