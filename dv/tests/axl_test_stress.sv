@@ -1178,7 +1178,12 @@ class axl_test_stress extends axl_test_atomic_base;
     while (open_in_aperture() != 0 && env.cycle() - t0 < 20000) env.wait_cycles(8);
     axl_cov_points::split_req(k < old);
     pwr_ex = 1;
-    if (en_pwr && k > old) pwr_split_expect(k, pwr_ex);
+    if (en_pwr && k > old) begin
+      // mostly the new window's ways are asked ON first (so that splits happen), else the
+      // split meets them in whatever state they are
+      if ($urandom_range(99, 0) < 70) pwr_window_on(k);
+      pwr_split_expect(k, pwr_ex);
+    end
     env.apb.write(R_SP_WAYS, 32'(k), 4'hF, err);
     if (pwr_ex == 2 || (pwr_ex == 0 && err)) begin
       // refused for a way not settled ON (way power): nothing changed
@@ -1343,6 +1348,18 @@ class axl_test_stress extends axl_test_atomic_base;
     pwr_ctl.wait_settled(PWR_WAIT, ok);
     check(ok, "way power: not settled after every way was asked ON");
     check(axl_pwr_soc::all_on(DV_CFG.num_ways), "way power: a way not ON on the SoC side");
+  endtask
+
+  // The top k ways asked ON (those that are not), and every way settled
+  task pwr_window_on(int unsigned k);
+    bit acc;
+    bit ok;
+    for (int unsigned w = DV_CFG.num_ways - k; w < DV_CFG.num_ways; w++) begin
+      pwr_ctl.idle_set(w, 0);
+      pwr_ctl.ask_check(w, 2'(AXL_WAY_ON), acc);
+    end
+    pwr_ctl.wait_settled(PWR_WAIT, ok);
+    check(ok, "way power: not settled after the new window's ways were asked ON");
   endtask
 
   // Whether a split to k ways may be accepted as far as way power goes: 1 required, 0 refused
