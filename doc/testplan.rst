@@ -750,9 +750,9 @@ pwr_cg              idle clock gating enabled (reset) and disabled (PWR_CTRL.CG_
                     when the AR arrives): each latency the same enabled and disabled,
                     hits at most 9 cycles on Gateway; a burst of 48 whole-line hits per
                     port: duration within 2% enabled against disabled
-stress              with ``+STRESS_PWR=1`` (seeds 4 and 5; 5 also with maintenance,
-                    splits and a 40-cycle acknowledge jitter): random way power events
-                    beside the traffic (below)
+stress              with ``+STRESS_PWR=1`` (seeds 4, 5 and 6; 5 also with splits and a
+                    40-cycle acknowledge jitter, 6 with maintenance and the scrubber):
+                    random way power events beside the traffic (below)
 perf_latency,       seed 2 with ``+CG_DIS=1`` (idle clock gating disabled); seed 1 runs
 perf_hit_bw         with gating enabled, its reset value
 =================== ===================================================================

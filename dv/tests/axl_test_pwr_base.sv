@@ -23,7 +23,8 @@ class axl_test_pwr_base extends axl_test_maint_base;
   longint      pwr_wait = 100000;  // cycles a transition may take
   int unsigned n_go;
   int unsigned n_wake_abort;  // RET entries ended ON by a wake
-  localparam int unsigned WAKE_LATE = 200;  // cycles after PWR_DONE for a late wake to show
+  localparam int unsigned WAKE_LATE = 16;  // cycles after the last wake source completed
+  axl_axi_txn  wake_src[$];  // accesses that may wake a way go() is asked to put in RET
   longint      t_done;  // cycle the last request's PWR_DONE was seen
 
   function new(axl_env e, string test_name);
@@ -194,9 +195,9 @@ class axl_test_pwr_base extends axl_test_maint_base;
   endtask
 
   // One accepted request: way w asked s, PWR_DONE, state registers and SoC side, interrupt
-  // acknowledged. ok = 0 when refused or not completed. wake_ok: a RET request whose drain a
-  // demand access may abort (wake): ending ON with a wake-up counted is accepted then, and the
-  // request counts as ON from there (hardware set REQ to ON).
+  // acknowledged. ok = 0 when refused or not completed. wake_ok: a RET request that a demand
+  // access of wake_src may abort or undo (wake): ending ON is accepted then, once every access
+  // of wake_src has completed, and the request counts as ON from there (hardware set REQ ON).
   task go(int unsigned w, bit [1:0] s, string what, output bit ok, input bit wake_ok = 1'b0);
     bit          acc;
     longint      t0;
@@ -216,8 +217,10 @@ class axl_test_pwr_base extends axl_test_maint_base;
     check(ok, $sformatf("%s: no PWR_DONE within %0d cycles", what, pwr_wait));
     if (!ok) return;
     if (wake_ok) begin
-      // a demand access of the burst still in flight may wake the way after it reached RET
-      // (REQ set to ON by hardware, Wake path): the exit then ends with PWR_DONE again
+      // a demand access still in flight (wake_src) may wake the way after it reached RET (REQ
+      // set to ON by hardware, Wake path): the exit then ends with PWR_DONE again; an access
+      // that woke the way completes after the wake
+      foreach (wake_src[i]) wait (wake_src[i].closed);
       env.wait_cycles(WAKE_LATE);
       pctl.state(w, req, cur, busy, wk);
       if (req == 2'(AXL_WAY_ON)) begin

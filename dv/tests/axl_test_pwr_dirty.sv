@@ -63,12 +63,15 @@ class axl_test_pwr_dirty extends axl_test_pwr_base;
     write_lines(ret_las, 5'd1);
     set_mask(1, 16'(1) << wo);
     write_lines(off_las, 5'd1);
-    // RET of wr, with a read burst of its lines in flight at the request
+    // RET of wr, with a read burst of its lines in flight at the request (sent, not all
+    // completed)
     fork
       read_burst(ret_las[0:7], 5'd1);
     join_none
-    env.wait_cycles(6);
+    while (dir_ts.size() < 8) env.wait_cycles(1);
+    wake_src = dir_ts;
     go(wr, 2'(AXL_WAY_RET), $sformatf("round %0d: way %0d to RET", r, wr), ok, 1'b1);
+    wake_src.delete();
     if (!ok) return;
     ports_dir_idle();
     // a read of the burst may have woken wr during its drain (REQ ON, Wake path): again
