@@ -21,9 +21,10 @@
 //            on Gateway), +STRESS_CYCLES=<n> to change it, at least three phases. Fails on a
 //            stall and below the required counts of races and features (axl_cov_points).
 //            +STRESS_PWR=1 adds way power events (Power management chapter): random REQ
-//            changes of random ways (way 0 stays ON), some waited for, some left running under
-//            traffic, refusals for scratchpad ways checked against the reference model, idle
-//            timers set and cleared; every way ON again before the read-back. See the test plan.
+//            changes of random ways (way 0 stays ON), some waited for (a RET then met by reads
+//            of the shared region, which wake it), some left running under traffic, refusals
+//            for scratchpad ways checked against the reference model, idle timers set and
+//            cleared; every way ON again before the read-back. See the test plan.
 // Latency  : DRAM model latency 20 to 150 cycles, chosen per phase.
 // Handshake: at most 16 transactions open per port; read-back at the end.
 // -----------------------------------------------------------------------------------------------
@@ -1336,6 +1337,23 @@ class axl_test_stress extends axl_test_atomic_base;
             )
             ));
       n_pwr_wait++;
+      if (acc && st == 2'(AXL_WAY_RET)) pwr_wake_probe();
+    end
+  endtask
+
+  // Reads of random lines of the shared region (hot: some are likely cached in the way just
+  // put in retention, so that a demand hit wakes it), from random ports
+  localparam int unsigned WAKE_PROBES = 16;
+
+  task pwr_wake_probe();
+    axl_axi_txn t;
+    bit [39:0]  a;
+    for (int i = 0; i < int'(WAKE_PROBES) && !stop_traffic; i++) begin
+      a = SH_BASE + 40'($urandom_range(int'(SH_SIZE / 64) - 1, 0) * 64);
+      t = mk_line(1'b0, $urandom_range(NP - 1, 0), $urandom_range(id_range - 1, 0), a);
+      t.user = rand_user();
+      hot_send(t);
+      env.wait_cycles($urandom_range(4, 1));
     end
   endtask
 
