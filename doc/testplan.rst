@@ -927,9 +927,12 @@ Integration chapter (Power interface), not from the RTL.
   way 0 (partition 0 keeps way 0 for the test's own lines) asked RET (35%), OFF (25%) or ON
   (25%), or an idle timer set (200 to 3,000 cycles) or cleared (15%); every second request is
   waited for (PWR_STATUS.SETTLED), the others keep running beside the traffic and the next
-  events; with splits on, an SP_WAYS grow is required to be accepted when the registers show
-  the new window's ways settled ON and refused when one is OFF (either when one may finish a
-  wake in between). Every way back ON, timers off, before the read-back. The run requires
+  events; a waited-for RET entry is followed by reads of every line of the conflict region
+  (more tags than ways in each of its sets, so the way holds some of them) and of eight random
+  lines of the shared region: a demand hit wakes the way; with splits on, a grow mostly asks
+  the new window's ways ON first, and an SP_WAYS grow is required to be accepted when the
+  registers show the new window's ways settled ON and refused when one is OFF (either when one
+  may finish a wake in between). Every way back ON, timers off, before the read-back. The run requires
   retention and power-off entries and exits on the SoC side, a demand access parked on the wake
   wait (replay cause ``wake``) and no access of a way not ON.
 * Cover points (``pwr`` group): handshakes seen by the model (``ret_enter``, ``ret_exit``,
@@ -937,6 +940,17 @@ Integration chapter (Power interface), not from the RTL.
   tests' ``wake_access``, ``idle_ret``, ``refuse_sp``, ``refuse_split``, ``ack_held``,
   ``ret_to_off``, ``off_to_ret``, ``cg_closed``; ``replay.wake`` (a bank's replay push with the
   wait kind of way power).
+* Run (``dv/run_tests.py`` with partial test lists): every ``pwr_*`` line of the test list on
+  Controller, Midpoint and Gateway, passing; ``perf_latency`` and ``perf_hit_bw`` on Gateway
+  with gating enabled (seed 1) and disabled (seed 2, ``+CG_DIS=1``), passing with the same
+  figures: read-hit latency 9 cycles, hit bandwidth 4.000 R beats per cycle; ``pwr_cg``: read-hit
+  latency 9 cycles and read-miss latency equal with gating enabled and disabled on every preset
+  (63 cycles on Gateway, 65 on Controller with the 50-cycle memory model), hit burst 3.783 R
+  beats per cycle on Gateway and 1.949 on Controller, the same both ways. Stress seeds 4, 5 and
+  6 with ``+STRESS_PWR=1`` on the three presets and seeds 1 to 3, stress_err 1 and stress_reset
+  1 on Controller and Midpoint: passing, except Controller seed 5 before the reads after a RET
+  entry were added (no demand access met a RET way); the Gateway stress runs are of the
+  revision before those reads. Regs on Controller and Midpoint passing.
 * Not covered: the wake of a maintenance clean on a RET way (the stress runs maintenance beside
   RET ways but no test aims a clean at one); a way powered off while a list prefetcher context
   runs; reset under traffic with ways in RET or OFF; the cycle-for-cycle equality of outputs

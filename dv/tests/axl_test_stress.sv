@@ -22,7 +22,7 @@
 //            stall and below the required counts of races and features (axl_cov_points).
 //            +STRESS_PWR=1 adds way power events (Power management chapter): random REQ
 //            changes of random ways (way 0 stays ON), some waited for (a RET then met by reads
-//            of the shared region, which wake it), some left running under traffic, refusals
+//            of the conflict and shared regions, which wake it), some left running, refusals
 //            for scratchpad ways checked against the reference model, idle timers set and
 //            cleared; every way ON again before the read-back. See the test plan.
 // Latency  : DRAM model latency 20 to 150 cycles, chosen per phase.
@@ -1341,13 +1341,22 @@ class axl_test_stress extends axl_test_atomic_base;
     end
   endtask
 
-  // Reads of random lines of the shared region (hot: some are likely cached in the way just
-  // put in retention, so that a demand hit wakes it), from random ports
-  localparam int unsigned WAKE_PROBES = 16;
+  // Reads of every line of the conflict region (more tags than ways in each of its sets, so
+  // its sets' ways, the one just put in retention included, hold its lines) and of random
+  // lines of the shared region, from random ports: a demand hit on the RET way wakes it
+  localparam int unsigned WAKE_PROBES = 8;
 
   task pwr_wake_probe();
     axl_axi_txn t;
     bit [39:0]  a;
+    foreach (cf_lines[i]) begin
+      if (stop_traffic) break;
+      t = mk_line(1'b0, $urandom_range(NP - 1, 0), $urandom_range(id_range - 1, 0),
+                  {cf_lines[i], 6'd0});
+      t.user = rand_user();
+      hot_send(t);
+      env.wait_cycles($urandom_range(4, 1));
+    end
     for (int i = 0; i < int'(WAKE_PROBES) && !stop_traffic; i++) begin
       a = SH_BASE + 40'($urandom_range(int'(SH_SIZE / 64) - 1, 0) * 64);
       t = mk_line(1'b0, $urandom_range(NP - 1, 0), $urandom_range(id_range - 1, 0), a);
