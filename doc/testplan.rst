@@ -896,7 +896,7 @@ Written from the Bandwidth regulation chapter and the Registers chapter, not fro
 Way power gating
 ~~~~~~~~~~~~~~~~
 
-Written from the Power management chapter, the Registers chapter (way power group) and the
+Written from the Way power gating chapter, the Registers chapter (way power group) and the
 Integration chapter (Power interface), not from the RTL.
 
 * SoC power controller model (``dv/tb/axl_pwr_model.sv``, state in ``dv/env/axl_pwr_soc.sv``),

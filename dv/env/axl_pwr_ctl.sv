@@ -1,6 +1,6 @@
 // -----------------------------------------------------------------------------------------------
 // axl_pwr_ctl -- register-level driver of way power gating (Registers chapter, way power group;
-// Power management chapter).
+// Way power gating chapter).
 // Function : ask() changes the REQ field of one way of WAY_PWR: a read of WAY_PWR, then a write
 //            of the merged value with the strobe of that way's byte only (the other ways keep
 //            their REQ, hardware's wake and idle-timer changes included, unless one lands

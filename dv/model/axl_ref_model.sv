@@ -264,7 +264,7 @@ class axl_ref_model;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // Way power states (Power management chapter; Registers chapter, way power group). The model
+  // Way power states (Way power gating chapter; Registers chapter, way power group). The model
   // knows them only through the registers: the REQ each way was last asked for by an accepted
   // write, and WAY_PWR, WAY_STATE and WAY_BUSY as a test last read them. Power states never
   // change data: a line keeps its data in RET and is written back before OFF, so every read is

@@ -1,6 +1,6 @@
 // -----------------------------------------------------------------------------------------------
 // axl_test_pwr_cg -- idle clock gating of the banks, enabled and disabled (PWR_CTRL.CG_DIS;
-// Power management chapter, Idle clock gating).
+// Way power gating chapter, Idle clock gating).
 // Function : prefetcher off, no backpressure, DRAM model latency fixed, no reordering. The same
 //            measurement with gating enabled (reset) and then disabled, on lines of their own
 //            (the same bank and set pattern):

@@ -1,5 +1,5 @@
 // -----------------------------------------------------------------------------------------------
-// axl_test_pwr_idle -- the idle timers (IDLE_LIMIT; Power management chapter, Idle timer).
+// axl_test_pwr_idle -- the idle timers (IDLE_LIMIT; Way power gating chapter, Idle timer).
 // Function : prefetcher off; background traffic of partition 0 on every port, its mask
 //            excluding ways wi and wk. Way wi holds lines of partition 1 and nothing touches
 //            them: with IDLE_LIMIT = L its REQ becomes RET and the domain enters retention; the

@@ -20,7 +20,7 @@
 //            repeat until the run has covered its cycle target: 50,000 cycles per bank (200,000
 //            on Gateway), +STRESS_CYCLES=<n> to change it, at least three phases. Fails on a
 //            stall and below the required counts of races and features (axl_cov_points).
-//            +STRESS_PWR=1 adds way power events (Power management chapter): random REQ
+//            +STRESS_PWR=1 adds way power events (Way power gating chapter): random REQ
 //            changes of random ways (way 0 stays ON), some waited for (a RET then met by reads
 //            of the conflict and shared regions, which wake it), some left running, refusals
 //            for scratchpad ways checked against the reference model, idle timers set and
