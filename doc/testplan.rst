@@ -947,10 +947,11 @@ Integration chapter (Power interface), not from the RTL.
   latency 9 cycles and read-miss latency equal with gating enabled and disabled on every preset
   (63 cycles on Gateway, 65 on Controller with the 50-cycle memory model), hit burst 3.783 R
   beats per cycle on Gateway and 1.949 on Controller, the same both ways. Stress seeds 4, 5 and
-  6 with ``+STRESS_PWR=1`` on Controller and Midpoint, with the stress as it stands: passing,
-  with 1 to 14 demand accesses parked on the wake wait per run; on Gateway they passed with the
-  revision before the reads after a RET entry (added when Controller seeds 5 and 6 met no demand
-  wake), rerun as noted in the README. Stress seeds 1 to 3, stress_err 1 and 3, stress_reset 1,
+  6 with ``+STRESS_PWR=1`` on Controller, Midpoint and Gateway, as the stress stands: passing,
+  with 1 to 34 demand accesses parked on the wake wait per run (Gateway: 201,812 to 202,281
+  cycles, 20 to 39 way power requests a run); the reads after a RET entry were added when
+  Controller seeds 5 and 6 had met no demand wake. Stress seeds 1 to 3, stress_err 1 and 3,
+  stress_reset 1,
   sp_split, maint_cmds and regs on Controller or Midpoint after the stress change: passing.
 * Not covered: the wake of a maintenance clean on a RET way (the stress runs maintenance beside
   RET ways but no test aims a clean at one); a way powered off while a list prefetcher context
