@@ -47,7 +47,7 @@ module axl_tb_top;
   logic presetn;
   logic irq_err;
   logic irq_maint;
-  // Way power interface (acknowledge follows request until a power model drives it) and bank
+  // Way power interface (acknowledges from the power controller model below) and bank
   // fuses (none disabled until a fuse setting drives them)
   localparam int NWT = int'(Cfg.num_ways);
   localparam int NPBT = int'(axl_pbanks(Cfg));
@@ -58,8 +58,6 @@ module axl_tb_top;
   logic [NWT-1:0]  pwr_off_ack;
   logic            fuse_valid;
   logic [NPBT-1:0] fuse_bank_dis;
-  assign pwr_ret_ack   = pwr_ret_req;
-  assign pwr_off_ack   = pwr_off_req;
 
   initial begin
     clk = 1'b0;
@@ -412,6 +410,58 @@ module axl_tb_top;
     .pwr_off_ack_i(pwr_off_ack),
     .fuse_valid_i(fuse_valid),
     .fuse_bank_dis_i(fuse_bank_dis)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // SoC power controller model (way power gating): answers the per-way retention and power-off
+  // handshakes after a programmable delay, checks the four-phase rules and that no data array
+  // access reaches a way whose domain is not ON. The accesses are probed per bank at the data
+  // array's access port (address {set, way}). Per bank, the data RAMs' retention and
+  // power-down inputs must be the request ports' values (Integration chapter, Power interface,
+  // rule 2: the same request flops drive both). The netlist test has no hierarchy to probe.
+  // ---------------------------------------------------------------------------------------------
+  localparam int NBT = int'(Cfg.num_banks);
+  logic [NBT-1:0][NWT-1:0] pwr_acc;
+`ifndef AXL_NETLIST
+  for (genvar b = 0; b < NBT; b++) begin : g_pwr_acc
+    localparam int WayW = (NWT > 1) ? $clog2(NWT) : 1;
+    always_comb begin
+      pwr_acc[b] = '0;
+      if (`AXL_TB_BANK(b).u_arrays.u_data.en_i === 1'b1) begin
+        pwr_acc[b][`AXL_TB_BANK(b).u_arrays.u_data.addr_i[WayW-1:0]] = 1'b1;
+      end
+    end
+    logic [NWT-1:0] ram_ret;
+    logic [NWT-1:0] ram_pd;
+    assign ram_ret = `AXL_TB_BANK(b).u_arrays.u_data.ret_i;
+    assign ram_pd  = `AXL_TB_BANK(b).u_arrays.u_data.pd_i;
+    a_pwr_ram_inputs :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+                     ram_ret == pwr_ret_req && ram_pd == pwr_off_req)
+    else
+      $error(
+        "bank %0d: data RAM power inputs ret %b pd %b, requests ret %b off %b",
+        b,
+        ram_ret,
+        ram_pd,
+        pwr_ret_req,
+        pwr_off_req
+      );
+  end
+`else
+  assign pwr_acc = '0;
+`endif
+  axl_pwr_model #(
+    .NW(NWT),
+    .NB(NBT)
+  ) u_pwr_model (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .ret_req_i(pwr_ret_req),
+    .ret_ack_o(pwr_ret_ack),
+    .off_req_i(pwr_off_req),
+    .off_ack_o(pwr_off_ack),
+    .acc_i    (pwr_acc)
   );
 
   // Protocol checkers on every requester and manager port and on APB
@@ -1414,6 +1464,37 @@ module axl_tb_top;
       end
       "spare_degraded": begin
         axl_test_spare_degraded x;
+        x = new(env);
+        t = x;
+      end
+      // way power gating
+      "pwr_dirty": begin
+        axl_test_pwr_dirty x;
+        x = new(env);
+        t = x;
+      end
+      "pwr_wake": begin
+        axl_test_pwr_wake x;
+        x = new(env);
+        t = x;
+      end
+      "pwr_reuse": begin
+        axl_test_pwr_reuse x;
+        x = new(env);
+        t = x;
+      end
+      "pwr_sp": begin
+        axl_test_pwr_sp x;
+        x = new(env);
+        t = x;
+      end
+      "pwr_idle": begin
+        axl_test_pwr_idle x;
+        x = new(env);
+        t = x;
+      end
+      "pwr_cg": begin
+        axl_test_pwr_cg x;
         x = new(env);
         t = x;
       end
