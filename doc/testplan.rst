@@ -931,7 +931,38 @@ the RTL.
 Measured figures (Gateway; ``dv/run_tests.py`` with the test-list lines named, as ``make
 test`` runs them; cycles of the core clock):
 
-FIGURES_TABLE
+=============================== ============== ================== ================ =================
+figure (test)                   no fuse        one spare in use   degraded         requirement
+                                (seed 1)       (seed 11, mask     (seed 12, mask
+                                               0x01)              0x0A)
+=============================== ============== ================== ================ =================
+read-hit latency, worst of 32   9              9                  9                at most 9
+(perf_latency)
+hit bandwidth, four ports, R    4.000          4.000              3.381            at least 3.4
+beats a cycle (perf_hit_bw)
+miss bandwidth per manager      1.000, 0.979   1.000, 0.995       0.549, 0.549     at least 0.9 each
+port, R beats a cycle
+(perf_miss_bw)
+=============================== ============== ================== ================ =================
+
+With one spare in use (physical bank 0 disabled, so that every logical bank moves to the next
+physical bank) the figures are those of the configuration without a disabled bank. Degraded
+Gateway (physical banks 1 and 3 disabled: logical banks 0 and 1 on physical banks 0 and 2,
+512 KiB) keeps the read-hit latency; its hit bandwidth is 3.381 (two banks carry the four ports'
+reads) and its miss bandwidth 0.549 per manager port (each port has one bank's 16 MSHRs); both
+are below the requirement's figures, which are stated for Gateway's four banks, and are listed
+as known failures (``gateway/perf_hit_bw/12``, ``gateway/perf_miss_bw/12``).
+
+Runs of this revision (one call of ``dv/run_tests.py --presets "controller midpoint gateway"
+--jobs 2 --vjobs 2`` with every bank sparing line of the test list and, under a fuse setting,
+smoke, ecc, sp_split, maint_cmds, race_ue_victim, scrub and regs; 51 runs): every line passed
+but the two degraded figures above; the 11 sparing cover goals were met. Stress under a fuse
+setting (cycles, setting): Midpoint seeds 17, 18, 19: 102,426, 101,798, 104,100 (physical bank
+0, 1, 2 disabled); Controller seed 17: 53,638 (fuses ignored); Gateway seeds 17 to 21: 202,553,
+201,600, 200,956, 201,796, 202,125 (physical bank 0 to 4 disabled), seed 22: 200,266 (banks 0
+and 1 disabled, logical banks on physical 2 and 3, 512 KiB), seed 27: 201,822 (banks 1 and 3,
+on physical 0 and 2). spare_degraded on Gateway: 768 lines filling 24 sets of both banks in use
+read again with no memory read. The rest of ``make test`` was not run on this revision.
 
 Requirements map
 ----------------
@@ -1203,6 +1234,13 @@ window, hard or soft limit, MSHR quota per       bw_min, bw_quota, rand_mixed wi
 bank, throttled-cycle counters)                  ``+BW_RAND=1``; unit testbench of the
                                                  regulation unit (``dv/unit/bw``); cover
                                                  points bw.*, replay.win, replay.quota
+next release: fuse-selected bank sparing (map    spare_iso, spare_map, spare_status,
+onto the good physical banks, idle banks in      spare_degraded; stress with
+reset and gated, degraded operation on fewer     ``+STRESS_FUSE=1`` (a setting per seed);
+banks, status registers)                         every test under ``+FUSE_DIS``; link
+                                                 assertions at idle banks (testbench top);
+                                                 performance tests with one spare in use
+                                                 and degraded; cover points spare.*
 reset under traffic                              reset_traffic; stress_reset (with every
                                                  feature of the stress mix, errors and way
                                                  masks, and the test's state restarted)

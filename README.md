@@ -271,6 +271,12 @@ failures):
   of Controller's four MSHRs the demoted partition gets almost nothing, which acts as a hard
   limit. A share for demoted requests through the aging of the crossbar and the replay queue is
   the proposed fix (not made).
+- `gateway/perf_hit_bw/12` and `gateway/perf_miss_bw/12`: degraded Gateway (fuses disable
+  physical banks 1 and 3, two banks in use, 512 KiB) reaches 3.381 hit beats per cycle and
+  0.549 miss beats per cycle on each manager port, against the requirement's 3.4 and 0.9, which
+  are stated for four banks: two banks' response links carry the four ports' hits, and a
+  manager port has one bank's 16 MSHRs. With one spare in use the figures are those of the full
+  configuration (Test plan, Bank sparing).
 - Longer seeds of `make coverage` (`dv/tests/testlist_long.txt`): all 33 (11 per preset) passed
   on this revision before its last stress change (the aimed range clean of a phase added before
   the drawn maintenance command instead of replacing it, which keeps the cover goals of the
