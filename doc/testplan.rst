@@ -1962,4 +1962,10 @@ stress         Controller axl_bank_s2: a performed write clears the       surviv
                                                                           write in the gap of
                                                                           some exclusive pairs
                                                                           (scoreboard)
+spare_status,  Midpoint   axl_bank_map: logical bank n on the good bank   killed (testbench
+spare_map,                of rank ``n`` -> ``n + 1`` (in the request      assertion: physical
+smoke                     select and the manager slot select; a           bank 2 idle by the
+(fuse none)               consistent wrong map, the spare running in      fuse setting and not
+                          place of bank 0)                                held in reset, cycle
+                                                                          27 ns, every run)
 ============== ========== =============================================== ====================
