@@ -962,7 +962,11 @@ setting (cycles, setting): Midpoint seeds 17, 18, 19: 102,426, 101,798, 104,100 
 201,600, 200,956, 201,796, 202,125 (physical bank 0 to 4 disabled), seed 22: 200,266 (banks 0
 and 1 disabled, logical banks on physical 2 and 3, 512 KiB), seed 27: 201,822 (banks 1 and 3,
 on physical 0 and 2). spare_degraded on Gateway: 768 lines filling 24 sets of both banks in use
-read again with no memory read. The rest of ``make test`` was not run on this revision.
+read again with no memory read. Every Midpoint line of the test list before the bank sparing
+lines (70 runs) was run once more with ``+FUSE_DIS=1`` (physical bank 0 disabled: every logical
+bank on another physical bank): all passed (the cover goals are not evaluated on that partial
+list). The rest of ``make test`` (Gateway and Controller lines without a fuse setting) was not
+run on this revision.
 
 Requirements map
 ----------------
