@@ -393,3 +393,21 @@ wait counter of the assertion's own); ``a_aged_first``, ``a_qos_top``, ``a_keep_
 (``axl_cdc_hs``). The assertion-only counters sit under ``ifndef SYNTHESIS``. The live bound of
 the weighted arbiter is proved only in the harness (it needs every grant taken, which the
 crossbar does not guarantee); in simulation the unit testbench measures the aging promotion.
+
+The harnesses' own properties run in simulation too. Each harness of ``dv/formal`` states its
+properties twice: as immediate assertions under ``FORMAL`` (the form SymbiYosys takes), and
+otherwise as concurrent assertions through the assertion macros (``AXL_ASSERT``), with the same
+expressions, the same invariants over the cell's registers and the same bookkeeping (sequence
+numbers, wait counters). The unit testbench ``tb_axl_formal`` (``dv/unit/formal``, run by
+``make test`` at its one point) instantiates every harness, built without ``FORMAL``: the
+round-robin arbiter, the weighted arbiter with and without ``Live``, both FIFOs, the credit
+counter,
+the skid buffer, and the handshake crossing twice (destination clock slower and faster than the
+source's). It drives them with random stimulus that keeps each harness's assumptions (grants
+all taken with ``Live``, weights and the limit changed only in reset, credits taken only while
+available and given back only when outstanding, pushes only while not full and pops only while
+not empty), in phases biased towards full and towards empty, with a reset under traffic every
+5,000 cycles, for 40,000 cycles. A failed concurrent assertion stops the simulator without a
+``TEST PASSED`` line; the run also fails unless each of its corners (full, empty, aged grants,
+stalls, transfers) was reached at least 20 times, so that no property passes vacuously. The
+cells' own concurrent assertions (the names above) run in the same simulation.
