@@ -126,5 +126,6 @@ package axl_dv_pkg;
   `include "axl_test_bw_limit.sv"
   `include "axl_test_bw_min.sv"
   `include "axl_test_bw_quota.sv"
+  `include "axl_test_cov_rd_unaligned.sv"
 
 endpackage

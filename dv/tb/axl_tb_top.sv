@@ -963,6 +963,11 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      "cov_rd_unaligned": begin
+        axl_test_cov_rd_unaligned x;
+        x = new(env);
+        t = x;
+      end
       "rand_mixed": begin
         axl_test_rand_mixed x;
         x = new(env);
