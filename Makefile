@@ -407,9 +407,10 @@ formal:
 # dv/ under build/mutants/<id> and run against its test (dv/mutants/run_mutants.py); fails when
 # a fault expected to be killed survives, builds with an error or times out, or when an old text
 # is missing or not unique. MUTANT_JOBS faults run at the same time, each on two CPU slots. The
-# copies are built with every generated C++ file compiled on its own and without optimization,
-# through a compiler cache that they share (it saves little: Verilator flattens the design into
-# the model's root class, whose header changes with any fault, so most files compile again).
+# copies are built without C++ optimization, only the one simulator a fault's test needs (its
+# preset, or its one unit testbench variant), without code coverage, through a compiler cache
+# that they share (it saves little: Verilator flattens the design into the model's root class,
+# whose header changes with any fault, so most files compile again).
 # ------------------------------------------------------------------------------------------------
 MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))
 

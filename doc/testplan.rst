@@ -69,6 +69,13 @@ smoke               per port, in parallel: read (never-written content), write, 
                     partial strobes, one 256-beat INCR over a 4 KiB page; then with
                     RREADY and BREADY held low every port must accept 32 line reads and
                     16 line writes (AR and AW handshakes) within a time-out; read-back
+cov_rd_unaligned    per port: INCR reads whose first beat is unaligned, for every size up
+                    to the port width and every byte offset inside the first transfer,
+                    starting in the last transfer of a half line or of a line so that the
+                    next beats (at the next size-aligned address) cross the half and the
+                    line; from never-touched lines (refills), resident, and dirty; one at a
+                    time, then three open (IDs 1, 2, 1), with and without RREADY
+                    back-pressure; every beat's lanes against the reference model
 rand_mixed          random legal traffic on every port (INCR/WRAP, narrow, unaligned,
                     partial strobes, up to 64 beats, random QoS, AxCACHE, AxUSER, IDs 0-7),
                     30% into a range shared by all ports (cross-port races on bytes),
@@ -1465,21 +1472,21 @@ of each line is the fault chosen for it.
      - ``up_diff_q   <= m_diff;``
      - ``up_diff_q   <= '0;``
      - unit testbench tb_axl_prefetcher_controller
-     - killed: tb_axl_prefetcher (Controller), 37,251 errors
+     - killed: tb_axl_prefetcher (Controller), 37,495 errors
    * - m02
      - control
      - ``rtl/bank/axl_bank_tag_check.sv`` line 240 (draw 2)
      - ``assign hit_st   = st[hit_way];``
      - ``assign hit_st   = st[victim];``
      - unit testbench tb_axl_bank_controller
-     - killed: tb_axl_bank (Controller), 279 errors
+     - killed: tb_axl_bank (Controller), 228 errors (read data mismatches)
    * - m03
      - control
      - ``rtl/xbar/axl_resp_xbar.sv`` line 72 (draw 3)
      - ``rd_req[b] = bank_rdata_valid_i[b] &&``
      - ``rd_req[b] = 1'b1 &&``
      - rand_mixed seed 1, Controller
-     - killed: rand_mixed, assertion (no TEST PASSED line)
+     - killed: rand_mixed, assertion ``a_plan_one_src`` (``axl_port_rob``)
    * - m04
      - data
      - ``rtl/bank/axl_bank_tag_check.sv`` line 242 (draw 4)
@@ -1493,14 +1500,14 @@ of each line is the fault chosen for it.
      - ``evt_pf_useful_q <= dem_i && dem_pf_hit_i;``
      - ``evt_pf_useful_q <= dem_i;``
      - pf_counters seed 1, Midpoint
-     - killed: pf_counters, PF_USEFUL 277 above PF_ISSUED 133
+     - killed: pf_counters, PF_USEFUL 263 and PF_LATE 42 above PF_ISSUED 153
    * - m06
      - control
      - ``rtl/pf/axl_pf_table.sv`` line 249 (draw 7)
      - ``alloc_depth = alloc_steal ? OneC : ((alloc_free < D0C) ? alloc_free : D0C);``
      - ``alloc_depth = alloc_steal ? OneC : D0C;``
      - unit testbench tb_axl_prefetcher_controller
-     - killed: tb_axl_prefetcher (Controller), assertion
+     - killed: tb_axl_prefetcher (Controller), assertion ``a_sum_in_budget`` (``axl_pf_table``)
    * - m07
      - control
      - ``rtl/xbar/axl_resp_xbar.sv`` line 170 (draw 9)
@@ -1528,7 +1535,7 @@ of each line is the fault chosen for it.
      - ``if (!rst_ni) begin``
      - ``if (rst_ni) begin``
      - unit testbench tb_axl_bank_atomic_controller
-     - killed: tb_axl_bank_atomic (Controller), 1,763 errors (read data mismatches); also killed by atomic_directed seed 1, Controller (wrong result of a Store.ADD, size 1)
+     - killed: tb_axl_bank_atomic (Controller), 1,828 errors (read data mismatches); also killed by atomic_directed seed 1, Controller (wrong result of a Store.ADD, size 1)
    * - m11
      - control
      - ``rtl/bank/axl_evict_buf.sv`` line 269 (draw 16)
@@ -1549,7 +1556,7 @@ of each line is the fault chosen for it.
      - ``ins_o       = s5_perform_q && alu_write;``
      - ``ins_o       = alu_write;``
      - unit testbench tb_axl_bank_atomic_controller
-     - killed: tb_axl_bank_atomic (Controller), read data mismatches
+     - killed: tb_axl_bank_atomic (Controller), assertion in ``axl_wmb`` after read data mismatches
    * - m14
      - data
      - ``rtl/bank/axl_evict_buf.sv`` line 286 (draw 22)
@@ -1599,7 +1606,7 @@ of each line is the fault chosen for it.
      - ``assign ch_st       = st[chosen];``
      - ``assign ch_st       = st[0];``
      - unit testbench tb_axl_bank_mnt_controller
-     - killed: tb_axl_bank_mnt (Controller), 36 errors
+     - killed: tb_axl_bank_mnt (Controller), 37 errors
    * - m21
      - control
      - ``rtl/port/axl_port_excl.sv`` line 163 (draw 37)
@@ -1613,14 +1620,14 @@ of each line is the fault chosen for it.
      - ``wr_ptr_q          <= (wr_ptr_q == LastPtr) ? '0 : wr_ptr_q + 1'b1;``
      - ``wr_ptr_q          <= wr_ptr_q;``
      - unit testbench tb_axl_prefetcher_controller
-     - killed: tb_axl_prefetcher (Controller), 43,435 errors
+     - killed: tb_axl_prefetcher (Controller), 44,013 errors
    * - m23
      - data
      - ``rtl/bank/axl_atomic_alu.sv`` line 80 (draw 42)
      - ``assign is_arith = (axl_atop_type(atop_i) == AXL_ATOP_STORE)``
      - ``assign is_arith = (axl_atop_type(atop_i) == AXL_ATOP_SWAP)``
      - unit testbench tb_axl_atomic_alu
-     - killed: tb_axl_atomic_alu: 25200 mismatches
+     - killed: tb_axl_atomic_alu: 25,200 mismatches
    * - m24
      - data
      - ``rtl/port/axl_port_excl_rule.sv`` line 41 (draw 43)
@@ -1659,50 +1666,59 @@ of each line is the fault chosen for it.
      - killed: tb_axl_bank_ecc (Controller), scenario 3: 2 data injections for one arming, expected 1
    * - m29
      - data
-     - ``rtl/pf/axl_pf_queue.sv`` line 86 (draw 59)
-     - ``assign data_o  = head_q;``
-     - ``assign data_o  = tail_q;``
-     - unit testbench tb_axl_prefetcher_controller
-     - killed: tb_axl_prefetcher (Controller), unexpected request line at the first allocation
+     - ``rtl/port/axl_port_split.sv`` line 79 (draw 109, in place of draw 59, ``rtl/pf/axl_pf_queue.sv``, which left the design)
+     - ``next_addr_o = {line_base[AXL_PA_W-1:WrapLoW], next_lo};``
+     - ``next_addr_o = line_base + AXL_PA_W'(AXL_LINE_BYTES);``
+     - unit testbench tb_axl_port_fe_controller
+     - killed: tb_axl_port_fe (Controller), 264 errors (a WRAP container larger than a line walked on past its end)
    * - m30
      - data
      - ``rtl/port/axl_port_rob.sv`` line 75 (draw 67)
      - ``inc  = (off & ~(step - 1'b1)) + step;``
      - ``inc  = off + step;``
-     - smoke seed 1, Controller
-     - survived tb_axl_port_fe (Controller); the run against smoke (Controller) had not ended: open
+     - cov_rd_unaligned seed 1, Controller
+     - survived cov_rd_unaligned (Controller) and tb_axl_port_fe (Controller): equivalent for every legal transfer, not proved by eqy (below); no waiver: the target fails on it
 
 Runs of this revision: the list checks of the target pass (30 faults, 15 in control logic, every old
-text unique in its file, no waiver; m20 and m26 replaced, as above). ``make mutants`` was run by
-parts (``dv/mutants/run_mutants.py --ids``, two faults at a time) on a machine at a load of 25 to 37
-on its eight cores. Killed on the revision before, with the tests of the table: m01 to m09, m22 and
-m23 (m04 after its test was strengthened: scenario 12 of ``tb_axl_bank_ecc`` confines a line to one
-way through the partition way mask and checks the way logged for its tag errors, a value the
-specification fixes), and m10 and m18 by their top-level tests then. Killed on this revision: m11 by
-thrash (Controller top level), then m10 to m13, m15 to m21 and m24 to m26 by the unit testbench of
-their unit in its Controller variant, against which they now run (they were first listed against
-top-level tests; a unit testbench copy builds and runs in about 50 CPU seconds, a Controller
-top-level copy in about 500, an estimate: one took 1,417 s wall on the loaded machine), and m27, m28
-and m29. m30 survived the port front end unit testbench (the offset of the beats after an unaligned
-first beat is not checked there); its run against smoke (Controller top level, the test it is listed
-with) had not ended, so it is not known to be killed. m14 is an equivalent fault, proved by ``eqy``
-(reason in the table) through the target's own script (``run_mutants.py --ids m14``, two jobs: 4,506
-partitions, all proved, 3,094 s wall and 499 CPU seconds on the loaded machine). m28 is run against
-the bank's ECC unit test (scenario 3 checks the behaviour of its line, one injection per arming
-while the field stays armed) instead of the top-level ecc test, whose register path may clear the
-field before a second write comes. m05 and m09 run pf_counters on Midpoint: its Controller run is a
-known failure, so it cannot tell a fault from the design. Faults in the bank and prefetcher units
-(rtl/bank, rtl/pf), whose old texts move with their redesigns: m01, m02, m04, m05, m06, m09, m10,
-m11, m13, m14, m17, m20, m22, m23, m25, m27, m28 and m29.
+text unique in its file, no waiver; m20, m26 and m29 replaced, as above). ``make mutants``
+(``nice -n 10 make mutants JOBS=2 TIMEOUT=3000``: one fault at a time on two CPU slots) ran as one
+command to its end on the tree of this table, on the shared eight-core machine at a load of 16 to
+27: 2,495 s wall, 2,016 CPU seconds (1,699 user, 317 system, GNU time). 28 faults killed, each by
+the test of the table (results above: a TEST FAILED line, or a failed concurrent assertion of the
+design, named in the run's log); m14 proved equivalent by ``eqy`` (685 s); m30 survived; the
+target fails on m30. Of the copies, a unit testbench builds and runs in 3 to 80 s wall, a
+Controller top-level copy in 95 to 152 s, a Midpoint one in 148 to 188 s.
+
+m30 cannot be killed by a legal test. The fault changes the step from a beat's offset to the next
+beat's: the product aligns the offset down to the transfer size before adding the size, the
+fault adds the size to the unaligned offset, so every later offset of the burst keeps the first
+beat's low bits below the transfer size (and the wrap inside a WRAP container is unchanged: WRAP
+bursts are aligned). The reorder buffer uses only the offset bits at and above the bus width:
+the half line (bit 5) and the beat within it (bits 4 to 3 on a 64-bit port, bit 4 on a 128-bit
+one); it returns the whole bus word, and the requester takes the byte lanes of the transfer. The
+two offsets differ only below the transfer size, which is never larger than the bus width (AXI4:
+ARSIZE at most the data bus width; the front end asserts it, ``a_size_legal``), so every R beat is
+the same. ``cov_rd_unaligned`` (every size and every first-beat byte offset, crossing the half
+line and the line, refills, hits and dirty lines, one and three bursts open, R back-pressure)
+confirms it: it passes with the fault and kills m26 (the planned offset not stepped: 1,824
+scoreboard errors, one run outside the target on a copy). ``eqy`` cannot prove the module
+equivalent: the cursor's offset register of the copy holds the different low bits, so no
+partition of matched signals is equivalent on its own, and the relation that hides them (equal
+above the transfer size of the slot under the cursor) is not one the engine finds. The fault is
+therefore equivalent by the argument above, not by a tool; under the specification's rule it
+needs a waiver (a reason is ready: the argument above) or a proof of that relation, and the
+waiver is not written here.
 
 Verdicts of the list: ``kill`` (the test must fail); ``equivalent: <reason>`` (the fault is not
 simulated; ``eqy`` must prove the module of its file, as changed, equivalent to the product's at
 the module's default parameters, else the target fails: m14); ``waived:
 <reason>`` (at most two; the test must still pass, so a stale waiver fails the target). The
-copies are built with every generated C++ file compiled on its own and without optimization,
-through one compiler cache; the simulation is the same. The cache saves little: Verilator
-flattens the design into the model's root class, whose header changes with any fault, so most
-files compile again (131 hits in 878 compiles over this revision's copies).
+copies are built without C++ optimization, only the one simulator of the fault's test (its preset,
+or its one unit testbench variant) and without code coverage, through one compiler cache; the
+simulation is the same. The generated C++ files are grouped as in ``make test`` (one group per
+build job): compiled one by one, a Controller copy took 751 s wall where the grouped build takes
+95 s. The cache saves little: Verilator flattens the design into the model's root class, whose
+header changes with any fault, so most files compile again.
 
 Hand-planted faults
 ~~~~~~~~~~~~~~~~~~~

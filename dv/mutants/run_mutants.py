@@ -41,11 +41,13 @@ def read_list(path):
     return rows, errors
 
 
-# Build options of the copies: every generated C++ file compiled on its own (no grouping into
-# a few large files), so that the compiler cache (ccache, shared by the copies) recompiles only
-# the files that the fault changed, and the model's code compiled without optimization (the
-# faults' tests are short; compiling takes far longer than running). The model is the same.
-VFLAGS = ["--output-groups", "0"]
+# Build options of the copies: the model's code compiled without optimization (the faults'
+# tests are short; compiling takes far longer than running); the model is the same. The
+# generated C++ files are grouped as in make test (as many groups as C++ build jobs): compiled
+# one by one, the several hundred files of a top-level model each parse the model's headers
+# again, which took over twice the time of the grouped build, and the compiler cache (shared
+# by the copies) saves little either way, since the model's root header changes with any fault.
+VFLAGS = []
 MAKE_VARS = ["OPT_FAST=-O0"]
 
 
