@@ -146,5 +146,6 @@ package axl_dv_pkg;
   `include "axl_test_pwr_sp.sv"
   `include "axl_test_pwr_idle.sv"
   `include "axl_test_pwr_cg.sv"
+  `include "axl_test_cov_rd_unaligned.sv"
 
 endpackage
