@@ -1996,16 +1996,16 @@ of each line is the fault chosen for it.
      - ``inc  = (off & ~(step - 1'b1)) + step;``
      - ``inc  = off + step;``
      - cov_rd_unaligned seed 1, Controller
-     - survived cov_rd_unaligned (Controller) and tb_axl_port_fe (Controller): equivalent for every legal transfer, not proved by eqy (below); no waiver: the target fails on it
+     - survived cov_rd_unaligned (Controller) and tb_axl_port_fe (Controller): equivalent for every legal transfer, not proved by eqy (below); waived with that reason (the one waiver of the table)
 
 Runs of this revision: the list checks of the target pass (30 faults, 15 in control logic, every old
-text unique in its file, no waiver; m20, m26 and m29 replaced, as above). ``make mutants``
+text unique in its file, one waiver, m30; m20, m26 and m29 replaced, as above). ``make mutants``
 (``nice -n 10 make mutants JOBS=2 TIMEOUT=3000``: one fault at a time on two CPU slots) ran as one
 command to its end on the tree of this table, on the shared eight-core machine at a load of 16 to
 27: 2,495 s wall, 2,016 CPU seconds (1,699 user, 317 system, GNU time). 28 faults killed, each by
 the test of the table (results above: a TEST FAILED line, or a failed concurrent assertion of the
 design, named in the run's log); m14 proved equivalent by ``eqy`` (685 s); m30 survived; the
-target fails on m30. Of the copies, a unit testbench builds and runs in 3 to 80 s wall, a
+target failed on m30, which then got its waiver (reason below; the target accepts at most two). Of the copies, a unit testbench builds and runs in 3 to 80 s wall, a
 Controller top-level copy in 95 to 152 s, a Midpoint one in 148 to 188 s.
 
 m30 cannot be killed by a legal test. The fault changes the step from a beat's offset to the next
