@@ -254,8 +254,8 @@ module axl_regs_core
       slverr = 1'b1;
     end else if (req_write_i && (sel == AXL_REG_BW) && bw_refuse) begin
       slverr = 1'b1;
-    end else
-    if ((sel == AXL_REG_PWR) && (pwr_unmapped || (req_write_i && pwr_refuse))) begin
+    end else if ((sel == AXL_REG_PWR) && (pwr_unmapped || (req_write_i && pwr_refuse))) begin
+      slverr = 1'b1;
     end else if ((sel == AXL_REG_SPARE) && !spare_mapped_i) begin
       slverr = 1'b1;
     end
