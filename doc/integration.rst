@@ -798,7 +798,20 @@ S2 (``u_front.u_s2.s2_tag_q``) through the SECDED check, the compare and the dec
 replay queue's predecessor matrix (``u_front.u_s0.u_rq.pred_q``) and the exclusive table's line
 registers; the APB clock has +6,785.2 ps. The netlist is of the tree before the revision's RTL
 changes were merged; the bank's own synthesis on the merged tree shows the same path at -442.3
-ps with its submodules kept. The path is not fixed on this revision. Midpoint, the fallback whole-design figure, was not synthesized.
+ps with its submodules kept. Midpoint, the fallback whole-design figure, was not synthesized.
+
+A third run (hierarchical, as above) on the tree at the start of this revision, which has the
+prefetch admission, bank depth, list prefetcher and bandwidth regulation work but not this
+revision's request crossbar and front end storage, soft limit, way power gating and bank
+sparing: 2 hours 38 minutes on the shared machine (4,017 CPU seconds, Yosys at 2.9 GB), 1,142,366
+cells in the timed netlist (1,119,122 in the Yosys statistics, area 625,718 um2 with the 528 RAM
+macros; each bank 185,207 cells with its kept submodules). Worst setup slack -678.0 ps on the
+core clock, 19,281 violating endpoints; the APB clock +6,785.2 ps, the clock-domain crossings
++260.9 ps (APB to core) and +9,837.9 ps. The worst paths: from the bank's S2 operation register
+(``u_front.u_s2.s2_op_o``) through the scrub answer into the patrol scrubber's pass counter
+(-678.0 ps) and into the response queue's reservations (-497.5 ps), and from the list
+prefetcher's context registers of the register block into the list packer's entry registers
+(-438.8 ps). None of these paths is fixed on this revision.
 
 Layout (make pnr)
 -----------------
@@ -893,10 +906,27 @@ unit                      cells   area um2   util.  nets        DRC       setup 
 ========================  ======  =========  =====  ==========  ========  ======  ======  ========
 
 Every net is routed, no router DRC violation, no violating endpoint and no slew, capacitance
-or fanout violation in the five. ``axl_scrubber`` was being laid out when the revision was
-closed; the other five units were not started. ``make gls`` was started on the
-whole-Controller netlist of that synthesis and stopped during its Icarus build (2.4 GB) to
-keep the machine's memory for the simulations; it has not run.
+or fanout violation in the five. ``make gls`` was started on the whole-Controller netlist of
+that synthesis and stopped during its Icarus build (2.4 GB) to keep the machine's memory for
+the simulations; it has not run.
+
+This revision (Controller, the tree at its start, which has the list prefetcher and the
+bandwidth regulation; ``make pnr PNR_CORES=2 PNR_UNITS="axl_scrubber axl_regs
+axl_maint_engine axl_prefetcher axl_req_xbar axl_port_fe"``, the units not laid out before, on
+the shared machine): the flow's synthesis of the whole top level gives 232,315 cells.
+
+========================  ======  =========  =====  ==========  ========  ======  ======  ========
+unit                      cells   area um2   util.  nets        DRC       setup   hold    time,
+                                                    routed      viol.     WNS     WNS     memory
+========================  ======  =========  =====  ==========  ========  ======  ======  ========
+``axl_scrubber``          497     52.6       47.0%  717         0         +884.1  +41.6   24 min,
+                                                                                          1.6 GB
+========================  ======  =========  =====  ==========  ========  ======  ======  ========
+
+``axl_scrubber`` passes (every net routed, no DRC violation, no violating endpoint, no
+electrical violation). ``axl_regs`` was in detailed routing (5.8 GB) after more than two hours
+when this revision was closed; ``axl_maint_engine``, ``axl_prefetcher``, ``axl_req_xbar`` and
+``axl_port_fe`` were not started, and ``make gls`` has not run.
 
 Earlier revisions:
 

@@ -124,4 +124,5 @@ rtl/top/axl_l2c_ports.sv
 rtl/top/axl_l2c_mports.sv
 rtl/top/axl_l2c_pf.sv
 rtl/top/axl_l2c_banks.sv
+rtl/top/axl_l2c_ctrl.sv
 rtl/top/axl_l2c.sv

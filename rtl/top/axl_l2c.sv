@@ -180,8 +180,6 @@ module axl_l2c
   // bank map (bank array) -> configuration record and register block (Bank sparing chapter)
   logic [AXL_BANK_DROP_W-1:0] map_bank_drop;
   axl_spare_status_t          spare_status;
-  axl_err_log_t     err_log;
-  logic             err_log_clear;
 
   // bank status
   logic [NB-1:0] bank_init_done;
@@ -247,9 +245,6 @@ module axl_l2c
   axl_bw_state_t                               bw_state;
   logic [NB-1:0][AXL_MAX_PARTS-1:0]            bw_stop;
   // way power control <-> banks, register block, maintenance engine
-  axl_pwr_cfg_t                                pwr_cfg;
-  axl_pwr_status_t                             pwr_status;
-  logic [AXL_MAX_WAYS-1:0]                     pwr_sp_ok_ways;  // settled ON (SP_WAYS check)
   logic [NW-1:0]                               pwr_alloc_off;   // folded into the way masks
   logic [NW-1:0]                               pwr_way_on;      // access gates
   logic [NW-1:0]                               pwr_ram_ret;     // data RAM power inputs
@@ -259,10 +254,6 @@ module axl_l2c
   logic [NB-1:0][NW-1:0]                       bank_pwr_busy;
   logic [NB-1:0][NW-1:0]                       bank_pwr_wake_req;
   logic [NB-1:0]                               bank_cg_gated;
-  logic                                        pwr_cmd_valid;   // power walks
-  axl_mnt_cmd_t                                pwr_cmd;
-  logic                                        pwr_cmd_ready;
-  logic                                        pwr_done;
   axl_bw_cfg_t                                 bw_cfg;
   axl_bw_stat_t                                bw_stat;
 
@@ -639,9 +630,6 @@ module axl_l2c
   logic [AXL_WAY_CNT_W-1:0] sp_alloc_off;
   logic [AXL_SCRUB_PASS_W-1:0] scrub_pass;
   // register block -> maintenance engine command queue; partition control -> split commands
-  logic                     mnt_cmd_valid;
-  axl_mnt_cmd_t             mnt_cmd;
-  logic                     mnt_cmd_ready;
   logic                     split_cmd_valid;
   axl_mnt_cmd_t             split_cmd;
   logic                     split_cmd_ready;
@@ -793,141 +781,64 @@ module axl_l2c
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Maintenance engine: register commands and split commands of partition control, walked into
-  // per-bank operations; completion from the banks' done pulses and eviction trackers
+  // Maintenance engine, register block, error log and way power control
   // ---------------------------------------------------------------------------------------------
-  logic [NB-1:0] mnt_wb_err;  // write-back error events of the banks
-
-  for (genvar b = 0; b < NB; b++) begin : gen_mnt_wb_err
-    assign mnt_wb_err[b] = err_valid[b][AXL_ERR_SRC_WB];
-  end
-
-  axl_maint_engine #(
+  axl_l2c_ctrl #(
     .Cfg(Cfg)
-  ) u_maint (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .cfg_i            (reg_cfg),
-    // register block
-    .mnt_cmd_valid_i  (mnt_cmd_valid),
-    .mnt_cmd_i        (mnt_cmd),
-    .mnt_cmd_ready_o  (mnt_cmd_ready),
-    .mnt_status_o     (mnt_status),
-    // partition control
-    .split_cmd_valid_i(split_cmd_valid),
-    .split_cmd_i      (split_cmd),
-    .split_cmd_ready_o(split_cmd_ready),
-    .split_done_o     (split_done),
-    // way power control
-    .pwr_cmd_valid_i  (pwr_cmd_valid),
-    .pwr_cmd_i        (pwr_cmd),
-    .pwr_cmd_ready_o  (pwr_cmd_ready),
-    .pwr_done_o       (pwr_done),
-    // banks
-    .mnt_valid_o      (mnt_valid),
-    .mnt_op_o         (mnt_op),
-    .mnt_ready_i      (mnt_ready),
-    .mnt_done_i       (mnt_done),
-    .wb_trk_valid_i   (wb_trk_valid),
-    .wb_trk_free_i    (wb_trk_free),
-    .wb_err_i         (mnt_wb_err)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // Register block and error log
-  // ---------------------------------------------------------------------------------------------
-  axl_regs #(
-    .Cfg(Cfg)
-  ) u_regs (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .pclk_i         (pclk_i),
-    .presetn_i      (presetn_s),
-    // APB4
-    .psel_i         (psel_i),
-    .penable_i      (penable_i),
-    .pwrite_i       (pwrite_i),
-    .paddr_i        (paddr_i),
-    .pwdata_i       (pwdata_i),
-    .pstrb_i        (pstrb_i),
-    .pprot_i        (pprot_i),
-    .prdata_o       (prdata_o),
-    .pready_o       (pready_o),
-    .pslverr_o      (pslverr_o),
-    // configuration, status and error log
-    .cfg_o          (regs_cfg),
-    .status_i       (unit_status),
-    .err_log_i      (err_log),
-    .err_log_clear_o(err_log_clear),
-    // maintenance command queue and scratchpad split request
-    .mnt_cmd_valid_o(mnt_cmd_valid),
-    .mnt_cmd_o      (mnt_cmd),
-    .mnt_cmd_ready_i(mnt_cmd_ready),
-    .sp_req_valid_o (sp_req_valid),
-    .sp_req_ways_o  (sp_req_ways),
-    // list prefetcher contexts
-    .lpf_ctl_o      (lpf_ctl),
-    .lpf_stat_i     (lpf_stat),
-    .bw_cfg_o       (bw_cfg),
-    .bw_state_i     (bw_state),
-    .bw_stat_i      (bw_stat),
-    // way power controller
-    .pwr_cfg_o      (pwr_cfg),
-    .pwr_status_i   (pwr_status),
-    .sp_ok_ways_i   (pwr_sp_ok_ways),
-    .cg_gated_i     (AXL_MAX_BANKS'(bank_cg_gated)),
-    // interrupts
-    .irq_err_o      (irq_err_o),
-    .irq_maint_o    (irq_maint_o)
-  );
-
-  axl_err_log #(
-    .Cfg(Cfg)
-  ) u_err_log (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_n),
-    .cfg_i      (reg_cfg),
-    .err_valid_i(err_valid),
-    .err_i      (err_evt),
-    .clear_i    (err_log_clear),
-    .log_o      (err_log)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // Way power control: per way ON, RET or OFF through the SoC power interface; power walks
-  // through the maintenance engine; access gates, allocation and RAM power inputs of the banks
-  // ---------------------------------------------------------------------------------------------
-  axl_pwr_ctrl #(
-    .Cfg(Cfg)
-  ) u_pwr_ctrl (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    // register block
-    .pwr_cfg_i      (pwr_cfg),
-    .pwr_status_o   (pwr_status),
-    .sp_ok_ways_o   (pwr_sp_ok_ways),
-    // partition control
-    .sp_status_i    (sp_status),
-    .sp_req_i       (sp_req_valid),
-    // maintenance engine
-    .pwr_cmd_valid_o(pwr_cmd_valid),
-    .pwr_cmd_o      (pwr_cmd),
-    .pwr_cmd_ready_i(pwr_cmd_ready),
-    .pwr_done_i     (pwr_done),
-    // banks
-    .way_on_o       (pwr_way_on),
-    .alloc_off_o    (pwr_alloc_off),
-    .ram_ret_o      (pwr_ram_ret),
-    .ram_pd_o       (pwr_ram_pd),
-    .wake_o         (pwr_wake),
-    .cg_dis_o       (pwr_cg_dis),
-    .busy_i         (bank_pwr_busy),
-    .wake_req_i     (bank_pwr_wake_req),
-    // SoC power interface
-    .pwr_ret_req_o  (pwr_ret_req_o),
-    .pwr_ret_ack_i  (pwr_ret_ack_i),
-    .pwr_off_req_o  (pwr_off_req_o),
-    .pwr_off_ack_i  (pwr_off_ack_i)
+  ) u_ctrl (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .reg_cfg_i          (reg_cfg),
+    .mnt_status_o       (mnt_status),
+    .split_cmd_valid_i  (split_cmd_valid),
+    .split_cmd_i        (split_cmd),
+    .split_cmd_ready_o  (split_cmd_ready),
+    .split_done_o       (split_done),
+    .mnt_valid_o        (mnt_valid),
+    .mnt_op_o           (mnt_op),
+    .mnt_ready_i        (mnt_ready),
+    .mnt_done_i         (mnt_done),
+    .wb_trk_valid_i     (wb_trk_valid),
+    .wb_trk_free_i      (wb_trk_free),
+    .pclk_i             (pclk_i),
+    .presetn_i          (presetn_s),
+    .psel_i             (psel_i),
+    .penable_i          (penable_i),
+    .pwrite_i           (pwrite_i),
+    .paddr_i            (paddr_i),
+    .pwdata_i           (pwdata_i),
+    .pstrb_i            (pstrb_i),
+    .pprot_i            (pprot_i),
+    .prdata_o           (prdata_o),
+    .pready_o           (pready_o),
+    .pslverr_o          (pslverr_o),
+    .regs_cfg_o         (regs_cfg),
+    .unit_status_i      (unit_status),
+    .sp_req_valid_o     (sp_req_valid),
+    .sp_req_ways_o      (sp_req_ways),
+    .lpf_ctl_o          (lpf_ctl),
+    .lpf_stat_i         (lpf_stat),
+    .bw_cfg_o           (bw_cfg),
+    .bw_state_i         (bw_state),
+    .bw_stat_i          (bw_stat),
+    .irq_err_o          (irq_err_o),
+    .irq_maint_o        (irq_maint_o),
+    .err_valid_i        (err_valid),
+    .err_evt_i          (err_evt),
+    .sp_status_i        (sp_status),
+    .pwr_way_on_o       (pwr_way_on),
+    .pwr_alloc_off_o    (pwr_alloc_off),
+    .pwr_ram_ret_o      (pwr_ram_ret),
+    .pwr_ram_pd_o       (pwr_ram_pd),
+    .pwr_wake_o         (pwr_wake),
+    .pwr_cg_dis_o       (pwr_cg_dis),
+    .bank_pwr_busy_i    (bank_pwr_busy),
+    .bank_pwr_wake_req_i(bank_pwr_wake_req),
+    .bank_cg_gated_i    (bank_cg_gated),
+    .pwr_ret_req_o      (pwr_ret_req_o),
+    .pwr_ret_ack_i      (pwr_ret_ack_i),
+    .pwr_off_req_o      (pwr_off_req_o),
+    .pwr_off_ack_i      (pwr_off_ack_i)
   );
 
   // ---------------------------------------------------------------------------------------------

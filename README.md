@@ -96,16 +96,43 @@ What the top level contains and the tests exercise (`make test`):
   entries and prefetching up to eight entries ahead, and record a new list while replaying the
   old one; the lists are read and written in whole lines by an internal requester of the
   crossbars; LPF_* registers, counters, LPF_DONE and LPF_ERR interrupts, driver calls.
+- Next release, per-partition bandwidth regulation (Bandwidth regulation chapter, registers
+  0x300 to 0x3FF): a regulation window, per partition a maximum and a minimum of memory lines a
+  window (refills and the write-backs a partition's misses cause, charged to it; prefetches to
+  the partition that trained them), a hard limit (no new MSHR: misses wait in the replay queue
+  for the window start) or a soft one (loss of priority: demoted requests rank below the others
+  in the request crossbar, the replay queue and the manager ports but stay under their aging),
+  priority under the minimum, an MSHR quota per bank; throttled-cycle and charged-line counters;
+  off after reset.
+- Next release, way power gating with retention (Way power gating chapter, registers 0x400 to
+  0x4FF): per way ON, RET or OFF, requested through WAY_PWR and reached by hardware sequences
+  over a four-phase request/acknowledge pair per way and state (`pwr_ret_req_o`/`pwr_ret_ack_i`,
+  `pwr_off_req_o`/`pwr_off_ack_i`); to RET the way leaves allocation and its accesses drain
+  before the request; a demand hit on a RET way waits in the replay queue and wakes the way; to
+  OFF the way is cleaned and invalidated by a by-way walk first and its tags are invalidated
+  again after power-up; scratchpad ways stay ON (PSLVERR); an idle timer per way; PWR_DONE
+  interrupt; counters of cycles per way and state, wake-ups and gated cycles; data RAM wrappers
+  with retention and power-down inputs per way. Idle clock gating: each bank's pipeline runs
+  behind a clock gate that closes while the bank is quiet and opens in the cycle a request
+  arrives (PWR_CTRL.CG_DIS turns it off); the read-hit latency stays 9 cycles either way.
+- Next release, fuse-selected bank sparing (Bank sparing chapter, registers 0x500 to 0x50C):
+  Gateway and Midpoint carry one spare bank (five and three physical banks); the fuse ports
+  (`fuse_valid_i`, `fuse_bank_dis_i`) are sampled once after each core reset; logical bank n
+  runs on the n-th good physical bank through static selects on every per-bank link; idle banks
+  are held in reset with their clocks gated; with more defective banks than spares the cache
+  runs on the largest power of two of good banks (Gateway 512 or 256 KiB, Midpoint 64 KiB, the
+  tags keeping the dropped bank bits); status registers give the map, the spare in use and the
+  capacity; the error log names the physical bank.
 
 ## Configurations
 
 One RTL source; the top-level parameter `Preset` selects a shipped point.
 
-| Preset | Size | Banks x ways (sets) | Ports | Mgr ports | MSHR, WB | Streams, budget | Part. |
-|---|---|---|---|---|---|---|---|
-| `gateway` | 1 MiB | 4 x 16 (256) | 4, 128 b | 2, 128 b | 16, 8 | 16, 64 | 8 |
-| `controller` | 16 KiB | 1 x 4 (64) | 2, 64 b | 1, 64 b | 4, 2 | 2, 8 | 2 |
-| `midpoint` | 128 KiB | 2 x 8 (128) | 3, 128 b | 1, 128 b | 8, 4 | 4, 16 | 4 |
+| Preset | Size | Banks x ways (sets) | Spare banks | Ports | Mgr ports | MSHR, WB | Streams, budget | Part. | List contexts |
+|---|---|---|---|---|---|---|---|---|---|
+| `gateway` | 1 MiB | 4 x 16 (256) | 1 | 4, 128 b | 2, 128 b | 16, 8 | 16, 64 | 8 | 2 |
+| `controller` | 16 KiB | 1 x 4 (64) | 0 | 2, 64 b | 1, 64 b | 4, 2 | 2, 8 | 2 | 1 |
+| `midpoint` | 128 KiB | 2 x 8 (128) | 1 | 3, 128 b | 1, 128 b | 8, 4 | 4, 16 | 4 | 1 |
 
 Elaboration checks reject illegal parameter combinations and unknown preset names.
 
