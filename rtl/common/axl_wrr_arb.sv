@@ -5,10 +5,11 @@
 //            the requesters of the highest qos_i, weighted round-robin: the last WRR winner
 //            keeps the grant for up to weight_i of its grants in a row (weight 0 acts as 1),
 //            then the pointer moves to the next requester of that QoS level. qos_i is QosW
-//            bits: a user may put a priority class above the AxQOS bits.
+//            bits: a user may put a priority class above the AxQOS bits; with StrictTop its
+//            top bit is strict: while a request has it, the others neither compete nor age.
 // Latency  : grant combinational from req_i, qos_i, weight_i and the registered state (age
-//            counters, last WRR winner and its grant count); the state advances at the edge
-//            after advance_i.
+//            counters, last WRR winner and its grant count), as pairwise comparisons (few gate
+//            levels from req_i and the top key bits); the state advances after advance_i.
 // Handshake: valid_o = any request. advance_i means the grant was taken this cycle. A grant
 //            won by aging leaves the WRR state unchanged. gnt_o is one-hot, gnt_idx_o its index.
 // -----------------------------------------------------------------------------------------------
@@ -18,7 +19,9 @@ module axl_wrr_arb
   import axl_pkg::*;
 #(
   parameter int unsigned N    = 4,
-  parameter int unsigned QosW = AXL_QOS_W  // priority key width (AxQOS, or a class above it)
+  parameter int unsigned QosW = AXL_QOS_W,  // priority key width (AxQOS, or a class above it)
+  // 1: the top key bit is a strict class: while a request has it, only such requests compete
+  parameter bit          StrictTop = 1'b0
 ) (
   input  logic clk_i,
   input  logic rst_ni,
@@ -51,58 +54,105 @@ module axl_wrr_arb
   logic [WeightW-1:0]        used_q;   // grants in a row of last_q
   logic [WeightW-1:0]        used_d;
 
+  logic [N-1:0]              comp;       // requests that compete (StrictTop: top class)
+  logic [N-1:0]              old;        // waited more than the aging limit (registered ages)
   logic [N-1:0]              aged;
   logic [N-1:0]              aged_gnt;
-  logic [QosW-1:0]           max_qos;
-  logic [N-1:0]              elig;
-  logic [WeightW-1:0]        last_weight;
-  logic                      hold;
-  logic [N-1:0]              after_last;
-  logic [N-1:0]              elig_hi;
-  logic [N-1:0]              pick;
-  logic [N-1:0]              last_oh;
-  logic [N-1:0]              wrr_gnt;
   logic                      any_aged;
+  logic [WeightW-1:0]        last_weight;
+  logic                      room;       // the last WRR winner may keep the grant
+  logic [N-1:0]              last_oh;
+  logic [N-1:0]              after_last;
+  logic [N-1:0][N-1:0]       key_gt;     // [j][i]: the key of j is above the key of i
+  logic [N-1:0][N-1:0]       key_eq;     // [j][i]: equal keys
+  logic [N-1:0][N-1:0]       rr_before;  // [j][i]: j comes before i in round-robin order
+  logic [N-1:0][N-1:0]       beats;      // [j][i]: a request of j keeps i from the WRR grant
+  logic [N-1:0]              wrr_gnt;
+  logic                      hold;
 
-  // Stage 1: aging. A request is aged once it has waited more than aging_limit_i cycles.
+  // Key comparison from the least significant bit up, so the most significant bits (a class
+  // that arrives late, such as a regulation class) are the last two gate levels.
+  function automatic logic key_above(logic [QosW-1:0] a, logic [QosW-1:0] b);
+    logic g;
+    g = 1'b0;
+    for (int k = 0; k < int'(QosW); k++) begin
+      g = (a[k] && !b[k]) || ((a[k] == b[k]) && g);
+    end
+    return g;
+  endfunction
+
+  // Competing requests. With StrictTop, while a request carries the top key bit, the others
+  // neither win nor age.
+  if (StrictTop) begin : gen_strict
+    logic [N-1:0] top_req;
+    always_comb begin : top_find
+      for (int unsigned i = 0; i < N; i++) begin
+        top_req[i] = req_i[i] && qos_i[i][QosW-1];
+      end
+    end
+    assign comp = (top_req != '0) ? top_req : req_i;
+  end else begin : gen_plain
+    assign comp = req_i;
+  end
+
+  // Stage 1: aging. A request is aged once it has waited more than aging_limit_i cycles. The
+  // comparison is on registers; the lowest aged index is found without a carry chain.
   always_comb begin : aged_find
     for (int unsigned i = 0; i < N; i++) begin
-      aged[i] = req_i[i] && (age_q[i] > AgeW'(aging_limit_i));
+      old[i]  = age_q[i] > AgeW'(aging_limit_i);
+      aged[i] = comp[i] && old[i];
+    end
+    for (int unsigned i = 0; i < N; i++) begin
+      aged_gnt[i] = aged[i] && ((aged & ((N'(1) << i) - N'(1))) == '0);
     end
   end
 
   assign any_aged = |aged;
-  assign aged_gnt = aged & (~aged + 1'b1);
 
-  // Stage 2: highest QoS among the requesters.
-  always_comb begin : qos_find
-    max_qos = '0;
+  // Stages 2 and 3 in one: the WRR grant goes to the request that no other request beats, where
+  // j beats i when its key is higher, or equal and j comes first in round-robin order. The order
+  // and the key comparisons are pairwise and parallel (no search for the highest key), so a
+  // late request or key bit passes through few gate levels.
+  always_comb begin : rr_order
+    last_oh         = '0;
+    last_oh[last_q] = 1'b1;
+    last_weight     = (weight_i[last_q] == '0) ? WeightW'(1) : weight_i[last_q];
+    room            = used_q < last_weight;
     for (int unsigned i = 0; i < N; i++) begin
-      if (req_i[i] && (qos_i[i] > max_qos)) begin
-        max_qos = qos_i[i];
+      after_last[i] = (IdxW'(i) > last_q);
+    end
+    // Without room the order starts after the last winner (which comes last); with room the
+    // last winner comes first, then the same order.
+    for (int unsigned j = 0; j < N; j++) begin
+      for (int unsigned i = 0; i < N; i++) begin
+        rr_before[j][i] = (after_last[j] && !after_last[i])
+                          || ((after_last[j] == after_last[i]) && (j < i));
+        if (room) begin
+          rr_before[j][i] = last_oh[j] || (!last_oh[i] && rr_before[j][i]);
+        end
       end
     end
   end
 
-  always_comb begin : elig_find
+  always_comb begin : key_order
+    for (int unsigned j = 0; j < N; j++) begin
+      for (int unsigned i = 0; i < N; i++) begin
+        key_gt[j][i] = key_above(qos_i[j], qos_i[i]);
+        key_eq[j][i] = (qos_i[j] == qos_i[i]);
+        beats[j][i]  = (j != i) && req_i[j] && (key_gt[j][i] || (key_eq[j][i] && rr_before[j][i]));
+      end
+    end
     for (int unsigned i = 0; i < N; i++) begin
-      elig[i] = req_i[i] && (qos_i[i] == max_qos);
+      logic [N-1:0] beaten_by;
+      for (int unsigned j = 0; j < N; j++) begin
+        beaten_by[j] = beats[j][i];
+      end
+      wrr_gnt[i] = req_i[i] && (beaten_by == '0);
     end
   end
 
-  // Stage 3: weighted round-robin among the eligible requesters.
-  always_comb begin : wrr_pick
-    last_oh     = '0;
-    last_oh[last_q] = 1'b1;
-    last_weight = (weight_i[last_q] == '0) ? WeightW'(1) : weight_i[last_q];
-    hold        = ((elig & last_oh) != '0) && (used_q < last_weight);
-    for (int unsigned i = 0; i < N; i++) begin
-      after_last[i] = (IdxW'(i) > last_q);
-    end
-    elig_hi = elig & after_last;
-    pick    = (|elig_hi) ? (elig_hi & (~elig_hi + 1'b1)) : (elig & (~elig + 1'b1));
-    wrr_gnt = hold ? last_oh : pick;
-  end
+  // The last winner keeps the grant: it has room and wins the WRR stage (it has the top key).
+  assign hold = room && ((wrr_gnt & last_oh) != '0);
 
   assign gnt_o   = any_aged ? aged_gnt : wrr_gnt;
   assign valid_o = |req_i;
@@ -117,7 +167,7 @@ module axl_wrr_arb
   // Age: cycles a request has waited without a taken grant, saturating.
   always_comb begin : age_next
     for (int unsigned i = 0; i < N; i++) begin
-      if (!req_i[i] || (advance_i && gnt_o[i])) begin
+      if (!comp[i] || (advance_i && gnt_o[i])) begin
         age_d[i] = '0;
       end else if (age_q[i] != AgeSat) begin
         age_d[i] = age_q[i] + 1'b1;
@@ -161,6 +211,8 @@ module axl_wrr_arb
   logic                   chk_last_vld_q;
   logic [IdxW-1:0]        chk_last_q;
   logic [WeightW-1:0]     chk_run_q;
+  logic [N-1:0]           chk_req;    // competing requests (StrictTop: the top class only)
+  logic                   chk_top_any;
   logic [N-1:0]           chk_aged;
   logic [QosW-1:0]        chk_top_qos;
   logic [WeightW-1:0]     chk_last_wt;
@@ -171,19 +223,28 @@ module axl_wrr_arb
   logic                   chk_run_room;  // its run is still below its weight
 
   always_comb begin : chk_terms
+    chk_top_any = 1'b0;
+    for (int unsigned i = 0; i < N; i++) begin
+      if (StrictTop && req_i[i] && qos_i[i][QosW-1]) begin
+        chk_top_any = 1'b1;
+      end
+    end
+    for (int unsigned i = 0; i < N; i++) begin
+      chk_req[i] = req_i[i] && (!chk_top_any || qos_i[i][QosW-1]);
+    end
     chk_top_qos = '0;
     for (int unsigned i = 0; i < N; i++) begin
-      chk_aged[i] = req_i[i] && (chk_wait_q[i] > AgeW'(aging_limit_i));
-      if (req_i[i] && (qos_i[i] > chk_top_qos)) begin
+      chk_aged[i] = chk_req[i] && (chk_wait_q[i] > AgeW'(aging_limit_i));
+      if (chk_req[i] && (qos_i[i] > chk_top_qos)) begin
         chk_top_qos = qos_i[i];
       end
     end
     for (int unsigned i = 0; i < N; i++) begin
-      chk_elig[i] = req_i[i] && (qos_i[i] == chk_top_qos);
+      chk_elig[i] = chk_req[i] && (qos_i[i] == chk_top_qos);
     end
     chk_rival   = (chk_elig & ~(N'(1) << chk_last_q)) != '0;
     chk_last_wt = (weight_i[chk_last_q] == '0) ? WeightW'(1) : weight_i[chk_last_q];
-    chk_keep    = chk_last_vld_q && req_i[chk_last_q] && (qos_i[chk_last_q] == chk_top_qos) &&
+    chk_keep    = chk_last_vld_q && chk_req[chk_last_q] && (qos_i[chk_last_q] == chk_top_qos) &&
                   (chk_run_q < chk_last_wt);
     chk_regrant = (chk_aged == '0) && chk_last_vld_q && chk_rival && (gnt_idx_o == chk_last_q);
     chk_run_room = chk_run_q < chk_last_wt;
@@ -197,7 +258,7 @@ module axl_wrr_arb
       chk_run_q      <= '0;
     end else begin
       for (int unsigned i = 0; i < N; i++) begin
-        if (!req_i[i] || (advance_i && gnt_o[i])) begin
+        if (!chk_req[i] || (advance_i && gnt_o[i])) begin
           chk_wait_q[i] <= '0;
         end else if (chk_wait_q[i] != AgeSat) begin
           chk_wait_q[i] <= chk_wait_q[i] + 1'b1;
@@ -220,6 +281,7 @@ module axl_wrr_arb
               rst_ni)
   `AXL_ASSERT(a_keep_last, (chk_aged == '0) && chk_keep |-> (gnt_idx_o == chk_last_q), clk_i,
               rst_ni)
+  `AXL_ASSERT(a_gnt_competes, (gnt_o & ~chk_req) == '0, clk_i, rst_ni)
   `AXL_ASSERT(a_run_weight, chk_regrant |-> chk_run_room, clk_i, rst_ni)
 `endif
 

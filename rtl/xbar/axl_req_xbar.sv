@@ -69,7 +69,8 @@ module axl_req_xbar
   localparam int unsigned BankIdxW = axl_w(NumBanks);
   localparam int unsigned LandSlots = axl_land_slots(Cfg);  // write credits of each bank
   localparam int unsigned LandW = axl_w(LandSlots);
-  localparam int unsigned ArbKeyW = AXL_QOS_W + 1;  // arbiter priority: {not demoted, AxQOS}
+  // Arbiter priority key {boosted, not demoted, AxQOS}; the boosted bit is a strict class
+  localparam int unsigned ArbKeyW = AXL_QOS_W + 2;
 
   `AXL_ELAB_CHECK(gen_chk_ports,
                   (NumPorts >= 1) && (NumPorts <= AXL_MAX_REQS) && (Cfg.num_ports <= AXL_MAX_PORTS),
@@ -214,7 +215,10 @@ module axl_req_xbar
     logic [NumPorts-1:0]                head_normal; // ... its partition is not demoted
     logic [NumPorts-1:0][AXL_PART_W-1:0] head_part;
     logic [NumPorts-1:0][AXL_QOS_W-1:0] head_qos;
-    logic [NumPorts-1:0][ArbKeyW-1:0]   head_key;   // {not demoted, AxQOS}
+    logic [NumPorts-1:0][ArbKeyW-1:0]   head_key;   // {boosted, not demoted, AxQOS}
+    logic [NumPorts-1:0][AXL_MAX_PARTS-1:0] head_part_oh; // partition of the head, one-hot
+    logic [NumPorts-1:0]                head_stop;  // the bank stops the head's partition
+    logic [NumPorts-1:0]                head_boost; // the head's partition is boosted
     logic [NumPorts-1:0][AXL_QOS_WEIGHT_W-1:0] head_weight;
     logic [NumPorts-1:0]                gnt;
     logic [PortIdxW-1:0]                gnt_idx;
@@ -238,24 +242,31 @@ module axl_req_xbar
     // port's buffer, so a grant always has both. A head of a partition the bank has stopped
     // (held or at its MSHR quota, its waits parked there) waits; heads of other partitions
     // are granted as usual.
+    // The stops and the regulation state arrive late in the cycle (registers of the banks and of
+    // the regulation unit, across the floorplan): each head's partition is decoded one-hot from
+    // its register, so a stop or class bit passes one AND-OR to reach the arbitration.
     always_comb begin
       for (int p = 0; p < NumPorts; p++) begin
-        head_valid[p]  = !voq_empty[p][b] && (!wr_head[p][b]
-                         || (land_avail[b] && (owner_q[p] == BankIdxW'(b))))
-                         && !bank_bw_stop_i[b][voq_head[p][b].req.part];
-        head_qos[p]    = voq_head[p][b].req.qos;
-        head_weight[p] = req_weight[p];
-        head_part[p]   = voq_head[p][b].req.part;
+        head_part[p]    = voq_head[p][b].req.part;
+        head_part_oh[p] = AXL_MAX_PARTS'(1) << head_part[p];
+        head_stop[p]    = (bank_bw_stop_i[b] & head_part_oh[p]) != '0;
+        head_boost[p]   = (bw_state_i.boost & head_part_oh[p]) != '0;
+        head_valid[p]   = !voq_empty[p][b] && (!wr_head[p][b]
+                          || (land_avail[b] && (owner_q[p] == BankIdxW'(b))))
+                          && !head_stop[p];
+        head_qos[p]     = voq_head[p][b].req.qos;
+        head_weight[p]  = req_weight[p];
       end
     end
 
     // Demand priority of bandwidth regulation. Heads of boosted partitions (under their
-    // minimum) have strict priority: while one is present only boosted heads compete. Among the
-    // others a demoted head (soft limit exceeded) ranks below every normal head, whatever its
-    // QoS: the class bit sits above the AxQOS bits of the arbiter's priority key. The key is
-    // below the arbiter's aging, so a demoted head that has waited past the aging limit is
-    // granted like any aged head: a soft limit lowers priority and never masks. With
-    // regulation off every head is normal and the key is AxQOS alone.
+    // minimum) have strict priority: while one is present only boosted heads compete (the
+    // arbiter's strict top key bit; axl_bw_prio gives the same set of competing heads, which
+    // the assertions check). Among the others a demoted head (soft limit exceeded) ranks below
+    // every normal head, whatever its QoS: the class bit sits above the AxQOS bits of the
+    // arbiter's priority key. The key is below the arbiter's aging, so a demoted head that has
+    // waited past the aging limit is granted like any aged head: a soft limit lowers priority
+    // and never masks. With regulation off every head is normal and the key is AxQOS alone.
     axl_bw_prio #(
       .N(NumPorts)
     ) u_prio (
@@ -269,17 +280,18 @@ module axl_req_xbar
 
     always_comb begin : arb_key
       for (int p = 0; p < NumPorts; p++) begin
-        head_key[p] = {head_normal[p], head_qos[p]};
+        head_key[p] = {head_boost[p], head_normal[p], head_qos[p]};
       end
     end
 
     axl_wrr_arb #(
-      .N   (NumPorts),
-      .QosW(ArbKeyW)
+      .N        (NumPorts),
+      .QosW     (ArbKeyW),
+      .StrictTop(1'b1)
     ) u_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (head_req),
+      .req_i        (head_valid),
       .qos_i        (head_key),
       .weight_i     (head_weight),
       .aging_limit_i(aging_limit_q),
