@@ -709,14 +709,34 @@ cycle, ``perf_miss_bw`` 1.000 and 0.979 (seed 1), 1.000 and 0.961 (seed 3),
 (192 on a missing line), ``smoke`` passes: the figures of ``make test`` before, and these
 eight Gateway logs are also the same as the tree's before the changes.
 
+Eighth attempt (the request crossbar's arbitration). What was run: ``make synth
+SYN_TOP=axl_req_xbar SYN_PRESET=gateway SYN_CORES=2`` on the shared machine, flat, after the
+change below; the worst paths by kind from OpenSTA on the same netlist with the same buffer
+removal and repair as ``syn/sta.tcl``. The before figure is the seventh attempt's.
+
+====================  ======  =========  ======================  ================
+unit                  state   cells      macros                  worst slack (ps)
+====================  ======  =========  ======================  ================
+``axl_req_xbar``      before  24,076     40 fakeregfile_32x46    -749.4
+``axl_req_xbar``      after   24,551     40 fakeregfile_32x46    +79.0
+====================  ======  =========  ======================  ================
+
+Change, without a change of cycle behaviour (Crossbars chapter, Arbitration timing): the
+arbiter compares its requests pairwise (key, then round-robin order from registers) instead of
+searching for the highest key; the boosted class is its strict top key bit instead of a mask in
+front of it; the stop and class bits of each head are AND-ORs of a one-hot decode of the head's
+partition. Worst paths after: ``bank_bw_stop_i`` to ``bank_req_o`` +79.0 ps (input to output,
+no violating endpoint); register to output +417.4 ps (the arbiter's last winner to
+``bank_req_o``; before -311.5 ps from a queue head register); register to register +876.1 ps
+(before +101.4 ps). The timed netlist has 23,732 cells.
+
 Remaining violations and misses (best figure measured for each):
 
 * ``axl_port_fe``: within its budget (seventh attempt, ``make synth SYN_TOP=axl_port_fe
   SYN_PRESET=gateway``): 30,936 cells against 40,000, +85.4 ps.
-* ``axl_req_xbar``: within its cell budget, not its timing (seventh attempt, ``make synth
-  SYN_TOP=axl_req_xbar SYN_PRESET=gateway``): 24,076 cells against 40,000, -749.4 ps on the
-  arbitration from the bandwidth regulation inputs to the bank's command (-311.5 ps from a
-  queue head register over the same arbitration).
+* ``axl_req_xbar``: within its budget (eighth attempt, ``make synth SYN_TOP=axl_req_xbar
+  SYN_PRESET=gateway``): 24,551 cells against 40,000, +79.0 ps, worst the arbitration from the
+  bandwidth regulation stops to the bank's command.
 * ``axl_prefetcher``: 28,413 cells against the budget of 25,000 (+134.0 ps).
 * ``axl_bank``: Controller 101,916 cells against 60,000 (+73.0 ps) and Gateway 164,619
   against 120,000 (-442.3 ps), with the submodules kept (sixth attempt); flat, Gateway

@@ -227,7 +227,10 @@ The rule at each point:
   (Crossbars chapter). When the MSHRs are short the bank takes a new request only as a replay
   queue entry frees, so the share of a partition's misses is the share of its requests that the
   crossbar grants; without this, the priority at S0 alone could not raise a boosted partition
-  above its ports' share.
+  above its ports' share. The crossbar applies ``bw_state`` and the banks' ``bw_stop`` in the
+  cycle they arrive (it does not register them; Crossbars chapter, Arbitration timing), so the
+  reaction times of the Timing section and the stop's count of requests on their way
+  (Isolation) hold as stated.
 * S0, among demand (Bank pipeline chapter): the replay queue offers its woken entries of the
   highest class first (round-robin within a class). A demoted entry that ``AXL_BW_DEMOTE_AGE``
   (16) younger demand requests of the bank have passed (the distance of their age stamps) is

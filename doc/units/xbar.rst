@@ -62,7 +62,11 @@ Structure
     always have normal heads waiting, a demoted head waits at most the aging limit plus the
     bank's next free input queue entry.
 
-  With regulation off every head is normal and the key orders by AxQOS alone.
+  With regulation off every head is normal and the key orders by AxQOS alone. The boosted
+  class is the top bit of the arbiter's key, marked strict (``StrictTop``): while a competing
+  head carries it, heads without it neither compete nor age, which is the rule above. The
+  arbiter's key is therefore ``{boosted, not demoted, qos}`` (six bits), and the set of heads
+  that compete is the one ``axl_bw_prio`` gives (an assertion compares them).
 * ``cfg.qos_weight`` and ``cfg.aging_limit`` are registered in the crossbar (a register write
   takes effect one cycle later), so the register block's outputs are not on the grant path.
   The queues store neither the port (known from the queue) nor the landing slot (set at the
@@ -74,10 +78,48 @@ Structure
 * The bank's request (valid, command) is an AND-OR selection of the granted head,
   combinational in the arbitration cycle; the bank registers it. This is the request crossbar's
   one edge of the read-hit budget (edge 2 after the AR handshake). A write's command carries
-  the lowest free landing slot of its bank in ``req.land``.
+  the lowest free landing slot of its bank in ``req.land``. How the arbitration fits in that
+  cycle: Arbitration timing, below.
 * ``port_req_credit_o[p][b]`` is a flop loaded with the pop of queue (p, b): a one-cycle credit
   pulse the cycle after the entry left.
 * ``axl_req_xbar_wdata``: the write-data path (below).
+
+Arbitration timing
+~~~~~~~~~~~~~~~~~~
+
+The arbitration, from the queue heads and the regulation inputs to the bank's command, is one
+combinational cycle: a head that is eligible in cycle t is granted, selected and registered by
+the bank at edge t+1, as the read-hit budget counts it (one crossbar edge). The regulation
+inputs come from registers elsewhere (the banks' ``bw_stop`` and the regulation unit's
+``bw_state``) and act in the cycle they arrive, as the Bandwidth regulation chapter times them;
+under the unit constraints they are the latest signals of the cycle, so the logic is arranged
+for them:
+
+* Each head's partition is decoded one-hot from the head register; its stop, boost and demote
+  bits are each one AND-OR of that decode with the input (no multiplexer over a partition
+  index), and the stop enters the head's request as one AND term.
+* The arbiter (``axl_wrr_arb``) compares the requests pairwise instead of searching for the
+  highest key: requester j beats requester i when j requests and its key is higher, or equal
+  with j earlier in round-robin order. The order comes from registers only (the last winner,
+  its grants in a row and its weight: with room under its weight the last winner comes first,
+  otherwise the order starts after it). The WRR grant is the request that no other beats, one
+  AND-OR level over the pairwise terms. The key comparison runs from the least significant bit
+  up, so the class bits at the top of the key, which arrive late, are its last two gate levels.
+* The boost rule is the key's strict top bit: the pairwise comparison ranks boosted heads first
+  by itself, so only the aged grant (and the age counters) apply the mask of competing heads.
+  The aged grant is the lowest aged request found with a mask of the lower indices, not with a
+  carry chain.
+* The granted head is selected by its one-hot grant, AND-OR over the heads (as before).
+
+Behaviour is cycle for cycle that of the search form (highest key, then round-robin from the
+last winner, aged heads first). Measured (``make synth SYN_TOP=axl_req_xbar
+SYN_PRESET=gateway SYN_CORES=2``, slow corner, unit constraints with 600 ps on each boundary):
++79.0 ps worst setup slack, no violating endpoint; worst path ``bank_bw_stop_i`` through a
+head's stop term, the pairwise arbitration and the grant's selection to ``bank_req_o`` (input
+to output, 800 ps of logic). From a register (the arbiter's last winner) to ``bank_req_o``
++417.4 ps; register to register +876.1 ps. Before this arrangement the same run gave -749.4 ps
+on 2,626 endpoints (the same input path through a multiplexed partition lookup, the boost
+mask, the highest-key search and the grant), -311.5 ps from a queue head register.
 
 Queue storage
 ~~~~~~~~~~~~~
@@ -186,8 +228,10 @@ Assertions
 No push into a full queue (the port spent a credit it did not have), no pop from an empty queue,
 queue and credit counts within range, no credit return beyond the depth, a bank index below the
 bank count, the grant one-hot and only to a requesting head, a grant to a head that is not
-boosted only while no boosted head competes, and known valids; the arbiter itself asserts that
-without an aged head the winner has the highest key. Queue storage: the port's last-request
+boosted only while no boosted head competes, and known valids; the arbiter itself asserts, with
+its own counters and its own search for the highest key, that an aged request wins first
+(lowest index), that without an aged head the winner has the highest key, the weighted
+round-robin runs, and that with a strict top bit only requests of the top class are granted. Queue storage: the port's last-request
 register equals the previous cycle's push, a head changes only with a pop, a push into an empty
 queue is the next head, nothing behind an empty head, no push into a full RAM part; the landing
 slot availability register equals the free mask's reduction; the line in flight to a bank names
