@@ -730,6 +730,15 @@ no violating endpoint); register to output +417.4 ps (the arbiter's last winner 
 ``bank_req_o``; before -311.5 ps from a queue head register); register to register +876.1 ps
 (before +101.4 ps). The timed netlist has 23,732 cells.
 
+Cycle behaviour. The unit testbenches ``tb_axl_req_xbar`` (Gateway through ``dv/run_tests.py``,
+Controller and Midpoint by hand with ``-GPreset`` and the same Verilator options),
+``tb_axl_req_xbar_wdata``, ``tb_axl_bw_xbar`` (three points), ``tb_axl_wrr_arb``,
+``tb_axl_wrr_arb_age`` and ``tb_axl_formal``, and the top-level ``smoke``, ``rand_mixed`` seed 1,
+``bw_limit`` seeds 1 and 2, ``bw_min`` and ``bw_quota`` on Controller and Midpoint print the same
+logs as the tree before the change (simulator speed lines aside); so do ``perf_latency`` (9
+cycles), ``perf_hit_bw`` (4.000), ``perf_miss_bw`` seed 1 (1.000 and 0.974) and ``bw_limit``
+seeds 1 and 2 on Gateway. ``make formal`` proves the arbiter as before.
+
 Remaining violations and misses (best figure measured for each):
 
 * ``axl_port_fe``: within its budget (seventh attempt, ``make synth SYN_TOP=axl_port_fe
