@@ -49,6 +49,8 @@ manager ports, width      2, 128 bit   1, 64 bit  1, 128 bit
 MSHRs, write-back entries 16, 8        4, 2       8, 4
 prefetch streams, budget  16, 64       2, 8       4, 16
 partitions                8            2          4
+list prefetcher contexts  2            1          1
+spare banks (physical)    1 (5)        0 (1)      1 (3)
 ========================= ============ ========== ===========
 
 Elaboration checks reject: banks other than 1, 2 or 4; ways not a power of two from 2 to 16;
@@ -166,6 +168,27 @@ counters and an overflow flag.
 handshake crossing into the core domain, configuration registers driving every unit, status,
 the error log, interrupts and event counters.
 
+Next-release units:
+
+**List prefetcher** (``axl_list_pf``). List contexts record the demand-miss line addresses of
+a port and partition filter into a list in memory and replay it ahead of the demand accesses,
+through an internal requester of the crossbars (List prefetcher chapter).
+
+**Bandwidth regulation** (``rtl/bw``). Per partition a maximum and a minimum of memory lines a
+regulation window, a hard or soft limit and an MSHR quota per bank; the banks charge refills and
+write-backs, the regulation unit holds, demotes or boosts partitions at S0, in the request
+crossbar and at the manager ports (Bandwidth regulation chapter).
+
+**Way power gating** (``axl_pwr_ctrl``). Each way's data RAMs in every bank form a power
+domain: ON, RET or OFF per way, reached by hardware sequences with the SoC power controller;
+the banks gate accesses to ways that are not on and wake a retained way on a demand hit; each
+bank's pipeline clock is gated while the bank is idle (Way power gating chapter).
+
+**Bank sparing** (``axl_bank_map``). Gateway and Midpoint carry one spare physical bank; fuses
+sampled after reset map logical bank n onto the n-th good physical bank on every per-bank link,
+inside the bank array ``axl_l2c_banks``; with more defective banks than spares the cache runs
+on the largest power of two of good banks (Bank sparing chapter).
+
 Ordering rules
 --------------
 
@@ -222,7 +245,8 @@ Latency and throughput budget (Gateway)
 Implementation status
 ---------------------
 
-Every unit of this architecture is built and connected at the top level. What is measured
+Every unit of this architecture is built and connected at the top level, the next-release
+units above too; the snoop filter for hardware-coherent requesters is not built. What is measured
 short of a specification figure, and what fails its test, is listed in the README's known
 issues and in ``dv/tests/known_fail.txt``; the unit chapters say what each unit does not do
 yet.

@@ -155,8 +155,8 @@ make formal    # SymbiYosys k-induction proofs of the common control cells (dv/f
                # same properties run as concurrent assertions in make test (dv/unit/formal)
 make mutants   # the 30 one-line RTL faults of dv/mutants/mutants.txt, each run on a copy
 .ci/run        # CI: installs what it needs (apt packages too, as root), then lint, elab and
-               # formal beside test; passes with an empty HOME; prints the wall and CPU seconds
-               # of each target (coverage and mutants by hand: Known issues)
+               # formal beside test, then coverage; passes with an empty HOME; prints the wall
+               # and CPU seconds of each target (mutants by hand: Known issues)
 make format    # rewrite the sources in the checked Verible format
 make synth     # not in CI: OpenROAD flow synthesis on ASAP7 and OpenSTA at the slow corner
                # (SYN_TOP=<unit> for one unit; SYN_PRESET, SYN_CORES)
@@ -185,11 +185,12 @@ in the coverage report with its verdict.
 CI (`.ci/run`): `apt-get update` once, then the packages it uses where missing (make, Python 3,
 g++, Perl, ccache, GNU time, the shell tools), a check of the EDA tools on `PATH`, then lint,
 elab and formal beside test (test shares all cores among its builds and runs and builds with
-coverage); the exit status is non-zero if any failed. Each target is limited to what is left of
-`CI_BUDGET` seconds (7,000 by default), and a target stopped there fails. At the end it prints
-the wall, user and system seconds of each target (`build/ci/times.txt`, GNU time). The coverage
-and mutant targets are not in CI: neither is shown to pass on this revision, and with them the
-run is estimated past the 120 minutes allowed on a 2-core machine (Known issues).
+coverage), then coverage (it reuses the runs of test and adds the longer stress seeds); the
+exit status is non-zero if any failed. Each target is limited to what is left of `CI_BUDGET`
+seconds (7,000 by default), and a target stopped there fails. At the end it prints the wall,
+user and system seconds of each target (`build/ci/times.txt`, GNU time). The mutant target is
+not in CI: with it the run is estimated at or past the 120 minutes allowed on a 2-core machine
+(below); it passes when run by hand.
 
 Measured: `.ci/run` on a clean clone of this revision with an empty HOME, on the 8-core
 machine with a Gateway synthesis and a Controller layout running beside it: passed in 1,314 s
