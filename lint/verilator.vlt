@@ -13,3 +13,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/axl_pkg.sv"
 // Concurrent assertions use the asynchronous reset in "disable iff", which Verilator counts as
 // a synchronous use of the reset net; no flop uses a reset as data.
 lint_off -rule SYNCASYNCNET
+
+// The bank map (axl_bank_xmap) carries each bank's links as one packed vector, so Verilator's
+// loop check sees a bank's combinational input-to-output paths (maintenance valid to ready)
+// and the request crossbar's output-to-input paths (landing-slot free to request valid, through
+// the arbiter's grant) as one loop; bit by bit there is none (make elab checks combinational
+// loops per bit).
+lint_off -rule UNOPTFLAT -file "*rtl/common/axl_wrr_arb.sv" -match "*wrr_gnt*"
