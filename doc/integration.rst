@@ -950,12 +950,17 @@ unit                      cells   area um2   util.  nets        DRC       setup 
 ========================  ======  =========  =====  ==========  ========  ======  ======  ========
 ``axl_scrubber``          497     52.6       47.0%  717         0         +884.1  +41.6   24 min,
                                                                                           1.6 GB
+``axl_regs``              20,524  2,547.8    45.4%  20,028      2         +413.7  +22.1   174 min,
+                                                                                          6.2 GB
 ========================  ======  =========  =====  ==========  ========  ======  ======  ========
 
 ``axl_scrubber`` passes (every net routed, no DRC violation, no violating endpoint, no
-electrical violation). ``axl_regs`` was in detailed routing (5.8 GB) after more than two hours
-when this revision was closed; ``axl_maint_engine``, ``axl_prefetcher``, ``axl_req_xbar`` and
-``axl_port_fe`` were not started, and ``make gls`` has not run.
+electrical violation). ``axl_regs`` fails: every net is routed and no endpoint violates at
+either corner (worst setup path from the APB crossing's request data into the regulation
+configuration, worst hold path into the list prefetcher's write data), but the detailed router
+left 2 DRC violations; not fixed on this revision. ``axl_maint_engine`` was being laid out when
+this revision was closed; ``axl_prefetcher``, ``axl_req_xbar`` and ``axl_port_fe`` were not
+started, and ``make gls`` has not run.
 
 Earlier revisions:
 

@@ -2008,6 +2008,13 @@ design, named in the run's log); m14 proved equivalent by ``eqy`` (685 s); m30 s
 target failed on m30, which then got its waiver (reason below; the target accepts at most two). Of the copies, a unit testbench builds and runs in 3 to 80 s wall, a
 Controller top-level copy in 95 to 152 s, a Midpoint one in 148 to 188 s.
 
+A second run of ``make mutants`` (``nice -n 5 make mutants JOBS=2 TIMEOUT=3000``) with the
+waiver of m30 in the table, on the tree that merged the way power gating, bank sparing, the
+soft limit of bandwidth regulation and the front end and crossbar storage (before the top
+level's split into ``axl_l2c_ctrl`` and the crossbar's pairwise arbitration), passed as one
+command: 28 faults killed by the tests of the table, m14 proved equivalent by ``eqy``, m30
+survived as its waiver expects; 2,460 s wall, 1,915 CPU seconds (1,636 user, 279 system).
+
 m30 cannot be killed by a legal test. The fault changes the step from a beat's offset to the next
 beat's: the product aligns the offset down to the transfer size before adding the size, the
 fault adds the size to the unaligned offset, so every later offset of the burst keeps the first

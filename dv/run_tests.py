@@ -25,9 +25,10 @@ counts every branch arm of if, case and ?: as a point) and the covergroups (user
 every run writes <build>/coverage/dat/<run>.dat, however it ends (the testbench's simulation
 loop dv/tb/axl_sim_main.cpp writes it on $finish, on a failed assertion or $fatal, and on the
 SIGTERM that a run past its time-out gets before it is killed); <build>/coverage/runs.txt lists
-the runs of the call with their data files and verdicts (passed, failed, known). --testlist may be given more than once. --reuse takes a run
-from an earlier call instead of running it again when its log ends with the exit status line,
-is newer than its simulator and, with code coverage, its data file exists.
+the runs of the call with their data files and verdicts (passed, failed, known). --testlist may
+be given more than once. --reuse takes a run from an earlier call instead of running it again
+when its log ends with the exit status line, is newer than its simulator and, with code
+coverage, its data file exists.
 """
 import argparse
 import heapq

@@ -147,7 +147,7 @@
 #define AXL_IRQ_MAINT           (1u << 1)
 #define AXL_IRQ_LPF_DONE        (1u << 2)  /* a list context reached its end (irq_maint_o) */
 #define AXL_IRQ_LPF_ERR         (1u << 3)  /* a list read or write failed (irq_err_o) */
-#define AXL_IRQ_PWR_DONE        (1u << 4)  /* every way at its requested power state (irq_maint_o) */
+#define AXL_IRQ_PWR_DONE        (1u << 4)  /* every way at its requested state (irq_maint_o) */
 
 /* ---- AxUSER of a request: {hint[1:0], partition[2:0]} ---- */
 #define AXL_USER(hint, part)    ((((uint32_t)(hint) & 0x3u) << 3) | ((uint32_t)(part) & 0x7u))
@@ -197,7 +197,8 @@
 #define AXL_LPF_CTRL_DEPTH(d)   (((uint32_t)(d) & 0xFu) << 8)   /* 0 to 8 */
 #define AXL_LPF_CTRL_PART(p)    (((uint32_t)(p) & 0x7u) << 12)  /* of list accesses, prefetches */
 #define AXL_LPF_DEPTH_MAX       8u
-#define AXL_LPF_FILTER(ports, parts) (((uint32_t)(ports) & 0xFu) | (((uint32_t)(parts) & 0xFFu) << 8))
+#define AXL_LPF_FILTER(ports, parts) \
+  (((uint32_t)(ports) & 0xFu) | (((uint32_t)(parts) & 0xFFu) << 8))
 
 #define AXL_LPF_STATUS_REC_BUSY  (1u << 0)  /* recording, or writing the last lines */
 #define AXL_LPF_STATUS_PLAY_BUSY (1u << 1)

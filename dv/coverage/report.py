@@ -7,9 +7,9 @@ of dv/run_tests.py (--runs: run, data file, verdict passed, failed or known) and
 line stands for the whole function; the reason starts with its kind, "unreachable:",
 "assertion-only:" or "defensive default:"). A Verilator line point (t=line: statement blocks
 and case items) covers the source lines of its range; a line counts as hit when a point covering
-it was hit in any instance of any run. A branch point (t=branch: each arm of an if, ?: or case decision) is
-one point per source position, hit when any instance of any run hit it. Files under rtl/ count,
-except the behavioral models of the ASAP7 macros (rtl/common/asap7: simulation stand-ins of
+it was hit in any instance of any run. A branch point (t=branch: each arm of an if, ?: or case
+decision) is one point per source position, hit when any instance of any run hit it. Files
+under rtl/ count, except the behavioral models of the ASAP7 macros (rtl/common/asap7: simulation stand-ins of
 the technology macros, not the product's logic). Fails (exit 1) when a unit or the total is
 under the target, when a data line cannot be parsed, when a run's data file is missing, when
 an exclusion matches no source line or more than one or covers no point, or when code excluded

@@ -8,8 +8,9 @@
 //            cycles after the release it samples, at every falling core clock edge, each
 //            control output (valid and ready of every AXI port and RLAST of the requester
 //            ports, APB ready and error, both interrupts; WLAST toward memory is data of the W
-//            skid buffer, defined only with WVALID, and is not checked) and reports the first X or Z bit of each. Prints the outputs it checks
-//            and TEST PASSED, or TEST FAILED with the outputs that were not known.
+//            skid buffer, defined only with WVALID, and is not checked) and reports the first X
+//            or Z bit of each. Prints the outputs it checks and TEST PASSED, or TEST FAILED with
+//            the outputs that were not known.
 // Latency  : none.
 // Handshake: none (no transaction is started).
 // -----------------------------------------------------------------------------------------------

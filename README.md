@@ -223,9 +223,9 @@ seeds: 1, and 3 for the miss bandwidth as well; `.ci/run` on a clean clone):
 | Read-miss latency, unloaded, 100-cycle memory, AR to first R | <= 120 cycles | worst 115, mean 114.0 (8 before the memory AR, 100 memory, 6 mean / 7 worst after it) | `make test` (`perf_miss_latency`) |
 | Hit bandwidth, random line reads, 4 ports | >= 3.4 beats/cycle | 4.000 beats/cycle | `make test` (`perf_hit_bw`) |
 | Write bandwidth, full-line writes to resident lines, 4 ports | >= 3.4 W beats/cycle | 4.000 W beats/cycle | `make test` (`perf_write_bw`) |
-| Miss bandwidth, 100-cycle memory, per manager port | >= 0.9 beats/cycle | 1.000 and 0.979 (seed 1), 1.000 and 0.961 (seed 3) | `make test` (`perf_miss_bw`) |
-| Miss bandwidth, every victim dirty, per manager port | >= 0.9 beats/cycle | 1.000 and 1.000 (W beats 0.992 and 1.000) | `make test` (`perf_dirty_miss_bw`) |
-| Two ports hitting beside two missing: per hitting port; per manager port | >= 0.85; >= 0.9 | 1.000 and 1.000; 0.901 and 0.879 (missed) | `make test` (`perf_mixed_bw`) |
+| Miss bandwidth, 100-cycle memory, per manager port | >= 0.9 beats/cycle | 1.000 and 0.974 (seed 1), 1.000 and 0.966 (seed 3) | `make test` (`perf_miss_bw`) |
+| Miss bandwidth, every victim dirty, per manager port | >= 0.9 beats/cycle | 1.000 and 1.000 (W beats 0.999 and 1.000) | `make test` (`perf_dirty_miss_bw`) |
+| Two ports hitting beside two missing: per hitting port; per manager port | >= 0.85; >= 0.9 | 1.000 and 1.000; 0.900 and 0.881 (missed) | `make test` (`perf_mixed_bw`) |
 | Prefetch: demand reads hitting after each stream's first 4 lines, 8 streams, 4 KiB boundary, hint 0 | >= 90% | 78.5% (missed; 363 of 2016 late, 71 misses; reserve 1) | `make test` (`perf_prefetch` seed 1) |
 | The same with AxUSER hint 3 (streams cross the boundary) | >= 90% | 96.0% (77 late, 3 misses) | `make test` (`perf_prefetch` seed 2, `+PF_HINT=3`) |
 | Demand miss bandwidth with prefetching, reset reserve (1) | >= 0.9 beats/cycle | 0.942 | `make test` (`pf_throttle`) |
@@ -234,25 +234,25 @@ seeds: 1, and 3 for the miss bandwidth as well; `.ci/run` on a clean clone):
 | 64 same-address AtomicLoad-adds, first to last completion | <= 252 cycles (one per 4) | 190 (resident line) | `make test` (`perf_atomic`) |
 | Bandwidth regulation, hard limit (MAX 231 lines per 4,096-cycle window), 100-cycle memory: limited partition's lines per window | within 5% of MAX | mean 232.0, no window outside 5% (7 windows) | `make test` (`bw_limit` seed 1) |
 | The same: unregulated partition beside it; a port hitting resident lines | >= 0.8 of a manager port's share (0.180 lines/cycle); >= 0.85 beats/cycle | 0.242 lines/cycle; 1.000 beats/cycle | `make test` (`bw_limit` seed 1) |
-| Bandwidth regulation, minimum (MIN 703 lines per window) against three ports of unregulated misses | >= 95% of MIN in every window | mean 769.3, no window below (487.0 without MIN) | `make test` (`bw_min`) |
+| Bandwidth regulation, soft limit (the same MAX): the limited partition only loses priority | more than 5% above MAX | Gateway 924.6 lines per window (MAX 231; the other partition 0.232 lines/cycle, the hitting port 1.000 beats/cycle); Controller 197.1 (MAX 118), Midpoint 337.6 (MAX 235) | `make test` (`bw_limit` seed 2, `+BW_SOFT=1`) |
+| Bandwidth regulation, minimum (MIN 703 lines per window) against three ports of unregulated misses | >= 95% of MIN in every window | mean 766.4, no window below (496.0 without MIN) | `make test` (`bw_min`) |
 | MSHR quota per bank and partition: 0 (acts as 1), 4 and 12, 12 and 12, 15, 31 | never above the quota; reached where the quotas fit | never above (assertion and counters), reached in every bank | `make test` (`bw_quota`) |
 | Timing at 500 MHz, ASAP7, slow corner, before placement | no negative slack | unit by unit, see below | `make synth SYN_TOP=<unit>` |
 
-Synthesis (`make synth SYN_TOP=<unit> SYN_CORES=2`, Gateway configuration, unit constraints
-`syn/axl_unit.sdc`, cells after mapping, worst setup slack in ps against the 2,000 ps period;
-Integration chapter, section "Synthesis results"): `axl_port_fe` as merged on this revision
-44,999 cells, +72.5 (budget 40,000 cells: missed; 42,050 cells, +34.6 on its tree before the
-write data change was merged); on each unit's tree before the units were merged:
-`axl_req_xbar` 44,712 cells, +203.5 (budget 40,000 cells: missed);
-`axl_prefetcher` 24,203 cells, +339.5 (budget 25,000; `make synth SYN_TOP=axl_prefetcher
-SYN_CORES=1`, 28,413 cells and +134.0 before the prefetch admission work); `axl_mshr_file` 36,530 cells,
-+95.9; `axl_bank_rspq` 6,648 cells, +690.9; `axl_resp_xbar` 3,437 cells, +408.3; `axl_mem_mgr`
-3,343 cells, +699.1; `axl_regs` 9,077 cells, core clock +627.9, APB clock +6,783.2. The bank
-(`make synth SYN_TOP=axl_bank`, its submodules kept, an upper bound of the flat count; budget
-120,000 cells, Controller's 60,000): Gateway 164,619 cells, -442.3 ps; Controller 101,916 cells,
-+73.0 ps (on the bank's tree before the prefetch admission and the regulation were merged).
-The whole Gateway, hierarchical, on this revision's starting tree: 1,138,052 cells, -350.2 ps
-(11,890 endpoints, the bank's S2 decision path; Known issues).
+Synthesis (`make synth SYN_TOP=<unit> SYN_PRESET=gateway SYN_CORES=2`, Gateway configuration,
+unit constraints `syn/axl_unit.sdc`, cells after mapping, worst setup slack in ps against the
+2,000 ps period; Integration chapter, section "Synthesis results"): `axl_port_fe` 30,936 cells,
++85.4 and `axl_req_xbar` 24,551 cells, +79.0, both within their budget of 40,000 cells, each on
+its tree before the units were merged (the crossbar's figure after its pairwise arbitration);
+`axl_prefetcher` 24,203 cells, +339.5 (budget 25,000; on an earlier tree); `axl_mshr_file`
+36,530 cells, +95.9; `axl_bank_rspq` 6,648 cells, +690.9; `axl_resp_xbar` 3,437 cells, +408.3;
+`axl_mem_mgr` 3,343 cells, +699.1; `axl_regs` 9,077 cells, core clock +627.9, APB clock
++6,783.2 (earlier trees). The bank (`make synth SYN_TOP=axl_bank`, its submodules kept, an upper
+bound of the flat count; budget 120,000 cells, Controller's 60,000): Controller 119,337 cells,
+-505.8 ps on this revision's starting tree; Gateway 164,619 cells, -442.3 ps on the tree before.
+The whole Gateway (`make synth`, hierarchical) on this revision's starting tree: 1,142,366
+cells, -678.0 ps (Known issues). The way power gating and bank sparing logic is not
+synthesized.
 
 Tests that require their stimulus to have happened (`make test`): `race`, `maint_race`,
 `merge`, `hammer`, `stress` and the feature cover goals (`dv/tests/cover_goals.txt`, summed into
@@ -264,16 +264,18 @@ stress configuration runs 50,000 cycles per bank (200,000 on Gateway, 100,000 on
 
 There is no release 1.0 yet. What it still misses (details below, under Known issues):
 - two performance figures: the prefetch figure with hint 0 (78.5% against 90%) and the miss
-  bandwidth beside hitting ports (0.902 and 0.880 against 0.9), both after two attempts;
-- the cell budgets of the bank (Controller 101,916 against 60,000, Gateway 164,619 against
-  120,000), the port front end and the request crossbar; a Gateway bank path of -442.3 ps with
-  its submodules kept; the whole Gateway's -350.2 ps (synthesized and timed on this
-  revision's starting tree, the bank's S2 decision path);
-- the layout of seven of Controller's twelve units (the bank above the layout capacity) and the
-  netlist test;
-- coverage and mutants in CI, neither shown to pass;
-- the next-release features snoop filter, way power gating and bank sparing; the bandwidth
-  regulation with all of its tests passing.
+  bandwidth beside hitting ports (0.900 and 0.881 against 0.9), both after two attempts;
+- the bank's cell budgets and timing: Controller 119,337 cells against 60,000 and -505.8 ps on
+  this revision's starting tree, Gateway 164,619 against 120,000 and -442.3 ps on the tree
+  before; the whole Gateway's -678.0 ps (synthesized on this revision's starting tree);
+- passing layouts of six of Controller's twelve units (the register block's has 2 router DRC
+  violations, four were not started, the bank is above the layout capacity) and the netlist
+  test;
+- the mutant target in CI (it passes by hand; with it the run is estimated past 120 minutes on
+  two cores);
+- the next-release snoop filter;
+- synthesis and timing of the way power gating and bank sparing logic, and the isolation of a
+  port that mixes partitions under a hard bandwidth limit.
 The known failures hold no unanalysed correctness failure.
 
 ## Known issues
@@ -288,128 +290,92 @@ failures):
   MSHRs at once (80 against 64), which puts the ceiling near 87% (Stream prefetcher chapter,
   Measured). Attempts: the admission before the pointer moves with nearest-line-first issue
   (77.1% with one choice a cycle), then a choice per pair of banks (78.5%).
-- `perf_mixed_bw`: the missing ports reach 0.901 and 0.879 beats per cycle per manager port
-  beside two hitting ports, target 0.9 (0.899 and 0.875 before the fill bypass): each missing
-  port delivers about 0.89 beats per cycle, its 32 read trackers over about 143 cycles from AR
-  to the last R beat of a line under this load. Two attempts made.
-- `controller/bw_limit/2` (`+BW_SOFT=1`, the soft limit): the soft-limited partition gets
-  120.6 lines per window against MAX 118 where the test requires it more than 5% above MAX (a
-  soft limit only lowers priority): the demotion is strict priority at S0, in the request
-  crossbar and at the manager port, so beside a partition that always has a miss waiting for one
-  of Controller's four MSHRs the demoted partition gets almost nothing, which acts as a hard
-  limit. A share for demoted requests through the aging of the crossbar and the replay queue is
-  the proposed fix (not made).
+- `perf_mixed_bw`: the missing ports reach 0.900 and 0.881 beats per cycle per manager port beside two
+  hitting ports, target 0.9: each missing port delivers about 0.89 beats per cycle, its 32 read
+  trackers over about 143 cycles from AR to the last R beat of a line under this load
+  (architecture decision: listed with that analysis). Two attempts made.
 - `gateway/perf_hit_bw/12` and `gateway/perf_miss_bw/12`: degraded Gateway (fuses disable
   physical banks 1 and 3, two banks in use, 512 KiB) reaches 3.381 hit beats per cycle and
   0.549 miss beats per cycle on each manager port, against the requirement's 3.4 and 0.9, which
   are stated for four banks: two banks' response links carry the four ports' hits, and a
   manager port has one bank's 16 MSHRs. With one spare in use the figures are those of the full
   configuration (Test plan, Bank sparing).
-- Longer seeds of `make coverage` (`dv/tests/testlist_long.txt`): all 33 (11 per preset) passed
-  on this revision before its last stress change (the aimed range clean of a phase added before
-  the drawn maintenance command instead of replacing it, which keeps the cover goals of the
-  partition clean-and-invalidate reachable); after that change the maintenance seeds 2, 6 and 7
-  ran again on Controller (11, 25 and 12 clean-over-writes races) and Midpoint (80, 105, 104),
-  all passing; Gateway's were not run again.
-  `midpoint/stress_err/6`
-  (exclusive reads, writes and atomics of one line of live traffic answered SLVERR where the
-  reference model expected EXOKAY or OKAY) was a test defect, not a design one: a write checked
-  against the bank the test kept quiet before it waited for room on its port reached that bank
-  and took the uncorrectable injection armed for the test's own line, so a live dirty line was
-  poisoned without the model knowing; the bank then did what the specification asks (bank
-  chapter, ECC handling, events on a poisoned line). The stress test now checks in the cycle it
-  sends; the seed passes. Controller's stress seeds with maintenance reach the test's minimum
-  of 4 clean-over-writes races with an aimed range clean run by the first maintenance event of
-  every phase.
-- `poison_events` (new, every preset): every event on a poisoned line after an uncorrectable
-  word taken by a merge-buffer drain of a live dirty line (the path of `midpoint/stress_err/6`);
-  it passes on the three presets. On the tree before this revision's reference model change it
-  failed on all three only in the model's memory-image check after an invalidate of a line that
-  a clean wrote back poisoned (a poisoned word goes to memory as the array held it); every
-  response matched the model. The model now leaves such bytes unchecked (no read returns them).
 
-Per-partition bandwidth regulation (next release; Bandwidth regulation chapter, registers 0x300
-to 0x3FF) is built and not yet listed as a feature: one of its tests fails (`controller/bw_limit/2`,
-above). In `make test` on this revision its unit testbench (`dv/unit/bw/tb_axl_bw_reg`, an
-independent model of the window, counts and decisions) passes at the three points, and
-`bw_limit` (hard limit on every preset, soft limit on Gateway and Midpoint), `bw_min` and
-`bw_quota` on every preset and `rand_mixed` with `+BW_RAND=1` (seeds 4 and 5) pass (figures in
-"Measured results"). The hitting-port figure of `bw_limit` is the Gateway one (1.000 beats per
-cycle there); on Midpoint, where the specification gives no figure, the hitting port got 0.536
-beats per cycle beside the held and the unregulated missing partition: the unregulated missing
-partition fills the MSHRs and its MSHR waits fill the replay queue, so hits wait for room. The
-bank testbench also runs with a random regulation state (`+bw_rand`, not in `make test`). Known limits
-of the design: an access to the same line as a miss held by its partition's hard limit waits
-behind it whatever its partition (same-line order), and a port that mixes partitions has the
-requests of its other partitions to a bank wait behind a stopped head of the held one. The
-replay queue grows by six entries a bank for the waits of held partitions; the bank's cell
-count and timing with them have not been measured.
+Bandwidth regulation:
+- A port that mixes partitions has the requests of its other partitions to a bank wait behind
+  a stopped head of a partition held by its hard limit, against the rule that a held partition
+  never blocks the others. A fix needs the crossbar's queue to let such requests pass a stopped
+  head (keeping the order within an ID), or the bank to park held heads beyond its hold room;
+  passing held heads through alone can fill the replay queue and block every partition.
+- An access to the same line as a miss held by its partition's limit waits behind it whatever
+  its partition (same-line order; kept).
+- A boosted partition (under its minimum) keeps strict priority over demoted and normal
+  requests, up to its MIN lines a window: a MIN that cannot be reached starves the others for
+  the whole window (Bandwidth regulation chapter, Priority).
+- Hits beside misses on Midpoint (no specification figure there): `bw_limit`'s hitting port
+  gets 0.448 R beats per cycle (0.379 with the soft limit): the unregulated port's misses beyond
+  Midpoint's 16 MSHRs fill the replay queue, each bank takes a new request only when an entry
+  frees, and the crossbar's round-robin grants the hitting port about as often as the missing
+  one (with QOS_WEIGHT 8 for the hitting port it reaches 0.974).
+- The replay queue's six extra entries for held partitions (`AXL_BW_HOLD_ROOM`) are the largest
+  fixed cost of Controller's bank (its replay queue 9.4k to 24.8k cells); they do not scale with
+  the configuration.
 
-Budgets and timing (Integration chapter, section "Synthesis results"): the request crossbar
-(44,712 cells against 40,000) and the port front end (44,999 against 40,000, as merged) are over
-their cell budgets; the prefetcher is within its budget (24,203 cells against 25,000, +339.5 ps,
-`make synth SYN_TOP=axl_prefetcher`). The bank's depths now follow the
-configuration, its line storage is on RAM macros from 1,024 bits on and the RAMs read in the
-cycle before their use have no hold register (bank chapter, section Depths): synthesized with
-its submodules kept (an upper bound of the flat count), Controller's bank went from 141,496 to
-101,916 cells (budget 60,000, missed) and Gateway's from 208,189 to 164,619 (budget
-120,000, missed); the configuration input is registered in the bank, so the path from it into
-the replay queue (-22.8 ps flat, -566.8 ps with the submodules kept) is gone (Controller
-+73.0 ps; Gateway -442.3 ps with the submodules kept, now on the S2 decision path from the tag
-codewords into the replay queue, flat not re-measured). The whole Gateway (`make synth`, hierarchical: `SYNTH_HIERARCHICAL=1` in the environment) was
-synthesized to its end for the first time, on this revision's starting tree (before its
-prefetch admission, bank depth, list prefetcher and regulation work): 1,138,052 cells, area
-629,303 um2 with the RAM macros, in 2 hours (3,221 CPU seconds, Yosys at 2.7 GB, ABC's mapping
-of the 267 kept modules 3,890 s), beside many other simulations, not on an idle machine. A flat
-run before it spent 45 minutes in ABC's mapping of the flattened design (Yosys at 3.5 GB) and
-was stopped. Timed by `make synth` (OpenSTA, slow corner, before placement): worst setup
-slack -350.2 ps on the core clock, 11,890 violating endpoints, all on the bank's S2 decision
-path from the registered tag codewords into the replay queue's entry matrix and the exclusive
-table (the path the bank's own run shows at -442.3 ps on the merged tree); APB clock +6,785.2
-ps (Integration chapter, "Whole Gateway"). Not fixed on this revision.
+Way power gating:
+- Not synthesized: area and timing of the power controller, the bank's access gate and busy
+  report, the per-way counters and the clock gate are not measured (the clock gate cell is
+  instantiated for the first time).
+- With the shipped RAM macros one macro holds eight ways on Gateway and all four on Controller,
+  so a macro's retention or power-down pin is set only when all its ways are in that state; in
+  the ASAP7 mapping's simulation an OFF way's contents are not randomized.
+- A maintenance clean waiting on a gated way retries every cycle; the wake event is shared by
+  all ways, so parked accesses of other ways take one extra pass each; a drain to RET waits for
+  the way's merge buffer entries to drain in idle S3 cycles (not measured under saturating
+  partial writes).
+- Not tested: protection of the ways a running split moves; idle timers while a split runs; a
+  software WAY_PWR write in the cycle of a hardware change; an aimed clean of a RET way; reset
+  under traffic with ways in RET or OFF; the cycle-for-cycle equality of gating on and off
+  (checked through latencies and a burst's duration).
 
-Coverage and mutant targets (not in CI: `.ci/run` runs lint, elab, test and formal):
-- `make coverage`: not shown to pass. The whole merge of this revision was started once
-  (`nice -n 10 make test coverage JOBS=3 VJOBS=2`) and had not ended when these figures were
-  written: the three top-level simulators, built with coverage, took 108 minutes to compile on
-  the machine at a load of 25 to 37, and after 113 minutes 89 of the 225 runs of `make test`
-  had ended; the longer seeds and the merge had not started, so there is no per-unit table of
-  this revision; no hole was closed and no exclusion added. Best figures: the common cells 120
-  of 120 lines and 128 of 128 branches with their unit testbenches (revision before); the new
-  `tb_axl_formal` alone covers 112 of 114 lines and 107 of 108 branches of the cells it
-  instantiates. The exclusions are still the 15 elaboration-only constant functions.
-- `make mutants`: not shown to pass as one command. Run by parts: 28 of the 30 faults killed
-  (m01 to m09, m22 and m23 on the revision before and not run again; m10 to m13, m15 to m21 and
-  m24 to m29 on this one; the 23 in units with a unit testbench run against it, the others
-  against Controller or Midpoint top-level tests), m14 proved equivalent
-  by eqy through the target's own script (`run_mutants.py --ids m14`: 4,506 partitions, all
-  proved, 499 CPU s), no waiver. m30 (`axl_port_rob`, the step of a beat offset after an
-  unaligned first beat) survives the port front end unit testbench; its run against smoke
-  (Controller top level, the test it is listed with) had not ended: not known to be killed.
-- CI time: with coverage and mutants, about 15,600 CPU seconds estimated for the six targets
-  (section "Build and test"): about 137 minutes on a 2-core machine, over the 120 that CI
-  allows, and about 33 minutes on 8 cores, over the half-hour aim; not measured as a whole.
-  The mutant m29 names `rtl/pf/axl_pf_queue.sv`, which the prefetch admission work replaced by
-  the one-entry request slot `axl_pf_slot`: it needs a replacement line drawn under the same
-  rules before `make mutants` can pass.
-- `make formal`: its per-task limit of 600 s (in `dv/formal/axl_common.sby`) was reached by three
-  proofs on a machine at a load of 30 to 45; the proofs take seconds otherwise.
+Bank sparing:
+- Not synthesized: the per-bank selects (request and response bundles of about 1,100 bits) add
+  cells, and Gateway's stored tag codeword grows from 39 to 41 bits, so it no longer matches the
+  2048x39 macro width (the tag RAM's mapping changes).
+- In degraded operation a line can go to the other manager port than at full capacity, so both
+  manager ports must reach the same memory (Integration chapter, Fuse interface); the request
+  crossbar's write-data owner rotation still cycles through banks not in use (throughput only).
+- Tests that loop over the configured banks (`atomic_poison`, `valid_any`, `valid_tag_ue`,
+  `excl_poison`, `poison_events`, the regulation tests' ID-to-bank mapping) run with one spare
+  in use but do not follow degraded operation; they are not run degraded.
 
-Layout (`make pnr`, Integration chapter, section "Layout results"): on this revision's starting
-tree the flow's synthesis of the whole Controller gives 234,459 cells, above the 40,000-cell
-limit, so Controller is laid out unit by unit. Five of its twelve units were laid out to the
-end, each passing (every net routed, no router DRC violation, no negative slack at either
-corner, no electrical violation): `axl_resp_xbar` (1,540 cells, 70.4%, setup +338.7 ps, hold
-+51.3 ps), `axl_mem_mgr` (2,642 cells, setup +651.1 ps, hold +50.3 ps), `axl_err_log` (1,690
-cells, 47.6%, setup +715.9 ps, hold +41.1 ps), `axl_part_ctrl_track` (6,488 cells, 42.5%, setup
-+332.2 ps, hold +45.0 ps) and `axl_part_ctrl` (507 cells, setup +953.1 ps, hold +37.1 ps);
-`axl_scrubber` was being laid out when this revision was closed and the other five were not
-started. The layouts took 3 to 60
-minutes each on the shared machine. The bank (101,916 cells with its submodules kept) is above
-the 60,000 cells a layout on this machine holds and has not been laid out. `make pnr` has not
-run as one command to its end, and `make gls` (the X check from reset and smoke on the
-netlist) was started on the whole-Controller netlist and stopped at its Icarus build to keep
-the machine's memory for the simulations; it has not passed.
+Budgets and timing (Integration chapter, section "Synthesis results"):
+- The port front end (30,936 cells, +85.4 ps) and the request crossbar (24,551 cells, +79.0 ps
+  after its arbitration was made pairwise) are within their budgets of 40,000 cells; the
+  prefetcher too (24,203 cells, +339.5 ps, on an earlier tree).
+- The bank on this revision's starting tree (`make synth SYN_TOP=axl_bank`, submodules kept):
+  Controller 119,337 cells and -505.8 ps, most of the growth over the revision before in the
+  replay queue's hold entries; Gateway not synthesized on this tree (164,619 cells, -442.3 ps on
+  the tree before). Neither budget is met and the S2 decision path is not fixed on this revision.
+- The whole Gateway (`make synth`, hierarchical, `SYNTH_HIERARCHICAL=1`) on this revision's
+  starting tree: 1,142,366 cells, -678.0 ps, 19,281 violating endpoints (from the bank's S2
+  operation register into the scrubber's pass counter and the response queue, and from the list
+  prefetcher's register fields into its packer); not fixed. The crossbar, front end, power
+  gating and sparing changes of this revision are not in that netlist.
+
+Layout (`make pnr`, Integration chapter, section "Layout results"): Controller is laid out unit
+by unit (its whole synthesis is 232,315 cells). Six of its twelve units pass (every net routed,
+no router DRC violation, no negative slack at either corner, no electrical violation):
+`axl_resp_xbar`, `axl_mem_mgr`, `axl_err_log`, `axl_part_ctrl_track` and `axl_part_ctrl` on
+the tree of the revision before, `axl_scrubber` (497 cells, +884.1 ps setup, +41.6 ps hold) on
+this revision's starting tree. `axl_regs` (20,524 cells) fails: every net routed and no
+negative slack (setup +413.7 ps, hold +22.1 ps), but 2 router DRC violations are left.
+`axl_maint_engine` was being laid out when this revision was closed; `axl_prefetcher`,
+`axl_req_xbar`, `axl_port_fe` were not started; the bank (above 60,000 cells) has not been laid
+out. `make pnr`
+has not run as one command to its end, and `make gls` has not run.
+
+Coverage and mutants:
+@COVMUT@
 
 Weaknesses found by tests or by reasoning:
 - A secondary write merges into the MSHR line buffer at once even while read targets of the
@@ -427,35 +393,17 @@ Weaknesses found by tests or by reasoning:
   runner counts the run as failed (no TEST PASSED line, non-zero exit).
 - The testbench's X checks (protocol checkers, `rand_init`) cannot fire in Verilator's
   two-state simulation; the four-state check is the netlist test of `make gls`.
-- `axl_l2c.sv` has 690 lines that are neither blank nor comment and `axl_pkg.sv` 614, over the
-  coding standard's about 600: the list prefetcher's and the regulation unit's wiring went into
-  the top level (the prefetchers' wrapper `axl_l2c_pf` and the manager wrapper take most of it,
-  but the stream prefetcher instance stays in the top level, where the testbench's probes name
-  it). Both are to be split (`axl_bank.sv` 588, `axl_regs_core.sv` 456).
-- The unit `axl_clk_gate` is instantiated nowhere.
+- Over the coding standard's about 600 lines of logic: `axl_l2c.sv` (706 lines; the control units
+  moved into `axl_l2c_ctrl`, the banks into `axl_l2c_banks`, but the power and sparing wiring
+  came in), `axl_pkg.sv` (675) and `axl_bank.sv` (643, the power ports); all three are to
+  be split further.
 - List prefetcher on Controller (no specification figure there): `lpf_replay` 31.2% of the
   replayed reads hit by PART_HIT_COUNT (52.3% by latency, 244 late) and `lpf_perturb` 56.5%
-  (75.9%), against 74.6% and 69.2% before the prefetch admission was merged: with four MSHRs and a
-  reserve of one, a list prefetch now waits in the bank for an MSHR instead of being dropped, and
-  more demand reads meet it in flight. Gateway and Midpoint reach 100% and 93.0% / 94.0%.
+  (75.9%): with four MSHRs and a reserve of one, a list prefetch waits in the bank for an MSHR
+  instead of being dropped, and more demand reads meet it in flight. Gateway and Midpoint reach
+  100% and 93.0% / 94.0% (measured on the revision before).
 - List prefetcher, not tested: a list write answered with an error (LPF_STATUS.WR_ERR): list
   writes complete in the cache (full-line write allocation), so no DRAM model error reaches
-  them. The random mixed test's list contexts (`+LPF_CTX`, seed 6) swap context 0's lists
-  after a fixed number of cycles; on Gateway and Midpoint the traffic had ended by then, so the
-  restarted context recorded nothing and the swap under traffic is exercised on Controller
-  only. `lpf_replay` and `lpf_perturb` print their window counters beside the sequence model of
-  the window but check them exactly only where every list line loads before its events
-  (`lpf_counters`, `lpf_rd_err`), which the chapter's timing does not promise under load.
-- A soft-limited partition over its maximum (demoted) keeps its full share when the
-  partitions compete for MSHRs: `bw_limit` with `+BW_SOFT=1` measured 276 against 275 lines per
-  window for the unregulated partition on Controller, 536 against 543 on Midpoint, 925 against
-  950 on Gateway (measured before the request crossbar's class priority; not rerun since). Demotion
-  acts at S0 and the manager arbiters; MSHRs stay first come, so it gives the others no
-  measurable preference when MSHRs, not the manager port, are the bottleneck.
-- Hits beside misses on Midpoint (no specification figure there): `bw_limit`'s hitting port got
-  0.536 R beats per cycle beside one unregulated and one held missing port, 0.275 beside two
-  missing ports (soft limit).
+  them. The random mixed test's list context swap under traffic is exercised on Controller only.
 
-Not built: the next-release features snoop filter, way power gating with retention and bank
-sparing. Built: the list prefetcher (a feature above) and the per-partition bandwidth
-regulation (not yet a feature: one of its tests fails, above).
+Not built: the next-release snoop filter for hardware-coherent requesters (ACE snoop channels).
