@@ -1540,45 +1540,28 @@ before it (as in ``.ci/run``) it reuses those runs and only runs the longer seed
 or an unmet cover goal fails the target after the merge and the table, so that the figures of
 the other runs are still written.
 
-Runs of this revision: ``nice -n 10 make test JOBS=2 VJOBS=2 TIMEOUT=3000`` (built with code
-coverage, the default), then ``nice -n 10 make coverage JOBS=2 VJOBS=2 TIMEOUT=3000``, on the
-shared eight-core machine at a load of 16 to 27. ``make test`` passed: 58 simulators built, 277
-runs passed, 3 known failures, 0 failed, 188 of 188 cover goals met. ``make coverage`` passed as
-one command: it took the 278 runs of ``make test`` from their logs and data files, ran the 36
-longer seeds of ``dv/tests/testlist_long.txt`` (all passed), met the 188 cover goals over both
-lists, merged the 311 data files (256 top-level runs, 55 unit testbench runs) with ``verilator_coverage`` and tabulated
-them with the 15 exclusions, every exclusion covering a point and none executed:
+Runs of this revision: ``.ci/run`` on a clean clone (``make test`` built with code coverage, then ``make coverage``): 351 runs of ``make test`` passed and 4 known failures; ``make coverage`` took them from their logs and data files, ran the longer seeds of ``dv/tests/testlist_long.txt``, met 211 of 211 cover goals and merged 386 runs with ``verilator_coverage``, tabulated with the 15 exclusions:
 
 ======== ============= ====== ============= ========
 unit     lines         line % branches      branch %
 ======== ============= ====== ============= ========
-bank     1,125 / 1,143 98.4   481 / 484     99.4
-bw       33 / 33       100.0  16 / 16       100.0
-common   132 / 132     100.0  140 / 140     100.0
-ecc      55 / 55       100.0  33 / 34       97.1
-maint    164 / 168     97.6   113 / 118     95.8
+bank     1,159 / 1,176 98.6   500 / 502     99.6
+bw       26 / 26       100.0  18 / 18       100.0
+common   177 / 177     100.0  150 / 150     100.0
+ecc      57 / 57       100.0  33 / 34       97.1
+maint    167 / 171     97.7   128 / 132     97.0
 mem      54 / 54       100.0  32 / 32       100.0
 pf       349 / 349     100.0  226 / 230     98.3
-port     248 / 248     100.0  276 / 276     100.0
-regs     438 / 443     98.9   115 / 120     95.8
-top      27 / 27       100.0  0 / 0         100.0
-xbar     93 / 93       100.0  34 / 34       100.0
-total    2,718 / 2,745 99.0   1,466 / 1,484 98.8
+port     303 / 303     100.0  282 / 282     100.0
+pwr      92 / 94       97.9   40 / 40       100.0
+regs     545 / 550     99.1   143 / 148     96.6
+spare    55 / 58       94.8   18 / 18       100.0
+top      142 / 142     100.0  13 / 14       92.9
+xbar     151 / 153     98.7   50 / 50       100.0
+total    3,277 / 3,310 99.0   1,633 / 1,650 99.0
 ======== ============= ====== ============= ========
 
-Every unit and the total are above the 90% of lines and of branches, so no hole had to be closed
-and no exclusion was added. The runs of ``make test`` alone give the same table but for two
-branches (a branch of the bank's S2 and the partition controller's shrink), which the longer
-seeds hit. The points not hit (27 lines, 18 branches, listed in ``build/coverage/report.txt``)
-are in the bank (the tag check's lock hazard and its atomic without a cache way, a default arm of
-the atomic ALU, the body of the replay queue's wake-up function, three branches of hazard,
-maintenance check and eviction buffer), the maintenance engine and partition control (five
-branches of the walk and the state machines; four lines: a default state, a walk step and the
-shrink's settle step), the register block (five branches and five lines of the prefetch, list
-prefetcher, counter and core groups), the prefetchers (four branches) and the error log (one
-branch); they were not analysed further on this revision, since every unit is above the target.
-The new test ``cov_rd_unaligned`` was added after these runs: it passed on the three presets
-(built without coverage) and is not in this merge.
+Every unit and the total are above the 90% of lines and of branches, the way power (``pwr``) and bank sparing (``spare``) units included; no hole was closed and no exclusion added. The points not hit are listed in ``build/coverage/report.txt`` and were not analysed on this revision.
 Times: README, section "Build and test".
 
 Verilator builds covergroups with ``--coverage-user``; ``get_coverage()`` returns 0 there, so

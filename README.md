@@ -193,21 +193,14 @@ not in CI: with it the run is estimated at or past the 120 minutes allowed on a 
 (below); it passes when run by hand.
 
 Measured: `.ci/run` on a clean clone of this revision with an empty HOME, on the 8-core
-machine with a Gateway synthesis and a Controller layout running beside it: passed in 1,314 s
-(wall of the whole run; `make test` 1,314 s, `make lint` 72 s, `make elab` 106 s, `make formal`
-2 s, the last three beside test); `make test` built 58 simulators (3,986 s of C++ compilation)
-and ran 277 runs that passed (three of them listed as known failures that now pass) and 3 known
-failures, with 188 of 188 cover goals met; 6,815 CPU seconds in all (user and system), so
-about 57 minutes on a 2-core machine (not measured there).
-
-CPU seconds measured by target on the shared machine, one target at a time, for the estimate of
-all six (measured target by target on the tree of the coverage and mutant work): lint 59, elab
-121, formal 7; `make test` about 8,500 (estimate from its builds and the runs that ended);
-`make coverage` after it about 1,400 (estimate: the 33 longer stress runs and the merge);
-`make mutants` about 5,500 (23 unit testbench copies about 1,200, six top-level copies about
-3,800, the eqy proof of m14 499). In all about 15,600 CPU seconds: about 137 minutes on two
-cores with the serial parts, over the 120 allowed, and about 33 minutes on 8 cores, over the
-half-hour aim. Neither the six-target run nor a 2-core run was measured as a whole.
+machine with a Controller layout running beside it: passed in 1,832 s (wall of the whole run; `make
+test` 1,514 s, then `make coverage` 317 s; `make lint` 121 s, `make elab` 197 s and `make formal` 3
+s beside test); `make test` built 63 simulators (4,792 s of C++ compilation) and ran 351 runs that
+passed and 4 known failures, 0 failed; `make coverage` merged 386 runs with 211 of 211 cover goals
+met; 14,061 CPU seconds in all (user and system), so about 117 minutes on a 2-core machine (not
+measured there). `make mutants` by hand: 1,915 CPU seconds (Known issues); with it the six targets
+take about 15,976 CPU seconds, about 133 minutes on two cores plus the serial parts, so it stays out
+of CI.
 
 Documentation: `doc/index.rst` (architecture, interfaces, registers, integration, units, test
 plan).
@@ -290,7 +283,8 @@ failures):
   MSHRs at once (80 against 64), which puts the ceiling near 87% (Stream prefetcher chapter,
   Measured). Attempts: the admission before the pointer moves with nearest-line-first issue
   (77.1% with one choice a cycle), then a choice per pair of banks (78.5%).
-- `perf_mixed_bw`: the missing ports reach 0.900 and 0.881 beats per cycle per manager port beside two
+- `perf_mixed_bw`: the missing ports reach 0.900 and 0.881 beats per cycle per manager port beside
+  two
   hitting ports, target 0.9: each missing port delivers about 0.89 beats per cycle, its 32 read
   trackers over about 143 cycles from AR to the last R beat of a line under this load
   (architecture decision: listed with that analysis). Two attempts made.
@@ -375,7 +369,20 @@ out. `make pnr`
 has not run as one command to its end, and `make gls` has not run.
 
 Coverage and mutants:
-@COVMUT@
+- `make coverage` (in CI, after `make test`): passes. It merges the coverage of every run of
+  `make test` and of the longer stress seeds (`dv/tests/testlist_long.txt`): 3,277 of 3,310 lines
+  (99.0%) and 1,633 of 1,650 branches (99.0%) over 386 runs, every unit at or above 94.8% of lines
+  and 92.9% of branches against the 90% target, 211 of 211 cover goals met. The
+  exclusions are the 15 elaboration-only constant functions (`dv/coverage/exclusions.txt`); the
+  lines and branches not hit are listed in `build/coverage/report.txt` and were not analysed on
+  this revision (table per unit in the test plan, section Code coverage).
+- `make mutants` (by hand, not in CI): passed as one command on the merged tree before this
+  revision's last two RTL changes (the top level's split into `axl_l2c_ctrl` and the crossbar's
+  pairwise arbitration): 28 of the 30 faults killed by their listed tests, m14 proved equivalent
+  by eqy, m30 waived (equivalent for every legal transfer size; reason in the table); 2,460 s
+  wall and 1,915 CPU seconds on two slots. m29 was redrawn by the table's rules (its file left
+  the design). With it CI would take about 15,976 CPU seconds, about 133 minutes on two
+  cores plus the serial parts, at or past the 120 allowed, so it is not in `.ci/run`.
 
 Weaknesses found by tests or by reasoning:
 - A secondary write merges into the MSHR line buffer at once even while read targets of the
