@@ -170,9 +170,10 @@ coverage:
 # ------------------------------------------------------------------------------------------------
 # synth (not part of CI): the stock OpenROAD flow's synthesis step (Yosys, slang front end,
 # ASAP7, RAM wrappers on the platform macros) on SYN_PRESET, then the flow's buffer removal and
-# electrical repair and OpenSTA (in OpenROAD) at the slow corner with syn/axl_l2c.sdc. Prints
-# the worst slack per path group, the worst paths, the cell and macro counts; fails when the
-# flow fails or a report is missing or cannot be parsed.
+# electrical repair and OpenSTA (in OpenROAD) with syn/axl_l2c.sdc: setup at the slow corner,
+# hold at the slow and the fast corner (before the layout flow's hold repair). Prints the worst
+# setup slack per path group, the worst paths, the worst hold slack per corner, the cell and
+# macro counts; fails when the flow fails or a report is missing or cannot be parsed.
 # ------------------------------------------------------------------------------------------------
 # SYN_TOP names a unit instead (unit by unit: the unit with the configuration of SYN_PRESET,
 # Gateway by default, and syn/axl_unit.sdc).
@@ -204,17 +205,19 @@ synth-timing:
 	@command -v openroad > /dev/null && [ -f $(FLOW_HOME)/Makefile ] || \
 	  { echo "synth: FAILED, openroad or the flow in $(FLOW_HOME) not found"; exit 1; }
 	@vars=$$($(SYN_FLOW) print-RESULTS_DIR print-REPORTS_DIR print-WC_LIB_FILES \
-	         print-DONT_USE_CELLS); \
+	         print-BC_LIB_FILES print-DONT_USE_CELLS); \
 	res=$$(echo "$$vars" | sed -n 's/^RESULTS_DIR: //p'); \
 	rep=$$(echo "$$vars" | sed -n 's/^REPORTS_DIR: //p'); \
 	libs=$$(echo "$$vars" | sed -n 's/^WC_LIB_FILES: //p'); \
+	libs_bc=$$(echo "$$vars" | sed -n 's/^BC_LIB_FILES: //p'); \
 	dont=$$(echo "$$vars" | sed -n 's/^DONT_USE_CELLS: //p'); \
-	[ -n "$$res" ] && [ -n "$$rep" ] && [ -n "$$libs" ] && [ -n "$$dont" ] || \
+	[ -n "$$res" ] && [ -n "$$rep" ] && [ -n "$$libs" ] && [ -n "$$libs_bc" ] && \
+	  [ -n "$$dont" ] || \
 	  { echo "synth: FAILED, flow settings not readable"; exit 1; }; \
 	[ -f $$res/1_synth.odb ] || { echo "synth: FAILED, no netlist $$res/1_synth.odb"; exit 1; }; \
 	rm -f $(SYN_WORK)/sta_summary.txt $(SYN_WORK)/sta_paths.txt; \
-	AXL_LIBS="$$libs" AXL_ODB=$$res/1_synth.odb AXL_DONT_USE="$$dont" AXL_SDC=$(SYN_SDC) \
-	AXL_REPORT=$(SYN_WORK)/sta_summary.txt AXL_PATHS=$(SYN_WORK)/sta_paths.txt \
+	AXL_LIBS="$$libs" AXL_LIBS_BC="$$libs_bc" AXL_ODB=$$res/1_synth.odb AXL_DONT_USE="$$dont" \
+	AXL_SDC=$(SYN_SDC) AXL_REPORT=$(SYN_WORK)/sta_summary.txt AXL_PATHS=$(SYN_WORK)/sta_paths.txt \
 	  openroad -no_init -exit syn/sta.tcl > $(SYN_WORK)/sta.log 2>&1 || \
 	  { tail -30 $(SYN_WORK)/sta.log; echo "synth: FAILED, timing log $(SYN_WORK)/sta.log"; \
 	    exit 1; }; \

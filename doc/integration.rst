@@ -197,15 +197,31 @@ Constraints
 ``syn/axl_l2c.sdc`` holds the timing constraints:
 
 * ``clk_i`` at 2.0 ns (500 MHz) and ``pclk_i`` at 10 ns (100 MHz).
-* Input and output delays on every port, 30% of the period of the port's domain (600 ps on the
-  AXI ports, the core reset, ``test_en_i`` and the interrupts; 3 ns on the APB port and
-  ``presetn_i``). The budget gives the block on the other side of the port (interconnect, DRAM
-  controller, APB bridge) 30% of the cycle for its clock-to-output and wire before an input, or
-  its wire, logic and setup after an output, and leaves the cache 70% (1.4 ns at 500 MHz) for
-  its logic between the port and its first or last register. An integrator whose interconnect
-  has a different split changes the two figures at the top of the file. The file counts the
-  ports it has given a delay and stops the timing run if any port other than the two clocks
-  has none (a port added to the top level without a constraint).
+* Maximum input and output delays (setup) on every port, 30% of the period of the port's
+  domain (600 ps on the AXI ports, the core reset, ``test_en_i``, the interrupts, the way power
+  handshakes and the fuse inputs; 3 ns on the APB port and ``presetn_i``). The budget gives the
+  block on the other side of the port (interconnect, DRAM controller, APB bridge) 30% of the
+  cycle for its clock-to-output and wire before an input, or its wire, logic and setup after an
+  output, and leaves the cache 70% (1.4 ns at 500 MHz) for its logic between the port and its
+  first or last register. An integrator whose interconnect has a different split changes the
+  two figures at the top of the file. The file counts the ports it has given a delay and stops
+  the timing run if any port other than the two clocks has none (a port added to the top level
+  without a constraint).
+* Minimum input and output delays (hold) of 0 on the same ports (``-min``; without them the
+  timer takes the maximum delay for the hold check too, so an input could not change earlier
+  than 600 ps after its clock edge and no path from or to a port could fail hold). An input's
+  change may arrive at the clock edge: 0 is the earliest a neighbour launching from a flop can
+  deliver it, whatever its clock-to-output, so the cache meets the hold of its first registers
+  with no figure of the neighbour assumed. An output asks the same of the other side: it must
+  not change before the clock edge, and the receiving block meets the hold of its own first
+  register, by the same rule. Between two blocks that follow the rule every boundary path is
+  hold-checked once, on the receiving side, in full.
+* A driving cell on every input but the two clocks, the library's x2 buffer
+  (``BUFx2_ASAP7_75t_R``, the input driver the platform's synthesis settings assume), so that
+  an input's slew and the delay of its first gate are those of a real driver; a load of 4 fF
+  on every output (four inputs of that buffer, 0.51 fF each, and about 12 um of signal wire at
+  the platform's 0.17 fF/um). An integrator with a longer or heavier boundary changes the
+  figures at the top of the file.
 * ``test_en_i`` held low by case analysis (functional mode).
 * The two clocks in asynchronous clock groups, declared with ``-allow_paths`` so that the
   exceptions below stay in force (without it the clock groups would override them), and:
@@ -232,17 +248,23 @@ Synthesis and timing (make synth)
 ``syn/config.mk``) on the Gateway preset (``SYN_PRESET`` selects another) with ``SYNTHESIS``
 and ``AXL_ASAP7`` defined, so that the RAM wrappers above 4,096 bits map onto the ASAP7 fakeram
 and fakeregfile macros, which the flow takes from the platform's LEF and Liberty files. It
-then times the netlist at the slow corner with ``syn/axl_l2c.sdc`` (``syn/sta.tcl``, run by
-OpenROAD, whose timer is OpenSTA) and prints, through ``syn/synth_report.py``, the worst setup
-slack of each path group, the number of violating endpoints, the 20 worst paths with their
-start and end points, the paths between the clock domains and the cell and macro counts. It
-fails when the flow or the timing run fails or a report section is missing or cannot be
-parsed; timing violations are printed, not turned into a failure. The work folder is
+then times the netlist with ``syn/axl_l2c.sdc`` (``syn/sta.tcl``, run by OpenROAD, whose timer
+is OpenSTA), setup at the slow corner and hold at the slow and the fast corner, and prints,
+through ``syn/synth_report.py``, the worst setup slack of each path group, the number of
+violating endpoints, the 20 worst paths with their start and end points, the paths between the
+clock domains, the worst hold slack, hold-violating endpoints and worst hold path of each
+corner, and the cell and macro counts. The hold figures are before any hold repair (the layout
+flow inserts hold buffers after its clock tree), with ideal clocks: they show the paths from a
+port straight into a register that layout must delay. It fails when the flow or the timing run
+fails or a report section is missing or cannot be parsed; timing violations are printed, not
+turned into a failure. The work folder is
 ``build/synth/<preset>`` (``sta_paths.txt`` there has the full worst paths). ``make synth
 SYN_TOP=<unit>`` synthesizes one unit on its own instead (for example ``axl_req_xbar``), with
 the configuration of ``SYN_PRESET`` (Gateway by default; the unit's ``Cfg`` parameter is set to
 the package constant of the preset, its index parameters stay 0) and ``syn/axl_unit.sdc``,
-which gives the unit's ports the same 30% boundary budget on the core clock. ``make
+which gives the unit's ports the same 30% boundary budget on the core clock, the same minimum
+delays of 0, driving cell and load (a path between two units is hold-checked in full at the
+receiving unit's input). ``make
 synth-timing`` (with the same variables) repeats only the timing run on the last netlist.
 
 Before timing, the netlist gets the two steps the flow itself applies before placement: the
@@ -945,10 +967,11 @@ scripts and ``syn/config.mk``; it is not part of CI. Steps:
    synchronizers, wiring) is then not laid out.
 3. ``syn/pnr_report.py`` reads the flow's reports of each layout (the metrics of the final
    report and of the detailed router, the router's log and violation list, and the final
-   timing report) and prints the figures below; it fails on a router DRC violation, an unrouted
-   net, negative setup or hold slack, or a report, section or figure that is missing or does
-   not parse. Any failing flow step fails ``make pnr``. ``make pnr-report`` prints the figures
-   of the last run again.
+   timing report, and the per-corner timing report) and prints the figures below; it fails on
+   a router DRC violation, an unrouted net, negative setup or hold slack or a violating
+   endpoint at the slow (WC) or the fast (BC) corner, or a report, section or figure that is
+   missing or does not parse. Any failing flow step fails ``make pnr``. ``make pnr-report``
+   prints the figures of the last run again.
 4. ``make gls`` (below) on the synthesized top level.
 
 Flow settings (``syn/config.mk``): slang front end, ``-noabc`` for Yosys's own synthesis
@@ -957,11 +980,18 @@ and both corners (``CORNERS = WC BC``, NLDM Liberty, the RAM macros' Liberty in 
 timing, so the repair steps after placement, clock tree and global routing see setup at the
 slow corner and hold at the fast one; 40% core utilization, placement density 0.60, RAM macros
 placed by the flow's macro placer with a halo of 2 um on each side (``MACRO_PLACE_HALO``).
-Constraints: the core clock at 2.0 ns, the APB clock at 10 ns, and input and output delays on
-every port (``Constraints`` above; the unit constraints give a unit's ports the same 30%
-budget). The report's setup and hold figures are the worst over both corners; the flow's
-timing report gives the corner of each worst path, so a pass covers setup at the slow corner
-and hold at the fast one.
+Constraints: the core clock at 2.0 ns, the APB clock at 10 ns, and maximum and minimum input
+and output delays, a driving cell and a load on every port (``Constraints`` above; the unit
+constraints give a unit's ports the same budget, minimum delays of 0, driving cell and load, so
+that every path between two units laid out one by one is hold-checked at the receiving unit's
+input). The flow repairs hold with its defaults (``syn/config.mk`` sets no repair option:
+``repair_timing`` after the clock tree and after global routing, setup and hold, hold margin
+0); a hold failure at a port is fixed by that repair or in the RTL, never by the
+constraints. After the flow's final report, ``syn/pnr_corners.tcl`` (the flow's
+``POST_FINAL_REPORT_TCL``) writes the worst setup and hold slack, the violating endpoints and
+the worst path of each corner (``6_corners.rpt``); ``syn/pnr_report.py`` prints them and fails
+on a negative slack or a violating endpoint of either check at either corner, besides the
+flow's own figures (the worst over both corners).
 
 Variables: ``PNR_PRESET``, ``PNR_CORES`` (flow threads), ``PNR_UNITS``, ``PNR_MAX_CELLS``,
 ``PNR_SPLIT`` (units laid out as their parts when above ``PNR_LAYOUT_MAX``, 60,000 cells, the

@@ -16,11 +16,31 @@ create_clock -name pclk -period $apb_period  [get_ports pclk_i]
 set core_io [expr {0.3 * $clk_period}]
 set apb_io  [expr {0.3 * $apb_period}]
 
+# Hold at the ports: the delays above are maximum delays (setup) only. The minimum input delay
+# is 0: the block on the other side may launch from a flop with any clock-to-output and a short
+# wire, and 0 is the earliest such a path can arrive, so the hold check of every path from an
+# input to the cache's first register assumes nothing of the other side (a figure of the
+# neighbour's clock-to-output would hold only for that neighbour). The minimum output delay is 0
+# as well: the other side meets the hold of its own first register with a change that may arrive
+# at its input at the clock edge, by the same rule as the cache's inputs. Between two blocks
+# that follow this rule every path is hold-checked once, on the receiving side, in full.
+set io_min 0
+# The ports are driven and loaded as between two units of the block: every input (not the two
+# clocks) by the library's x2 buffer (BUFx2, the input driver the platform's synthesis settings
+# assume), every output by 4 fF (four inputs of that buffer, 0.51 fF each, and about 12 um of
+# signal wire at the platform's 0.17 fF/um). An integrator with a different interconnect
+# changes these.
+set io_drive_cell BUFx2_ASAP7_75t_R
+set io_drive_pin  Y
+set io_load       4.0
+
 # APB port (and its reset) in the pclk domain
 set apb_in  [get_ports {presetn_i psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i*}]
 set apb_out [get_ports {prdata_o* pready_o pslverr_o}]
-set_input_delay  $apb_io -clock pclk $apb_in
-set_output_delay $apb_io -clock pclk $apb_out
+set_input_delay  -max $apb_io -clock pclk $apb_in
+set_input_delay  -min $io_min -clock pclk $apb_in
+set_output_delay -max $apb_io -clock pclk $apb_out
+set_output_delay -min $io_min -clock pclk $apb_out
 
 # Every other port is in the core clock domain: AXI subordinate (with the ACE channels of the
 # coherent ports) and manager ports, core reset, test mode, interrupts, the way power
@@ -28,8 +48,12 @@ set_output_delay $apb_io -clock pclk $apb_out
 # so their input delay only bounds the path to the first stage, which is cut below).
 set core_in  [get_ports {rst_ni test_en_i s_axi_*_i m_axi_*_i pwr_*_i fuse_*_i}]
 set core_out [get_ports {s_axi_*_o m_axi_*_o irq_err_o irq_maint_o pwr_*_o}]
-set_input_delay  $core_io -clock clk $core_in
-set_output_delay $core_io -clock clk $core_out
+set_input_delay  -max $core_io -clock clk $core_in
+set_input_delay  -min $io_min -clock clk $core_in
+set_output_delay -max $core_io -clock clk $core_out
+set_output_delay -min $io_min -clock clk $core_out
+set_driving_cell -lib_cell $io_drive_cell -pin $io_drive_pin [concat $apb_in $core_in]
+set_load $io_load [concat $apb_out $core_out]
 
 # Every port but the two clocks has a delay: a port that none of the patterns above matches
 # (a port added to the top level) stops the run instead of going untimed.

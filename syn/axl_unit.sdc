@@ -18,6 +18,22 @@ if {$has_pclk} {
 set core_io [expr {0.3 * $clk_period}]
 set apb_io  [expr {0.3 * $apb_period}]
 
+# Hold at the ports, as in axl_l2c.sdc: the delays above are maximum delays only; the minimum
+# input and output delays are 0. A path from a register of one unit to a register of another is
+# then hold-checked in full at the receiving unit's input (the launching unit's clock-to-output
+# and wire taken as 0, the earliest they can be), and the launching unit's output check asks
+# only that its output does not change before the clock edge. With the units laid out one by
+# one, every path between two units is hold-checked once, with no figure of the neighbour
+# assumed.
+set io_min 0
+# Inputs (not the clocks) driven by the library's x2 buffer, the size of a neighbouring unit's
+# register or gate output (and the input driver the platform's synthesis settings assume);
+# outputs loaded with 4 fF: four inputs of that buffer (0.51 fF each) and about 12 um of signal
+# wire to the neighbour (0.17 fF/um, the platform's figure).
+set io_drive_cell BUFx2_ASAP7_75t_R
+set io_drive_pin  Y
+set io_load       4.0
+
 # Core-domain ports: every port except the clocks and the APB port
 set core_in {}
 foreach port [all_inputs] {
@@ -33,12 +49,22 @@ foreach port [all_outputs] {
     lappend core_out $port
   }
 }
-set_input_delay  $core_io -clock clk $core_in
-set_output_delay $core_io -clock clk $core_out
+set_input_delay  -max $core_io -clock clk $core_in
+set_input_delay  -min $io_min -clock clk $core_in
+set_output_delay -max $core_io -clock clk $core_out
+set_output_delay -min $io_min -clock clk $core_out
+set_driving_cell -lib_cell $io_drive_cell -pin $io_drive_pin $core_in
+set_load $io_load $core_out
 if {$has_pclk} {
-  set_input_delay  $apb_io -clock pclk [get_ports -quiet {presetn_i psel_i penable_i pwrite_i \
-                                          paddr_i* pwdata_i* pstrb_i* pprot_i*}]
-  set_output_delay $apb_io -clock pclk [get_ports -quiet {prdata_o* pready_o pslverr_o}]
+  set apb_inputs  [get_ports -quiet {presetn_i psel_i penable_i pwrite_i paddr_i* pwdata_i* \
+                                     pstrb_i* pprot_i*}]
+  set apb_outputs [get_ports -quiet {prdata_o* pready_o pslverr_o}]
+  set_input_delay  -max $apb_io -clock pclk $apb_inputs
+  set_input_delay  -min $io_min -clock pclk $apb_inputs
+  set_output_delay -max $apb_io -clock pclk $apb_outputs
+  set_output_delay -min $io_min -clock pclk $apb_outputs
+  set_driving_cell -lib_cell $io_drive_cell -pin $io_drive_pin $apb_inputs
+  set_load $io_load $apb_outputs
 
   # As in axl_l2c.sdc: asynchronous clocks, first synchronizer stages cut, handshake data
   # bounded by one destination period.

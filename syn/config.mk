@@ -72,6 +72,9 @@ export CORNER        = WC
 export CORNERS       = WC BC
 export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+# After the final report: worst setup and hold slack and violating endpoints of each corner
+# (REPORTS_DIR/6_corners.rpt, read by syn/pnr_report.py)
+export POST_FINAL_REPORT_TCL = $(AXL_ROOT)/syn/pnr_corners.tcl
 
 # RAM macros the technology wrappers may choose
 AXL_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64 \

@@ -13,8 +13,10 @@ Per layout (--layout NAME REPORTS_DIR LOG_DIR, from the flow's settings):
                             -path_delay max) and the worst hold path (-path_delay min) over the
                             slow (WC) and fast (BC) corners, with start point, end point,
                             corner and slack
-Criteria: every net routed, no DRC violation, no negative setup or hold slack (the worst
-over both corners, so the slow corner's setup and the fast corner's hold are covered).
+  REPORTS_DIR/6_corners.rpt per corner (written by syn/pnr_corners.tcl after the final report):
+                            worst setup and hold slack, violating endpoints, worst path
+Criteria: every net routed, no DRC violation, no negative setup or hold slack and no violating
+endpoint, over both corners and at each of the slow (WC) and fast (BC) corners.
 `--cells SYNTH_STAT` prints the cell count of a Yosys statistics report instead.
 """
 import argparse
@@ -116,6 +118,39 @@ def report_count(text, title, pattern, path):
     raise ReportError(f"{path}: section '{title}' has no count")
 
 
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+
+
+def corner_timing(path):
+    """{(corner, check): (slack, violating endpoints, start point, end point)} of the per-corner
+    report; every corner of CORNERS must have a setup and a hold line with a slack."""
+    lines = read_text(path).splitlines()
+    if "#SECTION corners" not in [line.strip() for line in lines]:
+        raise ReportError(f"{path}: section 'corners' missing")
+    if lines[-1:] != ["#END"]:
+        raise ReportError(f"{path}: no #END line (the report stopped early)")
+    found = {}
+    for line in lines:
+        if line.startswith("#") or not line.strip():
+            continue
+        words = line.split()
+        if len(words) != 6 or words[1] not in CHECKS:
+            raise ReportError(f"{path}: bad line {line!r}")
+        corner, check, slack, count, start, end = words
+        if slack == "none":
+            raise ReportError(f"{path}: no constrained {check} path at corner {corner}")
+        try:
+            found[(corner, check)] = (float(slack), int(count), start, end)
+        except ValueError as exc:
+            raise ReportError(f"{path}: bad line {line!r}") from exc
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in found:
+                raise ReportError(f"{path}: no {check} line for corner {corner}")
+    return found
+
+
 def router_violations(log_path, drc_path):
     """Final DRC violation count of the detailed router, from its log and its violation list."""
     log = read_text(log_path)
@@ -144,6 +179,7 @@ def layout(name, rep, log):
     text = read_text(rep / "6_finish.rpt")
     setup = worst_path(text, "finish report_checks -path_delay max", rep / "6_finish.rpt")
     hold = worst_path(text, "finish report_checks -path_delay min", rep / "6_finish.rpt")
+    corners = corner_timing(rep / "6_corners.rpt")
     unrouted = re.findall(r"(\d+) unrouted net", read_text(log / "5_2_route.log"))
     counts = {}
     for what in ("setup", "hold", "max slew", "max fanout", "max cap"):
@@ -151,7 +187,7 @@ def layout(name, rep, log):
         counts[what] = report_count(text, title, rf"{what} violation count (\d+)$",
                                     rep / "6_finish.rpt")
     fig = dict(name=name, fin=fin, drt=drt, drc_log=drc_log, drc_listed=drc_listed,
-               setup=setup, hold=hold, counts=counts)
+               setup=setup, hold=hold, counts=counts, corners=corners)
     failed = []
     drc = max(int(drt["detailedroute__route__drc_errors"]), drc_log, drc_listed)
     if drc:
@@ -166,6 +202,11 @@ def layout(name, rep, log):
         failed.append("negative slack on the worst reported path")
     if counts["setup"] or counts["hold"]:
         failed.append(f"{counts['setup']} setup and {counts['hold']} hold violating endpoints")
+    for corner in CORNERS:
+        for check in CHECKS:
+            slack, count = corners[(corner, check)][:2]
+            if slack < 0 or count:
+                failed.append(f"{check} at {corner}: {slack:.1f} ps, {count} violating endpoints")
     return fig, failed
 
 
@@ -201,6 +242,11 @@ def main():
                 print(f"  worst {kind} slack {fin[f'finish__timing__{key}__ws']:.1f} ps (total "
                       f"negative {fin[f'finish__timing__{key}__tns']:.1f} ps); worst path at "
                       f"corner {path[3]}: {path[0]:.1f} ps, {path[1]} -> {path[2]}")
+            for corner in CORNERS:
+                for check in CHECKS:
+                    slack, count, start, end = fig["corners"][(corner, check)]
+                    print(f"  corner {corner} {check}: worst slack {slack:.1f} ps, {count} "
+                          f"violating endpoints; {start} -> {end}")
             c = fig["counts"]
             print(f"  violating endpoints: setup {c['setup']}, hold {c['hold']}; electrical "
                   f"violations: slew {c['max slew']}, capacitance {c['max cap']}, fanout "

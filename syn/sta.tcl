@@ -1,10 +1,11 @@
-# Static timing of the synthesized axl_l2c netlist at the slow corner, before placement, with
-# the OpenSTA engine of OpenROAD.
+# Static timing of the synthesized axl_l2c netlist before placement, with the OpenSTA engine
+# of OpenROAD: setup at the slow corner (WC), hold at the slow and the fast corner (BC).
 #   openroad -no_init -exit syn/sta.tcl
-# Environment: AXL_LIBS (Liberty files of the corner, standard cells and macros), AXL_ODB (the
-# flow's synthesis database, netlist with the platform LEF), AXL_DONT_USE (the flow's cells not
-# to use), AXL_SDC, AXL_REPORT (summary report written here, read by syn/synth_report.py) and
-# AXL_PATHS (full reports of the worst paths, for reading by hand).
+# Environment: AXL_LIBS and AXL_LIBS_BC (Liberty files of the slow and the fast corner,
+# standard cells and macros), AXL_ODB (the flow's synthesis database, netlist with the platform
+# LEF), AXL_DONT_USE (the flow's cells not to use), AXL_SDC, AXL_REPORT (summary report written
+# here, read by syn/synth_report.py) and AXL_PATHS (full reports of the worst paths, for reading
+# by hand).
 # The synthesized netlist carries the buffer chains of the technology mapper (a chain of
 # buffers of ten loads each on a net of many loads) and leaves nets into macro pins unbuffered;
 # timed as it is, those nets, not the logic, set the slack. The flow removes those buffers in
@@ -13,8 +14,12 @@
 # and nets have no wire load until placement. Reset nets are not buffered until placement, so
 # recovery and removal checks (asynchronous reset pins) are not timed here: only data pins are.
 
+define_corners WC BC
 foreach lib $env(AXL_LIBS) {
-  read_liberty $lib
+  read_liberty -corner WC $lib
+}
+foreach lib $env(AXL_LIBS_BC) {
+  read_liberty -corner BC $lib
 }
 read_db $env(AXL_ODB)
 read_sdc $env(AXL_SDC)
@@ -40,7 +45,8 @@ foreach clk [all_clocks] {
 # maximum-delay constraints); a group without a constrained path is reported as such.
 puts $rpt "#SECTION group_slack"
 foreach group [sta::path_group_names] {
-  set paths [find_timing_paths -path_group [list $group] -path_delay max -group_path_count 1]
+  set paths [find_timing_paths -path_group [list $group] -path_delay max -group_path_count 1 \
+               -corner WC]
   if {[llength $paths] == 0} {
     puts $rpt "[string map {{ } _} $group] none"
     continue
@@ -53,7 +59,7 @@ foreach group [sta::path_group_names] {
 puts $rpt "#SECTION violations"
 foreach group [sta::path_group_names] {
   set paths [find_timing_paths -path_group [list $group] -path_delay max -group_path_count 100000 \
-               -endpoint_path_count 1 -slack_max 0]
+               -endpoint_path_count 1 -slack_max 0 -corner WC]
   puts $rpt "[string map {{ } _} $group] [llength $paths]"
 }
 
@@ -66,7 +72,7 @@ proc path_slack_cmp {a b} {
   return [expr {$sa < $sb ? -1 : ($sa > $sb ? 1 : 0)}]
 }
 set paths [find_timing_paths -path_delay max -group_path_count $worst_count \
-             -endpoint_path_count 1 -sort_by_slack]
+             -endpoint_path_count 1 -sort_by_slack -corner WC]
 set paths [lrange [lsort -command path_slack_cmp $paths] 0 [expr {$worst_count - 1}]]
 set rank 0
 foreach path $paths {
@@ -95,7 +101,7 @@ if {[llength [get_clocks -quiet pclk]] > 0} {
 }
 foreach {from to} $clock_pairs {
   set paths [find_timing_paths -from [get_clocks $from] -to [get_clocks $to] -path_delay max \
-               -group_path_count 100000 -endpoint_path_count 1]
+               -group_path_count 100000 -endpoint_path_count 1 -corner WC]
   set timed 0
   set other 0
   set worst "none"
@@ -112,6 +118,35 @@ foreach {from to} $clock_pairs {
   }
   # (the maximum-delay paths are reported in the group of their endpoint's clock)
   puts $rpt "$from $to $timed $other [expr {$worst eq "none" ? "none" : [fmt_ps $worst]}]"
+}
+
+# Hold at each corner, before any hold repair (the layout flow inserts hold buffers after its
+# clock tree; here the clocks are ideal): worst slack, violating endpoints and the worst path,
+# "<corner> <slack|none> <violating endpoints> <start point> <end point>"
+puts $rpt "#SECTION hold"
+foreach corner {WC BC} {
+  set slack ""
+  foreach path [find_timing_paths -path_delay min -group_path_count 1 -endpoint_path_count 1 \
+                  -sort_by_slack -corner $corner] {
+    set path_slack [get_property $path slack]
+    if {$slack eq "" || $path_slack < $slack} {
+      set slack $path_slack
+      set start [get_full_name [get_property $path startpoint]]
+      set end [get_full_name [get_property $path endpoint]]
+    }
+  }
+  if {$slack eq ""} {
+    puts $rpt "$corner none 0 - -"
+    continue
+  }
+  set violating 0
+  foreach path [find_timing_paths -path_delay min -group_path_count 1000000 \
+                  -endpoint_path_count 1 -slack_max 0 -corner $corner] {
+    if {[get_property $path slack] < 0} {
+      incr violating
+    }
+  }
+  puts $rpt "$corner [fmt_ps $slack] $violating $start $end"
 }
 
 # Constraint completeness: unclocked registers, unconstrained endpoints, loops
@@ -143,11 +178,16 @@ close $rpt
 
 # Full reports of the worst paths for reading by hand
 report_checks -path_delay max -group_path_count $worst_count -endpoint_path_count 1 \
-  -sort_by_slack -fields {fanout cap slew input_pins} -digits 1 > $env(AXL_PATHS)
+  -sort_by_slack -fields {fanout cap slew input_pins} -digits 1 -corner WC > $env(AXL_PATHS)
 # The violating endpoints, one line each (start and end of a family of paths are read from
 # the full reports above and from these names)
 report_checks -path_delay max -group_path_count 5000 -endpoint_path_count 1 -slack_max 0 \
-  -format end -digits 1 >> $env(AXL_PATHS)
+  -format end -digits 1 -corner WC >> $env(AXL_PATHS)
+# The worst hold paths of each corner
+foreach corner {WC BC} {
+  report_checks -path_delay min -group_path_count 5 -endpoint_path_count 1 -sort_by_slack \
+    -fields {fanout cap slew input_pins} -digits 1 -corner $corner >> $env(AXL_PATHS)
+}
 report_check_types -max_slew -max_capacitance -max_fanout -violators >> $env(AXL_PATHS)
 check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -loops \
   >> $env(AXL_PATHS)

@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Summary of `make synth`: reads the OpenSTA summary written by syn/sta.tcl and the Yosys cell
 statistics of the synthesis step, prints the worst setup slack per clock and path group, the
-violating endpoints, the worst paths with start and end points, the cell and macro counts (and,
-for a netlist with kept submodules, the cells, flops and macros of each), and exits with status 1
-when a report or a section of one is missing or cannot be parsed.
+violating endpoints, the worst paths with start and end points, the worst hold slack and the
+hold-violating endpoints at the slow and the fast corner (before hold repair), the cell and
+macro counts (and, for a netlist with kept submodules, the cells, flops and macros of each), and
+exits with status 1 when a report or a section of one is missing or cannot be parsed.
 Timing violations are printed, not turned into a failing status (the README lists them).
 """
 import argparse
@@ -11,7 +12,9 @@ import pathlib
 import re
 import sys
 
-SECTIONS = ("clocks", "group_slack", "violations", "worst_paths", "crossings", "checks", "cells")
+SECTIONS = ("clocks", "group_slack", "violations", "worst_paths", "crossings", "hold", "checks",
+            "cells")
+HOLD_CORNERS = ("WC", "BC")
 
 
 class ReportError(Exception):
@@ -189,6 +192,21 @@ def main():
             print(f"  {row[0]} -> {row[1]}: {timed} timed, "
                   f"{int(number(row[3], 'count'))} outside the handshake constraints, "
                   f"worst slack {worst}")
+
+        print("Worst hold slack per corner (ps; ideal clocks, before the layout flow's hold "
+              "repair):")
+        hold = {}
+        for row in sec["hold"]:
+            if len(row) != 5 or row[1] == "none":
+                raise ReportError(f"hold: bad line or no hold path {row}")
+            hold[row[0]] = (number(row[1], "hold slack"), int(number(row[2], "count")),
+                            row[3], row[4])
+        for corner in HOLD_CORNERS:
+            if corner not in hold:
+                raise ReportError(f"hold: corner {corner} missing")
+            slack, count, start, end = hold[corner]
+            state = "MET" if slack >= 0 else f"VIOLATED, {count} endpoints"
+            print(f"  {corner:<4} {slack:>10.1f}  {state}  {start} -> {end}")
 
         checks = {row[0]: row[1:] for row in sec["checks"]}
         if "unconstrained_endpoints" not in checks:
