@@ -1028,8 +1028,10 @@ the netlist is missing) and:
   ``s_axi_bvalid_o``, ``s_axi_arready_o``, ``s_axi_rvalid_o``, ``s_axi_rlast_o`` (every
   requester port), ``m_axi_awvalid_o``, ``m_axi_wvalid_o``,
   ``m_axi_bready_o``, ``m_axi_arvalid_o``, ``m_axi_rready_o`` (every manager port),
-  ``pready_o``, ``pslverr_o``, ``irq_err_o`` and ``irq_maint_o``. The check prints each output
-  and fails on any X or Z bit.
+  ``pready_o``, ``pslverr_o``, ``irq_err_o``, ``irq_maint_o``, and the way power requests
+  ``pwr_ret_req_o`` and ``pwr_off_req_o`` (every way; their acknowledges ``pwr_ret_ack_i`` and
+  ``pwr_off_ack_i`` are wired back from them, as a power controller that answers at once): 15
+  groups. The check prints each output and fails on any X or Z bit.
 
 Layout results
 --------------

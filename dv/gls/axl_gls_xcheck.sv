@@ -7,10 +7,11 @@
 //            cycles. From SETTLE_CYCLES cycles after the reset assertion until CHECK_CYCLES
 //            cycles after the release it samples, at every falling core clock edge, each
 //            control output (valid and ready of every AXI port and RLAST of the requester
-//            ports, APB ready and error, both interrupts; WLAST toward memory is data of the W
-//            skid buffer, defined only with WVALID, and is not checked) and reports the first X
-//            or Z bit of each. Prints the outputs it checks and TEST PASSED, or TEST FAILED with
-//            the outputs that were not known.
+//            ports, APB ready and error, both interrupts, the way power requests, whose
+//            acknowledges follow them; WLAST toward memory is data of the W skid buffer, defined
+//            only with WVALID, and is not checked) and reports the first X or Z bit of each.
+//            Prints the outputs it checks and TEST PASSED, or TEST FAILED with the outputs that
+//            were not known.
 // Latency  : none.
 // Handshake: none (no transaction is started).
 // -----------------------------------------------------------------------------------------------
@@ -26,7 +27,11 @@ module axl_gls_xcheck #(
   localparam int RstCycles = 20;  // core cycles in reset (covers the APB synchronizer)
   localparam int SettleCycles = 4;  // reset assertion to the first check
   localparam int CheckCycles = 2000;  // cycles checked after the release
-  localparam int NumOut = 13;  // control output groups
+  localparam int NumOut = 15;  // control output groups
+  // Bits of the widest group (the way power requests, a port group or the two-bit groups)
+  localparam int PortBits = (NumPorts > NumMports) ? NumPorts : NumMports;
+  localparam int WideBits = (NumWays > PortBits) ? NumWays : PortBits;
+  localparam int OutBits = (WideBits > 2) ? WideBits : 2;
 
   // Clocks and resets
   logic clk;
@@ -189,24 +194,26 @@ module axl_gls_xcheck #(
   // Checked outputs, by group: name, width and value (bit-wise, widest group first)
   string      out_name [NumOut];
   int         out_width[NumOut];
-  logic [3:0] out_value[NumOut];
-  time        first_bad[NumOut];
-  logic [3:0] bad_value[NumOut];
+  logic [OutBits-1:0] out_value[NumOut];
+  time                first_bad[NumOut];
+  logic [OutBits-1:0] bad_value[NumOut];
 
   always_comb begin
-    out_value[0]  = 4'(s_awready);
-    out_value[1]  = 4'(s_wready);
-    out_value[2]  = 4'(s_bvalid);
-    out_value[3]  = 4'(s_arready);
-    out_value[4]  = 4'(s_rvalid);
-    out_value[5]  = 4'(s_rlast);
-    out_value[6]  = 4'(m_awvalid);
-    out_value[7]  = 4'(m_wvalid);
-    out_value[8]  = 4'(m_bready);
-    out_value[9]  = 4'(m_arvalid);
-    out_value[10] = 4'(m_rready);
-    out_value[11] = {2'b00, apb_pslverr, apb_pready};
-    out_value[12] = {2'b00, irq_maint, irq_err};
+    out_value[0]  = OutBits'(s_awready);
+    out_value[1]  = OutBits'(s_wready);
+    out_value[2]  = OutBits'(s_bvalid);
+    out_value[3]  = OutBits'(s_arready);
+    out_value[4]  = OutBits'(s_rvalid);
+    out_value[5]  = OutBits'(s_rlast);
+    out_value[6]  = OutBits'(m_awvalid);
+    out_value[7]  = OutBits'(m_wvalid);
+    out_value[8]  = OutBits'(m_bready);
+    out_value[9]  = OutBits'(m_arvalid);
+    out_value[10] = OutBits'(m_rready);
+    out_value[11] = OutBits'({apb_pslverr, apb_pready});
+    out_value[12] = OutBits'({irq_maint, irq_err});
+    out_value[13] = OutBits'(pwr_ret_req);
+    out_value[14] = OutBits'(pwr_off_req);
   end
 
   initial begin
@@ -223,7 +230,9 @@ module axl_gls_xcheck #(
         "m_axi_arvalid_o",
         "m_axi_rready_o",
         "pready_o, pslverr_o",
-        "irq_err_o, irq_maint_o"
+        "irq_err_o, irq_maint_o",
+        "pwr_ret_req_o",
+        "pwr_off_req_o"
     };
     out_width = '{
         NumPorts,
@@ -238,7 +247,9 @@ module axl_gls_xcheck #(
         NumMports,
         NumMports,
         2,
-        2
+        2,
+        NumWays,
+        NumWays
     };
     foreach (first_bad[i]) first_bad[i] = 0;
   end
