@@ -1,21 +1,21 @@
 // -----------------------------------------------------------------------------------------------
 // axl_wrr_arb_fv -- formal harness of axl_wrr_arb (SymbiYosys, make formal).
 // Function : free requests, QoS levels, aging limit and advances; weights fixed after reset
-//            (configuration); the first cycle is in reset. Immediate assertions, from the
-//            specification's rules: grant one-hot, only to a requester, present whenever there
-//            is a request, index of the grant; a requester that has waited more than the aging
-//            limit, lowest index first, wins; otherwise the grant has the highest QoS among the
-//            requests; the last round-robin winner keeps the grant while it competes for up to
-//            its weight (0 counts as 1) of taken grants in a row and never more; otherwise the
-//            next competing requester above it wins (wrapping; before the first round-robin
-//            grant any requester of the highest QoS may win). With Live (every grant taken, a
-//            fixed limit of at least N - 1): no requester waits more than limit + N cycles.
-//            The harness's wait counters and round-robin state equal the arbiter's (whitebox
-//            invariants that make the proof inductive). With FORMAL (make formal) the
-//            properties are immediate assertions under assumptions; otherwise the same
-//            properties are concurrent assertions, run in Verilator by the unit testbench
-//            tb_axl_formal (which keeps the assumptions: weights and, with Live, the limit
-//            changed only in reset, every grant taken with Live).
+//            (configuration); the first cycle is in reset. From the specification's rules:
+//            grant one-hot, only to a requester, present whenever there is a request, index of
+//            the grant; a requester that has waited more than the aging limit wins, the one
+//            whose wait began first (same cycle: lowest index); otherwise the grant has the
+//            highest QoS among the requests; the last round-robin winner keeps the grant while
+//            it competes for up to its weight (0 counts as 1) of taken grants in a row and never
+//            more; otherwise the next competing requester above it wins (wrapping; before the
+//            first round-robin grant any requester of the highest QoS may win). With Live (every
+//            grant taken, any fixed limit): no requester waits more than limit + N cycles. The
+//            harness's wait counters, order of wait starts and round-robin state equal the
+//            arbiter's, and the order agrees with the counters (invariants that make the proof
+//            inductive). With FORMAL (make formal) immediate assertions under assumptions;
+//            otherwise the same properties as concurrent assertions, run in Verilator by the unit
+//            testbench tb_axl_formal (which keeps the assumptions: weights and, with Live, the
+//            limit changed only in reset, every grant taken with Live).
 // Latency  : not applicable (proof harness, not synthesized).
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
@@ -23,7 +23,7 @@
 module axl_wrr_arb_fv
   import axl_pkg::*;
 #(
-  // 1: the liveness task (every grant taken, a fixed aging limit of at least N - 1)
+  // 1: the liveness task (every grant taken, a fixed aging limit)
   parameter bit Live = 1'b0
 ) (
   input logic                                clk_i,
@@ -65,6 +65,8 @@ module axl_wrr_arb_fv
   logic                   last_vld_q;
   logic [IdxW-1:0]        last_q;
   logic [WeightW-1:0]     run_q;
+  // [j][i]: the wait of j began before that of i (began in the same cycle: j < i)
+  logic [N-1:0][N-1:0]    first_q;
 
   // Reference decisions
   logic [N-1:0]           aged;
@@ -74,6 +76,10 @@ module axl_wrr_arb_fv
   logic                   keep;
   logic [IdxW-1:0]        next_idx;
   logic                   next_found;
+  logic [N-1:0]           oldest;      // the aged requester whose wait began first
+  logic [N-1:0]           restart;     // the wait starts again next cycle
+  logic [N-1:0][1:0]      n_first;     // requesters whose wait began before that of i
+  logic                   order_ok;    // the order agrees with the counters and is transitive
 
   always_comb begin
     top_qos = '0;
@@ -82,6 +88,28 @@ module axl_wrr_arb_fv
       if (req_i[i] && qos_i[i] > top_qos) top_qos = qos_i[i];
     end
     for (int i = 0; i < N; i++) elig[i] = req_i[i] && (qos_i[i] == top_qos);
+    for (int i = 0; i < N; i++) begin
+      oldest[i]  = aged[i];
+      n_first[i] = '0;
+      restart[i] = !req_i[i] || (advance_i && gnt[i]);
+      for (int j = 0; j < N; j++) begin
+        if (aged[j] && first_q[j][i]) oldest[i] = 1'b0;
+        if (first_q[j][i]) n_first[i] = n_first[i] + 1'b1;
+      end
+    end
+    order_ok = 1'b1;
+    for (int i = 0; i < N; i++) begin
+      if (first_q[i][i]) order_ok = 1'b0;
+      for (int j = 0; j < N; j++) begin
+        if ((j != i) && (first_q[j][i] == first_q[i][j])) order_ok = 1'b0;
+        if ((wait_q[j] > wait_q[i]) && !first_q[j][i]) order_ok = 1'b0;
+        if ((j < i) && (wait_q[j] == wait_q[i]) && (wait_q[i] != '1) && !first_q[j][i])
+          order_ok = 1'b0;
+        for (int k = 0; k < N; k++) begin
+          if (first_q[j][i] && first_q[i][k] && !first_q[j][k]) order_ok = 1'b0;
+        end
+      end
+    end
     last_wt = (weight_i[last_q] == '0) ? WeightW'(1) : weight_i[last_q];
     keep    = last_vld_q && elig[last_q] && (run_q < last_wt);
     // next competing requester above the last winner, wrapping (above N - 1 before any grant)
@@ -97,7 +125,10 @@ module axl_wrr_arb_fv
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_q     <= '0;
+      wait_q <= '0;
+      for (int j = 0; j < N; j++) begin
+        for (int i = 0; i < N; i++) first_q[j][i] <= (j < i);
+      end
       last_vld_q <= 1'b0;
       last_q     <= '0;
       run_q      <= '0;
@@ -105,6 +136,14 @@ module axl_wrr_arb_fv
       for (int i = 0; i < N; i++) begin
         if (!req_i[i] || (advance_i && gnt[i])) wait_q[i] <= '0;
         else if (wait_q[i] != '1) wait_q[i] <= wait_q[i] + 1'b1;
+      end
+      // a restarting wait comes after every wait that goes on; two restarting: index order
+      for (int j = 0; j < N; j++) begin
+        for (int i = 0; i < N; i++) begin
+          if (j == i) first_q[j][i] <= 1'b0;
+          else if (restart[j] && restart[i]) first_q[j][i] <= (j < i);
+          else if (restart[j] || restart[i]) first_q[j][i] <= restart[i];
+        end
       end
       if (advance_i && valid && aged == '0) begin
         last_vld_q <= 1'b1;
@@ -130,7 +169,6 @@ module axl_wrr_arb_fv
     if (init_q) assume (weight_i == weight_q);
     if (Live) begin
       assume (advance_i == valid);
-      assume (aging_limit_i >= AXL_AGING_W'(N - 1));
       if (init_q) assume (aging_limit_i == limit_q);
     end
   end
@@ -143,7 +181,7 @@ module axl_wrr_arb_fv
       assert (valid == (gnt != '0));
       assert (!valid || gnt[gnt_idx]);
       if (aged != '0) begin
-        assert (gnt == (aged & (~aged + 1'b1)));
+        assert (gnt == oldest);
       end else if (valid) begin
         assert (qos_i[gnt_idx] == top_qos);
         // before the first round-robin grant the specification fixes no pointer
@@ -157,9 +195,17 @@ module axl_wrr_arb_fv
       if (last_vld_q) assert (run_q >= WeightW'(1) && run_q <= last_wt);
       if (Live) begin
         for (int i = 0; i < N; i++) assert (wait_q[i] <= AgeW'(aging_limit_i) + AgeW'(N));
+        // invariant: an aged requester is passed only by those whose wait began before
+        for (int i = 0; i < N; i++) begin
+          if (wait_q[i] > AgeW'(aging_limit_i))
+            assert (wait_q[i] + AgeW'(n_first[i]) <= AgeW'(aging_limit_i) + AgeW'(N));
+        end
       end
+      // invariant: the order of the wait starts agrees with the counters and is transitive
+      assert (order_ok);
       // invariants: the harness's state is the arbiter's
       for (int i = 0; i < N; i++) assert (wait_q[i] == u_dut.age_q[i]);
+      assert (first_q == u_dut.first_q);
       assert (last_q < IdxW'(N));
       if (last_vld_q)
         assert (u_dut.last_q == last_q && u_dut.used_q == run_q);
@@ -172,7 +218,7 @@ module axl_wrr_arb_fv
   `AXL_ASSERT(a_valid_req, valid == (req_i != '0), clk_i, rst_ni)
   `AXL_ASSERT(a_valid_gnt, valid == (gnt != '0), clk_i, rst_ni)
   `AXL_ASSERT(a_gnt_idx, !valid || gnt[gnt_idx], clk_i, rst_ni)
-  `AXL_ASSERT(a_aged_first, aged != '0 |-> gnt == (aged & (~aged + 1'b1)), clk_i, rst_ni)
+  `AXL_ASSERT(a_aged_first, aged != '0 |-> gnt == oldest, clk_i, rst_ni)
   `AXL_ASSERT(a_top_qos, aged == '0 && valid |-> qos_i[gnt_idx] == top_qos, clk_i, rst_ni)
   `AXL_ASSERT(a_keep, aged == '0 && valid && keep |-> gnt_idx == last_q, clk_i, rst_ni)
   `AXL_ASSERT(a_next,
@@ -188,9 +234,15 @@ module axl_wrr_arb_fv
   for (genvar i = 0; i < N; i++) begin : g_wait
     if (Live) begin : g_live
       `AXL_ASSERT(a_live, wait_q[i] <= AgeW'(aging_limit_i) + AgeW'(N), clk_i, rst_ni)
+      `AXL_ASSERT(a_live_passed,
+                  wait_q[i] > AgeW'(aging_limit_i)
+                  |-> wait_q[i] + AgeW'(n_first[i]) <= AgeW'(aging_limit_i) + AgeW'(N),
+                  clk_i, rst_ni)
     end
     `AXL_ASSERT(a_age_state, wait_q[i] == u_dut.age_q[i], clk_i, rst_ni)
   end
+  `AXL_ASSERT(a_order, order_ok, clk_i, rst_ni)
+  `AXL_ASSERT(a_order_state, first_q == u_dut.first_q, clk_i, rst_ni)
   `AXL_ASSERT(a_last_range, last_q < IdxW'(N), clk_i, rst_ni)
   `AXL_ASSERT(a_rr_state, last_vld_q |-> u_dut.last_q == last_q && u_dut.used_q == run_q, clk_i,
               rst_ni)

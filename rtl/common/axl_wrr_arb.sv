@@ -1,15 +1,17 @@
 // -----------------------------------------------------------------------------------------------
 // axl_wrr_arb -- QoS-aware weighted round-robin arbiter with aging over N requesters.
 // Function : in priority order: (1) a requester whose request has waited more than
-//            aging_limit_i cycles without a taken grant (lowest index among them); (2) among
-//            the requesters of the highest qos_i, weighted round-robin: the last WRR winner
-//            keeps the grant for up to weight_i of its grants in a row (weight 0 acts as 1),
-//            then the pointer moves to the next requester of that QoS level. qos_i is QosW
-//            bits: a user may put a priority class above the AxQOS bits; with StrictTop its
-//            top bit is strict: while a request has it, the others neither compete nor age.
+//            aging_limit_i cycles without a taken grant (the oldest among them: its wait began
+//            first, ties by lowest index); (2) among the requesters of the highest qos_i,
+//            weighted round-robin: the last WRR winner keeps the grant for up to weight_i of
+//            its grants in a row (weight 0 acts as 1), then the pointer moves to the next
+//            requester of that QoS level. qos_i is QosW bits: a user may put a priority class
+//            above the AxQOS bits; with StrictTop its top bit is strict: while a request has
+//            it, the others neither compete nor age.
 // Latency  : grant combinational from req_i, qos_i, weight_i and the registered state (age
-//            counters, last WRR winner and its grant count), as pairwise comparisons (few gate
-//            levels from req_i and the top key bits); the state advances after advance_i.
+//            counters, the order of the wait starts, last WRR winner and its grant count), as
+//            pairwise terms (few gate levels from req_i and the top key bits); the state
+//            advances after advance_i.
 // Handshake: valid_o = any request. advance_i means the grant was taken this cycle. A grant
 //            won by aging leaves the WRR state unchanged. gnt_o is one-hot, gnt_idx_o its index.
 // -----------------------------------------------------------------------------------------------
@@ -53,6 +55,11 @@ module axl_wrr_arb
   logic [IdxW-1:0]           last_d;
   logic [WeightW-1:0]        used_q;   // grants in a row of last_q
   logic [WeightW-1:0]        used_d;
+  // [j][i]: the wait of j began before that of i (same cycle: j < i). Unlike the saturating
+  // counters it keeps the order of waits of any length.
+  logic [N-1:0][N-1:0]       first_q;
+  logic [N-1:0][N-1:0]       first_d;
+  logic [N-1:0]              restart;    // the wait starts again next cycle
 
   logic [N-1:0]              comp;       // requests that compete (StrictTop: top class)
   logic [N-1:0]              old;        // waited more than the aging limit (registered ages)
@@ -95,15 +102,21 @@ module axl_wrr_arb
     assign comp = req_i;
   end
 
-  // Stage 1: aging. A request is aged once it has waited more than aging_limit_i cycles. The
-  // comparison is on registers; the lowest aged index is found without a carry chain.
+  // Stage 1: aging. A request is aged once it has waited more than aging_limit_i cycles; the
+  // oldest aged request wins. Both terms come from registers (the counters and the order of
+  // the wait starts), so req_i passes through one AND-OR level of N terms to the grant.
   always_comb begin : aged_find
     for (int unsigned i = 0; i < N; i++) begin
       old[i]  = age_q[i] > AgeW'(aging_limit_i);
       aged[i] = comp[i] && old[i];
     end
     for (int unsigned i = 0; i < N; i++) begin
-      aged_gnt[i] = aged[i] && ((aged & ((N'(1) << i) - N'(1))) == '0);
+      aged_gnt[i] = aged[i];
+      for (int unsigned j = 0; j < N; j++) begin
+        if (aged[j] && first_q[j][i]) begin
+          aged_gnt[i] = 1'b0;
+        end
+      end
     end
   end
 
@@ -164,15 +177,36 @@ module axl_wrr_arb
     .idx_o   (gnt_idx_o)
   );
 
-  // Age: cycles a request has waited without a taken grant, saturating.
+  // Age: cycles a request has waited without a taken grant, saturating. A requester that does
+  // not compete, or whose grant is taken, starts its wait again next cycle.
+  assign restart = ~comp | (gnt_o & {N{advance_i}});
+
   always_comb begin : age_next
     for (int unsigned i = 0; i < N; i++) begin
-      if (!comp[i] || (advance_i && gnt_o[i])) begin
+      if (restart[i]) begin
         age_d[i] = '0;
       end else if (age_q[i] != AgeSat) begin
         age_d[i] = age_q[i] + 1'b1;
       end else begin
         age_d[i] = age_q[i];
+      end
+    end
+  end
+
+  // Order of the wait starts: a restarting requester comes after every one that goes on
+  // waiting; two that restart together are ordered by index.
+  always_comb begin : first_next
+    for (int unsigned j = 0; j < N; j++) begin
+      for (int unsigned i = 0; i < N; i++) begin
+        if (j == i) begin
+          first_d[j][i] = 1'b0;
+        end else if (restart[j] && restart[i]) begin
+          first_d[j][i] = (j < i);
+        end else if (restart[j] || restart[i]) begin
+          first_d[j][i] = restart[i];
+        end else begin
+          first_d[j][i] = first_q[j][i];
+        end
       end
     end
   end
@@ -191,10 +225,17 @@ module axl_wrr_arb
       age_q  <= '0;
       last_q <= LastIdx;
       used_q <= '0;
+      // reset starts every wait together: the order of the wait starts is the index order
+      for (int unsigned j = 0; j < N; j++) begin
+        for (int unsigned i = 0; i < N; i++) begin
+          first_q[j][i] <= (j < i);
+        end
+      end
     end else begin
-      age_q  <= age_d;
-      last_q <= last_d;
-      used_q <= used_d;
+      age_q   <= age_d;
+      first_q <= first_d;
+      last_q  <= last_d;
+      used_q  <= used_d;
     end
   end
 
@@ -206,14 +247,17 @@ module axl_wrr_arb
 
 `ifndef SYNTHESIS
   // The arbitration rules, checked against counters of the assertions' own: wait cycles per
-  // requester, and the last requester granted without aging with its taken grants in a row.
-  logic [N-1:0][AgeW-1:0] chk_wait_q;
+  // requester (wide enough never to saturate in a simulation), and the last requester granted
+  // without aging with its taken grants in a row.
+  localparam int unsigned ChkWaitW = 32;
+  logic [N-1:0][ChkWaitW-1:0] chk_wait_q;
   logic                   chk_last_vld_q;
   logic [IdxW-1:0]        chk_last_q;
   logic [WeightW-1:0]     chk_run_q;
   logic [N-1:0]           chk_req;    // competing requests (StrictTop: the top class only)
   logic                   chk_top_any;
   logic [N-1:0]           chk_aged;
+  logic [N-1:0]           chk_oldest;  // the aged requester that has waited longest
   logic [QosW-1:0]        chk_top_qos;
   logic [WeightW-1:0]     chk_last_wt;
   logic                   chk_keep;
@@ -234,13 +278,20 @@ module axl_wrr_arb
     end
     chk_top_qos = '0;
     for (int unsigned i = 0; i < N; i++) begin
-      chk_aged[i] = chk_req[i] && (chk_wait_q[i] > AgeW'(aging_limit_i));
+      chk_aged[i] = chk_req[i] && (chk_wait_q[i] > ChkWaitW'(aging_limit_i));
       if (chk_req[i] && (qos_i[i] > chk_top_qos)) begin
         chk_top_qos = qos_i[i];
       end
     end
     for (int unsigned i = 0; i < N; i++) begin
-      chk_elig[i] = chk_req[i] && (qos_i[i] == chk_top_qos);
+      chk_elig[i]   = chk_req[i] && (qos_i[i] == chk_top_qos);
+      chk_oldest[i] = chk_aged[i];
+      for (int unsigned j = 0; j < N; j++) begin
+        if (chk_aged[j] && ((chk_wait_q[j] > chk_wait_q[i])
+                            || ((chk_wait_q[j] == chk_wait_q[i]) && (j < i)))) begin
+          chk_oldest[i] = 1'b0;
+        end
+      end
     end
     chk_rival   = (chk_elig & ~(N'(1) << chk_last_q)) != '0;
     chk_last_wt = (weight_i[chk_last_q] == '0) ? WeightW'(1) : weight_i[chk_last_q];
@@ -260,7 +311,7 @@ module axl_wrr_arb
       for (int unsigned i = 0; i < N; i++) begin
         if (!chk_req[i] || (advance_i && gnt_o[i])) begin
           chk_wait_q[i] <= '0;
-        end else if (chk_wait_q[i] != AgeSat) begin
+        end else if (chk_wait_q[i] != '1) begin
           chk_wait_q[i] <= chk_wait_q[i] + 1'b1;
         end
       end
@@ -272,11 +323,11 @@ module axl_wrr_arb
     end
   end
 
-  // Aging first (lowest aged index), then the highest QoS, then the weighted round-robin: the
-  // last winner keeps the grant for up to its weight of grants in a row, and wins again beside
-  // another competing requester only while its run is under its weight.
-  `AXL_ASSERT(a_aged_first, (chk_aged != '0) |-> (gnt_o == (chk_aged & (~chk_aged + 1'b1))), clk_i,
-              rst_ni)
+  // Aging first (the aged requester that has waited longest, ties by lowest index), then the
+  // highest QoS, then the weighted round-robin: the last winner keeps the grant for up to its
+  // weight of grants in a row, and wins again beside another competing requester only while its
+  // run is under its weight.
+  `AXL_ASSERT(a_aged_first, (chk_aged != '0) |-> (gnt_o == chk_oldest), clk_i, rst_ni)
   `AXL_ASSERT(a_qos_top, valid_o && (chk_aged == '0) |-> (qos_i[gnt_idx_o] == chk_top_qos), clk_i,
               rst_ni)
   `AXL_ASSERT(a_keep_last, (chk_aged == '0) && chk_keep |-> (gnt_idx_o == chk_last_q), clk_i,

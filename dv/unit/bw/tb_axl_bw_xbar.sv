@@ -8,10 +8,11 @@
 //            that is not of a partition its bank stopped in the previous cycle and whose line
 //            differs from every older entry; an offer of a partition stopped in this cycle never
 //            competes; while a boosted offer competes only boosted ones do; an offer competes and
-//            ages (cycles competing without a grant); an aged one wins first (lowest port),
-//            else one of the highest key {not demoted, AxQOS}; every request arrives once, with
-//            its payload, in the order the passing rule gives (FIFO per (port, bank) without a
-//            stop); a bank gets a request exactly when an offer competes and it has room.
+//            ages (cycles competing without a grant); an aged one wins first (the one that has
+//            waited longest, ties by lowest port), else one of the highest key {not demoted,
+//            AxQOS}; every request arrives once, with its payload, in the order the passing rule
+//            gives (FIFO per (port, bank) without a stop); a bank gets a request exactly when an
+//            offer competes and it has room.
 //            Phases: regulation off; a demoted port of the highest QoS beside saturating normal
 //            ports (served within the aging limit plus the bank's pop interval, fewer grants
 //            than a normal port, more than none), the same with the aging limit at 255; a
@@ -254,17 +255,17 @@ module tb_axl_bw_xbar;
     for (int b = 0; b < NB; b++) begin
       bit c[NP];
       bit any_c;
-      int aged_low;
+      int aged_old;
       int best_key;
       bit can_issue;
       competing(b, c);
       any_c = 0;
-      aged_low = -1;
+      aged_old = -1;
       best_key = -1;
       for (int p = 0; p < NP; p++) begin
         if (!c[p]) continue;
         any_c = 1;
-        if (age[p][b] > aging_used && aged_low < 0) aged_low = p;
+        if (age[p][b] > aging_used && (aged_old < 0 || age[p][b] > age[aged_old][b])) aged_old = p;
         if (key_of(p, b) > best_key) best_key = key_of(p, b);
       end
       can_issue = (xbar_crd[b] + int'(bank_req_credit[b])) > 0;
@@ -302,14 +303,14 @@ module tb_axl_bw_xbar;
                  gpart,
                  bank_stop[b][gpart]
                  ));
-          end else if (aged_low >= 0) begin
-            if (g != aged_low) begin
+          end else if (aged_old >= 0) begin
+            if (g != aged_old) begin
               fail($sformatf(
                    "bank %0d: port %0d granted, port %0d is aged (%0d > %0d)",
                    b,
                    g,
-                   aged_low,
-                   age[aged_low][b],
+                   aged_old,
+                   age[aged_old][b],
                    aging_used
                    ));
             end
@@ -443,8 +444,8 @@ module tb_axl_bw_xbar;
       if (p != dp && (normal_min < 0 || grants[p] < normal_min)) normal_min = grants[p];
     end
     n_normal = NP - 1;
-    // aged after limit + 1 cycles competing; granted at the bank's next take; a lower aged
-    // port may go first once per pop interval
+    // aged after limit + 1 cycles competing; granted at the bank's next take; an aged port
+    // that has waited longer may go first once per pop interval
     bound = limit + 2 + (NP + 1) * pop;
     $display("  demoted port %0d: %0d grants, longest wait %0d cycles (bound %0d); %0d normal %s",
              dp, grants[dp], max_wait[dp], bound, n_normal, "ports");

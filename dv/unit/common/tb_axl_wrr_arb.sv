@@ -3,11 +3,15 @@
 // Function : phase 1, random requests, QoS and advance: every cycle the grant is one-hot, only
 //            to a requester, valid_o = any request, and gnt_idx_o matches; with the test's own
 //            wait counters (cycles a request waited without a taken grant) the grant goes to the
-//            lowest aged requester when one has waited more than the aging limit, else to a
-//            requester of the highest QoS. Phase 2: continuous requests at one QoS with weights
-//            (including 0), shares counted over many cycles must match weight / sum, and every
-//            run of consecutive grants must be the requester's weight. Phase 3: QoS starvation
-//            without aging, then aging promotion of the low-QoS requesters.
+//            aged requester that has waited longest (ties: lowest index) when one has waited
+//            more than the aging limit, else to a requester of the highest QoS. Phase 2:
+//            continuous requests at one QoS with weights (including 0), shares counted over many
+//            cycles must match weight / sum, and every run of consecutive grants must be the
+//            requester's weight. Phase 3: QoS starvation without aging, then aging promotion of
+//            the low-QoS requesters. Phase 4: limits 0, 1, 2 and 4, four requesters always
+//            requesting at distinct QoS: with every grant taken no wait exceeds the limit plus
+//            N cycles; with grants taken at random no aged request sees more than N - 1 taken
+//            grants of others; every requester is granted.
 // Result   : TEST PASSED tb_axl_wrr_arb / TEST FAILED tb_axl_wrr_arb: reason; cycle watchdog.
 // -----------------------------------------------------------------------------------------------
 module tb_axl_wrr_arb;
@@ -15,6 +19,7 @@ module tb_axl_wrr_arb;
   localparam int unsigned N = 4;
   localparam int unsigned QosW = 4;
   localparam int unsigned Watchdog = 200000;
+  localparam logic [7:0] BoundLimits[4] = '{8'd0, 8'd1, 8'd2, 8'd4};
 
   logic                     clk;
   logic                     rst_n;
@@ -73,10 +78,12 @@ module tb_axl_wrr_arb;
       if (gnt[i]) idx = i;
     end
     if ((idx >= 0) && (int'(gnt_idx) != idx)) fail($sformatf("gnt_idx %0d grant %b", gnt_idx, gnt));
-    // model: aged requester first, lowest index
+    // model: the aged requester that has waited longest first, ties by lowest index
     aged_idx = -1;
-    for (int i = N - 1; i >= 0; i--) begin
-      if (req[i] && (wait_cnt[i] > aging_limit)) aged_idx = i;
+    for (int i = 0; i < N; i++) begin
+      if (req[i] && (wait_cnt[i] > aging_limit)
+          && ((aged_idx < 0) || (wait_cnt[i] > wait_cnt[aged_idx])))
+        aged_idx = i;
     end
     max_q = 0;
     for (int i = 0; i < N; i++) begin
@@ -215,6 +222,53 @@ module tb_axl_wrr_arb;
     if (low_grants < 150) fail($sformatf("aging promoted only %0d grants", low_grants));
   endtask
 
+  // Four requesters always requesting at QoS 15, 14, 13 and 0 with one aging limit: the wait
+  // of every request is bounded by the aging rule (Common cells chapter): once aged, only older
+  // aged requests go first, so with every grant taken none waits more than limit + N cycles, and
+  // with grants taken at random an aged request sees at most N - 1 taken grants of others.
+  task automatic phase_bound(logic [7:0] limit, bit random_take, int unsigned cycles);
+    int          idx;
+    int unsigned worst [N];
+    int unsigned passed [N];   // taken grants of others since the request became aged
+    int unsigned grants [N];
+    weight      = '0;
+    qos         = {4'd0, 4'd13, 4'd14, 4'd15};
+    req         = '1;
+    aging_limit = limit;
+    for (int i = 0; i < N; i++) begin
+      worst[i]  = 0;
+      passed[i] = 0;
+      grants[i] = 0;
+    end
+    for (int unsigned c = 0; c < cycles; c++) begin
+      advance = !random_take || (($urandom % 100) < 50);
+      check_cycle(idx);
+      for (int i = 0; i < N; i++) begin
+        if (wait_cnt[i] > worst[i]) worst[i] = wait_cnt[i];
+        if ((wait_cnt[i] > limit) && advance && (idx >= 0) && (idx != i)) passed[i]++;
+        if (passed[i] > N - 1) begin
+          fail($sformatf("limit %0d: aged %0d passed by %0d grants", limit, i, passed[i]));
+          passed[i] = 0;
+        end
+      end
+      if (advance && (idx >= 0)) begin
+        grants[idx]++;
+        passed[idx] = 0;
+      end
+      step(idx);
+    end
+    for (int i = 0; i < N; i++) begin
+      if (grants[i] == 0) fail($sformatf("limit %0d: requester %0d never granted", limit, i));
+      if (!random_take && (worst[i] > int'(limit) + N))
+        fail($sformatf("limit %0d: requester %0d waited %0d cycles", limit, i, worst[i]));
+    end
+    $display("bound: limit %0d, %s grants: grants %0d %0d %0d %0d, worst waits %0d %0d %0d %0d",
+             limit, random_take ? "random" : "all taken", grants[0], grants[1], grants[2],
+             grants[3], worst[0], worst[1], worst[2], worst[3]);
+    req = '0;
+    step(-1);
+  endtask
+
   initial begin : main
     errors      = 0;
     cycle       = 0;
@@ -238,6 +292,12 @@ module tb_axl_wrr_arb;
     req = '0;
     step(-1);
     phase_qos();
+    req = '0;
+    step(-1);
+    foreach (BoundLimits[k]) begin
+      phase_bound(BoundLimits[k], 1'b0, 2000);
+      phase_bound(BoundLimits[k], 1'b1, 2000);
+    end
     if (errors == 0) begin
       $display("TEST PASSED tb_axl_wrr_arb");
     end else begin

@@ -3,14 +3,17 @@
 //                       waits far longer than the largest aging limit, from the Common cells
 //                       chapter: a counter counts the cycles a request has waited without a
 //                       taken grant, nine bits, saturating; a request is aged when it exceeds
-//                       the limit, and the lowest-index aged requester wins.
-// Function : limits 255 and 0; requesters 0 (QoS 1) and 1 (QoS 9) request for 1,500 cycles while
-//            no grant is taken (advance low), so both wait past the nine-bit range: requester 1
-//            wins until both are aged, then requester 0 must win in every later cycle (a counter
-//            that wrapped instead of saturating would let requester 1 win again). Then one grant
-//            of requester 0 is taken: its wait restarts and requester 1 (still aged) must win
-//            until requester 0 is aged again. Requester 2 never requests and is never granted.
-//            Every cycle is compared with the test's own wait counts (unbounded) and the rule.
+//                       the limit, and the aged requester that has waited longest wins (ties:
+//                       lowest index), also past the counters' range.
+// Function : limits 255, 0 and 200; requesters 0 (QoS 1) and 1 (QoS 9) request for 1,500 cycles
+//            while no grant is taken (advance low), so both wait past the nine-bit range:
+//            requester 1 wins until both are aged, then requester 0 (equal wait, lower index)
+//            must win in every later cycle (a counter that wrapped instead of saturating would
+//            let requester 1 win again). Then one grant of requester 0 is taken: its wait
+//            restarts and requester 1 (aged, waiting longer) must win in each of the next 1,500
+//            cycles, also once requester 0's counter has saturated again. Requester 2 never
+//            requests and is never granted. Every cycle is compared with the test's own wait
+//            counts (unbounded) and the rule.
 // Result   : TEST PASSED tb_axl_wrr_arb_age / TEST FAILED tb_axl_wrr_arb_age: reason; cycle
 //            watchdog.
 // -----------------------------------------------------------------------------------------------
@@ -63,14 +66,17 @@ module tb_axl_wrr_arb_age;
     if (errors <= 10) $display("ERROR cycle %0d: %s", cycle, msg);
   endtask
 
-  // Expected winner: the lowest aged requester, else the requester of the highest QoS (the
-  // test gives the requesters different QoS levels, so the round-robin order does not matter).
+  // Expected winner: the aged requester that has waited longest (ties: lowest index), else the
+  // requester of the highest QoS (the test gives the requesters different QoS levels, so the
+  // round-robin order does not matter).
   function automatic int expected();
     int best;
-    for (int i = 0; i < int'(N); i++) begin
-      if (req[i] && (wait_cnt[i] > aging_limit)) return i;
-    end
     best = -1;
+    for (int i = 0; i < int'(N); i++) begin
+      if (req[i] && (wait_cnt[i] > aging_limit) && ((best < 0) || (wait_cnt[i] > wait_cnt[best])))
+        best = i;
+    end
+    if (best >= 0) return best;
     for (int i = 0; i < int'(N); i++) begin
       if (req[i] && ((best < 0) || (qos[i] > qos[best]))) best = i;
     end
@@ -131,16 +137,16 @@ module tb_axl_wrr_arb_age;
            ));
     end
     if (wins[2] != 0) fail("requester 2 granted without a request");
-    // one taken grant of requester 0: its wait restarts, requester 1 stays aged
+    // one taken grant of requester 0: its wait restarts, requester 1 stays aged and older
     cycle_check(1'b1);
     for (int i = 0; i < int'(N); i++) wins[i] = 0;
-    for (int unsigned c = 0; c < 2 * (int'(limit) + 1) + 10; c++) cycle_check(1'b0);
-    if (wins[1] != int'(limit) + 1) begin
+    for (int unsigned c = 0; c < Wait; c++) cycle_check(1'b0);
+    if (wins[1] != Wait) begin
       fail($sformatf(
            "limit %0d: aged requester 1 won %0d cycles after a taken grant, not %0d",
            limit,
            wins[1],
-           int'(limit) + 1
+           Wait
            ));
     end
     // both requests drop: the counters clear

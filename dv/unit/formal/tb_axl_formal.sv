@@ -82,7 +82,7 @@ module tb_axl_formal
     .advance_i    (wrr_adv)
   );
 
-  // Live: every grant taken (advance is the arbiter's valid), a fixed limit of at least N - 1
+  // Live: every grant taken (advance is the arbiter's valid), a fixed limit (0 included)
   axl_wrr_arb_fv #(
     .Live(1'b1)
   ) u_live (
@@ -259,7 +259,7 @@ module tb_axl_formal
       wrr_weight[i]  = AXL_QOS_WEIGHT_W'($urandom_range(3));
       live_weight[i] = AXL_QOS_WEIGHT_W'($urandom_range(3));
     end
-    live_limit = AXL_AGING_W'($urandom_range(2, 6));
+    live_limit = AXL_AGING_W'($urandom_range(0, 6));
   endtask
 
   task automatic apply_reset();
