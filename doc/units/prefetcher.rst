@@ -128,13 +128,16 @@ Issue
   of its own is in a slot or was taken and its take is not yet applied (below). Whether a stream
   wants to issue, and the bank of its next line (hash(s.next), ``axl_bank_hash`` with
   ``cfg_i.hash_mask``), are registered each cycle (the stream's candidate); a stream whose state
-  changed at the last edge (training, allocation, a take applied, a depth change, a flush) or
-  any stream after a ``PF_BOUNDARY`` change waits one cycle for its new candidate. Each cycle,
-  if ``pf_enable`` is set, one stream is chosen per pair of banks (banks b with the same b mod 2;
-  per bank on Midpoint, one for the single bank of Controller) among the candidates of those
-  banks that are not busy and whose bank has a free slot and is not paused: the most urgent, that
-  is the stream whose next line is nearest its last demand line (the smallest s.next - s.last),
-  round-robin among equals (the stream after the one chosen last first). Its request
+  changed at the last edge (training, allocation, a take applied, a depth change, a flush)
+  waits one cycle for its new candidate, and so does every stream in the cycle a new
+  ``PF_BOUNDARY`` value reaches the issue choice (its candidates were computed with the old
+  value: the choice compares the boundary with the one the candidates were computed with).
+  Each cycle, if ``pf_enable`` is set, one stream is chosen per pair of banks (banks b with the
+  same b mod 2; per bank on Midpoint, one for the single bank of Controller) among the
+  candidates of those banks that are not busy and whose bank has a free slot and is not paused:
+  the most urgent, that is the stream whose next line is nearest its last demand line (the
+  smallest s.next - s.last), round-robin among equals (the stream after the one chosen last
+  first). Its request
   ``axl_pf_req_t'{la: s.next, part: s.part}`` is loaded into that bank's slot and presented to
   the bank from the next cycle, valid and payload held until the bank takes it (ready). So per
   bank the streams that want the bank are served nearest line first, a bank is given at most one
@@ -366,8 +369,8 @@ Assertions
 Request valid and payload held until ready (slots, and the bank's admission), a slot loaded only
 while empty, at most one choice per pair of banks a cycle and a stream chosen by at most one
 chooser, a stream in at most one slot, the chosen stream wanted, not busy, not changed since its
-candidate, as urgent as every eligible stream of its banks, and of the candidate's bank; load
-only when enabled, into a free slot of a bank that is not paused; the registered busy vector
+candidate, computed under the boundary in effect, as urgent as every eligible stream of its
+banks, and of the candidate's bank; load only when enabled, into a free slot of a bank that is not paused; the registered busy vector
 equal to the slots' live requests and takes; boundary in range, event pushed only with queue
 room, budget invariant, depth and ahead ranges, one-hot hit, grant, donor and allocation
 selects, round-robin grants one-hot (``axl_rr_arb``). In the bank: every prefetch leaving S2 is

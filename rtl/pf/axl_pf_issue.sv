@@ -81,8 +81,8 @@ module axl_pf_issue
   logic [NS-1:0]                     cand_q;     // wanted to issue, from last cycle's state
   logic [NS-1:0][AXL_BANK_IDX_W-1:0] cand_bank_q;
   logic [NS-1:0]                     upd_q;      // state changed since cand_q was computed
-  logic [AXL_PF_BOUND_W-1:0]         boundary_q;
-  logic                              cfg_new_q;  // boundary changed since cand_q was computed
+  logic [AXL_PF_BOUND_W-1:0]         boundary_q; // the boundary cand_q was computed with
+  logic                              bound_same; // boundary_i is the one of cand_q
   logic [NS-1:0]                     eligible;
   logic [NS-1:0][2*KeyPairs-1:0]     key;        // urgency key: ahead
   logic [NB-1:0][NS-1:0]             at_bank;    // candidates by bank (from registers)
@@ -126,8 +126,9 @@ module axl_pf_issue
     );
 
     assign bank[s]     = off_bank ^ phash_i[s];
-    // The candidate of the last cycle stands while the stream's state did not change since.
-    assign eligible[s] = cand_q[s] && !upd_q[s] && !cfg_new_q && !busy[s] &&
+    // The candidate of the last cycle stands while the stream's state and the boundary did not
+    // change since.
+    assign eligible[s] = cand_q[s] && !upd_q[s] && bound_same && !busy[s] &&
                          bank_open[cand_bank_q[s][BankW-1:0]];
     for (genvar b = 0; b < NB; b++) begin : gen_at_bank
       assign at_bank[b][s] = (cand_bank_q[s][BankW-1:0] == BankW'(b));
@@ -136,24 +137,26 @@ module axl_pf_issue
 
   // Candidates, registered: the want test, the offset add and the bank hash of every stream
   // take a cycle of their own, and the choice starts from flops. A stream whose state changed
-  // at the edge (training, allocation, take, depth change, flush) or a boundary change waits
-  // for its new candidate; the line presented is computed from the current state, which for an
-  // eligible stream is the state the candidate was computed from.
+  // at the edge (training, allocation, take, depth change, flush) waits for its new candidate;
+  // the line presented is computed from the current state, which for an eligible stream is the
+  // state the candidate was computed from. A boundary change: in the cycle the new boundary_i
+  // arrives, every candidate was computed with the old one (kept in boundary_q), so none is
+  // eligible until the candidates of the new boundary are in, the cycle after.
   always_ff @(posedge clk_i or negedge rst_ni) begin : cand_regs
     if (!rst_ni) begin
       cand_q      <= '0;
       cand_bank_q <= '0;
       upd_q       <= '0;
       boundary_q  <= '0;
-      cfg_new_q   <= 1'b1;
     end else begin
       cand_q      <= wants;
       cand_bank_q <= bank;
       upd_q       <= upd_i;
       boundary_q  <= boundary_i;
-      cfg_new_q   <= (boundary_i != boundary_q);
     end
   end
+
+  assign bound_same = (boundary_i == boundary_q);
 
   always_comb begin : keys
     for (int s = 0; s < NS; s++) begin
@@ -296,6 +299,7 @@ module axl_pf_issue
   `AXL_ASSERT(a_issue_wanted, (gnt_any & ~wants) == '0, clk_i, rst_ni)
   `AXL_ASSERT(a_issue_not_busy, (gnt_any & busy) == '0, clk_i, rst_ni)
   `AXL_ASSERT(a_issue_fresh, (gnt_any & upd_q) == '0, clk_i, rst_ni)
+  `AXL_ASSERT(a_issue_bound, (gnt_any != '0) |-> bound_same, clk_i, rst_ni)
   for (genvar c = 0; c < NC; c++) begin : gen_chk_chooser
     `AXL_ASSERT(a_issue_bank, choose[c] |-> (push_bank[c] == bank[gnt_idx[c]][BankW-1:0]), clk_i,
                 rst_ni)
