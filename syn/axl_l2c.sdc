@@ -59,6 +59,17 @@ if {[llength $sync_first_d] == 0} {
 }
 set_false_path -to $sync_first_d
 
+# Each reset of the register block's crossings (axl_cdc_hs) is also brought into the other
+# domain through a reset synchronizer of the crossing (instances u_rst_src and u_rst_dst):
+# its assertion is asynchronous by design and its release is resolved by the synchronizer's
+# second stage, whose input is still low then. The paths from the other domain's reset to the
+# asynchronous reset pins of those flops (recovery and removal, timed after placement) are cut.
+set cdc_rst_pins [get_pins -hierarchical {*u_cdc_*u_rst_*sync_q*/RESETN}]
+if {[llength $cdc_rst_pins] == 0} {
+  error "axl_l2c.sdc: reset synchronizers of the register block's crossings not found"
+}
+set_false_path -to $cdc_rst_pins
+
 # Handshake data of the register block's crossings (axl_cdc_hs, register data_q): the word is
 # held from its capture, launched by the same source edge as req, until ack returns. The
 # destination uses it no earlier than two destination edges after req reaches the first

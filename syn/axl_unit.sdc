@@ -40,10 +40,16 @@ if {$has_pclk} {
                                           paddr_i* pwdata_i* pstrb_i* pprot_i*}]
   set_output_delay $apb_io -clock pclk [get_ports -quiet {prdata_o* pready_o pslverr_o}]
 
-  # As in axl_l2c.sdc: asynchronous clocks, first synchronizer stages cut, handshake data
+  # As in axl_l2c.sdc: asynchronous clocks, first synchronizer stages and the release of each
+  # reset into the crossings' reset synchronizers of the other domain cut, handshake data
   # bounded by one destination period.
   set_clock_groups -asynchronous -allow_paths -group [get_clocks clk] -group [get_clocks pclk]
   set_false_path -to [get_pins -hierarchical {*sync_q?0?*/D}]
+  set cdc_rst_pins [get_pins -hierarchical {*u_cdc_*u_rst_*sync_q*/RESETN}]
+  if {[llength $cdc_rst_pins] == 0} {
+    error "axl_unit.sdc: reset synchronizers of the crossings (u_rst_src, u_rst_dst) not found"
+  }
+  set_false_path -to $cdc_rst_pins
   set cdc_req_data [get_cells -hierarchical {*u_cdc_req*data*}]
   set cdc_rsp_data [get_cells -hierarchical {*u_cdc_rsp*data*}]
   if {[llength $cdc_req_data] == 0 || [llength $cdc_rsp_data] == 0} {

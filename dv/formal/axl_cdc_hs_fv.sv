@@ -1,17 +1,20 @@
 // -----------------------------------------------------------------------------------------------
 // axl_cdc_hs_fv -- formal harness of axl_cdc_hs (SymbiYosys multiclock, make formal).
 // Function : two free-running clocks of arbitrary relative phase and rate (SymbiYosys
-//            multiclock), free source valid and destination ready; both resets applied
-//            together in the first cycle. The word of each source transfer is its sequence
-//            number (the cell never looks at the data). Immediate assertions: each destination
-//            transfer carries the next sequence number (no loss, no duplicate, order kept); at
-//            most one word is in flight; the source register is stable while the request is
-//            high; the destination holds valid and data until taken. Invariants on the
-//            handshake flops (whitebox: request, acknowledge and their synchronizers step like
-//            a Johnson counter) make the proof inductive. With FORMAL (make formal) the
-//            properties are immediate assertions under assumptions; otherwise the same
-//            properties are concurrent assertions sampled at every edge of either clock (the
-//            state changes only there), run by the unit testbench tb_axl_formal in Verilator.
+//            multiclock), free source valid and destination ready, and the two resets free
+//            and apart (each asserted and released at any time, both low in the first cycle).
+//            The word of each source transfer is its sequence number since the last reset of
+//            either domain. Properties: either reset holds both halves in reset and the source
+//            takes no word in reset; each destination word is the next sequence number taken
+//            since that reset (none presented that was not taken after the last reset, no loss,
+//            no duplicate, order kept); at most one word in flight; the source is ready again
+//            only once its word was taken (one acknowledge per word); the destination holds
+//            valid and data until taken. Invariants on the handshake flops (whitebox: request,
+//            acknowledge and their synchronizers step like a Johnson counter) make the proof
+//            inductive. With FORMAL (make formal) the properties are immediate assertions;
+//            otherwise the same properties are concurrent assertions sampled at every edge of
+//            either clock (the state changes only there or at a reset, and every property holds
+//            in reset too), run by the unit testbench tb_axl_formal in Verilator.
 // Latency  : not applicable (proof harness, not synthesized).
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
@@ -19,29 +22,38 @@
 module axl_cdc_hs_fv (
   input logic src_clk_i,
   input logic dst_clk_i,
-  input logic rst_ni,
+  input logic src_rst_ni,
+  input logic dst_rst_ni,
   input logic src_valid_i,
   input logic dst_ready_i
 );
 
   typedef logic [3:0] word_t;
 
+  logic  any_rst_n;  // low while either reset is low
+  logic  src_rst_n;  // the halves' resets, from the cell
+  logic  dst_rst_n;
   logic  src_ready;
   logic  dst_valid;
   word_t dst_data;
-  word_t src_seq_q;
-  word_t dst_seq_q;
+  word_t src_seq_q;  // source transfers since the last reset of either domain
+  word_t dst_seq_q;  // destination transfers since the last reset of either domain
+
+  assign any_rst_n = src_rst_ni && dst_rst_ni;
 
   axl_cdc_hs #(
     .Width($bits(word_t))
   ) u_dut (
+    .test_en_i  (1'b0),
     .src_clk_i  (src_clk_i),
-    .src_rst_ni (rst_ni),
+    .src_rst_ni (src_rst_ni),
+    .src_rst_no (src_rst_n),
     .src_valid_i(src_valid_i),
     .src_ready_o(src_ready),
     .src_data_i (src_seq_q),
     .dst_clk_i  (dst_clk_i),
-    .dst_rst_ni (rst_ni),
+    .dst_rst_ni (dst_rst_ni),
+    .dst_rst_no (dst_rst_n),
     .dst_valid_o(dst_valid),
     .dst_ready_i(dst_ready_i),
     .dst_data_o (dst_data)
@@ -49,12 +61,12 @@ module axl_cdc_hs_fv (
 
   logic  stall_q;
   word_t stall_data_q;
-  always_ff @(posedge src_clk_i or negedge rst_ni) begin
-    if (!rst_ni) src_seq_q <= '0;
+  always_ff @(posedge src_clk_i or negedge any_rst_n) begin
+    if (!any_rst_n) src_seq_q <= '0;
     else if (src_valid_i && src_ready) src_seq_q <= src_seq_q + 1'b1;
   end
-  always_ff @(posedge dst_clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge dst_clk_i or negedge any_rst_n) begin
+    if (!any_rst_n) begin
       dst_seq_q <= '0;
       stall_q   <= 1'b0;
     end else begin
@@ -69,6 +81,12 @@ module axl_cdc_hs_fv (
   logic [1:0] as;  // acknowledge synchronizer, source side
   logic [5:0] ring;
   logic       johnson;
+  logic       rst_any;   // either reset is low
+  logic       rst_both;  // both halves are in reset
+  logic [1:0] rsrc;      // reset synchronizers of each half (the other domain's reset)
+  logic [1:0] rdst;
+  logic       rsrc_ok;   // a reset synchronizer state that the shift of ones can reach
+  logic       rdst_ok;
   assign held = src_seq_q - dst_seq_q;
   assign ring = {u_dut.req_q, rs[0], rs[1], u_dut.ack_q, as[0], as[1]};
   always_comb begin
@@ -77,44 +95,64 @@ module axl_cdc_hs_fv (
       if (ring == 6'(6'h3f << (6 - k)) || ring == 6'(6'h3f >> k)) johnson = 1'b1;
     end
   end
-  assign rs   = u_dut.u_sync_req.sync_q;
-  assign as   = u_dut.u_sync_ack.sync_q;
+  assign rs       = u_dut.u_sync_req.sync_q;
+  assign as       = u_dut.u_sync_ack.sync_q;
+  assign rst_any  = !src_rst_ni || !dst_rst_ni;
+  assign rst_both = !src_rst_n && !dst_rst_n;
+  assign rsrc     = u_dut.u_rst_src.u_sync.sync_q;
+  assign rdst     = u_dut.u_rst_dst.u_sync.sync_q;
+  assign rsrc_ok  = rsrc == 2'b00 || rsrc == 2'b01 || rsrc == 2'b11;
+  assign rdst_ok  = rdst == 2'b00 || rdst == 2'b01 || rdst == 2'b11;
 
 `ifdef FORMAL
   logic init_q = 1'b0;
   always_ff @(posedge src_clk_i) init_q <= 1'b1;
   always_comb begin
-    if (!init_q) assume (!rst_ni);
+    if (!init_q) assume (!src_rst_ni && !dst_rst_ni);
   end
 
+  // Every property holds in reset too, so none is conditioned on the resets.
   always_comb begin
-    if (rst_ni) begin
-      assert (held <= 4'd1);
-      if (dst_valid) assert (dst_data == dst_seq_q && held == 4'd1);
-      if (stall_q) assert (dst_valid && dst_data == stall_data_q);
-      // invariants: request, its synchronizer, acknowledge and its synchronizer step like a
-      // six-bit Johnson counter (ones fill in from the request, then zeros); a word is in
-      // flight exactly from the request until the acknowledge, held in the source register
-      assert (johnson);
-      assert ((held == 4'd1) == (u_dut.req_q && !u_dut.ack_q));
-      if (held == 4'd1) assert (u_dut.data_q == dst_seq_q);
-    end
+    if (rst_any) assert (rst_both);
+    if (!src_rst_n) assert (!src_ready);
+    assert (held <= 4'd1);
+    if (dst_valid) assert (dst_data == dst_seq_q && held == 4'd1);
+    if (src_ready) assert (held == 4'd0);
+    if (stall_q) assert (dst_valid && dst_data == stall_data_q);
+    // invariants: request, its synchronizer, acknowledge and its synchronizer step like a
+    // six-bit Johnson counter (ones fill in from the request, then zeros); a word is in flight
+    // exactly from the request until the acknowledge, held in the source register; until the
+    // source's first edge out of reset the handshake is idle; while the destination half is in
+    // reset only the request may be high; the reset synchronizers shift ones in
+    assert (johnson);
+    if (!u_dut.src_up_q) assert (ring == 6'd0 && held == 4'd0);
+    if (!dst_rst_n) assert (ring[4:0] == 5'd0 && !stall_q);
+    assert (rsrc_ok && rdst_ok);
+    assert ((held == 4'd1) == (u_dut.req_q && !u_dut.ack_q));
+    if (held == 4'd1) assert (u_dut.data_q == dst_seq_q);
   end
 `else
-  `AXL_ASSERT(a_held_range_src, held <= 4'd1, src_clk_i, rst_ni)
-  `AXL_ASSERT(a_dst_word_src, dst_valid |-> dst_data == dst_seq_q && held == 4'd1, src_clk_i,
-              rst_ni)
-  `AXL_ASSERT(a_dst_stall_src, stall_q |-> dst_valid && dst_data == stall_data_q, src_clk_i, rst_ni)
-  `AXL_ASSERT(a_johnson_src, johnson, src_clk_i, rst_ni)
-  `AXL_ASSERT(a_in_flight_src, (held == 4'd1) == (u_dut.req_q && !u_dut.ack_q), src_clk_i, rst_ni)
-  `AXL_ASSERT(a_src_word_src, held == 4'd1 |-> u_dut.data_q == dst_seq_q, src_clk_i, rst_ni)
-  `AXL_ASSERT(a_held_range_dst, held <= 4'd1, dst_clk_i, rst_ni)
-  `AXL_ASSERT(a_dst_word_dst, dst_valid |-> dst_data == dst_seq_q && held == 4'd1, dst_clk_i,
-              rst_ni)
-  `AXL_ASSERT(a_dst_stall_dst, stall_q |-> dst_valid && dst_data == stall_data_q, dst_clk_i, rst_ni)
-  `AXL_ASSERT(a_johnson_dst, johnson, dst_clk_i, rst_ni)
-  `AXL_ASSERT(a_in_flight_dst, (held == 4'd1) == (u_dut.req_q && !u_dut.ack_q), dst_clk_i, rst_ni)
-  `AXL_ASSERT(a_src_word_dst, held == 4'd1 |-> u_dut.data_q == dst_seq_q, dst_clk_i, rst_ni)
+  // The same properties at every edge of each clock, never disabled.
+  for (genvar c = 0; c < 2; c++) begin : g_edge
+    logic clk;
+    if (c == 0) begin : g_src
+      assign clk = src_clk_i;
+    end else begin : g_dst
+      assign clk = dst_clk_i;
+    end
+    `AXL_ASSERT(a_rst_both, rst_any |-> rst_both, clk, 1'b1)
+    `AXL_ASSERT(a_rst_no_take, !src_rst_n |-> !src_ready, clk, 1'b1)
+    `AXL_ASSERT(a_held_range, held <= 4'd1, clk, 1'b1)
+    `AXL_ASSERT(a_dst_word, dst_valid |-> dst_data == dst_seq_q && held == 4'd1, clk, 1'b1)
+    `AXL_ASSERT(a_src_ack_once, src_ready |-> held == 4'd0, clk, 1'b1)
+    `AXL_ASSERT(a_dst_stall, stall_q |-> dst_valid && dst_data == stall_data_q, clk, 1'b1)
+    `AXL_ASSERT(a_johnson, johnson, clk, 1'b1)
+    `AXL_ASSERT(a_src_idle, !u_dut.src_up_q |-> ring == 6'd0 && held == 4'd0, clk, 1'b1)
+    `AXL_ASSERT(a_dst_rst_idle, !dst_rst_n |-> ring[4:0] == 5'd0 && !stall_q, clk, 1'b1)
+    `AXL_ASSERT(a_rst_sync, rsrc_ok && rdst_ok, clk, 1'b1)
+    `AXL_ASSERT(a_in_flight, (held == 4'd1) == (u_dut.req_q && !u_dut.ack_q), clk, 1'b1)
+    `AXL_ASSERT(a_src_word, held == 4'd1 |-> u_dut.data_q == dst_seq_q, clk, 1'b1)
+  end
 `endif
 
 endmodule

@@ -42,7 +42,7 @@ fifo: read_slang -D SYNTHESIS -D FORMAL -I . axl_ace_pkg.sv axl_pkg.sv axl_fifo.
 fifo_ram: read_slang -D SYNTHESIS -D FORMAL -I . axl_ace_pkg.sv axl_pkg.sv axl_ram_1r1w.sv axl_fifo_ram.sv axl_fifo_ram_fv.sv --top axl_fifo_ram_fv
 credit_cnt: read_slang -D SYNTHESIS -D FORMAL -I . axl_credit_cnt.sv axl_credit_cnt_fv.sv --top axl_credit_cnt_fv
 skid: read_slang -D SYNTHESIS -D FORMAL -I . axl_skid.sv axl_skid_fv.sv --top axl_skid_fv
-cdc_hs: read_slang -D SYNTHESIS -D FORMAL -I . axl_sync.sv axl_cdc_hs.sv axl_cdc_hs_fv.sv --top axl_cdc_hs_fv
+cdc_hs: read_slang -D SYNTHESIS -D FORMAL -I . axl_sync.sv axl_reset_sync.sv axl_cdc_hs.sv axl_cdc_hs_fv.sv --top axl_cdc_hs_fv
 prep
 
 [files]
@@ -58,6 +58,7 @@ rtl/common/axl_fifo_ram.sv
 rtl/common/axl_credit_cnt.sv
 rtl/common/axl_skid.sv
 rtl/common/axl_sync.sv
+rtl/common/axl_reset_sync.sv
 rtl/common/axl_cdc_hs.sv
 dv/formal/axl_rr_arb_fv.sv
 dv/formal/axl_wrr_arb_fv.sv

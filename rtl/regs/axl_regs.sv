@@ -6,6 +6,10 @@
 //            axl_regs_core, whose result {error, read data} crosses back. All storage, cfg_o,
 //            the counters and the interrupt outputs are core-domain flops, so the units read
 //            their configuration without synchronizers.
+//            Either reset clears both halves of both crossings, the APB side's request state and
+//            the core side's response register: a transfer whose request was issued and not yet
+//            answered when a core reset came completes with PSLVERR and read data 0, one that
+//            starts while the core domain is in reset waits for it, no response outlives a reset.
 // Latency  : one APB access takes a few cycles of each clock (two handshake crossings and one
 //            core cycle); PREADY stays low meanwhile.
 // Handshake: APB4 with PSTRB and PSLVERR; PPROT is not decoded. One access in flight.
@@ -28,6 +32,7 @@ module axl_regs
   input  logic rst_ni,
   input  logic pclk_i,     // APB domain (protocol only)
   input  logic presetn_i,  // synchronized APB reset
+  input  logic test_en_i = 1'b0,  // test mode: the crossings' reset synchronizers bypassed
   // APB4 subordinate
   input  logic                      psel_i,
   input  logic                      penable_i,
@@ -85,6 +90,12 @@ module axl_regs
   logic                      apb_rsp_ready;
   logic [RspW-1:0]           apb_rsp_data;
 
+  // Resets of the crossings' halves (either reset), from the request synchronizer
+  logic                      apb_link_rst_n;
+  logic                      core_link_rst_n;
+  logic                      rsp_src_rst_n;  // the response synchronizer's own, unused
+  logic                      rsp_dst_rst_n;
+
   // Core side request and response
   logic                      core_req_valid;
   logic                      core_req_ready;
@@ -97,6 +108,7 @@ module axl_regs
   axl_regs_apb u_apb (
     .pclk_i      (pclk_i),
     .presetn_i   (presetn_i),
+    .link_rst_ni (apb_link_rst_n),
     .psel_i      (psel_i),
     .penable_i   (penable_i),
     .pwrite_i    (pwrite_i),
@@ -119,17 +131,22 @@ module axl_regs
     .rsp_slverr_i(apb_rsp_data[DataW])
   );
 
-  // Request: APB domain to core domain
+  // Request: APB domain to core domain. Each crossing brings each reset into the other domain,
+  // so a reset of one domain alone clears both halves; the request synchronizer's halves'
+  // resets also clear the request state of the APB side and the core side's response register.
   axl_cdc_hs #(
     .Width(ReqW)
   ) u_cdc_req (
+    .test_en_i  (test_en_i),
     .src_clk_i  (pclk_i),
     .src_rst_ni (presetn_i),
+    .src_rst_no (apb_link_rst_n),
     .src_valid_i(apb_req_valid),
     .src_ready_o(apb_req_ready),
     .src_data_i ({apb_req_write, apb_req_addr, apb_req_wdata, apb_req_strb}),
     .dst_clk_i  (clk_i),
     .dst_rst_ni (rst_ni),
+    .dst_rst_no (core_link_rst_n),
     .dst_valid_o(core_req_valid),
     .dst_ready_i(core_req_ready),
     .dst_data_o (core_req_data)
@@ -139,13 +156,16 @@ module axl_regs
   axl_cdc_hs #(
     .Width(RspW)
   ) u_cdc_rsp (
+    .test_en_i  (test_en_i),
     .src_clk_i  (clk_i),
     .src_rst_ni (rst_ni),
+    .src_rst_no (rsp_src_rst_n),
     .src_valid_i(core_rsp_valid),
     .src_ready_o(core_rsp_ready),
     .src_data_i ({core_rsp_slverr, core_rsp_rdata}),
     .dst_clk_i  (pclk_i),
     .dst_rst_ni (presetn_i),
+    .dst_rst_no (rsp_dst_rst_n),
     .dst_valid_o(apb_rsp_valid),
     .dst_ready_i(apb_rsp_ready),
     .dst_data_o (apb_rsp_data)
@@ -168,11 +188,17 @@ module axl_regs
     .sp_shift_o(spare_sp_shift)
   );
 
+  // The response synchronizer's halves are reset with the request synchronizer's (same
+  // resets, each released on its own clock): its reset outputs are not needed.
+  logic unused_rsp_rst;
+  assign unused_rsp_rst = rsp_src_rst_n ^ rsp_dst_rst_n;
+
   axl_regs_core #(
     .Cfg(Cfg)
   ) u_core (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
+    .link_rst_ni    (core_link_rst_n),
     .req_valid_i    (core_req_valid),
     .req_ready_o    (core_req_ready),
     .req_write_i    (core_req_data[ReqW-1]),

@@ -9,7 +9,8 @@
 //            maintenance and SP_WAYS registers with the command push and the split request
 //            (axl_regs_mnt). The register map is the specification's (Registers chapter).
 // Latency  : an access is performed in the cycle the request is taken; its result is held in
-//            the response register until the response synchronizer takes it.
+//            the response register until the response synchronizer takes it (a reset of either
+//            domain clears it).
 // Handshake: request and response valid/ready with the synchronizers; a new request is taken
 //            only while the response register is empty. PSLVERR for an unmapped offset, a
 //            write to a read-only register, a hash mask write while a bank holds a valid line,
@@ -32,6 +33,7 @@ module axl_regs_core
 ) (
   input  logic clk_i,
   input  logic rst_ni,
+  input  logic link_rst_ni,  // response register: the core reset or the APB reset, on clk_i
   // request from the APB side (valid/ready)
   input  logic                      req_valid_i,
   output logic                      req_ready_o,
@@ -584,8 +586,10 @@ module axl_regs_core
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  // Cleared by a reset of either domain with the synchronizers' core halves, so a response of
+  // a transfer cut by an APB reset is never sent for the next one.
+  always_ff @(posedge clk_i or negedge link_rst_ni) begin : rsp_ctrl_reg
+    if (!link_rst_ni) begin
       rsp_valid_q <= 1'b0;
     end else begin
       rsp_valid_q <= rsp_valid_d;
@@ -635,11 +639,11 @@ module axl_regs_core
                            req_addr_i[ByteOffW-1:0]};
 
   `AXL_ASSERT(a_rsp_hold, rsp_valid_q && !rsp_ready_i |=> rsp_valid_q && $stable(rsp_rdata_q),
-              clk_i, rst_ni)
+              clk_i, link_rst_ni)
   `AXL_ASSERT(a_clear_pulse, err_clear_q |=> !err_clear_q, clk_i, rst_ni)
   `AXL_ASSERT(a_req_hold, req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_write_i)
                           && $stable(req_addr_i) && $stable(req_wdata_i) && $stable(req_strb_i),
-              clk_i, rst_ni)
+              clk_i, link_rst_ni)
   `AXL_ASSERT_KNOWN(a_req_valid_known, req_valid_i, clk_i, rst_ni)
 
 endmodule

@@ -788,6 +788,7 @@ module axl_l2c
   ) u_ctrl (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
+    .test_en_i          (test_en_i),
     .reg_cfg_i          (reg_cfg),
     .mnt_status_o       (mnt_status),
     .split_cmd_valid_i  (split_cmd_valid),

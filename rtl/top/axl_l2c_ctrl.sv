@@ -21,9 +21,11 @@ module axl_l2c_ctrl
   localparam int unsigned NB = Cfg.num_banks,
   localparam int unsigned NW = Cfg.num_ways
 ) (
-  // core clock and reset
+  // core clock and reset; test mode (the register block's crossings' reset synchronizers
+  // bypassed)
   input  logic                                          clk_i,
   input  logic                                          rst_ni,
+  input  logic                                          test_en_i,
   // configuration as every unit reads it; maintenance status to the register block
   input  axl_reg_cfg_t                                  reg_cfg_i,
   output axl_mnt_status_t                               mnt_status_o,
@@ -153,6 +155,7 @@ module axl_l2c_ctrl
     .rst_ni         (rst_ni),
     .pclk_i         (pclk_i),
     .presetn_i      (presetn_i),
+    .test_en_i      (test_en_i),
     // APB4
     .psel_i         (psel_i),
     .penable_i      (penable_i),

@@ -12,6 +12,7 @@ rtl/common/axl_fifo_ram.sv
 rtl/common/axl_credit_cnt.sv
 rtl/common/axl_skid.sv
 rtl/common/axl_sync.sv
+rtl/common/axl_reset_sync.sv
 rtl/common/axl_cdc_hs.sv
 dv/formal/axl_rr_arb_fv.sv
 dv/formal/axl_wrr_arb_fv.sv

@@ -10,7 +10,9 @@
 //            towards full and towards empty; weights (and the Live limit) change only in reset;
 //            every grant taken with Live; credit takes only while available and gives only for
 //            a credit outstanding; pushes only while not full and pops only while not empty
-//            (the FIFO cells' own assertions); a reset under traffic every ResetEvery cycles.
+//            (the FIFO cells' own assertions); a reset under traffic every ResetEvery cycles;
+//            besides, each crossing's source and destination resets alone, each a short pulse
+//            at a random time (asynchronous to both clocks), often during a handshake.
 //            The run must reach the corners (full, empty, aged grants, stalls, transfers) a
 //            minimum number of times, so that the assertions are not checked vacuously.
 // Result   : prints TEST PASSED tb_axl_formal or TEST FAILED tb_axl_formal: reason; a failed
@@ -24,7 +26,7 @@ module tb_axl_formal
   localparam int unsigned ResetEvery = 5000;
   localparam int unsigned PhaseLen = 97;
   localparam int unsigned MinCorner = 20;
-  localparam int unsigned NumCorner = 14;
+  localparam int unsigned NumCorner = 16;
 
   logic clk;
   logic clk_slow;
@@ -62,6 +64,14 @@ module tb_axl_formal
   logic cdc_s_ready;
   logic cdc_f_valid;
   logic cdc_f_ready;
+  // Crossings' resets: the common reset and a pulse of each side alone, asserted at any time
+  // and released just after a rising edge of its side's clock, as a reset synchronizer does
+  logic [1:0] cdc_s_pulse_n;  // [0] source, [1] destination
+  logic [1:0] cdc_f_pulse_n;
+  logic [1:0] cdc_s_rst_n;
+  logic [1:0] cdc_f_rst_n;
+  assign cdc_s_rst_n = {2{rst_n}} & cdc_s_pulse_n;
+  assign cdc_f_rst_n = {2{rst_n}} & cdc_f_pulse_n;
 
   axl_rr_arb_fv u_rr (
     .clk_i    (clk),
@@ -138,7 +148,8 @@ module tb_axl_formal
   axl_cdc_hs_fv u_cdc_slow (
     .src_clk_i  (clk),
     .dst_clk_i  (clk_slow),
-    .rst_ni     (rst_n),
+    .src_rst_ni (cdc_s_rst_n[0]),
+    .dst_rst_ni (cdc_s_rst_n[1]),
     .src_valid_i(cdc_s_valid),
     .dst_ready_i(cdc_s_ready)
   );
@@ -146,7 +157,8 @@ module tb_axl_formal
   axl_cdc_hs_fv u_cdc_fast (
     .src_clk_i  (clk),
     .dst_clk_i  (clk_fast),
-    .rst_ni     (rst_n),
+    .src_rst_ni (cdc_f_rst_n[0]),
+    .dst_rst_ni (cdc_f_rst_n[1]),
     .src_valid_i(cdc_f_valid),
     .dst_ready_i(cdc_f_ready)
   );
@@ -187,7 +199,9 @@ module tb_axl_formal
     "skid full",
     "skid stall",
     "cdc slow transfer",
-    "cdc fast transfer"
+    "cdc fast transfer",
+    "cdc source reset alone in a handshake",
+    "cdc destination reset alone in a handshake"
   };
 
   always @(posedge clk) begin
@@ -211,6 +225,33 @@ module tb_axl_formal
   end
   always @(posedge clk_fast) begin
     if (rst_n && u_cdc_fast.dst_valid && cdc_f_ready) corner[13]++;
+  end
+
+  // One reset pulse of one side of one crossing every 150 to 1,500 ns, asserted at a time
+  // unrelated to the clocks (0.01 ns steps), held 0.5 to 25 ns and released 0.01 ns after a
+  // rising edge of that side's clock; counted when the handshake is busy.
+  initial begin : cdc_reset_pulses
+    int unsigned pick;
+    cdc_s_pulse_n = 2'b11;
+    cdc_f_pulse_n = 2'b11;
+    forever begin
+      #($urandom_range(15000, 150000) * 0.01ns);
+      pick = $urandom_range(3);
+      if (rst_n && (pick < 2 ? u_cdc_slow.ring != '0 : u_cdc_fast.ring != '0)) begin
+        corner[14+(pick%2)]++;
+      end
+      if (pick < 2) cdc_s_pulse_n[pick%2] = 1'b0;
+      else cdc_f_pulse_n[pick%2] = 1'b0;
+      #($urandom_range(50, 2500) * 0.01ns);
+      case (pick)
+        1: @(posedge clk_slow);
+        3: @(posedge clk_fast);
+        default: @(posedge clk);
+      endcase
+      #0.01ns;
+      cdc_s_pulse_n = 2'b11;
+      cdc_f_pulse_n = 2'b11;
+    end
   end
 
   // A random bit that is one with the given percentage
@@ -273,6 +314,10 @@ module tb_axl_formal
     int unsigned missed;
     cycle = 0;
     for (int i = 0; i < NumCorner; i++) corner[i] = 0;
+    // a falling edge of the reset before any clock edge, so that every asynchronous reset
+    // (the crossings' reset synchronizers too) takes effect at once
+    rst_n = 1'b1;
+    #0.05ns;
     rst_n = 1'b0;
     cdc_s_ready = 1'b0;
     cdc_f_ready = 1'b0;

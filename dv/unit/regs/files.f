@@ -5,6 +5,7 @@ rtl/pkg/axl_pkg.sv
 rtl/bw/axl_bw_pkg.sv
 rtl/pwr/axl_pwr_pkg.sv
 rtl/common/axl_sync.sv
+rtl/common/axl_reset_sync.sv
 rtl/common/axl_cdc_hs.sv
 rtl/regs/axl_regs_pkg.sv
 rtl/pf/axl_list_pf_pkg.sv
