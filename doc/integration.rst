@@ -51,10 +51,26 @@ Resets
 
 ``rst_ni`` (core) and ``presetn_i`` (APB) are active low and may be asserted asynchronously;
 each is released inside the block through a reset synchronizer of its own domain, so they may
-also be released asynchronously. Assert both together for a full reset. After the core reset
-releases, each bank initializes its tags (one set per cycle: 256 cycles on Gateway); AR and AW
-are not accepted until then. With ``test_en_i`` high the reset synchronizers are bypassed and
-the resets act directly; keep ``test_en_i`` low in functional mode.
+also be released asynchronously. Assert both together for a full reset. Either may also be
+asserted alone, at any time, also during an APB transfer: the register block's clock-domain
+crossing brings each reset into the other domain (Register block chapter), so a reset of
+either domain clears both halves of the crossing and no answer of a transfer from before the
+reset is given to a later one.
+
+* A core reset alone returns every register to its reset value. An APB transfer whose request
+  had been sent into the crossing and whose answer had not yet arrived completes in its access
+  phase with ``PSLVERR`` and ``PRDATA`` 0 (a write in it may or may not have been performed
+  before the reset). A transfer that starts while the core domain is in reset waits, with
+  ``PREADY`` low, until the core reset has been released and has crossed into the APB domain
+  (a few cycles of each clock), and is then performed.
+* An APB reset alone ends the transfer in flight (the APB requester is reset with it); a write
+  in it may or may not have been performed. The registers keep their values, and the next
+  transfer after the release is answered with its own register's data.
+
+After the core reset releases, each bank initializes its tags (one set per cycle: 256 cycles on
+Gateway); AR and AW are not accepted until then. With ``test_en_i`` high the reset
+synchronizers (those of the register block's crossing too) are bypassed and the resets act
+directly; keep ``test_en_i`` low in functional mode.
 
 Fuse interface
 --------------
@@ -212,6 +228,10 @@ Constraints
 
   - false paths to the first flop of each synchronizer (register ``sync_q[0]`` of ``axl_sync``),
     which samples the other domain by design;
+  - false paths to the asynchronous reset pins of the reset synchronizers of the register
+    block's crossings (``u_rst_src`` and ``u_rst_dst`` of ``axl_cdc_hs``), which take the other
+    domain's reset: its assertion is asynchronous by design and its release is resolved by the
+    synchronizer's second stage (recovery and removal are timed after placement only);
   - a maximum delay on the data paths of the register block's two handshake crossings (register
     ``data_q`` of ``axl_cdc_hs``, which the synthesized netlist names after the net it drives,
     ``dst_data_o``, into the other domain): one destination period, 2.0 ns for

@@ -994,6 +994,7 @@ Unit port lists
      input  logic rst_ni,
      input  logic pclk_i,     // APB domain (protocol only)
      input  logic presetn_i,  // synchronized APB reset
+     input  logic test_en_i = 1'b0,  // test mode: the crossings' reset synchronizers bypassed
      // APB4 subordinate
      input  logic                      psel_i,
      input  logic                      penable_i,
@@ -1338,8 +1339,10 @@ Common cells (rtl/common)
    module axl_reset_sync (input logic clk_i, input logic rst_ni, input logic test_en_i,
                           output logic rst_no);
    module axl_cdc_hs #(parameter int unsigned Width = 32) (
-     input  logic src_clk_i, input logic src_rst_ni,
+     input  logic test_en_i,
+     input  logic src_clk_i, input logic src_rst_ni, output logic src_rst_no,
      input  logic src_valid_i, output logic src_ready_o, input logic [Width-1:0] src_data_i,
-     input  logic dst_clk_i, input logic dst_rst_ni,
+     input  logic dst_clk_i, input logic dst_rst_ni, output logic dst_rst_no,
      output logic dst_valid_o, input logic dst_ready_i, output logic [Width-1:0] dst_data_o
-   );  // four-phase request/acknowledge; data held stable in the source while in flight
+   );  // four-phase request/acknowledge; data held stable in the source while in flight;
+       // either reset clears both halves (each reset synchronized into the other domain)

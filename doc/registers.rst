@@ -24,7 +24,12 @@ nothing) for:
 
 Reads of write-only registers and of reserved bits return 0 without an error. All storage is in the core clock domain; an access crosses the clock domains
 through two request/acknowledge handshake synchronizers and completes in a few cycles of each
-clock (``PREADY`` is low meanwhile).
+clock (``PREADY`` is low meanwhile). A transfer cut by a core reset alone (its request sent to
+the core domain, its answer not yet back) completes with ``PSLVERR`` and read data 0, and the
+registers are at their reset values after it; a transfer that starts while the core domain is
+in reset waits until the core reset is released and is then performed. After a reset of either
+domain alone, every access is answered with its own register's data (Integration chapter,
+section "Resets").
 
 Access types: RO read only; RW read and write; WO write only (reads 0); W1C write one to clear;
 RWC read, any write clears.

@@ -233,23 +233,35 @@ Clocks, resets and crossings
 
 ``axl_cdc_hs`` (``Width``)
   Word transfer between two asynchronous domains by a four-phase request/acknowledge
-  handshake. Source: ``src_ready_o`` is high when idle (request low and acknowledge seen low);
-  on ``src_valid_i && src_ready_o`` the word is captured in a source register and the request
-  rises. The request crosses through an ``axl_sync``; the destination presents the held word on
-  ``dst_valid_o``/``dst_data_o`` until ``dst_ready_i``, then raises the acknowledge, which
-  crosses back through an ``axl_sync``; the source drops the request, the destination drops the
-  acknowledge when it sees the request low, and the source is idle again when it sees the
-  acknowledge low. The data register does not change from capture until the acknowledge
-  returns, and the destination samples it only after the request has passed two of its flops,
-  so the data path needs no synchronizer; the timing constraint for the path from the source
-  data register is a maximum delay of one destination clock period (a set_max_delay, not a false
-  path). The shipped constraints do not set it yet (Integration chapter, section
-  "Constraints"). The word reaches the destination two to three destination edges after its
-  capture; the next word can be accepted after the four phases, about three edges of each
-  clock for each direction twice (about 70 ns between a 100 MHz and a 500 MHz clock). Both
-  resets must be applied together, before traffic (they are, through the two reset
-  synchronizers of the top level). Assertions: source register stable while the request is
-  high, destination valid and data held until taken.
+  handshake. Source: ``src_ready_o`` is high when the source half is out of reset and idle
+  (request low and acknowledge seen low); on ``src_valid_i && src_ready_o`` the word is captured
+  in a source register and the request rises. The request crosses through an ``axl_sync``; the
+  destination presents the held word on ``dst_valid_o``/``dst_data_o`` until ``dst_ready_i``,
+  then raises the acknowledge, which crosses back through an ``axl_sync``; the source drops the
+  request, the destination drops the acknowledge when it sees the request low, and the source
+  is idle again when it sees the acknowledge low. The data register does not change from
+  capture until the acknowledge returns, and the destination samples it only after the request
+  has passed two of its flops, so the data path needs no synchronizer; its timing constraint is
+  a maximum delay of one destination clock period (a set_max_delay, not a false path;
+  Integration chapter, section "Constraints"). The word reaches the destination two to three
+  destination edges after its capture; the next word can be accepted after the four phases,
+  about three edges of each clock for each direction twice (about 70 ns between a 100 MHz and a
+  500 MHz clock).
+
+  Resets: ``src_rst_ni`` and ``dst_rst_ni`` may be asserted at any time, each alone, and are
+  released on an edge of their own clock (a reset synchronizer's output). The cell brings each
+  into the other domain through an ``axl_reset_sync`` (instances ``u_rst_src`` in the source
+  domain and ``u_rst_dst`` in the destination domain, bypassed with ``test_en_i`` high), so
+  either reset clears both halves at once (request, acknowledge and both synchronizers) and
+  each half leaves reset on its own clock: the destination half two destination edges after a
+  source reset is released, the source half two source edges after a destination reset is
+  released. ``src_ready_o`` stays low until the first source edge out of reset, so no word is
+  taken while the source half is in reset. A word taken and not yet delivered when a reset
+  comes is dropped; no word is presented after a reset that was not taken after it; every word
+  taken after it is delivered once. ``src_rst_no`` and ``dst_rst_no`` are the halves' resets,
+  for the logic beside each half whose state belongs to the words in flight (in the register
+  block, Register block chapter). Assertions: source register stable while the request is
+  high, destination valid and data held until taken, one word in flight.
 
 Verification
 ------------
@@ -284,9 +296,17 @@ arrays of ``tb_axl_fifo`` and ``tb_axl_ram`` onto the macro models):
   names no position.
 
 ``tb_axl_cdc_hs``
-  Two instances at once: 2.0 ns source to 10.3 ns destination and the reverse, 400 words each
-  with random source gaps and random destination ready. Every word arrives once, in order,
-  unchanged (queue model), valid and data hold while not ready, nothing arrives afterwards.
+  Two instances at once: 2.0 ns source to 10.3 ns destination and the reverse, 600 words taken
+  each, with random source gaps and random destination ready. Besides the reset at the start,
+  each instance gets a reset of its source side alone or of its destination side alone every
+  150 to 600 ns, 0.5 to 30 ns long, asserted between clock edges and released through an
+  ``axl_reset_sync`` of that side's clock; at least 10 of each side must come during a
+  handshake (a run has about 100 resets an instance). The model, from the cell's
+  specification: a queue of the words taken and not yet delivered, emptied at each reset; every
+  delivered word is the head of the queue (once, in order, unchanged; none that was not taken
+  since the last reset), every word taken is delivered or dropped by a reset, ``src_ready_o``
+  and ``dst_valid_o`` are low while either reset is low, valid and data hold while not ready
+  between resets, nothing arrives afterwards.
 
 ``tb_axl_ram``
   ``axl_ram_sp`` at 4096 x 72, 256 x 72, 64 x 128 (columns of 32), 512 x 256 (columns of 64)
@@ -405,10 +425,15 @@ harness            configuration           depth properties proved
                                                  no duplicate), at most two words held, stalled
                                                  output held, ``in_ready_o`` high while fewer
                                                  than two are held
-``axl_cdc_hs``     4-bit words, two free   12    each destination word is the next in order (no
-                   clocks (multiclock),          loss, no duplicate), at most one word in flight,
-                   resets together               source word stable from capture to acknowledge,
-                                                 destination valid and data held until taken
+``axl_cdc_hs``     4-bit words, two free   12    either reset holds both halves in reset and no
+                   clocks (multiclock),          word is taken in reset; each destination word is
+                   two free resets, each         the next taken since the last reset of either
+                   asserted and released         domain (none presented that was not taken after
+                   at any time                   it, no loss, no duplicate), at most one word in
+                                                 flight, the source ready again only once its word
+                                                 was taken (one acknowledge a word), source word
+                                                 stable from capture to acknowledge, destination
+                                                 valid and data held until taken
 ================== ======================= ===== ==================================================
 
 The same properties are concurrent assertions in the cells, through the assertion macros, and
@@ -439,7 +464,10 @@ source's). It drives them with random stimulus that keeps each harness's assumpt
 all taken with ``Live``, weights and the limit changed only in reset, credits taken only while
 available and given back only when outstanding, pushes only while not full and pops only while
 not empty), in phases biased towards full and towards empty, with a reset under traffic every
-5,000 cycles, for 40,000 cycles. A failed concurrent assertion stops the simulator without a
-``TEST PASSED`` line; the run also fails unless each of its corners (full, empty, aged grants,
-stalls, transfers) was reached at least 20 times, so that no property passes vacuously. The
-cells' own concurrent assertions (the names above) run in the same simulation.
+5,000 cycles, for 40,000 cycles; each crossing also gets resets of its source side alone and
+of its destination side alone, one every 150 to 1,500 ns, asserted at any time and released
+just after an edge of that side's clock. A failed concurrent assertion stops the simulator
+without a ``TEST PASSED`` line; the run also fails unless each of its corners (full, empty,
+aged grants, stalls, transfers, a reset of each side of a crossing alone during a handshake)
+was reached at least 20 times, so that no property passes vacuously. The cells' own concurrent
+assertions (the names above) run in the same simulation.

@@ -8,12 +8,13 @@ Structure
 ---------
 
 * ``axl_regs_apb`` (APB clock domain): in the setup phase it loads a request register
-  {write, address, write data, strobes} (strobes zero on reads) and raises the request valid;
-  the access phase waits until the response comes back, takes it into the output registers
-  and drives ``PREADY`` high for the next cycle with ``PRDATA`` and ``PSLVERR`` (zero in every
-  other cycle). ``PREADY``, ``PRDATA`` and ``PSLVERR`` come straight from those registers, so
-  no APB output is combinational from an input or from the response synchronizer; this costs
-  one APB cycle an access.
+  {write, address, write data, strobes} (strobes zero on reads) and raises the request valid
+  (while the crossing is in reset, once it is out of reset). The access phase waits until the
+  response comes back, takes it into the output registers and drives ``PREADY`` high for the
+  next cycle with ``PRDATA`` and ``PSLVERR`` (zero in every other cycle). ``PREADY``,
+  ``PRDATA`` and ``PSLVERR`` come straight from those registers, so no APB output is
+  combinational from an input or from the response synchronizer; this costs one APB cycle an
+  access.
 * ``axl_cdc_hs`` (request, APB to core) and ``axl_cdc_hs`` (response, core to APB): four-phase
   request/acknowledge synchronizers from the common cells. The request register stays stable
   from the setup phase to the end of the transfer, so each crossing word comes from flops of
@@ -22,6 +23,27 @@ Structure
   empty, decodes the word offset into a register select and an access type, performs the write
   (byte-strobed merge) or the side effect in that cycle, and loads the response register with
   the read data (0 for writes) and the error flag.
+
+Resets of one domain alone. Each ``axl_cdc_hs`` brings each reset into the other domain
+through a reset synchronizer (Common cells chapter), so a reset of either domain clears both
+halves of both crossings at once. The request crossing's half resets (``src_rst_no`` in the APB
+domain, ``dst_rst_no`` in the core domain: low while either reset is, released on the domain's
+own clock) also clear the state that belongs to the transfer beside the crossing: in
+``axl_regs_apb`` the request valid and a flag that the current transfer's request was sent, in
+``axl_regs_core`` the response register. No request or response of a transfer from before the
+reset is left anywhere, so none is taken for a later transfer:
+
+* Core reset alone: if the current transfer's request was sent and its response not yet taken,
+  the flag is cleared with the crossing, and the transfer completes in its access phase with
+  ``PSLVERR`` and ``PRDATA`` 0. A transfer set up while the crossing is in reset keeps its
+  request until the APB half of the crossing is out of reset (two APB edges after the core
+  reset is released, plus the core reset's own synchronizer at the top level), then sends it.
+* APB reset alone: the APB side is reset with its requester; the core side's response register
+  and the crossings' core halves are cleared too, so a response to the cut transfer is never
+  sent, and the next transfer after the release is performed normally.
+
+``PREADY`` therefore never waits for a response that cannot come: a transfer waits only for its
+own answer or, while the core domain is in reset, for the release of that reset.
 
 ``axl_regs_core`` holds the configuration registers, the interrupt status and enables and the
 error injection fields, performs the error check and the write, and selects the read data; it
