@@ -153,7 +153,10 @@ module axl_bank_front
   axl_bank_ue_t         rq_ue;
   logic                 mnt_push;
   axl_bank_wait_e       mnt_wait;
-  logic                 mnt_wb_wait;
+  logic                 mnt_wb_wait;  // a parked maintenance operation waits for an eviction entry
+  logic                 rq_wb_wait;   // ... a parked demand request
+  logic                 wb_wake;      // the share of the eviction entries wakes them
+  logic                 evt_wb;       // wake-up of the operations parked for an eviction entry
   logic                 fix_s2;       // scrub follow-up in S2
   logic                 fix_rearm;    // ... replayed in S2
   logic                 fix_ok;       // ... its line unchanged since the scrub
@@ -193,7 +196,7 @@ module axl_bank_front
     .evt_fill_la_i  (fill_la_i),
     .evt_fill_err_i (fill_err_i),
     .evt_fill_resp_i(fill_resp_i),
-    .evt_wb_i       (wb_release_i),
+    .evt_wb_i       (evt_wb),
     .evt_wmb_i      (wmb_drain_i),
     .evt_unlock_i   (unlock_valid_i),
     .evt_unlock_la_i(unlock_la_i),
@@ -202,6 +205,7 @@ module axl_bank_front
     .bw_state_i     (bw_state_i),
     .at_quota_i     (at_quota_i),
     .bw_stop_o      (bw_stop_o),
+    .rq_wb_wait_o   (rq_wb_wait),
     .s1_kind_i      (s1_op.kind),
     .s2_kind_i      (s2_op.kind),
     .rq_late_i      (rq_late_cnt),
@@ -254,6 +258,10 @@ module axl_bank_front
   // A scrub is taken at its S0 grant; it never replays (a scrub that meets a hazard is dropped).
   assign scrub_ready_o = gnt_scrub;
 
+  // Operations parked for an eviction entry wake when one is released, or when the class that
+  // had the last one's turn no longer wants it (axl_bank_wb_share).
+  assign evt_wb = wb_release_i || wb_wake;
+
   // ---------------------------------------------------------------------------------------------
   // Maintenance: the link from the engine, the maintenance replay queue, the done pulse, and
   // the eviction tracker status the engine's completion waits on
@@ -282,7 +290,7 @@ module axl_bank_front
     .s3_last_i    ((s3_op.kind == AXL_BANK_OP_MNT) && !s3_dec.replay
                    && (s3_op.mnt.kind != AXL_BANK_MNT_SCRUB)),
     .evt_mshr_i   (mshr_free_i),
-    .evt_wb_i     (wb_release_i),
+    .evt_wb_i     (evt_wb),
     .fix_arm_i    (fix_arm),
     .fix_arm_la_i (s4_err_la_i),
     .fix_arm_way_i(AXL_WAY_IDX_W'(s4_i.way)),
@@ -326,6 +334,8 @@ module axl_bank_front
     .mnt_push_o     (mnt_push),
     .mnt_wait_o     (mnt_wait),
     .mnt_wb_wait_i  (mnt_wb_wait),
+    .rq_wb_wait_i   (rq_wb_wait),
+    .wb_wake_o      (wb_wake),
     .fix_s2_o       (fix_s2),
     .fix_rearm_o    (fix_rearm),
     .fix_ok_i       (fix_ok),

@@ -35,7 +35,7 @@ module axl_bank_mnt
   input  axl_mnt_op_t         mnt_op_i,
   output logic                mnt_ready_o,
   output logic                mnt_done_o,
-  // an entry waits for an eviction entry (demand then leaves the last one to maintenance)
+  // an entry waits for an eviction entry (the share of the eviction entries at S2)
   output logic                wb_wait_o,
   // offered operation to the S0 arbiter, its grant, and its tag read line address
   output logic                src_valid_o,
@@ -106,8 +106,6 @@ module axl_bank_mnt
   logic            rdy_any;
   logic            pop;
   logic            push_ready;
-  logic            wb_wait_now;
-  logic [2:0]      wb_wait_q;
   // Scrub follow-ups: an entry is armed (waits for S0) or issued (S0 to S2, one entry at a
   // time), and dropped by a change of its line
   typedef logic [FixDepth-1:0] fix_vec_t;
@@ -321,25 +319,16 @@ module axl_bank_mnt
   // ---------------------------------------------------------------------------------------------
   assign push_ready = woken(push_wait_i, evt_mshr_i, evt_wb_i);
 
-  // Held for three cycles after the waiting entry leaves, while it travels S1 and S2 to use the
-  // entry that woke it.
+  // Entries parked for an eviction entry (woken or not): maintenance's claim on the last free
+  // one (axl_bank_wb_share holds it while the operation travels S1 and S2).
   always_comb begin : wb_wait
-    wb_wait_now = 1'b0;
+    wb_wait_o = 1'b0;
     for (int e = 0; e < int'(Depth); e++) begin
       if (valid_q[e] && (wait_q[e] == AXL_WAIT_WB)) begin
-        wb_wait_now = 1'b1;
+        wb_wait_o = 1'b1;
       end
     end
   end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : wb_wait_hold
-    if (!rst_ni) begin
-      wb_wait_q <= '0;
-    end else begin
-      wb_wait_q <= {wb_wait_q[1:0], wb_wait_now};
-    end
-  end
-  assign wb_wait_o = wb_wait_now || (|wb_wait_q);
 
   always_comb begin : entry_next
     valid_d = valid_q;

@@ -131,6 +131,13 @@ package axl_bank_pkg;
     AXL_WAIT_PWR   = 4'd10  // a way returned to ON (its line is in a way in retention)
   } axl_bank_wait_e;
 
+  // Class whose turn it is to take the last eviction entry left when both want one
+  // (axl_bank_wb_share).
+  typedef enum logic {
+    AXL_WB_TURN_DEM = 1'b0,  // demand and prefetch operations
+    AXL_WB_TURN_MNT = 1'b1   // maintenance operations
+  } axl_wb_turn_e;
+
   // A partition wait: the entry waits for its partition's regulation, not for the bank.
   function automatic logic axl_bank_part_wait(axl_bank_wait_e w);
     return (w == AXL_WAIT_WIN) || (w == AXL_WAIT_QUOTA);

@@ -64,6 +64,8 @@ module axl_bank_s0
   input  axl_bw_state_t               bw_state_i,
   input  logic [AXL_MAX_PARTS-1:0]    at_quota_i,
   output logic [AXL_MAX_PARTS-1:0]    bw_stop_o,
+  // a replay waits for an eviction entry (the share of the eviction entries at S2)
+  output logic                        rq_wb_wait_o,
   // operations in S1 and S2 (replay room, drain slots)
   input  axl_bank_op_e                s1_kind_i,
   input  axl_bank_op_e                s2_kind_i,
@@ -237,6 +239,7 @@ module axl_bank_s0
     .head_class_o   (rq_head_class),
     .pw_count_o     (pw_count),
     .pw_next_o      (pw_next),
+    .wb_wait_o      (rq_wb_wait_o),
     .fl_at_i        (fl_at_i),
     .fl_la_i        (fl_la_i),
     .fl_age_i       (fl_age_i)

@@ -57,8 +57,10 @@ module axl_bank_s2
   // maintenance replay queue: push of the S2 maintenance operation (payload s2_op_o.mnt)
   output logic                                mnt_push_o,
   output axl_bank_wait_e                      mnt_wait_o,
-  input  logic                                mnt_wb_wait_i,  // a maintenance op waits for an
-                                                              // eviction entry: demand leaves it
+  // parked operations that wait for an eviction entry: maintenance, demand (their share)
+  input  logic                                mnt_wb_wait_i,
+  input  logic                                rq_wb_wait_i,
+  output logic                                wb_wake_o,      // wakes them (with the releases)
   // scrub follow-up: in S2, replayed (armed again); whether its line is unchanged; a demand
   // write or performed atomic of the S2 line (drops a follow-up of that line)
   output logic                                fix_s2_o,
@@ -152,8 +154,8 @@ module axl_bank_s2
   logic                     pf_drop;      // prefetch dropped: line resident or in flight
   logic                     bw_hold;       // the operation's partition is held
   logic                     bw_quota_ok;   // ... may take one more MSHR here
-  logic                     wb_ok;
-  logic                     wb_ok_dem;    // for demand and prefetch (one left to maintenance)
+  logic                     wb_ok_dem;    // an eviction entry for demand and prefetch ...
+  logic                     wb_ok_mnt;    // ... for maintenance (their share)
   int                       wb_left;
   logic                     wmb_ok;
   logic                     excl_ok;
@@ -301,11 +303,23 @@ module axl_bank_s2
                     - int'(s3_tag_op && (s3_dec_q.evict || s3_dec_q.wb_write))
                     - int'(s3_fill_wb_i)
                     - int'(s4_valid_i && (s4_i.evict || s4_i.wb_write));
-  assign wb_ok      = wb_left >= 1;
-  // While a maintenance operation waits for an eviction entry, demand leaves the last one to it:
-  // otherwise demand replays, which win S0 over maintenance, take every entry that frees and a
-  // clean under a stream of dirty misses advances only at what they leave.
-  assign wb_ok_dem  = wb_left >= (1 + int'(mnt_wb_wait_i));
+  // Demand replays win S0 over maintenance, and a clean of dirty lines waits for an entry almost
+  // always: first come would starve the clean, an entry kept for it the misses beside it. The
+  // last entry left goes to the two classes in turn while both want one.
+  axl_bank_wb_share u_wb_share (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .wb_one_i  (wb_left >= 1),
+    .wb_two_i  (wb_left >= 2),
+    .dem_wait_i(rq_wb_wait_i),
+    .mnt_wait_i(mnt_wb_wait_i),
+    .dem_take_i(((s2_op_q.kind == AXL_BANK_OP_REQ) || (s2_op_q.kind == AXL_BANK_OP_PF))
+                && (s2_dec.evict || s2_dec.wb_write)),
+    .mnt_take_i(s2_mnt && s2_mnt_dec.evict),
+    .dem_ok_o  (wb_ok_dem),
+    .mnt_ok_o  (wb_ok_mnt),
+    .wake_o    (wb_wake_o)
+  );
   assign wmb_ok     = (int'(wmb_free_i) - int'(s3_tag_op && s3_dec_q.wmb_ins)
                        - int'(s4_valid_i && s4_i.wmb_ins) - int'(s3_tag_op && s3_dec_q.at_op)
                        - int'(at_pend_i)) >= 1;
@@ -412,7 +426,7 @@ module axl_bank_s2
     .mshr_line_i(mshr_match),
     .mshr_set_i (mshr_set),
     .at_pend_i  (at_pend_i),
-    .wb_ok_i    (wb_ok),
+    .wb_ok_i    (wb_ok_mnt),
     .fix_ok_i   (fix_ok_i),
     .pwr_way_on_i(pwr_way_on_i),
     .pwr_wake_o (mnt_wake),

@@ -77,6 +77,7 @@ module axl_replay_q
   output axl_bw_class_e                head_class_o,   // class of the offered entry
   output logic [$clog2(Depth+1)-1:0]   pw_count_o,     // entries parked on partition waits
   output logic [$clog2(Depth+1)-1:0]   pw_next_o,      // ... at the next edge
+  output logic                         wb_wait_o,      // an entry waits for an eviction entry
   // replayed atomics in S1 and S2 (index 0 and 1; S2's only checks the registered hold)
   input  logic [1:0]                   fl_at_i,
   input  logic [1:0][AXL_LA_W-1:0]     fl_la_i,
@@ -453,6 +454,16 @@ module axl_replay_q
 
   assign pw_count_o = pw_cnt_q;
   assign pw_next_o  = pw_cnt_d;
+
+  // Entries parked for an eviction entry (woken or not): the demand class's claim on the last
+  // free one (axl_bank_wb_share).
+  rq_vec_t wb_vec;
+  always_comb begin : wb_wait_vec
+    for (int e = 0; e < int'(Depth); e++) begin
+      wb_vec[e] = valid_q[e] && (wait_q[e] == AXL_WAIT_WB);
+    end
+  end
+  assign wb_wait_o = |wb_vec;
 
   always_ff @(posedge clk_i) begin : data_regs
     for (int e = 0; e < int'(Depth); e++) begin

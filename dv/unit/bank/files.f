@@ -44,6 +44,7 @@ rtl/bank/axl_bank_mnt.sv
 rtl/bank/axl_bank_land.sv
 rtl/bank/axl_bank_pf_adm.sv
 rtl/bank/axl_bank_s0.sv
+rtl/bank/axl_bank_wb_share.sv
 rtl/bank/axl_bank_s2.sv
 rtl/bank/axl_bank_s3.sv
 rtl/bank/axl_bank_arrays.sv
