@@ -299,10 +299,10 @@ The known failures hold no unanalysed correctness failure.
 Failing tests, listed in `dv/tests/known_fail.txt` (they run and are reported as known
 failures):
 - `perf_prefetch` seed 1 (hint 0): 78.5% of the demand reads hit at the 4 KiB boundary at the
-  reset PF_MSHR_RESERVE of 1 (73.6% at 2, 57.8% at 4), target 90%; seed 2 (hint 3) passes with
-  96.0% and stays listed until both pass. The traces lose 8 to 12 lines a stream at the start
-  and 11 to 16 after each page crossing. A crossing costs its first line and about four late
-  lines by construction; because the eight streams cross together, each then needs about ten
+  reset PF_MSHR_RESERVE of 1 (73.6% at 2, 57.8% at 4), target 90%. The traces lose 8 to 12
+  lines a stream at the start and 11 to 16 after each page crossing. A crossing costs its first
+  line and about four late lines by construction; because the eight streams cross together, each
+  then needs about ten
   MSHRs at once (80 against 64), which puts the ceiling near 87% (Stream prefetcher chapter,
   Measured). Attempts: the admission before the pointer moves with nearest-line-first issue
   (77.1% with one choice a cycle), then a choice per pair of banks (78.5%).
