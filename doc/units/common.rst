@@ -431,7 +431,12 @@ harness            configuration           depth properties proved
                    asserted and released         domain (none presented that was not taken after
                    at any time                   it, no loss, no duplicate), at most one word in
                                                  flight, the source ready again only once its word
-                                                 was taken (one acknowledge a word), source word
+                                                 was taken (one acknowledge a word); a word taken
+                                                 is presented by the second destination edge out
+                                                 of reset, and once taken the source is ready
+                                                 again within 3 source, 3 destination and 2
+                                                 source edges (each phase of the handshake counted
+                                                 in edges of the clock that ends it); source word
                                                  stable from capture to acknowledge, destination
                                                  valid and data held until taken
 ================== ======================= ===== ==================================================

@@ -3,18 +3,18 @@
 // Function : two free-running clocks of arbitrary relative phase and rate (SymbiYosys
 //            multiclock), free source valid and destination ready, and the two resets free
 //            and apart (each asserted and released at any time, both low in the first cycle).
-//            The word of each source transfer is its sequence number since the last reset of
-//            either domain. Properties: either reset holds both halves in reset and the source
-//            takes no word in reset; each destination word is the next sequence number taken
-//            since that reset (none presented that was not taken after the last reset, no loss,
-//            no duplicate, order kept); at most one word in flight; the source is ready again
-//            only once its word was taken (one acknowledge per word); the destination holds
-//            valid and data until taken. Invariants on the handshake flops (whitebox: request,
-//            acknowledge and their synchronizers step like a Johnson counter) make the proof
-//            inductive. With FORMAL (make formal) the properties are immediate assertions;
-//            otherwise the same properties are concurrent assertions sampled at every edge of
-//            either clock (the state changes only there or at a reset, and every property holds
-//            in reset too), run by the unit testbench tb_axl_formal in Verilator.
+//            Each source word is its sequence number since the last reset of either domain.
+//            Properties: either reset holds both halves in reset and no word is taken in reset;
+//            each destination word is the next taken since that reset (none presented that was
+//            not taken after it, no loss, no duplicate); one word in flight; the source ready
+//            again only once its word was taken (one acknowledge a word); a word taken shown by
+//            the second destination edge out of reset; once taken, the source ready again within
+//            3 source, 3 destination and 2 source edges; valid and data held until taken.
+//            Invariants on the handshake flops (request, acknowledge and their synchronizers
+//            step like a Johnson counter) make the proof inductive. With FORMAL the properties
+//            are immediate assertions; otherwise the same properties are concurrent assertions
+//            at every edge of either clock (every property holds in reset too), run by the unit
+//            testbench tb_axl_formal in Verilator.
 // Latency  : not applicable (proof harness, not synthesized).
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
@@ -25,7 +25,10 @@ module axl_cdc_hs_fv (
   input logic src_rst_ni,
   input logic dst_rst_ni,
   input logic src_valid_i,
-  input logic dst_ready_i
+  input logic dst_ready_i,
+  // simulation only: the concurrent assertions are checked (from the end of the first reset, so
+  // that flops of random initial value that no reset edge has cleared are not checked)
+  input logic check_en_i
 );
 
   typedef logic [3:0] word_t;
@@ -104,7 +107,73 @@ module axl_cdc_hs_fv (
   assign rsrc_ok  = rsrc == 2'b00 || rsrc == 2'b01 || rsrc == 2'b11;
   assign rdst_ok  = rdst == 2'b00 || rdst == 2'b01 || rdst == 2'b11;
 
+  // The handshake in four phases, each started by an event of one domain and counted in edges
+  // of the other (from the first edge that sees the event's toggle, out of reset):
+  // [0] the source transfer, in destination edges until the request is seen (word presented);
+  // [1] the destination transfer, in source edges while request and acknowledge are high;
+  // [2] the request's fall, in destination edges while the acknowledge is high;
+  // [3] the acknowledge's fall, in source edges while the source still sees it high.
+  // Each phase ends within its limit: a word taken is presented by the second destination edge
+  // out of reset, and once taken at the destination the source is ready again within 3
+  // source, 3 destination and 2 source edges.
+  localparam int unsigned NumPhase = 4;
+  logic [NumPhase-1:0]      ph_event;
+  logic [NumPhase-1:0]      ph_event_clk;
+  logic [NumPhase-1:0]      ph_count_clk;
+  logic [NumPhase-1:0]      ph_count_rst_n;
+  logic [NumPhase-1:0]      ph_active;      // the phase's ring segment
+  logic [NumPhase-1:0][1:0] ph_edges;       // edges counted since the event (saturating at 3)
+  logic [NumPhase-1:0][1:0] ph_sync;        // the synchronizer that the phase's edges shift
+  logic [NumPhase-1:0][1:0] ph_sync_exp;    // its value after that many edges
+  logic [NumPhase-1:0][1:0] ph_limit;       // most edges the phase may last
+  logic [NumPhase-1:0]      ph_tgl;         // event toggle, in the event's domain
+  logic [NumPhase-1:0]      ph_seen;        // the toggle as the counting domain last saw it
+  assign ph_event       = {u_dut.ack_q && !u_dut.ack_d, u_dut.req_q && !u_dut.req_d,
+                           dst_valid && dst_ready_i, src_valid_i && src_ready};
+  assign ph_event_clk   = {dst_clk_i, src_clk_i, dst_clk_i, src_clk_i};
+  assign ph_count_clk   = {src_clk_i, dst_clk_i, src_clk_i, dst_clk_i};
+  assign ph_count_rst_n = {src_rst_n, dst_rst_n, src_rst_n, dst_rst_n};
+  assign ph_active      = {!u_dut.req_q && !u_dut.ack_q && as != 2'b00,
+                           !u_dut.req_q && u_dut.ack_q, u_dut.req_q && u_dut.ack_q,
+                           u_dut.req_q && !u_dut.ack_q && rs != 2'b11};
+  assign ph_sync        = {as, rs, as, rs};
+  assign ph_limit       = {2'd1, 2'd2, 2'd2, 2'd1};
+  for (genvar k = 0; k < NumPhase; k++) begin : g_phase
+    logic       tgl_q;
+    logic       seen_q;
+    logic [1:0] cnt_q;
+    always_ff @(posedge ph_event_clk[k] or negedge any_rst_n) begin
+      if (!any_rst_n) tgl_q <= 1'b0;
+      else if (ph_event[k]) tgl_q <= !tgl_q;
+    end
+    always_ff @(posedge ph_count_clk[k] or negedge ph_count_rst_n[k]) begin
+      if (!ph_count_rst_n[k]) begin
+        seen_q <= 1'b0;
+        cnt_q  <= 2'd0;
+      end else if (seen_q != tgl_q) begin
+        seen_q <= tgl_q;
+        cnt_q  <= 2'd1;
+      end else if (cnt_q != 2'd3) begin
+        cnt_q <= cnt_q + 2'd1;
+      end
+    end
+    assign ph_edges[k] = (seen_q != tgl_q) ? 2'd0 : cnt_q;
+    assign ph_tgl[k]   = tgl_q;
+    assign ph_seen[k]  = seen_q;
+    // phases 0 and 1 shift ones into their synchronizer, phases 2 and 3 zeros
+    if (k < 2) begin : g_ones
+      assign ph_sync_exp[k] = (ph_edges[k] == 2'd0) ? 2'b00 :
+                              ((ph_edges[k] == 2'd1) ? 2'b01 : 2'b11);
+    end else begin : g_zeros
+      assign ph_sync_exp[k] = (ph_edges[k] == 2'd0) ? 2'b11 :
+                              ((ph_edges[k] == 2'd1) ? 2'b10 : 2'b00);
+    end
+  end
+
 `ifdef FORMAL
+  logic unused_check_en;
+  assign unused_check_en = check_en_i;
+
   logic init_q = 1'b0;
   always_ff @(posedge src_clk_i) init_q <= 1'b1;
   always_comb begin
@@ -128,11 +197,24 @@ module axl_cdc_hs_fv (
     if (!u_dut.src_up_q) assert (ring == 6'd0 && held == 4'd0);
     if (!dst_rst_n) assert (ring[4:0] == 5'd0 && !stall_q);
     assert (rsrc_ok && rdst_ok);
+    // a word whose request the destination sees is presented; the handshake at rest out of
+    // reset takes a word
+    if (held == 4'd1 && !ph_active[0]) assert (dst_valid);
+    if (ring == 6'd0 && u_dut.src_up_q) assert (src_ready);
+    // each phase ends within its limit, its synchronizer shifting one value an edge; outside
+    // the phase its event has been seen
+    for (int k = 0; k < NumPhase; k++) begin
+      if (ph_active[k]) begin
+        assert (ph_edges[k] <= ph_limit[k] && ph_sync[k] == ph_sync_exp[k]);
+      end else begin
+        assert (ph_seen[k] == ph_tgl[k]);
+      end
+    end
     assert ((held == 4'd1) == (u_dut.req_q && !u_dut.ack_q));
     if (held == 4'd1) assert (u_dut.data_q == dst_seq_q);
   end
 `else
-  // The same properties at every edge of each clock, never disabled.
+  // The same properties at every edge of each clock, in reset too.
   for (genvar c = 0; c < 2; c++) begin : g_edge
     logic clk;
     if (c == 0) begin : g_src
@@ -140,18 +222,26 @@ module axl_cdc_hs_fv (
     end else begin : g_dst
       assign clk = dst_clk_i;
     end
-    `AXL_ASSERT(a_rst_both, rst_any |-> rst_both, clk, 1'b1)
-    `AXL_ASSERT(a_rst_no_take, !src_rst_n |-> !src_ready, clk, 1'b1)
-    `AXL_ASSERT(a_held_range, held <= 4'd1, clk, 1'b1)
-    `AXL_ASSERT(a_dst_word, dst_valid |-> dst_data == dst_seq_q && held == 4'd1, clk, 1'b1)
-    `AXL_ASSERT(a_src_ack_once, src_ready |-> held == 4'd0, clk, 1'b1)
-    `AXL_ASSERT(a_dst_stall, stall_q |-> dst_valid && dst_data == stall_data_q, clk, 1'b1)
-    `AXL_ASSERT(a_johnson, johnson, clk, 1'b1)
-    `AXL_ASSERT(a_src_idle, !u_dut.src_up_q |-> ring == 6'd0 && held == 4'd0, clk, 1'b1)
-    `AXL_ASSERT(a_dst_rst_idle, !dst_rst_n |-> ring[4:0] == 5'd0 && !stall_q, clk, 1'b1)
-    `AXL_ASSERT(a_rst_sync, rsrc_ok && rdst_ok, clk, 1'b1)
-    `AXL_ASSERT(a_in_flight, (held == 4'd1) == (u_dut.req_q && !u_dut.ack_q), clk, 1'b1)
-    `AXL_ASSERT(a_src_word, held == 4'd1 |-> u_dut.data_q == dst_seq_q, clk, 1'b1)
+    `AXL_ASSERT(a_rst_both, rst_any |-> rst_both, clk, check_en_i)
+    `AXL_ASSERT(a_rst_no_take, !src_rst_n |-> !src_ready, clk, check_en_i)
+    `AXL_ASSERT(a_held_range, held <= 4'd1, clk, check_en_i)
+    `AXL_ASSERT(a_dst_word, dst_valid |-> dst_data == dst_seq_q && held == 4'd1, clk, check_en_i)
+    `AXL_ASSERT(a_src_ack_once, src_ready |-> held == 4'd0, clk, check_en_i)
+    `AXL_ASSERT(a_dst_stall, stall_q |-> dst_valid && dst_data == stall_data_q, clk, check_en_i)
+    `AXL_ASSERT(a_johnson, johnson, clk, check_en_i)
+    `AXL_ASSERT(a_src_idle, !u_dut.src_up_q |-> ring == 6'd0 && held == 4'd0, clk, check_en_i)
+    `AXL_ASSERT(a_dst_rst_idle, !dst_rst_n |-> ring[4:0] == 5'd0 && !stall_q, clk, check_en_i)
+    `AXL_ASSERT(a_rst_sync, rsrc_ok && rdst_ok, clk, check_en_i)
+    `AXL_ASSERT(a_dst_shown, held == 4'd1 && !ph_active[0] |-> dst_valid, clk, check_en_i)
+    `AXL_ASSERT(a_src_rest_ready, ring == 6'd0 && u_dut.src_up_q |-> src_ready, clk, check_en_i)
+    for (genvar k = 0; k < NumPhase; k++) begin : g_phase_chk
+      `AXL_ASSERT(a_phase,
+                  ph_active[k] |-> ph_edges[k] <= ph_limit[k] && ph_sync[k] == ph_sync_exp[k], clk,
+                  1'b1)
+      `AXL_ASSERT(a_phase_seen, !ph_active[k] |-> ph_seen[k] == ph_tgl[k], clk, check_en_i)
+    end
+    `AXL_ASSERT(a_in_flight, (held == 4'd1) == (u_dut.req_q && !u_dut.ack_q), clk, check_en_i)
+    `AXL_ASSERT(a_src_word, held == 4'd1 |-> u_dut.data_q == dst_seq_q, clk, check_en_i)
   end
 `endif
 

@@ -72,6 +72,7 @@ module tb_axl_formal
   logic [1:0] cdc_f_rst_n;
   assign cdc_s_rst_n = {2{rst_n}} & cdc_s_pulse_n;
   assign cdc_f_rst_n = {2{rst_n}} & cdc_f_pulse_n;
+  logic cdc_check;  // the crossings' harness assertions, on from the end of the first reset
 
   axl_rr_arb_fv u_rr (
     .clk_i    (clk),
@@ -151,7 +152,8 @@ module tb_axl_formal
     .src_rst_ni (cdc_s_rst_n[0]),
     .dst_rst_ni (cdc_s_rst_n[1]),
     .src_valid_i(cdc_s_valid),
-    .dst_ready_i(cdc_s_ready)
+    .dst_ready_i(cdc_s_ready),
+    .check_en_i (cdc_check)
   );
 
   axl_cdc_hs_fv u_cdc_fast (
@@ -160,7 +162,8 @@ module tb_axl_formal
     .src_rst_ni (cdc_f_rst_n[0]),
     .dst_rst_ni (cdc_f_rst_n[1]),
     .src_valid_i(cdc_f_valid),
-    .dst_ready_i(cdc_f_ready)
+    .dst_ready_i(cdc_f_ready),
+    .check_en_i (cdc_check)
   );
 
   initial begin : clock
@@ -321,9 +324,11 @@ module tb_axl_formal
     rst_n = 1'b0;
     cdc_s_ready = 1'b0;
     cdc_f_ready = 1'b0;
+    cdc_check = 1'b0;
     drive(2);
     @(negedge clk);
     apply_reset();
+    cdc_check = 1'b1;
     for (int unsigned c = 1; c <= Cycles; c++) begin
       drive((c / PhaseLen) % 3);
       if (c % ResetEvery == 0) apply_reset();
