@@ -1036,39 +1036,39 @@ the netlist is missing) and:
 Layout results
 --------------
 
-This revision (Controller, the tree at its start; the units left by the revision before, each
-with ``make pnr-one PNR_ONE=<unit> PNR_CORES=2`` beside a whole-Gateway synthesis, the
-netlist test and simulations on the shared machine; figures printed by ``syn/pnr_report.py``
-through ``make pnr-report``):
+This revision, under the constraints with hold at the ports (``syn/axl_unit.sdc``: maximum
+input and output delays of 30% of the period, minimum delays of 0, the x2 buffer driving every
+input, 4 fF on every output; ``Constraints`` above), Controller, each unit with ``make pnr-one
+PNR_ONE=<unit> PNR_PRESET=controller PNR_CORES=2``, up to three at a time beside the netlist
+test and simulation builds on the shared machine (load about 19 on 8 cores: ``axl_part_ctrl``
+took 14 minutes against 3 on an earlier revision, ``axl_err_log`` 67 against 26); figures
+printed by ``syn/pnr_report.py`` through ``make pnr-report``. Tree: the units' RTL of this
+revision's start (no RTL change of this revision is in these units). Slack in ps; setup at the
+slow corner, hold at the slow (WC) and the fast (BC) corner:
 
-========================  ======  =========  =====  ==========  ========  ======  ======  ========
-unit                      cells   area um2   util.  nets        DRC       setup   hold    time,
-                                                    routed      viol.     WNS     WNS     memory
-========================  ======  =========  =====  ==========  ========  ======  ======  ========
-``axl_maint_engine``      5,033   663.5      43.2%  5,281       0         +482.2  +42.5   13 min,
-                                                                                          2.2 GB
-``axl_prefetcher``        4,656   604.2      42.0%  4,621       0         +709.0  +35.5   103 min,
-                                                                                          4.5 GB
-========================  ======  =========  =====  ==========  ========  ======  ======  ========
+========================  ======  =======  =====  ======  =====  =======  ======  ======  ========
+unit                      cells   area     util.  nets    DRC    setup    hold    hold    time,
+                                  um2             routed  viol.  WC       WC      BC      memory
+========================  ======  =======  =====  ======  =====  =======  ======  ======  ========
+``axl_part_ctrl``         542     51.1     45.4%  487     0      +943.7   +7.3    +1.1    14 min,
+                                                                                          1.1 GB
+``axl_scrubber``          508     53.6     47.9%  733     0      +849.0   +10.0   +2.0    33 min,
+                                                                                          1.1 GB
+``axl_err_log``           2,262   222.5    49.9%  2,725   0      +602.9   +15.3   +5.1    67 min,
+                                                                                          1.3 GB
+========================  ======  =======  =====  ======  =====  =======  ======  ======  ========
 
-Both pass (every net routed, no router DRC violation, no violating endpoint at either corner,
-no slew, capacitance or fanout violation). ``axl_regs`` was laid out again with two tracks
-between pins (its spacing violations at one track sat between link pins and the clock pin on
-M5, ``syn/config.mk``); the run was stopped by the machine's out-of-memory handler in detailed
-routing after 111 minutes (6.2 GB), so the register block has no passing layout yet.
-``axl_req_xbar`` was started after it and stopped by hand (its queue storage changed on this
-revision); ``axl_port_fe`` was being laid out when this revision was closed. The stream
-prefetcher unit does not hold the list prefetcher: ``axl_list_pf``, the bandwidth regulation
-unit ``axl_bw_reg``, the way power controller ``axl_pwr_ctrl`` and the bank map are not yet
-layout units of ``PNR_UNITS``; the bank's parts are (see above), and the layout of its arrays
-was started. Before these runs, the whole-Controller synthesis of ``make pnr`` and ``make gls``
-stopped at the top-level constraints' port check: the way power and fuse ports had no
-input or output delay. ``syn/axl_l2c.sdc`` now gives them the core clock budget.
+Each passes: every net routed, no router DRC violation, no setup or hold violating endpoint at
+either corner, no slew, capacitance or fanout violation. Setup at the fast corner is larger
+than at the slow one in every layout. The worst hold paths now start at a port (an input into
+its first register, or ``rst_ni`` into a register's asynchronous reset, a removal check): the
+flow's hold repair after the clock tree inserted 35, 9 and 135 hold buffers for them (found
+48, 22 and 101 endpoints with hold violations). Under the constraints before, the worst hold
+path of each layout was between two registers, +37.1 to +51.3 ps.
 
-Two revisions before (Controller, the tree at its start; ``make pnr PNR_CORES=2`` with
-``PNR_UNITS`` given without ``axl_bank``, whose layout does not fit the machine; on the shared
-machine): the flow's synthesis of the whole top level gives 234,459 cells (above 40,000, so unit
-by unit). Figures printed by ``syn/pnr_report.py`` for the layouts that ended:
+Not laid out again on this revision yet (their figures, as of the revision before, under the
+constraints of then: each port's delay one 30% figure for setup and hold, so that no path from
+or to a port was hold-checked, and no driving cell or load):
 
 ========================  ======  =========  =====  ==========  ========  ======  ======  ========
 unit                      cells   area um2   util.  nets        DRC       setup   hold    time,
@@ -1078,90 +1078,24 @@ unit                      cells   area um2   util.  nets        DRC       setup 
                                                                                           2.0 GB
 ``axl_mem_mgr``           2,642   336.0      46.6%  2,621       0         +651.1  +50.3   26 min,
                                                                                           1.7 GB
-``axl_err_log``           1,690   180.3      47.6%  2,092       0         +715.9  +41.1   26 min,
-                                                                                          1.4 GB
 ``axl_part_ctrl_track``   6,488   796.8      42.5%  6,814       0         +332.2  +45.0   59 min,
                                                                                           4.6 GB
-``axl_part_ctrl``         507     48.6       43.1%  452         0         +953.1  +37.1   3 min,
-                                                                                          1.2 GB
-========================  ======  =========  =====  ==========  ========  ======  ======  ========
-
-Every net is routed, no router DRC violation, no violating endpoint and no slew, capacitance
-or fanout violation in the five. ``make gls`` was started on the whole-Controller netlist of
-that synthesis and stopped during its Icarus build (2.4 GB) to keep the machine's memory for
-the simulations; it has not run.
-
-The revision before (Controller, the tree at its start, which has the list prefetcher and the
-bandwidth regulation; ``make pnr PNR_CORES=2 PNR_UNITS="axl_scrubber axl_regs
-axl_maint_engine axl_prefetcher axl_req_xbar axl_port_fe"``, the units not laid out before, on
-the shared machine): the flow's synthesis of the whole top level gives 232,315 cells.
-
-========================  ======  =========  =====  ==========  ========  ======  ======  ========
-unit                      cells   area um2   util.  nets        DRC       setup   hold    time,
-                                                    routed      viol.     WNS     WNS     memory
-========================  ======  =========  =====  ==========  ========  ======  ======  ========
-``axl_scrubber``          497     52.6       47.0%  717         0         +884.1  +41.6   24 min,
-                                                                                          1.6 GB
+``axl_maint_engine``      5,033   663.5      43.2%  5,281       0         +482.2  +42.5   13 min,
+                                                                                          2.2 GB
+``axl_prefetcher``        4,656   604.2      42.0%  4,621       0         +709.0  +35.5   103 min,
+                                                                                          4.5 GB
 ``axl_regs``              20,524  2,547.8    45.4%  20,028      2         +413.7  +22.1   174 min,
                                                                                           6.2 GB
 ========================  ======  =========  =====  ==========  ========  ======  ======  ========
 
-``axl_scrubber`` passes (every net routed, no DRC violation, no violating endpoint, no
-electrical violation). ``axl_regs`` fails: every net is routed and no endpoint violates at
-either corner (worst setup path from the APB crossing's request data into the regulation
-configuration, worst hold path into the list prefetcher's write data), but the detailed router
-left 2 DRC violations. ``axl_maint_engine`` was being laid out when that revision was closed;
-``axl_prefetcher``, ``axl_req_xbar`` and ``axl_port_fe`` were not started.
-
-Earlier revisions:
-
-What was run (Controller, on the tree of this revision, on the shared machine; ``PNR_CORES=2``):
-
-* The flow's synthesis of the whole top level: 273,484 cells (44,190 of them flops), cell
-  area 48,321 um2 of which about 10,780 um2 are RAM macros (24 ``fakeram7_256x32``, 8,256 um2;
-  11 ``fakeregfile_64x64``, 2,520 um2); above the 40,000-cell limit, so ``make pnr`` lays
-  Controller out unit by unit. The technology mapping took 63 minutes.
-* The bank on its own (``axl_bank`` with the Controller configuration): 153,027 cells (22,728
-  flops), 24 ``fakeram7_256x32`` and 3 ``fakeregfile_64x64`` macros, cell area 29,674 um2. At
-  about 0.3 GB per 1,000 cells in the flow on ASAP7 its layout needs more memory than the
-  machine has (24 GB, shared), so it was not laid out.
-* On the tree after the storage change (write data stored once, line storage in RAMs,
-  registered outputs; before the bank split of this revision) the flow's synthesis of the whole
-  top level gives 233,835 cells (37,945 flops: 4,846 with reset, 33,099 datapath; 24
-  ``fakeram7_256x32``, 50 ``fakeregfile_32x46`` and 11 ``fakeregfile_64x64`` macros), still
-  above the 40,000-cell limit, so Controller is laid out unit by unit; the synthesis took 47
-  minutes. The first unit layout of that run, ``axl_resp_xbar``, stopped at pin placement: its
-  832 pins did not fit on the perimeter of the die that 40% utilization gives it at the flow's
-  spacing of two tracks between pins (576 positions). ``syn/config.mk`` now places pins one
-  track apart, and the units were then laid out one at a time with ``make pnr-one``
-  (``PNR_ONE=<unit>``): ``axl_resp_xbar`` passes (1,540 cells, cell area 123.7 um2, 70.4%
-  utilization, 1,719 nets routed, no router DRC violation, setup +338.7 ps at the slow corner,
-  bank_rdata_valid_i to port_rdata_o, hold +51.3 ps at the fast corner, no slew, capacitance or
-  fanout violation; 7,917 s and 2.0 GB on the loaded machine), and so does ``axl_mem_mgr``
-  (2,642 cells, cell area 336.0 um2, 46.6%, 2,621 nets routed, no DRC violation, setup +651.1
-  ps, wr_valid_i to wr_ready_o, hold +50.3 ps, no electrical violation; 1,255 s, 1.7 GB). The
-  other ten units of that run had not finished when this revision was closed. The table below
-  is of the earlier tree.
-* Unit layouts, one at a time (figures printed by ``make pnr-report``):
-
-====================  ======  =========  =====  ==========  ========  ======  ========  ========
-unit                  cells   area um2   util.  nets        DRC       setup   hold      time,
-                                                routed      viol.     WNS     WNS       memory
-====================  ======  =========  =====  ==========  ========  ======  ========  ========
-``axl_resp_xbar``     2,848   390.3      48.4%  2,840       0         +616.9  +51.1     64 min,
-                                                                                        1.7 GB
-``axl_mem_mgr``       2,711   345.9      46.2%  2,686       0         +609.9  +49.5     63 min,
-                                                                                        1.6 GB
-====================  ======  =========  =====  ==========  ========  ======  ========  ========
-
-Slack is in picoseconds, the worst over both corners: for ``axl_resp_xbar`` the worst setup
-path is at the slow corner (``bank_rdata_i`` to ``bank_rdata_ready_o``, input to output of the
-unit) and the worst hold path at the fast corner (a register of ``port_rdata_o`` to itself);
-for ``axl_mem_mgr`` the worst setup path is ``rd_i`` to ``m_arburst_o`` (input to output, slow
-corner) and the worst hold path a register of the AR queue to itself (fast corner). Neither
-layout has a violating endpoint, a slew, capacitance or fanout violation or a router DRC
-violation, and every net is routed. The memory-side manager was laid out before the WLAST fix
-below (one AND gate on an output).
+Setup and hold there are the worst over both corners. ``axl_regs`` failed (2 router DRC
+violations at one track between pins; laid out again with two tracks, ``syn/config.mk``, it was
+stopped by the machine's out-of-memory handler in detailed routing after 111 minutes at 6.2
+GB). ``axl_req_xbar`` and ``axl_port_fe`` have no layout that ended, and the bank's parts
+(``axl_bank_arrays``, ``axl_bank_back``, ``axl_bank_miss``, ``axl_bank_front``) none that was
+finished. The list prefetcher ``axl_list_pf``, the bandwidth regulation unit ``axl_bw_reg``,
+the way power controller ``axl_pwr_ctrl`` and the bank map are not yet layout units of
+``PNR_UNITS``.
 
 Netlist test results of this revision (``make gls``, Controller, the flow's synthesis of the
 tree at this revision's start, 209,579 cells, on the shared machine): the Icarus build first
