@@ -60,6 +60,7 @@ module axl_wrr_arb
   logic [N-1:0][N-1:0]       first_q;
   logic [N-1:0][N-1:0]       first_d;
   logic [N-1:0]              restart;    // the wait starts again next cycle
+  logic [N-1:0][N-1:0]       ahead;      // [i][j]: j, if it competes, goes ahead of i by age
 
   logic [N-1:0]              comp;       // requests that compete (StrictTop: top class)
   logic [N-1:0]              old;        // waited more than the aging limit (registered ages)
@@ -103,20 +104,21 @@ module axl_wrr_arb
   end
 
   // Stage 1: aging. A request is aged once it has waited more than aging_limit_i cycles; the
-  // oldest aged request wins. Both terms come from registers (the counters and the order of
-  // the wait starts), so req_i passes through one AND-OR level of N terms to the grant.
+  // oldest aged request wins. The requesters that go ahead of each one once they compete (aged,
+  // wait begun earlier) come from registers only (the counters and the order of the wait
+  // starts), so req_i passes through one AND and one OR reduction of N terms to the grant.
   always_comb begin : aged_find
     for (int unsigned i = 0; i < N; i++) begin
       old[i]  = age_q[i] > AgeW'(aging_limit_i);
       aged[i] = comp[i] && old[i];
     end
     for (int unsigned i = 0; i < N; i++) begin
-      aged_gnt[i] = aged[i];
       for (int unsigned j = 0; j < N; j++) begin
-        if (aged[j] && first_q[j][i]) begin
-          aged_gnt[i] = 1'b0;
-        end
+        ahead[i][j] = old[j] && first_q[j][i];
       end
+    end
+    for (int unsigned i = 0; i < N; i++) begin
+      aged_gnt[i] = aged[i] && ((comp & ahead[i]) == '0);
     end
   end
 
