@@ -159,7 +159,7 @@ QOS_WEIGHT (0x028)
 
 AGING_LIMIT (0x02C)
   [7:0] cycles a crossbar queue head may wait before it wins its bank's arbitration regardless
-  of QoS.
+  of QoS (among heads past it, the one that has waited longest first).
 
 SP_BASE_LO, SP_BASE_HI (0x030, 0x034)
   Scratchpad aperture base, physical address bits [31:0] and [39:32] (HI bits [31:8] reserved).

@@ -279,13 +279,13 @@ The rule at each point:
 * Memory-side manager: the AR arbiter grants the banks' refill requests of boosted partitions
   first; among the others it is a round-robin with normal requests ranked above demoted ones
   and an aging limit of ``AXL_BW_ISSUE_AGE`` (64) cycles above the rank (an aged request is
-  granted first). The AW arbiter does the same with write-backs. The class is that of the
-  partition the request carries.
+  granted first, the longest waiting first). The AW arbiter does the same with write-backs.
+  The class is that of the partition the request carries.
 
 With regulation off every partition is normal: the crossbar's key is AxQOS alone and the
 replay queue offers its woken entries round-robin, as before. The managers' arbiters are then
 round-robins whose aging matters only when their AR or AW channel has not taken a request for
-64 cycles (equal requests, the lowest bank first once aged).
+64 cycles (equal requests; once aged, the bank waiting longest first).
 
 Share of a demoted partition. Beside a normal partition that always has a request waiting,
 a demoted partition is served about once an aging period at the arbitration point that limits

@@ -60,8 +60,11 @@ Arbiters and encoders
   * Aging: a counter per requester counts the cycles its request has waited without a taken
     grant (cleared when the request drops or its grant is taken; nine bits, saturating). A
     request is aged when its counter exceeds ``aging_limit_i``, that is after waiting
-    ``aging_limit_i + 1`` cycles; the lowest-index aged requester wins. A limit of 255 still
-    promotes, after 256 cycles.
+    ``aging_limit_i + 1`` cycles; the aged requester that has waited longest wins (ties, waits
+    begun in the same cycle: lowest index), from a registered order of the wait starts that
+    holds past the counters' saturation. An aged requester is therefore granted within
+    ``N - 1`` taken grants of others, at any limit. A limit of 255 still promotes, after 256
+    cycles.
   * QoS: otherwise only the requesters of the highest ``qos_i`` among the requests compete.
   * Weighted round-robin among those: the last requester granted by this stage keeps the grant
     for up to ``weight_i`` grants in a row (weight 0 counts as 1); after that, or when it no
@@ -69,9 +72,9 @@ Arbiters and encoders
     Over many cycles with all requesting at one QoS level, requester ``i`` receives
     ``weight_i / sum(weight)`` of the grants, in runs of ``weight_i``.
 
-  The grant is combinational from the inputs and registered state (age counters, last winner,
-  its run length); the state advances only with ``advance_i``. A grant won by aging does not
-  change the round-robin state. Assertions as for ``axl_rr_arb``.
+  The grant is combinational from the inputs and registered state (age counters, order of the
+  wait starts, last winner, its run length); the state advances only with ``advance_i``. A
+  grant won by aging does not change the round-robin state. Assertions as for ``axl_rr_arb``.
 
 ``axl_onehot_enc``, ``axl_prio_enc``, ``axl_popcount`` (``N``)
   Combinational. ``axl_onehot_enc``: index of the set bit, an OR tree per index bit (the input
@@ -268,12 +271,16 @@ arrays of ``tb_axl_fifo`` and ``tb_axl_ram`` onto the macro models):
 ``tb_axl_wrr_arb``
   ``N`` = 4. Random requests, QoS, weights, aging limits and advances for 20,000 cycles, checked
   every cycle against the test's own wait counters: grant one-hot, only to a requester, index
-  consistent, the lowest aged requester when one has waited past the limit, else a requester of
-  the highest QoS. Then three weight sets (including weight 0) with all requesting: shares over
-  10,000 grants within one percentage point of ``weight / sum``, every run exactly the weight,
+  consistent, the aged requester that has waited longest (ties: lowest index) when one has
+  waited past the limit, else a requester of the highest QoS. Then three weight sets (including
+  weight 0) with all requesting: shares over 10,000 grants within one percentage point of
+  ``weight / sum``, every run exactly the weight,
   the pointer moving to the next requester. Then QoS starvation without aging (the low-QoS
   requesters never win in 200 cycles) and aging promotion with a limit of 10 (each low-QoS grant
-  after exactly 11 cycles of waiting).
+  after exactly 11 cycles of waiting). Then limits 0, 1, 2 and 4 with all four requesting at QoS
+  15, 14, 13 and 0, 2,000 cycles each with every grant taken (no wait above the limit plus
+  ``N``) and with grants taken at random (no aged request passed by more than ``N - 1`` taken
+  grants); every requester granted.
 
 ``tb_axl_secded``
   ``DataW`` 64, 32 and 36. For all-zero, all-one and 104 random words: the code's data field is
@@ -332,8 +339,9 @@ arrays of ``tb_axl_fifo`` and ``tb_axl_ram`` onto the macro models):
   ``N`` = 3, aging limits 255, 0 and 200. Two requesters of different QoS wait 1,500 cycles with
   no grant taken, past the nine-bit range of the age counters: the higher QoS wins until both are
   aged, then the lower index in every later cycle (a counter that wrapped would hand the grant
-  back); after one taken grant the other requester, still aged, wins until the first is aged
-  again. Every cycle is compared with the test's own wait counts.
+  back); after one taken grant the other requester, aged and waiting longer, wins in each of the
+  next 1,500 cycles, also once the first one's counter has saturated again. Every cycle is
+  compared with the test's own wait counts.
 
 ``tb_axl_enc``
   ``axl_onehot_enc``, ``axl_prio_enc`` and ``axl_popcount`` at ``N`` = 1, 5 and 16 (the
@@ -381,15 +389,16 @@ harness            configuration           depth properties proved
                                                  fewer than ``N`` taken grants of others while a
                                                  request waits
 ``axl_wrr_arb``    ``N`` = 3, weights      6     grant one-hot, only to a requester, present,
-                   fixed after reset             index; the lowest requester that waited more
-                                                 than the aging limit wins; else a requester of
+                   fixed after reset             index; of the requesters that waited more than
+                                                 the aging limit the one whose wait began first
+                                                 wins (same cycle: lowest index); else one of
                                                  the highest QoS; the last round-robin winner keeps
                                                  the grant while under its weight, wins again
                                                  beside a competitor only under its weight, else
                                                  the next competing requester above it wins
 ``axl_wrr_arb``    as above, every grant   6     no request waits more than the aging limit plus
-(live)             taken, fixed limit            ``N`` cycles (the starvation bound that aging
-                   of at least ``N - 1``         gives)
+(live)             taken, any fixed limit        ``N`` cycles (the starvation bound that aging
+                                                 gives)
 ``axl_fifo``       ``Depth`` = 3, 4-bit    4     count within 0 to ``Depth``, full and empty from
                    words, illegal                the count (no overflow, no underflow), count =
                    operations allowed            accepted pushes - accepted pops, the head is the

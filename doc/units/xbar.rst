@@ -46,11 +46,12 @@ Structure
   command, is the crossbar's longest path). A request presented by a port in cycle t is written
   at edge t+1 and can be chosen in cycle t+1. Queue storage below.
 * Per bank one ``axl_wrr_arb`` over the port queue heads: an aged head first (waited more than
-  ``cfg.aging_limit`` cycles since it became the head, lowest port among aged heads), else the
-  highest priority key among the heads, weighted round-robin among equal keys with
-  ``cfg.qos_weight`` (a port keeps the grant for up to its weight of grants in a row; weight 0
-  acts as 1). The key is ``{not demoted, qos}`` (five bits): the AxQOS of the head below the
-  bandwidth regulation class of its partition.
+  ``cfg.aging_limit`` cycles since it became the head; among aged heads the one that has waited
+  longest, ties by lowest port, so an aged head waits for at most one grant of each other
+  requester), else the highest priority key among the heads, weighted round-robin among equal
+  keys with ``cfg.qos_weight`` (a port keeps the grant for up to its weight of grants in a row;
+  weight 0 acts as 1). The key is ``{not demoted, qos}`` (five bits): the AxQOS of the head
+  below the bandwidth regulation class of its partition.
 * Bandwidth regulation (Bandwidth regulation chapter, Priority), applied in front of the
   arbiter and in its key:
 
@@ -111,8 +112,8 @@ for them:
   up, so the class bits at the top of the key, which arrive late, are its last two gate levels.
 * The boost rule is the key's strict top bit: the pairwise comparison ranks boosted heads first
   by itself, so only the aged grant (and the age counters) apply the mask of competing heads.
-  The aged grant is the lowest aged request found with a mask of the lower indices, not with a
-  carry chain.
+  The aged grant is the aged request that no other aged request precedes in a registered
+  order of the wait starts (one AND-OR level, no comparison of counters on the grant path).
 * The granted head is selected by its one-hot grant, AND-OR over the heads (as before).
 
 * The queues' choice of their next offer (Passing) takes this cycle's stops and grant but ends
@@ -278,7 +279,8 @@ queue and credit counts within range, no credit return beyond the depth, a bank 
 bank count, the grant one-hot and only to a requesting head, a grant to a head that is not
 boosted only while no boosted head competes, and known valids; the arbiter itself asserts, with
 its own counters and its own search for the highest key, that an aged request wins first
-(lowest index), that without an aged head the winner has the highest key, the weighted
+(the one that has waited longest, ties by lowest index), that without an aged head the winner
+has the highest key, the weighted
 round-robin runs, and that with a strict top bit only requests of the top class are granted.
 Queue storage and passing: the port's last-request register equals the previous cycle's push;
 the offer is one-hot, held and valid exactly when a slot is offered; the offer never has an older
