@@ -56,6 +56,8 @@ releases, each bank initializes its tags (one set per cycle: 256 cycles on Gatew
 are not accepted until then. With ``test_en_i`` high the reset synchronizers are bypassed and
 the resets act directly; keep ``test_en_i`` low in functional mode.
 
+Keep PSEL low until the second rising edge of ``pclk_i`` after ``presetn_i`` rises.
+
 Fuse interface
 --------------
 

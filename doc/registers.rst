@@ -247,11 +247,12 @@ PF_MSHR_RESERVE (0x084)
   prefetcher chapter, Bank side). A value at or above the bank's MSHR count stops prefetching
   into that bank. A change takes effect for the prefetches offered after it.
 
-  The reset value is the lowest allowed, 1, chosen by measurement on Gateway (Stream
+  The reset value is 1, chosen by measurement on Gateway (Stream
   prefetcher chapter, Measured; ``perf_prefetch`` with ``+PF_RESERVE``, ``pf_throttle``):
   with hint 0 the prefetch figure is 78.5% at 1, 73.6% at 2 and 57.8% at 4, with hint 3
   96.0%, 83.9% and 77.4% (target 90%); ``pf_throttle`` measures 0.942 demand beats per cycle
-  per manager port at 1 (target 0.9).
+  per manager port at 1 (target 0.9). 0 is accepted: prefetches may then take a bank's last
+  free MSHR.
 
 SCRUB_INTERVAL (0x088)
   [15:0] cycles between patrol scrub steps (a step follows the acceptance of the previous one
@@ -499,7 +500,7 @@ SPARE_STATUS (0x504)
   [0] SAMPLED: the fuse ports have been sampled since the last core reset (the map and every
   other field of the group are valid). [1] FUSE_VALID: ``fuse_valid_i`` was 1 at the sample.
   [2] SPARE_USED: the cache runs at the configured capacity and at least one physical bank is
-  disabled (a spare stands in for it). [3] DEGRADED: fewer banks are in use than configured.
+  disabled, the spare included. [3] DEGRADED: fewer banks are in use than configured.
   [4] NO_BANK: no physical bank is good; the cache stays in initialization. [10:8] BANKS_USED:
   logical banks in use (0, 1, 2 or 4). [14:12] GOOD: good physical banks. [20:16] DISABLED:
   the disabled-bank mask as sampled, bit p for physical bank p (0 when FUSE_VALID is 0).

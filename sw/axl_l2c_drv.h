@@ -198,7 +198,7 @@ uint32_t axl_l2c_gated_cycles(const axl_l2c_t *dev, uint32_t bank, int clear);
 typedef struct {
   uint32_t sampled;      /* the fields below are valid */
   uint32_t banks_used;   /* logical banks in use: 0, 1, 2 or 4 */
-  uint32_t spare_used;   /* full capacity with a disabled bank replaced by the spare */
+  uint32_t spare_used;   /* full capacity, a physical bank disabled, the spare included */
   uint32_t degraded;     /* fewer banks in use than configured */
   uint32_t disabled;     /* disabled-bank mask as sampled, bit p: physical bank p */
   uint32_t pbank[4];     /* physical bank of each logical bank in use */

@@ -67,7 +67,10 @@ at or above the configured partition count, ``hint`` AxUSER[4:3], ``alloc`` the 
 (ARCACHE[2] for reads, AWCACHE[3] for writes), ``port`` = ``PortIdx``, ``rob_slot`` (reads,
 atomics that return data) and ``wtrk`` (writes, atomics), ``excl`` and ``excl_slot`` for
 exclusive accesses (section Exclusive accesses), ``atop`` for atomics (section Atomic
-transactions).
+transactions). The other AxCACHE bits are not used: the cache is the point of serialization of
+the memory behind it, so every access is performed as to Normal memory (a write's B comes from
+the cache whatever AWCACHE[0]; a read may fetch its whole line). Place no device memory behind
+it.
 
 Scratchpad aperture
 -------------------

@@ -12,9 +12,10 @@ Requirements: "Stream prefetcher: a central unit that detects ascending streams 
 misses across all banks. Each stream has an adaptive depth: a demand hit on a line still in
 flight raises that stream's depth, taken from the least recently hit stream, under a global line
 budget. Prefetches throttle when MSHRs run short." Performance: with eight concurrent ascending
-streams, at least 90% of demand reads hit after each stream's first four lines (measured as the
-Architecture chapter's decision "Prefetch figure" describes, at the default boundary with hint
-0, and once more with hint 3). AxUSER = ``{hint[1:0], partition[2:0]}``; hint 0 default, 1 no
+streams, at least 90% of demand reads hit after each stream's first four lines (measured by the
+Test plan's ``perf_prefetch``, section Tests: one whole-line read every 24 cycles a stream; a
+hit is a read answered at most 20 cycles after its AR; at the default boundary with hint 0,
+and once more with hint 3). AxUSER = ``{hint[1:0], partition[2:0]}``; hint 0 default, 1 no
 prefetch, 2 stream (a miss allocates at once), 3 as 0 and the stream may cross the stop
 boundary (``AXL_HINT_CROSS``).
 
