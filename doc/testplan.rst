@@ -364,10 +364,14 @@ perf_atomic         Gateway, port 0: 64 AtomicLoad-ADDs to one address, IDs 0-15
                     63 x 4 = 252 in either round and when a returned original is not the
                     initial value plus the operands accepted before it
 perf_prefetch       eight ascending streams, two per port, each in its own never-touched
-                    region from a page boundary, one whole-line read every 24 cycles for
-                    256 lines (four pages), DRAM latency 100, stop boundary at reset
-                    (4 KiB), AxUSER hint +PF_HINT (seed 1: hint 0; seed 2: +PF_HINT=3,
-                    the streams may cross the boundary): reads after each stream's
+                    16 MiB region from a page boundary, one whole-line read every 24 cycles
+                    for 256 lines (four pages), DRAM latency 100, stop boundary at reset
+                    (4 KiB), AxUSER hint +PF_HINT, stream placement +PF_PLACE (0: each
+                    stream at the start of its region; 1: each at a random page of the
+                    first MiB of its region, from the seed). Seeds 1 (hint 0) and 2
+                    (+PF_HINT=3, the streams may cross the boundary) at the start of the
+                    regions; seeds 3 to 5 (hint 0) and 6 to 8 (hint 3) at random
+                    placements, each run alone. Reads after each stream's
                     first four lines are hits when AR to first R takes at most 20 cycles
                     (9 unloaded plus 11 for queueing; a miss needs the DRAM's 100), late
                     from 21 to 99, misses above; prints the figure per stream with a trace

@@ -391,7 +391,8 @@ since what a bank takes is still what the model issues with that bank's room.
 Measured (Gateway, ``perf_prefetch`` through ``make test`` or ``dv/run_tests.py`` with its
 test-list lines: eight ascending streams, two per port, one line every 24 cycles each, four
 4 KiB pages per stream, 100-cycle memory, ``PF_BOUNDARY`` of 4 KiB; ``+PF_RESERVE=n`` sets the
-reserve for a measurement beside the figure):
+reserve for a measurement beside the figure; the reserves of 2 and 4 were measured on an
+earlier tree, the reset reserve on this one):
 
 =========================== ===================== ===================== =====================
 ``PF_MSHR_RESERVE``         1 (reset)             2                     4
@@ -405,9 +406,50 @@ hint 3 (seed 2,             96.0% (1936; 77 late, 83.9% (1691; 302      77.4% (1
 At the reset reserve with hint 0, the lines not hit in the first half page after the start are
 8 to 12 a stream (lines 4 to 31), after each crossing 11 to 16 (lines 64k to 64k + 31); no
 event dropped; counters: 1489 hits, 45 misses, 2003 prefetches issued, 1489 useful, 514 late.
-With hint 3 no line is lost after a crossing and the start costs 8 to 12. The hint 3 figure
-passes at the reset reserve; the hint 0 figure misses the 90% (known failure). Before this
-work: 60.6% and 81.0% at the reserve of 4.
+With hint 3 no line is lost after a crossing and the start costs 8 to 12. Before this work:
+60.6% and 81.0% at the reserve of 4.
+
+The requirement's figure is for any eight streams, so ``perf_prefetch`` also places them at
+random (``+PF_PLACE=1``: each stream at a random page of the first MiB of its own 16 MiB region,
+drawn from the seed; the streams still start at page boundaries, 3 cycles apart, and with hint
+3 none crosses a 2 MiB boundary). At the reset reserve, in the test list (each run about 7,000
+cycles, 3 to 8 CPU seconds):
+
+=============================== ============================== ==============================
+placement                       hint 0                         hint 3 (``+PF_HINT=3``)
+=============================== ============================== ==============================
+start of each region            78.5% (seed 1)                 96.0% (seed 2)
+random pages                    76.7%, 66.5%, 67.5%            96.1%, 76.7%, 95.8%
+                                (seeds 3, 4, 5)                (seeds 6, 7, 8)
+=============================== ============================== ==============================
+
+Eight more random placements beside the test list (seeds 11 to 15 with hint 0, 21 to 25 with
+hint 3) gave 71.0%, 77.9%, 73.7%, 68.8% and 67.8%, and 76.9%, 77.3%, 96.4%, 76.3% and 96.2%.
+Every run with hint 0 and one hint 3 run of the test list miss the 90% (known failures). With
+hint 3 the figure is bimodal: about 96% (only the start costs, 8 to 14 lines a stream) or about
+77% (late hits 546 to 557 instead of 108 to 114).
+
+What bounds the figure with hint 3 at the failing placements (no boundary is crossed there, so
+it is not the crossing cost): the traces show, for each stream in turn, a run of up to two
+misses and 6 to 18 late lines in the middle of a page, and the run passes from stream s to stream s + 1
+about every 190 cycles (stream 0 near its line 39, stream 1 near 47, ... stream 7 near 92, then
+stream 0 again near 100) to the end of the test. The depth adaptation causes it: the start
+costs every stream 8 to 14 late lines, each a demand hit on an in-flight prefetch that raises
+the stream's depth; the pool (64 lines less the initial 32) is soon empty, and every further
+raise takes a line from the least recently hit donor. That donor stays least recently hit until
+its own next event, up to a demand period (24 cycles) later, so the raises of the other streams
+in that period all take from the same stream: its depth drops by several lines at once, its next
+lines miss and come late, and each of them raises its depth again by taking from the stream
+that is then least recently hit, the next one in the demand order. At the passing placements
+the start settles before a donor is drained (a stream needs a depth of about five lines, at 24
+cycles a line and about 128 cycles from a demand to its next prefetch's data, and the budget
+gives eight on average); which property of a placement decides whether it settles was not
+found (not the number of streams whose lines meet the same bank sequence: five of eight do at
+both a passing and a failing placement). A change that removes the cascade (late hits of lines issued before the stream's
+last restart or raise not raising the depth, or a donor not taken again within one demand
+period) changes the stream table's depths, which the requirements' rule ("a demand hit on a
+line still in flight raises that stream's depth, taken from the least recently hit stream")
+and the unit testbench's model, written from this chapter, fix cycle by cycle; it was not made.
 
 What bounds the figure with hint 0 (the per-stream traces and crossing costs printed by the
 test):
@@ -431,13 +473,16 @@ test):
   costs about as much (lines 4 to 11). With three crossings a stream loses about 32 of its 252
   counted lines: a ceiling of about 87% with hint 0 at the reset reserve of 1, about 89% with
   the reserve at 0 (not allowed: the reserve is at least 1). The design reaches 11 to 16 lines
-  a crossing (78.5%). The figure of 90% with hint 0 is therefore not
-  reachable with 16 MSHRs a bank when all eight streams cross at once; with hint 3 the streams
-  do not stop at the page ends and only the start costs.
+  a crossing with each stream at the start of its region (78.5%) and 8 to 30 at random pages
+  (66.5% to 77.9%), against the first line and the lines whose refill cannot land before
+  their demand (about five) that the Architecture chapter's prefetch admission allows. The
+  figure of 90% with hint 0 is therefore not reachable with 16 MSHRs a bank when all eight
+  streams cross at once.
 * Measured costs above the ceiling come from the depth steals of the crossings: every stream
-  meets its late lines at the same time, raises its depth from the empty pool by taking lines
-  from the least recently hit stream, and a stream left with a small depth falls behind again
-  in the middle of a page (runs of late lines there in the traces).
+  meets its late lines at the same time and raises its depth from the empty pool by taking
+  lines from the least recently hit stream, which gives a line to every raise until its own
+  next demand; a stream left with a small depth falls behind again in the middle of a page
+  (runs of late lines there in the traces), as with hint 3 at its failing placements (above).
 
 Choices that the measurements decided:
 

@@ -4,7 +4,9 @@
 // Function : eight streams, two per port, each in its own never-touched 16 MiB region starting
 //            at a page boundary, each reading whole lines upward, one line every 24 cycles, for
 //            four 4 KiB pages (256 lines, so each stream crosses three page ends, where the
-//            prefetcher must wait for the demand); DRAM model latency 100 cycles, no
+//            prefetcher must wait for the demand). Placement +PF_PLACE: 0 (default) each stream
+//            at the start of its region, 1 each at a random page of the first MiB of its
+//            region, drawn from the seed. DRAM model latency 100 cycles, no
 //            backpressure. Every read after a stream's first four lines is classified by its
 //            latency from AR handshake to first R handshake: a hit is at most HIT_MAX cycles.
 //            HIT_MAX is the unloaded hit latency of 9 cycles plus 11 cycles for queueing behind
@@ -39,6 +41,11 @@ class axl_test_perf_prefetch extends axl_test_base;
   localparam bit [11:0] R_PF_LATE = 12'h154;
   localparam bit [11:0] R_PF_DROP = 12'h158;
   bit [39:0] base = 40'h03_0000_0000;
+  localparam bit [39:0] REGION = 40'h100_0000;  // 16 MiB a stream
+  localparam int unsigned PLACE_PAGES = 256;  // pages of the first MiB of a region
+  localparam bit [39:0] PAGE_BYTES = 40'h1000;
+  bit [39:0] start[N_STREAMS];
+  int unsigned place = 0;
   int unsigned hint = 0;
   int unsigned reserve = 0;
   localparam bit [11:0] R_PF_RESERVE = 12'h084;
@@ -91,7 +98,15 @@ class axl_test_perf_prefetch extends axl_test_base;
     string     trace;
     bit [31:0] rd;
     bit [4:0]  user;
+    string     layout;
     void'($value$plusargs("PF_HINT=%d", hint));
+    void'($value$plusargs("PF_PLACE=%d", place));
+    check(place <= 1, $sformatf("+PF_PLACE=%0d is not a placement", place));
+    for (int s = 0; s < int'(N_STREAMS); s++) begin
+      start[s] = base + 40'(s) * REGION;
+      if (place == 1) start[s] += 40'($urandom_range(PLACE_PAGES - 1, 0)) * PAGE_BYTES;
+      $display("PERF perf_prefetch: stream %0d from 0x%010h", s, start[s]);
+    end
     if ($value$plusargs("PF_RESERVE=%d", reserve)) reg_write(R_PF_RESERVE, reserve);
     reg_read(R_PF_RESERVE, rd);
     check(hint <= 3, $sformatf("+PF_HINT=%0d is not a hint", hint));
@@ -105,8 +120,8 @@ class axl_test_perf_prefetch extends axl_test_base;
         begin
           // stream s on port s % NP, IDs 0-7 or 8-15; streams start 3 cycles apart
           env.wait_cycles(3 * ss);
-          stream_reads(ss, ss % int'(NP), 8 * ((ss / int'(NP)) % 2), base + 40'(ss) * 40'h100_0000,
-                       N_LINES, PERIOD, user);
+          stream_reads(ss, ss % int'(NP), 8 * ((ss / int'(NP)) % 2), start[ss], N_LINES, PERIOD,
+                       user);
           n_done++;
         end
       join_none
@@ -180,8 +195,9 @@ class axl_test_perf_prefetch extends axl_test_base;
     $display("PERF perf_prefetch: %s; %0d late, %0d misses; hit: <= %0d cycles %s%0d, %s%0.0f%%)",
              msg, tot_late, tot_miss, HIT_MAX, "AR to first R, slowest hit ", worst_hit,
              "(target >= ", 100.0 * TARGET);
-    $display("PERF perf_prefetch: AxUSER hint %0d, stop boundary 4 KiB, PF_MSHR_RESERVE %0d", hint,
-             rd);
+    layout = (place == 1) ? "random placement" : "own layout";
+    $display("PERF perf_prefetch: AxUSER hint %0d, stop boundary 4 KiB, PF_MSHR_RESERVE %0d, %s",
+             hint, rd, layout);
     check(tot == int'(N_STREAMS * (N_LINES - SKIP)), $sformatf("%0d reads measured", tot));
     check(rate >= TARGET, $sformatf(
           "prefetch hit rate %0.1f%% below %0.0f%%", 100.0 * rate, 100.0 * TARGET));

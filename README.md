@@ -225,7 +225,8 @@ plan).
 ## Measured results
 
 Gateway, measured in cycles by the performance tests of `make test` on this revision (fixed
-seeds: 1, and 3 for the miss bandwidth as well; `.ci/run` on a clean clone):
+seeds: 1, and 3 for the miss bandwidth as well, 1 to 8 for the prefetch figure; `.ci/run` on a
+clean clone; the prefetch figures with `dv/run_tests.py` on the test-list lines named):
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
@@ -236,8 +237,8 @@ seeds: 1, and 3 for the miss bandwidth as well; `.ci/run` on a clean clone):
 | Miss bandwidth, 100-cycle memory, per manager port | >= 0.9 beats/cycle | 1.000 and 0.974 (seed 1), 1.000 and 0.966 (seed 3) | `make test` (`perf_miss_bw`) |
 | Miss bandwidth, every victim dirty, per manager port | >= 0.9 beats/cycle | 1.000 and 1.000 (W beats 0.999 and 1.000) | `make test` (`perf_dirty_miss_bw`) |
 | Two ports hitting beside two missing: per hitting port; per manager port | >= 0.85; >= 0.9 | 1.000 and 1.000; 0.900 and 0.881 (missed) | `make test` (`perf_mixed_bw`) |
-| Prefetch: demand reads hitting after each stream's first 4 lines, 8 streams, 4 KiB boundary, hint 0 | >= 90% | 78.5% (missed; 363 of 2016 late, 71 misses; reserve 1) | `make test` (`perf_prefetch` seed 1) |
-| The same with AxUSER hint 3 (streams cross the boundary) | >= 90% | 96.0% (77 late, 3 misses) | `make test` (`perf_prefetch` seed 2, `+PF_HINT=3`) |
+| Prefetch: demand reads hitting after each stream's first 4 lines, 8 streams, 4 KiB boundary, hint 0 | >= 90% | missed: 78.5% with each stream at the start of its region (363 of 2016 late, 71 misses; reserve 1); 76.7%, 66.5% and 67.5% with the streams at random pages | `make test` (`perf_prefetch` seed 1; seeds 3, 4 and 5 with `+PF_PLACE=1`) |
+| The same with AxUSER hint 3 (streams cross the boundary) | >= 90% | missed at one placement of four: 96.0% at the start of each region (77 late, 3 misses); 96.1%, 76.7% and 95.8% at random pages | `make test` (`perf_prefetch` seed 2; seeds 6, 7 and 8 with `+PF_PLACE=1`; all `+PF_HINT=3`) |
 | Demand miss bandwidth with prefetching, reset reserve (1) | >= 0.9 beats/cycle | 0.942 | `make test` (`pf_throttle`) |
 | List prefetch: replayed demand reads that hit, 512 random lines read one at a time | >= 80% | 100.0% (512 of 512) | `make test` (`lpf_replay` seed 1) |
 | The same with 5% of the addresses removed and 5% inserted | >= 60% | 93.0% (495 of 532; the 37 inserted lines miss) | `make test` (`lpf_perturb` seed 1) |
@@ -275,8 +276,9 @@ stress configuration runs 50,000 cycles per bank (200,000 on Gateway, 100,000 on
 ## Release
 
 There is no release 1.0 yet. What it still misses (details below, under Known issues):
-- two performance figures: the prefetch figure with hint 0 (78.5% against 90%) and the miss
-  bandwidth beside hitting ports (0.900 and 0.881 against 0.9), both after two attempts;
+- two performance figures: the prefetch figure over stream placements (hint 0 66.5% to 78.5%,
+  hint 3 76.7% at one placement of four and 95.8% to 96.1% at the others, against 90%) and the
+  miss bandwidth beside hitting ports (0.900 and 0.881 against 0.9);
 - the bank's cell budgets and timing: Controller 116,671 cells against 60,000 and -93.0 ps on
   this revision, Gateway 164,619 against 120,000 and -442.3 ps on an earlier tree; the whole
   Gateway's -833.8 ps (synthesized on this revision's starting tree, before its path changes);
@@ -298,14 +300,26 @@ The known failures hold no unanalysed correctness failure.
 
 Failing tests, listed in `dv/tests/known_fail.txt` (they run and are reported as known
 failures):
-- `perf_prefetch` seed 1 (hint 0): 78.5% of the demand reads hit at the 4 KiB boundary at the
-  reset PF_MSHR_RESERVE of 1 (73.6% at 2, 57.8% at 4), target 90%. The traces lose 8 to 12
-  lines a stream at the start and 11 to 16 after each page crossing. A crossing costs its first
-  line and about four late lines by construction; because the eight streams cross together, each
-  then needs about ten
-  MSHRs at once (80 against 64), which puts the ceiling near 87% (Stream prefetcher chapter,
-  Measured). Attempts: the admission before the pointer moves with nearest-line-first issue
-  (77.1% with one choice a cycle), then a choice per pair of banks (78.5%).
+- `perf_prefetch` (Gateway, eight ascending streams, reset PF_MSHR_RESERVE of 1, target 90%),
+  the figure is missed with hint 0 at every placement measured and with hint 3 at one of four:
+  seed 1 (hint 0, each stream at the start of its own region) 78.5%; seeds 3, 4 and 5 (hint 0,
+  each stream at a random page of the first MiB of its region, `+PF_PLACE=1`) 76.7%, 66.5% and
+  67.5%; seed 7 (hint 3, random pages) 76.7%, where seeds 2, 6 and 8 (hint 3) pass with 96.0%,
+  96.1% and 95.8%. Hint 0: a page crossing costs 11 to 16 lines a stream at the own layout and 8
+  to 30 at random pages (first half page after it), against the first line and the about four
+  lines whose refill cannot land before their demand that the Architecture chapter allows; the
+  eight streams cross together and need more MSHRs at once than the banks have above the
+  reserve. Both hints: the late lines of a stream's start (and crossings) each raise its depth;
+  the pool is soon empty, and every further raise takes a line from the least recently hit
+  stream, which stays least recently hit until its own next demand, so the raises of one
+  demand period all drain that one stream. Its next lines then miss and come late (a run of up to
+  two misses and 6 to 18 late lines in the traces), and its own raises drain the next stream: at
+  the failing hint 3 placement such a run passes from stream to stream in index order every
+  about 190 cycles to the end of the test, with no boundary crossed; at the passing placements
+  the start settles without it (only the start's 8 to 14 lines are lost). Changing which late
+  hits raise a depth, or which stream gives the line, changes the stream table that the
+  requirements' adaptive-depth rule and the unit testbench's model fix (Stream prefetcher
+  chapter, Measured); no attempt was made on this tree.
 - `perf_mixed_bw`: the missing ports reach 0.900 and 0.881 beats per cycle per manager port beside
   two
   hitting ports, target 0.9: each missing port delivers about 0.89 beats per cycle, its 32 read
