@@ -361,7 +361,12 @@ the choice's cycle) had 22,608 cells and -508 ps; with registered candidates 22,
 -150 ps (through the slots' busy decode); with a choice per pair of banks, registered busy and
 an exact six-bit key 24,675 cells and -66 ps. The unit before this work, with a two-entry queue
 and a round-robin choice per bank, had 28,413 cells and +134 ps. Not yet timed after placement,
-where wire delays lower these margins.
+where wire delays lower these margins. These Gateway figures are of an earlier tree, whose
+worst path started at a boundary-change flop that the choice no longer has (it compares the
+boundary with the one its candidates were computed with); they were not measured again.
+Controller on this tree (``make synth SYN_TOP=axl_prefetcher SYN_PRESET=controller
+SYN_CORES=2``): 4,319 cells in the timed netlist, worst setup slack +772.9 ps (the intake's
+drop count output).
 
 Assertions
 ~~~~~~~~~~
