@@ -215,8 +215,12 @@ Every link between units is credited, valid/ready from registered sources, or al
 into space reserved beforehand; no valid/ready path is combinational across a unit boundary.
 Response slots (reorder buffer slot, write tracker, bank response queue entry) are reserved
 before a request enters a bank, and fill buffers and eviction entries before a memory request
-issues, so R, B and the response links always drain and no request waits on a resource held by
-a younger one. Resource shortages inside a bank replay, and replays win S0 over new requests.
+issues, so R, B and the response links always drain. Resource shortages inside a bank replay,
+and replays win S0 over new requests. A replayed miss may wait for an MSHR or an eviction entry
+that a younger operation took, but never for one held by an operation that waits in turn: each
+is freed by memory's responses alone, and demand and maintenance take the last free eviction
+entry in turns (Bank pipeline chapter, Maintenance operations), so the wait is bounded and does
+not grow with a maintenance command.
 
 Error responses
 ---------------

@@ -32,6 +32,8 @@ module                      function
 ``axl_bank_tag_check``      S2: tag SECDED check, compare, victim, decision (in ``axl_bank_s2``)
 ``axl_bank_hazard``         S2: set and line hazards, MSHR line table, eviction entry match
                             (in ``axl_bank_s2``)
+``axl_bank_wb_share``       S2: share of the eviction entries between demand and maintenance
+                            (in ``axl_bank_s2``)
 ``axl_bank_miss``           miss handling: ``axl_bank_s3``, the MSHR file and the eviction
                             buffer, the eviction-entry room of a FILL, the tracker status, the
                             prefetch pause
@@ -681,7 +683,8 @@ operation is offered only while the queue has room for it and for every ``MNT`` 
 and S2, so a push from S2 always finds an entry. The S0 arbiter gives maintenance a guaranteed
 share, not strict priority: when maintenance and a demand request are both eligible, they take
 turns (maintenance after a maintenance grant yields to demand once); maintenance is below MSHR
-operations, demand replays and drain slots, above prefetch and scrub. A maintenance operation
+operations, demand replays and drain slots, above prefetch and scrub. The eviction entries are
+shared the same way (Share of the eviction entries, below). A maintenance operation
 needs no response slot. The tag read address of a ``BY_LINE`` operation is the set of ``la``,
 of the others ``set``.
 
@@ -704,12 +707,27 @@ Waits. The operation replays, parked until the event, when:
   into a refill that will be written back by its FILL (a non-allocating or failed refill);
 * an atomic of the set is in S3 (the set lock, a set hazard), or, for the zero write, an atomic
   is in S4 or S5 (next cycle);
-* the chosen way needs a write-back and no eviction entry is left after the operations in S3
-  and S4. Event: an eviction data slot or tracker entry released. While an operation waits for
-  this (and for three cycles after it leaves the queue, its way through S1 and S2), demand and
-  prefetch operations leave the last eviction entry to it: demand replays win S0 over
-  maintenance, so without this a clean beside a stream of dirty misses would advance only on
-  entries that demand leaves.
+* the chosen way needs a write-back and no eviction entry is left for it after the operations
+  in S3 and S4 (below). Event: an eviction data slot or tracker entry released.
+
+Share of the eviction entries (``axl_bank_wb_share``, in ``axl_bank_s2``). Demand and prefetch
+operations (the demand class) and maintenance operations take eviction entries at S2. Demand
+replays win S0 over maintenance, and a clean of dirty lines waits for an entry almost always,
+so either class left to take entries as they come, or given the last one whenever it waits,
+would starve the other. A class *wants* an entry while one of its operations is parked for one
+(in the replay queue or the maintenance replay queue, woken or not) and for three cycles after
+it leaves its queue (its way through S0 to S2). Any entry but the last one left goes to
+whichever operation comes. The last one left, while the other class wants an entry, goes to the
+class whose turn it is, and a class that takes an entry gives the turn to the other (a
+register). So while both want entries they take the last one in turns, each at most once
+between two grants of the other (assertions ``a_dem_run_bound`` and ``a_mnt_run_bound``): a
+miss whose victim is dirty waits for at most one maintenance grant of the last entry, whatever
+the length of the command, and a command keeps at least every other contended entry beside a
+stream of dirty misses. This holds for every command of the engine: range, set and way,
+partition and whole-cache cleans and clean-and-invalidates, the scratchpad split's walk and the
+way power-off walk. A refused operation is parked until an entry is released (by memory's
+responses alone) or until the class that had the turn stops wanting one while an entry is left,
+which wakes the parked operations too, so a refusal never outlasts the other class's claim.
 
 Action, one way per pass. The lowest way that needs work is acted on:
 

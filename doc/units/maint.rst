@@ -7,7 +7,9 @@ scratchpad split), walks each command's scope into per-bank maintenance operatio
 operation a cycle to every bank in parallel, beside live traffic, and reports completion. The
 port list and the link formats are those of the Interfaces chapter (Maintenance engine,
 partition control and scrubber; Prefetcher, maintenance, scrubber links of a bank). What a
-bank does with an operation is in the Bank pipeline chapter (Maintenance operations).
+bank does with an operation is in the Bank pipeline chapter (Maintenance operations), with the
+share of a bank's eviction entries: the write-backs of a command and the misses beside it take
+the last free entry in turns, so neither stops the other.
 
 ========================== ===================================================================
 module                     function
