@@ -197,6 +197,49 @@ merge               write merge buffer of one bank (chosen by the seed): hot and
                     coalesced into an existing entry and 64 whole-word writes clearing
                     words of an entry, and in the strict phase the same events in at
                     least half of the rounds; read-back
+rd_order            ordering rule 2 (Architecture chapter, Ordering rules: two requests
+                    from one port to one line are performed in the order the port
+                    accepted them; with one ID also AXI's same-ID read order). 164
+                    attempts, each on a never-touched line (banks and sets in turn),
+                    100-cycle memory without reordering, the prefetcher off: port 0
+                    reads half a line from X+0x10 (INCR: the line's primary read,
+                    critical half 0) and, one or two cycles later, the whole line as a
+                    WRAP from X+0x20 (critical half 1), with another ID or the same one;
+                    the highest port writes one beat at X+0x20 with a random strict
+                    subset of its strobes and data that differs from the line's content
+                    in every strobed byte, 85 to 125 cycles after the first read (one
+                    attempt a cycle for each gap and ID choice), so that it lands before,
+                    inside and after the refill. Every read against the reference model
+                    (alone, each read may return either version of a byte the write
+                    changes, the write being in flight on another port); for every
+                    strobed byte both reads return, the read accepted later must not
+                    return the old value where the earlier one returned the write's (the
+                    versions told apart by value). Fails also when fewer than 4 attempts
+                    saw the write in both reads, or in neither (the sweep must straddle
+                    the refill). Widths follow the port (Controller: 8-byte beats, the
+                    write one beat); ``+RD_ORDER_REPS=n`` repeats the sweep; read-back
+xbar_aging          AGING_LIMIT (Registers chapter: the cycles a crossbar queue head may
+                    wait before it wins its bank's arbitration regardless of QoS) beside
+                    the weighted round-robin by AxQOS. 64 lines of bank 0 made resident,
+                    the prefetcher off, AGING_LIMIT L written (``+AGING_LIMIT``, 1 by
+                    default; Gateway seeds 2 to 4 with 0, 2 and 4). For 2,500 cycles
+                    every port but the highest keeps 16 one-line reads of those lines
+                    open at AxQOS 15, 14, 13 (port p at 15 - p), and the highest port
+                    two at AxQOS 0; no backpressure. Fails when a read of the highest
+                    port takes longer, AR handshake to last R beat, than the bound
+                    B = 2 H + (2 + 8) G + 9 + 2 b - 1, with G = 2 cycles a grant (the
+                    bank's response link carries a half line a cycle), the head wait
+                    H = L + 1 + (N - 1) G (aged after L + 1 cycles of waiting, it then
+                    wins within one grant to each of the N - 1 other ports, which may
+                    have aged before it), 2 H for the port's other read, which may be
+                    the head before it, the bank's input queue (2) and read data queue
+                    (8 lines) ahead of it, the unloaded hit latency (9 cycles to the
+                    first beat) and the b beats of its line and of its other read:
+                    Gateway 52 cycles at L = 1 (50, 54 and 58 at 0, 2 and 4), Midpoint
+                    48; or when that port completes fewer than 2 (2,500 / (B + 4) - 1)
+                    reads in the window (two reads open, each within B, and 4 cycles
+                    to send the next: 86 on Gateway at L = 1), or any port none. Data
+                    by the scoreboards; read-back
 perf_latency        unloaded read hit, AR handshake to first R handshake with RREADY high:
                     prints the worst of 8 lines on every port, fails above 9 cycles
 perf_hit_bw         512 resident lines, random 64-byte reads from every port, no

@@ -148,5 +148,8 @@ package axl_dv_pkg;
   `include "axl_test_pwr_idle.sv"
   `include "axl_test_pwr_cg.sv"
   `include "axl_test_cov_rd_unaligned.sv"
+  // one port's reads of a line in order; aging in the request crossbar
+  `include "axl_test_rd_order.sv"
+  `include "axl_test_xbar_aging.sv"
 
 endpackage

@@ -1508,6 +1508,17 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      // one port's reads of a line in order; aging in the request crossbar
+      "rd_order": begin
+        axl_test_rd_order x;
+        x = new(env);
+        t = x;
+      end
+      "xbar_aging": begin
+        axl_test_xbar_aging x;
+        x = new(env);
+        t = x;
+      end
       default: begin
         $display("TEST FAILED %s: unknown test name", test_name);
         $finish;
