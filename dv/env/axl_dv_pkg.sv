@@ -78,6 +78,9 @@ package axl_dv_pkg;
   `include "axl_test_ecc.sv"
   `include "axl_test_race.sv"
   `include "axl_test_merge.sv"
+  // one port's reads of a line in order; aging in the request crossbar
+  `include "axl_test_rd_order.sv"
+  `include "axl_test_xbar_aging.sv"
   `include "axl_test_perf_latency.sv"
   `include "axl_test_perf_miss_latency.sv"
   `include "axl_test_perf_hit_bw.sv"
@@ -148,8 +151,5 @@ package axl_dv_pkg;
   `include "axl_test_pwr_idle.sv"
   `include "axl_test_pwr_cg.sv"
   `include "axl_test_cov_rd_unaligned.sv"
-  // one port's reads of a line in order; aging in the request crossbar
-  `include "axl_test_rd_order.sv"
-  `include "axl_test_xbar_aging.sv"
 
 endpackage

@@ -1202,6 +1202,17 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      // one port's reads of a line in order; aging in the request crossbar
+      "rd_order": begin
+        axl_test_rd_order x;
+        x = new(env);
+        t = x;
+      end
+      "xbar_aging": begin
+        axl_test_xbar_aging x;
+        x = new(env);
+        t = x;
+      end
       "perf_latency": begin
         axl_test_perf_latency x;
         x = new(env);
@@ -1505,17 +1516,6 @@ module axl_tb_top;
       end
       "pwr_cg": begin
         axl_test_pwr_cg x;
-        x = new(env);
-        t = x;
-      end
-      // one port's reads of a line in order; aging in the request crossbar
-      "rd_order": begin
-        axl_test_rd_order x;
-        x = new(env);
-        t = x;
-      end
-      "xbar_aging": begin
-        axl_test_xbar_aging x;
         x = new(env);
         t = x;
       end
