@@ -831,6 +831,78 @@ the model's value, and no other DRAM model may hold a byte of it. Bytes written 
 bytes in a range whose writes the DRAM model answers with an error are not compared (their
 image is not the cache's data), and a DRAM model with random errors skips the compare.
 
+One-domain resets, prefetch boundary changes, misses beside a clean
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``apb_reset`` (every preset; ``+APB_RESET_DOMAIN=core`` seed 1, ``=apb`` seed 2). Rule:
+Integration chapter, Resets: ``rst_ni`` and ``presetn_i`` may be asserted asynchronously, each
+released through a synchronizer of its own domain, so a reset of one domain alone is a use of
+the block; Registers chapter: a read returns the register's value, and all register storage is
+in the core domain. Input: each trial writes AGING_LIMIT with a value of its own (0x10 plus the
+trial's offset), starts a read of it and, k core cycles after PSEL rose (the setup phase), resets
+one domain alone: the core domain for 6 core cycles with ``presetn_i`` high (k from 3 to 40;
+the requester keeps its transfer), or the APB domain for 2 APB cycles (k from 4 to 24; the
+requester, reset with it, cuts its transfer and restarts, keeping PSEL low until the second
+rising edge of ``pclk_i`` after the release). Both resets are asserted and released between the
+edges of both clocks. Checks: the read in flight at a core reset completes with the old value,
+the reset value 0x40 or PSLVERR; then ID reads 0x41584C32, VERSION 0x00010000, AGING_LIMIT its
+reset value after a core reset and the written value after an APB reset, and QOS_WEIGHT reads
+back the value just written (a different one each trial); every access must see PREADY within
+64 APB cycles (an access takes a few cycles of each clock; a hang fails the run at once); the
+design's assertions and the APB checker stay on; at least one trial must have reset the domain
+with the read in flight.
+
+``pf_boundary`` (Gateway seeds 1 to 3, Controller and Midpoint seed 1). Rule: Registers
+chapter, PF_BOUNDARY: a new value takes effect one cycle after the write and may be changed at
+any time; PF_MSHR_RESERVE and CTRL.PF_ENABLE likewise (Stream prefetcher chapter, Issue). Input:
+every port runs random traffic in a 256 KiB region of its own with AxUSER hints 0, 2 and 3, and
+two ascending streams of whole-line reads, one line every 24 cycles, each stream in its own
+4 MiB region from a random line of its first MiB, with hint 0, 2 or 3 by stream; a 100-cycle
+memory; every 150 to 400 cycles one register is written: PF_ENABLE 0, PF_MSHR_RESERVE 0,
+PF_ENABLE 1, PF_MSHR_RESERVE 3, PF_BOUNDARY 1 and 6, PF_MSHR_RESERVE 5 and 0, PF_BOUNDARY 3,
+then 40 random writes (boundary 0 to 9 half of the time, reserve 0 to 6, enable mostly 1).
+Checks: data against the reference model (scoreboards, read-back, final image); the design's
+assertions, among them the prefetcher's own on the streams it issues; and an independent check
+at the manager ports, which carry no prefetch mark (Interfaces chapter, manager port fixed
+fields): an AR of a line of a stream's region beyond the newest line that stream's demand has
+sent is a prefetch, and it must lie in a stop block (4 KiB shifted by the boundary; 2 MiB for a
+hint-3 stream) that holds the newest demand line. The boundary used is the largest in force
+within 2,000 cycles before the AR, counting a value from the start of its write: a request
+chosen before a change may wait in its bank's slot until the bank has an MSHR above the reserve
+(Stream prefetcher chapter, Issue), and 2,000 cycles (twenty memory latencies) covers that wait
+under this load. So the test's own check bounds the steady state after a change; the first
+cycle after a change is checked by the design's assertions only. At least one prefetch AR must
+be seen in the stream regions.
+
+``maint_miss`` (Gateway seed 1, and seed 2 with ``+MAINT_MISS_WR_PCT=20``; Controller and
+Midpoint the same). Rule: requirements, Maintenance engine: it runs beside live traffic;
+Architecture, Flow control and deadlock freedom: no request waits on a resource held by a
+younger one; Bank chapter, Maintenance operations: maintenance has a guaranteed share, not
+strict priority. Input: PART_WAY_MASK0 gives partition 0 the lower half of the ways
+(0x00FF on Gateway); full-line writes of partition 0 to distinct lines, 5% more than those ways
+hold (8,601 on Gateway), leave them all dirty; hint 1 everywhere (no prefetch); a 100-cycle
+memory with B delays up to 24 cycles. Port 1 then keeps four one-beat reads of random lines
+never touched outstanding (misses whose victims are dirty), first 48 alone (their worst latency
+printed), then beside a MAINT_CMD CLEAN of the whole cache. The window runs from the push to
+the maintenance interrupt; with ``+MAINT_MISS_WR_PCT=20`` the memory's AW and W channels are
+ready 20% of the cycles from the push for 12,000 cycles, the window, and then at full rate
+again so that the clean ends. Checks: data (scoreboards and final image); the clean completes
+within its budget (twice the dirty lines' write beats over the manager ports, plus 8,000
+cycles) with the interrupt, IRQ_STATUS.MAINT set, MAINT_STATUS idle and DONE_COUNT advanced by
+one; every read issued in the window completes within the bound below of its issue (a read
+still open at the end of the window counts with its age); and at least 4 x (window / bound) - 4
+reads complete in the window (what four reads in flight give when each meets the bound).
+
+The bound does not grow with the clean: 2 x (memory latency + 20) + memory latency + largest B
+delay + E x B x M / w cycles, where memory latency + 20 is the specification's unloaded miss
+(Architecture chapter, decision Fill bypass), E the write-back entries of a bank, B the banks
+sharing a manager port, M the manager beats of a line and w the write channel's share of
+cycles. The last three terms are the drain of every write-back entry that can be ahead of the
+miss's own write-back on its manager port (one full round of the eviction entries, which a
+guaranteed share allows the clean to hold), and the first the miss itself and one more for the
+port's other misses and the clean's operations ahead of it in the bank. Gateway: 428 cycles at
+full rate, 684 at 20%; Controller 380 and 444; Midpoint 396 and 524.
+
 Maintenance and scratchpad in the reference model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

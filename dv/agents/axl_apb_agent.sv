@@ -2,10 +2,13 @@
 // axl_apb_agent -- APB4 requester for the register port of the cache (own clock domain).
 // Function : write() and read() run one transfer each (setup phase, then access phase until
 //            PREADY) and return PSLVERR; concurrent callers are served one at a time. PSTRB is
-//            driven low on reads. A transfer that sees no PREADY within timeout_cycles, or meets
-//            a reset, ends with slverr set and an error report.
+//            driven low on reads. A transfer that sees no PREADY within timeout_cycles ends with
+//            slverr set and an error report; one that meets presetn low at a rising edge of pclk
+//            (setup or access phase) is cut: PSEL and PENABLE fall and it ends with slverr set
+//            and cut_by_reset, without a report (the requester restarts with its reset).
 // Timing   : samples at the rising edge of pclk and drives axl_dv_skew after it; an idle cycle
-//            separates two transfers.
+//            separates two transfers. A transfer starts no earlier than the second rising edge
+//            of pclk after presetn rises (PSEL low until then: Integration chapter, Resets).
 // Handshakes: APB4 psel / penable / pready.
 // -----------------------------------------------------------------------------------------------
 class axl_apb_agent;
@@ -16,6 +19,7 @@ class axl_apb_agent;
   int unsigned       n_writes;
   int unsigned       n_reads;
   int unsigned       n_errors;   // timeouts and transfers cut by reset
+  bit                cut_by_reset;  // the last transfer met presetn low and was cut
 
   function new(virtual axl_apb_if vif);
     this.vif = vif;
@@ -38,7 +42,8 @@ class axl_apb_agent;
     bus_lock.get();
     rd = '0;
     slverr = 1'b0;
-    while (vif.presetn !== 1'b1) @(posedge vif.pclk);
+    cut_by_reset = 1'b0;
+    while (vif.presetn !== 1'b1 || vif.rst_edges < 2) @(posedge vif.pclk);
     @(posedge vif.pclk);
     axl_dv_skew();
     // setup phase
@@ -51,14 +56,14 @@ class axl_apb_agent;
     vif.pprot <= prot;
     @(posedge vif.pclk);
     axl_dv_skew();
-    // access phase
-    vif.penable <= 1'b1;
+    // access phase, unless a reset has come
+    if (vif.presetn !== 1'b1) cut_by_reset = 1'b1;
+    else vif.penable <= 1'b1;
     n = 0;
-    forever begin
+    while (!cut_by_reset) begin
       @(posedge vif.pclk);
       if (vif.presetn !== 1'b1) begin
-        n_errors++;
-        slverr = 1'b1;
+        cut_by_reset = 1'b1;
         break;
       end
       if (vif.pready === 1'b1) begin
@@ -73,6 +78,10 @@ class axl_apb_agent;
         $error("APB agent: no PREADY within %0d cycles at address %h", timeout_cycles, a);
         break;
       end
+    end
+    if (cut_by_reset) begin
+      n_errors++;
+      slverr = 1'b1;
     end
     axl_dv_skew();
     vif.psel <= 1'b0;

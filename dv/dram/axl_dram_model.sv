@@ -8,8 +8,8 @@
 //            cycles after its AW and last W beat. With 'reorder' any request whose time has come
 //            may go next (random pick), in order within an ID; else in arrival order. One R beat
 //            and one B per cycle, bursts not interleaved; W one beat per cycle in AW order (W may
-//            come before its AW). ready_pct backpressures AR, AW and W; resp_gap_pct idles R and
-//            B. Errors: add_error() ranges (SLVERR or DECERR on R beats and/or B), rand_err_pct
+//            come before its AW). ready_pct backpressures AR, AW and W (wr_ready_pct, when set,
+//            AW and W alone: a slowed write channel); resp_gap_pct idles R and B. Errors: add_error() ranges (SLVERR or DECERR on R beats and/or B), rand_err_pct
 //            per burst; a write answered with an error is not performed. Poison: bytes written
 //            with WUSER=1 are marked (a clean write clears them); a read beat covering a marked
 //            byte returns SLVERR. Counters of beats, ARs and AWs (with AWUSER) per line,
@@ -61,6 +61,7 @@ class axl_dram_model #(
   int b_delay_max = 24;  // largest random extra delay of a B beyond latency (0: none)
   bit reorder = 1'b0;
   int ready_pct = 100;
+  int wr_ready_pct = -1;  // AW and W backpressure alone (-1: ready_pct, as AR)
   int resp_gap_pct = 0;
   int rand_err_pct = 0;
 
@@ -499,8 +500,8 @@ class axl_dram_model #(
       end
       // backpressure
       vif.arready <= roll(ready_pct);
-      vif.awready <= roll(ready_pct);
-      vif.wready <= roll(ready_pct);
+      vif.awready <= roll((wr_ready_pct < 0) ? ready_pct : wr_ready_pct);
+      vif.wready <= roll((wr_ready_pct < 0) ? ready_pct : wr_ready_pct);
     end
   endtask
 endclass

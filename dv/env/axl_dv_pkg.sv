@@ -29,6 +29,7 @@ package axl_dv_pkg;
 
   // Testbench controls shared between the classes and the top module
   bit g_rst_req;  // 1: the top holds rst_ni low (reset under traffic)
+  bit g_preset_req;  // 1: the top holds presetn_i low (reset of the APB domain alone)
   longint g_cycle;  // core clock cycles since time 0
   bit g_irq_err;  // level of irq_err_o
   bit g_irq_maint;  // level of irq_maint_o
@@ -148,5 +149,9 @@ package axl_dv_pkg;
   `include "axl_test_pwr_idle.sv"
   `include "axl_test_pwr_cg.sv"
   `include "axl_test_cov_rd_unaligned.sv"
+  // one-domain resets of the register port, prefetch boundary change, misses beside a clean
+  `include "axl_test_apb_reset.sv"
+  `include "axl_test_pf_boundary.sv"
+  `include "axl_test_maint_miss.sv"
 
 endpackage

@@ -5,7 +5,8 @@
 //            (memory width), the APB interface, AXI protocol checkers on every port and the APB
 //            checker; generates the core clock (2.0 ns), the APB clock (10.3 ns) and both
 //            active-low resets (asserted asynchronously at time zero, released after a few
-//            cycles; rst_ni is asserted again on a test's request); observes the interrupts;
+//            cycles; rst_ni or presetn_i is asserted again on a test's request, each alone);
+//            observes the interrupts;
 //            counts write merge buffer events of every bank for the merge test (a cover block
 //            that probes the bank hierarchy and drives nothing) and, for the race test, writes
 //            entering a bank between the fill beats of their line; for the bandwidth regulation
@@ -43,6 +44,7 @@ module axl_tb_top;
   logic clk;
   logic pclk;
   logic por_n;
+  logic apb_por_n;
   logic rst_n;
   logic presetn;
   logic irq_err;
@@ -76,15 +78,19 @@ module axl_tb_top;
   // synchronizers included) then sees a falling edge before the first clock edge.
   initial begin
     por_n = 1'b1;
-    presetn = 1'b1;
+    apb_por_n = 1'b1;
     #(1ps);
     por_n = 1'b0;
-    presetn = 1'b0;
+    apb_por_n = 1'b0;
     #(2 * CLK_HALF * RST_CYCLES + 0.3ns - 1ps);
     por_n = 1'b1;
     #(2 * PCLK_HALF * 2);
-    presetn = 1'b1;
+    apb_por_n = 1'b1;
   end
+
+  // presetn_i: power-on reset, or a test's reset of the APB domain alone (asserted and released
+  // asynchronously to both clocks)
+  assign presetn = apb_por_n && !g_preset_req;
 
   // rst_ni: power-on reset, or a test's reset under traffic (asserted asynchronously)
   assign rst_n = por_n && !g_rst_req;
@@ -1505,6 +1511,22 @@ module axl_tb_top;
       end
       "pwr_cg": begin
         axl_test_pwr_cg x;
+        x = new(env);
+        t = x;
+      end
+      // one-domain resets of the register port, prefetch boundary change, misses beside a clean
+      "apb_reset": begin
+        axl_test_apb_reset x;
+        x = new(env);
+        t = x;
+      end
+      "pf_boundary": begin
+        axl_test_pf_boundary x;
+        x = new(env);
+        t = x;
+      end
+      "maint_miss": begin
+        axl_test_maint_miss x;
         x = new(env);
         t = x;
       end
