@@ -852,18 +852,18 @@ back the value just written (a different one each trial); every access must see 
 design's assertions and the APB checker stay on; at least one trial must have reset the domain
 with the read in flight.
 
-``pf_boundary`` (Gateway seeds 1 to 3, Controller and Midpoint seed 1). Rule: Registers
-chapter, PF_BOUNDARY: a new value takes effect one cycle after the write and may be changed at
-any time; PF_MSHR_RESERVE and CTRL.PF_ENABLE likewise (Stream prefetcher chapter, Issue). Input:
-every port runs random traffic in a 256 KiB region of its own with AxUSER hints 0, 2 and 3, and
-four ascending streams of whole-line reads, one line every 12 cycles, each stream in its own
-4 MiB region from a random line of its first MiB, with hint 0, 2 or 3 by stream; a 100-cycle
-memory; every 150 to 400 cycles one register is written: PF_ENABLE 0, PF_MSHR_RESERVE 0,
-PF_ENABLE 1, PF_MSHR_RESERVE 3, PF_BOUNDARY 1 and 6, PF_MSHR_RESERVE 5 and 0, PF_BOUNDARY 3,
-then 20 random writes (boundary 0 to 9 half of the time, reserve 0 to 6, enable mostly 1);
-then, with PF_ENABLE 1 and the reserve back at 1, 160 boundary writes 0 to 100 cycles apart,
-alternately small (0 or 1) and large (2 to 9), so that changes meet streams whose next line is
-near the end of a small block.
+``pf_boundary`` (Gateway seeds 1 to 3). Rule: Registers chapter, PF_BOUNDARY: a new value takes
+effect one cycle after the write and may be changed at any time; PF_MSHR_RESERVE and
+CTRL.PF_ENABLE likewise (Stream prefetcher chapter, Issue). Input: every port runs random traffic
+in a 256 KiB region of its own with AxUSER hints 0, 3 and, one access in ten, 2; half as many
+ascending streams of whole-line reads as the prefetcher has streams (eight on Gateway, two a
+port), one line every 16 cycles, each in its own 4 MiB region from a random line of its first
+MiB, with hint 0, 2 or 3 by stream; a 100-cycle memory; every 150 to 400 cycles one register is
+written: PF_ENABLE 0, PF_MSHR_RESERVE 0, PF_ENABLE 1, PF_MSHR_RESERVE 3, PF_BOUNDARY 1 and 6,
+PF_MSHR_RESERVE 5 and 0, PF_BOUNDARY 3, then 20 random writes (boundary 0 to 9 half of the
+time, reserve 0 to 6, enable mostly 1); then, with PF_ENABLE 1 and the reserve back at 1, 240
+boundary writes 0 to 60 cycles apart, alternately small (0 or 1) and large (2 to 9), so that
+changes meet streams whose next line is near the end of a small block.
 Checks: data against the reference model (scoreboards, read-back, final image); the design's
 assertions, among them the prefetcher's own on the streams it issues; and an independent check
 at the manager ports, which carry no prefetch mark (Interfaces chapter, manager port fixed

@@ -3,8 +3,9 @@
 // prefetching traffic (Registers chapter, PF_BOUNDARY: a new value takes effect one cycle after
 // the write and may be changed at any time; Stream prefetcher chapter, Issue).
 // Function : every port runs random traffic in a region of its own with AxUSER hints 0, 2 and 3
-//            and four ascending streams of whole-line reads (one line every PERIOD cycles, each
-//            stream in its own 4 MiB region from a random page, hint 0, 2 or 3 by stream); every
+//            (hint 2 one access in ten) and N_STREAMS ascending streams of whole-line reads (one
+//            line every PERIOD cycles, each in its own 4 MiB region from a random line of its
+//            first MiB, hint 0, 2 or 3 by stream, spread over the ports); every
 //            GAP_MIN to GAP_MAX cycles one register is written: first the fixed list (PF_ENABLE
 //            0, PF_MSHR_RESERVE 0, PF_ENABLE 1, PF_MSHR_RESERVE 3, PF_BOUNDARY 1 and 6,
 //            PF_MSHR_RESERVE 5 and 0, PF_BOUNDARY 3), then N_RAND random writes of the three
@@ -25,16 +26,17 @@ class axl_test_pf_boundary extends axl_test_base;
   localparam bit [11:0] R_CTRL = 12'h018;
   localparam bit [11:0] R_PF_MSHR_RESERVE = 12'h084;
   localparam bit [11:0] R_PF_BOUNDARY = 12'h094;
-  localparam int unsigned PERIOD = 12;
+  localparam int unsigned PERIOD = 16;
   localparam int unsigned GAP_MIN = 150;
   localparam int unsigned GAP_MAX = 400;
   localparam int unsigned N_RAND = 20;
-  localparam int unsigned N_TOGGLE = 160;  // boundary writes of the fast phase
-  localparam int unsigned TOGGLE_GAP_MAX = 100;
+  localparam int unsigned N_TOGGLE = 240;  // boundary writes of the fast phase
+  localparam int unsigned TOGGLE_GAP_MAX = 60;
   localparam int unsigned SETTLE = 2000;  // cycles a prefetch chosen before a change may take
   localparam int unsigned BLOCK0_LINES = 64;  // 4 KiB stop block at PF_BOUNDARY 0
   localparam int unsigned MAX_BOUNDARY = 9;  // 2 MiB
-  localparam int unsigned N_STREAMS = 4 * NP;
+  // half the prefetcher's streams, so that the random traffic's streams do not replace them
+  localparam int unsigned N_STREAMS = (DV_CFG.num_streams > 1) ? DV_CFG.num_streams / 2 : 1;
   localparam bit [39:0] RAND_BASE = 40'h03_0000_0000;
   localparam bit [39:0] RAND_SIZE = 40'h4_0000;  // 256 KiB per port
   localparam bit [39:0] STREAM_BASE = 40'h04_0000_0000;
@@ -69,8 +71,8 @@ class axl_test_pf_boundary extends axl_test_base;
     int unsigned h;
     while (!stop) begin
       t = rand_txn(p, RAND_BASE + 40'(p) * RAND_SIZE, RAND_BASE + 40'(p + 1) * RAND_SIZE);
-      h = $urandom_range(2, 0);
-      t.user = user_of((h == 1) ? 3 : h, t.user[2:0]);
+      h = $urandom_range(9, 0);
+      t.user = user_of((h == 0) ? 2 : (h < 6) ? 0 : 3, t.user[2:0]);
       env.send_throttled(t, 4);
     end
   endtask
@@ -84,9 +86,9 @@ class axl_test_pf_boundary extends axl_test_base;
     k = 0;
     while (!stop) begin
       while (env.cycle() < t0 + longint'(k) * longint'(PERIOD)) @(posedge env.s_vif[0].clk);
-      id = 8 + 4 * (s / int'(NP)) + (k % 4);
+      id = 8 + 4 * ((s / int'(NP)) % 8) + (k % 4);
       t = mk_line(1'b0, s % int'(NP), id, {s_first[s] + 34'(k), 6'd0});
-      t.user = user_of(s_cross[s] ? 3 : (s % 3 == 1) ? 2 : 0, 3'd0);
+      t.user = user_of(s_cross[s] ? 3 : (s % 2 == 1) ? 2 : 0, 3'd0);
       s_max[s] = s_first[s] + 34'(k);
       env.send_throttled(t, 32);
       k++;
@@ -168,7 +170,7 @@ class axl_test_pf_boundary extends axl_test_base;
       s_first[s] = STREAM_BASE[39:6] + 34'(s) * 34'(STREAM_SPAN >> 6) +
         34'($urandom_range(255, 0)) * 34'(BLOCK0_LINES) + 34'($urandom_range(63, 0));
       s_max[s] = s_first[s] - 1;
-      s_cross[s] = (s % 3 == 2);
+      s_cross[s] = (s % 4 == 3);
     end
     a = '{R_CTRL, R_PF_MSHR_RESERVE, R_CTRL, R_PF_MSHR_RESERVE, R_PF_BOUNDARY, R_PF_BOUNDARY,
           R_PF_MSHR_RESERVE, R_PF_MSHR_RESERVE, R_PF_BOUNDARY};
