@@ -3,21 +3,16 @@
 // (requirements, Maintenance engine: it runs beside live traffic; Architecture, Flow control and
 // deadlock freedom: no request waits on a resource held by a younger one; Bank chapter,
 // Maintenance operations: maintenance has a guaranteed share, not strict priority).
-// Function : PART_WAY_MASK0 gives partition 0 the lower half of the ways; full-line writes of
-//            partition 0 to distinct lines (5% more than those ways hold) leave them all dirty.
-//            Port 1 then keeps RD_OUT one-beat reads of random never-touched lines outstanding
-//            (misses whose victims are dirty), first alone (the unloaded figure, printed), then
-//            beside a CLEAN of the whole cache. Window: from the push to the maintenance
-//            interrupt, or with +MAINT_MISS_WR_PCT=n (n < 100) the memory's AW and W channels
-//            ready n% of the cycles from the push for SLOW_WINDOW cycles (then back to full
-//            rate). Checks: data (scoreboards, final image); the clean completes within its
-//            budget with the interrupt, IRQ_STATUS.MAINT and MAINT_STATUS idle with DONE_COUNT
-//            advanced; every read issued in the window completes within miss_bound cycles of
-//            its issue (a read still open at the window's end counts with its age), and at
-//            least min_done reads complete in the window. miss_bound does not grow with the
-//            clean: twice the specification's unloaded miss latency plus the drain of every
-//            write-back entry of the banks sharing a manager port at the write channel's rate
-//            (Test plan, maint_miss).
+// Function : partition 0 gets the lower half of the ways, and full-line writes to 5% more lines
+//            than they hold leave them all dirty. Port 1 keeps RD_OUT one-beat reads of
+//            never-touched lines outstanding, first alone (figure printed), then beside a CLEAN
+//            of the whole cache; the window runs from the push to the maintenance interrupt, or
+//            with +MAINT_MISS_WR_PCT=n (n < 100) the memory's AW and W channels are ready n% of
+//            the cycles for SLOW_WINDOW cycles. Checks: data (scoreboards, final image); the
+//            clean completes within its budget (interrupt, IRQ_STATUS.MAINT, MAINT_STATUS idle,
+//            DONE_COUNT advanced); every read of the window completes within miss_bound cycles
+//            (an open read counts with its age), and at least min_done complete. miss_bound does
+//            not grow with the clean (Test plan, maint_miss).
 // Latency  : DRAM model latency 100 cycles, B delay up to b_delay_max.
 // Handshake: the maintenance driver (registers), the interrupt level from the top.
 // -----------------------------------------------------------------------------------------------
