@@ -299,10 +299,10 @@ The known failures hold no unanalysed correctness failure.
 Failing tests, listed in `dv/tests/known_fail.txt` (they run and are reported as known
 failures):
 - `perf_prefetch` seed 1 (hint 0): 78.5% of the demand reads hit at the 4 KiB boundary at the
-  reset PF_MSHR_RESERVE of 1 (73.6% at 2, 57.8% at 4), target 90%; seed 2 (hint 3) passes with
-  96.0% and stays listed until both pass. The traces lose 8 to 12 lines a stream at the start
-  and 11 to 16 after each page crossing. A crossing costs its first line and about four late
-  lines by construction; because the eight streams cross together, each then needs about ten
+  reset PF_MSHR_RESERVE of 1 (73.6% at 2, 57.8% at 4), target 90%. The traces lose 8 to 12
+  lines a stream at the start and 11 to 16 after each page crossing. A crossing costs its first
+  line and about four late lines by construction; because the eight streams cross together, each
+  then needs about ten
   MSHRs at once (80 against 64), which puts the ceiling near 87% (Stream prefetcher chapter,
   Measured). Attempts: the admission before the pointer moves with nearest-line-first issue
   (77.1% with one choice a cycle), then a choice per pair of banks (78.5%).
@@ -448,8 +448,11 @@ Coverage and mutants:
 Weaknesses found by tests or by reasoning:
 - A secondary write merges into the MSHR line buffer at once even while read targets of the
   entry wait; a read recorded before the write can then return the write's bytes in a half
-  forwarded after the merge (allowed by AXI, as the two are not ordered; looser than ordering
-  rule 1 read literally).
+  read for it after the merge (allowed by AXI, as the two are not ordered; looser than ordering
+  rule 1 read literally). Each half of the line is read for the entry's reads in the order they
+  reached S2 (MSHR file chapter, Targets), so a write seen by one read is seen by every later
+  read of the line and two reads of one port keep their order (ordering rule 2); a write whose
+  bytes span both halves can be seen in one half of a read and not in its other half.
 - A patrol scrub step waits while its bank's two follow-up entries could all be needed by the
   steps in S1 to S4: at SCRUB_INTERVAL 1 a pass takes about 2.5 cycles a step instead of 2 (by
   analysis, not measured).
