@@ -854,28 +854,31 @@ with the read in flight.
 
 ``pf_boundary`` (Gateway seeds 1 to 3). Rule: Registers chapter, PF_BOUNDARY: a new value takes
 effect one cycle after the write and may be changed at any time; PF_MSHR_RESERVE and
-CTRL.PF_ENABLE likewise (Stream prefetcher chapter, Issue). Input: every port runs random traffic
-in a 256 KiB region of its own with AxUSER hints 0, 3 and, one access in ten, 2; half as many
-ascending streams of whole-line reads as the prefetcher has streams (eight on Gateway, two a
-port), one line every 16 cycles, each in its own 4 MiB region from a random line of its first
-MiB, with hint 0, 2 or 3 by stream; a 100-cycle memory; every 150 to 400 cycles one register is
-written: PF_ENABLE 0, PF_MSHR_RESERVE 0, PF_ENABLE 1, PF_MSHR_RESERVE 3, PF_BOUNDARY 1 and 6,
-PF_MSHR_RESERVE 5 and 0, PF_BOUNDARY 3, then 20 random writes (boundary 0 to 9 half of the
-time, reserve 0 to 6, enable mostly 1); then, with PF_ENABLE 1 and the reserve back at 1, 240
-boundary writes 0 to 60 cycles apart, alternately small (0 or 1) and large (2 to 9), so that
-changes meet streams whose next line is near the end of a small block.
+CTRL.PF_ENABLE likewise (Stream prefetcher chapter, Issue). Input: eight ascending streams of
+whole-line reads (two a port; as many as the prefetcher has streams when it has fewer), one line
+every 24 cycles, each from a random page boundary of the first MiB of its own 16 MiB region,
+with AxUSER hint 0 (hint 3 on every fourth stream); a 100-cycle memory and no backpressure.
+Every 100 to 300 cycles one register is written: PF_ENABLE 0, PF_MSHR_RESERVE 0, PF_ENABLE 1,
+PF_MSHR_RESERVE 3, PF_BOUNDARY 1 and 6, PF_MSHR_RESERVE 5 and 0, PF_BOUNDARY 3, and
+PF_MSHR_RESERVE back to its reset value. Then PF_BOUNDARY 9 (2 MiB) is in force for 3,000
+cycles, so that the streams prefetch across their 4 KiB page ends, and then 300 boundary writes
+50 to 150 cycles apart alternate 0 (4 KiB) and 9 (2 MiB). A change to 4 KiB that arrives while a
+stream's next prefetch line is already in the next page makes that line unwanted from the cycle
+the value takes effect; with eight streams prefetching steadily, many changes land so. The
+streams then stop and the cache drains.
 Checks: data against the reference model (scoreboards, read-back, final image); the design's
-assertions, among them the prefetcher's own on the streams it issues; and an independent check
-at the manager ports, which carry no prefetch mark (Interfaces chapter, manager port fixed
-fields): an AR of a line of a stream's region beyond the newest line that stream's demand has
-sent is a prefetch, and it must lie in a stop block (4 KiB shifted by the boundary; 2 MiB for a
-hint-3 stream) that holds the newest demand line. The boundary used is the largest in force
-within 2,000 cycles before the AR, counting a value from the start of its write: a request
-chosen before a change may wait in its bank's slot until the bank has an MSHR above the reserve
-(Stream prefetcher chapter, Issue), and 2,000 cycles (twenty memory latencies) covers that wait
-under this load. So the test's own check bounds the steady state after a change; the first
-cycle after a change is checked by the design's assertions only. At least one prefetch AR must
-be seen in the stream regions.
+assertions, among them the prefetcher's own that every prefetch its issue stage chooses is still
+wanted under the boundary in force; and an independent check at the manager ports, which carry
+no prefetch mark (Interfaces chapter, manager port fixed fields): an AR of a line of a stream's
+region beyond the newest line that stream's demand has sent is a prefetch, and it must lie in a
+stop block (4 KiB shifted by the boundary; 2 MiB for a hint-3 stream) that holds the newest
+demand line. The boundary used is the largest in force within 2,000 cycles before the AR,
+counting a value from the start of its write: a request chosen before a change may wait in its
+bank's slot until the bank has an MSHR above the reserve (Stream prefetcher chapter, Issue), and
+2,000 cycles (twenty memory latencies) covers that wait under this load. So the test's own check
+bounds the steady state after a change (in the toggle phase, where changes come faster than
+2,000 cycles, it allows 2 MiB throughout); the first cycle after a change is checked by the
+design's assertions only. At least 100 prefetch ARs must be seen in the stream regions.
 
 ``maint_miss`` (Gateway seed 1, and seed 2 with ``+MAINT_MISS_WR_PCT=20``; Controller and
 Midpoint the same). Rule: requirements, Maintenance engine: it runs beside live traffic;
