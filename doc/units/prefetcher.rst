@@ -499,8 +499,8 @@ Choices that the measurements decided:
   about 64 prefetches within some 40 cycles. With one choice a cycle (and the want test in the
   choice's cycle, which missed timing) the figures at the reserve of 1 were 77.1% and 96.3%, at
   2 76.4% and 95.7%, at 4 62.9% and 92.7%.
-* The reset reserve of 1: the lowest allowed value gives the most MSHRs to the prefetches, and
-  ``pf_throttle`` holds at it (below).
+* The reset reserve of 1: of the values that keep a free MSHR for demand it gives the most
+  MSHRs to the prefetches, and ``pf_throttle`` holds at it (below).
 
 ``pf_adapt`` (Gateway): 18 cycles moved a line of depth from another stream to the fast stream
 with all sixteen streams valid and no free budget; the fast stream reached depth 32.
