@@ -48,7 +48,8 @@ What the top level contains and the tests exercise (`make test`):
   the bank's slot table clears reservations on every write to the line; an exclusive read
   answered SLVERR (poisoned line, uncorrectable tag) takes no reservation.
 - Request crossbar: programmable XOR bank hash, a credited command queue per (port, bank),
-  per-bank arbitration by QoS, weighted round-robin and aging; a write-data path moves a
+  per-bank arbitration by QoS, weighted round-robin and aging (among heads past AGING_LIMIT
+  the one that has waited longest wins); a write-data path moves a
   granted write's line from its port's buffer to the bank's landing buffer two cycles behind
   the command (one bank per port per cycle). Response crossbar: a half line (two
   beats) per cycle per port.
@@ -84,12 +85,15 @@ What the top level contains and the tests exercise (`make test`):
   PF_USEFUL, PF_LATE, PF_DROP and PF_ERR counters.
 - Maintenance engine: four-command queue (MAINT_* registers; PSLVERR when full): clean,
   invalidate, clean-and-invalidate by address range, set and way, partition or whole cache,
-  beside live traffic; completion after every write-back has its B; maintenance interrupt.
+  beside live traffic (a bank's last free eviction entry goes to demand misses and
+  maintenance in turns); completion after every write-back has its B; maintenance interrupt.
 - Partition control: scratchpad split at run time (SP_WAYS, SP_STATUS): ways leave the cache
   through clean-and-invalidate and zeroing, the window opens; shrinking waits for accesses in
   flight and returns the ways; per-partition hit and miss counters.
-- Register block on APB4 with a request/acknowledge clock-domain crossing, every register of
-  the map implemented, error and maintenance interrupts.
+- Register block on APB4 with a request/acknowledge clock-domain crossing that either
+  domain's reset alone returns to idle, also during a transfer (a read or write cut by a core
+  reset answers PSLVERR), every register of the map implemented, error and maintenance
+  interrupts.
 - Next release, list prefetcher (List prefetcher chapter): list contexts (two on Gateway, one on
   Controller and Midpoint) record the demand-miss line addresses of a port and partition filter
   into a list in memory, replay it by matching demand accesses against a window of eight
