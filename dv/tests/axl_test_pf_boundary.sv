@@ -121,17 +121,19 @@ class axl_test_pf_boundary extends axl_test_base;
     end
   endtask
 
+  // A new boundary counts from the start of its write (the design may apply it before the
+  // transfer completes), the old one until SETTLE cycles after the completion
   task write_reg(bit [11:0] a, bit [31:0] v);
-    longint t0;
-    t0 = env.cycle();
-    reg_write(a, v);
-    n_writes++;
+    int old;
+    old = b_to.size() - 1;
     if (a == R_PF_BOUNDARY) begin
-      b_to[b_to.size()-1] = env.cycle();
       b_val.push_back(int'(v));
-      b_from.push_back(t0);
+      b_from.push_back(env.cycle());
       b_to.push_back(-1);
     end
+    reg_write(a, v);
+    n_writes++;
+    if (a == R_PF_BOUNDARY) b_to[old] = env.cycle();
   endtask
 
   virtual task body();
