@@ -72,6 +72,8 @@ Gateway); AR and AW are not accepted until then. With ``test_en_i`` high the res
 synchronizers (those of the register block's crossing too) are bypassed and the resets act
 directly; keep ``test_en_i`` low in functional mode.
 
+Keep PSEL low until the second rising edge of ``pclk_i`` after ``presetn_i`` rises.
+
 Fuse interface
 --------------
 
