@@ -280,6 +280,8 @@ stress configuration runs 50,000 cycles per bank (200,000 on Gateway, 100,000 on
 ## Release
 
 There is no release 1.0 yet. What it still misses (details below, under Known issues):
+- the order of two reads of one port to one line beside another port's write into its refill
+  (`rd_order`, a known failure: ordering rule 2 not met);
 - two performance figures: the prefetch figure over stream placements (hint 0 66.5% to 78.5%,
   hint 3 76.7% at one placement of four and 95.8% to 96.1% at the others, against 90%) and the
   miss bandwidth beside hitting ports (0.900 and 0.881 against 0.9);
@@ -304,6 +306,26 @@ The known failures hold no unanalysed correctness failure.
 
 Failing tests, listed in `dv/tests/known_fail.txt` (they run and are reported as known
 failures):
+- `rd_order` (every preset): two reads of one port to one line can return its data going back
+  (Architecture chapter, Ordering rules, rule 2, and AXI's order of same-ID reads): an MSHR
+  entry offers each read target's halves critical half first, so a younger target's critical
+  half can be forwarded before an older target's other half, and a write of another port that
+  merges into the line buffer between the two is seen by the older read only. On Gateway 8 of
+  the test's 164 attempts violate (the write landing 107 or 108 cycles after the first read's
+  AR), on Controller 16. A mend that forwarded each half to the targets in the order they were
+  recorded, and answered reads from the line buffer only after every target, met the rule in
+  `rd_order` and kept the figures, but returned a stale byte to two later reads in `stress`
+  seed 2 on Midpoint (maintenance and scrub on); its mechanism was not found, and the mend is
+  not in this tree.
+- `maint_miss` seeds 1 and 2 on Controller: demand misses beside a whole-cache clean of a dirty
+  cache wait up to 545 cycles (577 with the memory's write channel at 20%) against the test's
+  bounds of 380 and 444 (1,032 and 2,952 before the last free eviction entry was shared in
+  turns): Controller's bank has two write-back entries, so a miss with a dirty victim waits for
+  more turnover than the bound allows. Gateway and Midpoint meet their bounds (Gateway 1 and 2,
+  Midpoint 1 and 2 pass).
+- `stress` seed 6 on Controller (way power, maintenance, scrub): its stimulus check that some
+  demand access waited for a way's wake-up is not met on this tree (the run's two wake-ups were
+  for maintenance); the data checks pass.
 - `perf_prefetch` (Gateway, eight ascending streams, reset PF_MSHR_RESERVE of 1, target 90%),
   the figure is missed with hint 0 at every placement measured and with hint 3 at one of four:
   seed 1 (hint 0, each stream at the start of its own region) 78.5%; seeds 3, 4 and 5 (hint 0,
