@@ -159,10 +159,12 @@ make mutants   # the 30 one-line RTL faults of dv/mutants/mutants.txt, each run 
                # formal beside test, then coverage beside mutants; passes with an empty HOME;
                # prints the wall and CPU seconds of each target
 make format    # rewrite the sources in the checked Verible format
-make synth     # not in CI: OpenROAD flow synthesis on ASAP7 and OpenSTA at the slow corner
+make synth     # not in CI: OpenROAD flow synthesis on ASAP7 and OpenSTA, setup at the slow
+               # corner, hold at the slow and fast corners before hold repair
                # (SYN_TOP=<unit> for one unit; SYN_PRESET, SYN_CORES)
 make pnr       # not in CI: OpenROAD flow layout of Controller on ASAP7 (whole up to 40,000
-               # cells, else unit by unit), sign-off figures, then make gls (PNR_CORES)
+               # cells, else unit by unit), sign-off figures with setup and hold at the slow
+               # and fast corners, then make gls (PNR_CORES)
 make gls       # not in CI: Controller's synthesized netlist runs smoke (Verilator) and the
                # four-state reset X check (Icarus); needs Icarus Verilog 13 too
 ```
