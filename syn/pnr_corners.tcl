@@ -9,34 +9,13 @@
 #   #END
 # written to REPORTS_DIR/6_corners.rpt.
 
+source [file join [file dirname [info script]] corner_slack.tcl]
+
 set rpt [open $::env(REPORTS_DIR)/6_corners.rpt w]
 puts $rpt "#SECTION corners"
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    # The worst path of each path group, then the smallest slack of them. (A search's path
-    # objects last only until the next search, so their figures are taken at once.)
-    set slack ""
-    foreach path [find_timing_paths -corner $corner -path_delay $delay -group_path_count 1 \
-                    -endpoint_path_count 1 -sort_by_slack] {
-      set path_slack [get_property $path slack]
-      if {$slack eq "" || $path_slack < $slack} {
-        set slack $path_slack
-        set start [get_full_name [get_property $path startpoint]]
-        set end [get_full_name [get_property $path endpoint]]
-      }
-    }
-    if {$slack eq ""} {
-      puts $rpt "$corner $check none 0 - -"
-      continue
-    }
-    set violating 0
-    foreach path [find_timing_paths -corner $corner -path_delay $delay -group_path_count 1000000 \
-                    -endpoint_path_count 1 -slack_max 0] {
-      if {[get_property $path slack] < 0} {
-        incr violating
-      }
-    }
-    puts $rpt [format "%s %s %.1f %d %s %s" $corner $check $slack $violating $start $end]
+    puts $rpt "$corner $check [join [corner_slack $corner $delay]]"
   }
 }
 puts $rpt "#END"

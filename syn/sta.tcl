@@ -14,6 +14,8 @@
 # and nets have no wire load until placement. Reset nets are not buffered until placement, so
 # recovery and removal checks (asynchronous reset pins) are not timed here: only data pins are.
 
+source [file join [file dirname [info script]] corner_slack.tcl]
+
 define_corners WC BC
 foreach lib $env(AXL_LIBS) {
   read_liberty -corner WC $lib
@@ -125,28 +127,7 @@ foreach {from to} $clock_pairs {
 # "<corner> <slack|none> <violating endpoints> <start point> <end point>"
 puts $rpt "#SECTION hold"
 foreach corner {WC BC} {
-  set slack ""
-  foreach path [find_timing_paths -path_delay min -group_path_count 1 -endpoint_path_count 1 \
-                  -sort_by_slack -corner $corner] {
-    set path_slack [get_property $path slack]
-    if {$slack eq "" || $path_slack < $slack} {
-      set slack $path_slack
-      set start [get_full_name [get_property $path startpoint]]
-      set end [get_full_name [get_property $path endpoint]]
-    }
-  }
-  if {$slack eq ""} {
-    puts $rpt "$corner none 0 - -"
-    continue
-  }
-  set violating 0
-  foreach path [find_timing_paths -path_delay min -group_path_count 1000000 \
-                  -endpoint_path_count 1 -slack_max 0 -corner $corner] {
-    if {[get_property $path slack] < 0} {
-      incr violating
-    }
-  }
-  puts $rpt "$corner [fmt_ps $slack] $violating $start $end"
+  puts $rpt "$corner [join [corner_slack $corner min]]"
 }
 
 # Constraint completeness: unclocked registers, unconstrained endpoints, loops
