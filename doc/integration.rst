@@ -964,11 +964,8 @@ part                   cells        flops      macros
 glue of ``axl_bank``   1,998        399        0 (clock gate, power report, init walk)
 =====================  ===========  =========  ====================================
 
-Each part is within the 60,000-cell capacity. The layout of the smallest, ``axl_bank_arrays``
-(``make pnr-one PNR_ONE=axl_bank_arrays PNR_PRESET=controller PNR_CORES=2``), was started and
-was in global placement when this revision was closed: no layout figure. The other parts were
-not laid out (the machine's memory was taken by other runs), and ``make pnr`` has not run as
-one command with the split.
+Each part is within the 60,000-cell capacity. No part has a layout figure yet (Layout results
+below), and ``make pnr`` has not run as one command with the split.
 
 Layout (make pnr)
 -----------------
@@ -1004,10 +1001,15 @@ Constraints: the core clock at 2.0 ns, the APB clock at 10 ns, and maximum and m
 and output delays, a driving cell and a load on every port (``Constraints`` above; the unit
 constraints give a unit's ports the same budget, minimum delays of 0, driving cell and load, so
 that every path between two units laid out one by one is hold-checked at the receiving unit's
-input). The flow repairs hold with its defaults (``syn/config.mk`` sets no repair option:
-``repair_timing`` after the clock tree and after global routing, setup and hold, hold margin
-0); a hold failure at a port is fixed by that repair or in the RTL, never by the
-constraints. After the flow's final report, ``syn/pnr_corners.tcl`` (the flow's
+input). The flow repairs hold with ``repair_timing`` after the clock tree and after global
+routing (setup and hold, hold margin 0, at most 20% of the unit's cells added as buffers), with
+one setting of ``syn/config.mk``: before those two steps ``syn/pnr_hold_cells.tcl``
+(``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``) takes the library's hold buffers ``HB1xp67`` to
+``HB4xp67`` off the platform's list of cells not to use (which names every ``*xp*`` cell), so
+that the delay in front of a register behind an input port, up to the clock tree's insertion
+delay at that register plus its hold time, is built from a few hold buffers instead of many
+x2 buffers of about 11 ps. A hold failure at a port is fixed by that repair or in the RTL,
+never by the constraints. After the flow's final report, ``syn/pnr_corners.tcl`` (the flow's
 ``POST_FINAL_REPORT_TCL``) writes the worst setup and hold slack, the violating endpoints and
 the worst path of each corner (``6_corners.rpt``); ``syn/pnr_report.py`` prints them and fails
 on a negative slack or a violating endpoint of either check at either corner, besides the
@@ -1084,11 +1086,43 @@ than at the slow one in every layout. The worst hold paths now start at a port (
 its first register, or ``rst_ni`` into a register's asynchronous reset, a removal check): the
 flow's hold repair after the clock tree inserted 35, 9 and 135 hold buffers for them (found
 48, 22 and 101 endpoints with hold violations). Under the constraints before, the worst hold
-path of each layout was between two registers, +37.1 to +51.3 ps.
+path of each layout was between two registers, +37.1 to +51.3 ps. These three were laid out
+before the hold buffers were allowed in the repair (``syn/pnr_hold_cells.tcl``); their repair
+used x2 buffers only.
 
-Not laid out again on this revision yet (their figures, as of the revision before, under the
+Runs of this revision that did not pass or did not end:
+
+* ``axl_maint_engine``, first attempt (before the hold buffers were allowed): after the clock
+  tree 596 endpoints violated hold, the worst -131.2 ps at the slow corner (``rst_ni`` into the
+  reset of a command queue counter, a removal check; the register inputs behind the command
+  and walk ports next), the clock tree's insertion delay at those registers being the most of
+  it. The repair inserted 1,008 x2 buffers, reached its limit of 20% of the unit's cells at
+  -87.8 ps and stopped the flow in the clock tree step. Second attempt with the hold buffers
+  allowed: the repair met hold with 639 buffers; see the result below.
+* ``axl_resp_xbar``: every step to detailed routing passed (the hold repair met hold with 13
+  buffers at the clock tree and found no violation after global routing); the detailed router
+  kept 2 metal spacing violations on M5 through 20 iterations (about 65 minutes) and the run
+  was stopped by hand to free memory after the out-of-memory kill below. Under the constraints
+  before, the same unit routed with no violation (table below). Not run again (no time left).
+* ``axl_part_ctrl_track``: hold met after the clock tree (273 buffers for 721 endpoints, the
+  worst -110.3 ps, ``rst_ni`` into the reset of a pending-request register); the run was
+  stopped by the machine's out-of-memory handler (signal 9) in detailed routing after 93
+  minutes (2.4 GB of its own, with the machine's 23 GB taken by simulation builds, this netlist
+  test's Icarus build and the other layouts). Not run again (no time left).
+
+Not run on this revision, and why: ``axl_mem_mgr`` and ``axl_req_xbar`` (weighted round-robin
+arbiter), ``axl_prefetcher`` (prefetch issue) and ``axl_regs`` (register port crossings) were
+to be laid out after their RTL changes of this revision had been merged; the changes were
+merged at once, about two hours before this revision was closed, with three layouts of the
+unchanged units running, and at this machine's load none of them could end in the time left
+(the register block's last layout needed 174 minutes and 6.2 GB alone). The bank's parts
+(21,000 to 44,000 cells, hours each) could not end in time either. ``axl_port_fe`` was not in
+this revision's runs.
+
+Not laid out again on this revision (their figures, as of the revision before, under the
 constraints of then: each port's delay one 30% figure for setup and hold, so that no path from
-or to a port was hold-checked, and no driving cell or load):
+or to a port was hold-checked, and no driving cell or load; each on an earlier tree, before
+this revision's RTL changes):
 
 ========================  ======  =========  =====  ==========  ========  ======  ======  ========
 unit                      cells   area um2   util.  nets        DRC       setup   hold    time,
