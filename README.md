@@ -282,11 +282,13 @@ There is no release 1.0 yet. What it still misses (details below, under Known is
 - the bank's cell budgets and timing: Controller 116,671 cells against 60,000 and -93.0 ps on
   this revision, Gateway 164,619 against 120,000 and -442.3 ps on an earlier tree; the whole
   Gateway's -833.8 ps (synthesized on this revision's starting tree, before its path changes);
-- passing layouts of every Controller part: eight of the twelve units of `PNR_UNITS` pass; the
-  register block's layout has not passed (2 router DRC violations before its pin spacing
-  change, then stopped by the machine's memory limit), the request crossbar's and the port
-  front end's did not end, the bank's four parts have not been laid out, and the list
-  prefetcher, bandwidth regulation, way power control and bank map are not yet layout units;
+- passing layouts of every Controller part under the constraints that check hold at the
+  ports: three of the twelve units of `PNR_UNITS` pass (`axl_part_ctrl`, `axl_scrubber`,
+  `axl_err_log`); the maintenance engine's first attempt stopped at the hold repair's buffer
+  limit, the response crossbar kept 2 router spacing violations, the partition tracker's run
+  was killed for memory, the units this revision changes, the port front end and the bank's
+  four parts were not laid out under them, and the list prefetcher, bandwidth regulation, way
+  power control and bank map are not yet layout units;
 - a CI run measured on a two-core machine (the six targets, mutants included, take 13,443 CPU
   seconds on 8 cores: about 112 minutes on two if both stay busy, within the 120 allowed);
 - timing of the way power gating (its idle clock gate's enable, -723.3 ps in the whole
@@ -407,21 +409,29 @@ Budgets and timing (Integration chapter, section "Synthesis results"):
   changes has not been synthesized whole.
 
 Layout (`make pnr`, Integration chapter, section "Layout results"): Controller is laid out unit
-by unit (its whole synthesis is 232,315 cells). Eight of the twelve units of `PNR_UNITS` pass
-(every net routed, no router DRC violation, no negative slack at either corner, no electrical
-violation): `axl_resp_xbar`, `axl_mem_mgr`, `axl_err_log`, `axl_part_ctrl_track` and
-`axl_part_ctrl` on earlier trees, `axl_scrubber` (497 cells, +884.1 ps setup, +41.6 ps hold) on
-the tree of the revision before, `axl_maint_engine` (5,033 cells, +482.2, +42.5) and
-`axl_prefetcher` (4,656 cells, +709.0, +35.5) on this revision's starting tree. `axl_regs`
-(20,524 cells) has not passed: 2 router DRC violations at one track between pins (link pins
-beside the clock pin on M5); laid out again with two tracks, it was stopped by the machine's
-out-of-memory handler in detailed routing. `axl_req_xbar` was stopped by hand (its queues
-changed on this revision) and `axl_port_fe` was being laid out when this revision was closed.
-The bank (above 60,000 cells) is laid out as its parts (`PNR_SPLIT`, `PNR_PARTS_axl_bank`:
-arrays 5,731 cells, miss side 21,498, back end 43,154, front end 44,290 on Controller, each
-within 60,000); the arrays' layout was started and had not finished, the other parts were not
-started. The list prefetcher, the bandwidth regulation unit, the way power controller and the
-bank map are not yet layout units. `make pnr` has not run as one command to its end. `make
+by unit (its whole netlist, made by `make gls`'s synthesis of this revision's starting tree,
+has 206,690 cells, above the 40,000 for a whole layout). The
+constraints now check hold at every port (minimum input and output delays of 0, a driving cell
+and a load; a path between two units is hold-checked at the receiving unit's input) and the
+sign-off reads setup and hold at both corners. Under them three of the twelve units of
+`PNR_UNITS` pass (every net routed, no router DRC violation, no setup or hold violating
+endpoint at the slow or fast corner, no electrical violation; `make pnr-one`, figures from
+`make pnr-report`): `axl_part_ctrl` (542 cells, setup +943.7 ps, hold +7.3 ps slow and +1.1 ps
+fast), `axl_scrubber` (508 cells, +849.0, +10.0, +2.0) and `axl_err_log` (2,262 cells,
++602.9, +15.3, +5.1), their worst hold paths now from ports, met by the flow's hold repair.
+`axl_maint_engine` stopped at the hold repair's buffer limit in its first attempt (596
+endpoints, up to -131.2 ps: the clock tree's insertion delay at registers behind input ports);
+the library's hold buffers are now allowed in the repair. `axl_resp_xbar` kept 2 router
+spacing violations on M5 (stopped), `axl_part_ctrl_track` was killed by the machine's
+out-of-memory handler in detailed routing. Not laid out under the new constraints: the units
+this revision changes (`axl_mem_mgr`, `axl_req_xbar`, `axl_prefetcher`, `axl_regs`; merged
+too late for the time left), `axl_port_fe` and the bank's parts (`PNR_SPLIT`,
+`PNR_PARTS_axl_bank`: arrays 5,731 cells, miss side 21,498, back end 43,154, front end 44,290
+on Controller, each within 60,000); under the constraints before, `axl_resp_xbar`,
+`axl_mem_mgr`, `axl_part_ctrl_track`, `axl_maint_engine` and `axl_prefetcher` passed on
+earlier trees, `axl_regs` did not (2 router DRC violations, then an out-of-memory stop). The
+list prefetcher, the bandwidth regulation unit, the way power controller and the bank map are
+not yet layout units. `make pnr` has not run as one command to its end. `make
 gls` on the whole-Controller netlist of this revision's starting tree (the flow's synthesis,
 209,579 cells): the four-state reset X check passes in Icarus (13 control output groups known
 through reset and 2,000 core cycles after it), once a model of the ASAP7 clock gate cell was
