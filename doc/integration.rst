@@ -1151,15 +1151,25 @@ finished. The list prefetcher ``axl_list_pf``, the bandwidth regulation unit ``a
 the way power controller ``axl_pwr_ctrl`` and the bank map are not yet layout units of
 ``PNR_UNITS``.
 
-Netlist test results of this revision (``make gls``, Controller, the flow's synthesis of the
-tree at this revision's start, 209,579 cells, on the shared machine): the Icarus build first
-stopped on the clock gate cell, which the Liberty-derived models leave out; with its model
-(``dv/gls/cells``) the X check passes: every one of the 13 control output groups is known from
-4 cycles after the reset assertion to 2,000 core cycles after the release (Icarus build and run
-about 3 minutes). ``smoke`` then passes on the netlist (Verilator: 727 s front end, 420 s
-C++; 229 reads and 65 writes on each port checked by the scoreboard against the reference
-model, 0 errors): ``make gls`` passed. The netlist is of the tree with this revision's shared
-definitions, before the request crossbar, timing-path and CI changes were merged.
+Netlist test results of this revision (Controller, on the shared machine): ``make gls
+GLS_PRESET=controller`` ran the flow's synthesis of the tree at this revision's start (the
+register, arbiter, prefetcher and bank changes of this revision not in it; 2 h 12 min under
+the machine's load, 206,690 cells); the flow's next step, which loads the netlist with the
+constraints, then stopped: the constraints had been updated meanwhile with the false paths to
+the register block's new reset synchronizers, which that netlist does not have (the
+constraints stop on a pattern that matches nothing, by design). The two test steps were then
+run by hand on that netlist with the commands of ``make gls``: the X check (Icarus: build 529
+s and 2.8 GB, run 200 s) passes, every one of the 15 control output groups, the way power
+requests ``pwr_ret_req_o`` and ``pwr_off_req_o`` among them, known from 4 cycles after the
+reset assertion to 2,000 core cycles after the release. ``smoke`` on the netlist (Verilator)
+had not ended when this revision was closed. ``make gls`` has not run on the tree with this
+revision's RTL changes (its synthesis alone takes more than two hours at this load).
+
+The revision before (``make gls``, Controller, the flow's synthesis of the tree at its start,
+209,579 cells): the X check of the 13 groups of then passed once the clock gate cell had its
+model (``dv/gls/cells``), and ``smoke`` passed on the netlist (Verilator: 727 s front end, 420
+s C++; 229 reads and 65 writes on each port checked by the scoreboard against the reference
+model, 0 errors): ``make gls`` passed.
 
 Netlist test results of an earlier revision (``make gls``, Controller, the netlist of the
 synthesis above):

@@ -431,16 +431,15 @@ on Controller, each within 60,000); under the constraints before, `axl_resp_xbar
 `axl_mem_mgr`, `axl_part_ctrl_track`, `axl_maint_engine` and `axl_prefetcher` passed on
 earlier trees, `axl_regs` did not (2 router DRC violations, then an out-of-memory stop). The
 list prefetcher, the bandwidth regulation unit, the way power controller and the bank map are
-not yet layout units. `make pnr` has not run as one command to its end. `make
-gls` on the whole-Controller netlist of this revision's starting tree (the flow's synthesis,
-209,579 cells): the four-state reset X check passes in Icarus (13 control output groups known
-through reset and 2,000 core cycles after it), once a model of the ASAP7 clock gate cell was
-added (`dv/gls/cells`; the Liberty-derived cell models leave it out), and `smoke` passes on
-the netlist (Verilator; 458 reads and 130 writes checked by the scoreboard, 0 errors): `make
-gls` passed. The netlist is of the tree with this revision's shared definitions, before the
-crossbar, timing-path and CI changes were merged. Before that, the
-top-level constraints stopped every whole-design synthesis at their port check (the way power
-and fuse ports had no delay); fixed in `syn/axl_l2c.sdc`.
+not yet layout units. `make pnr` has not run as one command to its end. `make gls`
+(Controller) on this revision's starting tree: the flow's synthesis ended (206,690 cells) and
+its next step stopped on the constraints, updated meanwhile for the register block's new reset
+synchronizers that netlist lacks; run by hand on that netlist, the four-state reset X check
+passes in Icarus (15 control output groups, the way power requests now among them, known
+through reset and 2,000 core cycles after it); `smoke` on the netlist had not ended at the
+close; `make gls` has not run on the tree with this revision's RTL changes. On the revision
+before, `make gls` passed (X check of 13 groups and `smoke`, 458 reads and 130 writes checked,
+0 errors).
 
 Coverage and mutants:
 - `make coverage` (in CI, after `make test`): passes. It merges the coverage of every run of
