@@ -1002,14 +1002,15 @@ and output delays, a driving cell and a load on every port (``Constraints`` abov
 constraints give a unit's ports the same budget, minimum delays of 0, driving cell and load, so
 that every path between two units laid out one by one is hold-checked at the receiving unit's
 input). The flow repairs hold with ``repair_timing`` after the clock tree and after global
-routing (setup and hold, hold margin 0, at most 20% of the unit's cells added as buffers), with
-one setting of ``syn/config.mk``: before those two steps ``syn/pnr_hold_cells.tcl``
-(``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``) takes the library's hold buffers ``HB1xp67`` to
-``HB4xp67`` off the platform's list of cells not to use (which names every ``*xp*`` cell), so
-that the delay in front of a register behind an input port, up to the clock tree's insertion
-delay at that register plus its hold time, is built from a few hold buffers instead of many
-x2 buffers of about 11 ps. A hold failure at a port is fixed by that repair or in the RTL,
-never by the constraints. After the flow's final report, ``syn/pnr_corners.tcl`` (the flow's
+routing (setup and hold, hold margin 0), with two settings of ``syn/config.mk``: before those
+two steps ``syn/pnr_hold_cells.tcl`` (``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``) takes the
+library's hold buffers ``HB1xp67`` to ``HB4xp67`` off the platform's list of cells not to use
+(which names every ``*xp*`` cell), so that the delay in front of a register behind an input
+port, up to the clock tree's insertion delay at that register plus its hold time, is built
+from a few hold buffers instead of many x2 buffers of about 11 ps, and raises the repair's
+limit on added buffers from 20% to 100% of the unit's cells (a register input fed straight by
+a port, as a skid buffer's data bit, needs a chain of its own). A hold failure at a port is
+fixed by that repair or in the RTL, never by the constraints. After the flow's final report, ``syn/pnr_corners.tcl`` (the flow's
 ``POST_FINAL_REPORT_TCL``) writes the worst setup and hold slack, the violating endpoints and
 the worst path of each corner (``6_corners.rpt``); ``syn/pnr_report.py`` prints them and fails
 on a negative slack or a violating endpoint of either check at either corner, besides the

@@ -75,11 +75,11 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # After the final report: worst setup and hold slack and violating endpoints of each corner
 # (REPORTS_DIR/6_corners.rpt, read by syn/pnr_report.py)
 export POST_FINAL_REPORT_TCL = $(AXL_ROOT)/syn/pnr_corners.tcl
-# Hold repair (the flow's repair_timing after the clock tree and after global routing, with its
-# defaults: hold margin 0, at most 20% of the unit's cells added as buffers): the library's hold
-# buffers HB1xp67 to HB4xp67, which the platform's cells not to use leave out, are allowed in
-# those two steps, so that the delay before a register behind an input port is built from a
-# few hold buffers instead of many x2 buffers.
+# Hold repair (the flow's repair_timing after the clock tree and after global routing, hold
+# margin 0): in those two steps the library's hold buffers HB1xp67 to HB4xp67, which the
+# platform's cells not to use leave out, are allowed, so that the delay before a register
+# behind an input port is built from a few hold buffers instead of many x2 buffers, and the
+# repair may add buffers up to 100% of the unit's cells instead of the default 20%.
 export PRE_CTS_TCL          = $(AXL_ROOT)/syn/pnr_hold_cells.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(AXL_ROOT)/syn/pnr_hold_cells.tcl
 
