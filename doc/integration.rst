@@ -1079,17 +1079,23 @@ unit                      cells   area     util.  nets    DRC    setup    hold  
                                                                                           1.1 GB
 ``axl_err_log``           2,262   222.5    49.9%  2,725   0      +602.9   +15.3   +5.1    67 min,
                                                                                           1.3 GB
+``axl_maint_engine``      5,669   728.7    47.4%  5,920   0      +306.2   +26.4   +9.1    69 min,
+                                                                                          5.2 GB
 ========================  ======  =======  =====  ======  =====  =======  ======  ======  ========
 
 Each passes: every net routed, no router DRC violation, no setup or hold violating endpoint at
 either corner, no slew, capacitance or fanout violation. Setup at the fast corner is larger
 than at the slow one in every layout. The worst hold paths now start at a port (an input into
 its first register, or ``rst_ni`` into a register's asynchronous reset, a removal check): the
-flow's hold repair after the clock tree inserted 35, 9 and 135 hold buffers for them (found
-48, 22 and 101 endpoints with hold violations). Under the constraints before, the worst hold
-path of each layout was between two registers, +37.1 to +51.3 ps. These three were laid out
-before the hold buffers were allowed in the repair (``syn/pnr_hold_cells.tcl``); their repair
-used x2 buffers only.
+flow's hold repair after the clock tree inserted 35, 9, 135 and 639 hold buffers for them
+(found 48, 22, 101 and 596 endpoints with hold violations). Under the constraints before, the
+worst hold path of each layout was between two registers, +37.1 to +51.3 ps. The first three
+were laid out on the tree at this revision's start with the repair's x2 buffers only;
+``axl_maint_engine`` (its second attempt, below) on the tree with this revision's RTL changes
+merged (none in the unit) and the library's hold buffers allowed: 638 ``HB4xp67`` and 469
+``BUFx2`` in its final netlist; its worst setup path, ``split_cmd_valid_i`` to
+``pwr_cmd_ready_o`` (input to output), has +306.2 ps against +482.2 ps before, the input now
+driven by a buffer and the output loaded.
 
 Runs of this revision that did not pass or did not end:
 
@@ -1098,8 +1104,8 @@ Runs of this revision that did not pass or did not end:
   reset of a command queue counter, a removal check; the register inputs behind the command
   and walk ports next), the clock tree's insertion delay at those registers being the most of
   it. The repair inserted 1,008 x2 buffers, reached its limit of 20% of the unit's cells at
-  -87.8 ps and stopped the flow in the clock tree step. Second attempt with the hold buffers
-  allowed: the repair met hold with 639 buffers; see the result below.
+  -87.8 ps and stopped the flow in the clock tree step. The second attempt, with the hold
+  buffers allowed, passes (table above): the repair met hold with 639 buffers.
 * ``axl_resp_xbar``: every step to detailed routing passed (the hold repair met hold with 13
   buffers at the clock tree and found no violation after global routing); the detailed router
   kept 2 metal spacing violations on M5 through 20 iterations (about 65 minutes) and the run
@@ -1111,12 +1117,20 @@ Runs of this revision that did not pass or did not end:
   minutes (2.4 GB of its own, with the machine's 23 GB taken by simulation builds, this netlist
   test's Icarus build and the other layouts). Not run again (no time left).
 
-Not run on this revision, and why: ``axl_mem_mgr`` and ``axl_req_xbar`` (weighted round-robin
-arbiter), ``axl_prefetcher`` (prefetch issue) and ``axl_regs`` (register port crossings) were
-to be laid out after their RTL changes of this revision had been merged; the changes were
-merged at once, about two hours before this revision was closed, with three layouts of the
-unchanged units running, and at this machine's load none of them could end in the time left
-(the register block's last layout needed 174 minutes and 6.2 GB alone). The bank's parts
+* ``axl_mem_mgr`` (on the tree with this revision's arbiter change), first attempt, with the
+  hold buffers allowed: after the clock tree 433 endpoints violated hold, the worst -109.0 ps
+  (``rst_ni`` into the AR skid buffer's valid), most of them data bits of the W and AR skid
+  buffers fed straight from input ports, each needing a delay chain of its own; the repair
+  inserted 536 buffers, reached its limit of 20% of the cells at -75.0 ps and stopped the flow.
+  The limit is now 100% (``syn/pnr_hold_cells.tcl``); the second attempt met hold after the
+  clock tree with 543 buffers and was in global routing when this revision was closed.
+
+Not run on this revision, and why: ``axl_req_xbar`` (weighted round-robin arbiter),
+``axl_prefetcher`` (prefetch issue) and ``axl_regs`` (register port crossings) were to be laid
+out after their RTL changes of this revision had been merged; the changes were merged at once,
+about two hours before this revision was closed, with three layouts of the unchanged units
+running, and at this machine's load none of them could end in the time left (the register
+block's last layout needed 174 minutes and 6.2 GB alone). The bank's parts
 (21,000 to 44,000 cells, hours each) could not end in time either. ``axl_port_fe`` was not in
 this revision's runs.
 
@@ -1135,8 +1149,6 @@ unit                      cells   area um2   util.  nets        DRC       setup 
                                                                                           1.7 GB
 ``axl_part_ctrl_track``   6,488   796.8      42.5%  6,814       0         +332.2  +45.0   59 min,
                                                                                           4.6 GB
-``axl_maint_engine``      5,033   663.5      43.2%  5,281       0         +482.2  +42.5   13 min,
-                                                                                          2.2 GB
 ``axl_prefetcher``        4,656   604.2      42.0%  4,621       0         +709.0  +35.5   103 min,
                                                                                           4.5 GB
 ``axl_regs``              20,524  2,547.8    45.4%  20,028      2         +413.7  +22.1   174 min,
