@@ -1065,9 +1065,9 @@ input, 4 fF on every output; ``Constraints`` above), Controller, each unit with 
 PNR_ONE=<unit> PNR_PRESET=controller PNR_CORES=2``, up to three at a time beside the netlist
 test and simulation builds on the shared machine (load about 19 on 8 cores: ``axl_part_ctrl``
 took 14 minutes against 3 on an earlier revision, ``axl_err_log`` 67 against 26); figures
-printed by ``syn/pnr_report.py`` through ``make pnr-report``. Tree: the units' RTL of this
-revision's start (no RTL change of this revision is in these units). Slack in ps; setup at the
-slow corner, hold at the slow (WC) and the fast (BC) corner:
+printed by ``syn/pnr_report.py`` through ``make pnr-report`` (the tree of each below the
+table; no RTL change of this revision is in these units). Slack in ps; setup at the slow
+corner, hold at the slow (WC) and the fast (BC) corner:
 
 ========================  ======  =======  =====  ======  =====  =======  ======  ======  ========
 unit                      cells   area     util.  nets    DRC    setup    hold    hold    time,
