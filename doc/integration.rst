@@ -1066,7 +1066,7 @@ PNR_ONE=<unit> PNR_PRESET=controller PNR_CORES=2``, up to three at a time beside
 test and simulation builds on the shared machine (load about 19 on 8 cores: ``axl_part_ctrl``
 took 14 minutes against 3 on an earlier revision, ``axl_err_log`` 67 against 26); figures
 printed by ``syn/pnr_report.py`` through ``make pnr-report`` (the tree of each below the
-table; no RTL change of this revision is in these units). Slack in ps; setup at the slow
+table). Slack in ps; setup at the slow
 corner, hold at the slow (WC) and the fast (BC) corner:
 
 ========================  ======  =======  =====  ======  =====  =======  ======  ======  ========
@@ -1081,21 +1081,27 @@ unit                      cells   area     util.  nets    DRC    setup    hold  
                                                                                           1.3 GB
 ``axl_maint_engine``      5,669   728.7    47.4%  5,920   0      +306.2   +26.4   +9.1    69 min,
                                                                                           5.2 GB
+``axl_mem_mgr``           3,222   394.3    53.8%  3,262   0      +451.2   +19.4   +6.7    19 min,
+                                                                                          1.7 GB
 ========================  ======  =======  =====  ======  =====  =======  ======  ======  ========
 
 Each passes: every net routed, no router DRC violation, no setup or hold violating endpoint at
 either corner, no slew, capacitance or fanout violation. Setup at the fast corner is larger
 than at the slow one in every layout. The worst hold paths now start at a port (an input into
 its first register, or ``rst_ni`` into a register's asynchronous reset, a removal check): the
-flow's hold repair after the clock tree inserted 35, 9, 135 and 639 hold buffers for them
-(found 48, 22, 101 and 596 endpoints with hold violations). Under the constraints before, the
+flow's hold repair after the clock tree inserted 35, 9, 135, 639 and 543 hold buffers for
+them (found 48, 22, 101, 596 and 433 endpoints with hold violations). Under the constraints before, the
 worst hold path of each layout was between two registers, +37.1 to +51.3 ps. The first three
 were laid out on the tree at this revision's start with the repair's x2 buffers only;
 ``axl_maint_engine`` (its second attempt, below) on the tree with this revision's RTL changes
 merged (none in the unit) and the library's hold buffers allowed: 638 ``HB4xp67`` and 469
 ``BUFx2`` in its final netlist; its worst setup path, ``split_cmd_valid_i`` to
 ``pwr_cmd_ready_o`` (input to output), has +306.2 ps against +482.2 ps before, the input now
-driven by a buffer and the output loaded.
+driven by a buffer and the output loaded. ``axl_mem_mgr`` (its second attempt, below) on the
+tree with this revision's arbiter change (the memory-side manager's AR and AW order), with the
+hold buffers allowed and the repair's limit at 100% of the cells: 543 ``HB4xp67`` and 522
+``BUFx2`` in its final netlist, utilization 53.8% (46.6% before), worst hold path from
+``wb_rd_data_i`` into the W skid buffer's data.
 
 Runs of this revision that did not pass or did not end:
 
@@ -1122,8 +1128,7 @@ Runs of this revision that did not pass or did not end:
   (``rst_ni`` into the AR skid buffer's valid), most of them data bits of the W and AR skid
   buffers fed straight from input ports, each needing a delay chain of its own; the repair
   inserted 536 buffers, reached its limit of 20% of the cells at -75.0 ps and stopped the flow.
-  The limit is now 100% (``syn/pnr_hold_cells.tcl``); the second attempt met hold after the
-  clock tree with 543 buffers and was in global routing when this revision was closed.
+  The limit is now 100% (``syn/pnr_hold_cells.tcl``); the second attempt passes (table above).
 
 Not run on this revision, and why: ``axl_req_xbar`` (weighted round-robin arbiter),
 ``axl_prefetcher`` (prefetch issue) and ``axl_regs`` (register port crossings) were to be laid
@@ -1145,8 +1150,6 @@ unit                      cells   area um2   util.  nets        DRC       setup 
 ========================  ======  =========  =====  ==========  ========  ======  ======  ========
 ``axl_resp_xbar``         1,540   123.7      70.4%  1,719       0         +338.7  +51.3   51 min,
                                                                                           2.0 GB
-``axl_mem_mgr``           2,642   336.0      46.6%  2,621       0         +651.1  +50.3   26 min,
-                                                                                          1.7 GB
 ``axl_part_ctrl_track``   6,488   796.8      42.5%  6,814       0         +332.2  +45.0   59 min,
                                                                                           4.6 GB
 ``axl_prefetcher``        4,656   604.2      42.0%  4,621       0         +709.0  +35.5   103 min,

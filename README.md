@@ -283,9 +283,9 @@ There is no release 1.0 yet. What it still misses (details below, under Known is
   this revision, Gateway 164,619 against 120,000 and -442.3 ps on an earlier tree; the whole
   Gateway's -833.8 ps (synthesized on this revision's starting tree, before its path changes);
 - passing layouts of every Controller part under the constraints that check hold at the
-  ports: four of the twelve units of `PNR_UNITS` pass (`axl_part_ctrl`, `axl_scrubber`,
-  `axl_err_log`, `axl_maint_engine`); the memory-side manager's layout had not ended, the
-  response crossbar kept 2 router spacing violations, the partition tracker's run was killed
+  ports: five of the twelve units of `PNR_UNITS` pass (`axl_part_ctrl`, `axl_scrubber`,
+  `axl_err_log`, `axl_maint_engine`, `axl_mem_mgr`); the response crossbar kept 2 router
+  spacing violations, the partition tracker's run was killed
   for memory, the other units this revision changes, the port front end and the bank's four
   parts were not laid out under them, and the list prefetcher, bandwidth regulation, way power
   control and bank map are not yet layout units;
@@ -413,24 +413,25 @@ by unit (its whole netlist, made by `make gls`'s synthesis of this revision's st
 has 206,690 cells, above the 40,000 for a whole layout). The
 constraints now check hold at every port (minimum input and output delays of 0, a driving cell
 and a load; a path between two units is hold-checked at the receiving unit's input) and the
-sign-off reads setup and hold at both corners. Under them three of the twelve units of
+sign-off reads setup and hold at both corners. Under them five of the twelve units of
 `PNR_UNITS` pass (every net routed, no router DRC violation, no setup or hold violating
 endpoint at the slow or fast corner, no electrical violation; `make pnr-one`, figures from
 `make pnr-report`): `axl_part_ctrl` (542 cells, setup +943.7 ps, hold +7.3 ps slow and +1.1 ps
 fast), `axl_scrubber` (508 cells, +849.0, +10.0, +2.0), `axl_err_log` (2,262 cells, +602.9,
-+15.3, +5.1) and `axl_maint_engine` (5,669 cells, +306.2, +26.4, +9.1), their worst hold paths
-now from ports, met by the flow's hold repair. The maintenance engine's first attempt and the
++15.3, +5.1), `axl_maint_engine` (5,669 cells, +306.2, +26.4, +9.1) and `axl_mem_mgr` (3,222
+cells, +451.2, +19.4, +6.7; with this revision's arbiter change), their worst hold paths now
+from ports, met by the flow's hold repair. The maintenance engine's first attempt and the
 memory-side manager's stopped at the repair's buffer limit (596 and 433 endpoints, up to
 -131.2 ps: the clock tree's insertion delay at registers behind input ports); the repair now
-may use the library's hold buffers and add up to 100% of a unit's cells. `axl_mem_mgr`'s
-second attempt met hold after the clock tree and had not ended at the close. `axl_resp_xbar`
+may use the library's hold buffers and add up to 100% of a unit's cells, and both pass in
+their second attempt. `axl_resp_xbar`
 kept 2 router spacing violations on M5 (stopped), `axl_part_ctrl_track` was killed by the
 machine's out-of-memory handler in detailed routing. Not laid out under the new constraints:
 the other units this revision changes (`axl_req_xbar`, `axl_prefetcher`, `axl_regs`; merged
 too late for the time left), `axl_port_fe` and the bank's parts (`PNR_SPLIT`,
 `PNR_PARTS_axl_bank`: arrays 5,731 cells, miss side 21,498, back end 43,154, front end 44,290
 on Controller, each within 60,000); under the constraints before, `axl_resp_xbar`,
-`axl_mem_mgr`, `axl_part_ctrl_track` and `axl_prefetcher` passed on earlier trees, `axl_regs` did not (2 router DRC violations, then an out-of-memory stop). The
+`axl_part_ctrl_track` and `axl_prefetcher` passed on earlier trees, `axl_regs` did not (2 router DRC violations, then an out-of-memory stop). The
 list prefetcher, the bandwidth regulation unit, the way power controller and the bank map are
 not yet layout units. `make pnr` has not run as one command to its end. `make gls`
 (Controller) on this revision's starting tree: the flow's synthesis ended (206,690 cells) and
