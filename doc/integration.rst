@@ -1066,8 +1066,8 @@ PNR_ONE=<unit> PNR_PRESET=controller PNR_CORES=2``, up to three at a time beside
 test and simulation builds on the shared machine (load about 19 on 8 cores: ``axl_part_ctrl``
 took 14 minutes against 3 on an earlier revision, ``axl_err_log`` 67 against 26); figures
 printed by ``syn/pnr_report.py`` through ``make pnr-report`` (the tree of each below the
-table). Slack in ps; setup at the slow
-corner, hold at the slow (WC) and the fast (BC) corner:
+table). Slack in ps; setup at the slow corner, hold at the slow (WC) and the fast (BC)
+corner:
 
 ========================  ======  =======  =====  ======  =====  =======  ======  ======  ========
 unit                      cells   area     util.  nets    DRC    setup    hold    hold    time,
@@ -1090,8 +1090,9 @@ either corner, no slew, capacitance or fanout violation. Setup at the fast corne
 than at the slow one in every layout. The worst hold paths now start at a port (an input into
 its first register, or ``rst_ni`` into a register's asynchronous reset, a removal check): the
 flow's hold repair after the clock tree inserted 35, 9, 135, 639 and 543 hold buffers for
-them (found 48, 22, 101, 596 and 433 endpoints with hold violations). Under the constraints before, the
-worst hold path of each layout was between two registers, +37.1 to +51.3 ps. The first three
+them (found 48, 22, 101, 596 and 433 endpoints with hold violations). Under the constraints
+before, the worst hold path of each layout was between two registers, +37.1 to +51.3 ps. The
+first three
 were laid out on the tree at this revision's start with the repair's x2 buffers only;
 ``axl_maint_engine`` (its second attempt, below) on the tree with this revision's RTL changes
 merged (none in the unit) and the library's hold buffers allowed: 638 ``HB4xp67`` and 469
@@ -1122,7 +1123,6 @@ Runs of this revision that did not pass or did not end:
   stopped by the machine's out-of-memory handler (signal 9) in detailed routing after 93
   minutes (2.4 GB of its own, with the machine's 23 GB taken by simulation builds, this netlist
   test's Icarus build and the other layouts). Not run again (no time left).
-
 * ``axl_mem_mgr`` (on the tree with this revision's arbiter change), first attempt, with the
   hold buffers allowed: after the clock tree 433 endpoints violated hold, the worst -109.0 ps
   (``rst_ni`` into the AR skid buffer's valid), most of them data bits of the W and AR skid
@@ -1135,8 +1135,8 @@ Not run on this revision, and why: ``axl_req_xbar`` (weighted round-robin arbite
 out after their RTL changes of this revision had been merged; the changes were merged at once,
 about two hours before this revision was closed, with three layouts of the unchanged units
 running, and at this machine's load none of them could end in the time left (the register
-block's last layout needed 174 minutes and 6.2 GB alone). The bank's parts
-(21,000 to 44,000 cells, hours each) could not end in time either. ``axl_port_fe`` was not in
+block's last layout needed 174 minutes and 6.2 GB alone). The bank's parts (21,000 to 44,000
+cells, hours each) could not end in time either. ``axl_port_fe`` was not in
 this revision's runs.
 
 Not laid out again on this revision (their figures, as of the revision before, under the
