@@ -1011,7 +1011,8 @@ from a few hold buffers instead of many x2 buffers of about 11 ps, and raises th
 limit on added buffers from 20% to 100% of the unit's cells (a register input fed straight by
 a port, as a skid buffer's data bit, needs a chain of its own). A hold failure at a port is
 fixed by that repair or in the RTL, never by the constraints. After the flow's final report,
-``syn/pnr_corners.tcl`` (the flow's ``POST_FINAL_REPORT_TCL``) writes the worst setup and hold slack, the violating endpoints and
+``syn/pnr_corners.tcl`` (the flow's ``POST_FINAL_REPORT_TCL``) writes the worst setup and
+hold slack, the violating endpoints and
 the worst path of each corner (``6_corners.rpt``); ``syn/pnr_report.py`` prints them and fails
 on a negative slack or a violating endpoint of either check at either corner, besides the
 flow's own figures (the worst over both corners).

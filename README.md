@@ -433,7 +433,8 @@ too late for the time left), `axl_port_fe` and the bank's parts (`PNR_SPLIT`,
 on Controller, each within 60,000); under the constraints before, `axl_resp_xbar`,
 `axl_part_ctrl_track` and `axl_prefetcher` passed on earlier trees, `axl_regs` did not (2
 router DRC violations, then an out-of-memory stop). The list prefetcher, the bandwidth
-regulation unit, the way power controller and the bank map are not yet layout units. `make pnr` has not run as one command to its end. `make gls`
+regulation unit, the way power controller and the bank map are not yet layout units. `make
+pnr` has not run as one command to its end. `make gls`
 (Controller) on this revision's starting tree: the flow's synthesis ended (206,690 cells) and
 its next step stopped on the constraints, updated meanwhile for the register block's new reset
 synchronizers that netlist lacks; run by hand on that netlist, the four-state reset X check
