@@ -966,11 +966,8 @@ part                   cells        flops      macros
 glue of ``axl_bank``   1,998        399        0 (clock gate, power report, init walk)
 =====================  ===========  =========  ====================================
 
-Each part is within the 60,000-cell capacity. The layout of the smallest, ``axl_bank_arrays``
-(``make pnr-one PNR_ONE=axl_bank_arrays PNR_PRESET=controller PNR_CORES=2``), was started and
-was in global placement when this revision was closed: no layout figure. The other parts were
-not laid out (the machine's memory was taken by other runs), and ``make pnr`` has not run as
-one command with the split.
+Each part is within the 60,000-cell capacity. No part has a layout figure yet (Layout results
+below), and ``make pnr`` has not run as one command with the split.
 
 Layout (make pnr)
 -----------------
@@ -1006,11 +1003,18 @@ Constraints: the core clock at 2.0 ns, the APB clock at 10 ns, and maximum and m
 and output delays, a driving cell and a load on every port (``Constraints`` above; the unit
 constraints give a unit's ports the same budget, minimum delays of 0, driving cell and load, so
 that every path between two units laid out one by one is hold-checked at the receiving unit's
-input). The flow repairs hold with its defaults (``syn/config.mk`` sets no repair option:
-``repair_timing`` after the clock tree and after global routing, setup and hold, hold margin
-0); a hold failure at a port is fixed by that repair or in the RTL, never by the
-constraints. After the flow's final report, ``syn/pnr_corners.tcl`` (the flow's
-``POST_FINAL_REPORT_TCL``) writes the worst setup and hold slack, the violating endpoints and
+input). The flow repairs hold with ``repair_timing`` after the clock tree and after global
+routing (setup and hold, hold margin 0), with two settings of ``syn/config.mk``: before those
+two steps ``syn/pnr_hold_cells.tcl`` (``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``) takes the
+library's hold buffers ``HB1xp67`` to ``HB4xp67`` off the platform's list of cells not to use
+(which names every ``*xp*`` cell), so that the delay in front of a register behind an input
+port, up to the clock tree's insertion delay at that register plus its hold time, is built
+from a few hold buffers instead of many x2 buffers of about 11 ps, and raises the repair's
+limit on added buffers from 20% to 100% of the unit's cells (a register input fed straight by
+a port, as a skid buffer's data bit, needs a chain of its own). A hold failure at a port is
+fixed by that repair or in the RTL, never by the constraints. After the flow's final report,
+``syn/pnr_corners.tcl`` (the flow's ``POST_FINAL_REPORT_TCL``) writes the worst setup and
+hold slack, the violating endpoints and
 the worst path of each corner (``6_corners.rpt``); ``syn/pnr_report.py`` prints them and fails
 on a negative slack or a violating endpoint of either check at either corner, besides the
 flow's own figures (the worst over both corners).
@@ -1064,9 +1068,9 @@ input, 4 fF on every output; ``Constraints`` above), Controller, each unit with 
 PNR_ONE=<unit> PNR_PRESET=controller PNR_CORES=2``, up to three at a time beside the netlist
 test and simulation builds on the shared machine (load about 19 on 8 cores: ``axl_part_ctrl``
 took 14 minutes against 3 on an earlier revision, ``axl_err_log`` 67 against 26); figures
-printed by ``syn/pnr_report.py`` through ``make pnr-report``. Tree: the units' RTL of this
-revision's start (no RTL change of this revision is in these units). Slack in ps; setup at the
-slow corner, hold at the slow (WC) and the fast (BC) corner:
+printed by ``syn/pnr_report.py`` through ``make pnr-report`` (the tree of each below the
+table). Slack in ps; setup at the slow corner, hold at the slow (WC) and the fast (BC)
+corner:
 
 ========================  ======  =======  =====  ======  =====  =======  ======  ======  ========
 unit                      cells   area     util.  nets    DRC    setup    hold    hold    time,
@@ -1078,19 +1082,70 @@ unit                      cells   area     util.  nets    DRC    setup    hold  
                                                                                           1.1 GB
 ``axl_err_log``           2,262   222.5    49.9%  2,725   0      +602.9   +15.3   +5.1    67 min,
                                                                                           1.3 GB
+``axl_maint_engine``      5,669   728.7    47.4%  5,920   0      +306.2   +26.4   +9.1    69 min,
+                                                                                          5.2 GB
+``axl_mem_mgr``           3,222   394.3    53.8%  3,262   0      +451.2   +19.4   +6.7    19 min,
+                                                                                          1.7 GB
 ========================  ======  =======  =====  ======  =====  =======  ======  ======  ========
 
 Each passes: every net routed, no router DRC violation, no setup or hold violating endpoint at
 either corner, no slew, capacitance or fanout violation. Setup at the fast corner is larger
 than at the slow one in every layout. The worst hold paths now start at a port (an input into
 its first register, or ``rst_ni`` into a register's asynchronous reset, a removal check): the
-flow's hold repair after the clock tree inserted 35, 9 and 135 hold buffers for them (found
-48, 22 and 101 endpoints with hold violations). Under the constraints before, the worst hold
-path of each layout was between two registers, +37.1 to +51.3 ps.
+flow's hold repair after the clock tree inserted 35, 9, 135, 639 and 543 hold buffers for
+them (found 48, 22, 101, 596 and 433 endpoints with hold violations). Under the constraints
+before, the worst hold path of each layout was between two registers, +37.1 to +51.3 ps. The
+first three
+were laid out on the tree at this revision's start with the repair's x2 buffers only;
+``axl_maint_engine`` (its second attempt, below) on the tree with this revision's RTL changes
+merged (none in the unit) and the library's hold buffers allowed: 638 ``HB4xp67`` and 469
+``BUFx2`` in its final netlist; its worst setup path, ``split_cmd_valid_i`` to
+``pwr_cmd_ready_o`` (input to output), has +306.2 ps against +482.2 ps before, the input now
+driven by a buffer and the output loaded. ``axl_mem_mgr`` (its second attempt, below) on the
+tree with this revision's arbiter change (the memory-side manager's AR and AW order), with the
+hold buffers allowed and the repair's limit at 100% of the cells: 543 ``HB4xp67`` and 522
+``BUFx2`` in its final netlist, utilization 53.8% (46.6% before), worst hold path from
+``wb_rd_data_i`` into the W skid buffer's data.
 
-Not laid out again on this revision yet (their figures, as of the revision before, under the
+Runs of this revision that did not pass or did not end:
+
+* ``axl_maint_engine``, first attempt (before the hold buffers were allowed): after the clock
+  tree 596 endpoints violated hold, the worst -131.2 ps at the slow corner (``rst_ni`` into the
+  reset of a command queue counter, a removal check; the register inputs behind the command
+  and walk ports next), the clock tree's insertion delay at those registers being the most of
+  it. The repair inserted 1,008 x2 buffers, reached its limit of 20% of the unit's cells at
+  -87.8 ps and stopped the flow in the clock tree step. The second attempt, with the hold
+  buffers allowed, passes (table above): the repair met hold with 639 buffers.
+* ``axl_resp_xbar``: every step to detailed routing passed (the hold repair met hold with 13
+  buffers at the clock tree and found no violation after global routing); the detailed router
+  kept 2 metal spacing violations on M5 through 20 iterations (about 65 minutes) and the run
+  was stopped by hand to free memory after the out-of-memory kill below. Under the constraints
+  before, the same unit routed with no violation (table below). Not run again (no time left).
+* ``axl_part_ctrl_track``: hold met after the clock tree (273 buffers for 721 endpoints, the
+  worst -110.3 ps, ``rst_ni`` into the reset of a pending-request register); the run was
+  stopped by the machine's out-of-memory handler (signal 9) in detailed routing after 93
+  minutes (2.4 GB of its own, with the machine's 23 GB taken by simulation builds, this netlist
+  test's Icarus build and the other layouts). Not run again (no time left).
+* ``axl_mem_mgr`` (on the tree with this revision's arbiter change), first attempt, with the
+  hold buffers allowed: after the clock tree 433 endpoints violated hold, the worst -109.0 ps
+  (``rst_ni`` into the AR skid buffer's valid), most of them data bits of the W and AR skid
+  buffers fed straight from input ports, each needing a delay chain of its own; the repair
+  inserted 536 buffers, reached its limit of 20% of the cells at -75.0 ps and stopped the flow.
+  The limit is now 100% (``syn/pnr_hold_cells.tcl``); the second attempt passes (table above).
+
+Not run on this revision, and why: ``axl_req_xbar`` (weighted round-robin arbiter),
+``axl_prefetcher`` (prefetch issue) and ``axl_regs`` (register port crossings) were to be laid
+out after their RTL changes of this revision had been merged; the changes were merged at once,
+about two hours before this revision was closed, with three layouts of the unchanged units
+running, and at this machine's load none of them could end in the time left (the register
+block's last layout needed 174 minutes and 6.2 GB alone). The bank's parts (21,000 to 44,000
+cells, hours each) could not end in time either. ``axl_port_fe`` was not in
+this revision's runs.
+
+Not laid out again on this revision (their figures, as of the revision before, under the
 constraints of then: each port's delay one 30% figure for setup and hold, so that no path from
-or to a port was hold-checked, and no driving cell or load):
+or to a port was hold-checked, and no driving cell or load; each on an earlier tree, before
+this revision's RTL changes):
 
 ========================  ======  =========  =====  ==========  ========  ======  ======  ========
 unit                      cells   area um2   util.  nets        DRC       setup   hold    time,
@@ -1098,12 +1153,8 @@ unit                      cells   area um2   util.  nets        DRC       setup 
 ========================  ======  =========  =====  ==========  ========  ======  ======  ========
 ``axl_resp_xbar``         1,540   123.7      70.4%  1,719       0         +338.7  +51.3   51 min,
                                                                                           2.0 GB
-``axl_mem_mgr``           2,642   336.0      46.6%  2,621       0         +651.1  +50.3   26 min,
-                                                                                          1.7 GB
 ``axl_part_ctrl_track``   6,488   796.8      42.5%  6,814       0         +332.2  +45.0   59 min,
                                                                                           4.6 GB
-``axl_maint_engine``      5,033   663.5      43.2%  5,281       0         +482.2  +42.5   13 min,
-                                                                                          2.2 GB
 ``axl_prefetcher``        4,656   604.2      42.0%  4,621       0         +709.0  +35.5   103 min,
                                                                                           4.5 GB
 ``axl_regs``              20,524  2,547.8    45.4%  20,028      2         +413.7  +22.1   174 min,
@@ -1119,15 +1170,25 @@ finished. The list prefetcher ``axl_list_pf``, the bandwidth regulation unit ``a
 the way power controller ``axl_pwr_ctrl`` and the bank map are not yet layout units of
 ``PNR_UNITS``.
 
-Netlist test results of this revision (``make gls``, Controller, the flow's synthesis of the
-tree at this revision's start, 209,579 cells, on the shared machine): the Icarus build first
-stopped on the clock gate cell, which the Liberty-derived models leave out; with its model
-(``dv/gls/cells``) the X check passes: every one of the 13 control output groups is known from
-4 cycles after the reset assertion to 2,000 core cycles after the release (Icarus build and run
-about 3 minutes). ``smoke`` then passes on the netlist (Verilator: 727 s front end, 420 s
-C++; 229 reads and 65 writes on each port checked by the scoreboard against the reference
-model, 0 errors): ``make gls`` passed. The netlist is of the tree with this revision's shared
-definitions, before the request crossbar, timing-path and CI changes were merged.
+Netlist test results of this revision (Controller, on the shared machine): ``make gls
+GLS_PRESET=controller`` ran the flow's synthesis of the tree at this revision's start (the
+register, arbiter, prefetcher and bank changes of this revision not in it; 2 h 12 min under
+the machine's load, 206,690 cells); the flow's next step, which loads the netlist with the
+constraints, then stopped: the constraints had been updated meanwhile with the false paths to
+the register block's new reset synchronizers, which that netlist does not have (the
+constraints stop on a pattern that matches nothing, by design). The two test steps were then
+run by hand on that netlist with the commands of ``make gls``: the X check (Icarus: build 529
+s and 2.8 GB, run 200 s) passes, every one of the 15 control output groups, the way power
+requests ``pwr_ret_req_o`` and ``pwr_off_req_o`` among them, known from 4 cycles after the
+reset assertion to 2,000 core cycles after the release. ``smoke`` on the netlist (Verilator)
+had not ended when this revision was closed. ``make gls`` has not run on the tree with this
+revision's RTL changes (its synthesis alone takes more than two hours at this load).
+
+The revision before (``make gls``, Controller, the flow's synthesis of the tree at its start,
+209,579 cells): the X check of the 13 groups of then passed once the clock gate cell had its
+model (``dv/gls/cells``), and ``smoke`` passed on the netlist (Verilator: 727 s front end, 420
+s C++; 229 reads and 65 writes on each port checked by the scoreboard against the reference
+model, 0 errors): ``make gls`` passed.
 
 Netlist test results of an earlier revision (``make gls``, Controller, the netlist of the
 synthesis above):
