@@ -1178,8 +1178,9 @@ constraints stop on a pattern that matches nothing, by design). The two test ste
 run by hand on that netlist with the commands of ``make gls``: the X check (Icarus: build 529
 s and 2.8 GB, run 200 s) passes, every one of the 15 control output groups, the way power
 requests ``pwr_ret_req_o`` and ``pwr_off_req_o`` among them, known from 4 cycles after the
-reset assertion to 2,000 core cycles after the release. ``smoke`` on the netlist (Verilator)
-had not ended when this revision was closed. ``make gls`` has not run on the tree with this
+reset assertion to 2,000 core cycles after the release. ``smoke`` then passes on the netlist
+(Verilator: 1,355 s front end, 860 s C++, 2,763 CPU seconds; 229 reads and 65 writes on each
+port checked by the scoreboard against the reference model, 0 errors). ``make gls`` has not run on the tree with this
 revision's RTL changes (its synthesis alone takes more than two hours at this load).
 
 The revision before (``make gls``, Controller, the flow's synthesis of the tree at its start,

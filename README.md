@@ -439,8 +439,9 @@ pnr` has not run as one command to its end. `make gls`
 its next step stopped on the constraints, updated meanwhile for the register block's new reset
 synchronizers that netlist lacks; run by hand on that netlist, the four-state reset X check
 passes in Icarus (15 control output groups, the way power requests now among them, known
-through reset and 2,000 core cycles after it); `smoke` on the netlist had not ended at the
-close; `make gls` has not run on the tree with this revision's RTL changes. On the revision
+through reset and 2,000 core cycles after it) and `smoke` passes on it (Verilator; 458 reads
+and 130 writes checked by the scoreboard, 0 errors); `make gls` has not run on the tree with
+this revision's RTL changes. On the revision
 before, `make gls` passed (X check of 13 groups and `smoke`, 458 reads and 130 writes checked,
 0 errors).
 
