@@ -1200,7 +1200,8 @@ write covers the line), ``crit_beat`` (manager beat of ``offset``), and the prim
 target; FILL: write the line into the arrays and free, or be retried), ``mshr``, ``tgt`` (read
 target slot, ``AXL_TGT_IDX_W`` bits, of ``AXL_MSHR_TGTS`` = 5), ``half``.
 ``axl_mshr_stat_t``: ``half_in`` (both beats of each half in by the previous cycle),
-``slots_free``, ``rd_pend``, ``prefetch``. ``rd_data_o`` is the line buffer word of the entry
+``slots_free``, ``rd_pend``, ``prefetch``, as the MSHR file keeps them (the miss side corrects
+them for S2: Bank pipeline chapter, Secondary accesses). ``rd_data_o`` is the line buffer word of the entry
 read in S2 the cycle before (``pre_*``), with a merge into it in that cycle applied; the rest
 of the read port follows ``rd_idx_i`` in the same cycle.
 

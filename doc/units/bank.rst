@@ -239,13 +239,16 @@ Secondary accesses
 An access in S2 whose line matches an MSHR entry (line table, or the allocation in S3) meets the
 entry after the exclusive check. While that entry is allocated in S3 or is in its FILL in S3 the
 access replays for one cycle. Otherwise (state from ``stat_o`` of the MSHR file, corrected for
-a target added in S3):
+a target added in S3; the line counts as in the buffer only while no read target is valid or
+being recorded, and with the whole line in and a target waiting no slot counts as free, so the
+entry's reads see each half in the order they reached S2):
 
-* read with both halves in the buffer: answered from the buffer in its own pass (S3 reads the
-  line, S4 pushes it, critical half first), within the hit latency;
+* read with both halves in the buffer and no read target waiting: answered from the buffer in
+  its own pass (S3 reads the line, S4 pushes it, critical half first), within the hit latency;
 * read with a free target slot: recorded (``tgt_add``); its halves come by FWD operations as they
   land, critical half first; the reserved read slot is given back;
-* read without a free slot (five reads waiting): replays, waiting for a slot;
+* read without a free slot (five reads waiting, or the whole line in with a target still
+  waiting): replays, waiting for a slot;
 * write: merged into the line buffer under its byte mask and acknowledged (OKAY, EXOKAY for an
   exclusive with its reservation), also while read targets wait (architecture, decisions:
   writes merge at the decision and are acknowledged at once); fill beats never overwrite merged

@@ -21,6 +21,7 @@ field             width                     meaning
 ``tgt``           5 x ``axl_mshr_tgt_t``    read target slots: port, reorder slot, half
 ``tv``            5                         read target slot valid
 ``tg``, ``td``    5 x 2                     FWD of each half granted (S0), read (S3)
+``older``         5 x 5                     per slot, the slots recorded before it
 ``fill line``     512 (1R1W RAM)            line buffer, fill beats (a column per beat)
 ``write line``    512 (1R1W RAM)            line buffer, merged write bytes (a column per byte)
 ``merged``        64                        bytes written by the primary and secondary writes
@@ -76,13 +77,24 @@ Order within an entry: a read sees every write merged before it (the merge is in
 the cycle after its S3, and a read reads the buffer in S2 of a later pass or a later FWD; a
 merge in S3 in the cycle of that S2 read is held one cycle and applied on top of the read
 data, so the read sees it too).
-A read target is performed when its FWD reads a half from the buffer: a write merged after the
-read was recorded and before that FWD is seen in that half. Such a write was accepted while the
-read was outstanding, and AXI orders no read against a write in flight, so either value is
-correct for the requester; writes among themselves, and every access against a write that was
-acknowledged before it reached S2, keep the order in which they reached S2 (architecture,
-Ordering rules, rule 1). Reads do not change the line, so their order among themselves does
-not matter.
+A read target takes each half when that half is read for it: by its FWD's S2 read of the
+buffer, or, for the primary read, when the fill bypass takes the half from the fill beats. A
+write merged after the read was recorded and before that read of a half is seen in that half.
+Such a write was accepted while the read was outstanding, and AXI orders no read against a
+write in flight, so either value is correct for that read alone; writes among themselves, and
+every access against a write that was acknowledged before it reached S2, keep the order in
+which they reached S2 (architecture, Ordering rules, rule 1).
+
+Reads among themselves keep their order too, because a write can merge between two reads of
+one half: each half of the line is read for the reads of the entry in the order they reached
+S2. The read targets get each half in the order they were recorded (the bypass and FWDs
+alike, Operations to S0), and a read that S2 answers from the buffer reads it only once no
+read target is left (State for S2). The line buffer only gains merged bytes, so a write seen
+by one read of a half is seen by every later read of it: no read returns older bytes than a
+read of the line that reached S2 before it, and two reads of one port, which reach S2 in the
+order the port accepted them, are performed in that order (architecture, Ordering rules,
+rule 2). A write may still be seen in one half of a read and not in its other half, when its
+bytes span both halves and it merges between the two reads of that target.
 
 Allocation
 ----------
@@ -129,6 +141,14 @@ Operations to S0
 Each entry offers at most one operation at a time: the FWD of the lowest target slot that has
 one (its critical half once both beats of that half are in, then its other half once that half
 is in), else the FILL once every beat is in and every valid slot has had both FWDs granted. A
+slot offers a FWD of a half only when every valid slot recorded before it has that half
+granted (``older``: at a target's record its row is the valid slots, and its column is cleared
+in every other row, since slots are taken lowest free first and a slot freed by the bypass can
+be taken again while higher slots still wait). FWDs pass S0 to S3 in grant order and are never
+replayed, so the S2 reads of a half follow the order in which the targets were recorded. The
+oldest valid target may always take a half that is in, so the order delays a younger target's
+half (until the older targets have had theirs) and never stops the entry. The primary read in
+slot 0 is older than every other target while beats arrive, so the bypass keeps it first. A
 beat written into the line buffer in the current cycle counts as in: the operation reads the
 buffer in its S2, at least three cycles later, so offering it from the beat's cycle saves a
 cycle of refill latency and of MSHR occupancy. A
@@ -165,11 +185,13 @@ that cycle the entry marks the half granted and read and offers no FWD for it; t
 other half follows as an ordinary FWD, and the FILL waits for that as before. When the
 register is busy or a write merged into the half meanwhile, the staging register is dropped
 and the half is forwarded by a FWD as before; a second refill's critical half that finds the
-staging register busy is forwarded too. A write merged after the claim is newer than the read,
-so the read need not see it (the Targets section). The bank's read data queue takes the
-bypass in a cycle without a read response of S4 and while a slot is free; while the bypass
-waits, S0 may not take the last free slot, so it is not starved. The response order within an
-ID is the port's reorder buffer's business, as for every read response.
+staging register busy is forwarded too. The half is read for the primary read in the cycle the
+bypass takes it: a write merged after that is not in it and is seen by every younger target's
+FWD of the half, which is offered only once the bypass has taken it (the Targets section).
+The bank's read data queue takes the bypass in a cycle without a read response of S4 and while
+a slot is free; while the bypass waits, S0 may not take the last free slot, so it is not
+starved. The response order within an ID is the port's reorder buffer's business, as for
+every read response.
 
 Latency: the half is presented to the read data queue the cycle after its last beat and is at
 the queue head the cycle after that; ``perf_miss_latency`` (``make test``) measured 6 cycles
@@ -217,8 +239,14 @@ State for S2
 ``stat_o`` gives per entry, from registers: ``half_in`` (all beats of each half received by
 the end of the previous cycle: a read that S2 answers from the buffer reads it in that same
 S2 cycle, before a beat of the cycle is written), ``slots_free``, ``rd_pend`` and
-``prefetch``. The bank's hazard unit selects the entry of the
-line and corrects ``slots_free`` and ``rd_pend`` for a target added in S3 in that cycle.
+``prefetch``. The bank's miss side (``axl_bank_miss``) passes it to S2 with the read order
+applied: while a read target is valid, or S3 records one in that cycle, ``half_in`` is zero
+(a read answered from the buffer would read both halves before that target does); and if the
+whole line is in as well, ``slots_free`` is zero, so the read replays until a FWD completes
+(the slot event) instead of being recorded. No target is recorded once the whole line is in,
+so the targets drain and the FILL follows; a read that finds the line in and no target is
+answered from the buffer. The bank's hazard unit selects the entry of the line and corrects
+``slots_free`` and ``rd_pend`` for a target added in S3 in that cycle.
 
 Read port
 ---------
@@ -240,7 +268,8 @@ Throughput and timing
 A refill request the cycle after allocation; fill beats one a cycle per bank; one operation
 request a cycle per bank; all 16 entries can have a refill in flight. The longest paths are the
 round-robin over 16 candidates (each a priority pick over five slots) into the output
-registers, in S2 the line compare over 16 entries followed by the 16-to-1 state select (and,
+registers (the order check of each slot's halves is from registers only, beside the beat
+decode), in S2 the line compare over 16 entries followed by the 16-to-1 state select (and,
 beside it, the compare that gives the RAM read address), and in S3 the RAM outputs through the
 byte merge into the data array's write data.
 
@@ -253,7 +282,8 @@ and with no valid target; a retry never with a free; a target only into a free s
 one S3 operation (target, merge, FWD done, free, retry) a cycle; free count within range and
 equal to the number of free entries; at most one busy entry and one allocation; no allocation
 with a merge; at most one entry of the S2 line; grants only to candidates; request and
-operation payload stable while not taken.
+operation payload stable while not taken; a FWD granted, and a half taken by the bypass, only
+once every valid older target of the entry has that half granted.
 
 Verification
 ------------

@@ -327,7 +327,7 @@ class axl_maint_ctl;
     string     why;
     longint    now;
     now = env.cycle();
-    env.model.footprint(las);
+    env.model.inval_footprint(las);
     foreach (open_cmds[i]) begin
       if (open_cmds[i].kind != K_INVAL) continue;
       foreach (las[k]) begin

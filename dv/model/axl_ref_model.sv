@@ -1319,7 +1319,13 @@ class axl_ref_model;
     string    why;
     why = "";
     any = 1'b0;
-    if (!lines.exists(la)) return "";
+    // a line whose only write is an AtomicStore still held (completed after the invalidate was
+    // queued, entered after its records) gets its record too: the invalidate may have emptied
+    // the line after the store wrote it
+    if (!lines.exists(la)) begin
+      if (!store_held_on(la)) return "";
+      lines[la] = {};
+    end
     for (int off = 0; off < AXL_LINE_BYTES; off++) begin
       q_img = (mem_q.exists(tq) && mem_q[tq].exists(la)) ? mem_q[tq][la][8*off+:8] :
         init_byte_at({la, 6'(off)}, tq);
@@ -1484,5 +1490,22 @@ class axl_ref_model;
   function void footprint(ref bit [33:0] las[$]);
     las.delete();
     foreach (lines[l]) las.push_back(l);
+  endfunction
+
+  // Whether an AtomicStore not yet entered writes line la
+  function bit store_held_on(bit [33:0] la);
+    foreach (pend_store[i]) if (pend_store[i].addr[39:6] == la) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The footprint and the lines of the AtomicStores not yet entered (the lines an invalidate
+  // may have emptied)
+  function void inval_footprint(ref bit [33:0] las[$]);
+    bit held[bit [33:0]];
+    footprint(las);
+    foreach (pend_store[i]) begin
+      if (!lines.exists(pend_store[i].addr[39:6])) held[pend_store[i].addr[39:6]] = 1'b1;
+    end
+    foreach (held[l]) las.push_back(l);
   endfunction
 endclass

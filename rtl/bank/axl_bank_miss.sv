@@ -147,6 +147,7 @@ module axl_bank_miss
   logic [AXL_WB_IDX_W:0]      wb_free_cnt;
   logic [AXL_MAX_WB_TRK-1:0]  wb_valid;
   logic [AXL_MAX_WB_TRK-1:0][AXL_LA_W-1:0] wb_la;
+  axl_mshr_stat_t [AXL_MAX_MSHR-1:0] mshr_stat;
 
   // ---------------------------------------------------------------------------------------------
   // S3: FILL write, MSHR allocation and free, response slots given back, S4 record
@@ -224,7 +225,7 @@ module axl_bank_miss
     .alloc_idx_o   (alloc_idx_o),
     .wb_valid_i    (wb_valid),
     .wb_la_i       (wb_la),
-    .stat_o        (mshr_stat_o),
+    .stat_o        (mshr_stat),
     .tgt_add_i     (tgt_add),
     .tgt_i         (tgt_rec),
     .merge_i       (tgt_merge),
@@ -264,6 +265,26 @@ module axl_bank_miss
   );
 
   assign pf_pause_o = int'(mshr_free_cnt_o) <= int'(pf_reserve_i);
+
+  // Entry state for S2. A read that S2 answers from the line buffer reads both halves in its S2
+  // cycle: it must come after every read target of the entry has read its halves, or an older
+  // target's later FWD could see a write merged in between that the younger read missed. So
+  // while a target waits (or is recorded by S3 in this cycle) the line does not count as in;
+  // once the whole line is in, a read that finds a target waiting is not recorded either (no
+  // free slot: it replays until a FWD completes), so the targets drain and the FILL follows.
+  always_comb begin : s2_stat
+    for (int i = 0; i < AXL_MAX_MSHR; i++) begin
+      logic pend;
+      pend           = mshr_stat[i].rd_pend || (tgt_add && (mrd_idx == AXL_MSHR_IDX_W'(i)));
+      mshr_stat_o[i] = mshr_stat[i];
+      if (pend) begin
+        mshr_stat_o[i].half_in = '0;
+        if (&mshr_stat[i].half_in) begin
+          mshr_stat_o[i].slots_free = '0;
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Eviction buffer, and the tracker status that the maintenance engine's completion waits on

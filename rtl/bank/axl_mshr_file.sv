@@ -6,8 +6,9 @@
 //            flops, merged on read), a received bit per manager beat and the worst fill
 //            response. An entry requests its refill (held while an eviction tracker entry of
 //            the line is valid), takes fill beats in WRAP order, asks S0 for a FWD of each half
-//            of every read target (critical half first) once that half is in, then for FILL;
-//            S3 of the FILL frees it, or retries it while a target waits.
+//            of every read target (critical half first) once that half is in, each half to the
+//            targets in the order they were recorded, then for FILL; S3 of the FILL frees it,
+//            or retries it while a target waits.
 // Latency  : refill request valid the cycle after allocation when no older request waits; a
 //            fill beat, a merge or a target is in the entry the cycle after; an operation
 //            request is valid the cycle after its condition holds. Line buffer: read in S2
@@ -129,6 +130,8 @@ module axl_mshr_file
   logic [NumMshr-1:0][Tgts-1:0][Halves-1:0] tg_d;
   logic [NumMshr-1:0][Tgts-1:0][Halves-1:0] td_q;     // FWD of each half read in S3
   logic [NumMshr-1:0][Tgts-1:0][Halves-1:0] td_d;
+  logic [NumMshr-1:0][Tgts-1:0][Tgts-1:0] older_q;    // slots recorded before each slot
+  logic [NumMshr-1:0][Tgts-1:0][Tgts-1:0] older_d;
   mshr_vec_t                              met_q;      // a demand access met the entry
   mshr_vec_t                              met_d;
   mshr_vec_t                              fill_q;     // FILL granted
@@ -435,6 +438,27 @@ module axl_mshr_file
   logic [NumMshr-1:0][Tgts-1:0]   slot_half;   // the half it offers
   mshr_vec_t              slot_any;
   logic [NumMshr-1:0][TgtW-1:0]   slot_idx;
+  logic [NumMshr-1:0][Tgts-1:0][Halves-1:0] in_order;  // every older target has the half
+
+  // Each half goes to the targets in the order they were recorded (the bypass and FWDs alike):
+  // a FWD of a half is offered only once every valid older target has that half granted, so
+  // its S2 read of the line buffer comes after theirs (FWDs pass S0 to S3 in grant order) and a
+  // write merged in between is seen by the younger target too. Slots are taken lowest first, so
+  // slot order is not record order once a slot is reused: the order is kept per slot.
+  always_comb begin : slot_order
+    for (int i = 0; i < NumMshr; i++) begin
+      for (int t = 0; t < Tgts; t++) begin
+        for (int h = 0; h < Halves; h++) begin
+          in_order[i][t][h] = 1'b1;
+          for (int u = 0; u < Tgts; u++) begin
+            if (older_q[i][t][u] && tv_q[i][u] && !tg_q[i][u][h]) begin
+              in_order[i][t][h] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
 
   // A beat written in this cycle counts: the operation reads the line buffer in its S3, at least
   // three cycles after it is offered, so the beat is there by then.
@@ -448,9 +472,10 @@ module axl_mshr_file
         logic fwd_other;
         crit      = tgt_q[i][t].half;
         // the half the bypass takes in this cycle is not offered
-        fwd_crit  = !tg_q[i][t][crit] && half_in[i][crit] && !(byp_claim[i] && (t == 0));
-        fwd_other = tg_q[i][t][crit] && !tg_q[i][t][!crit] && half_in[i][!crit]
+        fwd_crit  = !tg_q[i][t][crit] && half_in[i][crit] && in_order[i][t][crit]
                  && !(byp_claim[i] && (t == 0));
+        fwd_other = tg_q[i][t][crit] && !tg_q[i][t][!crit] && half_in[i][!crit]
+                 && in_order[i][t][!crit] && !(byp_claim[i] && (t == 0));
         slot_fwd[i][t]  = tv_q[i][t] && (fwd_crit || fwd_other);
         slot_half[i][t] = fwd_crit ? crit : !crit;
       end
@@ -537,9 +562,10 @@ module axl_mshr_file
 
   always_comb begin : tgt_state_next
     for (int i = 0; i < NumMshr; i++) begin
-      tv_d[i] = tv_q[i];
-      tg_d[i] = tg_q[i];
-      td_d[i] = td_q[i];
+      tv_d[i]    = tv_q[i];
+      tg_d[i]    = tg_q[i];
+      td_d[i]    = td_q[i];
+      older_d[i] = older_q[i];
       if (op_hs && (op_q.mshr == AXL_MSHR_IDX_W'(i)) && (op_q.kind == AXL_MOP_FWD)) begin
         tg_d[i][op_q.tgt[TgtW-1:0]][op_q.half] = 1'b1;
       end
@@ -559,16 +585,22 @@ module axl_mshr_file
           td_d[i][t] = '0;
         end
       end
+      // a new target is younger than every target still valid, and older than none
       if (tgt_add_i && s3_oh[i]) begin
-        tv_d[i][add_slot] = 1'b1;
-        tg_d[i][add_slot] = '0;
-        td_d[i][add_slot] = '0;
+        for (int t = 0; t < Tgts; t++) begin
+          older_d[i][t][add_slot] = 1'b0;
+        end
+        older_d[i][add_slot] = tv_d[i] & ~(Tgts'(1) << add_slot);
+        tv_d[i][add_slot]    = 1'b1;
+        tg_d[i][add_slot]    = '0;
+        td_d[i][add_slot]    = '0;
       end
       if (alloc_oh[i]) begin
         tv_d[i]    = '0;
         tv_d[i][0] = alloc_is_read;
         tg_d[i]    = '0;
         td_d[i]    = '0;
+        older_d[i] = '0;
       end
     end
   end
@@ -639,6 +671,7 @@ module axl_mshr_file
       tv_q       <= '0;
       tg_q       <= '0;
       td_q       <= '0;
+      older_q    <= '0;
       met_q      <= '0;
       fill_q     <= '0;
       busy_q     <= '0;
@@ -652,6 +685,7 @@ module axl_mshr_file
       tv_q       <= tv_d;
       tg_q       <= tg_d;
       td_q       <= td_d;
+      older_q    <= older_d;
       met_q      <= met_d;
       fill_q     <= fill_d;
       busy_q     <= busy_d;
@@ -701,6 +735,8 @@ module axl_mshr_file
   // ---------------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
   logic [CntW-1:0] free_pop;
+  logic            fwd_ok;
+  logic            byp_ok;
   logic            fill_ok;
   logic            fill_last_ok;
   logic            free_ok;
@@ -719,7 +755,21 @@ module axl_mshr_file
     fill_ok      = 1'b0;
     fill_last_ok = 1'b0;
     free_ok      = 1'b0;
+    fwd_ok       = 1'b1;
+    byp_ok       = 1'b1;
     for (int i = 0; i < NumMshr; i++) begin
+      // A FWD granted, and a half taken by the bypass (slot 0), only after every older valid
+      // target of the entry has that half granted.
+      if (op_q.mshr == AXL_MSHR_IDX_W'(i)) begin
+        for (int u = 0; u < Tgts; u++) begin
+          if (older_q[i][op_q.tgt[TgtW-1:0]][u] && tv_q[i][u] && !tg_q[i][u][op_q.half]) begin
+            fwd_ok = 1'b0;
+          end
+        end
+      end
+      if (byp_claim[i] && (|(older_q[i][0] & tv_q[i]))) begin
+        byp_ok = 1'b0;
+      end
       if (fill_hdr_i.mshr == AXL_MSHR_IDX_W'(i)) begin
         // A fill beat is legal only for a valid entry whose refill went out and is incomplete.
         fill_ok      = valid_q[i] && rd_sent[i] && !(&rcvd_q[i]);
@@ -735,6 +785,8 @@ module axl_mshr_file
   `AXL_ASSERT_ONEHOT0(a_pre_line_unique, pre_hit, clk_i, rst_ni)
   `AXL_ASSERT(a_alloc_no_merge, alloc_valid_i |-> !merge_i, clk_i, rst_ni)
   `AXL_ASSERT(a_byp_live, byp_take |-> (|(fill_oh & valid_q)) && f_tv, clk_i, rst_ni)
+  `AXL_ASSERT(a_fwd_in_order, op_hs && (op_q.kind == AXL_MOP_FWD) |-> fwd_ok, clk_i, rst_ni)
+  `AXL_ASSERT(a_byp_in_order, byp_take |-> byp_ok, clk_i, rst_ni)
   `AXL_ASSERT(a_fill_idle_mshr, fill_valid_i |-> fill_ok, clk_i, rst_ni)
   `AXL_ASSERT(a_fill_last, fill_valid_i |-> fill_last_ok, clk_i, rst_ni)
   `AXL_ASSERT(a_free_after_fill, free_valid_i |-> free_ok, clk_i, rst_ni)

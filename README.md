@@ -282,8 +282,6 @@ stress configuration runs 50,000 cycles per bank (200,000 on Gateway, 100,000 on
 ## Release
 
 There is no release 1.0 yet. What it still misses (details below, under Known issues):
-- the order of two reads of one port to one line beside another port's write into its refill
-  (`rd_order`, a known failure: ordering rule 2 not met);
 - two performance figures: the prefetch figure over stream placements (hint 0 66.5% to 78.5%,
   hint 3 76.7% at one placement of four and 95.8% to 96.1% at the others, against 90%) and the
   miss bandwidth beside hitting ports (0.900 and 0.881 against 0.9);
@@ -310,17 +308,6 @@ The known failures hold no unanalysed correctness failure.
 
 Failing tests, listed in `dv/tests/known_fail.txt` (they run and are reported as known
 failures):
-- `rd_order` (every preset): two reads of one port to one line can return its data going back
-  (Architecture chapter, Ordering rules, rule 2, and AXI's order of same-ID reads): an MSHR
-  entry offers each read target's halves critical half first, so a younger target's critical
-  half can be forwarded before an older target's other half, and a write of another port that
-  merges into the line buffer between the two is seen by the older read only. On Gateway 8 of
-  the test's 164 attempts violate (the write landing 107 or 108 cycles after the first read's
-  AR), on Controller 16. A mend that forwarded each half to the targets in the order they were
-  recorded, and answered reads from the line buffer only after every target, met the rule in
-  `rd_order` and kept the figures, but returned a stale byte to two later reads in `stress`
-  seed 2 on Midpoint (maintenance and scrub on); its mechanism was not found, and the mend is
-  not in this tree.
 - `maint_miss` seeds 1 and 2 on Controller: demand misses beside a whole-cache clean of a dirty
   cache wait up to 545 cycles (577 with the memory's write channel at 20%) against the test's
   bounds of 380 and 444 (1,032 and 2,952 before the last free eviction entry was shared in
@@ -503,8 +490,11 @@ Coverage and mutants:
 Weaknesses found by tests or by reasoning:
 - A secondary write merges into the MSHR line buffer at once even while read targets of the
   entry wait; a read recorded before the write can then return the write's bytes in a half
-  forwarded after the merge (allowed by AXI, as the two are not ordered; looser than ordering
-  rule 1 read literally).
+  read for it after the merge (allowed by AXI, as the two are not ordered; looser than ordering
+  rule 1 read literally). Each half of the line is read for the entry's reads in the order they
+  reached S2 (MSHR file chapter, Targets), so a write seen by one read is seen by every later
+  read of the line and two reads of one port keep their order (ordering rule 2); a write whose
+  bytes span both halves can be seen in one half of a read and not in its other half.
 - A patrol scrub step waits while its bank's two follow-up entries could all be needed by the
   steps in S1 to S4: at SCRUB_INTERVAL 1 a pass takes about 2.5 cycles a step instead of 2 (by
   analysis, not measured).
