@@ -211,19 +211,20 @@ copied into every simulator; every C++ compile goes through ccache in depend mod
 the build folder), which serves the run-time library and simulators whose generated C++ is the
 same, but not a mutant's model, whose root header changes with the fault (test plan).
 
-Measured on this revision: `.ci/run` on a clean clone with an empty HOME, on the 8-core
-machine with a whole-Gateway synthesis and two Controller layouts running beside it: passed in
-2,518 s (wall of the whole run; `make test` 1,678 s, then `make coverage` 839 s beside `make
-mutants` 806 s; `make lint` 162 s, `make elab` 230 s and `make formal` 2 s beside test). `make
-test` built 63 simulators (3,077 s of C++ compilation, 54 of 397 compiles served by ccache) and
-ran 354 runs that passed and 7 known failures, 0 failed (9,044 CPU seconds, `build/logs/cpu.txt`:
-C++ compiles 3,567 s, Gateway runs 3,402 s, Midpoint runs 1,058 s, Controller runs 516 s,
-Verilator front ends 340 s, unit testbench runs 139 s); `make coverage` ran the 35 longer seeds
-and merged 392 runs (2,173 CPU s) with 211 of 211 cover goals met; `make mutants` killed 28 of
-the 30 faults, proved m14 equivalent and kept m30's waiver (1,949 CPU s in the faults). All six
-targets: 13,443 CPU seconds (user and system), so about 112 minutes on a 2-core machine if the
-two cores stay busy (not measured there), within the 120 allowed and above the 11,500 CPU
-seconds aimed at to leave room for the next features' tests.
+Measured on this revision: `.ci/run` on a clean clone with an empty HOME, of the tree before
+its last changes (the reference model's invalidate of a line with a held AtomicStore, the stop
+boundary check of `pf_boundary` and the known-failure lines below), on the 8-core machine at a
+load of about 15 to 20 (layouts and other simulation builds beside it): `make lint` (650 s),
+`make elab` (873 s) and `make formal` (25 s, 8 proofs) passed; `make test` had not ended when
+this revision was closed, after 85 minutes: of its runs every one that had ended passed or was
+a known failure, except `midpoint/stress/2`, which the reference model change mends (the cache
+was right: an invalidate discarded a line written by an AtomicStore whose B came after the
+command was queued; the run passes with the change on Midpoint), and the 8 runs still going at
+the close. `make coverage` and `make mutants` did not run on this revision. The figures of the
+revision before: `.ci/run` passed in 2,518 s, all six targets 13,443 CPU seconds (about 112
+minutes on a 2-core machine if the two cores stay busy, not measured there); this revision adds
+29 top-level runs, each of about 1 to 45 CPU seconds where measured alone, not summed in a
+whole run.
 
 Documentation: `doc/index.rst` (architecture, interfaces, registers, integration, units, test
 plan).
