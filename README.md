@@ -283,6 +283,8 @@ stress configuration runs 50,000 cycles per bank (200,000 on Gateway, 100,000 on
 ## Release
 
 There is no release 1.0 yet. What it still misses (details below, under Known issues):
+- the bound on demand misses beside a whole-cache clean on Controller (`maint_miss`: worst 545
+  and 577 cycles against 380 and 444);
 - two performance figures: the prefetch figure over stream placements (hint 0 66.5% to 78.5%,
   hint 3 76.7% at one placement of four and 95.8% to 96.1% at the others, against 90%) and the
   miss bandwidth beside hitting ports (0.900 and 0.881 against 0.9);
