@@ -215,12 +215,14 @@ Measured on this revision: `.ci/run` on a clean clone with an empty HOME, of the
 its last changes (the reference model's invalidate of a line with a held AtomicStore, the stop
 boundary check of `pf_boundary` and the known-failure lines below), on the 8-core machine at a
 load of about 15 to 20 (layouts and other simulation builds beside it): `make lint` (650 s),
-`make elab` (873 s) and `make formal` (25 s, 8 proofs) passed; `make test` had not ended when
-this revision was closed, after 85 minutes: of its runs every one that had ended passed or was
-a known failure, except `midpoint/stress/2`, which the reference model change mends (the cache
-was right: an invalidate discarded a line written by an AtomicStore whose B came after the
-command was queued; the run passes with the change on Midpoint), and the 8 runs still going at
-the close. `make coverage` and `make mutants` did not run on this revision. The figures of the
+`make elab` (873 s) and `make formal` (25 s, 8 proofs) passed; `make test` ran every run of the
+test list and the unit testbenches (381): 364 passed, 14 failed as listed known failures, and 3
+failed that the tree's last changes mend: `midpoint/stress/2`, where the cache was right and
+the reference model short (an invalidate discarded a line written by an AtomicStore whose B
+came after the command was queued; the run passes with the model change on Midpoint), and
+`gateway/pf_boundary` seeds 1 and 2, a false alarm of the test's own stop-block check (it
+counted a new boundary only from the end of its write; with the change all three seeds pass).
+`make coverage` and `make mutants` did not run on this revision. The figures of the
 revision before: `.ci/run` passed in 2,518 s, all six targets 13,443 CPU seconds (about 112
 minutes on a 2-core machine if the two cores stay busy, not measured there); this revision adds
 29 top-level runs, each of about 1 to 45 CPU seconds where measured alone, not summed in a
