@@ -1,26 +1,22 @@
 // -----------------------------------------------------------------------------------------------
 // axl_replay_q -- replay queue of the bank pipeline, with wake-up.
-// Function : Depth entries of demand requests (command, age stamp, flags) that met a
-//            hazard or a resource shortage in S2, each parked until its event (an MSHR freed,
-//            a target slot freed, the FILL of its line, an eviction entry released, a merge
-//            buffer drain, its line unlocked, its partition no longer held or a window start,
-//            an MSHR of its partition freed, or none) and until every older entry of its line
-//            has left; ready ones are offered round-robin, of the highest regulation class
+// Function : Depth entries of demand requests (command, age stamp, flags) that met a hazard or
+//            a shortage in S2, each parked until its event (MSHR or target slot freed, FILL of
+//            its line, eviction entry released, merge buffer drain, line unlocked, partition
+//            released or window start, MSHR of its partition freed, or none) and until every
+//            older entry of its line has left; offered round-robin, highest regulation class
 //            first (demoted ones passed by enough younger requests as normal); partition waits
-//            are counted for S0. Valid entries older than the S2
-//            operation are compared with its line (a younger access replays behind them).
-//            old_o stops S0 stamping while an entry's age stamp nears ambiguity. A second push
-//            port takes a read or atomic retried from S4 on uncorrectable data (next-cycle
-//            event; older than an S2 push of its line in the same cycle). An entry is not
-//            offered while an older replayed atomic of its line is in S1 or S2 (it would only
-//            meet it); that hold is registered (from the pop of an atomic and the pushes), so
-//            the offer does not wait for a compare with S1 and S2. A failed FILL flags the
-//            queued atomics of its line (and one pushed in that cycle) with its response.
+//            counted for S0. Entries older than the S2 operation are matched with its line (a
+//            younger access replays behind them); old_o stops S0 stamping while an age stamp
+//            nears ambiguity. A second push port takes a read or atomic retried from S4 on
+//            uncorrectable data (older than an S2 push of its line in that cycle). An entry waits
+//            while an older replayed atomic of its line is in S1 or S2 (a registered hold); a
+//            failed FILL flags the line's queued atomics (and one pushed then) with its response.
 // Latency  : a push is offered the cycle after at the earliest; an event wakes its entries for
 //            the next cycle (an event in the push cycle counts); the match is combinational.
-// Handshake: push only when an entry is free (S0 keeps room for every demand operation in S1
-//            and S2 and every one in S3 and S4 that may be retried), and only the operation of
-//            the line match; pop only the offered entry (head_* valid while valid_o).
+// Handshake: push only into a free entry (S0 keeps room for each demand operation in S1 and S2
+//            and each in S3 and S4 that may be retried) and only of the matched S2 operation;
+//            pop only the offered entry (head_* valid while valid_o).
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
