@@ -1200,10 +1200,10 @@ write covers the line), ``crit_beat`` (manager beat of ``offset``), and the prim
 target; FILL: write the line into the arrays and free, or be retried), ``mshr``, ``tgt`` (read
 target slot, ``AXL_TGT_IDX_W`` bits, of ``AXL_MSHR_TGTS`` = 5), ``half``.
 ``axl_mshr_stat_t``: ``half_in`` (both beats of each half in by the previous cycle),
-``slots_free``, ``rd_pend``, ``prefetch``, as the MSHR file keeps them (the miss side corrects
-them for S2: Bank pipeline chapter, Secondary accesses). ``rd_data_o`` is the line buffer word of the entry
-read in S2 the cycle before (``pre_*``), with a merge into it in that cycle applied; the rest
-of the read port follows ``rd_idx_i`` in the same cycle.
+``slots_free``, ``rd_pend``, ``prefetch``, as the MSHR file keeps them (the miss side applies
+the read order to them for S2: MSHR file chapter, State for S2). ``rd_data_o`` is the line
+buffer word of the entry read in S2 the cycle before (``pre_*``), with a merge into it in that
+cycle applied; the rest of the read port follows ``rd_idx_i`` in the same cycle.
 
 Sequencing of an entry: allocate (a read primary takes target slot 0); if no eviction tracker
 entry with the same line is valid (``wb_valid`` and ``wb_la`` compared at allocation, the match
@@ -1211,9 +1211,11 @@ mask cleared as entries free at their B), request the refill, WRAP from ``crit_b
 fill beats into the line buffer, never over merged bytes, keep the worst ``resp``; take
 secondary read targets and write merges from S3; send the critical half of the primary read
 through the fill bypass when it can (the MSHR chapter, Fill bypass), else, as for every other
-read target, request FWD of a half as soon as all its beats are in (the critical half first);
-after the last beat and every FWD granted (a bypassed half counts), request FILL; free when S3 of the FILL performs it, request FILL again when S3 retries
-it. A ``full_line`` entry requests FILL at once. A prefetch entry requests only FILL (and FWDs of
+read target, request FWD of a half once all its beats are in and every target recorded before
+it has that half granted (the critical half first; each half goes to the targets in the order
+they were recorded); after the last beat and every FWD granted (a bypassed half counts),
+request FILL; free when S3 of the FILL performs it, request FILL again when S3 retries it. A
+``full_line`` entry requests FILL at once. A prefetch entry requests only FILL (and FWDs of
 secondary reads).
 
 Eviction buffer

@@ -61,12 +61,13 @@ slot is free.
 
 The S2 decision of an access to a line with an entry (the bank chapter, Secondary accesses):
 
-* read, both halves of the line in the buffer: answered in its own pass from the buffer (S3
-  takes the word read in S2 through the read port, S4 sends the whole line, critical half
-  first), within the
-  bank's hit latency; no slot;
-* read, otherwise, with a free slot: recorded in the lowest free slot (``tgt_add_i``);
-* read, no free slot: replays until a slot is freed;
+* read, both halves of the line in the buffer and no read target valid or being recorded:
+  answered in its own pass from the buffer (S3 takes the word read in S2 through the read port,
+  S4 sends the whole line, critical half first), within the bank's hit latency; no slot;
+* read, otherwise, with a free slot and not the whole line in: recorded in the lowest free slot
+  (``tgt_add_i``);
+* read, no free slot, or the whole line in while a read target waits: replays until a FWD
+  completes (State for S2);
 * write: its bytes are merged under its byte mask (``merge_i``, ``merge_wline_i``) and it is
   acknowledged OKAY (EXOKAY for an exclusive write whose reservation holds, decided as for
   hits), whether or not read targets wait (architecture, decisions: secondary writes merge at
@@ -103,9 +104,9 @@ Allocation
 stable through the cycle. An allocation writes the record, sets the merged mask to
 ``alloc_wline_i.mask`` for a write primary (zero otherwise) and copies the bytes under it into
 the write line (under the mask); a read primary takes target slot 0. The bank's S3 does one
-operation a cycle: an allocation never comes with a merge (assertion). A full-line entry starts with every beat
-marked received. ``free_cnt_o`` is a register, decremented by an allocation and incremented by
-a free. A write primary is acknowledged at its own S4, as a secondary write is.
+operation a cycle: an allocation never comes with a merge (assertion). A full-line entry starts
+with every beat marked received. ``free_cnt_o`` is a register, decremented by an allocation and
+incremented by a free. A write primary is acknowledged at its own S4, as a secondary write is.
 
 Ordering behind write-backs (architecture, Ordering rules, rule 4): the allocation compares its
 line with every eviction tracker entry (``wb_valid_i``, ``wb_la_i``) and keeps the matches as
