@@ -24,7 +24,9 @@ Clocks and resets
   request/acknowledge handshake synchronizer from the common cells; the register storage is in
   the core domain, so units read their configuration without a synchronizer.
 * ``rst_ni`` and ``presetn_i``: active low, asserted asynchronously, released through one
-  reset synchronizer per domain. All control state is reset; RAM contents are not. After reset
+  reset synchronizer per domain. Either may be asserted alone: the register block's crossing
+  takes each into the other domain, so a reset of one domain clears both halves of it
+  (Integration chapter, Resets). All control state is reset; RAM contents are not. After reset
   each bank walks its sets and writes invalid tags with valid check bits before it accepts
   requests (256 cycles on Gateway); the front ends hold AR and AW until every bank has
   finished, and a status bit shows it.

@@ -58,13 +58,15 @@ either domain clears both halves of the crossing and no answer of a transfer fro
 reset is given to a later one.
 
 * A core reset alone returns every register to its reset value. An APB transfer whose request
-  had been sent into the crossing and whose answer had not yet arrived completes in its access
-  phase with ``PSLVERR`` and ``PRDATA`` 0 (a write in it may or may not have been performed
-  before the reset). A transfer that starts while the core domain is in reset waits, with
+  had been sent into the crossing and whose answer had not yet been taken completes in its
+  access phase with ``PSLVERR`` and ``PRDATA`` 0, without waiting for the core reset's release;
+  a write in it leaves its register at the reset value whether or not the core side had
+  performed it. A transfer that starts while the core domain is in reset waits, with
   ``PREADY`` low, until the core reset has been released and has crossed into the APB domain
   (a few cycles of each clock), and is then performed.
 * An APB reset alone ends the transfer in flight (the APB requester is reset with it); a write
-  in it may or may not have been performed. The registers keep their values, and the next
+  in it is performed if the core side took its request before the reset reached the core
+  domain, else not, and its answer is dropped. The registers keep their values, and the next
   transfer after the release is answered with its own register's data.
 
 After the core reset releases, each bank initializes its tags (one set per cycle: 256 cycles on

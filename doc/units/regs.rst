@@ -8,8 +8,8 @@ Structure
 ---------
 
 * ``axl_regs_apb`` (APB clock domain): in the setup phase it loads a request register
-  {write, address, write data, strobes} (strobes zero on reads) and raises the request valid
-  (while the crossing is in reset, once it is out of reset). The access phase waits until the
+  {write, address, write data, strobes} (strobes zero on reads) and raises the request valid,
+  or, while the crossing is in reset, once it is out of reset. The access phase waits until the
   response comes back, takes it into the output registers and drives ``PREADY`` high for the
   next cycle with ``PRDATA`` and ``PSLVERR`` (zero in every other cycle). ``PREADY``,
   ``PRDATA`` and ``PSLVERR`` come straight from those registers, so no APB output is
@@ -35,12 +35,16 @@ reset is left anywhere, so none is taken for a later transfer:
 
 * Core reset alone: if the current transfer's request was sent and its response not yet taken,
   the flag is cleared with the crossing, and the transfer completes in its access phase with
-  ``PSLVERR`` and ``PRDATA`` 0. A transfer set up while the crossing is in reset keeps its
-  request until the APB half of the crossing is out of reset (two APB edges after the core
-  reset is released, plus the core reset's own synchronizer at the top level), then sends it.
+  ``PSLVERR`` and ``PRDATA`` 0, also while the core reset is still asserted. Its write, if the
+  core side performed it, is undone by the reset with every other register. A transfer set up
+  while the crossing is in reset keeps its request until the APB half of the crossing is out of
+  reset (the core reset's release passes the top level's reset synchronizer, two core edges,
+  and the crossing's, two APB edges) and issues it one APB cycle later.
 * APB reset alone: the APB side is reset with its requester; the core side's response register
   and the crossings' core halves are cleared too, so a response to the cut transfer is never
-  sent, and the next transfer after the release is performed normally.
+  sent, and the next transfer after the release is performed normally. A write of the cut
+  transfer is performed if the core side took its request before the reset reached it, else
+  not; the registers keep their values.
 
 ``PREADY`` therefore never waits for a response that cannot come: a transfer waits only for its
 own answer or, while the core domain is in reset, for the release of that reset.

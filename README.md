@@ -90,10 +90,10 @@ What the top level contains and the tests exercise (`make test`):
 - Partition control: scratchpad split at run time (SP_WAYS, SP_STATUS): ways leave the cache
   through clean-and-invalidate and zeroing, the window opens; shrinking waits for accesses in
   flight and returns the ways; per-partition hit and miss counters.
-- Register block on APB4 with a request/acknowledge clock-domain crossing that either
-  domain's reset alone returns to idle, also during a transfer (a read or write cut by a core
-  reset answers PSLVERR), every register of the map implemented, error and maintenance
-  interrupts.
+- Register block on APB4 with a request/acknowledge clock-domain crossing that a reset of
+  either domain alone returns to idle, also during a transfer (a transfer whose request a core
+  reset cut answers PSLVERR with read data 0; one started during a core reset waits for its
+  release), every register of the map implemented, error and maintenance interrupts.
 - Next release, list prefetcher (List prefetcher chapter): list contexts (two on Gateway, one on
   Controller and Midpoint) record the demand-miss line addresses of a port and partition filter
   into a list in memory, replay it by matching demand accesses against a window of eight
