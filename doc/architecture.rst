@@ -108,9 +108,9 @@ ID. The front end owns the port's eight exclusive reservation slots and decodes 
 
 **Request crossbar** (``axl_req_xbar``). A virtual output queue per (port, bank), so a busy
 bank never blocks a port's requests to other banks. Ports issue only with a credit of the
-bank's queue. Per bank one arbiter per cycle: highest AxQOS first, equal QoS by weighted
-round-robin with per-port weights from registers, and a head that has waited past the aging
-limit wins regardless.
+bank's queue. Per bank one arbiter per cycle: a head that has waited past the aging limit wins
+first (of several, the one whose wait began first, ties by lowest port), else the highest
+AxQOS, equal QoS by weighted round-robin with per-port weights from registers.
 
 **Response crossbar** (``axl_resp_xbar``). Bank to port, a half line (two beats) per cycle per
 link: read data with reorder buffer slot, half index and response; write and atomic

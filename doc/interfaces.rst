@@ -271,13 +271,13 @@ write of its own slot.
 Request crossbar to bank (credited)
 -----------------------------------
 
-Per bank one request per cycle, chosen by the bank's arbiter (highest ``qos`` first, weighted
-round-robin among equal QoS with ``cfg.qos_weight``, a head older than ``cfg.aging_limit``
-cycles wins regardless). The bank registers it in its demand input queue of
-``AXL_BANK_IQ_DEPTH`` entries and returns ``bank_credit`` when it pops one; the crossbar holds
-``AXL_BANK_IQ_DEPTH`` credits per bank. The crossbar's ``bank_req_valid_o`` is combinational
-from its queue heads and credit counters (the arbitration cycle); the bank's input queue is the
-register of that cycle.
+Per bank one request per cycle, chosen by the bank's arbiter (a head whose port has waited more
+than ``cfg.aging_limit`` cycles first, the oldest of them first, ties by lowest port; else the
+highest ``qos``, weighted round-robin among equal QoS with ``cfg.qos_weight``; Crossbars
+chapter). The bank registers it in its demand input queue of ``AXL_BANK_IQ_DEPTH`` entries and
+returns ``bank_credit`` when it pops one; the crossbar holds ``AXL_BANK_IQ_DEPTH`` credits per
+bank. The crossbar's ``bank_req_valid_o`` is combinational from its queue heads and credit
+counters (the arbitration cycle); the bank's input queue is the register of that cycle.
 
 Write data travels on its own link. Each bank has ``AXL_LAND_SLOTS`` landing slots; the
 crossbar holds a free mask of them per bank (the slots are its credits) and grants a write or
@@ -1295,14 +1295,16 @@ Common cells (rtl/common)
      input  logic [N-1:0] req_i, input logic advance_i,   // advance: the grant was taken
      output logic [N-1:0] gnt_o, output logic [axl_w(N)-1:0] gnt_idx_o, output logic valid_o
    );
-   module axl_wrr_arb #(parameter int unsigned N = 4) (
+   module axl_wrr_arb #(parameter int unsigned N = 4, parameter int unsigned QosW = AXL_QOS_W,
+                        parameter bit StrictTop = 1'b0) (  // StrictTop: top key bit strict
      input  logic clk_i, input logic rst_ni,
-     input  logic [N-1:0] req_i, input logic [N-1:0][AXL_QOS_W-1:0] qos_i,
+     input  logic [N-1:0] req_i, input logic [N-1:0][QosW-1:0] qos_i,
      input  logic [N-1:0][AXL_QOS_WEIGHT_W-1:0] weight_i,
      input  logic [AXL_AGING_W-1:0] aging_limit_i,
      input  logic advance_i,
      output logic [N-1:0] gnt_o, output logic [axl_w(N)-1:0] gnt_idx_o, output logic valid_o
-   );  // aged head first, then highest QoS, then weighted round-robin (weight 0 acts as 1)
+   );  // oldest aged request first (ties by lowest index), then highest key, then weighted
+       // round-robin (weight 0 acts as 1)
    module axl_credit_cnt #(parameter int unsigned Max = 2) (
      input  logic clk_i, input logic rst_ni, input logic take_i, input logic give_i,
      output logic avail_o, output logic [$clog2(Max+1)-1:0] count_o

@@ -163,8 +163,12 @@ QOS_WEIGHT (0x028)
   [31:16] reserved.
 
 AGING_LIMIT (0x02C)
-  [7:0] cycles a crossbar queue head may wait before it wins its bank's arbitration regardless
-  of QoS (among heads past it, the one that has waited longest first).
+  [7:0] aging limit of the request crossbar: a queue head whose port has waited more than
+  AGING_LIMIT cycles at its bank wins that bank's arbitration whatever its QoS, and of several
+  such heads the one whose wait began first (ties by lowest port). The wait counts the cycles
+  the head competes without a taken grant and starts again after each cycle in which it does
+  not compete (Crossbars chapter, Structure); while a head of a boosted partition competes,
+  only boosted heads compete (bandwidth regulation).
 
 SP_BASE_LO, SP_BASE_HI (0x030, 0x034)
   Scratchpad aperture base, physical address bits [31:0] and [39:32] (HI bits [31:8] reserved).

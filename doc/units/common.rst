@@ -54,18 +54,22 @@ Arbiters and encoders
   requests), ``gnt_idx_o`` its index, ``valid_o`` any request. Assertions: grant one-hot, only
   to a requester, present whenever there is a request.
 
-``axl_wrr_arb`` (``N``)
-  The crossbar arbiter: aging first, then QoS, then weighted round-robin.
+``axl_wrr_arb`` (``N``, ``QosW``, ``StrictTop``)
+  The arbiter of the request crossbar and of the memory-side manager's AR and AW: aging first,
+  then the priority key, then weighted round-robin. ``qos_i`` is a key of ``QosW`` bits
+  (``AXL_QOS_W`` by default: AxQOS; a user may put a class above it). With ``StrictTop`` the
+  key's top bit is a strict class: while a request has it, only such requests compete.
 
-  * Aging: a counter per requester counts the cycles its request has waited without a taken
-    grant (cleared when the request drops or its grant is taken; nine bits, saturating). A
-    request is aged when its counter exceeds ``aging_limit_i``, that is after waiting
-    ``aging_limit_i + 1`` cycles; the aged requester that has waited longest wins (ties, waits
-    begun in the same cycle: lowest index), from a registered order of the wait starts that
-    holds past the counters' saturation. An aged requester is therefore granted within
-    ``N - 1`` taken grants of others, at any limit. A limit of 255 still promotes, after 256
-    cycles.
-  * QoS: otherwise only the requesters of the highest ``qos_i`` among the requests compete.
+  * Aging: a counter per requester counts the cycles its request has competed without a taken
+    grant (nine bits, saturating). The wait starts again the cycle after its grant is taken and
+    after every cycle in which the requester does not compete (no request, or, with
+    ``StrictTop``, another request of the top class). A request is aged when its counter
+    exceeds ``aging_limit_i``, that is after waiting ``aging_limit_i + 1`` cycles; the oldest
+    aged requester, the one whose wait began first, wins (ties, waits begun in the same cycle:
+    lowest index), from a registered order of the wait starts that holds past the counters'
+    saturation. An aged requester that goes on competing is therefore granted within ``N - 1``
+    taken grants of others, at any limit. A limit of 255 still promotes, after 256 cycles.
+  * Key: otherwise only the requesters of the highest ``qos_i`` among the requests compete.
   * Weighted round-robin among those: the last requester granted by this stage keeps the grant
     for up to ``weight_i`` grants in a row (weight 0 counts as 1); after that, or when it no
     longer competes, the pointer moves to the next competing requester above it (wrapping).

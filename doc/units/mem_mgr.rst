@@ -24,12 +24,16 @@ A round-robin arbiter over the banks' ``rd_valid_i`` grants one a cycle (``axl_w
 every weight 1). Bandwidth regulation (Bandwidth regulation chapter, Priority): while a request
 of a boosted partition is present only boosted requests compete (``axl_bw_prio``); otherwise
 normal requests rank above demoted ones, and a request that has waited more than
-``AXL_BW_ISSUE_AGE`` (64) cycles is granted first whatever its rank (the longest waiting of
-them first, ties by lowest bank), so a demoted refill is never starved. With regulation off
-every request is normal: a plain round-robin. ``rd_ready_o`` is the grant while the two-entry
-AR skid buffer is ready (a register), a function of registers and of the valid inputs and their partitions only. The skid buffer entry holds the final ID, address, burst and user
-fields; its output register drives AR, so ARVALID is high the cycle after the grant and the
-payload is stable until the handshake. The grant no longer drives AR in its own cycle: that
+``AXL_BW_ISSUE_AGE`` (64) cycles is granted first whatever its rank (the longest waiting of them
+first, ties by lowest bank), so a demoted refill is never starved. A request's wait counts the
+cycles it competes without being taken (a stalled AR channel counts) and starts again after its
+grant is taken and after a cycle in which it does not compete. With regulation off every request
+is normal: a round-robin, in which a request that has waited more than 64 cycles (behind an AR
+channel stalled that long) goes first, the longest waiting first. ``rd_ready_o`` is the grant
+while the two-entry AR skid buffer is ready (a register), a function of registers and of the
+valid inputs and their partitions only. The skid buffer entry holds the final ID, address, burst
+and user fields; its output register drives AR, so ARVALID is high the cycle after the grant and
+the payload is stable until the handshake. The grant no longer drives AR in its own cycle: that
 would put the arbiter and the ID and address assembly between a flop and the port. The cost is
 one cycle on every refill (grant to ARVALID), against one AR a cycle of throughput unchanged.
 

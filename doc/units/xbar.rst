@@ -45,33 +45,39 @@ Structure
   arbitration starts at flops (the head, through the QoS compare and the grant to the bank's
   command, is the crossbar's longest path). A request presented by a port in cycle t is written
   at edge t+1 and can be chosen in cycle t+1. Queue storage below.
-* Per bank one ``axl_wrr_arb`` over the port queue heads: an aged head first (waited more than
-  ``cfg.aging_limit`` cycles since it became the head; among aged heads the one that has waited
-  longest, ties by lowest port, so an aged head waits for at most one grant of each other
-  requester), else the highest priority key among the heads, weighted round-robin among equal
-  keys with ``cfg.qos_weight`` (a port keeps the grant for up to its weight of grants in a row;
-  weight 0 acts as 1). The key is ``{not demoted, qos}`` (five bits): the AxQOS of the head
-  below the bandwidth regulation class of its partition.
+* Per bank one ``axl_wrr_arb`` over the port queue heads. An aged head wins first: a head
+  whose port has waited more than ``cfg.aging_limit`` cycles at that bank, and of several aged
+  heads the oldest, the one whose wait began first (ties, waits begun in the same cycle: the
+  lowest port). A port's wait at a bank counts the cycles its head competes without a taken
+  grant; it starts again after a taken grant and after every cycle in which the head does not
+  compete (below: a write head without a free landing slot or without its port's buffer read
+  port, a head of a partition the bank stops, every head without the boosted class while a
+  boosted head competes). So an aged head that goes on competing waits for at most one grant of
+  each other port. Without an aged head the highest priority key among the heads wins,
+  weighted round-robin among equal keys with ``cfg.qos_weight`` (a port keeps the grant for up
+  to its weight of grants in a row; weight 0 acts as 1). The key is ``{not demoted, qos}`` (five
+  bits): the AxQOS of the head below the bandwidth regulation class of its partition.
 * Bandwidth regulation (Bandwidth regulation chapter, Priority), applied in front of the
   arbiter and in its key:
 
   - a head of a partition that its bank stops (``bank_bw_stop_i``: held or at its MSHR quota,
-    with its waits parked in the bank) does not compete and does not age, and from the next
-    cycle its queue offers a younger entry of another partition if it has one (Passing);
+    with its waits parked in the bank) does not compete (its port's wait starts again), and
+    from the next cycle its queue offers a younger entry of another partition if it has one
+    (Passing);
   - while a head of a boosted partition (under its minimum) competes, only boosted heads
     compete: the minimum is a guarantee, strict priority that ends when the partition has its
     lines of the window;
   - otherwise every head competes; a head of a demoted partition (over a soft limit) ranks
     below every normal head whatever its QoS, but it ages like any head and, once aged, wins
     as any aged head does. A soft limit lowers priority and never masks: beside ports that
-    always have normal heads waiting, a demoted head waits at most the aging limit plus the
-    bank's next free input queue entry.
+    always have normal heads waiting, a demoted head waits at most the aging limit, one grant
+    of each port aged before it and the bank's next free input queue entry.
 
   With regulation off every head is normal and the key orders by AxQOS alone. The boosted
   class is the top bit of the arbiter's key, marked strict (``StrictTop``): while a competing
-  head carries it, heads without it neither compete nor age, which is the rule above. The
-  arbiter's key is therefore ``{boosted, not demoted, qos}`` (six bits), and the set of heads
-  that compete is the one ``axl_bw_prio`` gives (an assertion compares them).
+  head carries it, heads without it do not compete and their waits start again, which is the
+  rule above. The arbiter's key is therefore ``{boosted, not demoted, qos}`` (six bits), and
+  the set of heads that compete is the one ``axl_bw_prio`` gives (an assertion compares them).
 * ``cfg.qos_weight`` and ``cfg.aging_limit`` are registered in the crossbar (a register write
   takes effect one cycle later), so the register block's outputs are not on the grant path.
   The queues store neither the port (known from the queue) nor the landing slot (set at the
@@ -173,18 +179,17 @@ therefore offers, of the entries it will hold in the next cycle, the oldest one 
 * of a line that no older entry of the queue has (every older entry is passed, and accesses to
   one line keep their order: the bank performs them in the order they reach S2).
 
-Without a stop this is the oldest entry, so the order is kept. A stopped entry keeps its slot and
-its port credit until it is granted. Requests of one ID to different lines may leave out of
+Without a stop this is the oldest entry, so the order is kept. A stopped entry keeps its slot
+and its port credit until it is granted. Requests of one ID to different lines may leave out of
 order; the port's reorder buffer and write trackers already order the responses by ID, as they
 do for requests of one ID to different banks. The write-data path is unchanged: the slot read
-follows the grant of whichever entry was offered, and the owner rotation of the buffer read
-port looks at the offered entries. The arbiter's key, aging and weighted round-robin state are
-the offered entry's (the age is the port's, per bank: it counts the cycles the port's offer to
-that bank competes without a grant, whichever entry it is). The stops reach the choice a cycle
-before the offer is used: in the cycle a stop changes, the arbiter still masks an offer of a
-stopped partition, and an offer chosen under a stop just lifted may pass the formerly stopped
-entry (of another line). The cost and the case of a queue full of stopped entries are in the
-Bandwidth regulation chapter (Isolation).
+follows the grant of whichever entry was offered, and the owner rotation of the buffer read port
+looks at the offered entries. The arbiter's key is the offered entry's; its aging and weighted
+round-robin state are the port's, per bank, whichever entry it offers (Structure). The stops
+reach the choice a cycle before the offer is used: in the cycle a stop changes, the arbiter
+still masks an offer of a stopped partition, and an offer chosen under a stop just lifted may
+pass the formerly stopped entry (of another line). The cost and the case of a queue full of
+stopped entries are in the Bandwidth regulation chapter (Isolation).
 
 Write-data path
 ~~~~~~~~~~~~~~~
@@ -210,7 +215,10 @@ the port's write heads. Each cycle the owner moves to the next bank after the cu
 bank order, wrapping) that has a write head of the port not granted in this cycle; if there is
 none, it stays. The register is computed beside the arbitration from the queue heads and this
 cycle's grants; the arbiters see only a mask from a register, so the grant path grows by one
-AND term.
+AND term. A write head does not compete in a cycle whose owner is another bank, and the owner
+leaves a bank whose write head was not granted whenever the port has a write head for another
+bank: such a write head's wait starts again before it can age, so the aging limit does not
+bound its wait (README, weaknesses).
 
 Throughput argument. A port's W channel delivers at most one beat per cycle, so its write
 lines arrive at most one per ``AXL_LINE_W / port_data_w`` cycles: a quarter line per cycle on
@@ -222,9 +230,9 @@ credits and landing slots; a bank whose head does not win its arbitration loses 
 most one cycle before the owner moves on. Per bank the landing slots bound writes in flight:
 a slot is held from the grant to the operation's S4 (six cycles unloaded plus the free
 register), so seven slots carry a write per cycle per bank; the sixteen slots leave room for
-writes that wait in the replay queue holding theirs. The unit testbench measures at least half a line per cycle from one port writing
-to two banks and to four banks at once; the top-level ``perf_write_bw`` test measures the
-specification's 3.4 W beats per cycle from four ports.
+writes that wait in the replay queue holding theirs. The unit testbench measures at least half
+a line per cycle from one port writing to two banks and to four banks at once; the top-level
+``perf_write_bw`` test measures the specification's 3.4 W beats per cycle from four ports.
 
 Landing slot credits. The crossbar takes the lowest free slot of a bank at the grant (a
 priority encoder over the free mask register) and sets it free again at the edge after the
@@ -267,9 +275,9 @@ Requests of one port to one bank leave in the order they arrived, except that a 
 pass older requests of stopped partitions of other lines (Passing); requests of one port to
 one line always leave in order. Requests of one port to different banks are not ordered against
 each other; they address different lines, and the front end orders responses by its reorder
-buffer. Aging is measured from the cycle a port's queue to a bank first offers a competing
-request, including cycles without a bank credit, so a head waiting behind a stalled bank is
-promoted as soon as the bank takes requests again.
+buffer. A port's wait at a bank also counts cycles without a bank credit (the credit gates the
+grant after the arbitration), so a head waiting behind a stalled bank is promoted as soon as
+the bank takes requests again.
 
 Assertions
 ~~~~~~~~~~

@@ -48,11 +48,10 @@ What the top level contains and the tests exercise (`make test`):
   the bank's slot table clears reservations on every write to the line; an exclusive read
   answered SLVERR (poisoned line, uncorrectable tag) takes no reservation.
 - Request crossbar: programmable XOR bank hash, a credited command queue per (port, bank),
-  per-bank arbitration by QoS, weighted round-robin and aging (among heads past AGING_LIMIT
-  the one that has waited longest wins); a write-data path moves a
-  granted write's line from its port's buffer to the bank's landing buffer two cycles behind
-  the command (one bank per port per cycle). Response crossbar: a half line (two
-  beats) per cycle per port.
+  per-bank arbitration by aging, QoS and weighted round-robin (a head past AGING_LIMIT wins
+  first, of several the oldest, ties by lowest port); a write-data path moves a granted write's
+  line from its port's buffer to the bank's landing buffer two cycles behind the command (one
+  bank per port per cycle). Response crossbar: a half line (two beats) per cycle per port.
 - Five-stage bank pipeline (arbitrate, tag read, ECC check and compare, data access, respond):
   SECDED tag and data arrays behind RAM wrappers, tree pseudo-LRU within per-partition way
   masks, same-set hazard replay, write merge buffer with forwarding, post-reset tag
@@ -501,6 +500,13 @@ Weaknesses found by tests or by reasoning:
   than any read of the line that reached S2 before it, since each half of the line is read for
   the entry's reads in the order they reached S2 (MSHR file chapter, Targets). A write whose
   bytes span both halves can be seen in one half of a read and not in its other half.
+- Aging does not bound the wait of a write head whose port has write heads for two or more
+  banks: the port's write line buffer read port belongs to one bank at a time, its owner leaves
+  a bank whose write head was not granted whenever another bank has one, and a head that does
+  not compete starts its wait again (Crossbars chapter, Write-data path), so such a head never
+  ages and a stream of higher-QoS heads at its bank can hold it back without bound (by
+  reasoning; no test covers it: `xbar_aging` and the aging checks of the crossbar's unit
+  testbenches use reads).
 - A patrol scrub step waits while its bank's two follow-up entries could all be needed by the
   steps in S1 to S4: at SCRUB_INTERVAL 1 a pass takes about 2.5 cycles a step instead of 2 (by
   analysis, not measured).
