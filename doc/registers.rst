@@ -280,8 +280,13 @@ PF_BOUNDARY (0x094)
   newest demand line; when the demand moves into the next block the stream goes on there
   with the same depth (page continuation, Stream prefetcher chapter). A stream whose newest
   demand carried AxUSER hint 3 (``AXL_HINT_CROSS``) is not stopped by it; every stream still
-  waits at a 2 MiB boundary for its demand. A new value takes effect one cycle after the
-  write; it may be changed at any time.
+  waits at a 2 MiB boundary for its demand. The register holds the new value from the core
+  cycle after the write is performed; the prefetcher registers it once more, chooses no
+  prefetch in the cycle the new value reaches its issue choice (every stream's candidate was
+  computed with the old one) and chooses under the new value from the cycle after, the third
+  core cycle after the write. A prefetch chosen before stays in its bank's request slot until
+  the bank takes it, so it may still reach memory under the old value. The value may be changed
+  at any time.
 
 ERR_STATUS (0x100)
   [0] VALID: an error is logged; [1] OVERFLOW: another error arrived while one was logged (or
