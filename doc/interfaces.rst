@@ -636,8 +636,8 @@ Next-release links: snoop filter and ACE ports
 
 These are fixed before the units that use them are built; the Snoop filter chapter gives the
 behaviour. On this revision the packages, the configuration fields and the link fields exist;
-the top-level ACE ports, the snoop links and the SF registers below are not built yet. Types are in ``axl_ace_pkg`` (ACE encodings, ``axl_coh_e``) and ``axl_snoop_pkg``
-(the snoop links).
+the top-level ACE ports, the snoop links and the SF registers below are not built yet. Types
+are in ``axl_ace_pkg`` (ACE encodings, ``axl_coh_e``) and ``axl_snoop_pkg`` (the snoop links).
 
 Configuration. ``coh_ports`` (mask of coherent requester ports), ``sf_entries`` (directory
 entries per bank, ``AXL_SF_WAYS`` = 8 a set) and ``num_snp_trk`` (trackers per bank,
@@ -720,14 +720,14 @@ directory field). The SF registers are the group 0x600 to 0x63F (``AXL_REG_SF``,
 Error events
 ------------
 
-Each bank has ``AXL_ERR_SRCS`` (five) error event links, one per source (``axl_err_src_e``:
-tag check, data correction, write-back response, refill response, snoop filter): ``err_valid[AXL_ERR_SRCS]``
-and ``err[AXL_ERR_SRCS]`` (``axl_err_evt_t``), one-cycle pulses, always accepted, so that
-errors found in the same cycle by different stages are all reported. ``axl_err_log`` takes
-``banks x AXL_ERR_SRCS`` inputs; it counts every event (correctable and uncorrectable counters,
-saturating), holds the first one (an uncorrectable event replaces a held correctable one; among
-events of one cycle the lowest bank and source wins, uncorrectable first) and sets the overflow
-flag when an event arrives while one is held.
+Each bank has ``AXL_ERR_SRCS`` (five) error event links, one per source (``axl_err_src_e``: tag
+check, data correction, write-back response, refill response, snoop filter):
+``err_valid[AXL_ERR_SRCS]`` and ``err[AXL_ERR_SRCS]`` (``axl_err_evt_t``), one-cycle pulses,
+always accepted, so that errors found in the same cycle by different stages are all reported.
+``axl_err_log`` takes ``banks x AXL_ERR_SRCS`` inputs; it counts every event (correctable and
+uncorrectable counters, saturating), holds the first one (an uncorrectable event replaces a held
+correctable one; among events of one cycle the lowest bank and source wins, uncorrectable first)
+and sets the overflow flag when an event arrives while one is held.
 
 Register block to units
 -----------------------

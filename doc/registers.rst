@@ -22,14 +22,14 @@ nothing) for:
 * a write to ``SP_WAYS`` of ``k`` while any of the top ``k`` ways is not settled ON (way power
   gating: its REQ or STATE is not ON, or WAY_BUSY.BUSY is set).
 
-Reads of write-only registers and of reserved bits return 0 without an error. All storage is in the core clock domain; an access crosses the clock domains
-through two request/acknowledge handshake synchronizers and completes in a few cycles of each
-clock (``PREADY`` is low meanwhile). A transfer cut by a core reset alone (its request sent to
-the core domain, its answer not yet back) completes with ``PSLVERR`` and read data 0, and the
-registers are at their reset values after it; a transfer that starts while the core domain is
-in reset waits until the core reset is released and is then performed. After a reset of either
-domain alone, every access is answered with its own register's data (Integration chapter,
-section "Resets").
+Reads of write-only registers and of reserved bits return 0 without an error. All storage is in
+the core clock domain; an access crosses the clock domains through two request/acknowledge
+handshake synchronizers and completes in a few cycles of each clock (``PREADY`` is low
+meanwhile). A transfer cut by a core reset alone (its request sent to the core domain, its
+answer not yet back) completes with ``PSLVERR`` and read data 0, and the registers are at their
+reset values after it; a transfer that starts while the core domain is in reset waits until the
+core reset is released and is then performed. After a reset of either domain alone, every access
+is answered with its own register's data (Integration chapter, section "Resets").
 
 Access types: RO read only; RW read and write; WO write only (reads 0); W1C write one to clear;
 RWC read, any write clears.
@@ -141,10 +141,11 @@ CONFIG2 (0x010)
 STATUS (0x014)
   [3:0] BANK_INIT_DONE, one bit per configured (logical) bank (0 for absent banks): the bank has
   finished writing invalid tags after reset; a logical bank not in use (degraded operation, Bank
-  sparing chapter) reads 1 once the fuses are sampled with at least one bank in use. [4] INIT_DONE: every configured bank has. [8] VALID_ANY:
-  some configured bank holds a valid line; exact also after uncorrectable tag entries (the way
-  of such an entry is invalidated, and the bank follows the state of the set it writes, not the
-  entry's lost bits: bank chapter, Initialization).
+  sparing chapter) reads 1 once the fuses are sampled with at least one bank in use. [4]
+  INIT_DONE: every configured bank has. [8] VALID_ANY: some configured bank holds a valid line;
+  exact also after uncorrectable tag entries (the way of such an entry is invalidated, and the
+  bank follows the state of the set it writes, not the entry's lost bits: bank chapter,
+  Initialization).
 
 CTRL (0x018)
   [0] PF_ENABLE, prefetcher enable (reset 1). Other bits reserved, read 0. While it is 0 the
