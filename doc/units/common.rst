@@ -77,8 +77,9 @@ Arbiters and encoders
     ``weight_i / sum(weight)`` of the grants, in runs of ``weight_i``.
 
   The grant is combinational from the inputs and registered state (age counters, order of the
-  wait starts, last winner, its run length); the state advances only with ``advance_i``. A
-  grant won by aging does not change the round-robin state. Assertions as for ``axl_rr_arb``.
+  wait starts, last winner, its run length). The age counters and the order of the wait starts
+  advance every cycle; the round-robin state only with ``advance_i``, and a grant won by aging
+  does not change it. Assertions as for ``axl_rr_arb``.
 
 ``axl_onehot_enc``, ``axl_prio_enc``, ``axl_popcount`` (``N``)
   Combinational. ``axl_onehot_enc``: index of the set bit, an OR tree per index bit (the input
