@@ -294,4 +294,7 @@ manager port: it adds read targets to live entries (and checks that an entry wit
 sixth slot), merges write bytes into entries without waiting reads, retries FILLs as the bank
 does, and writes back the merged bytes of failed or non-allocating refills; it checks every
 FWD's slot, half order, target record and data, the FILL's data, merged mask, response and
-``met``, and ``stat_o`` against its own model.
+``met``, and ``stat_o`` against its own model. Its half order is each target's own (critical
+half first); the order of a half across the targets of an entry is checked by the file's
+assertions above, in this testbench and every top-level run, and end to end by the top-level
+``rd_order`` test (Test plan), some of whose writes land in the refill while reads wait.
