@@ -145,4 +145,8 @@ that refused writes change nothing; the error-log view; exactly one clear pulse 
 write of bit 0; interrupt set, mask, write-one-to-clear and re-trigger after a log clear with
 the irq outputs; the event counters against the test's own sum of random pulses, and their
 clear. Every access must complete within 100 APB cycles. Run for Gateway, Controller and
-Midpoint with ``-GPreset``. The error log is exercised at the top level only.
+Midpoint with ``-GPreset``. It asserts both resets together; a reset of one domain alone during
+a transfer is exercised at the top level by ``apb_reset`` (reads cut by a core reset or by an
+APB reset; Test plan; a cut write, and the read data 0 beside PSLVERR, are not checked there)
+and in the crossing cell's own testbench and proof (Common cells chapter). The error log is
+exercised at the top level only.
