@@ -30,8 +30,10 @@ Clocks and resets
   each bank walks its sets and writes invalid tags with valid check bits before it accepts
   requests (256 cycles on Gateway); the front ends hold AR and AW until every bank has
   finished, and a status bit shows it.
-* ``test_en_i`` bypasses the reset synchronizers for test and opens every clock gate (the design
-  instantiates none yet).
+* ``test_en_i`` is the test mode. It bypasses every reset synchronizer (the top level's two and
+  those of the register block's crossing) and opens every clock gate: each bank's idle clock
+  gate (``axl_bank_pwr``) and, in a configuration with a spare bank, each physical bank's clock
+  gate in the bank array ``axl_l2c_banks``, whose bank resets then follow the core reset alone.
 * ``irq_err_o`` and ``irq_maint_o``: active-high levels from core-domain flops, set by status
   bits, masked by enables, cleared by writing one to the status bit.
 
@@ -149,8 +151,10 @@ always accepted. Downstream errors on a fill become the response of every read t
 on a write-back are logged and raise the error interrupt. WUSER carries a poison bit per beat.
 
 **Stream prefetcher** (``axl_prefetcher``, one). Takes one bank event a cycle, trains or
-allocates ascending streams with adaptive depths under the global line budget and issues one
-prefetch a cycle into a two-entry queue per bank (Stream prefetcher chapter).
+allocates ascending streams with adaptive depths under the global line budget, and presents
+prefetches to each bank through one request register. Up to two streams are chosen a cycle (one
+per pair of banks), the one whose next line is nearest its last demand line first; a stream's
+next line advances only when its bank takes the request (Stream prefetcher chapter).
 
 **Maintenance engine, partition control, scrubber.** The maintenance engine
 (``axl_maint_engine``) queues four register commands and walks each into per-bank operations,
