@@ -899,33 +899,38 @@ back the value just written (a different one each trial); every access must see 
 design's assertions and the APB checker stay on; at least one trial must have reset the domain
 with the read in flight.
 
-``pf_boundary`` (Gateway seeds 1 to 3). Rule: Registers chapter, PF_BOUNDARY: a new value takes
-effect one cycle after the write and may be changed at any time; PF_MSHR_RESERVE and
-CTRL.PF_ENABLE likewise (Stream prefetcher chapter, Issue). Input: eight ascending streams of
-whole-line reads (two a port; as many as the prefetcher has streams when it has fewer), one line
-every 24 cycles, each from a random page boundary of the first MiB of its own 16 MiB region,
-with AxUSER hint 0 (hint 3 on every fourth stream); a 100-cycle memory and no backpressure.
-Every 100 to 300 cycles one register is written: PF_ENABLE 0, PF_MSHR_RESERVE 0, PF_ENABLE 1,
-PF_MSHR_RESERVE 3, PF_BOUNDARY 1 and 6, PF_MSHR_RESERVE 5 and 0, PF_BOUNDARY 3, and
-PF_MSHR_RESERVE back to its reset value. Then PF_BOUNDARY 9 (2 MiB) is in force for 3,000
-cycles, so that the streams prefetch across their 4 KiB page ends, and then 300 boundary writes
-50 to 150 cycles apart alternate 0 (4 KiB) and 9 (2 MiB). A change to 4 KiB that arrives while a
-stream's next prefetch line is already in the next page makes that line unwanted from the cycle
-the value takes effect; with eight streams prefetching steadily, many changes land so. The
-streams then stop and the cache drains.
+``pf_boundary`` (Gateway seeds 1 to 3). Rule: Registers chapter, PF_BOUNDARY: the register holds a
+new value from the core cycle after the write is performed; the prefetcher chooses no prefetch in
+the cycle the value reaches its issue choice and chooses under it from the cycle after, the third
+core cycle after the write; a prefetch chosen before stays in its bank's request slot until the bank
+takes it, so it may still reach memory under the old value; the value may be changed at any time.
+Registers chapter, PF_MSHR_RESERVE and CTRL: a reserve change takes effect for the prefetches
+offered after it, and while PF_ENABLE is 0 no prefetch is chosen, one already presented staying
+until taken (Stream prefetcher chapter, Issue). Input: eight ascending streams of whole-line reads
+(two a port; as many as the prefetcher has streams when it has fewer), one line every 24 cycles,
+each from a random page boundary of the first MiB of its own 16 MiB region, with AxUSER hint 0 (hint
+3 on every fourth stream); a 100-cycle memory and no backpressure. Every 100 to 300 cycles one
+register is written: PF_ENABLE 0, PF_MSHR_RESERVE 0, PF_ENABLE 1, PF_MSHR_RESERVE 3, PF_BOUNDARY 1
+and 6, PF_MSHR_RESERVE 5 and 0, PF_BOUNDARY 3, and PF_MSHR_RESERVE back to its reset value. Then
+PF_BOUNDARY 9 (2 MiB) is in force for 3,000 cycles, so that the streams prefetch across their 4 KiB
+page ends, and then 300 boundary writes 50 to 150 cycles apart alternate 0 (4 KiB) and 9 (2 MiB). A
+change to 4 KiB that arrives while a stream's next prefetch line is already in the next page makes
+that line unwanted from the cycle the new value governs the choice; with eight streams prefetching
+steadily, many changes land so. The streams then stop and the cache drains.
 Checks: data against the reference model (scoreboards, read-back, final image); the design's
-assertions, among them the prefetcher's own that every prefetch its issue stage chooses is still
-wanted under the boundary in force; and an independent check at the manager ports, which carry
-no prefetch mark (Interfaces chapter, manager port fixed fields): an AR of a line of a stream's
-region beyond the newest line that stream's demand has sent is a prefetch, and it must lie in a
-stop block (4 KiB shifted by the boundary; 2 MiB for a hint-3 stream) that holds the newest
-demand line. The boundary used is the largest in force within 2,000 cycles before the AR,
-counting a value from the start of its write: a request chosen before a change may wait in its
-bank's slot until the bank has an MSHR above the reserve (Stream prefetcher chapter, Issue), and
-2,000 cycles (twenty memory latencies) covers that wait under this load. So the test's own check
-bounds the steady state after a change (in the toggle phase, where changes come faster than
-2,000 cycles, it allows 2 MiB throughout); the first cycle after a change is checked by the
-design's assertions only. At least 100 prefetch ARs must be seen in the stream regions.
+assertions, among them the prefetcher's own that its issue stage chooses nothing in the cycle a new
+value arrives and that every prefetch it chooses is wanted under the boundary in force; and an
+independent check at the manager ports, which carry no prefetch mark (Interfaces chapter, manager
+port fixed fields): an AR of a line of a stream's region beyond the newest line that stream's demand
+has sent is a prefetch, and it must lie in a stop block (4 KiB shifted by the boundary; 2 MiB for a
+hint-3 stream) that holds the newest demand line. The boundary used is the largest in force within
+2,000 cycles before the AR, counting a value from the start of its write: a request chosen before a
+change may wait in its bank's slot until the bank has an MSHR above the reserve (Stream prefetcher
+chapter, Issue), and 2,000 cycles (twenty memory latencies) covers that wait under this load. So the
+test's own check bounds the steady state after a change (in the toggle phase, where changes come
+faster than 2,000 cycles, it allows 2 MiB throughout); the choices of the first cycles after a
+change are checked by the design's assertions only. At least 100 prefetch ARs must be seen in the
+stream regions.
 
 ``maint_miss`` (Gateway seed 1, and seed 2 with ``+MAINT_MISS_WR_PCT=20``; Controller and
 Midpoint the same). Rule: requirements, Maintenance engine: it runs beside live traffic;
