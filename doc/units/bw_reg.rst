@@ -220,18 +220,18 @@ what it costs:
   request (of another line, so no ordering rule is touched), and in the cycle it is set the
   queue offers nothing of that partition: one cycle of a bank's arbitration per change.
 
-The queue-full case is the one a held partition reaches by itself: its misses arrive at the bank
-one at a time (each after a completion of its port), the bank stops the partition once two of
-them are parked, and the next four fill the port's queue to that bank. Measured (``bw_mixed``
-seed 1 on Controller, the simulator run directly): one port interleaving a hard-limited
-partition's misses (six open, MAX 8 lines a window) with another partition's hits, all in one
-bank: the hits reach 0.024 R beats per cycle against 1.000 alone (Midpoint 0.039), the bound being 0.8 of the
-rate alone, so the test fails (known failure). With three misses open (``bw_mixed`` seed 2,
-``+BW_MISS_OPEN=3``, ``dv/run_tests.py`` on Controller and Midpoint) two park and one waits in the queue, and
-the hits keep 0.996 of their rate alone (0.996 against 1.000 R beats per cycle). Isolation of a port that mixes partitions
-therefore holds only while the port has at most three requests of held partitions waiting in a
-queue beyond the two the bank parks before its stop; the fix belongs to the stop rule (parking
-more held misses before stopping) or to the port front end.
+The queue-full case is the one a held partition reaches by itself: its misses arrive at the bank one
+at a time (each after a completion of its port), the bank stops the partition once two of them are
+parked, and the next four fill the port's queue to that bank. Measured (``bw_mixed`` seed 1 on
+Controller, the simulator run directly): one port interleaving a hard-limited partition's misses
+(six open, MAX 8 lines a window) with another partition's hits, all in one bank: the hits reach
+0.024 R beats per cycle against 1.000 alone (Midpoint 0.039), the bound being 0.8 of the rate alone,
+so the test fails (known failure). With three misses open (``bw_mixed`` seed 2, ``+BW_MISS_OPEN=3``,
+``dv/run_tests.py`` on Controller and Midpoint) two park and one waits in the queue, and the hits
+keep 0.996 of their rate alone (0.996 against 1.000 R beats per cycle). Isolation of a port that
+mixes partitions therefore holds only while the port has at most three requests of held partitions
+waiting in a queue beyond the two the bank parks before its stop; the fix belongs to the stop rule
+(parking more held misses before stopping) or to the port front end.
 
 Priority: boost and demote
 --------------------------
@@ -254,19 +254,21 @@ The two kinds of priority are not symmetrical, because their purposes differ:
 
 The rule at each point:
 
-* Request crossbar, the arbiter of each bank (the demand that reaches S0): while a head of a
-  boosted partition competes, only boosted heads compete. Otherwise every head competes, and the
-  arbiter's priority key is ``{not demoted, AxQOS}``: a demoted head ranks below every normal
-  head whatever the QoS, QoS and weighted round-robin order heads within a class, and a head
-  that has waited more than the aging limit (``AGING_LIMIT``, Registers chapter; 64 cycles
-  after reset) since it became its queue's head wins before the key, as any aged head does
-  (Crossbars chapter). When the MSHRs are short the bank takes a new request only as a replay
-  queue entry frees, so the share of a partition's misses is the share of its requests that the
-  crossbar grants; without this, the priority at S0 alone could not raise a boosted partition
-  above its ports' share. The crossbar applies ``bw_state`` and the banks' ``bw_stop`` in the
-  cycle they arrive (it does not register them; Crossbars chapter, Arbitration timing), so the
-  reaction times of the Timing section and the stop's count of requests on their way
-  (Isolation) hold as stated.
+* Request crossbar, the arbiter of each bank (the demand that reaches S0): while a head of a boosted
+  partition competes, only boosted heads compete. Otherwise every head competes, and the arbiter's
+  priority key is ``{not demoted, AxQOS}``: a demoted head ranks below every normal head whatever
+  the QoS, QoS and weighted round-robin order heads within a class, and a head whose port has waited
+  at that bank more than the aging limit (``AGING_LIMIT``, Registers chapter; 64 cycles after reset)
+  wins before the key, as any aged head does. The arbiter counts a port's wait at a bank in the
+  cycles in which the port's head competes there without a taken grant; the count starts again after
+  a taken grant and after every cycle in which the head does not compete (a cycle in which a boosted
+  head competes and this one is not boosted is one; the Crossbars chapter lists the others). When
+  the MSHRs are short the bank takes a new request only as a replay queue entry frees, so the share
+  of a partition's misses is the share of its requests that the crossbar grants; without this, the
+  priority at S0 alone could not raise a boosted partition above its ports' share. The crossbar
+  applies ``bw_state`` and the banks' ``bw_stop`` in the cycle they arrive (it does not register
+  them; Crossbars chapter, Arbitration timing), so the reaction times of the Timing section and the
+  stop's count of requests on their way (Isolation) hold as stated.
 * S0, among demand (Bank pipeline chapter): the replay queue offers its woken entries of the
   highest class first (round-robin within a class). A demoted entry that ``AXL_BW_DEMOTE_AGE``
   (16) younger demand requests of the bank have passed (the distance of their age stamps) is
