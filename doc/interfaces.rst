@@ -61,7 +61,9 @@ Top level: ``axl_l2c``
      localparam int unsigned NP = Cfg.num_ports,
      localparam int unsigned DW = Cfg.port_data_w,
      localparam int unsigned NM = Cfg.num_mports,
-     localparam int unsigned MW = Cfg.mem_data_w
+     localparam int unsigned MW = Cfg.mem_data_w,
+     localparam int unsigned NW = Cfg.num_ways,
+     localparam int unsigned NPB = axl_pbanks(Cfg)
    ) (
      input  logic clk_i,      // core clock
      input  logic rst_ni,     // core reset, active low, asynchronous assert
@@ -163,17 +165,43 @@ Top level: ``axl_l2c``
      output logic                      pslverr_o,
      // interrupts, active-high levels in the core clock domain
      output logic irq_err_o,
-     output logic irq_maint_o
+     output logic irq_maint_o,
+     // SoC power controller, one power domain per way (that way's data RAMs in every bank):
+     // four-phase request and acknowledge for retention and for power-off (Integration chapter)
+     output logic [NW-1:0] pwr_ret_req_o,
+     input  logic [NW-1:0] pwr_ret_ack_i,
+     output logic [NW-1:0] pwr_off_req_o,
+     input  logic [NW-1:0] pwr_off_ack_i,
+     // bank fuses, sampled once after reset release and static after (Integration chapter)
+     input  logic           fuse_valid_i,     // the disabled-bank mask is programmed
+     input  logic [NPB-1:0] fuse_bank_dis_i   // physical banks disabled by the fuses
    );
 
 The localparams ``NP``, ``DW``, ``NM`` and ``MW`` name the port counts and data widths of the
-configuration. The top level instantiates two ``axl_reset_sync`` (core and APB),
-``axl_l2c_ports`` (one ``axl_port_fe`` per port and the scratchpad in-flight tracker
-``axl_part_ctrl_track``), ``axl_req_xbar``, ``axl_resp_xbar``, one ``axl_bank`` per bank,
-``axl_l2c_mports`` (one ``axl_mem_mgr`` per manager port), ``axl_regs``, ``axl_err_log``,
-``axl_prefetcher``, the maintenance engine, ``axl_part_ctrl`` and ``axl_scrubber``, and checks
-``axl_cfg_legal(Cfg)`` and ``axl_preset_known(Preset)`` at elaboration. Manager port
-``m`` serves banks ``m*BanksPerMport`` to ``(m+1)*BanksPerMport-1``.
+configuration, ``NW`` its ways and ``NPB`` its physical banks (logical banks and spares); the
+power and fuse ports are described under "Next-release links: way power gating and bank
+sparing". The top level instantiates two ``axl_reset_sync`` (core and APB) and these units and
+groups:
+
+* ``axl_l2c_ports``: one ``axl_port_fe`` per port and the scratchpad in-flight tracker
+  ``axl_part_ctrl_track``;
+* ``axl_req_xbar`` and ``axl_resp_xbar``;
+* ``axl_l2c_banks``, the bank array: one ``axl_bank`` per physical bank and, in a configuration
+  with a spare bank, the fuse sample ``axl_fuse_sample``, the bank map ``axl_bank_map``, the
+  link selects ``axl_bank_xmap`` and one ``axl_clk_gate`` per physical bank;
+* ``axl_prefetcher``, the stream prefetcher;
+* ``axl_l2c_pf``: in a configuration with list contexts, the list prefetcher ``axl_list_pf``
+  and per bank the merge ``axl_pf_merge`` of the two prefetchers' requests (without list
+  contexts the stream prefetcher's requests pass straight to the banks);
+* ``axl_part_ctrl`` and ``axl_scrubber``;
+* ``axl_l2c_mports``: one ``axl_mem_mgr`` per manager port and the bandwidth regulation unit
+  ``axl_bw_reg``;
+* ``axl_l2c_ctrl``: the maintenance engine ``axl_maint_engine``, the register block
+  ``axl_regs``, the error log ``axl_err_log`` and the way power controller ``axl_pwr_ctrl``.
+
+It checks ``axl_cfg_legal(Cfg)``, ``axl_preset_known(Preset)`` and a bank count within the
+status bits (``AXL_MAX_BANKS``) at elaboration. Manager port ``m`` serves banks
+``m*BanksPerMport`` to ``(m+1)*BanksPerMport-1``.
 
 Registered outputs. Every output port of ``axl_l2c`` is driven straight from a flop (or is a
 constant): no gate, multiplexer or memory read port lies between the flop and the port, so an
@@ -736,6 +764,11 @@ Register block to units
 its configuration fields from this struct with no synchronizer. Fields change only by register
 writes; a unit that must not see a change mid-operation (the hash masks) is protected by the
 write being refused while lines are valid. Status comes back as ``axl_unit_status_t``.
+The next-release units have links of their own, in the core domain: the list prefetcher
+contexts (``lpf_ctl_o`` out, ``lpf_stat_i`` in), the bandwidth regulation unit (``bw_cfg_o``
+out; ``bw_state_i`` and ``bw_stat_i`` in) and the way power controller (``pwr_cfg_o`` out;
+``pwr_status_i`` in, ``sp_ok_ways_i``, the ways settled ON that the SP_WAYS check reads, and
+``cg_gated_i``, each bank's gated-cycle flag, which the register block counts).
 
 Unit port lists
 ---------------
@@ -1017,6 +1050,18 @@ Unit port lists
      input  logic                     mnt_cmd_ready_i,
      output logic                     sp_req_valid_o,
      output logic [AXL_WAY_CNT_W-1:0] sp_req_ways_o,
+     // list prefetcher contexts (core domain)
+     output axl_lpf_ctl_t  [AXL_MAX_LPF_CTX-1:0] lpf_ctl_o,
+     input  axl_lpf_stat_t [AXL_MAX_LPF_CTX-1:0] lpf_stat_i,
+     // bandwidth regulation unit: configuration out, state and status in (core domain)
+     output axl_bw_cfg_t              bw_cfg_o,
+     input  axl_bw_state_t            bw_state_i,
+     input  axl_bw_stat_t             bw_stat_i,
+     // way power controller: configuration out, status in; ways settled ON; gated bank cycles
+     output axl_pwr_cfg_t             pwr_cfg_o,
+     input  axl_pwr_status_t          pwr_status_i = '0,
+     input  logic [AXL_MAX_WAYS-1:0]  sp_ok_ways_i = '1,
+     input  logic [AXL_MAX_BANKS-1:0] cg_gated_i = '0,
      // interrupts, levels from core-domain flops
      output logic irq_err_o,
      output logic irq_maint_o
