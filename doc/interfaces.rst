@@ -708,7 +708,7 @@ Line requests. ``axl_req_t.coh`` carries the coherent kind (``AXL_COH_IO`` on ev
 non-coherent port and for ReadNoSnoop, ReadOnce, WriteNoSnoop, WriteUnique, WriteLineUnique).
 Dataless reads (CleanUnique to MakeInvalid, ``axl_coh_dataless_rd``) are ``AXL_OP_READ`` with a
 reorder buffer slot; the bank answers them with two halves of zero data, and the port sends one
-R beat. Evict is ``AXL_OP_EVICT`` (value 3, formerly reserved): no line, no write line buffer
+R beat. Evict is ``AXL_OP_EVICT`` (value 3): no line, no write line buffer
 slot and no landing slot (``axl_op_has_line`` is 0); the bank answers it on the ack link.
 
 Read data. ``axl_rdata_t.shared`` is IsShared for the port's RRESP[3]; a bank sets it on both

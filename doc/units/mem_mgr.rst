@@ -33,9 +33,9 @@ channel stalled that long) goes first, the longest waiting first. ``rd_ready_o``
 while the two-entry AR skid buffer is ready (a register), a function of registers and of the
 valid inputs and their partitions only. The skid buffer entry holds the final ID, address, burst
 and user fields; its output register drives AR, so ARVALID is high the cycle after the grant and
-the payload is stable until the handshake. The grant no longer drives AR in its own cycle: that
-would put the arbiter and the ID and address assembly between a flop and the port. The cost is
-one cycle on every refill (grant to ARVALID), against one AR a cycle of throughput unchanged.
+the payload is stable until the handshake. The grant does not drive AR in its own cycle, since
+that would put the arbiter and the ID and address assembly between a flop and the port. The cost
+is one cycle on every refill (grant to ARVALID); the throughput stays one AR a cycle.
 
 AR fields:
 
