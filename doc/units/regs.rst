@@ -65,17 +65,29 @@ instantiates the other parts of the core side:
   control (``sp_req``), with their refusal rules.
 * ``axl_regs_pf``: PF_MSHR_RESERVE and PF_BOUNDARY, with the refusal of a boundary above
   2 MiB.
+* ``axl_regs_lpf``: the list prefetcher group, 0x200 to 0x2FF (``axl_lpf_ctl_t`` toward the
+  list contexts, their status and counters, the LPF_DONE and LPF_ERR interrupt pulses; List
+  prefetcher chapter).
+* ``axl_regs_bw``: the bandwidth regulation group, 0x300 to 0x3FF: BW_WINDOW, the
+  per-partition limits and quotas (``axl_bw_cfg_t`` toward the regulation unit, Bandwidth
+  regulation chapter), the per-partition counters of throttled cycles and charged lines, and
+  the read-only state.
+* ``axl_regs_pwr``: the way power group, 0x400 to 0x4FF (``axl_pwr_cfg_t`` toward the way power
+  controller, the way states, the cycle and wake counters and each bank's gated-cycle counter;
+  Way power gating chapter).
 
-A further register group is a module of its own, with the ports of ``axl_regs_pf``: word
-selects, write data and strobes, a write strobe, a refusal and its read data. It takes one
-select value in ``axl_regs_pkg``, a branch for its word range in the decode of ``axl_regs_dec``
-(and word selects if it has several registers), and, in ``axl_regs_core``, its instance, its
-refusal in the error check and its read data in the read multiplexer. The ranges 0x200 to
-0x2FF (list prefetcher) and 0x300 to 0x3FF (per-partition bandwidth regulation) are kept for
-such groups. ``axl_regs_bw`` is the group 0x300 to 0x3FF: BW_WINDOW, the per-partition limits
-and quotas (``axl_bw_cfg_t`` toward the regulation unit, Bandwidth regulation chapter), the
-per-partition counters of throttled cycles and charged lines, and the read-only state; its
-offsets that name no register answer PSLVERR.
+``axl_regs_spare``, the bank sparing group 0x500 to 0x53F (read-only status of the bank map;
+Bank sparing chapter), sits beside ``axl_regs_core`` in ``axl_regs`` and gives it the group's
+read data, which words exist and the scratchpad aperture shrink.
+
+Each register group is a module of its own. Toward ``axl_regs_core`` it takes a word select
+(or the word offset within its range), the write data and strobes and a write strobe of an
+accepted write, and gives a refusal, its read data and, for a group with gaps, whether the word
+names a register (the read-only sparing group: the word in, its read data and whether it exists
+out); toward its unit it drives configuration fields and reads status. A group takes
+one select value in ``axl_regs_pkg``, a branch for its word range in the decode of
+``axl_regs_dec``, and, in ``axl_regs_core``, its instance, its refusal in the error check and
+its read data in the read multiplexer. Offsets of a group that name no register answer PSLVERR.
 
 There is one access in flight at a time, as APB allows; an access takes about two synchronizer
 delays in each direction plus one core cycle and the APB output register (about 8 APB cycles
