@@ -7,7 +7,10 @@
 //            (axl_evict_buf) holds victims and write-backs from S4 until their B. Also the
 //            eviction-entry room of a FILL, the tracker status for the maintenance engine and
 //            the prefetch pause on the MSHR reserve. The MSHR file's fill bypass (the critical
-//            half of a primary read) goes to the read data queue beside S4.
+//            half of a primary read) goes to the read data queue beside S4. The entry state
+//            passed to S2 has the read order applied: while a read target of an entry waits (or
+//            S3 records one), no half counts as in and, with the whole line in, no target slot
+//            as free, so S2 answers no younger read from the line buffer before that target.
 // Latency  : as the sub-blocks: S3 combinational with the S4 record registered; the MSHR line
 //            buffer is read in S2 for S3; refill request the cycle after allocation at the
 //            earliest; write-back request the cycle after the S4 write.

@@ -4,21 +4,19 @@
 //            to the banks through the request crossbar; reads get a reorder buffer slot each
 //            (32 slots, R in order within an ID), writes are gathered per line with their byte
 //            mask and tracked per burst (16 trackers, B in order within an ID). AMBA 5 atomics
-//            (AWATOP) travel the write path as one line request each; Load, Swap and Compare
-//            also take a reorder buffer slot for their R beats. Exclusive accesses get a
-//            reservation slot of the exclusive monitor (8 per port); an exclusive write without
-//            its reservation is answered OKAY without access. FIXED bursts and illegal atomics
-//            are answered with SLVERR and accesses outside the scratchpad window of the
-//            aperture with DECERR, without access.
+//            (AWATOP) take the write path, one line request each; Load, Swap and Compare also
+//            take a slot for their R beats. Exclusives get a reservation of the exclusive monitor
+//            (8 per port); an exclusive write without one is answered OKAY without access. FIXED
+//            bursts and illegal atomics get SLVERR, accesses in the scratchpad aperture outside
+//            its window DECERR, without access.
 // Latency  : AR handshake (edge 0) to the first line request on req_valid_o: one cycle. Read
 //            data on rdata_i for the beat next on R, with R idle, is on R in the next cycle.
 // Handshake: AXI4 valid/ready, every output from a flop: AR, AW, W ready from axl_port_inbuf
 //            (low until init_done_i), R from the reorder buffer's output register, B from the
 //            trackers'. Line requests credited per bank (AXL_VOQ_DEPTH each); rdata_i, wack_i
 //            always accepted (slots and trackers are reserved before a request issues).
-// Sub-units: axl_port_inbuf (AR, AW, W), axl_port_rd (AR, split), axl_port_rob (slots, R),
-//            axl_port_wr (AW, W gather, atomics), axl_port_wtrk (trackers, B), axl_port_excl
-//            (reservations), axl_port_issue (credits, read/write arbitration).
+// Sub-units: axl_port_inbuf, axl_port_rd (split), axl_port_rob (R), axl_port_wr (W gather,
+//            atomics), axl_port_wtrk (B), axl_port_excl, axl_port_issue (credits, arbitration).
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
