@@ -12,10 +12,8 @@
 //            atomics with a return value (AWATOP) expect R beats with the AWID. IS_MANAGER_SIDE
 //            adds: one outstanding request per ID and channel, no atomics, no exclusives. The
 //            order of data within an ID is checked by the scoreboard. The X checks cannot fire
-//            in Verilator's two-state simulation (every bit is 0 or 1 there); the four-state
-//            check of the design is the netlist test of the layout flow (make pnr: the
-//            synthesized netlist, started from X in Icarus, leaves reset with every control
-//            output known).
+//            in Verilator's two-state simulation; the four-state check of the design is the
+//            netlist test of make pnr (from X in Icarus, every control output known after reset).
 // Reporting: every failure increments err_cnt[check] and err_total and calls $error (or only
 //            prints, with 'quiet' set, for tests that plant violations on purpose).
 // Ports    : named like the signals of axl_axi_if, so a bind into the interface may use .*.

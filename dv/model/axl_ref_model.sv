@@ -4,30 +4,18 @@
 // Function : byte memory of the 40-bit address space (never-written bytes read
 //            axl_dv_init_byte(a)); AXI burst addressing with strobes; expected response codes
 //            (FIXED -> SLVERR, aperture outside the window -> DECERR, downstream fill errors,
-//            illegal atomics -> SLVERR, EXOKAY); per-byte write history with handshake times,
-//            from which the legal values of a read byte are computed when writes race.
-//            Atomics: legality, ALU (any endianness), return value and write. An atomic with a
-//            return value is entered from the original value it returned, which is checked
-//            later against the legal values; an AtomicStore is entered once every write that
-//            may precede it is known (its possible results, or any value when raced).
-//            Exclusives: eight reservations per port (least recently used replaced); errors are
-//            a success with a write certainly between its read and it, two racing successes, a
-//            failure with no write of the line near it, a success without a reservation.
-//            Maintenance and scratchpad: the window size over time (accesses decode against
-//            the window at their address handshake); an invalidation record per line that an
-//            invalidate may have emptied (its bytes may read memory's data at the operation,
-//            from the images at the queueing and at completion, or any value written since the
-//            command was queued; no write for the exclusive monitor); a hold that keeps reads,
-//            atomics and AtomicStores that may observe an invalidation unchecked until its
-//            records are entered.
-//            Way power states through the registers: which WAY_PWR and SP_WAYS writes are
-//            refused (the data a read must return never depends on them).
-//            Uncorrectable tag entries a test injected: the access of the line that meets the
-//            entry answers SLVERR (a write or atomic is not performed); the way is invalidated,
-//            so the line's dirty data is lost and it reads the memory image from then on.
+//            illegal atomics -> SLVERR, EXOKAY); per-byte write history with handshake times, from
+//            which the legal values of a read byte are computed when writes race. Atomics:
+//            legality, ALU (any endianness), return value and write; a returned original value is
+//            checked later against the legal values, an AtomicStore entered once every write that
+//            may precede it is known. Exclusives: eight reservations per port (least recently used
+//            replaced); errors are a success with a write certainly between its read and it, two
+//            racing successes, a failure with no write of the line near it, a success without a
+//            reservation. Sections below: the scratchpad window over time, invalidation records and
+//            the hold of reads that may see them, refused way power writes, uncorrectable tags.
 // Latency  : none (untimed; times are cycles stamped by the agents).
-// Handshake: the scoreboard calls open_write()/close_write() around every write, apply_write()
-//            or the atomic and exclusive hooks for every completed write, legal_values() /
+// Handshake: the scoreboard calls open_write()/close_write() around every write, apply_write() or
+//            the atomic and exclusive hooks for every completed write, legal_values() /
 //            read_beat_resp() for every completed read and settle_stores() periodically.
 // -----------------------------------------------------------------------------------------------
 class axl_ref_model;
@@ -409,9 +397,10 @@ class axl_ref_model;
 
   // ---------------------------------------------------------------------------------------------
   // Uncorrectable tag entries (architecture, ECC, scrubber, error log; Registers chapter,
-  // ERR_STATUS): an uncorrectable tag error gives SLVERR to the access that met it and
-  // invalidates the way; the entry's line, dirty or not, is gone from the cache, and its data
-  // since the last write-back with it (the memory image keeps what was written back before).
+  // ERR_STATUS): an uncorrectable tag error gives SLVERR to the access that met it (a write or
+  // atomic is not performed) and invalidates the way; the entry's line, dirty or not, is gone
+  // from the cache, and its data since the last write-back with it (the memory image keeps what
+  // was written back before).
   // ---------------------------------------------------------------------------------------------
   // The way of line la holds an uncorrectable tag entry from cycle t on: the next access of the
   // line meets it (the test sends it, with every other access of the set kept out)
@@ -1475,8 +1464,9 @@ class axl_ref_model;
     mem_q[tq][la] = v;
   endfunction
 
-  // Reads (and atomic returns) that end at or after cycle t are not checked until
-  // release_hold(): an invalidate queued at t may change what they may return.
+  // Reads (and atomic returns) that end at or after cycle t are not checked, and AtomicStores
+  // that end within a margin of it or later are not entered, until release_hold(): an
+  // invalidate queued at t may change what they may return or write.
   function void hold_from(longint t);
     if (t < maint_hold) maint_hold = t;
   endfunction
