@@ -1,22 +1,20 @@
 // -----------------------------------------------------------------------------------------------
-// axl_test_lpf_record -- the list a record writes equals the filtered demand-miss sequence
-// (List prefetcher chapter: List format, Contexts and modes, Filter, Record).
-// Function : every access goes to a line never touched since reset, one line per 4 KiB page,
-//            so each is a demand miss by construction. Phase 1: context 0 records (list of 32
-//            lines, filter port 0 and every partition but the last) while port 0 sends 100
-//            serial accesses (whole-line and narrow reads, partial writes; a fifth of them with
-//            the excluded partition) and every other port sends serial misses of its own; a
-//            mode change from RECORD to REPLAY and a REC_POS write while running are refused;
-//            software stops the context: REC_BUSY falls, LPF_DONE is raised (irq_maint_o with
-//            only its enable set), REC_POS is the number of filtered accesses, nothing is
+// axl_test_lpf_record -- the list a record writes equals the filtered demand-miss sequence (List
+// prefetcher chapter: List format, Contexts and modes, Filter, Record).
+// Function : every access is a demand miss (a line never touched since reset, one per 4 KiB page).
+//            Phase 1: context 0 records (list of 32 lines, filter port 0 and every partition but
+//            the last) while port 0 sends 100 serial accesses (whole-line and narrow reads, partial
+//            writes; a fifth with the excluded partition) and every other port serial misses of its
+//            own; a mode change from RECORD to REPLAY and a REC_POS write while running are
+//            refused; software stops the context: REC_BUSY falls, LPF_DONE is raised (irq_maint_o
+//            with only its enable set), REC_POS is the number of filtered accesses, nothing is
 //            dropped or matched. The expected list (entries with V set, zero padding, or an
-//            all-zero line at a line end) is entered into the reference model and all 32 list
-//            lines are read back through port 0: the scoreboard checks the written lines and
-//            that the lines after them were not written. Phase 2: a list of 2 lines and 20
-//            misses: REC_END after 16 entries, LPF_DONE without a stop, no marker, the line
-//            after the list not written, nothing dropped. Phase 3: REC_LEN 0 ends at the start
-//            (REC_END, LPF_DONE) and writes nothing. The final whole-cache clean compares the
-//            DRAM image of the lists with the model.
+//            all-zero line at a line end) goes into the reference model; all 32 list lines are read
+//            back through port 0 (the scoreboard checks the written lines and that the lines after
+//            them were not written). Phase 2: a list of 2 lines, 20 misses: REC_END after 16
+//            entries, LPF_DONE without a stop, no marker, the line after the list not written,
+//            nothing dropped. Phase 3: REC_LEN 0 ends at the start (REC_END, LPF_DONE), writes
+//            nothing. The final whole-cache clean compares the lists' DRAM image.
 // Latency  : DRAM model latency 40 cycles.
 // Handshake: APB register accesses; serial AXI accesses.
 // -----------------------------------------------------------------------------------------------

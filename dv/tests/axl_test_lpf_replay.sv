@@ -1,29 +1,20 @@
 // -----------------------------------------------------------------------------------------------
-// axl_test_lpf_replay -- replay of a recorded irregular read sequence and its hit figure
-// (List prefetcher chapter: Replay, Hit for the figures; Gateway target at least 80%).
-// Function : CTRL.PF_ENABLE 0 (only the list prefetcher prefetches), DRAM model latency 100,
-//            no backpressure. A sequence of 512 distinct never-touched lines of a 16 MiB region
-//            (one per 4 KiB page) is read by port 0 with partition 1 as a dependent chain: one
-//            whole-line read at a time, the next sent 16 idle cycles after the previous one's
-//            last R beat. Pass 1: context 0 records it (filter port 0, list of 65 lines in its
-//            own region, PART 0); REC_POS must be 512; the expected list (64 full lines and the
-//            all-zero marker line) goes into the reference model, so the final DRAM image
-//            checks it. The cache is then cleaned and invalidated (whole cache). Pass 2:
-//            context 0 replays the list (DEPTH 8); the test waits 400 cycles after the start
-//            for the first list lines to load, as the reference's code stalls at the start of
-//            the repeated segment, then reads the sequence again (lpf_perturb: with 5% of the
-//            addresses removed and 5% new ones inserted). Figure: PART_HIT_COUNT1 /
-//            (PART_HIT_COUNT1 + PART_MISS_COUNT1) over pass 2 (the chapter's), and the share of
-//            pass 2 reads at most 20 cycles from AR to first R (perf_prefetch's rule); on
-//            Gateway both must reach the target, elsewhere they are reported. Checks on every
-//            preset: each pass 2 event is counted as matched or unmatched exactly once;
-//            MATCH, NOMATCH, SKIP and the head against the sequence model of the window are
-//            reported (exact only where every list line loads before its events, which the
-//            chapter's timing does not promise under this load); on an unperturbed replay
-//            the replay ends (PLAY_END, LPF_DONE) at entry 512. Data by the scoreboards.
-//            +LPF_SW_LIST=1 (a measurement beside the figure, not the figure): after pass 1,
-//            software writes the expected list through port 0 over whatever the record wrote,
-//            so that the replay path is measured on its own.
+// axl_test_lpf_replay -- replay of a recorded irregular read sequence and its hit figure (List
+// prefetcher chapter: Replay, Hit for the figures; Gateway target at least 80%).
+// Function : CTRL.PF_ENABLE 0 (only the list prefetcher prefetches), no backpressure. Port 0 reads
+//            512 distinct never-touched lines of a 16 MiB region (one per 4 KiB page) with
+//            partition 1 as a dependent chain: one whole-line read at a time, each 16 idle cycles
+//            after the previous one's last R beat. Pass 1: context 0 records it (REC_POS must be
+//            512; the expected list goes into the reference model, so the final DRAM image checks
+//            it); the whole cache is then cleaned and invalidated. Pass 2: context 0 replays the
+//            list (DEPTH 8) and the sequence is read again (lpf_perturb: 5% of the addresses
+//            removed, 5% new ones inserted). Figures over pass 2: PART_HIT_COUNT1 /
+//            (PART_HIT_COUNT1 + PART_MISS_COUNT1) (the chapter's) and the share of reads at most 20
+//            cycles from AR to first R (perf_prefetch's rule); on Gateway both must reach the
+//            target, elsewhere they are reported. Checks on every preset: each pass 2 event counted
+//            as matched or unmatched exactly once; an unperturbed replay ends (PLAY_END, LPF_DONE)
+//            at entry 512; the counters against the window's sequence model are reported (body).
+//            Data by the scoreboards. +LPF_SW_LIST=1: a measurement beside the figure (body).
 // Latency  : DRAM model latency 100 cycles.
 // Handshake: serial AXI reads; APB register accesses.
 // -----------------------------------------------------------------------------------------------
@@ -70,7 +61,8 @@ class axl_test_lpf_replay extends axl_test_lpf_base;
     reg_write(R_CTRL, 32'h0);  // CTRL.PF_ENABLE = 0
     reg_write(R_IRQ_ENABLE, IRQ_LPF_DONE);
     fresh_seq(N_SEQ, seq);
-    // Pass 1: record
+    // Pass 1: record (filter port 0, a list of 65 lines in its own region, PART 0); the expected
+    // list is 64 full lines and the all-zero marker line
     lpf_set_filter(0, 4'b0001, 8'hFF);
     lpf_set_rec(0, list_base, LIST_LEN);
     lpf_write(0, O_CTRL, ctrl_val(MODE_RECORD, DEPTH, 0));
@@ -85,8 +77,9 @@ class axl_test_lpf_replay extends axl_test_lpf_base;
     $display("PERF %s: pass 1 (record): %0d hits, %0d late, %0d misses by latency", name, h, l, m);
     void'($value$plusargs("LPF_SW_LIST=%d", sw_list));
     if (sw_list) begin
-      // measurement beside the figure: the list software would have recorded, written through
-      // port 0, replaces whatever the record wrote
+      // measurement beside the figure, not the figure: the list software would have recorded,
+      // written through port 0, replaces whatever the record wrote, so that the replay path is
+      // measured on its own
       write_list(list_base, words, LIST_LEN, 0);
       $display("%s: +LPF_SW_LIST=1: pass 2 replays the list written by software", name);
     end
@@ -100,6 +93,8 @@ class axl_test_lpf_replay extends axl_test_lpf_base;
     lpf_clear_counters(0);
     lpf_set_play(0, list_base, LIST_LEN);
     lpf_write(0, O_CTRL, ctrl_val(MODE_REPLAY, DEPTH, 0));
+    // the first list lines load before the reads start, as the reference's code stalls at the
+    // start of the repeated segment
     env.wait_cycles(LOAD_WAIT);
     chase(seq2, 0, PART, GAP, ts);
     env.wait_cycles(40);
@@ -118,6 +113,9 @@ class axl_test_lpf_replay extends axl_test_lpf_base;
              $sformatf(" (%0d hits, %0d misses), target >= %0.0f%%", hits, misses, 100.0 * target));
     $display("PERF %s: pass 2 by latency (hit <= %0d cycles AR to first R): %0d hits %0.1f%%, %s",
              name, HIT_MAX, h, 100.0 * fig_lat, $sformatf("%0d late, %0d misses", l, m));
+    // MATCH, NOMATCH, SKIP and the head against the sequence model of the window: reported, and
+    // exact only where every list line loads before its events, which the chapter's timing does
+    // not promise under this load
     model_replay(words, LIST_LEN, 0, seq2);
     lpf_read(0, O_PLAY_POS, d);
     $display("%s: window model: head %0d match %0d nomatch %0d skip %0d; design head %0d", name,

@@ -1,31 +1,22 @@
 // -----------------------------------------------------------------------------------------------
-// axl_test_merge -- write merge buffer of a bank: coalescing, forwarding to reads, whole-word
-//            writes over merged words.
-// Function : an entry of the merge buffer drains on the first cycle S3 leaves the data array
-//            idle (Bank pipeline chapter, "Write merge buffer"), so it is hit only while the bank
-//            performs a data array operation every cycle. Hot and cold lines of one bank (by the
-//            seed) are made resident and dirty by whole-line writes. Every port then keeps that
-//            bank busy, without backpressure, with two background streams on the cold lines:
-//            read hits, and whole-word writes. Reads in flight stay within the bank's read data
-//            queue, so no read waits for a slot at the head of the bank's input (Bank pipeline
-//            chapter, "Response reservation"). Mixed phase: every port also sends partial
-//            (sub-word strobe) writes to the hot lines, each followed closely by reads and
-//            further partial writes of the line from the same port and the other ports, and
-//            whole-word writes over words it wrote partially. Strict phase: rounds of one
-//            partial write, after its B a partial write of another port to the same word, after
-//            its B (every other round) a whole-word write over the first port's partial word,
-//            and after the last B a whole-line read, whose every byte has one legal value.
-//            Every byte has one writing port (lanes of the shared words, whole owned words), so
-//            read data are exact wherever no write of its owner is in flight.
-//            Checks: data by the scoreboards and the final read-back; the merge buffer events
-//            counted by the testbench's cover block in the chosen bank: in the mixed phase at
-//            least MIN_EVENTS reads given merge buffer words, partial writes coalesced into an
-//            existing entry and whole-word writes clearing words of an entry; in the strict
-//            phase the same events in at least half of the rounds (clears: half of the rounds
-//            that have the whole-word write).
+// axl_test_merge -- a bank's write merge buffer: coalescing, forwarding, whole-word writes over it.
+// Function : a merge buffer entry drains on the first cycle S3 leaves the data array idle (Bank
+//            pipeline chapter, "Write merge buffer"), so it is hit only while the bank performs a
+//            data array operation every cycle. Hot and cold lines of one bank (by the seed) are
+//            made resident and dirty; every port then keeps that bank busy, without backpressure,
+//            with read hits and whole-word writes of the cold lines (budgets below). Mixed phase:
+//            every port also sends partial writes to the hot lines, each closely followed by reads
+//            and partial writes of the line from every port, and whole-word writes over words it
+//            wrote partially. Strict phase: rounds of partial writes to one word and a whole-line
+//            read (strict_round). Every byte has one writing port.
+//            Checks: data by the scoreboards and the read-back; merge buffer events in the chosen
+//            bank: in the mixed phase at least MIN_EVENTS reads given merge buffer words, partial
+//            writes coalesced into an entry and whole-word writes clearing entry words; in the
+//            strict phase each in at least half the rounds (clears: of the rounds with the
+//            whole-word write).
 // Latency  : DRAM model latency 30 cycles (warm-up only).
-// Handshake: transactions through the environment; the event counts are written by the cover
-//            block of the testbench top (cov_* below), which only counts.
+// Handshake: through the environment; the event counts come from the cover block of the testbench
+//            top (cov_* below), which only counts.
 // -----------------------------------------------------------------------------------------------
 class axl_test_merge extends axl_test_base;
   localparam int unsigned MIN_EVENTS = 64;  // required count of each merge buffer event (mixed)

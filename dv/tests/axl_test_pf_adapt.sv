@@ -2,23 +2,21 @@
 // axl_test_pf_adapt -- adaptive prefetch depth: a fast stream's depth grows at the expense of
 // slower streams (Gateway: 16 streams, 64-line budget).
 // Function : sixteen ascending whole-line read streams, four per port, each in its own
-//            never-touched region; stream 0 reads one line every 12 cycles, the fifteen others
-//            one line every 48 cycles (four times slower), all with the stream hint (AxUSER
-//            hint 2: allocated on the first miss). Stream 0 starts first, so it takes
-//            stream table entry 0; the others start 100 cycles later. With sixteen streams of
-//            the initial depth the budget is used up, so any depth raise is taken from another
-//            stream. The stream table (axl_prefetcher's stream_valid_o and stream_depth_o,
-//            copied by the testbench top, which only observes) is compared cycle by cycle: a
-//            transfer is a cycle in which, with all sixteen streams valid and the depths
-//            summing to the whole budget before and after (no free budget), entry 0's depth
-//            rises by one and one other entry's falls by one. Passes when at least
-//            MIN_DEPTH - D0 transfers are seen, entry 0 reaches a depth of at least MIN_DEPTH
-//            (twice the initial depth) with all streams valid, the other fifteen together then
-//            hold at least that growth less than their initial total, and the depths never
-//            sum above the budget. The depths are printed every 1000 cycles.
+//            never-touched region; stream 0 reads one line every 12 cycles, the fifteen others one
+//            every 48 cycles, all with the stream hint (AxUSER hint 2: allocated on the first
+//            miss). Stream 0 starts first, so it takes stream table entry 0; the others start 100
+//            cycles later. Sixteen streams of the initial depth use up the budget, so any depth
+//            raise is taken from another stream. The stream table is compared cycle by cycle: a
+//            transfer is a cycle in which, with all sixteen streams valid and the depths summing to
+//            the whole budget before and after, entry 0's depth rises by one and one other entry's
+//            falls by one. Passes when at least MIN_DEPTH - D0 transfers are seen, entry 0 reaches
+//            a depth of at least MIN_DEPTH (twice the initial depth) with all streams valid, the
+//            other fifteen together then hold at least that growth less than their initial total,
+//            and the depths never sum above the budget. The depths are printed every 1000 cycles.
 // Latency  : DRAM model latency 100 cycles.
-// Handshake: data checked by the scoreboards as usual; the stream table copy (pf_valid,
-//            pf_depth) is written by the testbench top every cycle.
+// Handshake: data checked by the scoreboards as usual; the testbench top, which only observes,
+//            copies axl_prefetcher's stream_valid_o and stream_depth_o to pf_valid and pf_depth
+//            every cycle.
 // -----------------------------------------------------------------------------------------------
 class axl_test_pf_adapt extends axl_test_base;
   localparam int unsigned N_STREAMS = 16;

@@ -1,7 +1,8 @@
 // -----------------------------------------------------------------------------------------------
 // axl_test_pf_boundary -- PF_BOUNDARY changed under steady prefetching (Registers chapter,
-// PF_BOUNDARY: a new value takes effect one cycle after the write and may be changed at any
-// time; PF_MSHR_RESERVE and CTRL.PF_ENABLE likewise; Stream prefetcher chapter, Issue).
+// PF_BOUNDARY: the choice follows a new value from the third core cycle after the write, a
+// prefetch chosen before may still reach memory, the value may be changed at any time;
+// PF_MSHR_RESERVE and CTRL.PF_ENABLE may be changed too; Stream prefetcher chapter, Issue).
 // Function : N_STREAMS ascending streams of whole-line reads, one line every PERIOD cycles, each
 //            from a page boundary of its own region, hint 0 (hint 3 every fourth stream); the
 //            register list of the fixed phase, PF_BOUNDARY 2 MiB for LARGE_CYCLES, then

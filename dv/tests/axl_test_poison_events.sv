@@ -1,27 +1,20 @@
 // -----------------------------------------------------------------------------------------------
 // axl_test_poison_events -- every event on a poisoned line, in every bank.
-// Function : a dirty line of a bank gets an uncorrectable word through the write merge buffer:
-//            two data bits are armed (ERR_INJ) and a two-byte write into word 5 is merged and
-//            drained into the data array, the path by which the stress test's injections under
-//            traffic reach a live line. From then on the line answers SLVERR (the reference
-//            model's read-error range of the line) until it is invalidated or written whole:
-//            poison case: an exclusive read (SLVERR, no reservation), its exclusive write
-//            (OKAY, not performed), an AtomicLoad (SLVERR), a partial write (OKAY, the line stays
-//            poisoned), a read (SLVERR); eviction by reads of other lines of its set (written
-//            back with every byte poisoned: WUSER, checked in the DRAM model); the refill of the
-//            poisoned memory (SLVERR), a partial write miss (OKAY, its refill fails, the line
-//            still SLVERR), an atomic miss (SLVERR); a whole-line write (clears it): an exclusive
-//            pair (EXOKAY twice), an AtomicLoad and a read (OKAY, the written data).
-//            Invalidate case: a line cleaned to memory, then poisoned; a maintenance invalidate
-//            of it discards the dirty data and the poison: the next read returns memory's data
-//            (OKAY). Clean case: a poisoned line cleaned by maintenance stays poisoned and is
-//            written back with every byte poisoned; after an invalidate its refill answers
-//            SLVERR; a whole-line write miss (no refill) makes it good.
+// Function : a dirty line of a bank gets an uncorrectable word through the write merge buffer
+//            (poison_word), the path by which the stress test's injections under traffic reach a
+//            live line. From then on the line answers SLVERR (the reference model's read-error
+//            range of the line) until it is invalidated or written whole. poison_case: exclusives,
+//            atomics, partial writes, eviction with poison, refills and a whole-line write that
+//            clears it (listed there). inval_case: a maintenance invalidate of a line cleaned
+//            before discards the dirty data and the poison: the next read returns memory's data
+//            (OKAY). clean_case: a poisoned line cleaned by maintenance stays poisoned and is
+//            written back with every byte poisoned; after an invalidate its refill answers SLVERR;
+//            a whole-line write miss (no refill) makes it good.
 //            Rule: architecture, ECC, scrubber, error log (reads of a poisoned line return SLVERR
-//            until it is invalidated; a write of the whole line also clears it; a dirty victim
-//            with an uncorrectable word is written back with poison) and the bank chapter, ECC
-//            handling (events on a poisoned line). Every response is checked by the scoreboards
-//            against the reference model and here against the expected code.
+//            until it is invalidated; a write of the whole line also clears it; a dirty victim with
+//            an uncorrectable word is written back with poison) and the Bank chapter, ECC handling.
+//            Every response is checked by the scoreboards against the reference model and here
+//            against the expected code.
 // Latency  : APB transfers in the APB clock domain; DRAM model latency 30 cycles.
 // Handshake: one access at a time, the design idle between them.
 // -----------------------------------------------------------------------------------------------
@@ -94,8 +87,8 @@ class axl_test_poison_events extends axl_test_excl_poison;
           ));
   endfunction
 
-  // A two-byte write into word PART_WORD of line la with two data bits armed: merged in S4,
-  // drained from the merge buffer into the data array, where the injection lands
+  // A two-byte write into word PART_WORD of line la with two data bits armed (ERR_INJ): merged
+  // in S4, drained from the merge buffer into the data array, where the injection lands
   task poison_word(bit [33:0] la, int unsigned b, int p, string what);
     axl_axi_txn t;
     arm(2'd0, 2'd2, b, what);
@@ -125,7 +118,13 @@ class axl_test_poison_events extends axl_test_excl_poison;
                                         64'h1, 64'h0, PDW);
   endfunction
 
-  // Poisoned line: exclusives, atomics, partial writes, eviction, refill, whole-line write
+  // Poisoned line: an exclusive read (SLVERR, no reservation), its exclusive write (OKAY, not
+  // performed), an AtomicLoad (SLVERR), a partial write (OKAY, the line stays poisoned), a read
+  // (SLVERR); eviction by reads of other lines of its set (written back with every byte
+  // poisoned: WUSER, checked in the DRAM model); the refill of the poisoned memory (SLVERR), a
+  // partial write miss (OKAY, its refill fails, the line still SLVERR), an atomic miss (SLVERR);
+  // a whole-line write (clears it): an exclusive pair (EXOKAY twice), an AtomicLoad and a read
+  // (OKAY, the written data)
   task poison_case(int unsigned b);
     bit [33:0]  la;
     bit [33:0]  base;

@@ -2,36 +2,16 @@
 // axl_test_rand_mixed -- random mixed reads and writes from every requester port with R and B
 // backpressure.
 // Function : each port sends random legal transactions (INCR and WRAP, narrow, unaligned,
-//            partial strobes, random QoS, AxCACHE and AxUSER, small ID range so that same-ID
-//            ordering is exercised), 30% into a 16 KiB range shared by all ports (cross-port
-//            races on the same bytes, checked against the legal-value sets of the model) and
-//            70% into a private 64 KiB range. RREADY and BREADY are low 40% of the cycles, the
-//            DRAM model reorders across IDs and back-pressures. Ends with the read-back.
-//            +PF_STREAM_PCT=n: n% of each port's transactions instead continue an ascending
-//            stream of whole-line accesses (80% reads) through the port's private range, with
-//            random AxUSER (hints and partitions), so that the stream prefetcher runs among
-//            the random traffic; the test then requires PF_ISSUED_COUNT > 0 at the end.
-//            +PF_ENABLE=0 or 1 writes CTRL.PF_ENABLE first; with 0 it requires
-//            PF_ISSUED_COUNT = 0 (nothing is prefetched while disabled).
-//            +LPF_CTX=n: the first n list contexts (at most the configured ones) run beside the
-//            traffic (List prefetcher chapter): context 0 in RECORD_REPLAY, filter every port,
-//            playing a list of 256 random lines of the ports' ranges that software placed in
-//            memory before (so its prefetches race with the writes of the same lines) and
-//            recording into a list of its own, random DEPTH; halfway through it is stopped,
-//            its record flushed and the lists swapped (the record list becomes the play list),
-//            and it starts again; context 1 records the misses of port 1. The lists lie in a
-//            region no port accesses. At the end every context is stopped and must end its
-//            flush, none may report a list read or write error, and context 0 must have
-//            matched some events. Data by the scoreboards, as always.
-//            +BW_RAND=1: random per-partition bandwidth regulation beside the traffic: a random
-//            window (BW_WINDOW 64 to 4,096), and for every configured partition random MAX
-//            (unlimited, or an eighth to all of the cache's miss lines per window), MIN, hard
-//            or soft limit and MSHR quota (0 to 31), one of them changed every 300 to 3,000
-//            cycles until the traffic ends; now and then a partition is nearly starved (MAX 0,
-//            which acts as 1, hard) and its limit lifted within 2,000 cycles. The scoreboards
-//            check data only; the watchdog (four times longer) finds a hang. At the end the
-//            BW_CHARGED sum must equal the AR and AW handshakes of the DRAM models since the
-//            start.
+//            partial strobes, random QoS, AxCACHE and AxUSER, a small ID range for same-ID
+//            ordering), 30% into a 16 KiB range shared by all ports (cross-port races on the
+//            same bytes, checked against the model's legal-value sets) and 70% into a private
+//            64 KiB range. RREADY and BREADY are low 40% of the cycles, the DRAM model reorders
+//            across IDs and back-pressures. Ends with the read-back. Options, detailed at their
+//            tasks: +PF_STREAM_PCT=n, n% of the transactions continue an ascending stream
+//            (PF_ISSUED_COUNT > 0 required at the end); +PF_ENABLE=0 or 1 written to
+//            CTRL.PF_ENABLE first (with 0, PF_ISSUED_COUNT = 0 required); +LPF_CTX=n, list
+//            contexts recording and replaying beside the traffic (lpf_start); +BW_RAND=1,
+//            random bandwidth regulation beside the traffic (bw_rand_loop).
 // Latency  : DRAM model latency 40 cycles.
 // Handshake: checks by the scoreboards and the final read-back.
 // -----------------------------------------------------------------------------------------------
@@ -81,7 +61,9 @@ class axl_test_rand_mixed extends axl_test_base;
     max_cycles = 150000;
   endfunction
 
-  // Next line of port p's ascending stream: whole-line read or write, random AxUSER
+  // +PF_STREAM_PCT: next line of port p's ascending stream through its private range, a
+  // whole-line read (80%) or write with random AxUSER (hints and partitions), so that the
+  // stream prefetcher runs among the random traffic
   function axl_axi_txn stream_txn_next(int p, ref bit [39:0] line);
     axl_axi_txn t;
     t = mk_line($urandom_range(99, 0) < 20, p, $urandom_range(id_range - 1, 0),
@@ -163,6 +145,14 @@ class axl_test_rand_mixed extends axl_test_base;
     end
   endfunction
 
+  // +LPF_CTX=n: the first n list contexts (at most the configured ones) run beside the traffic
+  // (List prefetcher chapter). Context 0 in RECORD_REPLAY, filter every port, plays a list of
+  // 256 random lines of the ports' ranges that software placed in memory before (so its
+  // prefetches race with the writes of the same lines) and records into a list of its own,
+  // random DEPTH; halfway it is stopped, its record flushed and the lists swapped (lpf_swap),
+  // and it starts again. Context 1 records the misses of port 1. The lists lie in a region no
+  // port accesses. At the end every context is stopped and must end its flush, none may report
+  // a list read or write error, and context 0 must have matched some events (lpf_swap).
   task lpf_start();
     lpf_depth = $urandom_range(8, 1);
     lpf_place_list(LPF_LISTS);
@@ -242,7 +232,13 @@ class axl_test_rand_mixed extends axl_test_base;
     bw_changes++;
   endtask
 
-  // Random regulation changes until the traffic ends
+  // +BW_RAND=1: a random window (BW_WINDOW 64 to 4,096) and, for every configured partition,
+  // random MAX (unlimited, or an eighth to all of the cache's miss lines per window), MIN, hard
+  // or soft limit and MSHR quota (0 to 31); one of them changed every 300 to 3,000 cycles until
+  // the traffic ends; now and then a partition is nearly starved (MAX 0, which acts as 1, hard)
+  // and its limit lifted within 2,000 cycles. The scoreboards check data only; the watchdog
+  // (four times longer) finds a hang. At the end the BW_CHARGED sum must equal the AR and AW
+  // handshakes of the DRAM models since the start (bw_check).
   task bw_rand_loop();
     int p;
     while (!traffic_done) begin
