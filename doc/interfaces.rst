@@ -250,6 +250,8 @@ only bits above the bank bits, ``axl_line_addr`` rebuilds LA from (tag, set, ban
    module axl_bank_hash #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (
      input  logic [AXL_LA_W-1:0]                           la_i,
      input  logic [AXL_BANK_IDX_W-1:0][AXL_HASH_MASK_W-1:0] hash_mask_i,
+     // bank-index bits not in use, 0 at full capacity (static configuration, Bank sparing)
+     input  logic [AXL_BANK_DROP_W-1:0]                     bank_drop_i,
      output logic [AXL_BANK_IDX_W-1:0]                     bank_o,  // zero on one bank
      output logic [AXL_SET_IDX_W-1:0]                      set_o,   // zero-extended
      output logic [AXL_MAX_TAG_W-1:0]                      tag_o    // zero-extended
@@ -847,7 +849,11 @@ Unit port lists
      output logic       [Cfg.num_banks-1:0][AXL_LAND_IDX_W-1:0] bank_wdata_land_o,
      output axl_wline_t [Cfg.num_banks-1:0]                     bank_wdata_o,
      input  logic       [Cfg.num_banks-1:0]                     bank_land_free_i,
-     input  logic       [Cfg.num_banks-1:0][AXL_LAND_IDX_W-1:0] bank_land_free_idx_i
+     input  logic       [Cfg.num_banks-1:0][AXL_LAND_IDX_W-1:0] bank_land_free_idx_i,
+     // bandwidth regulation: partitions a bank takes no further request of (registered there),
+     // and the regulation state (priority classes of the partitions)
+     input  logic       [Cfg.num_banks-1:0][AXL_MAX_PARTS-1:0]  bank_bw_stop_i,
+     input  axl_bw_state_t                                      bw_state_i
    );
 
    module axl_resp_xbar #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (
@@ -872,8 +878,8 @@ Unit port lists
      parameter axl_cfg_t    Cfg     = AXL_CFG_GATEWAY,
      parameter int unsigned BankIdx = 0
    ) (
-     input  logic clk_i,
-     input  logic rst_ni,
+     input  logic                              clk_i,
+     input  logic                              rst_ni,
      input  axl_reg_cfg_t                      cfg_i,
      output logic                              init_done_o,   // tag walk finished
      output logic                              valid_any_o,   // some line valid
@@ -881,7 +887,7 @@ Unit port lists
      input  logic                              req_valid_i,
      input  axl_req_t                          req_i,
      output logic                              req_credit_o,
-     // write-data link from the request crossbar (landing buffer) and slot frees
+     // write-data link from the request crossbar (landing buffer) and landing slots freed
      input  logic                              wdata_valid_i,
      input  logic [AXL_LAND_IDX_W-1:0]         wdata_land_i,
      input  axl_wline_t                        wdata_i,
@@ -918,34 +924,51 @@ Unit port lists
      output logic                              pf_req_ready_o,
      output logic                              pf_evt_valid_o,
      output axl_pf_evt_t                       pf_evt_o,
-     output logic                              pf_pause_o,
      // list prefetcher: demand hits and misses of the subordinate ports (valid pulse,
      // registered one cycle after S3, beside pf_evt)
      output logic                              dem_evt_valid_o,
      output axl_dem_evt_t                      dem_evt_o,
+     output logic                              pf_pause_o,
      // maintenance engine and partition control
      input  logic                              mnt_valid_i,
      input  axl_mnt_op_t                       mnt_op_i,
      output logic                              mnt_ready_o,
      output logic                              mnt_done_o,
-     output logic [AXL_MAX_WB_TRK-1:0]         wb_trk_valid_o,  // tracker entries to B
-     output logic [AXL_MAX_WB_TRK-1:0]         wb_trk_free_o,   // pulse: entry's B arrived
+     output logic [AXL_MAX_WB_TRK-1:0]         wb_trk_valid_o,  // eviction tracker entries to B
+     output logic [AXL_MAX_WB_TRK-1:0]         wb_trk_free_o,   // pulse: the entry's B arrived
      // scrubber
      input  logic                              scrub_valid_i,
      input  axl_scrub_req_t                    scrub_i,
      output logic                              scrub_ready_o,
      // errors and event counters
-     output logic                              err_valid_o,
-     output axl_err_evt_t                      err_o,
+     output logic [AXL_ERR_SRCS-1:0]           err_valid_o,   // one link per axl_err_src_e
+     output axl_err_evt_t [AXL_ERR_SRCS-1:0]   err_o,
      output logic                              evt_hit_o,
      output logic                              evt_miss_o,
      output logic                              evt_evict_o,
      output logic                              evt_pf_issued_o,  // a prefetch allocated an MSHR
      output logic                              evt_pf_useful_o,  // first demand hit, prefetched
      output logic                              evt_pf_late_o,    // demand met a prefetch's MSHR
+     output logic                              evt_pf_err_o,     // prefetch refill failed, dropped
      // error injection (cfg_i.inj_*): pulse when the armed flip was applied
      output logic                              inj_tag_done_o,
-     output logic                              inj_data_done_o
+     output logic                              inj_data_done_o,
+     // bandwidth regulation: line charges out, state in, stop of held or at-quota partitions
+     // toward the request crossbar (a register)
+     output axl_bw_charge_t                    bw_charge_o,
+     input  axl_bw_state_t                     bw_state_i,
+     output logic [AXL_MAX_PARTS-1:0]          bw_stop_o,
+     // way power gating and idle clock gating (Way power gating chapter); an instance that does
+     // not connect the inputs has every way on and the clock gate enabled
+     input  logic                              test_en_i = 1'b0,    // opens the clock gate
+     input  logic [Cfg.num_ways-1:0]           pwr_way_on_i = '1,   // access gate per way
+     input  logic [Cfg.num_ways-1:0]           pwr_ram_ret_i = '0,  // data RAM retention
+     input  logic [Cfg.num_ways-1:0]           pwr_ram_pd_i = '0,   // data RAM power-down
+     input  logic                              pwr_wake_i = 1'b0,   // wake event (pulse)
+     input  logic                              pwr_cg_dis_i = 1'b0, // idle clock gating off
+     output logic [Cfg.num_ways-1:0]           pwr_busy_o,          // accesses in flight per way
+     output logic [Cfg.num_ways-1:0]           pwr_wake_req_o,      // wake requests per way
+     output logic                              cg_gated_o           // clock gated this cycle
    );
 
    module axl_mem_mgr #(
@@ -973,6 +996,8 @@ Unit port lists
      input  logic         [axl_banks_per_mport(Cfg)-1:0]                       wb_rd_poison_i,
      output logic         [axl_banks_per_mport(Cfg)-1:0]                       wb_resp_valid_o,
      output axl_wb_resp_t [axl_banks_per_mport(Cfg)-1:0]                       wb_resp_o,
+     // regulation state (priority of boosted and demoted partitions at AR and AW issue)
+     input  axl_bw_state_t                                                     bw_state_i,
      // AXI4 manager port: AW
      output logic                      m_awvalid_o,
      input  logic                      m_awready_i,
@@ -1117,10 +1142,14 @@ Unit port lists
    module axl_err_log #(parameter axl_cfg_t Cfg = AXL_CFG_GATEWAY) (
      input  logic clk_i,
      input  logic rst_ni,
-     input  logic         [Cfg.num_banks-1:0] err_valid_i,
-     input  axl_err_evt_t [Cfg.num_banks-1:0] err_i,
-     input  logic                             clear_i,
-     output axl_err_log_t                     log_o
+     input  axl_reg_cfg_t                                       cfg_i,  // sp_base, sp_ways
+     // error events, one link per bank and source (axl_err_src_e)
+     input  logic         [Cfg.num_banks-1:0][AXL_ERR_SRCS-1:0] err_valid_i,
+     input  axl_err_evt_t [Cfg.num_banks-1:0][AXL_ERR_SRCS-1:0] err_i,
+     // clear from the register block (pulse)
+     input  logic                                               clear_i,
+     // log contents
+     output axl_err_log_t                                       log_o
    );
 
 Bank-internal links
@@ -1370,17 +1399,23 @@ Common cells (rtl/common)
      output logic ce_o, output logic ue_o
    );
    module axl_ram_sp #(parameter int unsigned Width = 72, parameter int unsigned Depth = 4096,
-                       parameter int unsigned ColW = Width) (
+                       parameter int unsigned ColW = Width, parameter bit Hold = 1'b1,
+                       parameter int unsigned FlopMaxBits = 4096,
+                       parameter int unsigned PwrSegs = 1) (
      input  logic clk_i, input logic rst_ni, input logic en_i, input logic we_i,
      input  logic [Width/ColW-1:0] be_i, input logic [$clog2(Depth)-1:0] addr_i,
-     input  logic [Width-1:0] wdata_i, output logic [Width-1:0] rdata_o
-   );  // read data one cycle after en_i && !we_i, held until the next read
+     input  logic [Width-1:0] wdata_i, output logic [Width-1:0] rdata_o,
+     input  logic [PwrSegs-1:0] ret_i = '0, input logic [PwrSegs-1:0] pd_i = '0
+   );  // read data one cycle after en_i && !we_i, held until the next read (Hold 0: one cycle)
    module axl_ram_1r1w #(parameter int unsigned Width = 64, parameter int unsigned Depth = 256,
-                         parameter int unsigned ColW = Width) (
+                         parameter int unsigned ColW = Width, parameter bit Hold = 1'b1,
+                         parameter int unsigned FlopMaxBits = 4096,
+                         parameter int unsigned PwrSegs = 1) (
      input  logic clk_i, input logic rst_ni,
      input  logic re_i, input logic [$clog2(Depth)-1:0] raddr_i, output logic [Width-1:0] rdata_o,
      input  logic we_i, input logic [Width/ColW-1:0] wbe_i, input logic [$clog2(Depth)-1:0] waddr_i,
-     input  logic [Width-1:0] wdata_i
+     input  logic [Width-1:0] wdata_i,
+     input  logic [PwrSegs-1:0] ret_i = '0, input logic [PwrSegs-1:0] pd_i = '0
    );  // a read of the address written in the same cycle returns the old data
    module axl_clk_gate (input logic clk_i, input logic en_i, input logic test_en_i,
                         output logic clk_o);
