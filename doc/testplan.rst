@@ -884,20 +884,30 @@ One-domain resets, prefetch boundary changes, misses beside a clean
 ``apb_reset`` (every preset; ``+APB_RESET_DOMAIN=core`` seed 1, ``=apb`` seed 2). Rule:
 Integration chapter, Resets: ``rst_ni`` and ``presetn_i`` may be asserted asynchronously, each
 released through a synchronizer of its own domain, so a reset of one domain alone is a use of
-the block; Registers chapter: a read returns the register's value, and all register storage is
-in the core domain. Input: each trial writes AGING_LIMIT with a value of its own (0x10 plus the
-trial's offset), starts a read of it and, k core cycles after PSEL rose (the setup phase), resets
-one domain alone: the core domain for 6 core cycles with ``presetn_i`` high (k from 3 to 40;
-the requester keeps its transfer), or the APB domain for 2 APB cycles (k from 4 to 24; the
-requester, reset with it, cuts its transfer and restarts, keeping PSEL low until the second
-rising edge of ``pclk_i`` after the release). Both resets are asserted and released between the
-edges of both clocks. Checks: the read in flight at a core reset completes with the old value,
-the reset value 0x40 or PSLVERR; then ID reads 0x41584C32, VERSION 0x00010000, AGING_LIMIT its
-reset value after a core reset and the written value after an APB reset, and QOS_WEIGHT reads
+the block; a transfer whose request was sent and whose answer was not yet taken when a core reset
+came completes with PSLVERR and PRDATA 0, a write in it leaves its register at the reset value,
+a transfer that starts while the core domain is in reset is performed after the release; an APB
+reset alone ends the transfer, whose write is performed or not, and the registers keep their
+values; Registers chapter: a read returns the register's value, and all register storage is in
+the core domain. Input: for each k of a sweep two trials on AGING_LIMIT, a read of a value just
+written (0x10 plus k) and a write of a new value (0x80 plus k) over it, each cut k core cycles
+after PSEL rose (the setup phase) by a reset of one domain alone: the core domain for 6 core
+cycles with ``presetn_i`` high (k from 3 to 40; the requester keeps its transfer), or the APB
+domain for 2 APB cycles (k from 4 to 24; the requester, reset with it, cuts its transfer and
+restarts, keeping PSEL low until the second rising edge of ``pclk_i`` after the release). Both
+resets are asserted and released between the edges of both clocks. Checks, core reset: a
+transfer that completed before the reset was asserted has its own answer (the read its value,
+the write OKAY); one still open at the reset completes with PSLVERR and PRDATA 0, or with OKAY
+(answered just before the reset, or held and performed after it: a read then returns the old
+value or the reset value 0x40); AGING_LIMIT then reads its reset value, or the new value only
+after a write that was open at the reset and answered OKAY; at least one read and one write
+must have been answered PSLVERR. APB reset: a transfer not cut has its own answer; AGING_LIMIT
+reads the value written before a cut write or the cut write's value, and the value just written
+after a read. Every trial then reads ID 0x41584C32 and VERSION 0x00010000, and QOS_WEIGHT reads
 back the value just written (a different one each trial); every access must see PREADY within
 64 APB cycles (an access takes a few cycles of each clock; a hang fails the run at once); the
-design's assertions and the APB checker stay on; at least one trial must have reset the domain
-with the read in flight.
+design's assertions and the APB checker stay on; at least one read and one write must have been
+in flight at the reset.
 
 ``pf_boundary`` (Gateway seeds 1 to 3). Rule: Registers chapter, PF_BOUNDARY: the register holds a
 new value from the core cycle after the write is performed; the prefetcher chooses no prefetch in

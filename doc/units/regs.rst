@@ -142,23 +142,22 @@ recorded into the emptied log. Latency one edge.
 Verification
 ------------
 
-``dv/unit/regs/tb_axl_regs.sv`` runs the whole block twice from reset, with an APB clock of
-10.3 ns and of 3.1 ns against a 2.0 ns core clock, and checks against the register map typed in
-the test: reset values of every register and of ``cfg_o``; STATUS against the bank status
-inputs (absent banks ignored); byte strobes; read-back masks (scratchpad alignment, way masks,
-reserved bits); PSLVERR for unmapped offsets, read-only registers and a hash mask write while
-each configured bank holds a valid line (and none for an absent bank); MAINT_CMD pushes with
-the modelled queue ready and not ready and with the reserved kind (the pushed command compared
-field by field, nothing pushed when refused); SP_WAYS writes while busy, above ways minus one
-and without PSTRB[0] (request pulses compared); MAINT_STATUS, SP_STATUS and SCRUB_PASS_COUNT
-against driven status values; the maintenance interrupt from both done pulses; the
-per-partition counters against the test's own sums;
-that refused writes change nothing; the error-log view; exactly one clear pulse per ERR_CLEAR
-write of bit 0; interrupt set, mask, write-one-to-clear and re-trigger after a log clear with
-the irq outputs; the event counters against the test's own sum of random pulses, and their
-clear. Every access must complete within 100 APB cycles. Run for Gateway, Controller and
-Midpoint with ``-GPreset``. It asserts both resets together; a reset of one domain alone during
-a transfer is exercised at the top level by ``apb_reset`` (reads cut by a core reset or by an
-APB reset; Test plan; a cut write, and the read data 0 beside PSLVERR, are not checked there)
+``dv/unit/regs/tb_axl_regs.sv`` runs the whole block twice from reset, with an APB clock of 10.3 ns
+and of 3.1 ns against a 2.0 ns core clock, and checks against the register map typed in the test:
+reset values of every register and of ``cfg_o``; STATUS against the bank status inputs (absent
+banks ignored); byte strobes; read-back masks (scratchpad alignment, way masks, reserved bits);
+PSLVERR for unmapped offsets, read-only registers and a hash mask write while each configured bank
+holds a valid line (and none for an absent bank); MAINT_CMD pushes with the modelled queue ready
+and not ready and with the reserved kind (the pushed command compared field by field, nothing
+pushed when refused); SP_WAYS writes while busy, above ways minus one and without PSTRB[0] (request
+pulses compared); MAINT_STATUS, SP_STATUS and SCRUB_PASS_COUNT against driven status values; the
+maintenance interrupt from both done pulses; the per-partition counters against the test's own
+sums; that refused writes change nothing; the error-log view; exactly one clear pulse per ERR_CLEAR
+write of bit 0; interrupt set, mask, write-one-to-clear and re-trigger after a log clear with the
+irq outputs; the event counters against the test's own sum of random pulses, and their clear. Every
+access must complete within 100 APB cycles. Run for Gateway, Controller and Midpoint with
+``-GPreset``. It asserts both resets together; a reset of one domain alone during a transfer is
+exercised at the top level by ``apb_reset`` (reads and writes cut by a core reset or by an APB
+reset: the answer of each, PRDATA 0 beside PSLVERR, and the register after a cut write; Test plan)
 and in the crossing cell's own testbench and proof (Common cells chapter). The error log is
 exercised at the top level only.
