@@ -155,6 +155,8 @@ module axl_bank_front
   axl_bank_wait_e       mnt_wait;
   logic                 mnt_wb_wait;  // a parked maintenance operation waits for an eviction entry
   logic                 rq_wb_wait;   // ... a parked demand request
+  logic [AXL_WB_TRK_IDX_W:0] rq_wb_older;  // ... parked demand requests older than the S2 one
+  logic                 rq_pop_wb;    // the replay granted at S0 was parked for one
   logic                 wb_wake;      // the share of the eviction entries wakes them
   logic                 evt_wb;       // wake-up of the operations parked for an eviction entry
   logic                 fix_s2;       // scrub follow-up in S2
@@ -206,6 +208,8 @@ module axl_bank_front
     .at_quota_i     (at_quota_i),
     .bw_stop_o      (bw_stop_o),
     .rq_wb_wait_o   (rq_wb_wait),
+    .rq_wb_older_o  (rq_wb_older),
+    .rq_pop_wb_o    (rq_pop_wb),
     .s1_kind_i      (s1_op.kind),
     .s2_kind_i      (s2_op.kind),
     .rq_late_i      (rq_late_cnt),
@@ -335,6 +339,8 @@ module axl_bank_front
     .mnt_wait_o     (mnt_wait),
     .mnt_wb_wait_i  (mnt_wb_wait),
     .rq_wb_wait_i   (rq_wb_wait),
+    .rq_wb_older_i  (rq_wb_older),
+    .rq_pop_wb_i    (rq_pop_wb),
     .wb_wake_o      (wb_wake),
     .fix_s2_o       (fix_s2),
     .fix_rearm_o    (fix_rearm),

@@ -64,8 +64,11 @@ module axl_bank_s0
   input  axl_bw_state_t               bw_state_i,
   input  logic [AXL_MAX_PARTS-1:0]    at_quota_i,
   output logic [AXL_MAX_PARTS-1:0]    bw_stop_o,
-  // a replay waits for an eviction entry (the share of the eviction entries at S2)
+  // replays parked for an eviction entry (the share of the eviction entries at S2): any, those
+  // older than the S2 operation, and the replay granted now was one of them
   output logic                        rq_wb_wait_o,
+  output logic [AXL_WB_TRK_IDX_W:0]   rq_wb_older_o,
+  output logic                        rq_pop_wb_o,
   // operations in S1 and S2 (replay room, drain slots)
   input  axl_bank_op_e                s1_kind_i,
   input  axl_bank_op_e                s2_kind_i,
@@ -138,6 +141,7 @@ module axl_bank_s0
   axl_req_t                               rq_head_req;
   logic                                   rq_valid;
   logic [RqCntW-1:0]                      rq_count;
+  logic [RqCntW-1:0]                      rq_wb_older;
   logic [AgeW-1:0]                        rq_head_age;
   axl_bank_ue_t                           rq_head_ue;
   logic [AgeW-1:0]                        age_q;
@@ -240,10 +244,18 @@ module axl_bank_s0
     .pw_count_o     (pw_count),
     .pw_next_o      (pw_next),
     .wb_wait_o      (rq_wb_wait_o),
+    .wb_older_o     (rq_wb_older),
+    .pop_wb_o       (rq_pop_wb_o),
     .fl_at_i        (fl_at_i),
     .fl_la_i        (fl_la_i),
     .fl_age_i       (fl_age_i)
   );
+
+  // The count of older replays parked for an eviction entry is compared with the entries left
+  // (at most the tracker depth), on the width of a tracker count.
+  `AXL_ELAB_CHECK(g_chk_wb_older_w, RqCntW <= AXL_WB_TRK_IDX_W + 1,
+                  "axl_bank_s0: replay queue too deep for the eviction entry count")
+  assign rq_wb_older_o = (AXL_WB_TRK_IDX_W + 1)'(rq_wb_older);
 
   // A new demand request may replay at S2 or be retried from S4: the queue must hold every
   // demand op in S1 and S2 and every one in S3 and S4 that may still be retried. Up to

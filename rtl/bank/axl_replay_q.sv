@@ -1,21 +1,16 @@
 // -----------------------------------------------------------------------------------------------
 // axl_replay_q -- replay queue of the bank pipeline, with wake-up.
-// Function : Depth entries of demand requests (command, age stamp, flags) that met a
-//            hazard or a resource shortage in S2, each parked until its event (an MSHR freed,
-//            a target slot freed, the FILL of its line, an eviction entry released, a merge
-//            buffer drain, its line unlocked, its partition no longer held or a window start,
-//            an MSHR of its partition freed, or none) and until every older entry of its line
-//            has left; ready ones are offered round-robin, of the highest regulation class
-//            first (demoted ones passed by enough younger requests as normal); partition waits
-//            are counted for S0. Valid entries older than the S2
-//            operation are compared with its line (a younger access replays behind them).
-//            old_o stops S0 stamping while an entry's age stamp nears ambiguity. A second push
-//            port takes a read or atomic retried from S4 on uncorrectable data (next-cycle
-//            event; older than an S2 push of its line in the same cycle). An entry is not
-//            offered while an older replayed atomic of its line is in S1 or S2 (it would only
-//            meet it); that hold is registered (from the pop of an atomic and the pushes), so
-//            the offer does not wait for a compare with S1 and S2. A failed FILL flags the
-//            queued atomics of its line (and one pushed in that cycle) with its response.
+// Function : Depth entries of demand requests (command, age stamp, flags) that met a hazard or a
+//            resource shortage in S2, each parked until its event (MSHR or target slot freed,
+//            FILL of its line, eviction entry released, merge buffer drain, line unlocked,
+//            partition no longer held or window start, MSHR of its partition freed, or none)
+//            and until every older entry of its line has left; ready ones are offered
+//            round-robin, highest regulation class first; partition waits are counted for S0.
+//            Entries older than the S2 operation are matched with its line; those parked for an
+//            eviction entry older than the S1 operation are counted (wb_older_o, registered).
+//            old_o stops S0 stamping near stamp ambiguity. A second push port takes retries from
+//            S4 (next-cycle event). An entry is not offered while an older replayed atomic of its
+//            line is in S1 or S2 (a registered hold). A failed FILL flags its line's atomics.
 // Latency  : a push is offered the cycle after at the earliest; an event wakes its entries for
 //            the next cycle (an event in the push cycle counts); the match is combinational.
 // Handshake: push only when an entry is free (S0 keeps room for every demand operation in S1
@@ -78,6 +73,8 @@ module axl_replay_q
   output logic [$clog2(Depth+1)-1:0]   pw_count_o,     // entries parked on partition waits
   output logic [$clog2(Depth+1)-1:0]   pw_next_o,      // ... at the next edge
   output logic                         wb_wait_o,      // an entry waits for an eviction entry
+  output logic [$clog2(Depth+1)-1:0]   wb_older_o,     // ... older than S1's (registered)
+  output logic                         pop_wb_o,       // the popped entry waited for one
   // replayed atomics in S1 and S2 (index 0 and 1; S2's only checks the registered hold)
   input  logic [1:0]                   fl_at_i,
   input  logic [1:0][AXL_LA_W-1:0]     fl_la_i,
@@ -112,6 +109,10 @@ module axl_replay_q
   rq_vec_t                 la_hit2;     // older entries of the line of the S4 push
   rq_vec_t                 la_yng2;     // younger entries of that line: they wait for it
   rq_vec_t                 la_yng;      // younger entries of the line of the S2 operation
+  rq_vec_t                 wb_old;      // entries parked for an eviction entry, older than
+                                        // the operation in S1
+  logic [CntW-1:0]         wb_old_cnt;
+  logic [CntW-1:0]         wb_older_q;
   rq_vec_t                 fl_hold;     // an older atomic of the entry's line is in S1 or S2
   rq_vec_t                 push2_oh;
   logic [IdxW-1:0]         free2_idx;
@@ -177,6 +178,35 @@ module axl_replay_q
     end
   end
   assign match_o = |la_hit;
+
+  // Entries parked for an eviction entry with an age stamp older than the operation in S1,
+  // counted and registered: in the next cycle that operation is in S2 and leaves them the
+  // entries they wait for (axl_bank_wb_share), so a younger demand operation never takes the
+  // entry an older one waits for. The count then includes the entry popped in this cycle (in S1
+  // next cycle) and not the S2 push of this cycle (S2 adds it, registered beside this count).
+  always_comb begin : wb_older_match
+    for (int e = 0; e < int'(Depth); e++) begin
+      logic [AgeW-1:0] diff;
+      diff      = fl_age_i[0] - age_q[e];
+      wb_old[e] = valid_q[e] && (wait_q[e] == AXL_WAIT_WB) && (diff != '0) && !diff[AgeW-1];
+    end
+  end
+
+  axl_popcount #(
+    .N(Depth)
+  ) u_wb_old_cnt (
+    .vec_i  (wb_old),
+    .count_o(wb_old_cnt)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : wb_older_reg
+    if (!rst_ni) begin
+      wb_older_q <= '0;
+    end else begin
+      wb_older_q <= wb_old_cnt;
+    end
+  end
+  assign wb_older_o = wb_older_q;
 
   always_comb begin : line_match2
     for (int e = 0; e < int'(Depth); e++) begin
@@ -464,6 +494,7 @@ module axl_replay_q
     end
   end
   assign wb_wait_o = |wb_vec;
+  assign pop_wb_o  = pop_i && wb_vec[gnt_idx];
 
   always_ff @(posedge clk_i) begin : data_regs
     for (int e = 0; e < int'(Depth); e++) begin
@@ -536,6 +567,42 @@ module axl_replay_q
     end
   end
   `AXL_ASSERT(a_fl_hold_matches, (fl_now & valid_q) == (fl_hold & valid_q), clk_i, rst_ni)
+  // The registered count of older entries parked for an eviction entry, as S2 completes it with
+  // its own push of the last cycle, is the count against the S2 operation now, with the entry
+  // popped in the last cycle (now in S1): the compare made a cycle early loses no entry.
+`ifndef SYNTHESIS
+  function automatic logic older_than(logic [AgeW-1:0] a, logic [AgeW-1:0] b);
+    logic [AgeW-1:0] diff;
+    diff = b - a;
+    return (diff != '0) && !diff[AgeW-1];
+  endfunction
+  logic            chk_push_wb_q;
+  logic            chk_pop_wb_q;
+  logic [AgeW-1:0] chk_push_age_q;
+  logic [AgeW-1:0] chk_pop_age_q;
+  rq_vec_t         wb_old_now;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : wb_older_chk_regs
+    if (!rst_ni) begin
+      chk_push_wb_q <= 1'b0;
+      chk_pop_wb_q  <= 1'b0;
+    end else begin
+      chk_push_wb_q <= push_i && (push_wait_i == AXL_WAIT_WB);
+      chk_pop_wb_q  <= pop_wb_o;
+    end
+  end
+  always_ff @(posedge clk_i) begin : wb_older_chk_data
+    chk_push_age_q <= push_age_i;
+    chk_pop_age_q  <= age_q[gnt_idx];
+  end
+  always_comb begin : wb_older_now
+    for (int e = 0; e < int'(Depth); e++) begin
+      wb_old_now[e] = valid_q[e] && (wait_q[e] == AXL_WAIT_WB) && older_than(age_q[e], match_age_i);
+    end
+  end
+  `AXL_ASSERT(a_wb_older_exact, int'(wb_older_q) + int'(chk_push_wb_q && older_than(
+              chk_push_age_q, match_age_i)) == $countones(wb_old_now)
+              + int'(chk_pop_wb_q && older_than(chk_pop_age_q, match_age_i)), clk_i, rst_ni)
+`endif
   `AXL_ASSERT(a_offer_class, valid_o |-> elig_cls[gnt_idx], clk_i, rst_ni)
   `AXL_ASSERT(a_offer_ready, valid_o |-> elig[gnt_idx], clk_i, rst_ni)
   `AXL_ASSERT(a_age_in_range, valid_q[0] |-> ((cur_age_i - age_q[0]) < AgeW'(1 << (AgeW - 1))),
