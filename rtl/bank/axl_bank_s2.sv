@@ -57,9 +57,12 @@ module axl_bank_s2
   // maintenance replay queue: push of the S2 maintenance operation (payload s2_op_o.mnt)
   output logic                                mnt_push_o,
   output axl_bank_wait_e                      mnt_wait_o,
-  // parked operations that wait for an eviction entry: maintenance, demand (their share)
+  // parked operations that wait for an eviction entry: maintenance, demand (their share);
+  // demand ones older than the S2 operation; the replay granted at S0 was one
   input  logic                                mnt_wb_wait_i,
   input  logic                                rq_wb_wait_i,
+  input  logic [AXL_WB_TRK_IDX_W:0]           rq_wb_older_i,
+  input  logic                                rq_pop_wb_i,
   output logic                                wb_wake_o,      // wakes them (with the releases)
   // scrub follow-up: in S2, replayed (armed again); whether its line is unchanged; a demand
   // write or performed atomic of the S2 line (drops a follow-up of that line)
@@ -121,6 +124,9 @@ module axl_bank_s2
 
   axl_bank_op_t             s1_op_q;
   axl_bank_op_t             s2_op_q;
+  logic                     s1_wb_claim_q;  // the S1 operation was parked for an eviction entry
+  logic                     s2_wb_claim_q;  // ... the S2 operation
+  logic                     s3_wb_park_q;   // the S3 operation was parked for one, older than S2
   logic [Ways-1:0][CwW-1:0] s2_tag_q;
   axl_bank_op_t             s3_op_q;
   dec_t                     s3_dec_q;
@@ -157,6 +163,8 @@ module axl_bank_s2
   logic                     wb_ok_dem;    // an eviction entry for demand and prefetch ...
   logic                     wb_ok_mnt;    // ... for maintenance (their share)
   int                       wb_left;
+  logic [AXL_WB_TRK_IDX_W:0] wb_left_cnt;  // ... as a count, for the share
+  logic [AXL_WB_TRK_IDX_W:0] wb_older;     // older demand operations waiting for an entry
   logic                     wmb_ok;
   logic                     excl_ok;
   logic                     excl_fail;
@@ -176,11 +184,15 @@ module axl_bank_s2
   // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin : s1_ctrl
     if (!rst_ni) begin
-      s1_op_q <= '0;
-      s2_op_q <= '0;
+      s1_op_q       <= '0;
+      s2_op_q       <= '0;
+      s1_wb_claim_q <= 1'b0;
+      s2_wb_claim_q <= 1'b0;
     end else begin
-      s1_op_q <= s0_op_i;
-      s2_op_q <= s1_op_q;
+      s1_op_q       <= s0_op_i;
+      s2_op_q       <= s1_op_q;
+      s1_wb_claim_q <= rq_pop_wb_i;
+      s2_wb_claim_q <= s1_wb_claim_q;
     end
   end
 
@@ -305,20 +317,38 @@ module axl_bank_s2
                     - int'(s4_valid_i && (s4_i.evict || s4_i.wb_write));
   // Demand replays win S0 over maintenance, and a clean of dirty lines waits for an entry almost
   // always: first come would starve the clean, an entry kept for it the misses beside it. The
-  // last entry left goes to the two classes in turn while both want one.
+  // last entry left goes to the two classes in turn while both want one. Within the demand
+  // class the entries go to the oldest waiting operations: those older than the S2 operation
+  // that are parked in the replay queue or on their way from it (the queue's count, made
+  // against this operation's age while it was in S1 and registered, so no compare lies on the
+  // decision path), and the one the last S2 decision parked, if older (registered here).
+  always_ff @(posedge clk_i or negedge rst_ni) begin : wb_park_reg
+    if (!rst_ni) begin
+      s3_wb_park_q <= 1'b0;
+    end else begin
+      s3_wb_park_q <= rq_push_o && (s2_dec.wait_ev == AXL_WAIT_WB) && s1_age_diff[AgeW-1];
+    end
+  end
+
+  assign wb_older = rq_wb_older_i + (AXL_WB_TRK_IDX_W + 1)'(s3_wb_park_q);
+  assign wb_left_cnt = (wb_left > 0) ? (AXL_WB_TRK_IDX_W + 1)'(wb_left) : '0;
+
   axl_bank_wb_share u_wb_share (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .wb_one_i  (wb_left >= 1),
-    .wb_two_i  (wb_left >= 2),
-    .dem_wait_i(rq_wb_wait_i),
-    .mnt_wait_i(mnt_wb_wait_i),
-    .dem_take_i(((s2_op_q.kind == AXL_BANK_OP_REQ) || (s2_op_q.kind == AXL_BANK_OP_PF))
-                && (s2_dec.evict || s2_dec.wb_write)),
-    .mnt_take_i(s2_mnt && s2_mnt_dec.evict),
-    .dem_ok_o  (wb_ok_dem),
-    .mnt_ok_o  (wb_ok_mnt),
-    .wake_o    (wb_wake_o)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .wb_left_i  (wb_left_cnt),
+    .dem_wait_i (rq_wb_wait_i),
+    .mnt_wait_i (mnt_wb_wait_i),
+    .dem_older_i(wb_older),
+    .dem_pf_i   (s2_op_q.kind == AXL_BANK_OP_PF),
+    .dem_claim_i(s2_wb_claim_q),
+    .dem_park_i (rq_push_o && (s2_dec.wait_ev == AXL_WAIT_WB)),
+    .dem_take_i (((s2_op_q.kind == AXL_BANK_OP_REQ) || (s2_op_q.kind == AXL_BANK_OP_PF))
+                 && (s2_dec.evict || s2_dec.wb_write)),
+    .mnt_take_i (s2_mnt && s2_mnt_dec.evict),
+    .dem_ok_o   (wb_ok_dem),
+    .mnt_ok_o   (wb_ok_mnt),
+    .wake_o     (wb_wake_o)
   );
   assign wmb_ok     = (int'(wmb_free_i) - int'(s3_tag_op && s3_dec_q.wmb_ins)
                        - int'(s4_valid_i && s4_i.wmb_ins) - int'(s3_tag_op && s3_dec_q.at_op)
@@ -546,5 +576,9 @@ module axl_bank_s2
   `AXL_ASSERT(a_pf_mshr_admitted, s2_pf && $stable(pf_rsv) && (pf_rsv == $past(pf_rsv, 2)
                                   ) |-> pf_mshr_ok, clk_i, rst_ni)
   `AXL_ASSERT(a_pf_again_kind, pf_again_o |-> (s2_op_q.kind == AXL_BANK_OP_PF), clk_i, rst_ni)
+  // A replay woken from a wait for an eviction entry reaches S2 as a replayed demand operation.
+  `AXL_ASSERT(a_wb_claim_kind,
+              s2_wb_claim_q |-> (s2_op_q.kind == AXL_BANK_OP_REQ) && s2_op_q.replayed, clk_i,
+              rst_ni)
 
 endmodule
