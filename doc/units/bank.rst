@@ -711,7 +711,8 @@ Waits. The operation replays, parked until the event, when:
 * an atomic of the set is in S3 (the set lock, a set hazard), or, for the zero write, an atomic
   is in S4 or S5 (next cycle);
 * the chosen way needs a write-back and no eviction entry is left for it after the operations
-  in S3 and S4 (below). Event: an eviction data slot or tracker entry released.
+  in S3 and S4 (below). Event: an eviction data slot or tracker entry released, or a wake of
+  the share (below).
 
 Share of the eviction entries (``axl_bank_wb_share``, in ``axl_bank_s2``). Demand and prefetch
 operations (the demand class) and maintenance operations take eviction entries at S2. Demand
@@ -720,17 +721,41 @@ so either class left to take entries as they come, or given the last one wheneve
 would starve the other. A class *wants* an entry while one of its operations is parked for one
 (in the replay queue or the maintenance replay queue, woken or not) and for three cycles after
 it leaves its queue (its way through S0 to S2). Any entry but the last one left goes to
-whichever operation comes. The last one left, while the other class wants an entry, goes to the
+whichever class comes. The last one left, while the other class wants an entry, goes to the
 class whose turn it is, and a class that takes an entry gives the turn to the other (a
 register). So while both want entries they take the last one in turns, each at most once
-between two grants of the other (assertions ``a_dem_run_bound`` and ``a_mnt_run_bound``): a
-miss whose victim is dirty waits for at most one maintenance grant of the last entry, whatever
-the length of the command, and a command keeps at least every other contended entry beside a
-stream of dirty misses. This holds for every command of the engine: range, set and way,
-partition and whole-cache cleans and clean-and-invalidates, the scratchpad split's walk and the
-way power-off walk. A refused operation is parked until an entry is released (by memory's
-responses alone) or until the class that had the turn stops wanting one while an entry is left,
-which wakes the parked operations too, so a refusal never outlasts the other class's claim.
+between two grants of the other (assertions ``a_dem_run_bound`` and ``a_mnt_run_bound``), and a
+command keeps at least every other contended entry beside a stream of dirty misses.
+
+Within the demand class the entries go in age order, so that no miss waits for an entry taken
+by a younger one (a new request that reaches S2 in the cycle after a release, or a woken replay
+that the replay queue's round-robin offers first). The entries the class may take are those
+left, less the last one while maintenance wants one and holds the turn; the S2 operation takes
+one only if more of them are left than there are older demand operations waiting for one
+(``a_dem_take_order``): those parked in the replay queue with ``AXL_WAIT_WB`` and those woken
+and on their way to S2. The replay queue counts its entries parked for an entry whose age stamp
+is older than that of the operation in S1 and registers the count (``wb_older_o``), so that it
+is ready when that operation is in S2, without a compare on the decision path; the count
+includes the entry popped in that cycle (in S1 while the counted operation is in S2). S2 adds
+the operation it parked in the cycle before, when that one is older (a register). Assertion
+``a_wb_older_exact`` (in ``axl_replay_q``) checks the sum against the count made with the S2
+operation's own stamp. A prefetch takes an entry only while no demand operation wants one.
+
+So a miss whose victim is dirty, with k older demand operations waiting for an entry, takes at
+the latest the (2k + 2)-th entry released after it parks, whatever the length of the command,
+and memory's responses alone release entries: while every tracker entry is in use, each is
+released within one write-back round trip (its allocation after the release, the AW, the W
+beats of at most the other data slots' lines and its own, the memory latency and the largest B
+delay). This holds for every command of the engine: range, set and way, partition and
+whole-cache cleans and clean-and-invalidates, the scratchpad split's walk and the way power-off
+walk.
+
+A refused operation is parked until an entry is released, until the class that had the turn
+stops wanting one while an entry is left, or until a demand operation that younger ones left
+entries to reaches S2 and neither takes an entry nor parks for one again (another hazard or
+resource, or a victim no longer dirty) while one is left for the demand class (a register: the
+cycle after its S2). Each of these wakes the parked operations, so a refusal never outlasts the
+claim it was refused for.
 
 Action, one way per pass. The lowest way that needs work is acted on:
 
@@ -749,9 +774,9 @@ Action, one way per pass. The lowest way that needs work is acted on:
 
 If another way of the set still needs work after this one, the operation replays for the next
 pass (event: next cycle; the tag write just made is a set hazard for three cycles, so the next
-pass finds it). The set's valid bit follows the tag write (Initialization, valid lines). ``mnt_done_o``
-pulses, from a register, the cycle after S4 of the pass that leaves nothing to do: the
-write-back of that pass (if any) then holds its eviction tracker entry.
+pass finds it). The set's valid bit follows the tag write (Initialization, valid lines).
+``mnt_done_o`` pulses, from a register, the cycle after S4 of the pass that leaves nothing to
+do: the write-back of that pass (if any) then holds its eviction tracker entry.
 
 Maintenance replay queue. ``axl_bank_mnt_depth(Cfg)`` entries (section Depths: four on
 Gateway, three on Controller; ``axl_mnt_op_t`` and the event), separate from the
@@ -779,8 +804,9 @@ An uncorrectable word found by the scrub of a valid cached way (not a scratchpad
 the uncorrectable-data policy of the ECC section to its line in a second pass, since the word
 is known only in S4 and the tag is written from S2. S4 puts the line (address rebuilt from the
 way's tag) and the way into a free entry of the scrub follow-up queue of the maintenance source
-(``AXL_BANK_FIX_DEPTH``, two entries in every configuration, ``FixDepth`` of ``axl_bank_mnt``); S0 offers the lowest armed entry ahead of the
-maintenance replay queue and the engine's link, as a scrub of kind ``BY_LINE`` on that line and
+(``AXL_BANK_FIX_DEPTH``, two entries in every configuration, ``FixDepth`` of
+``axl_bank_mnt``); S0 offers the lowest armed entry ahead of the maintenance replay queue and
+the engine's link, as a scrub of kind ``BY_LINE`` on that line and
 way, one entry at a time from its S0 grant to its S2 (so the S2 outcome always belongs to the
 entry in flight). Its S2 acts on the way only when it still holds the line, valid and not
 poisoned: a clean line is invalidated (tag entry written invalid, merge buffer entry of the
