@@ -741,12 +741,13 @@ the operation it parked in the cycle before, when that one is older (a register)
 ``a_wb_older_exact`` (in ``axl_replay_q``) checks the sum against the count made with the S2
 operation's own stamp. A prefetch takes an entry only while no demand operation wants one.
 
-So a miss whose victim is dirty, with k older demand operations waiting for an entry, takes at
-the latest the (2k + 2)-th entry released after it parks, whatever the length of the command,
-and memory's responses alone release entries: while every tracker entry is in use, each is
-released within one write-back round trip (its allocation after the release, the AW, the W
-beats of at most the other data slots' lines and its own, the memory latency and the largest B
-delay). This holds for every command of the engine: range, set and way, partition and
+So a miss whose victim is dirty, with k older demand operations waiting for an entry, is passed by
+at most k + 1 maintenance grants of the last entry, and by no younger demand operation: with entries
+released one at a time it takes at the latest the (2k + 2)-th one released after it parks, whatever
+the length of the command, and memory's responses alone release entries: while every tracker entry
+is in use, each is released within one write-back round trip (its allocation after the release, the
+AW, the W beats of at most the other data slots' lines and its own, the memory latency and the
+largest B delay). This holds for every command of the engine: range, set and way, partition and
 whole-cache cleans and clean-and-invalidates, the scratchpad split's walk and the way power-off
 walk.
 
