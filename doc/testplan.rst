@@ -946,15 +946,58 @@ one; every read issued in the window completes within the bound below of its iss
 still open at the end of the window counts with its age); and at least 4 x (window / bound) - 4
 reads complete in the window (what four reads in flight give when each meets the bound).
 
-The bound does not grow with the clean: 2 x (memory latency + 20) + memory latency + largest B
-delay + E x B x M / w cycles, where memory latency + 20 is the specification's unloaded miss
-(Architecture chapter, decision Fill bypass), E the write-back entries of a bank, B the banks
-sharing a manager port, M the manager beats of a line and w the write channel's share of
-cycles. The last three terms are the drain of every write-back entry that can be ahead of the
-miss's own write-back on its manager port (one full round of the eviction entries, which a
-guaranteed share allows the clean to hold), and the first the miss itself and one more for the
-port's other misses and the clean's operations ahead of it in the bank. Gateway: 428 cycles at
-full rate, 684 at 20%; Controller 380 and 444; Midpoint 396 and 524.
+The bound is the worst case that the specification allows a read whose victim is dirty, with
+R = 4 reads outstanding and the fair order below; no term depends on the clean's length, so a
+miss that the clean makes wait longer than the share allows fails. It is the sum of:
+
+* the unloaded miss, memory latency + 20 (Architecture chapter, decision Fill bypass, a
+  Gateway figure, whose critical half is two 128-bit beats), plus M/2 - 2 for a longer
+  critical half, where M is the manager beats of a line (Controller: eight 64-bit beats, two
+  more cycles); the miss's first and last passes through S2 are in it;
+* (R - 1) x M: the refill bursts of the port's other reads ahead of its own on R, which the
+  memory sends whole, one at a time, in AR order (Verification agents chapter, DRAM model,
+  Service);
+* the wait at S2 for an eviction entry, from the cycle the miss parks to the cycle it is
+  granted one. A read miss with a dirty victim needs an MSHR and an eviction entry (Bank
+  chapter, Operations); with R no larger than the MSHRs of a bank the MSHRs never run short, and
+  without an entry the miss parks until one is released (Hazards and replay). While the clean
+  wants entries too, the last free entry goes to the two classes in turns, at most one
+  maintenance grant between two demand grants (Maintenance operations, Share of the eviction
+  entries), and each of the port's R - 1 other reads takes at most one entry before the miss (a
+  fair order within the demand class, below). So the miss is served by the 2R-th grant after its
+  park at the latest: eight grants.
+
+The time of the 2R-th grant is that of a worst-case schedule of the bank's entries (Eviction
+buffer chapter). An entry holds a data slot (E = write-back entries a bank) from its allocation
+to its last W beat and a tracker entry (2E, at most 16) to its B. At the park every tracker
+entry is held, the E newest still with all their W beats to send. Grant j comes when the tracker
+entry of grant j - 2E has its release event and the data slot of grant j - E is free (one cycle
+after its last W beat), plus 3 + (2R - 1) cycles: the woken operation enters S0 the cycle after
+the event and reaches S2 two cycles later, behind at most the other R - 1 woken demand replays
+and an operation of each of the R MSHRs (Bank chapter, S0 arbitrate). The last W beat of grant
+j is at most 5 + L cycles after the grant (S3; S4 writes the entry; its request from registers
+is taken; the first beat is read two cycles after that: Eviction buffer chapter, W beat read
+port; Memory-side manager chapter, Write path), and at most L after the previous entry's, with
+L = B x M x 100 / w the W cycles of a line at the write channel's share w, with one line of each
+other bank of the manager port between two of the bank's (round-robin). Its release event is at
+most memory latency + largest B delay + 1 after that beat (DRAM model, Service; the B is
+registered and steered to the bank). B responses come in order (the model does not reorder), so
+tracker entries free in allocation order and data slots in W order. Below 100% the channel is
+ready at random, and L is the mean.
+
+Gateway: 266 cycles at full rate, 468 at 20%; Controller 460 and 580; Midpoint 314 and 468.
+Controller's eight grants need two rounds of its four tracker entries (two B round trips),
+Gateway's and Midpoint's one; at 20% the W beats of the data slots set the pace on Gateway and
+Midpoint. Two unloaded misses and one drain of the entries (memory latency, largest B delay
+and E x B x M / w) would cover the one B round trip that a single miss beside the clean needs,
+but not the second round that four misses beside it need on Controller.
+
+The fair order is an assumption the Bank chapter does not pin: it offers woken replays to S0
+round-robin, every woken replay passes S0 after a release and the first to reach S2 takes the
+entry, and the Architecture chapter (Flow control and deadlock freedom) lets a younger operation
+take an entry that an older replay waits for. If each of up to replay-queue-depth - 1 other
+operations may pass the miss once, the grants are twice the replay queue's depth and the bound
+is 616 and 766 cycles on Controller (with the S0 wait of those operations).
 
 Maintenance and scratchpad in the reference model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
