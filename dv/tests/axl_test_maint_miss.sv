@@ -11,8 +11,9 @@
 //            the cycles for SLOW_WINDOW cycles. Checks: data (scoreboards, final image); the
 //            clean completes within its budget (interrupt, IRQ_STATUS.MAINT, MAINT_STATUS idle,
 //            DONE_COUNT advanced); every read of the window completes within miss_bound cycles
-//            (an open read counts with its age), and at least min_done complete. miss_bound does
-//            not grow with the clean (Test plan, maint_miss).
+//            (an open read counts with its age), and at least min_done complete. miss_bound is
+//            the worst-case schedule of the Test plan (maint_miss), which does not grow with the
+//            clean.
 // Latency  : DRAM model latency 100 cycles, B delay up to b_delay_max.
 // Handshake: the maintenance driver (registers), the interrupt level from the top.
 // -----------------------------------------------------------------------------------------------
@@ -24,6 +25,15 @@ class axl_test_maint_miss extends axl_test_base;
   localparam bit [4:0] USER_NOPF = 5'b01_000;  // AxUSER: hint 1 (no prefetch), partition 0
   localparam int unsigned MEM_LAT = 100;
   localparam int unsigned MISS_FIGURE = 20;  // unloaded miss: memory latency plus 20 cycles
+  localparam int unsigned FIGURE_HALF_BEATS = 2;  // beats of the figure's critical half (128 bit)
+  // Pipeline edges of the eviction entry schedule (Test plan, maint_miss): S2 grant to the first
+  // W beat read (S3, S4 writes the entry, its request from registers, the first beat two cycles
+  // after the handshake); B handshake to the release event (B registered and steered); release
+  // event to S2 of the woken operation (S0 the next cycle, S1, S2)
+  localparam int unsigned WB_W_START = 5;
+  localparam int unsigned WB_B_STEER = 1;
+  localparam int unsigned WB_WAKE_S2 = 3;
+  localparam int unsigned MAX_WB_TRK = 16;  // tracker entries: twice the data slots, at most 16
   localparam int unsigned RD_PORT = 1;
   localparam int unsigned RD_OUT = 4;
   localparam int unsigned N_UNLOADED = 48;  // reads before the clean
@@ -88,6 +98,45 @@ class axl_test_maint_miss extends axl_test_base;
     end
   endfunction
 
+  // Worst-case schedule of one bank's eviction entries while the clean and RD_OUT misses all want
+  // them (Test plan, maint_miss): the latest S2 grant, counted from the park of a miss whose
+  // victim is dirty, by which the bank has made n_grant grants. Grant j takes a tracker entry
+  // once the entry of grant j - n_trk has its B (tracker entries free in allocation order) and a
+  // data slot once the entry of grant j - n_slot has sent its last W beat (W leaves in allocation
+  // order); entries 1 - n_trk to 0 are those held at the park, the n_slot newest still sending
+  // their W beats. line_w: W cycles of one line of the bank, with the lines of the other banks of
+  // its manager port that round-robin puts between two of them; wake: release event to S2.
+  function real entry_schedule(int n_grant, int n_trk, int n_slot, real line_w, real b_rtt,
+                               real wake);
+    real w_end[];  // last W beat of entry j, at index j + n_trk - 1
+    real rel[];  // release event of its tracker entry
+    real g;
+    real t;
+    w_end = new[n_trk + n_grant];
+    rel = new[n_trk + n_grant];
+    for (int k = 0; k < n_trk; k++) begin
+      if (k < n_trk - n_slot) w_end[k] = -1.0;
+      else w_end[k] = real'(WB_W_START) + real'(k - (n_trk - n_slot) + 1) * line_w;
+      rel[k] = w_end[k] + b_rtt;
+    end
+    g = 0.0;
+    for (int j = 1; j <= n_grant; j++) begin
+      int e;
+      e = j + n_trk - 1;  // index of grant j
+      // the tracker entry of grant j - n_trk and the data slot of grant j - n_slot
+      g = rel[e-n_trk];
+      t = w_end[e-n_slot] + 1.0;
+      if (t > g) g = t;
+      g += wake;
+      // its own W beats, or those after the previous entry's
+      w_end[e] = g + real'(WB_W_START) + line_w;
+      t = w_end[e-1] + line_w;
+      if (t > w_end[e]) w_end[e] = t;
+      rel[e] = w_end[e] + b_rtt;
+    end
+    return g;
+  endfunction
+
   // Wait for the maintenance interrupt to rise past n0 rises, at most budget cycles
   task wait_irq(int n0, longint budget, output bit ok);
     longint t0;
@@ -106,7 +155,10 @@ class axl_test_maint_miss extends axl_test_base;
     int unsigned   half;
     int unsigned   n_lines;
     int unsigned   bpm;
-    int unsigned   drain;
+    int unsigned   beats;
+    int unsigned   n_trk;
+    real           line_w;
+    real           wait_entry;
     int unsigned   n_done;
     int unsigned   n_open;
     int unsigned   done0;
@@ -130,10 +182,25 @@ class axl_test_maint_miss extends axl_test_base;
     half = DV_CFG.num_ways / 2;
     n_lines = int'(DV_CAPACITY / 64 / 2);
     n_lines += n_lines / 20;
+    // The bound (Test plan, maint_miss): the unloaded miss, corrected for the beats of a critical
+    // half; the refill bursts of the port's other misses ahead on R; the wait for the grant of an
+    // eviction entry: 2 x RD_OUT grants, the miss and the older misses each after at most one
+    // maintenance grant. Each miss holds an MSHR, so the MSHRs never run short.
+    check(RD_OUT <= DV_CFG.num_mshr, $sformatf(
+          "%0d reads outstanding but %0d MSHRs a bank", RD_OUT, DV_CFG.num_mshr));
     bpm = DV_CFG.num_banks / NM;
-    drain = MEM_LAT + env.dram[0].b_delay_max +
-      (DV_CFG.num_wb * bpm * axl_mem_beats(DV_CFG) * 100 + wr_pct - 1) / wr_pct;
-    miss_bound = 2 * (MEM_LAT + MISS_FIGURE) + drain;
+    beats = axl_mem_beats(DV_CFG);
+    n_trk = (2 * DV_CFG.num_wb > MAX_WB_TRK) ? MAX_WB_TRK : 2 * DV_CFG.num_wb;
+    line_w = real'(bpm * beats) * 100.0 / real'(wr_pct);
+    wait_entry = entry_schedule(int'(2 * RD_OUT), int'(n_trk), int'(DV_CFG.num_wb), line_w,
+                                real'(MEM_LAT + env.dram[0].b_delay_max + WB_B_STEER),
+                                real'(WB_WAKE_S2 + 2 * RD_OUT - 1));
+    miss_bound = MEM_LAT + MISS_FIGURE + beats / 2 - FIGURE_HALF_BEATS + (RD_OUT - 1) * beats +
+      int'($ceil(wait_entry));
+    $display("maint_miss: bound %0d cycles, of them %0.1f for %0d eviction entry grants (%0d %s",
+             miss_bound, wait_entry, 2 * RD_OUT, n_trk,
+             $sformatf("tracker entries, %0d data slots, %0.1f W cycles a line)", DV_CFG.num_wb,
+                       line_w));
     // dirty: partition 0 in the lower half of the ways, every line written whole
     reg_write(R_PART_WAY_MASK0, (32'd1 << half) - 1);
     for (int i = 0; i < int'(n_lines); i++) begin
