@@ -997,7 +997,10 @@ round-robin, every woken replay passes S0 after a release and the first to reach
 entry, and the Architecture chapter (Flow control and deadlock freedom) lets a younger operation
 take an entry that an older replay waits for. If each of up to replay-queue-depth - 1 other
 operations may pass the miss once, the grants are twice the replay queue's depth and the bound
-is 616 and 766 cycles on Controller (with the S0 wait of those operations).
+is 616 and 766 cycles on Controller (with the S0 wait of those operations). So that a miss
+over the bound can be told apart, the test prints for the slowest read of the window the
+write-backs issued while it waited (one per eviction entry granted) and the younger reads that
+completed before it, and of them those slower than the bound's first two terms.
 
 Maintenance and scratchpad in the reference model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -49,6 +49,8 @@ class axl_test_maint_miss extends axl_test_base;
   int unsigned rd_sent;
   axl_axi_txn  rd_txn[$];
   bit          rd_used[bit [33:0]];
+  int unsigned aw_at[longint];  // AW handshakes of all manager ports by the end of each cycle
+  bit          aw_stop;
 
   function new(axl_env e);
     super.new("maint_miss", e);
@@ -74,6 +76,53 @@ class axl_test_maint_miss extends axl_test_base;
       rd_sent++;
     end
   endtask
+
+  // AW handshakes of the manager ports, every cycle from the push until the last read is done
+  task aw_sampler();
+    int unsigned n;
+    while (!aw_stop) begin
+      n = 0;
+      foreach (env.dram[m]) n += env.dram[m].n_aw;
+      aw_at[env.cycle()] = n;
+      env.wait_cycles(1);
+    end
+  endtask
+
+  // Diagnosis of the slowest read issued in cycles [a, b], once all have completed: the
+  // write-backs issued during its wait (each an eviction entry granted) and the younger reads
+  // that completed before it, of them those slower than no_wait (which waited for something)
+  function void show_worst(longint a, longint b, int unsigned no_wait);
+    longint      l;
+    longint      worst;
+    int          wi;
+    int unsigned n_young;
+    int unsigned n_young_slow;
+    worst = -1;
+    wi = -1;
+    foreach (rd_txn[i]) begin
+      if (rd_txn[i].t_issue < a || rd_txn[i].t_issue > b || !rd_txn[i].closed) continue;
+      l = rd_txn[i].t_first - rd_txn[i].t_issue;
+      if (l > worst) begin
+        worst = l;
+        wi = i;
+      end
+    end
+    if (wi < 0 || !aw_at.exists(rd_txn[wi].t_issue) || !aw_at.exists(rd_txn[wi].t_first)) begin
+      $display("maint_miss: no slowest read with sampled write-backs to show");
+      return;
+    end
+    n_young = 0;
+    n_young_slow = 0;
+    for (int i = wi + 1; i < rd_txn.size(); i++) begin
+      if (!rd_txn[i].closed || rd_txn[i].t_first >= rd_txn[wi].t_first) continue;
+      n_young++;
+      if (rd_txn[i].t_first - rd_txn[i].t_issue > longint'(no_wait)) n_young_slow++;
+    end
+    $display("maint_miss: slowest read issued at %0d, %0d cycles: %0d write-backs issued %s",
+             rd_txn[wi].t_issue, worst, aw_at[rd_txn[wi].t_first] - aw_at[rd_txn[wi].t_issue],
+             $sformatf("meanwhile, %0d younger reads done before it (%0d over %0d cycles)",
+                       n_young, n_young_slow, no_wait));
+  endfunction
 
   // Reads issued in [a, now]: completed ones in it, and the worst of their latencies (issue to
   // first R beat) and of the ages of those still open
@@ -226,6 +275,10 @@ class axl_test_maint_miss extends axl_test_base;
     mctl.read_done(done0);
     irq0 = g_irq_maint_rises;
     if (wr_pct < 100) foreach (env.dram[m]) env.dram[m].wr_ready_pct = int'(wr_pct);
+    aw_stop = 1'b0;
+    fork
+      aw_sampler();
+    join_none
     c = mctl.mk_all(axl_maint_ctl::K_CLEAN);
     mctl.push(c, err);
     check(!err, "MAINT_CMD push of the whole-cache clean answered PSLVERR");
@@ -261,6 +314,8 @@ class axl_test_maint_miss extends axl_test_base;
           ));
     rd_stop = 1'b1;
     env.wait_idle();
+    aw_stop = 1'b1;
+    show_worst(t_push, t_end, miss_bound - int'($ceil(wait_entry)));
     $display("maint_miss: clean done at %0d (%0d cycles after the push)", env.cycle(),
              env.cycle() - t_push);
     reg_read(R_IRQ_STATUS, d);
