@@ -9,7 +9,8 @@
 //            end, the error log. Plus-args: +STRESS_MAINT, +STRESS_SPLIT, +STRESS_SCRUB
 //            (maintenance with aimed range cleans, scratchpad splits, patrol scrubber),
 //            +STRESS_FUSE (a bank fuse setting chosen by the seed), +STRESS_PWR (random way
-//            power events), +STRESS_CYCLES (cycle target: 50,000 per bank, 200,000 on Gateway).
+//            power events, among them demand reads of a line placed in a way then put in
+//            retention), +STRESS_CYCLES (cycle target: 50,000 per bank, 200,000 on Gateway).
 //            Fails on a stall and below the required counts of races and features. Test plan,
 //            section Stress.
 // Latency  : DRAM model latency 20 to 150 cycles, chosen per phase.
@@ -74,6 +75,7 @@ class axl_test_stress extends axl_test_atomic_base;
   localparam bit [11:0] R_SCRUB_PASS = 12'h08C;
   localparam int unsigned SCRUB_STEP_MAX = 40;  // cycles a scrub step may take under traffic
   localparam int unsigned SC_TAG0 = 32'h6000;  // tags of the scrub case's lines (no other use)
+  localparam bit [39:0] WK_BASE = 40'h00_5800_0000;  // lines of the wake cases (no other use)
 
   // A range clean under traffic: DRAM bytes at its completion, checked once the phase is idle
   typedef struct {
@@ -162,6 +164,10 @@ class axl_test_stress extends axl_test_atomic_base;
   int unsigned n_pwr_refused;  // of them refused (scratchpad ways)
   int unsigned n_pwr_wait;  // of them waited for until every way was settled
   int unsigned n_pwr_idle;  // idle timer writes
+  int unsigned n_wake_try;  // wake cases started (a fresh line each)
+  int unsigned n_wake_case;  // wake cases completed
+  longint      t_wake_last;  // cycle the last wake case completed
+  int unsigned n_wake_off;  // wake cases that took their way through OFF first
 
   function new(axl_env e, string test_name = "stress");
     super.new(test_name, e);
@@ -837,7 +843,7 @@ class axl_test_stress extends axl_test_atomic_base;
       end
       env.wait_cycles(8);
     end
-    check(ok, $sformatf("bank %0d never became idle for the injection", b));
+    check(ok, $sformatf("bank %0d never became idle for a quiet-bank case", b));
   endtask
 
   task quiet_end(int b);
@@ -1184,7 +1190,9 @@ class axl_test_stress extends axl_test_atomic_base;
   // ---------------------------------------------------------------------------------------------
   // Scratchpad split (+STRESS_SPLIT=1; Registers chapter, SP_WAYS and SP_STATUS)
   // ---------------------------------------------------------------------------------------------
-  task split_event();
+  // A change to a random way count, or to k_req ways when it is not negative (and not the
+  // current count)
+  task split_event(int k_req = -1);
     int unsigned k;
     int unsigned old;
     bit [31:0]   d;
@@ -1192,8 +1200,13 @@ class axl_test_stress extends axl_test_atomic_base;
     longint      t0;
     int unsigned pwr_ex;  // way power: 1 accepted, 0 refused, 2 either
     old = sp_cur;
-    k = $urandom_range(DV_CFG.num_ways - 1, 0);
-    if (k == old) k = (old == 0) ? 1 : 0;
+    if (k_req >= 0) begin
+      k = k_req;
+      if (k == old) return;
+    end else begin
+      k = $urandom_range(DV_CFG.num_ways - 1, 0);
+      if (k == old) k = (old == 0) ? 1 : 0;
+    end
     // no access of the aperture in flight across the change
     quiet_ap = 1'b1;
     t0 = env.cycle();
@@ -1366,6 +1379,7 @@ class axl_test_stress extends axl_test_atomic_base;
   // its sets' ways, the one just put in retention included, hold its lines) and of random
   // lines of the shared region, from random ports: a demand hit on the RET way wakes it
   localparam int unsigned WAKE_PROBES = 8;
+  localparam longint WAKE_PERIOD = 25000;  // cycles from one wake case to the next, at least
 
   task pwr_wake_probe();
     axl_axi_txn t;
@@ -1385,6 +1399,140 @@ class axl_test_stress extends axl_test_atomic_base;
       hot_send(t);
       env.wait_cycles($urandom_range(4, 1));
     end
+  endtask
+
+  // Demand wake case: a way power event is one when no wake case has completed in the last
+  // WAKE_PERIOD cycles (the run's first way power event, then about one a period), and a run
+  // that has had none runs one at its end. A line of a fresh tag is placed in way w of bank b,
+  // w is put in
+  // retention, then the line is read: its S2 decision finds the line valid in a way whose gate
+  // is closed, so the read must park on the wake wait (Way power gating chapter, Wake path).
+  // The line can only be in w: it is written whole (a miss that allocates without a fill) with a
+  // partition whose way mask is w alone, with w ON. It cannot leave w before the read: bank b is
+  // kept free of random traffic and prefetches from before the write until the read has
+  // completed, events run one at a time (no maintenance command, split or injection is started
+  // across the case), w's idle timer is off and nothing else asks w for a state. In the other
+  // banks random traffic goes on and may wake w first with a hit of its own in w; that access
+  // parks on the wake wait too. So between the retention request and the read's completion a
+  // demand access parks on the wake wait, and after the read w is ON (REQ and STATE) and
+  // WAKE_COUNT has counted a wake-up.
+  task pwr_wake_case();
+    int unsigned w;
+    int          b;
+    int          p;
+    int unsigned part;
+    int unsigned old_mask;
+    int unsigned tag0;
+    bit [33:0]   la;
+    bit          ok;
+    bit          acc;
+    int unsigned parked0;
+    int unsigned parked;
+    bit [31:0]   wakes0;
+    bit [31:0]   wakes;
+    bit [1:0]    req;
+    bit [1:0]    cur;
+    bit          busy;
+    bit          wk;
+    axl_axi_txn  t;
+    string       what;
+    parked = 0;
+    req = 2'(AXL_WAY_RET);
+    cur = 2'(AXL_WAY_RET);
+    wakes = 32'd0;
+    if (DV_CFG.num_ways < 2 || DV_CFG.num_parts < 2) return;
+    // w outside the scratchpad window and not way 0: a window of every other way is shrunk
+    if (en_split && sp_cur + 2 > DV_CFG.num_ways) begin
+      split_event($urandom_range(DV_CFG.num_ways - 2, 0));
+    end
+    if (sp_cur + 2 > DV_CFG.num_ways) return;  // the shrink was refused: at the next event
+    w = $urandom_range(DV_CFG.num_ways - 1 - sp_cur, 1);
+    b = $urandom_range(axl_fuse_cfg::lbanks() - 1, 0);
+    p = $urandom_range(NP - 1, 0);
+    part = $urandom_range(DV_CFG.num_parts - 1, 1);
+    tag0 = int'(WK_BASE >> (6 + axl_bank_bits(DV_CFG) + axl_set_bits(DV_CFG)));
+    la = line_at(b, $urandom_range(DV_CFG.sets_per_bank - 1, 0), tag0 + n_wake_try);
+    n_wake_try++;
+    what = $sformatf("wake case: line %09h in way %0d of bank %0d", la, w, b);
+    pwr_ctl.idle_set(w, 0);
+    // until one has, a case first takes w to OFF (its power walk, then the power-off handshake)
+    // and back: power-off entry and exit on the SoC side by construction, and the line below
+    // placed in a way that came back from OFF (initialized, then reused)
+    if (n_wake_off == 0) begin
+      pwr_ctl.ask_check(w, 2'(AXL_WAY_OFF), acc);
+      n_pwr_req++;
+      pwr_ctl.wait_settled(PWR_WAIT, ok);
+      check(ok, $sformatf("%s: not settled %0d cycles after the way was asked OFF", what, PWR_WAIT
+            ));
+      if (!ok) return;
+      if (acc) n_wake_off++;
+    end
+    // w ON with its idle timer off, and every way settled (no sequence or power walk runs)
+    pwr_ctl.ask_check(w, 2'(AXL_WAY_ON), acc);
+    n_pwr_req++;
+    pwr_ctl.wait_settled(PWR_WAIT, ok);
+    check(ok, $sformatf("%s: not settled %0d cycles after the way was asked ON", what, PWR_WAIT));
+    if (!ok) return;
+    quiet_start(b, ok);
+    if (!ok) begin
+      quiet_end(b);
+      return;
+    end
+    old_mask = part_mask[part];
+    reg_write(R_PART_MASK0 + 12'(4 * part), 32'd1 << w);
+    part_mask[part] = 32'd1 << w;
+    env.wait_cycles(SETTLE);  // the mask in the bank's configuration before the write's S2
+    t = mk_line(1'b1, p, 6, {la, 6'd0});
+    t.user = {2'd1, 3'(part)};  // no prefetch hint
+    send_wait_t(t);
+    env.wait_cycles(SETTLE);  // its merge buffer words drained
+    parked0 = axl_cov_points::c_replay[axl_cov_points::WAIT_PWR];
+    pwr_ctl.wake_count(wakes0);
+    pwr_ctl.ask_check(w, 2'(AXL_WAY_RET), acc);
+    n_pwr_req++;
+    ok = 1'b0;
+    if (acc) pwr_ctl.wait_settled(PWR_WAIT, ok);
+    check(
+      ok, $sformatf(
+      "%s: not settled %0d cycles after the way was asked RET (accepted %0b)", what, PWR_WAIT, acc
+      ));
+    if (ok) begin
+      t = mk_line(1'b0, $urandom_range(NP - 1, 0), 7, {la, 6'd0});
+      t.user = {2'd1, 3'(part)};
+      send_wait_t(t);
+      parked = axl_cov_points::c_replay[axl_cov_points::WAIT_PWR] - parked0;
+      pwr_ctl.state(w, req, cur, busy, wk);
+      pwr_ctl.wake_count(wakes);
+    end
+    reg_write(R_PART_MASK0 + 12'(4 * part), 32'(old_mask));
+    part_mask[part] = old_mask;
+    quiet_end(b);
+    if (!ok) return;
+    check(parked > 0, $sformatf(
+          "%s: the read with the way in retention completed and no demand access %s",
+          what,
+          "parked on the wake wait"
+          ));
+    check(req == 2'(AXL_WAY_ON) && cur == 2'(AXL_WAY_ON), $sformatf(
+          "%s: REQ %s STATE %s after the read, expected ON (woken)",
+          what,
+          axl_pwr_ctl::st_name(
+            req
+          ),
+          axl_pwr_ctl::st_name(
+            cur
+          )
+          ));
+    check(wakes != wakes0, $sformatf("%s: WAKE_COUNT %0d unchanged by the wake", what, wakes));
+    // hardware set REQ to ON: software's view follows the registers
+    pwr_ctl.asked[w] = 2'(AXL_WAY_ON);
+    env.model.set_way_pwr(w, 2'(AXL_WAY_ON));
+    axl_pwr_soc::sw_req[w] = 2'(AXL_WAY_ON);
+    axl_cov_points::pwr(axl_cov_points::PW_WAKE_ACCESS);
+    $display("stress: %s: %0d demand accesses parked on the wake wait, at cycle %0d", what, parked,
+             env.cycle());
+    n_wake_case++;
+    t_wake_last = env.cycle();
   endtask
 
   // Every idle timer off, every way asked ON, and settled (before the read-back)
@@ -1434,7 +1582,8 @@ class axl_test_stress extends axl_test_atomic_base;
       return;
     end
     if (en_pwr && $urandom_range(99, 0) < 40) begin
-      pwr_event();
+      if (n_wake_case == 0 || env.cycle() - t_wake_last >= WAKE_PERIOD) pwr_wake_case();
+      else pwr_event();
       return;
     end
     r = $urandom_range(99, 0);
@@ -1717,9 +1866,12 @@ class axl_test_stress extends axl_test_atomic_base;
     $display("stress: %0d exclusive pairs with another port's write between read and write",
              n_ex_interfere);
     if (en_pwr) begin
+      // a run whose way power events never ran the wake case runs it now
+      if (n_wake_case == 0) pwr_wake_case();
       pwr_all_on();
       $display("stress: %0d way power requests (%0d refused, %0d waited for), %0d idle timer %s",
                n_pwr_req, n_pwr_refused, n_pwr_wait, n_pwr_idle, "writes");
+      $display("stress: %0d of %0d wake cases completed", n_wake_case, n_wake_try);
     end
     required_counts();
   endtask
