@@ -1,21 +1,18 @@
 // -----------------------------------------------------------------------------------------------
 // axl_test_rd_order -- two reads of one port to one line, a write of another port landing while
 //            the line's refill arrives (ordering rule 2 and AXI's same-ID read order).
-// Function : attempts, each on a line never touched before, with a 100-cycle memory that does
-//            not reorder and the prefetcher off: the reading port (0) sends R1, an INCR of half a
-//            line at X+0x10 (it misses and is the line's primary read, critical half 0), and one
-//            or two cycles later R2, a WRAP of the whole line at X+0x20 (critical half 1), with
-//            another ID or the same one; DELAY_LO to DELAY_HI cycles after R1 (one attempt a
-//            cycle, for each gap and ID choice) the highest port writes one beat at X+0x20
-//            with a random subset of its strobes and data that differs from the line's content
-//            in every strobed byte. Checks: every read against the reference model (each may
-//            see the bytes before or after the write, which is in flight on another port); for
-//            every strobed byte that both reads return, R2 (accepted after R1 on the same port)
-//            must not return the old byte where R1 returned the write's byte (Architecture,
-//            Ordering rules: two requests from one port to one line are performed in the order
-//            the port accepted them; the versions are told apart by value); the sweep must
-//            straddle the refill: at least MIN_SIDE attempts where both reads see the write
-//            and MIN_SIDE where neither does.
+// Function : attempts, each on a line never written, 100-cycle memory without reordering, the
+//            prefetcher off: port 0 sends R1, an INCR of half a line at X+0x10 (the line's
+//            primary read, critical half 0), one or two cycles later R2, a WRAP of the whole line
+//            at X+0x20 (critical half 1), with another ID or the same one; DELAY_LO to DELAY_HI
+//            cycles after R1 (one attempt a cycle, for each gap and ID choice) the highest port
+//            writes one beat at X+0x20, a random subset of its strobes, every strobed byte
+//            differing from the line's old content. Checks: every read against the reference
+//            model; for every strobed byte whose old and new values differ (all of them), R2
+//            (accepted after R1 on the same port) must not return the old byte where R1 returned
+//            the new one (Architecture, Ordering rules: two requests from one port to one line
+//            are performed in the order the port accepted them); the sweep straddles the refill:
+//            at least MIN_SIDE attempts where both reads see the write and MIN_SIDE where neither.
 // Latency  : DRAM model latency DRAM_LATENCY cycles, no reordering.
 // Handshake: transactions through the environment, one attempt at a time.
 // -----------------------------------------------------------------------------------------------
@@ -42,6 +39,7 @@ class axl_test_rd_order extends axl_test_base;
   int unsigned n_both_new;  // attempts where both reads returned the write's bytes
   int unsigned n_both_old;  // attempts where neither did
   int unsigned n_mixed;  // attempts where the reads differ in the allowed direction
+  int unsigned n_same;  // strobed bytes whose old and new values are equal (none expected)
   int unsigned n_att_by[2][2];  // attempts by [same ID][gap - 1]
   int unsigned n_vio_by[2][2];  // violating attempts by [same ID][gap - 1]
   string       vio_delays[2][2];  // write delays (AW after R1's AR) of violating attempts
@@ -56,8 +54,9 @@ class axl_test_rd_order extends axl_test_base;
     return "other";
   endfunction
 
-  // The byte of a line that the write changes: a random subset of the beat's lanes (at least
+  // The bytes of a line that the write changes: a random subset of the beat's lanes (at least
   // one, and not all of them), each with data differing from the line's never-written content
+  // (the reference model's), so that a read tells the two versions apart in every strobed byte
   function axl_axi_txn mk_write(bit [39:0] x);
     axl_axi_txn t;
     bit [39:0]  a;
@@ -75,7 +74,7 @@ class axl_test_rd_order extends axl_test_base;
     d = '0;
     for (i = 0; i < int'(PBYTES); i++) begin
       v = 8'($urandom_range(255, 1));
-      d[8*i+:8] = axl_dv_init_byte(axl_ref_model::lane_addr(a, i, PBYTES)) ^ v;
+      d[8*i+:8] = env.model.init_byte(axl_ref_model::lane_addr(a, i, PBYTES)) ^ v;
     end
     t.data[0] = d;
     t.strb[0] = s;
@@ -119,6 +118,8 @@ class axl_test_rd_order extends axl_test_base;
     string       what;
     string       idn;
     x = {la, 6'd0};
+    // the old version of every byte is the never-written content only on a line never written
+    check(!env.model.lines.exists(la), $sformatf("line %010h written before its attempt", x));
     r1 = mk(1'b0, RD_PORT, R1_ID, x + 40'(R1_OFFSET), (AXL_LINE_BYTES / 2) / PBYTES - 1, max_size,
             AXL_BURST_INCR);
     r2 = mk(1'b0, RD_PORT, same_id ? R1_ID : R2_OTHER_ID, x + 40'(R2_OFFSET),
@@ -146,8 +147,14 @@ class axl_test_rd_order extends axl_test_base;
       if (!w.strb[0][i]) continue;
       a = axl_ref_model::lane_addr(x + 40'(WR_OFFSET), i, PBYTES);
       off = int'(a[5:0]);
-      old_b = axl_dv_init_byte(a);
+      old_b = env.model.init_byte(a);
       new_b = w.data[0][8*i+:8];
+      // a byte whose versions are equal tells nothing about the order: not counted, and the
+      // test fails (mk_write makes them differ)
+      if (old_b == new_b) begin
+        n_same++;
+        continue;
+      end
       if (v1.exists(off)) begin
         if (v1[off] == new_b) any1_new = 1'b1;
         if (v1[off] == old_b) any1_old = 1'b1;
@@ -233,6 +240,8 @@ class axl_test_rd_order extends axl_test_base;
            n_attempts
            ));
     end
+    check(n_same == 0, $sformatf(
+          "%0d written bytes equal to the old content of their line, not checked", n_same));
     check(n_both_new >= MIN_SIDE, $sformatf(
           "%0d attempts where both reads saw the write, fewer than %0d (the sweep starts late)",
           n_both_new,
