@@ -10,12 +10,9 @@
 //            one of its ID shows when their lengths differ), R and B only for an outstanding ID,
 //            and each B only after the last W beat of its own write (W bursts follow AW order);
 //            atomics with a return value (AWATOP) expect R beats with the AWID. IS_MANAGER_SIDE
-//            adds: one outstanding request per ID and channel, no atomics, no exclusives. The
-//            order of data within an ID is checked by the scoreboard. The X checks cannot fire
-//            in Verilator's two-state simulation (every bit is 0 or 1 there); the four-state
-//            check of the design is the netlist test of the layout flow (make pnr: the
-//            synthesized netlist, started from X in Icarus, leaves reset with every control
-//            output known).
+//            adds: one outstanding request per ID and channel, no atomics, no exclusives. Data
+//            order within an ID is the scoreboard's. The X checks cannot fire in Verilator's
+//            two-state simulation; the design's four-state check is the netlist test of make pnr.
 // Reporting: every failure increments err_cnt[check] and err_total and calls $error (or only
 //            prints, with 'quiet' set, for tests that plant violations on purpose).
 // Ports    : named like the signals of axl_axi_if, so a bind into the interface may use .*.
@@ -236,6 +233,9 @@ module axl_axi_checker #(
   ))
   else fail(C_R_STABLE);
 
+  // X checks: they cannot fire in Verilator's two-state simulation (every bit is 0 or 1 there);
+  // the four-state check of the design is the netlist test of the layout flow (make pnr: the
+  // synthesized netlist, started from X in Icarus, leaves reset with every control output known)
   a_x_valid :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
     {awvalid, wvalid, bvalid, arvalid, rvalid, awready, wready, bready, arready, rready}

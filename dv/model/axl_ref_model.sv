@@ -6,25 +6,13 @@
 //            (FIXED -> SLVERR, aperture outside the window -> DECERR, downstream fill errors,
 //            illegal atomics -> SLVERR, EXOKAY); per-byte write history with handshake times,
 //            from which the legal values of a read byte are computed when writes race.
-//            Atomics: legality, ALU (any endianness), return value and write. An atomic with a
-//            return value is entered from the original value it returned, which is checked
-//            later against the legal values; an AtomicStore is entered once every write that
-//            may precede it is known (its possible results, or any value when raced).
-//            Exclusives: eight reservations per port (least recently used replaced); errors are
-//            a success with a write certainly between its read and it, two racing successes, a
-//            failure with no write of the line near it, a success without a reservation.
-//            Maintenance and scratchpad: the window size over time (accesses decode against
-//            the window at their address handshake); an invalidation record per line that an
-//            invalidate may have emptied (its bytes may read memory's data at the operation,
-//            from the images at the queueing and at completion, or any value written since the
-//            command was queued; no write for the exclusive monitor); a hold that keeps reads,
-//            atomics and AtomicStores that may observe an invalidation unchecked until its
-//            records are entered.
-//            Way power states through the registers: which WAY_PWR and SP_WAYS writes are
-//            refused (the data a read must return never depends on them).
-//            Uncorrectable tag entries a test injected: the access of the line that meets the
-//            entry answers SLVERR (a write or atomic is not performed); the way is invalidated,
-//            so the line's dirty data is lost and it reads the memory image from then on.
+//            Atomics: legality, ALU (any endianness), return value and write (an AtomicStore is
+//            entered once every write that may precede it is known). Exclusives: eight
+//            reservations per port, least recently used replaced, and the monitor's errors.
+//            Maintenance and scratchpad: the window size over time; invalidation records of
+//            lines an invalidate may have emptied, with a hold on the accesses that may observe
+//            them. Way power: which WAY_PWR and SP_WAYS writes are refused. Injected
+//            uncorrectable tags: SLVERR to the access that meets one, the line's dirty data lost.
 // Latency  : none (untimed; times are cycles stamped by the agents).
 // Handshake: the scoreboard calls open_write()/close_write() around every write, apply_write()
 //            or the atomic and exclusive hooks for every completed write, legal_values() /
@@ -959,7 +947,9 @@ class axl_ref_model;
 
   // ---------------------------------------------------------------------------------------------
   // Exclusive accesses (AMBA AXI Protocol Specification, section on exclusive accesses;
-  // requirements, Port front end; architecture, Exclusive accesses)
+  // requirements, Port front end; architecture, Exclusive accesses). Errors of the monitor: a
+  // success with a write certainly between its read and it, two racing successes, a failure with
+  // no write of the line near it, a success without a reservation.
   // ---------------------------------------------------------------------------------------------
   // An exclusive access the monitor serves: AXI4 exclusive rules (checked by the protocol
   // checker) and not wider than a line. Others are performed as normal accesses with OKAY.

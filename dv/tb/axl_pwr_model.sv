@@ -5,20 +5,16 @@
 //            (off_req_i / off_ack_o): each acknowledge follows its request after a delay
 //            (axl_pwr_soc: +PWR_ACK_DELAY=<n> cycles, default 12, plus a random 0 to
 //            +PWR_ACK_JITTER=<n>), both edges; a test may hold a way's acknowledges
-//            (axl_pwr_soc::hold_ack). Publishes the domain state of every way as the SoC side
-//            sees it and counts the completed handshakes (axl_pwr_soc) and the feature cover
-//            points of the handshakes (axl_cov_points; a retention exit while software still
-//            asks RET counts as a wake-up).
-//            Checks (concurrent assertions, each failure also counted):
-//              - a request stays high until its acknowledge rises, and low until it falls;
-//              - a request rises only when the way's other handshake is idle (request and
-//                acknowledge low): a domain is in one state at a time;
-//              - requests are known (0 or 1) out of reset;
-//              - no data array access of a way whose domain is not ON: from the cycle its
-//                request rises until its acknowledge has fallen (acc_i, one bit per
-//                bank and way, from the bank probes of the testbench top).
-//            The model is reset with the cache (acknowledges low), as the cache's reset returns
-//            every domain to ON.
+//            (axl_pwr_soc::hold_ack). Publishes every way's domain state as the SoC side sees it,
+//            counts the completed handshakes (axl_pwr_soc) and their cover points (axl_cov_points;
+//            a retention exit while software still asks RET counts as a wake-up).
+//            Checks (concurrent assertions, each failure also counted): a request stays high
+//            until its acknowledge rises, and low until it falls; a request rises only when the
+//            way's other handshake is idle (a domain is in one state at a time); requests are
+//            known out of reset; no data array access of a way whose domain is not ON, from the
+//            cycle its request rises until its acknowledge has fallen (acc_i, one bit per bank
+//            and way, from the bank probes of the testbench top). Reset with the cache
+//            (acknowledges low), as the cache's reset returns every domain to ON.
 // Latency  : acknowledge edge ack_delay (+ jitter) cycles after the request edge it answers.
 // Handshake: four-phase request/acknowledge per way and kind, as above.
 // -----------------------------------------------------------------------------------------------

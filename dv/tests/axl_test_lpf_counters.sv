@@ -2,24 +2,18 @@
 // axl_test_lpf_counters -- match, unmatched, skip and issue counters, the prefetch targets, the
 // completion interrupt at the list end, pause and resume (List prefetcher chapter: Replay,
 // Contexts and modes; Registers, LPF_* counters, IRQ_STATUS.LPF_DONE).
-// Function : software writes a list of 40 never-touched lines through port 0 (full-line writes,
-//            checked by the scoreboard), an end-of-list entry (V = 0 with a line address) at 40
-//            and a valid entry after it (not part of the list), in a list of 8 lines. The last
-//            port reads, with the filter on it alone, a changed sequence of the entries: two
-//            adjacent and one single removal, two inserted new lines, a repeat of a matched
-//            entry, an entry twelve ahead of the head (outside the window) read early, an entry
-//            four ahead read before the three before it; each read 200 idle cycles after the
-//            previous one, so every prefetch completes before the next event. Expected values
-//            from the sequence model of the window (head, matches, unmatched events, skips)
-//            and of the prefetch pointer (DEPTH 4, the reset value): MATCH, NOMATCH, SKIP,
-//            PLAY_POS; ISSUE = entries issued + list-line prefetches (a read of list line n
-//            prefetches line n + 1 below PLAY_LEN: lines 1 to 6 here); every entry issued or
-//            read is fetched from memory exactly once, every other entry and both entries at
-//            and after the end never; the replay ends at entry 40 (PLAY_END, PLAY_BUSY 0,
-//            IRQ_STATUS.LPF_DONE, irq_maint_o with its enable alone) and events after it are not
-//            counted; IRQ_CLEAR clears it. Then pause (STATUS.PAUSED; events not taken) and
-//            continue, a stop, a PLAY_POS write and a start with RESUME from there to the end,
-//            each part against the model. DROP_COUNT stays 0 (no record).
+// Function : software writes a list of 40 never-touched lines, an end-of-list entry (V = 0 with
+//            a line address) and a valid entry after it. The last port alone (filter) reads a
+//            changed sequence of the entries (removals, insertions, a repeat, an entry outside
+//            the window read early, one four ahead read before the three before it), each read
+//            200 idle cycles after the previous one. Expected values from the sequence model of
+//            the window and of the prefetch pointer (DEPTH 4, reset): MATCH, NOMATCH, SKIP,
+//            PLAY_POS, ISSUE (entries issued + list-line prefetches); every entry issued or read
+//            is fetched from memory once, every other entry and both entries at and after the
+//            end never; the replay ends at entry 40 (PLAY_END, PLAY_BUSY 0, LPF_DONE on
+//            IRQ_STATUS and irq_maint_o; IRQ_CLEAR clears it) and later events are not counted.
+//            Then pause (STATUS.PAUSED) and continue, a stop, a PLAY_POS write and a start with
+//            RESUME to the end, each against the model. DROP_COUNT stays 0 (no record).
 // Latency  : DRAM model latency 100 cycles; 200 idle cycles between reads.
 // Handshake: APB register accesses; serial AXI reads.
 // -----------------------------------------------------------------------------------------------
@@ -74,7 +68,11 @@ class axl_test_lpf_counters extends axl_test_lpf_base;
     words.push_back({1'b0, 29'd0, la_x});  // end of list, with an address
     words.push_back(entry(la_y));  // after the end: not part of the list
     write_list(list_base, words, PLAY_LEN, 0);
-    // the changed sequence
+    // the changed sequence: two adjacent and one single removal, two inserted new lines, a
+    // repeat of a matched entry, an entry twelve ahead of the head (outside the window) read
+    // early, an entry four ahead read before the three before it. ISSUE counts the entries
+    // issued and the list-line prefetches (a read of list line n prefetches line n + 1 below
+    // PLAY_LEN: lines 1 to 6 here).
     foreach (lst[i]) begin
       if (i == 5 || i == 6 || i == 20 || i == 29 || i == 30) continue;
       if (i == 26) ev.push_back(lst[29]);  // four ahead, before 26 to 28

@@ -9,14 +9,12 @@
 //            mode change from RECORD to REPLAY and a REC_POS write while running are refused;
 //            software stops the context: REC_BUSY falls, LPF_DONE is raised (irq_maint_o with
 //            only its enable set), REC_POS is the number of filtered accesses, nothing is
-//            dropped or matched. The expected list (entries with V set, zero padding, or an
-//            all-zero line at a line end) is entered into the reference model and all 32 list
-//            lines are read back through port 0: the scoreboard checks the written lines and
-//            that the lines after them were not written. Phase 2: a list of 2 lines and 20
-//            misses: REC_END after 16 entries, LPF_DONE without a stop, no marker, the line
-//            after the list not written, nothing dropped. Phase 3: REC_LEN 0 ends at the start
-//            (REC_END, LPF_DONE) and writes nothing. The final whole-cache clean compares the
-//            DRAM image of the lists with the model.
+//            dropped or matched. The expected list (V set, zero padding, or an all-zero line at
+//            a line end) is entered into the reference model and all 32 list lines are read back
+//            (written lines and the untouched lines after them checked by the scoreboard).
+//            Phase 2: 2 lines, 20 misses: REC_END after 16 entries, LPF_DONE without a stop, no
+//            marker, nothing after the list written or dropped. Phase 3: REC_LEN 0 ends at the
+//            start (REC_END, LPF_DONE), writes nothing. The final clean compares the lists' image.
 // Latency  : DRAM model latency 40 cycles.
 // Handshake: APB register accesses; serial AXI accesses.
 // -----------------------------------------------------------------------------------------------

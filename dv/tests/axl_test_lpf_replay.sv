@@ -1,29 +1,19 @@
 // -----------------------------------------------------------------------------------------------
 // axl_test_lpf_replay -- replay of a recorded irregular read sequence and its hit figure
 // (List prefetcher chapter: Replay, Hit for the figures; Gateway target at least 80%).
-// Function : CTRL.PF_ENABLE 0 (only the list prefetcher prefetches), DRAM model latency 100,
-//            no backpressure. A sequence of 512 distinct never-touched lines of a 16 MiB region
-//            (one per 4 KiB page) is read by port 0 with partition 1 as a dependent chain: one
-//            whole-line read at a time, the next sent 16 idle cycles after the previous one's
-//            last R beat. Pass 1: context 0 records it (filter port 0, list of 65 lines in its
-//            own region, PART 0); REC_POS must be 512; the expected list (64 full lines and the
-//            all-zero marker line) goes into the reference model, so the final DRAM image
-//            checks it. The cache is then cleaned and invalidated (whole cache). Pass 2:
-//            context 0 replays the list (DEPTH 8); the test waits 400 cycles after the start
-//            for the first list lines to load, as the reference's code stalls at the start of
-//            the repeated segment, then reads the sequence again (lpf_perturb: with 5% of the
-//            addresses removed and 5% new ones inserted). Figure: PART_HIT_COUNT1 /
-//            (PART_HIT_COUNT1 + PART_MISS_COUNT1) over pass 2 (the chapter's), and the share of
-//            pass 2 reads at most 20 cycles from AR to first R (perf_prefetch's rule); on
-//            Gateway both must reach the target, elsewhere they are reported. Checks on every
-//            preset: each pass 2 event is counted as matched or unmatched exactly once;
-//            MATCH, NOMATCH, SKIP and the head against the sequence model of the window are
-//            reported (exact only where every list line loads before its events, which the
-//            chapter's timing does not promise under this load); on an unperturbed replay
-//            the replay ends (PLAY_END, LPF_DONE) at entry 512. Data by the scoreboards.
-//            +LPF_SW_LIST=1 (a measurement beside the figure, not the figure): after pass 1,
-//            software writes the expected list through port 0 over whatever the record wrote,
-//            so that the replay path is measured on its own.
+// Function : CTRL.PF_ENABLE 0 (only the list prefetcher prefetches), no backpressure. Port 0
+//            reads 512 distinct never-touched lines (one per 4 KiB page of a 16 MiB region) with
+//            partition 1 as a dependent chain, each whole-line read 16 idle cycles after the
+//            previous one's last R beat. Pass 1: context 0 records it (filter port 0, a list of
+//            65 lines); REC_POS must be 512; the expected list goes into the reference model (the
+//            final DRAM image checks it); then a whole-cache clean and invalidate. Pass 2: context
+//            0 replays the list (DEPTH 8), the sequence is read again 400 cycles after the start
+//            (lpf_perturb: 5% of the addresses removed, 5% new ones inserted). Figure:
+//            PART_HIT_COUNT1 / (HIT + MISS) over pass 2, and the share of pass 2 reads at most 20
+//            cycles from AR to first R; on Gateway both must reach the target. Every pass 2 event
+//            counted once as matched or unmatched; the counters against the window's sequence
+//            model are reported; an unperturbed replay ends (PLAY_END, LPF_DONE) at entry 512.
+//            +LPF_SW_LIST=1 (a measurement, not the figure): pass 2 replays a list software wrote.
 // Latency  : DRAM model latency 100 cycles.
 // Handshake: serial AXI reads; APB register accesses.
 // -----------------------------------------------------------------------------------------------
@@ -100,6 +90,8 @@ class axl_test_lpf_replay extends axl_test_lpf_base;
     lpf_clear_counters(0);
     lpf_set_play(0, list_base, LIST_LEN);
     lpf_write(0, O_CTRL, ctrl_val(MODE_REPLAY, DEPTH, 0));
+    // the first list lines load before the reads, as the reference's code stalls at the start
+    // of the repeated segment
     env.wait_cycles(LOAD_WAIT);
     chase(seq2, 0, PART, GAP, ts);
     env.wait_cycles(40);
@@ -122,6 +114,8 @@ class axl_test_lpf_replay extends axl_test_lpf_base;
     lpf_read(0, O_PLAY_POS, d);
     $display("%s: window model: head %0d match %0d nomatch %0d skip %0d; design head %0d", name,
              m_head, m_match, m_nomatch, m_skip, d);
+    // exact only where every list line loads before its events, which the chapter's timing
+    // does not promise under this load: reported, not required
     exact = (c[0] == m_match && c[1] == m_nomatch && c[2] == m_skip && d == m_head);
     if (!exact) $display("%s: the design's counters differ from the window model", name);
     check(hits + misses == seq2.size(), $sformatf(

@@ -4,25 +4,16 @@
 // Function : an entry of the merge buffer drains on the first cycle S3 leaves the data array
 //            idle (Bank pipeline chapter, "Write merge buffer"), so it is hit only while the bank
 //            performs a data array operation every cycle. Hot and cold lines of one bank (by the
-//            seed) are made resident and dirty by whole-line writes. Every port then keeps that
-//            bank busy, without backpressure, with two background streams on the cold lines:
-//            read hits, and whole-word writes. Reads in flight stay within the bank's read data
-//            queue, so no read waits for a slot at the head of the bank's input (Bank pipeline
-//            chapter, "Response reservation"). Mixed phase: every port also sends partial
-//            (sub-word strobe) writes to the hot lines, each followed closely by reads and
-//            further partial writes of the line from the same port and the other ports, and
-//            whole-word writes over words it wrote partially. Strict phase: rounds of one
-//            partial write, after its B a partial write of another port to the same word, after
-//            its B (every other round) a whole-word write over the first port's partial word,
-//            and after the last B a whole-line read, whose every byte has one legal value.
-//            Every byte has one writing port (lanes of the shared words, whole owned words), so
-//            read data are exact wherever no write of its owner is in flight.
-//            Checks: data by the scoreboards and the final read-back; the merge buffer events
-//            counted by the testbench's cover block in the chosen bank: in the mixed phase at
-//            least MIN_EVENTS reads given merge buffer words, partial writes coalesced into an
-//            existing entry and whole-word writes clearing words of an entry; in the strict
-//            phase the same events in at least half of the rounds (clears: half of the rounds
-//            that have the whole-word write).
+//            seed) are made resident and dirty by whole-line writes; every port then keeps that
+//            bank busy, without backpressure, with read hits and whole-word writes of the cold
+//            lines, its reads in flight within the bank's read data queue (Bank pipeline chapter,
+//            "Response reservation"). Mixed phase: partial writes to the hot lines from every
+//            port, each followed closely by reads, further partial writes and whole-word writes
+//            of the line. Strict phase: rounds of partial writes to one word from two ports, a
+//            whole-word write over it and a whole-line read whose every byte has one legal value.
+//            Checks: data by the scoreboards and the read-back; the merge buffer events counted
+//            in the chosen bank (forwarded reads, coalesced partial writes, whole-word clears):
+//            at least MIN_EVENTS each in the mixed phase, in half of the strict rounds.
 // Latency  : DRAM model latency 30 cycles (warm-up only).
 // Handshake: transactions through the environment; the event counts are written by the cover
 //            block of the testbench top (cov_* below), which only counts.

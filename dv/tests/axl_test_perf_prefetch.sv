@@ -3,26 +3,18 @@
 // ascending streams, at least 90% of demand reads hit after each stream's first four lines).
 // Function : eight streams, two per port, each in its own never-touched 16 MiB region starting
 //            at a page boundary, each reading whole lines upward, one line every 24 cycles, for
-//            four 4 KiB pages (256 lines, so each stream crosses three page ends, where the
-//            prefetcher must wait for the demand). Placement +PF_PLACE: 0 (default) each stream
-//            at the start of its region, 1 each at a random page of the first MiB of its
-//            region, drawn from the seed. DRAM model latency 100 cycles, no
-//            backpressure. Every read after a stream's first four lines is classified by its
-//            latency from AR handshake to first R handshake: a hit is at most HIT_MAX cycles.
-//            HIT_MAX is the unloaded hit latency of 9 cycles plus 11 cycles for queueing behind
-//            other ports' responses and fills in the bank under this load; a read that waits
-//            for memory takes at least the DRAM model's 100 cycles plus the pipeline, so a miss
-//            cannot pass as a hit, and a late prefetch (its refill already in flight) can pass
-//            only when its data was at most about 11 cycles from landing. Reads above HIT_MAX
-//            and below MISS_MIN are reported as late, the others as misses. The figure is
-//            printed per stream and in total and fails below 90% in total, with each stream's
-//            reads in order as a trace (h hit, l late, m miss). The prefetch and demand counters
-//            (HIT_COUNT, MISS_COUNT, PF_*) are read over APB and printed, and for each stream the
-//            lines not hit in the first half page after the start and after each page crossing
-//            (the cost of each crossing). The reads carry AxUSER
-//            hint +PF_HINT (default 0; hint 3 lets the streams prefetch across the 4 KiB stop
-//            boundary, which stays at its reset value). PF_MSHR_RESERVE keeps its reset value
-//            unless +PF_RESERVE=<n> sets it (for measurements beside the figure).
+//            four 4 KiB pages (256 lines, three page ends where the prefetcher must wait for the
+//            demand). +PF_PLACE: 0 (default) each stream at the start of its region, 1 at a
+//            random page of its region's first MiB. No backpressure. Every read after a
+//            stream's first four lines is classified by its latency from AR handshake to first
+//            R handshake: a hit is at most HIT_MAX cycles (the unloaded hit latency plus the
+//            queueing under this load, below); a read that waits for memory takes at least the
+//            DRAM model's latency plus the pipeline, so a miss cannot pass as a hit. Reads above
+//            HIT_MAX and below MISS_MIN are late, the others misses. The figure, per stream and
+//            in total, fails below 90% in total; traces (h hit, l late, m miss), the prefetch and
+//            demand counters and each page crossing's cost are printed. +PF_HINT (default 0; 3
+//            crosses the 4 KiB stop boundary, at its reset value); +PF_RESERVE=<n> sets
+//            PF_MSHR_RESERVE (reset value otherwise) for measurements beside the figure.
 // Latency  : DRAM model latency 100 cycles.
 // Handshake: data checked by the scoreboards as usual.
 // -----------------------------------------------------------------------------------------------
@@ -32,6 +24,9 @@ class axl_test_perf_prefetch extends axl_test_base;
   localparam int unsigned N_LINES = 256;  // four pages per stream
   localparam int unsigned PERIOD = 24;  // cycles between two lines of a stream
   localparam int unsigned SKIP = 4;  // first lines of each stream not counted
+  // A hit: the unloaded hit latency of 9 cycles plus 11 cycles for queueing behind other ports'
+  // responses and fills in the bank under this load. A late prefetch (its refill already in
+  // flight) can pass as a hit only when its data was at most about 11 cycles from landing.
   localparam int unsigned HIT_MAX = 20;  // 9 cycles unloaded hit latency + 11 queueing
   localparam int unsigned MISS_MIN = 100;  // DRAM model latency
   localparam bit [11:0] R_HIT = 12'h140;

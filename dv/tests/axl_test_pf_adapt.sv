@@ -3,19 +3,17 @@
 // slower streams (Gateway: 16 streams, 64-line budget).
 // Function : sixteen ascending whole-line read streams, four per port, each in its own
 //            never-touched region; stream 0 reads one line every 12 cycles, the fifteen others
-//            one line every 48 cycles (four times slower), all with the stream hint (AxUSER
-//            hint 2: allocated on the first miss). Stream 0 starts first, so it takes
-//            stream table entry 0; the others start 100 cycles later. With sixteen streams of
-//            the initial depth the budget is used up, so any depth raise is taken from another
-//            stream. The stream table (axl_prefetcher's stream_valid_o and stream_depth_o,
+//            one line every 48 cycles, all with the stream hint (AxUSER hint 2: allocated on the
+//            first miss). Stream 0 starts first (stream table entry 0), the others 100 cycles
+//            later. Sixteen streams of the initial depth use up the budget, so a depth raise is
+//            taken from another stream. The stream table (stream_valid_o and stream_depth_o,
 //            copied by the testbench top, which only observes) is compared cycle by cycle: a
-//            transfer is a cycle in which, with all sixteen streams valid and the depths
-//            summing to the whole budget before and after (no free budget), entry 0's depth
-//            rises by one and one other entry's falls by one. Passes when at least
-//            MIN_DEPTH - D0 transfers are seen, entry 0 reaches a depth of at least MIN_DEPTH
-//            (twice the initial depth) with all streams valid, the other fifteen together then
-//            hold at least that growth less than their initial total, and the depths never
-//            sum above the budget. The depths are printed every 1000 cycles.
+//            transfer is a cycle in which, with all sixteen streams valid and the depths summing
+//            to the whole budget before and after, entry 0's depth rises by one and one other
+//            entry's falls by one. Passes when at least MIN_DEPTH - D0 transfers are seen, entry
+//            0 reaches at least MIN_DEPTH (twice the initial depth) with all streams valid, the
+//            other fifteen then hold at least that growth less than their initial total, and the
+//            depths never sum above the budget. The depths are printed every 1000 cycles.
 // Latency  : DRAM model latency 100 cycles.
 // Handshake: data checked by the scoreboards as usual; the stream table copy (pf_valid,
 //            pf_depth) is written by the testbench top every cycle.

@@ -5,17 +5,15 @@
 // Function : PF_MSHR_RESERVE keeps its reset value (read and printed). Ports other than the
 //            last send whole-line reads of random never-touched lines (nearly all misses, 32
 //            open per port); the last port runs two ascending streams, one line every 24 cycles
-//            each, from the start to well after the random reads end, so that the prefetcher
-//            has streams to serve all the time. Bandwidth window (inside the random phase, which
-//            must still run at its end): the demand miss bandwidth is the manager ports' R beats
-//            minus the beats of the prefetch refills (PF_ISSUED_COUNT times the manager beats of
-//            a line), per manager port; it must be at least 0.9. Throttle window (from the
-//            warm-up to the end of the streams, across the end of the random phase): each cycle
-//            and bank, the bank's free MSHR count and its prefetch MSHR allocations are observed
-//            (testbench copy of the bank's count and S3 allocation). Passes only when no
-//            prefetch allocates an MSHR in a cycle whose free count is at or below the reserve,
-//            prefetch requests were seen waiting at a bank in such cycles (stopped), and
-//            prefetches allocated MSHRs in the window after such cycles (resumed).
+//            each, from the start to well after the random reads end. Bandwidth window (inside
+//            the random phase, which must still run at its end): the demand miss bandwidth is
+//            the manager ports' R beats minus the beats of the prefetch refills (PF_ISSUED_COUNT
+//            times the manager beats of a line), per manager port; at least 0.9. Throttle window
+//            (warm-up to the end of the streams, across the end of the random phase): each cycle
+//            and bank, the bank's free MSHR count and prefetch MSHR allocations (testbench copy
+//            of the bank's count and S3 allocation). Passes only when no prefetch allocates an
+//            MSHR in a cycle whose free count is at or below the reserve, prefetch requests waited
+//            at a bank in such cycles (stopped), and prefetches allocated after them (resumed).
 // Latency  : DRAM model latency 100 cycles.
 // Handshake: data checked by the scoreboards as usual; free_cnt, pf_alloc and pf_wait are
 //            written by the testbench top every cycle.

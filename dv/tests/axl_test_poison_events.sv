@@ -1,27 +1,20 @@
 // -----------------------------------------------------------------------------------------------
 // axl_test_poison_events -- every event on a poisoned line, in every bank.
-// Function : a dirty line of a bank gets an uncorrectable word through the write merge buffer:
-//            two data bits are armed (ERR_INJ) and a two-byte write into word 5 is merged and
-//            drained into the data array, the path by which the stress test's injections under
-//            traffic reach a live line. From then on the line answers SLVERR (the reference
-//            model's read-error range of the line) until it is invalidated or written whole:
-//            poison case: an exclusive read (SLVERR, no reservation), its exclusive write
-//            (OKAY, not performed), an AtomicLoad (SLVERR), a partial write (OKAY, the line stays
-//            poisoned), a read (SLVERR); eviction by reads of other lines of its set (written
-//            back with every byte poisoned: WUSER, checked in the DRAM model); the refill of the
-//            poisoned memory (SLVERR), a partial write miss (OKAY, its refill fails, the line
-//            still SLVERR), an atomic miss (SLVERR); a whole-line write (clears it): an exclusive
-//            pair (EXOKAY twice), an AtomicLoad and a read (OKAY, the written data).
-//            Invalidate case: a line cleaned to memory, then poisoned; a maintenance invalidate
-//            of it discards the dirty data and the poison: the next read returns memory's data
-//            (OKAY). Clean case: a poisoned line cleaned by maintenance stays poisoned and is
-//            written back with every byte poisoned; after an invalidate its refill answers
-//            SLVERR; a whole-line write miss (no refill) makes it good.
-//            Rule: architecture, ECC, scrubber, error log (reads of a poisoned line return SLVERR
-//            until it is invalidated; a write of the whole line also clears it; a dirty victim
-//            with an uncorrectable word is written back with poison) and the bank chapter, ECC
-//            handling (events on a poisoned line). Every response is checked by the scoreboards
-//            against the reference model and here against the expected code.
+// Function : a dirty line of a bank gets an uncorrectable word through the write merge buffer
+//            (two data bits armed in ERR_INJ, a two-byte write into word 5 merged and drained
+//            into the data array: the path of the stress test's injections under traffic). The
+//            line then answers SLVERR (the model's read-error range of the line) until it is
+//            invalidated or written whole. Poison case: an exclusive read (SLVERR, no
+//            reservation) and its exclusive write (OKAY, not performed), an AtomicLoad (SLVERR),
+//            a partial write (OKAY, still poisoned), a read (SLVERR); eviction by reads of other
+//            lines of its set (written back with every byte poisoned: WUSER, in the DRAM model);
+//            the poisoned refill (SLVERR), a partial write miss (OKAY, refill fails), an atomic
+//            miss (SLVERR); a whole-line write clears it: an exclusive pair (EXOKAY twice), an
+//            AtomicLoad and a read (OKAY, the written data). Invalidate case: a line cleaned,
+//            poisoned, invalidated: the next read returns memory's data (OKAY). Clean case: a
+//            poisoned line cleaned stays poisoned and is written back poisoned; invalidated, its
+//            refill answers SLVERR; a whole-line write miss makes it good (Architecture, ECC;
+//            Bank pipeline chapter, ECC handling). Responses: scoreboards and expected codes.
 // Latency  : APB transfers in the APB clock domain; DRAM model latency 30 cycles.
 // Handshake: one access at a time, the design idle between them.
 // -----------------------------------------------------------------------------------------------

@@ -7,31 +7,12 @@
 //            races on the same bytes, checked against the legal-value sets of the model) and
 //            70% into a private 64 KiB range. RREADY and BREADY are low 40% of the cycles, the
 //            DRAM model reorders across IDs and back-pressures. Ends with the read-back.
-//            +PF_STREAM_PCT=n: n% of each port's transactions instead continue an ascending
-//            stream of whole-line accesses (80% reads) through the port's private range, with
-//            random AxUSER (hints and partitions), so that the stream prefetcher runs among
-//            the random traffic; the test then requires PF_ISSUED_COUNT > 0 at the end.
-//            +PF_ENABLE=0 or 1 writes CTRL.PF_ENABLE first; with 0 it requires
-//            PF_ISSUED_COUNT = 0 (nothing is prefetched while disabled).
-//            +LPF_CTX=n: the first n list contexts (at most the configured ones) run beside the
-//            traffic (List prefetcher chapter): context 0 in RECORD_REPLAY, filter every port,
-//            playing a list of 256 random lines of the ports' ranges that software placed in
-//            memory before (so its prefetches race with the writes of the same lines) and
-//            recording into a list of its own, random DEPTH; halfway through it is stopped,
-//            its record flushed and the lists swapped (the record list becomes the play list),
-//            and it starts again; context 1 records the misses of port 1. The lists lie in a
-//            region no port accesses. At the end every context is stopped and must end its
-//            flush, none may report a list read or write error, and context 0 must have
-//            matched some events. Data by the scoreboards, as always.
-//            +BW_RAND=1: random per-partition bandwidth regulation beside the traffic: a random
-//            window (BW_WINDOW 64 to 4,096), and for every configured partition random MAX
-//            (unlimited, or an eighth to all of the cache's miss lines per window), MIN, hard
-//            or soft limit and MSHR quota (0 to 31), one of them changed every 300 to 3,000
-//            cycles until the traffic ends; now and then a partition is nearly starved (MAX 0,
-//            which acts as 1, hard) and its limit lifted within 2,000 cycles. The scoreboards
-//            check data only; the watchdog (four times longer) finds a hang. At the end the
-//            BW_CHARGED sum must equal the AR and AW handshakes of the DRAM models since the
-//            start.
+//            +PF_STREAM_PCT=n: n% of each port's transactions continue an ascending stream of
+//            whole-line accesses (80% reads, random AxUSER) through its private range, and
+//            PF_ISSUED_COUNT > 0 is required. +PF_ENABLE=0 or 1 writes CTRL.PF_ENABLE first (0:
+//            PF_ISSUED_COUNT = 0 required). +LPF_CTX=n: n list prefetcher contexts run beside the
+//            traffic (lpf_start below). +BW_RAND=1: random per-partition bandwidth regulation
+//            beside the traffic, BW_CHARGED checked at the end (bw_rand_loop below).
 // Latency  : DRAM model latency 40 cycles.
 // Handshake: checks by the scoreboards and the final read-back.
 // -----------------------------------------------------------------------------------------------
@@ -163,6 +144,15 @@ class axl_test_rand_mixed extends axl_test_base;
     end
   endfunction
 
+  // +LPF_CTX=n: the first n list contexts (at most the configured ones) run beside the traffic
+  // (List prefetcher chapter): context 0 in RECORD_REPLAY, filter every port, playing a list of
+  // 256 random lines of the ports' ranges that software placed in memory before (so its
+  // prefetches race with the writes of the same lines) and recording into a list of its own,
+  // random DEPTH; halfway through it is stopped, its record flushed and the lists swapped (the
+  // record list becomes the play list), and it starts again; context 1 records the misses of
+  // port 1. The lists lie in a region no port accesses. At the end every context is stopped and
+  // must end its flush, none may report a list read or write error, and context 0 must have
+  // matched some events. Data by the scoreboards, as always.
   task lpf_start();
     lpf_depth = $urandom_range(8, 1);
     lpf_place_list(LPF_LISTS);
@@ -242,7 +232,13 @@ class axl_test_rand_mixed extends axl_test_base;
     bw_changes++;
   endtask
 
-  // Random regulation changes until the traffic ends
+  // +BW_RAND=1: random regulation changes until the traffic ends: a random window (BW_WINDOW 64
+  // to 4,096), and for every configured partition random MAX (unlimited, or an eighth to all of
+  // the cache's miss lines per window), MIN, hard or soft limit and MSHR quota (0 to 31), one of
+  // them changed every 300 to 3,000 cycles; now and then a partition is nearly starved (MAX 0,
+  // which acts as 1, hard) and its limit lifted within 2,000 cycles. The scoreboards check data
+  // only; the watchdog (four times longer) finds a hang. At the end the BW_CHARGED sum must
+  // equal the AR and AW handshakes of the DRAM models since the start.
   task bw_rand_loop();
     int p;
     while (!traffic_done) begin

@@ -4,19 +4,17 @@
 //            footprint (pages in each way slot) written. Each round: random reads and writes
 //            from every port over the whole footprint (the part that stays and the part that
 //            leaves) and over a cached region, with R, B and W backpressure so that accesses
-//            are in flight at every time; SP_WAYS is written with a smaller count while the
-//            traffic goes on, and must complete (SP_STATUS not busy with the new count,
-//            IRQ_STATUS.MAINT) within SHRINK_BOUND cycles of the write. The reference model
-//            decides every response (Partition control chapter, Split sequence; Port front end
-//            chapter, Scratchpad aperture): an access of the leaving part with its address
-//            handshake after the register write answers DECERR and writes nothing; one decoded
-//            before the write is served from its way and completes (drains); one whose decode
-//            may fall on either side of the shrink may be either, for its whole burst. The
-//            remaining window answers OKAY with its content throughout. Traffic goes on after
-//            the change, the window is grown back with the ports idle (the returned ways read
-//            zero). Requires DECERR answers after the shrink, window accesses in flight across
-//            it, and cached traffic beside it. Ends with the read-back and the whole-cache clean
-//            and image compare.
+//            are in flight at every time; SP_WAYS is written with a smaller count under the
+//            traffic and must complete (SP_STATUS not busy with the new count, IRQ_STATUS.MAINT)
+//            within SHRINK_BOUND cycles of the write. The reference model decides every response
+//            (Partition control chapter, Split sequence; Port front end chapter, Scratchpad
+//            aperture): an access of the leaving part with its address handshake after the
+//            register write answers DECERR and writes nothing; one decoded before it is served
+//            from its way and completes; one whose decode may fall on either side may be either,
+//            for its whole burst; the remaining window answers OKAY with its content. Traffic
+//            goes on after the change; the window is grown back with the ports idle (returned
+//            ways read zero). Requires DECERR answers after the shrink, window accesses in flight
+//            across it, and cached traffic beside it. Read-back, whole-cache clean and compare.
 // Latency  : DRAM model latency 60 cycles.
 // Handshake: APB through axl_maint_ctl; AXI traffic through the environment.
 // -----------------------------------------------------------------------------------------------

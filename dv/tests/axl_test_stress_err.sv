@@ -2,24 +2,17 @@
 // axl_test_stress_err -- the stress test with the error cases that change what a port sees.
 // Function : stress plus atomics on the DRAM error lines in its last phase (an atomic whose
 //            refill fails answers the refill's error, as a read does) and, at random times in
-//            every phase, an uncorrectable word:
-//            one bank is kept free of random traffic and prefetches until idle; a line of one
-//            of its conflict sets (out of random traffic) is written whole, two data bits are
-//            armed and one whole word is written. Until a whole-line write the line is poisoned:
-//            a read of the word and an atomic answer SLVERR (the model's read-error range of
-//            the line); reads of other tags evict it (uncorrectable word on a dirty victim,
-//            written back with poison); the refill of the poisoned memory answers SLVERR; a
-//            whole-line write makes it good (read back after the phase). +STRESS_POISON_LINE=1
-//            also reads the other words; +STRESS_UE_CLEAN=1 injects into a clean line's fill
-//            and expects OKAY (refetched). Once a run (from its second phase) the dirty line's
-//            uncorrectable word is left to the patrol scrubber (on for two passes, the line
-//            untouched) before the reads. +STRESS_TAG_UE=1, two tag bits: the line read
-//            (clean), two tag bits armed, the line written whole (the tag write that sets
-//            dirty); the next read of the line answers SLVERR and the way is invalidated: the
-//            write's data is lost, the memory image is the clean line's (reference model),
-//            later reads return it. Requires injections, an uncorrectable word found on a dirty
-//            victim at eviction, one found by the scrubber and (+STRESS_TAG_UE=1) an
-//            uncorrectable tag met by an access.
+//            every phase, an uncorrectable word in a line of a quiet bank (ue_dirty_case
+//            below): poisoned until a whole-line write, reads of the word and atomics answer
+//            SLVERR, eviction writes it back with poison, its refill answers SLVERR, a
+//            whole-line write makes it good. +STRESS_POISON_LINE=1 also reads the other words;
+//            +STRESS_UE_CLEAN=1 injects into a clean line's fill and expects OKAY (refetched).
+//            Once a run (from its second phase) the dirty line's uncorrectable word is left to
+//            the patrol scrubber before the reads. +STRESS_TAG_UE=1: two tag bits on the tag
+//            write that makes a clean line dirty; the next read answers SLVERR, the way is
+//            invalidated and the written data lost (reference model). Requires injections, an
+//            uncorrectable word found on a dirty victim at eviction, one found by the scrubber
+//            and (+STRESS_TAG_UE=1) an uncorrectable tag met by an access.
 // Latency  : quiet windows of a few hundred cycles in one bank at a time.
 // Handshake: as axl_test_stress.
 // -----------------------------------------------------------------------------------------------
@@ -58,7 +51,13 @@ class axl_test_stress_err extends axl_test_stress;
     return t;
   endfunction
 
-  // Uncorrectable word 0 of a dirty line of bank b (by_scrub: found first by the scrubber)
+  // Uncorrectable word 0 of a dirty line of bank b (by_scrub: found first by the scrubber). The
+  // bank is kept free of random traffic and prefetches until idle; a line of one of its conflict
+  // sets (out of random traffic) is written whole, two data bits are armed and one whole word is
+  // written. Until a whole-line write the line is poisoned: a read of the word and an atomic
+  // answer SLVERR (the model's read-error range of the line); reads of other tags evict it
+  // (uncorrectable word on a dirty victim, written back with poison); the refill of the poisoned
+  // memory answers SLVERR; a whole-line write makes it good (read back after the phase).
   task ue_dirty_case(bit by_scrub = 1'b0);
     int         b;
     int         p;

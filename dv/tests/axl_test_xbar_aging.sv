@@ -7,19 +7,10 @@
 //            14, 13 (port p at 15 - p), and the highest port keeps LOW_OPEN at AxQOS 0; no
 //            backpressure. Checks: data by the scoreboards; the worst read latency (AR handshake
 //            to last R beat) of the low port's reads sent in the window against the bound
-//            below; its reads completed in the window at least 2 x (WINDOW / (bound + RESEND) -
-//            1), what two reads open, each within the bound, complete.
-//            The bound, from the Registers chapter (AGING_LIMIT: cycles a crossbar queue head
-//            may wait before it wins its bank's arbitration regardless of QoS), the Crossbars
-//            chapter and the Bank pipeline chapter, with L the limit and N the ports competing:
-//              head wait H = L + 1 + (N - 1) x G: aged after L + 1 cycles of waiting, it wins
-//                within one grant to each other requester (each may have aged before it), G = 2
-//                cycles a grant: the bank's response link carries a half line a cycle, so a
-//                line read takes two of its cycles;
-//              own queueing 2 x H: the port's other read to the bank may be the head before it;
-//              the bank's queues ahead of it: (input queue 2 + read data queue 8) x G;
-//              the unloaded hit path: 9 cycles to the first R beat, the line's other beats,
-//                and the beats of the port's other read on R before its own.
+//            (its terms are derived below, from the Registers chapter, AGING_LIMIT, the
+//            Crossbars chapter and the Bank pipeline chapter); its reads completed in the window
+//            at least 2 x (WINDOW / (bound + RESEND) - 1), what two reads open, each within the
+//            bound, complete.
 // Latency  : the reads are hits; no memory traffic in the window.
 // Handshake: transactions through the environment; AGING_LIMIT and CTRL through the APB agent.
 // -----------------------------------------------------------------------------------------------
@@ -32,7 +23,15 @@ class axl_test_xbar_aging extends axl_test_base;
   localparam int unsigned LOW_OPEN = 2;  // reads open on the low-QoS port
   localparam int unsigned BANK = 0;
   localparam int unsigned LINE_TAG = 32'h1A0;
-  // Terms of the bound (see the header)
+  // Terms of the bound, with L the limit and N the ports competing (AGING_LIMIT: cycles a
+  // crossbar queue head may wait before it wins its bank's arbitration regardless of QoS):
+  //   head wait H = L + 1 + (N - 1) x G: aged after L + 1 cycles of waiting, it wins within one
+  //     grant to each other requester (each may have aged before it), G = 2 cycles a grant: the
+  //     bank's response link carries a half line a cycle, so a line read takes two of its cycles;
+  //   own queueing 2 x H: the port's other read to the bank may be the head before it;
+  //   the bank's queues ahead of it: (input queue 2 + read data queue 8) x G;
+  //   the unloaded hit path: 9 cycles to the first R beat, the line's other beats, and the beats
+  //     of the port's other read on R before its own.
   localparam int unsigned GRANT_CYCLES = 2;  // response link cycles of one line
   localparam int unsigned BANK_IQ = 2;  // bank demand input queue entries
   localparam int unsigned BANK_RDQ = 8;  // bank read data queue lines

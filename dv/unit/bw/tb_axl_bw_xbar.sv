@@ -3,23 +3,15 @@
 // Function : axl_req_xbar with port models (credits per bank) sending reads, bank models with
 //            an input queue of AXL_BANK_IQ_DEPTH entries popped at a set rate (a bank short of
 //            MSHRs), and a regulation state and bank stops driven by the test. An independent
-//            model of the queues and of the rule of the Bandwidth regulation chapter (Priority)
-//            and the Crossbars chapter checks every cycle: each queue offers its oldest entry
-//            that is not of a partition its bank stopped in the previous cycle and whose line
-//            differs from every older entry; an offer of a partition stopped in this cycle never
-//            competes; while a boosted offer competes only boosted ones do; an offer competes and
-//            ages (cycles competing without a grant); an aged one wins first (the one that has
-//            waited longest, ties by lowest port), else one of the highest key {not demoted,
-//            AxQOS}; every request arrives once, with its payload, in the order the passing rule
-//            gives (FIFO per (port, bank) without a stop); a bank gets a request exactly when an
-//            offer competes and it has room.
-//            Phases: regulation off; a demoted port of the highest QoS beside saturating normal
-//            ports (served within the aging limit plus the bank's pop interval, fewer grants
-//            than a normal port, more than none), the same with the aging limit at 255; a
-//            boosted port (strict); a stopped partition; ports mixing partitions on four lines
-//            with stops switched on and off (stopped entries passed by other partitions, entries
-//            kept back by an older entry of their line: both must occur); random state,
-//            partitions, lines, QoS, aging limits and pop rates on every bank; drain.
+//            model of the queues and of the rule (Bandwidth regulation chapter, Priority;
+//            Crossbars chapter) checks every cycle: each queue offers its oldest entry not of a
+//            partition its bank stopped in the previous cycle and whose line differs from every
+//            older entry; an offer of a partition stopped in this cycle never competes; while a
+//            boosted offer competes only boosted ones do; an aged offer (cycles competing without
+//            a grant) wins first (longest waiting, ties by lowest port), else one of the highest
+//            key {not demoted, AxQOS}; every request arrives once, with its payload, in the order
+//            of the passing rule; a bank gets a request exactly when an offer competes and it has
+//            room. The phases are listed before the stimulus below.
 // Latency  : a request competes the cycle after it is sent; a bank credit returns the cycle
 //            after its pop; the aging limit register is used a cycle after it is written.
 // Handshake: one TEST PASSED / TEST FAILED line; a cycle watchdog fails on a hang. Gateway,
@@ -498,6 +490,13 @@ module tb_axl_bw_xbar;
       xbar_crd[b] = IqDepth;
       iq_occ[b] = 0;
     end
+    // Phases: regulation off; a demoted port of the highest QoS beside saturating normal
+    // ports (served within the aging limit plus the bank's pop interval, fewer grants than a
+    // normal port, more than none), the same with the aging limit at 255; a boosted port
+    // (strict); a stopped partition; ports mixing partitions on four lines with stops switched
+    // on and off (stopped entries passed by other partitions, entries kept back by an older
+    // entry of their line: both must occur); random state, partitions, lines, QoS, aging limits
+    // and pop rates on every bank; drain.
     phase("reset");
     repeat (4) @(posedge clk);
     #0.3 rst_n = 1'b1;

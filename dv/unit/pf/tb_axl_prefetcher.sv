@@ -4,20 +4,18 @@
 //            axl_prefetcher directly and checks it against axl_pf_model, written from the
 //            specification: after every event the unit settles and the multiset of requests the
 //            banks took (line, partition, bank from the XOR hash) must equal the model's;
-//            stream_valid_o / stream_depth_o must follow the model's stream table cycle by cycle
-//            at one constant latency (measured on the first event); evt_drop_o must count the
-//            events the model's event queues drop. Directed: allocation by filter and hint,
-//            NOPF, filter depth, 4 KiB stop and follow, stop boundary and hint 3, page
-//            continuation (same entry, same depth, issue at once), depth raise and steal,
-//            replacement, intake with every bank sending each cycle, issue rate, pause, refusal
-//            (a bank that does not take a request: the stream's next line stays, nothing of the
-//            stream issues behind it, a request whose line the demand passed is taken without
-//            advancing the stream, pf_enable = 0 keeps a shown request), credit (one take per
-//            ready pulse, one line each), urgency order (the stream whose next line is nearest
-//            its last demand line goes first). Random: walker streams with noise, events from
-//            several banks at once, random ready, pause, pf_enable, boundary and hash masks;
-//            back-to-back bursts checked by bounds; reset under traffic. Gateway, or
-//            +define+AXL_CONTROLLER / AXL_MIDPOINT.
+//            stream_valid_o / stream_depth_o follow the model's stream table cycle by cycle at
+//            one constant latency (measured on the first event); evt_drop_o counts the events
+//            the model's event queues drop. Directed: allocation by filter and hint, NOPF,
+//            filter depth, 4 KiB stop and follow, stop boundary and hint 3, page continuation,
+//            depth raise and steal, replacement, intake with every bank sending each cycle,
+//            issue rate, pause, refusal (the stream's next line stays, nothing behind it issues,
+//            a line the demand passed is taken without advancing, pf_enable = 0 keeps a shown
+//            request), credit (one take per ready pulse), urgency order (the stream whose next
+//            line is nearest its last demand line first). Random: walker streams with noise,
+//            events from several banks at once, random ready, pause, pf_enable, boundary and
+//            hash masks; back-to-back bursts checked by bounds; reset under traffic. Gateway,
+//            or +define+AXL_CONTROLLER / AXL_MIDPOINT.
 // Latency  : not applicable (testbench); a cycle watchdog ends a hang with TEST FAILED.
 // -----------------------------------------------------------------------------------------------
 `include "axl_pf_model.sv"

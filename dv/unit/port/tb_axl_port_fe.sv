@@ -6,15 +6,14 @@
 //            bank model that keeps a byte memory, returns credits, and answers read halves and
 //            write completions after random delays, out of order across requests. Expected R
 //            data, response codes, R order within an ID, beat counts, RLAST and B come from the
-//            test's own reference byte memory, updated from the AXI write semantics, the AXI
-//            atomic operations (computed by the test's own ALU) and the exclusive access rules
-//            (the test's own monitor rules). The bank model checks bank, scratchpad way,
-//            partition, hint, allocate, QoS, the exclusive flag and the atomic operand layout of
-//            every line request and the credit limit, performs atomics and keeps an exclusive
-//            slot table as the architecture describes the bank's. Directed checks: AR/AW held
-//            until init_done, read latency of 9 cycles from AR to the first R handshake, one R
-//            and one W beat per cycle on 256-beat bursts, exclusive pass and fail paths, the
-//            least recently used replacement of the eight reservations, atomics in the
+//            test's own reference byte memory (AXI write semantics, atomic operations by the
+//            test's own ALU, the exclusive access rules by its own monitor). The bank model
+//            checks bank, scratchpad way, partition, hint, allocate, QoS, the exclusive flag and
+//            the atomic operand layout of every line request and the credit limit, performs
+//            atomics and keeps an exclusive slot table as the architecture describes the bank's.
+//            Directed checks: AR/AW held until init_done, read latency of 9 cycles from AR to
+//            the first R handshake, one R and one W beat per cycle on 256-beat bursts, exclusive
+//            pass and fail paths, the LRU replacement of the eight reservations, atomics in the
 //            scratchpad window, windows of one and of ways-1 ways, sp_pend_ways_o against the
 //            test's count of held scratchpad items. Gateway, or Controller (AXL_CONTROLLER).
 // Latency  : not applicable (testbench); a cycle watchdog ends a hang with TEST FAILED.
