@@ -214,7 +214,9 @@ rd_order            ordering rule 2 (Architecture chapter, Ordering rules: two r
                     changes, the write being in flight on another port); for every
                     strobed byte both reads return, the read accepted later must not
                     return the old value where the earlier one returned the write's (the
-                    versions told apart by value). Fails also when fewer than 4 attempts
+                    versions told apart by value: a line with a write in the reference
+                    model before its attempt, or a strobed byte whose old and new values
+                    are equal, fails the test). Fails also when fewer than 4 attempts
                     saw the write in both reads, or in neither (the sweep must straddle
                     the refill). Widths follow the port (Controller: 8-byte beats, the
                     write one beat); ``+RD_ORDER_REPS=n`` repeats the sweep; read-back
@@ -1243,9 +1245,20 @@ Integration chapter (Power interface), not from the RTL.
   lines of the shared region: a demand hit wakes the way; with splits on, a grow mostly asks
   the new window's ways ON first, and an SP_WAYS grow is required to be accepted when the
   registers show the new window's ways settled ON and refused when one is OFF (either when one
-  may finish a wake in between). Every way back ON, timers off, before the read-back. The run requires
-  retention and power-off entries and exits on the SoC side, a demand access parked on the wake
-  wait (replay cause ``wake``) and no access of a way not ON.
+  may finish a wake in between). A way power event is a wake case when none has completed in the
+  last 25,000 cycles (the run's first, then about one a period; and one at the end of a run that
+  had none): a way other than way 0 outside the window (a window of every other way is shrunk
+  first) is asked ON (the run's first case asks it OFF and settled before: power-off entry and
+  exit, the way reused after its initialization) and every way settled; one bank is kept free of
+  random traffic and prefetches until idle; a partition whose way mask is that way alone writes
+  a fresh line whole, so the line is in that way; the way is asked RET and settled, and the line
+  is read. Events run one at a time and the way's idle timer is off, so nothing evicts or
+  invalidates the line before the read, which must park on the wake wait (or a hit of other
+  traffic in that way of another bank parks first). Per case: a demand access parked on the wake
+  wait between the RET request and the read's completion, the way ON (REQ and STATE) afterwards,
+  WAKE_COUNT moved. Every way back ON, timers off, before the read-back.
+  The run requires retention and power-off entries and exits on the SoC side, a demand access
+  parked on the wake wait (replay cause ``wake``) and no access of a way not ON.
 * Cover points (``pwr`` group): handshakes seen by the model (``ret_enter``, ``ret_exit``,
   ``off_enter``, ``off_exit``), ``wake`` (a retention exit while software still asks RET), the
   tests' ``wake_access``, ``idle_ret``, ``refuse_sp``, ``refuse_split``, ``ack_held``,
