@@ -2081,7 +2081,7 @@ of each line is the fault chosen for it.
      - killed: tb_axl_bank_atomic (Controller), 1,828 errors (read data mismatches); also killed by atomic_directed seed 1, Controller (wrong result of a Store.ADD, size 1)
    * - m11
      - control
-     - ``rtl/bank/axl_evict_buf.sv`` line 307 (line 269 at draw 16)
+     - ``rtl/bank/axl_evict_buf.sv`` line 302 (line 269 at draw 16)
      - ``wait_q <= wait_d;``
      - ``wait_q <= '0;``
      - unit testbench tb_axl_miss_controller
@@ -2102,7 +2102,7 @@ of each line is the fault chosen for it.
      - killed: tb_axl_bank_atomic (Controller), assertion in ``axl_wmb`` after read data mismatches
    * - m14
      - data
-     - ``rtl/bank/axl_evict_buf.sv`` line 382 (line 286 at draw 22)
+     - ``rtl/bank/axl_evict_buf.sv`` line 377 (line 286 at draw 22)
      - ``mem_wr_o      = '0;``
      - ``mem_wr_o      = '1;``
      - none (equivalence proof)

@@ -3,25 +3,20 @@
 // Function : a write-back is a tracker entry (line address, partition, issued, B pending; one
 //            of axl_wb_trk(Cfg)) with a data slot (512 data bits, byte mask, a poison bit per
 //            64-bit word; one of Cfg.num_wb). A write allocates the lowest free tracker entry
-//            and data slot, or merges its bytes into a valid tracker entry not yet issued.
-//            Entries are offered to the memory-side manager in allocation order; the AW
-//            handshake marks an entry issued (no more merges); the manager reading its last W
-//            beat releases the data slot; its B response frees the tracker entry. An entry is
-//            not offered while an older entry of its line is still in the tracker, so two
-//            write-backs of one line are never outstanding together. Data and byte mask sit in a
-//            1R1W RAM (a column per byte: data and mask bit), poison bits in flops. The manager
-//            reads W beats through a (tracker index, beat) port: the RAM word of the oldest
-//            issued entry whose last beat is not yet read is read ahead, so the port is
-//            combinational from that word.
-// Latency  : an allocated entry is offered the cycle after the write, or the cycle after the
-//            B of the last older entry of its line; valid_o, la_o, issued_o and free_cnt_o are
-//            registers; a data slot frees the cycle after its last beat is read, a tracker
-//            entry the cycle after its B; wb_err_valid_o follows an error B by one cycle. The
-//            manager reads the beats of issued entries in issue order, the first beat no earlier
-//            than two cycles after the mem_wr handshake (checked by an assertion).
+//            and data slot, or merges into a valid unissued tracker entry. Entries are offered
+//            to the memory-side manager in allocation order, an entry not while an older one
+//            of its line is in the tracker; AW marks it issued, the last W beat read releases
+//            its data slot, its B frees the tracker entry. Data and mask sit in a 1R1W RAM (a
+//            column per byte), poison bits in flops; the W beat port (tracker index, beat) is
+//            combinational from the RAM word of the oldest issued entry, read ahead.
+// Latency  : an entry is offered the cycle after its write, or after the B of the last older
+//            entry of its line; valid_o, la_o, issued_o, free_cnt_o are registers; a data slot
+//            frees the cycle after its last beat is read, a tracker entry the cycle after its B;
+//            wb_err_valid_o one cycle after an error B; the first beat is read no earlier than
+//            two cycles after the mem_wr handshake (asserted), beats in issue order.
 // Handshake: mem_wr valid/ready from the order queue head registers; wr_valid_i, wb_rd_last_i
-//            and wb_resp_valid_i one-cycle pulses (always accepted). The bank reserves a slot
-//            and a tracker entry before it writes a new entry, and merges only when unissued.
+//            and wb_resp_valid_i pulses (always accepted); the bank reserves a slot and a tracker
+//            entry before a new entry, and merges only when unissued.
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
 
