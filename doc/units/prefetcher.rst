@@ -451,11 +451,23 @@ the start settles before a donor is drained (a stream needs a depth of about fiv
 cycles a line and about 128 cycles from a demand to its next prefetch's data, and the budget
 gives eight on average); which property of a placement decides whether it settles was not
 found (not the number of streams whose lines meet the same bank sequence: five of eight do at
-both a passing and a failing placement). A change that removes the cascade (late hits of lines issued before the stream's
-last restart or raise not raising the depth, or a donor not taken again within one demand
-period) changes the stream table's depths, which the requirements' rule ("a demand hit on a
-line still in flight raises that stream's depth, taken from the least recently hit stream")
-and the unit testbench's model, written from this chapter, fix cycle by cycle; it was not made.
+both a passing and a failing placement).
+
+Two rules that change the depths were tried on a copy of this design (``perf_prefetch``, the
+eight placements of the test list and ten more, seeds 11 to 15 and 21 to 25) and not adopted:
+
+* A donor not taken again until its own next event: it does not end the cascade, because the
+  streams are trained in a fixed order 3 cycles apart, so the least recently hit other stream
+  of a raising stream is always the one trained after it, whose own event clears the mark 3
+  cycles later; the engine is overshoot (a stream that fell behind raises on every late line
+  until the lines issued after its first raise land, and ends near 11 lines where about 6
+  suffice). Hint 3 at the region starts fell from 96.0% to 86.9%, one random placement rose
+  from 76.7% to 95.6%; hint 0 73.0% to 77.7%.
+* A late hit raising the depth only if its line was issued after the stream's last raise or
+  allocation: every hint 3 run at 95.7% to 96.4%, hint 0 at 80.0% to 81.6% (below the
+  MSHR ceiling of the page crossings, next). It is not the requirements' rule ("a demand hit
+  on a line still in flight raises that stream's depth, taken from the least recently hit
+  stream"), which it narrows, so the design keeps that rule.
 
 What bounds the figure with hint 0 (the per-stream traces and crossing costs printed by the
 test):
