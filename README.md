@@ -243,7 +243,8 @@ clean clone; the prefetch figures with `dv/run_tests.py` on the test-list lines 
 | Hit bandwidth, random line reads, 4 ports | >= 3.4 beats/cycle | 4.000 beats/cycle | `make test` (`perf_hit_bw`) |
 | Write bandwidth, full-line writes to resident lines, 4 ports | >= 3.4 W beats/cycle | 4.000 W beats/cycle | `make test` (`perf_write_bw`) |
 | Miss bandwidth, 100-cycle memory, per manager port | >= 0.9 beats/cycle | 1.000 and 0.974 (seed 1), 1.000 and 0.966 (seed 3) | `make test` (`perf_miss_bw`) |
-| Miss bandwidth, every victim dirty, per manager port | >= 0.9 beats/cycle | 1.000 and 1.000 (W beats 0.999 and 1.000) | `make test` (`perf_dirty_miss_bw`) |
+| Miss bandwidth, every victim dirty, per manager port | >= 0.9 beats/cycle | 0.995 and 1.000 (W beats 0.991 and 1.000) | `make test` (`perf_dirty_miss_bw`) |
+| Demand misses beside a whole-cache clean of a dirty cache, worst AR to first R (memory write channel at 100%; 20%) | the test plan's schedule bound, which does not grow with the clean: 266; 468 | 172; 331 (Controller 268 and 390 against 460 and 580, Midpoint 206 and 422 against 314 and 468) | `make test` (`maint_miss` seeds 1 and 2) |
 | Two ports hitting beside two missing: per hitting port; per manager port | >= 0.85; >= 0.9 | 1.000 and 1.000; 0.900 and 0.881 (missed) | `make test` (`perf_mixed_bw`) |
 | Prefetch: demand reads hitting after each stream's first 4 lines, 8 streams, 4 KiB boundary, hint 0 | >= 90% | missed: 78.5% with each stream at the start of its region (363 of 2016 late, 71 misses; reserve 1); 76.7%, 66.5% and 67.5% with the streams at random pages | `make test` (`perf_prefetch` seed 1; seeds 3, 4 and 5 with `+PF_PLACE=1`) |
 | The same with AxUSER hint 3 (streams cross the boundary) | >= 90% | missed at one placement of four: 96.0% at the start of each region (77 late, 3 misses); 96.1%, 76.7% and 95.8% at random pages | `make test` (`perf_prefetch` seed 2; seeds 6, 7 and 8 with `+PF_PLACE=1`; all `+PF_HINT=3`) |
@@ -284,8 +285,6 @@ stress configuration runs 50,000 cycles per bank (200,000 on Gateway, 100,000 on
 ## Release
 
 There is no release 1.0 yet. What it still misses (details below, under Known issues):
-- the bound on demand misses beside a whole-cache clean on Controller (`maint_miss`: worst 545
-  and 577 cycles against 380 and 444);
 - two performance figures: the prefetch figure over stream placements (hint 0 66.5% to 78.5%,
   hint 3 76.7% at one placement of four and 95.8% to 96.1% at the others, against 90%) and the
   miss bandwidth beside hitting ports (0.900 and 0.881 against 0.9);
@@ -312,15 +311,6 @@ The known failures hold no unanalysed correctness failure.
 
 Failing tests, listed in `dv/tests/known_fail.txt` (they run and are reported as known
 failures):
-- `maint_miss` seeds 1 and 2 on Controller: demand misses beside a whole-cache clean of a dirty
-  cache wait up to 545 cycles (577 with the memory's write channel at 20%) against the test's
-  bounds of 380 and 444 (1,032 and 2,952 before the last free eviction entry was shared in
-  turns): Controller's bank has two write-back entries, so a miss with a dirty victim waits for
-  more turnover than the bound allows. Gateway and Midpoint meet their bounds (Gateway 1 and 2,
-  Midpoint 1 and 2 pass).
-- `stress` seed 6 on Controller (way power, maintenance, scrub): its stimulus check that some
-  demand access waited for a way's wake-up is not met on this tree (the run's two wake-ups were
-  for maintenance); the data checks pass.
 - `perf_prefetch` (Gateway, eight ascending streams, reset PF_MSHR_RESERVE of 1, target 90%),
   the figure is missed with hint 0 at every placement measured and with hint 3 at one of four:
   seed 1 (hint 0, each stream at the start of its own region) 78.5%; seeds 3, 4 and 5 (hint 0,
