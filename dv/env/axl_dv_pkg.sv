@@ -82,6 +82,7 @@ package axl_dv_pkg;
   // one port's reads of a line in order; aging in the request crossbar
   `include "axl_test_rd_order.sv"
   `include "axl_test_xbar_aging.sv"
+  `include "axl_test_xbar_wr_aging.sv"
   `include "axl_test_perf_latency.sv"
   `include "axl_test_perf_miss_latency.sv"
   `include "axl_test_perf_hit_bw.sv"

@@ -1219,6 +1219,11 @@ module axl_tb_top;
         x = new(env);
         t = x;
       end
+      "xbar_wr_aging": begin
+        axl_test_xbar_wr_aging x;
+        x = new(env);
+        t = x;
+      end
       "perf_latency": begin
         axl_test_perf_latency x;
         x = new(env);
