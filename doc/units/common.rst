@@ -60,15 +60,25 @@ Arbiters and encoders
   (``AXL_QOS_W`` by default: AxQOS; a user may put a class above it). With ``StrictTop`` the
   key's top bit is a strict class: while a request has it, only such requests compete.
 
-  * Aging: a counter per requester counts the cycles its request has competed without a taken
-    grant (nine bits, saturating). The wait starts again the cycle after its grant is taken and
-    after every cycle in which the requester does not compete (no request, or, with
-    ``StrictTop``, another request of the top class). A request is aged when its counter
-    exceeds ``aging_limit_i``, that is after waiting ``aging_limit_i + 1`` cycles; the oldest
-    aged requester, the one whose wait began first, wins (ties, waits begun in the same cycle:
-    lowest index), from a registered order of the wait starts that holds past the counters'
-    saturation. An aged requester that goes on competing is therefore granted within ``N - 1``
-    taken grants of others, at any limit. A limit of 255 still promotes, after 256 cycles.
+  * Waiting and competing: ``req_i`` are the requests that compete this cycle; ``pend_i``
+    (which holds every bit of ``req_i``, asserted) adds the requesters that wait but are
+    masked outside the arbiter this cycle (in the request crossbar: a write head without a
+    landing slot or without its port's buffer read port). A masked requester is not granted,
+    but its wait goes on. Users without such masks connect ``req_i`` to both.
+  * Aging: a counter per requester counts the cycles it has waited (``pend_i``) without a
+    taken grant (nine bits, saturating). The wait starts again the cycle after its grant is
+    taken and after every cycle in which the requester does not wait (``pend_i`` low, or, with
+    ``StrictTop``, a competing request of the top class while it has none). A requester is
+    aged when its counter exceeds ``aging_limit_i``, that is after waiting
+    ``aging_limit_i + 1`` cycles; ``old_o`` gives that per requester (from the registered
+    counters and ``aging_limit_i``, whether or not it competes), for a user whose masks must
+    make room for an aged requester. Of the aged requesters that compete the oldest, the one
+    whose wait began first, wins (ties, waits begun in the same cycle: lowest index), from a
+    registered order of the wait starts that holds past the counters' saturation; an aged
+    requester that is masked blocks no other. An aged requester that competes is therefore
+    granted within ``N - 1`` taken grants of others, at any limit; one that is masked keeps
+    its place in the order until it competes again, so the user bounds its wait by lifting
+    the mask. A limit of 255 still promotes, after 256 cycles.
   * Key: otherwise only the requesters of the highest ``qos_i`` among the requests compete.
   * Weighted round-robin among those: the last requester granted by this stage keeps the grant
     for up to ``weight_i`` grants in a row (weight 0 counts as 1); after that, or when it no
@@ -76,10 +86,14 @@ Arbiters and encoders
     Over many cycles with all requesting at one QoS level, requester ``i`` receives
     ``weight_i / sum(weight)`` of the grants, in runs of ``weight_i``.
 
-  The grant is combinational from the inputs and registered state (age counters, order of the
-  wait starts, last winner, its run length). The age counters and the order of the wait starts
-  advance every cycle; the round-robin state only with ``advance_i``, and a grant won by aging
-  does not change it. Assertions as for ``axl_rr_arb``.
+  The grant is combinational from ``req_i``, ``qos_i``, ``weight_i`` and registered state
+  (age counters, order of the wait starts, last winner, its run length); ``pend_i`` reaches
+  only the next state, so it adds nothing to the grant path. The age counters and the order of
+  the wait starts advance every cycle (a wait goes on, starts again or ends with a taken
+  grant), whatever ``advance_i``; the round-robin state only with ``advance_i``, and a grant
+  won by aging does not change it. Assertions as for ``axl_rr_arb``, and, against counters of
+  the assertions' own: the oldest competing aged requester wins, the highest key otherwise,
+  the weighted round-robin runs, every request waits, ``old_o`` is the wait past the limit.
 
 ``axl_onehot_enc``, ``axl_prio_enc``, ``axl_popcount`` (``N``)
   Combinational. ``axl_onehot_enc``: index of the set bit, an OR tree per index bit (the input

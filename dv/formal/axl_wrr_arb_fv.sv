@@ -1,21 +1,24 @@
 // -----------------------------------------------------------------------------------------------
 // axl_wrr_arb_fv -- formal harness of axl_wrr_arb (SymbiYosys, make formal).
-// Function : free requests, QoS levels, aging limit and advances; weights fixed after reset
-//            (configuration); the first cycle is in reset. From the specification's rules:
-//            grant one-hot, only to a requester, present whenever there is a request, index of
-//            the grant; a requester that has waited more than the aging limit wins, the one
-//            whose wait began first (same cycle: lowest index); otherwise the grant has the
-//            highest QoS among the requests; the last round-robin winner keeps the grant while
-//            it competes for up to its weight (0 counts as 1) of taken grants in a row and never
-//            more; otherwise the next competing requester above it wins (wrapping; before the
-//            first round-robin grant any requester of the highest QoS may win). With Live (every
-//            grant taken, any fixed limit): no requester waits more than limit + N cycles. The
-//            harness's wait counters, order of wait starts and round-robin state equal the
-//            arbiter's, and the order agrees with the counters (invariants that make the proof
-//            inductive). With FORMAL (make formal) immediate assertions under assumptions;
-//            otherwise the same properties as concurrent assertions, run in Verilator by the unit
-//            testbench tb_axl_formal (which keeps the assumptions: weights and, with Live, the
-//            limit changed only in reset, every grant taken with Live).
+// Function : free requests, waiting requesters (every request and masked ones), QoS levels,
+//            aging limit and advances; weights fixed after reset (configuration); the first
+//            cycle is in reset. From the specification's rules: grant one-hot, only to a
+//            requester, present whenever there is a request, index of the grant; a wait counts
+//            every cycle a requester waits (competing or masked) without a taken grant; a
+//            competing requester that has waited more than the aging limit wins, the one whose
+//            wait began first (same cycle: lowest index); old_o is the wait past the limit;
+//            otherwise the grant has the highest QoS among the requests; the last round-robin
+//            winner keeps the grant while it competes for up to its weight (0 counts as 1) of
+//            taken grants in a row and never more; otherwise the next competing requester above
+//            it wins (wrapping; before the first round-robin grant any requester of the highest
+//            QoS may win). With Live (every grant taken, any fixed limit, no masked waits): no
+//            requester waits more than limit + N cycles. The harness's wait counters, order of
+//            wait starts and round-robin state equal the arbiter's, and the order agrees with
+//            the counters (invariants that make the proof inductive). With FORMAL (make formal)
+//            immediate assertions under assumptions; otherwise the same properties as
+//            concurrent assertions, run in Verilator by the unit testbench tb_axl_formal (which
+//            keeps the assumptions: weights and, with Live, the limit changed only in reset,
+//            every grant taken and no masked wait with Live, every request waiting).
 // Latency  : not applicable (proof harness, not synthesized).
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"
@@ -29,6 +32,7 @@ module axl_wrr_arb_fv
   input logic                                clk_i,
   input logic                                rst_ni,
   input logic [2:0]                          req_i,
+  input logic [2:0]                          pend_i,
   input logic [2:0][AXL_QOS_W-1:0]           qos_i,
   input logic [2:0][AXL_QOS_WEIGHT_W-1:0]    weight_i,
   input logic [AXL_AGING_W-1:0]              aging_limit_i,
@@ -43,6 +47,7 @@ module axl_wrr_arb_fv
   logic [N-1:0]    gnt;
   logic [IdxW-1:0] gnt_idx;
   logic            valid;
+  logic [N-1:0]    old;
 
   axl_wrr_arb #(
     .N(N)
@@ -50,13 +55,15 @@ module axl_wrr_arb_fv
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .req_i        (req_i),
+    .pend_i       (pend_i),
     .qos_i        (qos_i),
     .weight_i     (weight_i),
     .aging_limit_i(aging_limit_i),
     .advance_i    (advance_i),
     .gnt_o        (gnt),
     .gnt_idx_o    (gnt_idx),
-    .valid_o      (valid)
+    .valid_o      (valid),
+    .old_o        (old)
   );
 
   // Cycles each request has waited without a taken grant (saturating)
@@ -67,6 +74,8 @@ module axl_wrr_arb_fv
   logic [WeightW-1:0]     run_q;
   // [j][i]: the wait of j began before that of i (began in the same cycle: j < i)
   logic [N-1:0][N-1:0]    first_q;
+  // the current wait had a cycle masked (waiting, not competing): for the testbench's corners
+  logic [N-1:0]           masked_q;
 
   // Reference decisions
   logic [N-1:0]           aged;
@@ -91,7 +100,7 @@ module axl_wrr_arb_fv
     for (int i = 0; i < N; i++) begin
       oldest[i]  = aged[i];
       n_first[i] = '0;
-      restart[i] = !req_i[i] || (advance_i && gnt[i]);
+      restart[i] = !pend_i[i] || (advance_i && gnt[i]);
       for (int j = 0; j < N; j++) begin
         if (aged[j] && first_q[j][i]) oldest[i] = 1'b0;
         if (first_q[j][i]) n_first[i] = n_first[i] + 1'b1;
@@ -126,6 +135,7 @@ module axl_wrr_arb_fv
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= '0;
+      masked_q <= '0;
       for (int j = 0; j < N; j++) begin
         for (int i = 0; i < N; i++) first_q[j][i] <= (j < i);
       end
@@ -134,8 +144,10 @@ module axl_wrr_arb_fv
       run_q      <= '0;
     end else begin
       for (int i = 0; i < N; i++) begin
-        if (!req_i[i] || (advance_i && gnt[i])) wait_q[i] <= '0;
+        if (!pend_i[i] || (advance_i && gnt[i])) wait_q[i] <= '0;
         else if (wait_q[i] != '1) wait_q[i] <= wait_q[i] + 1'b1;
+        if (restart[i]) masked_q[i] <= 1'b0;
+        else if (!req_i[i]) masked_q[i] <= 1'b1;
       end
       // a restarting wait comes after every wait that goes on; two restarting: index order
       for (int j = 0; j < N; j++) begin
@@ -167,8 +179,10 @@ module axl_wrr_arb_fv
   always_comb begin
     if (!init_q) assume (!rst_ni);
     if (init_q) assume (weight_i == weight_q);
+    assume ((req_i & ~pend_i) == '0);
     if (Live) begin
       assume (advance_i == valid);
+      assume (pend_i == req_i);
       if (init_q) assume (aging_limit_i == limit_q);
     end
   end
@@ -180,6 +194,7 @@ module axl_wrr_arb_fv
       assert (valid == (req_i != '0));
       assert (valid == (gnt != '0));
       assert (!valid || gnt[gnt_idx]);
+      for (int i = 0; i < N; i++) assert (old[i] == (wait_q[i] > AgeW'(aging_limit_i)));
       if (aged != '0) begin
         assert (gnt == oldest);
       end else if (valid) begin
@@ -240,6 +255,7 @@ module axl_wrr_arb_fv
                   clk_i, rst_ni)
     end
     `AXL_ASSERT(a_age_state, wait_q[i] == u_dut.age_q[i], clk_i, rst_ni)
+    `AXL_ASSERT(a_old, old[i] == (wait_q[i] > AgeW'(aging_limit_i)), clk_i, rst_ni)
   end
   `AXL_ASSERT(a_order, order_ok, clk_i, rst_ni)
   `AXL_ASSERT(a_order_state, first_q == u_dut.first_q, clk_i, rst_ni)

@@ -1,17 +1,18 @@
 // -----------------------------------------------------------------------------------------------
 // axl_wrr_arb -- QoS-aware weighted round-robin arbiter with aging over N requesters.
-// Function : in priority order: (1) a requester whose request has waited more than
-//            aging_limit_i cycles without a taken grant (the oldest among them: its wait began
-//            first, ties by lowest index); (2) among the requesters of the highest qos_i,
-//            weighted round-robin: the last WRR winner keeps the grant for up to weight_i of
-//            its grants in a row (weight 0 acts as 1), then the pointer moves to the next
-//            requester of that QoS level. qos_i is QosW bits: a user may put a priority class
-//            above the AxQOS bits; with StrictTop its top bit is strict: while a request has
-//            it, the others neither compete nor age.
-// Latency  : grant combinational from req_i, qos_i, weight_i and the registered state (age
-//            counters, the order of the wait starts, last WRR winner and its grant count), as
-//            pairwise terms (few gate levels from req_i and the top key bits); the state
-//            advances after advance_i.
+// Function : in priority order: (1) a request whose wait exceeds aging_limit_i cycles (the
+//            oldest: its wait began first, ties by lowest index); (2) of the highest qos_i,
+//            weighted round-robin: the last WRR winner keeps the grant for up to weight_i of its
+//            grants in a row (weight 0 acts as 1), then the next requester of that QoS level.
+//            A wait counts the cycles pend_i is set without a taken grant: pend_i holds every
+//            request and those masked outside the arbiter, which wait but do not compete.
+//            old_o: the wait exceeds the limit. With StrictTop the top key bit is strict: while
+//            a request has it, the others neither compete nor age.
+// Latency  : grant combinational from req_i, qos_i, weight_i and registered state (age
+//            counters, order of the wait starts, last WRR winner and its grant count), as
+//            pairwise terms; old_o from registers and aging_limit_i. The age counters and the
+//            order advance every cycle (a wait goes on, restarts or ends with a taken grant),
+//            the WRR state only with advance_i.
 // Handshake: valid_o = any request. advance_i means the grant was taken this cycle. A grant
 //            won by aging leaves the WRR state unchanged. gnt_o is one-hot, gnt_idx_o its index.
 // -----------------------------------------------------------------------------------------------
@@ -29,6 +30,7 @@ module axl_wrr_arb
   input  logic rst_ni,
   // requests and their attributes
   input  logic [N-1:0]                       req_i,
+  input  logic [N-1:0]                       pend_i,    // req_i and the masked waiting ones
   input  logic [N-1:0][QosW-1:0]             qos_i,
   input  logic [N-1:0][AXL_QOS_WEIGHT_W-1:0] weight_i,
   input  logic [AXL_AGING_W-1:0]             aging_limit_i,
@@ -36,7 +38,9 @@ module axl_wrr_arb
   input  logic                advance_i,
   output logic [N-1:0]        gnt_o,
   output logic [axl_w(N)-1:0] gnt_idx_o,
-  output logic                valid_o
+  output logic                valid_o,
+  // waits past the aging limit (from the registered counters)
+  output logic [N-1:0]        old_o
 );
 
   localparam int unsigned IdxW = axl_w(N);
@@ -63,6 +67,7 @@ module axl_wrr_arb
   logic [N-1:0][N-1:0]       ahead;      // [i][j]: j, if it competes, goes ahead of i by age
 
   logic [N-1:0]              comp;       // requests that compete (StrictTop: top class)
+  logic [N-1:0]              waiting;    // waits that go on (StrictTop: top class)
   logic [N-1:0]              old;        // waited more than the aging limit (registered ages)
   logic [N-1:0]              aged;
   logic [N-1:0]              aged_gnt;
@@ -89,18 +94,23 @@ module axl_wrr_arb
     return g;
   endfunction
 
-  // Competing requests. With StrictTop, while a request carries the top key bit, the others
-  // neither win nor age.
+  // Competing requests and waiting ones. With StrictTop, while a request carries the top key
+  // bit, the others neither win nor age (a masked requester of the top class ages, but does not
+  // make the others stop aging: only a competing one does).
   if (StrictTop) begin : gen_strict
     logic [N-1:0] top_req;
+    logic [N-1:0] top_pend;
     always_comb begin : top_find
       for (int unsigned i = 0; i < N; i++) begin
-        top_req[i] = req_i[i] && qos_i[i][QosW-1];
+        top_req[i]  = req_i[i] && qos_i[i][QosW-1];
+        top_pend[i] = pend_i[i] && qos_i[i][QosW-1];
       end
     end
-    assign comp = (top_req != '0) ? top_req : req_i;
+    assign comp    = (top_req != '0) ? top_req : req_i;
+    assign waiting = (top_req != '0) ? top_pend : pend_i;
   end else begin : gen_plain
-    assign comp = req_i;
+    assign comp    = req_i;
+    assign waiting = pend_i;
   end
 
   // Stage 1: aging. A request is aged once it has waited more than aging_limit_i cycles; the
@@ -171,6 +181,7 @@ module axl_wrr_arb
 
   assign gnt_o   = any_aged ? aged_gnt : wrr_gnt;
   assign valid_o = |req_i;
+  assign old_o   = old;
 
   axl_onehot_enc #(
     .N(N)
@@ -179,9 +190,10 @@ module axl_wrr_arb
     .idx_o   (gnt_idx_o)
   );
 
-  // Age: cycles a request has waited without a taken grant, saturating. A requester that does
-  // not compete, or whose grant is taken, starts its wait again next cycle.
-  assign restart = ~comp | (gnt_o & {N{advance_i}});
+  // Age: cycles a requester has waited without a taken grant, saturating, in every cycle it
+  // waits, whether it competes or is masked outside the arbiter (pend_i). A requester that does
+  // not wait, or whose grant is taken, starts its wait again next cycle.
+  assign restart = ~waiting | (gnt_o & {N{advance_i}});
 
   always_comb begin : age_next
     for (int unsigned i = 0; i < N; i++) begin
@@ -245,7 +257,7 @@ module axl_wrr_arb
   `AXL_ASSERT(a_gnt_to_req, (gnt_o & ~req_i) == '0, clk_i, rst_ni)
   `AXL_ASSERT(a_gnt_if_req, valid_o == (gnt_o != '0), clk_i, rst_ni)
   `AXL_ASSERT(a_gnt_idx, !valid_o || gnt_o[gnt_idx_o], clk_i, rst_ni)
-  `AXL_ASSERT_KNOWN(a_ctrl_known, {req_i, advance_i}, clk_i, rst_ni)
+  `AXL_ASSERT_KNOWN(a_ctrl_known, {req_i, pend_i, advance_i}, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // The arbitration rules, checked against counters of the assertions' own: wait cycles per
@@ -257,6 +269,7 @@ module axl_wrr_arb
   logic [IdxW-1:0]        chk_last_q;
   logic [WeightW-1:0]     chk_run_q;
   logic [N-1:0]           chk_req;    // competing requests (StrictTop: the top class only)
+  logic [N-1:0]           chk_pend;   // waiting requesters (StrictTop: the top class only)
   logic                   chk_top_any;
   logic [N-1:0]           chk_aged;
   logic [N-1:0]           chk_oldest;  // the aged requester that has waited longest
@@ -276,7 +289,8 @@ module axl_wrr_arb
       end
     end
     for (int unsigned i = 0; i < N; i++) begin
-      chk_req[i] = req_i[i] && (!chk_top_any || qos_i[i][QosW-1]);
+      chk_req[i]  = req_i[i] && (!chk_top_any || qos_i[i][QosW-1]);
+      chk_pend[i] = pend_i[i] && (!chk_top_any || qos_i[i][QosW-1]);
     end
     chk_top_qos = '0;
     for (int unsigned i = 0; i < N; i++) begin
@@ -311,7 +325,7 @@ module axl_wrr_arb
       chk_run_q      <= '0;
     end else begin
       for (int unsigned i = 0; i < N; i++) begin
-        if (!chk_req[i] || (advance_i && gnt_o[i])) begin
+        if (!chk_pend[i] || (advance_i && gnt_o[i])) begin
           chk_wait_q[i] <= '0;
         end else if (chk_wait_q[i] != '1) begin
           chk_wait_q[i] <= chk_wait_q[i] + 1'b1;
@@ -336,6 +350,11 @@ module axl_wrr_arb
               rst_ni)
   `AXL_ASSERT(a_gnt_competes, (gnt_o & ~chk_req) == '0, clk_i, rst_ni)
   `AXL_ASSERT(a_run_weight, chk_regrant |-> chk_run_room, clk_i, rst_ni)
+  // A request always waits; old_o is the wait past the limit (also of a masked requester).
+  `AXL_ASSERT(a_req_pend, (req_i & ~pend_i) == '0, clk_i, rst_ni)
+  for (genvar i = 0; i < N; i++) begin : gen_chk_old
+    `AXL_ASSERT(a_old, old_o[i] == (chk_wait_q[i] > ChkWaitW'(aging_limit_i)), clk_i, rst_ni)
+  end
 `endif
 
 endmodule

@@ -90,6 +90,7 @@ module axl_mem_rd_path
   logic [Bpm-1:0]  gnt;
   logic [BankW-1:0] gnt_idx;
   logic            gnt_valid;
+  logic [Bpm-1:0]  arb_old;
   logic            ar_in_ready;  // the skid buffer takes a grant (registered)
   logic            ar_take;      // a grant enters the skid buffer
   ar_entry_t       ar_out;
@@ -132,14 +133,20 @@ module axl_mem_rd_path
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .req_i        (rd_req),
+    .pend_i       (rd_req),
     .qos_i        (rd_normal),
     .weight_i     ({Bpm{AXL_QOS_WEIGHT_W'(1)}}),
     .aging_limit_i(AXL_AGING_W'(AXL_BW_ISSUE_AGE)),
     .advance_i    (ar_take),
     .gnt_o        (gnt),
     .gnt_idx_o    (gnt_idx),
-    .valid_o      (gnt_valid)
+    .valid_o      (gnt_valid),
+    .old_o        (arb_old)
   );
+
+  // Every waiting request competes; the ages themselves are the arbiter's concern only.
+  logic unused_arb_old;
+  assign unused_arb_old = ^arb_old;
 
   assign ar_take    = gnt_valid && ar_in_ready;
   assign rd_ready_o = ar_in_ready ? gnt : '0;

@@ -118,6 +118,7 @@ module axl_mem_wr_path
   logic [Bpm-1:0]   gnt;
   logic [BankW-1:0] gnt_idx;
   logic             gnt_valid;
+  logic [Bpm-1:0]   arb_old;
   logic             aw_in_ready;   // the AW skid buffer takes an entry (registered)
   logic             aw_room;       // the W burst queue has room for one more AW
   logic             aw_push;
@@ -169,14 +170,20 @@ module axl_mem_wr_path
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .req_i        (wr_req),
+    .pend_i       (wr_req),
     .qos_i        (wr_normal),
     .weight_i     ({Bpm{AXL_QOS_WEIGHT_W'(1)}}),
     .aging_limit_i(AXL_AGING_W'(AXL_BW_ISSUE_AGE)),
     .advance_i    (aw_push),
     .gnt_o        (gnt),
     .gnt_idx_o    (gnt_idx),
-    .valid_o      (gnt_valid)
+    .valid_o      (gnt_valid),
+    .old_o        (arb_old)
   );
+
+  // Every waiting request competes; the ages themselves are the arbiter's concern only.
+  logic unused_arb_old;
+  assign unused_arb_old = ^arb_old;
 
   // Each AW handshake queues its burst for W. An AW enters the skid buffer only while the W
   // burst queue has room for it and for every AW already held, so AWVALID, once high, never

@@ -4,7 +4,9 @@
 //            to a requester, valid_o = any request, and gnt_idx_o matches; with the test's own
 //            wait counters (cycles a request waited without a taken grant) the grant goes to the
 //            aged requester that has waited longest (ties: lowest index) when one has waited
-//            more than the aging limit, else to a requester of the highest QoS. Phase 2:
+//            more than the aging limit, else to a requester of the highest QoS; requesters
+//            masked at random (waiting, pend_i, without a request) count their waits and do not
+//            win, old_o is every wait past the limit. Phase 2:
 //            continuous requests at one QoS with weights (including 0), shares counted over many
 //            cycles must match weight / sum, and every run of consecutive grants must be the
 //            requester's weight. Phase 3: QoS starvation without aging, then aging promotion of
@@ -24,6 +26,9 @@ module tb_axl_wrr_arb;
   logic                     clk;
   logic                     rst_n;
   logic [N-1:0]             req;
+  logic [N-1:0]             mask;    // waiting requesters masked outside the arbiter
+  logic [N-1:0]             pend;
+  logic [N-1:0]             old;
   logic [N-1:0][QosW-1:0]   qos;
   logic [N-1:0][3:0]        weight;
   logic [7:0]               aging_limit;
@@ -41,14 +46,18 @@ module tb_axl_wrr_arb;
     .clk_i        (clk),
     .rst_ni       (rst_n),
     .req_i        (req),
+    .pend_i       (pend),
     .qos_i        (qos),
     .weight_i     (weight),
     .aging_limit_i(aging_limit),
     .advance_i    (advance),
     .gnt_o        (gnt),
     .gnt_idx_o    (gnt_idx),
-    .valid_o      (valid)
+    .valid_o      (valid),
+    .old_o        (old)
   );
+
+  assign pend = req | mask;
 
   initial begin : clock
     clk = 1'b0;
@@ -78,6 +87,10 @@ module tb_axl_wrr_arb;
       if (gnt[i]) idx = i;
     end
     if ((idx >= 0) && (int'(gnt_idx) != idx)) fail($sformatf("gnt_idx %0d grant %b", gnt_idx, gnt));
+    for (int i = 0; i < N; i++) begin
+      if (old[i] !== (wait_cnt[i] > aging_limit))
+        fail($sformatf("old %b, requester %0d waited %0d", old, i, wait_cnt[i]));
+    end
     // model: the aged requester that has waited longest first, ties by lowest index
     aged_idx = -1;
     for (int i = 0; i < N; i++) begin
@@ -103,7 +116,7 @@ module tb_axl_wrr_arb;
   task automatic step(input int idx);
     @(posedge clk);
     for (int i = 0; i < N; i++) begin
-      if (!req[i] || (advance && (idx == i))) wait_cnt[i] = 0;
+      if (!pend[i] || (advance && (idx == i))) wait_cnt[i] = 0;
       else wait_cnt[i]++;
     end
     @(negedge clk);
@@ -112,7 +125,9 @@ module tb_axl_wrr_arb;
   task automatic phase_random(int unsigned cycles);
     int idx;
     int unsigned promoted;
+    int unsigned masked_aged;
     promoted = 0;
+    masked_aged = 0;
     for (int unsigned c = 0; c < cycles; c++) begin
       if ((c % 2000) == 0) aging_limit = 8'($urandom_range(0, 40));
       for (int i = 0; i < N; i++) begin
@@ -120,16 +135,21 @@ module tb_axl_wrr_arb;
         if (!req[i] || (($urandom % 100) < 10)) req[i] = (($urandom % 100) < 60);
         if (($urandom % 100) < 5) qos[i] = QosW'($urandom_range(0, 3));
         if (($urandom % 100) < 2) weight[i] = 4'($urandom);
+        // a masked requester (a request held back outside the arbiter) keeps waiting
+        mask[i] = !req[i] && (wait_cnt[i] > 0) && (($urandom % 100) < 60);
       end
       advance = (($urandom % 100) < 70);
       check_cycle(idx);
       for (int i = 0; i < N; i++) begin
         if (req[i] && (wait_cnt[i] > aging_limit)) promoted++;
+        if (mask[i] && (wait_cnt[i] > aging_limit)) masked_aged++;
       end
       step(idx);
       if (advance && idx >= 0) req[idx] = (($urandom % 100) < 50);
     end
+    mask = '0;
     if (promoted < 50) fail($sformatf("random phase: only %0d aged cycles", promoted));
+    if (masked_aged < 50) fail($sformatf("random phase: only %0d masked aged cycles", masked_aged));
   endtask
 
   // All request at one QoS; grants counted per requester and per run.
@@ -274,6 +294,7 @@ module tb_axl_wrr_arb;
     cycle       = 0;
     rst_n       = 1'b0;
     req         = '0;
+    mask        = '0;
     qos         = '0;
     weight      = '0;
     aging_limit = 8'd255;

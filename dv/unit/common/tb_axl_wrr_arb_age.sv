@@ -39,19 +39,24 @@ module tb_axl_wrr_arb_age;
   int unsigned            wait_cnt [N];  // model: cycles waited without a taken grant
   int unsigned            wins [N];      // grants shown per requester in the current check
 
+  // Every requester competes here; old_o is checked by tb_axl_wrr_arb.
+  logic [N-1:0]           old;
+
   axl_wrr_arb #(
     .N(N)
   ) u_dut (
     .clk_i        (clk),
     .rst_ni       (rst_n),
     .req_i        (req),
+    .pend_i       (req),
     .qos_i        (qos),
     .weight_i     (weight),
     .aging_limit_i(aging_limit),
     .advance_i    (advance),
     .gnt_o        (gnt),
     .gnt_idx_o    (gnt_idx),
-    .valid_o      (valid)
+    .valid_o      (valid),
+    .old_o        (old)
   );
 
   initial begin : clock

@@ -26,7 +26,7 @@ module tb_axl_formal
   localparam int unsigned ResetEvery = 5000;
   localparam int unsigned PhaseLen = 97;
   localparam int unsigned MinCorner = 20;
-  localparam int unsigned NumCorner = 16;
+  localparam int unsigned NumCorner = 17;
 
   logic clk;
   logic clk_slow;
@@ -38,6 +38,7 @@ module tb_axl_formal
   logic [3:0] rr_req;
   logic rr_adv;
   logic [2:0] wrr_req;
+  logic [2:0] wrr_pend;  // every request and masked waiting requesters
   logic [2:0][AXL_QOS_W-1:0] wrr_qos;
   logic [2:0][AXL_QOS_WEIGHT_W-1:0] wrr_weight;
   logic [AXL_AGING_W-1:0] wrr_limit;
@@ -87,6 +88,7 @@ module tb_axl_formal
     .clk_i        (clk),
     .rst_ni       (rst_n),
     .req_i        (wrr_req),
+    .pend_i       (wrr_pend),
     .qos_i        (wrr_qos),
     .weight_i     (wrr_weight),
     .aging_limit_i(wrr_limit),
@@ -100,6 +102,7 @@ module tb_axl_formal
     .clk_i        (clk),
     .rst_ni       (rst_n),
     .req_i        (live_req),
+    .pend_i       (live_req),
     .qos_i        (live_qos),
     .weight_i     (live_weight),
     .aging_limit_i(live_limit),
@@ -204,7 +207,8 @@ module tb_axl_formal
     "cdc slow transfer",
     "cdc fast transfer",
     "cdc source reset alone in a handshake",
-    "cdc destination reset alone in a handshake"
+    "cdc destination reset alone in a handshake",
+    "wrr aged grant after a masked wait"
   };
 
   always @(posedge clk) begin
@@ -221,6 +225,7 @@ module tb_axl_formal
       if (u_credit.outst_q == '0 && credit_give_r) corner[9]++;
       if (!u_skid.in_ready) corner[10]++;
       if (u_skid.stall_q) corner[11]++;
+      if (wrr_adv && (u_wrr.gnt & u_wrr.aged & u_wrr.masked_q) != '0) corner[16]++;
     end
   end
   always @(posedge clk_slow) begin
@@ -276,6 +281,7 @@ module tb_axl_formal
     rr_req    = 4'($urandom);
     rr_adv    = chance(75);
     wrr_req   = 3'($urandom);
+    wrr_pend  = wrr_req | 3'($urandom & $urandom);
     wrr_qos   = {3{AXL_QOS_W'($urandom_range(1))}} ^ 12'($urandom & 32'h111);
     wrr_limit = AXL_AGING_W'($urandom_range(12));
     wrr_adv   = chance(phase == 0 ? 30 : 85);
