@@ -167,9 +167,10 @@ AGING_LIMIT (0x02C)
   [7:0] aging limit of the request crossbar: a queue head whose port has waited more than
   AGING_LIMIT cycles at its bank wins that bank's arbitration whatever its QoS, and of several
   such heads the one whose wait began first (ties by lowest port). The wait counts the cycles
-  the head competes without a taken grant and starts again after each cycle in which it does
-  not compete (Crossbars chapter, Structure); while a head of a boosted partition competes,
-  only boosted heads compete (bandwidth regulation).
+  the head waits without a taken grant, also those in which a write head is held back for a
+  landing slot or for its port's buffer read port, and starts again after each cycle in which
+  there is no head, the bank stops its partition, or a head of a boosted partition competes
+  and it is not boosted (Crossbars chapter, Structure and Read port conflicts).
 
 SP_BASE_LO, SP_BASE_HI (0x030, 0x034)
   Scratchpad aperture base, physical address bits [31:0] and [39:32] (HI bits [31:8] reserved).

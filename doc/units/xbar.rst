@@ -48,12 +48,16 @@ Structure
 * Per bank one ``axl_wrr_arb`` over the port queue heads. An aged head wins first: a head
   whose port has waited more than ``cfg.aging_limit`` cycles at that bank, and of several aged
   heads the oldest, the one whose wait began first (ties, waits begun in the same cycle: the
-  lowest port). A port's wait at a bank counts the cycles its head competes without a taken
-  grant; it starts again after a taken grant and after every cycle in which the head does not
-  compete (below: a write head without a free landing slot or without its port's buffer read
-  port, a head of a partition the bank stops, every head without the boosted class while a
-  boosted head competes). So an aged head that goes on competing waits for at most one grant of
-  each other port. Without an aged head the highest priority key among the heads wins,
+  lowest port). A port's wait at a bank counts the cycles its head waits without a taken
+  grant, whether it competes or is masked: a write head without a free landing slot or without
+  its port's buffer read port (below) does not compete, but its wait goes on (the arbiter's
+  ``pend_i``). The wait starts again after a taken grant and after every cycle in which the
+  head does not wait: no head, a head of a partition the bank stops, every head without the
+  boosted class while a boosted head competes. An aged head that competes waits for at most
+  one grant of each other port; an aged write head is not kept from competing for long, since
+  it holds its port's buffer read port (Read port conflicts, below), and once its bank has a
+  free landing slot it wins like any aged head. Without an aged head the highest priority key
+  among the heads wins,
   weighted round-robin among equal keys with ``cfg.qos_weight`` (a port keeps the grant for up
   to its weight of grants in a row; weight 0 acts as 1). The key is ``{not demoted, qos}`` (five
   bits): the AxQOS of the head below the bandwidth regulation class of its partition.
@@ -121,6 +125,11 @@ for them:
   The aged grant is the aged request that no other aged request precedes in a registered
   order of the wait starts (one AND-OR level, no comparison of counters on the grant path).
 * The granted head is selected by its one-hot grant, AND-OR over the heads (as before).
+* A write head's eligibility is its owner register compare and the landing slot flag, both
+  registers. The waits of masked write heads (``pend_i``) reach only the age counters and the
+  order of the wait starts; the owner's next state takes the arbiters' registered ages, the
+  offered heads and this cycle's grants and ends in the owner register. Neither is on the
+  path to the bank's command.
 
 * The queues' choice of their next offer (Passing) takes this cycle's stops and grant but ends
   in registers: the stops pass one AND-OR with each entry's partition decode and a four-entry
@@ -211,14 +220,27 @@ buffer to the bank's landing buffer in two registered steps:
 
 Read port conflicts. A port's buffer has one read port, so at most one bank may take a line of
 a port in a cycle. Each port has an owner register naming the one bank whose arbiter may grant
-the port's write heads. Each cycle the owner moves to the next bank after the current one (in
-bank order, wrapping) that has a write head of the port not granted in this cycle; if there is
-none, it stays. The register is computed beside the arbitration from the queue heads and this
-cycle's grants; the arbiters see only a mask from a register, so the grant path grows by one
-AND term. A write head does not compete in a cycle whose owner is another bank, and the owner
-leaves a bank whose write head was not granted whenever the port has a write head for another
-bank: such a write head's wait starts again before it can age, so the aging limit does not
-bound its wait (README, weaknesses).
+the port's write heads. A write head of the port waits in a cycle when it is not granted in
+it; it is aged when its port's wait at that bank has passed the aging limit (the bank
+arbiter's registered age, ``old_o``, which counts the cycles masked by the owner register or
+by a missing landing slot). Each cycle:
+
+* while the owner's own write head of the port is aged and waits, the owner stays;
+* otherwise, if the port has aged waiting write heads, the owner moves to the next of their
+  banks after the current one (in bank order, wrapping);
+* otherwise it moves to the next bank after the current one that has a waiting write head of
+  the port; if there is none, it stays.
+
+The register is computed beside the arbitration from the queue heads, the arbiters' ages
+(registers) and this cycle's grants; the arbiters see only a mask from a register, so the grant
+path grows by one AND term. A write head does not compete in a cycle whose owner is another
+bank, but it waits and ages. Once aged it gets the owner the cycle after it ages, or, if an
+aged write head of the port at another bank holds the owner, the cycle after that head's grant,
+and keeps it until its own grant. So the wait of a write head at a bank is bounded like that of
+a read: the aging limit plus one cycle, the owner's visit (the residual wait of the port's
+aged write heads at its other banks, each bounded the same way once it holds the owner), one
+taken grant of each other port aged before it, and its own. The top-level test
+``xbar_wr_aging`` (Test plan chapter) measures it against that bound.
 
 Throughput argument. A port's W channel delivers at most one beat per cycle, so its write
 lines arrive at most one per ``AXL_LINE_W / port_data_w`` cycles: a quarter line per cycle on
@@ -227,10 +249,12 @@ to one line per cycle. With writes of one port waiting for k banks, the owner vi
 them at least once every k cycles and never stays on a bank whose write was just granted while
 another waits, so the port's lines leave at up to one per cycle when its banks have input queue
 credits and landing slots; a bank whose head does not win its arbitration loses that port at
-most one cycle before the owner moves on. Per bank the landing slots bound writes in flight:
-a slot is held from the grant to the operation's S4 (six cycles unloaded plus the free
-register), so seven slots carry a write per cycle per bank; the sixteen slots leave room for
-writes that wait in the replay queue holding theirs. The unit testbench measures at least half
+most one cycle before the owner moves on. An aged write head holds the owner until its grant,
+which costs the port's other banks their visits meanwhile: at most the aged head's residual
+wait, and only after a write has waited past the aging limit (64 cycles at reset). Per bank
+the landing slots bound writes in flight: a slot is held from the grant to the operation's S4
+(six cycles unloaded plus the free register), so seven slots carry a write per cycle per bank;
+the sixteen slots leave room for writes that wait in the replay queue holding theirs. The unit testbench measures at least half
 a line per cycle from one port writing to two banks and to four banks at once; the top-level
 ``perf_write_bw`` test measures the specification's 3.4 W beats per cycle from four ports.
 
@@ -285,11 +309,14 @@ Assertions
 No push into a full queue (the port spent a credit it did not have), no pop from an empty queue,
 queue and credit counts within range, no credit return beyond the depth, a bank index below the
 bank count, the grant one-hot and only to a requesting head, a grant to a head that is not
-boosted only while no boosted head competes, and known valids; the arbiter itself asserts, with
-its own counters and its own search for the highest key, that an aged request wins first
-(the one that has waited longest, ties by lowest index), that without an aged head the winner
-has the highest key, the weighted
-round-robin runs, and that with a strict top bit only requests of the top class are granted.
+boosted only while no boosted head competes, and known valids; an owner register within the
+bank count, that stays while its own write head of the port is aged and waits, and that moves
+to a bank with an aged waiting write head of the port whenever there is one; the arbiter itself
+asserts, with its own counters (which count masked waits too) and its own search for the
+highest key, that an aged competing request wins first (the one that has waited longest, ties
+by lowest index), that without an aged head the winner has the highest key, the weighted
+round-robin runs, that with a strict top bit only requests of the top class are granted, that
+every competing head waits and that its aged outputs are the waits past the limit.
 Queue storage and passing: the port's last-request register equals the previous cycle's push;
 the offer is one-hot, held and valid exactly when a slot is offered; the offer never has an older
 entry of its line; every older entry it passes was of a partition stopped in the previous cycle
@@ -347,5 +374,12 @@ other read or line transfer happens. Phases: one port's writes for two banks and
 at once (at least half a line per cycle delivered, and cycles with writes of one port waiting
 for two or more banks must occur), all ports to random banks with reads and atomics mixed in,
 landing slots held 5 to 60 cycles with slow input queues, reset under traffic and traffic
-after it, and drains that check every command, line and slot is accounted for. Gateway only.
+after it, and drains that check every command, line and slot is accounted for. Its model of
+the owner register follows Read port conflicts, from the testbench's own wait counter per
+(port, bank) (cycles the queue head waited without a taken grant, masked or not): every write
+granted must be granted at its port's modelled owner. A write aging phase (aging limits 0, 2
+and 6) has port 0 at QoS 0 writing to banks 0 and 1, the other ports at higher QoS on bank 0,
+whose input queue pops at half rate, landing slots returned at once: an aged write head at
+its owner bank may be passed by at most ``N - 1`` taken grants of other ports, and write heads
+that age after a wait masked by the owner register must occur. Gateway only.
 The response crossbar and the hash are exercised at the top level only.

@@ -1,22 +1,18 @@
 // -----------------------------------------------------------------------------------------------
-// axl_req_xbar -- request crossbar: port front ends to banks, one virtual output queue per
-//                 (port, bank), one weighted round-robin arbiter per bank. The requesters are
-//                 the subordinate ports and, with list contexts, the list prefetcher's
-//                 internal requester at index axl_lpf_req_idx(Cfg) (weight 1).
-// Function : a line request (a command; a write names its port's buffer slot) is written into
-//            the queue of its (port, bank) (axl_req_xbar_voq); a busy bank never blocks a port's
-//            other banks. Per bank, the arbiter picks among the queue heads (each the oldest
-//            entry not of a stopped partition whose line no older entry has) an aged head, else
-//            the highest QoS, then weighted round-robin. A write head competes only while its
-//            bank has a free landing slot and its port's buffer read port belongs to that bank
-//            (one owner per port, rotated among the banks with write heads of the port); its line
-//            follows on the write-data path (axl_req_xbar_wdata). Bandwidth regulation: a head
-//            of a partition its bank stops does not compete; boosted heads go first; demoted
-//            heads rank below normal ones above QoS but stay under aging.
-// Latency  : one edge port to queue; the winner is presented to the bank combinationally from
-//            the heads in the next cycle and the bank registers it; a write's line two cycles
+// axl_req_xbar -- request crossbar: requesters (the subordinate ports and, with list contexts,
+//                 the list prefetcher at axl_lpf_req_idx(Cfg), weight 1) to banks.
+// Function : a line request (a write names its port's buffer slot) enters the queue of its
+//            (port, bank) (axl_req_xbar_voq), so a busy bank never blocks other banks. Per bank
+//            an arbiter picks among the queue heads (the oldest entry not of a stopped partition
+//            whose line no older entry has) an aged head, else the highest key (boosted class,
+//            not demoted, AxQOS), then weighted round-robin. A write head competes only with a
+//            free landing slot and its port's buffer read port (one owner bank per port, held
+//            by an aged write head, else rotated among the banks with its write heads); masked,
+//            it still ages. Its line follows on the write-data path (axl_req_xbar_wdata).
+// Latency  : one edge port to queue; the winner goes to the bank combinationally from the
+//            heads in the next cycle and the bank registers it; a write's line two cycles
 //            after its command.
-// Handshake: credited on both sides. A port holds AXL_VOQ_DEPTH credits per bank, returned as
+// Handshake: credited both sides. A port holds AXL_VOQ_DEPTH credits per bank, returned as
 //            register pulses when its entries leave. The crossbar holds AXL_BANK_IQ_DEPTH
 //            credits per bank input queue (a returned one usable in the cycle it arrives) and
 //            the bank's landing slots as credits with an index.
@@ -97,6 +93,8 @@ module axl_req_xbar
   voq_entry_t [NumPorts-1:0]               port_entry;
   logic       [NumPorts-1:0][NumBanks-1:0] wr_head;     // the head carries a line
   logic       [NumPorts-1:0][NumBanks-1:0] wr_taken;    // ... and its bank grants it now
+  // the head has waited past the aging limit at its bank (the bank arbiter's registered age)
+  logic       [NumPorts-1:0][NumBanks-1:0] head_old;
   // Buffer read port owner of each port: the one bank that may grant a write of the port
   logic       [NumPorts-1:0][BankIdxW-1:0] owner_q;
   logic       [NumPorts-1:0][BankIdxW-1:0] owner_d;
@@ -222,7 +220,9 @@ module axl_req_xbar
   // Per-bank arbitration, credit to the bank input queue, output selection
   // -------------------------------------------------------------------------------------------
   for (genvar b = 0; b < NumBanks; b++) begin : gen_arb
-    logic [NumPorts-1:0]                head_valid;
+    logic [NumPorts-1:0]                head_pend;  // a head waits (competing or masked)
+    logic [NumPorts-1:0]                head_valid; // ... and competes
+    logic [NumPorts-1:0]                arb_old;
     logic [NumPorts-1:0]                head_req;   // ... the boosted ones if any
     logic [NumPorts-1:0]                head_normal; // ... its partition is not demoted
     logic [NumPorts-1:0][AXL_PART_W-1:0] head_part;
@@ -251,9 +251,10 @@ module axl_req_xbar
     end
 
     // A write head competes only with a landing slot of the bank and the read port of its
-    // port's buffer, so a grant always has both. A head of a partition the bank has stopped
-    // (held or at its MSHR quota, its waits parked there) waits; heads of other partitions
-    // are granted as usual.
+    // port's buffer, so a grant always has both; masked for either, it still waits (its age
+    // counts), so that it ages and the owner register is held for it. A head of a partition
+    // the bank has stopped (held or at its MSHR quota, its waits parked there) neither competes
+    // nor waits; heads of other partitions are granted as usual.
     // The stops and the regulation state arrive late in the cycle (registers of the banks and of
     // the regulation unit, across the floorplan): each head's partition is decoded one-hot from
     // its register, so a stop or class bit passes one AND-OR to reach the arbitration.
@@ -263,9 +264,9 @@ module axl_req_xbar
         head_part_oh[p] = AXL_MAX_PARTS'(1) << head_part[p];
         head_stop[p]    = (bank_bw_stop_i[b] & head_part_oh[p]) != '0;
         head_boost[p]   = (bw_state_i.boost & head_part_oh[p]) != '0;
-        head_valid[p]   = voq_offer[p][b] && (!wr_head[p][b]
-                          || (land_avail[b] && (owner_q[p] == BankIdxW'(b))))
-                          && !head_stop[p];
+        head_pend[p]    = voq_offer[p][b] && !head_stop[p];
+        head_valid[p]   = head_pend[p] && (!wr_head[p][b]
+                          || (land_avail[b] && (owner_q[p] == BankIdxW'(b))));
         head_qos[p]     = voq_offer_qos[p][b];
         head_weight[p]  = req_weight[p];
       end
@@ -304,14 +305,20 @@ module axl_req_xbar
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (head_valid),
+      .pend_i       (head_pend),
       .qos_i        (head_key),
       .weight_i     (head_weight),
       .aging_limit_i(aging_limit_q),
       .advance_i    (issue),
       .gnt_o        (gnt),
       .gnt_idx_o    (gnt_idx),
-      .valid_o      (gnt_valid)
+      .valid_o      (gnt_valid),
+      .old_o        (arb_old)
     );
+
+    for (genvar p = 0; p < NumPorts; p++) begin : gen_old
+      assign head_old[p][b] = arb_old[p];
+    end
 
     // A credit arriving this cycle is usable at once: the bank popped the entry a cycle ago,
     // so its queue has room at the next edge. This closes the credit loop in two cycles. A send
@@ -382,28 +389,55 @@ module axl_req_xbar
   end
 
   // -------------------------------------------------------------------------------------------
-  // Buffer read port owners. Each cycle a port's owner moves to the next bank, after the
-  // current one, that has a write head of the port not granted in this cycle (it stays when
-  // there is none), so among k banks with writes of one port each gets the read port every k
-  // cycles at least, and a port with writes for two or more banks can deliver a line a cycle.
-  // Only the grant of this cycle is added after the arbitration, into the owner register.
+  // Buffer read port owners. A port's write heads that wait (not granted in this cycle), and of
+  // them the aged ones (waited past the aging limit at their bank), decide the next owner:
+  // while the owner's own head is aged it stays; else it moves to the next bank after the
+  // current one with an aged write head of the port; else to the next bank with a waiting one;
+  // with none it stays. Among k banks with unaged writes of one port each gets the read port
+  // every k cycles at least, so a port with writes for two or more banks can deliver a line a
+  // cycle; an aged write head gets the read port one cycle after it ages (or after the aged
+  // head that holds the owner is granted) and keeps it until its grant, so rotation never
+  // keeps it from competing. The ages are registers of the arbiters; only the grant of this
+  // cycle is added after the arbitration, into the owner register.
   // -------------------------------------------------------------------------------------------
   for (genvar p = 0; p < NumPorts; p++) begin : gen_owner
     if (NumBanks == 1) begin : gen_one_bank
       assign owner_d[p] = '0;
       logic unused_taken;
-      assign unused_taken = ^wr_taken[p];
+      assign unused_taken = ^{wr_taken[p], head_old[p]};
     end else begin : gen_rotate
-      always_comb begin : owner_next
-        owner_d[p] = owner_q[p];
+      logic [NumBanks-1:0] wr_wait;  // write heads of the port not granted in this cycle
+      logic [NumBanks-1:0] wr_aged;  // ... that have waited past the aging limit
+      logic [NumBanks-1:0] wr_cand;  // banks the owner may move to
+
+      always_comb begin : owner_cand
+        for (int b = 0; b < NumBanks; b++) begin
+          wr_wait[b] = wr_head[p][b] && !wr_taken[p][b];
+          wr_aged[b] = wr_wait[b] && head_old[p][b];
+        end
+        wr_cand = (wr_aged != '0) ? wr_aged : wr_wait;
+      end
+
+      logic [BankIdxW-1:0] rot_next;  // the next candidate bank after the owner
+
+      always_comb begin : owner_rotate
+        rot_next = owner_q[p];
         for (int k = NumBanks; k >= 1; k--) begin
           logic [BankIdxW-1:0] cand;
           cand = BankIdxW'(owner_q[p] + BankIdxW'(k));
-          if (wr_head[p][cand] && !wr_taken[p][cand]) begin
-            owner_d[p] = cand;
+          if (wr_cand[cand]) begin
+            rot_next = cand;
           end
         end
       end
+
+      assign owner_d[p] = wr_aged[owner_q[p]] ? owner_q[p] : rot_next;
+
+      // An aged write head keeps the owner until its grant, and an aged one gets it next.
+      `AXL_ASSERT(a_owner_aged_stays, wr_aged[owner_q[p]] |-> (owner_d[p] == owner_q[p]), clk_i,
+                  rst_ni)
+      `AXL_ASSERT(a_owner_to_aged, (wr_aged != '0) |-> wr_aged[owner_d[p]], clk_i, rst_ni)
+      `AXL_ASSERT(a_owner_range, int'(owner_q[p]) < NumBanks, clk_i, rst_ni)
     end
   end
 

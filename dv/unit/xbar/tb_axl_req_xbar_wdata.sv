@@ -7,11 +7,17 @@
 //            write names a landing slot the bank does not hold; its port's buffer is read in
 //            the next cycle at the command's slot; the line reaches the bank two cycles after
 //            the command, with its landing slot and the port's data; no other buffer read or
-//            line transfer happens; every command arrives once, in order per (port, bank).
+//            line transfer happens; every command arrives once, in order per (port, bank); a
+//            write is granted only at its port's buffer read port owner, which the model keeps
+//            by the Crossbars chapter (Read port conflicts) from its own head wait counters
+//            (cycles a queue head waited without a taken grant, masked or not).
 //            Phases: one port writing to two and to four banks at once (the buffer read port
 //            shared, at least half a line a cycle delivered), all ports to random banks,
 //            landing slots held long (bank back-pressure), slot reuse, reset under traffic,
-//            drain.
+//            drain; write aging: port 0 at QoS 0 writing to banks 0 and 1, the other ports at
+//            higher QoS on a slow bank 0, small aging limits: an aged write head at its owner
+//            bank is passed by at most N - 1 taken grants of others, and such heads must occur
+//            after waits masked by the owner register.
 // Latency  : the model follows the specification (Interfaces: request crossbar to bank).
 // Handshake: prints one TEST PASSED / TEST FAILED line; a cycle watchdog fails on a hang.
 // -----------------------------------------------------------------------------------------------
@@ -31,6 +37,7 @@ module tb_axl_req_xbar_wdata;
   localparam int Land = axl_land_slots(Cfg);  // the landing slots of a bank
   localparam int Lag = 2;  // Interfaces: the line follows its command by two cycles
   localparam int WatchdogCycles = 200000;
+  localparam logic [AXL_AGING_W-1:0] AgingLimits[3] = '{8'd0, 8'd2, 8'd6};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -112,6 +119,14 @@ module tb_axl_req_xbar_wdata;
   int     n_lines = 0;
   int     n_multi = 0;                // cycles in which two or more banks had a write of port 0
   int     phase_lines = 0;
+  // Buffer read port owners and head waits (the model's, from the chapter text)
+  int     owner_m[NP];
+  int     age_m[NP][NB];              // cycles the queue head waited without a taken grant
+  int     passed_m[NP][NB];           // taken grants of others while the head is aged at owner
+  bit     masked_m[NP][NB];           // the head's wait had a cycle with the owner elsewhere
+  bit     check_pass = 0;             // landing slots never short: passing is bounded
+  int     n_aged_masked = 0;          // aged write heads whose wait was masked by the owner
+  int     n_owner_checks = 0;
 
   // Phase knobs
   int  send_pct[NP];
@@ -121,6 +136,8 @@ module tb_axl_req_xbar_wdata;
   int  pop_pct[NB];
   int  hold_min;
   int  hold_max;
+  int  qos_of[NP];
+  int  wr_pct_of[NP];  // -1: wr_pct
 
   function automatic void fail(string msg);
     errors++;
@@ -145,6 +162,12 @@ module tb_axl_req_xbar_wdata;
         port_credit[p][b] = VoqDepth;
       end
       exp_rd[p].delete();
+      owner_m[p] = 0;
+      for (int b = 0; b < NB; b++) begin
+        age_m[p][b]    = 0;
+        passed_m[p][b] = 0;
+        masked_m[p][b] = 0;
+      end
     end
     for (int b = 0; b < NB; b++) begin
       bank_occ[b] = 0;
@@ -162,6 +185,7 @@ module tb_axl_req_xbar_wdata;
     int            send_bank[NP];
     item_t         sent_item[NP];
     logic [NB-1:0] pop;
+    int            granted[NB];
 
     @(posedge clk);
     #0.2;
@@ -197,7 +221,7 @@ module tb_axl_req_xbar_wdata;
       int  b;
       bit  wr;
       b  = $urandom_range(bank_lo[p], bank_hi[p]);
-      wr = ($urandom_range(1, 100) <= wr_pct);
+      wr = ($urandom_range(1, 100) <= ((wr_pct_of[p] < 0) ? wr_pct : wr_pct_of[p]));
       send[p] = ($urandom_range(1, 100) <= send_pct[p]) && (port_credit[p][b] > 0)
              && (!wr || wlb_free_list[p].size() > 0);
       send_bank[p]      = b;
@@ -205,7 +229,7 @@ module tb_axl_req_xbar_wdata;
       port_req_bank[p]  = AXL_BANK_IDX_W'(b);
       port_req[p]       = $bits(axl_req_t)'({$urandom, $urandom, $urandom});
       port_req[p].port  = AXL_PORT_IDX_W'(p);
-      port_req[p].qos   = '0;
+      port_req[p].qos   = AXL_QOS_W'(qos_of[p]);
       port_req[p].op    = wr ? (($urandom_range(0, 3) == 0) ? AXL_OP_ATOMIC : AXL_OP_WRITE)
                              : AXL_OP_READ;
       if (send[p]) begin
@@ -270,6 +294,7 @@ module tb_axl_req_xbar_wdata;
     end
 
     // Commands granted this cycle
+    for (int b = 0; b < NB; b++) granted[b] = -1;
     begin
       int nwr;
       nwr = 0;
@@ -288,6 +313,15 @@ module tb_axl_req_xbar_wdata;
           item_t it;
           axl_req_t want_req;
           it = voq_model[g][b].pop_front();
+          granted[b] = g;
+          if (axl_op_has_line(it.req.op)) begin
+            n_owner_checks++;
+            if (NB > 1 && owner_m[g] != b) begin
+              fail($sformatf(
+                   "bank %0d granted a write of port %0d whose owner is bank %0d", b, g, owner_m[g]
+                   ));
+            end
+          end
           // Interfaces: wslot is not passed on; land names the slot for a line, else zero
           want_req = it.req;
           want_req.wslot = '0;
@@ -318,6 +352,8 @@ module tb_axl_req_xbar_wdata;
       end
     end
 
+    owner_model(granted);
+
     for (int b = 0; b < NB; b++) begin
       pop[b] = (bank_occ[b] > 0) && ($urandom_range(1, 100) <= pop_pct[b]);
       bank_occ[b] += ((bank_req_valid[b] === 1'b1) ? 1 : 0) - (pop[b] ? 1 : 0);
@@ -325,6 +361,78 @@ module tb_axl_req_xbar_wdata;
     bank_pop_prev = pop;
     for (int p = 0; p < NP; p++) if (send[p]) voq_model[p][send_bank[p]].push_back(sent_item[p]);
   endtask
+
+  // Head waits and buffer read port owners at the end of a cycle, from this cycle's heads
+  // (entries sent before it, popped this cycle or not) and taken grants.
+  function automatic void owner_model(int granted[NB]);
+    bit head[NP][NB];
+    bit wr[NP][NB];
+    bit old[NP][NB];
+    for (int p = 0; p < NP; p++) begin
+      for (int b = 0; b < NB; b++) begin
+        // the head of this cycle: popped now (granted) or still first
+        head[p][b] = (granted[b] == p)
+                     || (voq_model[p][b].size() > 0 && voq_model[p][b][0].sent < cyc);
+        wr[p][b]   = 0;
+        old[p][b]  = age_m[p][b] > int'(cfg.aging_limit);
+      end
+    end
+    for (int p = 0; p < NP; p++) begin
+      for (int b = 0; b < NB; b++) begin
+        if (granted[b] == p) wr[p][b] = 0;
+        else if (head[p][b]) wr[p][b] = axl_op_has_line(voq_model[p][b][0].req.op);
+      end
+    end
+    // passing of aged write heads at their owner bank
+    for (int b = 0; b < NB; b++) begin
+      if (granted[b] >= 0) begin
+        for (int p = 0; p < NP; p++) begin
+          if (p != granted[b] && wr[p][b] && old[p][b] && (NB == 1 || owner_m[p] == b)) begin
+            passed_m[p][b]++;
+            if (check_pass && passed_m[p][b] > NP - 1) begin
+              fail(
+                $sformatf(
+                "bank %0d: aged write head of port %0d passed by %0d grants", b, p, passed_m[p][b]
+                ));
+            end
+          end
+        end
+      end
+    end
+    for (int p = 0; p < NP; p++) begin
+      for (int b = 0; b < NB; b++) begin
+        if (wr[p][b] && old[p][b] && masked_m[p][b] && age_m[p][b] == int'(cfg.aging_limit) + 1)
+          n_aged_masked++;
+        if (wr[p][b] && NB > 1 && owner_m[p] != b) masked_m[p][b] = 1;
+        if (!head[p][b] || granted[b] == p) begin
+          age_m[p][b]    = 0;
+          passed_m[p][b] = 0;
+          masked_m[p][b] = 0;
+        end else begin
+          age_m[p][b]++;
+        end
+      end
+    end
+    // next owner: stay with an aged write head; else the next bank after the owner with an
+    // aged write head; else with a waiting one; else stay
+    if (NB > 1) begin
+      for (int p = 0; p < NP; p++) begin
+        bit any_aged;
+        any_aged = 0;
+        for (int b = 0; b < NB; b++) if (wr[p][b] && old[p][b]) any_aged = 1;
+        if (!(wr[p][owner_m[p]] && old[p][owner_m[p]])) begin
+          for (int k = 1; k <= NB; k++) begin
+            int c;
+            c = (owner_m[p] + k) % NB;
+            if (wr[p][c] && (old[p][c] || !any_aged)) begin
+              owner_m[p] = c;
+              break;
+            end
+          end
+        end
+      end
+    end
+  endfunction
 
   task automatic run(int cycles);
     for (int i = 0; i < cycles; i++) step();
@@ -337,6 +445,9 @@ module tb_axl_req_xbar_wdata;
       bank_hi[p]  = NB - 1;
     end
     for (int b = 0; b < NB; b++) pop_pct[b] = 100;
+    for (int p = 0; p < NP; p++) qos_of[p] = 0;
+    for (int p = 0; p < NP; p++) wr_pct_of[p] = -1;
+    check_pass  = 0;
     wr_pct      = 100;
     hold_min    = 0;
     hold_max    = 0;
@@ -428,7 +539,34 @@ module tb_axl_req_xbar_wdata;
     run(3000);
     drain();
 
-    // Phase 5: reset under traffic, then traffic again.
+    // Phase 5: write aging. Port 0 at QoS 0 writes to banks 0 and 1 (its buffer read port
+    // wanted by both); the other ports keep a slow bank 0 busy at higher QoS. The limit is
+    // changed while the queues are empty (the crossbar registers it).
+    if (NB >= 2) begin
+      foreach (AgingLimits[i]) begin
+        cfg.aging_limit = AgingLimits[i];
+        phase_reset();
+        send_pct[0]  = 60;
+        bank_hi[0]   = 1;
+        wr_pct_of[0] = 100;
+        for (int p = 1; p < NP; p++) begin
+          send_pct[p] = 90;
+          bank_hi[p]  = 0;
+          qos_of[p]   = 15 - p;
+        end
+        wr_pct     = 50;
+        pop_pct[0] = 50;
+        check_pass = 1;
+        run(3000);
+        drain();
+      end
+      cfg.aging_limit = AXL_AGING_RST;
+      run(2);
+      $display("write aging: %0d aged write heads after waits masked by the owner", n_aged_masked);
+      if (n_aged_masked == 0) fail("write aging: no write head aged after a masked wait");
+    end
+
+    // Phase 6: reset under traffic, then traffic again.
     phase_reset();
     for (int p = 0; p < NP; p++) send_pct[p] = 90;
     wr_pct   = 70;
@@ -447,8 +585,9 @@ module tb_axl_req_xbar_wdata;
 
     if (n_lines == 0) fail("no line was moved");
     if (errors == 0) begin
-      $display("TEST PASSED tb_axl_req_xbar_wdata (%s): %0d writes sent, %0d lines moved", Preset,
-               n_wr_sent, n_lines);
+      $display("TEST PASSED tb_axl_req_xbar_wdata (%s): %0d writes sent, %0d lines moved, %s",
+               Preset, n_wr_sent, n_lines, $sformatf("%0d write grants at their owner",
+                                                     n_owner_checks));
     end else begin
       $display("TEST FAILED tb_axl_req_xbar_wdata (%s): %0d errors", Preset, errors);
     end
