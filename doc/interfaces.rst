@@ -1298,13 +1298,15 @@ Common cells (rtl/common)
    module axl_wrr_arb #(parameter int unsigned N = 4, parameter int unsigned QosW = AXL_QOS_W,
                         parameter bit StrictTop = 1'b0) (  // StrictTop: top key bit strict
      input  logic clk_i, input logic rst_ni,
-     input  logic [N-1:0] req_i, input logic [N-1:0][QosW-1:0] qos_i,
+     input  logic [N-1:0] req_i, input logic [N-1:0] pend_i,  // pend: req and masked waits
+     input  logic [N-1:0][QosW-1:0] qos_i,
      input  logic [N-1:0][AXL_QOS_WEIGHT_W-1:0] weight_i,
      input  logic [AXL_AGING_W-1:0] aging_limit_i,
      input  logic advance_i,
-     output logic [N-1:0] gnt_o, output logic [axl_w(N)-1:0] gnt_idx_o, output logic valid_o
-   );  // oldest aged request first (ties by lowest index), then highest key, then weighted
-       // round-robin (weight 0 acts as 1)
+     output logic [N-1:0] gnt_o, output logic [axl_w(N)-1:0] gnt_idx_o, output logic valid_o,
+     output logic [N-1:0] old_o  // waited past the aging limit (registered counters)
+   );  // oldest aged competing request first (ties by lowest index), then highest key, then
+       // weighted round-robin (weight 0 acts as 1)
    module axl_credit_cnt #(parameter int unsigned Max = 2) (
      input  logic clk_i, input logic rst_ni, input logic take_i, input logic give_i,
      output logic avail_o, output logic [$clog2(Max+1)-1:0] count_o

@@ -500,13 +500,6 @@ Weaknesses found by tests or by reasoning:
   than any read of the line that reached S2 before it, since each half of the line is read for
   the entry's reads in the order they reached S2 (MSHR file chapter, Targets). A write whose
   bytes span both halves can be seen in one half of a read and not in its other half.
-- Aging does not bound the wait of a write head whose port has write heads for two or more
-  banks: the port's write line buffer read port belongs to one bank at a time, its owner leaves
-  a bank whose write head was not granted whenever another bank has one, and a head that does
-  not compete starts its wait again (Crossbars chapter, Write-data path), so such a head never
-  ages and a stream of higher-QoS heads at its bank can hold it back without bound (by
-  reasoning; no test covers it: `xbar_aging` and the aging checks of the crossbar's unit
-  testbenches use reads).
 - A patrol scrub step waits while its bank's two follow-up entries could all be needed by the
   steps in S1 to S4: at SCRUB_INTERVAL 1 a pass takes about 2.5 cycles a step instead of 2 (by
   analysis, not measured).
