@@ -303,7 +303,10 @@ arrays of ``tb_axl_fifo`` and ``tb_axl_ram`` onto the macro models):
   ``N`` = 4. Random requests, QoS, weights, aging limits and advances for 20,000 cycles, checked
   every cycle against the test's own wait counters: grant one-hot, only to a requester, index
   consistent, the aged requester that has waited longest (ties: lowest index) when one has
-  waited past the limit, else a requester of the highest QoS. Then three weight sets (including
+  waited past the limit, else a requester of the highest QoS; requesters are also masked at
+  random (``pend_i`` without ``req_i``: their waits go on, they do not win), ``old_o`` is
+  compared with every wait past the limit, and aged masked requesters must occur at least 50
+  times. Then three weight sets (including
   weight 0) with all requesting: shares over 10,000 grants within one percentage point of
   ``weight / sum``, every run exactly the weight,
   the pointer moving to the next requester. Then QoS starvation without aging (the low-QoS
@@ -428,16 +431,18 @@ harness            configuration           depth properties proved
                                                  fewer than ``N`` taken grants of others while a
                                                  request waits
 ``axl_wrr_arb``    ``N`` = 3, weights      6     grant one-hot, only to a requester, present,
-                   fixed after reset             index; of the requesters that waited more than
-                                                 the aging limit the one whose wait began first
+                   fixed after reset,            index; waits count masked cycles, ``old_o`` is
+                   masked waits free             the wait past the limit; of the competing
+                                                 requesters that waited more than the aging
+                                                 limit the one whose wait began first
                                                  wins (same cycle: lowest index); else one of
                                                  the highest QoS; the last round-robin winner keeps
                                                  the grant while under its weight, wins again
                                                  beside a competitor only under its weight, else
                                                  the next competing requester above it wins
 ``axl_wrr_arb``    as above, every grant   6     no request waits more than the aging limit plus
-(live)             taken, any fixed limit        ``N`` cycles (the starvation bound that aging
-                                                 gives)
+(live)             taken, any fixed limit,       ``N`` cycles (the starvation bound that aging
+                   no masked waits               gives)
 ``axl_fifo``       ``Depth`` = 3, 4-bit    4     count within 0 to ``Depth``, full and empty from
                    words, illegal                the count (no overflow, no underflow), count =
                    operations allowed            accepted pushes - accepted pops, the head is the
@@ -473,7 +478,8 @@ The same properties are concurrent assertions in the cells, through the assertio
 run in Verilator in every simulation that contains the cell: ``a_gnt_onehot``,
 ``a_gnt_to_req``, ``a_gnt_if_req``, ``a_gnt_idx``, ``a_no_starve`` (``axl_rr_arb``, with a
 wait counter of the assertion's own); ``a_aged_first``, ``a_qos_top``, ``a_keep_last``,
-``a_run_weight`` (``axl_wrr_arb``, with wait and run counters of the assertions' own);
+``a_run_weight``, ``a_req_pend``, ``a_old`` (``axl_wrr_arb``, with wait and run counters of
+the assertions' own);
 ``a_no_push_full``, ``a_no_pop_empty``, ``a_count_range``, ``a_flags``, ``a_count_push``,
 ``a_count_pop``, ``a_count_keep``, ``a_head_held``, ``a_head_first`` (both FIFOs);
 ``a_no_take_empty``, ``a_no_give_full``, ``a_count_range``, ``a_avail``, ``a_count_take``,
