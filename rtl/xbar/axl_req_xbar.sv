@@ -264,9 +264,11 @@ module axl_req_xbar
         head_part_oh[p] = AXL_MAX_PARTS'(1) << head_part[p];
         head_stop[p]    = (bank_bw_stop_i[b] & head_part_oh[p]) != '0;
         head_boost[p]   = (bw_state_i.boost & head_part_oh[p]) != '0;
+        // the stop, the latest term, is the last AND of each
         head_pend[p]    = voq_offer[p][b] && !head_stop[p];
-        head_valid[p]   = head_pend[p] && (!wr_head[p][b]
-                          || (land_avail[b] && (owner_q[p] == BankIdxW'(b))));
+        head_valid[p]   = voq_offer[p][b] && (!wr_head[p][b]
+                          || (land_avail[b] && (owner_q[p] == BankIdxW'(b))))
+                          && !head_stop[p];
         head_qos[p]     = voq_offer_qos[p][b];
         head_weight[p]  = req_weight[p];
       end
