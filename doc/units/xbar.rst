@@ -137,13 +137,19 @@ for them:
   offer popped or not). So passing adds nothing to the path from the stops to the bank.
 
 Behaviour is cycle for cycle that of the search form (highest key, then round-robin from the
-last winner, aged heads first). Measured with passing (``make synth SYN_TOP=axl_req_xbar
-SYN_PRESET=gateway SYN_CORES=2``, slow corner, unit constraints with 600 ps on each boundary):
-+28.3 ps worst setup slack, no violating endpoint, 38,060 cells in the timed netlist (39,348 in
-the Yosys statistics; budget 40,000) and 40 register file macros; the 20 worst paths all run from
+last winner, aged heads first). Measured with the waiting mask and the owner rule for aged write
+heads (``make synth SYN_TOP=axl_req_xbar SYN_PRESET=gateway SYN_CORES=2``, slow corner, unit
+constraints with 600 ps on each boundary): -15.0 ps worst setup slack on 159 endpoints,
+38,916 cells in the timed netlist (40,186 in the Yosys statistics; budget 40,000) and 40
+register file macros; the worst paths run from ``bank_bw_stop_i`` through the pairwise
+arbitration and the grant's selection to ``bank_req_o`` (input to output, 815 ps of logic
+against the 800 ps the boundary budgets leave): the timing target is missed on this path. The
+tree before that change, by the same command: -36.2 ps on 113 endpoints (from the ``bw_state_i``
+boost bits, the same path), 38,114 cells (39,478). An earlier run with passing gave +28.3 ps,
+no violating endpoint, 38,060 cells (39,348); the 20 worst paths all ran from
 the regulation inputs (``bw_state_i`` boost bits, ``bank_bw_stop_i``) through the pairwise
 arbitration and the grant's selection to ``bank_req_o`` (input to output, 772 ps of logic). The
-same run before passing, with the head in a register and a FIFO behind it: +79.0 ps on the same
+run before passing, with the head in a register and a FIFO behind it: +79.0 ps on the same
 path, 24,551 cells; from a register (the arbiter's last winner) to ``bank_req_o`` +417.4 ps;
 register to register +876.1 ps. Before the pairwise arrangement the same run gave -749.4 ps on
 2,626 endpoints (the same input path through a multiplexed partition lookup, the boost mask,
@@ -254,9 +260,10 @@ which costs the port's other banks their visits meanwhile: at most the aged head
 wait, and only after a write has waited past the aging limit (64 cycles at reset). Per bank
 the landing slots bound writes in flight: a slot is held from the grant to the operation's S4
 (six cycles unloaded plus the free register), so seven slots carry a write per cycle per bank;
-the sixteen slots leave room for writes that wait in the replay queue holding theirs. The unit testbench measures at least half
-a line per cycle from one port writing to two banks and to four banks at once; the top-level
-``perf_write_bw`` test measures the specification's 3.4 W beats per cycle from four ports.
+the sixteen slots leave room for writes that wait in the replay queue holding theirs. The unit
+testbench measures at least half a line per cycle from one port writing to two banks and to
+four banks at once; the top-level ``perf_write_bw`` test measures the specification's 3.4 W
+beats per cycle from four ports.
 
 Landing slot credits. The crossbar takes the lowest free slot of a bank at the grant (a
 priority encoder over the free mask register) and sets it free again at the edge after the
