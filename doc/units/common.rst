@@ -60,15 +60,25 @@ Arbiters and encoders
   (``AXL_QOS_W`` by default: AxQOS; a user may put a class above it). With ``StrictTop`` the
   key's top bit is a strict class: while a request has it, only such requests compete.
 
-  * Aging: a counter per requester counts the cycles its request has competed without a taken
-    grant (nine bits, saturating). The wait starts again the cycle after its grant is taken and
-    after every cycle in which the requester does not compete (no request, or, with
-    ``StrictTop``, another request of the top class). A request is aged when its counter
-    exceeds ``aging_limit_i``, that is after waiting ``aging_limit_i + 1`` cycles; the oldest
-    aged requester, the one whose wait began first, wins (ties, waits begun in the same cycle:
-    lowest index), from a registered order of the wait starts that holds past the counters'
-    saturation. An aged requester that goes on competing is therefore granted within ``N - 1``
-    taken grants of others, at any limit. A limit of 255 still promotes, after 256 cycles.
+  * Waiting and competing: ``req_i`` are the requests that compete this cycle; ``pend_i``
+    (which holds every bit of ``req_i``, asserted) adds the requesters that wait but are
+    masked outside the arbiter this cycle (in the request crossbar: a write head without a
+    landing slot or without its port's buffer read port). A masked requester is not granted,
+    but its wait goes on. Users without such masks connect ``req_i`` to both.
+  * Aging: a counter per requester counts the cycles it has waited (``pend_i``) without a
+    taken grant (nine bits, saturating). The wait starts again the cycle after its grant is
+    taken and after every cycle in which the requester does not wait (``pend_i`` low, or, with
+    ``StrictTop``, a competing request of the top class while it has none). A requester is
+    aged when its counter exceeds ``aging_limit_i``, that is after waiting
+    ``aging_limit_i + 1`` cycles; ``old_o`` gives that per requester (from the registered
+    counters and ``aging_limit_i``, whether or not it competes), for a user whose masks must
+    make room for an aged requester. Of the aged requesters that compete the oldest, the one
+    whose wait began first, wins (ties, waits begun in the same cycle: lowest index), from a
+    registered order of the wait starts that holds past the counters' saturation; an aged
+    requester that is masked blocks no other. An aged requester that competes is therefore
+    granted within ``N - 1`` taken grants of others, at any limit; one that is masked keeps
+    its place in the order until it competes again, so the user bounds its wait by lifting
+    the mask. A limit of 255 still promotes, after 256 cycles.
   * Key: otherwise only the requesters of the highest ``qos_i`` among the requests compete.
   * Weighted round-robin among those: the last requester granted by this stage keeps the grant
     for up to ``weight_i`` grants in a row (weight 0 counts as 1); after that, or when it no
@@ -76,10 +86,14 @@ Arbiters and encoders
     Over many cycles with all requesting at one QoS level, requester ``i`` receives
     ``weight_i / sum(weight)`` of the grants, in runs of ``weight_i``.
 
-  The grant is combinational from the inputs and registered state (age counters, order of the
-  wait starts, last winner, its run length). The age counters and the order of the wait starts
-  advance every cycle; the round-robin state only with ``advance_i``, and a grant won by aging
-  does not change it. Assertions as for ``axl_rr_arb``.
+  The grant is combinational from ``req_i``, ``qos_i``, ``weight_i`` and registered state
+  (age counters, order of the wait starts, last winner, its run length); ``pend_i`` reaches
+  only the next state, so it adds nothing to the grant path. The age counters and the order of
+  the wait starts advance every cycle (a wait goes on, starts again or ends with a taken
+  grant), whatever ``advance_i``; the round-robin state only with ``advance_i``, and a grant
+  won by aging does not change it. Assertions as for ``axl_rr_arb``, and, against counters of
+  the assertions' own: the oldest competing aged requester wins, the highest key otherwise,
+  the weighted round-robin runs, every request waits, ``old_o`` is the wait past the limit.
 
 ``axl_onehot_enc``, ``axl_prio_enc``, ``axl_popcount`` (``N``)
   Combinational. ``axl_onehot_enc``: index of the set bit, an OR tree per index bit (the input
@@ -289,7 +303,10 @@ arrays of ``tb_axl_fifo`` and ``tb_axl_ram`` onto the macro models):
   ``N`` = 4. Random requests, QoS, weights, aging limits and advances for 20,000 cycles, checked
   every cycle against the test's own wait counters: grant one-hot, only to a requester, index
   consistent, the aged requester that has waited longest (ties: lowest index) when one has
-  waited past the limit, else a requester of the highest QoS. Then three weight sets (including
+  waited past the limit, else a requester of the highest QoS; requesters are also masked at
+  random (``pend_i`` without ``req_i``: their waits go on, they do not win), ``old_o`` is
+  compared with every wait past the limit, and aged masked requesters must occur at least 50
+  times. Then three weight sets (including
   weight 0) with all requesting: shares over 10,000 grants within one percentage point of
   ``weight / sum``, every run exactly the weight,
   the pointer moving to the next requester. Then QoS starvation without aging (the low-QoS
@@ -414,16 +431,18 @@ harness            configuration           depth properties proved
                                                  fewer than ``N`` taken grants of others while a
                                                  request waits
 ``axl_wrr_arb``    ``N`` = 3, weights      6     grant one-hot, only to a requester, present,
-                   fixed after reset             index; of the requesters that waited more than
-                                                 the aging limit the one whose wait began first
+                   fixed after reset,            index; waits count masked cycles, ``old_o`` is
+                   masked waits free             the wait past the limit; of the competing
+                                                 requesters that waited more than the aging
+                                                 limit the one whose wait began first
                                                  wins (same cycle: lowest index); else one of
                                                  the highest QoS; the last round-robin winner keeps
                                                  the grant while under its weight, wins again
                                                  beside a competitor only under its weight, else
                                                  the next competing requester above it wins
 ``axl_wrr_arb``    as above, every grant   6     no request waits more than the aging limit plus
-(live)             taken, any fixed limit        ``N`` cycles (the starvation bound that aging
-                                                 gives)
+(live)             taken, any fixed limit,       ``N`` cycles (the starvation bound that aging
+                   no masked waits               gives)
 ``axl_fifo``       ``Depth`` = 3, 4-bit    4     count within 0 to ``Depth``, full and empty from
                    words, illegal                the count (no overflow, no underflow), count =
                    operations allowed            accepted pushes - accepted pops, the head is the
@@ -459,7 +478,8 @@ The same properties are concurrent assertions in the cells, through the assertio
 run in Verilator in every simulation that contains the cell: ``a_gnt_onehot``,
 ``a_gnt_to_req``, ``a_gnt_if_req``, ``a_gnt_idx``, ``a_no_starve`` (``axl_rr_arb``, with a
 wait counter of the assertion's own); ``a_aged_first``, ``a_qos_top``, ``a_keep_last``,
-``a_run_weight`` (``axl_wrr_arb``, with wait and run counters of the assertions' own);
+``a_run_weight``, ``a_req_pend``, ``a_old`` (``axl_wrr_arb``, with wait and run counters of
+the assertions' own);
 ``a_no_push_full``, ``a_no_pop_empty``, ``a_count_range``, ``a_flags``, ``a_count_push``,
 ``a_count_pop``, ``a_count_keep``, ``a_head_held``, ``a_head_first`` (both FIFOs);
 ``a_no_take_empty``, ``a_no_give_full``, ``a_count_range``, ``a_avail``, ``a_count_take``,
