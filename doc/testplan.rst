@@ -241,7 +241,40 @@ xbar_aging          AGING_LIMIT (Registers chapter: the cycles a crossbar queue 
                     48; or when that port completes fewer than 2 (2,500 / (B + 4) - 1)
                     reads in the window (two reads open, each within B, and 4 cycles
                     to send the next: 86 on Gateway at L = 1), or any port none. Data
-                    by the scoreboards; read-back
+                    by the scoreboards; read-back. Also on Controller (two ports: 52 at
+                    L = 1)
+xbar_wr_aging       AGING_LIMIT (Registers chapter) for writes whose port's write line
+                    buffer read port is wanted by two banks (Crossbars chapter, Read
+                    port conflicts). 16 lines per role made resident, one a set, the
+                    prefetcher off, AGING_LIMIT L written (``+AGING_LIMIT``, 4 by
+                    default; Gateway seeds 2 to 4 with 0, 1 and 8). For 3,000 cycles
+                    every port but the highest keeps 16 one-line reads and whole-line
+                    writes (half each) of its own lines of bank A (0) open at AxQOS
+                    15 - p; the highest port, at AxQOS 0, keeps one whole-line write
+                    open to bank A (ID 1) and four to bank B (1; IDs 2 to 5; on one
+                    bank both are bank 0). No backpressure. Fails when a write of the
+                    low port takes longer, AW handshake to B, than the bound of its
+                    bank, or when fewer than 3,000 / (bound_A + 4) - 1 of its bank A
+                    writes complete in the window. With b beats a line, N ports,
+                    G = 2 cycles a grant at bank A (a line read takes two cycles of
+                    the response link), 1 at bank B, n = 5 writes open on the low
+                    port: bound_X = T0 + (n - 1)(b + 1) + (q_X + 1) H_X + G_X, with
+                    the unloaded write T0 = b + 13 (first W beat a cycle after AW, b
+                    beats, line queue push and issue 2, crossbar 1, S0 to S4 5,
+                    response crossbar 1, B two cycles after the completion 2,
+                    handshake 1), the port's other writes ahead on W and in the line
+                    queue (n - 1)(b + 1), the head wait H_X = (L + 1) + 1 + V_X +
+                    N_X G_X (aged after L + 1 cycles of waiting, counted also while
+                    the owner register is elsewhere; the owner arrives the next
+                    cycle, after the port's aged head at its other bank if that holds
+                    the owner, V_A = G at the idle bank B, V_B = N G at the busy bank
+                    A, 0 on one bank; then one grant of each other aged port and its
+                    own, N_A = N, N_B = 1), q_X older writes of the port in the same
+                    queue (A 0, B 3; 4 on one bank), and the bank input queue entry
+                    ahead of it after the grant (G_X). Gateway at L = 4: bound_A 55,
+                    bound_B 98 (51/82, 52/86 and 59/114 at 0, 1 and 8); Midpoint
+                    53/90; Controller 109/109. Data by the scoreboards; read-back and
+                    final clean
 perf_latency        unloaded read hit, AR handshake to first R handshake with RREADY high:
                     prints the worst of 8 lines on every port, fails above 9 cycles
 perf_hit_bw         512 resident lines, random 64-byte reads from every port, no
@@ -2088,7 +2121,7 @@ of each line is the fault chosen for it.
      - killed: tb_axl_miss (Controller), write-back issued before the B of an older entry of its line, then assertion ``a_issue_line_free`` (``axl_evict_buf``); also killed by thrash seed 1, Controller (the same assertion)
    * - m12
      - data
-     - ``rtl/mem/axl_mem_rd_path.sv`` line 158 (line 131 at draw 17)
+     - ``rtl/mem/axl_mem_rd_path.sv`` line 165 (line 131 at draw 17)
      - ``ar_in.id    = {AXL_BANK_IDX_W'(gnt_idx), gnt_rd.mshr};``
      - ``ar_in.id    = {AXL_BANK_IDX_W'(gnt_idx), ~gnt_rd.mshr};``
      - unit testbench tb_axl_miss_controller
@@ -2109,7 +2142,7 @@ of each line is the fault chosen for it.
      - proved equivalent by eqy (``make mutants``): every field of ``axl_mem_wr_t`` (wb, la, part) is assigned after this default in the same block, so the default never reaches ``mem_wr_o``; 4,506 partitions of ``axl_evict_buf`` (default parameters) proved by the SAT strategy
    * - m15
      - data
-     - ``rtl/mem/axl_mem_rd_path.sv`` line 217 (line 191 at draw 23)
+     - ``rtl/mem/axl_mem_rd_path.sv`` line 224 (line 191 at draw 23)
      - ``r_hdr_q.resp  <= axl_resp_e'(m_rresp_i);``
      - ``r_hdr_q.resp  <= AXL_RESP_OKAY;``
      - unit testbench tb_axl_miss_controller
@@ -2130,7 +2163,7 @@ of each line is the fault chosen for it.
      - killed: tb_axl_bank (Controller), assertion ``a_hit_onehot0`` (``axl_bank_s2``)
    * - m18
      - data
-     - ``rtl/mem/axl_mem_wr_path.sv`` line 242 (line 186 at draw 29)
+     - ``rtl/mem/axl_mem_wr_path.sv`` line 249 (line 186 at draw 29)
      - ``assign m_awprot_o  = '0;``
      - ``assign m_awprot_o  = '1;``
      - unit testbench tb_axl_miss_controller

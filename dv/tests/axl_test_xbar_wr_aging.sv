@@ -9,27 +9,8 @@
 //            LOW_B_OPEN to bank B (IDs 2 to 5), so its write line buffer read port is wanted by
 //            two banks. No backpressure. Checks: data by the scoreboards (read-back and the
 //            final clean); every write of the low port, AW handshake to B, within its bank's
-//            bound below; its bank A writes completed in the window at least
-//            WINDOW / (bound_A + RESEND) - 1 (one open at a time, each within the bound).
-//            The bound, from the Registers chapter (AGING_LIMIT), the Crossbars chapter (Request
-//            crossbar: a head's wait, Read port conflicts), the Port front end chapter (Write
-//            path) and the Bank pipeline chapter, with b beats a line, N ports, G = 2 cycles a
-//            grant at the busy bank (a line read takes two cycles of its response link), 1 at
-//            bank B (writes of one port only), n = 1 + LOW_B_OPEN writes open on the low port:
-//              unloaded write T0 = b + 13: first W beat one cycle after AW, b beats, line queue
-//                push and issue 2, crossbar 1, S0 to S4 5, response crossbar 1, B valid two
-//                cycles after the completion 2, handshake 1;
-//              the port's other writes ahead on W and in the line queue: (n - 1) (b + 1);
-//              head wait H_X = (L + 1) + 1 + V_X + N_X G_X: aged after L + 1 cycles of waiting
-//                (counted also while the owner register is at the other bank), the owner
-//                register moves to the aged head's bank the next cycle, after the port's other
-//                bank's aged head, if the owner stays there for it (V_A = G at the idle bank B,
-//                V_B = N G at the busy bank A, 0 on one bank), then one grant of each other
-//                aged port and its own (N_A = N, N_B = 1; N on one bank);
-//              the port's older writes in the same queue q_X (A 0, B LOW_B_OPEN - 1; n - 1 on
-//                one bank), each a head wait: (q_X + 1) H_X;
-//              the bank input queue entry ahead of it after the grant: (2 - 1) G_X.
-//              bound_X = T0 + (n - 1)(b + 1) + (q_X + 1) H_X + G_X.
+//            bound (derived at the bound's terms below); its bank A writes completed in the
+//            window at least WINDOW / (bound_A + RESEND) - 1 (one open at a time).
 // Latency  : the writes are hits to resident lines; no memory traffic in the window.
 // Handshake: transactions through the environment; AGING_LIMIT and CTRL through the APB agent.
 // -----------------------------------------------------------------------------------------------
@@ -47,7 +28,26 @@ class axl_test_xbar_wr_aging extends axl_test_base;
   localparam int unsigned BANK_A = 0;
   localparam int unsigned BANK_B = (DV_CFG.num_banks > 1) ? 1 : 0;
   localparam int unsigned LOW_PORT = NP - 1;
-  // Terms of the bound (see the header)
+  // Terms of the bound:
+  // The bound, from the Registers chapter (AGING_LIMIT), the Crossbars chapter (Request
+  // crossbar: a head's wait, Read port conflicts), the Port front end chapter (Write
+  // path) and the Bank pipeline chapter, with b beats a line, N ports, G = 2 cycles a
+  // grant at the busy bank (a line read takes two cycles of its response link), 1 at
+  // bank B (writes of one port only), n = 1 + LOW_B_OPEN writes open on the low port:
+  //   unloaded write T0 = b + 13: first W beat one cycle after AW, b beats, line queue
+  //     push and issue 2, crossbar 1, S0 to S4 5, response crossbar 1, B valid two
+  //     cycles after the completion 2, handshake 1;
+  //   the port's other writes ahead on W and in the line queue: (n - 1) (b + 1);
+  //   head wait H_X = (L + 1) + 1 + V_X + N_X G_X: aged after L + 1 cycles of waiting
+  //     (counted also while the owner register is at the other bank), the owner
+  //     register moves to the aged head's bank the next cycle, after the port's other
+  //     bank's aged head, if the owner stays there for it (V_A = G at the idle bank B,
+  //     V_B = N G at the busy bank A, 0 on one bank), then one grant of each other
+  //     aged port and its own (N_A = N, N_B = 1; N on one bank);
+  //   the port's older writes in the same queue q_X (A 0, B LOW_B_OPEN - 1; n - 1 on
+  //     one bank), each a head wait: (q_X + 1) H_X;
+  //   the bank input queue entry ahead of it after the grant: (2 - 1) G_X.
+  //   bound_X = T0 + (n - 1)(b + 1) + (q_X + 1) H_X + G_X.
   localparam int unsigned GRANT_BUSY = 2;  // cycles a grant at the busy bank
   localparam int unsigned GRANT_IDLE = 1;  // cycles a grant at bank B
   localparam int unsigned BANK_IQ = 2;  // bank demand input queue entries
