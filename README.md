@@ -263,10 +263,11 @@ clean clone; the prefetch figures with `dv/run_tests.py` on the test-list lines 
 Synthesis (`make synth SYN_TOP=<unit> SYN_PRESET=gateway SYN_CORES=2`, Gateway configuration,
 unit constraints `syn/axl_unit.sdc`, cells after mapping, worst setup slack in ps against the
 2,000 ps period; Integration chapter, section "Synthesis results"): `axl_port_fe` 30,936 cells,
-+85.4 and `axl_req_xbar` 38,060 cells (39,348 in the Yosys statistics), +28.3, both within
-their budget of 40,000 cells (the front end on its tree before the units were merged, the
-crossbar with its queues passing stopped requests; 24,551 cells and +79.0 before);
-`axl_prefetcher` 24,203 cells, +339.5 (budget 25,000; on an earlier tree); `axl_mshr_file`
++85.4, within its budget of 40,000 cells (on its tree before the units were merged);
+`axl_req_xbar` on this revision (write heads that age) 38,916 cells timed (40,186 in the Yosys
+statistics, over the 40,000 budget), -15.0 ps on 159 endpoints (`bank_bw_stop_i` to
+`bank_req_o`, input to output; -36.2 ps, 38,114 cells on this revision's starting tree);
+`axl_prefetcher` 24,622 cells after mapping (25,060 in the timed netlist), +274.5 (budget 25,000; this revision's starting tree); `axl_mshr_file`
 36,530 cells, +95.9; `axl_bank_rspq` 6,648 cells, +690.9; `axl_resp_xbar` 3,437 cells, +408.3;
 `axl_mem_mgr` 3,343 cells, +699.1; `axl_regs` 9,077 cells, core clock +627.9, APB clock
 +6,783.2 (earlier trees). The bank (`make synth SYN_TOP=axl_bank`, its submodules kept, an upper
@@ -288,6 +289,7 @@ There is no release 1.0 yet. What it still misses (details below, under Known is
 - two performance figures: the prefetch figure over stream placements (hint 0 66.5% to 78.5%,
   hint 3 76.7% at one placement of four and 95.8% to 96.1% at the others, against 90%) and the
   miss bandwidth beside hitting ports (0.900 and 0.881 against 0.9);
+- the request crossbar's budget and timing (40,186 cells against 40,000, -15.0 ps);
 - the bank's cell budgets and timing: Controller 116,671 cells against 60,000 and -93.0 ps on
   this revision, Gateway 164,619 against 120,000 and -442.3 ps on an earlier tree; the whole
   Gateway's -833.8 ps (synthesized on this revision's starting tree, before its path changes);
@@ -403,9 +405,12 @@ Bank sparing:
   in use but do not follow degraded operation; they are not run degraded.
 
 Budgets and timing (Integration chapter, section "Synthesis results"):
-- The port front end (30,936 cells, +85.4 ps) and the request crossbar (38,060 cells, +28.3 ps
-  with its queues passing stopped requests) are within their budgets of 40,000 cells; the
-  prefetcher too (24,203 cells, +339.5 ps, on an earlier tree).
+- The port front end (30,936 cells, +85.4 ps) is within its budget of 40,000 cells; the
+  prefetcher has 24,622 cells after mapping against 25,000, its timed netlist 25,060 (+274.5 ps,
+  this revision's starting tree). The request crossbar
+  is not: 40,186 cells in the Yosys statistics (38,916 timed) and -15.0 ps, from the bank's
+  regulation stop input through the pairwise arbitration to the request output (815 ps of
+  logic against the 800 ps the boundary budgets leave); not fixed.
 - The bank on the revision before (`make synth SYN_TOP=axl_bank`, submodules kept):
   Controller 119,337 cells and -505.8 ps, most of the growth over the revision before in the
   replay queue's hold entries; Gateway not synthesized on this tree (164,619 cells, -442.3 ps on
