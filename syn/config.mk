@@ -81,7 +81,17 @@ export POST_FINAL_REPORT_TCL = $(AXL_ROOT)/syn/pnr_corners.tcl
 # behind an input port is built from a few hold buffers instead of many x2 buffers, and the
 # repair may add buffers up to 100% of the unit's cells instead of the default 20%.
 export PRE_CTS_TCL          = $(AXL_ROOT)/syn/pnr_hold_cells.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(AXL_ROOT)/syn/pnr_hold_cells.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(AXL_ROOT)/syn/pnr_pre_grt.tcl
+
+# Global routing of the request crossbar: of Controller's 3,097 pins the pin placer puts 1,317
+# on the bottom edge and 1,200 on the right one, next to the cells they reach, a pin on every
+# track there; with the platform's 25% of each layer's tracks held back the global router
+# left 10 tracks of overflow (one track in each of ten routing cells, 7 of them on M6) along
+# the right edge, where the port's write line data comes in and the bank's write data goes out,
+# and stopped. It suggested 12% instead; the detailed router still checks every spacing.
+ifeq ($(AXL_TOP),axl_req_xbar)
+export AXL_GRT_LAYER_ADJUSTMENT = 0.12
+endif
 
 # RAM macros the technology wrappers may choose
 AXL_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64 \
