@@ -113,3 +113,13 @@ export PLACE_PINS_ARGS  = -min_distance 2 -min_distance_in_tracks
 else
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
+# The clock pin placed first, with no other pin within AXL_CLK_PIN_KEEPOUT tracks of it
+# (syn/pnr_pins.tcl, before the flow's pin placement). The response crossbar of Controller
+# (1,120 pins on a die of 18.4 um, 1,412 pin positions at one track, 706 at two) kept a metal
+# spacing violation on M5 between the clock pin and each of the pins on the tracks beside it
+# through the detailed router's iterations; two free tracks on each side leave the clock
+# net's wider shapes their spacing, and every other pin keeps one track.
+export PRE_IO_PLACEMENT_TCL = $(AXL_ROOT)/syn/pnr_pins.tcl
+ifeq ($(AXL_TOP),axl_resp_xbar)
+export AXL_CLK_PIN_KEEPOUT = 2
+endif
