@@ -117,8 +117,9 @@ endif
 # (syn/pnr_pins.tcl, before the flow's pin placement). The response crossbar of Controller
 # (1,120 pins on a die of 18.4 um, 1,412 pin positions at one track, 706 at two) kept a metal
 # spacing violation on M5 between the clock pin and each of the pins on the tracks beside it
-# through the detailed router's iterations; two free tracks on each side leave the clock
-# net's wider shapes their spacing, and every other pin keeps one track.
+# through the detailed router's iterations: the clock tree's non-default rule gives the clock
+# net twice the minimum spacing, more than one track between pins leaves. With two free tracks
+# on each side of the clock pin it routes with none; every other pin keeps one track.
 export PRE_IO_PLACEMENT_TCL = $(AXL_ROOT)/syn/pnr_pins.tcl
 ifeq ($(AXL_TOP),axl_resp_xbar)
 export AXL_CLK_PIN_KEEPOUT = 2

@@ -3,10 +3,10 @@
 # clk_i is placed first, on the track of the vertical pin layer (IO_PLACER_V) nearest the
 # middle of the top edge, and the pin placer is kept off that many tracks on either side of it
 # (its -exclude region, added to PLACE_PINS_ARGS), so that no other pin lies beside the clock
-# pin. With a pin on the next track the detailed router reports a metal spacing violation
-# between the two pins, which it cannot repair since pins do not move: the clock net's shapes
-# at the pin count as wider than the minimum width, and on M5 a wider shape needs 0.072 um
-# (the layer's spacing table), where one track between pins leaves 0.024 um.
+# pin. The clock tree step routes the clock nets, the one from clk_i included, under a
+# non-default rule of twice the minimum spacing (0.048 um on M5), and the net's wire ends on
+# the pin: with a pin on the next track (0.024 um away) the detailed router reports a metal
+# spacing violation between the two pins, which it cannot repair since pins do not move.
 # The other pins keep the placer's own positions and spacing.
 
 if {[info exists ::env(AXL_CLK_PIN_KEEPOUT)] && $::env(AXL_CLK_PIN_KEEPOUT) ne ""} {
