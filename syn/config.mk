@@ -113,14 +113,15 @@ export PLACE_PINS_ARGS  = -min_distance 2 -min_distance_in_tracks
 else
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
-# The clock pin placed first, with no other pin within AXL_CLK_PIN_KEEPOUT tracks of it
-# (syn/pnr_pins.tcl, before the flow's pin placement). The response crossbar of Controller
-# (1,120 pins on a die of 18.4 um, 1,412 pin positions at one track, 706 at two) kept a metal
-# spacing violation on M5 between the clock pin and each of the pins on the tracks beside it
-# through the detailed router's iterations: the clock tree's non-default rule gives the clock
-# net twice the minimum spacing, more than one track between pins leaves. With two free tracks
-# on each side of the clock pin it routes with none; every other pin keeps one track.
+# At one track the clock pin is placed first, with no other pin within AXL_CLK_PIN_KEEPOUT
+# tracks of it (syn/pnr_pins.tcl, before the flow's pin placement). The response crossbar of
+# Controller (1,120 pins on a die of 18.4 um, 1,412 pin positions at one track, 706 at two)
+# and the request crossbar (3,097 pins) kept a metal spacing violation on M5 between the clock
+# pin and each pin on the tracks beside it through the detailed router's iterations: the clock
+# tree's non-default rule gives the clock net twice the minimum spacing, more than one track
+# between pins leaves. With two free tracks on each side of the clock pin the response
+# crossbar routes with none; every other pin keeps one track.
 export PRE_IO_PLACEMENT_TCL = $(AXL_ROOT)/syn/pnr_pins.tcl
-ifeq ($(AXL_TOP),axl_resp_xbar)
+ifneq ($(AXL_TOP),axl_regs)
 export AXL_CLK_PIN_KEEPOUT = 2
 endif
