@@ -103,6 +103,15 @@ export ADDITIONAL_LIBS = $(foreach m,$(AXL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
+# RAM macros kept AXL_MACRO_EDGE_MARGIN um inside the core (syn/pnr_macro_fence.tcl, before
+# the flow's macro placement). The bank's arrays of Controller (27 macros, 2,582 pins on a die
+# of 159 um) had their macros placed along the bottom edge with 4.8 um between two of them;
+# the output buffers of the read code pins placed in that gap, inside the halos, could not be
+# legalized (detailed placement failed on 11 of them).
+export PRE_MACRO_PLACE_TCL = $(AXL_ROOT)/syn/pnr_macro_fence.tcl
+ifeq ($(AXL_TOP),axl_bank_arrays)
+export AXL_MACRO_EDGE_MARGIN = 5
+endif
 # Pin placement: one track between pins instead of the flow's two. A unit laid out on its own
 # has every link of the unit as a pin (the response crossbar of Controller has 832), and the
 # die that 40% utilization gives a small unit has too few pin positions at two tracks.
