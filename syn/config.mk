@@ -113,7 +113,7 @@ ifeq ($(AXL_TOP),axl_bank_arrays)
 export AXL_MACRO_EDGE_MARGIN = 5
 endif
 # Pin placement: one track between pins instead of the flow's two. A unit laid out on its own
-# has every link of the unit as a pin (the response crossbar of Controller has 832), and the
+# has every link of the unit as a pin (the response crossbar of Controller has 1,120), and the
 # die that 40% utilization gives a small unit has too few pin positions at two tracks.
 # The register block keeps the flow's two tracks: at one track its link pins next to the clock
 # pin on M5 left router spacing violations, and its die has room for two.
