@@ -886,6 +886,16 @@ core clock, 19,281 violating endpoints; the APB clock +6,785.2 ps, the clock-dom
 prefetcher's context registers of the register block into the list packer's entry registers
 (-438.8 ps). None of these paths is fixed on this revision.
 
+The run of this revision (the tree of the layout and netlist test results below), ``make synth
+SYN_PRESET=gateway SYN_CORES=2`` as written, so flat (the flow's default: ``SYNTH_HIERARCHICAL`` was
+not set, where the runs above that ended were hierarchical), on the shared machine beside up to
+three layouts, the netlist test and simulation builds: Yosys reached ABC's technology mapping of the
+flattened design after 67 minutes (5.1 GB) and was still in it, with ABC at 1.7 GB, when this
+revision was closed (01:09, 3 hours 9 minutes after the start). It gives no cell count, slack or
+path figure. The flat mapping is again the step that does not end in the time, as in the flat run of
+the revision before (stopped after 45 minutes in it); the hierarchical synthesis maps the kept
+modules one at a time.
+
 Timing paths of the whole Gateway and the bank's parts
 ------------------------------------------------------
 
@@ -1062,9 +1072,132 @@ the netlist is missing) and:
 Layout results
 --------------
 
-This revision, under the constraints with hold at the ports (``syn/axl_unit.sdc``: maximum
-input and output delays of 30% of the period, minimum delays of 0, the x2 buffer driving every
-input, 4 fF on every output; ``Constraints`` above), Controller, each unit with ``make pnr-one
+This revision (the tree at the revision's start, no RTL change, with the layout flow settings
+below), under the constraints with hold at the ports (``syn/axl_unit.sdc``: maximum input and
+output delays of 30% of the period, minimum delays of 0, the x2 buffer driving every input,
+4 fF on every output; ``Constraints`` above), Controller, each unit with ``make pnr-one
+PNR_ONE=<unit> PNR_PRESET=controller PNR_CORES=2``, at most four long jobs at a time (layouts,
+the whole Gateway synthesis and the netlist test) beside simulation builds on the shared
+machine (load 8 to 18 on 8 cores); figures printed by ``syn/pnr_report.py`` with the
+arguments that ``make pnr-report`` gives it, for each layout alone. Slack in ps; setup at the
+slow corner, hold at the slow (WC) and the fast (BC) corner; time and peak memory from
+GNU ``time`` around ``make pnr-one``:
+
+========================  ======  =======  =====  ======  =====  =======  ======  ======  ========
+unit                      cells   area     util.  nets    DRC    setup    hold    hold    time,
+                                  um2             routed  viol.  WC       WC      BC      memory
+========================  ======  =======  =====  ======  =====  =======  ======  ======  ========
+``axl_prefetcher``        5,005   640.8    43.5%  4,967   0      +590.4   +44.5   +17.9   25 min,
+                                                                                          3.5 GB
+``axl_resp_xbar``         2,171   180.8    68.4%  2,329   0      +246.1   +9.1    +0.9    15 min,
+                                                                                          1.3 GB
+``axl_part_ctrl_track``   6,612   810.3    43.3%  6,953   0      +307.4   +43.3   +9.7    32 min,
+                                                                                          4.4 GB
+========================  ======  =======  =====  ======  =====  =======  ======  ======  ========
+
+Each passes: every net routed, no router DRC violation, no setup or hold violating endpoint at
+either corner, no slew, capacitance or fanout violation. Worst paths: ``axl_prefetcher`` setup
+``evt_valid_i`` to ``evt_drop_o[0]`` (input to output), hold ``cfg_i[287]`` into
+``hash_mask_q[48]`` (BC); ``axl_resp_xbar`` setup ``bank_rdata_i[266]`` to ``port_rdata_o[44]``,
+hold ``bank_wack_i[7]`` into ``port_wack_valid_o[1]`` (BC); ``axl_part_ctrl_track`` setup
+``fe_sp_pend_ways_i[22]`` to ``sp_busy_ways_o[6]``, hold ``port_req_i[187]`` into
+``gen_port[1].wr_way_q[44]`` (BC). The hold repair after the clock tree inserted 230, 9 and 120
+buffers (for 265, 24 and 721 endpoints with hold violations); after global routing it found
+none. ``axl_resp_xbar`` is its second attempt (below), run from pin placement on, with the
+synthesis and floorplan of the first (under a minute); the 15 minutes are both together.
+
+Layout flow settings of this revision (``syn/config.mk``; no constraint, clock, delay, load or
+driving cell changed):
+
+* The clock pin keep-out (``syn/pnr_pins.tcl``, the flow's ``PRE_IO_PLACEMENT_TCL``). The first
+  attempt of ``axl_resp_xbar`` (1,120 pins on a die of 18.4 um: 1,412 pin positions at one track
+  between pins, 706 at two) passed every step to detailed routing (hold met with 9 buffers);
+  the detailed router had 530 violations after its first iteration and 2 after its fourth, and
+  kept those 2 to its twelfth, where the run was stopped (17 minutes, 2.1 GB): ``Metal Spacing`` on
+  M5 at the top edge, between the clock pin ``clk_i`` and the pins on the tracks on either side
+  of it (``port_wack_o[8]`` and ``port_wack_o[0]``, 0.024 um away). The routed design shows why:
+  the clock tree step routes the clock nets, the one from ``clk_i`` included, under a
+  non-default rule of twice the minimum spacing (``CTS_NDR_0``, 0.048 um on M5), and pins do not
+  move. The register block's earlier layout had the same two violations next to its clock pin
+  (it keeps two tracks between all pins). Now every layout at one track places ``clk_i`` first,
+  on the M5 track nearest the middle of the top edge, and keeps the pin placer off the two tracks
+  on each side (``AXL_CLK_PIN_KEEPOUT``); every other pin keeps one track and the placer's own
+  position. The second attempt routed with 0 violations after its fourth iteration. The
+  prefetcher and the partition tracker were laid out before the setting; their clock pins (on M4,
+  the left edge) had no pin within 0.2 um, so the rule was met there without it.
+* The request crossbar's global routing (``syn/pnr_pre_grt.tcl``, the flow's
+  ``PRE_GLOBAL_ROUTE_TCL``, which also applies the hold cells of ``syn/pnr_hold_cells.tcl``): the
+  first attempt of ``axl_req_xbar`` (6,540 cells synthesized; 3,097 pins, 1,317 of them on the
+  bottom edge and 1,200 on the right one, a pin on every track there) met hold after the clock
+  tree (116 buffers for 1,355 endpoints) and then stopped in global routing after 30 extra
+  iterations (18 minutes, 0.6 GB): 10 tracks of overflow, one in each of ten routing cells
+  along the right edge (7 on M6), among the port write line data inputs
+  (``port_wlb_rdata_i``) and the bank write data outputs (``bank_wdata_o``), with the platform's
+  25% of each layer's tracks held back. The router suggested 12%; ``AXL_GRT_LAYER_ADJUSTMENT``
+  sets it for this unit only, before global routing (placement is unchanged by it). The
+  second attempt (from global routing on) routed globally with no overflow; its detailed router
+  went from 4,493 violations to 3 in nine iterations and kept 3 to its twelfth (62 minutes,
+  4.8 GB), where it was stopped:
+  two of the three were the clock pin spacing above (``clk_i`` on the bottom edge, between
+  ``cfg_i[260]`` and ``port_req_i[17]``), the third a short of a signal to a VSS via on M3. The
+  keep-out was then made the rule for every unit at one track, and the third attempt started
+  from pin placement.
+
+Runs of this revision that did not pass or did not end:
+
+* ``axl_regs`` (19,913 cells synthesized, 2,296 pins at two tracks on a die of 85.0 um): the
+  hold repair after the clock tree inserted 434 buffers for 2,791 endpoints, and global routing
+  ended with no overflow (18.6% of the tracks used); the machine's out-of-memory handler then
+  stopped it (signal 9) in the detailed router's first iteration, after 48 minutes there and 89
+  minutes in all, at 6.7 GB of its own, with the whole Gateway synthesis (about 5 GB and ABC at
+  1.4 GB), the netlist test's Verilator build (2.2 GB) and simulation builds of other work
+  (about 7.4 GB) on the machine's 23 GB. Not run again: its detailed routing needs that memory for
+  more than an hour. The layout would not have passed on these constraints in any case: after
+  global routing the repair left 38 endpoints with setup violations, worst -908.2 ps (a
+  recovery check, at BC, from ``presetn_i`` to the reset of the core-side request synchronizer
+  ``u_cdc_req.u_sync_req.sync_q[0]``), and 8 with hold violations, worst -173.7 ps (a removal
+  check from ``presetn_i`` to ``u_cdc_rsp.u_sync_ack.sync_q[1]``). The path runs through the
+  reset synchronizer's test mode bypass (``axl_reset_sync``: in test mode the raw reset passes),
+  from the APB reset into flops of the core clock: the top-level constraints hold ``test_en_i``
+  at 0 (functional mode), the unit constraints ``syn/axl_unit.sdc`` do not, so the register
+  block, the one layout unit with a ``test_en_i`` port, is timed with the bypass open. That is
+  a constraint question, left open here (the constraints are not a flow setting).
+* ``axl_req_xbar``: first and second attempt above. The third attempt (from pin placement, with the
+  clock pin keep-out and the global routing setting) was in detailed routing when this revision was
+  closed (its first iteration ended with 4,365 violations): hold met after the clock tree (157
+  buffers for 1,267 endpoints) and after global routing (3 for 5), global routing with no overflow,
+  worst setup slack after global routing +0.1 ps (``bank_bw_stop_i[2]`` to ``bank_req_o[5]``,
+  input to output, the arbitration path of the synthesis results).
+* ``axl_port_fe`` (29,740 cells synthesized, 1,608 pins on a die of 128.5 um): its first attempt was
+  stopped by hand in the clock tree step (43 minutes) when the keep-out became the rule: its clock
+  pin (M5, bottom edge) had pins 0.048 um away on both sides, the failure above. The second attempt
+  (from pin placement on) was in detailed routing when this revision was closed. After the clock
+  tree its hold repair stopped short (``Unable to repair all hold violations``): 3,255 endpoints
+  violated hold, the worst -301.5 ps, and it left -151.7 ps (total -489 ps), at the write data and
+  address inputs of the reorder buffer's RAM macros (``u_rob``); the repair after global routing
+  then met hold (7 buffers for 4 endpoints, worst +0.4 ps), but left a setup violation of -66.1 ps
+  at the slow corner, from ``rdata_i[262]`` into ``u_rob.started_q[26]`` (an input into a register,
+  behind the 30% input delay), which detailed routing does not repair: this layout is expected to
+  fail setup there.
+* ``axl_bank_arrays`` (6,381 cells synthesized with 27 RAM macros, 2,582 pins, die 159.0 um):
+  the first attempt stopped in detailed placement (15 minutes, 0.6 GB): 11 output buffers of
+  the read code pins (``da_rcode_o``), placed by the flow next to their pins on the bottom edge
+  in the 4.8 um between two RAM macros that the macro placer had put along that edge (each
+  with its 2 um halo), could not be legalized. The macro placer's fence is now the core less
+  5 um on every side for this unit (``syn/pnr_macro_fence.tcl``, the flow's
+  ``PRE_MACRO_PLACE_TCL``; ``AXL_MACRO_EDGE_MARGIN``). The second attempt (from macro
+  placement on) passed detailed placement with no violation and stopped in the clock tree step
+  (18 minutes, 0.6 GB): its hold repair (1,315 endpoints, the worst -245.5 ps, a removal check
+  into ``inj_tag_done_o``, most of the rest at RAM macro inputs) resized 349 cells and added
+  hold buffers until -4.5 ps was left (at a data array macro's ``wd_in[1]``), and the
+  placement of 8 of its hold buffers could not be legalized (``Detailed placement failed in
+  CTS``). Not run again (no time left); where the hold buffers were placed was not analysed.
+* ``axl_bank_miss``, ``axl_bank_back`` and ``axl_bank_front`` (21,000 to 44,000 cells; at the
+  register block's 6.7 GB for 20,000 cells, the two largest need 10 GB or more in detailed
+  routing) were not started: no slot of the four was free for them before this revision was
+  closed, and none of them could have ended by then.
+
+The revision before, under the same constraints, Controller, each unit with ``make pnr-one
 PNR_ONE=<unit> PNR_PRESET=controller PNR_CORES=2``, up to three at a time beside the netlist
 test and simulation builds on the shared machine (load about 19 on 8 cores: ``axl_part_ctrl``
 took 14 minutes against 3 on an earlier revision, ``axl_err_log`` 67 against 26); figures
@@ -1096,18 +1229,18 @@ flow's hold repair after the clock tree inserted 35, 9, 135, 639 and 543 hold bu
 them (found 48, 22, 101, 596 and 433 endpoints with hold violations). Under the constraints
 before, the worst hold path of each layout was between two registers, +37.1 to +51.3 ps. The
 first three
-were laid out on the tree at this revision's start with the repair's x2 buffers only;
-``axl_maint_engine`` (its second attempt, below) on the tree with this revision's RTL changes
+were laid out on the tree at that revision's start with the repair's x2 buffers only;
+``axl_maint_engine`` (its second attempt, below) on the tree with that revision's RTL changes
 merged (none in the unit) and the library's hold buffers allowed: 638 ``HB4xp67`` and 469
 ``BUFx2`` in its final netlist; its worst setup path, ``split_cmd_valid_i`` to
 ``pwr_cmd_ready_o`` (input to output), has +306.2 ps against +482.2 ps before, the input now
 driven by a buffer and the output loaded. ``axl_mem_mgr`` (its second attempt, below) on the
-tree with this revision's arbiter change (the memory-side manager's AR and AW order), with the
+tree with that revision's arbiter change (the memory-side manager's AR and AW order), with the
 hold buffers allowed and the repair's limit at 100% of the cells: 543 ``HB4xp67`` and 522
 ``BUFx2`` in its final netlist, utilization 53.8% (46.6% before), worst hold path from
 ``wb_rd_data_i`` into the W skid buffer's data.
 
-Runs of this revision that did not pass or did not end:
+Runs of that revision that did not pass or did not end:
 
 * ``axl_maint_engine``, first attempt (before the hold buffers were allowed): after the clock
   tree 596 endpoints violated hold, the worst -131.2 ps at the slow corner (``rst_ni`` into the
@@ -1126,26 +1259,26 @@ Runs of this revision that did not pass or did not end:
   stopped by the machine's out-of-memory handler (signal 9) in detailed routing after 93
   minutes (2.4 GB of its own, with the machine's 23 GB taken by simulation builds, this netlist
   test's Icarus build and the other layouts). Not run again (no time left).
-* ``axl_mem_mgr`` (on the tree with this revision's arbiter change), first attempt, with the
+* ``axl_mem_mgr`` (on the tree with that revision's arbiter change), first attempt, with the
   hold buffers allowed: after the clock tree 433 endpoints violated hold, the worst -109.0 ps
   (``rst_ni`` into the AR skid buffer's valid), most of them data bits of the W and AR skid
   buffers fed straight from input ports, each needing a delay chain of its own; the repair
   inserted 536 buffers, reached its limit of 20% of the cells at -75.0 ps and stopped the flow.
   The limit is now 100% (``syn/pnr_hold_cells.tcl``); the second attempt passes (table above).
 
-Not run on this revision, and why: ``axl_req_xbar`` (weighted round-robin arbiter),
+Not run on that revision, and why: ``axl_req_xbar`` (weighted round-robin arbiter),
 ``axl_prefetcher`` (prefetch issue) and ``axl_regs`` (register port crossings) were to be laid
-out after their RTL changes of this revision had been merged; the changes were merged at once,
-about two hours before this revision was closed, with three layouts of the unchanged units
+out after their RTL changes of that revision had been merged; the changes were merged at once,
+about two hours before that revision was closed, with three layouts of the unchanged units
 running, and at this machine's load none of them could end in the time left (the register
 block's last layout needed 174 minutes and 6.2 GB alone). The bank's parts (21,000 to 44,000
 cells, hours each) could not end in time either. ``axl_port_fe`` was not in
-this revision's runs.
+that revision's runs.
 
-Not laid out again on this revision (their figures, as of the revision before, under the
+Not laid out again on that revision (their figures, as of the revision before it, under the
 constraints of then: each port's delay one 30% figure for setup and hold, so that no path from
 or to a port was hold-checked, and no driving cell or load; each on an earlier tree, before
-this revision's RTL changes):
+that revision's RTL changes):
 
 ========================  ======  =========  =====  ==========  ========  ======  ======  ========
 unit                      cells   area um2   util.  nets        DRC       setup   hold    time,
@@ -1170,9 +1303,21 @@ finished. The list prefetcher ``axl_list_pf``, the bandwidth regulation unit ``a
 the way power controller ``axl_pwr_ctrl`` and the bank map are not yet layout units of
 ``PNR_UNITS``.
 
-Netlist test results of this revision (Controller, on the shared machine): ``make gls
-GLS_PRESET=controller`` ran the flow's synthesis of the tree at this revision's start (the
-register, arbiter, prefetcher and bank changes of this revision not in it; 2 h 12 min under
+Netlist test results of this revision (Controller, the tree at the revision's start, on the
+shared machine beside the layouts and the whole Gateway synthesis): ``make gls
+GLS_PRESET=controller`` passed, in 1 hour 49 minutes. The flow's synthesis of the whole top
+level took 43 minutes (1.3 GB; 208,563 cells in its statistics, area 46,657 um2 with the RAM
+macros; 208,431 standard cells in the netlist). The X check (Icarus: build 22 minutes, run 4
+minutes) passes: all 15 control output groups known from 4 cycles after the reset assertion to
+2,000 core cycles after the release. ``smoke`` passes on the netlist (Verilator: 1,649 s front
+end, 594 s C++, 2,076 CPU seconds; 229 reads and 65 writes on each port checked by the
+scoreboard against the reference model, 0 errors, and the final image of 198 lines compared
+with 0 bad). With 208,563 cells the synthesized Controller is above the 40,000-cell limit, so
+``make pnr`` lays it out unit by unit (Layout results above).
+
+Netlist test results of the revision before (Controller, on the shared machine): ``make gls
+GLS_PRESET=controller`` ran the flow's synthesis of the tree at that revision's start (the
+register, arbiter, prefetcher and bank changes of that revision not in it; 2 h 12 min under
 the machine's load, 206,690 cells); the flow's next step, which loads the netlist with the
 constraints, then stopped: the constraints had been updated meanwhile with the false paths to
 the register block's new reset synchronizers, which that netlist does not have (the
@@ -1185,7 +1330,7 @@ reset assertion to 2,000 core cycles after the release. ``smoke`` then passes on
 port checked by the scoreboard against the reference model, 0 errors). ``make gls`` has not run on the tree with this
 revision's RTL changes (its synthesis alone takes more than two hours at this load).
 
-The revision before (``make gls``, Controller, the flow's synthesis of the tree at its start,
+The revision before that (``make gls``, Controller, the flow's synthesis of the tree at its start,
 209,579 cells): the X check of the 13 groups of then passed once the clock gate cell had its
 model (``dv/gls/cells``), and ``smoke`` passed on the netlist (Verilator: 727 s front end, 420
 s C++; 229 reads and 65 writes on each port checked by the scoreboard against the reference
