@@ -81,7 +81,17 @@ export POST_FINAL_REPORT_TCL = $(AXL_ROOT)/syn/pnr_corners.tcl
 # behind an input port is built from a few hold buffers instead of many x2 buffers, and the
 # repair may add buffers up to 100% of the unit's cells instead of the default 20%.
 export PRE_CTS_TCL          = $(AXL_ROOT)/syn/pnr_hold_cells.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(AXL_ROOT)/syn/pnr_hold_cells.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(AXL_ROOT)/syn/pnr_pre_grt.tcl
+
+# Global routing of the request crossbar: of Controller's 3,097 pins the pin placer puts 1,317
+# on the bottom edge and 1,200 on the right one, next to the cells they reach, a pin on every
+# track there; with the platform's 25% of each layer's tracks held back the global router
+# left 10 tracks of overflow (one track in each of ten routing cells, 7 of them on M6) along
+# the right edge, where the port's write line data comes in and the bank's write data goes out,
+# and stopped. It suggested 12% instead; the detailed router still checks every spacing.
+ifeq ($(AXL_TOP),axl_req_xbar)
+export AXL_GRT_LAYER_ADJUSTMENT = 0.12
+endif
 
 # RAM macros the technology wrappers may choose
 AXL_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64 \
@@ -93,8 +103,17 @@ export ADDITIONAL_LIBS = $(foreach m,$(AXL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
+# RAM macros kept AXL_MACRO_EDGE_MARGIN um inside the core (syn/pnr_macro_fence.tcl, before
+# the flow's macro placement). The bank's arrays of Controller (27 macros, 2,582 pins on a die
+# of 159 um) had their macros placed along the bottom edge with 4.8 um between two of them;
+# the output buffers of the read code pins placed in that gap, inside the halos, could not be
+# legalized (detailed placement failed on 11 of them).
+export PRE_MACRO_PLACE_TCL = $(AXL_ROOT)/syn/pnr_macro_fence.tcl
+ifeq ($(AXL_TOP),axl_bank_arrays)
+export AXL_MACRO_EDGE_MARGIN = 5
+endif
 # Pin placement: one track between pins instead of the flow's two. A unit laid out on its own
-# has every link of the unit as a pin (the response crossbar of Controller has 832), and the
+# has every link of the unit as a pin (the response crossbar of Controller has 1,120), and the
 # die that 40% utilization gives a small unit has too few pin positions at two tracks.
 # The register block keeps the flow's two tracks: at one track its link pins next to the clock
 # pin on M5 left router spacing violations, and its die has room for two.
@@ -102,4 +121,16 @@ ifeq ($(AXL_TOP),axl_regs)
 export PLACE_PINS_ARGS  = -min_distance 2 -min_distance_in_tracks
 else
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+endif
+# At one track the clock pin is placed first, with no other pin within AXL_CLK_PIN_KEEPOUT
+# tracks of it (syn/pnr_pins.tcl, before the flow's pin placement). The response crossbar of
+# Controller (1,120 pins on a die of 18.4 um, 1,412 pin positions at one track, 706 at two)
+# and the request crossbar (3,097 pins) kept a metal spacing violation on M5 between the clock
+# pin and each pin on the tracks beside it through the detailed router's iterations: the clock
+# tree's non-default rule gives the clock net twice the minimum spacing, more than one track
+# between pins leaves. With two free tracks on each side of the clock pin the response
+# crossbar routes with none; every other pin keeps one track.
+export PRE_IO_PLACEMENT_TCL = $(AXL_ROOT)/syn/pnr_pins.tcl
+ifneq ($(AXL_TOP),axl_regs)
+export AXL_CLK_PIN_KEEPOUT = 2
 endif
