@@ -11,6 +11,15 @@ if {$has_pclk} {
   create_clock -name pclk -period $apb_period [get_ports pclk_i]
 }
 
+# Functional mode, as in axl_l2c.sdc: a unit with the test mode input (the register block's
+# crossings, whose reset synchronizers it bypasses) has test_en_i held low. Without it the
+# bypass joins presetn_i to the core-side reset pins as a timed path that the functional mode
+# never has.
+set test_en [get_ports -quiet test_en_i]
+if {[llength $test_en] > 0} {
+  set_case_analysis 0 $test_en
+}
+
 # Boundary budget: the neighbouring unit gets 30% of the period on its side of each boundary
 # path (its register's clock-to-output and the wire before an input; the wire, its logic and
 # setup after an output), as at the ports of the whole block (axl_l2c.sdc). Units exchange
