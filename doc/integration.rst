@@ -288,7 +288,8 @@ the configuration of ``SYN_PRESET`` (Gateway by default; the unit's ``Cfg`` para
 the package constant of the preset, its index parameters stay 0) and ``syn/axl_unit.sdc``,
 which gives the unit's ports the same 30% boundary budget on the core clock, the same minimum
 delays of 0, driving cell and load (a path between two units is hold-checked in full at the
-receiving unit's input). ``make
+receiving unit's input), and holds a unit's ``test_en_i`` (the register block's) low by case
+analysis, as the top level's constraints do. ``make
 synth-timing`` (with the same variables) repeats only the timing run on the last netlist.
 
 Before timing, the netlist gets the two steps the flow itself applies before placement: the
@@ -1074,8 +1075,10 @@ the netlist is missing) and:
 Layout results
 --------------
 
-This revision (the tree at the revision's start, no RTL change, with the layout flow settings
-below), under the constraints with hold at the ports (``syn/axl_unit.sdc``: maximum input and
+This revision (the tree at the revision's start, with the layout flow settings below; this
+revision's RTL changes, in the bank's front end and miss side, the weighted arbiter, the
+request crossbar and the memory-side manager's paths, touch none of the three units that
+passed), under the constraints with hold at the ports (``syn/axl_unit.sdc``: maximum input and
 output delays of 30% of the period, minimum delays of 0, the x2 buffer driving every input,
 4 fF on every output; ``Constraints`` above), Controller, each unit with ``make pnr-one
 PNR_ONE=<unit> PNR_PRESET=controller PNR_CORES=2``, at most four long jobs at a time (layouts,
@@ -1162,8 +1165,10 @@ Runs of this revision that did not pass or did not end:
   reset synchronizer's test mode bypass (``axl_reset_sync``: in test mode the raw reset passes),
   from the APB reset into flops of the core clock: the top-level constraints hold ``test_en_i``
   at 0 (functional mode), the unit constraints ``syn/axl_unit.sdc`` do not, so the register
-  block, the one layout unit with a ``test_en_i`` port, is timed with the bypass open. That is
-  a constraint question, left open here (the constraints are not a flow setting).
+  block, the one layout unit with a ``test_en_i`` port, was timed with the bypass open. The
+  unit constraints now hold ``test_en_i`` at 0 as the top-level ones do (read back on this
+  unit's synthesized netlist: the worst ``presetn_i`` path then ends at the APB side's own
+  register, +6,740.6 ps); the unit has not been laid out again under them.
 * ``axl_req_xbar``: first and second attempt above. The third attempt (from pin placement, with the
   clock pin keep-out and the global routing setting) was in detailed routing when this revision was
   closed (its first iteration ended with 4,365 violations): hold met after the clock tree (157
