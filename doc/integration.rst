@@ -1025,7 +1025,15 @@ port, up to the clock tree's insertion delay at that register plus its hold time
 from a few hold buffers instead of many x2 buffers of about 11 ps, and raises the repair's
 limit on added buffers from 20% to 100% of the unit's cells (a register input fed straight by
 a port, as a skid buffer's data bit, needs a chain of its own). A hold failure at a port is
-fixed by that repair or in the RTL, never by the constraints. After the flow's final report,
+fixed by that repair or in the RTL, never by the constraints. Three placement and routing
+settings of ``syn/config.mk`` (flow hooks, each with its reason there): the clock pin keep-out
+of every unit laid out at one track between pins (``syn/pnr_pins.tcl``,
+``PRE_IO_PLACEMENT_TCL``: ``clk_i`` placed first, no pin on the two tracks beside it, since the
+clock net's routing rule asks twice the minimum spacing), the request crossbar's global
+routing reserve of 12% of the tracks instead of 25% (``syn/pnr_pre_grt.tcl``,
+``PRE_GLOBAL_ROUTE_TCL``, which also applies the hold settings above) and the bank arrays'
+macro fence 5 um inside the core (``syn/pnr_macro_fence.tcl``, ``PRE_MACRO_PLACE_TCL``). After
+the flow's final report,
 ``syn/pnr_corners.tcl`` (the flow's ``POST_FINAL_REPORT_TCL``) writes the worst setup and
 hold slack, the violating endpoints and
 the worst path of each corner (``6_corners.rpt``); ``syn/pnr_report.py`` prints them and fails
