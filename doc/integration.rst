@@ -893,9 +893,9 @@ The run of this revision (the tree of the layout and netlist test results below)
 SYN_PRESET=gateway SYN_CORES=2`` as written, so flat (the flow's default: ``SYNTH_HIERARCHICAL`` was
 not set, where the runs above that ended were hierarchical), on the shared machine beside up to
 three layouts, the netlist test and simulation builds: Yosys reached ABC's technology mapping of the
-flattened design after 67 minutes (5.1 GB) and was still in it, with ABC at 1.7 GB, when this
-revision was closed (01:09, 3 hours 9 minutes after the start). It gives no cell count, slack or
-path figure. The flat mapping is again the step that does not end in the time, as in the flat run of
+flattened design after 67 minutes (5.1 GB) and was still in it, with ABC at 1.7 GB, 3 hours 5
+minutes after the start, when it was stopped by hand to free memory for the test runs. It gives
+no cell count, slack or path figure. The flat mapping is again the step that does not end in the time, as in the flat run of
 the revision before (stopped after 45 minutes in it); the hierarchical synthesis maps the kept
 modules one at a time.
 

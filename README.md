@@ -267,12 +267,14 @@ unit constraints `syn/axl_unit.sdc`, cells after mapping, worst setup slack in p
 `axl_req_xbar` on this revision (write heads that age) 38,916 cells timed (40,186 in the Yosys
 statistics, over the 40,000 budget), -15.0 ps on 159 endpoints (`bank_bw_stop_i` to
 `bank_req_o`, input to output; -36.2 ps, 38,114 cells on this revision's starting tree);
-`axl_prefetcher` 24,622 cells after mapping (25,060 in the timed netlist), +274.5 (budget 25,000; this revision's starting tree); `axl_mshr_file`
+`axl_prefetcher` 24,622 cells after mapping (25,060 in the timed netlist), +274.5 (budget
+25,000; this revision's starting tree); `axl_mshr_file`
 36,530 cells, +95.9; `axl_bank_rspq` 6,648 cells, +690.9; `axl_resp_xbar` 3,437 cells, +408.3;
 `axl_mem_mgr` 3,343 cells, +699.1; `axl_regs` 9,077 cells, core clock +627.9, APB clock
 +6,783.2 (earlier trees). The bank (`make synth SYN_TOP=axl_bank`, its submodules kept, an upper
 bound of the flat count; budget 120,000 cells, Controller's 60,000): Controller 116,671 cells,
--93.0 ps on this revision (119,337 cells, -505.8 ps on the revision before); Gateway 164,619
+-93.0 ps on the revision before (119,337 cells, -505.8 ps on the one before that; this
+revision's eviction entry order in S2 not synthesized); Gateway 164,619
 cells, -442.3 ps on an earlier tree. The whole Gateway (`make synth`, hierarchical) on this
 revision's starting tree, with the way power gating and bank sparing: 1,275,912 cells, -833.8 ps
 (Known issues; 1,142,366 cells, -678.0 ps on the revision before, without them).
@@ -291,15 +293,15 @@ There is no release 1.0 yet. What it still misses (details below, under Known is
   miss bandwidth beside hitting ports (0.900 and 0.881 against 0.9);
 - the request crossbar's budget and timing (40,186 cells against 40,000, -15.0 ps);
 - the bank's cell budgets and timing: Controller 116,671 cells against 60,000 and -93.0 ps on
-  this revision, Gateway 164,619 against 120,000 and -442.3 ps on an earlier tree; the whole
-  Gateway's -833.8 ps (synthesized on this revision's starting tree, before its path changes);
+  the revision before (this revision's S2 change not synthesized), Gateway 164,619 against 120,000 and -442.3 ps on an earlier tree; the whole
+  Gateway's -833.8 ps (synthesized on an earlier tree, before the path changes since);
 - passing layouts of every Controller part under the constraints that check hold at the
-  ports: five of the twelve units of `PNR_UNITS` pass (`axl_part_ctrl`, `axl_scrubber`,
-  `axl_err_log`, `axl_maint_engine`, `axl_mem_mgr`); the response crossbar kept 2 router
-  spacing violations, the partition tracker's run was killed
-  for memory, the other units this revision changes, the port front end and the bank's four
-  parts were not laid out under them, and the list prefetcher, bandwidth regulation, way power
-  control and bank map are not yet layout units;
+  ports: eight of the twelve units of `PNR_UNITS` pass; the register block (stopped for memory,
+  and timed with the test mode bypass open before the unit constraints held it low), the
+  request crossbar and the port front end (not ended; the front end 66.1 ps short of setup) and
+  the bank's four parts (the arrays failed in the clock tree step, the other three not started)
+  do not yet, and the list prefetcher, bandwidth regulation, way power control and bank map are
+  not yet layout units;
 - a CI run measured on a two-core machine (the six targets, mutants included, take 13,443 CPU
   seconds on 8 cores: about 112 minutes on two if both stay busy, within the 120 allowed);
 - timing of the way power gating (its idle clock gate's enable, -723.3 ps in the whole
@@ -376,7 +378,7 @@ Bandwidth regulation:
   the configuration.
 
 Way power gating:
-- Synthesized only in the whole Gateway of this revision's starting tree: the power controller
+- Synthesized only in the whole Gateway of an earlier tree: the power controller
   `axl_pwr_ctrl` 7,290 cells, each bank's `axl_bank_pwr` 1,159; the bank's S1 and S2 records
   into the idle clock gate's enable and quiet counter fail by up to 723.3 ps (Budgets and
   timing); no unit synthesis of its own.
@@ -393,7 +395,7 @@ Way power gating:
   (checked through latencies and a burst's duration).
 
 Bank sparing:
-- Synthesized only in the whole Gateway of this revision's starting tree (its five physical
+- Synthesized only in the whole Gateway of an earlier tree (its five physical
   banks; the fuse sample and map 323 cells, the per-bank selects of the links 21,866 cells in
   four bank maps); Gateway's stored tag codeword is 41 bits, so it no longer
   matches the 2048x39 macro width (the tag RAM's mapping changes).
@@ -426,50 +428,56 @@ Budgets and timing (Integration chapter, section "Synthesis results"):
   prefetcher's register fields into its packer). The three families were changed in the RTL
   (the replay queue's hold registered, the scrubber's step completion registered, the list
   window's end registered and the packer's capacity from its registers). The whole Gateway of
-  this revision's starting tree (before those changes, with the way power gating and bank
+  the tree before those changes (with the way power gating and bank
   sparing): 1,275,912 cells (each bank about 189,000, its replay queue 33,926), -833.8 ps,
   23,409 violating endpoints; worst paths from the bank's S2 record into the scrubber's pass
   counter (-833.8 ps, changed since) and, new, from the bank's S1 and S2 records into the idle
   clock gate's enable and quiet counter of `axl_bank_pwr` (-723.3 ps: the gate opens in the
-  cycle a request arrives, decided from the pipeline's occupancy); not fixed. The tree with the
-  changes has not been synthesized whole.
+  cycle a request arrives, decided from the pipeline's occupancy); not fixed. The trees since
+  have not been synthesized whole: this revision's run (`make synth SYN_PRESET=gateway` without
+  `SYNTH_HIERARCHICAL=1`, so flat) was still in the flat technology mapping after 3 hours and
+  was stopped, with no figures.
 
 Layout (`make pnr`, Integration chapter, section "Layout results"): Controller is laid out unit
-by unit (its whole netlist, made by `make gls`'s synthesis of this revision's starting tree,
-has 206,690 cells, above the 40,000 for a whole layout). The
-constraints now check hold at every port (minimum input and output delays of 0, a driving cell
-and a load; a path between two units is hold-checked at the receiving unit's input) and the
-sign-off reads setup and hold at both corners. Under them five of the twelve units of
-`PNR_UNITS` pass (every net routed, no router DRC violation, no setup or hold violating
-endpoint at the slow or fast corner, no electrical violation; `make pnr-one`, figures from
-`make pnr-report`): `axl_part_ctrl` (542 cells, setup +943.7 ps, hold +7.3 ps slow and +1.1 ps
-fast), `axl_scrubber` (508 cells, +849.0, +10.0, +2.0), `axl_err_log` (2,262 cells, +602.9,
+by unit (its whole netlist, made by `make gls`'s synthesis, has 208,563 cells, above the 40,000
+for a whole layout), each unit with `make pnr-one PNR_ONE=<unit> PNR_PRESET=controller`, figures
+from `syn/pnr_report.py` as `make pnr-report` calls it. The constraints check hold at every port
+(minimum input and output delays of 0, a driving cell and a load; a path between two units is
+hold-checked at the receiving unit's input) and the sign-off reads setup and hold at both
+corners. Eight of the twelve units of `PNR_UNITS` have passed under them (every net routed, no
+router DRC violation, no setup or hold violating endpoint at the slow or fast corner, no
+electrical violation): on this revision's starting tree, which this revision's RTL changes do
+not touch in them, `axl_prefetcher` (5,005 cells, setup +590.4 ps, hold +44.5 ps slow and +17.9
+ps fast), `axl_resp_xbar` (2,171 cells, +246.1, +9.1, +0.9) and `axl_part_ctrl_track` (6,612
+cells, +307.4, +43.3, +9.7); on the revision before, `axl_part_ctrl` (542 cells, +943.7, +7.3,
++1.1), `axl_scrubber` (508 cells, +849.0, +10.0, +2.0), `axl_err_log` (2,262 cells, +602.9,
 +15.3, +5.1), `axl_maint_engine` (5,669 cells, +306.2, +26.4, +9.1) and `axl_mem_mgr` (3,222
-cells, +451.2, +19.4, +6.7; with this revision's arbiter change), their worst hold paths now
-from ports, met by the flow's hold repair. The maintenance engine's first attempt and the
-memory-side manager's stopped at the repair's buffer limit (596 and 433 endpoints, up to
--131.2 ps: the clock tree's insertion delay at registers behind input ports); the repair now
-may use the library's hold buffers and add up to 100% of a unit's cells, and both pass in
-their second attempt. `axl_resp_xbar`
-kept 2 router spacing violations on M5 (stopped), `axl_part_ctrl_track` was killed by the
-machine's out-of-memory handler in detailed routing. Not laid out under the new constraints:
-the other units this revision changes (`axl_req_xbar`, `axl_prefetcher`, `axl_regs`; merged
-too late for the time left), `axl_port_fe` and the bank's parts (`PNR_SPLIT`,
-`PNR_PARTS_axl_bank`: arrays 5,731 cells, miss side 21,498, back end 43,154, front end 44,290
-on Controller, each within 60,000); under the constraints before, `axl_resp_xbar`,
-`axl_part_ctrl_track` and `axl_prefetcher` passed on earlier trees, `axl_regs` did not (2
-router DRC violations, then an out-of-memory stop). The list prefetcher, the bandwidth
-regulation unit, the way power controller and the bank map are not yet layout units. `make
-pnr` has not run as one command to its end. `make gls`
-(Controller) on this revision's starting tree: the flow's synthesis ended (206,690 cells) and
-its next step stopped on the constraints, updated meanwhile for the register block's new reset
-synchronizers that netlist lacks; run by hand on that netlist, the four-state reset X check
-passes in Icarus (15 control output groups, the way power requests now among them, known
-through reset and 2,000 core cycles after it) and `smoke` passes on it (Verilator; 458 reads
-and 130 writes checked by the scoreboard, 0 errors); `make gls` has not run on the tree with
-this revision's RTL changes. On the revision
-before, `make gls` passed (X check of 13 groups and `smoke`, 458 reads and 130 writes checked,
-0 errors).
+cells, +451.2, +19.4, +6.7; before this revision's arbiter port for masked waits, which its
+paths tie to the requests). Three placement and routing settings of `syn/config.mk` came from
+these runs: the clock pin placed first with no pin on the two tracks beside it (the clock net's
+routing rule asks twice the minimum spacing; the response crossbar kept 2 M5 spacing violations
+without it), the request crossbar's global routing reserve at 12% of the tracks (10 tracks of
+overflow at 25%) and the bank arrays' RAM macros kept 5 um inside the core (11 buffers between
+two macros on an edge could not be placed). Not passing or not ended:
+- `axl_regs`: stopped by the machine's out-of-memory handler in detailed routing (6.7 GB); its
+  timing after global routing failed (-908.2 ps setup, -173.7 ps hold) on paths from
+  `presetn_i` through the reset synchronizers' test mode bypass into core-side registers,
+  because the unit constraints did not hold `test_en_i` low as the top-level ones do; they do
+  now (functional mode), and the unit has not been laid out again;
+- `axl_req_xbar` (this revision's aging change not in it) and `axl_port_fe` were in detailed
+  routing when this revision was closed; the front end's repair left -66.1 ps of setup (an input
+  into the reorder buffer's start flags), which routing does not repair;
+- the bank's parts: `axl_bank_arrays` stopped in the clock tree step (8 hold buffers could not
+  be legalized, -4.5 ps left); `axl_bank_miss`, `axl_bank_back` and `axl_bank_front` (21,000 to
+  44,000 cells, about 10 GB each in detailed routing) were not started;
+- the list prefetcher, the bandwidth regulation unit, the way power controller and the bank map
+  are not yet layout units. `make pnr` has not run as one command to its end.
+`make gls` (Controller, this revision's starting tree; the bank, arbiter and crossbar changes
+of this revision not in it): passes. Its synthesis (208,563 cells, 43 minutes), the four-state
+reset X check in Icarus (15 control output groups, the way power requests among them, known
+from 4 cycles after the reset assertion to 2,000 core cycles after the release) and `smoke` on
+the netlist (Verilator; 229 reads and 65 writes on each port checked by the scoreboard, 0
+errors).
 
 Coverage and mutants:
 - `make coverage` (in CI, after `make test`): passes. It merges the coverage of every run of
