@@ -293,8 +293,9 @@ There is no release 1.0 yet. What it still misses (details below, under Known is
   miss bandwidth beside hitting ports (0.900 and 0.881 against 0.9);
 - the request crossbar's budget and timing (40,186 cells against 40,000, -15.0 ps);
 - the bank's cell budgets and timing: Controller 116,671 cells against 60,000 and -93.0 ps on
-  the revision before (this revision's S2 change not synthesized), Gateway 164,619 against 120,000 and -442.3 ps on an earlier tree; the whole
-  Gateway's -833.8 ps (synthesized on an earlier tree, before the path changes since);
+  the revision before (this revision's S2 change not synthesized), Gateway 164,619 against
+  120,000 and -442.3 ps on an earlier tree; the whole Gateway's -833.8 ps (synthesized on an
+  earlier tree, before the path changes since);
 - passing layouts of every Controller part under the constraints that check hold at the
   ports: eight of the twelve units of `PNR_UNITS` pass; the register block (stopped for memory,
   and timed with the test mode bypass open before the unit constraints held it low), the
