@@ -244,7 +244,7 @@ clean clone; the prefetch figures with `dv/run_tests.py` on the test-list lines 
 | Write bandwidth, full-line writes to resident lines, 4 ports | >= 3.4 W beats/cycle | 4.000 W beats/cycle | `make test` (`perf_write_bw`) |
 | Miss bandwidth, 100-cycle memory, per manager port | >= 0.9 beats/cycle | 1.000 and 0.974 (seed 1), 1.000 and 0.966 (seed 3) | `make test` (`perf_miss_bw`) |
 | Miss bandwidth, every victim dirty, per manager port | >= 0.9 beats/cycle | 0.995 and 1.000 (W beats 0.991 and 1.000) | `make test` (`perf_dirty_miss_bw`) |
-| Demand misses beside a whole-cache clean of a dirty cache, worst AR to first R (memory write channel at 100%; 20%) | the test plan's schedule bound, which does not grow with the clean: 266; 468 | 172; 331 (Controller 268 and 390 against 460 and 580, Midpoint 206 and 422 against 314 and 468) | `make test` (`maint_miss` seeds 1 and 2) |
+| Demand misses beside a whole-cache clean of a dirty cache, worst AR to first R (memory write channel at 100%; 20%) | the test plan's schedule bound, which does not grow with the clean: 266; 468 | 186; 331 (Controller 268 and 390 against 460 and 580, Midpoint 206 and 422 against 314 and 468) | `make test` (`maint_miss` seeds 1 and 2) |
 | Two ports hitting beside two missing: per hitting port; per manager port | >= 0.85; >= 0.9 | 1.000 and 1.000; 0.900 and 0.881 (missed) | `make test` (`perf_mixed_bw`) |
 | Prefetch: demand reads hitting after each stream's first 4 lines, 8 streams, 4 KiB boundary, hint 0 | >= 90% | missed: 78.5% with each stream at the start of its region (363 of 2016 late, 71 misses; reserve 1); 76.7%, 66.5% and 67.5% with the streams at random pages | `make test` (`perf_prefetch` seed 1; seeds 3, 4 and 5 with `+PF_PLACE=1`) |
 | The same with AxUSER hint 3 (streams cross the boundary) | >= 90% | missed at one placement of four: 96.0% at the start of each region (77 late, 3 misses); 96.1%, 76.7% and 95.8% at random pages | `make test` (`perf_prefetch` seed 2; seeds 6, 7 and 8 with `+PF_PLACE=1`; all `+PF_HINT=3`) |
