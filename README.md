@@ -210,22 +210,19 @@ copied into every simulator; every C++ compile goes through ccache in depend mod
 the build folder), which serves the run-time library and simulators whose generated C++ is the
 same, but not a mutant's model, whose root header changes with the fault (test plan).
 
-Measured on this revision: `.ci/run` on a clean clone with an empty HOME, of the tree before
-its last changes (the reference model's invalidate of a line with a held AtomicStore, the stop
-boundary check of `pf_boundary` and the known-failure lines below), on the 8-core machine at a
-load of about 15 to 20 (layouts and other simulation builds beside it): `make lint` (650 s),
-`make elab` (873 s) and `make formal` (25 s, 8 proofs) passed; `make test` ran every run of the
-test list and the unit testbenches (381): 364 passed, 14 failed as listed known failures, and 3
-failed that the tree's last changes mend: `midpoint/stress/2`, where the cache was right and
-the reference model short (an invalidate discarded a line written by an AtomicStore whose B
-came after the command was queued; the run passes with the model change on Midpoint), and
-`gateway/pf_boundary` seeds 1 and 2, a false alarm of the test's own stop-block check (it
-counted a new boundary only from the end of its write; with the change all three seeds pass).
-`make coverage` and `make mutants` did not run on this revision. The figures of the
-revision before: `.ci/run` passed in 2,518 s, all six targets 13,443 CPU seconds (about 112
-minutes on a 2-core machine if the two cores stay busy, not measured there); this revision adds
-29 top-level runs, each of about 1 to 45 CPU seconds where measured alone, not summed in a
-whole run.
+Measured on this revision: `.ci/run` on a clean clone with an empty HOME, of this revision's
+tree (its last changes after the run are in the documents and the layout flow settings only), on
+the 8-core machine beside two layouts (load about 8 to 17): every target passed in 3,678 s,
+16,593 CPU seconds in all. `make lint` 254 s, `make elab` 361 s and `make formal` (8 proofs, 6 s)
+beside `make test` (2,758 s: 419 runs of the test list and the unit testbenches passed, 11 listed
+known failures ran and failed as listed, none failed otherwise); then `make coverage` (699 s;
+428 runs merged, 3,429 of 3,470 lines, 98.8%, and 1,698 of 1,714 branches, 99.1%, every unit at
+or above 94.8% of lines and 92.9% of branches, the cover goals met) beside `make mutants` (920 s:
+28 of the 30 faults killed by their listed tests, m14 proved equivalent by `eqy`, m30 waived as
+the table gives). On a 2-core machine the 16,593 CPU seconds would take about 138 minutes if
+both cores stay busy, above the 120 allowed (the figure is inflated by the layouts sharing the
+machine; the revision before measured 13,443 on the same machine at a lower load); a run on
+two cores has not been made.
 
 Documentation: `doc/index.rst` (architecture, interfaces, registers, integration, units, test
 plan).
@@ -303,8 +300,9 @@ There is no release 1.0 yet. What it still misses (details below, under Known is
   the bank's four parts (the arrays failed in the clock tree step, the other three not started)
   do not yet, and the list prefetcher, bandwidth regulation, way power control and bank map are
   not yet layout units;
-- a CI run measured on a two-core machine (the six targets, mutants included, take 13,443 CPU
-  seconds on 8 cores: about 112 minutes on two if both stay busy, within the 120 allowed);
+- a CI run measured on a two-core machine (the six targets, mutants included, took 16,593 CPU
+  seconds on the shared 8-core machine: about 138 minutes on two if both stay busy, above the
+  120 allowed; 13,443 on the revision before at a lower load);
 - timing of the way power gating (its idle clock gate's enable, -723.3 ps in the whole
   Gateway), and the isolation of a port that mixes partitions under a hard bandwidth limit
   (`bw_mixed` seed 1).
@@ -482,18 +480,20 @@ errors).
 
 Coverage and mutants:
 - `make coverage` (in CI, after `make test`): passes. It merges the coverage of every run of
-  `make test` and of the longer stress seeds (`dv/tests/testlist_long.txt`): 3,358 of 3,399 lines
-  (98.8%) and 1,656 of 1,674 branches (98.9%) over 392 runs, every unit at or above 94.8% of lines
+  `make test` and of the longer stress seeds (`dv/tests/testlist_long.txt`): 3,429 of 3,470 lines
+  (98.8%) and 1,698 of 1,714 branches (99.1%) over 428 runs, every unit at or above 94.8% of lines
   and 92.9% of branches against the 90% target, 211 of 211 cover goals met. The
   exclusions are the 15 elaboration-only constant functions (`dv/coverage/exclusions.txt`); the
   lines and branches not hit are listed in `build/coverage/report.txt` and were not analysed on
   this revision (table per unit in the test plan, section Code coverage).
 - `make mutants` (in `.ci/run`, beside `make coverage`): passes in CI on this revision: 28 of the
   30 faults killed by their listed tests, m14 proved equivalent by eqy, m30 waived (equivalent
-  for every legal transfer size; reason in the table); 806 s wall and 1,949 CPU seconds beside
-  `make coverage` (section "Build and test"). m29 was redrawn by the table's rules on an earlier
-  revision (its file left the design). The whole CI run is 13,443 CPU seconds, above the 11,500
-  aimed at to leave room for the next features' tests.
+  for every legal transfer size; reason in the table); 920 s wall and 2,479 CPU seconds in the
+  faults' builds, runs and proofs beside `make coverage` (section "Build and test"). Five faults'
+  lines moved with this revision's edits and the table follows them (m11, m12, m14, m15, m18);
+  m29 was redrawn by the table's rules on an earlier revision (its file left the design). The
+  whole CI run is 16,593 CPU seconds, above the 11,500 aimed at to leave room for the next
+  features' tests.
 
 Weaknesses found by tests or by reasoning:
 - A secondary write merges into the MSHR line buffer at once even while read targets of the
