@@ -1802,28 +1802,28 @@ or an unmet cover goal fails the target after the merge and the table, so that t
 the other runs are still written.
 
 Runs of this revision: ``.ci/run`` on a clean clone (``make test`` built with code coverage,
-then ``make coverage``): 354 runs of ``make test`` passed and 7 known failures; ``make coverage``
+then ``make coverage``): 419 runs of ``make test`` passed and 11 known failures; ``make coverage``
 took them from their logs and data files, ran the longer seeds of
-``dv/tests/testlist_long.txt``, met 211 of 211 cover goals and merged 392 runs with
+``dv/tests/testlist_long.txt``, met 211 of 211 cover goals and merged 428 runs with
 ``verilator_coverage``, tabulated with the 15 exclusions:
 
 ======== ============= ====== ============= ========
 unit     lines         line % branches      branch %
 ======== ============= ====== ============= ========
-bank     1,173 / 1,198 97.9   503 / 506     99.4
+bank     1,223 / 1,248 98.0   537 / 540     99.4
 bw       26 / 26       100.0  18 / 18       100.0
-common   177 / 177     100.0  150 / 150     100.0
+common   198 / 198     100.0  153 / 154     99.4
 ecc      62 / 62       100.0  37 / 38       97.4
 maint    167 / 171     97.7   128 / 132     97.0
 mem      54 / 54       100.0  32 / 32       100.0
 pf       356 / 356     100.0  230 / 234     98.3
 port     303 / 303     100.0  282 / 282     100.0
 pwr      92 / 94       97.9   40 / 40       100.0
-regs     545 / 550     99.1   143 / 148     96.6
+regs     539 / 544     99.1   144 / 146     98.6
 spare    55 / 58       94.8   18 / 18       100.0
 top      142 / 142     100.0  13 / 14       92.9
-xbar     206 / 208     99.0   62 / 62       100.0
-total    3,358 / 3,399 98.8   1,656 / 1,674 98.9
+xbar     212 / 214     99.1   66 / 66       100.0
+total    3,429 / 3,470 98.8   1,698 / 1,714 99.1
 ======== ============= ====== ============= ========
 
 Every unit and the total are above the 90% of lines and of branches, the way power (``pwr``) and bank sparing (``spare``) units included; no hole was closed and no exclusion added. The points not hit are listed in ``build/coverage/report.txt`` and were not analysed on this revision.
