@@ -1,24 +1,19 @@
 // -----------------------------------------------------------------------------------------------
 // axl_wrr_arb_fv -- formal harness of axl_wrr_arb (SymbiYosys, make formal).
-// Function : free requests, waiting requesters (every request and masked ones), QoS levels,
-//            aging limit and advances; weights fixed after reset (configuration); the first
-//            cycle is in reset. From the specification's rules: grant one-hot, only to a
-//            requester, present whenever there is a request, index of the grant; a wait counts
-//            every cycle a requester waits (competing or masked) without a taken grant; a
-//            competing requester that has waited more than the aging limit wins, the one whose
-//            wait began first (same cycle: lowest index); old_o is the wait past the limit;
-//            otherwise the grant has the highest QoS among the requests; the last round-robin
-//            winner keeps the grant while it competes for up to its weight (0 counts as 1) of
-//            taken grants in a row and never more; otherwise the next competing requester above
-//            it wins (wrapping; before the first round-robin grant any requester of the highest
-//            QoS may win). With Live (every grant taken, any fixed limit, no masked waits): no
-//            requester waits more than limit + N cycles. The harness's wait counters, order of
-//            wait starts and round-robin state equal the arbiter's, and the order agrees with
-//            the counters (invariants that make the proof inductive). With FORMAL (make formal)
-//            immediate assertions under assumptions; otherwise the same properties as
-//            concurrent assertions, run in Verilator by the unit testbench tb_axl_formal (which
-//            keeps the assumptions: weights and, with Live, the limit changed only in reset,
-//            every grant taken and no masked wait with Live, every request waiting).
+// Function : free requests, waiting requesters (requests and masked ones), QoS levels, aging
+//            limit and advances; weights fixed after reset; the first cycle in reset. Rules of
+//            the specification: grant one-hot, only to a requester, present with any request,
+//            its index; a wait counts every cycle a requester waits (competing or masked)
+//            without a taken grant; a competing requester waiting past the limit wins, the one
+//            whose wait began first (same cycle: lowest index); old_o is the wait past the
+//            limit; else the highest QoS among the requests; the last round-robin winner keeps
+//            the grant while it competes for up to its weight (0 counts as 1) of taken grants
+//            in a row, then the next competing requester above it (wrapping). With Live (every
+//            grant taken, fixed limit, no masked waits): no wait above limit + N cycles. The
+//            harness's counters, wait order and round-robin state equal the arbiter's
+//            (inductive invariants). With FORMAL immediate assertions under assumptions, else
+//            the same as concurrent assertions in Verilator (unit testbench tb_axl_formal,
+//            which keeps the assumptions).
 // Latency  : not applicable (proof harness, not synthesized).
 // -----------------------------------------------------------------------------------------------
 `include "axl_assert.svh"

@@ -1,23 +1,19 @@
 // -----------------------------------------------------------------------------------------------
 // tb_axl_req_xbar_wdata -- unit test of the request crossbar's write-data path.
-// Function : port models keep a write line buffer (random lines, slots reused as soon as they
-//            are read) and send write and read commands with credits; bank models pop their
-//            input queues at a set rate and hold each landing slot for a set number of cycles.
-//            An independent model of the Interfaces chapter checks every cycle: a granted
-//            write names a landing slot the bank does not hold; its port's buffer is read in
-//            the next cycle at the command's slot; the line reaches the bank two cycles after
-//            the command, with its landing slot and the port's data; no other buffer read or
-//            line transfer happens; every command arrives once, in order per (port, bank); a
-//            write is granted only at its port's buffer read port owner, which the model keeps
-//            by the Crossbars chapter (Read port conflicts) from its own head wait counters
-//            (cycles a queue head waited without a taken grant, masked or not).
-//            Phases: one port writing to two and to four banks at once (the buffer read port
-//            shared, at least half a line a cycle delivered), all ports to random banks,
-//            landing slots held long (bank back-pressure), slot reuse, reset under traffic,
-//            drain; write aging: port 0 at QoS 0 writing to banks 0 and 1, the other ports at
-//            higher QoS on a slow bank 0, small aging limits: an aged write head at its owner
-//            bank is passed by at most N - 1 taken grants of others, and such heads must occur
-//            after waits masked by the owner register.
+// Function : port models keep a write line buffer (random lines, slots reused once read) and
+//            send write and read commands with credits; bank models pop their input queues at
+//            a set rate and hold each landing slot a set number of cycles. An independent
+//            model of the Interfaces chapter checks every cycle: a granted write names a slot
+//            the bank does not hold; its port's buffer is read the next cycle at the command's
+//            slot; the line reaches the bank two cycles after the command with its slot and
+//            data; no other read or transfer; every command once, in order per (port, bank); a
+//            write granted only at its port's buffer read port owner, kept by the Crossbars
+//            chapter (Read port conflicts) from the model's own head wait counters. Phases:
+//            one port to two and four banks (at least half a line a cycle), all ports to random
+//            banks, long slot holds, slot reuse, reset under traffic, drain; write aging (port
+//            0 at QoS 0 to banks 0 and 1, the others higher on a slow bank 0, small limits): an
+//            aged write head at its owner passed by at most N - 1 taken grants of others, and
+//            such heads must occur after waits masked by the owner register.
 // Latency  : the model follows the specification (Interfaces: request crossbar to bank).
 // Handshake: prints one TEST PASSED / TEST FAILED line; a cycle watchdog fails on a hang.
 // -----------------------------------------------------------------------------------------------
