@@ -198,7 +198,8 @@ on the largest power of two of good banks (Bank sparing chapter).
 Ordering rules
 --------------
 
-1. Accesses to one line are performed in the order they reach its bank's S2.
+1. Accesses to one line are performed in the order they reach its bank's S2; a read waiting as
+   an MSHR target may return the bytes of a write that reached S2 after it.
 2. Two requests from one port to one line are performed in the order the port accepted them.
 3. R is in order within an ID; B is in order within an ID; nothing is ordered across IDs.
 4. A miss's memory read never overtakes a write-back of the same line.

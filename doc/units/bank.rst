@@ -467,15 +467,16 @@ A prefetch that meets a hazard is dropped.
 Ordering
 --------
 
-Accesses to one line are performed in the order they reach S2. Tag state read in S2 is never
-stale (set hazard). Data array accesses are in pipeline order, and S4 reads the merge buffer
-after every older insert, so reads see older partial writes. A whole-word write that follows a
-partial write to the same line still in S3/S4 replays, so no older merge buffer word can later
-overwrite it. A miss's refill is held by the MSHR file behind a valid eviction tracker entry of the
-same line (until its B); the window before the entry is visible is covered by the set hazard (dirty victims) and
-the S3/S4 line check (write-backs). Two write-backs of one line reach memory in order: the
-eviction buffer issues an entry only when no older entry of its line waits for its B (its
-chapter).
+Accesses to one line are performed in the order they reach S2; a read waiting as an MSHR target may
+return the bytes of a write that reached S2 after it (MSHR file chapter, Targets). Tag state read
+in S2 is never stale (set hazard). Data array accesses are in pipeline order, and S4 reads the
+merge buffer after every older insert, so reads see older partial writes. A whole-word write that
+follows a partial write to the same line still in S3/S4 replays, so no older merge buffer word can
+later overwrite it. A miss's refill is held by the MSHR file behind a valid eviction tracker entry
+of the same line (until its B); the window before the entry is visible is covered by the set hazard
+(dirty victims) and the S3/S4 line check (write-backs). Two write-backs of one line reach memory in
+order: the eviction buffer issues an entry only when no older entry of its line waits for its B
+(its chapter).
 
 Response reservation
 --------------------

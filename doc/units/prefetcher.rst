@@ -490,12 +490,11 @@ test):
   the demand of L0 + 8 to L0 + 10: the ceiling is about eight lines a crossing, and the start
   costs about as much (lines 4 to 11). With three crossings a stream loses about 32 of its 252
   counted lines: a ceiling of about 87% with hint 0 at the reset reserve of 1, about 89% with
-  the reserve at 0 (not allowed: the reserve is at least 1). The design reaches 11 to 16 lines
-  a crossing with each stream at the start of its region (78.5%) and 8 to 30 at random pages
-  (66.5% to 77.9%), against the first line and the lines whose refill cannot land before
-  their demand (about five) that the Architecture chapter's prefetch admission allows. The
-  figure of 90% with hint 0 is therefore not reachable with 16 MSHRs a bank when all eight
-  streams cross at once.
+  the reserve at 0. The design reaches 11 to 16 lines a crossing with each stream at the
+  start of its region (78.5%) and 8 to 30 at random pages (66.5% to 77.9%), against the first
+  line and the lines whose refill cannot land before their demand (about five) that the
+  Architecture chapter's prefetch admission allows. The figure of 90% with hint 0 is therefore
+  not reachable with 16 MSHRs a bank when all eight streams cross at once.
 * Measured costs above the ceiling come from the depth steals of the crossings: every stream
   meets its late lines at the same time and raises its depth from the empty pool by taking
   lines from the least recently hit stream, which gives a line to every raise until its own

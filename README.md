@@ -498,11 +498,10 @@ Coverage and mutants:
 Weaknesses found by tests or by reasoning:
 - A secondary write merges into the MSHR line buffer at once even while read targets of the
   entry wait; a read recorded before the write can then return the write's bytes in a half
-  read for it after the merge (allowed by AXI, as the two are not ordered; looser than ordering
-  rule 1 read literally). The rule that holds: no read of a line returns older bytes than an
-  earlier read of the same port to that line returned (ordering rule 2), and more generally
-  than any read of the line that reached S2 before it, since each half of the line is read for
-  the entry's reads in the order they reached S2 (MSHR file chapter, Targets). A write whose
+  read for it after the merge (ordering rule 1; AXI does not order the two). No read of a line
+  returns older bytes than any read of the line that reached S2 before it, since each half of
+  the line is read for the entry's reads in the order they reached S2 (MSHR file chapter,
+  Targets), so two reads of one port to a line keep their order (ordering rule 2). A write whose
   bytes span both halves can be seen in one half of a read and not in its other half.
 - A patrol scrub step waits while its bank's two follow-up entries could all be needed by the
   steps in S1 to S4: at SCRUB_INTERVAL 1 a pass takes about 2.5 cycles a step instead of 2 (by
