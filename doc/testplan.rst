@@ -1802,8 +1802,8 @@ or an unmet cover goal fails the target after the merge and the table, so that t
 the other runs are still written.
 
 Runs of this revision: ``.ci/run`` on a clean clone (``make test`` built with code coverage,
-then ``make coverage``): 419 runs of ``make test`` passed and 11 known failures; ``make coverage``
-took them from their logs and data files, ran the longer seeds of
+then ``make coverage``): of the 395 runs of ``make test``, 384 passed and 11 were known
+failures; ``make coverage`` took them from their logs and data files, ran the longer seeds of
 ``dv/tests/testlist_long.txt``, met 211 of 211 cover goals and merged 428 runs with
 ``verilator_coverage``, tabulated with the 15 exclusions:
 

@@ -210,19 +210,18 @@ copied into every simulator; every C++ compile goes through ccache in depend mod
 the build folder), which serves the run-time library and simulators whose generated C++ is the
 same, but not a mutant's model, whose root header changes with the fault (test plan).
 
-Measured on this revision: `.ci/run` on a clean clone with an empty HOME, of this revision's
-tree (its last changes after the run are in the documents and the layout flow settings only), on
-the 8-core machine beside two layouts (load about 8 to 17): every target passed in 3,678 s,
-16,593 CPU seconds in all. `make lint` 254 s, `make elab` 361 s and `make formal` (8 proofs, 6 s)
-beside `make test` (2,758 s: 419 runs of the test list and the unit testbenches passed, 11 listed
-known failures ran and failed as listed, none failed otherwise); then `make coverage` (699 s;
-428 runs merged, 3,429 of 3,470 lines, 98.8%, and 1,698 of 1,714 branches, 99.1%, every unit at
-or above 94.8% of lines and 92.9% of branches, the cover goals met) beside `make mutants` (920 s:
-28 of the 30 faults killed by their listed tests, m14 proved equivalent by `eqy`, m30 waived as
-the table gives). On a 2-core machine the 16,593 CPU seconds would take about 138 minutes if
-both cores stay busy, above the 120 allowed (the figure is inflated by the layouts sharing the
-machine; the revision before measured 13,443 on the same machine at a lower load); a run on
-two cores has not been made.
+Measured on this revision: `.ci/run` on a clean clone of this revision with an empty HOME, on
+the shared 8-core machine (load about 4 to 8): every target passed in 3,325 s, 22,244 CPU
+seconds in all (user and system, GNU time). `make lint` 180 s, `make elab` 281 s and
+`make formal` (8 proofs, 5 s) beside `make test` (2,000 s: of the 395 runs of the test list and
+the unit testbenches, 384 passed and the 11 listed known failures ran and failed as listed; none
+failed otherwise); then `make coverage` (856 s; the longer seeds added, 419 runs passed and 428
+merged, 3,429 of 3,470 lines, 98.8%, and 1,698 of 1,714 branches, 99.1%, every unit at or above
+94.8% of lines and 92.9% of branches, the cover goals met) beside `make mutants` (1,324 s: 28 of
+the 30 faults killed by their listed tests, m14 proved equivalent by `eqy`, m30 waived as the
+table gives). On a 2-core machine the 22,244 CPU seconds would take about 185 minutes if both
+cores stay busy, above the 120 allowed; the revision before measured 16,593 and 13,443 on the
+same kind of machine; a run on two cores has not been made.
 
 Documentation: `doc/index.rst` (architecture, interfaces, registers, integration, units, test
 plan).
@@ -300,9 +299,9 @@ There is no release 1.0 yet. What it still misses (details below, under Known is
   the bank's four parts (the arrays failed in the clock tree step, the other three not started)
   do not yet, and the list prefetcher, bandwidth regulation, way power control and bank map are
   not yet layout units;
-- a CI run measured on a two-core machine (the six targets, mutants included, took 16,593 CPU
-  seconds on the shared 8-core machine: about 138 minutes on two if both stay busy, above the
-  120 allowed; 13,443 on the revision before at a lower load);
+- a CI run measured on a two-core machine (the six targets, mutants included, took 22,244 CPU
+  seconds on the shared 8-core machine: about 185 minutes on two if both stay busy, above the
+  120 allowed; 16,593 and 13,443 on earlier revisions);
 - timing of the way power gating (its idle clock gate's enable, -723.3 ps in the whole
   Gateway), and the isolation of a port that mixes partitions under a hard bandwidth limit
   (`bw_mixed` seed 1).
@@ -488,12 +487,11 @@ Coverage and mutants:
   this revision (table per unit in the test plan, section Code coverage).
 - `make mutants` (in `.ci/run`, beside `make coverage`): passes in CI on this revision: 28 of the
   30 faults killed by their listed tests, m14 proved equivalent by eqy, m30 waived (equivalent
-  for every legal transfer size; reason in the table); 920 s wall and 2,479 CPU seconds in the
-  faults' builds, runs and proofs beside `make coverage` (section "Build and test"). Five faults'
-  lines moved with this revision's edits and the table follows them (m11, m12, m14, m15, m18);
-  m29 was redrawn by the table's rules on an earlier revision (its file left the design). The
-  whole CI run is 16,593 CPU seconds, above the 11,500 aimed at to leave room for the next
-  features' tests.
+  for every legal transfer size; reason in the table); 1,324 s wall and 3,543 CPU seconds in
+  the faults' builds, runs and proofs beside `make coverage` (section "Build and test"). m29 was
+  redrawn by the table's rules on an earlier revision (its file left the design). The whole CI
+  run is 22,244 CPU seconds, above the 11,500 aimed at to leave room for the next features'
+  tests.
 
 Weaknesses found by tests or by reasoning:
 - A secondary write merges into the MSHR line buffer at once even while read targets of the
