@@ -220,8 +220,8 @@ merged, 3,429 of 3,470 lines, 98.8%, and 1,698 of 1,714 branches, 99.1%, every u
 94.8% of lines and 92.9% of branches, the cover goals met) beside `make mutants` (1,324 s: 28 of
 the 30 faults killed by their listed tests, m14 proved equivalent by `eqy`, m30 waived as the
 table gives). On a 2-core machine the 22,244 CPU seconds would take about 185 minutes if both
-cores stay busy, above the 120 allowed; the revision before measured 16,593 and 13,443 on the
-same kind of machine; a run on two cores has not been made.
+cores stay busy, above the 120 allowed; earlier revisions measured 16,593 and 13,443 on the
+same machine; a run on two cores has not been made.
 
 Documentation: `doc/index.rst` (architecture, interfaces, registers, integration, units, test
 plan).
